@@ -1,0 +1,77 @@
+// Two-cycle 1R1W RAM with optional mask and second read port
+
+module gob_ram_1r1w #(
+  parameter int unsigned DEPTH    = 256,
+  parameter int unsigned WIDTH    = 32,
+  parameter int unsigned LANES    = 1,
+  parameter bit          READ2    = 1'b0,
+  parameter int unsigned SUBBANKS = 1,
+  localparam int unsigned AW      = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+  localparam int unsigned LANE_W  = WIDTH / LANES
+) (
+  input  logic             clk,
+  input  logic             rst_n,
+
+  input  logic             re,
+  input  logic [AW-1:0]    raddr,
+  output logic [WIDTH-1:0] rdata,
+
+  input  logic             re2,
+  input  logic [AW-1:0]    raddr2,
+  output logic             gnt2,
+  output logic [WIDTH-1:0] rdata2,
+
+  input  logic             we,
+  input  logic [AW-1:0]    waddr,
+  input  logic [WIDTH-1:0] wdata,
+  input  logic [LANES-1:0] wmask
+);
+
+  localparam int unsigned SB_W = (SUBBANKS > 1) ? $clog2(SUBBANKS) : 1;
+
+  logic [WIDTH-1:0] mem [DEPTH];
+  logic [WIDTH-1:0] rd_stage;
+  logic [WIDTH-1:0] rd2_stage;
+
+  // Second-port grant by sub-bank, the top address bits
+  if (!READ2) begin : g_no_read2
+    assign gnt2 = 1'b0;
+  end else if (SUBBANKS <= 1) begin : g_one_bank
+    assign gnt2 = re2 && !re;
+  end else begin : g_banked
+    assign gnt2 = re2 && (!re || (raddr[AW-1 -: SB_W] != raddr2[AW-1 -: SB_W]));
+  end
+
+  // Write with lane mask; reads in the same cycle see the old word
+  always_ff @(posedge clk) begin
+    if (we) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (wmask[lane]) begin
+          mem[waddr][lane*LANE_W +: LANE_W] <= wdata[lane*LANE_W +: LANE_W];
+        end
+      end
+    end
+  end
+
+  // Main read, two-cycle latency
+  always_ff @(posedge clk) begin
+    if (re) begin
+      rd_stage <= mem[raddr];
+    end
+    rdata <= rd_stage;
+  end
+
+  // Second read
+  if (READ2) begin : g_read2
+    always_ff @(posedge clk) begin
+      if (gnt2) begin
+        rd2_stage <= mem[raddr2];
+      end
+      rdata2 <= rd2_stage;
+    end
+  end else begin : g_no_read2_data
+    assign rd2_stage = '0;
+    assign rdata2    = '0;
+  end
+
+endmodule
