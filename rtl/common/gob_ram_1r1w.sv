@@ -27,51 +27,82 @@ module gob_ram_1r1w #(
   input  logic [LANES-1:0] wmask
 );
 
-  localparam int unsigned SB_W = (SUBBANKS > 1) ? $clog2(SUBBANKS) : 1;
+`ifdef GOB_ASAP7
+  localparam bit USE_MACROS = (DEPTH * WIDTH > 4096);
+`else
+  localparam bit USE_MACROS = 1'b0;
+`endif
 
-  logic [WIDTH-1:0] mem [DEPTH];
-  logic [WIDTH-1:0] rd_stage;
-  logic [WIDTH-1:0] rd2_stage;
+  // Arrays over 4,096 bits become macro tiles in the ASAP7 build
+  if (USE_MACROS) begin : g_macro
+    gob_ram_tiled #(
+      .DEPTH    (DEPTH),
+      .WIDTH    (WIDTH),
+      .LANES    (LANES),
+      .READ2    (READ2),
+      .SUBBANKS (SUBBANKS)
+    ) u_tiled (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .re     (re),
+      .raddr  (raddr),
+      .rdata  (rdata),
+      .re2    (re2),
+      .raddr2 (raddr2),
+      .gnt2   (gnt2),
+      .rdata2 (rdata2),
+      .we     (we),
+      .waddr  (waddr),
+      .wdata  (wdata),
+      .wmask  (wmask)
+    );
+  end else begin : g_flops
+    localparam int unsigned SB_W = (SUBBANKS > 1) ? $clog2(SUBBANKS) : 1;
 
-  // Second-port grant by sub-bank, the top address bits
-  if (!READ2) begin : g_no_read2
-    assign gnt2 = 1'b0;
-  end else if (SUBBANKS <= 1) begin : g_one_bank
-    assign gnt2 = re2 && !re;
-  end else begin : g_banked
-    assign gnt2 = re2 && (!re || (raddr[AW-1 -: SB_W] != raddr2[AW-1 -: SB_W]));
-  end
+    logic [WIDTH-1:0] mem [DEPTH];
+    logic [WIDTH-1:0] rd_stage;
+    logic [WIDTH-1:0] rd2_stage;
 
-  // Write with lane mask; reads in the same cycle see the old word
-  always_ff @(posedge clk) begin
-    if (we) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (wmask[lane]) begin
-          mem[waddr][lane*LANE_W +: LANE_W] <= wdata[lane*LANE_W +: LANE_W];
+    // Second-port grant by sub-bank, the top address bits
+    if (!READ2) begin : g_no_read2
+      assign gnt2 = 1'b0;
+    end else if (SUBBANKS <= 1) begin : g_one_bank
+      assign gnt2 = re2 && !re;
+    end else begin : g_banked
+      assign gnt2 = re2 && (!re || (raddr[AW-1 -: SB_W] != raddr2[AW-1 -: SB_W]));
+    end
+
+    // Write with lane mask; reads in the same cycle see the old word
+    always_ff @(posedge clk) begin
+      if (we) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (wmask[lane]) begin
+            mem[waddr][lane*LANE_W +: LANE_W] <= wdata[lane*LANE_W +: LANE_W];
+          end
         end
       end
     end
-  end
 
-  // Main read, two-cycle latency
-  always_ff @(posedge clk) begin
-    if (re) begin
-      rd_stage <= mem[raddr];
-    end
-    rdata <= rd_stage;
-  end
-
-  // Second read
-  if (READ2) begin : g_read2
+    // Main read, two-cycle latency
     always_ff @(posedge clk) begin
-      if (gnt2) begin
-        rd2_stage <= mem[raddr2];
+      if (re) begin
+        rd_stage <= mem[raddr];
       end
-      rdata2 <= rd2_stage;
+      rdata <= rd_stage;
     end
-  end else begin : g_no_read2_data
-    assign rd2_stage = '0;
-    assign rdata2    = '0;
+
+    // Second read
+    if (READ2) begin : g_read2
+      always_ff @(posedge clk) begin
+        if (gnt2) begin
+          rd2_stage <= mem[raddr2];
+        end
+        rdata2 <= rd2_stage;
+      end
+    end else begin : g_no_read2_data
+      assign rd2_stage = '0;
+      assign rdata2    = '0;
+    end
   end
 
 endmodule

@@ -1,0 +1,51 @@
+# Gairdner-OBE build and test
+
+BUILD_DIR ?= build
+export BUILD_DIR
+
+include tools/tools.mk
+
+RTL_LIST  := rtl/gob.f
+SIM_LIST  := rtl/gob_sim.f
+LINT_VLT  := rtl/gob_lint.vlt
+
+# Shipped builds: name and options
+BUILDS          := default tob pnr
+OPTS_default    :=
+OPTS_tob        := -GTOPN_LEVELS=1
+OPTS_pnr        := -DGOB_SIZE_PNR
+
+.PHONY: all lint test elab clean help $(addprefix lint-,$(BUILDS))
+
+all: lint test elab
+
+help:
+	@echo "make lint   Verilator -Wall and slang on every shipped build"
+	@echo "make test   unit and top-level tests in the simulator"
+	@echo "make elab   synthesis lint of the whole design"
+
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@echo "lint: build $* (Verilator)"
+	@verilator --lint-only -Wall $(LINT_VLT) -F $(RTL_LIST) --top-module gob_top $(OPTS_$*) \
+	  && echo "PASS lint-verilator-$*" || { echo "FAIL lint-verilator-$*"; exit 1; }
+	@echo "lint: build $* (slang)"
+	@slang -q --error-limit 20 -Weverything -Wno-unused-def -F $(RTL_LIST) --top gob_top $(subst -G,-G ,$(OPTS_$*)) \
+	  && echo "PASS lint-slang-$*" || { echo "FAIL lint-slang-$*"; exit 1; }
+
+TEST_LISTS := dv/unit/units.list dv/tests/tests.list
+
+test:
+	@mkdir -p $(BUILD_DIR)
+	@cat $(wildcard $(TEST_LISTS)) >$(BUILD_DIR)/tests.list
+	@bash tools/run_tests.sh $(BUILD_DIR)/tests.list doc/known_issues.rst
+
+elab:
+	@echo "elab: synthesis lint of gob_top"
+	@mkdir -p $(BUILD_DIR)/elab
+	@$(ELAB_CMD) -F $(RTL_LIST) >$(BUILD_DIR)/elab/log 2>&1 \
+	  && echo "PASS elab" || { tail -40 $(BUILD_DIR)/elab/log; echo "FAIL elab"; exit 1; }
+
+clean:
+	rm -rf $(BUILD_DIR)
