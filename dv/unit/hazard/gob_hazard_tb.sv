@@ -1,0 +1,716 @@
+// Hazard and level unit testbench
+
+module gob_hazard_tb;
+  import gob_pkg::*;
+
+  localparam int unsigned PHASE_SLOTS = 12000;
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam int unsigned COUNT_FILL = 65600;
+  localparam int unsigned LOCATES = 8;
+  localparam int unsigned ORDER_IDS = 12;
+  localparam int unsigned BOOKS_USED = 4;
+  localparam int unsigned HOT_OFFSETS = 6;
+  localparam int unsigned PROGRESS_EVERY = 4000;
+
+  typedef logic [BOOK_W+RING_W:0] level_key_t;
+
+  // Order-table stand-in result
+  typedef struct packed {
+    gob_exc_e            exc;
+    logic                ord_hit;
+    gob_ord_loc_t        ord_loc;
+    logic                repl_ok;
+    logic                lvl_valid;
+    logic                side;
+    logic [OFFSET_W-1:0] offset;
+    logic                lvl_add;
+    logic [QTY_W-1:0]    lvl_qty;
+    logic                lvl_cnt;
+  } ord_result_t;
+
+  // Refill request waiting for its data
+  typedef struct {
+    logic                 granted;
+    logic [LVL_ROW_W-1:0] row;
+  } refill_expect_t;
+
+  logic clk;
+  logic rst_n;
+  logic init_done;
+
+  gob_evt_if evt_bus ();
+  gob_pipe_if pipe ();
+  gob_book_if book_bus ();
+  gob_bookst_if bookst_bus ();
+  gob_ord_if ord_bus ();
+  gob_level_if level_bus ();
+  gob_refill_if refill_bus ();
+  gob_stat_if stat_bus ();
+
+  gob_hazard u_hazard (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .init_done(init_done),
+      .evt      (evt_bus.hazard),
+      .pipe     (pipe.hazard),
+      .book     (book_bus.reader),
+      .bookst   (bookst_bus.reader),
+      .ord      (ord_bus.reader),
+      .level    (level_bus.reader),
+      .stat     (stat_bus.hazard)
+  );
+
+  gob_level u_level (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .pipe     (pipe.unit),
+      .level    (level_bus.level),
+      .refill   (refill_bus.level),
+      .init_done(init_done)
+  );
+
+  // Stimulus tables
+  logic           [  LOCATE_W-1:0]                 locate_pool     [    LOCATES];
+  logic           [    BOOK_W-1:0]                 locate_book     [    LOCATES];
+  logic                                            locate_tracked  [    LOCATES];
+  logic           [ ORDER_IDS-1:0][ORDER_ID_W-1:0] order_pool;
+  logic           [    RING_W-1:0]                 hot_offsets     [HOT_OFFSETS];
+
+  // Reference state
+  gob_slot_t                                       model           [   1:STAGES];
+  gob_level_t                                      level_store     [level_key_t];
+  refill_expect_t                                  refill_expect   [          2];
+
+  // Ingress stand-in
+  logic                                            s_tvalid;
+  logic                                            s_tready;
+  gob_event_t                                      s_beat;
+  logic                                            handshake;
+  int unsigned                                     offer_percent;
+  int unsigned                                     hot_percent;
+  logic                                            fill_level;
+
+  // Refill stand-in
+  logic                                            refill_req;
+  logic                                            refill_side;
+  logic           [    BOOK_W-1:0]                 refill_book;
+  logic           [LVL_RROW_W-1:0]                 refill_rrow;
+  logic                                            readback;
+  int unsigned                                     readback_index;
+
+  // Counters
+  int unsigned                                     cycle_count;
+  int unsigned                                     phase_slots;
+  int unsigned                                     slots_issued;
+  int unsigned                                     level_ops;
+  int unsigned                                     errors;
+  int unsigned                                     replace_beats;
+  int unsigned                                     stall_pulses;
+  int unsigned                                     ord_hits        [          4];
+  int unsigned                                     lvl_hits        [          3];
+  int unsigned                                     side_hits       [          3];
+  int unsigned                                     overflow_count;
+  int unsigned                                     count_overflows;
+  int unsigned                                     refill_checked;
+  int unsigned                                     refill_refused;
+  int unsigned                                     refill_shared;
+  int unsigned                                     init_cycles;
+  logic                                            replace_last;
+
+  // Clock
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Look up the stimulus tables
+  function automatic int unsigned locate_index(input logic [LOCATE_W-1:0] locate);
+    for (int i = 0; i < LOCATES; i++) begin
+      if (locate_pool[i] == locate) return i;
+    end
+    return 0;
+  endfunction
+
+  function automatic logic [EPOCH_W-1:0] epoch_of(input logic [BOOK_W-1:0] book_index);
+    return EPOCH_W'(book_index) ^ EPOCH_W'(4'h9);
+  endfunction
+
+  function automatic logic [OFFSET_W-1:0] offset_of(input logic [PRICE_W-1:0] price);
+    return OFFSET_W'(price[RING_W-1:0]);
+  endfunction
+
+  function automatic level_key_t key_of(input logic [BOOK_W-1:0] book_index, input logic side,
+                                        input logic [RING_W-1:0] position);
+    return {book_index, side, position};
+  endfunction
+
+  function automatic gob_level_t stored(input level_key_t key);
+    if (level_store.exists(key)) return level_store[key];
+    return '0;
+  endfunction
+
+  // Order-table stand-in, a fixed function of the slot and of the REPLACE ahead of a REPLACE_ADD
+  function automatic ord_result_t ord_for(input gob_slot_t slot, input gob_slot_t older);
+    ord_result_t result;
+    result = '0;
+    if (!(slot.valid && slot.tracked)) return result;
+    result.ord_hit      = slot.evt.flags[0];
+    result.ord_loc.row  = ORD_ROW_AW'(slot.evt.order_id[15:0]);
+    result.ord_loc.bank = slot.evt.order_id[17:16];
+    result.side         = slot.evt.side;
+    result.offset       = offset_of(slot.evt.price);
+    result.lvl_qty      = slot.evt.qty;
+    if (slot.kind == SLOT_REPLACE_ADD) begin
+      result.lvl_valid = older.repl_ok;
+      result.lvl_add   = 1'b1;
+      result.lvl_cnt   = 1'b1;
+      return result;
+    end
+    case (slot.evt.etype)
+      EV_ADD: begin
+        result.lvl_valid = slot.evt.flags != 3'b111;
+        result.exc       = result.lvl_valid ? EXC_NONE : EXC_DUPLICATE_ADD;
+        result.lvl_add   = 1'b1;
+        result.lvl_cnt   = 1'b1;
+      end
+      EV_CANCEL, EV_EXECUTE: begin
+        result.lvl_valid = slot.evt.flags[1:0] != 2'b00;
+        result.exc       = result.lvl_valid ? EXC_NONE : EXC_QTY_MISMATCH;
+        result.lvl_cnt   = slot.evt.flags[2];
+      end
+      EV_DELETE: begin
+        result.lvl_valid = slot.evt.flags != 3'b111;
+        result.exc       = result.lvl_valid ? EXC_NONE : EXC_UNKNOWN_ID;
+        result.lvl_cnt   = 1'b1;
+      end
+      EV_REPLACE: begin
+        result.repl_ok   = slot.evt.flags[1];
+        result.lvl_valid = slot.evt.flags[1];
+        result.exc       = slot.evt.flags[1] ? EXC_NONE : EXC_PRICE_RANGE;
+        result.offset    = OFFSET_W'(hot_offsets[32'(slot.evt.order_id[3:0])%HOT_OFFSETS]);
+        result.lvl_cnt   = 1'b1;
+      end
+      EV_CLEAR, EV_LIVE: begin
+      end
+      default: result.exc = EXC_BAD_TYPE;
+    endcase
+    return result;
+  endfunction
+
+  function automatic gob_slot_t with_ord(input gob_slot_t slot, input ord_result_t result);
+    gob_slot_t filled;
+    filled           = slot;
+    filled.exc       = result.exc;
+    filled.ord_hit   = result.ord_hit;
+    filled.ord_loc   = result.ord_loc;
+    filled.repl_ok   = result.repl_ok;
+    filled.lvl_valid = result.lvl_valid;
+    filled.side      = result.side;
+    filled.offset    = result.offset;
+    filled.lvl_add   = result.lvl_add;
+    filled.lvl_qty   = result.lvl_qty;
+    filled.lvl_cnt   = result.lvl_cnt;
+    return filled;
+  endfunction
+
+  // Build a random beat
+  function automatic gob_event_t random_beat(input gob_event_t previous);
+    gob_event_t  beat;
+    int unsigned pick;
+    beat = '0;
+    pick = $urandom_range(99);
+    beat.etype    = (pick < 35) ? EV_ADD :
+                    (pick < 47) ? EV_CANCEL :
+                    (pick < 59) ? EV_EXECUTE :
+                    (pick < 72) ? EV_DELETE :
+                    (pick < 92) ? EV_REPLACE :
+                    (pick < 95) ? EV_CLEAR : 4'($urandom_range(8, 15));
+    beat.side = 1'($urandom_range(1));
+    beat.flags = 3'($urandom_range(7));
+    beat.reserved = 8'($urandom_range(255));
+    beat.locate = locate_pool[$urandom_range(LOCATES-1)];
+    beat.order_id = order_pool[$urandom_range(ORDER_IDS-1)];
+    beat.price = ($urandom_range(3) == 0) ? PRICE_W'($urandom_range(WIN_TICKS - 1)) :
+        PRICE_W'(hot_offsets[$urandom_range(HOT_OFFSETS-1)]);
+    beat.qty = ($urandom_range(40) == 0) ? QTY_W'(32'hFFFF_FFFF - $urandom_range(1000)) :
+        QTY_W'($urandom_range(1, 500));
+    beat.seq = $urandom;
+    beat.timestamp = {$urandom, $urandom};
+
+    // Repeat the last level or order now and then
+    if ($urandom_range(99) < hot_percent) begin
+      beat.locate   = previous.locate;
+      beat.side     = previous.side;
+      beat.price    = previous.price;
+      beat.order_id = previous.order_id;
+    end
+
+    // Pile single ADDs onto one level to reach the count limit
+    if (fill_level) begin
+      beat.etype  = EV_ADD;
+      beat.flags  = 3'b000;
+      beat.locate = locate_pool[0];
+      beat.side   = SIDE_ASK;
+      beat.price  = PRICE_W'(hot_offsets[3]);
+      beat.qty    = QTY_W'(1);
+    end
+    return beat;
+  endfunction
+
+  // Drive the book result for the slot in S3
+  // A REPLACE_ADD gets a wrong book on purpose, because the hazard unit must copy its REPLACE.
+  always_comb begin
+    automatic int unsigned index = locate_index(pipe.s[3].evt.locate);
+    book_bus.offset   = '0;
+    book_bus.price_ok = 1'b1;
+    book_bus.base     = '0;
+    if (pipe.s[3].kind == SLOT_REPLACE_ADD) begin
+      book_bus.tracked    = !locate_tracked[index];
+      book_bus.book       = ~locate_book[index];
+      book_bus.gap        = 1'b1;
+      bookst_bus.epoch_s3 = ~epoch_of(locate_book[index]);
+    end else begin
+      book_bus.tracked    = locate_tracked[index];
+      book_bus.book       = locate_book[index];
+      book_bus.gap        = pipe.s[3].evt.seq[0];
+      bookst_bus.epoch_s3 = epoch_of(locate_book[index]);
+    end
+    bookst_bus.state_s12         = ST_LIVE;
+    bookst_bus.state_changed_s12 = 1'b0;
+    bookst_bus.sweep_epoch       = '0;
+  end
+
+  // Drive the order result for the slot in S5
+  always_comb begin
+    automatic ord_result_t result = ord_for(pipe.s[5], pipe.s[6]);
+    ord_bus.exc       = result.exc;
+    ord_bus.ord_hit   = result.ord_hit;
+    ord_bus.ord_loc   = result.ord_loc;
+    ord_bus.repl_ok   = result.repl_ok;
+    ord_bus.lvl_valid = result.lvl_valid;
+    ord_bus.side      = result.side;
+    ord_bus.offset    = result.offset;
+    ord_bus.lvl_add   = result.lvl_add;
+    ord_bus.lvl_qty   = result.lvl_qty;
+    ord_bus.lvl_cnt   = result.lvl_cnt;
+  end
+
+  // Take beats as the issue plan allows
+  assign handshake              = s_tvalid && s_tready;
+  assign evt_bus.replace_accept = handshake && s_beat.etype == EV_REPLACE;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s_tready      <= 1'b0;
+      evt_bus.valid <= 1'b0;
+    end else begin
+      s_tready      <= evt_bus.accept_next;
+      evt_bus.valid <= handshake;
+    end
+    if (handshake) begin
+      evt_bus.evt <= s_beat;
+    end
+    if (!s_tvalid || handshake) begin
+      s_tvalid <= $urandom_range(99) < offer_percent;
+      s_beat   <= random_beat(s_beat);
+    end
+  end
+
+  // Ask for refill rows, often on the row that the next S8 slot reads
+  always @(posedge clk) begin
+    refill_req  <= 1'b0;
+    refill_side <= 1'($urandom_range(1));
+    refill_book <= locate_book[$urandom_range(LOCATES-1)];
+    refill_rrow <= LVL_RROW_W'($urandom_range(LVL_ROWS_PER_WIN - 1));
+    if (readback) begin
+      refill_req  <= readback_index < 2 * LVL_ROWS;
+      refill_side <= 1'(readback_index / LVL_ROWS);
+      refill_book <= BOOK_W'(readback_index % NUM_BOOKS);
+      refill_rrow <= LVL_RROW_W'((readback_index % LVL_ROWS) / NUM_BOOKS);
+    end else if (rst_n && init_done && $urandom_range(1) == 1) begin
+      refill_req <= 1'b1;
+      if ($urandom_range(1) == 1) begin
+        refill_side <= pipe.s[7].side;
+        refill_rrow <= pipe.s[7].offset[RING_W-1:LVL_SLOT_W];
+        if ($urandom_range(1) == 1) begin
+          refill_book <= pipe.s[7].book;
+        end
+      end
+    end
+  end
+
+  assign refill_bus.req  = refill_req;
+  assign refill_bus.side = refill_side;
+  assign refill_bus.book = refill_book;
+  assign refill_bus.rrow = refill_rrow;
+
+  // Compare one DUT slot with the model
+  task automatic check_slot(input int k, input gob_slot_t dut, input gob_slot_t expected);
+    logic bad;
+    bad = dut.valid !== expected.valid;
+    if (expected.valid) begin
+      bad |= dut.kind !== expected.kind || dut.evt !== expected.evt
+          || dut.replay !== expected.replay || dut.park_queue !== expected.park_queue;
+      if (k >= 4) begin
+        bad |= dut.tracked !== expected.tracked || dut.book !== expected.book
+            || dut.gap !== expected.gap || dut.epoch !== expected.epoch
+            || dut.parked !== expected.parked;
+      end
+      if (k >= 6) begin
+        bad |= dut.exc !== expected.exc || dut.ord_hit !== expected.ord_hit
+            || dut.ord_loc !== expected.ord_loc || dut.repl_ok !== expected.repl_ok
+            || dut.lvl_valid !== expected.lvl_valid || dut.side !== expected.side
+            || dut.offset !== expected.offset || dut.lvl_add !== expected.lvl_add
+            || dut.lvl_qty !== expected.lvl_qty || dut.lvl_cnt !== expected.lvl_cnt;
+      end
+      if (k >= 12) begin
+        bad |= dut.lvl_overflow !== expected.lvl_overflow;
+      end
+    end
+    if (bad) begin
+      errors++;
+      $error("[hazard_tb] cycle %0d: s[%0d] is %p, expected %p", cycle_count, k, dut, expected);
+    end
+  endtask
+
+  // Compare a select with its expected value
+  task automatic check_select(input string name, input logic [3:0] dut, input logic [3:0] expected);
+    if (dut !== expected) begin
+      errors++;
+      $error("[hazard_tb] cycle %0d: %s is %b, expected %b", cycle_count, name, dut, expected);
+    end
+  endtask
+
+  // Check one cycle against the model and advance the model
+  always @(negedge clk) begin
+    automatic logic [3:0] ord_expected = '0;
+    automatic logic [3:0] lvl_expected = '0;
+    automatic logic [3:0] side_expected = '0;
+    automatic gob_slot_t next_model[1:STAGES];
+    automatic gob_slot_t subject;
+    automatic gob_level_t old_value;
+    automatic gob_level_t new_value;
+    automatic logic overflow = 1'b0;
+    automatic logic [LVL_ROW_W-1:0] row;
+    automatic logic main_read;
+    automatic logic expect_gnt;
+    automatic longint sum;
+
+    cycle_count++;
+    if (cycle_count > WATCHDOG_CYCLES) begin
+      $fatal(1, "[hazard_tb] FAIL: watchdog after %0d cycles", cycle_count);
+    end
+
+    if (!rst_n) begin
+      for (int k = 1; k <= STAGES; k++) model[k] = '0;
+      level_store.delete();
+      for (int k = 0; k < 2; k++) refill_expect[k].granted = 1'b0;
+      init_cycles  = 0;
+      replace_last = 1'b0;
+    end else if (!init_done) begin
+      init_cycles++;
+    end else begin
+      if (init_cycles != LVL_ROWS) begin
+        errors++;
+        $error("[hazard_tb] init walk took %0d cycles, expected %0d", init_cycles, LVL_ROWS);
+      end
+      init_cycles = LVL_ROWS;
+
+      // Check every stage
+      for (int k = 1; k <= STAGES; k++) check_slot(k, pipe.s[k], model[k]);
+
+      // Check the order select
+      subject = model[4];
+      for (int k = 0; k < 4; k++) begin
+        ord_expected[k] = subject.valid && subject.tracked && model[5+k].valid
+                       && model[5+k].tracked && model[5+k].kind == SLOT_EVENT
+                       && model[5+k].book == subject.book
+                       && model[5+k].evt.order_id == subject.evt.order_id;
+        if (ord_expected[k]) ord_hits[k]++;
+      end
+      check_select("ord_fwd_sel", pipe.ord_fwd_sel, ord_expected);
+
+      // Check the level select, newest first
+      subject = model[10];
+      for (int k = 0; k < 3; k++) begin
+        if (subject.valid && subject.tracked && model[11+k].valid && model[11+k].tracked
+            && model[11+k].lvl_valid && model[11+k].book == subject.book
+            && model[11+k].side == subject.side && model[11+k].offset == subject.offset) begin
+          lvl_expected[k] = 1'b1;
+          lvl_hits[k]++;
+          break;
+        end
+      end
+      check_select("lvl_fwd_sel", {1'b0, pipe.lvl_fwd_sel}, lvl_expected);
+
+      // Check the book side select
+      subject = model[7];
+      for (int k = 0; k < 3; k++) begin
+        side_expected[k] = subject.valid && subject.tracked && model[8+k].valid
+                        && model[8+k].tracked && model[8+k].lvl_valid
+                        && model[8+k].book == subject.book && model[8+k].side == subject.side;
+        if (side_expected[k]) side_hits[k]++;
+      end
+      check_select("side_older", {1'b0, pipe.side_older}, side_expected);
+
+      // Check the refill data asked two cycles ago
+      if (refill_expect[1].granted) begin
+        refill_checked++;
+        if (refill_bus.data !== refill_expect[1].row) begin
+          errors++;
+          $error("[hazard_tb] cycle %0d: refill row is %h, expected %h", cycle_count,
+                 refill_bus.data, refill_expect[1].row);
+        end
+      end
+      refill_expect[1] = refill_expect[0];
+
+      // Expect a grant unless another row of the read sub-bank is read
+      subject = model[8];
+      main_read = subject.valid && subject.tracked && subject.lvl_valid
+               && subject.side == refill_side
+               && subject.offset[RING_W-1:LVL_SLOT_W] == refill_rrow;
+      expect_gnt = refill_req && !(main_read && subject.book != refill_book);
+      if (refill_req && main_read) begin
+        if (subject.book == refill_book) refill_shared++;
+        else refill_refused++;
+      end
+      if (refill_bus.gnt !== expect_gnt) begin
+        errors++;
+        $error("[hazard_tb] cycle %0d: refill gnt is %b, expected %b", cycle_count, refill_bus.gnt,
+               expect_gnt);
+      end
+
+      // Take the row as written before this cycle
+      for (int lane = 0; lane < LVL_PER_ROW; lane++) begin
+        row[lane*LEVEL_W+:LEVEL_W] =
+            stored(key_of(refill_book, refill_side, RING_W'(refill_rrow * LVL_PER_ROW + lane)));
+      end
+      refill_expect[0].granted = expect_gnt;
+      refill_expect[0].row     = row;
+
+      // Apply the level operation of the slot in S11
+      subject                  = model[11];
+      if (subject.valid && subject.tracked && subject.lvl_valid) begin
+        level_ops++;
+        old_value = stored(key_of(subject.book, subject.side, subject.offset[RING_W-1:0]));
+        if (subject.lvl_add) begin
+          sum = longint'(old_value.qty) + longint'(subject.lvl_qty);
+          new_value.qty = (sum > 64'hFFFF_FFFF) ? '1 : QTY_W'(sum);
+          overflow |= sum > 64'hFFFF_FFFF;
+          sum = longint'(old_value.count) + longint'(subject.lvl_cnt);
+          new_value.count = (sum > 64'hFFFF) ? '1 : CNT_W'(sum);
+          overflow |= sum > 64'hFFFF;
+          if (sum > 64'hFFFF) count_overflows++;
+        end else begin
+          new_value.qty = (old_value.qty > subject.lvl_qty) ? old_value.qty - subject.lvl_qty : '0;
+          new_value.count = (old_value.count > 16'(subject.lvl_cnt)) ? old_value.count - 16'(subject.lvl_cnt)
+                                                                : '0;
+        end
+        if (new_value.count == 0) new_value = '0;
+        if (overflow) overflow_count++;
+        if (level_bus.valid !== 1'b1 || level_bus.old_level !== old_value
+            || level_bus.new_level !== new_value || level_bus.overflow !== overflow) begin
+          errors++;
+          $error("[hazard_tb] cycle %0d: level op gave %b %p %p %b, expected %p %p %b",
+                 cycle_count, level_bus.valid, level_bus.old_level, level_bus.new_level,
+                 level_bus.overflow, old_value, new_value, overflow);
+        end
+        level_store[key_of(subject.book, subject.side, subject.offset[RING_W-1:0])] = new_value;
+      end else if (level_bus.valid !== 1'b0) begin
+        errors++;
+        $error("[hazard_tb] cycle %0d: level_if valid without an operation", cycle_count);
+      end
+
+      // Expect a REPLACE stall in the cycle after each REPLACE beat, with tready low
+      if (evt_bus.replace_accept) replace_beats++;
+      if (stat_bus.stall_replace) stall_pulses++;
+      if (stat_bus.stall_replace !== replace_last || (stat_bus.stall_replace && s_tready)) begin
+        errors++;
+        $error("[hazard_tb] cycle %0d: stall_replace is %b, tready %b", cycle_count,
+               stat_bus.stall_replace, s_tready);
+      end
+      replace_last = evt_bus.replace_accept;
+      if (stat_bus.stall_engine || stat_bus.stall_replay || stat_bus.stall_park_full) begin
+        errors++;
+        $error("[hazard_tb] cycle %0d: a stall other than REPLACE", cycle_count);
+      end
+
+      // Advance the model
+      next_model[1] = '0;
+      if (handshake && model[1].valid && model[1].kind == SLOT_EVENT
+          && model[1].evt.etype == EV_REPLACE) begin
+        errors++;
+        $error("[hazard_tb] cycle %0d: a beat was taken for a REPLACE_ADD slot", cycle_count);
+      end
+      if (handshake) begin
+        next_model[1].valid = 1'b1;
+        next_model[1].kind  = SLOT_EVENT;
+        next_model[1].evt   = s_beat;
+        slots_issued++;
+        phase_slots++;
+      end else if (model[1].valid && model[1].kind == SLOT_EVENT
+                   && model[1].evt.etype == EV_REPLACE) begin
+        next_model[1].valid = 1'b1;
+        next_model[1].kind  = SLOT_REPLACE_ADD;
+        next_model[1].evt   = model[1].evt;
+      end
+      for (int k = 2; k <= STAGES; k++) next_model[k] = model[k-1];
+
+      // Resolve the book at S3
+      if (model[3].kind == SLOT_REPLACE_ADD) begin
+        next_model[4].tracked = model[4].tracked;
+        next_model[4].book    = model[4].book;
+        next_model[4].epoch   = model[4].epoch;
+        next_model[4].gap     = 1'b0;
+      end else begin
+        next_model[4].tracked = locate_tracked[locate_index(model[3].evt.locate)];
+        next_model[4].book    = locate_book[locate_index(model[3].evt.locate)];
+        next_model[4].epoch   = epoch_of(next_model[4].book);
+        next_model[4].gap     = model[3].evt.seq[0];
+      end
+
+      // Resolve the order at S5 and the overflow at S11
+      next_model[6] = with_ord(model[5], ord_for(model[5], model[6]));
+      next_model[12].lvl_overflow = overflow;
+      for (int k = 1; k <= STAGES; k++) model[k] = next_model[k];
+
+      if (slots_issued % PROGRESS_EVERY == 0 && handshake) begin
+        $display("[hazard_tb] cycle %0d: %0d slots, %0d level ops, %0d errors", cycle_count,
+                 slots_issued, level_ops, errors);
+      end
+    end
+  end
+
+  // Stop early once the log holds enough failures
+  always @(posedge clk) begin
+    if (errors >= 20) begin
+      $display("FAIL gob_hazard_tb: stopped after %0d errors", errors);
+      $fatal(1, "[hazard_tb] FAIL: stopped after %0d errors", errors);
+    end
+  end
+
+  // Wait for the walk after a reset
+  task automatic reset_and_walk(input int unsigned cycles);
+    rst_n = 1'b0;
+    repeat (cycles) @(posedge clk);
+    #1 rst_n = 1'b1;
+    wait (init_done);
+    @(posedge clk);
+  endtask
+
+  // Run random traffic for one phase
+  task automatic run_phase(input string name, input int unsigned offer, input int unsigned hot);
+    $display("[hazard_tb] phase %s: offer %0d%%, repeat %0d%%", name, offer, hot);
+    offer_percent = offer;
+    hot_percent   = hot;
+    phase_slots   = 0;
+    wait (phase_slots >= PHASE_SLOTS);
+  endtask
+
+  // Sequence the test
+  initial begin
+    int unsigned seed;
+
+    // Reseed only when a seed is given, else keep the simulator's fixed seed
+    seed = 0;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+
+    for (int i = 0; i < LOCATES; i++) begin
+      locate_pool[i]    = LOCATE_W'(100 + 37 * i);
+      locate_book[i]    = BOOK_W'(((i % BOOKS_USED) * 5 + 3) % NUM_BOOKS);
+      locate_tracked[i] = i != LOCATES - 1;
+    end
+    for (int i = 0; i < ORDER_IDS; i++) order_pool[i] = {$urandom, $urandom};
+    order_pool[1]  = order_pool[0] ^ 64'h8000_0000_0000_0000;
+    hot_offsets[0] = 0;
+    hot_offsets[1] = 1;
+    hot_offsets[2] = RING_W'(LVL_PER_ROW - 1);
+    hot_offsets[3] = RING_W'(LVL_PER_ROW);
+    hot_offsets[4] = RING_W'(2 * LVL_PER_ROW + 3);
+    hot_offsets[5] = RING_W'(WIN_TICKS - 1);
+
+    cycle_count    = 0;
+    errors         = 0;
+    offer_percent  = 0;
+    hot_percent    = 0;
+    readback       = 1'b0;
+    fill_level     = 1'b0;
+    s_tvalid       = 1'b0;
+    s_beat         = '0;
+    $display(
+        "[hazard_tb] seed %0d (0 keeps the simulator seed), %0d books, %0d-tick window, %0d levels a row",
+        seed, NUM_BOOKS, WIN_TICKS, LVL_PER_ROW);
+
+    reset_and_walk(4);
+    $display("[hazard_tb] init walk done after %0d cycles", init_cycles);
+    run_phase("back to back", 100, 40);
+    run_phase("gaps", 60, 30);
+
+    // Reset under traffic
+    $display("[hazard_tb] reset under traffic");
+    reset_and_walk(4);
+    run_phase("hot levels", 100, 70);
+
+    // Fill one level past the count limit
+    $display("[hazard_tb] phase count limit: %0d ADDs on one level", COUNT_FILL);
+    fill_level    = 1'b1;
+    offer_percent = 100;
+    hot_percent   = 0;
+    phase_slots   = 0;
+    wait (phase_slots >= COUNT_FILL);
+    fill_level = 1'b0;
+
+    // Drain and read every row back
+    offer_percent = 0;
+    repeat (2 * STAGES) @(posedge clk);
+    $display("[hazard_tb] reading back %0d rows", 2 * LVL_ROWS);
+    readback_index = 0;
+    readback = 1'b1;
+    repeat (2 * LVL_ROWS + 4) begin
+      @(posedge clk);
+      readback_index++;
+    end
+    readback = 1'b0;
+    repeat (4) @(posedge clk);
+
+    // Require that every case was reached
+    for (int k = 0; k < 4; k++) begin
+      if (ord_hits[k] == 0) begin
+        errors++;
+        $error("[hazard_tb] ord_fwd_sel[%0d] never set", k);
+      end
+    end
+    for (int k = 0; k < 3; k++) begin
+      if (lvl_hits[k] == 0 || side_hits[k] == 0) begin
+        errors++;
+        $error("[hazard_tb] lvl_fwd_sel[%0d] or side_older[%0d] never set", k, k);
+      end
+    end
+    if (overflow_count == 0 || count_overflows == 0 || refill_refused == 0 || refill_shared == 0)
+    begin
+      errors++;
+      $error("[hazard_tb] overflow, count limit, refused or shared refill never seen");
+    end
+    if (stall_pulses == 0) begin
+      errors++;
+      $error("[hazard_tb] no REPLACE stall seen");
+    end
+
+    $display(
+        "[hazard_tb] %0d slots, %0d level ops, %0d overflows (%0d on the count), %0d refills checked",
+        slots_issued, level_ops, overflow_count, count_overflows, refill_checked);
+    $display("[hazard_tb] ord hits %0d %0d %0d %0d, level hits %0d %0d %0d, side hits %0d %0d %0d",
+             ord_hits[0], ord_hits[1], ord_hits[2], ord_hits[3], lvl_hits[0], lvl_hits[1],
+             lvl_hits[2], side_hits[0], side_hits[1], side_hits[2]);
+    $display("[hazard_tb] refills shared %0d, refused %0d, REPLACE beats %0d, stalls %0d",
+             refill_shared, refill_refused, replace_beats, stall_pulses);
+    if (errors == 0) begin
+      $display("PASS gob_hazard_tb");
+      $finish;
+    end else begin
+      $display("FAIL gob_hazard_tb: %0d errors", errors);
+      $fatal(1, "[hazard_tb] FAIL: %0d errors", errors);
+    end
+  end
+
+endmodule

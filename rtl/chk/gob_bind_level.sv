@@ -1,0 +1,17 @@
+// Level checker binding
+
+bind gob_level gob_level_chk u_level_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .init_done  (init_done),
+    .read_op    (read_op),
+    .read_side  (pipe.s[8].side),
+    .read_addr  (ram_raddr),
+    .refill_req (refill.req),
+    .refill_side(refill.side),
+    .refill_addr(ram_raddr2),
+    .refill_gnt (refill.gnt),
+    .level_valid(level.valid),
+    .new_level  (level.new_level),
+    .overflow   (level.overflow)
+);

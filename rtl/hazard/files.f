@@ -1,0 +1,1 @@
+gob_hazard.sv

@@ -1,0 +1,217 @@
+// Level store and read-modify-write
+
+module gob_level
+  import gob_pkg::*;
+(
+    input  logic               clk,
+    input  logic               rst_n,
+           gob_pipe_if.unit    pipe,
+           gob_level_if.level  level,
+           gob_refill_if.level refill,
+    output logic               init_done
+);
+
+  localparam int unsigned SIDES = 2;
+  localparam int FWD_STAGES = 3;
+
+  typedef logic [LVL_ADDR_W-1:0] row_addr_t;
+
+  logic       [      SIDES-1:0] ram_re;
+  row_addr_t                    ram_raddr;
+  logic       [  LVL_ROW_W-1:0] ram_rdata        [     SIDES];
+  logic       [      SIDES-1:0] ram_re2;
+  row_addr_t                    ram_raddr2;
+  logic       [      SIDES-1:0] ram_gnt2;
+  logic       [  LVL_ROW_W-1:0] ram_rdata2       [     SIDES];
+  logic       [      SIDES-1:0] ram_we;
+  row_addr_t                    ram_waddr;
+  logic       [  LVL_ROW_W-1:0] ram_wdata;
+  logic       [LVL_PER_ROW-1:0] ram_wmask;
+
+  row_addr_t                    walk_row;
+
+  logic                         read_op;
+  logic                         refill_shared;
+  logic       [            1:0] refill_side_q;
+  logic       [            1:0] refill_shared_q;
+
+  logic                         rmw_op;
+  logic       [  LVL_ROW_W-1:0] rmw_row;
+  gob_level_t                   rmw_ram_level;
+  gob_level_t                   rmw_old;
+  gob_level_t                   rmw_new;
+  logic                         rmw_overflow;
+  logic       [        QTY_W:0] qty_sum;
+  logic       [        QTY_W:0] qty_diff;
+  logic       [        CNT_W:0] count_sum;
+  logic       [        CNT_W:0] count_diff;
+
+  logic                         write_op_q;
+  gob_level_t                   write_old_q;
+  gob_level_t                   write_new_q;
+  logic                         write_overflow_q;
+  gob_level_t                   written_s12_q;
+  gob_level_t                   written_s13_q;
+  gob_level_t                   written          [FWD_STAGES];
+
+  // Walk every row of both sides to zero after reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_row  <= '0;
+      init_done <= 1'b0;
+    end else if (!init_done) begin
+      walk_row <= walk_row + 1'b1;
+      if (walk_row == row_addr_t'(LVL_ROWS - 1)) begin
+        init_done <= 1'b1;
+      end
+    end
+  end
+
+  // Present the level read in S8 at row {ring row, book}
+  assign read_op = pipe.s[8].valid && pipe.s[8].tracked && pipe.s[8].lvl_valid;
+  assign ram_raddr = {pipe.s[8].offset[RING_W-1:LVL_SLOT_W], pipe.s[8].book};
+  assign ram_re = {read_op && pipe.s[8].side, read_op && !pipe.s[8].side};
+
+  // Present the refill read on the second port
+  // A refill of the very row that the main read presents takes the main read's data, because
+  // the wrapper refuses the second port whenever both reads hit one sub-bank.
+  assign ram_raddr2 = {refill.rrow, refill.book};
+  assign refill_shared = refill.req && ram_re[refill.side] && ram_raddr == ram_raddr2;
+  assign ram_re2 = {
+    refill.req && !refill_shared && refill.side, refill.req && !refill_shared && !refill.side
+  };
+  assign refill.gnt = refill_shared || ram_gnt2[refill.side];
+
+  // Follow the refill to its data in S10
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refill_side_q   <= '0;
+      refill_shared_q <= '0;
+    end else begin
+      refill_side_q   <= {refill_side_q[0], refill.side};
+      refill_shared_q <= {refill_shared_q[0], refill_shared};
+    end
+  end
+
+  assign refill.data = refill_shared_q[1] ? ram_rdata[refill_side_q[1]]
+                                          : ram_rdata2[refill_side_q[1]];
+
+  // Take the old level from the row or from a newer write in flight
+  assign rmw_op = pipe.s[10].valid && pipe.s[10].tracked && pipe.s[10].lvl_valid;
+  assign rmw_row = ram_rdata[pipe.s[10].side];
+
+  always_comb begin
+    rmw_ram_level = '0;
+    for (int unsigned lane = 0; lane < LVL_PER_ROW; lane++) begin
+      if (pipe.s[10].offset[LVL_SLOT_W-1:0] == LVL_SLOT_W'(lane)) begin
+        rmw_ram_level = rmw_row[lane*LEVEL_W+:LEVEL_W];
+      end
+    end
+  end
+
+  always_comb begin
+    rmw_old = rmw_ram_level;
+    for (int k = 0; k < FWD_STAGES; k++) begin
+      if (pipe.lvl_fwd_sel[k]) begin
+        rmw_old = written[k];
+      end
+    end
+  end
+
+  // Add or reduce with saturation
+  assign qty_sum    = {1'b0, rmw_old.qty} + {1'b0, pipe.s[10].lvl_qty};
+  assign qty_diff   = {1'b0, rmw_old.qty} - {1'b0, pipe.s[10].lvl_qty};
+  assign count_sum  = {1'b0, rmw_old.count} + {{CNT_W{1'b0}}, pipe.s[10].lvl_cnt};
+  assign count_diff = {1'b0, rmw_old.count} - {{CNT_W{1'b0}}, pipe.s[10].lvl_cnt};
+
+  always_comb begin
+    rmw_overflow = 1'b0;
+    if (pipe.s[10].lvl_add) begin
+      rmw_new.qty   = qty_sum[QTY_W] ? '1 : qty_sum[QTY_W-1:0];
+      rmw_new.count = count_sum[CNT_W] ? '1 : count_sum[CNT_W-1:0];
+      rmw_overflow  = qty_sum[QTY_W] || count_sum[CNT_W];
+    end else begin
+      rmw_new.qty   = qty_diff[QTY_W] ? '0 : qty_diff[QTY_W-1:0];
+      rmw_new.count = count_diff[CNT_W] ? '0 : count_diff[CNT_W-1:0];
+    end
+
+    // Store an empty level as all zero
+    if (rmw_new.count == '0) begin
+      rmw_new.qty = '0;
+    end
+  end
+
+  // Register the result for the S11 write
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_op_q       <= 1'b0;
+      write_overflow_q <= 1'b0;
+    end else begin
+      write_op_q       <= rmw_op;
+      write_overflow_q <= rmw_op && rmw_overflow;
+    end
+  end
+
+  // Hold the write value at zero until the walk ends, because the walk writes it as its zero row
+  always_ff @(posedge clk) begin
+    write_old_q   <= rmw_old;
+    write_new_q   <= init_done ? rmw_new : '0;
+    written_s12_q <= write_new_q;
+    written_s13_q <= written_s12_q;
+  end
+
+  // Values written by the slots in S11, S12 and S13
+  assign written[0] = write_new_q;
+  assign written[1] = written_s12_q;
+  assign written[2] = written_s13_q;
+
+  // Write one level in S11, or a zero row during the walk
+  assign ram_wdata  = {LVL_PER_ROW{write_new_q}};
+
+  always_comb begin
+    if (init_done) begin
+      ram_waddr = {pipe.s[11].offset[RING_W-1:LVL_SLOT_W], pipe.s[11].book};
+      ram_wmask = '0;
+      ram_wmask[pipe.s[11].offset[LVL_SLOT_W-1:0]] = 1'b1;
+    end else begin
+      ram_waddr = walk_row;
+      ram_wmask = '1;
+    end
+  end
+
+  assign ram_we = {
+    !init_done || (write_op_q && pipe.s[11].side), !init_done || (write_op_q && !pipe.s[11].side)
+  };
+
+  // Report the level operation
+  assign level.valid = write_op_q;
+  assign level.old_level = write_old_q;
+  assign level.new_level = write_new_q;
+  assign level.overflow = write_overflow_q;
+
+  // One store per side
+  for (genvar side = 0; side < SIDES; side++) begin : g_store
+    gob_ram_1r1w #(
+        .DEPTH   (LVL_ROWS),
+        .WIDTH   (LVL_ROW_W),
+        .LANES   (LVL_PER_ROW),
+        .READ2   (1'b1),
+        .SUBBANKS(LVL_ROWS_PER_WIN)
+    ) u_ram (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .re    (ram_re[side]),
+        .raddr (ram_raddr),
+        .rdata (ram_rdata[side]),
+        .re2   (ram_re2[side]),
+        .raddr2(ram_raddr2),
+        .gnt2  (ram_gnt2[side]),
+        .rdata2(ram_rdata2[side]),
+        .we    (ram_we[side]),
+        .waddr (ram_waddr),
+        .wdata (ram_wdata),
+        .wmask (ram_wmask)
+    );
+  end
+
+endmodule
