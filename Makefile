@@ -9,6 +9,11 @@ RTL_LIST  := rtl/gob.f
 SIM_LIST  := rtl/gob_sim.f
 LINT_VLT  := rtl/gob_lint.vlt
 
+# slang waivers: the package serves every size set, so each build leaves some of it unused, and
+# the second read port outputs of RAMs that do not use it are left open on purpose
+SLANG_WARN := -Weverything -Wno-unused-def -Wno-unused-package-parameter \
+              -Wno-unused-package-typedef -Wno-empty-output-connection
+
 # Shipped builds: name and options
 BUILDS          := default tob pnr
 OPTS_default    :=
@@ -31,7 +36,7 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	@verilator --lint-only -Wall $(LINT_VLT) -F $(RTL_LIST) --top-module gob_top $(OPTS_$*) \
 	  && echo "PASS lint-verilator-$*" || { echo "FAIL lint-verilator-$*"; exit 1; }
 	@echo "lint: build $* (slang)"
-	@slang -q --error-limit 20 -Weverything -Wno-unused-def -F $(RTL_LIST) --top gob_top $(subst -G,-G ,$(OPTS_$*)) \
+	@slang -q --error-limit 20 $(SLANG_WARN) -F $(RTL_LIST) --top gob_top $(subst -G,-G ,$(OPTS_$*)) \
 	  && echo "PASS lint-slang-$*" || { echo "FAIL lint-slang-$*"; exit 1; }
 
 TEST_LISTS := dv/unit/units.list dv/tests/tests.list

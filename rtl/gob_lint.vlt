@@ -2,3 +2,13 @@
 
 // Package constants serve every size set, and each build reads only some of them
 lint_off -rule UNUSEDPARAM -file "*/pkg/gob_pkg.sv"
+
+// An interface carries every signal of its boundary, and a unit that is not yet built or a build
+// that leaves a feature out reads only part of it
+lint_off -rule UNUSEDSIGNAL -file "*/if/gob_*_if.sv"
+
+// The RAM wrapper's reset and second-port inputs are read only by some of its forms and by its
+// bound checker
+lint_off -rule UNUSEDSIGNAL -file "*/common/gob_ram_1r1w.sv" -match "*rst_n*"
+lint_off -rule UNUSEDSIGNAL -file "*/common/gob_ram_1r1w.sv" -match "*re2*"
+lint_off -rule UNUSEDSIGNAL -file "*/common/gob_ram_1r1w.sv" -match "*raddr2*"

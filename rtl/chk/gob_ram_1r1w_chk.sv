@@ -6,7 +6,7 @@ module gob_ram_1r1w_chk #(
   parameter int unsigned LANES    = 1,
   parameter bit          READ2    = 1'b0,
   parameter int unsigned SUBBANKS = 1,
-  localparam int unsigned AW      = (DEPTH > 1) ? $clog2(DEPTH) : 1
+  localparam int unsigned AW      = (DEPTH > 1) ? unsigned'($clog2(DEPTH)) : 1
 ) (
   input logic             clk,
   input logic             rst_n,
@@ -42,7 +42,7 @@ module gob_ram_1r1w_chk #(
 
   // Second port only where built, and granted only when asked
   a_read2_built: assert property (@(posedge clk) disable iff (!rst_n)
-    re2 |-> READ2);
+    !re2 || READ2);
   a_gnt2_asked: assert property (@(posedge clk) disable iff (!rst_n)
     gnt2 |-> re2);
 

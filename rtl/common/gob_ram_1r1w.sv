@@ -6,7 +6,7 @@ module gob_ram_1r1w #(
   parameter int unsigned LANES    = 1,
   parameter bit          READ2    = 1'b0,
   parameter int unsigned SUBBANKS = 1,
-  localparam int unsigned AW      = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+  localparam int unsigned AW      = (DEPTH > 1) ? unsigned'($clog2(DEPTH)) : 1,
   localparam int unsigned LANE_W  = WIDTH / LANES
 ) (
   input  logic             clk,
@@ -61,7 +61,6 @@ module gob_ram_1r1w #(
 
     logic [WIDTH-1:0] mem [DEPTH];
     logic [WIDTH-1:0] rd_stage;
-    logic [WIDTH-1:0] rd2_stage;
 
     // Second-port grant by sub-bank, the top address bits
     if (!READ2) begin : g_no_read2
@@ -75,7 +74,7 @@ module gob_ram_1r1w #(
     // Write with lane mask; reads in the same cycle see the old word
     always_ff @(posedge clk) begin
       if (we) begin
-        for (int lane = 0; lane < LANES; lane++) begin
+        for (int unsigned lane = 0; lane < LANES; lane++) begin
           if (wmask[lane]) begin
             mem[waddr][lane*LANE_W +: LANE_W] <= wdata[lane*LANE_W +: LANE_W];
           end
@@ -93,6 +92,8 @@ module gob_ram_1r1w #(
 
     // Second read
     if (READ2) begin : g_read2
+      logic [WIDTH-1:0] rd2_stage;
+
       always_ff @(posedge clk) begin
         if (gnt2) begin
           rd2_stage <= mem[raddr2];
@@ -100,8 +101,7 @@ module gob_ram_1r1w #(
         rdata2 <= rd2_stage;
       end
     end else begin : g_no_read2_data
-      assign rd2_stage = '0;
-      assign rdata2    = '0;
+      assign rdata2 = '0;
     end
   end
 

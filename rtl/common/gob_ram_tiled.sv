@@ -6,7 +6,7 @@ module gob_ram_tiled #(
   parameter int unsigned LANES    = 1,
   parameter bit          READ2    = 1'b0,
   parameter int unsigned SUBBANKS = 1,
-  localparam int unsigned AW      = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+  localparam int unsigned AW      = (DEPTH > 1) ? unsigned'($clog2(DEPTH)) : 1,
   localparam int unsigned LANE_W  = WIDTH / LANES
 ) (
   input  logic             clk,
@@ -75,7 +75,7 @@ module gob_ram_tiled #(
     wdata_pad = '0;
     wbits_pad = '0;
     wdata_pad[WIDTH-1:0] = wdata;
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
       wbits_pad[lane*LANE_W +: LANE_W] = {LANE_W{wmask[lane]}};
     end
   end
@@ -101,11 +101,11 @@ module gob_ram_tiled #(
     logic [TILE_AW-1:0] tile_raddr;
     logic             tile_wen;
 
-    assign main_hit   = re && (rtile == TR_W'(trow));
-    assign second_hit = BANKED && gnt2_int && (rtile2 == TR_W'(trow));
+    assign main_hit   = re && (rtile == TR_W'(unsigned'(trow)));
+    assign second_hit = BANKED && gnt2_int && (rtile2 == TR_W'(unsigned'(trow)));
     assign tile_ren   = main_hit || second_hit;
     assign tile_raddr = main_hit ? TILE_AW'(raddr) : TILE_AW'(raddr2);
-    assign tile_wen   = we && (wtile == TR_W'(trow));
+    assign tile_wen   = we && (wtile == TR_W'(unsigned'(trow)));
 
     for (genvar col = 0; col < COLS; col++) begin : g_col
       fakeregfile_128x64 u_tile (
@@ -127,7 +127,7 @@ module gob_ram_tiled #(
         fakeregfile_128x64 u_tile2 (
           .rclk      (clk),
           .wclk      (clk),
-          .ren_in    (gnt2_int && (rtile2 == TR_W'(trow))),
+          .ren_in    (gnt2_int && (rtile2 == TR_W'(unsigned'(trow)))),
           .raddr_in  (TILE_AW'(raddr2)),
           .rdata_out (tile_out2[trow][col*TILE_WIDTH +: TILE_WIDTH]),
           .wen_in    (tile_wen),
