@@ -1,0 +1,24 @@
+// Conflation checker binding
+
+bind gob_conflate gob_conflate_chk #(
+  .QUEUE_DEPTH (QUEUE_DEPTH)
+) u_conflate_chk (
+  .clk               (clk),
+  .rst_n             (rst_n),
+  .m_axis_tvalid     (m_axis_tvalid),
+  .m_axis_tready     (m_axis_tready),
+  .m_axis_tdata      (m_axis_tdata),
+  .m_axis_tlast      (m_axis_tlast),
+  .change            (change),
+  .go_direct         (go_direct),
+  .push              (push),
+  .pop               (pop),
+  .pop_sides         (pop_sides),
+  .fifo_empty        (fifo_empty),
+  .fetch_valid       (fetch_valid),
+  .queue_count       (queue_count),
+  .fifo_stored       (16'(u_fifo.stored)),
+  .fifo_read_pending (u_fifo.read_pending),
+  .fifo_head_count   (u_fifo.head_count),
+  .upd_sent          (stat.upd_sent)
+);

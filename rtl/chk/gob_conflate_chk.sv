@@ -1,0 +1,106 @@
+// Conflation and output checks
+
+module gob_conflate_chk
+  import gob_pkg::*;
+#(
+  parameter int unsigned  QUEUE_DEPTH = 5,
+  localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1)
+) (
+  input logic                     clk,
+  input logic                     rst_n,
+
+  input logic                     m_axis_tvalid,
+  input logic                     m_axis_tready,
+  input logic [511:0]             m_axis_tdata,
+  input logic                     m_axis_tlast,
+
+  input logic                     change,
+  input logic                     go_direct,
+  input logic                     push,
+  input logic                     pop,
+  input logic [1:0]               pop_sides,
+  input logic                     fifo_empty,
+  input logic [2:1]               fetch_valid,
+  input logic [QUEUE_CNT_W-1:0]   queue_count,
+  input logic [15:0]              fifo_stored,
+  input logic [2:1]               fifo_read_pending,
+  input logic [1:0]               fifo_head_count,
+
+  input logic                     upd_sent
+);
+
+  // Only some fields of the beat are checked here
+  /* verilator lint_off UNUSEDSIGNAL */
+  gob_update_t beat;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [31:0] handshakes;
+  int unsigned fifo_level;
+
+  assign beat       = gob_update_t'(m_axis_tdata);
+  assign fifo_level = 32'(fifo_stored) + 32'(fifo_read_pending[1]) + 32'(fifo_read_pending[2])
+                    + 32'(fifo_head_count);
+
+  // Count handshakes for the message sequence
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      handshakes <= '0;
+    end else if (m_axis_tvalid && m_axis_tready) begin
+      handshakes <= handshakes + 32'd1;
+    end
+  end
+
+  // AXI4-Stream master rules
+  a_tvalid_known: assert property (@(posedge clk) disable iff (!rst_n)
+    !$isunknown(m_axis_tvalid));
+
+  a_tvalid_held: assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid);
+
+  a_tdata_held: assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_tvalid && !m_axis_tready |=> $stable(m_axis_tdata));
+
+  a_tdata_known: assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_tvalid |-> !$isunknown(m_axis_tdata));
+
+  a_tlast: assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_tvalid |-> m_axis_tlast);
+
+  a_idle_in_reset: assert property (@(posedge clk)
+    !rst_n |=> !m_axis_tvalid);
+
+  // One sent pulse a handshake, a cycle later
+  a_upd_sent: assert property (@(posedge clk) disable iff (!rst_n)
+    upd_sent == $past(m_axis_tvalid && m_axis_tready));
+
+  // Beat contents
+  a_reserved_zero: assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_tvalid |-> beat.reserved == '0);
+
+  a_book_range: assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_tvalid |-> 32'(beat.book) < NUM_BOOKS);
+
+  a_msg_seq: assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_tvalid |-> beat.msg_seq == handshakes);
+
+  // Direct path only behind an empty FIFO and no fetch in flight
+  a_direct_clear: assert property (@(posedge clk) disable iff (!rst_n)
+    go_direct |-> fifo_empty && fetch_valid == '0 && !pop);
+
+  a_direct_or_queued: assert property (@(posedge clk) disable iff (!rst_n)
+    push |-> change && !go_direct);
+
+  // Every popped book has a dirty side
+  a_pop_sides: assert property (@(posedge clk) disable iff (!rst_n)
+    pop |-> pop_sides != 2'b00);
+
+  // Queue and FIFO bounds
+  a_queue_bound: assert property (@(posedge clk) disable iff (!rst_n)
+    32'(queue_count) <= QUEUE_DEPTH);
+
+  a_fifo_bound: assert property (@(posedge clk) disable iff (!rst_n)
+    fifo_level <= NUM_BOOKS);
+
+  a_fifo_no_overflow: assert property (@(posedge clk) disable iff (!rst_n)
+    push |-> fifo_level - 32'(pop) < NUM_BOOKS);
+
+endmodule

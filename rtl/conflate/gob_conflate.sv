@@ -1,0 +1,380 @@
+// Conflation and output
+
+module gob_conflate
+  import gob_pkg::*;
+(
+  input  logic         clk,
+  input  logic         rst_n,
+
+  gob_pipe_if.unit     pipe,
+  gob_view_if.conflate view,
+  gob_stat_if.conflate stat,
+
+  output logic         m_axis_tvalid,
+  input  logic         m_axis_tready,
+  output logic [511:0] m_axis_tdata,
+  output logic         m_axis_tlast,
+
+  output logic         init_done
+);
+
+  localparam int unsigned VIEW_STAGE  = 12;
+  localparam int unsigned QUEUE_DEPTH = 5;
+  localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
+
+  // Publish store word, one store per side
+  typedef struct packed {
+    logic [LOCATE_W-1:0] locate;
+    gob_state_e          state;
+    logic [SEQ_W-1:0]    seq;
+    logic [TS_W-1:0]     timestamp;
+    gob_view_t           view;
+  } publish_word_t;
+
+  localparam int unsigned PUBLISH_W = $bits(publish_word_t);
+
+  // One queued output beat
+  typedef struct packed {
+    logic              direct;
+    logic [BOOK_W-1:0] book;
+    logic              side;
+    publish_word_t     word;
+  } out_beat_t;
+
+  localparam int unsigned BEAT_W = $bits(out_beat_t);
+
+  function automatic logic [2:0] side_count(input logic [1:0] sides);
+    return 3'(sides[0]) + 3'(sides[1]);
+  endfunction
+
+  // Per-book flags
+  logic [NUM_BOOKS-1:0]      dirty;
+  logic [NUM_BOOKS-1:0][1:0] dirty_sides;
+  logic [NUM_BOOKS-1:0]      gap_pending;
+
+  // View change at S12
+  logic                      change;
+  logic [1:0]                in_fetch;
+  logic [1:0]                patch_side;
+  logic [1:0]                fresh_sides;
+  logic                      fresh;
+  logic                      pop_same_book;
+  logic                      book_dirty;
+  logic [1:0]                sides_held;
+  logic                      queue_room;
+  logic                      go_direct;
+  logic                      go_queued;
+  logic                      push;
+  logic                      conflated;
+  publish_word_t             write_word [2];
+  logic [1:0]                store_write;
+
+  // Dirty-book FIFO and pops
+  logic                      fifo_head_valid;
+  logic [BOOK_W-1:0]         pop_book;
+  logic [1:0]                pop_sides;
+  logic                      fifo_empty;
+  logic                      pop;
+  logic [3:0]                credits_used;
+  logic [1:0]                store_read;
+  logic [PUBLISH_W-1:0]      store_rdata [2];
+  logic [2:1]                fetch_valid;
+  logic [2:1][BOOK_W-1:0]    fetch_book;
+  logic [2:1][1:0]           fetch_sides;
+
+  // Output queue, format and beat register
+  logic                      first_write;
+  out_beat_t                 first_beat;
+  logic                      second_write;
+  out_beat_t                 second_beat;
+  logic                      dequeue;
+  logic [BEAT_W-1:0]         queue_head;
+  out_beat_t                 head_beat;
+  logic [QUEUE_CNT_W-1:0]    queue_count;
+  logic [QUEUE_DEPTH-1:0]    queue_held;
+  logic [BEAT_W-1:0]         queue_entries [QUEUE_DEPTH];
+  out_beat_t                 queue_beat [QUEUE_DEPTH];
+  logic [QUEUE_DEPTH-1:0]    queue_patch;
+  logic [BEAT_W-1:0]         queue_patch_data [QUEUE_DEPTH];
+  gob_update_t               formatted;
+  logic [31:0]               msg_count;
+  logic                      out_direct;
+  logic                      gap_set;
+  logic [BOOK_W-1:0]         gap_book;
+
+  // Classify the view change
+  assign change        = view.valid && (view.side_mask != 2'b00);
+  assign pop_same_book = pop && (pop_book == view.book);
+  assign book_dirty    = dirty[view.book] && !pop_same_book;
+  assign sides_held    = pop_same_book ? 2'b00 : dirty_sides[view.book];
+
+  // Sides of this book whose publish store read is under way
+  for (genvar side = 0; side < 2; side++) begin : g_in_fetch
+    assign in_fetch[side] = (pop_same_book && pop_sides[side])
+                         || (fetch_valid[1] && fetch_book[1] == view.book && fetch_sides[1][side])
+                         || (fetch_valid[2] && fetch_book[2] == view.book && fetch_sides[2][side]);
+  end
+
+  // Replace a queued beat of the same side in place when it is the only one and is not leaving.
+  // A two-side change merges only its bid side, so its bid beat still leaves ahead of its ask beat.
+  always_comb begin
+    queue_patch = '0;
+    for (int unsigned side = 0; side < 2; side++) begin
+      logic [QUEUE_DEPTH-1:0] match;
+      for (int unsigned index = 0; index < QUEUE_DEPTH; index++) begin
+        match[index] = queue_held[index] && queue_beat[index].book == view.book
+                    && queue_beat[index].side == 1'(side);
+      end
+      patch_side[side] = change && view.side_mask[side] && (side == 0 || !view.side_mask[0])
+                      && !sides_held[side] && !in_fetch[side] && ($countones(match) == 1);
+      if (patch_side[side]) begin
+        queue_patch = queue_patch | match;
+      end
+    end
+    for (int unsigned index = 0; index < QUEUE_DEPTH; index++) begin
+      out_beat_t patched;
+      patched                 = queue_beat[index];
+      patched.word            = write_word[queue_beat[index].side];
+      queue_patch_data[index] = patched;
+    end
+  end
+
+  assign fresh_sides = view.side_mask & ~patch_side;
+  assign fresh       = change && (fresh_sides != 2'b00);
+
+  // Allow at most one beat ahead of a direct update, so its first beat leaves at S14
+  assign queue_room = (queue_count <= QUEUE_CNT_W'(1'b1))
+                   || ((queue_count == QUEUE_CNT_W'(2'd2)) && dequeue);
+
+  assign go_direct = fresh && fifo_empty && (fetch_valid == '0) && !book_dirty && queue_room;
+  assign go_queued = fresh && !go_direct;
+  assign push      = go_queued && !book_dirty;
+  assign conflated = (patch_side != 2'b00)
+                  || (go_queued && ((sides_held & fresh_sides) != 2'b00));
+
+  // Build the publish store words
+  for (genvar side = 0; side < 2; side++) begin : g_word
+    assign write_word[side].locate    = view.locate;
+    assign write_word[side].state     = view.state;
+    assign write_word[side].seq       = view.seq;
+    assign write_word[side].timestamp = view.timestamp;
+    assign write_word[side].view      = view.view[side];
+    assign store_write[side]          = change && view.side_mask[side];
+  end
+
+  // Mark dirty; a change in its book's pop cycle counts as after the pop
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dirty       <= '0;
+      dirty_sides <= '0;
+    end else begin
+      if (pop) begin
+        dirty[pop_book]       <= 1'b0;
+        dirty_sides[pop_book] <= 2'b00;
+      end
+      if (go_queued) begin
+        dirty[view.book]       <= 1'b1;
+        dirty_sides[view.book] <= sides_held | fresh_sides;
+      end
+    end
+  end
+
+  // Queue dirty books
+  gob_conflate_fifo #(
+    .DEPTH (NUM_BOOKS),
+    .WIDTH (BOOK_W)
+  ) u_fifo (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .push       (push),
+    .push_data  (view.book),
+    .pop        (pop),
+    .head_valid (fifo_head_valid),
+    .head_data  (pop_book),
+    .empty      (fifo_empty)
+  );
+
+  // Pop when the output queue has room for two beats past those already claimed
+  assign credits_used = 4'(queue_count)
+                      + (fetch_valid[1] ? 4'(side_count(fetch_sides[1])) : 4'd0)
+                      + (fetch_valid[2] ? 4'(side_count(fetch_sides[2])) : 4'd0);
+  assign pop          = fifo_head_valid && (credits_used + 4'd2 <= 4'(QUEUE_DEPTH));
+  assign pop_sides    = dirty_sides[pop_book];
+  assign store_read   = pop ? pop_sides : 2'b00;
+
+  // Publish stores; the second read port is not built, so its outputs stay open
+  for (genvar side = 0; side < 2; side++) begin : g_store
+    /* verilator lint_off PINCONNECTEMPTY */
+    gob_ram_1r1w #(
+      .DEPTH (NUM_BOOKS),
+      .WIDTH (PUBLISH_W)
+    ) u_store (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .re     (store_read[side]),
+      .raddr  (pop_book),
+      .rdata  (store_rdata[side]),
+      .re2    (1'b0),
+      .raddr2 ('0),
+      .gnt2   (),
+      .rdata2 (),
+      .we     (store_write[side]),
+      .waddr  (view.book),
+      .wdata  (write_word[side]),
+      .wmask  (1'b1)
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+  end
+
+  // Track publish store reads in flight
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_valid <= '0;
+      fetch_book  <= '0;
+      fetch_sides <= '0;
+    end else begin
+      fetch_valid[1] <= pop;
+      fetch_book[1]  <= pop_book;
+      fetch_sides[1] <= store_read;
+      fetch_valid[2] <= fetch_valid[1];
+      fetch_book[2]  <= fetch_book[1];
+      fetch_sides[2] <= fetch_sides[1];
+    end
+  end
+
+  // Select queue writes, the bid side first when both are sent
+  always_comb begin
+    first_write  = 1'b0;
+    second_write = 1'b0;
+    first_beat   = '0;
+    second_beat  = '0;
+    if (go_direct) begin
+      first_write       = 1'b1;
+      second_write      = (fresh_sides == 2'b11);
+      first_beat.direct = 1'b1;
+      first_beat.book   = view.book;
+      first_beat.side   = !fresh_sides[0];
+      first_beat.word   = write_word[!fresh_sides[0]];
+      second_beat       = first_beat;
+      second_beat.side  = 1'b1;
+      second_beat.word  = write_word[1];
+    end else if (fetch_valid[2]) begin
+      first_write       = 1'b1;
+      second_write      = (fetch_sides[2] == 2'b11);
+      first_beat.book   = fetch_book[2];
+      first_beat.side   = !fetch_sides[2][0];
+      first_beat.word   = publish_word_t'(store_rdata[!fetch_sides[2][0]]);
+      second_beat       = first_beat;
+      second_beat.side  = 1'b1;
+      second_beat.word  = publish_word_t'(store_rdata[1]);
+    end
+  end
+
+  gob_conflate_beatq #(
+    .DEPTH (QUEUE_DEPTH),
+    .WIDTH (BEAT_W)
+  ) u_queue (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .write_first  (first_write),
+    .data_first   (first_beat),
+    .write_second (second_write),
+    .data_second  (second_beat),
+    .read         (dequeue),
+    .head         (queue_head),
+    .count        (queue_count),
+    .held         (queue_held),
+    .entries      (queue_entries),
+    .patch        (queue_patch),
+    .patch_data   (queue_patch_data)
+  );
+
+  for (genvar index = 0; index < QUEUE_DEPTH; index++) begin : g_queue_beat
+    assign queue_beat[index] = out_beat_t'(queue_entries[index]);
+  end
+
+  // Format the head beat in S13
+  assign head_beat = out_beat_t'(queue_head);
+  assign dequeue   = (queue_count != '0) && (!m_axis_tvalid || m_axis_tready);
+
+  always_comb begin
+    formatted                  = '0;
+    formatted.locate           = head_beat.word.locate;
+    formatted.book[BOOK_W-1:0] = head_beat.book;
+    formatted.side             = head_beat.side;
+    formatted.state            = head_beat.word.state;
+    formatted.gap              = gap_pending[head_beat.book];
+    formatted.nlevels          = head_beat.word.view.nlevels;
+    formatted.msg_seq          = msg_count;
+    formatted.seq              = head_beat.word.seq;
+    formatted.timestamp        = head_beat.word.timestamp;
+    formatted.best_price       = head_beat.word.view.best_price;
+    formatted.best_qty         = head_beat.word.view.best_qty;
+    formatted.best_count       = head_beat.word.view.best_count;
+    formatted.depth            = head_beat.word.view.depth;
+  end
+
+  // Hold the pending gap per book; a set in the clear cycle wins
+  assign gap_set  = pipe.s[VIEW_STAGE].valid && pipe.s[VIEW_STAGE].tracked
+                 && pipe.s[VIEW_STAGE].gap;
+  assign gap_book = pipe.s[VIEW_STAGE].book;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gap_pending <= '0;
+    end else begin
+      if (dequeue) begin
+        gap_pending[head_beat.book] <= 1'b0;
+      end
+      if (gap_set) begin
+        gap_pending[gap_book] <= 1'b1;
+      end
+    end
+  end
+
+  // Beat register at S14
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      m_axis_tvalid <= 1'b0;
+      out_direct    <= 1'b0;
+      msg_count     <= '0;
+    end else if (dequeue) begin
+      m_axis_tvalid <= 1'b1;
+      out_direct    <= head_beat.direct;
+      msg_count     <= msg_count + 32'd1;
+    end else if (m_axis_tready) begin
+      m_axis_tvalid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dequeue) begin
+      m_axis_tdata <= formatted;
+    end
+  end
+
+  assign m_axis_tlast = 1'b1;
+
+  // Counter pulses
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stat.upd_sent      <= 1'b0;
+      stat.upd_direct    <= 1'b0;
+      stat.upd_conflated <= 1'b0;
+    end else begin
+      stat.upd_sent      <= m_axis_tvalid && m_axis_tready;
+      stat.upd_direct    <= m_axis_tvalid && m_axis_tready && out_direct;
+      stat.upd_conflated <= conflated;
+    end
+  end
+
+  // No RAM here needs an initialization walk, since a store word is read only after it is written
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_done <= 1'b0;
+    end else begin
+      init_done <= 1'b1;
+    end
+  end
+
+endmodule

@@ -1,0 +1,108 @@
+// Dirty-book FIFO
+
+module gob_conflate_fifo #(
+  parameter int unsigned DEPTH   = 512,
+  parameter int unsigned WIDTH   = 9,
+  localparam int unsigned AW      = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+  input  logic               clk,
+  input  logic               rst_n,
+
+  input  logic               push,
+  input  logic [WIDTH-1:0]   push_data,
+
+  input  logic               pop,
+  output logic               head_valid,
+  output logic [WIDTH-1:0]   head_data,
+
+  output logic               empty
+);
+
+  localparam int unsigned LEVEL_W = $clog2(DEPTH + 1);
+
+  // Head entries cover the two-cycle read, so one pop a cycle is sustained
+  localparam int unsigned HEAD_DEPTH = 3;
+  localparam int unsigned HEAD_W     = 2;
+
+  logic [AW-1:0]      write_ptr;
+  logic [AW-1:0]      read_ptr;
+  logic [LEVEL_W-1:0] stored;
+  logic               read_issue;
+  logic [2:1]         read_pending;
+  logic [WIDTH-1:0]   read_data;
+  logic [WIDTH-1:0]   head_entry [HEAD_DEPTH];
+  logic [HEAD_W-1:0]  head_read_ptr;
+  logic [HEAD_W-1:0]  head_write_ptr;
+  logic [HEAD_W-1:0]  head_count;
+  logic [2:0]         head_claimed;
+
+  // Claim a head entry for every read in flight
+  assign head_claimed = 3'(head_count) + 3'(read_pending[1]) + 3'(read_pending[2]) - 3'(pop);
+  assign read_issue   = (stored != '0) && (head_claimed < 3'(HEAD_DEPTH));
+
+  // Entry store; the second read port is not built, so its outputs stay open
+  /* verilator lint_off PINCONNECTEMPTY */
+  gob_ram_1r1w #(
+    .DEPTH (DEPTH),
+    .WIDTH (WIDTH)
+  ) u_ram (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .re     (read_issue),
+    .raddr  (read_ptr),
+    .rdata  (read_data),
+    .re2    (1'b0),
+    .raddr2 ('0),
+    .gnt2   (),
+    .rdata2 (),
+    .we     (push),
+    .waddr  (write_ptr),
+    .wdata  (push_data),
+    .wmask  (1'b1)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Pointers and counts
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_ptr      <= '0;
+      read_ptr       <= '0;
+      stored         <= '0;
+      read_pending   <= '0;
+      head_read_ptr  <= '0;
+      head_write_ptr <= '0;
+      head_count     <= '0;
+    end else begin
+      if (push) begin
+        write_ptr <= (write_ptr == AW'(DEPTH - 1)) ? '0 : write_ptr + 1'b1;
+      end
+      if (read_issue) begin
+        read_ptr <= (read_ptr == AW'(DEPTH - 1)) ? '0 : read_ptr + 1'b1;
+      end
+      stored <= stored + LEVEL_W'(push) - LEVEL_W'(read_issue);
+
+      read_pending[1] <= read_issue;
+      read_pending[2] <= read_pending[1];
+
+      if (read_pending[2]) begin
+        head_write_ptr <= (head_write_ptr == HEAD_W'(HEAD_DEPTH - 1)) ? '0 : head_write_ptr + 1'b1;
+      end
+      if (pop) begin
+        head_read_ptr <= (head_read_ptr == HEAD_W'(HEAD_DEPTH - 1)) ? '0 : head_read_ptr + 1'b1;
+      end
+      head_count <= head_count + HEAD_W'(read_pending[2]) - HEAD_W'(pop);
+    end
+  end
+
+  // Capture read data at the head
+  always_ff @(posedge clk) begin
+    if (read_pending[2]) begin
+      head_entry[head_write_ptr] <= read_data;
+    end
+  end
+
+  assign head_valid = (head_count != '0);
+  assign head_data  = head_entry[head_read_ptr];
+  assign empty      = (stored == '0) && (read_pending == '0) && (head_count == '0);
+
+endmodule
