@@ -1,0 +1,2 @@
+gob_ingress_access.sv
+gob_ingress.sv

@@ -1,0 +1,1 @@
+gob_snap.sv
