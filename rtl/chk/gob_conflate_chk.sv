@@ -6,27 +6,31 @@ module gob_conflate_chk
   parameter int unsigned  QUEUE_DEPTH = 5,
   localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1)
 ) (
-  input logic                     clk,
-  input logic                     rst_n,
+  input logic                        clk,
+  input logic                        rst_n,
 
-  input logic                     m_axis_tvalid,
-  input logic                     m_axis_tready,
-  input logic [511:0]             m_axis_tdata,
-  input logic                     m_axis_tlast,
+  input logic                        m_axis_tvalid,
+  input logic                        m_axis_tready,
+  input logic [511:0]                m_axis_tdata,
+  input logic                        m_axis_tlast,
 
-  input logic                     change,
-  input logic                     go_direct,
-  input logic                     push,
-  input logic                     pop,
-  input logic [1:0]               pop_sides,
-  input logic                     fifo_empty,
-  input logic [2:1]               fetch_valid,
-  input logic [QUEUE_CNT_W-1:0]   queue_count,
-  input logic [15:0]              fifo_stored,
-  input logic [2:1]               fifo_read_pending,
-  input logic [1:0]               fifo_head_count,
+  input logic                        change,
+  input logic [1:0]                  merge_side,
+  input logic [1:0]                  sides_held,
+  input logic [1:0][QUEUE_DEPTH-1:0] queue_patch_side,
+  input logic [2:0][1:0]             fetch_hit,
+  input logic                        go_direct,
+  input logic                        push,
+  input logic                        pop,
+  input logic [1:0]                  pop_sides,
+  input logic                        fifo_empty,
+  input logic [2:1]                  fetch_valid,
+  input logic [QUEUE_CNT_W-1:0]      queue_count,
+  input logic [15:0]                 fifo_stored,
+  input logic [2:1]                  fifo_read_pending,
+  input logic [1:0]                  fifo_head_count,
 
-  input logic                     upd_sent
+  input logic                        upd_sent
 );
 
   // Only some fields of the beat are checked here
@@ -88,6 +92,16 @@ module gob_conflate_chk
 
   a_direct_or_queued: assert property (@(posedge clk) disable iff (!rst_n)
     push |-> change && !go_direct);
+
+  // A side has at most one beat on its way out, and it is never dirty as well
+  for (genvar side = 0; side < 2; side++) begin : g_pending
+    a_one_pending: assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({queue_patch_side[side], fetch_hit[0][side], fetch_hit[1][side],
+                fetch_hit[2][side]}));
+  end
+
+  a_merge_not_dirty: assert property (@(posedge clk) disable iff (!rst_n)
+    (merge_side & sides_held) == 2'b00);
 
   // Every popped book has a dirty side
   a_pop_sides: assert property (@(posedge clk) disable iff (!rst_n)

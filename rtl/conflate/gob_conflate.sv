@@ -18,9 +18,10 @@ module gob_conflate
   output logic         init_done
 );
 
-  localparam int unsigned VIEW_STAGE  = 12;
-  localparam int unsigned QUEUE_DEPTH = 5;
-  localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned VIEW_STAGE   = 12;
+  localparam int unsigned QUEUE_DEPTH  = 5;
+  localparam int unsigned QUEUE_CNT_W  = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned FETCH_STAGES = 3;
 
   // Publish store word, one store per side
   typedef struct packed {
@@ -48,109 +49,66 @@ module gob_conflate
   endfunction
 
   // Per-book flags
-  logic [NUM_BOOKS-1:0]      dirty;
-  logic [NUM_BOOKS-1:0][1:0] dirty_sides;
-  logic [NUM_BOOKS-1:0]      gap_pending;
+  logic [NUM_BOOKS-1:0]          dirty;
+  logic [NUM_BOOKS-1:0][1:0]     dirty_sides;
+  logic [NUM_BOOKS-1:0]          gap_pending;
 
   // View change at S12
-  logic                      change;
-  logic [1:0]                in_fetch;
-  logic [1:0]                patch_side;
-  logic [1:0]                fresh_sides;
-  logic                      fresh;
-  logic                      pop_same_book;
-  logic                      book_dirty;
-  logic [1:0]                sides_held;
-  logic                      queue_room;
-  logic                      go_direct;
-  logic                      go_queued;
-  logic                      push;
-  logic                      conflated;
-  publish_word_t             write_word [2];
-  logic [1:0]                store_write;
+  logic [1:0]                    store_write;
+  publish_word_t                 write_word [2];
+  logic [1:0][QUEUE_DEPTH-1:0]   queue_patch_side;
+  logic [1:0]                    queue_hit;
+  logic [FETCH_STAGES-1:0][1:0]  fetch_hit;
+  logic [1:0]                    merge_side;
+  logic [1:0]                    fresh_sides;
+  logic                          fresh;
+  logic                          pop_same_book;
+  logic                          book_dirty;
+  logic [1:0]                    sides_held;
+  logic                          queue_room;
+  logic                          go_direct;
+  logic                          go_queued;
+  logic                          push;
+  logic                          conflated;
 
   // Dirty-book FIFO and pops
-  logic                      fifo_head_valid;
-  logic [BOOK_W-1:0]         pop_book;
-  logic [1:0]                pop_sides;
-  logic                      fifo_empty;
-  logic                      pop;
-  logic [3:0]                credits_used;
-  logic [1:0]                store_read;
-  logic [PUBLISH_W-1:0]      store_rdata [2];
-  logic [2:1]                fetch_valid;
-  logic [2:1][BOOK_W-1:0]    fetch_book;
-  logic [2:1][1:0]           fetch_sides;
+  logic                          fifo_head_valid;
+  logic [BOOK_W-1:0]             pop_book;
+  logic [1:0]                    pop_sides;
+  logic                          fifo_empty;
+  logic                          pop;
+  logic [3:0]                    credits_used;
+  logic [1:0]                    store_read;
+  logic [PUBLISH_W-1:0]          store_rdata [2];
+
+  // Publish store reads in flight, with newer views taken on the way
+  logic [2:1]                    fetch_valid;
+  logic [2:1][BOOK_W-1:0]        fetch_book;
+  logic [2:1][1:0]               fetch_sides;
+  logic [2:1][1:0]               fetch_merged;
+  publish_word_t [2:1][1:0]      fetch_word;
+  publish_word_t                 fetch_out [2];
 
   // Output queue, format and beat register
-  logic                      first_write;
-  out_beat_t                 first_beat;
-  logic                      second_write;
-  out_beat_t                 second_beat;
-  logic                      dequeue;
-  logic [BEAT_W-1:0]         queue_head;
-  out_beat_t                 head_beat;
-  logic [QUEUE_CNT_W-1:0]    queue_count;
-  logic [QUEUE_DEPTH-1:0]    queue_held;
-  logic [BEAT_W-1:0]         queue_entries [QUEUE_DEPTH];
-  out_beat_t                 queue_beat [QUEUE_DEPTH];
-  logic [QUEUE_DEPTH-1:0]    queue_patch;
-  logic [BEAT_W-1:0]         queue_patch_data [QUEUE_DEPTH];
-  gob_update_t               formatted;
-  logic [31:0]               msg_count;
-  logic                      out_direct;
-  logic                      gap_set;
-  logic [BOOK_W-1:0]         gap_book;
-
-  // Classify the view change
-  assign change        = view.valid && (view.side_mask != 2'b00);
-  assign pop_same_book = pop && (pop_book == view.book);
-  assign book_dirty    = dirty[view.book] && !pop_same_book;
-  assign sides_held    = pop_same_book ? 2'b00 : dirty_sides[view.book];
-
-  // Sides of this book whose publish store read is under way
-  for (genvar side = 0; side < 2; side++) begin : g_in_fetch
-    assign in_fetch[side] = (pop_same_book && pop_sides[side])
-                         || (fetch_valid[1] && fetch_book[1] == view.book && fetch_sides[1][side])
-                         || (fetch_valid[2] && fetch_book[2] == view.book && fetch_sides[2][side]);
-  end
-
-  // Replace a queued beat of the same side in place when it is the only one and is not leaving.
-  // A two-side change merges only its bid side, so its bid beat still leaves ahead of its ask beat.
-  always_comb begin
-    queue_patch = '0;
-    for (int unsigned side = 0; side < 2; side++) begin
-      logic [QUEUE_DEPTH-1:0] match;
-      for (int unsigned index = 0; index < QUEUE_DEPTH; index++) begin
-        match[index] = queue_held[index] && queue_beat[index].book == view.book
-                    && queue_beat[index].side == 1'(side);
-      end
-      patch_side[side] = change && view.side_mask[side] && (side == 0 || !view.side_mask[0])
-                      && !sides_held[side] && !in_fetch[side] && ($countones(match) == 1);
-      if (patch_side[side]) begin
-        queue_patch = queue_patch | match;
-      end
-    end
-    for (int unsigned index = 0; index < QUEUE_DEPTH; index++) begin
-      out_beat_t patched;
-      patched                 = queue_beat[index];
-      patched.word            = write_word[queue_beat[index].side];
-      queue_patch_data[index] = patched;
-    end
-  end
-
-  assign fresh_sides = view.side_mask & ~patch_side;
-  assign fresh       = change && (fresh_sides != 2'b00);
-
-  // Allow at most one beat ahead of a direct update, so its first beat leaves at S14
-  assign queue_room = (queue_count <= QUEUE_CNT_W'(1'b1))
-                   || ((queue_count == QUEUE_CNT_W'(2'd2)) && dequeue);
-
-  assign go_direct = fresh && fifo_empty && (fetch_valid == '0) && !book_dirty && queue_room;
-  assign go_queued = fresh && !go_direct;
-  assign push      = go_queued && !book_dirty;
-  assign conflated = (patch_side != 2'b00)
-                  || (go_queued && ((sides_held & fresh_sides) != 2'b00));
+  logic                          first_write;
+  out_beat_t                     first_beat;
+  logic                          second_write;
+  out_beat_t                     second_beat;
+  logic                          dequeue;
+  logic [BEAT_W-1:0]             queue_head;
+  out_beat_t                     head_beat;
+  logic [QUEUE_CNT_W-1:0]        queue_count;
+  logic [QUEUE_DEPTH-1:0]        queue_held;
+  logic [BEAT_W-1:0]             queue_entries [QUEUE_DEPTH];
+  out_beat_t                     queue_beat [QUEUE_DEPTH];
+  logic [QUEUE_DEPTH-1:0]        queue_patch;
+  logic [BEAT_W-1:0]             queue_patch_data [QUEUE_DEPTH];
+  gob_update_t                   formatted;
+  logic [31:0]                   msg_count;
+  logic                          out_valid;
+  logic                          out_direct;
+  logic                          gap_set;
+  logic [BOOK_W-1:0]             gap_book;
 
   // Build the publish store words
   for (genvar side = 0; side < 2; side++) begin : g_word
@@ -159,10 +117,58 @@ module gob_conflate
     assign write_word[side].seq       = view.seq;
     assign write_word[side].timestamp = view.timestamp;
     assign write_word[side].view      = view.view[side];
-    assign store_write[side]          = change && view.side_mask[side];
+    assign store_write[side]          = view.valid && view.side_mask[side];
   end
 
-  // Mark dirty; a change in its book's pop cycle counts as after the pop
+  // Find queued beats of the changed sides, except a head beat that is formatted now
+  always_comb begin
+    for (int unsigned index = 0; index < QUEUE_DEPTH; index++) begin
+      out_beat_t patched;
+      for (int unsigned side = 0; side < 2; side++) begin
+        queue_patch_side[side][index] = queue_held[index] && store_write[side]
+                                     && queue_beat[index].book == view.book
+                                     && queue_beat[index].side == 1'(side);
+      end
+      queue_patch[index]      = queue_patch_side[0][index] || queue_patch_side[1][index];
+      patched                 = queue_beat[index];
+      patched.word            = write_word[queue_beat[index].side];
+      queue_patch_data[index] = patched;
+    end
+  end
+
+  // Find the changed sides among queued beats and publish store reads in flight
+  for (genvar side = 0; side < 2; side++) begin : g_hit
+    assign queue_hit[side]    = queue_patch_side[side] != '0;
+    assign fetch_hit[0][side] = store_write[side] && pop && pop_book == view.book
+                             && pop_sides[side];
+    assign fetch_hit[1][side] = store_write[side] && fetch_valid[1]
+                             && fetch_book[1] == view.book && fetch_sides[1][side];
+    assign fetch_hit[2][side] = store_write[side] && fetch_valid[2]
+                             && fetch_book[2] == view.book && fetch_sides[2][side];
+  end
+
+  // Merge a change into the beat of its side that is still on its way out. A two-side change
+  // whose ask beat is queued and whose bid is not sends the ask first.
+  assign merge_side  = queue_hit | fetch_hit[0] | fetch_hit[1] | fetch_hit[2];
+  assign fresh_sides = store_write & ~merge_side;
+  assign fresh       = fresh_sides != 2'b00;
+
+  // Classify fresh sides. A change in its book's pop cycle counts as after the pop.
+  assign pop_same_book = pop && (pop_book == view.book);
+  assign book_dirty    = dirty[view.book] && !pop_same_book;
+  assign sides_held    = pop_same_book ? 2'b00 : dirty_sides[view.book];
+
+  // Allow at most one beat ahead of a direct update, so its first beat leaves at S14
+  assign queue_room = (queue_count <= QUEUE_CNT_W'(1'b1))
+                   || ((queue_count == QUEUE_CNT_W'(2'd2)) && dequeue);
+
+  assign go_direct = fresh && fifo_empty && (fetch_valid == '0) && !book_dirty && queue_room;
+  assign go_queued = fresh && !go_direct;
+  assign push      = go_queued && !book_dirty;
+  assign conflated = (merge_side != 2'b00)
+                  || (go_queued && ((sides_held & fresh_sides) != 2'b00));
+
+  // Mark dirty
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       dirty       <= '0;
@@ -229,16 +235,46 @@ module gob_conflate
   // Track publish store reads in flight
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fetch_valid <= '0;
-      fetch_book  <= '0;
-      fetch_sides <= '0;
+      fetch_valid  <= '0;
+      fetch_book   <= '0;
+      fetch_sides  <= '0;
+      fetch_merged <= '0;
     end else begin
-      fetch_valid[1] <= pop;
-      fetch_book[1]  <= pop_book;
-      fetch_sides[1] <= store_read;
-      fetch_valid[2] <= fetch_valid[1];
-      fetch_book[2]  <= fetch_book[1];
-      fetch_sides[2] <= fetch_sides[1];
+      fetch_valid[1]  <= pop;
+      fetch_book[1]   <= pop_book;
+      fetch_sides[1]  <= store_read;
+      fetch_merged[1] <= fetch_hit[0];
+      fetch_valid[2]  <= fetch_valid[1];
+      fetch_book[2]   <= fetch_book[1];
+      fetch_sides[2]  <= fetch_sides[1];
+      fetch_merged[2] <= fetch_merged[1] | fetch_hit[1];
+    end
+  end
+
+  // Keep views that arrive during a read, because the store returns the word it held at the read
+  always_ff @(posedge clk) begin
+    for (int unsigned side = 0; side < 2; side++) begin
+      if (fetch_hit[0][side]) begin
+        fetch_word[1][side] <= write_word[side];
+      end
+      if (fetch_hit[1][side]) begin
+        fetch_word[2][side] <= write_word[side];
+      end else begin
+        fetch_word[2][side] <= fetch_word[1][side];
+      end
+    end
+  end
+
+  // Pick the newest view of each fetched side
+  always_comb begin
+    for (int unsigned side = 0; side < 2; side++) begin
+      if (fetch_hit[2][side]) begin
+        fetch_out[side] = write_word[side];
+      end else if (fetch_merged[2][side]) begin
+        fetch_out[side] = fetch_word[2][side];
+      end else begin
+        fetch_out[side] = publish_word_t'(store_rdata[side]);
+      end
     end
   end
 
@@ -263,10 +299,10 @@ module gob_conflate
       second_write      = (fetch_sides[2] == 2'b11);
       first_beat.book   = fetch_book[2];
       first_beat.side   = !fetch_sides[2][0];
-      first_beat.word   = publish_word_t'(store_rdata[!fetch_sides[2][0]]);
+      first_beat.word   = fetch_out[!fetch_sides[2][0]];
       second_beat       = first_beat;
       second_beat.side  = 1'b1;
-      second_beat.word  = publish_word_t'(store_rdata[1]);
+      second_beat.word  = fetch_out[1];
     end
   end
 
@@ -295,7 +331,7 @@ module gob_conflate
 
   // Format the head beat in S13
   assign head_beat = out_beat_t'(queue_head);
-  assign dequeue   = (queue_count != '0) && (!m_axis_tvalid || m_axis_tready);
+  assign dequeue   = (queue_count != '0) && (!out_valid || m_axis_tready);
 
   always_comb begin
     formatted                  = '0;
@@ -335,17 +371,20 @@ module gob_conflate
   // Beat register at S14
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      m_axis_tvalid <= 1'b0;
-      out_direct    <= 1'b0;
-      msg_count     <= '0;
+      out_valid  <= 1'b0;
+      out_direct <= 1'b0;
+      msg_count  <= '0;
     end else if (dequeue) begin
-      m_axis_tvalid <= 1'b1;
-      out_direct    <= head_beat.direct;
-      msg_count     <= msg_count + 32'd1;
+      out_valid  <= 1'b1;
+      out_direct <= head_beat.direct;
+      msg_count  <= msg_count + 32'd1;
     end else if (m_axis_tready) begin
-      m_axis_tvalid <= 1'b0;
+      out_valid <= 1'b0;
     end
   end
+
+  // Offer nothing in the first reset cycle either, so no beat is taken while in reset
+  assign m_axis_tvalid = out_valid && rst_n;
 
   always_ff @(posedge clk) begin
     if (dequeue) begin

@@ -77,7 +77,16 @@ module gob_conflate_beatq #(
     end
   end
 
-  assign head    = entry[read_ptr];
+  // Select the head by compare, so no pointer value reads past the last entry
+  always_comb begin
+    head = entry[0];
+    for (int unsigned index = 1; index < DEPTH; index++) begin
+      if (read_ptr == PTR_W'(index)) begin
+        head = entry[index];
+      end
+    end
+  end
+
   assign entries = entry;
 
 endmodule

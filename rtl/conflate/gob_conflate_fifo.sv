@@ -102,7 +102,16 @@ module gob_conflate_fifo #(
   end
 
   assign head_valid = (head_count != '0);
-  assign head_data  = head_entry[head_read_ptr];
   assign empty      = (stored == '0) && (read_pending == '0) && (head_count == '0);
+
+  // Select the head by compare, so no pointer value reads past the last entry
+  always_comb begin
+    head_data = head_entry[0];
+    for (int unsigned index = 1; index < HEAD_DEPTH; index++) begin
+      if (head_read_ptr == HEAD_W'(index)) begin
+        head_data = head_entry[index];
+      end
+    end
+  end
 
 endmodule

@@ -7,9 +7,8 @@ module tb_conflate;
   localparam int unsigned HOLD_CYCLES   = 10000;
   localparam int unsigned WATCHDOG      = 400000;
 
-  // Older views that may still leave once after a hold: the beat on the output, and views
-  // in the output queue that a change could not replace
-  localparam int unsigned EARLY_BEATS   = 6;
+  // Older views that may still leave after a hold, only the beat already on the output
+  localparam int unsigned EARLY_BEATS   = 1;
 
   // Every dirty side, plus those older views
   localparam int unsigned PUBLISH_BOUND = 2 * NUM_BOOKS + 6;
@@ -439,18 +438,15 @@ module tb_conflate;
       repeat (10) idle_cycle();
       quiesce($sformatf("pop_change run %0d", run));
 
-      // Before the pop the change conflates. From the pop cycle until the popped view is
-      // queued, two cycles later, the old view goes out and A is queued again. After that
-      // the change replaces the queued view until it is formatted, and later changes go
-      // out again.
+      // Before the pop the change conflates, and from the pop until A's beat is formatted it
+      // replaces the view on its way out. A change from the format cycle on goes out again.
       a_beats = beats_after[side_key(watch_book, 0)];
       $display("pop_change run %0d: change at pop %0d, format at pop %0d, %0d beats of A",
                run, int'(change_cycle) - int'(pop_cycle), int'(format_cycle) - int'(pop_cycle),
                a_beats);
       if (!pop_seen || !format_seen) begin
         fail("book A was never popped or formatted");
-      end else if (change_cycle < pop_cycle
-                   || (change_cycle > pop_cycle + 2 && change_cycle < format_cycle)) begin
+      end else if (change_cycle < format_cycle) begin
         if (conflated_pulses != 1 || a_beats != 1) begin
           fail($sformatf("change %0d cycles from the pop: %0d conflated, %0d beats of A",
                          int'(change_cycle) - int'(pop_cycle), conflated_pulses, a_beats));

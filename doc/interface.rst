@@ -1,0 +1,1081 @@
+Gairdner-OBE interface
+======================
+
+Gairdner-OBE keeps limit order books from a stream of normalized order
+events and publishes the best price levels of a book side whenever they
+change. You feed it one event per clock on a 256-bit AXI4-Stream slave and
+receive one book update per beat on a 512-bit AXI4-Stream master. An
+AXI4-Lite slave carries the locate directory, the book bases, the counters
+and the exception queue. The whole block runs on one clock.
+
+This page gives everything that is seen at the ports and registers. A
+testbench, a reference model or a driver can be written from it alone.
+
+Ports
+-----
+
+Every port is synchronous to the rising edge of ``clk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 425 MHz (2,350 ps)
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``s_axis_tvalid``
+     - in
+     - 1
+     - An event beat is offered
+   * - ``s_axis_tready``
+     - out
+     - 1
+     - The block takes the offered beat in this cycle
+   * - ``s_axis_tdata``
+     - in
+     - 256
+     - Event beat (see `Event format`_)
+   * - ``m_axis_tvalid``
+     - out
+     - 1
+     - An update beat is offered
+   * - ``m_axis_tready``
+     - in
+     - 1
+     - The receiver takes the offered beat in this cycle
+   * - ``m_axis_tdata``
+     - out
+     - 512
+     - Update beat (see `Update format`_)
+   * - ``m_axis_tlast``
+     - out
+     - 1
+     - Always 1, because every update is one beat
+   * - ``s_axil_awvalid``, ``s_axil_awready``
+     - in, out
+     - 1
+     - Write address handshake
+   * - ``s_axil_awaddr``
+     - in
+     - 16
+     - Write byte address
+   * - ``s_axil_awprot``
+     - in
+     - 3
+     - Ignored
+   * - ``s_axil_wvalid``, ``s_axil_wready``
+     - in, out
+     - 1
+     - Write data handshake
+   * - ``s_axil_wdata``
+     - in
+     - 32
+     - Write data
+   * - ``s_axil_wstrb``
+     - in
+     - 4
+     - Write byte strobes
+   * - ``s_axil_bvalid``, ``s_axil_bready``
+     - out, in
+     - 1
+     - Write response handshake
+   * - ``s_axil_bresp``
+     - out
+     - 2
+     - Write response
+   * - ``s_axil_arvalid``, ``s_axil_arready``
+     - in, out
+     - 1
+     - Read address handshake
+   * - ``s_axil_araddr``
+     - in
+     - 16
+     - Read byte address
+   * - ``s_axil_arprot``
+     - in
+     - 3
+     - Ignored
+   * - ``s_axil_rvalid``, ``s_axil_rready``
+     - out, in
+     - 1
+     - Read data handshake
+   * - ``s_axil_rdata``
+     - out
+     - 32
+     - Read data
+   * - ``s_axil_rresp``
+     - out
+     - 2
+     - Read response
+   * - ``irq``
+     - out
+     - 1
+     - Exception queue not empty, when enabled
+
+The event stream has no ``tlast``, ``tkeep`` or ``tuser``. Every beat is
+one event. The update stream follows the AXI4-Stream rules, so once
+``m_axis_tvalid`` is high it stays high, with ``m_axis_tdata`` unchanged,
+until the beat is taken.
+
+Clock and reset
+---------------
+
+The block has one clock domain, so a reset always resets the whole block.
+``rst_n`` is sampled on the rising edge of ``clk`` and must be low for at
+least one edge. Every control register is reset. RAM contents are not, and
+after reset the block writes every RAM whose content matters (the
+initialization walk) before it takes any event.
+
+No port accepts a transfer while the logic behind it is in reset or walking
+its RAMs. The outputs behave as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 35 40
+
+   * - Output
+     - While ``rst_n`` is low
+     - During the initialization walk
+   * - ``s_axis_tready``
+     - Low in every cycle, including the first
+     - Low
+   * - ``m_axis_tvalid``
+     - Low in every cycle, including the first
+     - Low, because no event has been taken
+   * - ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``
+     - Low in every cycle, including the first
+     - Accesses are accepted
+   * - ``s_axil_bvalid``, ``s_axil_rvalid``
+     - Low from the first edge at which ``rst_n`` is sampled low
+     - A response that needs a RAM waits until the walk ends, others
+       complete at once
+   * - ``irq``
+     - Low from the first edge at which ``rst_n`` is sampled low
+     - Low
+
+The ready outputs are gated by ``rst_n`` directly, so they fall in the
+same cycle as ``rst_n`` and no beat or access is taken in a reset cycle.
+An AXI4-Lite access that was in progress when ``rst_n`` fell is lost
+without a response. An event taken before the reset has its update sent
+before the reset or not at all. An update beat that is offered in
+the cycle in which ``rst_n`` falls and taken in that cycle is complete,
+and ``msg_seq`` starts again from 0 after the reset.
+
+The walk writes one row of every RAM per cycle, all RAMs in parallel, so
+it lasts as many cycles as the deepest RAM has rows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size
+     - Walk length (cycles)
+     - Deepest RAM
+   * - Default
+     - 8,192
+     - Order table bank, level store and directory
+   * - Layout (make pnr)
+     - 128
+     - Order table bank
+   * - Formal
+     - 16
+     - Level store
+
+``s_axis_tready`` rises no later than 16 cycles after the walk ends. A
+testbench should wait for ``s_axis_tready`` and the ``STATUS`` register
+rather than count cycles. After the walk every book is LIVE and empty, its
+base is 0, every directory entry is invalid and every counter reads 0.
+
+Event format
+------------
+
+Bits are numbered from the least significant bit of ``s_axis_tdata``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [3:0]
+     - ``etype``
+     - Event type (table below)
+   * - [4]
+     - ``side``
+     - 0 for bid, 1 for ask. Read by ADD only.
+   * - [7:5]
+     - ``flags``
+     - Ignored
+   * - [15:8]
+     - ``reserved``
+     - Ignored. Senders should drive 0.
+   * - [31:16]
+     - ``locate``
+     - Instrument locate, mapped to a book by the directory
+   * - [95:32]
+     - ``order_id``
+     - Order ID, unique within a book
+   * - [127:96]
+     - ``price``
+     - Price in ticks, two's complement. Read by ADD and REPLACE.
+   * - [159:128]
+     - ``qty``
+     - Quantity, unsigned
+   * - [191:160]
+     - ``seq``
+     - Upstream sequence number
+   * - [255:192]
+     - ``timestamp``
+     - Passed through to the update header
+
+An order is identified by its book and order ID. The same order ID can
+live in two books at once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 8 77
+
+   * - Type
+     - Code
+     - Effect on the book
+   * - ADD
+     - 1
+     - Creates the order with the event's side, price and quantity. Its
+       level gains ``qty`` and one order.
+   * - CANCEL
+     - 2
+     - Takes ``qty`` off the order and off its level. An order that reaches
+       zero is removed and its level loses one order.
+   * - EXECUTE
+     - 3
+     - As CANCEL, but counted as an execution
+   * - DELETE
+     - 4
+     - Removes the order. Its level loses the order's remaining quantity
+       and one order. ``qty`` is ignored.
+   * - REPLACE
+     - 5
+     - Keeps the order ID and side and gives the order the event's price
+       and quantity. The order leaves its old level (remaining quantity
+       and one order) and joins the new one (``qty`` and one order). The
+       new price may equal the old one.
+   * - CLEAR
+     - 6
+     - Accepted with no effect in this release (see `Not yet built`_)
+   * - LIVE
+     - 7
+     - Accepted with no effect in this release (see `Not yet built`_)
+   * - any other
+     - 0, 8 to 15
+     - Rejected as BAD_TYPE
+
+For CANCEL, EXECUTE, DELETE and REPLACE the event's ``side`` is ignored,
+because the order keeps the side it was added with. CANCEL, EXECUTE and
+DELETE also ignore ``price``.
+
+Books, levels and views
+-----------------------
+
+A locate is mapped to a book by the directory, which holds one entry per
+locate (see `Directory window`_). Several locates can map to one book. An
+event whose locate has no valid entry, or lies beyond the directory, is
+untracked. It is dropped and counted in ``CNT_UNTRACKED``, raises no
+exception and publishes nothing, but its sequence number is still checked.
+
+Each side of a book has a window of ``WIN_TICKS`` ticks starting at the
+book's base, which you set by register. A price is inside the window when
+``0 <= price - base < WIN_TICKS``, computed on the full signed values
+(no wrap), and it is then kept as the offset ``price - base``. Both sides
+of a book share one base. The window does not move in this release.
+
+A level is the aggregate of the live orders of one book side at one
+price. It holds a 32-bit quantity and a 16-bit order count. A level is
+empty when its count is 0, and an empty level always has quantity 0.
+Level arithmetic saturates. A sum that would pass 2**32 - 1 (quantity) or
+2**16 - 1 (count) stays at the maximum and raises LEVEL_OVERFLOW, and a
+difference stops at zero. Note that after a saturation a level's
+quantity can reach 0 while its count is still positive. Such a level is
+not empty and is published with quantity 0.
+
+The view of a side is its best ``min(TOPN_LEVELS, n)`` non-empty levels,
+where ``n`` is the number of non-empty levels of the side. Bids are ranked
+by descending price and asks by ascending price. ``TOPN_LEVELS`` is 5 in
+the default build and 1 in the top-of-book build.
+
+Each book has a state, published in every update of the book.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 8 77
+
+   * - State
+     - Code
+     - Meaning
+   * - LIVE
+     - 0
+     - Normal operation. Every book is LIVE after reset.
+   * - BUILDING
+     - 1
+     - Being rebuilt from a snapshot. Not reachable in this release.
+   * - STALE
+     - 2
+     - The book may differ from the venue. It keeps applying events and
+       publishing updates, which carry the state.
+
+A book becomes STALE on PRICE_RANGE, on LEVEL_OVERFLOW, or by the stale
+command of the book window (see `Book window`_). In this release it stays
+STALE until the next reset.
+
+Sequence gaps
+~~~~~~~~~~~~~
+
+The block expects each accepted beat to carry the previous accepted beat's
+``seq`` plus 1, modulo 2**32. Every beat counts, whatever its type and
+whether or not its locate is tracked. The first beat after reset sets the
+expectation and is not a gap. A beat whose ``seq`` differs is a gap. It
+is counted in ``CNT_SEQ_GAP``, and the expectation restarts from its own
+``seq``.
+
+Each book has one pending gap flag. A gap on a tracked event sets the flag
+of its book, and the next update of that book that is formatted after the
+event has been applied carries ``gap`` = 1 and clears the flag. If the
+event itself publishes, its update carries the flag. If it publishes
+nothing, the book's next update does, whichever side it is for.
+
+Update format
+-------------
+
+An update carries the view of one side of one book.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [15:0]
+     - ``locate``
+     - Locate of the event that caused this update
+   * - [24:16]
+     - ``book``
+     - Book number. Bits above the build's book width are 0.
+   * - [25]
+     - ``side``
+     - 0 for bid, 1 for ask
+   * - [27:26]
+     - ``state``
+     - Book state after the event that caused this update
+   * - [28]
+     - ``gap``
+     - A sequence gap on this book since its previous update
+   * - [31:29]
+     - ``nlevels``
+     - Number of levels in the view, 0 to ``TOPN_LEVELS``
+   * - [63:32]
+     - ``msg_seq``
+     - Output message sequence
+   * - [95:64]
+     - ``seq``
+     - ``seq`` of the event that caused this update
+   * - [159:96]
+     - ``timestamp``
+     - ``timestamp`` of the event that caused this update
+   * - [191:160]
+     - ``best_price``
+     - Price of level 1 in ticks, two's complement
+   * - [223:192]
+     - ``best_qty``
+     - Quantity of level 1
+   * - [239:224]
+     - ``best_count``
+     - Order count of level 1
+   * - [301:240]
+     - level 2
+     - Distance, quantity and count, packed as below
+   * - [363:302]
+     - level 3
+     - As level 2
+   * - [425:364]
+     - level 4
+     - As level 2
+   * - [487:426]
+     - level 5
+     - As level 2
+   * - [511:488]
+     - ``reserved``
+     - 0
+
+Level ``k`` (2 to 5) starts at bit ``240 + 62*(k-2)``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Bits in the level
+     - Field
+     - Meaning
+   * - [13:0]
+     - ``distance``
+     - Ticks from level ``k-1``, toward the worse side, always positive
+   * - [45:14]
+     - ``qty``
+     - Quantity of level ``k``
+   * - [61:46]
+     - ``count``
+     - Order count of level ``k``
+
+A bid level lies ``distance`` ticks below the level above it and an ask
+level ``distance`` ticks above it. For example, bids at 1000, 998 and 995
+are sent as ``best_price`` = 1000 with distances 2 and 3. Every level
+numbered above ``nlevels`` is all zero, so an empty side has ``nlevels`` =
+0 and zero in every level field, ``best_price`` included. ``best_price``
+is the book's base plus the offset of the best level, which is the price
+the events carried.
+
+``msg_seq`` is 0 in the first update after reset and grows by 1 with
+every update beat taken, modulo 2**32, so a receiver sees it without holes.
+
+``seq``, ``timestamp`` and ``locate`` belong to the event that caused the
+update. When several events on one side are conflated into one update,
+they belong to the latest of them. Note that an update caused by a change
+of state carries the ``seq`` of the event that changed the state, although
+the levels may be those of an earlier event.
+
+Publication
+-----------
+
+An event publishes a side of its book when it changes that side's view,
+which means ``nlevels`` or the price, quantity or count of any level in
+the view. An event that changes the book's state publishes both sides. A
+REPLACE publishes at most once, after its second slot, and it publishes if
+either half changed the view, even when the view ends where it began (for
+example, a REPLACE at the same price and quantity of an order at the best
+level). An event that changes nothing publishes nothing. A rejected event
+changes no view, so it publishes only when it changes the state, which is
+a PRICE_RANGE on a book that is not yet STALE.
+
+The update of an event carries the view as of that event, in the event
+order of its book. The updates of one book side therefore leave in the
+order of the events that caused them, and each one equals the view that a
+one-event-at-a-time model holds right after the event whose ``seq`` it
+carries. When an event publishes both sides, the bid update leaves first.
+
+Latency
+~~~~~~~
+
+Count cycles from the cycle in which the event's beat is handshaken on
+``s_axis``. On the direct path ``m_axis_tvalid`` rises with the event's
+update 14 cycles later, or 15 cycles later for a REPLACE. This latency is
+fixed. It does not depend on the events around it, on the order table
+load or on the other books.
+
+An update takes the direct path when ``m_axis_tready`` is high, no earlier
+update is still waiting to leave and no other change of its book is
+waiting. In particular, with ``m_axis_tready`` held high from reset on
+and no event that publishes both sides, every update takes the direct
+path. An event that publishes both sides has no fixed latency, and the
+changes that follow it wait behind its second update.
+
+Every other update takes the conflation path, which has no fixed latency,
+only the bound below. Once the conflation queue has emptied, which needs
+cycles in which no new change arrives, updates take the direct path again.
+
+Conflation
+~~~~~~~~~~
+
+Output backpressure never reaches the input. While updates are waiting,
+the block keeps the latest view of every book side and marks the side
+dirty. A dirty book is queued once, however many events change it. Queued
+books leave in the order in which they became dirty, and each dirty side
+of a book goes out once with its latest view, the bid side first. A side
+that changes again after its book has left the queue is dirty again and is
+sent again.
+
+Once the output is ready, a dirty book is published within 1,024 update
+beats. For example, if you hold ``m_axis_tready`` low for 10,000 cycles
+under traffic and then raise it, every dirty side is published exactly once
+with its latest state before any side is sent twice.
+
+Input flow control
+~~~~~~~~~~~~~~~~~~
+
+``s_axis_tready`` is a register, planned one cycle ahead, so an accepted
+beat does not wait inside the block and every latency stays fixed. It is low
+in reset and during the walk. After the walk it falls for one cycle in
+two cases only:
+
+* in the cycle after a REPLACE is handshaken, because the REPLACE takes
+  two pipeline slots (counted in ``CNT_STALL_REPLACE``),
+* when a register read of ``DIR_ENTRY`` or ``BOOK_BASE`` has been refused
+  the RAM for 16 cycles in a row by input traffic, so that the read cannot
+  starve (not counted).
+
+Back-to-back REPLACEs are therefore taken one every two cycles, and every
+other event is taken one per cycle. Output backpressure, exceptions and
+the order table load do not lower ``s_axis_tready``.
+
+Exceptions
+----------
+
+Every tracked event is checked in the order below, and the first match
+wins.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 22 8 65
+
+   * - Order
+     - Reason
+     - Code
+     - Condition
+   * - 1
+     - BAD_TYPE
+     - 5
+     - The type is not 1 to 7
+   * - 2
+     - UNKNOWN_ID
+     - 1
+     - CANCEL, EXECUTE, DELETE or REPLACE of an order that is not live
+   * - 3
+     - DUPLICATE_ADD
+     - 2
+     - ADD of an order that is live, on either side and at any price
+   * - 4
+     - QTY_MISMATCH
+     - 6
+     - ADD or REPLACE with ``qty`` 0, or CANCEL or EXECUTE with ``qty`` 0
+       or above the order's remaining quantity
+   * - 5
+     - PRICE_RANGE
+     - 4
+     - ADD or REPLACE with a price outside the book's window
+   * - 6
+     - TABLE_FULL
+     - 3
+     - ADD with no free entry among the order ID's eight candidate slots
+       and no free stash entry
+
+Each of these rejects the event, which leaves the book and its orders
+unchanged. PRICE_RANGE also marks the book STALE. A rejected REPLACE leaves
+the order at its old price and quantity. The exception is queued, and the
+event's type is counted as usual.
+
+LEVEL_OVERFLOW (code 7) is not a reject. It is raised when an ADD or the
+second half of a REPLACE would take a level past its maximum. The event is
+applied to the order table, the level saturates, the book is marked STALE
+and the exception is queued. An untracked event raises no exception, and
+CLEAR and LIVE raise none in this release.
+
+TABLE_FULL depends on the hash functions and on the background engine
+that moves entries out of the stash, so a model that does not mirror them
+cannot predict it. The target is that no ADD with a random order ID is
+rejected as TABLE_FULL while fewer than 85% of the table's entries are
+live. A reference model should report a TABLE_FULL below that load as an
+error, and above it accept one and treat the ADD as rejected.
+
+Exception queue
+~~~~~~~~~~~~~~~
+
+The queue holds 64 entries, each with the reason, locate, book, order ID
+and ``seq`` of the event. You read it through the exception window (see
+`Exception window`_). ``irq`` is high while the queue is not empty and its
+enable bit is set.
+
+Rejects are queued 6 cycles after their beat is handshaken, and
+LEVEL_OVERFLOW 12 cycles after (13 for a REPLACE, whose second half adds
+to the new level). Entries therefore leave in the order in which they were
+queued, which can differ from the event order. When a reject and an
+overflow are queued in the same cycle, the overflow goes first, because it
+belongs to the older event. When the queue is full, new entries are
+dropped and counted in ``CNT_EXCQ_DROP``. If one place is left and two
+entries arrive in one cycle, the overflow is kept and the reject dropped.
+
+Builds and sizes
+----------------
+
+The block ships as one default build, from which two features can each be
+left out at compile time. ``TOPN_LEVELS`` is a parameter of the top module
+and the size is chosen by a compile-time define.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 15 50
+
+   * - Build
+     - Far store
+     - ``TOPN_LEVELS``
+     - In this release
+   * - Default
+     - Yes
+     - 5
+     - Runs without the far store, as the no-far build
+   * - No-far
+     - No
+     - 5
+     - Built
+   * - Top of book
+     - Yes
+     - 1
+     - Built, without the far store
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size
+     - Books
+     - ``WIN_TICKS``
+     - Order table entries
+     - Stash
+     - Directory locates
+   * - Default
+     - 512
+     - 256
+     - 65,536
+     - 32
+     - 65,536
+   * - Layout (make pnr)
+     - 16
+     - 64
+     - 1,024
+     - 32
+     - 256
+   * - Formal
+     - 4
+     - 16
+     - 16
+     - 4
+     - 64
+
+The top-of-book build publishes one level per update. Its ``nlevels`` is 0
+or 1, levels 2 to 5 are always zero, and only a change of the best level
+publishes.
+
+Registers
+---------
+
+The registers sit in a 16-bit byte address space on the AXI4-Lite slave.
+Every register is 32 bits wide and word aligned. The names below are those
+of the C register header ``include/gob_regs.h`` without its ``GOB_``
+prefix, and the header also gives every field's shift and mask.
+
+The slave serves one access at a time. The write address and write data
+may arrive in either order or together, and ``s_axil_bvalid`` and
+``s_axil_rvalid`` stay high until they are taken. Every response is OKAY
+(0) except the cases below, which answer SLVERR (2):
+
+* an address that no register occupies, including counter indices that
+  are not listed (a read then returns 0),
+* a write to a read-only register,
+* a write with any byte strobe clear,
+* a select value beyond the build's size, or a directory entry that names
+  a book beyond it (see `Directory window`_ and `Book window`_).
+
+A write that answers SLVERR changes nothing. A read of a write-only
+register returns 0 with OKAY. ``s_axil_awprot`` and ``s_axil_arprot`` are
+ignored. When a read and a write are both waiting, the slave takes them in
+turn.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 17 7 12 55
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Meaning
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x474F4245
+     - Block identifier
+   * - 0x0004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - Major version in [31:16], minor in [15:0]
+   * - 0x0008
+     - ``SCRATCH``
+     - RW
+     - 0
+     - Free for software, no effect
+   * - 0x000C
+     - ``CTRL``
+     - WO
+     - 0
+     - Commands, write 1 to act, read as 0. [0] ``CNT_CLEAR`` sets every
+       counter to 0. [1] ``EXCQ_FLUSH`` empties the exception queue.
+   * - 0x0010
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] ``INIT_DONE``, the walk has ended. [1] ``EXCQ_NONEMPTY``.
+       [2] ``EXCQ_FULL``.
+   * - 0x0014
+     - ``STASH_USED``
+     - RO
+     - 0
+     - [5:0] order-table stash entries in use, 0 to 32
+   * - 0x0020
+     - ``IRQ_STATUS``
+     - RO
+     - 0
+     - [0] ``EXCQ``, the exception queue is not empty
+   * - 0x0024
+     - ``IRQ_MASK``
+     - RW
+     - 0
+     - [0] ``EXCQ``, 1 enables the interrupt. ``irq`` follows
+       ``IRQ_STATUS & IRQ_MASK`` one cycle later.
+   * - 0x0030
+     - ``BUILD_BOOKS``
+     - RO
+     - size
+     - Number of books
+   * - 0x0034
+     - ``BUILD_WIN_TICKS``
+     - RO
+     - size
+     - Window width ``WIN_TICKS`` in ticks
+   * - 0x0038
+     - ``BUILD_LOCATES``
+     - RO
+     - size
+     - Number of directory entries
+   * - 0x003C
+     - ``BUILD_ORDERS``
+     - RO
+     - size
+     - Order-table entries, the stash not included
+   * - 0x0040
+     - ``DIR_SEL``
+     - RW
+     - 0
+     - [15:0] ``LOCATE``, the locate that ``DIR_ENTRY`` reaches
+   * - 0x0044
+     - ``DIR_ENTRY``
+     - RW
+     - 0
+     - Directory entry of the selected locate. [8:0] ``BOOK``,
+       [31] ``VALID``.
+   * - 0x0050
+     - ``BOOK_SEL``
+     - RW
+     - 0
+     - [8:0] ``BOOK``, the book that the book window reaches
+   * - 0x0054
+     - ``BOOK_BASE``
+     - RW
+     - 0
+     - Base price of the selected book in ticks, two's complement
+   * - 0x0058
+     - ``BOOK_STATE``
+     - RO
+     - 0
+     - [1:0] ``STATE`` of the selected book, [11:8] ``EPOCH``
+   * - 0x005C
+     - ``BOOK_CMD``
+     - WO
+     - 0
+     - [0] ``MARK_STALE``, write 1 to mark the selected book STALE
+   * - 0x0080
+     - ``EXCQ_COUNT``
+     - RO
+     - 0
+     - [6:0] entries in the exception queue, 0 to 64
+   * - 0x0084
+     - ``EXCQ_POP``
+     - WO
+     - 0
+     - [0] write 1 to remove the head entry
+   * - 0x0088
+     - ``EXCQ_REASON``
+     - RO
+     - 0
+     - [3:0] reason code of the head entry
+   * - 0x008C
+     - ``EXCQ_LOCATE``
+     - RO
+     - 0
+     - [15:0] locate of the head entry
+   * - 0x0090
+     - ``EXCQ_BOOK``
+     - RO
+     - 0
+     - [8:0] book of the head entry
+   * - 0x0094
+     - ``EXCQ_ORDER_LO``
+     - RO
+     - 0
+     - Order ID of the head entry, bits [31:0]
+   * - 0x0098
+     - ``EXCQ_ORDER_HI``
+     - RO
+     - 0
+     - Order ID of the head entry, bits [63:32]
+   * - 0x009C
+     - ``EXCQ_SEQ``
+     - RO
+     - 0
+     - ``seq`` of the head entry
+   * - 0x0100 + 8 i
+     - ``CNT_LO(i)``
+     - RO
+     - 0
+     - Counter ``i``, bits [31:0]. Reading it latches bits [63:32].
+   * - 0x0104 + 8 i
+     - ``CNT_HI(i)``
+     - RO
+     - 0
+     - Counter ``i``, bits [63:32] as latched by the last ``CNT_LO`` read
+
+The ``BUILD_*`` registers read the size of the build, for example 512,
+256, 65,536 and 65,536 at the default size. A book field is 9 bits wide at
+every size, and only its low bits are used at the smaller ones.
+
+Accesses that reach a RAM wait until the walk has ended. They are the
+reads and writes of ``DIR_ENTRY`` and ``BOOK_BASE`` and the reads of the
+exception queue head registers. Every other register answers at once,
+also during the walk.
+
+Counters
+~~~~~~~~
+
+Every counter is 64 bits wide and counts up from 0 after reset or after a
+``CNT_CLEAR``. It does not wrap within the life of a part.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 26 66
+
+   * - Index
+     - Name
+     - Counts
+   * - 0
+     - ``CNT_ACC_OTHER``
+     - Accepted beats with a type other than 1 to 7
+   * - 1 to 7
+     - ``CNT_ACC_ADD`` to ``CNT_ACC_LIVE``
+     - Accepted beats of type 1 (ADD) to 7 (LIVE), indexed by type
+   * - 8
+     - ``CNT_UNTRACKED``
+     - Accepted beats with an untracked locate
+   * - 9
+     - ``CNT_SEQ_GAP``
+     - Accepted beats whose ``seq`` was a gap
+   * - 10
+     - ``CNT_STALL_REPLACE``
+     - Cycles with ``s_axis_tready`` low because of a REPLACE
+   * - 11
+     - ``CNT_STALL_ENGINE``
+     - Cycles with ``s_axis_tready`` low for an engine slot (0 in this
+       release)
+   * - 12
+     - ``CNT_STALL_REPLAY``
+     - Cycles with ``s_axis_tready`` low for a replay slot (0 in this
+       release)
+   * - 13
+     - ``CNT_STALL_PARK_FULL``
+     - Cycles with ``s_axis_tready`` low for a full park queue (0 in this
+       release)
+   * - 14
+     - ``CNT_UPD_SENT``
+     - Update beats taken on ``m_axis``
+   * - 15
+     - ``CNT_UPD_DIRECT``
+     - Update beats that took the direct path
+   * - 16
+     - ``CNT_UPD_CONFLATED``
+     - View changes that replaced a view of the same side not yet sent
+   * - 17
+     - ``CNT_KICK``
+     - Displacements made by the order table's background engine
+   * - 18
+     - ``CNT_EXCQ_DROP``
+     - Exception entries dropped because the queue was full
+   * - 32 + r
+     - ``CNT_EXC(r)``
+     - Exceptions of reason ``r`` (1 to 8), including those dropped from
+       the queue
+
+Every accepted beat is counted once by type, whether or not its locate is
+tracked, and a REPLACE counts once although it takes two slots.
+Once every offered update has been taken, ``CNT_UPD_SENT`` equals the
+``msg_seq`` of the next update, modulo 2**32. Indices 19 to 32 and above
+40 hold no counter.
+
+Directory window
+~~~~~~~~~~~~~~~~
+
+The directory maps each locate to a book. To map locate ``L`` to book
+``B``, write ``L`` to ``DIR_SEL`` and then ``VALID | B`` to ``DIR_ENTRY``.
+To unmap it, write 0 to ``DIR_ENTRY``. To read the entry back, write
+``DIR_SEL`` and read ``DIR_ENTRY``. ``DIR_SEL`` keeps its value, so you
+can read or write the same entry again without selecting it.
+
+A write of ``DIR_SEL`` at or beyond ``BUILD_LOCATES``, or a write of a valid
+entry whose book is at or beyond ``BUILD_BOOKS``, answers SLVERR and changes
+nothing. A directory write takes effect at once. A read shares the RAM with
+input traffic and completes under full input load, after at most 16 refused
+cycles (see `Input flow control`_).
+
+Book window
+~~~~~~~~~~~
+
+Write the book number to ``BOOK_SEL`` first. ``BOOK_BASE`` then reads or
+writes that book's base, ``BOOK_STATE`` reads its state and epoch, and a
+write of 1 to ``BOOK_CMD`` marks it STALE. Marking a book that is already
+STALE changes nothing. A mark publishes nothing by itself, and the book's
+next update carries the new state. A write of ``BOOK_SEL`` at or beyond
+``BUILD_BOOKS`` answers SLVERR and leaves the selection as it was. A write
+of 0 to ``BOOK_CMD`` does nothing.
+
+Set a base before the first event of the book, or later only while the
+book is empty and quiet (see `Concurrent requests`_).
+
+Exception window
+~~~~~~~~~~~~~~~~
+
+The head registers show the oldest entry of the queue and read 0 while it
+is empty. To drain the queue, repeat these steps while ``EXCQ_COUNT`` is
+not 0:
+
+#. Read ``EXCQ_REASON``, ``EXCQ_LOCATE``, ``EXCQ_BOOK``,
+   ``EXCQ_ORDER_LO``, ``EXCQ_ORDER_HI`` and ``EXCQ_SEQ``.
+#. Write 1 to ``EXCQ_POP``.
+
+A read of a head register after the write response of a pop shows the new
+head. A pop of an empty queue changes nothing. The interrupt follows the
+queue, so it falls by itself when the last entry is popped.
+
+Reading a counter
+~~~~~~~~~~~~~~~~~
+
+Read ``CNT_LO(i)`` and then ``CNT_HI(i)``, with no other counter read in
+between. The two halves then come from one cycle. A read of ``CNT_HI(i)``
+returns the high half latched by the last ``CNT_LO`` read if that read was
+of counter ``i``, and the live high half otherwise.
+
+Concurrent requests
+-------------------
+
+Where two requests meet on one address or resource, the outcome below
+holds, or the order is stated to be free. An event is "taken" in the cycle
+in which its beat is handshaken on ``s_axis``.
+
+Back-to-back events on one order or one level
+   Events are applied strictly one at a time in the order they were
+   taken, with no stall, whatever the distance between them. A CANCEL
+   taken in the cycle after the ADD of its order finds the order. A DELETE
+   that empties the best level, followed in the next cycle by an ADD at
+   that price, publishes the emptied view and then the refilled one. The
+   two halves of a REPLACE behave as two such events.
+
+Directory write while events of the locate are in flight
+   The entry is read once for each event, in the cycle after it is taken.
+   Events taken before the write's address and data handshakes use the old
+   entry, and events taken after ``s_axil_bvalid`` rises use the new one.
+   Between those points the order is free, but each event uses one entry
+   whole.
+
+Base write while the book holds orders or events are in flight
+   You must write a base only while the book holds no live order and no
+   event of its locates has been taken in the last 16 cycles. Otherwise
+   the stored orders and levels no longer match the base and the outcome
+   is undefined. Events taken after ``s_axil_bvalid`` use the new base.
+
+Stale command while events of the book are in flight
+   The mark takes effect in one cycle between the write handshake and
+   ``s_axil_bvalid``. Every update carries the state as of the event that
+   caused it, which is read 12 cycles after the event was taken (13 for a
+   REPLACE). Events taken after ``s_axil_bvalid`` carry STALE, and events
+   whose state is read before the write handshake carry the old state.
+   Between those points the order is free. An update already waiting on the
+   conflation path keeps the state it was formed with until a later event of
+   its side replaces it.
+
+Stale command meeting a PRICE_RANGE on the same book
+   The book becomes STALE once. If the PRICE_RANGE is applied first, it
+   publishes both sides with state STALE. If the mark is first, the
+   PRICE_RANGE finds the book already STALE and publishes nothing. Which
+   comes first is free within the window given above.
+
+A change meeting the pop of its book
+   When the output takes a book from the conflation queue in the same
+   cycle as an event changes that book, the change counts as after the
+   pop. The popped update carries the view before the change, and the book
+   is queued again with the new view. No change is lost.
+
+Two exceptions in one cycle
+   See `Exception queue`_. The overflow is queued first.
+
+Exception pop meeting a new entry
+   A pop removes the head entry only. An entry queued in the same cycle
+   joins the back of the queue, and if the queue was empty it becomes the
+   head.
+
+Flush meeting a new entry
+   ``EXCQ_FLUSH`` empties the queue in one cycle between the write
+   handshake and ``s_axil_bvalid``. An entry queued in that same cycle is
+   kept and becomes the head.
+
+Counters read while counting
+   An event is counted no later than 13 cycles after it is taken, and an
+   update in the cycle after its beat is taken. A ``CNT_LO`` read returns
+   the count of one cycle between its address handshake and
+   ``s_axil_rvalid``, so it includes every event taken at least 13 cycles
+   before the address handshake and none taken after ``s_axil_rvalid``.
+
+Counter clear meeting an increment
+   ``CNT_CLEAR`` acts in one cycle between the write handshake and
+   ``s_axil_bvalid``. The clear wins, so an increment in that same cycle
+   is lost.
+
+A read and a write pending together
+   The slave takes them one at a time, in turn when both wait. If the
+   order matters, wait for the first response before you issue the second
+   access.
+
+Not yet built
+-------------
+
+The items below are part of the block's specification but are not built
+in this release. Nothing in this release depends on them, and the behaviour
+above holds without them.
+
+Far store and recentering
+   In the default build each book side has a price range of 16,384 ticks
+   above its base, so PRICE_RANGE applies to offsets outside [0, 16384). The
+   256-tick window is placed on 64-tick bucket boundaries inside the range
+   and slides by one bucket when the best price leaves the inner two
+   buckets. A side whose window empties with far levels left jumps to the
+   nearest non-empty bucket. Levels outside the window live in a
+   16,384-entry far store. When the far store has no free slot for a new
+   level, the level is dropped, the book is marked STALE and FAR_FULL (code
+   8) is queued. The place where a level is stored does not change what is
+   published. A slide completes within 400 cycles and a jump within 1,200.
+
+Park queues
+   Events of a book that is being recentered or rebuilt are held in one of
+   four per-book queues and replayed in order, alternating with new input.
+   ``s_axis_tready`` then also falls in the cycle before an engine or
+   replay slot, and when a bound queue has no room left. Those stalls are
+   counted.
+
+Rebuild (CLEAR and LIVE)
+   CLEAR removes every order of its book by advancing the book's epoch,
+   empties every level and sets the book BUILDING. Events of a BUILDING
+   book are applied in arrival order but publish nothing, and snapshot
+   orders arrive as ordinary ADDs. LIVE sets the book LIVE and publishes
+   both sides. A book's epoch may change at most 15 times within one sweep
+   of the order table, and a CLEAR beyond that waits in a park queue.
