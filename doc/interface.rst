@@ -497,14 +497,22 @@ Output backpressure never reaches the input. While updates are waiting,
 the block keeps the latest view of every book side and marks the side
 dirty. A dirty book is queued once, however many events change it. Queued
 books leave in the order in which they became dirty, and each dirty side
-of a book goes out once with its latest view, the bid side first. A side
-that changes again after its book has left the queue is dirty again and is
-sent again.
+of a book goes out once with its latest view, the bid side first. A change
+to a side whose update has left the queue but has not yet been formatted is
+merged into that update, so the update carries the latest view and the side
+is not sent again. A change that arrives once the update is being formatted
+(the cycle before it is offered on ``m_axis``) makes the side dirty again,
+and it is sent again.
 
-Once the output is ready, a dirty book is published within 1,024 update
-beats. For example, if you hold ``m_axis_tready`` low for 10,000 cycles
-under traffic and then raise it, every dirty side is published exactly once
-with its latest state before any side is sent twice.
+Once the output is ready, a view change is published within 2 x NUM_BOOKS +
+6 update beats (1,030 at the default size, 38 at the make pnr size), counted
+from the later of the change and the output becoming ready and including the
+beat that carries it. The six are the beat already offered on ``m_axis``,
+which cannot be withdrawn, and up to five beats queued ahead. For example,
+if you hold ``m_axis_tready`` low for 10,000 cycles under traffic and then
+raise it, every dirty side is published exactly once with its latest state.
+The only older view that can still go out is the beat that was already
+offered when the hold began.
 
 Input flow control
 ~~~~~~~~~~~~~~~~~~
@@ -1013,8 +1021,9 @@ Stale command meeting a PRICE_RANGE on the same book
 A change meeting the pop of its book
    When the output takes a book from the conflation queue in the same
    cycle as an event changes that book, the change counts as after the
-   pop. The popped update carries the view before the change, and the book
-   is queued again with the new view. No change is lost.
+   pop. A change to a side that the pop takes is merged into its update,
+   which then carries the new view. A change to the other side queues the
+   book again. No change is lost and no side is sent twice.
 
 Two exceptions in one cycle
    See `Exception queue`_. The overflow is queued first.
