@@ -1,0 +1,6 @@
++incdir+.
+../model/gob_ref_model.sv
+gob_tb_if.sv
+gob_tb_pkg.sv
+tb.sv
+tb_tob.sv

@@ -1,0 +1,105 @@
+// Exception-queue drain and compare
+
+class gob_exc_checker;
+
+  gob_csr_driver csr;
+  gob_ref_model model;
+
+  int reject_next;
+  int overflow_next;
+  int popped;
+  int skipped;
+  bit draining;
+  bit pause;
+
+  function new(gob_csr_driver csr, gob_ref_model model);
+    this.csr   = csr;
+    this.model = model;
+  endfunction
+
+  function void reset();
+    reject_next   = 0;
+    overflow_next = 0;
+    popped        = 0;
+    skipped       = 0;
+  endfunction
+
+  function bit same(gob_model_exc_t expected, gob_model_exc_t seen);
+    return expected.reason == seen.reason && expected.locate == seen.locate
+        && expected.book == seen.book && expected.order_id == seen.order_id
+        && expected.seq == seen.seq;
+  endfunction
+
+  // Rejects keep event order, overflows keep event order; drops leave holes
+  function void match(gob_model_exc_t seen);
+    bit overflow;
+    int index;
+    overflow = (seen.reason == EXC_LEVEL_OVERFLOW);
+    index    = overflow ? overflow_next : reject_next;
+    for (; index < model.exceptions.size(); index++) begin
+      if ((model.exceptions[index].reason == EXC_LEVEL_OVERFLOW) != overflow) continue;
+      if (same(model.exceptions[index], seen)) begin
+        if (overflow) overflow_next = index + 1;
+        else reject_next = index + 1;
+        return;
+      end
+      skipped++;
+    end
+    tb_error($sformatf(
+             "exception %s locate %0d book %0d order %0d seq %0d not expected",
+             seen.reason.name(),
+             seen.locate,
+             seen.book,
+             seen.order_id,
+             seen.seq
+             ));
+  endfunction
+
+  task drain();
+    int unsigned    count;
+    gob_model_exc_t seen;
+    draining = 1;
+    csr.exception_count(count);
+    repeat (count) begin
+      csr.pop_exception(seen);
+      popped++;
+      match(seen);
+    end
+    draining = 0;
+  endtask
+
+  // Background drain while traffic runs
+  task run_background(int period);
+    forever begin
+      repeat (period) @(posedge csr.vif.clk);
+      if (!pause) drain();
+    end
+  endtask
+
+  task stop_background();
+    pause = 1;
+    while (draining) @(posedge csr.vif.clk);
+  endtask
+
+  // Every expected entry popped or counted as dropped
+  task final_check();
+    longint unsigned dropped;
+    drain();
+    csr.read_counter("EXCQ_DROP", dropped);
+    $display("exceptions: %0d expected, %0d popped, %0d dropped", model.exceptions.size(), popped,
+             dropped);
+    if (popped + dropped != model.exceptions.size()) begin
+      tb_error($sformatf(
+               "exceptions: %0d popped and %0d dropped, model expects %0d",
+               popped,
+               dropped,
+               model.exceptions.size()
+               ));
+    end
+    if (skipped > dropped) begin
+      tb_error($sformatf(
+               "exceptions: %0d expected entries missing, only %0d dropped", skipped, dropped));
+    end
+  endtask
+
+endclass

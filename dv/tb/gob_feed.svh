@@ -1,0 +1,148 @@
+// Feed-handler model
+
+class gob_feed;
+
+  virtual gob_tb_if   vif;
+  gob_ref_model       model;
+  gob_strategy        strategy;
+  gob_latency_monitor latency;
+
+  gob_feed_item_t     items           [$];
+  gob_event_t         current;
+  bit                 offering;
+  int                 idle_left;
+
+  // Beat log for an offline replay, and a trace of every beat
+  bit                 trace;
+  bit                 logging;
+  gob_event_t         log             [$];
+
+  // Stall watchdog
+  longint             offer_since;
+  longint             stall_limit          = 100000;
+
+  // Throughput window
+  longint             accepted;
+  longint             slots;
+  longint             first_offer;
+  longint             last_accept;
+  longint             last_accept_any;
+
+  function new(virtual gob_tb_if vif, gob_ref_model model, gob_strategy strategy,
+               gob_latency_monitor latency);
+    this.vif      = vif;
+    this.model    = model;
+    this.strategy = strategy;
+    this.latency  = latency;
+    first_offer   = -1;
+    last_accept   = -1;
+  endfunction
+
+  // Print a taken beat and what the model published for it
+  function void show(gob_model_result_t result);
+    $display("beat %0d cycle %0d: type %0d locate %0d side %0d order %0d price %0d qty %0d seq %0d",
+             result.index, vif.cycle, current.etype, current.locate, current.side,
+             current.order_id, $signed(current.price), current.qty, current.seq);
+    for (int side = 0; side < 2; side++) begin
+      if (result.published[side]) begin
+        $display("  publishes book %0d side %0d: %s", result.book, side, model.view_text(
+                 model.view_of(result.book, side[0])));
+      end
+    end
+    if (result.exc != EXC_NONE) $display("  exception %s", result.exc.name());
+  endfunction
+
+  function void push_beat(gob_event_t beat);
+    gob_feed_item_t item;
+    item.kind   = ITEM_BEAT;
+    item.beat   = beat;
+    item.amount = 0;
+    items.push_back(item);
+  endfunction
+
+  function void push_idle(int cycles);
+    gob_feed_item_t item;
+    item.kind   = ITEM_IDLE;
+    item.beat   = '0;
+    item.amount = cycles;
+    items.push_back(item);
+  endfunction
+
+  // Ready change in stream order; -1 hold, 100 high, else duty
+  function void push_ready(int encoded);
+    gob_feed_item_t item;
+    item.kind   = ITEM_READY;
+    item.beat   = '0;
+    item.amount = encoded;
+    items.push_back(item);
+  endfunction
+
+  function bit done();
+    return items.size() == 0 && !offering && idle_left == 0;
+  endfunction
+
+  // Drop every beat not yet offered; the one on the port stays until taken
+  function void flush();
+    items.delete();
+    idle_left = 0;
+  endfunction
+
+  function void start_window();
+    accepted    = 0;
+    slots       = 0;
+    first_offer = -1;
+    last_accept = -1;
+  endfunction
+
+  task wait_done();
+    while (!done()) @(posedge vif.clk);
+  endtask
+
+  task run();
+    gob_model_result_t result;
+    gob_feed_item_t    item;
+
+    forever begin
+      @(posedge vif.clk);
+
+      // Beat taken at this edge
+      if (offering && vif.s_axis_tvalid && vif.s_axis_tready && vif.rst_n) begin
+        result = model.apply(current);
+        if (trace) show(result);
+        latency.note_beat(result, vif.cycle);
+        if (logging) log.push_back(current);
+        accepted++;
+        slots += result.replace ? 2 : 1;
+        last_accept     = vif.cycle;
+        last_accept_any = vif.cycle;
+        offering        = 0;
+      end
+
+      // A beat offered for this long means the input is stuck
+      if (offering && vif.rst_n && vif.cycle - offer_since > stall_limit) begin
+        tb_error($sformatf("s_axis_tready low for %0d cycles with a beat offered", stall_limit));
+      end
+
+      // Next beat, idle or ready change
+      if (!offering) begin
+        if (idle_left > 0) idle_left--;
+        while (!offering && idle_left == 0 && items.size() > 0) begin
+          item = items.pop_front();
+          case (item.kind)
+            ITEM_BEAT: begin
+              current  = item.beat;
+              offering = 1;
+            end
+            ITEM_IDLE: idle_left = item.amount;
+            default:   strategy.set_ready(item.amount);
+          endcase
+        end
+        if (offering) offer_since = vif.cycle + 1;
+        if (offering && first_offer < 0) first_offer = vif.cycle + 1;
+        vif.s_axis_tvalid <= offering;
+        if (offering) vif.s_axis_tdata <= current;
+      end
+    end
+  endtask
+
+endclass

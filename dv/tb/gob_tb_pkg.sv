@@ -1,0 +1,80 @@
+// Gairdner-OBE testbench classes
+
+package gob_tb_pkg;
+
+  import gob_pkg::*;
+  import gob_ref_model_pkg::*;
+
+  // Register header through DPI-C
+  import "DPI-C" function int gob_reg_known(input string name);
+  import "DPI-C" function int gob_reg_value(input string name);
+  import "DPI-C" function int gob_counter_index(input string name);
+  import "DPI-C" function int gob_counter_lo(input int index);
+  import "DPI-C" function int gob_counter_hi(input int index);
+  import "DPI-C" function string gob_getenv(input string name);
+
+  // Test result
+  string test_name = "tb";
+  int error_count;
+  int max_errors = 1;
+
+  function automatic void tb_finish_fail(string reason);
+    $display("FAIL %s: %s", test_name, reason);
+    $fatal(1, "test %s failed", test_name);
+  endfunction
+
+  function automatic void tb_error(string message);
+    error_count++;
+    $display("ERROR [%0t] %s", $time, message);
+    if (error_count >= max_errors) tb_finish_fail(message);
+  endfunction
+
+  function automatic int unsigned reg_addr(string name);
+    if (gob_reg_known(name) == 0) tb_finish_fail({"register not in the header: ", name});
+    return gob_reg_value(name);
+  endfunction
+
+  // Output ready modes
+  typedef enum int {
+    READY_HIGH   = 0,
+    READY_HOLD   = 1,
+    READY_RANDOM = 2
+  } gob_ready_mode_e;
+
+  // Feed items
+  typedef enum int {
+    ITEM_BEAT  = 0,
+    ITEM_IDLE  = 1,
+    ITEM_READY = 2
+  } gob_item_kind_e;
+
+  typedef struct {
+    gob_item_kind_e kind;
+    gob_event_t     beat;
+    int             amount;
+  } gob_feed_item_t;
+
+  // One received update
+  typedef struct {
+    gob_update_t update;
+    longint      cycle;
+  } gob_received_t;
+
+  // Pending latency measurement
+  typedef struct {
+    int     position;
+    longint cycle;
+    bit     replace;
+  } gob_latency_entry_t;
+
+  `include "gob_csr_driver.svh"
+  `include "gob_update_checker.svh"
+  `include "gob_latency_monitor.svh"
+  `include "gob_strategy.svh"
+  `include "gob_feed.svh"
+  `include "gob_exc_checker.svh"
+  `include "gob_env.svh"
+  `include "gob_case_runner.svh"
+  `include "gob_traffic.svh"
+
+endpackage

@@ -1,0 +1,3 @@
+-F ../../rtl/gob.f
+-F ../../rtl/gob_chk.f
+-F files.f

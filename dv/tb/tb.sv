@@ -1,0 +1,139 @@
+// Gairdner-OBE top-level testbench
+
+module tb #(
+    parameter int unsigned TOPN_LEVELS = gob_pkg::TOPN_PUB
+);
+
+  import gob_pkg::*;
+  import gob_tb_pkg::*;
+
+  logic clk;
+
+  gob_tb_if bus (.clk(clk));
+
+  gob_top #(
+      .TOPN_LEVELS(TOPN_LEVELS)
+  ) dut (
+      .clk           (clk),
+      .rst_n         (bus.rst_n),
+      .s_axis_tvalid (bus.s_axis_tvalid),
+      .s_axis_tready (bus.s_axis_tready),
+      .s_axis_tdata  (bus.s_axis_tdata),
+      .m_axis_tvalid (bus.m_axis_tvalid),
+      .m_axis_tready (bus.m_axis_tready),
+      .m_axis_tdata  (bus.m_axis_tdata),
+      .m_axis_tlast  (bus.m_axis_tlast),
+      .s_axil_awvalid(bus.s_axil_awvalid),
+      .s_axil_awready(bus.s_axil_awready),
+      .s_axil_awaddr (bus.s_axil_awaddr),
+      .s_axil_awprot (bus.s_axil_awprot),
+      .s_axil_wvalid (bus.s_axil_wvalid),
+      .s_axil_wready (bus.s_axil_wready),
+      .s_axil_wdata  (bus.s_axil_wdata),
+      .s_axil_wstrb  (bus.s_axil_wstrb),
+      .s_axil_bvalid (bus.s_axil_bvalid),
+      .s_axil_bready (bus.s_axil_bready),
+      .s_axil_bresp  (bus.s_axil_bresp),
+      .s_axil_arvalid(bus.s_axil_arvalid),
+      .s_axil_arready(bus.s_axil_arready),
+      .s_axil_araddr (bus.s_axil_araddr),
+      .s_axil_arprot (bus.s_axil_arprot),
+      .s_axil_rvalid (bus.s_axil_rvalid),
+      .s_axil_rready (bus.s_axil_rready),
+      .s_axil_rdata  (bus.s_axil_rdata),
+      .s_axil_rresp  (bus.s_axil_rresp),
+      .irq           (bus.irq)
+  );
+
+  // Clock and cycle count
+  initial begin
+    clk       = 1'b0;
+    bus.cycle = 0;
+    bus.rst_n = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) bus.cycle <= bus.cycle + 1;
+
+  // Cycle watchdog
+  longint max_cycles;
+
+  initial begin
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 3000000;
+    forever begin
+      @(posedge clk);
+      if (bus.cycle > max_cycles) begin
+        tb_finish_fail($sformatf("watchdog: no end after %0d cycles", max_cycles));
+      end
+    end
+  end
+
+  // Progress
+  initial begin
+    forever begin
+      repeat (50000) @(posedge clk);
+      $display("progress: cycle %0d", bus.cycle);
+    end
+  end
+
+  // Test selection
+  initial begin
+    gob_env         env;
+    gob_case_runner runner;
+    gob_tests       tests;
+    string          test;
+    string          case_path;
+    int             events;
+    int             books;
+    int             ready;
+
+    if (!$value$plusargs("test=%s", test)) test = "case";
+    if ($value$plusargs("case=%s", case_path)) test = "case";
+    if (!$value$plusargs("events=%d", events)) events = 20000;
+    if (!$value$plusargs("books=%d", books)) books = 64;
+    if (!$value$plusargs("ready=%d", ready)) ready = 80;
+    if (!$value$plusargs("max_errors=%d", max_errors)) max_errors = 1;
+    test_name = (test == "case") ? case_path : test;
+    if (TOPN_LEVELS != TOPN_PUB) test_name = {test_name, " (top of book)"};
+
+    env = new(bus, TOPN_LEVELS);
+    $display("test %s: %0d books, window %0d, %0d order entries, %0d published levels", test_name,
+             NUM_BOOKS, WIN_TICKS, ORD_ENTRIES, TOPN_LEVELS);
+    env.start();
+
+    case (test)
+      "case": begin
+        if (case_path.len() == 0) tb_finish_fail("no +case=FILE given");
+        runner = new(env);
+        runner.run(case_path);
+      end
+      "random": begin
+        tests = new(env);
+        tests.run_random(events, books);
+      end
+      "hold": begin
+        tests = new(env);
+        tests.run_hold(events, books);
+      end
+      "latency": begin
+        tests = new(env);
+        tests.run_latency(4);
+      end
+      "throughput": begin
+        tests = new(env);
+        tests.run_throughput(events, ready);
+      end
+      "fill": begin
+        tests = new(env);
+        tests.run_fill();
+      end
+      default: tb_finish_fail({"unknown test ", test});
+    endcase
+
+    env.finish_checks();
+    if (error_count != 0) tb_finish_fail($sformatf("%0d errors", error_count));
+    $display("PASS %s", test_name);
+    $finish;
+  end
+
+endmodule
