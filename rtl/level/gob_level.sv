@@ -80,7 +80,7 @@ module gob_level
   assign ram_re2 = {
     refill.req && !refill_shared && refill.side, refill.req && !refill_shared && !refill.side
   };
-  assign refill.gnt = refill_shared || ram_gnt2[refill.side];
+  assign refill.gnt = refill.req && (refill_shared || ram_gnt2[refill.side]);
 
   // Follow the refill to its data in S10
   always_ff @(posedge clk) begin
