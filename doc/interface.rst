@@ -591,6 +591,14 @@ rejected as TABLE_FULL while fewer than 85% of the table's entries are
 live. A reference model should report a TABLE_FULL below that load as an
 error, and above it accept one and treat the ADD as rejected.
 
+The candidate slots of an order depend on its order ID alone, because the
+book is not yet known when the table is read. Orders of different books
+that share one order ID therefore share their eight candidates, and at
+most 40 of them (eight slots and the 32 stash entries) can be live at
+once. Feeds whose order IDs are unique across instruments never meet this
+limit. A feed that reuses IDs per instrument should give each book its own
+range of IDs.
+
 Exception queue
 ~~~~~~~~~~~~~~~
 

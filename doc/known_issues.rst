@@ -1,14 +1,36 @@
 Known issues
 ============
 
-Every failing test, missed target and feature not yet built is listed here with its reason.
-The test runner reads the lines that begin with ``- test``.
+Every failing test, missed target and feature not yet built is listed here with its reason. The test
+runner reads the lines that begin with ``- test`` and reports those tests without counting them.
 
 Tests
 -----
+
+- test ``case_far_add_above_window``: the far store and recentering are not built, so an ADD above the
+  window is rejected with PRICE_RANGE instead of entering the far store.
+- test ``case_far_window_place``: window placement on an empty side belongs to the far build, which is
+  not built; the no-far build keeps each window at the book's base.
+- test ``case_far_jump_midflight``: window jumps and the park queues are not built.
+- test ``case_far_row_share``: the far store is not built.
+- test ``case_far_slide_park``: recentering slides and the park queues are not built.
+- test ``case_snap_clear_rebuild``: CLEAR and LIVE do nothing until the rebuild in the snapshot unit is
+  built.
+- test ``case_snap_epoch_wrap``: epochs stay at zero until the rebuild is built, so the wrap is not
+  exercised.
 
 Targets
 -------
 
 Features not yet built
 ----------------------
+
+- The far store (``gob_far``), recentering (``gob_recenter``), window placement and jumps, and the
+  FAR_FULL exception. The default build therefore behaves as the no-far build, and a price outside
+  the book's fixed window is PRICE_RANGE.
+- The park queues and replay in ``gob_hazard``, and engine slots with the one-in-16 reservation.
+- CLEAR and LIVE rebuild in ``gob_snap``: book epochs stay at zero and BUILDING is never entered.
+  The order table's sweeper of stale epochs is not needed until then.
+- The no-far build option as a parameter (it is the only behaviour built), so only the default,
+  top-of-book and make pnr builds are linted and tested.
+- The SymbiYosys proofs, coverage and mutant runs, and make pnr.

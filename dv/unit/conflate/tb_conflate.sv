@@ -553,6 +553,59 @@ module tb_conflate;
     end
   endtask
 
+  // Hold over more dirty books than the FIFO head holds, then count the beats exactly
+  task automatic test_many_books();
+    int unsigned sizes [5];
+    sizes = '{4, 40, 41, 48, NUM_BOOKS - 1};
+    $display("many_books: one side of many books under a hold");
+    foreach (sizes[run]) begin
+      int unsigned books;
+      int unsigned expected;
+      books = (sizes[run] < NUM_BOOKS) ? sizes[run] : NUM_BOOKS - 1;
+      reset_all();
+      m_axis_tready = 1'b0;
+
+      // Change the last book first, so its beat is the one already offered
+      drive(1'b1, books, 2'b01, 1'b0, 1'b1);
+      @(negedge clk);
+      for (int unsigned book = 0; book < books; book++) begin
+        drive(1'b1, book, 2'b01, 1'b0, 1'b1);
+        @(negedge clk);
+      end
+      repeat (2000) idle_cycle();
+      if (beats != 0) begin
+        fail("many_books: a beat was sent while the output was held");
+      end
+
+      // Release and count
+      count_after = 1'b1;
+      quiesce($sformatf("many_books %0d", books));
+      expected = books + 1;
+      if (beats != expected) begin
+        fail($sformatf("many_books: %0d books changed, %0d beats, expected %0d", books + 1,
+                       beats, expected));
+      end
+    end
+
+    // Both sides of every book twice under a hold. The first bid beat is already offered with
+    // its old view when the second change comes, so it goes out twice.
+    $display("many_books: both sides of all %0d books twice under a hold", NUM_BOOKS);
+    reset_all();
+    m_axis_tready = 1'b0;
+    for (int unsigned pass = 0; pass < 2; pass++) begin
+      for (int unsigned book = 0; book < NUM_BOOKS; book++) begin
+        drive(1'b1, book, 2'b11, 1'b0, 1'b1);
+        @(negedge clk);
+      end
+    end
+    repeat (2000) idle_cycle();
+    count_after = 1'b1;
+    quiesce("many_books all");
+    if (beats != SIDES + 1) begin
+      fail($sformatf("many_books all: %0d beats, expected %0d", beats, SIDES + 1));
+    end
+  endtask
+
   initial begin
     cycle    = 0;
     next_seq = 0;
@@ -570,6 +623,7 @@ module tb_conflate;
         $display("pop_change: skipped, it needs 16 books");
       end
     end
+    if (test_name == "many_books" || test_name == "all") test_many_books();
     if (test_name == "direct" || test_name == "all") test_direct();
     if (test_name == "soak" || test_name == "all") test_soak();
     if (errors == 0) begin
