@@ -126,6 +126,7 @@ module gob_top
     .clk       (clk),
     .rst_n     (rst_n),
     .pipe      (pipe.unit),
+    .book      (book_bus.reader),
     .level     (level_bus.reader),
     .refill    (refill_bus.topn),
     .bookst    (bookst_bus.reader),

@@ -1,0 +1,2 @@
+-F files.f
+../../../rtl/level/gob_level.sv

@@ -1,0 +1,9 @@
+gob_side_pkg.sv
+gob_bm_if.sv
+gob_bm_rowfind.sv
+gob_bitmap.sv
+gob_topn_update.sv
+gob_topn_predict.sv
+gob_topn_view.sv
+gob_topn.sv
+gob_side.sv
