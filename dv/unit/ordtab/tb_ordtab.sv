@@ -1,0 +1,751 @@
+// Order table unit testbench
+
+module tb_ordtab;
+  import gob_pkg::*;
+  import ordtab_ref_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 3_000_000;
+  localparam int unsigned UNTRACKED_BASE = 16'hF000;
+  localparam int unsigned FILL_STOP_PCT = 95;
+  localparam int unsigned TARGET_LOAD_PCT = 85;
+  localparam int unsigned MAX_ERRORS = 20;
+
+  // Rows of all banks at up to eight cycles a row, with room for the stash
+  localparam int unsigned SWEEP_PASS_CYCLES = 8 * ORD_BANKS * ORD_ROWS + 1000;
+
+  typedef struct {
+    bit         idle;
+    gob_event_t evt;
+  } stim_t;
+
+  logic clk;
+  logic rst_n;
+  logic init_done;
+
+  gob_pipe_if pipe ();
+  gob_book_if book_bus ();
+  gob_bookst_if bookst_bus ();
+  gob_ord_if ord_bus ();
+  gob_stat_if stat_bus ();
+
+  gob_ordtab u_dut (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .pipe      (pipe.unit),
+    .book      (book_bus.reader),
+    .bookst    (bookst_bus.ordtab),
+    .ord       (ord_bus.ordtab),
+    .stat      (stat_bus.ordtab),
+    .init_done (init_done)
+  );
+
+  ordtab_ref model;
+
+  gob_slot_t   issue_q;
+  gob_slot_t   stage_q [2:STAGES];
+  stim_t       stim_q [$];
+  bit          repl_pending;
+  gob_event_t  repl_evt;
+  int unsigned cycle;
+  int unsigned errors;
+  int unsigned slots_checked;
+  int unsigned full_rejects;
+  int unsigned kicks;
+  int          first_full_load;
+  int          lowest_full_load;
+  int unsigned max_stash;
+  int unsigned seq_next;
+  bit          track_full_load;
+  logic [EPOCH_W-1:0] book_epoch [NUM_BOOKS];
+  longint unsigned id_next;
+
+  // Clock
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Book of a locate, one locate per book and a few untracked ones
+  function automatic bit locate_tracked(logic [LOCATE_W-1:0] locate);
+    return locate < LOCATE_W'(NUM_BOOKS);
+  endfunction
+
+  function automatic int book_base(int unsigned book);
+    return 10_000 + 1_000 * int'(book);
+  endfunction
+
+  function automatic bit same_order(gob_slot_t young, gob_slot_t old);
+    return young.valid && young.tracked && (young.kind == SLOT_EVENT)
+        && old.valid && old.tracked && (old.kind == SLOT_EVENT)
+        && (young.book == old.book) && (young.evt.order_id == old.evt.order_id);
+  endfunction
+
+  // Harness in place of the hazard unit and ingress
+  assign pipe.s[1] = issue_q;
+  for (genvar n = 2; n <= STAGES; n++) begin : g_stage
+    assign pipe.s[n] = stage_q[n];
+  end
+
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      pipe.ord_fwd_sel[k] = same_order(stage_q[4], stage_q[5+k]);
+    end
+  end
+  assign pipe.lvl_fwd_sel = '0;
+  assign pipe.side_older  = '0;
+
+  always_comb begin
+    logic [OFFSET_W-1:0] offset;
+    int                  base;
+    book_bus.tracked  = locate_tracked(stage_q[3].evt.locate);
+    book_bus.book     = BOOK_W'(stage_q[3].evt.locate);
+    book_bus.gap      = 1'b0;
+    base              = book_base(stage_q[5].book);
+    book_bus.base     = PRICE_W'(base);
+    book_bus.price_ok = ordtab_ref::in_window(int'(stage_q[5].evt.price), base, offset);
+    book_bus.offset   = offset;
+  end
+
+  assign bookst_bus.epoch_s3          = book_epoch[book_bus.book];
+  assign bookst_bus.sweep_epoch       = book_epoch[bookst_bus.sweep_book];
+  assign bookst_bus.state_s12         = ST_LIVE;
+  assign bookst_bus.state_changed_s12 = 1'b0;
+
+  // Issue one slot a cycle, a REPLACE takes two
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      issue_q      <= '0;
+      repl_pending <= 1'b0;
+    end else begin
+      gob_slot_t next;
+      next = '0;
+      if (repl_pending) begin
+        next.valid   = 1'b1;
+        next.kind    = SLOT_REPLACE_ADD;
+        next.evt     = repl_evt;
+        repl_pending <= 1'b0;
+      end else if (init_done && (stim_q.size() > 0)) begin
+        stim_t stim;
+        stim = stim_q.pop_front();
+        if (!stim.idle) begin
+          next.valid = 1'b1;
+          next.kind  = SLOT_EVENT;
+          next.evt   = stim.evt;
+          if (stim.evt.etype == EV_REPLACE) begin
+            repl_pending <= 1'b1;
+            repl_evt     <= stim.evt;
+          end
+        end
+      end
+      issue_q <= next;
+    end
+  end
+
+  // Stage registers with the book and order results captured
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int n = 2; n <= STAGES; n++) begin
+        stage_q[n] <= '0;
+      end
+    end else begin
+      gob_slot_t s4;
+      gob_slot_t s6;
+      s4         = stage_q[3];
+      s4.tracked = book_bus.tracked;
+      s4.book    = book_bus.book;
+      s4.epoch   = bookst_bus.epoch_s3;
+      s6           = stage_q[5];
+      s6.exc       = ord_bus.exc;
+      s6.ord_hit   = ord_bus.ord_hit;
+      s6.ord_loc   = ord_bus.ord_loc;
+      s6.repl_ok   = ord_bus.repl_ok;
+      s6.lvl_valid = ord_bus.lvl_valid;
+      s6.side      = ord_bus.side;
+      s6.offset    = ord_bus.offset;
+      s6.lvl_add   = ord_bus.lvl_add;
+      s6.lvl_qty   = ord_bus.lvl_qty;
+      s6.lvl_cnt   = ord_bus.lvl_cnt;
+      stage_q[2] <= issue_q;
+      stage_q[3] <= stage_q[2];
+      stage_q[4] <= s4;
+      stage_q[5] <= stage_q[4];
+      stage_q[6] <= s6;
+      for (int n = 7; n <= STAGES; n++) begin
+        stage_q[n] <= stage_q[n-1];
+      end
+    end
+  end
+
+  // Check every slot at S6 against the model
+  task automatic fail(string what, gob_slot_t s);
+    errors++;
+    $error("cycle %0d: %s (type %0d book %0d id %h qty %0d price %0d kind %0d)", cycle, what,
+           s.evt.etype, s.book, s.evt.order_id, s.evt.qty, $signed(s.evt.price), s.kind);
+    if (errors >= MAX_ERRORS) begin
+      $fatal(1, "FAIL: tb_ordtab stopped after %0d errors", errors);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && stage_q[6].valid) begin
+      gob_slot_t   s;
+      ref_result_t res;
+      s = stage_q[6];
+      slots_checked++;
+      if (!s.tracked || !((s.kind == SLOT_EVENT) || (s.kind == SLOT_REPLACE_ADD))) begin
+        if ((s.exc != EXC_NONE) || s.lvl_valid) begin
+          fail("untracked slot got a result", s);
+        end
+      end else begin
+        res = model.apply(s.kind == SLOT_REPLACE_ADD, s.book, s.evt, book_base(s.book));
+        if (res.full_ok && (s.exc == EXC_TABLE_FULL)) begin
+          model.undo_add(s.book, s.evt.order_id);
+          full_rejects++;
+          if (first_full_load < 0) begin
+            first_full_load = model.live_count();
+          end
+          if (track_full_load
+              && ((lowest_full_load < 0) || (model.live_count() < lowest_full_load))) begin
+            lowest_full_load = model.live_count();
+          end
+          res.exc       = EXC_TABLE_FULL;
+          res.lvl_valid = 0;
+        end
+        if (s.exc != res.exc) begin
+          fail($sformatf("exc %0d, expected %0d", s.exc, res.exc), s);
+        end else if (s.lvl_valid != res.lvl_valid) begin
+          fail($sformatf("lvl_valid %0d, expected %0d", s.lvl_valid, res.lvl_valid), s);
+        end else if (res.lvl_valid && ((s.side != res.side) || (s.offset != res.offset)
+                     || (s.lvl_add != res.lvl_add) || (s.lvl_qty != res.lvl_qty)
+                     || (s.lvl_cnt != res.lvl_cnt))) begin
+          fail($sformatf(
+               "level op side %0d offset %0d add %0d qty %0d cnt %0d, expected %0d %0d %0d %0d %0d",
+               s.side,
+               s.offset,
+               s.lvl_add,
+               s.lvl_qty,
+               s.lvl_cnt,
+               res.side,
+               res.offset,
+               res.lvl_add,
+               res.lvl_qty,
+               res.lvl_cnt
+               ), s);
+        end else if ((s.kind == SLOT_EVENT) && (s.evt.etype == EV_REPLACE)
+                     && (s.repl_ok != res.repl_ok)) begin
+          fail($sformatf("repl_ok %0d, expected %0d", s.repl_ok, res.repl_ok), s);
+        end
+      end
+    end
+  end
+
+  // Counters and watchdog
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n && stat_bus.kick) begin
+      kicks++;
+    end
+    if (rst_n && (int'(stat_bus.stash_used) > max_stash)) begin
+      max_stash = stat_bus.stash_used;
+    end
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "FAIL: tb_ordtab watchdog at cycle %0d", cycle);
+    end
+  end
+
+  // Stimulus helpers
+  function automatic gob_event_t make_event(gob_etype_e etype, int unsigned locate, bit side,
+                                            longint unsigned order_id, int price, int unsigned qty);
+    gob_event_t evt;
+    evt           = '0;
+    evt.etype     = etype;
+    evt.locate    = LOCATE_W'(locate);
+    evt.side      = side;
+    evt.order_id  = order_id;
+    evt.price     = PRICE_W'(price);
+    evt.qty       = qty;
+    evt.seq       = seq_next;
+    evt.timestamp = 64'(cycle);
+    seq_next++;
+    return evt;
+  endfunction
+
+  task automatic send(gob_event_t evt);
+    while (stim_q.size() >= 2) begin
+      @(negedge clk);
+    end
+    stim_q.push_back('{idle: 0, evt: evt});
+  endtask
+
+  task automatic idle(int unsigned count);
+    repeat (count) begin
+      while (stim_q.size() >= 2) begin
+        @(negedge clk);
+      end
+      stim_q.push_back('{idle: 1, evt: '0});
+    end
+  endtask
+
+  task automatic drain();
+    while (stim_q.size() > 0) begin
+      @(negedge clk);
+    end
+    repeat (STAGES + 4) @(negedge clk);
+  endtask
+
+  task automatic add(int unsigned book, bit side, longint unsigned id, int tick, int unsigned qty);
+    send(make_event(EV_ADD, book, side, id, book_base(book) + tick, qty));
+  endtask
+
+  task automatic op(gob_etype_e etype, int unsigned book, longint unsigned id, int unsigned qty);
+    send(make_event(etype, book, 1'b0, id, 0, qty));
+  endtask
+
+  task automatic replace(int unsigned book, longint unsigned id, int tick, int unsigned qty);
+    send(make_event(EV_REPLACE, book, 1'b1, id, book_base(book) + tick, qty));
+  endtask
+
+  function automatic int unsigned key_book(ref_key_t key);
+    return int'(key[72:64]);
+  endfunction
+
+  function automatic longint unsigned key_id(ref_key_t key);
+    return key[63:0];
+  endfunction
+
+  function automatic longint unsigned random_id();
+    return {$urandom(), $urandom()};
+  endfunction
+
+  function automatic int random_tick();
+    return $urandom_range(WIN_TICKS - 1);
+  endfunction
+
+  // Directed sequences on one order
+  task automatic directed();
+    longint unsigned id;
+    $display("[%0d] directed: one order back to back", cycle);
+    id = 64'h0000_1234_5678_9ABC;
+    add(3, 1'b0, id, 10, 100);
+    op(EV_CANCEL, 3, id, 30);
+    op(EV_EXECUTE, 3, id, 20);
+    replace(3, id, 15, 70);
+    op(EV_CANCEL, 3, id, 5);
+    op(EV_DELETE, 3, id, 0);
+    drain();
+
+    $display("[%0d] directed: every forwarding distance", cycle);
+    for (int unsigned gap = 0; gap <= 6; gap++) begin
+      add(3, 1'b1, id, 20, 50);
+      idle(gap);
+      op(EV_CANCEL, 3, id, 1);
+      idle(gap);
+      op(EV_EXECUTE, 3, id, 2);
+      idle(gap);
+      replace(3, id, 21, 40);
+      idle(gap);
+      op(EV_CANCEL, 3, id, 3);
+      idle(gap);
+      op(EV_EXECUTE, 3, id, 37);
+      idle(gap);
+      op(EV_CANCEL, 3, id, 1);
+      idle(gap);
+    end
+    drain();
+
+    $display("[%0d] directed: duplicates, unknown IDs and bad quantities", cycle);
+    add(5, 1'b0, id, 1, 10);
+    add(5, 1'b0, id, 2, 10);
+    op(EV_DELETE, 5, id + 1, 0);
+    op(EV_CANCEL, 5, id, 11);
+    op(EV_CANCEL, 5, id, 0);
+    op(EV_EXECUTE, 5, id, 0);
+    op(EV_EXECUTE, 5, id, 10);
+    op(EV_CANCEL, 5, id, 1);
+    replace(5, id, 3, 5);
+    send(make_event(EV_ADD, 5, 1'b0, id, book_base(5) + 4, 0));
+    send(make_event(EV_ADD, 5, 1'b0, id, book_base(5) - 1, 5));
+    send(make_event(EV_ADD, 5, 1'b0, id, book_base(5) + int'(WIN_TICKS), 5));
+    add(5, 1'b0, id, 4, 9);
+    replace(5, id, int'(WIN_TICKS) + 3, 5);
+    replace(5, id, 7, 0);
+    replace(5, id, -2, 6);
+    op(EV_DELETE, 5, id, 0);
+    op(EV_DELETE, 5, id, 0);
+    drain();
+
+    $display("[%0d] directed: bad types, CLEAR, LIVE and untracked locates", cycle);
+    for (int unsigned etype = 0; etype < 16; etype++) begin
+      if ((etype == 0) || (etype > 7) || (etype == EV_CLEAR) || (etype == EV_LIVE)) begin
+        gob_event_t evt;
+        evt       = make_event(EV_ADD, 2, 1'b0, id, book_base(2), 1);
+        evt.etype = 4'(etype);
+        send(evt);
+      end
+    end
+    add(UNTRACKED_BASE, 1'b0, id, 1, 1);
+    op(EV_DELETE, UNTRACKED_BASE + 7, id, 0);
+    op(EV_DELETE, 2, id, 0);
+    drain();
+
+    $display("[%0d] directed: one ID in several books", cycle);
+    add(1, 1'b0, id, 5, 10);
+    add(2, 1'b1, id, 6, 20);
+    add(4, 1'b0, id, 7, 30);
+    op(EV_DELETE, 1, id, 0);
+    op(EV_CANCEL, 2, id, 5);
+    op(EV_CANCEL, 1, id, 1);
+    op(EV_DELETE, 2, id, 0);
+    op(EV_EXECUTE, 4, id, 30);
+    op(EV_DELETE, 4, id, 0);
+    drain();
+
+    $display("[%0d] directed: long run on one order", cycle);
+    add(6, 1'b1, id, 30, 1000);
+    for (int k = 0; k < 24; k++) begin
+      if (k % 5 == 4) begin
+        replace(6, id, 30 + k, 1000 - 10 * k);
+      end else begin
+        op((k % 2) ? EV_EXECUTE : EV_CANCEL, 6, id, 1);
+      end
+    end
+    op(EV_DELETE, 6, id, 0);
+    op(EV_DELETE, 6, id, 0);
+    drain();
+  endtask
+
+  // Random stream at a target load, with 30% of events on the previous order
+  task automatic random_mix(int unsigned events, int unsigned target_pct);
+    ref_key_t    key;
+    bit          have_key;
+    int unsigned target;
+    target   = ORD_ENTRIES * target_pct / 100;
+    have_key = 0;
+    $display("[%0d] random mix: %0d events at %0d%% load", cycle, events, target_pct);
+    for (int unsigned n = 0; n < events; n++) begin
+      int unsigned roll;
+      int unsigned add_pct;
+      roll    = $urandom_range(99);
+      add_pct = (model.live_count() < int'(target)) ? 60 : 30;
+      if (!(have_key && ($urandom_range(99) < 30))) begin
+        have_key = model.pick(key);
+      end
+      if (!have_key || (roll < add_pct)) begin
+        int unsigned sub;
+        sub = $urandom_range(99);
+        if (have_key && (sub < 3)) begin
+          add(key_book(key), $urandom_range(1), key_id(key), random_tick(), 5);
+        end else if (sub < 5) begin
+          send(make_event(
+               EV_ADD, $urandom_range(NUM_BOOKS - 1), 1'b0, random_id(), book_base(0) - 100, 5));
+        end else begin
+          key      = {9'($urandom_range(NUM_BOOKS - 1)), random_id()};
+          have_key = 1;
+          add(key_book(key), $urandom_range(1), key_id(key), random_tick(), $urandom_range(1, 200));
+        end
+      end else begin
+        int unsigned book;
+        longint unsigned id;
+        int unsigned rest;
+        book = key_book(key);
+        id   = key_id(key);
+        rest = model.orders.exists(key) ? model.orders[key].qty : 10;
+        roll = $urandom_range(99);
+        if (roll < 5) begin
+          id = random_id();
+        end
+        roll = $urandom_range(54);
+        if (roll < 25) begin
+          op(EV_DELETE, book, id, 0);
+        end else if (roll < 40) begin
+          op(EV_CANCEL, book, id, $urandom_range(1, rest + 1));
+        end else if (roll < 50) begin
+          op(EV_EXECUTE, book, id, $urandom_range(1, rest));
+        end else begin
+          replace(book, id, ($urandom_range(99) < 3) ? -1 : random_tick(), $urandom_range(1, 200));
+        end
+      end
+      if ($urandom_range(99) < 3) begin
+        idle($urandom_range(1, 4));
+      end
+    end
+    drain();
+  endtask
+
+  // Fill to the stop load, ADDs at the given rate, the rest change orders but remove none
+  task automatic fill(string name, int unsigned add_pct, bit sequential);
+    int unsigned next_mark;
+    int unsigned stop;
+    int unsigned rejects_at_start;
+    int unsigned kicks_at_start;
+    int unsigned stalled;
+    int unsigned last_rejects;
+    stop             = ORD_ENTRIES * FILL_STOP_PCT / 100;
+    next_mark        = 5;
+    rejects_at_start = full_rejects;
+    kicks_at_start   = kicks;
+    first_full_load  = -1;
+    stalled          = 0;
+    last_rejects     = full_rejects;
+    $display("[%0d] fill %s: ADD rate %0d%%, %s IDs, %0d entries", cycle, name, add_pct,
+             sequential ? "sequential" : "random", ORD_ENTRIES);
+    $display("  load%%  orders  stash  rejects  kicks");
+    while ((model.live_count() < int'(stop)) && (stalled < 4 * ORD_ENTRIES)) begin
+      ref_key_t key;
+      int unsigned load_pct;
+      if (($urandom_range(99) < add_pct) || !model.pick(key)) begin
+        longint unsigned id;
+        id = sequential ? id_next : random_id();
+        id_next++;
+        add($urandom_range(NUM_BOOKS - 1), $urandom_range(1), id, random_tick(), $urandom_range(
+            100, 1000));
+      end else begin
+        int unsigned rest;
+        rest = model.orders[key].qty;
+        if ((rest > 1) && ($urandom_range(1) == 1)) begin
+          op($urandom_range(1) ? EV_EXECUTE : EV_CANCEL, key_book(key), key_id(key), $urandom_range(
+             1, rest - 1));
+        end else begin
+          replace(key_book(key), key_id(key), random_tick(), $urandom_range(100, 1000));
+        end
+      end
+      stalled = (full_rejects != last_rejects) ? stalled + 1 : 0;
+      last_rejects = full_rejects;
+      load_pct = model.live_count() * 100 / ORD_ENTRIES;
+      while (load_pct >= next_mark) begin
+        $display("  %5d  %6d  %5d  %7d  %5d", next_mark, model.live_count(), stat_bus.stash_used,
+                 full_rejects - rejects_at_start, kicks - kicks_at_start);
+        next_mark += 5;
+      end
+    end
+    drain();
+    $display("  %5d  %6d  %5d  %7d  %5d   final", model.live_count() * 100 / ORD_ENTRIES,
+             model.live_count(), stat_bus.stash_used, full_rejects - rejects_at_start,
+             kicks - kicks_at_start);
+    if (first_full_load < 0) begin
+      $display("[%0d] fill %s: no TABLE_FULL up to %0d%% load, stash peak %0d", cycle, name,
+               model.live_count() * 100 / ORD_ENTRIES, max_stash);
+    end else begin
+      $display("[%0d] fill %s: first TABLE_FULL at %0d orders (%0.1f%% load), %0d rejects", cycle,
+               name, first_full_load, 100.0 * first_full_load / ORD_ENTRIES,
+               full_rejects - rejects_at_start);
+    end
+  endtask
+
+  // Near full load, hit new orders while they sit in the stash or in motion
+  task automatic stash_hammer(int unsigned rounds);
+    $display("[%0d] stash hammer: %0d rounds on new orders at %0d orders", cycle, rounds,
+             model.live_count());
+    for (int unsigned round = 0; round < rounds; round++) begin
+      longint unsigned id;
+      int unsigned     book;
+      int unsigned     gap;
+      id   = random_id();
+      book = $urandom_range(NUM_BOOKS - 1);
+      gap  = $urandom_range(8);
+      add(book, $urandom_range(1), id, random_tick(), 500);
+      for (int unsigned filler = 0; filler < gap; filler++) begin
+        add($urandom_range(NUM_BOOKS - 1), 1'b0, random_id(), random_tick(), 10);
+      end
+      op(EV_CANCEL, book, id, 3);
+      if ($urandom_range(1) == 1) begin
+        add($urandom_range(NUM_BOOKS - 1), 1'b1, random_id(), random_tick(), 10);
+      end
+      replace(book, id, random_tick(), 200);
+      idle($urandom_range(3));
+      op(EV_EXECUTE, book, id, 50);
+      if ($urandom_range(3) == 0) begin
+        op(EV_DELETE, book, id, 0);
+      end
+      if (model.live_count() > int'(ORD_ENTRIES * 92 / 100)) begin
+        ref_key_t key;
+        repeat (4) begin
+          if (model.pick(key)) begin
+            op(EV_DELETE, key_book(key), key_id(key), 0);
+          end
+        end
+      end
+    end
+    drain();
+  endtask
+
+  // Delete every live order, then the stash must drain
+  task automatic empty_table();
+    ref_key_t keys[$];
+    keys = model.keys;
+    $display("[%0d] empty: deleting %0d orders", cycle, keys.size());
+    foreach (keys[k]) begin
+      op(EV_DELETE, key_book(keys[k]), key_id(keys[k]), 0);
+    end
+    drain();
+    repeat (200) @(negedge clk);
+    if (model.live_count() != 0) begin
+      errors++;
+      $error("empty: model still holds %0d orders", model.live_count());
+    end
+    if (stat_bus.stash_used != 0) begin
+      errors++;
+      $error("empty: stash still holds %0d entries", stat_bus.stash_used);
+    end
+  endtask
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    stim_q.delete();
+    repeat (4) @(negedge clk);
+    model.clear();
+    foreach (book_epoch[b]) begin
+      book_epoch[b] = '0;
+    end
+    rst_n = 1'b1;
+    while (!init_done) begin
+      @(negedge clk);
+    end
+    $display("[%0d] init walk done", cycle);
+  endtask
+
+  // Start a new epoch of a book with none of its events in flight
+  task automatic new_epoch(int unsigned book);
+    drain();
+    book_epoch[book] = book_epoch[book] + 1'b1;
+    model.clear_book(book);
+    $display("[%0d] epoch: book %0d now at epoch %0d", cycle, book, book_epoch[book]);
+  endtask
+
+  // Stale entries match nothing and their slots are free to their own book
+  task automatic epoch_test();
+    ref_key_t old_keys[$];
+    $display("[%0d] epoch: stale entries after a book moves on", cycle);
+    random_mix(3000, 60);
+    foreach (model.keys[k]) begin
+      if (key_book(model.keys[k]) == 2) begin
+        old_keys.push_back(model.keys[k]);
+      end
+    end
+    new_epoch(2);
+    foreach (old_keys[k]) begin
+      op(EV_CANCEL, 2, key_id(old_keys[k]), 1);
+      add(2, 1'b1, key_id(old_keys[k]), random_tick(), 20);
+      op(EV_EXECUTE, 2, key_id(old_keys[k]), 5);
+    end
+    random_mix(3000, 60);
+    for (int unsigned round = 0; round < 3; round++) begin
+      new_epoch(round);
+      random_mix(1500, 60);
+    end
+    empty_table();
+
+    // Every book moves on with the table nearly full, and the sweeper must free it all
+    fill("before sweep", 100, 1'b0);
+    for (int unsigned book = 0; book < NUM_BOOKS; book++) begin
+      new_epoch(book);
+    end
+    // Reuse stale slots while the sweeper runs over them
+    random_mix(6000, 80);
+    $display("[%0d] epoch: waiting %0d cycles for a sweep pass", cycle, SWEEP_PASS_CYCLES);
+    repeat (SWEEP_PASS_CYCLES) @(negedge clk);
+    if (stat_bus.stash_used != 0) begin
+      errors++;
+      $error("epoch: %0d stale entries left in the stash after a sweep pass", stat_bus.stash_used);
+    end
+    empty_table();
+    track_full_load = 1;
+    fill("after sweep", 100, 1'b0);
+    track_full_load = 0;
+    empty_table();
+  endtask
+
+  // Test sequence
+  initial begin
+    int unsigned seed;
+    bit          fill_only;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    if (!$value$plusargs("fill_only=%d", fill_only)) begin
+      fill_only = 0;
+    end
+    process::self().srandom(seed);
+    model           = new();
+    cycle           = 0;
+    errors          = 0;
+    slots_checked   = 0;
+    full_rejects    = 0;
+    kicks           = 0;
+    max_stash       = 0;
+    first_full_load = -1;
+    lowest_full_load = -1;
+    track_full_load = 1;
+    foreach (book_epoch[b]) begin
+      book_epoch[b] = '0;
+    end
+    seq_next        = 0;
+    id_next         = 64'h0000_0100_0000_0000;
+    $display("tb_ordtab: seed %0d, %0d books, %0d entries, stash %0d", seed, NUM_BOOKS,
+             ORD_ENTRIES, STASH_ENTRIES);
+
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    while (!init_done) begin
+      @(negedge clk);
+    end
+    $display("[%0d] init walk done", cycle);
+
+    if (!fill_only) begin
+      directed();
+      random_mix(4000, 50);
+      empty_table();
+    end
+
+    fill("burst", 100, 1'b0);
+    if (!fill_only) begin
+      stash_hammer(3000);
+    end
+    empty_table();
+    fill("sequential", 100, 1'b1);
+    empty_table();
+
+    if (!fill_only) begin
+      fill("mix", 40, 1'b0);
+      random_mix(20000, 85);
+      empty_table();
+
+      $display("[%0d] reset under traffic", cycle);
+      fork
+        random_mix(600, 60);
+        begin
+          repeat (400) @(negedge clk);
+          do_reset();
+        end
+      join_any
+      disable fork;
+      do_reset();
+      directed();
+      random_mix(2000, 40);
+
+      // Stale entries stay in the table without a sweeper, so the load figures stop here
+      track_full_load = 0;
+      epoch_test();
+    end
+
+    $display("tb_ordtab: %0d slots checked, %0d TABLE_FULL, %0d kicks, stash peak %0d",
+             slots_checked, full_rejects, kicks, max_stash);
+    // The load target holds for the table sizes that ship, not the formal one
+    if ((lowest_full_load >= 0) && (ORD_ENTRIES >= 1024)) begin
+      $display("tb_ordtab: lowest load at a TABLE_FULL %0d orders (%0.1f%%), target %0d%%",
+               lowest_full_load, 100.0 * lowest_full_load / ORD_ENTRIES, TARGET_LOAD_PCT);
+      if (lowest_full_load * 100 < int'(TARGET_LOAD_PCT * ORD_ENTRIES)) begin
+        errors++;
+        $error("ADD rejected below %0d%% load", TARGET_LOAD_PCT);
+      end
+    end
+    if (errors == 0) begin
+      $display("PASS: tb_ordtab");
+      $finish;
+    end else begin
+      $fatal(1, "FAIL: tb_ordtab with %0d errors", errors);
+    end
+  end
+
+endmodule

@@ -1,0 +1,156 @@
+// Order table stash CAM
+
+module gob_ordtab_stash
+  import gob_pkg::*;
+  import gob_ordtab_pkg::*;
+(
+  input  logic                   clk,
+  input  logic                   rst_n,
+
+  // S3 lookup
+  input  logic [ORDER_ID_W-1:0]  look_id,
+  input  logic [BOOK_W-1:0]      look_book,
+  input  logic [EPOCH_W-1:0]     look_epoch,
+  output logic                   look_hit,
+  output logic [STASH_W-1:0]     look_idx,
+  output gob_ord_entry_t         look_entry,
+
+  // Free entry for an ADD
+  output logic                   free_any,
+  output logic [STASH_W-1:0]     free_idx,
+
+  // Main pipeline write
+  input  logic                   main_we,
+  input  logic [STASH_W-1:0]     main_idx,
+  input  gob_ord_entry_t         main_entry,
+
+  // Engine write and reservations
+  input  logic [MOTION_SLOTS-1:0] eng_we,
+  input  logic [STASH_W-1:0]     eng_idx [MOTION_SLOTS],
+  input  gob_ord_entry_t         eng_entry [MOTION_SLOTS],
+  input  logic                   res_set,
+  input  logic [STASH_W-1:0]     res_set_idx,
+  input  logic [STASH_ENTRIES-1:0] res_clr,
+
+  // Sweeper clear of a stale entry that is not in motion
+  input  logic                   sweep_clr,
+  input  logic [STASH_W-1:0]     sweep_idx,
+
+  // Contents for the engine
+  output gob_ord_entry_t         entries [STASH_ENTRIES],
+  output logic [STASH_ENTRIES-1:0] reserved,
+  output logic [STASH_W:0]       used
+);
+
+  gob_ord_entry_t           entry_q [STASH_ENTRIES];
+  logic [STASH_ENTRIES-1:0] valid_q;
+  logic [STASH_ENTRIES-1:0] reserved_q;
+  logic [STASH_ENTRIES-1:0] match;
+  logic [STASH_ENTRIES-1:0] free;
+  logic [STASH_W:0]         used_q;
+  logic [STASH_ENTRIES-1:0] write_sel;
+  gob_ord_entry_t           write_entry [STASH_ENTRIES];
+
+  // Compare every entry
+  always_comb begin
+    for (int unsigned idx = 0; idx < STASH_ENTRIES; idx++) begin
+      match[idx] = valid_q[idx]
+                && (entry_q[idx].order_id == look_id)
+                && (entry_q[idx].book == book_field(look_book))
+                && (entry_q[idx].epoch == look_epoch);
+      free[idx]  = !valid_q[idx] && !reserved_q[idx];
+    end
+  end
+
+  // Select the matching entry, at most one is live
+  always_comb begin
+    logic [ORD_ENTRY_W-1:0] look_bits;
+    look_hit  = |match;
+    look_idx  = '0;
+    look_bits = '0;
+    for (int unsigned idx = 0; idx < STASH_ENTRIES; idx++) begin
+      if (match[idx]) begin
+        look_idx = STASH_W'(idx);
+      end
+      look_bits = look_bits | (match[idx] ? ORD_ENTRY_W'(entry_q[idx]) : '0);
+    end
+    look_entry = look_bits;
+  end
+
+  // Pick a free entry
+  always_comb begin
+    free_any = |free;
+    free_idx = '0;
+    for (int unsigned idx = 0; idx < STASH_ENTRIES; idx++) begin
+      if (free[idx]) begin
+        free_idx = STASH_W'(idx);
+      end
+    end
+  end
+
+  // Select the writer of each entry, the main slot and the engine never share one
+  always_comb begin
+    for (int unsigned idx = 0; idx < STASH_ENTRIES; idx++) begin
+      write_sel[idx]   = main_we && (main_idx == STASH_W'(idx));
+      write_entry[idx] = main_entry;
+      for (int unsigned f = 0; f < MOTION_SLOTS; f++) begin
+        if (eng_we[f] && (eng_idx[f] == STASH_W'(idx))) begin
+          write_sel[idx]   = 1'b1;
+          write_entry[idx] = eng_entry[f];
+        end
+      end
+    end
+  end
+
+  // Store entry data, left out of reset because valid guards it
+  always_ff @(posedge clk) begin
+    for (int unsigned idx = 0; idx < STASH_ENTRIES; idx++) begin
+      if (write_sel[idx]) begin
+        entry_q[idx] <= write_entry[idx];
+      end
+    end
+  end
+
+  // Update the valid and reserved bits
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_q    <= '0;
+      reserved_q <= '0;
+    end else begin
+      for (int unsigned idx = 0; idx < STASH_ENTRIES; idx++) begin
+        if (write_sel[idx]) begin
+          valid_q[idx] <= write_entry[idx].valid;
+        end else if (sweep_clr && (sweep_idx == STASH_W'(idx))) begin
+          valid_q[idx] <= 1'b0;
+        end
+
+        if (res_set && (res_set_idx == STASH_W'(idx))) begin
+          reserved_q[idx] <= 1'b1;
+        end else if (res_clr[idx]) begin
+          reserved_q[idx] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Count the entries in use
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      used_q <= '0;
+    end else begin
+      used_q <= (STASH_W + 1)'(unsigned'($countones(valid_q)));
+    end
+  end
+
+  // Show the contents to the engine
+  always_comb begin
+    for (int unsigned idx = 0; idx < STASH_ENTRIES; idx++) begin
+      entries[idx]       = entry_q[idx];
+      entries[idx].valid = valid_q[idx];
+    end
+  end
+
+  assign reserved = reserved_q;
+  assign used     = used_q;
+
+endmodule
