@@ -177,12 +177,12 @@ A beat handshaken in cycle ``t`` is in stage ``n`` in cycle ``t + n``.
        back.
      - level
    * - S11
-     - Level written. Side loop with the bitmap bit and one cache
-       insert, remove or update. Change detection.
+     - Level written. Side loop with the bitmap bit, one cache insert,
+       remove or update, and the append of the patched refill levels.
      - level, side
    * - S12
-     - Refill merge into the cache. Views out on ``gob_view_if``. State
-       marks applied. LEVEL_OVERFLOW queued. Dirty bit, FIFO or direct
+     - Change detection. Bitmap and top-N rows written back. Views out on
+       ``gob_view_if``. State marks applied. LEVEL_OVERFLOW queued. Dirty bit, FIFO or direct
        path. Publish store written.
      - side, snap, csr, conflate
    * - S13
@@ -253,25 +253,36 @@ Order table
 -----------
 
 The order table has four banks of two-entry buckets, so every order ID has
-eight candidate slots, one bucket in each bank. Each bank has a different hash
-of the order ID, made of a salt, one non-linear round of rotations and
-XORs, and an XOR fold to the row width, so no multiplier is needed. The
-banks are read in S1 from the order ID alone, because the book is not
-known until S3. In S3 every entry is compared with the order ID, the book
-and the book's epoch, and a 32-entry stash CAM is searched at the same
-time. An entry whose epoch differs from its book's current epoch matches
-nothing and counts as free.
+eight candidate slots, one bucket in each bank. Each bank has its own hash
+of the order ID: a per-bank salt, two non-linear rounds of rotations, XORs
+and AND-NOT terms, and an XOR fold to the row width, so no multiplier is
+needed. A plain rotate-and-fold hash was tried first and rejected ADDs at
+70% load with sequential order IDs. The banks are read in S1 from the order
+ID alone, because the book is not known until S3. In S3 every entry is
+compared with the order ID, the book and the book's epoch, and the 32-entry
+stash CAM and the engine's recent writes are searched at the same time. S4
+forwards the newest older slot on the same order from S6 to S8, and S5
+takes the result of the slot one ahead from its own record. An entry whose
+epoch differs from its book's current epoch matches nothing and counts as
+free.
 
-An ADD that finds none of its eight slots free goes into the stash. A
-background displacement engine keeps up to four stash entries in motion.
-It reads their buckets on the second read ports, moves an entry into a
-free slot or kicks a victim, and gives up after eight kicks. Each entry in
-motion keeps a stash slot reserved, so a chain that gives up always has a
-place to return to. The engine writes only in cycles in which the main
-pipeline leaves a bank's write port free, and its writes of the last four
-cycles are treated as older writers by S4. An ADD is rejected as
-TABLE_FULL only when all eight slots and every unreserved stash entry are
-taken.
+An ADD that finds none of its eight slots free takes one of them and moves
+the entry it displaces to the stash. A background displacement engine keeps
+up to four stash entries in motion, each in its own reserved stash entry,
+so lookups and pipeline updates find them there and a chain that gives up
+after eight kicks always has a place to return to. It reads buckets on the
+second read ports and makes at most one write a cycle in each bank that the
+main slot leaves free. The engine never moves an entry whose order ID (low
+16 bits) is in a slot between S2 and S5, a slot in S1 finds a moved entry in
+a two-cycle write history at S3, and the engine reads a bucket again after
+any write to its row. An ADD never takes a slot written by an older slot or
+by the engine in the last four cycles. An ADD is rejected as TABLE_FULL
+only when all eight slots and every unreserved stash entry are taken.
+
+A sweeper frees entries of stale epochs, one row at a time on the second
+read port of a bank that the engine leaves free, which is about 8 cycles a
+row and 262,000 cycles a pass at full size. Until the rebuild exists every
+epoch stays at zero, so it finds nothing to free.
 
 Side stage and refill
 ---------------------
@@ -282,13 +293,25 @@ in price order, five of them published. The bid side finds its highest
 set bit and the ask side its lowest.
 
 Per book-side state changes in one stage, S11, in a one-cycle loop that
-holds only the bitmap bit and a single cache insert, remove or update. The
-refill search and the merge of refilled levels run in S12 from registered
-state. Every slot also reads one refill row on the level store's second
-port, namely the next non-empty row past the last row requested by older
-slots of the same book side. Back-to-back removals at the top therefore
-read successive rows. A slot removes at most one cached level, and the
-three levels kept beyond the five published absorb the one-cycle merge.
+holds the bitmap bit, a single cache insert, remove or update, and the
+append of refilled levels behind the cache tail. The merge sits in the loop
+rather than in S12, because back-to-back slots of one side would otherwise
+lose merged levels unless the merge were forwarded into the loop anyway.
+The refill search itself runs at S8 from registered state. Every slot reads
+one refill row on the level store's second port, the next non-empty row
+past the rows already requested by older slots of the same book side,
+predicted from those slots while they are in flight. Back-to-back removals
+at the top therefore read successive rows. The row is patched at S10 with
+the level writes of the three slots ahead of it. A slot removes at most one
+cached level, and the three levels kept beyond the five published absorb
+the one-cycle delay of the refill. The side stage keeps its own record of
+the last seven rows written, and picks the older ones a stage early, so
+only a two-way select on the row written in the last cycle is left in the
+S11 loop.
+
+The refill row is a prediction. A long burst of removals on one side with
+mispredicted rows could leave the cache below five levels while more exist.
+No test has shown it, and a bound assertion fires if it ever happens.
 
 Level store rows are addressed ring row first (``{ring row, book}``), so
 two rows of one book side always sit in different sub-banks and the second
@@ -462,11 +485,11 @@ rules below keep every path inside one cycle.
 
 * Wide key compares (64-bit order ID, level key, book side) are made one
   stage early in ``gob_hazard`` and registered as selects.
-* Hash functions are XOR folds of the order ID. There is no multiplier
+* Hash functions end in XOR folds of the order ID. There is no multiplier
   and no divide anywhere.
 * The only loop on per book-side state is the S11 side loop, which holds
-  one bitmap bit and one cache insert, remove or update. The refill search
-  and merge sit in S12 outside the loop.
+  one bitmap bit, one cache insert, remove or update and the refill append.
+  The refill search sits at S8 outside the loop.
 * The level read-modify-write in S10 is a three-way forward mux, one
   saturating 32-bit add or subtract and one 16-bit count update.
 * RAM outputs are registered inside the wrapper, so no RAM access path

@@ -22,6 +22,17 @@ Tests
 Targets
 -------
 
+Weaknesses
+----------
+
+- The side stage predicts its refill row at S8 from the slots in flight. A long burst of removals on
+  one side with mispredicted rows could publish fewer than five levels while more exist. No test has
+  shown it, and a bound assertion fires if it happens, but it is not proven impossible.
+- At most 40 live orders of different books can share one order ID, because the candidate slots
+  depend on the order ID alone.
+- The displacement-kick counter pulses once a cycle, while up to five kicks can happen in a cycle;
+  the excess is queued in a saturating count and can be lost in a long burst.
+
 Features not yet built
 ----------------------
 
