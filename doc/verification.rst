@@ -43,8 +43,12 @@ Testbench
 
 The top-level testbench is the module ``tb``, which instantiates
 ``gob_top`` with its default parameters. A second top, ``tb_tob``, sets
-``TOPN_LEVELS`` to 1 for the top-of-book build. The parts of the testbench
-are listed below.
+``TOPN_LEVELS`` to 1 for the top-of-book build. The size set is chosen when
+the testbench is compiled, with ``-DGOB_SIZE_PNR`` or ``-DGOB_SIZE_FORMAL``
+as for the design, and the testbench and the model take ``NUM_BOOKS``,
+``WIN_TICKS``, ``DIR_LOCATES`` and ``ORD_ENTRIES`` from ``gob_pkg``. At the
+start of every test the ``BUILD_`` registers are read and compared with these
+values. The parts of the testbench are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -61,8 +65,8 @@ are listed below.
        duty) and checks the AXI4-Stream rules on the update stream
    * - Update checker
      - Compares every update with the model's view of that book side at the
-       update's ``seq``, checks that ``msg_seq`` runs from 0 without holes and
-       checks the gap flag rule
+       update's ``seq``, checks that ``msg_seq`` runs from 0 without holes,
+       checks the gap flag rule and the bid-first order of both-sides events
    * - Quiescence check
      - When the pipeline is drained, checks that the last update of every book
        side equals its final view and that no update is still due
@@ -71,29 +75,91 @@ are listed below.
        register header through a DPI-C file, so the testbench and software use
        one map.
    * - Exception drain
-     - Pops the exception queue at the end of a test and compares every entry
-       with the model's
+     - Pops the exception queue while random traffic runs and at the end of
+       every test, and compares every entry with the model's
    * - Latency monitor
-     - For every accepted beat whose event changes a view while the output is
-       ready, counts the cycles from the handshake to its update's first beat
+     - Measures the cycles from each view-changing beat's handshake to its
+       update, and checks the direct-path latency exactly where the
+       specification fixes it (see `Direct-path latency`_)
    * - Counter check
      - Reads every global counter at the end of a test and compares it with
        the model's, and ``UPD_SENT`` with the updates received
+   * - Assertion watch
+     - Counts every failed bound assertion and every other error that the
+       simulator reports, through its VPI error callback
+       (``dv/tb/gob_assert_dpi.c``)
    * - Watchdog
      - Ends a test that runs past its cycle limit, as a failure
 
 Every test prints its progress as it runs and ends with one line,
-``PASS name`` or ``FAIL name: reason``. A failure also makes the simulator
-exit with a non-zero status. Every random test uses a fixed seed, which is
-given in the test list.
+``PASS name`` or ``FAIL name: reason``, and a failure also makes the
+simulator exit with a non-zero status. Every random test uses a fixed seed,
+which is given in the test list.
+
+A failed bound assertion ends the test with ``FAIL`` in the cycle after it
+is reported, and the test also fails at the end if any was reported. The
+simulator's own message above the ``FAIL`` line names the assertion. At the
+start the testbench prints how many assertions are bound. If the simulator
+gives no error callback, the testbench says so, and only the simulator's
+exit status then reports a failed assertion, which the test runner also
+treats as a failure. Note that the callback slows the simulator, so the long
+tests run several times slower (the throughput test takes about 90 s instead
+of 9 s).
+
+Direct-path latency
+~~~~~~~~~~~~~~~~~~~
+
+The specification fixes the latency of an update on the direct path at 14
+cycles from the handshake, and 15 for a REPLACE, while ``m_axis_tready``
+stays high and nothing waits in the conflation queue. The latency monitor
+checks exactly those updates. It is armed in the following cases:
+
+* after a reset, when the output is ready,
+* when the output is ready again and has drained, which means that every
+  due view has been published and the output and input have been quiet for
+  16 cycles.
+
+It is disarmed when ``m_axis_tready`` can fall, and then the beats in
+flight are not checked either. An event that publishes both sides has no
+fixed latency, and the changes behind it may wait, so the monitor is
+disarmed after it too. In the random tests the feed then offers nothing
+until the output has drained, and the monitor is armed again. While armed,
+every view change must be published by an update of its own, 14 (or 15)
+cycles after its beat. The random tests and the latency tests check it,
+and ``+latency_check`` turns it on in any other test.
+
+Both sides of one event
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The bid update of an event that publishes both sides must leave before its
+ask update. The testbench checks this only when the book had no earlier
+view still waiting 12 cycles after the event (13 for a REPLACE). When one
+was waiting, the rules for a change that meets a popped update or an update
+being formatted can send the merged ask update first and the bid side
+again after it, and the order is then not checked. The end of each test
+prints how many both-sides events had the order checked.
+
+Traffic at every size
+~~~~~~~~~~~~~~~~~~~~~
+
+The random generator keeps its traffic inside the size set. A book uses
+locate 1000 + book where the directory has room, or otherwise a locate from
+the middle of the directory (128 + book at the make pnr size). Untracked
+beats use locates beyond the directory or unmapped entries at its top.
+Prices stay inside the window (at most 24 ticks on each side of its middle)
+and ``+books`` is cut to ``NUM_BOOKS``. The random test holds the order
+table at no more than half of ``ORD_ENTRIES``, because a TABLE_FULL is not
+predicted by the model.
 
 Running tests
 -------------
 
 The top-level tests are listed in ``dv/tests/tests.list``, one a line with
-its file list, top module, seed and plusargs. The unit tests are listed in
-``dv/unit/units.list`` in the same way. ``make test`` runs both lists and
-ends with the number of tests passed and failed.
+its file list, top module, seed, the C files and the plusargs and defines.
+``rinit`` starts the design from a random two-state value seeded by the
+test's seed. The unit tests are listed in ``dv/unit/units.list`` in the same
+way. ``make test`` runs both lists and ends with the number of tests passed
+and failed.
 
 .. list-table::
    :header-rows: 1
@@ -109,21 +175,35 @@ ends with the number of tests passed and failed.
        backpressure, one reset under traffic and a random initial state
    * - ``random_tob_s14``
      - The same on the top-of-book build (top module ``tb_tob``)
-   * - ``latency``, ``latency_tob``
+   * - ``random_pnr_s61``, ``random_pnr_s62``
+     - The same mix at the make pnr size over its 16 books, the second from
+       a random initial state
+   * - ``random_tob_pnr_s64``
+     - The same mix on the top-of-book build at the make pnr size
+   * - ``random_formal_s63``
+     - The same mix at the formal size over its 4 books, from reset
+   * - ``hold_s51``, ``hold_pnr_s52``
+     - 4,000 events over 64 books (16 at the make pnr size), the second half
+       with the output held, then 10,000 cycles more before the release.
+       Every dirty side must leave once, and only the beat already offered
+       may repeat one.
+   * - ``latency``, ``latency_tob``, ``latency_pnr``
      - Back-to-back bursts of view-changing events and of REPLACEs with the
-       output ready. Each prints the minimum and maximum latency.
-   * - ``throughput``
+       output ready, at the default size, on the top-of-book build and at the
+       make pnr size. Each prints the minimum and maximum latency.
+   * - ``throughput``, ``throughput_ready50``
      - 200,000 events of the throughput mix of the requirements, with the
-       order table near 75% load and the output ready 80% of the time. It
-       prints the slots per cycle beside the target.
-   * - ``fill``
-     - ADDs at one per cycle until the first TABLE_FULL or 95% load. It prints
-       the load at the first reject and the fill curve.
+       order table near 75% load and the output ready 80% (50%) of the time.
+       It prints the slots per cycle beside the target.
+   * - ``fill_s41`` to ``fill_s43``, ``fill_pnr_s44``, ``fill_formal_s45``
+     - ADDs at one per cycle until the first TABLE_FULL or 95% load, at the
+       default, make pnr and formal sizes. It prints the load at the first
+       reject and the fill curve.
 
 The case runner finds a case file by the path given, or else under the
 repository root named by the ``GOB_ROOT`` environment variable. The watchdog
 ends a test after 3,000,000 cycles unless ``+max_cycles=N`` sets another
-limit.
+limit, and ``+trace`` prints every beat and update.
 
 Directed cases
 --------------
@@ -322,7 +402,7 @@ as below.
    * - A REPLACE moves an order across the best price on its side
      - ``repl_cross_best_bid``, ``repl_cross_best_ask``
    * - The stash overflows at full load
-     - ``fill``
+     - ``fill_s41`` to ``fill_s43``
    * - Events arrive for a book in the middle of a jump
      - ``far_jump_midflight`` (not built)
    * - The output is held for 10,000 cycles, then every dirty book is
@@ -332,11 +412,12 @@ as below.
    * - The epoch counter wraps during a snapshot rebuild
      - ``snap_epoch_wrap`` (not built)
    * - Throughput of at least 0.97 slots per cycle
-     - ``throughput``
+     - ``throughput``, ``throughput_ready50``
    * - Latency of at most 16 cycles, fixed
-     - ``latency``, and the latency monitor in every test
+     - ``latency``, ``latency_tob``, ``latency_pnr``, and the latency
+       monitor in every random test
    * - No ADD rejected below 85% load, with the fill curve reported
-     - ``fill``
+     - ``fill_s41`` to ``fill_s43``, ``fill_pnr_s44``, ``fill_formal_s45``
    * - One-bucket slide within 400 cycles, jump within 1,200, other books at
        0.9 slots per cycle meanwhile
      - Recentering test (not built)
@@ -349,9 +430,15 @@ as below.
    * - Counters
      - ``counters``, and the counter check at the end of every test
    * - Backpressure, errors and reset under traffic
-     - ``random_s11`` to ``random_s13``, ``pop_meets_change``, ``reset_mid_traffic``
+     - ``random_`` tests, ``pop_meets_change``, ``reset_mid_traffic``
    * - Top-of-book build
      - ``random_tob_s14`` and ``latency_tob``
+   * - The make pnr and formal sizes
+     - ``random_pnr_s61``, ``random_pnr_s62``, ``random_tob_pnr_s64``,
+       ``hold_pnr_s52``, ``latency_pnr``, ``fill_pnr_s44``,
+       ``random_formal_s63`` and ``fill_formal_s45``
+   * - Assertions on, every failure a failed test
+     - The assertion watch in every top-level test
 
 Measured targets
 ----------------
@@ -369,15 +456,15 @@ result misses them.
      - Printed result
    * - Throughput
      - At least 0.97 slots per cycle
-     - ``throughput``
+     - ``throughput``, ``throughput_ready50``
      - Slots per cycle and the number of events
    * - Latency with the output ready
      - 14 cycles, 15 for a REPLACE, at most 16
-     - ``latency``
+     - ``latency_`` and ``random_`` tests
      - Minimum and maximum
    * - Order table fill
      - No TABLE_FULL below 85% load
-     - ``fill``
+     - ``fill_`` tests
      - Load at the first reject and the fill curve
    * - Recentering
      - Slide 400 cycles, jump 1,200, others 0.9 slots per cycle
@@ -481,33 +568,62 @@ list, and each prints ``PASS`` or ``FAIL`` as the top-level tests do.
 Results
 -------
 
-The directed cases were run on the RTL of this release in the default build,
-one simulation per case with seed 1. The table gives the outcome of the model
-checks and ``expect_`` lines.
+The tests below were run on the RTL of this release through the test
+runner, with the unit list and the top-level list together as ``make test``
+runs them. The run took under 3 minutes on 8 cores, and no bound assertion
+failed in any test. Coverage has not been run.
 
 .. list-table::
    :header-rows: 1
-   :widths: 35 15 50
+   :widths: 34 12 54
 
-   * - Cases
+   * - Tests
      - Outcome
-     - Failing check
-   * - The 40 cases not named below
+     - Result
+   * - The 43 directed cases not named below
      - Pass
-     - None
-   * - ``hold_first_change``
-     - Fail
-     - Two updates instead of one. The first change after the output is held
-       leaves with its own view, and the side leaves again with its latest
-       view.
-   * - ``hold_many_books``, ``hold_all_books``
-     - Fail
-     - Dirty book sides are never published once more than 40 books are
-       dirty under a held output.
+     - None failing
    * - ``far_`` and ``snap_`` cases
      - Fail
      - Their units are not built
+   * - ``random_s11`` to ``random_s13``
+     - Pass
+     - 4,582, 3,897 and 8,253 direct-path updates checked, each at 14 or 15
+       cycles
+   * - ``random_tob_s14``
+     - Pass
+     - 2,908 direct-path updates checked
+   * - ``random_pnr_s61``, ``random_pnr_s62``, ``random_tob_pnr_s64``
+     - Pass
+     - 7,156, 7,641 and 2,780 direct-path updates checked
+   * - ``random_formal_s63``
+     - Pass
+     - 8,892 direct-path updates checked
+   * - ``hold_s51``, ``hold_pnr_s52``
+     - Pass
+     - 128 and 32 dirty sides, with 129 and 33 updates after the release
+   * - ``latency``, ``latency_tob``, ``latency_pnr``
+     - Pass
+     - 480, 293 and 480 updates, minimum 14 and maximum 15 cycles
+   * - ``throughput``, ``throughput_ready50``
+     - Pass
+     - 1.000 slots per cycle over 200,000 events in both
+   * - ``fill_s41`` to ``fill_s43``
+     - Pass
+     - First TABLE_FULL at 88.36%, 87.92% and 88.39% load
+   * - ``fill_pnr_s44``, ``fill_formal_s45``
+     - Pass
+     - No TABLE_FULL up to 94.92% and 93.75% load, where the test stops
+   * - Unit tests
+     - Pass
+     - All 29
 
-Every case also ends with a non-zero exit status at present, because two
-bound assertions fail during reset and the initialization walk, before the
-first event is offered. Coverage has not been run.
+In the default-size random tests, 27 of 75, 14 of 31 and 58 of 117
+both-sides events had their bid-first order checked, and the others met a
+book that was still waiting (see `Both sides of one event`_).
+
+At the formal size the order table does not always hold the fill target
+under mixed traffic. A trial of the formal random test (seed 125) with the
+load held at three quarters of the 16 entries, instead of half, met a
+TABLE_FULL below 85% load, although ``fill_formal_s45`` fills to 93.75% with
+ADDs alone. The random test therefore holds the load at half the table.

@@ -40,6 +40,22 @@ class gob_env;
       strategy.run();
     join_none
     reset_block(4);
+    check_build();
+  endtask
+
+  // Size registers against the size set of the package
+  task check_build();
+    int unsigned value;
+    string       names   [4];
+    int unsigned expected[4];
+    names    = '{"BUILD_BOOKS", "BUILD_WIN_TICKS", "BUILD_LOCATES", "BUILD_ORDERS"};
+    expected = '{NUM_BOOKS, WIN_TICKS, DIR_LOCATES, ORD_ENTRIES};
+    foreach (names[index]) begin
+      csr.read(reg_addr(names[index]), value);
+      if (value != expected[index]) begin
+        tb_error($sformatf("%s reads %0d, size set %0d", names[index], value, expected[index]));
+      end
+    end
   endtask
 
   // Clear every model as the block resets
@@ -60,6 +76,9 @@ class gob_env;
     repeat (cycles - 1) @(posedge vif.clk);
     vif.rst_n <= 1;
     wait_init();
+
+    // Nothing waits at the output after a reset
+    if (strategy.mode == READY_HIGH) latency.arm(vif.cycle);
   endtask
 
   task wait_init();
@@ -162,9 +181,11 @@ class gob_env;
     end
     $display("counters: %0d compared", names.size() + 1);
     foreach (names[index]) begin
-      if (model.counter(names[index]) != 0) begin
-        $display("  %-20s %0d", names[index], model.counter(names[index]));
-      end
+      string padded;
+      padded = names[index];
+      while (padded.len() < 20) padded = {padded, " "};
+      if (model.counter(names[index]) != 0)
+        $display("  %s %0d", padded, model.counter(names[index]));
     end
   endtask
 
@@ -181,6 +202,8 @@ class gob_env;
     check_counters();
     latency.report();
     $display("updates: %0d received, %0d checked", strategy.received, matcher.checked);
+    $display("both-sides events: %0d, bid first checked on the %0d whose book had nothing waiting",
+             matcher.both_count, matcher.both_count - matcher.both_excused);
   endtask
 
 endclass

@@ -7,7 +7,7 @@ class gob_feed;
   gob_strategy        strategy;
   gob_latency_monitor latency;
 
-  gob_feed_item_t     items           [$];
+  gob_feed_item_t     items            [$];
   gob_event_t         current;
   bit                 offering;
   int                 idle_left;
@@ -15,11 +15,17 @@ class gob_feed;
   // Beat log for an offline replay, and a trace of every beat
   bit                 trace;
   bit                 logging;
-  gob_event_t         log             [$];
+  gob_event_t         log              [$];
 
   // Stall watchdog
   longint             offer_since;
-  longint             stall_limit          = 100000;
+  longint             stall_limit           = 100000;
+
+  // Output drain before the direct path is checked again
+  bit                 drain_after_both;
+  bit                 draining;
+  longint             drain_since;
+  longint             drain_limit;
 
   // Throughput window
   longint             accepted;
@@ -36,6 +42,7 @@ class gob_feed;
     this.latency  = latency;
     first_offer   = -1;
     last_accept   = -1;
+    drain_limit   = 8 * (2 * NUM_BOOKS + 6) + 1000;
   endfunction
 
   // Print a taken beat and what the model published for it
@@ -77,14 +84,37 @@ class gob_feed;
     items.push_back(item);
   endfunction
 
+  // Offer nothing until every due update has left, then check the direct path
+  function void push_drain();
+    gob_feed_item_t item;
+    item.kind   = ITEM_DRAIN;
+    item.beat   = '0;
+    item.amount = 0;
+    items.push_back(item);
+  endfunction
+
   function bit done();
-    return items.size() == 0 && !offering && idle_left == 0;
+    return items.size() == 0 && !offering && idle_left == 0 && !draining;
   endfunction
 
   // Drop every beat not yet offered; the one on the port stays until taken
   function void flush();
     items.delete();
     idle_left = 0;
+    draining  = 0;
+  endfunction
+
+  function void start_drain();
+    draining    = 1;
+    drain_since = vif.cycle;
+  endfunction
+
+  // Every view published and the output quiet, so the conflation queue is empty
+  function bit output_drained();
+    string first;
+    int    unsent;
+    unsent = strategy.matcher.unsent(first);
+    return unsent == 0 && vif.cycle - strategy.last_valid > 16 && vif.cycle - last_accept_any > 16;
   endfunction
 
   function void start_window();
@@ -116,6 +146,24 @@ class gob_feed;
         last_accept     = vif.cycle;
         last_accept_any = vif.cycle;
         offering        = 0;
+
+        // The second update of a both-sides event may queue what follows
+        if (result.state_changed) begin
+          strategy.matcher.note_both(result, vif.cycle);
+          if (latency.armed && drain_after_both) start_drain();
+          latency.disarm(0);
+        end
+      end
+
+      // Resume once the output has drained, with the direct path guaranteed if it stays ready
+      if (draining) begin
+        if (output_drained()) begin
+          draining = 0;
+          if (strategy.mode == READY_HIGH) latency.arm(vif.cycle + 1);
+        end else if (vif.cycle - drain_since > drain_limit) begin
+          tb_error($sformatf("output not drained after %0d cycles", drain_limit));
+          draining = 0;
+        end
       end
 
       // A beat offered for this long means the input is stuck
@@ -126,15 +174,16 @@ class gob_feed;
       // Next beat, idle or ready change
       if (!offering) begin
         if (idle_left > 0) idle_left--;
-        while (!offering && idle_left == 0 && items.size() > 0) begin
+        while (!offering && idle_left == 0 && !draining && items.size() > 0) begin
           item = items.pop_front();
           case (item.kind)
             ITEM_BEAT: begin
               current  = item.beat;
               offering = 1;
             end
-            ITEM_IDLE: idle_left = item.amount;
-            default:   strategy.set_ready(item.amount);
+            ITEM_IDLE:  idle_left = item.amount;
+            ITEM_DRAIN: if (strategy.mode == READY_HIGH) start_drain();
+            default:    strategy.set_ready(item.amount);
           endcase
         end
         if (offering) offer_since = vif.cycle + 1;

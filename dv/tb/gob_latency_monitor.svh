@@ -10,16 +10,43 @@ class gob_latency_monitor;
   bit                 enforce;
   bit                 complete;
 
+  // Direct path guaranteed for beats taken from armed_from on
+  bit                 armed;
+  longint             armed_from;
+  longint             checked;
+  longint             checked_minimum;
+  longint             checked_maximum;
+
   function new(gob_ref_model model);
     this.model = model;
     reset();
-    minimum  = -1;
-    maximum  = -1;
-    measured = 0;
+    minimum         = -1;
+    maximum         = -1;
+    measured        = 0;
+    checked         = 0;
+    checked_minimum = -1;
+    checked_maximum = -1;
   endfunction
 
   function void reset();
     pending.delete();
+    armed = 0;
+  endfunction
+
+  // Start checking once the output is ready and nothing waits in the conflation queue
+  function void arm(longint cycle);
+    armed      = 1;
+    armed_from = cycle;
+  endfunction
+
+  // Stop checking new beats; with the output no longer ready, drop the beats in flight too
+  function void disarm(bit in_flight);
+    armed = 0;
+    if (in_flight) begin
+      foreach (pending[key]) begin
+        for (int index = 0; index < pending[key].size(); index++) pending[key][index].direct = 0;
+      end
+    end
   endfunction
 
   // Note every view change of a beat that changes no state
@@ -33,12 +60,13 @@ class gob_latency_monitor;
         entry.position = model.records[key].size() - 1;
         entry.cycle    = cycle;
         entry.replace  = result.replace;
+        entry.direct   = armed && cycle >= armed_from;
         pending[key].push_back(entry);
       end
     end
   endfunction
 
-  // Measure when the output was ready all the way from the handshake
+  // Check a guaranteed direct-path update, and measure the others when the output stayed ready
   function void note_update(int unsigned key, int position, longint cycle, longint last_low);
     gob_latency_entry_t entry;
     longint             latency;
@@ -46,7 +74,7 @@ class gob_latency_monitor;
 
     if (!pending.exists(key)) return;
     while (pending[key].size() > 0 && pending[key][0].position < position) begin
-      if (complete) begin
+      if (complete || (enforce && pending[key][0].direct)) begin
         tb_error($sformatf(
                  "book %0d side %0d: view change of cycle %0d never published",
                  key / 2,
@@ -58,27 +86,45 @@ class gob_latency_monitor;
     end
     if (pending[key].size() == 0 || pending[key][0].position != position) return;
 
-    entry = pending[key].pop_front();
-    if (last_low >= entry.cycle) return;
+    entry    = pending[key].pop_front();
     latency  = cycle - entry.cycle;
     expected = entry.replace ? 15 : 14;
+
+    // Direct path by the specification
+    if (enforce && entry.direct) begin
+      checked++;
+      if (checked_minimum < 0 || latency < checked_minimum) checked_minimum = latency;
+      if (latency > checked_maximum) checked_maximum = latency;
+      if (latency != expected) begin
+        tb_error($sformatf(
+                 "book %0d side %0d: latency %0d, expected %0d on the direct path",
+                 key / 2,
+                 key[0],
+                 latency,
+                 expected
+                 ));
+      end
+    end
+
+    if (last_low >= entry.cycle) return;
     measured++;
     if (minimum < 0 || latency < minimum) minimum = latency;
     if (latency > maximum) maximum = latency;
-    if (enforce && latency != expected) begin
-      tb_error($sformatf(
-               "book %0d side %0d: latency %0d, expected %0d", key / 2, key[0], latency, expected));
-    end
   endfunction
 
   function void report();
-    if (measured > 0 && enforce) begin
-      $display("latency: min %0d max %0d (limit 16) over %0d updates", minimum, maximum, measured);
-    end else if (measured > 0) begin
-      $display("latency: min %0d max %0d over %0d updates, conflation path included", minimum,
-               maximum, measured);
+    if (checked > 0) begin
+      $display("latency: %0d direct-path updates checked, min %0d max %0d (limit 16)", checked,
+               checked_minimum, checked_maximum);
+    end else if (enforce) begin
+      tb_error("latency: no direct-path update checked");
+    end
+    if (measured > 0) begin
+      $display(
+          "latency: min %0d max %0d over %0d updates with the output ready, conflation path included",
+          minimum, maximum, measured);
     end else begin
-      $display("latency: no direct-path update measured");
+      $display("latency: no update measured with the output ready");
     end
   endfunction
 

@@ -40,6 +40,7 @@ class gob_strategy;
     last_valid   = -1;
   endfunction
 
+  // Any ready that can fall ends the direct-path guarantee
   function void set_ready(int encoded);
     if (encoded < 0) mode = READY_HOLD;
     else if (encoded >= 100) mode = READY_HIGH;
@@ -47,6 +48,7 @@ class gob_strategy;
       mode = READY_RANDOM;
       duty = encoded;
     end
+    if (mode != READY_HIGH) latency.disarm(1);
   endfunction
 
   function void reset();
@@ -83,6 +85,7 @@ class gob_strategy;
         previous_taken = 0;
       end else if (armed) begin
         reset_cycles = 0;
+        matcher.tick(vif.cycle);
         if ($isunknown(vif.m_axis_tvalid)) tb_error("m_axis_tvalid unknown");
 
         // Stream rules

@@ -13,6 +13,11 @@ package gob_tb_pkg;
   import "DPI-C" function int gob_counter_hi(input int index);
   import "DPI-C" function string gob_getenv(input string name);
 
+  // Bound assertions and error reports through VPI
+  import "DPI-C" function int gob_assert_count();
+  import "DPI-C" function int gob_assert_watch();
+  import "DPI-C" function int gob_assert_failures();
+
   // Test result
   string test_name = "tb";
   int error_count;
@@ -45,7 +50,8 @@ package gob_tb_pkg;
   typedef enum int {
     ITEM_BEAT  = 0,
     ITEM_IDLE  = 1,
-    ITEM_READY = 2
+    ITEM_READY = 2,
+    ITEM_DRAIN = 3
   } gob_item_kind_e;
 
   typedef struct {
@@ -60,11 +66,21 @@ package gob_tb_pkg;
     longint      cycle;
   } gob_received_t;
 
+  // Book of a both-sides event, looked at when the event reaches the conflation stage
+  typedef struct {
+    longint      index;
+    int unsigned book;
+    int          last_bid;
+    int          last_ask;
+    longint      due;
+  } gob_both_check_t;
+
   // Pending latency measurement
   typedef struct {
     int     position;
     longint cycle;
     bit     replace;
+    bit     direct;
   } gob_latency_entry_t;
 
   `include "gob_csr_driver.svh"

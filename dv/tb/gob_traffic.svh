@@ -67,6 +67,7 @@ class gob_tests;
   longint unsigned salt;
   int unsigned     last_book;
   int unsigned     spread;
+  int unsigned     load_cap;
   bit              noise;
 
   function new(gob_env env);
@@ -76,12 +77,22 @@ class gob_tests;
     timestamp = 64'h0000_2000_0000_0000;
     next_id   = 1;
     salt      = {$urandom(), $urandom()};
-    spread    = 24;
+    spread    = (WIN_TICKS / 2 < 24) ? WIN_TICKS / 2 : 24;
+    load_cap  = ORD_ENTRIES / 2;
   endfunction
 
-  // Locates 1000 + book, book bases spaced apart
+  // Locates 1000 + book, or from the middle of a small directory
   function int unsigned locate_of(int unsigned book);
-    return 1000 + book;
+    if (DIR_LOCATES >= 1000 + NUM_BOOKS) return 1000 + book;
+    return DIR_LOCATES / 2 + book;
+  endfunction
+
+  // Beyond the directory, or an unmapped entry at its top when the directory is small
+  function int unsigned untracked_locate();
+    int unsigned locate;
+    locate = 60000 + $urandom_range(999);
+    if (locate >= DIR_LOCATES && locate[0]) locate = DIR_LOCATES - 1 - locate % 8;
+    return locate;
   endfunction
 
   function int unsigned base_of(int unsigned book);
@@ -219,21 +230,30 @@ class gob_tests;
       7: result = beat(8 + $urandom_range(7), book, 0, new_id(), 0, 1);
       8: begin
         result = beat(EV_ADD, book, 0, new_id(), price_for(book, 0), 5);
-        result.locate = 60000 + $urandom_range(999);
+        result.locate = untracked_locate();
       end
       default: result = beat(($urandom_range(1) == 0) ? EV_CLEAR : EV_LIVE, book, 0, 0, 0, 0);
     endcase
     return result;
   endfunction
 
-  // Mix of the random test
+  // Nearest book from this one that holds orders
+  function int unsigned book_with_orders(int unsigned book);
+    for (int unsigned step = 0; step < books; step++) begin
+      if (shadow.count((book + step) % books) > 0) return (book + step) % books;
+    end
+    return book;
+  endfunction
+
+  // Mix of the random test, with the table load held under the cap
   function gob_event_t make_random();
     int unsigned book;
     int          draw;
     gob_event_t  result;
     book = next_book(30);
     draw = $urandom_range(99);
-    if (draw < 38) result = make_add(book);
+    if (draw < 38 && shadow.total >= load_cap) result = make_delete(book_with_orders(book));
+    else if (draw < 38) result = make_add(book);
     else if (draw < 50) result = make_reduce(EV_CANCEL, book, 50);
     else if (draw < 60) result = make_reduce(EV_EXECUTE, book, 50);
     else if (draw < 75) result = make_delete(book);
@@ -269,10 +289,15 @@ class gob_tests;
     int remaining;
     int half;
     int phase;
+    int ready;
+    int previous;
 
     books = book_count;
     noise = 1;
     program_books(books);
+    env.latency.enforce       = 1;
+    env.feed.drain_after_both = 1;
+    previous                  = 100;
     fork
       env.exceptions.run_background(64);
     join_none
@@ -288,15 +313,17 @@ class gob_tests;
           case ($urandom_range(
               4
           ))
-            0: env.feed.push_ready(100);
-            1: env.feed.push_ready(70);
-            2: env.feed.push_ready(30);
-            3: begin
-              env.feed.push_ready(-1);
-              env.feed.push_idle($urandom_range(200));
-            end
-            default: env.feed.push_ready(100);
+            1: ready = 70;
+            2: ready = 30;
+            3: ready = -1;
+            default: ready = 100;
           endcase
+          env.feed.push_ready(ready);
+          if (ready < 0) env.feed.push_idle($urandom_range(200));
+
+          // Back to a ready output, the direct path holds once the queue is empty
+          if (ready == 100 && previous != 100) env.feed.push_drain();
+          previous = ready;
         end
         top_up(remaining, 16);
         @(posedge env.vif.clk);
@@ -314,6 +341,8 @@ class gob_tests;
         env.feed.flush();
         env.reset_block(4);
         env.feed.push_ready(100);
+        if (previous != 100) env.feed.push_drain();
+        previous = 100;
         shadow.reset();
         program_books(books);
         env.exceptions.pause = 0;
@@ -394,8 +423,10 @@ class gob_tests;
   task run_latency(int bursts);
     longint unsigned id;
     int              price;
+    int              offset;
 
-    books = 16;
+    books  = (NUM_BOOKS < 16) ? NUM_BOOKS : 16;
+    offset = (WIN_TICKS / 2 < 100) ? WIN_TICKS / 2 : 100;
     program_books(books);
     env.latency.enforce  = 1;
     env.latency.complete = 1;
@@ -405,7 +436,7 @@ class gob_tests;
         int unsigned book;
         book  = step % books;
         id    = new_id();
-        price = base_of(book) + 100 + (step / books) % 3;
+        price = base_of(book) + offset + (step / books) % 3;
         shadow.add(book, id, SIDE_BID, price, 10 + step);
         env.feed.push_beat(beat(EV_ADD, book, SIDE_BID, id, price, 10 + step));
       end
@@ -415,7 +446,7 @@ class gob_tests;
         int unsigned book;
         book  = step % books;
         id    = shadow.pick(book);
-        price = base_of(book) + 100 + $urandom_range(2);
+        price = base_of(book) + offset + $urandom_range(2);
         shadow.order[book][id].price = price;
         shadow.order[book][id].qty   = 2 + $urandom_range(50);
         env.feed.push_beat(beat(EV_REPLACE, book, 0, id, price, shadow.order[book][id].qty));

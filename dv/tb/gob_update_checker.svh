@@ -2,18 +2,24 @@
 
 class gob_update_checker;
 
-  gob_ref_model model;
+  gob_ref_model    model;
 
   // Next unmatched publication and last update, per book side
-  int           position[int unsigned];
-  gob_update_t  last_update[int unsigned];
-  longint       last_event[int unsigned];
+  int              position[int unsigned];
+  gob_update_t     last_update[int unsigned];
+  longint          last_event[int unsigned];
+
+  // Both-sides events whose book still had an update waiting at the conflation stage
+  gob_both_check_t both_due                  [$];
+  bit              both_waiting[longint];
+  longint          both_count;
+  longint          both_excused;
 
   // Gap flags consumed, and entries that an earlier flag may have covered
-  int           gap_used[int unsigned];
-  int           gap_soft[int unsigned];
+  int              gap_used[int unsigned];
+  int              gap_soft[int unsigned];
 
-  longint       checked;
+  longint          checked;
 
   function new(gob_ref_model model);
     this.model = model;
@@ -24,6 +30,8 @@ class gob_update_checker;
     position.delete();
     last_update.delete();
     last_event.delete();
+    both_due.delete();
+    both_waiting.delete();
     gap_used.delete();
     gap_soft.delete();
   endfunction
@@ -107,6 +115,39 @@ class gob_update_checker;
     gap_soft[book] = covered;
   endfunction
 
+  // Earlier views of the book at a both-sides event, its own records being the last ones
+  function void note_both(gob_model_result_t result, longint cycle);
+    gob_both_check_t entry;
+    entry.index    = result.index;
+    entry.book     = result.book;
+    entry.last_bid = model.records[result.book*2].size() - 2;
+    entry.last_ask = model.records[result.book*2+1].size() - 2;
+    entry.due      = cycle + (result.replace ? 13 : 12);
+    both_due.push_back(entry);
+    both_count++;
+  endfunction
+
+  // A view of the side from before the event not yet delivered
+  function bit waiting(int unsigned key, int record);
+    return record >= 0 && !(position.exists(key) && position[key] > record);
+  endfunction
+
+  // Look at due books before the updates of this cycle are taken
+  function void tick(longint cycle);
+    gob_both_check_t entry;
+    bit              bid_waiting;
+    bit              ask_waiting;
+    while (both_due.size() > 0 && both_due[0].due <= cycle) begin
+      entry       = both_due.pop_front();
+      bid_waiting = waiting(entry.book * 2, entry.last_bid);
+      ask_waiting = waiting(entry.book * 2 + 1, entry.last_ask);
+      if (bid_waiting || ask_waiting) begin
+        both_waiting[entry.index] = 1;
+        both_excused++;
+      end
+    end
+  endfunction
+
   // Match one update; returns the publication position or -1
   function int check(gob_update_t update);
     int unsigned key;
@@ -132,10 +173,13 @@ class gob_update_checker;
         last_update[key] = update;
         check_gap(update.book, model.records[key][index].index, update.gap);
 
-        // Both sides of one event leave bid first
+        // Both sides of one event leave bid first, unless the book was already waiting, where a
+        // change merged into a popped update or one being formatted can send the ask side first
         if (update.side == SIDE_BID && last_event.exists(
                 key + 1
-            ) && last_event[key+1] == model.records[key][index].index) begin
+            ) && last_event[key+1] == model.records[key][index].index && !both_waiting.exists(
+                model.records[key][index].index
+            )) begin
           tb_error($sformatf(
                    "book %0d: ask update of event %0d left before its bid update",
                    update.book,

@@ -55,6 +55,12 @@ module tb #(
 
   always @(posedge clk) bus.cycle <= bus.cycle + 1;
 
+  function automatic void assertion_fail();
+    tb_finish_fail(
+        $sformatf(
+        "%0d failed assertions or errors reported, the first named above", gob_assert_failures()));
+  endfunction
+
   // Cycle watchdog
   longint max_cycles;
 
@@ -65,6 +71,21 @@ module tb #(
       if (bus.cycle > max_cycles) begin
         tb_finish_fail($sformatf("watchdog: no end after %0d cycles", max_cycles));
       end
+    end
+  end
+
+  // Bound assertions
+  initial begin
+    int assertions;
+    assertions = gob_assert_count();
+    if (gob_assert_watch() == 0) begin
+      $display("assertions: no error callback, so only the simulator's exit status reports them");
+    end else if (assertions >= 0) begin
+      $display("assertions: %0d bound, every failure ends the test", assertions);
+    end
+    forever begin
+      @(posedge clk);
+      if (gob_assert_failures() != 0) assertion_fail();
     end
   end
 
@@ -96,10 +117,22 @@ module tb #(
     test_name = (test == "case") ? case_path : test;
     if (TOPN_LEVELS != TOPN_PUB) test_name = {test_name, " (top of book)"};
 
+    // Keep the book count inside the build
+    if (books > NUM_BOOKS) begin
+      $display("books: %0d asked, %0d in this build", books, NUM_BOOKS);
+      books = NUM_BOOKS;
+    end
+
     env = new(bus, TOPN_LEVELS);
-    $display("test %s: %0d books, window %0d, %0d order entries, %0d published levels", test_name,
-             NUM_BOOKS, WIN_TICKS, ORD_ENTRIES, TOPN_LEVELS);
+    $display("test %s: %0d books, window %0d, %0d order entries, %0d locates, %0d published levels",
+             test_name, NUM_BOOKS, WIN_TICKS, ORD_ENTRIES, DIR_LOCATES, TOPN_LEVELS);
     env.start();
+
+    // Check the direct-path latency in any test, as the random tests do
+    if ($test$plusargs("latency_check")) begin
+      env.latency.enforce       = 1;
+      env.feed.drain_after_both = 1;
+    end
 
     case (test)
       "case": begin
@@ -132,6 +165,7 @@ module tb #(
 
     env.finish_checks();
     if (error_count != 0) tb_finish_fail($sformatf("%0d errors", error_count));
+    if (gob_assert_failures() != 0) assertion_fail();
     $display("PASS %s", test_name);
     $finish;
   end
