@@ -4,14 +4,15 @@ BUILD_DIR ?= build
 export BUILD_DIR
 
 include tools/tools.mk
+include tools/synth.mk
 
 RTL_LIST  := rtl/gob.f
-SIM_LIST  := rtl/gob_sim.f
+CHK_LIST  := rtl/gob_chk.f
 LINT_VLT  := rtl/gob_lint.vlt
 
 # slang waivers: the package serves every size set, so each build leaves some of it unused, and
 # the second read port outputs of RAMs that do not use it are left open on purpose
-SLANG_WARN := -Weverything -Wno-unused-def -Wno-unused-package-parameter \
+SLANG_WARN := -Werror -Weverything -Wno-unused-def -Wno-unused-package-parameter \
               -Wno-unused-package-typedef -Wno-empty-output-connection
 
 # Shipped builds: name and options
@@ -20,7 +21,7 @@ OPTS_default    :=
 OPTS_tob        := -GTOPN_LEVELS=1
 OPTS_pnr        := -DGOB_SIZE_PNR
 
-.PHONY: all lint test elab clean help $(addprefix lint-,$(BUILDS))
+.PHONY: all lint test elab synth clean help $(addprefix lint-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
 
 all: lint test elab
 
@@ -28,15 +29,16 @@ help:
 	@echo "make lint   Verilator -Wall and slang on every shipped build"
 	@echo "make test   unit and top-level tests in the simulator"
 	@echo "make elab   synthesis lint of the whole design"
+	@echo "make synth  synthesis and timing of every shipped build for ASAP7 (outside CI)"
 
 lint: $(addprefix lint-,$(BUILDS))
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	@echo "lint: build $* (Verilator)"
-	@verilator --lint-only -Wall $(LINT_VLT) -F $(RTL_LIST) --top-module gob_top $(OPTS_$*) \
+	@verilator --lint-only -Wall $(LINT_VLT) -F $(RTL_LIST) -F $(CHK_LIST) --top-module gob_top $(OPTS_$*) \
 	  && echo "PASS lint-verilator-$*" || { echo "FAIL lint-verilator-$*"; exit 1; }
 	@echo "lint: build $* (slang)"
-	@slang -q --error-limit 20 $(SLANG_WARN) -F $(RTL_LIST) --top gob_top $(subst -G,-G ,$(OPTS_$*)) \
+	@slang -q --error-limit 20 $(SLANG_WARN) -F $(RTL_LIST) -F $(CHK_LIST) --top gob_top $(subst -G,-G ,$(OPTS_$*)) \
 	  && echo "PASS lint-slang-$*" || { echo "FAIL lint-slang-$*"; exit 1; }
 
 TEST_LISTS := dv/unit/units.list dv/tests/tests.list
@@ -51,6 +53,15 @@ elab:
 	@mkdir -p $(BUILD_DIR)/elab
 	@$(ELAB_CMD) -F $(RTL_LIST) >$(BUILD_DIR)/elab/log 2>&1 \
 	  && echo "PASS elab" || { tail -40 $(BUILD_DIR)/elab/log; echo "FAIL elab"; exit 1; }
+
+synth: $(addprefix synth-,$(BUILDS))
+
+$(addprefix synth-,$(BUILDS)): synth-%:
+	@echo "synth: build $*"
+	@mkdir -p $(BUILD_DIR)/synth/$*
+	@$(call SYNTH_CMD,$(BUILD_DIR)/synth/$*,$(OPTS_$*)) >$(BUILD_DIR)/synth/$*/log 2>&1 \
+	  || { tail -20 $(BUILD_DIR)/synth/$*/log; echo "FAIL synth-$*"; exit 1; }
+	@cat $(BUILD_DIR)/synth/$*/summary.txt
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -22,6 +22,8 @@ module gob_side_chk
     input logic          [           1:0] view_mask
 );
 
+  localparam int unsigned INDEX_W = $clog2(TOPN_CACHE);
+
   logic [ RING_W-1:0] entry_rank    [TOPN_CACHE];
   logic               sorted;
   logic               marked;
@@ -33,7 +35,7 @@ module gob_side_chk
   always_comb begin
     sorted = 1'b1;
     marked = 1'b1;
-    for (int k = 0; k < TOPN_CACHE; k++) begin
+    for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
       entry_rank[k] = rank_of_ring(row_next.cache.entry[k].offset[RING_W-1:0],
                                    row_next.win_bucket[WIN_BUCKET_W-1:0], side);
       if (USED_W'(k) < row_next.cache.used) begin
@@ -47,11 +49,11 @@ module gob_side_chk
 
   // Levels of the side and those up to the cache tail
   always_comb begin
-    occupied      = TOTAL_W'($countones(rank_bits));
+    occupied      = TOTAL_W'(unsigned'($countones(rank_bits)));
     ahead_of_tail = '0;
-    for (int rank = 0; rank < WIN_TICKS; rank++) begin
+    for (int unsigned rank = 0; rank < WIN_TICKS; rank++) begin
       if (row_next.cache.used != '0 && rank_bits[rank]
-          && RING_W'(rank) <= entry_rank[row_next.cache.used - 1'b1]) begin
+          && RING_W'(rank) <= entry_rank[INDEX_W'(row_next.cache.used - 1'b1)]) begin
         ahead_of_tail = ahead_of_tail + 1'b1;
       end
     end

@@ -19,7 +19,7 @@ module gob_bitmap
   logic     [    BOOK_W-1:0] walk_book;
 
   logic     [     SIDES-1:0] ram_re;
-  bm_row_t                   ram_rdata         [    SIDES];
+  bm_row_t                   ram_rdata    [    SIDES];
   logic     [     SIDES-1:0] ram_we;
   logic     [    BOOK_W-1:0] ram_waddr;
   bm_row_t                   ram_wdata;
@@ -28,9 +28,8 @@ module gob_bitmap
   bm_bits_t                  row_s9;
   bm_bits_t                  row_s10;
   bm_bits_t                  row_s11;
-  bm_bits_t                  written           [FWD_DEPTH];
+  bm_bits_t                  written      [FWD_DEPTH];
   logic     [  BM_WORDS-1:0] summary_s12;
-  logic     [  BM_WORDS-1:0] ram_summary_unused[    SIDES];
   logic                      op_s12;
   logic                      s8_last;
   logic                      s11_last;
@@ -39,15 +38,13 @@ module gob_bitmap
   bm_bits_t                  s7_row;
   bm_bits_t                  rank_s8;
   bm_bits_t                  written_rank;
-  logic     [ WIN_TICKS-1:0] s8_rank_bits      [        2];
-  logic     [   S8_NEXT-1:0] s8_found          [        2];
-  logic     [LVL_RROW_W-1:0] s8_rank_row       [        2] [S8_NEXT];
+  logic     [ WIN_TICKS-1:0] s8_rank_bits [        2];
+  logic     [   S8_NEXT-1:0] s8_found     [        2];
+  logic     [LVL_RROW_W-1:0] s8_rank_row  [        2] [S8_NEXT];
 
   bm_bits_t                  s11_row;
   bm_bits_t                  s11_bits;
   logic     [  BM_WORDS-1:0] s11_summary;
-  logic     [     SIDES-1:0] ram_gnt2_unused;
-  bm_row_t                   ram_rdata2_unused [    SIDES];
 
   // Reorder ring bits into search rank order
   function automatic logic [WIN_TICKS-1:0] rank_order(
@@ -86,10 +83,6 @@ module gob_bitmap
   // Carry the words of the slot's own side from S7 to S11, taking older written rows at S7 and
   // S10 and leaving only the row written in the last cycle for S8 and S11. The summary bits are
   // rebuilt at S11.
-  for (genvar side = 0; side < SIDES; side++) begin : g_summary
-    assign ram_summary_unused[side] = ram_rdata[side][BM_ROW_W-1:BM_BITS];
-  end
-
   always_comb begin
     s7_row = ram_rdata[pipe.s[7].side][WIN_TICKS-1:0];
     for (int age = S8_FWD - 1; age >= 1; age--) begin
@@ -134,7 +127,7 @@ module gob_bitmap
   always_comb begin
     for (int source = 0; source < 2; source++) begin
       bm.s8_found[source] = s8_found[source];
-      for (int nth = 0; nth < S8_NEXT; nth++) begin
+      for (int unsigned nth = 0; nth < S8_NEXT; nth++) begin
         bm.s8_rank_row[source][nth] = s8_rank_row[source][nth];
         bm.s8_rrow[source][nth] =
             ring_row_of_rank_row(s8_rank_row[source][nth], bm.s8_rotation[source], pipe.s[8].side);
@@ -154,7 +147,7 @@ module gob_bitmap
     if (bm.s11_op && bm.s11_clear) begin
       s11_bits[pipe.s[11].offset[RING_W-1:0]] = 1'b0;
     end
-    for (int word = 0; word < BM_WORDS; word++) begin
+    for (int unsigned word = 0; word < BM_WORDS; word++) begin
       s11_summary[word] = |s11_bits[word*BM_WORD_W+:BM_WORD_W];
     end
   end
@@ -166,7 +159,7 @@ module gob_bitmap
     written[0]   <= s11_bits;
     written_rank <= bm.s11_rank_bits;
     summary_s12  <= s11_summary;
-    for (int age = 1; age < FWD_DEPTH; age++) begin
+    for (int unsigned age = 1; age < FWD_DEPTH; age++) begin
       written[age] <= written[age-1];
     end
   end
@@ -187,11 +180,12 @@ module gob_bitmap
   assign ram_waddr = init_done ? pipe.s[12].book : walk_book;
   assign ram_wdata = init_done ? {summary_s12, written[0]} : '0;
   for (genvar side = 0; side < SIDES; side++) begin : g_write
-    assign ram_we[side] = !init_done || (op_s12 && pipe.s[12].side == 1'(side));
+    assign ram_we[side] = !init_done || (op_s12 && pipe.s[12].side == 1'(unsigned'(side)));
   end
 
-  // One RAM per side
+  // One RAM per side. The second read port is not used, so its outputs stay open.
   for (genvar side = 0; side < SIDES; side++) begin : g_ram
+    /* verilator lint_off PINCONNECTEMPTY */
     gob_ram_1r1w #(
         .DEPTH(NUM_BOOKS),
         .WIDTH(BM_ROW_W)
@@ -203,13 +197,14 @@ module gob_bitmap
         .rdata (ram_rdata[side]),
         .re2   (1'b0),
         .raddr2('0),
-        .gnt2  (ram_gnt2_unused[side]),
-        .rdata2(ram_rdata2_unused[side]),
+        .gnt2  (),
+        .rdata2(),
         .we    (ram_we[side]),
         .waddr (ram_waddr),
         .wdata (ram_wdata),
         .wmask (1'b1)
     );
+    /* verilator lint_on PINCONNECTEMPTY */
   end
 
 endmodule

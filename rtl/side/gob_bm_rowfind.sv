@@ -23,16 +23,16 @@ module gob_bm_rowfind
 
   // Keep only ranks past the start
   always_comb begin
-    for (int rank = 0; rank < WIN_TICKS; rank++) begin
+    for (int unsigned rank = 0; rank < WIN_TICKS; rank++) begin
       eligible[rank] = rank_bits[rank] && (!from_valid || RING_W'(rank) > from_rank);
     end
   end
 
   // Count each row, saturated at four
   always_comb begin
-    for (int row = 0; row < ROWS; row++) begin
-      row_count[row] = ($countones(eligible[row*LVL_PER_ROW+:LVL_PER_ROW]) >= CAP) ? CAP_W'(CAP) :
-          CAP_W'($countones(eligible[row*LVL_PER_ROW+:LVL_PER_ROW]));
+    for (int unsigned row = 0; row < ROWS; row++) begin
+      row_count[row] = (unsigned'($countones(eligible[row*LVL_PER_ROW+:LVL_PER_ROW])) >= CAP) ?
+          CAP_W'(CAP) : CAP_W'(unsigned'($countones(eligible[row*LVL_PER_ROW+:LVL_PER_ROW])));
     end
   end
 
@@ -40,11 +40,11 @@ module gob_bm_rowfind
   always_comb begin
     logic [CAP_W-1:0] prefix[PREFIX_STEPS+1][ROWS];
     logic [  CAP_W:0] sum;
-    for (int row = 0; row < ROWS; row++) begin
+    for (int unsigned row = 0; row < ROWS; row++) begin
       prefix[0][row] = row_count[row];
     end
-    for (int step = 0; step < PREFIX_STEPS; step++) begin
-      for (int row = 0; row < ROWS; row++) begin
+    for (int unsigned step = 0; step < PREFIX_STEPS; step++) begin
+      for (int unsigned row = 0; row < ROWS; row++) begin
         if (row >= (1 << step)) begin
           sum = {1'b0, prefix[step][row]} + {1'b0, prefix[step][row-(1<<step)]};
           prefix[step+1][row] = (sum >= (CAP_W + 1)'(CAP)) ? CAP_W'(CAP) : sum[CAP_W-1:0];
@@ -53,19 +53,19 @@ module gob_bm_rowfind
         end
       end
     end
-    for (int row = 0; row < ROWS; row++) begin
+    for (int unsigned row = 0; row < ROWS; row++) begin
       running[row] = prefix[PREFIX_STEPS][row];
     end
   end
 
   // Pick the first row that reaches each count
   always_comb begin
-    for (int nth = 0; nth < NTH; nth++) begin
+    for (int unsigned nth = 0; nth < NTH; nth++) begin
       found[nth]    = running[ROWS-1] > CAP_W'(nth);
       rank_row[nth] = '0;
       for (int row = ROWS - 1; row >= 0; row--) begin
         if (running[row] > CAP_W'(nth)) begin
-          rank_row[nth] = LVL_RROW_W'(row);
+          rank_row[nth] = LVL_RROW_W'(unsigned'(row));
         end
       end
     end

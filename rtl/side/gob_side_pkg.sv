@@ -7,7 +7,6 @@ package gob_side_pkg;
   localparam int unsigned USED_W = $clog2(TOPN_CACHE + 1);
   localparam int unsigned TOTAL_W = OFFSET_W + 1;
   localparam int unsigned BUCKET_W = 8;
-  localparam int unsigned BM_BITS = BM_WORDS * BM_WORD_W;
   localparam int unsigned WIN_BUCKET_W = $clog2(WIN_BUCKETS);
 
   // Rows written by the S11 slots still ahead of the RAM
@@ -48,7 +47,7 @@ package gob_side_pkg;
     gob_shown_t shown;
     shown      = '0;
     shown.used = (cache.used > levels) ? levels : cache.used;
-    for (int k = 0; k < TOPN_PUB; k++) begin
+    for (int unsigned k = 0; k < TOPN_PUB; k++) begin
       if (USED_W'(k) < shown.used) begin
         shown.entry[k] = cache.entry[k];
       end
@@ -63,7 +62,7 @@ package gob_side_pkg;
 
   // Ring row of the window's first tick
   function automatic logic [LVL_RROW_W-1:0] win_start_row(input logic [WIN_BUCKET_W-1:0] rotation);
-    return LVL_RROW_W'(rotation) << (LVL_RROW_W - WIN_BUCKET_W);
+    return LVL_RROW_W'(win_start(rotation) >> LVL_SLOT_W);
   endfunction
 
   // Search rank of a ring position: 0 is the best price of the side

@@ -38,8 +38,6 @@ module gob_topn
   logic          [       SIDES-1:0] ram_we;
   logic          [      BOOK_W-1:0] ram_waddr;
   logic          [  TOPN_ROW_W-1:0] ram_wdata;
-  logic          [       SIDES-1:0] ram_gnt2_unused;
-  logic          [  TOPN_ROW_W-1:0] ram_rdata2_unused  [    SIDES];
 
   logic          [     PRICE_W-1:0] base_s6;
   logic          [     PRICE_W-1:0] base_s7;
@@ -65,8 +63,6 @@ module gob_topn
   gob_topn_row_t                    ram_row            [    SIDES];
   logic                             s8_last;
   logic          [             2:0] side_older_s8;
-  logic                             refill_gnt_unused;
-  logic          [       QTY_W-1:0] old_qty_unused;
   logic          [      USED_W-1:0] s7_used;
   logic          [WIN_BUCKET_W-1:0] s7_rotation;
   logic          [      RING_W-1:0] s7_tail;
@@ -148,7 +144,7 @@ module gob_topn
 
   // Carry both RAM rows from S7 to S11
   always_ff @(posedge clk) begin
-    for (int side = 0; side < SIDES; side++) begin
+    for (int unsigned side = 0; side < SIDES; side++) begin
       rows_s8[side]  <= ram_rdata[side];
       rows_s9[side]  <= rows_s8[side];
       rows_s10[side] <= rows_s9[side];
@@ -162,18 +158,18 @@ module gob_topn
     for (int age = S8_FWD - 1; age >= 1; age--) begin
       if (written_valid[age-1] && written_book[age-1] == pipe.s[7].book
           && written_side[age-1] == pipe.s[7].side) begin
-        s8_sel_next = S8_FWD'(1) << age;
+        s8_sel_next = S8_FWD'(1'b1) << age;
       end
     end
     if (op_s11 && pipe.s[11].book == pipe.s[7].book && pipe.s[11].side == pipe.s[7].side) begin
       s8_sel_next = S8_FWD'(1);
     end
-    for (int side = 0; side < SIDES; side++) begin
+    for (int unsigned side = 0; side < SIDES; side++) begin
       s11_sel_next[side] = '0;
       for (int age = FWD_DEPTH - 1; age >= 1; age--) begin
         if (written_valid[age-1] && written_book[age-1] == pipe.s[10].book
             && written_side[age-1] == 1'(side)) begin
-          s11_sel_next[side] = FWD_DEPTH'(1) << age;
+          s11_sel_next[side] = FWD_DEPTH'(1'b1) << age;
         end
       end
       if (op_s11 && pipe.s[11].book == pipe.s[10].book && pipe.s[11].side == 1'(side)) begin
@@ -189,7 +185,7 @@ module gob_topn
       op_last  <= 1'b0;
     end else begin
       s8_last <= s8_sel_next[0];
-      for (int side = 0; side < SIDES; side++) begin
+      for (int unsigned side = 0; side < SIDES; side++) begin
         s11_last[side] <= s11_sel_next[side][0];
       end
       op_last <= s11_sel_next[pipe.s[10].side][0];
@@ -205,7 +201,7 @@ module gob_topn
     s7_used     = ram_row[pipe.s[7].side].cache.used;
     s7_rotation = ram_row[pipe.s[7].side].win_bucket[WIN_BUCKET_W-1:0];
     s7_tail     = '0;
-    for (int k = 0; k < TOPN_CACHE; k++) begin
+    for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
       if (USED_W'(k + 1) == ram_row[pipe.s[7].side].cache.used) begin
         s7_tail = ram_row[pipe.s[7].side].cache.entry[k].offset[RING_W-1:0];
       end
@@ -229,7 +225,7 @@ module gob_topn
 
   // S10: the same for both sides of the S11 slot, and once more for its own side alone
   always_ff @(posedge clk) begin
-    for (int side = 0; side < SIDES; side++) begin
+    for (int unsigned side = 0; side < SIDES; side++) begin
       rows_s11[side] <= rows_s10[side];
       for (int age = FWD_DEPTH - 1; age >= 1; age--) begin
         if (s11_sel_next[side][age]) begin
@@ -311,11 +307,9 @@ module gob_topn
   assign refill.book = pipe.s[8].book;
   assign refill.rrow = s8_want_rrow;
 
-  // Take every request as served. The level store answers a row that its main read also
-  // presents from that read, so the grant is only checked, and no path runs through it.
-  assign refill_gnt_unused = refill.gnt;
-
-  // Follow the request to its data
+  // Follow the request to its data, taking every request as served. The level store answers a
+  // row that its main read also presents from that read, so the grant is left to the checker and
+  // no path runs through it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       refill_s9  <= 1'b0;
@@ -343,10 +337,10 @@ module gob_topn
   end
 
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
       lane_s10[lane] = refill.data[lane*LEVEL_W+:LEVEL_W];
     end
-    for (int patch = 0; patch < PATCHES; patch++) begin
+    for (int unsigned patch = 0; patch < PATCHES; patch++) begin
       if (note[patch].valid && note[patch].book == pipe.s[10].book
           && note[patch].side == pipe.s[10].side
           && note[patch].offset[RING_W-1:LVL_SLOT_W] == rrow_s10) begin
@@ -385,14 +379,12 @@ module gob_topn
                && pipe.s[11].kind != SLOT_ENGINE && level.valid;
 
   always_comb begin
-    for (int side = 0; side < SIDES; side++) begin
+    for (int unsigned side = 0; side < SIDES; side++) begin
       s11_row[side] = s11_last[side] ? written_row[0] : rows_s11[side];
     end
   end
 
   // Apply the slot's level to its side; only the old count matters to the cache
-  assign old_qty_unused  = level.old_level.qty;
-
   assign bm.s10_fwd_sel  = s11_sel_next[pipe.s[10].side];
   assign s11_op_row      = op_last ? written_row[0] : op_row_s11;
   assign bm.s11_rotation = s11_op_row.win_bucket[WIN_BUCKET_W-1:0];
@@ -431,7 +423,7 @@ module gob_topn
     written_side[0] <= pipe.s[11].side;
     written_row[0]  <= s11_next;
     written_tail[0] <= s11_tail;
-    for (int age = 1; age < FWD_DEPTH; age++) begin
+    for (int unsigned age = 1; age < FWD_DEPTH; age++) begin
       written_book[age] <= written_book[age-1];
       written_side[age] <= written_side[age-1];
       written_row[age]  <= written_row[age-1];
@@ -450,14 +442,14 @@ module gob_topn
 
   always_ff @(posedge clk) begin
     pre_s12 <= shown_of(s11_op_row.cache, USED_W'(TOPN_LEVELS));
-    for (int side = 0; side < SIDES; side++) begin
+    for (int unsigned side = 0; side < SIDES; side++) begin
       kept_s12[side] <= shown_of(s11_row[side].cache, USED_W'(TOPN_LEVELS));
     end
   end
 
   // Take the changed side from its written row and the other side as it was
   always_comb begin
-    for (int side = 0; side < SIDES; side++) begin
+    for (int unsigned side = 0; side < SIDES; side++) begin
       post_s12[side] = (op_s12 && pipe.s[12].side == 1'(side)) ?
           shown_of(written_row[0].cache, USED_W'(TOPN_LEVELS)) : kept_s12[side];
     end
@@ -467,7 +459,7 @@ module gob_topn
   assign ram_waddr = init_done ? pipe.s[12].book : walk_book;
   assign ram_wdata = init_done ? written_row[0] : '0;
   for (genvar side = 0; side < SIDES; side++) begin : g_write
-    assign ram_we[side] = !init_done || (op_s12 && pipe.s[12].side == 1'(side));
+    assign ram_we[side] = !init_done || (op_s12 && pipe.s[12].side == 1'(unsigned'(side)));
   end
 
   // Detect a change of the published levels
@@ -519,8 +511,9 @@ module gob_topn
   assign view.seq       = pipe.s[12].evt.seq;
   assign view.timestamp = pipe.s[12].evt.timestamp;
 
-  // One RAM per side
+  // One RAM per side. The second read port is not used, so its outputs stay open.
   for (genvar side = 0; side < SIDES; side++) begin : g_ram
+    /* verilator lint_off PINCONNECTEMPTY */
     gob_ram_1r1w #(
         .DEPTH(NUM_BOOKS),
         .WIDTH(TOPN_ROW_W)
@@ -532,13 +525,14 @@ module gob_topn
         .rdata (ram_rdata[side]),
         .re2   (1'b0),
         .raddr2('0),
-        .gnt2  (ram_gnt2_unused[side]),
-        .rdata2(ram_rdata2_unused[side]),
+        .gnt2  (),
+        .rdata2(),
         .we    (ram_we[side]),
         .waddr (ram_waddr),
         .wdata (ram_wdata),
         .wmask (1'b1)
     );
+    /* verilator lint_on PINCONNECTEMPTY */
   end
 
 endmodule

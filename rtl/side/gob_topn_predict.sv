@@ -48,7 +48,7 @@ module gob_topn_predict
     adding[0]  = old_count == '0 && new_count != '0;
     adding[1]  = pipe.s[10].lvl_add && pipe.s[10].lvl_cnt;
     adding[2]  = pipe.s[9].lvl_add && pipe.s[9].lvl_cnt;
-    for (int k = 0; k < 3; k++) begin
+    for (int unsigned k = 0; k < 3; k++) begin
       older[k] = side_older[2-k] && pipe.s[11-k].kind != SLOT_ENGINE && (k != 0 || level_valid);
       own_rank[k] = rank_of_ring(pipe.s[11-k].offset[RING_W-1:0], rotation, pipe.s[8].side);
       own_rrow[k] = pipe.s[11-k].offset[RING_W-1:LVL_SLOT_W];
@@ -63,16 +63,16 @@ module gob_topn_predict
 
   // Compare every older refill row and every new level's row with each candidate row up front
   always_comb begin
-    for (int k = 0; k < 3; k++) begin
+    for (int unsigned k = 0; k < 3; k++) begin
       own_rank_row[k] = rank_row_of_ring_row(own_rrow[k], rotation, pipe.s[8].side);
     end
-    for (int k = 0; k < 3; k++) begin
+    for (int unsigned k = 0; k < 3; k++) begin
       hit_tail[k] = older_rrow[k] == tail_rrow;
-      for (int nth = 0; nth < S8_NEXT; nth++) begin
+      for (int unsigned nth = 0; nth < S8_NEXT; nth++) begin
         hit_next[k][nth]    = older_rrow[k] == rrow[nth];
         before_next[k][nth] = own_rank_row[k] < rank_row[nth];
       end
-      for (int other = 0; other < 3; other++) begin
+      for (int unsigned other = 0; other < 3; other++) begin
         hit_own[k][other]    = older_rrow[k] == own_rrow[other];
         before_own[k][other] = own_rank_row[k] < own_rank_row[other];
       end
@@ -93,7 +93,7 @@ module gob_topn_predict
     tail_back  = 1'b0;
     ahead      = 1'b0;
     ahead_src  = '0;
-    for (int k = 0; k < 3; k++) begin
+    for (int unsigned k = 0; k < 3; k++) begin
       next_found = found[next_level];
       next_hit = tail_back ? hit_tail[k] : ahead ? hit_own[k][ahead_src] : hit_next[k][next_level];
       next_after = ahead ? before_own[k][ahead_src] : before_next[k][next_level];

@@ -83,7 +83,7 @@ module gob_topn_update
 
   always_comb begin
     hit_pos = '0;
-    for (int k = 0; k < CACHE; k++) begin
+    for (int unsigned k = 0; k < CACHE; k++) begin
       entry_rank[k] = rank_of_ring(cache.entry[k].offset[RING_W-1:0], rotation, side);
       live[k]       = USED_W'(k) < cache.used;
       hit[k]        = live[k] && cache.entry[k].offset == offset;
@@ -95,14 +95,14 @@ module gob_topn_update
   end
 
   assign in_cache   = |hit;
-  assign insert_pos = USED_W'($countones(better));
+  assign insert_pos = USED_W'(unsigned'($countones(better)));
   assign complete   = TOTAL_W'(cache.used) == row.total;
   assign tail_valid = cache.used != '0;
 
   // Find the rank of the last cached level
   always_comb begin
     tail_rank = '0;
-    for (int k = 0; k < CACHE; k++) begin
+    for (int unsigned k = 0; k < CACHE; k++) begin
       if (USED_W'(k + 1) == cache.used) begin
         tail_rank = entry_rank[k];
       end
@@ -121,12 +121,12 @@ module gob_topn_update
 
   // Apply one insert, remove or update
   always_comb begin
-    for (int k = 0; k < CACHE; k++) begin
+    for (int unsigned k = 0; k < CACHE; k++) begin
       after_op[k] = cache.entry[k];
     end
     used_op = cache.used;
     if (do_insert) begin
-      for (int k = 0; k < CACHE; k++) begin
+      for (int unsigned k = 0; k < CACHE; k++) begin
         if (USED_W'(k) == insert_pos) begin
           after_op[k] = op_entry;
         end else if (USED_W'(k) > insert_pos) begin
@@ -135,7 +135,7 @@ module gob_topn_update
       end
       used_op = (cache.used == USED_W'(CACHE)) ? cache.used : cache.used + 1'b1;
     end else if (do_remove) begin
-      for (int k = 0; k < CACHE; k++) begin
+      for (int unsigned k = 0; k < CACHE; k++) begin
         if (IDX_W'(k) >= hit_pos) begin
           after_op[k] = (k + 1 < CACHE) ? cache.entry[(k+1)%CACHE] : '0;
         end
@@ -158,7 +158,7 @@ module gob_topn_update
 
   // Rank every lane of the refill row and patch in this slot's own level
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
       lane_rank[lane] = rank_of_ring({refill_rrow, LVL_SLOT_W'(lane)}, rotation, side);
       lane_eligible[lane]     = rank_bits[lane_rank[lane]]
                              && (!tail_valid || lane_rank[lane] > tail_rank);
@@ -177,7 +177,7 @@ module gob_topn_update
   // Refuse a row that does not follow the tail directly
   always_comb begin
     gap = 1'b0;
-    for (int rank = 0; rank < WIN_TICKS; rank++) begin
+    for (int unsigned rank = 0; rank < WIN_TICKS; rank++) begin
       if (rank_bits[rank] && RING_W'(rank) < row_first_rank
           && (!tail_valid || RING_W'(rank) > tail_rank)) begin
         gap = 1'b1;
@@ -188,7 +188,7 @@ module gob_topn_update
 
   // Put the lanes in rank order, bids from the top lane
   always_comb begin
-    for (int index = 0; index < LANES; index++) begin
+    for (int unsigned index = 0; index < LANES; index++) begin
       if (side == SIDE_ASK) begin
         ordered_eligible[index] = lane_eligible[index];
         ordered_entry[index]    = lane_entry[index];
@@ -197,44 +197,44 @@ module gob_topn_update
         ordered_entry[index]    = lane_entry[LANES-1-index];
       end
     end
-    for (int index = 0; index < LANES; index++) begin
+    for (int unsigned index = 0; index < LANES; index++) begin
       ordered_before[index] =
-          LANE_CNT_W'($countones(ordered_eligible & ((LANES'(1) << index) - 1'b1)));
+          LANE_CNT_W'(unsigned'($countones(ordered_eligible & ((LANES'(1'b1) << index) - 1'b1))));
     end
   end
 
-  assign appended = LANE_CNT_W'($countones(ordered_eligible));
+  assign appended = LANE_CNT_W'(unsigned'($countones(ordered_eligible)));
 
   // Prepare the append for each cache size the operation can leave (one less, the same, one
   // more), so that only a late select waits for the operation's compares
   always_comb begin
-    for (int choice = 0; choice < STEPS; choice++) begin
+    for (int choice = 0; choice < int'(STEPS); choice++) begin
       int base;
       base = int'(cache.used) + choice - 1;
       step_ok[choice]    = refill_valid && !gap && base >= 0 && base < int'(CACHE)
                       && int'(total_op) > base;
       step_count[choice] = '0;
       if (step_ok[choice]) begin
-        step_count[choice] = (int'(appended) > int'(CACHE) - base) ? USED_W'(int'(CACHE) - base)
-                                                                 : USED_W'(appended);
+        step_count[choice] = (int'(appended) > int'(CACHE) - base)
+                           ? USED_W'(unsigned'(int'(CACHE) - base)) : USED_W'(appended);
       end
       step_tail[choice] = '0;
-      for (int k = 0; k < CACHE; k++) begin
+      for (int k = 0; k < int'(CACHE); k++) begin
         step_entry[choice][k] = '0;
-        for (int index = 0; index < LANES; index++) begin
+        for (int unsigned index = 0; index < LANES; index++) begin
           if (ordered_eligible[index] && base + int'(ordered_before[index]) == k) begin
             step_entry[choice][k] = ordered_entry[index];
           end
         end
       end
-      for (int index = 0; index < LANES; index++) begin
+      for (int unsigned index = 0; index < LANES; index++) begin
         if (ordered_eligible[index]
             && int'(ordered_before[index]) + 1 == int'(step_count[choice])) begin
           step_tail[choice] = ordered_entry[index].offset[RING_W-1:0];
         end
       end
       if (step_count[choice] == '0) begin
-        for (int k = 0; k < CACHE; k++) begin
+        for (int k = 0; k < int'(CACHE); k++) begin
           if (base == k + 1) begin
             step_tail[choice] = after_op[k].offset[RING_W-1:0];
           end
@@ -265,7 +265,7 @@ module gob_topn_update
     row_next            = row;
     row_next.total      = total_op;
     row_next.cache.used = used_op + chosen_count;
-    for (int k = 0; k < CACHE; k++) begin
+    for (int unsigned k = 0; k < CACHE; k++) begin
       row_next.cache.entry[k] = (USED_W'(k) < used_op) ? after_op[k] : chosen_entry[k];
     end
   end

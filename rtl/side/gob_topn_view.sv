@@ -23,7 +23,7 @@ module gob_topn_view
       view.best_qty   = cache.entry[0].qty;
       view.best_count = cache.entry[0].count;
     end
-    for (int depth = 0; depth < TOPN_PUB - 1; depth++) begin
+    for (int unsigned depth = 0; depth < TOPN_PUB - 1; depth++) begin
       if (NLEV_W'(depth + 1) < nlevels) begin
         view.depth[depth].distance = (side == SIDE_ASK)
                                    ? cache.entry[depth+1].offset - cache.entry[depth].offset
