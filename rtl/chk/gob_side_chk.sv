@@ -9,11 +9,15 @@ module gob_side_chk
     input logic                           clk,
     input logic                           rst_n,
     input logic                           init_done,
-    input logic                           s5_valid,
+    input logic                           read_valid,
     input logic                           op,
     input logic                           side,
+    input gob_topn_row_t                  row,
+    input logic          [  BUCKET_W-1:0] win_bucket,
+    input logic          [    RING_W-1:0] tail_rank,
     input gob_topn_row_t                  row_next,
     input logic          [    RING_W-1:0] tail_next,
+    input logic          [    RING_W-1:0] tail_rank_next,
     input logic          [ WIN_TICKS-1:0] rank_bits,
     input logic                           refill_req,
     input logic                           refill_gnt,
@@ -30,6 +34,7 @@ module gob_side_chk
   logic [TOTAL_W-1:0] occupied;
   logic [TOTAL_W-1:0] ahead_of_tail;
   logic [TOTAL_W-1:0] shown_needed;
+  logic [ RING_W-1:0] row_tail_rank;
 
   // Ranks of the cached levels after the slot
   always_comb begin
@@ -43,6 +48,17 @@ module gob_side_chk
         if (k > 0 && entry_rank[k] <= entry_rank[k-1]) begin
           sorted = 1'b0;
         end
+      end
+    end
+  end
+
+  // Rank of the tail the slot starts from
+  always_comb begin
+    row_tail_rank = '0;
+    for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
+      if (USED_W'(k + 1) == row.cache.used) begin
+        row_tail_rank = rank_of_ring(row.cache.entry[k].offset[RING_W-1:0],
+                                     row.win_bucket[WIN_BUCKET_W-1:0], side);
       end
     end
   end
@@ -65,7 +81,7 @@ module gob_side_chk
   a_init_holds :
   assert property (@(posedge clk) disable iff (!rst_n) init_done |=> init_done);
   a_no_slot_in_walk :
-  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !s5_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !read_valid);
 
   // The cache holds the best levels of the side in price order
   a_cache_bound :
@@ -80,11 +96,27 @@ module gob_side_chk
   a_total_matches_bitmap :
   assert property (@(posedge clk) disable iff (!rst_n) op |-> occupied == row_next.total);
 
-  // The tail kept for the S8 search is the last cached level
+  // The tail kept for the refill search is the last cached level
   a_tail_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
     op && row_next.cache.used != '0
     |-> tail_next == row_next.cache.entry[row_next.cache.used-1'b1].offset[RING_W-1:0]);
+
+  // The window and tail rank prepared ahead of the loop match the row it starts from
+  a_window_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) op |-> win_bucket == row.win_bucket);
+  a_row_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    op |-> TOTAL_W'(row.cache.used) <= row.total);
+  a_tail_rank_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    op && row.cache.used != '0 |-> tail_rank == row_tail_rank);
+  a_tail_rank_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    op && row_next.cache.used != '0
+    |-> tail_rank_next == rank_of_ring(
+      tail_next, row_next.win_bucket[WIN_BUCKET_W-1:0], side
+  ));
 
   // A published view never runs short of levels that exist
   a_view_full :

@@ -13,38 +13,36 @@ module gob_bitmap
 
   localparam int unsigned SIDES = 2;
 
-  typedef logic [BM_ROW_W-1:0] bm_row_t;
+  typedef logic [WIN_TICKS-1:0] bm_row_t;
   typedef logic [WIN_TICKS-1:0] bm_bits_t;
 
-  logic     [    BOOK_W-1:0] walk_book;
+  logic     [      BOOK_W-1:0] walk_book;
 
-  logic     [     SIDES-1:0] ram_re;
-  bm_row_t                   ram_rdata    [    SIDES];
-  logic     [     SIDES-1:0] ram_we;
-  logic     [    BOOK_W-1:0] ram_waddr;
-  bm_row_t                   ram_wdata;
+  logic     [       SIDES-1:0] ram_re;
+  bm_row_t                     ram_rdata    [    SIDES];
+  logic     [       SIDES-1:0] ram_we;
+  logic     [      BOOK_W-1:0] ram_waddr;
+  bm_row_t                     ram_wdata;
 
-  bm_bits_t                  row_s8;
-  bm_bits_t                  row_s9;
-  bm_bits_t                  row_s10;
-  bm_bits_t                  row_s11;
-  bm_bits_t                  written      [FWD_DEPTH];
-  logic     [  BM_WORDS-1:0] summary_s12;
-  logic                      op_s12;
-  logic                      s8_last;
-  logic                      s11_last;
+  bm_bits_t                    row_s7;
+  bm_bits_t                    row_s8;
+  bm_bits_t                    row_s9;
+  bm_bits_t                    row_s10;
+  bm_bits_t                    row_s11;
+  bm_bits_t                    written      [FWD_DEPTH];
+  logic                        op_s12;
 
-  bm_bits_t                  s8_row;
-  bm_bits_t                  s7_row;
-  bm_bits_t                  rank_s8;
-  bm_bits_t                  written_rank;
-  logic     [ WIN_TICKS-1:0] s8_rank_bits [        2];
-  logic     [   S8_NEXT-1:0] s8_found     [        2];
-  logic     [LVL_RROW_W-1:0] s8_rank_row  [        2] [S8_NEXT];
+  bm_bits_t                    s6_row;
+  bm_bits_t                    s6_rank_bits;
+  logic     [     S7_NEXT-1:0] s6_found;
+  logic     [  LVL_RROW_W-1:0] s6_rank_row  [  S7_NEXT];
+  bm_bits_t                    written_rank;
+  logic     [WIN_BUCKET_W-1:0] rotation_s7;
+  logic     [     S7_NEXT-1:0] s7_found;
+  logic     [  LVL_RROW_W-1:0] s7_rank_row  [  S7_NEXT];
 
-  bm_bits_t                  s11_row;
-  bm_bits_t                  s11_bits;
-  logic     [  BM_WORDS-1:0] s11_summary;
+  bm_bits_t                    s11_row;
+  bm_bits_t                    s11_bits;
 
   // Reorder ring bits into search rank order
   function automatic logic [WIN_TICKS-1:0] rank_order(
@@ -75,27 +73,72 @@ module gob_bitmap
     end
   end
 
-  // Read both sides at the S5 book
+  // Read both sides at the S4 book
   for (genvar side = 0; side < SIDES; side++) begin : g_read
-    assign ram_re[side] = init_done && pipe.s[5].valid;
+    assign ram_re[side] = init_done && pipe.s[4].valid;
   end
 
-  // Carry the words of the slot's own side from S7 to S11, taking older written rows at S7 and
-  // S10 and leaving only the row written in the last cycle for S8 and S11. The summary bits are
-  // rebuilt at S11.
+  // S6: take the newest written row of the slot's side and search it from the cache tail
   always_comb begin
-    s7_row = ram_rdata[pipe.s[7].side][WIN_TICKS-1:0];
-    for (int age = S8_FWD - 1; age >= 1; age--) begin
-      if (bm.s7_fwd_sel[age]) begin
-        s7_row = written[age-1];
+    s6_row = ram_rdata[pipe.s[6].side];
+    for (int age = S6_FWD - 1; age >= 1; age--) begin
+      if (bm.s6_fwd_sel[age]) begin
+        s6_row = written[age-1];
       end
     end
   end
 
+  assign s6_rank_bits = rank_order(s6_row, bm.s6_rotation, pipe.s[6].side);
+
+  gob_bm_rowfind #(
+      .NTH(S7_NEXT)
+  ) u_rowfind (
+      .rank_bits (s6_rank_bits),
+      .from_valid(bm.s6_from_valid),
+      .from_rank (bm.s6_from_rank),
+      .found     (s6_found),
+      .rank_row  (s6_rank_row)
+  );
+
   always_ff @(posedge clk) begin
-    row_s8  <= s7_row;
-    rank_s8 <= rank_order(s7_row, bm.s7_rotation, pipe.s[7].side);
-    row_s9  <= s8_row;
+    bm.s7_found[0] <= s6_found;
+    for (int unsigned nth = 0; nth < S7_NEXT; nth++) begin
+      bm.s7_rank_row[0][nth] <= s6_rank_row[nth];
+      bm.s7_rrow[0][nth] <= ring_row_of_rank_row(s6_rank_row[nth], bm.s6_rotation, pipe.s[6].side);
+    end
+  end
+
+  // S7: search the row written in the last cycle alike, for a slot right behind its writer.
+  // Its tail is taken as valid, because an empty cache holds only for an empty side, whose
+  // bitmap has nothing to skip, and the valid check would sit on the search's longest path.
+  gob_bm_rowfind #(
+      .NTH(S7_NEXT)
+  ) u_rowfind_last (
+      .rank_bits (written_rank),
+      .from_valid(1'b1),
+      .from_rank (bm.s7_from_rank),
+      .found     (s7_found),
+      .rank_row  (s7_rank_row)
+  );
+
+  // Use the S7 window, which a slot right behind the writer shares with it
+  always_comb begin
+    bm.s7_found[1] = s7_found;
+    for (int unsigned nth = 0; nth < S7_NEXT; nth++) begin
+      bm.s7_rank_row[1][nth] = s7_rank_row[nth];
+      bm.s7_rrow[1][nth] = ring_row_of_rank_row(s7_rank_row[nth], rotation_s7, pipe.s[7].side);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rotation_s7 <= bm.s6_rotation;
+  end
+
+  // Carry the RAM row of the slot's own side to S10, where every newer written row is taken
+  always_ff @(posedge clk) begin
+    row_s7  <= ram_rdata[pipe.s[6].side];
+    row_s8  <= row_s7;
+    row_s9  <= row_s8;
     row_s10 <= row_s9;
     row_s11 <= row_s10;
     for (int age = FWD_DEPTH - 1; age >= 1; age--) begin
@@ -103,42 +146,15 @@ module gob_bitmap
         row_s11 <= written[age-1];
       end
     end
-  end
-
-  // Take the row written in the last cycle at S8
-  assign s8_row = s8_last ? written[0] : row_s8;
-
-  // Search the older row and the row written in the last cycle alike
-  assign s8_rank_bits[0] = rank_s8;
-  assign s8_rank_bits[1] = written_rank;
-
-  for (genvar source = 0; source < 2; source++) begin : g_rowfind
-    gob_bm_rowfind #(
-        .NTH(S8_NEXT)
-    ) u_rowfind (
-        .rank_bits (s8_rank_bits[source]),
-        .from_valid(bm.s8_from_valid[source]),
-        .from_rank (bm.s8_from_rank[source]),
-        .found     (s8_found[source]),
-        .rank_row  (s8_rank_row[source])
-    );
-  end
-
-  always_comb begin
-    for (int source = 0; source < 2; source++) begin
-      bm.s8_found[source] = s8_found[source];
-      for (int unsigned nth = 0; nth < S8_NEXT; nth++) begin
-        bm.s8_rank_row[source][nth] = s8_rank_row[source][nth];
-        bm.s8_rrow[source][nth] =
-            ring_row_of_rank_row(s8_rank_row[source][nth], bm.s8_rotation[source], pipe.s[8].side);
-      end
+    if (bm.s10_fwd_sel[0]) begin
+      row_s11 <= s11_bits;
     end
   end
 
-  // Take the row written in the last cycle at S11
-  assign s11_row = s11_last ? written[0] : row_s11;
+  // Start the S11 loop from its own register, loaded with the last result when it is newest
+  assign s11_row = row_s11;
 
-  // Set or clear the level's bit and its word summary
+  // Set or clear the level's bit
   always_comb begin
     s11_bits = s11_row;
     if (bm.s11_op && bm.s11_set) begin
@@ -146,9 +162,6 @@ module gob_bitmap
     end
     if (bm.s11_op && bm.s11_clear) begin
       s11_bits[pipe.s[11].offset[RING_W-1:0]] = 1'b0;
-    end
-    for (int unsigned word = 0; word < BM_WORDS; word++) begin
-      s11_summary[word] = |s11_bits[word*BM_WORD_W+:BM_WORD_W];
     end
   end
 
@@ -158,7 +171,6 @@ module gob_bitmap
   always_ff @(posedge clk) begin
     written[0]   <= s11_bits;
     written_rank <= bm.s11_rank_bits;
-    summary_s12  <= s11_summary;
     for (int unsigned age = 1; age < FWD_DEPTH; age++) begin
       written[age] <= written[age-1];
     end
@@ -166,19 +178,16 @@ module gob_bitmap
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      op_s12   <= 1'b0;
-      s8_last  <= 1'b0;
-      s11_last <= 1'b0;
+      op_s12 <= 1'b0;
     end else begin
-      op_s12   <= bm.s11_op;
-      s8_last  <= bm.s7_fwd_sel[0];
-      s11_last <= bm.s10_fwd_sel[0];
+      op_s12 <= bm.s11_op;
     end
   end
 
-  // Write back in S12, or zero during the walk
+  // Write back in S12, or zero during the walk. The row search counts levels per level-store
+  // row, so no word summary is stored.
   assign ram_waddr = init_done ? pipe.s[12].book : walk_book;
-  assign ram_wdata = init_done ? {summary_s12, written[0]} : '0;
+  assign ram_wdata = init_done ? written[0] : '0;
   for (genvar side = 0; side < SIDES; side++) begin : g_write
     assign ram_we[side] = !init_done || (op_s12 && pipe.s[12].side == 1'(unsigned'(side)));
   end
@@ -188,12 +197,12 @@ module gob_bitmap
     /* verilator lint_off PINCONNECTEMPTY */
     gob_ram_1r1w #(
         .DEPTH(NUM_BOOKS),
-        .WIDTH(BM_ROW_W)
+        .WIDTH(WIN_TICKS)
     ) u_ram (
         .clk   (clk),
         .rst_n (rst_n),
         .re    (ram_re[side]),
-        .raddr (pipe.s[5].book),
+        .raddr (pipe.s[4].book),
         .rdata (ram_rdata[side]),
         .re2   (1'b0),
         .raddr2('0),

@@ -4,18 +4,19 @@ interface gob_bm_if;
   import gob_pkg::*;
   import gob_side_pkg::*;
 
-  // S7: newest written row for the slot, one-hot by its age at S8, none takes the RAM row
-  logic [      S8_FWD-1:0] s7_fwd_sel;
-  logic [WIN_BUCKET_W-1:0] s7_rotation;
+  // S6: newest written row for the slot by its age at S6 (none takes the RAM row), the
+  // window and the cache tail to search from
+  logic [      S6_FWD-1:0] s6_fwd_sel;
+  logic [WIN_BUCKET_W-1:0] s6_rotation;
+  logic                    s6_from_valid;
+  logic [      RING_W-1:0] s6_from_rank;
 
-  // S8: ring rows of the first levels past the cache tail, searched in the RAM or older row
-  // (0) and in the row written in the last cycle (1), so the select comes last
-  logic [WIN_BUCKET_W-1:0] s8_rotation   [2];
-  logic [             1:0] s8_from_valid;
-  logic [      RING_W-1:0] s8_from_rank  [2];
-  logic [     S8_NEXT-1:0] s8_found      [2];
-  logic [  LVL_RROW_W-1:0] s8_rrow       [2] [S8_NEXT];
-  logic [  LVL_RROW_W-1:0] s8_rank_row   [2] [S8_NEXT];
+  // S7: rows of the first levels past the cache tail, searched at S6 in the RAM or older row
+  // (0) and at S7 in the row written in the last cycle (1), so the select comes last
+  logic [      RING_W-1:0] s7_from_rank;
+  logic [     S7_NEXT-1:0] s7_found      [2];
+  logic [  LVL_RROW_W-1:0] s7_rrow       [2] [S7_NEXT];
+  logic [  LVL_RROW_W-1:0] s7_rank_row   [2] [S7_NEXT];
 
   // S10: newest written row by its age at S11, and the S11 level operation
   logic [   FWD_DEPTH-1:0] s10_fwd_sel;
@@ -28,14 +29,14 @@ interface gob_bm_if;
   logic [   WIN_TICKS-1:0] s11_rank_bits;
 
   modport topn(
-      output s7_fwd_sel,
-      output s7_rotation,
-      output s8_rotation,
-      output s8_from_valid,
-      output s8_from_rank,
-      input s8_found,
-      input s8_rrow,
-      input s8_rank_row,
+      output s6_fwd_sel,
+      output s6_rotation,
+      output s6_from_valid,
+      output s6_from_rank,
+      output s7_from_rank,
+      input s7_found,
+      input s7_rrow,
+      input s7_rank_row,
       output s10_fwd_sel,
       output s11_rotation,
       output s11_op,
@@ -45,14 +46,14 @@ interface gob_bm_if;
   );
 
   modport bitmap(
-      input s7_fwd_sel,
-      input s7_rotation,
-      input s8_rotation,
-      input s8_from_valid,
-      input s8_from_rank,
-      output s8_found,
-      output s8_rrow,
-      output s8_rank_row,
+      input s6_fwd_sel,
+      input s6_rotation,
+      input s6_from_valid,
+      input s6_from_rank,
+      input s7_from_rank,
+      output s7_found,
+      output s7_rrow,
+      output s7_rank_row,
       input s10_fwd_sel,
       input s11_rotation,
       input s11_op,

@@ -28,7 +28,7 @@ module gob_bm_rowfind
     end
   end
 
-  // Count each row, saturated at four
+  // Count each row, saturated at the number of levels searched
   always_comb begin
     for (int unsigned row = 0; row < ROWS; row++) begin
       row_count[row] = (unsigned'($countones(eligible[row*LVL_PER_ROW+:LVL_PER_ROW])) >= CAP) ?

@@ -9,10 +9,15 @@ package gob_side_pkg;
   localparam int unsigned BUCKET_W = 8;
   localparam int unsigned WIN_BUCKET_W = $clog2(WIN_BUCKETS);
 
-  // Rows written by the S11 slots still ahead of the RAM
-  localparam int unsigned FWD_DEPTH = 7;
-  localparam int unsigned S8_FWD = 4;
-  localparam int unsigned S8_NEXT = 4;
+  // Rows written by the S11 slots still ahead of the RAM, which is read at S4
+  localparam int unsigned FWD_DEPTH = 8;
+  localparam int unsigned S6_FWD = 4;
+
+  // Older slots of a side that the refill request at S7 looks through, and the levels past the
+  // tail that it can then need
+  localparam int unsigned OLDER = 4;
+  localparam int unsigned OLDER_W = $clog2(OLDER);
+  localparam int unsigned S7_NEXT = OLDER + 1;
 
   // One cached level
   typedef struct packed {

@@ -47,6 +47,7 @@ module gob_topn
   logic          [     PRICE_W-1:0] base_s11;
   logic          [     PRICE_W-1:0] base_s12;
 
+  gob_topn_row_t                    rows_s7            [    SIDES];
   gob_topn_row_t                    rows_s8            [    SIDES];
   gob_topn_row_t                    rows_s9            [    SIDES];
   gob_topn_row_t                    rows_s10           [    SIDES];
@@ -58,28 +59,38 @@ module gob_topn
   gob_topn_row_t                    written_row        [FWD_DEPTH];
   logic          [      RING_W-1:0] written_tail       [FWD_DEPTH];
   logic          [      RING_W-1:0] s11_tail;
+  logic          [      RING_W-1:0] s11_tail_rank;
 
-  logic                             op_s8;
+  logic          [      S6_FWD-1:0] s6_sel_next        [    SIDES];
+  logic          [      S6_FWD-1:0] s6_sel             [    SIDES];
+  logic          [   FWD_DEPTH-1:0] s11_sel_next       [    SIDES];
   gob_topn_row_t                    ram_row            [    SIDES];
-  logic                             s8_last;
-  logic          [             2:0] side_older_s8;
+  logic          [      USED_W-1:0] s6_used;
+  logic          [      RING_W-1:0] s6_tail;
+  logic          [WIN_BUCKET_W-1:0] s6_rotation;
+  logic                             s6_last_older;
+  logic                             s6_s10_older;
   logic          [      USED_W-1:0] s7_used;
   logic          [WIN_BUCKET_W-1:0] s7_rotation;
   logic          [      RING_W-1:0] s7_tail;
-  logic          [      USED_W-1:0] s8_base_used;
-  logic          [WIN_BUCKET_W-1:0] s8_base_rotation;
-  logic          [      RING_W-1:0] s8_base_tail;
-  logic          [      S8_FWD-1:0] s8_sel_next;
-  logic          [   FWD_DEPTH-1:0] s11_sel_next       [    SIDES];
-  logic          [      USED_W-1:0] s8_used            [        2];
-  logic          [WIN_BUCKET_W-1:0] s8_rotation        [        2];
-  logic          [      RING_W-1:0] s8_tail_offset     [        2];
-  logic          [             1:0] s8_want_source;
-  logic          [  LVL_RROW_W-1:0] s8_want_rrow_source[        2];
-  logic                             s8_want;
-  logic          [  LVL_RROW_W-1:0] s8_want_rrow;
-  logic          [             2:0] s8_older_refill;
-  logic          [  LVL_RROW_W-1:0] s8_older_rrow      [        3];
+  logic                             s7_last_older;
+  logic                             s7_s11_older;
+  logic                             op_s7;
+  logic          [       OLDER-1:0] s7_older;
+  logic          [       OLDER-1:0] s7_removal;
+  logic          [       OLDER-1:0] s7_adding;
+  logic          [    OFFSET_W-1:0] s7_own_offset      [    OLDER];
+  logic          [       OLDER-1:0] s7_older_refill;
+  logic          [  LVL_RROW_W-1:0] s7_older_rrow      [    OLDER];
+  logic                             s7_want;
+  logic          [  LVL_RROW_W-1:0] s7_want_rrow;
+  logic          [      RING_W-1:0] written_tail_rank;
+  logic          [             1:0] s7_want_source;
+  logic          [  LVL_RROW_W-1:0] s7_want_rrow_source[        2];
+  logic                             refill_req_s8;
+  logic                             refill_side_s8;
+  logic          [      BOOK_W-1:0] refill_book_s8;
+  logic          [  LVL_RROW_W-1:0] refill_rrow_s8;
   logic                             refill_s9;
   logic                             refill_s10;
   logic                             refill_s11;
@@ -94,8 +105,14 @@ module gob_topn
 
   logic                             op_s11;
   logic          [       SIDES-1:0] s11_last;
-  logic                             op_last;
   gob_topn_row_t                    op_row_s11;
+  logic          [      RING_W-1:0] op_tail_rank_s11;
+  logic          [    BUCKET_W-1:0] win_bucket_s11;
+  logic          [      RING_W-1:0] s10_tail;
+  logic          [WIN_BUCKET_W-1:0] s10_rotation;
+  logic          [      RING_W-1:0] op_rank_s11;
+  logic          [      RING_W-1:0] lane_rank_s11      [    LANES];
+  logic          [       LANES-1:0] own_lane_s11;
   gob_topn_row_t                    s11_op_row;
   gob_topn_row_t                    s11_row            [    SIDES];
   gob_topn_row_t                    s11_next;
@@ -127,9 +144,9 @@ module gob_topn
     end
   end
 
-  // Read both sides at the S5 book and carry the base along
+  // Read both sides at the S4 book and carry the base along
   for (genvar side = 0; side < SIDES; side++) begin : g_read
-    assign ram_re[side] = init_done && pipe.s[5].valid;
+    assign ram_re[side] = init_done && pipe.s[4].valid;
   end
 
   always_ff @(posedge clk) begin
@@ -142,28 +159,35 @@ module gob_topn
     base_s12 <= base_s11;
   end
 
-  // Carry both RAM rows from S7 to S11
+  // Carry both RAM rows from S6 to S11
   always_ff @(posedge clk) begin
     for (int unsigned side = 0; side < SIDES; side++) begin
-      rows_s8[side]  <= ram_rdata[side];
+      rows_s7[side]  <= ram_rdata[side];
+      rows_s8[side]  <= rows_s7[side];
       rows_s9[side]  <= rows_s8[side];
       rows_s10[side] <= rows_s9[side];
     end
   end
 
-  // Pick the newest written row one stage early, so that the select leaves a register.
-  // A row written by the slot now in S11 is age 0 in the next cycle.
+  // Match the S5 book against the rows that will be newest at S6, for both sides because the
+  // slot's side is not known before S6. The slot now in S11 writes the row of age 1.
   always_comb begin
-    s8_sel_next = '0;
-    for (int age = S8_FWD - 1; age >= 1; age--) begin
-      if (written_valid[age-1] && written_book[age-1] == pipe.s[7].book
-          && written_side[age-1] == pipe.s[7].side) begin
-        s8_sel_next = S8_FWD'(1'b1) << age;
+    for (int unsigned side = 0; side < SIDES; side++) begin
+      s6_sel_next[side] = '0;
+      for (int age = S6_FWD - 1; age >= 2; age--) begin
+        if (written_valid[age-2] && written_book[age-2] == pipe.s[5].book
+            && written_side[age-2] == 1'(side)) begin
+          s6_sel_next[side] = S6_FWD'(1'b1) << age;
+        end
+      end
+      if (op_s11 && pipe.s[11].book == pipe.s[5].book && pipe.s[11].side == 1'(side)) begin
+        s6_sel_next[side] = S6_FWD'(2);
       end
     end
-    if (op_s11 && pipe.s[11].book == pipe.s[7].book && pipe.s[11].side == pipe.s[7].side) begin
-      s8_sel_next = S8_FWD'(1);
-    end
+  end
+
+  // Pick the newest written row at S10 for the S11 slot, and mark the one written just before
+  always_comb begin
     for (int unsigned side = 0; side < SIDES; side++) begin
       s11_sel_next[side] = '0;
       for (int age = FWD_DEPTH - 1; age >= 1; age--) begin
@@ -180,132 +204,144 @@ module gob_topn
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s8_last  <= 1'b0;
       s11_last <= '0;
-      op_last  <= 1'b0;
+      for (int unsigned side = 0; side < SIDES; side++) begin
+        s6_sel[side] <= '0;
+      end
     end else begin
-      s8_last <= s8_sel_next[0];
       for (int unsigned side = 0; side < SIDES; side++) begin
         s11_last[side] <= s11_sel_next[side][0];
+        s6_sel[side]   <= s6_sel_next[side];
       end
-      op_last <= s11_sel_next[pipe.s[10].side][0];
     end
   end
 
-  // S7: take older written rows now, leaving the row written in this cycle for S8
+  // S6: take the newest written row of the slot's side. The window comes from the RAM row,
+  // because no slot changes it.
   for (genvar side = 0; side < SIDES; side++) begin : g_ram_row
     assign ram_row[side] = ram_rdata[side];
   end
 
   always_comb begin
-    s7_used     = ram_row[pipe.s[7].side].cache.used;
-    s7_rotation = ram_row[pipe.s[7].side].win_bucket[WIN_BUCKET_W-1:0];
-    s7_tail     = '0;
+    s6_used = ram_row[pipe.s[6].side].cache.used;
+    s6_tail = '0;
     for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
-      if (USED_W'(k + 1) == ram_row[pipe.s[7].side].cache.used) begin
-        s7_tail = ram_row[pipe.s[7].side].cache.entry[k].offset[RING_W-1:0];
+      if (USED_W'(k + 1) == ram_row[pipe.s[6].side].cache.used) begin
+        s6_tail = ram_row[pipe.s[6].side].cache.entry[k].offset[RING_W-1:0];
       end
     end
-    for (int age = S8_FWD - 1; age >= 1; age--) begin
-      if (s8_sel_next[age]) begin
-        s7_used     = written_row[age-1].cache.used;
-        s7_rotation = written_row[age-1].win_bucket[WIN_BUCKET_W-1:0];
-        s7_tail     = written_tail[age-1];
+    for (int age = S6_FWD - 1; age >= 1; age--) begin
+      if (s6_sel[pipe.s[6].side][age]) begin
+        s6_used = written_row[age-1].cache.used;
+        s6_tail = written_tail[age-1];
       end
     end
   end
+
+  assign s6_rotation = ram_row[pipe.s[6].side].win_bucket[WIN_BUCKET_W-1:0];
+  assign bm.s6_fwd_sel = s6_sel[pipe.s[6].side];
+  assign bm.s6_rotation = s6_rotation;
+  assign bm.s6_from_valid = s6_used != '0;
+  assign bm.s6_from_rank = rank_of_ring(s6_tail, s6_rotation, pipe.s[6].side);
+
+  // Mark the slot that writes the row of the next cycle, and the older slot of the side whose
+  // level operation is exact by S7
+  assign s6_last_older = op_s11 && pipe.s[11].book == pipe.s[6].book
+                      && pipe.s[11].side == pipe.s[6].side;
+  assign s6_s10_older = pipe.s[10].valid && pipe.s[10].tracked && pipe.s[10].lvl_valid
+                     && pipe.s[10].kind != SLOT_ENGINE && pipe.s[10].book == pipe.s[6].book
+                     && pipe.s[10].side == pipe.s[6].side;
 
   always_ff @(posedge clk) begin
-    s8_base_used     <= s7_used;
-    s8_base_rotation <= s7_rotation;
-    s8_base_tail     <= s7_tail;
+    s7_used     <= s6_used;
+    s7_rotation <= s6_rotation;
+    s7_tail     <= s6_tail;
   end
 
-  assign bm.s7_rotation = s7_rotation;
-
-  // S10: the same for both sides of the S11 slot, and once more for its own side alone
-  always_ff @(posedge clk) begin
-    for (int unsigned side = 0; side < SIDES; side++) begin
-      rows_s11[side] <= rows_s10[side];
-      for (int age = FWD_DEPTH - 1; age >= 1; age--) begin
-        if (s11_sel_next[side][age]) begin
-          rows_s11[side] <= written_row[age-1];
-        end
-      end
-    end
-    op_row_s11 <= rows_s10[pipe.s[10].side];
-    for (int age = FWD_DEPTH - 1; age >= 1; age--) begin
-      if (s11_sel_next[pipe.s[10].side][age]) begin
-        op_row_s11 <= written_row[age-1];
-      end
-    end
-  end
-
-
-  // Take the older slots of the same side from the S7 match, one stage on
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      side_older_s8 <= '0;
+      s7_last_older <= 1'b0;
+      s7_s11_older  <= 1'b0;
     end else begin
-      side_older_s8 <= pipe.side_older;
+      s7_last_older <= s6_last_older;
+      s7_s11_older  <= s6_s10_older;
     end
   end
 
-  // Take the newest state of the slot's side at S8
-  assign op_s8  = pipe.s[8].valid && pipe.s[8].tracked && pipe.s[8].lvl_valid
-               && pipe.s[8].kind != SLOT_ENGINE;
+  // S7: classify the older slots of the side in flight, oldest first. The oldest has its level
+  // operation, the others only the sign of their count change.
+  assign op_s7 = pipe.s[7].valid && pipe.s[7].tracked && pipe.s[7].lvl_valid
+              && pipe.s[7].kind != SLOT_ENGINE;
 
-  // Predict the refill row from the older slots of the side still in flight
-  assign s8_older_refill = {refill_s9, refill_s10, refill_s11};
-  assign s8_older_rrow[0] = rrow_s11;
-  assign s8_older_rrow[1] = rrow_s10;
-  assign s8_older_rrow[2] = rrow_s9;
+  always_comb begin
+    s7_older[0]   = s7_s11_older && level.valid;
+    s7_removal[0] = level.old_level.count != '0 && level.new_level.count == '0;
+    s7_adding[0]  = level.old_level.count == '0 && level.new_level.count != '0;
+    for (int unsigned k = 1; k < OLDER; k++) begin
+      s7_older[k]   = pipe.side_older[OLDER-1-k] && pipe.s[11-k].kind != SLOT_ENGINE;
+      s7_removal[k] = !pipe.s[11-k].lvl_add && pipe.s[11-k].lvl_cnt;
+      s7_adding[k]  = pipe.s[11-k].lvl_add && pipe.s[11-k].lvl_cnt;
+    end
+    for (int unsigned k = 0; k < OLDER; k++) begin
+      s7_own_offset[k] = pipe.s[11-k].offset;
+    end
+  end
 
+  assign s7_older_refill  = {refill_req_s8, refill_s9, refill_s10, refill_s11};
+  assign s7_older_rrow[0] = rrow_s11;
+  assign s7_older_rrow[1] = rrow_s10;
+  assign s7_older_rrow[2] = rrow_s9;
+  assign s7_older_rrow[3] = refill_rrow_s8;
+
+  // Search the row written in the last cycle from its own tail
+  always_ff @(posedge clk) begin
+    written_tail_rank <= s11_tail_rank;
+  end
+
+  assign bm.s7_from_rank = written_tail_rank;
+
+  // Predict for the older row and for the row written in the last cycle, and pick late
   for (genvar source = 0; source < 2; source++) begin : g_predict
     gob_topn_predict u_predict (
-        .pipe        (pipe),
-        .level_valid (level.valid),
-        .old_count   (level.old_level.count),
-        .new_count   (level.new_level.count),
-        .side_older  (side_older_s8),
-        .used        (s8_used[source]),
-        .rotation    (s8_rotation[source]),
-        .tail_offset (s8_tail_offset[source]),
-        .older_refill(s8_older_refill),
-        .older_rrow  (s8_older_rrow),
-        .found       (bm.s8_found[source]),
-        .rrow        (bm.s8_rrow[source]),
-        .rank_row    (bm.s8_rank_row[source]),
-        .want        (s8_want_source[source]),
-        .want_rrow   (s8_want_rrow_source[source])
+        .side        (pipe.s[7].side),
+        .older       (s7_older),
+        .removal     (s7_removal),
+        .adding      (s7_adding),
+        .own_offset  (s7_own_offset),
+        .older_refill(s7_older_refill),
+        .older_rrow  (s7_older_rrow),
+        .used        ((source == 0) ? s7_used : written_row[0].cache.used),
+        .rotation    (s7_rotation),
+        .tail_offset ((source == 0) ? s7_tail : written_tail[0]),
+        .found       (bm.s7_found[source]),
+        .rrow        (bm.s7_rrow[source]),
+        .rank_row    (bm.s7_rank_row[source]),
+        .want        (s7_want_source[source]),
+        .want_rrow   (s7_want_rrow_source[source])
     );
   end
 
-  // Pick the prediction for the older row or for the row written in the last cycle
-  assign s8_used[0] = s8_base_used;
-  assign s8_used[1] = written_row[0].cache.used;
-  assign s8_rotation[0] = s8_base_rotation;
-  assign s8_rotation[1] = written_row[0].win_bucket[WIN_BUCKET_W-1:0];
-  assign s8_tail_offset[0] = s8_base_tail;
-  assign s8_tail_offset[1] = written_tail[0];
-  assign s8_want = s8_last ? s8_want_source[1] : s8_want_source[0];
-  assign s8_want_rrow = s8_last ? s8_want_rrow_source[1] : s8_want_rrow_source[0];
+  assign s7_want      = s7_last_older ? s7_want_source[1] : s7_want_source[0];
+  assign s7_want_rrow = s7_last_older ? s7_want_rrow_source[1] : s7_want_rrow_source[0];
 
-  // Ask for the row of the level that should follow the tail when this slot reaches S11
-  assign bm.s7_fwd_sel = s8_sel_next;
-  assign bm.s8_rotation[0] = s8_base_rotation;
-  assign bm.s8_rotation[1] = written_row[0].win_bucket[WIN_BUCKET_W-1:0];
-  assign bm.s8_from_valid[0] = s8_base_used != '0;
-  assign bm.s8_from_valid[1] = written_row[0].cache.used != '0;
-  assign bm.s8_from_rank[0] = rank_of_ring(s8_base_tail, s8_base_rotation, pipe.s[8].side);
-  assign bm.s8_from_rank[1] = rank_of_ring(
-      written_tail[0], written_row[0].win_bucket[WIN_BUCKET_W-1:0], pipe.s[8].side
-  );
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refill_req_s8 <= 1'b0;
+    end else begin
+      refill_req_s8 <= op_s7 && s7_want;
+    end
+  end
 
-  assign refill.req = op_s8 && s8_want;
-  assign refill.side = pipe.s[8].side;
-  assign refill.book = pipe.s[8].book;
-  assign refill.rrow = s8_want_rrow;
+  always_ff @(posedge clk) begin
+    refill_side_s8 <= pipe.s[7].side;
+    refill_book_s8 <= pipe.s[7].book;
+    refill_rrow_s8 <= s7_want_rrow;
+  end
+
+  assign refill.req  = refill_req_s8;
+  assign refill.side = refill_side_s8;
+  assign refill.book = refill_book_s8;
+  assign refill.rrow = refill_rrow_s8;
 
   // Follow the request to its data, taking every request as served. The level store answers a
   // row that its main read also presents from that read, so the grant is left to the checker and
@@ -323,6 +359,64 @@ module gob_topn
   always_ff @(posedge clk) begin
     rrow_s9  <= refill.rrow;
     rrow_s10 <= rrow_s9;
+  end
+
+  // S10: take the newest written rows of both sides for the S11 slot
+  always_ff @(posedge clk) begin
+    for (int unsigned side = 0; side < SIDES; side++) begin
+      rows_s11[side] <= rows_s10[side];
+      for (int age = FWD_DEPTH - 1; age >= 1; age--) begin
+        if (s11_sel_next[side][age]) begin
+          rows_s11[side] <= written_row[age-1];
+        end
+      end
+    end
+  end
+
+  // Load the slot's own side with the loop result when the slot just ahead wrote it, so that
+  // the loop starts from a register and not from a wide late select
+  always_comb begin
+    s10_tail = '0;
+    for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
+      if (USED_W'(k + 1) == rows_s10[pipe.s[10].side].cache.used) begin
+        s10_tail = rows_s10[pipe.s[10].side].cache.entry[k].offset[RING_W-1:0];
+      end
+    end
+    for (int age = FWD_DEPTH - 1; age >= 1; age--) begin
+      if (s11_sel_next[pipe.s[10].side][age]) begin
+        s10_tail = written_tail[age-1];
+      end
+    end
+  end
+
+  // Rank the slot's level and the refill lanes one stage early
+  assign s10_rotation = rows_s10[pipe.s[10].side].win_bucket[WIN_BUCKET_W-1:0];
+
+  always_ff @(posedge clk) begin
+    op_rank_s11 <= rank_of_ring(pipe.s[10].offset[RING_W-1:0], s10_rotation, pipe.s[10].side);
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      lane_rank_s11[lane] <= rank_of_ring(
+          {rrow_s10, LVL_SLOT_W'(lane)}, s10_rotation, pipe.s[10].side
+      );
+      own_lane_s11[lane] <= pipe.s[10].offset[RING_W-1:0] == {rrow_s10, LVL_SLOT_W'(lane)};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    win_bucket_s11 <= rows_s10[pipe.s[10].side].win_bucket;
+    op_row_s11 <= rows_s10[pipe.s[10].side];
+    op_tail_rank_s11 <= rank_of_ring(
+        s10_tail, rows_s10[pipe.s[10].side].win_bucket[WIN_BUCKET_W-1:0], pipe.s[10].side
+    );
+    for (int age = FWD_DEPTH - 1; age >= 1; age--) begin
+      if (s11_sel_next[pipe.s[10].side][age]) begin
+        op_row_s11 <= written_row[age-1];
+      end
+    end
+    if (s11_sel_next[pipe.s[10].side][0]) begin
+      op_row_s11       <= s11_next;
+      op_tail_rank_s11 <= s11_tail_rank;
+    end
   end
 
   // S10: patch the refill row with the three levels written since its read
@@ -386,27 +480,33 @@ module gob_topn
 
   // Apply the slot's level to its side; only the old count matters to the cache
   assign bm.s10_fwd_sel  = s11_sel_next[pipe.s[10].side];
-  assign s11_op_row      = op_last ? written_row[0] : op_row_s11;
-  assign bm.s11_rotation = s11_op_row.win_bucket[WIN_BUCKET_W-1:0];
+  assign s11_op_row      = op_row_s11;
+  assign bm.s11_rotation = win_bucket_s11[WIN_BUCKET_W-1:0];
   assign bm.s11_op       = op_s11;
   assign bm.s11_set      = s11_set;
   assign bm.s11_clear    = s11_clear;
 
   gob_topn_update u_update (
-      .row         (s11_op_row),
-      .op          (op_s11),
-      .side        (pipe.s[11].side),
-      .offset      (pipe.s[11].offset),
-      .old_count   (level.old_level.count),
-      .new_level   (level.new_level),
-      .rank_bits   (bm.s11_rank_bits),
-      .refill_valid(refill_s11),
-      .refill_rrow (rrow_s11),
-      .refill_lane (lane_s11),
-      .set_bit     (s11_set),
-      .clear_bit   (s11_clear),
-      .row_next    (s11_next),
-      .tail_next   (s11_tail)
+      .row           (s11_op_row),
+      .win_bucket    (win_bucket_s11),
+      .tail_rank     (op_tail_rank_s11),
+      .op_rank       (op_rank_s11),
+      .lane_rank     (lane_rank_s11),
+      .own_lane      (own_lane_s11),
+      .op            (op_s11),
+      .side          (pipe.s[11].side),
+      .offset        (pipe.s[11].offset),
+      .old_count     (level.old_level.count),
+      .new_level     (level.new_level),
+      .rank_bits     (bm.s11_rank_bits),
+      .refill_valid  (refill_s11),
+      .refill_rrow   (rrow_s11),
+      .refill_lane   (lane_s11),
+      .set_bit       (s11_set),
+      .clear_bit     (s11_clear),
+      .row_next      (s11_next),
+      .tail_next     (s11_tail),
+      .tail_rank_next(s11_tail_rank)
   );
 
   // Keep the rows written ahead of the RAM
@@ -521,7 +621,7 @@ module gob_topn
         .clk   (clk),
         .rst_n (rst_n),
         .re    (ram_re[side]),
-        .raddr (pipe.s[5].book),
+        .raddr (pipe.s[4].book),
         .rdata (ram_rdata[side]),
         .re2   (1'b0),
         .raddr2('0),

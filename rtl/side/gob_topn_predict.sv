@@ -1,83 +1,69 @@
-// Refill row of the S8 slot, predicted from the older slots in flight
+// Refill row of the S7 slot, predicted from the older slots in flight
 
 module gob_topn_predict
   import gob_pkg::*;
   import gob_side_pkg::*;
 (
-           gob_pipe_if.unit                    pipe,
-    input  logic                               level_valid,
-    input  logic            [       CNT_W-1:0] old_count,
-    input  logic            [       CNT_W-1:0] new_count,
-    input  logic            [             2:0] side_older,
-    input  logic            [      USED_W-1:0] used,
-    input  logic            [WIN_BUCKET_W-1:0] rotation,
-    input  logic            [      RING_W-1:0] tail_offset,
-    input  logic            [             2:0] older_refill,
-    input  logic            [  LVL_RROW_W-1:0] older_rrow  [      3],
-    input  logic            [     S8_NEXT-1:0] found,
-    input  logic            [  LVL_RROW_W-1:0] rrow        [S8_NEXT],
-    input  logic            [  LVL_RROW_W-1:0] rank_row    [S8_NEXT],
-    output logic                               want,
-    output logic            [  LVL_RROW_W-1:0] want_rrow
+    input  logic                    side,
+    input  logic [       OLDER-1:0] older,
+    input  logic [       OLDER-1:0] removal,
+    input  logic [       OLDER-1:0] adding,
+    input  logic [    OFFSET_W-1:0] own_offset  [  OLDER],
+    input  logic [       OLDER-1:0] older_refill,
+    input  logic [  LVL_RROW_W-1:0] older_rrow  [  OLDER],
+    input  logic [      USED_W-1:0] used,
+    input  logic [WIN_BUCKET_W-1:0] rotation,
+    input  logic [      RING_W-1:0] tail_offset,
+    input  logic [     S7_NEXT-1:0] found,
+    input  logic [  LVL_RROW_W-1:0] rrow        [S7_NEXT],
+    input  logic [  LVL_RROW_W-1:0] rank_row    [S7_NEXT],
+    output logic                    want,
+    output logic [  LVL_RROW_W-1:0] want_rrow
 );
 
-  logic [           2:0] removal;
-  logic [           2:0] adding;
-  logic [           2:0] older;
-  logic [    RING_W-1:0] own_rank    [3];
-  logic [LVL_RROW_W-1:0] own_rrow    [4];
-  logic [LVL_RROW_W-1:0] own_rank_row[3];
+  localparam int unsigned NEXT_W = $clog2(S7_NEXT);
+
+  logic [    RING_W-1:0] own_rank    [OLDER];
+  logic [LVL_RROW_W-1:0] own_rrow    [OLDER];
+  logic [LVL_RROW_W-1:0] own_rank_row[OLDER];
   logic                  tail_valid;
   logic [    RING_W-1:0] tail_rank;
   logic [LVL_RROW_W-1:0] tail_rrow;
-  logic [           2:0] hit_tail;
-  logic [   S8_NEXT-1:0] hit_next    [3];
-  logic [   S8_NEXT-1:0] before_next [3];
-  logic [           3:0] hit_own     [3];
-  logic [           3:0] before_own  [3];
-  logic [           1:0] next_level;
+  logic [     OLDER-1:0] hit_tail;
+  logic [   S7_NEXT-1:0] hit_next    [OLDER];
+  logic [   S7_NEXT-1:0] before_next [OLDER];
+  logic [     OLDER-1:0] hit_own     [OLDER];
+  logic [     OLDER-1:0] before_own  [OLDER];
+  logic [    NEXT_W-1:0] next_level;
   logic                  tail_back;
   logic                  ahead;
-  logic [           1:0] ahead_src;
+  logic [   OLDER_W-1:0] ahead_src;
 
-  // Classify the older slots of the side in flight, oldest first
+  // Place the older levels and the tail as last written
   always_comb begin
-    removal[0] = old_count != '0 && new_count == '0;
-    removal[1] = !pipe.s[10].lvl_add && pipe.s[10].lvl_cnt;
-    removal[2] = !pipe.s[9].lvl_add && pipe.s[9].lvl_cnt;
-    adding[0]  = old_count == '0 && new_count != '0;
-    adding[1]  = pipe.s[10].lvl_add && pipe.s[10].lvl_cnt;
-    adding[2]  = pipe.s[9].lvl_add && pipe.s[9].lvl_cnt;
-    for (int unsigned k = 0; k < 3; k++) begin
-      older[k] = side_older[2-k] && pipe.s[11-k].kind != SLOT_ENGINE && (k != 0 || level_valid);
-      own_rank[k] = rank_of_ring(pipe.s[11-k].offset[RING_W-1:0], rotation, pipe.s[8].side);
-      own_rrow[k] = pipe.s[11-k].offset[RING_W-1:LVL_SLOT_W];
+    for (int unsigned k = 0; k < OLDER; k++) begin
+      own_rank[k]     = rank_of_ring(own_offset[k][RING_W-1:0], rotation, side);
+      own_rrow[k]     = own_offset[k][RING_W-1:LVL_SLOT_W];
+      own_rank_row[k] = rank_row_of_ring_row(own_rrow[k], rotation, side);
     end
-    own_rrow[3] = '0;
   end
 
-  // Place the tail as last written
   assign tail_valid = used != '0;
-  assign tail_rank  = rank_of_ring(tail_offset, rotation, pipe.s[8].side);
+  assign tail_rank  = rank_of_ring(tail_offset, rotation, side);
   assign tail_rrow  = tail_offset[RING_W-1:LVL_SLOT_W];
 
   // Compare every older refill row and every new level's row with each candidate row up front
   always_comb begin
-    for (int unsigned k = 0; k < 3; k++) begin
-      own_rank_row[k] = rank_row_of_ring_row(own_rrow[k], rotation, pipe.s[8].side);
-    end
-    for (int unsigned k = 0; k < 3; k++) begin
+    for (int unsigned k = 0; k < OLDER; k++) begin
       hit_tail[k] = older_rrow[k] == tail_rrow;
-      for (int unsigned nth = 0; nth < S8_NEXT; nth++) begin
+      for (int unsigned nth = 0; nth < S7_NEXT; nth++) begin
         hit_next[k][nth]    = older_rrow[k] == rrow[nth];
         before_next[k][nth] = own_rank_row[k] < rank_row[nth];
       end
-      for (int unsigned other = 0; other < 3; other++) begin
+      for (int unsigned other = 0; other < OLDER; other++) begin
         hit_own[k][other]    = older_rrow[k] == own_rrow[other];
         before_own[k][other] = own_rank_row[k] < own_rank_row[other];
       end
-      hit_own[k][3]    = 1'b0;
-      before_own[k][3] = 1'b0;
     end
   end
 
@@ -93,7 +79,7 @@ module gob_topn_predict
     tail_back  = 1'b0;
     ahead      = 1'b0;
     ahead_src  = '0;
-    for (int unsigned k = 0; k < 3; k++) begin
+    for (int unsigned k = 0; k < OLDER; k++) begin
       next_found = found[next_level];
       next_hit = tail_back ? hit_tail[k] : ahead ? hit_own[k][ahead_src] : hit_next[k][next_level];
       next_after = ahead ? before_own[k][ahead_src] : before_next[k][next_level];
@@ -103,7 +89,7 @@ module gob_topn_predict
             tail_back = 1'b0;
           end else if (ahead) begin
             ahead = 1'b0;
-          end else if (next_found && next_level < 2'(S8_NEXT - 1)) begin
+          end else if (next_found && next_level < NEXT_W'(S7_NEXT - 1)) begin
             next_level = next_level + 1'b1;
           end
         end
@@ -117,7 +103,7 @@ module gob_topn_predict
         end
       end else if (older[k] && adding[k] && !tail_back && (!next_found || next_after)) begin
         ahead     = 1'b1;
-        ahead_src = 2'(k);
+        ahead_src = OLDER_W'(k);
       end
     end
   end

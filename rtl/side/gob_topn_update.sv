@@ -4,39 +4,41 @@ module gob_topn_update
   import gob_pkg::*;
   import gob_side_pkg::*;
 (
-    input  gob_topn_row_t                  row,
-    input  logic                           op,
-    input  logic                           side,
-    input  logic          [  OFFSET_W-1:0] offset,
-    input  logic          [     CNT_W-1:0] old_count,
-    input  gob_level_t                     new_level,
-    input  logic          [ WIN_TICKS-1:0] rank_bits,
-    input  logic                           refill_valid,
-    input  logic          [LVL_RROW_W-1:0] refill_rrow,
-    input  gob_level_t                     refill_lane [LVL_PER_ROW],
-    output logic                           set_bit,
-    output logic                           clear_bit,
-    output gob_topn_row_t                  row_next,
-    output logic          [    RING_W-1:0] tail_next
+    input  gob_topn_row_t                   row,
+    input  logic          [   BUCKET_W-1:0] win_bucket,
+    input  logic          [     RING_W-1:0] tail_rank,
+    input  logic          [     RING_W-1:0] op_rank,
+    input  logic          [     RING_W-1:0] lane_rank     [LVL_PER_ROW],
+    input  logic          [LVL_PER_ROW-1:0] own_lane,
+    input  logic                            op,
+    input  logic                            side,
+    input  logic          [   OFFSET_W-1:0] offset,
+    input  logic          [      CNT_W-1:0] old_count,
+    input  gob_level_t                      new_level,
+    input  logic          [  WIN_TICKS-1:0] rank_bits,
+    input  logic                            refill_valid,
+    input  logic          [ LVL_RROW_W-1:0] refill_rrow,
+    input  gob_level_t                      refill_lane   [LVL_PER_ROW],
+    output logic                            set_bit,
+    output logic                            clear_bit,
+    output gob_topn_row_t                   row_next,
+    output logic          [     RING_W-1:0] tail_next,
+    output logic          [     RING_W-1:0] tail_rank_next
 );
 
   localparam int unsigned CACHE = TOPN_CACHE;
   localparam int unsigned LANES = LVL_PER_ROW;
-  localparam int unsigned IDX_W = $clog2(CACHE);
   localparam int unsigned LANE_CNT_W = $clog2(LANES + 1);
   localparam int unsigned STEPS = 3;
 
   gob_cache_t                          cache;
   logic             [WIN_BUCKET_W-1:0] rotation;
-  logic             [      RING_W-1:0] op_rank;
   logic             [      RING_W-1:0] entry_rank       [CACHE];
   logic             [       CACHE-1:0] live;
   logic             [       CACHE-1:0] hit;
   logic             [       CACHE-1:0] better;
-  logic             [       IDX_W-1:0] hit_pos;
-  logic             [      USED_W-1:0] insert_pos;
+  logic             [       CACHE-1:0] from_hit;
   logic                                tail_valid;
-  logic             [      RING_W-1:0] tail_rank;
   logic                                complete;
   logic                                in_cache;
   logic                                creates;
@@ -51,25 +53,35 @@ module gob_topn_update
   logic             [      USED_W-1:0] used_op;
   logic             [     TOTAL_W-1:0] total_op;
 
-  logic             [      RING_W-1:0] lane_rank        [LANES];
   logic             [      RING_W-1:0] row_first_rank;
   logic             [       LANES-1:0] lane_eligible;
   gob_cache_entry_t                    lane_entry       [LANES];
   logic                                gap;
   gob_cache_entry_t                    ordered_entry    [LANES];
+  logic             [      RING_W-1:0] ordered_rank     [LANES];
   logic             [       LANES-1:0] ordered_eligible;
   logic             [  LANE_CNT_W-1:0] ordered_before   [LANES];
   logic             [  LANE_CNT_W-1:0] appended;
   logic             [       STEPS-1:0] step_ok;
   logic             [      USED_W-1:0] step_count       [STEPS];
   gob_cache_entry_t                    step_entry       [STEPS] [CACHE];
+  logic             [      RING_W-1:0] last_offset;
+  logic                                last_better;
+  logic                                last_hit;
+  logic             [      RING_W-1:0] before_offset;
+  logic             [      RING_W-1:0] before_rank;
+  logic             [      RING_W-1:0] kept_tail        [STEPS];
+  logic             [      RING_W-1:0] kept_tail_rank   [STEPS];
   logic             [      RING_W-1:0] step_tail        [STEPS];
+  logic             [      RING_W-1:0] step_tail_rank   [STEPS];
   logic             [      USED_W-1:0] chosen_count;
   gob_cache_entry_t                    chosen_entry     [CACHE];
   logic             [      RING_W-1:0] chosen_tail;
+  logic             [      RING_W-1:0] chosen_tail_rank;
 
+  // Take the window from outside the loop, because no slot changes it
   assign cache    = row.cache;
-  assign rotation = row.win_bucket[WIN_BUCKET_W-1:0];
+  assign rotation = win_bucket[WIN_BUCKET_W-1:0];
 
   // Classify the level operation
   assign creates   = op && old_count == '0 && new_level.count != '0;
@@ -79,38 +91,32 @@ module gob_topn_update
   assign clear_bit = empties;
 
   // Compare the level with every cached entry
-  assign op_rank = rank_of_ring(offset[RING_W-1:0], rotation, side);
-
   always_comb begin
-    hit_pos = '0;
     for (int unsigned k = 0; k < CACHE; k++) begin
       entry_rank[k] = rank_of_ring(cache.entry[k].offset[RING_W-1:0], rotation, side);
       live[k]       = USED_W'(k) < cache.used;
       hit[k]        = live[k] && cache.entry[k].offset == offset;
       better[k]     = live[k] && entry_rank[k] < op_rank;
-      if (hit[k]) begin
-        hit_pos = IDX_W'(k);
-      end
     end
   end
 
-  assign in_cache   = |hit;
-  assign insert_pos = USED_W'(unsigned'($countones(better)));
-  assign complete   = TOTAL_W'(cache.used) == row.total;
+  // Mark the hit and every entry behind it
+  always_comb begin
+    logic seen;
+    seen = 1'b0;
+    for (int unsigned k = 0; k < CACHE; k++) begin
+      seen        = seen || hit[k];
+      from_hit[k] = seen;
+    end
+  end
+
+  assign in_cache = |hit;
+  assign complete = TOTAL_W'(cache.used) == row.total;
   assign tail_valid = cache.used != '0;
 
-  // Find the rank of the last cached level
-  always_comb begin
-    tail_rank = '0;
-    for (int unsigned k = 0; k < CACHE; k++) begin
-      if (USED_W'(k + 1) == cache.used) begin
-        tail_rank = entry_rank[k];
-      end
-    end
-  end
-
-  // A new level past the tail of a partial cache is left to the refill append
-  assign do_insert = creates && insert_pos < USED_W'(CACHE)
+  // A new level past the tail of a partial cache is left to the refill append. The cached
+  // levels are in rank order, so better is a run from entry 0 and the insert goes where it ends.
+  assign do_insert = creates && !better[CACHE-1]
                   && (complete || (tail_valid && op_rank < tail_rank));
   assign do_remove = empties && in_cache;
   assign do_update = changes && in_cache;
@@ -127,22 +133,26 @@ module gob_topn_update
     used_op = cache.used;
     if (do_insert) begin
       for (int unsigned k = 0; k < CACHE; k++) begin
-        if (USED_W'(k) == insert_pos) begin
+        if (!better[k] && (k == 0 || better[(k+CACHE-1)%CACHE])) begin
           after_op[k] = op_entry;
-        end else if (USED_W'(k) > insert_pos) begin
+        end else if (!better[k]) begin
           after_op[k] = cache.entry[(k+CACHE-1)%CACHE];
         end
       end
       used_op = (cache.used == USED_W'(CACHE)) ? cache.used : cache.used + 1'b1;
     end else if (do_remove) begin
       for (int unsigned k = 0; k < CACHE; k++) begin
-        if (IDX_W'(k) >= hit_pos) begin
+        if (from_hit[k]) begin
           after_op[k] = (k + 1 < CACHE) ? cache.entry[(k+1)%CACHE] : '0;
         end
       end
       used_op = cache.used - 1'b1;
     end else if (do_update) begin
-      after_op[hit_pos] = op_entry;
+      for (int unsigned k = 0; k < CACHE; k++) begin
+        if (hit[k]) begin
+          after_op[k] = op_entry;
+        end
+      end
     end
   end
 
@@ -156,16 +166,15 @@ module gob_topn_update
     end
   end
 
-  // Rank every lane of the refill row and patch in this slot's own level
+  // Check every lane of the refill row past the tail and patch in this slot's own level
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      lane_rank[lane] = rank_of_ring({refill_rrow, LVL_SLOT_W'(lane)}, rotation, side);
       lane_eligible[lane]     = rank_bits[lane_rank[lane]]
                              && (!tail_valid || lane_rank[lane] > tail_rank);
-      lane_entry[lane].offset = offset_of_ring({refill_rrow, LVL_SLOT_W'(lane)}, row.win_bucket);
+      lane_entry[lane].offset = offset_of_ring({refill_rrow, LVL_SLOT_W'(lane)}, win_bucket);
       lane_entry[lane].qty = refill_lane[lane].qty;
       lane_entry[lane].count = refill_lane[lane].count;
-      if (op && offset[RING_W-1:0] == {refill_rrow, LVL_SLOT_W'(lane)}) begin
+      if (op && own_lane[lane]) begin
         lane_entry[lane].qty   = new_level.qty;
         lane_entry[lane].count = new_level.count;
       end
@@ -192,9 +201,11 @@ module gob_topn_update
       if (side == SIDE_ASK) begin
         ordered_eligible[index] = lane_eligible[index];
         ordered_entry[index]    = lane_entry[index];
+        ordered_rank[index]     = lane_rank[index];
       end else begin
         ordered_eligible[index] = lane_eligible[LANES-1-index];
         ordered_entry[index]    = lane_entry[LANES-1-index];
+        ordered_rank[index]     = lane_rank[LANES-1-index];
       end
     end
     for (int unsigned index = 0; index < LANES; index++) begin
@@ -204,6 +215,50 @@ module gob_topn_update
   end
 
   assign appended = LANE_CNT_W'(unsigned'($countones(ordered_eligible)));
+
+  // Find the last two cached levels without waiting for the operation
+  always_comb begin
+    last_offset   = '0;
+    last_better   = 1'b0;
+    last_hit      = 1'b0;
+    before_offset = '0;
+    before_rank   = '0;
+    for (int unsigned k = 0; k < CACHE; k++) begin
+      if (USED_W'(k + 1) == cache.used) begin
+        last_offset = cache.entry[k].offset[RING_W-1:0];
+        last_better = better[k];
+        last_hit    = hit[k];
+      end
+      if (USED_W'(k + 2) == cache.used) begin
+        before_offset = cache.entry[k].offset[RING_W-1:0];
+        before_rank   = entry_rank[k];
+      end
+    end
+  end
+
+  // Take the tail that each operation leaves when nothing is appended. A removal of the tail
+  // leaves the level before it, an insert behind the tail becomes the tail, and an insert into
+  // a full cache pushes the old tail out.
+  always_comb begin
+    kept_tail[0]      = '0;
+    kept_tail_rank[0] = '0;
+    if (cache.used > USED_W'(1'b1)) begin
+      kept_tail[0]      = last_hit ? before_offset : last_offset;
+      kept_tail_rank[0] = last_hit ? before_rank : tail_rank;
+    end
+    kept_tail[1]      = '0;
+    kept_tail_rank[1] = '0;
+    if (tail_valid) begin
+      kept_tail[1]      = last_offset;
+      kept_tail_rank[1] = tail_rank;
+      if (do_insert) begin
+        kept_tail[1]      = better[CACHE-2] ? offset[RING_W-1:0] : before_offset;
+        kept_tail_rank[1] = better[CACHE-2] ? op_rank : before_rank;
+      end
+    end
+    kept_tail[2]      = (!tail_valid || last_better) ? offset[RING_W-1:0] : last_offset;
+    kept_tail_rank[2] = (!tail_valid || last_better) ? op_rank : tail_rank;
+  end
 
   // Prepare the append for each cache size the operation can leave (one less, the same, one
   // more), so that only a late select waits for the operation's compares
@@ -219,6 +274,7 @@ module gob_topn_update
                            ? USED_W'(unsigned'(int'(CACHE) - base)) : USED_W'(appended);
       end
       step_tail[choice] = '0;
+      step_tail_rank[choice] = '0;
       for (int k = 0; k < int'(CACHE); k++) begin
         step_entry[choice][k] = '0;
         for (int unsigned index = 0; index < LANES; index++) begin
@@ -231,14 +287,12 @@ module gob_topn_update
         if (ordered_eligible[index]
             && int'(ordered_before[index]) + 1 == int'(step_count[choice])) begin
           step_tail[choice] = ordered_entry[index].offset[RING_W-1:0];
+          step_tail_rank[choice] = ordered_rank[index];
         end
       end
       if (step_count[choice] == '0) begin
-        for (int k = 0; k < int'(CACHE); k++) begin
-          if (base == k + 1) begin
-            step_tail[choice] = after_op[k].offset[RING_W-1:0];
-          end
-        end
+        step_tail[choice] = kept_tail[choice];
+        step_tail_rank[choice] = kept_tail_rank[choice];
       end
     end
   end
@@ -248,15 +302,18 @@ module gob_topn_update
     if (do_remove) begin
       chosen_count = step_count[0];
       chosen_entry = step_entry[0];
-      chosen_tail  = step_tail[0];
+      chosen_tail = step_tail[0];
+      chosen_tail_rank = step_tail_rank[0];
     end else if (do_insert && cache.used != USED_W'(CACHE)) begin
       chosen_count = step_count[2];
       chosen_entry = step_entry[2];
-      chosen_tail  = step_tail[2];
+      chosen_tail = step_tail[2];
+      chosen_tail_rank = step_tail_rank[2];
     end else begin
       chosen_count = step_count[1];
       chosen_entry = step_entry[1];
-      chosen_tail  = step_tail[1];
+      chosen_tail = step_tail[1];
+      chosen_tail_rank = step_tail_rank[1];
     end
   end
 
@@ -270,6 +327,7 @@ module gob_topn_update
     end
   end
 
-  assign tail_next = chosen_tail;
+  assign tail_next      = chosen_tail;
+  assign tail_rank_next = chosen_tail_rank;
 
 endmodule
