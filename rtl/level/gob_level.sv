@@ -153,9 +153,11 @@ module gob_level
   end
 
   // Hold the write value at zero until the walk ends, because the walk writes it as its zero row
+  // The reset term covers a one-cycle reset, which would otherwise leave the value of the cycle
+  // before it for the walk's first write.
   always_ff @(posedge clk) begin
     write_old_q   <= rmw_old;
-    write_new_q   <= init_done ? rmw_new : '0;
+    write_new_q   <= (rst_n && init_done) ? rmw_new : '0;
     written_s12_q <= write_new_q;
     written_s13_q <= written_s12_q;
   end
