@@ -21,7 +21,7 @@ OPTS_default    :=
 OPTS_tob        := -GTOPN_LEVELS=1
 OPTS_pnr        := -DGOB_SIZE_PNR
 
-.PHONY: all lint test elab synth clean help $(addprefix lint-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
+.PHONY: all lint test elab synth formal clean help $(addprefix lint-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
 
 all: lint test elab
 
@@ -30,6 +30,7 @@ help:
 	@echo "make test   unit and top-level tests in the simulator"
 	@echo "make elab   synthesis lint of the whole design"
 	@echo "make synth  synthesis and timing of every shipped build for ASAP7 (outside CI)"
+	@echo "make formal SymbiYosys proofs at the formal size (outside CI)"
 
 lint: $(addprefix lint-,$(BUILDS))
 
@@ -62,6 +63,18 @@ $(addprefix synth-,$(BUILDS)): synth-%:
 	@$(call SYNTH_CMD,$(BUILD_DIR)/synth/$*,$(OPTS_$*)) >$(BUILD_DIR)/synth/$*/log 2>&1 \
 	  || { tail -20 $(BUILD_DIR)/synth/$*/log; echo "FAIL synth-$*"; exit 1; }
 	@cat $(BUILD_DIR)/synth/$*/summary.txt
+
+FORMAL_PROOFS := $(wildcard dv/formal/*/*.sby)
+
+formal:
+	@mkdir -p $(BUILD_DIR)/formal
+	@failed=0; for sby in $(FORMAL_PROOFS); do \
+	  name=$$(basename $$sby .sby); \
+	  echo "formal: $$name"; \
+	  if (cd $$(dirname $$sby) && sby -f --prefix $(abspath $(BUILD_DIR))/formal/$$name $$name.sby \
+	      >$(abspath $(BUILD_DIR))/formal/$$name.log 2>&1); \
+	  then echo "PASS formal-$$name"; else echo "FAIL formal-$$name"; failed=1; fi; \
+	done; exit $$failed
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -154,17 +154,19 @@ A beat handshaken in cycle ``t`` is in stage ``n`` in cycle ``t + n``.
      - ingress, snap, ordtab, hazard
    * - S4
      - Order resolve with forwarding from S5 to S8. New order state.
-     - ordtab
+       Bitmap and top-N rows of both sides of the book read.
+     - ordtab, side
    * - S5
      - Price offset and range check. Exception decided. Order-table
-       write. Level operation out. Bitmap and top-N rows of both sides of
-       the book read.
-     - ingress, ordtab, side
+       write. Level operation out.
+     - ingress, ordtab
    * - S6
-     - Rejects queued. Book-side keys matched against older slots.
-     - csr, hazard
+     - Rejects queued. Book-side keys matched against older slots. Side
+       rows back, refill search on the older row.
+     - csr, hazard, side
    * - S7
-     - Side rows back. Window check and cache membership.
+     - Window check and cache membership. Refill search on the row
+       written in the last cycle, refill request registered.
      - side
    * - S8
      - Level row read presented. Refill row read on the second port.
@@ -245,9 +247,9 @@ The order table is written in S5 and read in S1, so a lookup misses the
 writes of up to four older slots. Those are S5 to S8 when the slot is in
 S4. The level store is written in S11 and read in S8, and its forwarding
 from S11, S12 and S13 covers the whole read-to-write distance. The side
-rows are read in S5 and changed in S11, and the side stage keeps the
+rows are read in S4 and changed in S11, and the side stage keeps the
 newest row of each book side it holds in flight, using ``side_older`` to
-know which rows at S7 are out of date.
+know which rows are out of date.
 
 Order table
 -----------
@@ -287,8 +289,9 @@ epoch stays at zero, so it finds nothing to free.
 Side stage and refill
 ---------------------
 
-Each side of a book has a two-level bitmap (16 words of 16 bits and a
-16-bit summary) indexed by ring position, and a cache of up to eight levels
+Each side of a book has a two-level bitmap (16 words of 16 bits, with a
+16-bit summary rebuilt from the words rather than stored) indexed by ring
+position, and a cache of up to eight levels
 in price order, five of them published. The bid side finds its highest
 set bit and the ask side its lowest.
 
@@ -297,17 +300,19 @@ holds the bitmap bit, a single cache insert, remove or update, and the
 append of refilled levels behind the cache tail. The merge sits in the loop
 rather than in S12, because back-to-back slots of one side would otherwise
 lose merged levels unless the merge were forwarded into the loop anyway.
-The refill search itself runs at S8 from registered state. Every slot reads
+The refill search itself runs at S6 and S7 from registered state, and
+the request is a register at S8. Every slot reads
 one refill row on the level store's second port, the next non-empty row
 past the rows already requested by older slots of the same book side,
-predicted from those slots while they are in flight. Back-to-back removals
+predicted from up to four of those slots while they are in flight. Back-to-back removals
 at the top therefore read successive rows. The row is patched at S10 with
 the level writes of the three slots ahead of it. A slot removes at most one
 cached level, and the three levels kept beyond the five published absorb
 the one-cycle delay of the refill. The side stage keeps its own record of
-the last seven rows written, and picks the older ones a stage early, so
-only a two-way select on the row written in the last cycle is left in the
-S11 loop.
+the last eight rows written and picks the older ones a stage early. The
+S11 loop starts from its own register, loaded with the last result when
+the slot ahead wrote the same side, and the ranks it needs (the cache
+tail, the slot's own level and the refill lanes) are computed at S10.
 
 The refill row is a prediction. A long burst of removals on one side with
 mispredicted rows could leave the cache below five levels while more exist.
