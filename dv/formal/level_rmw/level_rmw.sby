@@ -1,0 +1,31 @@
+[tasks]
+prove: default
+cover
+
+[options]
+prove: mode prove
+prove: depth 16
+cover: mode cover
+cover: depth 36
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D GOB_SIZE_FORMAL gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_ram_1r1w.sv gob_hazard.sv gob_level.sv gob_level_rmw_fv.sv --top gob_level_rmw_fv
+prep -top gob_level_rmw_fv
+
+[files]
+../../../rtl/pkg/gob_pkg.sv
+../../../rtl/if/gob_evt_if.sv
+../../../rtl/if/gob_pipe_if.sv
+../../../rtl/if/gob_book_if.sv
+../../../rtl/if/gob_bookst_if.sv
+../../../rtl/if/gob_ord_if.sv
+../../../rtl/if/gob_level_if.sv
+../../../rtl/if/gob_refill_if.sv
+../../../rtl/if/gob_stat_if.sv
+../../../rtl/common/gob_ram_1r1w.sv
+../../../rtl/hazard/gob_hazard.sv
+../../../rtl/level/gob_level.sv
+gob_level_rmw_fv.sv
