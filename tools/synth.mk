@@ -3,7 +3,7 @@
 # ASAP7 platform of the open flow, found through its environment
 SYNTH_PLATFORM ?= $(FLOW_HOME)/platforms/asap7
 SYNTH_THREADS  ?= $(shell nproc)
-SYNTH_EFFORT   ?= medium
+SYNTH_EFFORT   ?= high
 SYNTH_SDC      ?= syn/gob_top.sdc
 
 # The tiled RAM is needed only where the macros are used
