@@ -144,10 +144,13 @@ Findings
        search, the ranking and the merge of a refill row in one cycle, which
        came to 2.3 to 2.5 ns against 2,350 ps.
      - high
-     - Only the bitmap bit and one cache insert, remove or update stay in the
-       one-cycle loop. The refill search and merge move to S12.
+     - Only the bitmap bit, one cache insert, remove or update and the
+       append of refill levels stay in the one-cycle loop. The refill search
+       moves to S6 and S7 with a registered request at S8, and every rank the
+       loop needs is computed at S10, so the loop starts from registers.
      - Case ``exec_top_six`` for the behaviour. The loop delay is checked by
-       the timing run of synthesis, not by a test.
+       ``make synth-default`` (+2.5 ps by synthesis's layout estimate), not by
+       a test, and no layout has been run.
    * - DR-15
      - Six back-to-back EXECUTEs on the top six levels all read the same
        refill rows and drained the cache to four levels while the window held

@@ -942,8 +942,10 @@ can read or write the same entry again without selecting it.
 A write of ``DIR_SEL`` at or beyond ``BUILD_LOCATES``, or a write of a valid
 entry whose book is at or beyond ``BUILD_BOOKS``, answers SLVERR and changes
 nothing. A directory write takes effect at once. A read shares the RAM with
-input traffic and completes under full input load, after at most 16 refused
-cycles (see `Input flow control`_).
+input traffic and completes under full input load. The RAM is taken for it
+after 16 refused cycles, and the read is granted at most 18 cycles after its
+first refusal, or one cycle more when a REPLACE was just taken (see `Input
+flow control`_).
 
 Book window
 ~~~~~~~~~~~

@@ -22,6 +22,18 @@ Tests
 Targets
 -------
 
+- Clock: the full-size build meets 2,350 ps only by synthesis's own layout estimate (+2.5 ps at high
+  effort, ``make synth-default``), while an ideal-clock timing of the same netlist before repair shows
+  -322 ps, worst on the side stage's S11 loop and the conflation queue. At medium effort the estimate
+  moved between +2 and -226 ps on small text changes. The top-of-book build misses by 1.5 ps on the
+  same estimate (``make synth-tob``), and the make pnr size set meets by 1.4 ps. Two attempts were made (the side stage's loop
+  and refill request were reworked after the first synthesis at -299 ps). No layout has been run, so
+  the clock is not closed.
+- Publication bound: a dirty side is published within 2 x NUM_BOOKS + 6 beats (1,030 at the default
+  size), not the 1,024 that the plan first named.
+- The order-table fill target is met at the default size. At the formal size (16 entries) the table
+  can reject an ADD below 85% load under mixed traffic, so the formal-size tests keep the load at 50%.
+
 Weaknesses
 ----------
 
@@ -44,4 +56,11 @@ Features not yet built
   The order table's sweeper of stale epochs is not needed until then.
 - The no-far build option as a parameter (it is the only behaviour built), so only the default,
   top-of-book and make pnr builds are linted and tested.
-- The SymbiYosys proofs, coverage and mutant runs, and make pnr.
+- Two of the required proofs: that per side the level quantities sum to the quantities of the live
+  orders (it needs an abstraction of the order table), and that parked events replay in order (the
+  park queues are not built). The conflation proof is bounded at depths 9 and 23, which reach
+  neither long holds nor the full publication bound.
+- Line and branch coverage, the mutant runs, make pnr, the equivalence check of a routed netlist and
+  the gate-level test. The testbench builds in Verilator for coverage, but no coverage run is made.
+- Timing of the macro tiles uses the macro's single typical-corner model beside slow-corner cells,
+  and hold is not timed before layout.

@@ -79,4 +79,22 @@ The test command is `make test`. The commands behind the simulator and synthesis
 | First TABLE_FULL when filling at one ADD per cycle (three seeds) | none below 85% load | 87.6%, 87.5%, 88.5% | `make test` (fill) |
 | Publication bound once the output is ready | stated | 2 x books + 6 beats (1,030) | `make test` (conflate unit tests) |
 
-Synthesis and layout figures are not yet measured.
+Synthesis of the full-size default build for ASAP7 at the slow corner (`make synth-default`):
+
+| Figure | Target | Measured |
+| --- | --- | --- |
+| Worst setup slack at 2,350 ps, synthesis's layout estimate | 0 ps or more | +2.5 ps |
+| Worst setup slack, ideal-clock timing of the netlist before any repair | | -322 ps |
+| Standard cells | | 441,484 |
+| Area, of which macros | | 919,858 um2, 857,486 um2 |
+| 128x64 register-file macros | | 3,116 (level store 1,536, order table 1,280) |
+
+The reduced builds, by the same estimate: top of book (`make synth-tob`) -1.5 ps with 430,502
+cells, and the make pnr size set (`make synth-pnr`) +1.4 ps with 230,320 cells and 120 macros.
+The two slack figures differ because the ideal-clock timing counts wires by fan-out and buffers
+nothing. No layout has been run, so neither figure is signed off.
+
+`make formal` runs three SymbiYosys proofs at the formal size, all passing: the pipelined level
+update with forwarding against a one-event-at-a-time model (full proof), the bitmap row search
+(full proof) and conflation order and loss (bounded, depths 9 and 23). `dv/formal/README.rst` gives
+each proof's engine, depth and run time.
