@@ -56,6 +56,8 @@ rebuild are not built yet.
 - `make test` runs every unit and top-level test in the simulator and ends with `N passed, N failed`.
 - `make elab` reads the whole design with synthesis lint and refuses latches, combinational loops,
   undriven and multiply driven nets.
+- `make synth` synthesizes every shipped build for ASAP7 and `make formal` runs the proofs. Neither
+  is part of CI. `make pnr` is not built yet.
 
 The test command is `make test`. The commands behind the simulator and synthesis steps are in
 `tools/`, with their versions in `tools/README.rst`.
@@ -77,7 +79,7 @@ The test command is `make test`. The commands behind the simulator and synthesis
 | Latency, REPLACE | at most 16, fixed | 15 | `make test` (latency) |
 | Throughput over 200,000 events of the stated mix at 75% load, random backpressure | 0.97 slots per cycle | 1.00 | `make test` (throughput) |
 | First TABLE_FULL when filling at one ADD per cycle (three seeds) | none below 85% load | 87.6%, 87.5%, 88.5% | `make test` (fill) |
-| Publication bound once the output is ready | stated | 2 x books + 6 beats (1,030) | `make test` (conflate unit tests) |
+| Publication bound once the output is ready | stated | 2 x books + 6 beats (1,030) by construction, checked | `make test` (conflate unit tests) |
 
 Synthesis of the full-size default build for ASAP7 at the slow corner (`make synth-default`):
 
