@@ -12,8 +12,11 @@ if/gob_cfg_if.sv
 if/gob_stat_if.sv
 if/gob_eng_if.sv
 if/gob_claim_if.sv
-if/gob_rowacc_if.sv
+if/gob_clear_if.sv
 if/gob_far_if.sv
+if/gob_fareng_if.sv
+if/gob_win_if.sv
+if/gob_lvleng_if.sv
 if/gob_rc_if.sv
 common/gob_ram_1r1w.sv
 -F ingress/files.f

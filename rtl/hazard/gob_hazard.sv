@@ -215,5 +215,6 @@ module gob_hazard
   assign stat.stall_engine    = 1'b0;
   assign stat.stall_replay    = 1'b0;
   assign stat.stall_park_full = 1'b0;
+  assign stat.stall_clear_wait = 1'b0;
 
 endmodule

@@ -10,27 +10,60 @@ interface gob_bookst_if;
   gob_state_e         state_s12;
   logic               state_changed_s12;
 
-  // Sweeper lookup, combinational
+  // S12: the book in s[12] publishes nothing (BUILDING, or a rebuild that lost an order)
+  logic               quiet_s12;
+
+  // Order-table sweeper lookup, combinational, and the end of each of its passes
   logic [BOOK_W-1:0]  sweep_book;
   logic [EPOCH_W-1:0] sweep_epoch;
+  logic               sweep_pass;
+
+  // Far-store sweeper lookup, combinational, and the end of each of its passes
+  logic [BOOK_W-1:0]  far_sweep_book;
+  logic [EPOCH_W-1:0] far_sweep_epoch;
+  logic               far_sweep_pass;
+
+  // Recentering engines' lookup, combinational
+  logic [BOOK_W-1:0]  rc_book;
+  logic [EPOCH_W-1:0] rc_epoch;
 
   modport snap (
     output epoch_s3,
     output state_s12,
     output state_changed_s12,
+    output quiet_s12,
     output sweep_epoch,
-    input  sweep_book
+    input  sweep_book,
+    input  sweep_pass,
+    output far_sweep_epoch,
+    input  far_sweep_book,
+    input  far_sweep_pass,
+    output rc_epoch,
+    input  rc_book
   );
 
   modport ordtab (
     input  epoch_s3,
     input  sweep_epoch,
-    output sweep_book
+    output sweep_book,
+    output sweep_pass
+  );
+
+  modport far (
+    input  far_sweep_epoch,
+    output far_sweep_book,
+    output far_sweep_pass
+  );
+
+  modport recenter (
+    output rc_book,
+    input  rc_epoch
   );
 
   modport reader (
     input  epoch_s3,
     input  state_s12,
-    input  state_changed_s12
+    input  state_changed_s12,
+    input  quiet_s12
   );
 endinterface

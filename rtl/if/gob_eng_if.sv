@@ -3,22 +3,20 @@
 interface gob_eng_if;
   import gob_pkg::*;
 
-  localparam int unsigned ENGINES = 4;
-
-  // Request held until granted, grant marks the S1 slot
-  logic [ENGINES-1:0] req;
-  logic [BOOK_W-1:0]  book [ENGINES];
-  logic [ENGINES-1:0] gnt;
+  // Request and its work, held until granted; the grant marks the slot in s[1]
+  logic         [ENGINES-1:0] req;
+  gob_eng_cmd_t               cmd [ENGINES];
+  logic         [ENGINES-1:0] gnt;
 
   modport hazard (
     input  req,
-    input  book,
+    input  cmd,
     output gnt
   );
 
   modport engine (
     output req,
-    output book,
+    output cmd,
     input  gnt
   );
 endinterface

@@ -3,42 +3,41 @@
 interface gob_far_if;
   import gob_pkg::*;
 
-  // S7: lookup of the slot's level in the far store
-  logic                req;
-  logic                side;
-  logic [BOOK_W-1:0]   book;
-  logic [OFFSET_W-1:0] offset;
+  // S7: read the far level of the slot in s[7] (book, side, offset and epoch of the slot)
+  logic       rd;
 
-  // S10: far level, zero when absent
-  logic                hit;
-  gob_level_t          far_level;
+  // S10: far level of the slot in s[10], zero when absent
+  logic       hit;
+  gob_level_t value;
 
-  // S11: write-back of the new value, zero removes
-  logic                wr;
-  gob_level_t          new_level;
-  logic                full;
+  // S11: write the new level of the slot in s[11], zero removes it
+  logic       wr;
+  gob_level_t new_level;
+
+  // S11: no free slot for a new level, which is dropped
+  logic       full;
 
   modport level (
-    output req,
-    output side,
-    output book,
-    output offset,
+    output rd,
     input  hit,
-    input  far_level,
+    input  value,
     output wr,
     output new_level,
     input  full
   );
 
   modport far (
-    input  req,
-    input  side,
-    input  book,
-    input  offset,
+    input  rd,
     output hit,
-    output far_level,
+    output value,
     input  wr,
     input  new_level,
     output full
+  );
+
+  modport monitor (
+    input  wr,
+    input  new_level,
+    input  full
   );
 endinterface

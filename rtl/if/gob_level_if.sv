@@ -8,18 +8,21 @@ interface gob_level_if;
   gob_level_t old_level;
   gob_level_t new_level;
   logic       overflow;
+  logic       far_full;
 
   modport level (
     output valid,
     output old_level,
     output new_level,
-    output overflow
+    output overflow,
+    output far_full
   );
 
   modport reader (
     input  valid,
     input  old_level,
     input  new_level,
-    input  overflow
+    input  overflow,
+    input  far_full
   );
 endinterface

@@ -8,10 +8,18 @@ interface gob_stat_if;
   logic                 stall_engine;
   logic                 stall_replay;
   logic                 stall_park_full;
+  logic                 stall_clear_wait;
 
   // Order table
   logic [STASH_W:0]     stash_used;
   logic                 kick;
+
+  // Recentering: a cycle with a trigger waiting for an engine or a queue, each slide and jump
+  // released, and each view that waited for a late far pull
+  logic                 trig_wait;
+  logic                 slide_done;
+  logic                 jump_done;
+  logic                 pull_late;
 
   // Output
   logic                 upd_sent;
@@ -22,12 +30,23 @@ interface gob_stat_if;
     output stall_replace,
     output stall_engine,
     output stall_replay,
-    output stall_park_full
+    output stall_park_full,
+    output stall_clear_wait
   );
 
   modport ordtab (
     output stash_used,
     output kick
+  );
+
+  modport recenter (
+    output trig_wait,
+    output slide_done,
+    output jump_done
+  );
+
+  modport side (
+    output pull_late
   );
 
   modport conflate (
@@ -41,8 +60,13 @@ interface gob_stat_if;
     input  stall_engine,
     input  stall_replay,
     input  stall_park_full,
+    input  stall_clear_wait,
     input  stash_used,
     input  kick,
+    input  trig_wait,
+    input  slide_done,
+    input  jump_done,
+    input  pull_late,
     input  upd_sent,
     input  upd_direct,
     input  upd_conflated

@@ -523,4 +523,7 @@ module gob_ordtab
     .sweep_epoch    (bookst.sweep_epoch)
   );
 
+  // The sweeper's pass boundary is not used before the rebuild
+  assign bookst.sweep_pass = 1'b0;
+
 endmodule

@@ -197,6 +197,15 @@ package gob_pkg;
     logic [CNT_W-1:0] count;
   } gob_level_t;
 
+  // One far level pulled into a cache
+  localparam int unsigned PULL_LEVELS = TOPN_CACHE;
+
+  typedef struct packed {
+    logic                valid;
+    logic [OFFSET_W-1:0] offset;
+    gob_level_t          value;
+  } gob_pulled_t;
+
   // Order-table entry
   typedef struct packed {
     logic                  valid;
@@ -235,6 +244,32 @@ package gob_pkg;
     ENG_FAR_PULL  = 2'd3
   } gob_engine_e;
 
+  localparam int unsigned ENGINES = 4;
+
+  // Work of one engine slot, carried with the slot from issue
+  // The book is quiet or parked for every row access, so no forwarding covers these accesses.
+  typedef struct packed {
+    logic [BOOK_W-1:0]     book;
+    logic                  side;
+    logic                  lvl_re;
+    logic [LVL_RROW_W-1:0] rrow;
+    logic                  lvl_we;
+    logic                  lvl_zero;
+    logic [LVL_RROW_W-1:0] wrow;
+    logic                  side_re;
+    logic                  side_we;
+    logic                  side_zero;
+    logic                  pull_merge;
+  } gob_eng_cmd_t;
+
+  // Far store operations of the engines
+  typedef enum logic [1:0] {
+    FAR_LOOKUP  = 2'd0,
+    FAR_INSERT  = 2'd1,
+    FAR_DELETE  = 2'd2,
+    FAR_NEAREST = 2'd3
+  } gob_far_op_e;
+
   // One pipeline slot, each field group filled at the stage named
   typedef struct packed {
     // S1 issue
@@ -243,6 +278,7 @@ package gob_pkg;
     logic                  replay;
     logic [PARK_Q_W-1:0]   park_queue;
     gob_engine_e           engine;
+    gob_eng_cmd_t          eng;
     gob_event_t            evt;
     // S3 book
     logic                  tracked;
@@ -264,6 +300,8 @@ package gob_pkg;
     logic                  lvl_cnt;
     // S11 level result
     logic                  lvl_overflow;
+    logic                  lvl_far;
+    logic                  far_full;
   } gob_slot_t;
 
   // Directory entry

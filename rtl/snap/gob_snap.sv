@@ -36,6 +36,11 @@ module gob_snap
   // Look up epochs
   assign bookst.epoch_s3 = epoch[book.book];
   assign bookst.sweep_epoch = epoch[bookst.sweep_book];
+  assign bookst.far_sweep_epoch = epoch[bookst.far_sweep_book];
+  assign bookst.rc_epoch = epoch[bookst.rc_book];
+
+  // Suppress publication while a book is rebuilt
+  assign bookst.quiet_s12 = state_before_s12 == ST_BUILDING;
 
   // Act once per register request
   assign ctl_go = bookctl.req && !ctl_ack_q;
