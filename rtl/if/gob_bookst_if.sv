@@ -23,9 +23,11 @@ interface gob_bookst_if;
   logic [EPOCH_W-1:0] far_sweep_epoch;
   logic               far_sweep_pass;
 
-  // Recentering engines' lookup, combinational
+  // Recentering engines' lookup, combinational, and a book that lost a level it evicted
   logic [BOOK_W-1:0]  rc_book;
   logic [EPOCH_W-1:0] rc_epoch;
+  logic               rc_stale;
+  logic [BOOK_W-1:0]  rc_stale_book;
 
   modport snap (
     output epoch_s3,
@@ -39,7 +41,9 @@ interface gob_bookst_if;
     input  far_sweep_book,
     input  far_sweep_pass,
     output rc_epoch,
-    input  rc_book
+    input  rc_book,
+    input  rc_stale,
+    input  rc_stale_book
   );
 
   modport ordtab (
@@ -57,7 +61,9 @@ interface gob_bookst_if;
 
   modport recenter (
     output rc_book,
-    input  rc_epoch
+    input  rc_epoch,
+    output rc_stale,
+    output rc_stale_book
   );
 
   modport reader (

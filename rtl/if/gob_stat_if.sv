@@ -19,6 +19,7 @@ interface gob_stat_if;
   logic                 trig_wait;
   logic                 slide_done;
   logic                 jump_done;
+  logic [15:0]          rc_cycles;
   logic                 pull_late;
 
   // Output
@@ -42,7 +43,8 @@ interface gob_stat_if;
   modport recenter (
     output trig_wait,
     output slide_done,
-    output jump_done
+    output jump_done,
+    output rc_cycles
   );
 
   modport side (
@@ -66,6 +68,7 @@ interface gob_stat_if;
     input  trig_wait,
     input  slide_done,
     input  jump_done,
+    input  rc_cycles,
     input  pull_late,
     input  upd_sent,
     input  upd_direct,
