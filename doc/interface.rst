@@ -8,6 +8,13 @@ receive one book update per beat on a 512-bit AXI4-Stream master. An
 AXI4-Lite slave carries the locate directory, the book bases, the counters
 and the exception queue. The whole block runs on one clock.
 
+Each book has a price range of 16,384 ticks. The levels near the best
+price of a side sit in a 256-tick window, and the others in a shared far
+store. The block moves the window to follow the best price, and while it
+does so it holds the book's events in a park queue and replays them in
+order. A book can also be cleared and rebuilt from a snapshot. None of
+this changes what is published, only when.
+
 This page gives everything that is seen at the ports and registers. A
 testbench, a reference model or a driver can be written from it alone.
 
@@ -170,6 +177,10 @@ before the reset or not at all. An update beat that is offered in
 the cycle in which ``rst_n`` falls and taken in that cycle is complete,
 and ``msg_seq`` starts again from 0 after the reset.
 
+A reset also ends every recentering and every rebuild. Parked events are
+lost with the rest of the pipeline, and a book that was BUILDING is LIVE
+and empty after the walk like every other book.
+
 The walk writes one row of every RAM per cycle, all RAMs in parallel, so
 it lasts as many cycles as the deepest RAM has rows.
 
@@ -191,8 +202,9 @@ it lasts as many cycles as the deepest RAM has rows.
 
 ``s_axis_tready`` rises no later than 16 cycles after the walk ends. A
 testbench should wait for ``s_axis_tready`` and the ``STATUS`` register
-rather than count cycles. After the walk every book is LIVE and empty, its
-base is 0, every directory entry is invalid and every counter reads 0.
+rather than count cycles. After the walk every book is LIVE and empty with
+epoch 0, its base is 0, no book has a locate, every directory entry is
+invalid, no gap is pending and every counter reads 0.
 
 Event format
 ------------
@@ -238,7 +250,7 @@ Bits are numbered from the least significant bit of ``s_axis_tdata``.
      - Passed through to the update header
 
 An order is identified by its book and order ID. The same order ID can
-live in two books at once.
+live in many books at once.
 
 .. list-table::
    :header-rows: 1
@@ -270,32 +282,91 @@ live in two books at once.
        new price may equal the old one.
    * - CLEAR
      - 6
-     - Accepted with no effect in this release (see `Not yet built`_)
+     - Removes every order and level of the book and starts a rebuild (see
+       `Rebuild`_). Every field but ``etype``, ``locate``, ``seq`` and
+       ``timestamp`` is ignored.
    * - LIVE
      - 7
-     - Accepted with no effect in this release (see `Not yet built`_)
+     - Ends the rebuild of the book. Fields as for CLEAR.
    * - any other
      - 0, 8 to 15
      - Rejected as BAD_TYPE
 
 For CANCEL, EXECUTE, DELETE and REPLACE the event's ``side`` is ignored,
 because the order keeps the side it was added with. CANCEL, EXECUTE and
-DELETE also ignore ``price``.
+DELETE also ignore ``price``. Snapshot orders during a rebuild are
+ordinary ADDs.
 
 Books, levels and views
 -----------------------
 
+Directory
+~~~~~~~~~
+
 A locate is mapped to a book by the directory, which holds one entry per
-locate (see `Directory window`_). Several locates can map to one book. An
-event whose locate has no valid entry, or lies beyond the directory, is
+locate (see `Directory window`_). A book has at most one locate at a time,
+because the order table hashes every order under the locate of its book.
+A directory write that would map a second locate to a book that already
+has a valid one is refused with SLVERR and changes nothing. To move a book
+to another locate, first make the old entry invalid and then write the new
+one.
+
+Each book remembers the last locate it was mapped to, also after that
+entry is made invalid. When a book is mapped to a locate other than the
+one it last had, the book is marked STALE (see `Book states`_), because
+its live orders were hashed under the old locate. An event that reaches
+an order added before the change has an undefined outcome, so you must
+clear and rebuild such a book before you send events for its old orders.
+The first locate of a book after reset is no change, and neither is
+mapping a book to the locate it last had.
+
+An event whose locate has no valid entry, or lies beyond the directory, is
 untracked. It is dropped and counted in ``CNT_UNTRACKED``, raises no
 exception and publishes nothing, but its sequence number is still checked.
 
-Each side of a book has a window of ``WIN_TICKS`` ticks starting at the
-book's base, which you set by register. A price is inside the window when
-``0 <= price - base < WIN_TICKS``, computed on the full signed values
-(no wrap), and it is then kept as the offset ``price - base``. Both sides
-of a book share one base. The window does not move in this release.
+Price range
+~~~~~~~~~~~
+
+Every book has a base, which you set by register, and both sides of the
+book share it. A price is accepted when its offset ``price - base`` lies
+inside the book's range, computed on the full signed values with no wrap.
+A price outside it is rejected as PRICE_RANGE.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 35 40
+
+   * - Build
+     - Range of ``price - base``
+     - Window
+   * - Default (far store built)
+     - 0 to 16,383 (``RANGE_TICKS``)
+     - Moves inside the range
+   * - No-far (``FAR_LEVELS`` = 0)
+     - 0 to ``WIN_TICKS`` - 1
+     - Fixed at the base
+
+The range is 16,384 ticks at every size of the default build. Each side
+of a book keeps the levels near its best price in a window of
+``WIN_TICKS`` ticks, made of four buckets on bucket boundaries inside the
+range, and every other level of the range in the far store. The block
+moves the window by itself (see `Recentering`_). Where a level is stored
+never changes what is published. A level above the bid window, or a side
+whose window has emptied while far levels remain, publishes the same view
+as if every level were in the window.
+
+The far store holds the levels of all books together, 16,384
+at the default size, 1,024 at the make pnr size and 64 at the formal
+size. A level is placed by hashing its book, side and offset, and it has
+16 candidate slots. When a new level that lies outside its window finds
+all 16 taken, the level is dropped (see FAR_FULL under `Exceptions`_).
+This can happen before the store is full, but not while fewer than 16
+levels are held in the whole block. The first level of an empty side is
+never a far level, because the first ADD of an empty side places the
+window around it.
+
+Levels and views
+~~~~~~~~~~~~~~~~
 
 A level is the aggregate of the live orders of one book side at one
 price. It holds a 32-bit quantity and a 16-bit order count. A level is
@@ -311,6 +382,9 @@ where ``n`` is the number of non-empty levels of the side. Bids are ranked
 by descending price and asks by ascending price. ``TOPN_LEVELS`` is 5 in
 the default build and 1 in the top-of-book build.
 
+Book states
+~~~~~~~~~~~
+
 Each book has a state, published in every update of the book.
 
 .. list-table::
@@ -325,15 +399,83 @@ Each book has a state, published in every update of the book.
      - Normal operation. Every book is LIVE after reset.
    * - BUILDING
      - 1
-     - Being rebuilt from a snapshot. Not reachable in this release.
+     - Being rebuilt from a snapshot, from its CLEAR to its LIVE. Its
+       events are applied but publish nothing.
    * - STALE
      - 2
      - The book may differ from the venue. It keeps applying events and
        publishing updates, which carry the state.
 
-A book becomes STALE on PRICE_RANGE, on LEVEL_OVERFLOW, or by the stale
-command of the book window (see `Book window`_). In this release it stays
-STALE until the next reset.
+A stale cause marks a LIVE book STALE. The stale causes are PRICE_RANGE,
+LEVEL_OVERFLOW and FAR_FULL on an event of the book, the stale command of
+the book window (see `Book window`_), a change of the book's locate, and
+a level lost by a recentering eviction. A cause on a book that is already
+STALE changes nothing. A cause on a BUILDING book sets the book's stale
+flag instead and publishes nothing. Only a CLEAR and a rebuild return a
+STALE book to LIVE.
+
+An event that changes the state publishes both sides. The other causes
+(the stale command, a locate change and an eviction) publish nothing by
+themselves, and the book's next update carries the new state.
+
+Rebuild
+~~~~~~~
+
+A CLEAR removes every order and level of its book, advances the book's
+epoch by one (modulo 16), clears the stale flag and sets the book
+BUILDING. Events of the book that follow, snapshot ADDs and any other
+type, are applied in arrival order as usual and raise their exceptions,
+but they publish nothing. Orders of the book from before the CLEAR are
+gone, so an event for one of them is UNKNOWN_ID, and an ADD of its order
+ID is a new order.
+
+A LIVE ends the rebuild and publishes both sides with the built book, the
+bid side first. The book becomes LIVE, or STALE if its stale flag was set
+by a cause during the rebuild, so a book that lost a snapshot order is
+never declared LIVE. The table below gives every transition.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - State before
+     - Event
+     - State after
+     - Published
+   * - LIVE or STALE
+     - CLEAR
+     - BUILDING
+     - Nothing
+   * - BUILDING
+     - CLEAR
+     - BUILDING, rebuild started again
+     - Nothing
+   * - BUILDING
+     - LIVE, stale flag clear
+     - LIVE
+     - Both sides
+   * - BUILDING
+     - LIVE, stale flag set
+     - STALE
+     - Both sides
+   * - LIVE or STALE
+     - LIVE
+     - Unchanged
+     - Nothing, and no exception
+   * - BUILDING
+     - Any other event
+     - BUILDING, stale flag set by a stale cause
+     - Nothing
+
+CLEAR and LIVE raise no exception on a tracked locate. An untracked CLEAR
+or LIVE is dropped like any untracked event.
+
+The epoch of a book may change at most 15 times within the current and the
+previous pass of the order table's sweeper, which frees the entries of
+old epochs. A CLEAR beyond that limit waits in its book's park queue for
+the next pass boundary. It is neither lost nor reordered. The events of
+its book that follow wait behind it and are applied after it in arrival
+order, and the other books go on. ``BOOK_STATE`` shows the epoch.
 
 Sequence gaps
 ~~~~~~~~~~~~~
@@ -341,15 +483,24 @@ Sequence gaps
 The block expects each accepted beat to carry the previous accepted beat's
 ``seq`` plus 1, modulo 2**32. Every beat counts, whatever its type and
 whether or not its locate is tracked. The first beat after reset sets the
-expectation and is not a gap. A beat whose ``seq`` differs is a gap. It
-is counted in ``CNT_SEQ_GAP``, and the expectation restarts from its own
-``seq``.
+expectation and is not a gap. A beat whose ``seq`` differs is a gap. It is
+counted in ``CNT_SEQ_GAP``, and the expectation restarts from its own
+``seq``. A gap is found 3 cycles after its beat is handshaken.
 
-Each book has one pending gap flag. A gap on a tracked event sets the flag
-of its book, and the next update of that book that is formatted after the
-event has been applied carries ``gap`` = 1 and clears the flag. If the
-event itself publishes, its update carries the flag. If it publishes
-nothing, the book's next update does, whichever side it is for.
+The sequence covers the whole stream, so the lost event may have belonged
+to any book. A gap therefore sets a pending gap flag on every book side of
+the build. An update is formatted in the cycle before it is first offered
+on ``m_axis``, and it carries ``gap`` = 1 when its side's flag is set at
+that point. The flag is cleared when a flagged update of the side is taken
+on ``m_axis`` and no gap has been found since that update was formatted.
+When a gap is found while a flagged update waits at the output, the flag
+stays set and the next update of the side carries it. A gap found in the
+cycle in which a flagged update is taken also keeps the flag set.
+
+Every update of a side therefore carries ``gap`` = 1 if any gap was found
+after the side's last flagged update that cleared the flag and before this
+update was formatted. A side that publishes nothing keeps its flag until
+its next update, which for a BUILDING book is the update of its LIVE.
 
 Update format
 -------------
@@ -377,7 +528,7 @@ An update carries the view of one side of one book.
      - Book state after the event that caused this update
    * - [28]
      - ``gap``
-     - A sequence gap on this book since its previous update
+     - A sequence gap is pending for this book side (see `Sequence gaps`_)
    * - [31:29]
      - ``nlevels``
      - Number of levels in the view, 0 to ``TOPN_LEVELS``
@@ -462,13 +613,23 @@ either half changed the view, even when the view ends where it began (for
 example, a REPLACE at the same price and quantity of an order at the best
 level). An event that changes nothing publishes nothing. A rejected event
 changes no view, so it publishes only when it changes the state, which is
-a PRICE_RANGE on a book that is not yet STALE.
+a PRICE_RANGE on a LIVE book.
+
+Events of a BUILDING book publish nothing, whatever they change, and
+neither does the CLEAR that starts the rebuild. The LIVE that ends it
+publishes both sides.
 
 The update of an event carries the view as of that event, in the event
 order of its book. The updates of one book side therefore leave in the
 order of the events that caused them, and each one equals the view that a
 one-event-at-a-time model holds right after the event whose ``seq`` it
 carries. When an event publishes both sides, the bid update leaves first.
+
+An update held for a late far pull (see `Latency`_) is the one exception.
+It carries the view and the ``seq``, ``timestamp`` and ``locate`` of the
+latest event of its side when the pulled levels arrive, and that event
+need not have changed the view. The views of the events before it that
+were held with it are not sent.
 
 Latency
 ~~~~~~~
@@ -477,7 +638,8 @@ Count cycles from the cycle in which the event's beat is handshaken on
 ``s_axis``. On the direct path ``m_axis_tvalid`` rises with the event's
 update 14 cycles later, or 15 cycles later for a REPLACE. This latency is
 fixed. It does not depend on the events around it, on the order table
-load or on the other books.
+load, on the far store or on the other books, and engine and replay slots
+do not change it, because an accepted beat never waits.
 
 An update takes the direct path when ``m_axis_tready`` is high, no earlier
 update is still waiting to leave and no other change of its book is
@@ -489,6 +651,20 @@ changes that follow it wait behind its second update.
 Every other update takes the conflation path, which has no fixed latency,
 only the bound below. Once the conflation queue has emptied, which needs
 cycles in which no new change arrives, updates take the direct path again.
+
+Two cases have no fixed latency although the output is ready:
+
+* An event of a book that is parked (see `Park queues`_) is applied when
+  it is replayed, so its update leaves later by the time it spent in the
+  queue.
+* When the cached best levels of a side would publish fewer than
+  ``TOPN_LEVELS`` levels while the side holds more, and the next of them
+  are far levels that the block is still fetching (a late far pull), the
+  update waits for them. Such an update is counted, and it carries the
+  header of the side's latest event, as given under `Publication`_.
+
+No other case makes an update of a book that is not parked miss its fixed
+latency.
 
 Conflation
 ~~~~~~~~~~
@@ -518,19 +694,88 @@ Input flow control
 ~~~~~~~~~~~~~~~~~~
 
 ``s_axis_tready`` is a register, planned one cycle ahead, so an accepted
-beat does not wait inside the block and every latency stays fixed. It is low
-in reset and during the walk. After the walk it falls for one cycle in
-two cases only:
+beat does not wait inside the block and every latency stays fixed. It is
+low in reset and during the walk. After the walk it is low only in the
+cases below, each counted as shown.
 
-* in the cycle after a REPLACE is handshaken, because the REPLACE takes
-  two pipeline slots (counted in ``CNT_STALL_REPLACE``),
-* when a register read of ``DIR_ENTRY`` or ``BOOK_BASE`` has been refused
-  the RAM for 16 cycles in a row by input traffic, so that the read cannot
-  starve (not counted).
+.. list-table::
+   :header-rows: 1
+   :widths: 62 38
 
-Back-to-back REPLACEs are therefore taken one every two cycles, and every
-other event is taken one per cycle. Output backpressure, exceptions and
-the order table load do not lower ``s_axis_tready``.
+   * - ``s_axis_tready`` is low
+     - Counted in
+   * - In the cycle after a REPLACE is handshaken, because the REPLACE
+       takes two pipeline slots
+     - ``CNT_STALL_REPLACE``
+   * - In the cycle before a slot reserved for the engines. While any
+       recentering, rebuild or far-pull engine wants a slot, one slot in
+       16 is reserved for them. A cycle with no beat offered goes to the
+       engines as well and is not counted.
+     - ``CNT_STALL_ENGINE``
+   * - In the cycle before a replay slot. A park queue that replays
+       alternates with new input, so this is at most every other cycle.
+     - ``CNT_STALL_REPLAY``
+   * - While a bound park queue has no room for the events of its book
+       already in flight
+     - ``CNT_STALL_PARK_FULL``
+   * - While the offered beat is a CLEAR and all four park queues are
+       bound. The CLEAR is taken when a queue is free, and engine and
+       replay slots go on meanwhile.
+     - A register counter (see `Counters`_)
+   * - When a register read of ``DIR_ENTRY`` or ``BOOK_BASE`` has been
+       refused the RAM for 16 cycles in a row by input traffic, so that
+       the read cannot starve
+     - Not counted
+
+With no engine at work and no queue bound, back-to-back REPLACEs are taken
+one every two cycles and every other event is taken one per cycle. Output
+backpressure, exceptions and the order table load do not lower
+``s_axis_tready``.
+
+Park queues
+~~~~~~~~~~~
+
+The block has four park queues of ``PARK_DEPTH`` events (512 at the
+default size, 32 at the make pnr size and 8 at the formal size). A queue
+is bound to one book while that book is recentered or cleared. A CLEAR
+binds a free queue to its book when it is taken, and a recentering binds
+one when it starts. The events of a bound book are held in its queue in
+the order in which they were taken and are applied later in that same
+order, so the outcome of every event is as if no event had been parked.
+The two halves of a REPLACE are never split. Once the recentering or the
+clearing is done, the queue replays its events, alternating with new
+input, and new events of its book join the back of the queue until it is
+empty. Events of other books are not held.
+
+Recentering
+~~~~~~~~~~~
+
+The block keeps the best price of each side in the inner two buckets of
+its window. It slides the window by one bucket when the best price leaves
+them and jumps the window when the side's window empties while far levels
+remain, or when an ADD lands outside the window on the better side. At
+most two recenterings run at once, and a recentering parks its book. The
+time from the trigger, 12 cycles after the handshake of the event that
+needs the recentering, to the release of its book is limited as below,
+whatever the other books do. While a recentering
+runs, the other books keep at least 0.9 slots per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Recentering
+     - Limit (cycles)
+   * - One-bucket slide
+     - 400
+   * - Window jump, also with a second jump running
+     - 1,200
+
+The largest time seen for each kind is kept in a register (see
+`Counters`_). A recentering never changes a published view. It moves
+levels between the window and the far store, and when an evicted level
+finds no free far slot, the level is lost and its book is marked STALE
+with no exception queued, because no event caused it. Such a loss is
+counted.
 
 Exceptions
 ----------
@@ -566,23 +811,44 @@ wins.
    * - 5
      - PRICE_RANGE
      - 4
-     - ADD or REPLACE with a price outside the book's window
+     - ADD or REPLACE with a price outside the book's range (see `Price
+       range`_)
    * - 6
      - TABLE_FULL
      - 3
-     - ADD with no free entry among the order ID's eight candidate slots
-       and no free stash entry
+     - ADD with no free entry among the order's eight candidate slots and
+       no free stash entry
 
 Each of these rejects the event, which leaves the book and its orders
-unchanged. PRICE_RANGE also marks the book STALE. A rejected REPLACE leaves
+unchanged. PRICE_RANGE is also a stale cause. A rejected REPLACE leaves
 the order at its old price and quantity. The exception is queued, and the
 event's type is counted as usual.
 
-LEVEL_OVERFLOW (code 7) is not a reject. It is raised when an ADD or the
-second half of a REPLACE would take a level past its maximum. The event is
-applied to the order table, the level saturates, the book is marked STALE
-and the exception is queued. An untracked event raises no exception, and
-CLEAR and LIVE raise none in this release.
+Two more reasons apply the event as far as it can go and are stale
+causes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Reason
+     - Code
+     - Condition and effect
+   * - LEVEL_OVERFLOW
+     - 7
+     - An ADD or the second half of a REPLACE would take a level past its
+       maximum. The order is stored and the level saturates.
+   * - FAR_FULL
+     - 8
+     - An ADD or the second half of a REPLACE creates a level that lies
+       outside its window, and the far store has no free candidate slot
+       for it. The order is stored and the level is dropped, so the side
+       shows no level at that price.
+
+After a FAR_FULL the order is live. Later events on it and on its price
+apply the level arithmetic to the level as it then stands, which is empty
+until another ADD creates it again. FAR_FULL is raised only by the default
+build. An untracked event raises no exception.
 
 TABLE_FULL depends on the hash functions and on the background engine
 that moves entries out of the stash, so a model that does not mirror them
@@ -591,13 +857,13 @@ rejected as TABLE_FULL while fewer than 85% of the table's entries are
 live. A reference model should report a TABLE_FULL below that load as an
 error, and above it accept one and treat the ADD as rejected.
 
-The candidate slots of an order depend on its order ID alone, because the
-book is not yet known when the table is read. Orders of different books
-that share one order ID therefore share their eight candidates, and at
-most 40 of them (eight slots and the 32 stash entries) can be live at
-once. Feeds whose order IDs are unique across instruments never meet this
-limit. A feed that reuses IDs per instrument should give each book its own
-range of IDs.
+The candidate slots of an order depend on its locate and its order ID.
+Orders of different books that share one order ID therefore spread over
+different slots, and a feed may reuse order IDs in every book.
+
+FAR_FULL depends on the far store's hash, which a model cannot mirror
+either. It is possible only for a new level of a side that already held a
+level, and only while at least 16 levels are held in the whole block.
 
 Exception queue
 ~~~~~~~~~~~~~~~
@@ -608,41 +874,45 @@ and ``seq`` of the event. You read it through the exception window (see
 enable bit is set.
 
 Rejects are queued 6 cycles after their beat is handshaken, and
-LEVEL_OVERFLOW 12 cycles after (13 for a REPLACE, whose second half adds
-to the new level). Entries therefore leave in the order in which they were
-queued, which can differ from the event order. When a reject and an
-overflow are queued in the same cycle, the overflow goes first, because it
-belongs to the older event. When the queue is full, new entries are
-dropped and counted in ``CNT_EXCQ_DROP``. If one place is left and two
-entries arrive in one cycle, the overflow is kept and the reject dropped.
+LEVEL_OVERFLOW and FAR_FULL 12 cycles after (13 for a REPLACE, whose
+second half adds to the new level). Entries therefore leave in the order in
+which they were queued, which can differ from the event order. When a
+reject and an overflow or far-full entry are queued in the same cycle, the
+later one goes first, because it belongs to the older event. When the
+queue is full, new entries are dropped and counted in ``CNT_EXCQ_DROP``.
+If one place is left and two entries arrive in one cycle, the overflow or
+far-full entry is kept and the reject dropped. An event of a parked book
+queues its exception when it is replayed.
 
 Builds and sizes
 ----------------
 
 The block ships as one default build, from which two features can each be
-left out at compile time. ``TOPN_LEVELS`` is a parameter of the top module
-and the size is chosen by a compile-time define.
+left out at compile time. ``FAR_LEVELS`` and ``TOPN_LEVELS`` are
+parameters of the top module, and the size is chosen by a compile-time
+define.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 15 15 50
+   :widths: 20 20 20 40
 
    * - Build
-     - Far store
+     - ``FAR_LEVELS``
      - ``TOPN_LEVELS``
-     - In this release
+     - Differences at the ports
    * - Default
-     - Yes
-     - 5
-     - Runs without the far store, as the no-far build
-   * - No-far
-     - No
-     - 5
-     - Built
-   * - Top of book
-     - Yes
      - 1
-     - Built, without the far store
+     - 5
+     - None
+   * - No-far
+     - 0
+     - 5
+     - Range fixed to the window, no recentering, no FAR_FULL and no late
+       far pull
+   * - Top of book
+     - 1
+     - 1
+     - One level per update
 
 .. list-table::
    :header-rows: 1
@@ -650,12 +920,16 @@ and the size is chosen by a compile-time define.
    * - Size
      - Books
      - ``WIN_TICKS``
+     - Far store levels
+     - Park queue depth
      - Order table entries
      - Stash
      - Directory locates
    * - Default
      - 512
      - 256
+     - 16,384
+     - 512
      - 65,536
      - 32
      - 65,536
@@ -664,17 +938,21 @@ and the size is chosen by a compile-time define.
      - 64
      - 1,024
      - 32
+     - 1,024
+     - 32
      - 256
    * - Formal
      - 4
      - 16
+     - 64
+     - 8
      - 16
      - 4
      - 64
 
-The top-of-book build publishes one level per update. Its ``nlevels`` is 0
-or 1, levels 2 to 5 are always zero, and only a change of the best level
-publishes.
+A bucket is always a quarter of the window. The top-of-book build
+publishes one level per update. Its ``nlevels`` is 0 or 1, levels 2 to 5
+are always zero, and only a change of the best level publishes.
 
 Registers
 ---------
@@ -1006,6 +1284,12 @@ Directory write while events of the locate are in flight
    Between those points the order is free, but each event uses one entry
    whole.
 
+Directory write that gives a book a second locate
+   The write answers SLVERR and changes nothing, whatever events are in
+   flight. A write that maps a book to a new locate marks the book STALE in
+   one cycle between the write handshake and ``s_axil_bvalid``, as the
+   stale command does.
+
 Base write while the book holds orders or events are in flight
    You must write a base only while the book holds no live order and no
    event of its locates has been taken in the last 16 cycles. Otherwise
@@ -1016,11 +1300,17 @@ Stale command while events of the book are in flight
    The mark takes effect in one cycle between the write handshake and
    ``s_axil_bvalid``. Every update carries the state as of the event that
    caused it, which is read 12 cycles after the event was taken (13 for a
-   REPLACE). Events taken after ``s_axil_bvalid`` carry STALE, and events
+   REPLACE), or as long after its replay for a parked event. Events taken after ``s_axil_bvalid`` carry STALE, and events
    whose state is read before the write handshake carry the old state.
    Between those points the order is free. An update already waiting on the
    conflation path keeps the state it was formed with until a later event of
    its side replaces it.
+
+Stale command or locate change during a rebuild
+   A mark that takes effect while the book is BUILDING sets its stale
+   flag, so the LIVE ends in STALE. A mark that takes effect after the
+   LIVE has read the flag marks the LIVE book STALE and publishes nothing.
+   Which one applies is free within the window given above.
 
 Stale command meeting a PRICE_RANGE on the same book
    The book becomes STALE once. If the PRICE_RANGE is applied first, it
@@ -1035,8 +1325,30 @@ A change meeting the pop of its book
    which then carries the new view. A change to the other side queues the
    book again. No change is lost and no side is sent twice.
 
+Events of a book being recentered or rebuilt
+   Events are applied in the order in which they were taken, whether they
+   were parked or not, so an event taken before a CLEAR is applied to the
+   old book and one taken after it to the rebuilt book. Parking changes
+   only when an update leaves and when an exception is queued.
+
+CLEAR meeting busy park queues
+   A CLEAR that finds every queue bound waits on ``s_axis`` with
+   ``s_axis_tready`` low until one is free. It is taken then, so no CLEAR
+   is lost and none is overtaken by the snapshot behind it, also for five
+   or more CLEARs on consecutive beats.
+
+CLEAR beyond the epoch limit
+   The CLEAR and the later events of its book wait in the book's queue
+   until the sweeper's pass boundary and are then applied in order (see
+   `Rebuild`_). Events of other books are taken and published as usual.
+
+Gap meeting the acceptance of a flagged update
+   A gap found in the cycle in which a flagged update is taken, or at any
+   point after that update was formatted, keeps the side's flag set, and
+   the next update of the side carries it (see `Sequence gaps`_).
+
 Two exceptions in one cycle
-   See `Exception queue`_. The overflow is queued first.
+   See `Exception queue`_. The overflow or far-full entry is queued first.
 
 Exception pop meeting a new entry
    A pop removes the head entry only. An entry queued in the same cycle
@@ -1065,36 +1377,3 @@ A read and a write pending together
    order matters, wait for the first response before you issue the second
    access.
 
-Not yet built
--------------
-
-The items below are part of the block's specification but are not built
-in this release. Nothing in this release depends on them, and the behaviour
-above holds without them.
-
-Far store and recentering
-   In the default build each book side has a price range of 16,384 ticks
-   above its base, so PRICE_RANGE applies to offsets outside [0, 16384). The
-   256-tick window is placed on 64-tick bucket boundaries inside the range
-   and slides by one bucket when the best price leaves the inner two
-   buckets. A side whose window empties with far levels left jumps to the
-   nearest non-empty bucket. Levels outside the window live in a
-   16,384-entry far store. When the far store has no free slot for a new
-   level, the level is dropped, the book is marked STALE and FAR_FULL (code
-   8) is queued. The place where a level is stored does not change what is
-   published. A slide completes within 400 cycles and a jump within 1,200.
-
-Park queues
-   Events of a book that is being recentered or rebuilt are held in one of
-   four per-book queues and replayed in order, alternating with new input.
-   ``s_axis_tready`` then also falls in the cycle before an engine or
-   replay slot, and when a bound queue has no room left. Those stalls are
-   counted.
-
-Rebuild (CLEAR and LIVE)
-   CLEAR removes every order of its book by advancing the book's epoch,
-   empties every level and sets the book BUILDING. Events of a BUILDING
-   book are applied in arrival order but publish nothing, and snapshot
-   orders arrive as ordinary ADDs. LIVE sets the book LIVE and publishes
-   both sides. A book's epoch may change at most 15 times within one sweep
-   of the order table, and a CLEAR beyond that waits in a park queue.
