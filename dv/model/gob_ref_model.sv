@@ -41,51 +41,72 @@ package gob_ref_model_pkg;
     bit [1:0]    published;
     bit          state_changed;
     bit          replace;
+    bit          building;
     gob_exc_e    exc;
   } gob_model_result_t;
 
+  // Directory write outcomes
+  typedef enum int {
+    DIR_TAKEN   = 0,
+    DIR_REFUSED = 1
+  } gob_dir_outcome_e;
+
   class gob_ref_model;
 
-    // Build sizes
+    // Build sizes and options
     int unsigned             num_books;
     int unsigned             win_ticks;
+    int unsigned             range_ticks;
     int unsigned             topn_levels;
     int unsigned             dir_locates;
     int unsigned             table_entries;
+    bit                      far_levels;
 
     // Configuration
     int unsigned             directory[int unsigned];
     int unsigned             base[int unsigned];
+    int unsigned             book_locate[int unsigned];
+    int unsigned             last_locate[int unsigned];
 
     // Books, orders and levels
     logic              [1:0] book_state[int unsigned];
+    bit                      stale_flag[int unsigned];
+    int unsigned             epoch[int unsigned];
     gob_model_order_t        orders[int unsigned][longint unsigned];
     gob_level_t              levels[int unsigned][int unsigned];
     int unsigned             live_orders;
+    int unsigned             level_total;
+
+    // Orders hashed under a locate that their book no longer has
+    bit                      old_orders[int unsigned][longint unsigned];
 
     // Views and publications, keyed by book * 2 + side
     gob_view_t               view[int unsigned];
     gob_model_record_t       records[int unsigned]                      [$];
+    gob_model_record_t       history[int unsigned]                      [$];
 
-    // Sequence check and gap flags
+    // Sequence check, and the beats that revealed a gap
     bit                      have_seq;
     int unsigned             expect_seq;
-    longint                  gap_events[int unsigned]                   [$];
+    longint                  gap_beats                              [$];
 
-    // Exceptions, counters and table-full rejects taken from the design
+    // Exceptions and counters, and the design's hash-dependent decisions
     gob_model_exc_t          exceptions                             [$];
     longint                  counters[string];
     bit                      table_full_seq[int unsigned];
+    bit                      far_full_seq[int unsigned];
     longint                  event_index;
     int                      errors;
     string                   last_error;
 
-    function new(int unsigned topn_levels = TOPN_PUB);
+    function new(int unsigned topn_levels = TOPN_PUB, bit far_levels = 1);
       this.num_books     = NUM_BOOKS;
       this.win_ticks     = WIN_TICKS;
       this.topn_levels   = topn_levels;
       this.dir_locates   = DIR_LOCATES;
       this.table_entries = ORD_ENTRIES;
+      this.far_levels    = far_levels;
+      this.range_ticks   = far_levels ? RANGE_TICKS : WIN_TICKS;
       reset();
     endfunction
 
@@ -93,25 +114,72 @@ package gob_ref_model_pkg;
     function void reset();
       directory.delete();
       base.delete();
+      book_locate.delete();
+      last_locate.delete();
       book_state.delete();
+      stale_flag.delete();
+      epoch.delete();
       orders.delete();
       levels.delete();
+      old_orders.delete();
       view.delete();
       records.delete();
-      gap_events.delete();
+      history.delete();
+      gap_beats.delete();
       exceptions.delete();
       counters.delete();
       live_orders = 0;
+      level_total = 0;
       have_seq    = 0;
       expect_seq  = 0;
       event_index = 0;
       errors      = 0;
     endfunction
 
-    // Register side
-    function void set_directory(int unsigned locate, int unsigned book, bit valid);
-      if (valid && locate < dir_locates) directory[locate] = book;
-      else if (directory.exists(locate)) directory.delete(locate);
+    // Stale causes; a BUILDING book keeps the cause for its LIVE
+    function bit stale_cause(int unsigned book);
+      if (state_of(book) == ST_BUILDING) begin
+        stale_flag[book] = 1;
+        return 0;
+      end
+      if (state_of(book) == ST_STALE) return 0;
+      book_state[book] = ST_STALE;
+      return 1;
+    endfunction
+
+    // Register side: one valid locate per book
+    function gob_dir_outcome_e directory_outcome(int unsigned locate, int unsigned book, bit valid);
+      if (!valid || locate >= dir_locates) return DIR_TAKEN;
+      if (book_locate.exists(book) && book_locate[book] != locate) return DIR_REFUSED;
+      return DIR_TAKEN;
+    endfunction
+
+    function gob_dir_outcome_e set_directory(int unsigned locate, int unsigned book, bit valid);
+      int unsigned previous;
+      if (directory_outcome(locate, book, valid) == DIR_REFUSED) return DIR_REFUSED;
+      if (locate >= dir_locates) return DIR_TAKEN;
+
+      // Unmap the locate from its old book
+      if (directory.exists(locate)) begin
+        previous = directory[locate];
+        if (book_locate.exists(previous) && book_locate[previous] == locate) begin
+          book_locate.delete(previous);
+        end
+        directory.delete(locate);
+      end
+      if (!valid) return DIR_TAKEN;
+
+      // A new locate for a book strands the orders hashed under the old one
+      directory[locate] = book;
+      book_locate[book] = locate;
+      if (last_locate.exists(book) && last_locate[book] != locate) begin
+        void'(stale_cause(book));
+        if (orders.exists(book)) begin
+          foreach (orders[book][id]) old_orders[book][id] = 1;
+        end
+      end
+      last_locate[book] = locate;
+      return DIR_TAKEN;
     endfunction
 
     function void set_base(int unsigned book, int unsigned price);
@@ -119,7 +187,7 @@ package gob_ref_model_pkg;
     endfunction
 
     function void mark_stale(int unsigned book);
-      book_state[book] = ST_STALE;
+      void'(stale_cause(book));
     endfunction
 
     function int unsigned base_of(int unsigned book);
@@ -128,6 +196,10 @@ package gob_ref_model_pkg;
 
     function logic [1:0] state_of(int unsigned book);
       return book_state.exists(book) ? book_state[book] : ST_LIVE;
+    endfunction
+
+    function int unsigned epoch_of(int unsigned book);
+      return epoch.exists(book) ? epoch[book] : 0;
     endfunction
 
     function void count(string name, longint amount = 1);
@@ -154,6 +226,12 @@ package gob_ref_model_pkg;
 
     function bit order_live(int unsigned book, longint unsigned order_id);
       return orders.exists(book) && orders[book].exists(order_id);
+    endfunction
+
+    function int unsigned side_levels(int unsigned book, bit side);
+      int unsigned key;
+      key = book * 2 + side;
+      return levels.exists(key) ? levels[key].num() : 0;
     endfunction
 
     // Best levels of one side
@@ -199,6 +277,12 @@ package gob_ref_model_pkg;
       return view.exists(key) ? view[key] : '0;
     endfunction
 
+    function bit level_exists(int unsigned book, bit side, int unsigned offset);
+      int unsigned key;
+      key = book * 2 + side;
+      return levels.exists(key) && levels[key].exists(offset);
+    endfunction
+
     // Level arithmetic, saturating; returns 1 on overflow
     function bit level_add(int unsigned book, bit side, int unsigned offset, int unsigned qty);
       int unsigned     key;
@@ -209,7 +293,8 @@ package gob_ref_model_pkg;
 
       key   = book * 2 + side;
       level = '0;
-      if (levels.exists(key) && levels[key].exists(offset)) level = levels[key][offset];
+      if (level_exists(book, side, offset)) level = levels[key][offset];
+      else level_total++;
 
       overflow  = 0;
       sum_qty   = longint'(level.qty) + longint'(qty);
@@ -235,17 +320,35 @@ package gob_ref_model_pkg;
 
       key   = book * 2 + side;
       level = '0;
-      if (levels.exists(key) && levels[key].exists(offset)) level = levels[key][offset];
+      if (level_exists(book, side, offset)) level = levels[key][offset];
 
       level.qty = (level.qty > qty) ? level.qty - qty : 0;
       if (remove_order && level.count > 0) level.count = level.count - 1;
 
       // Drop an empty level, which is held as qty 0 and count 0
       if (level.count == 0) begin
-        if (levels.exists(key) && levels[key].exists(offset)) levels[key].delete(offset);
+        if (level_exists(book, side, offset)) begin
+          levels[key].delete(offset);
+          level_total--;
+        end
       end else begin
         levels[key][offset] = level;
       end
+    endfunction
+
+    // Empty both sides and every order of a book
+    function void clear_book(int unsigned book);
+      if (orders.exists(book)) begin
+        live_orders -= orders[book].num();
+        orders.delete(book);
+      end
+      for (int side = 0; side < 2; side++) begin
+        if (levels.exists(book * 2 + side)) begin
+          level_total -= levels[book*2+side].num();
+          levels.delete(book * 2 + side);
+        end
+      end
+      if (old_orders.exists(book)) old_orders.delete(book);
     endfunction
 
     function void queue_exception(gob_exc_e reason, gob_event_t beat, int unsigned book,
@@ -261,17 +364,38 @@ package gob_ref_model_pkg;
       count(reason.name());
     endfunction
 
-    // Window check on the full signed values, with no wrap
-    function bit window_offset(int unsigned book, logic [31:0] price, output int unsigned offset);
+    // Range check on the full signed values, with no wrap
+    function bit range_offset(int unsigned book, logic [31:0] price, output int unsigned offset);
       longint difference;
       difference = longint'($signed(price)) - longint'($signed(base_of(book)));
       offset     = difference[31:0];
-      return difference >= 0 && difference < longint'(win_ticks);
+      return difference >= 0 && difference < longint'(range_ticks);
     endfunction
 
     function void note_error(string message);
       errors++;
       last_error = message;
+    endfunction
+
+    // A new level that the design dropped for want of a far slot
+    function bit far_full(gob_event_t beat, int unsigned book, bit side, int unsigned offset,
+                          bit side_was_empty);
+      if (!far_full_seq.exists(beat.seq)) return 0;
+      if (!far_levels) begin
+        note_error($sformatf("FAR_FULL at seq %0d in a build without the far store", beat.seq));
+      end else if (level_exists(book, side, offset)) begin
+        note_error($sformatf("FAR_FULL at seq %0d for a level that already exists", beat.seq));
+      end else if (side_was_empty) begin
+        note_error($sformatf("FAR_FULL at seq %0d for the first level of an empty side", beat.seq));
+      end else if (level_total < FAR_BANKS * FAR_WAYS) begin
+        note_error($sformatf(
+                   "FAR_FULL at seq %0d with %0d levels held, fewer than one key's %0d slots",
+                   beat.seq,
+                   level_total,
+                   FAR_BANKS * FAR_WAYS
+                   ));
+      end
+      return 1;
     endfunction
 
     // Apply one accepted beat
@@ -290,8 +414,11 @@ package gob_ref_model_pkg;
       bit                      live;
       bit                      stale_mark;
       bit                      overflow;
+      bit                      dropped;
       bit                      replace_moved;
       bit                      in_range;
+      bit                      both_sides;
+      bit               [ 1:0] touched;
       gob_exc_e                exc;
 
       result       = '{default: 0, exc: EXC_NONE};
@@ -302,10 +429,11 @@ package gob_ref_model_pkg;
       // Count by type
       count(accept_counter(beat.etype));
 
-      // Sequence check over every beat
+      // Sequence check over every beat; a gap flags every book side
       if (have_seq && beat.seq != expect_seq) begin
         result.gap = 1;
         count("SEQ_GAP");
+        gap_beats.push_back(result.index);
       end
       have_seq   = 1;
       expect_seq = beat.seq + 1;
@@ -318,7 +446,6 @@ package gob_ref_model_pkg;
       book           = directory[beat.locate];
       result.tracked = 1;
       result.book    = book;
-      if (result.gap) gap_events[book].push_back(result.index);
 
       old_state   = state_of(book);
       old_view[0] = compute_view(book, SIDE_BID);
@@ -328,15 +455,30 @@ package gob_ref_model_pkg;
       if (live) order = orders[book][order_id];
       else order = '{default: 0};
 
+      // The specification leaves events on stranded orders undefined
+      if (beat.etype inside {EV_ADD, EV_CANCEL, EV_EXECUTE, EV_DELETE, EV_REPLACE}
+          && old_orders.exists(book) && old_orders[book].exists(order_id)) begin
+        note_error($sformatf(
+                   "seq %0d reaches order %0d of book %0d added under its old locate",
+                   beat.seq,
+                   order_id,
+                   book
+                   ));
+      end
+
       exc           = EXC_NONE;
       stale_mark    = 0;
       overflow      = 0;
+      dropped       = 0;
       replace_moved = 0;
-      in_range      = window_offset(book, beat.price, offset);
+      both_sides    = 0;
+      touched       = 0;
+      in_range      = range_offset(book, beat.price, offset);
 
       // First matching exception, then the effect
       case (beat.etype)
         EV_ADD: begin
+          touched[beat.side] = 1;
           if (live) exc = EXC_DUPLICATE_ADD;
           else if (beat.qty == 0) exc = EXC_QTY_MISMATCH;
           else if (!in_range) exc = EXC_PRICE_RANGE;
@@ -347,11 +489,13 @@ package gob_ref_model_pkg;
             order.qty = beat.qty;
             orders[book][order_id] = order;
             live_orders++;
-            overflow = level_add(book, beat.side, offset, beat.qty);
+            dropped = far_full(beat, book, beat.side, offset, side_levels(book, beat.side) == 0);
+            if (!dropped) overflow = level_add(book, beat.side, offset, beat.qty);
           end
         end
 
         EV_CANCEL, EV_EXECUTE: begin
+          touched[order.side] = live;
           if (!live) exc = EXC_UNKNOWN_ID;
           else if (beat.qty == 0 || beat.qty > order.qty) exc = EXC_QTY_MISMATCH;
           else begin
@@ -367,6 +511,7 @@ package gob_ref_model_pkg;
         end
 
         EV_DELETE: begin
+          touched[order.side] = live;
           if (!live) exc = EXC_UNKNOWN_ID;
           else begin
             level_sub(book, order.side, int'(order.price) - base_of(book), order.qty, 1);
@@ -377,21 +522,38 @@ package gob_ref_model_pkg;
 
         EV_REPLACE: begin
           result.replace = 1;
+          touched[order.side] = live;
           if (!live) exc = EXC_UNKNOWN_ID;
           else if (beat.qty == 0) exc = EXC_QTY_MISMATCH;
           else if (!in_range) exc = EXC_PRICE_RANGE;
           else begin
             // Remove from the old level, then add at the new one
             level_sub(book, order.side, int'(order.price) - base_of(book), order.qty, 1);
-            middle                       = compute_view(book, order.side);
-            replace_moved                = (middle != old_view[order.side]);
-            overflow                     = level_add(book, order.side, offset, beat.qty);
+            middle        = compute_view(book, order.side);
+            replace_moved = (middle != old_view[order.side]);
+            dropped       = far_full(beat, book, order.side, offset,
+                                     side_levels(book, order.side) == 0);
+            if (!dropped) overflow = level_add(book, order.side, offset, beat.qty);
             orders[book][order_id].price = beat.price;
             orders[book][order_id].qty   = beat.qty;
           end
         end
 
-        EV_CLEAR, EV_LIVE: begin
+        // A CLEAR empties the book under a new epoch and publishes nothing until LIVE
+        EV_CLEAR: begin
+          clear_book(book);
+          epoch[book]      = (epoch_of(book) + 1) % (1 << EPOCH_W);
+          book_state[book] = ST_BUILDING;
+          stale_flag[book] = 0;
+        end
+
+        // LIVE ends a rebuild, in STALE if a stale cause arrived meanwhile
+        EV_LIVE: begin
+          if (old_state == ST_BUILDING) begin
+            book_state[book] = (stale_flag.exists(book) && stale_flag[book]) ? ST_STALE : ST_LIVE;
+            stale_flag[book] = 0;
+            both_sides       = 1;
+          end
         end
 
         default: exc = EXC_BAD_TYPE;
@@ -408,29 +570,38 @@ package gob_ref_model_pkg;
         queue_exception(EXC_LEVEL_OVERFLOW, beat, book, result.index);
         stale_mark = 1;
       end
-      if (stale_mark && old_state != ST_STALE) begin
-        book_state[book]     = ST_STALE;
-        result.state_changed = 1;
+      if (dropped) begin
+        result.exc = EXC_FAR_FULL;
+        queue_exception(EXC_FAR_FULL, beat, book, result.index);
+        stale_mark = 1;
       end
+      if (stale_mark && stale_cause(book)) both_sides = 1;
+      result.state_changed = both_sides;
+      result.building      = (state_of(book) == ST_BUILDING);
+      if (beat.etype == EV_CLEAR || both_sides) touched = 2'b11;
 
-      // Publication, bid side first
+      // Publication, bid side first, none while BUILDING
       for (int side = 0; side < 2; side++) begin
         key = book * 2 + side;
         new_view = compute_view(book, side[0]);
         view[key] = new_view;
+        record.view      = new_view;
+        record.state     = state_of(book);
+        record.seq       = beat.seq;
+        record.timestamp = beat.timestamp;
+        record.locate    = beat.locate;
+        record.index     = result.index;
+        if (result.building) continue;
         if (new_view != old_view[side] || (replace_moved && side == order.side)) begin
           result.view_changed[side] = 1;
         end
         if (result.view_changed[side] || result.state_changed) begin
           result.published[side] = 1;
-          record.view            = new_view;
-          record.state           = state_of(book);
-          record.seq             = beat.seq;
-          record.timestamp       = beat.timestamp;
-          record.locate          = beat.locate;
-          record.index           = result.index;
           records[key].push_back(record);
         end
+
+        // Latest event of the side, which a late far pull publishes
+        if (far_levels && touched[side]) history[key].push_back(record);
       end
       return result;
     endfunction

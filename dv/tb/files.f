@@ -4,3 +4,4 @@ gob_tb_if.sv
 gob_tb_pkg.sv
 tb.sv
 tb_tob.sv
+tb_nofar.sv

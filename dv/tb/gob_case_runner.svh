@@ -158,6 +158,18 @@ class gob_case_runner;
           need(words, 3);
           env.set_directory(number(words[1]), number(words[2]), 1);
         end
+        "dir_refused": begin
+          need(words, 3);
+          if (env.model.directory_outcome(number(words[1]), number(words[2]), 1) != DIR_REFUSED) begin
+            fail("the model takes this directory write, which the case expects to be refused");
+          end
+          env.set_directory(number(words[1]), number(words[2]), 1);
+        end
+        "expect_book": begin
+          need(words, 2);
+          settle();
+          env.check_book_state(number(words[1]));
+        end
         "undir": begin
           need(words, 2);
           env.set_directory(number(words[1]), 0, 0);

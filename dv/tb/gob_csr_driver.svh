@@ -32,6 +32,15 @@ class gob_csr_driver;
   endtask
 
   task write(int unsigned addr, int unsigned data);
+    logic [1:0] response;
+    write_response(addr, data, response);
+    if (response != 2'b00) begin
+      tb_error($sformatf("AXI4-Lite write to 0x%04h answered %0d", addr, response));
+    end
+  endtask
+
+  // Write and return the response, for writes that may be refused
+  task write_response(int unsigned addr, int unsigned data, output logic [1:0] response);
     bit     address_done;
     bit     data_done;
     longint start;
@@ -70,9 +79,7 @@ class gob_csr_driver;
         tb_error($sformatf("AXI4-Lite write to 0x%04h got no response", addr));
       end
     end while (!(vif.s_axil_bvalid && vif.s_axil_bready));
-    if (vif.s_axil_bresp != 2'b00) begin
-      tb_error($sformatf("AXI4-Lite write to 0x%04h answered %0d", addr, vif.s_axil_bresp));
-    end
+    response = vif.s_axil_bresp;
     vif.s_axil_bready <= 0;
     busy = 0;
   endtask
@@ -111,12 +118,17 @@ class gob_csr_driver;
   endtask
 
   // Directory entry of one locate
-  task set_directory(int unsigned locate, int unsigned book, bit valid);
+  task set_directory(int unsigned locate, int unsigned book, bit valid, output bit refused);
     int unsigned entry;
+    logic [1:0]  response;
     entry = (book << reg_addr("DIR_ENTRY_BOOK_SHIFT")) & reg_addr("DIR_ENTRY_BOOK_MASK");
     if (valid) entry = entry | reg_addr("DIR_ENTRY_VALID_MASK");
     write(reg_addr("DIR_SEL"), locate);
-    write(reg_addr("DIR_ENTRY"), entry);
+    write_response(reg_addr("DIR_ENTRY"), entry, response);
+    refused = (response == 2'b10);
+    if (response != 2'b00 && !refused) begin
+      tb_error($sformatf("directory write of locate %0d answered %0d", locate, response));
+    end
   endtask
 
   task set_base(int unsigned book, int unsigned price);

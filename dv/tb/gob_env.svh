@@ -12,13 +12,20 @@ class gob_env;
   gob_exc_checker     exceptions;
 
   int                 topn_levels;
+  bit                 far_levels;
+
+  // Far-full replay: updates and exceptions are checked at the end against a model that is given
+  // the design's FAR_FULL drops, with register writes kept in stream order
+  bit                 far_replay;
+  gob_register_op_t   register_ops[$];
   longint             init_timeout    = 20000;
   longint             quiesce_timeout = 100000;
 
-  function new(virtual gob_tb_if vif, int topn_levels);
+  function new(virtual gob_tb_if vif, int topn_levels, bit far_levels);
     this.vif         = vif;
     this.topn_levels = topn_levels;
-    model            = new(topn_levels);
+    this.far_levels  = far_levels;
+    model            = new(topn_levels, far_levels);
     matcher          = new(model);
     latency          = new(model);
     strategy         = new(vif, matcher, latency);
@@ -27,6 +34,24 @@ class gob_env;
     exceptions       = new(csr, model);
     feed.trace       = $test$plusargs("trace");
     strategy.trace   = feed.trace;
+    far_replay       = $test$plusargs("far_replay");
+    if (far_replay) begin
+      feed.logging               = 1;
+      strategy.deferred          = 1;
+      exceptions.collect_far_full = 1;
+    end
+  endfunction
+
+  function void log_register(gob_register_kind_e kind, int unsigned first, int unsigned second,
+                             bit valid);
+    gob_register_op_t entry;
+    if (!far_replay) return;
+    entry.kind         = kind;
+    entry.first        = first;
+    entry.second       = second;
+    entry.valid        = valid;
+    entry.beats_before = feed.log.size();
+    register_ops.push_back(entry);
   endfunction
 
   // Start the models, hold the block in reset and wait for the walk
@@ -68,6 +93,9 @@ class gob_env;
   endfunction
 
   task reset_block(int cycles);
+    if (far_replay && vif.rst_n === 1'b1) begin
+      tb_error("a reset in the middle of a test cannot be replayed with +far_replay");
+    end
     @(posedge vif.clk);
     vif.rst_n <= 0;
     @(posedge vif.clk);
@@ -123,22 +151,61 @@ class gob_env;
   endtask
 
   // Register commands, taken after every beat before them has passed
+  // A directory write that would give a book a second locate must answer SLVERR
   task set_directory(int unsigned locate, int unsigned book, bit valid);
+    gob_dir_outcome_e outcome;
+    bit               refused;
     drain_pipeline();
-    csr.set_directory(locate, book, valid);
-    model.set_directory(locate, book, valid);
+    outcome = model.directory_outcome(locate, book, valid);
+    csr.set_directory(locate, book, valid, refused);
+    if (refused != (outcome == DIR_REFUSED)) begin
+      tb_error($sformatf(
+               "directory write of locate %0d to book %0d %s, expected %s",
+               locate,
+               book,
+               refused ? "refused" : "taken",
+               (outcome == DIR_REFUSED) ? "SLVERR" : "OKAY"
+               ));
+    end
+    if (!refused) void'(model.set_directory(locate, book, valid));
+    if (!refused) log_register(REG_DIRECTORY, locate, book, valid);
   endtask
 
   task set_base(int unsigned book, int unsigned price);
     drain_pipeline();
     csr.set_base(book, price);
     model.set_base(book, price);
+    log_register(REG_BASE, book, price, 1);
   endtask
 
   task mark_stale(int unsigned book);
     drain_pipeline();
     csr.mark_stale(book);
     model.mark_stale(book);
+    log_register(REG_STALE, book, 0, 1);
+  endtask
+
+  // Book state and epoch by register against the model
+  task check_book_state(int unsigned book);
+    int unsigned value;
+    int unsigned state;
+    int unsigned epoch;
+    drain_pipeline();
+    csr.write(reg_addr("BOOK_SEL"), book);
+    csr.read(reg_addr("BOOK_STATE"), value);
+    state = (value & reg_addr("BOOK_STATE_STATE_MASK")) >> reg_addr("BOOK_STATE_STATE_SHIFT");
+    epoch = (value & reg_addr("BOOK_STATE_EPOCH_MASK")) >> reg_addr("BOOK_STATE_EPOCH_SHIFT");
+    if (state != model.state_of(book) || epoch != model.epoch_of(book)) begin
+      tb_error($sformatf(
+               "book %0d reads state %0d epoch %0d, model state %0d epoch %0d",
+               book,
+               state,
+               epoch,
+               model.state_of(book),
+               model.epoch_of(book)
+               ));
+    end
+    $display("book %0d: state %0d epoch %0d as expected", book, state, epoch);
   endtask
 
   // Compare every counter the model keeps
@@ -162,7 +229,8 @@ class gob_env;
         "EXC_PRICE_RANGE",
         "EXC_BAD_TYPE",
         "EXC_QTY_MISMATCH",
-        "EXC_LEVEL_OVERFLOW"
+        "EXC_LEVEL_OVERFLOW",
+        "EXC_FAR_FULL"
     };
     foreach (names[index]) begin
       csr.read_counter(names[index], value);
@@ -195,6 +263,7 @@ class gob_env;
     string first;
     strategy.set_ready(100);
     quiesce();
+    if (far_replay) replay_far_full();
     unsent = matcher.unsent(first);
     if (unsent != 0) tb_error($sformatf("%0d book sides unpublished, first %s", unsent, first));
     if (model.errors != 0) tb_error(model.last_error);
@@ -202,8 +271,70 @@ class gob_env;
     check_counters();
     latency.report();
     $display("updates: %0d received, %0d checked", strategy.received, matcher.checked);
+    if (matcher.late_pulls > 0) begin
+      $display("updates: %0d sent late by a far pull with the side's latest event", matcher.late_pulls);
+    end
     $display("both-sides events: %0d, bid first checked on the %0d whose book had nothing waiting",
              matcher.both_count, matcher.both_count - matcher.both_excused);
   endtask
+
+  // Apply the logged stream to a fresh model that drops the levels the design reported FAR_FULL
+  task replay_far_full();
+    gob_ref_model      replay;
+    gob_update_checker offline;
+    gob_model_exc_t    held   [$];
+    int                next_op;
+    int                far_full;
+
+    exceptions.drain();
+    held = exceptions.collected;
+    replay = new(topn_levels, far_levels);
+    far_full = 0;
+    foreach (held[index]) begin
+      if (held[index].reason == EXC_FAR_FULL) begin
+        replay.far_full_seq[held[index].seq] = 1;
+        far_full++;
+      end
+      if (held[index].reason == EXC_TABLE_FULL) replay.table_full_seq[held[index].seq] = 1;
+    end
+    $display("far replay: %0d beats, %0d register writes, %0d FAR_FULL drops", feed.log.size(),
+             register_ops.size(), far_full);
+
+    // Register writes before each beat, then the beat
+    next_op = 0;
+    foreach (feed.log[index]) begin
+      while (next_op < register_ops.size() && register_ops[next_op].beats_before <= index) begin
+        apply_register(replay, register_ops[next_op]);
+        next_op++;
+      end
+      void'(replay.apply(feed.log[index]));
+    end
+    while (next_op < register_ops.size()) begin
+      apply_register(replay, register_ops[next_op]);
+      next_op++;
+    end
+    if (replay.errors != 0) tb_error({"far replay: ", replay.last_error});
+
+    // Updates, then exceptions, against the replay
+    offline           = new(replay);
+    offline.gap_found = matcher.gap_found;
+    foreach (strategy.stored[index]) void'(offline.check(strategy.stored[index].update));
+    $display("far replay: %0d updates checked", offline.checked);
+    model                       = replay;
+    matcher                     = offline;
+    strategy.matcher            = offline;
+    strategy.deferred           = 0;
+    exceptions.model            = replay;
+    exceptions.collect_far_full = 0;
+    foreach (held[index]) exceptions.match(held[index]);
+  endtask
+
+  function void apply_register(gob_ref_model replay, gob_register_op_t entry);
+    case (entry.kind)
+      REG_DIRECTORY: void'(replay.set_directory(entry.first, entry.second, entry.valid));
+      REG_BASE:      replay.set_base(entry.first, entry.second);
+      default:       replay.mark_stale(entry.first);
+    endcase
+  endfunction
 
 endclass

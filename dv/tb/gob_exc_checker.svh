@@ -12,6 +12,10 @@ class gob_exc_checker;
   bit draining;
   bit pause;
 
+  // Entries held for a replay with the design's far-full drops
+  bit collect_far_full;
+  gob_model_exc_t collected[$];
+
   function new(gob_csr_driver csr, gob_ref_model model);
     this.csr   = csr;
     this.model = model;
@@ -22,6 +26,7 @@ class gob_exc_checker;
     overflow_next = 0;
     popped        = 0;
     skipped       = 0;
+    collected.delete();
   endfunction
 
   function bit same(gob_model_exc_t expected, gob_model_exc_t seen);
@@ -30,14 +35,31 @@ class gob_exc_checker;
         && expected.seq == seen.seq;
   endfunction
 
-  // Rejects keep event order, overflows keep event order; drops leave holes
+  // Overflows and far-full drops are queued later than rejects
+  function bit late_reason(gob_exc_e reason);
+    return reason == EXC_LEVEL_OVERFLOW || reason == EXC_FAR_FULL;
+  endfunction
+
+  // Rejects keep event order, late entries keep event order; drops leave holes
   function void match(gob_model_exc_t seen);
     bit overflow;
     int index;
-    overflow = (seen.reason == EXC_LEVEL_OVERFLOW);
+
+    // A far-full drop depends on the far store's hash, so it is held for the replay
+    if (collect_far_full) begin
+      collected.push_back(seen);
+      return;
+    end
+    if (seen.reason == EXC_FAR_FULL) begin
+      tb_error($sformatf("FAR_FULL at seq %0d, which only a test run with +far_replay can check",
+                         seen.seq));
+      return;
+    end
+
+    overflow = late_reason(seen.reason);
     index    = overflow ? overflow_next : reject_next;
     for (; index < model.exceptions.size(); index++) begin
-      if ((model.exceptions[index].reason == EXC_LEVEL_OVERFLOW) != overflow) continue;
+      if (late_reason(model.exceptions[index].reason) != overflow) continue;
       if (same(model.exceptions[index], seen)) begin
         if (overflow) overflow_next = index + 1;
         else reject_next = index + 1;

@@ -139,6 +139,7 @@ class gob_feed;
       if (offering && vif.s_axis_tvalid && vif.s_axis_tready && vif.rst_n) begin
         result = model.apply(current);
         if (trace) show(result);
+        if (result.gap) strategy.matcher.note_gap(vif.cycle);
         latency.note_beat(result, vif.cycle);
         if (logging) log.push_back(current);
         accepted++;

@@ -16,6 +16,7 @@ class gob_latency_monitor;
   longint             checked;
   longint             checked_minimum;
   longint             checked_maximum;
+  longint             excused;
 
   function new(gob_ref_model model);
     this.model = model;
@@ -112,6 +113,15 @@ class gob_latency_monitor;
     if (latency > maximum) maximum = latency;
   endfunction
 
+  // A late far pull publishes outside the fixed latency
+  function void excuse(int unsigned key, int position);
+    if (!pending.exists(key)) return;
+    while (pending[key].size() > 0 && pending[key][0].position < position) begin
+      void'(pending[key].pop_front());
+      excused++;
+    end
+  endfunction
+
   function void report();
     if (checked > 0) begin
       $display("latency: %0d direct-path updates checked, min %0d max %0d (limit 16)", checked,
@@ -119,6 +129,7 @@ class gob_latency_monitor;
     end else if (enforce) begin
       tb_error("latency: no direct-path update checked");
     end
+    if (excused > 0) $display("latency: %0d view changes sent late by a far pull", excused);
     if (measured > 0) begin
       $display(
           "latency: min %0d max %0d over %0d updates with the output ready, conflation path included",

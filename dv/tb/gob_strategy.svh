@@ -19,6 +19,7 @@ class gob_strategy;
   int unsigned                expect_msg_seq;
   longint                     last_low;
   longint                     last_valid;
+  longint                     offer_start;
   int                         reset_cycles;
   bit                         trace;
 
@@ -96,6 +97,7 @@ class gob_strategy;
           end
         end
         if (vif.m_axis_tvalid) last_valid = vif.cycle;
+        if (vif.m_axis_tvalid && !(previous_valid && !previous_taken)) offer_start = vif.cycle;
 
         // Take one update
         if (vif.m_axis_tvalid && vif.m_axis_tready) begin
@@ -115,9 +117,11 @@ class gob_strategy;
             entry.cycle  = vif.cycle;
             stored.push_back(entry);
           end else begin
-            position = matcher.check(update);
+            position = matcher.check(update, offer_start);
             if (position >= 0) begin
               latency.note_update(update.book * 2 + update.side, position, vif.cycle, last_low);
+            end else if (matcher.late_position >= 0) begin
+              latency.excuse(update.book * 2 + update.side, matcher.late_position);
             end
           end
         end

@@ -75,6 +75,21 @@ package gob_tb_pkg;
     longint      due;
   } gob_both_check_t;
 
+  // Register write kept for a replay
+  typedef enum int {
+    REG_DIRECTORY = 0,
+    REG_BASE      = 1,
+    REG_STALE     = 2
+  } gob_register_kind_e;
+
+  typedef struct {
+    gob_register_kind_e kind;
+    int unsigned        first;
+    int unsigned        second;
+    bit                 valid;
+    int                 beats_before;
+  } gob_register_op_t;
+
   // Pending latency measurement
   typedef struct {
     int     position;

@@ -34,6 +34,15 @@ class gob_shadow;
     total++;
   endfunction
 
+  // Forget every order of a cleared book
+  function void clear(int unsigned book);
+    if (!ids.exists(book)) return;
+    total -= ids[book].size();
+    ids.delete(book);
+    slot.delete(book);
+    order.delete(book);
+  endfunction
+
   // Swap the last ID into the hole
   function void remove(int unsigned book, longint unsigned id);
     int              hole;
@@ -70,6 +79,11 @@ class gob_tests;
   int unsigned     load_cap;
   bit              noise;
 
+  // Rebuilds: chance per thousand beats of a CLEAR, and snapshot beats left per building book
+  int unsigned     rebuild_permille;
+  int unsigned     snapshot_left[int unsigned];
+  int unsigned     rebuilds;
+
   function new(gob_env env);
     this.env  = env;
     shadow    = new();
@@ -101,8 +115,10 @@ class gob_tests;
 
   task program_books(int unsigned count);
     for (int unsigned book = 0; book < count; book++) begin
-      env.csr.set_directory(locate_of(book), book, 1);
-      env.model.set_directory(locate_of(book), book, 1);
+      bit refused;
+      env.csr.set_directory(locate_of(book), book, 1, refused);
+      if (refused) tb_error($sformatf("directory refused locate %0d for book %0d", locate_of(book), book));
+      void'(env.model.set_directory(locate_of(book), book, 1));
       env.csr.set_base(book, base_of(book));
       env.model.set_base(book, base_of(book));
     end
@@ -226,7 +242,8 @@ class gob_tests;
         end
       end
       6:
-      result = beat(EV_ADD, book, 0, new_id(), base_of(book) + WIN_TICKS + $urandom_range(99), 5);
+      result = beat(EV_ADD, book, 0, new_id(), base_of(book) + env.model.range_ticks + $urandom_range(
+                    99), 5);
       7: result = beat(8 + $urandom_range(7), book, 0, new_id(), 0, 1);
       8: begin
         result = beat(EV_ADD, book, 0, new_id(), price_for(book, 0), 5);
@@ -245,12 +262,39 @@ class gob_tests;
     return book;
   endfunction
 
+  // CLEAR a book, or send the next snapshot beat of a building book, or its LIVE
+  function bit make_rebuild(int unsigned book, output gob_event_t result);
+    if (rebuild_permille == 0) return 0;
+    if (snapshot_left.exists(book)) begin
+      if (snapshot_left[book] == 0) begin
+        snapshot_left.delete(book);
+        result = beat(EV_LIVE, book, 0, 0, 0, 0);
+        return 1;
+      end
+      snapshot_left[book]--;
+      if ($urandom_range(2) != 0) begin
+        result = make_add(book);
+        return 1;
+      end
+      return 0;
+    end
+    if ($urandom_range(999) < rebuild_permille && snapshot_left.num() < 6) begin
+      shadow.clear(book);
+      snapshot_left[book] = 4 + $urandom_range(40);
+      rebuilds++;
+      result = beat(EV_CLEAR, book, 0, 0, 0, 0);
+      return 1;
+    end
+    return 0;
+  endfunction
+
   // Mix of the random test, with the table load held under the cap
   function gob_event_t make_random();
     int unsigned book;
     int          draw;
     gob_event_t  result;
     book = next_book(30);
+    if (make_rebuild(book, result)) return result;
     draw = $urandom_range(99);
     if (draw < 38 && shadow.total >= load_cap) result = make_delete(book_with_orders(book));
     else if (draw < 38) result = make_add(book);
@@ -294,6 +338,7 @@ class gob_tests;
 
     books = book_count;
     noise = 1;
+    if (!$value$plusargs("rebuild=%d", rebuild_permille)) rebuild_permille = 0;
     program_books(books);
     env.latency.enforce       = 1;
     env.feed.drain_after_both = 1;
@@ -344,12 +389,14 @@ class gob_tests;
         if (previous != 100) env.feed.push_drain();
         previous = 100;
         shadow.reset();
+        snapshot_left.delete();
         program_books(books);
         env.exceptions.pause = 0;
       end
     end
     env.feed.wait_done();
     env.exceptions.stop_background();
+    if (rebuild_permille != 0) $display("random: %0d rebuilds started", rebuilds);
   endtask
 
   // Output held for 10,000 cycles under traffic, then each dirty side exactly once
@@ -568,7 +615,7 @@ class gob_tests;
     end
 
     // Replay the log with the design's table-full decisions
-    replay           = new(env.topn_levels);
+    replay           = new(env.topn_levels, env.far_levels);
     replay.directory = env.model.directory;
     replay.base      = env.model.base;
     foreach (full_seq[index]) replay.table_full_seq[full_seq[index]] = 1;

@@ -15,9 +15,16 @@ class gob_update_checker;
   longint          both_count;
   longint          both_excused;
 
-  // Gap flags consumed, and entries that an earlier flag may have covered
+  // Cycle at which each gap was found, gaps consumed per side, and gaps that an earlier flag may
+  // have covered
+  longint          gap_found                 [$];
   int              gap_used[int unsigned];
   int              gap_soft[int unsigned];
+
+  // Updates that a late far pull sent with the header of the side's latest event
+  longint          late_pulls;
+  int              late_position;
+  longint          offered_cycle;
 
   longint          checked;
 
@@ -32,8 +39,14 @@ class gob_update_checker;
     last_event.delete();
     both_due.delete();
     both_waiting.delete();
+    gap_found.delete();
     gap_used.delete();
     gap_soft.delete();
+  endfunction
+
+  // Note a gap as the ingress finds it, three cycles after its handshake
+  function void note_gap(longint cycle);
+    gap_found.push_back(cycle + 3);
   endfunction
 
   function gob_view_t view_of_update(gob_update_t update);
@@ -82,37 +95,54 @@ class gob_update_checker;
         update.seq && record.timestamp == update.timestamp && record.locate == update.locate;
   endfunction
 
-  // Gap flag rule; index is the event that the update carries
-  function void check_gap(int unsigned book, longint index, bit gap);
-    int used;
-    int covered;
-    int total;
+  // Gap flag rule per book side. A gap found before an update was formatted must be carried by
+  // it, unless an earlier flagged update of the side covered it, and one found after must be
+  // carried by a later update. Gaps found within two cycles of the format cycle may be either.
+  function void check_gap(int unsigned key, longint index, bit gap, longint offered);
+    int     used;
+    int     covered;
+    int     total;
+    int     must;
+    int     maybe;
+    longint found;
 
-    used = gap_used.exists(book) ? gap_used[book] : 0;
-    covered = gap_soft.exists(book) ? gap_soft[book] : 0;
-    total = model.gap_events.exists(book) ? model.gap_events[book].size() : 0;
+    used    = gap_used.exists(key) ? gap_used[key] : 0;
+    covered = gap_soft.exists(key) ? gap_soft[key] : 0;
+    total   = model.gap_beats.size();
+    must    = used;
+    maybe   = used;
+    for (int position = used; position < total; position++) begin
+      found = (offered >= 0 && position < gap_found.size()) ? gap_found[position] : -1;
+      if (model.gap_beats[position] <= index || (found >= 0 && found <= offered - 3)) begin
+        must = position + 1;
+      end
+      if (found < 0 || found < offered) maybe = position + 1;
+      else if (model.gap_beats[position] > index) break;
+    end
 
     if (gap) begin
-      if (used >= total) begin
-        tb_error($sformatf("book %0d: update carries a gap flag with no gap pending", book));
+      if (maybe <= used) begin
+        tb_error($sformatf(
+                 "book %0d side %0d: update carries a gap flag with no gap pending", key / 2, key[0]
+                 ));
       end
-      while (used < total && model.gap_events[book][used] <= index) used++;
-      covered = total;
+      if (must > used) used = must;
+      if (maybe > covered) covered = maybe;
     end else begin
-      while (used < total && model.gap_events[book][used] <= index) begin
-        if (used >= covered) begin
-          tb_error($sformatf(
-                   "book %0d: gap at event %0d not flagged by the update of event %0d",
-                   book,
-                   model.gap_events[book][used],
-                   index
-                   ));
-        end
-        used++;
+      for (int position = (used > covered) ? used : covered; position < must; position++) begin
+        tb_error($sformatf(
+                 "book %0d side %0d: gap at beat %0d not flagged by the update of event %0d",
+                 key / 2,
+                 key[0],
+                 model.gap_beats[position],
+                 index
+                 ));
       end
+      if (must > used) used = must;
+      if (used > covered) covered = used;
     end
-    gap_used[book] = used;
-    gap_soft[book] = covered;
+    gap_used[key] = used;
+    gap_soft[key] = covered;
   endfunction
 
   // Earlier views of the book at a both-sides event, its own records being the last ones
@@ -148,14 +178,51 @@ class gob_update_checker;
     end
   endfunction
 
-  // Match one update; returns the publication position or -1
-  function int check(gob_update_t update);
+  // Drop the side's latest-event entries older than an event already matched
+  function void prune_history(int unsigned key, longint index);
+    if (!model.history.exists(key)) return;
+    while (model.history[key].size() > 0 && model.history[key][0].index < index) begin
+      void'(model.history[key].pop_front());
+    end
+  endfunction
+
+  // An update held for a late far pull carries the view and header of the side's latest event,
+  // which need not have published the side
+  function bit late_pull(gob_update_t update, int unsigned key, int start);
+    int total;
+    total = model.records.exists(key) ? model.records[key].size() : 0;
+    if (!model.far_levels || !model.history.exists(key)) return 0;
+    foreach (model.history[key][entry]) begin
+      if (start > 0 && model.history[key][entry].index < model.records[key][start-1].index) continue;
+      if (!record_matches(model.history[key][entry], update)) continue;
+
+      // Publications up to that event are taken as sent
+      late_position = start;
+      while (late_position < total
+             && model.records[key][late_position].index <= model.history[key][entry].index) begin
+        late_position++;
+      end
+      position[key]    = late_position;
+      last_update[key] = update;
+      last_event[key]  = model.history[key][entry].index;
+      check_gap(key, model.history[key][entry].index, update.gap, offered_cycle);
+      prune_history(key, model.history[key][entry].index);
+      late_pulls++;
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // Match one update; returns the publication position, or -1 for a late pull or no match
+  function int check(gob_update_t update, longint offered = -1);
     int unsigned key;
     int          start;
     int          total;
     string       expected;
 
     checked++;
+    late_position = -1;
+    offered_cycle = offered;
     if (update.reserved != 0) tb_error("update reserved bits [511:488] not zero");
     if (update.book >= model.num_books) begin
       tb_error($sformatf("update for book %0d beyond the build", update.book));
@@ -171,7 +238,8 @@ class gob_update_checker;
       if (record_matches(model.records[key][index], update)) begin
         position[key]    = index + 1;
         last_update[key] = update;
-        check_gap(update.book, model.records[key][index].index, update.gap);
+        check_gap(key, model.records[key][index].index, update.gap, offered);
+        prune_history(key, model.records[key][index].index);
 
         // Both sides of one event leave bid first, unless the book was already waiting, where a
         // change merged into a popped update or one being formatted can send the ask side first
@@ -190,6 +258,7 @@ class gob_update_checker;
         return index;
       end
     end
+    if (late_pull(update, key, start)) return -1;
 
     expected = (total > 0) ? record_text(update.book, update.side, model.records[key][total-1]) :
         "no publication due";

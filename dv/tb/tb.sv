@@ -1,7 +1,8 @@
 // Gairdner-OBE top-level testbench
 
 module tb #(
-    parameter int unsigned TOPN_LEVELS = gob_pkg::TOPN_PUB
+    parameter int unsigned TOPN_LEVELS = gob_pkg::TOPN_PUB,
+    parameter bit          FAR_LEVELS  = 1'b1
 );
 
   import gob_pkg::*;
@@ -116,6 +117,7 @@ module tb #(
     if (!$value$plusargs("max_errors=%d", max_errors)) max_errors = 1;
     test_name = (test == "case") ? case_path : test;
     if (TOPN_LEVELS != TOPN_PUB) test_name = {test_name, " (top of book)"};
+    if (!FAR_LEVELS) test_name = {test_name, " (no far store)"};
 
     // Keep the book count inside the build
     if (books > NUM_BOOKS) begin
@@ -123,7 +125,7 @@ module tb #(
       books = NUM_BOOKS;
     end
 
-    env = new(bus, TOPN_LEVELS);
+    env = new(bus, TOPN_LEVELS, FAR_LEVELS);
     $display("test %s: %0d books, window %0d, %0d order entries, %0d locates, %0d published levels",
              test_name, NUM_BOOKS, WIN_TICKS, ORD_ENTRIES, DIR_LOCATES, TOPN_LEVELS);
     env.start();
