@@ -751,9 +751,14 @@ Recentering
 ~~~~~~~~~~~
 
 The block keeps the best price of each side in the inner two buckets of
-its window. It slides the window by one bucket when the best price leaves
-them and jumps the window when the side's window empties while far levels
-remain, or when an ADD lands outside the window on the better side. At
+its window. The first ADD of an empty side places the window at no cost,
+with the best bid in bucket 2 or the best ask in bucket 1 (counting from 0
+at the low end), as far as the range allows. The block slides the window
+by one bucket when the best price reaches bucket 0 or bucket 3, unless the
+window already touches that end of the range, and it jumps the window when
+the best price lies outside it, which happens when the side's window
+empties while far levels remain or when an ADD lands outside the window on
+the better side. At
 most two recenterings run at once, and a recentering parks its book. The
 time from the trigger, 12 cycles after the handshake of the event that
 needs the recentering, to the release of its book is limited as below,

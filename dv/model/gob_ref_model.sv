@@ -42,6 +42,7 @@ package gob_ref_model_pkg;
     bit          state_changed;
     bit          replace;
     bit          building;
+    bit          recenter;
     gob_exc_e    exc;
   } gob_model_result_t;
 
@@ -79,6 +80,11 @@ package gob_ref_model_pkg;
 
     // Orders hashed under a locate that their book no longer has
     bit                      old_orders[int unsigned][longint unsigned];
+
+    // Window of each side as the recentering rules place it, and sides whose window the model
+    // no longer knows because a recentering ran on a later state than the one that needed it
+    int unsigned             win_start[int unsigned];
+    bit                      win_uncertain[int unsigned];
 
     // Views and publications, keyed by book * 2 + side
     gob_view_t               view[int unsigned];
@@ -122,6 +128,8 @@ package gob_ref_model_pkg;
       orders.delete();
       levels.delete();
       old_orders.delete();
+      win_start.delete();
+      win_uncertain.delete();
       view.delete();
       records.delete();
       history.delete();
@@ -336,6 +344,59 @@ package gob_ref_model_pkg;
       end
     endfunction
 
+    // Window placed around a side's best level, clamped to the range
+    function int unsigned placed_window(bit side, int unsigned best);
+      int bucket_ticks;
+      int start;
+      bucket_ticks = win_ticks / WIN_BUCKETS;
+      start = (best / bucket_ticks) * bucket_ticks - ((side == SIDE_BID) ? 2 : 1) * bucket_ticks;
+      if (start < 0) start = 0;
+      if (start > int'(range_ticks - win_ticks)) start = range_ticks - win_ticks;
+      return start;
+    endfunction
+
+    // Follow the recentering rules after an event on a side; returns 1 when one is needed
+    function bit track_window(int unsigned book, bit side, bit was_empty);
+      int unsigned key;
+      int unsigned best;
+      int unsigned bucket_ticks;
+      int unsigned position;
+      bit          found;
+
+      key = book * 2 + side;
+      if (!far_levels || side_levels(book, side) == 0) return 0;
+      if (side == SIDE_BID) found = levels[key].last(best);
+      else found = levels[key].first(best);
+
+      // The first level of an empty side places the window at no cost
+      if (was_empty || !win_start.exists(key)) begin
+        win_start[key] = placed_window(side, best);
+        if (win_uncertain.exists(key)) win_uncertain.delete(key);
+        return 0;
+      end
+
+      // Jump when the best lies outside, slide when it sits in an outer bucket
+      bucket_ticks = win_ticks / WIN_BUCKETS;
+      if (best < win_start[key] || best >= win_start[key] + win_ticks) begin
+        win_start[key] = placed_window(side, best);
+        return 1;
+      end
+      position = (best - win_start[key]) / bucket_ticks;
+      if (position == WIN_BUCKETS - 1 && win_start[key] + win_ticks < range_ticks) begin
+        win_start[key] += bucket_ticks;
+        return 1;
+      end
+      if (position == 0 && win_start[key] > 0) begin
+        win_start[key] -= bucket_ticks;
+        return 1;
+      end
+      return 0;
+    endfunction
+
+    function bit book_uncertain(int unsigned book);
+      return win_uncertain.exists(book * 2) || win_uncertain.exists(book * 2 + 1);
+    endfunction
+
     // Empty both sides and every order of a book
     function void clear_book(int unsigned book);
       if (orders.exists(book)) begin
@@ -349,6 +410,10 @@ package gob_ref_model_pkg;
         end
       end
       if (old_orders.exists(book)) old_orders.delete(book);
+      for (int side = 0; side < 2; side++) begin
+        if (win_start.exists(book * 2 + side)) win_start.delete(book * 2 + side);
+        if (win_uncertain.exists(book * 2 + side)) win_uncertain.delete(book * 2 + side);
+      end
     endfunction
 
     function void queue_exception(gob_exc_e reason, gob_event_t beat, int unsigned book,
@@ -419,6 +484,7 @@ package gob_ref_model_pkg;
       bit                      in_range;
       bit                      both_sides;
       bit               [ 1:0] touched;
+      bit               [ 1:0] was_empty;
       gob_exc_e                exc;
 
       result       = '{default: 0, exc: EXC_NONE};
@@ -450,6 +516,7 @@ package gob_ref_model_pkg;
       old_state   = state_of(book);
       old_view[0] = compute_view(book, SIDE_BID);
       old_view[1] = compute_view(book, SIDE_ASK);
+      was_empty   = {side_levels(book, SIDE_ASK) == 0, side_levels(book, SIDE_BID) == 0};
       order_id    = beat.order_id;
       live        = order_live(book, order_id);
       if (live) order = orders[book][order_id];
@@ -579,6 +646,11 @@ package gob_ref_model_pkg;
       result.state_changed = both_sides;
       result.building      = (state_of(book) == ST_BUILDING);
       if (beat.etype == EV_CLEAR || both_sides) touched = 2'b11;
+
+      // Recentering that the event needs
+      for (int side = 0; side < 2; side++) begin
+        if (touched[side] && track_window(book, side[0], was_empty[side])) result.recenter = 1;
+      end
 
       // Publication, bid side first, none while BUILDING
       for (int side = 0; side < 2; side++) begin

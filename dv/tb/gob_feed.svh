@@ -148,6 +148,19 @@ class gob_feed;
         last_accept_any = vif.cycle;
         offering        = 0;
 
+        // A recentering parks the book, so its later events have no fixed latency. With the
+        // feed paused the engine works on the state that needed it, as the model does, and
+        // otherwise the model no longer knows that side's window.
+        if (result.recenter) begin
+          if (latency.armed && drain_after_both) begin
+            if (!result.state_changed) start_drain();
+            latency.disarm(0);
+          end else begin
+            model.win_uncertain[result.book*2] = 1;
+            model.win_uncertain[result.book*2+1] = 1;
+          end
+        end
+
         // The second update of a both-sides event may queue what follows
         if (result.state_changed) begin
           strategy.matcher.note_both(result, vif.cycle);

@@ -61,7 +61,7 @@ class gob_latency_monitor;
         entry.position = model.records[key].size() - 1;
         entry.cycle    = cycle;
         entry.replace  = result.replace;
-        entry.direct   = armed && cycle >= armed_from;
+        entry.direct   = armed && cycle >= armed_from && !model.book_uncertain(result.book);
         pending[key].push_back(entry);
       end
     end
