@@ -20,30 +20,91 @@ its state in associative arrays. It applies accepted beats one at a time, in
 the order in which they were accepted, and knows nothing about pipeline
 timing. For each beat it does the following:
 
-* checks the upstream sequence and counts a gap,
+* checks the upstream sequence and records a gap, which every book side
+  must then carry,
 * looks up the directory and counts an untracked locate,
 * checks the exceptions in their first-match order and queues the one that
-  matches,
+  matches, with the price range of the build (``RANGE_TICKS`` in the
+  default build, ``WIN_TICKS`` in the no-far build),
 * applies the event to its orders and levels with saturating arithmetic,
-* applies the stale mark of PRICE_RANGE and LEVEL_OVERFLOW,
+* applies CLEAR and LIVE: a CLEAR empties the book, advances its epoch and
+  sets it BUILDING, and a LIVE of a BUILDING book sets it LIVE, or STALE
+  when its stale flag is set,
+* applies the stale causes, which mark a LIVE book STALE and set the stale
+  flag of a BUILDING one,
 * records the view of both sides of the book after the event, indexed by the
   event's sequence number,
-* records which sides the event must publish, with a REPLACE publishing once.
+* records which sides the event must publish, with a REPLACE publishing once
+  and a BUILDING book publishing nothing.
 
 Register writes from the testbench (directory entries, book bases and the
 stale command) are applied to the model at the point in the event stream
-where the testbench makes them. A reset of the block resets the model.
+where the testbench makes them. For a directory write the model first says
+whether it must be refused, because it would give a book a second locate,
+and a write that maps a book to a new locate marks the book. The model
+remembers the orders that the book held at that point, and an event that
+reaches one of them before the next CLEAR is reported as an error of the
+test, because the specification leaves its outcome undefined. A reset of
+the block resets the model.
 
 TABLE_FULL depends on the hash functions, which the model does not mirror.
 The model flags a TABLE_FULL below 85% load as an error and accepts one above
 it, treating the ADD as rejected.
+
+The model knows nothing of the window, so it cannot tell which level is a
+far level. Where a level is stored does not change what is published, so
+the model needs that only for FAR_FULL and for a late far pull, and both
+are handled as below.
+
+Far-full drops
+~~~~~~~~~~~~~~
+
+FAR_FULL depends on the far store's hash, which the model cannot know. It
+is the one place where the model follows the design. A test that may fill
+the far store runs with ``+far_replay``. The testbench then logs every beat
+and register write, keeps the updates and exception entries as they
+arrive, and at the end replays the log into a fresh model that is told the
+``seq`` of every ADD or REPLACE that the design reported as FAR_FULL. For
+each of them the replay checks that the drop was possible and reports an
+error otherwise:
+
+* the build has the far store,
+* the event created a new level, which did not exist before it,
+* the side already held a level, because the first level of an empty side
+  is placed in the window,
+* at least 16 levels were held in the whole block, the number of candidate
+  slots of one level.
+
+The replay then drops that level, stores the order and marks the book as
+the specification says, and every stored update and exception entry is
+checked against the replay. Without ``+far_replay`` a FAR_FULL entry fails
+the test. A reset inside a replayed test is refused, because the log does
+not cover it.
+
+A level lost by a recentering eviction has no exception entry, so neither
+mode can follow it. Tests that fill the far store must keep it loaded
+below the point where evictions lose levels.
+
+Late far pulls
+~~~~~~~~~~~~~~
+
+An update held for a late far pull carries the view and header of the
+latest event of its side, which need not have published. The model
+therefore keeps, for each side in the default build, the view after every
+event that touched the side since the side's last matched update. An
+update that matches no due publication is accepted when it matches one of
+these, which counts as a late pull. The publications up to that event are
+then taken as sent, and the latency monitor excuses their latency. The end
+of the test prints the number of late pulls.
 
 Testbench
 ---------
 
 The top-level testbench is the module ``tb``, which instantiates
 ``gob_top`` with its default parameters. A second top, ``tb_tob``, sets
-``TOPN_LEVELS`` to 1 for the top-of-book build. The size set is chosen when
+``TOPN_LEVELS`` to 1 for the top-of-book build, and a third, ``tb_nofar``,
+sets ``FAR_LEVELS`` to 0 for the no-far build. The testbench passes
+``FAR_LEVELS`` to the model, which chooses the price range from it. The size set is chosen when
 the testbench is compiled, with ``-DGOB_SIZE_PNR`` or ``-DGOB_SIZE_FORMAL``
 as for the design, and the testbench and the model take ``NUM_BOOKS``,
 ``WIN_TICKS``, ``DIR_LOCATES`` and ``ORD_ENTRIES`` from ``gob_pkg``. At the
@@ -66,14 +127,17 @@ values. The parts of the testbench are listed below.
    * - Update checker
      - Compares every update with the model's view of that book side at the
        update's ``seq``, checks that ``msg_seq`` runs from 0 without holes,
-       checks the gap flag rule and the bid-first order of both-sides events
+       checks the gap flag of every book side (see `Gap flags`_), the
+       bid-first order of both-sides events and late far pulls
    * - Quiescence check
      - When the pipeline is drained, checks that the last update of every book
        side equals its final view and that no update is still due
    * - CSR driver
      - AXI4-Lite master tasks. Register offsets and fields come from the C
        register header through a DPI-C file, so the testbench and software use
-       one map.
+       one map. Every directory write checks its response against the
+       model's one-locate rule, and a book's state and epoch can be read back
+       and compared.
    * - Exception drain
      - Pops the exception queue while random traffic runs and at the end of
        every test, and compares every entry with the model's
@@ -128,6 +192,41 @@ every view change must be published by an update of its own, 14 (or 15)
 cycles after its beat. The random tests and the latency tests check it,
 and ``+latency_check`` turns it on in any other test.
 
+An event of a book that is parked by a rebuild or a recentering is applied
+late, so the latency monitor checks it only where the specification fixes
+the latency. The model follows the window of every side by the placement,
+slide and jump rules of the specification and tells the feed when an event
+needs a recentering. Where the monitor is armed, the feed then waits until
+the output has drained, so the recentering works on the state that the
+model holds. Elsewhere the model marks the book's windows as unknown until
+the side empties again, and the monitor does not check that book's
+latency meanwhile. A LIVE publishes both sides, so it disarms the monitor like
+every both-sides event, and in the random tests the feed then waits until
+every parked event has been replayed and published. A late far pull is
+excused, as described under `Late far pulls`_.
+
+Gap flags
+~~~~~~~~~
+
+The specification says that a gap is found 3 cycles after its beat is
+handshaken and that an update is formatted in the cycle before it is first
+offered. The checker records the cycle of every gap and of every update's
+first offer, and for each update of a side it divides the gaps not yet
+carried by that side into three groups:
+
+* gaps of a beat taken no later than the event that the update carries, or
+  found at least two cycles before the update was formatted, which the
+  update must carry,
+* gaps found at or after the first offer, which the next update of the side
+  must carry, also when this one carried the flag,
+* gaps found within two cycles of the format cycle, which either update may
+  carry.
+
+An update that carries the flag with no gap pending for its side is an
+error as well. The checker applies the rule to every side of the build,
+whatever book the gap was found on, and a side that publishes nothing
+keeps its gaps pending.
+
 Both sides of one event
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -146,8 +245,9 @@ The random generator keeps its traffic inside the size set. A book uses
 locate 1000 + book where the directory has room, or otherwise a locate from
 the middle of the directory (128 + book at the make pnr size). Untracked
 beats use locates beyond the directory or unmapped entries at its top.
-Prices stay inside the window (at most 24 ticks on each side of its middle)
-and ``+books`` is cut to ``NUM_BOOKS``. The random test holds the order
+Prices stay inside the window (at most 24 ticks on each side of its middle),
+a PRICE_RANGE error uses a price up to 99 ticks past the end of the build's
+range, and ``+books`` is cut to ``NUM_BOOKS``. The random test holds the order
 table at no more than half of ``ORD_ENTRIES``, because a TABLE_FULL is not
 predicted by the model.
 
@@ -175,6 +275,15 @@ and failed.
        backpressure, one reset under traffic and a random initial state
    * - ``random_tob_s14``
      - The same on the top-of-book build (top module ``tb_tob``)
+   * - ``random_rebuild_s15``, ``random_rebuild_s16``
+     - The same mix with rebuilds over 32 and 8 books. A CLEAR starts on
+       2% and 6% of the beats, followed by 4 to 44 beats for the book (a
+       third of them snapshot ADDs, the rest the usual mix) and its LIVE,
+       with up to six books building at once
+   * - ``random_nofar_s17``
+     - The same with rebuilds on the no-far build (top module ``tb_nofar``)
+   * - ``random_rebuild_pnr_s65``, ``random_rebuild_formal_s66``
+     - The rebuild mix at the make pnr and formal sizes
    * - ``random_pnr_s61``, ``random_pnr_s62``
      - The same mix at the make pnr size over its 16 books, the second from
        a random initial state
@@ -203,7 +312,10 @@ and failed.
 The case runner finds a case file by the path given, or else under the
 repository root named by the ``GOB_ROOT`` environment variable. The watchdog
 ends a test after 3,000,000 cycles unless ``+max_cycles=N`` sets another
-limit, and ``+trace`` prints every beat and update.
+limit, and ``+trace`` prints every beat and update. ``+rebuild=N`` adds
+rebuilds to the random test, with a CLEAR on N beats in a thousand, and
+``+far_replay`` checks a test against the replay with the design's FAR_FULL
+drops (see `Far-full drops`_).
 
 Directed cases
 --------------
@@ -221,6 +333,9 @@ commands are listed below.
      - Effect
    * - ``dir LOCATE BOOK``
      - Maps the locate to the book by a register write
+   * - ``dir_refused LOCATE BOOK``
+     - A directory write that must answer SLVERR, because the book already
+       has another locate. The case fails if the model would take it.
    * - ``undir LOCATE``
      - Makes the directory entry of the locate invalid
    * - ``base BOOK PRICE``
@@ -261,6 +376,8 @@ commands are listed below.
        without its ``GOB_CNT_`` prefix (for example ``UNTRACKED``)
    * - ``expect_exc_count N``
      - N exceptions are queued, counting from the case start or the last reset
+   * - ``expect_book BOOK``
+     - The state and epoch in ``BOOK_STATE`` equal the model's
 
 The model checks every case throughout. The ``expect_`` lines add exact
 counts where the model alone would not catch a fault, such as an update that
@@ -350,8 +467,26 @@ Cases by topic
      - Gaps on the first beat, on rejected and untracked events, on an event
        that publishes nothing, on a REPLACE and on an event that publishes
        both sides, a repeated sequence number and the wrap of the sequence
+   * - ``gap_every_side``
+     - A gap revealed by an untracked locate and by another book's event,
+       with the next update of every book side checked for the flag, and a
+       building book's flag carried by its LIVE
+   * - ``gap_held_update``
+     - A second gap found while a flagged update waits at the held output,
+       on another book and on an untracked locate
    * - ``dir_remap``, ``dir_two_locates``
-     - Directory entries moved between events, and two locates on one book
+     - Directory entries moved between events, and a second locate of a
+       book refused
+   * - ``dir_locate_change``
+     - A book moved to a new locate with live orders and while building,
+       each marked STALE until a rebuild, and a book mapped to its last
+       locate again
+   * - ``ordtab_shared_id``
+     - Order ID 1 added in 41 and then 48 books on back-to-back beats,
+       then reduced, replaced and removed in each
+   * - ``refill_dense_chain``
+     - Five back-to-back removals of the best in a book with a level at
+       every tick, also after seven ADDs that move the refill chain
    * - ``stale_register``
      - A stale mark by register, which publishes nothing by itself
    * - ``counters``
@@ -366,6 +501,21 @@ Cases by topic
      - Reset with the pipeline full, and reset with the output held
    * - ``snap_clear_rebuild``, ``snap_epoch_wrap``
      - CLEAR, snapshot ADDs and LIVE, and an epoch that wraps after 16 clears
+   * - ``snap_clear_burst``
+     - Five and six CLEARs on consecutive beats, with the fifth book's
+       snapshot right behind its CLEAR and another book publishing meanwhile
+   * - ``snap_stale_flag``
+     - A snapshot order lost to PRICE_RANGE, a saturated snapshot level and
+       a stale mark during a rebuild, each ending in STALE, and clean and
+       restarted rebuilds ending LIVE
+   * - ``snap_building_events``
+     - Every event type for a building book, REPLACEs back to back among
+       them, publishing nothing until LIVE
+   * - ``snap_epoch_limit``
+     - Sixteen epoch changes on back-to-back beats, the last waiting for the
+       sweeper's pass boundary while another book publishes
+   * - ``snap_reset_midbuild``
+     - Reset while a snapshot arrives and with the CLEAR in the pipeline
    * - ``far_add_above_window``, ``far_jump_midflight``,
        ``far_window_place``, ``far_row_share``, ``far_slide_park``
      - Far levels, window placement, slides and jumps, and events for a book
@@ -375,14 +525,26 @@ LEVEL_OVERFLOW is shown by quantity only. An overflow of the order count
 needs 65,535 live orders on one level. That is nearly the whole default order
 table, where TABLE_FULL may reject ADDs first, so no case covers it.
 
+Cases changed with the specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Four cases were rewritten because the specification changed, not because
+they were wrong. ``dir_two_locates`` mapped two locates to one book, which
+the directory now refuses. ``dir_remap`` ended with the same mapping.
+``seq_gap`` kept a gap flag away from the other book, and now every book
+side carries it. ``base_change`` rejected a price just past the old
+window, which the default build now accepts into the far store, so it
+uses a price past the end of the moved range. The ``nofar_window_edge``
+case holds for the no-far build only and runs on ``tb_nofar``.
+
 Cases that cannot pass yet
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The cases whose names begin with ``snap_`` need the rebuild, and those whose
+The cases whose names begin with ``snap_`` need the rebuild, those whose
 names begin with ``far_`` need the far store, recentering and the park
-queues. None of these is built in this release, so these cases fail until
-those units exist. The ``nofar_window_edge`` case holds for the
-no-far build only, because the far build accepts offsets beyond the window.
+queues, and those whose names begin with ``gap_`` and ``dir_`` need the gap
+flags of every book side and the one-locate directory. The known-issues
+list names each of them.
 
 Requirements and corner cases
 -----------------------------
@@ -404,13 +566,15 @@ as below.
    * - The stash overflows at full load
      - ``fill_s41`` to ``fill_s43``
    * - Events arrive for a book in the middle of a jump
-     - ``far_jump_midflight`` (not built)
+     - ``far_jump_midflight``
    * - The output is held for 10,000 cycles, then every dirty book is
        published exactly once with its latest state
      - ``hold_output``, ``hold_first_change``, ``hold_four_books``,
        ``hold_many_books``, ``hold_all_books``
    * - The epoch counter wraps during a snapshot rebuild
-     - ``snap_epoch_wrap`` (not built)
+     - ``snap_epoch_wrap``, ``snap_epoch_limit``
+   * - CLEAR, snapshot and LIVE, with the book state machine
+     - ``snap_`` cases, ``random_rebuild_s15``, ``random_rebuild_s16``
    * - Throughput of at least 0.97 slots per cycle
      - ``throughput``, ``throughput_ready50``
    * - Latency of at most 16 cycles, fixed
@@ -424,15 +588,19 @@ as below.
    * - Every exception and its effect
      - ``exc_`` cases, ``repl_rejected``, ``excq_overflow``, ``exc_same_cycle``
    * - Untracked locates and sequence gaps
-     - ``untracked_locate``, ``seq_gap``
+     - ``untracked_locate``, ``seq_gap``, ``gap_every_side``,
+       ``gap_held_update``
    * - Per-book configuration and the stale command
-     - ``dir_remap``, ``dir_two_locates``, ``base_change``, ``stale_register``
+     - ``dir_remap``, ``dir_two_locates``, ``dir_locate_change``,
+       ``base_change``, ``stale_register``
    * - Counters
      - ``counters``, and the counter check at the end of every test
    * - Backpressure, errors and reset under traffic
      - ``random_`` tests, ``pop_meets_change``, ``reset_mid_traffic``
    * - Top-of-book build
      - ``random_tob_s14`` and ``latency_tob``
+   * - No-far build
+     - ``random_nofar_s17`` and ``nofar_window_edge``
    * - The make pnr and formal sizes
      - ``random_pnr_s61``, ``random_pnr_s62``, ``random_tob_pnr_s64``,
        ``hold_pnr_s52``, ``latency_pnr``, ``fill_pnr_s44``,
@@ -539,8 +707,10 @@ reported.
      - The output held for 10,000 cycles with dirty books
      - ``hold_output``
    * - CP17
-     - A gap flag carried by an update of the other side of its book
-     - ``seq_gap``
+     - A gap flag carried by an update of another book than the one whose
+       beat revealed the gap, and a second gap found while a flagged update
+       waits
+     - ``gap_every_side``, ``gap_held_update``
    * - CP18
      - An untracked event, by an invalid entry
      - ``untracked_locate``
@@ -556,6 +726,18 @@ reported.
    * - CP22
      - Every book dirty at once, with the dirty-book queue full
      - ``hold_all_books``
+   * - CP23
+     - A CLEAR that waits for a free park queue
+     - ``snap_clear_burst``
+   * - CP24
+     - A LIVE that ends a rebuild in STALE, per stale cause
+     - ``snap_stale_flag``
+   * - CP25
+     - A CLEAR beyond the epoch limit
+     - ``snap_epoch_limit``
+   * - CP26
+     - A directory write refused for a second locate
+     - ``dir_two_locates``, ``dir_remap``
 
 Unit testbenches
 ----------------
