@@ -414,8 +414,9 @@ STALE changes nothing. A cause on a BUILDING book sets the book's stale
 flag instead and publishes nothing. Only a CLEAR and a rebuild return a
 STALE book to LIVE.
 
-An event that changes the state publishes both sides. The other causes
-(the stale command, a locate change and an eviction) publish nothing by
+An event that marks a LIVE book STALE publishes both sides, and so does a
+LIVE that ends a rebuild. A CLEAR publishes nothing. The other causes (the
+stale command, a locate change and an eviction) publish nothing by
 themselves, and the book's next update carries the new state.
 
 Rebuild
@@ -607,8 +608,8 @@ Publication
 
 An event publishes a side of its book when it changes that side's view,
 which means ``nlevels`` or the price, quantity or count of any level in
-the view. An event that changes the book's state publishes both sides. A
-REPLACE publishes at most once, after its second slot, and it publishes if
+the view. An event that changes the book's state publishes both sides,
+except a CLEAR (see `Book states`_). A REPLACE publishes at most once, after its second slot, and it publishes if
 either half changed the view, even when the view ends where it began (for
 example, a REPLACE at the same price and quantity of an order at the best
 level). An event that changes nothing publishes nothing. A rejected event
@@ -1316,6 +1317,12 @@ Stale command or locate change during a rebuild
    flag, so the LIVE ends in STALE. A mark that takes effect after the
    LIVE has read the flag marks the LIVE book STALE and publishes nothing.
    Which one applies is free within the window given above.
+
+Stale command meeting a CLEAR
+   A mark that takes effect before the CLEAR is applied is forgotten by the
+   CLEAR, and one that takes effect after it sets the stale flag. The order
+   between them is free until an event taken after the CLEAR has queued an
+   exception or otherwise shown that it was applied.
 
 Stale command meeting a PRICE_RANGE on the same book
    The book becomes STALE once. If the PRICE_RANGE is applied first, it
