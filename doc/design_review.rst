@@ -1,19 +1,21 @@
 Design review record
 ====================
 
-The architecture of Gairdner-OBE was reviewed before design work began. The
-reviewers had only the requirements and the architecture, and they reported
-only faults that they could show with a concrete case. Each finding below
-gives that case, its severity, the change made to the architecture, and the
-test that would have failed without the change.
+The architecture of Gairdner-OBE was reviewed before design work began,
+and again after the book pipeline was built. The reviewers had only the
+requirements and the architecture, and they reported only faults that
+they could show with a concrete case. Each finding below gives that case,
+its severity, the change made to the architecture, and the test that
+would have failed without the change.
 
 The ids in the first column are local to this record. A test named in the
 last column is either a directed case file, which you run with the case
 runner, or a top-level test of the test list. Both are described in the
-verification guide.
+verification guide, and the known-issues list names those that fail on
+this release.
 
-Findings
---------
+First review
+------------
 
 .. list-table::
    :header-rows: 1
@@ -24,7 +26,7 @@ Findings
      - Severity
      - Fix
      - Covered by
-   * - DR-01
+   * - R1
      - A book is claimed by an engine while its ADD of order X is in S2 and
        the CANCEL of X is still before issue. The park queue then holds the
        CANCEL ahead of the ADD, and the replay rejects the CANCEL as
@@ -33,18 +35,16 @@ Findings
      - high
      - Events are parked at one point, in issue order. The read pointer of a
        queue advances only when a replayed slot passes S3.
-     - Case ``far_slide_park``. Not yet covered, because the park queues are
-       not built.
-   * - DR-02
+     - Case ``far_slide_park``
+   * - R2
      - The first slot of a REPLACE passes S3 just before its book is claimed
        and the second slot is parked. The first slot then fails PRICE_RANGE
        and has no way to cancel the parked second slot.
      - high
      - The second slot of a REPLACE always follows the park decision of the
        first.
-     - Case ``far_slide_park``. Not yet covered, because the park queues are
-       not built.
-   * - DR-03
+     - Case ``far_slide_park``
+   * - R3
      - An ADD above the bid window, or a DELETE that empties the window while
        far levels remain, published a view without the real best level. A
        sparse book whose fifth level sat in the far store published four
@@ -53,9 +53,8 @@ Findings
      - The top-N cache holds the best levels of a side wherever they are
        stored. Far levels enter it by ADD or by a pull of the next far
        bucket.
-     - Cases ``far_add_above_window`` and ``far_jump_midflight``. Not yet
-       covered, because the far store is not built.
-   * - DR-04
+     - Cases ``far_add_above_window`` and ``far_jump_midflight``
+   * - R4
      - With one-entry buckets and one entry in motion, the stash overflowed
        at about 77% load under back-to-back ADDs, and it was already 96% busy
        at 75% load in the throughput mix.
@@ -63,8 +62,8 @@ Findings
      - Buckets hold two entries, four entries can be in motion, and the
        displacement engine has priority over the sweeper on the second read
        port.
-     - Top-level tests ``fill`` and ``throughput``.
-   * - DR-05
+     - ``fill_s41`` to ``fill_s43``, ``throughput``
+   * - R5
      - After a CLEAR, an ADD at 5000 is followed by an ADD at 4600 in the
        next slot. The second sees an empty side at S7 and reads ring row 248,
        but the first places the window so that 4600 is a far level.
@@ -72,18 +71,16 @@ Findings
      - When S7 sees the side empty, or an older slot in flight that may place
        the window, it reads both the level row and the far row, and S11 uses
        the one that the exact window selects.
-     - Case ``far_window_place``. Not yet covered, because the far store and
-       the rebuild are not built.
-   * - DR-06
+     - Case ``far_window_place``
+   * - R6
      - Two new far levels in consecutive slots pick the same free entry of one
        far row, and the second overwrites the first. Unmasked far writes also
        lost changes to the other levels of the row.
      - high
      - Far forwarding works by bank and row, every far write is masked per
        entry, and a slot claimed by an older insert is refused.
-     - Case ``far_row_share``. Not yet covered, because the far store is not
-       built.
-   * - DR-07
+     - Case ``far_row_share``
+   * - R7
      - The formatter pops book A in the cycle in which an event on A writes
        the publish store. The old view goes out and A is neither dirty nor
        queued, or A stays dirty with no queue entry and is never published
@@ -92,94 +89,219 @@ Findings
      - A change in the cycle of its book's pop counts as after the pop, so the
        book is queued again. A popped update that has not left yet keeps the
        direct path closed.
-     - Cases ``pop_meets_change`` and ``hold_output``.
-   * - DR-08
+     - Cases ``pop_meets_change`` and ``hold_output``
+   * - R8
      - The displacement engine writes entry E into a slot that an ADD read as
        free one cycle earlier. Or a CANCEL reads the banks in the cycle in
        which E leaves the engine and misses it.
      - high
      - Engine writes of the last four cycles count as older writers at S4,
        and the engine reads a bucket again when a main slot has claimed it.
-     - Top-level tests ``fill`` and ``random_s11`` to ``random_s13``.
-   * - DR-09
+     - ``fill_s41`` to ``fill_s43``, ``random_s11`` to ``random_s13``
+   * - R9
      - A displacement chain stops after eight kicks and finds that an ADD has
        taken the last stash entry, so its entry has nowhere to go.
      - high
      - Every entry in motion keeps one stash entry reserved.
-     - Top-level test ``fill``.
-   * - DR-10
+     - ``fill_s41`` to ``fill_s43``
+   * - R10
      - An ADD is already in the order table when S10 finds that its level
        would pass 2\ :sup:`32` - 1. A later DELETE of the order then corrupts
        the level.
      - high
      - LEVEL_OVERFLOW applies the event, saturates the level and marks the
        book STALE. Level subtraction stops at zero.
-     - Cases ``exc_level_overflow`` and ``exc_same_cycle``.
-   * - DR-11
+     - Cases ``exc_level_overflow`` and ``exc_same_cycle``
+   * - R11
      - The first slot of a REPLACE empties the best level and publishes
        nothing, and the second slot adds a level below the top five and sees
        no change, so no update leaves at all.
      - high
      - The change flag of the first slot is carried to the second, which
        publishes if either slot changed the view.
-     - Cases ``repl_best_to_deep`` and ``repl_same_price``.
-   * - DR-12
+     - Cases ``repl_best_to_deep`` and ``repl_same_price``
+   * - R12
      - Two beats per update carried only half an update per cycle, so the
        fourth back-to-back event that changes a view missed 16 cycles with
        the output ready.
      - high
      - One beat carries one side of one book, with the deeper prices sent as
        14-bit distances.
-     - Case ``output_capacity`` and top-level test ``latency``.
-   * - DR-13
+     - Case ``output_capacity``, ``latency``
+   * - R13
      - After three back-to-back REPLACEs the third waited two cycles in the
        skid buffer and reached 17 cycles. Engine and replay slots also made
        the latency vary.
      - high
      - ``s_axis_tready`` is registered from the next cycle's issue plan, so an
        accepted beat never waits.
-     - Case ``repl_back_to_back`` and top-level test ``latency``.
-   * - DR-14
+     - Case ``repl_back_to_back``, ``latency``
+   * - R14
      - The side stage did the bitmap update, the cache insert, the next-set
        search, the ranking and the merge of a refill row in one cycle, which
        came to 2.3 to 2.5 ns against 2,350 ps.
      - high
-     - Only the bitmap bit, one cache insert, remove or update and the
-       append of refill levels stay in the one-cycle loop. The refill search
-       moves to S6 and S7 with a registered request at S8, and every rank the
-       loop needs is computed at S10, so the loop starts from registers.
+     - Only the bitmap bit and one cache insert, remove or update stay in the
+       one-cycle loop. The refill search and merge move to S12.
      - Case ``exec_top_six`` for the behaviour. The loop delay is checked by
-       ``make synth-default`` (+2.5 ps by synthesis's layout estimate), not by
-       a test, and no layout has been run.
-   * - DR-15
+       ``make synth-default``, not by a test, and no layout has been run.
+   * - R15
      - Six back-to-back EXECUTEs on the top six levels all read the same
        refill rows and drained the cache to four levels while the window held
        more.
      - high
      - Refill rows are chained over the slots in flight, and a second read
        port on the level store lets every slot read one refill row.
-     - Case ``exec_top_six``.
-   * - DR-16
+     - Case ``exec_top_six``
+   * - R16
      - Two jumps at once took about 1,090 of their 1,200 cycles, so any other
        user of the far port or of the reserved slots pushes a jump over its
        limit.
      - medium
      - Recentering has priority over the sweeper and the far refill pulls on
        the far port. The recentering test runs two jumps at once.
-     - Recentering test. Not yet covered, because recentering is not built.
-   * - DR-17
+     - None yet
+   * - R17
      - The replay after a recenter alternates with new input, so other books
        get about half the slots while a busy book's queue drains.
      - medium
      - None. The figure for other books is measured from the trigger to the
        engine's release, which the requirement names, and the replay
        interval is measured and reported beside it.
-     - Recentering test. Not yet covered, because recentering is not built.
+     - None yet
+
+Second review
+-------------
+
+The rows below are the cases of the second reading that the architecture
+took in, and the further reading of the revised architecture that
+followed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R18
+     - Back-to-back removals in a dense book publish fewer than five levels.
+       Bids sit at every tick from 143 down to 64 with the cache holding 143
+       to 136, and five back-to-back EXECUTEs each empty the best. The second
+       slot chains to row 112-127, but the next level, 134, is in row
+       128-143, so nothing is appended and the fifth update shows four
+       levels.
+     - high
+     - A slot keeps the refill rows of the older slots of its book side that
+       are still in flight, patched by later level writes, and S12 appends
+       from all of them.
+     - Case ``refill_dense_chain``
+   * - R19
+     - A fifth CLEAR in a burst. After a feed restart five CLEARs arrive on
+       consecutive beats. Four bind the park queues, and the fifth reaches S3
+       with no queue and is either dropped or runs while its rows are being
+       zeroed.
+     - high
+     - A CLEAR reserves a queue before issue. Without one it waits at the
+       input with ``s_axis_tready`` low while engine and replay slots go on.
+     - Case ``snap_clear_burst``
+   * - R20
+     - The order hash without the book. Order ID 1 is added in 41 books. All
+       41 share eight slots, 32 fill the stash, the displacement engine
+       cannot help, and the 41st ADD is TABLE_FULL at 0.06% load, which also
+       blocks the stash for every book.
+     - high
+     - The hash takes the locate with the order ID at S1, a book has one
+       locate, and a book-to-locate copy serves the engine's rehash. A new
+       locate marks the book STALE until a rebuild.
+     - Cases ``ordtab_shared_id``, ``dir_two_locates`` and
+       ``dir_locate_change``
+   * - R21
+     - A book that loses a snapshot order is declared LIVE. A snapshot ADD
+       during BUILDING is PRICE_RANGE, the state goes STALE and the half-built
+       book starts publishing. LIVE then declares it LIVE with an order
+       missing. FAR_FULL and LEVEL_OVERFLOW do the same.
+     - high
+     - A stale cause during BUILDING sets a flag, publication stays
+       suppressed until LIVE, and LIVE ends in STALE if the flag is set.
+     - Cases ``snap_stale_flag`` and ``snap_building_events``
+   * - R22
+     - A gap is not flagged on the damaged book. Event 101, a DELETE of book
+       B's best bid, is lost, and event 102 for an untracked locate, or for
+       book A, reveals the gap. No update of B ever carries the flag, and B
+       publishes the deleted bid as LIVE.
+     - high
+     - A gap sets a pending flag on every book side, each cleared once an
+       update carrying it is taken at the output.
+     - Cases ``gap_every_side`` and ``seq_gap``
+   * - R23
+     - Recentering misses its limits when other books use far levels. With
+       other books at 0.9 slots per cycle, all on far levels, recentering
+       gets 0.1 far reads per cycle, so a slide's 128 far operations take
+       about 1,280 cycles and two jumps about 1,860.
+     - high
+     - A second copy of the far banks is read only by the engines, every far
+       write goes to both copies, and engine inserts use a bank that the main
+       slot is not writing.
+     - None yet
+   * - R24
+     - The refill chain runs ahead. In the book of R18, twelve back-to-back
+       bid slots are seven ADDs to level 70, which move the chain down to row
+       64-79, and then five EXECUTEs that each empty the best. From the
+       second EXECUTE on no held row contains 134, and the fifth update shows
+       four levels.
+     - high
+     - The refill row is chosen by levels: the row of the (n+1)-th occupied
+       level past the cache tail, where n is the number of older slots in
+       flight that may remove a cached level.
+     - Case ``refill_dense_chain``
+   * - R25
+     - A second gap is lost. Gap G1 flags every side, and book B's update U
+       is formatted with the flag and held at the output. Meanwhile another
+       event is lost and a gap found. The acceptance of U clears the flag,
+       and no later update of B carries it.
+     - high
+     - A global gap count is captured in each formatted update, and the
+       acceptance clears the flag only if the count has not moved.
+     - Case ``gap_held_update``
+   * - R26
+     - An engine insert lands on a main insert. The engine reads far row 77
+       of bank 2 from its copy, book A's ADD then claims the row's only free
+       slot and writes it, and the engine, which saw the slot free and bank 2
+       not written in that cycle, writes its evicted level there. A's level
+       is lost.
+     - high
+     - An engine treats as taken every slot claimed by a main slot at S10 or
+       S11, written since its own read, or claimed by the other engine, and
+       chooses again.
+     - None yet
+   * - R27
+     - No pull starts past a window tail. The cache holds 1200 to 1193, all
+       in the window, with far levels at 900 and 800. Deletes and executes
+       shrink it to four levels, and because no window level lies past the
+       tail and the tail is not a far level, no pull starts and the view
+       stays short.
+     - high
+     - A pull starts whenever the cache holds fewer than eight levels, no
+       window level lies past its tail and the side has more far levels than
+       the cache holds.
+     - None yet
+   * - R28
+     - A pulled level goes stale. A pull reads far level 2950 with quantity
+       100, an ADD of 50 at 2950 then writes 150 to the far store only, the
+       pull merges 100, and the next EXECUTE writes back a level 50 short.
+     - high
+     - Pulled levels wait in a buffer per book side, patched by main far
+       writes until the merge.
+     - None yet
 
 Open rows
 ---------
 
-Rows DR-01, DR-02, DR-03, DR-05, DR-06, DR-16 and DR-17 depend on the far
-store, recentering, the park queues or the rebuild, none of which is built
-in this release. Their case files are in the suite already and fail until
-those units exist.
+Rows R16, R17, R23 and R26 to R28 have no covering test yet. They need the
+recentering measurements and far-store cases that exercise two engines,
+far pulls and far traffic of other books at once. The cases named for the
+far store, the park queues and the rebuild fail until those units are
+integrated, as the known-issues list states.
