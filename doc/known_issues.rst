@@ -15,9 +15,47 @@ Tests
 - test ``case_far_row_share``: the far store is not built.
 - test ``case_far_slide_park``: recentering slides and the park queues are not built.
 - test ``case_snap_clear_rebuild``: CLEAR and LIVE do nothing until the rebuild in the snapshot unit is
-  built.
-- test ``case_snap_epoch_wrap``: epochs stay at zero until the rebuild is built, so the wrap is not
+  integrated, so the snapshot ADDs publish.
+- test ``case_snap_epoch_wrap``: epochs stay at zero until the rebuild is integrated, so the wrap is not
   exercised.
+- test ``case_snap_building_events``: the rebuild is built in this round and integrated later, so events
+  of a building book still publish.
+- test ``case_snap_clear_burst``: the rebuild and the park queues are integrated later, so the CLEARs do
+  nothing and their snapshots publish.
+- test ``case_snap_stale_flag``: the rebuild's stale flag is integrated later, so a lost snapshot order
+  publishes at once.
+- test ``case_snap_epoch_limit``: the rebuild and the sweeper's epoch limit are integrated later.
+- test ``case_dir_locate_change``: the directory's one-locate rule and the stale mark of a locate change are
+  integrated later.
+- test ``case_dir_two_locates``: the directory still takes a second locate for a book, which the
+  specification now refuses. The refusal is integrated later.
+- test ``case_dir_remap``: as ``case_dir_two_locates``, its last step expects the refusal of a second
+  locate.
+- test ``case_seq_gap``: the gap flag still goes to the book of the beat that revealed it, while the
+  specification now flags every book side. The new flags are integrated later.
+- test ``case_gap_every_side``: as ``case_seq_gap``, the gap flags of every book side are integrated
+  later.
+- test ``case_gap_held_update``: the gap count captured at formatting is integrated later, with the flags
+  of every book side.
+- test ``case_ordtab_shared_id``: the order hash still ignores the locate, so the 41st ADD of one order ID
+  is TABLE_FULL. The hash of the locate with the order ID is integrated later.
+- test ``random_s11``: the random mix sends CLEAR and LIVE and has sequence gaps, so it needs the rebuild
+  and the gap flags of every book side, both integrated later.
+- test ``random_s12``: as ``random_s11``.
+- test ``random_s13``: as ``random_s11``.
+- test ``random_tob_s14``: as ``random_s11``.
+- test ``random_pnr_s61``: as ``random_s11``.
+- test ``random_pnr_s62``: as ``random_s11``.
+- test ``random_tob_pnr_s64``: as ``random_s11``.
+- test ``random_formal_s63``: as ``random_s11``.
+- test ``random_rebuild_s15``: as ``random_s11``, with rebuilds on every few hundred beats.
+- test ``random_rebuild_s16``: as ``random_rebuild_s15``.
+- test ``random_nofar_s17``: as ``random_rebuild_s15``, and the top does not yet pass ``FAR_LEVELS`` to the
+  design.
+- test ``random_rebuild_pnr_s65``: as ``random_rebuild_s15``.
+- test ``random_rebuild_formal_s66``: as ``random_rebuild_s15``.
+- test ``hold_s51``: its traffic has sequence gaps, whose flags on every book side are integrated later.
+- test ``hold_pnr_s52``: as ``hold_s51``.
 
 Targets
 -------
