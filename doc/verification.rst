@@ -750,10 +750,13 @@ list, and each prints ``PASS`` or ``FAIL`` as the top-level tests do.
 Results
 -------
 
-The tests below were run on the RTL of this release through the test
-runner, with the unit list and the top-level list together as ``make test``
-runs them. The run took under 3 minutes on 8 cores, and no bound assertion
-failed in any test. Coverage has not been run.
+The top-level list was run on the RTL of this release through the test
+runner (the unit list was not run with it), with assertions on. This
+release does not yet contain the rebuild, the park queues, the far store,
+the gap flags of every book side, the one-locate directory or the order
+hash of the locate, so the tests that need them fail, each with its line in
+the known-issues list. The runner counted 52 passing, 33 known failing and
+none failing otherwise. Coverage has not been run.
 
 .. list-table::
    :header-rows: 1
@@ -762,28 +765,35 @@ failed in any test. Coverage has not been run.
    * - Tests
      - Outcome
      - Result
-   * - The 43 directed cases not named below
+   * - The 38 directed cases not named below
      - Pass
      - None failing
-   * - ``far_`` and ``snap_`` cases
+   * - ``refill_dense_chain``, ``snap_reset_midbuild``, ``base_change``,
+       ``nofar_window_edge``
+     - Pass
+     - New or changed cases that this release already meets
+   * - ``far_`` cases
      - Fail
-     - Their units are not built
-   * - ``random_s11`` to ``random_s13``
-     - Pass
-     - 4,582, 3,897 and 8,253 direct-path updates checked, each at 14 or 15
-       cycles
-   * - ``random_tob_s14``
-     - Pass
-     - 2,908 direct-path updates checked
-   * - ``random_pnr_s61``, ``random_pnr_s62``, ``random_tob_pnr_s64``
-     - Pass
-     - 7,156, 7,641 and 2,780 direct-path updates checked
-   * - ``random_formal_s63``
-     - Pass
-     - 8,892 direct-path updates checked
-   * - ``hold_s51``, ``hold_pnr_s52``
-     - Pass
-     - 128 and 32 dirty sides, with 129 and 33 updates after the release
+     - The far store, recentering and the park queues are not integrated
+   * - ``snap_`` cases other than ``snap_reset_midbuild``
+     - Fail
+     - The rebuild is not integrated, so a CLEAR does nothing and the
+       snapshot publishes
+   * - ``seq_gap``, ``gap_every_side``, ``gap_held_update``
+     - Fail
+     - The gap flag still goes to the book of the beat that revealed it
+   * - ``dir_two_locates``, ``dir_remap``, ``dir_locate_change``
+     - Fail
+     - The directory takes a second locate for a book and a locate change
+       marks nothing
+   * - ``ordtab_shared_id``
+     - Fail
+     - The 41st ADD of one order ID is TABLE_FULL, because the hash does not
+       yet take the locate
+   * - ``random_`` and ``hold_`` tests
+     - Fail
+     - Their mix has sequence gaps and CLEAR and LIVE beats, which need the
+       gap flags and the rebuild
    * - ``latency``, ``latency_tob``, ``latency_pnr``
      - Pass
      - 480, 293 and 480 updates, minimum 14 and maximum 15 cycles
@@ -796,13 +806,13 @@ failed in any test. Coverage has not been run.
    * - ``fill_pnr_s44``, ``fill_formal_s45``
      - Pass
      - No TABLE_FULL up to 94.92% and 93.75% load, where the test stops
-   * - Unit tests
-     - Pass
-     - All 29
 
-In the default-size random tests, 27 of 75, 14 of 31 and 58 of 117
-both-sides events had their bid-first order checked, and the others met a
-book that was still waiting (see `Both sides of one event`_).
+In a local copy of the testbench that reports errors without stopping,
+``random_s12``, ``random_pnr_s61`` and ``random_formal_s63`` ran to their
+end. Their errors were updates and exception entries that the model, which
+applies the CLEAR and LIVE beats of the mix, did not expect, and gap flags.
+No latency error was reported, and the direct-path latency stayed at 14
+and 15 cycles.
 
 At the formal size the order table does not always hold the fill target
 under mixed traffic. A trial of the formal random test (seed 125) with the
