@@ -51,10 +51,11 @@ TABLE_FULL depends on the hash functions, which the model does not mirror.
 The model flags a TABLE_FULL below 85% load as an error and accepts one above
 it, treating the ADD as rejected.
 
-The model knows nothing of the window, so it cannot tell which level is a
-far level. Where a level is stored does not change what is published, so
-the model needs that only for FAR_FULL and for a late far pull, and both
-are handled as below.
+The model follows each side's window only to predict when a recentering
+parks a book (see `Direct-path latency`_), and it cannot tell for sure
+which level is a far level. Where a level is stored does not change what
+is published, so the model needs that only for FAR_FULL and for a late far
+pull, and both are handled as below.
 
 Far-full drops
 ~~~~~~~~~~~~~~
@@ -104,12 +105,13 @@ The top-level testbench is the module ``tb``, which instantiates
 ``gob_top`` with its default parameters. A second top, ``tb_tob``, sets
 ``TOPN_LEVELS`` to 1 for the top-of-book build, and a third, ``tb_nofar``,
 sets ``FAR_LEVELS`` to 0 for the no-far build. The testbench passes
-``FAR_LEVELS`` to the model, which chooses the price range from it. The size set is chosen when
-the testbench is compiled, with ``-DGOB_SIZE_PNR`` or ``-DGOB_SIZE_FORMAL``
-as for the design, and the testbench and the model take ``NUM_BOOKS``,
-``WIN_TICKS``, ``DIR_LOCATES`` and ``ORD_ENTRIES`` from ``gob_pkg``. At the
-start of every test the ``BUILD_`` registers are read and compared with these
-values. The parts of the testbench are listed below.
+``FAR_LEVELS`` to the model, which chooses the price range from it. The
+size set is chosen when the testbench is compiled, with ``-DGOB_SIZE_PNR``
+or ``-DGOB_SIZE_FORMAL`` as for the design, and the testbench and the model
+take ``NUM_BOOKS``, ``WIN_TICKS``, ``DIR_LOCATES`` and ``ORD_ENTRIES`` from
+``gob_pkg``. At the start of every test the ``BUILD_`` registers are read
+and compared with these values. The parts of the testbench are listed
+below.
 
 .. list-table::
    :header-rows: 1
@@ -200,10 +202,10 @@ needs a recentering. Where the monitor is armed, the feed then waits until
 the output has drained, so the recentering works on the state that the
 model holds. Elsewhere the model marks the book's windows as unknown until
 the side empties again, and the monitor does not check that book's
-latency meanwhile. A LIVE publishes both sides, so it disarms the monitor like
-every both-sides event, and in the random tests the feed then waits until
-every parked event has been replayed and published. A late far pull is
-excused, as described under `Late far pulls`_.
+latency meanwhile. A LIVE publishes both sides, so it disarms the monitor
+like every both-sides event, and in the random tests the feed then waits
+until every parked event has been replayed and published. A late far pull
+is excused, as described under `Late far pulls`_.
 
 Gap flags
 ~~~~~~~~~
