@@ -868,8 +868,9 @@ Orders of different books that share one order ID therefore spread over
 different slots, and a feed may reuse order IDs in every book.
 
 FAR_FULL depends on the far store's hash, which a model cannot mirror
-either. It is possible only for a new level of a side that already held a
-level, and only while at least 16 levels are held in the whole block.
+either. It is possible only for a new level, for an ADD only on a side
+that already held a level, and only while at least 16 levels are held in
+the whole block.
 
 Exception queue
 ~~~~~~~~~~~~~~~

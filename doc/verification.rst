@@ -71,8 +71,8 @@ error otherwise:
 
 * the build has the far store,
 * the event created a new level, which did not exist before it,
-* the side already held a level, because the first level of an empty side
-  is placed in the window,
+* for an ADD, the side already held a level, because the first level of an
+  empty side is placed in the window,
 * at least 16 levels were held in the whole block, the number of candidate
   slots of one level.
 

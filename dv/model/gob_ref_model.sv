@@ -598,8 +598,8 @@ package gob_ref_model_pkg;
             level_sub(book, order.side, int'(order.price) - base_of(book), order.qty, 1);
             middle        = compute_view(book, order.side);
             replace_moved = (middle != old_view[order.side]);
-            dropped       = far_full(beat, book, order.side, offset,
-                                     side_levels(book, order.side) == 0);
+            // The first half may have emptied the side, so the window need not move here
+            dropped       = far_full(beat, book, order.side, offset, 0);
             if (!dropped) overflow = level_add(book, order.side, offset, beat.qty);
             orders[book][order_id].price = beat.price;
             orders[book][order_id].qty   = beat.qty;
