@@ -281,7 +281,9 @@ and failed.
      - The same mix with rebuilds over 32 and 8 books. A CLEAR starts on
        2% and 6% of the beats, followed by 4 to 44 beats for the book (a
        third of them snapshot ADDs, the rest the usual mix) and its LIVE,
-       with up to six books building at once
+       with up to six books building at once. The second reaches the epoch
+       limit often, so the wait for the output to drain after a LIVE may
+       last a sweeper pass.
    * - ``random_nofar_s17``
      - The same with rebuilds on the no-far build (top module ``tb_nofar``)
    * - ``random_rebuild_pnr_s65``, ``random_rebuild_formal_s66``

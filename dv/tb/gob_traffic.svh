@@ -339,6 +339,9 @@ class gob_tests;
     books = book_count;
     noise = 1;
     if (!$value$plusargs("rebuild=%d", rebuild_permille)) rebuild_permille = 0;
+
+    // A CLEAR beyond the epoch limit holds its book's LIVE until the sweeper's pass boundary
+    if (rebuild_permille != 0) env.feed.drain_limit += 100000;
     program_books(books);
     env.latency.enforce       = 1;
     env.feed.drain_after_both = 1;
