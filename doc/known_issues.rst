@@ -33,6 +33,8 @@ Tests
   locate.
 - test ``case_seq_gap``: the gap flag still goes to the book of the beat that revealed it, while the
   specification now flags every book side. The new flags are integrated later.
+- test ``case_exc_far_full_formal``: the far store is integrated later, so its far levels are rejected
+  as PRICE_RANGE.
 - test ``case_gap_every_side``: as ``case_seq_gap``, the gap flags of every book side are integrated
   later.
 - test ``case_gap_held_update``: the gap count captured at formatting is integrated later, with the flags

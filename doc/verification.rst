@@ -381,7 +381,12 @@ commands are listed below.
    * - ``expect_exc_count N``
      - N exceptions are queued, counting from the case start or the last reset
    * - ``expect_book BOOK``
-     - The state and epoch in ``BOOK_STATE`` equal the model's
+     - The state and epoch in ``BOOK_STATE`` equal the model's. With
+       ``+far_replay`` the model as it runs does not know the drops, so a
+       replayed case uses this only after a rebuild.
+   * - ``drain_exceptions``
+     - Pops every queued exception, so that a long case does not overflow
+       the queue
 
 The model checks every case throughout. The ``expect_`` lines add exact
 counts where the model alone would not catch a fault, such as an update that
@@ -459,6 +464,10 @@ Cases by topic
      - Each exception, its conditions and its effect
    * - ``exc_precedence``
      - The first-match order of the exceptions
+   * - ``exc_far_full``
+     - More far levels than the far store holds, at the formal size with
+       ``+far_replay`` (test ``case_exc_far_full_formal``), then events on
+       the dropped levels, new ADDs at their prices and a rebuild
    * - ``exc_same_cycle``
      - A reject and a LEVEL_OVERFLOW queued in one cycle, also with one free
        queue entry
@@ -684,8 +693,8 @@ reported.
      - A rejected REPLACE, per reason
      - ``repl_rejected``
    * - CP8
-     - Every exception reason except FAR_FULL
-     - ``exc_`` cases, TABLE_FULL in ``fill``
+     - Every exception reason
+     - ``exc_`` cases, TABLE_FULL in ``fill``, FAR_FULL in ``exc_far_full``
    * - CP9
      - An exception queue that is full and drops an entry
      - ``excq_overflow``

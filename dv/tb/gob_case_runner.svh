@@ -165,6 +165,10 @@ class gob_case_runner;
           end
           env.set_directory(number(words[1]), number(words[2]), 1);
         end
+        "drain_exceptions": begin
+          settle();
+          env.exceptions.drain();
+        end
         "expect_book": begin
           need(words, 2);
           settle();
