@@ -769,7 +769,8 @@ release does not yet contain the rebuild, the park queues, the far store,
 the gap flags of every book side, the one-locate directory or the order
 hash of the locate, so the tests that need them fail, each with its line in
 the known-issues list. The runner counted 52 passing, 33 known failing and
-none failing otherwise. Coverage has not been run.
+none failing otherwise. ``exc_far_full`` was added after that run and
+fails in the same way as the ``far_`` cases. Coverage has not been run.
 
 .. list-table::
    :header-rows: 1
@@ -785,7 +786,7 @@ none failing otherwise. Coverage has not been run.
        ``nofar_window_edge``
      - Pass
      - New or changed cases that this release already meets
-   * - ``far_`` cases
+   * - ``far_`` cases, ``exc_far_full``
      - Fail
      - The far store, recentering and the park queues are not integrated
    * - ``snap_`` cases other than ``snap_reset_midbuild``
