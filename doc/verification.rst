@@ -597,7 +597,7 @@ as below.
      - ``fill_s41`` to ``fill_s43``, ``fill_pnr_s44``, ``fill_formal_s45``
    * - One-bucket slide within 400 cycles, jump within 1,200, other books at
        0.9 slots per cycle meanwhile
-     - Recentering test (not built)
+     - None yet in this suite
    * - Every exception and its effect
      - ``exc_`` cases, ``repl_rejected``, ``excq_overflow``, ``exc_same_cycle``
    * - Untracked locates and sequence gaps
@@ -649,7 +649,7 @@ result misses them.
      - Load at the first reject and the fill curve
    * - Recentering
      - Slide 400 cycles, jump 1,200, others 0.9 slots per cycle
-     - Not built
+     - None yet in this suite
      - None yet
    * - Coverage
      - 90% of lines and branches, and every cover point below
