@@ -14,6 +14,61 @@ Tests
 - test ``case_far_jump_midflight``: window jumps and the park queues are not built.
 - test ``case_far_row_share``: the far store is not built.
 - test ``case_far_slide_park``: recentering slides and the park queues are not built.
+- test ``case_far_add_best_now``: the far store is not built, so the ADDs outside the window are
+  rejected with PRICE_RANGE and the far levels never reach the view.
+- test ``case_far_pull_add_race``: far levels and the pull of far levels into the cache are not
+  built.
+- test ``case_far_pull_window_tail``: far levels and the pull of far levels into the cache are not
+  built.
+- test ``case_park_replace_split``: recentering slides and the park queues are not built, so no
+  claim can split the REPLACE.
+- test ``case_rc_jump_busy_book``: window jumps, the far store and the park queues are not built.
+- test ``case_rc_reset_mid_jump``: window jumps and slides are not built, so the reset meets no
+  recentering.
+- test ``case_rc_third_trigger``: the recentering engines and their trigger queue are not built.
+- test ``case_rc_two_jumps``: window jumps and the park queues are not built.
+- test ``park_full``: the park queues are not built, so the stall counter of a full queue stays at 0.
+- test ``park_full_pnr``: the park queues are not built, so the stall counter of a full queue stays
+  at 0.
+- test ``far_full_pnr``: the far store is not built, so no FAR_FULL is raised, and the reference
+  model takes no FAR_FULL decision yet.
+- test ``rc_evict_race``: recentering slides and the far store are not built.
+- test ``rc_random_s71``: recentering is not built, and the slide and jump counters are not in the
+  register header yet.
+- test ``rc_random_s72``: recentering is not built, and the slide and jump counters are not in the
+  register header yet.
+- test ``rc_random_tob_s75``: recentering is not built, and the slide and jump counters are not in
+  the register header yet.
+- test ``rc_random_pnr_s73``: recentering is not built, and the slide and jump counters are not in
+  the register header yet.
+- test ``rc_random_pnr_s74``: recentering is not built, and the slide and jump counters are not in
+  the register header yet.
+- test ``rc_slide_up_far50``: recentering is not built, and its registers are not in the register
+  header yet.
+- test ``rc_slide_up_far100``: recentering is not built, and its registers are not in the register
+  header yet.
+- test ``rc_slide_down_far50``: recentering is not built, and its registers are not in the register
+  header yet.
+- test ``rc_slide_down_far100``: recentering is not built, and its registers are not in the
+  register header yet.
+- test ``rc_jump_empty_far50``: recentering is not built, and its registers are not in the register
+  header yet.
+- test ``rc_jump_empty_far100``: recentering is not built, and its registers are not in the
+  register header yet.
+- test ``rc_jump_above_far50``: recentering is not built, and its registers are not in the register
+  header yet.
+- test ``rc_jump_above_far100``: recentering is not built, and its registers are not in the
+  register header yet.
+- test ``rc_two_jumps_far50``: recentering is not built, and its registers are not in the register
+  header yet.
+- test ``rc_two_jumps_far100``: recentering is not built, and its registers are not in the register
+  header yet.
+- test ``rc_two_jumps_pnr``: recentering is not built, and its registers are not in the register
+  header yet.
+- test ``rc_far_latency``: the far store is not built, so the far levels are rejected with
+  PRICE_RANGE, and the slide and jump counters are not in the register header yet.
+- test ``rc_far_latency_pnr``: the far store is not built, so the far levels are rejected with
+  PRICE_RANGE, and the slide and jump counters are not in the register header yet.
 - test ``case_snap_clear_rebuild``: CLEAR and LIVE do nothing until the rebuild in the snapshot unit is
   built.
 - test ``case_snap_epoch_wrap``: epochs stay at zero until the rebuild is built, so the wrap is not

@@ -92,5 +92,6 @@ package gob_tb_pkg;
   `include "gob_env.svh"
   `include "gob_case_runner.svh"
   `include "gob_traffic.svh"
+  `include "gob_rc_tests.svh"
 
 endpackage

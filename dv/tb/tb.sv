@@ -102,6 +102,8 @@ module tb #(
     gob_env         env;
     gob_case_runner runner;
     gob_tests       tests;
+    gob_rc_tests    rc_tests;
+    bit             known;
     string          test;
     string          case_path;
     int             events;
@@ -160,7 +162,11 @@ module tb #(
         tests = new(env);
         tests.run_fill();
       end
-      default: tb_finish_fail({"unknown test ", test});
+      default: begin
+        rc_tests = new(env);
+        rc_tests.run(test, events, books, known);
+        if (!known) tb_finish_fail({"unknown test ", test});
+      end
     endcase
 
     env.finish_checks();

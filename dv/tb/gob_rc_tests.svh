@@ -1,0 +1,1021 @@
+// Recentering tests and measurements
+
+// Recentering figures, named as in the register header without GOB_
+localparam string RC_SLIDE_COUNT = "RC_SLIDES";
+localparam string RC_JUMP_COUNT = "RC_JUMPS";
+localparam string RC_SLIDE_MAX = "RC_SLIDE_MAX";
+localparam string RC_JUMP_MAX = "RC_JUMP_MAX";
+
+// Targets of the requirements
+localparam int unsigned RC_SLIDE_LIMIT = 400;
+localparam int unsigned RC_JUMP_LIMIT = 1200;
+localparam real RC_OTHER_RATE = 0.9;
+
+// Slot pipeline stage at which a trigger reaches the recentering unit
+localparam int unsigned RC_TRIGGER_STAGE = 12;
+
+// One accepted beat, for slot counts over an interval
+typedef struct {
+  longint      cycle;
+  bit          tracked;
+  int unsigned book;
+  int unsigned slots;
+  int unsigned seq;
+} gob_rc_beat_t;
+
+class gob_rc_tests extends gob_tests;
+
+  // Orders by book * 2 + side, window and far levels apart
+  gob_shadow    near_orders;
+  gob_shadow    far_orders;
+  int unsigned  first_background;
+  int           far_share;
+  int unsigned  pool_cap;
+
+  // Beats and updates seen at the ports
+  bit           watching;
+  gob_rc_beat_t taken                                    [$];
+  longint       update_cycle[int unsigned][int unsigned];
+
+  // Random walk of each side's prices
+  int           center[int unsigned];
+  int           drift[int unsigned];
+  gob_event_t   pending                                  [$];
+
+  function new(gob_env env);
+    super.new(env);
+    near_orders = new();
+    far_orders  = new();
+    pool_cap    = 24;
+  endfunction
+
+  // Dispatch by test name; 0 when the name is not one of these tests
+  task run(string test, int events, int book_count, output bit known);
+    string kind;
+    known = 1;
+    if (!$value$plusargs("far_share=%d", far_share)) far_share = 50;
+    if (!$value$plusargs("kind=%s", kind)) kind = "slide_up";
+    case (test)
+      "rc_measure":     run_measure(kind);
+      "rc_random":      run_rc_random(events, book_count);
+      "rc_far_latency": run_far_latency(events);
+      "rc_evict_race":  run_evict_race();
+      "far_full":       run_far_full();
+      "park_full":      run_park_full();
+      default:          known = 0;
+    endcase
+  endtask
+
+  // Window layout, as offsets from the book's base
+  function int bucket();
+    return BUCKET_TICKS;
+  endfunction
+
+  function int bid_window();
+    return (8000 / bucket()) * bucket() - 2 * bucket();
+  endfunction
+
+  function int bid_anchor();
+    return bid_window() + 2 * bucket() + bucket() / 8;
+  endfunction
+
+  function int ask_window();
+    return (8400 / bucket()) * bucket() - bucket();
+  endfunction
+
+  function int ask_anchor();
+    return ask_window() + bucket() + bucket() / 8;
+  endfunction
+
+  // Prices of the other books: inner buckets behind the anchor, or far on the worse side
+  function int near_price(int unsigned book, bit side);
+    if (side == SIDE_BID)
+      return base_of(book) + $urandom_range(bid_anchor() - 1, bid_window() + bucket() + 1);
+    return base_of(book) + $urandom_range(ask_window() + 3 * bucket() - 1, ask_anchor() + 1);
+  endfunction
+
+  function int far_price(int unsigned book, bit side);
+    if (side == SIDE_BID) return base_of(book) + $urandom_range(bid_window() - 2 * bucket(), 1000);
+    return base_of(book) + $urandom_range(15000, ask_window() + 6 * bucket());
+  endfunction
+
+  // Read a recentering figure by name, from the counters or the registers
+  task read_figure(string name, output longint unsigned value);
+    int unsigned word;
+    value = 0;
+    if (gob_counter_index(name) >= 0) begin
+      env.csr.read_counter(name, value);
+    end else if (gob_reg_known(name) != 0) begin
+      env.csr.read(reg_addr(name), word);
+      if (gob_reg_known({name, "_MASK"}) != 0) word = word & reg_addr({name, "_MASK"});
+      value = word;
+    end else begin
+      tb_error({"recentering register not in the header: ", name});
+    end
+  endtask
+
+  task read_recenters(output longint unsigned slides, output longint unsigned jumps);
+    read_figure(RC_SLIDE_COUNT, slides);
+    read_figure(RC_JUMP_COUNT, jumps);
+  endtask
+
+  // Record every beat taken and the last update cycle of each event
+  task watch_ports();
+    gob_event_t   seen;
+    gob_update_t  update;
+    gob_rc_beat_t entry;
+    forever begin
+      @(posedge env.vif.clk);
+      if (watching && env.vif.rst_n && env.vif.s_axis_tvalid && env.vif.s_axis_tready) begin
+        seen          = env.vif.s_axis_tdata;
+        entry.cycle   = env.vif.cycle;
+        entry.seq     = seen.seq;
+        entry.slots   = (seen.etype == EV_REPLACE) ? 2 : 1;
+        entry.tracked = env.model.directory.exists(seen.locate);
+        entry.book    = entry.tracked ? env.model.directory[seen.locate] : 0;
+        taken.push_back(entry);
+      end
+      if (watching && env.vif.rst_n && env.vif.m_axis_tvalid && env.vif.m_axis_tready) begin
+        update = env.vif.m_axis_tdata;
+        update_cycle[update.book][update.seq] = env.vif.cycle;
+      end
+    end
+  endtask
+
+  function longint taken_cycle(int unsigned seq);
+    foreach (taken[index]) if (taken[index].seq == seq) return taken[index].cycle;
+    return -1;
+  endfunction
+
+  // Slots of books outside the busy set taken in [first, last)
+  function longint other_slots(longint first, longint last, bit busy[int unsigned]);
+    longint total;
+    total = 0;
+    foreach (taken[index]) begin
+      if (taken[index].cycle < first || taken[index].cycle >= last) continue;
+      if (taken[index].tracked && busy.exists(taken[index].book)) continue;
+      total += taken[index].slots;
+    end
+    return total;
+  endfunction
+
+  // Make a beat to be sent later, leaving the sequence where it is
+  function gob_event_t draft(int etype, int unsigned book, bit side, longint unsigned id, int price,
+                             int unsigned qty);
+    int unsigned     saved_seq;
+    longint unsigned saved_timestamp;
+    gob_event_t      result;
+    saved_seq       = seq;
+    saved_timestamp = timestamp;
+    result          = beat(etype, book, side, id, price, qty);
+    seq             = saved_seq;
+    timestamp       = saved_timestamp;
+    return result;
+  endfunction
+
+  // Give a beat made earlier the next sequence number, so that no gap appears
+  function gob_event_t restamp(gob_event_t made);
+    made.seq       = seq;
+    made.timestamp = timestamp;
+    seq++;
+    timestamp++;
+    return made;
+  endfunction
+
+  // Queue one ADD and keep it in a shadow
+  function void push_add(gob_shadow pool, int unsigned book, bit side, int price, int unsigned qty,
+                         output longint unsigned id);
+    id = new_id();
+    pool.add(book * 2 + side, id, side, price, qty);
+    env.feed.push_beat(beat(EV_ADD, book, side, id, price, qty));
+  endfunction
+
+  // Anchor bid and ask that place both windows and are never removed
+  task place_anchors(int unsigned book);
+    longint unsigned id;
+    push_add(near_orders, book, SIDE_BID, base_of(book) + bid_anchor(), 1000, id);
+    near_orders.remove(book * 2 + SIDE_BID, id);
+    push_add(near_orders, book, SIDE_ASK, base_of(book) + ask_anchor(), 1000, id);
+    near_orders.remove(book * 2 + SIDE_ASK, id);
+  endtask
+
+  // Anchors, window levels and far levels of the other books
+  task set_up_background(int unsigned near_count, int unsigned far_count);
+    longint unsigned id;
+    for (int unsigned book = first_background; book < books; book++) place_anchors(book);
+    for (int unsigned book = first_background; book < books; book++) begin
+      for (int side = 0; side < 2; side++) begin
+        repeat (near_count) begin
+          push_add(near_orders, book, side[0], near_price(book, side[0]), 1 + $urandom_range(99),
+                   id);
+        end
+        repeat (far_count) begin
+          push_add(far_orders, book, side[0], far_price(book, side[0]), 1 + $urandom_range(99), id);
+        end
+      end
+      if (env.feed.items.size() > 64) env.feed.wait_done();
+    end
+    env.feed.wait_done();
+  endtask
+
+  // One event of the other books, on a far level with the chance far_share
+  function gob_event_t make_background();
+    int unsigned      book;
+    int unsigned      key;
+    bit               side;
+    bit               far;
+    int               draw;
+    int               price;
+    int unsigned      qty;
+    longint unsigned  id;
+    gob_shadow        pool;
+    gob_model_order_t entry;
+
+    book = first_background + $urandom_range(books - first_background - 1);
+    side = $urandom_range(1);
+    far  = ($urandom_range(99) < far_share);
+    key  = book * 2 + side;
+    pool = far ? far_orders : near_orders;
+    draw = $urandom_range(99);
+
+    // ADD, or DELETE when the side is at its cap
+    if (pool.count(key) == 0 || (draw < 45 && pool.count(key) < pool_cap)) begin
+      id    = new_id();
+      price = far ? far_price(book, side) : near_price(book, side);
+      qty   = 1 + $urandom_range(99);
+      pool.add(key, id, side, price, qty);
+      return beat(EV_ADD, book, side, id, price, qty);
+    end
+    id    = pool.pick(key);
+    entry = pool.order[key][id];
+    if (draw < 70) begin
+      pool.remove(key, id);
+      return beat(EV_DELETE, book, 0, id, 0, 0);
+    end
+
+    // CANCEL or EXECUTE, partial unless the order has one left
+    if (draw < 90) begin
+      qty = (entry.qty == 1 || $urandom_range(3) == 0) ? entry.qty :
+          1 + $urandom_range(entry.qty - 2);
+      if (qty == entry.qty) pool.remove(key, id);
+      else pool.order[key][id].qty = entry.qty - qty;
+      return beat((draw < 80) ? EV_CANCEL : EV_EXECUTE, book, 0, id, 0, qty);
+    end
+
+    // REPLACE to another level of the same kind
+    price = far ? far_price(book, side) : near_price(book, side);
+    qty = 1 + $urandom_range(99);
+    pool.order[key][id].price = price;
+    pool.order[key][id].qty = qty;
+    return beat(EV_REPLACE, book, 0, id, price, qty);
+  endfunction
+
+  // Keep the feed full of other books' events while feeding is set
+  bit feeding;
+
+  task feed_background();
+    while (feeding) begin
+      while (env.feed.items.size() < 16) env.feed.push_beat(make_background());
+      @(posedge env.vif.clk);
+    end
+  endtask
+
+  // Busy book set-ups; each returns the order whose cancels are parked behind the trigger
+  task set_up_slide_up(int unsigned book, output gob_event_t trigger,
+                       output longint unsigned focus);
+    longint unsigned id;
+    int              price;
+    push_add(near_orders, book, SIDE_BID, base_of(book) + bid_anchor(), 10, id);
+    for (int tick = 0; tick < bucket(); tick++) begin
+      push_add(near_orders, book, SIDE_BID, base_of(book) + bid_window() + tick, 1, id);
+    end
+    price   = base_of(book) + bid_window() + 3 * bucket() + bucket() / 4;
+    focus   = new_id();
+    trigger = draft(EV_ADD, book, SIDE_BID, focus, price, 20);
+  endtask
+
+  task set_up_slide_down(int unsigned book, output gob_event_t trigger,
+                         output longint unsigned focus);
+    longint unsigned id;
+    longint unsigned anchor;
+    push_add(near_orders, book, SIDE_BID, base_of(book) + bid_anchor(), 10, anchor);
+    for (int tick = 0; tick < bucket(); tick++) begin
+      push_add(near_orders, book, SIDE_BID, base_of(book) + bid_window() + tick, 20, id);
+      if (tick == bucket() - 1) focus = id;
+    end
+    for (int tick = 1; tick <= bucket(); tick++) begin
+      push_add(far_orders, book, SIDE_BID, base_of(book) + bid_window() - tick, 1, id);
+    end
+    trigger = draft(EV_DELETE, book, 0, anchor, 0, 0);
+  endtask
+
+  task set_up_jump_empty(int unsigned book, bit side, output gob_event_t trigger,
+                         output longint unsigned focus);
+    longint unsigned id;
+    longint unsigned anchor;
+    int              price;
+    if (side == SIDE_BID)
+      push_add(near_orders, book, side, base_of(book) + bid_anchor(), 10, anchor);
+    else push_add(near_orders, book, side, base_of(book) + ask_anchor(), 10, anchor);
+    for (int tick = 0; tick < 4 * bucket(); tick++) begin
+      if (side == SIDE_BID) price = base_of(book) + bid_window() - 1 - tick;
+      else price = base_of(book) + ask_window() + 4 * bucket() + tick;
+      push_add(far_orders, book, side, price, 20, id);
+      if (tick == 0) focus = id;
+    end
+    trigger = draft(EV_DELETE, book, 0, anchor, 0, 0);
+  endtask
+
+  task set_up_jump_above(int unsigned book, output gob_event_t trigger,
+                         output longint unsigned focus);
+    longint unsigned id;
+    int              price;
+    for (int tick = 3 * bucket() - 1; tick >= 0; tick--) begin
+      push_add(near_orders, book, SIDE_BID, base_of(book) + bid_window() + tick, 1, id);
+    end
+    price   = base_of(book) + bid_window() + 4 * bucket() + 1000;
+    focus   = new_id();
+    trigger = draft(EV_ADD, book, SIDE_BID, focus, price, 20);
+  endtask
+
+  // One slide or jump, or two jumps at once, with the other books busy
+  task run_measure(string kind);
+    gob_event_t      trigger       [$];
+    longint unsigned focus         [$];
+    int unsigned     busy_books    [$];
+    bit              busy          [int unsigned];
+    int unsigned     last_parked   [int unsigned];
+    gob_event_t      one;
+    longint unsigned id;
+    longint unsigned slides_before;
+    longint unsigned jumps_before;
+    longint unsigned slides;
+    longint unsigned jumps;
+    longint unsigned longest;
+    longint          first_trigger;
+    longint          last_trigger;
+    longint          start;
+    longint          stop;
+    longint          released;
+    longint          begin_wait;
+    longint          slots;
+    longint          drained;
+    int unsigned     parked_each;
+    int unsigned     expect_slides;
+    int unsigned     expect_jumps;
+    int unsigned     limit;
+    bit              jump;
+    real             rate;
+
+    books = (NUM_BOOKS < 64) ? NUM_BOOKS : 64;
+    first_background = 2;
+    program_books(books);
+    fork
+      env.exceptions.run_background(64);
+    join_none
+    fork
+      watch_ports();
+    join_none
+
+    // Other books first, then the busy books
+    $display("rc: %s with %0d%% of the other books' slots on far levels", kind, far_share);
+    set_up_background(4, 6);
+    jump = 1;
+    expect_slides = 0;
+    expect_jumps = 1;
+    case (kind)
+      "slide_up": begin
+        set_up_slide_up(0, one, id);
+        jump = 0;
+      end
+      "slide_down": begin
+        set_up_slide_down(0, one, id);
+        jump = 0;
+      end
+      "jump_empty": set_up_jump_empty(0, SIDE_BID, one, id);
+      "jump_above": set_up_jump_above(0, one, id);
+      "two_jumps": begin
+        set_up_jump_empty(0, SIDE_BID, one, id);
+        trigger.push_back(one);
+        focus.push_back(id);
+        busy_books.push_back(0);
+        set_up_jump_empty(1, SIDE_ASK, one, id);
+        expect_jumps = 2;
+      end
+      default: tb_finish_fail({"unknown recentering kind ", kind});
+    endcase
+    trigger.push_back(one);
+    focus.push_back(id);
+    busy_books.push_back((kind == "two_jumps") ? 1 : 0);
+    if (!jump) begin
+      expect_slides = 1;
+      expect_jumps  = 0;
+    end
+    limit = jump ? RC_JUMP_LIMIT : RC_SLIDE_LIMIT;
+    foreach (busy_books[index]) busy[busy_books[index]] = 1;
+    env.feed.wait_done();
+    env.quiesce();
+
+    // Nothing may have recentered during the set-up
+    read_recenters(slides_before, jumps_before);
+    if (slides_before != 0 || jumps_before != 0) begin
+      tb_error($sformatf(
+               "rc: set-up recentered (%0d slides, %0d jumps)", slides_before, jumps_before));
+    end
+
+    // Triggers, then cancels of each busy book that park behind them
+    watching = 1;
+    foreach (trigger[index]) begin
+      trigger[index] = restamp(trigger[index]);
+      env.feed.push_beat(trigger[index]);
+    end
+    parked_each = (trigger.size() > 1) ? 4 : 8;
+    foreach (trigger[index]) begin
+      for (int step = 0; step < parked_each; step++) begin
+        one = beat(EV_CANCEL, busy_books[index], 0, focus[index], 0, 1);
+        env.feed.push_beat(one);
+        last_parked[busy_books[index]] = one.seq;
+      end
+    end
+
+    // Other books at full input rate until every engine has released its book
+    feeding = 1;
+    fork
+      feed_background();
+    join_none
+    begin_wait = env.vif.cycle;
+    released   = -1;
+    while (released < 0) begin
+      repeat (32) @(posedge env.vif.clk);
+      read_recenters(slides, jumps);
+      if (slides - slides_before >= expect_slides && jumps - jumps_before >= expect_jumps) begin
+        released = env.vif.cycle;
+      end else if (env.vif.cycle - begin_wait > 8 * limit) begin
+        tb_error($sformatf("rc: no release %0d cycles after the trigger", 8 * limit));
+        released = env.vif.cycle;
+      end
+    end
+    repeat (200) @(posedge env.vif.clk);
+    feeding = 0;
+    env.feed.wait_done();
+    env.quiesce();
+    env.exceptions.stop_background();
+    watching = 0;
+
+    // Recentering counts and the longest trigger-to-release time
+    read_recenters(slides, jumps);
+    read_figure(jump ? RC_JUMP_MAX : RC_SLIDE_MAX, longest);
+    $display("rc: %0d slides and %0d jumps, longest %s %0d cycles (target %0d)",
+             slides - slides_before, jumps - jumps_before, jump ? "jump" : "slide", longest, limit);
+    if (slides - slides_before != expect_slides || jumps - jumps_before != expect_jumps) begin
+      tb_error($sformatf("rc: expected %0d slides and %0d jumps", expect_slides, expect_jumps));
+    end
+    if (longest == 0 || longest > limit) begin
+      tb_error($sformatf(
+               "rc: %s took %0d cycles, limit %0d", jump ? "jump" : "slide", longest, limit));
+    end
+
+    // Other books' slots from the first trigger's arrival to the last release
+    first_trigger = taken_cycle(trigger[0].seq);
+    last_trigger  = taken_cycle(trigger[trigger.size()-1].seq);
+    if (first_trigger < 0 || last_trigger < 0) begin
+      tb_error("rc: trigger beat not seen at the input");
+      return;
+    end
+    start = first_trigger + RC_TRIGGER_STAGE;
+    stop  = last_trigger + RC_TRIGGER_STAGE + longest;
+    slots = other_slots(start, stop, busy);
+    rate  = (stop > start) ? real'(slots) / real'(stop - start) : 0.0;
+    $display("rc: other books took %0d slots in %0d cycles, %0.3f per cycle (target %0.2f)", slots,
+             stop - start, rate, RC_OTHER_RATE);
+    if (rate < RC_OTHER_RATE) tb_error($sformatf("rc: other books at %0.3f slots per cycle", rate));
+
+    // Replay of the parked cancels, reported beside the target
+    foreach (busy_books[index]) begin
+      int unsigned book;
+      book = busy_books[index];
+      if (update_cycle.exists(book) && update_cycle[book].exists(last_parked[book])) begin
+        drained = update_cycle[book][last_parked[book]] - stop;
+        $display("rc: book %0d published its last parked event %0d cycles after the release", book,
+                 drained);
+      end else begin
+        tb_error($sformatf("rc: no update of book %0d for its last parked event", book));
+      end
+    end
+  endtask
+
+  // Latency with half of the traffic on far levels and no recentering
+  task run_far_latency(int events);
+    longint unsigned id;
+    books            = (NUM_BOOKS < 64) ? NUM_BOOKS : 64;
+    first_background = 0;
+    program_books(books);
+    fork
+      env.exceptions.run_background(64);
+    join_none
+
+    // Eight fixed window levels per side keep far levels out of every view
+    set_up_background(0, 8);
+    for (int unsigned book = 0; book < books; book++) begin
+      for (int side = 0; side < 2; side++) begin
+        for (int level = 0; level < 8; level++) begin
+          if (side == SIDE_BID)
+            env.feed.push_beat(beat(
+                               EV_ADD,
+                               book,
+                               side[0],
+                               new_id(),
+                               base_of(
+                                   book
+                               ) + bid_window() + bucket() + 1 + level,
+                               1
+                               ));
+          else
+            env.feed.push_beat(beat(
+                               EV_ADD,
+                               book,
+                               side[0],
+                               new_id(),
+                               base_of(
+                                   book
+                               ) + ask_window() + 3 * bucket() - 2 - level,
+                               1
+                               ));
+        end
+      end
+      if (env.feed.items.size() > 64) env.feed.wait_done();
+    end
+    env.feed.wait_done();
+    env.quiesce();
+    env.latency.enforce       = 1;
+    env.latency.complete      = 1;
+    env.feed.drain_after_both = 1;
+    env.feed.push_drain();
+
+    for (int remaining = events; remaining > 0; remaining--) begin
+      while (env.feed.items.size() >= 16) @(posedge env.vif.clk);
+      env.feed.push_beat(make_background());
+      if (remaining % 5000 == 0) $display("rc: far-level latency, %0d events left", remaining);
+    end
+    env.feed.wait_done();
+    env.exceptions.stop_background();
+    check_no_recentering();
+  endtask
+
+  task check_no_recentering();
+    longint unsigned slides;
+    longint unsigned jumps;
+    read_recenters(slides, jumps);
+    $display("rc: %0d slides and %0d jumps", slides, jumps);
+    if (slides != 0 || jumps != 0)
+      tb_error("rc: traffic meant to stay inside the windows recentered");
+  endtask
+
+  // Evictions of sliding books while the other books insert far levels
+  task run_evict_race();
+    gob_event_t      trigger;
+    longint unsigned focus;
+    longint unsigned id;
+    int unsigned     book;
+    bit              side;
+
+    books            = (NUM_BOOKS < 32) ? NUM_BOOKS : 32;
+    first_background = 3;
+    far_share        = 100;
+    program_books(books);
+    fork
+      env.exceptions.run_background(64);
+    join_none
+    for (int unsigned book = first_background; book < books; book++) place_anchors(book);
+    for (int round = 0; round < 3; round++) begin
+      set_up_slide_up(round, trigger, focus);
+      near_orders.add(round * 2 + SIDE_BID, focus, SIDE_BID, trigger.price, trigger.qty);
+      env.feed.wait_done();
+      env.quiesce();
+
+      // Slide, and insert far levels of every other book right behind it
+      env.feed.push_beat(restamp(trigger));
+      for (int step = 0; step < 400; step++) begin
+        book = first_background + step % (books - first_background);
+        side = step[0];
+        push_add(far_orders, book, side, far_price(book, side), 1 + $urandom_range(50), id);
+        if (step % 64 == 0)
+          push_add(far_orders, round, SIDE_BID, base_of(round) + bid_window() - 1 - step / 64, 3,
+                   id);
+      end
+      env.feed.wait_done();
+      env.quiesce();
+      $display("rc: eviction round %0d done, %0d updates", round, env.strategy.received);
+    end
+    check_recentered(3, 0);
+
+    // Delete every level from the best, so that each one is published
+    for (int unsigned book = 0; book < books; book++) begin
+      for (int side = 0; side < 2; side++) reveal(book, side[0]);
+    end
+    env.feed.wait_done();
+    env.exceptions.stop_background();
+  endtask
+
+  task check_recentered(int unsigned min_slides, int unsigned min_jumps);
+    longint unsigned slides;
+    longint unsigned jumps;
+    read_recenters(slides, jumps);
+    $display("rc: %0d slides and %0d jumps", slides, jumps);
+    if (slides < min_slides || jumps < min_jumps) begin
+      tb_error($sformatf("rc: expected at least %0d slides and %0d jumps", min_slides, min_jumps));
+    end
+  endtask
+
+  // Delete one side's orders best first, window and far alike
+  task reveal(int unsigned book, bit side);
+    longint unsigned ids   [$];
+    int              prices[$];
+    int unsigned     key;
+    int              best;
+    int              pick;
+    gob_shadow       pool;
+    key = book * 2 + side;
+    if (near_orders.order.exists(key)) begin
+      foreach (near_orders.order[key][id]) begin
+        ids.push_back(id);
+        prices.push_back(near_orders.order[key][id].price);
+      end
+    end
+    if (far_orders.order.exists(key)) begin
+      foreach (far_orders.order[key][id]) begin
+        ids.push_back(id);
+        prices.push_back(far_orders.order[key][id].price);
+      end
+    end
+    while (ids.size() > 0) begin
+      pick = 0;
+      best = prices[0];
+      foreach (prices[index]) begin
+        if ((side == SIDE_BID) ? prices[index] > best : prices[index] < best) begin
+          best = prices[index];
+          pick = index;
+        end
+      end
+      pool = near_orders.live(key, ids[pick]) ? near_orders : far_orders;
+      pool.remove(key, ids[pick]);
+      while (env.feed.items.size() >= 16) @(posedge env.vif.clk);
+      env.feed.push_beat(beat(EV_DELETE, book, 0, ids[pick], 0, 0));
+      ids.delete(pick);
+      prices.delete(pick);
+    end
+  endtask
+
+  // A park queue that fills behind a long jump, then drains
+  task run_park_full();
+    gob_event_t      trigger       [2];
+    longint unsigned focus         [2];
+    longint unsigned stalls_before;
+    longint unsigned stalls;
+    int unsigned     parked;
+
+    books            = (NUM_BOOKS < 4) ? NUM_BOOKS : 4;
+    first_background = 2;
+    program_books(books);
+    fork
+      env.exceptions.run_background(64);
+    join_none
+    set_up_jump_empty(0, SIDE_BID, trigger[0], focus[0]);
+    set_up_jump_empty(1, SIDE_ASK, trigger[1], focus[1]);
+    env.feed.wait_done();
+    env.quiesce();
+    env.csr.read_counter("STALL_PARK_FULL", stalls_before);
+
+    // Two jumps at once, then more events of the first book than its queue holds
+    env.feed.push_beat(restamp(trigger[0]));
+    env.feed.push_beat(restamp(trigger[1]));
+    parked = PARK_DEPTH + PARK_DEPTH / 2 + 64;
+    for (int step = 0; step < parked; step++) begin
+      int unsigned key;
+      longint unsigned id;
+      key = SIDE_BID;
+      id  = far_orders.ids[key][step%far_orders.count(key)];
+      while (env.feed.items.size() >= 16) @(posedge env.vif.clk);
+      if (far_orders.order[key][id].qty > 1) begin
+        far_orders.order[key][id].qty--;
+        env.feed.push_beat(beat(EV_CANCEL, 0, 0, id, 0, 1));
+      end else begin
+        push_add(far_orders, 0, SIDE_BID, far_orders.order[key][id].price, 5, id);
+      end
+    end
+    env.feed.wait_done();
+    env.quiesce();
+    env.exceptions.stop_background();
+    env.csr.read_counter("STALL_PARK_FULL", stalls);
+    $display("rc: %0d events behind the jump, %0d cycles stalled on a full park queue (depth %0d)",
+             parked, stalls - stalls_before, PARK_DEPTH);
+    if (stalls == stalls_before) tb_error("rc: the park queue never filled");
+    check_recentered(0, 2);
+  endtask
+
+  // Stand-in for the reference model's FAR_FULL input, which it does not have yet
+  function void model_far_full(gob_ref_model model, int unsigned seq);
+    tb_error($sformatf("reference model takes no FAR_FULL decision (seq %0d)", seq));
+  endfunction
+
+  // Far levels on every book side until the far store refuses one
+  task run_far_full();
+    int unsigned       limit;
+    int unsigned       added;
+    int unsigned       queued;
+    int unsigned       far_full;
+    int unsigned       word;
+    longint unsigned   counted;
+    longint unsigned   id;
+    gob_model_exc_t    seen;
+    gob_ref_model      replay;
+    gob_update_checker offline;
+    bit                used     [int unsigned][int];
+    int unsigned       book;
+    bit                side;
+    int                price;
+    int unsigned       key;
+    int                position;
+    string             first;
+
+    books            = NUM_BOOKS;
+    first_background = 0;
+    program_books(books);
+    for (int unsigned book = 0; book < books; book++) place_anchors(book);
+    env.feed.wait_done();
+    env.quiesce();
+    limit = FAR_BANKS * FAR_ROWS * FAR_WAYS + 64;
+    env.csr.write(reg_addr("IRQ_MASK"), reg_addr("IRQ_EXCQ_MASK"));
+    env.feed.logging = 1;
+    env.strategy.deferred = 1;
+
+    // One new far level per cycle, stopping at the first exception
+    while (added < limit && !env.vif.irq) begin
+      if (env.feed.items.size() < 2) begin
+        book = added % books;
+        side = (added / books) % 2;
+        key  = book * 2 + side;
+        do price = far_price(book, side); while (used.exists(key) && used[key].exists(price));
+        used[key][price] = 1;
+        push_add(far_orders, book, side, price, 1 + $urandom_range(99), id);
+        added++;
+        if (added % 256 == 0) $display("far_full: %0d far levels offered", added);
+      end else begin
+        @(posedge env.vif.clk);
+      end
+    end
+    env.feed.wait_done();
+    env.quiesce();
+    $display("far_full: %0d far levels offered, far store of %0d entries", added,
+             FAR_BANKS * FAR_ROWS * FAR_WAYS);
+
+    // Every exception is FAR_FULL, or TABLE_FULL for the replay to judge
+    replay           = new(env.topn_levels);
+    replay.directory = env.model.directory;
+    replay.base      = env.model.base;
+    env.csr.exception_count(queued);
+    far_full = 0;
+    repeat (queued) begin
+      env.csr.pop_exception(seen);
+      env.exceptions.popped++;
+      if (seen.reason == EXC_FAR_FULL) begin
+        far_full++;
+        foreach (env.feed.log[index]) if (env.feed.log[index].seq == seen.seq) position = index;
+        $display(
+            "far_full: FAR_FULL on book %0d seq %0d at far level %0d, %0.1f%% of the far store",
+            seen.book, seen.seq, position + 1,
+            100.0 * (position + 1) / (FAR_BANKS * FAR_ROWS * FAR_WAYS));
+        env.csr.write(reg_addr("BOOK_SEL"), seen.book);
+        env.csr.read(reg_addr("BOOK_STATE"), word);
+        if ((word & reg_addr("BOOK_STATE_STATE_MASK")) != ST_STALE) begin
+          tb_error($sformatf("far_full: book %0d not STALE after FAR_FULL", seen.book));
+        end
+        model_far_full(replay, seen.seq);
+      end else if (seen.reason == EXC_TABLE_FULL) begin
+        replay.table_full_seq[seen.seq] = 1;
+      end else begin
+        tb_error({"far_full: unexpected exception ", seen.reason.name()});
+      end
+    end
+    if (far_full == 0) tb_error($sformatf("far_full: no FAR_FULL after %0d far levels", added));
+    env.csr.read_counter("EXC_FAR_FULL", counted);
+    if (counted != far_full)
+      tb_error($sformatf("far_full: EXC_FAR_FULL reads %0d, %0d popped", counted, far_full));
+
+    // Stored updates against a replay with the design's decisions
+    foreach (env.feed.log[index]) void'(replay.apply(env.feed.log[index]));
+    offline = new(replay);
+    foreach (env.strategy.stored[index]) void'(offline.check(env.strategy.stored[index].update));
+    if (replay.errors != 0) tb_error(replay.last_error);
+    if (offline.unsent(first) != 0) tb_error({"far_full: unpublished side, first ", first});
+    $display("far_full: %0d updates checked against the replay", offline.checked);
+
+    // Hand the replay to the common end checks
+    env.model.exceptions       = replay.exceptions;
+    env.model.counters         = replay.counters;
+    env.exceptions.reject_next = replay.exceptions.size();
+    env.strategy.deferred      = 0;
+    env.matcher.model          = replay;
+    env.matcher.position       = offline.position;
+  endtask
+
+  // Random recentering traffic: drifting prices, sides that move away, far adds both ways
+  function int clamp_offset(int offset);
+    if (offset < 0) return 0;
+    if (offset > RANGE_TICKS - 1) return RANGE_TICKS - 1;
+    return offset;
+  endfunction
+
+  function int rc_price(int unsigned book, bit side);
+    int unsigned key;
+    int          offset;
+    key = book * 2 + side;
+    if ($urandom_range(9) == 0) begin
+      offset = center[key] + ($urandom_range(1) ? 1 : -1) * int'($urandom_range(2000, 300));
+    end else if (side == SIDE_BID) begin
+      offset = center[key] - int'($urandom_range(bucket()));
+    end else begin
+      offset = center[key] + int'($urandom_range(bucket()));
+    end
+    return base_of(book) + clamp_offset(offset);
+  endfunction
+
+  function void walk(int unsigned key);
+    if ($urandom_range(19) == 0) drift[key] = -drift[key];
+    center[key] = center[key] + drift[key] * int'($urandom_range(bucket() / 4));
+    if (center[key] < 400 || center[key] > RANGE_TICKS - 400) begin
+      drift[key]  = -drift[key];
+      center[key] = (center[key] < 400) ? 400 : RANGE_TICKS - 400;
+    end
+  endfunction
+
+  function void start_walks();
+    for (int unsigned key = 0; key < 2 * books; key++) begin
+      center[key] = 6000 + int'($urandom_range(2000));
+      drift[key]  = $urandom_range(1) ? 1 : -1;
+    end
+  endfunction
+
+  // Order of a side farthest from where its prices now are
+  function longint unsigned stale_order(int unsigned key);
+    longint unsigned chosen;
+    int              distance;
+    int              widest;
+    widest = -1;
+    foreach (near_orders.order[key][id]) begin
+      distance = near_orders.order[key][id].price - base_of(key / 2) - center[key];
+      if (distance < 0) distance = -distance;
+      if (distance > widest) begin
+        widest = distance;
+        chosen = id;
+      end
+    end
+    return chosen;
+  endfunction
+
+  function gob_event_t make_rc_random();
+    int unsigned      book;
+    int unsigned      key;
+    bit               side;
+    int               draw;
+    int               price;
+    int unsigned      qty;
+    longint unsigned  id;
+    gob_model_order_t entry;
+    gob_event_t       result;
+
+    if (pending.size() > 0) return pending.pop_front();
+    book = next_book(30);
+    side = $urandom_range(1);
+    key  = book * 2 + side;
+    walk(key);
+    draw = $urandom_range(199);
+
+    // Empty the side and move its prices far away
+    if (draw == 0 && near_orders.count(key) > 0) begin
+      while (near_orders.count(
+          key
+      ) > 0) begin
+        id = near_orders.ids[key][0];
+        near_orders.remove(key, id);
+        pending.push_back(beat(EV_DELETE, book, 0, id, 0, 0));
+      end
+      center[key] = center[key] + ($urandom_range(1) ? 1 : -1) * int'($urandom_range(3000, 500));
+      if (center[key] < 400) center[key] = 400;
+      if (center[key] > RANGE_TICKS - 400) center[key] = RANGE_TICKS - 400;
+      return pending.pop_front();
+    end
+
+    draw = draw / 2;
+    if (draw >= 95) return make_rc_error(book);
+    if (near_orders.count(key) == 0 || (draw < 40 && near_orders.total < load_cap)) begin
+      id    = new_id();
+      price = rc_price(book, side);
+      qty   = 1 + $urandom_range(999);
+      near_orders.add(key, id, side, price, qty);
+      return beat(EV_ADD, book, side, id, price, qty);
+    end
+    id    = ($urandom_range(1) == 0) ? stale_order(key) : near_orders.pick(key);
+    entry = near_orders.order[key][id];
+    if (draw < 65) begin
+      near_orders.remove(key, id);
+      return beat(EV_DELETE, book, 0, id, 0, 0);
+    end
+    if (draw < 82) begin
+      qty = (entry.qty == 1 || $urandom_range(1) == 0) ? entry.qty :
+          1 + $urandom_range(entry.qty - 2);
+      if (qty == entry.qty) near_orders.remove(key, id);
+      else near_orders.order[key][id].qty = entry.qty - qty;
+      return beat(($urandom_range(1) == 0) ? EV_CANCEL : EV_EXECUTE, book, 0, id, 0, qty);
+    end
+    price = rc_price(book, side);
+    qty = 1 + $urandom_range(999);
+    near_orders.order[key][id].price = price;
+    near_orders.order[key][id].qty = qty;
+    result = beat(EV_REPLACE, book, 0, id, price, qty);
+    return result;
+  endfunction
+
+  // A deliberate fault that changes no live order
+  function gob_event_t make_rc_error(int unsigned book);
+    case ($urandom_range(
+        5
+    ))
+      0: return beat(EV_CANCEL, book, 0, new_id(), 0, 5);
+      1: return beat(EV_DELETE, book, 0, new_id(), 0, 0);
+      2:
+      return beat(EV_ADD, book, 0, new_id(), base_of(book) + RANGE_TICKS + $urandom_range(99), 5);
+      3: return beat(EV_ADD, book, 1, new_id(), base_of(book) - 1 - $urandom_range(99), 5);
+      4: return beat(EV_REPLACE, book, 0, new_id(), base_of(book) + center[book*2], 5);
+      default: return beat(8 + $urandom_range(7), book, 0, new_id(), 0, 1);
+    endcase
+  endfunction
+
+  task run_rc_random(int events, int book_count);
+    int remaining;
+    int half;
+    int phase;
+    int ready;
+
+    books            = book_count;
+    first_background = 0;
+    noise            = 1;
+    load_cap         = (ORD_ENTRIES / 2 < 64 * books) ? ORD_ENTRIES / 2 : 64 * books;
+    program_books(books);
+    start_walks();
+    fork
+      env.exceptions.run_background(64);
+    join_none
+
+    for (int part = 0; part < 2; part++) begin
+      half      = events / 2;
+      remaining = half;
+      phase     = 0;
+      while (remaining > 0) begin
+        // Change the output ready every 1,500 beats
+        if ((half - remaining) / 1500 != phase) begin
+          phase = (half - remaining) / 1500;
+          case ($urandom_range(
+              4
+          ))
+            1: ready = 70;
+            2: ready = 30;
+            3: ready = -1;
+            default: ready = 100;
+          endcase
+          env.feed.push_ready(ready);
+          if (ready < 0) env.feed.push_idle($urandom_range(200));
+        end
+        while (remaining > 0 && env.feed.items.size() < 16) begin
+          env.feed.push_beat(make_rc_random());
+          remaining--;
+        end
+        @(posedge env.vif.clk);
+        if (remaining % 2000 == 0) begin
+          $display("rc_random: part %0d, %0d beats left, %0d updates", part, remaining,
+                   env.strategy.received);
+        end
+      end
+
+      // Count this part's recentering, then reset under traffic once
+      if (part == 0) begin
+        check_recentered(1, 1);
+        repeat ($urandom_range(20)) @(posedge env.vif.clk);
+        env.exceptions.stop_background();
+        $display("rc_random: reset under traffic at cycle %0d", env.vif.cycle);
+        env.feed.flush();
+        pending.delete();
+        env.reset_block(4);
+        env.feed.push_ready(100);
+        near_orders.reset();
+        program_books(books);
+        start_walks();
+        env.exceptions.pause = 0;
+      end
+    end
+    env.feed.wait_done();
+    env.exceptions.stop_background();
+    check_recentered(1, 1);
+  endtask
+
+endclass
