@@ -49,7 +49,7 @@ class gob_rc_tests extends gob_tests;
     pool_cap    = 24;
   endfunction
 
-  // Dispatch by test name; 0 when the name is not one of these tests
+  // Run one of these tests by name
   task run(string test, int events, int book_count, output bit known);
     string kind;
     known = 1;
@@ -87,7 +87,7 @@ class gob_rc_tests extends gob_tests;
     return ask_window() + bucket() + bucket() / 8;
   endfunction
 
-  // Prices of the other books: inner buckets behind the anchor, or far on the worse side
+  // Prices of the other books, behind the anchor or far on the worse side
   function int near_price(int unsigned book, bit side);
     if (side == SIDE_BID)
       return base_of(book) + $urandom_range(bid_anchor() - 1, bid_window() + bucket() + 1);
@@ -119,7 +119,7 @@ class gob_rc_tests extends gob_tests;
     read_figure(RC_JUMP_COUNT, jumps);
   endtask
 
-  // Record every beat taken and the last update cycle of each event
+  // Record every beat taken and the cycle of every update
   task watch_ports();
     gob_event_t   seen;
     gob_update_t  update;
@@ -173,7 +173,7 @@ class gob_rc_tests extends gob_tests;
     return result;
   endfunction
 
-  // Give a beat made earlier the next sequence number, so that no gap appears
+  // Give a drafted beat the next sequence number
   function gob_event_t restamp(gob_event_t made);
     made.seq       = seq;
     made.timestamp = timestamp;
@@ -280,7 +280,7 @@ class gob_rc_tests extends gob_tests;
     end
   endtask
 
-  // Busy book set-ups; each returns the order whose cancels are parked behind the trigger
+  // Set up a busy book, giving its trigger and the order cancelled behind it
   task set_up_slide_up(int unsigned book, output gob_event_t trigger,
                        output longint unsigned focus);
     longint unsigned id;
@@ -713,7 +713,7 @@ class gob_rc_tests extends gob_tests;
     check_recentered(0, 2);
   endtask
 
-  // Stand-in for the reference model's FAR_FULL input, which it does not have yet
+  // The reference model takes no FAR_FULL decision, so a replay that meets one cannot be checked
   function void model_far_full(gob_ref_model model, int unsigned seq);
     tb_error($sformatf("reference model takes no FAR_FULL decision (seq %0d)", seq));
   endfunction
@@ -819,7 +819,7 @@ class gob_rc_tests extends gob_tests;
     env.matcher.position       = offline.position;
   endtask
 
-  // Random recentering traffic: drifting prices, sides that move away, far adds both ways
+  // Random traffic with recentering
   function int clamp_offset(int offset);
     if (offset < 0) return 0;
     if (offset > RANGE_TICKS - 1) return RANGE_TICKS - 1;
