@@ -370,6 +370,31 @@ Cases by topic
        ``far_window_place``, ``far_row_share``, ``far_slide_park``
      - Far levels, window placement, slides and jumps, and events for a book
        that is being recentered
+   * - ``far_add_best_now``
+     - An ADD above the bid window and one below the ask window published as
+       the best at once, a bid window emptied above far levels, and a sparse
+       side whose fifth level is far, all with the latency check on
+   * - ``far_pull_window_tail``
+     - A cache of eight window levels with two far levels below the window,
+       shrunk by DELETEs and EXECUTEs, so that the far levels must be pulled
+   * - ``far_pull_add_race``
+     - An ADD to a far level 0 to 30 cycles after the DELETE that starts its
+       pull, followed by EXECUTEs on that level
+   * - ``rc_jump_busy_book``
+     - A jump that pulls about 100 far levels while 24 events of the book and
+       of another book follow it, then a jump back above the window
+   * - ``rc_two_jumps``, ``rc_third_trigger``
+     - Two jumps at once, and three jumps and a slide triggered back to back
+       while two engines run, each with events parked behind it
+   * - ``park_replace_split``
+     - 40 slides, each followed by a REPLACE one cycle later than the last,
+       so that a claim falls between its two slots, with every other REPLACE
+       out of range
+   * - ``rc_dense_drain``
+     - Bids at every tick from 143 to 64 drained by five back-to-back
+       EXECUTEs, and the same after seven ADDs to level 70
+   * - ``rc_reset_mid_jump``
+     - Reset during two jumps, and during a slide with the output held
 
 LEVEL_OVERFLOW is shown by quantity only. An overflow of the order count
 needs 65,535 live orders on one level. That is nearly the whole default order
@@ -379,10 +404,74 @@ Cases that cannot pass yet
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The cases whose names begin with ``snap_`` need the rebuild, and those whose
-names begin with ``far_`` need the far store, recentering and the park
-queues. None of these is built in this release, so these cases fail until
-those units exist. The ``nofar_window_edge`` case holds for the
+names begin with ``far_``, ``rc_`` or ``park_`` need the far store,
+recentering and the park queues. None of these is built in this release, so
+these cases fail until those units exist. ``rc_dense_drain`` is the
+exception, because its book fits in a window at the base. The ``nofar_window_edge`` case holds for the
 no-far build only, because the far build accepts offsets beyond the window.
+
+Recentering tests
+-----------------
+
+The recentering tests are selected with ``+test=`` and run at the default and
+make pnr sizes. Their lines in the test list are named after the test and its
+options, so that ``rc_two_jumps_far100`` runs ``rc_measure`` with two jumps and
+every event of the other books on a far level. Each book is set up the same way, with offsets from its base.
+The first bid, near offset 8,000, places the bid window with it in bucket 2,
+and the first ask, near offset 8,400, places the ask window with it in bucket 1.
+These anchor orders are never removed. The other books then add only behind
+their anchors inside the inner buckets, or on far levels on the worse side
+(bids below the window, asks above it), so that they never recenter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - What it does
+   * - ``rc_measure``
+     - One recentering of book 0 (``+kind=``): a slide up that evicts a full
+       bucket, a slide down that pulls a full far bucket, a jump of an emptied
+       window that pulls three buckets, a jump above a window of three full
+       buckets, or two such jumps at once on books 0 and 1. The other books
+       keep the input busy in every cycle, with ``+far_share=`` percent of
+       their events on far levels.
+   * - ``rc_random``
+     - Random traffic whose prices drift, with ADDs and REPLACEs far above and
+       below the window, sides emptied and refilled up to 3,000 ticks away,
+       errors, random backpressure and one reset under traffic. Both halves
+       must recenter by slide and by jump.
+   * - ``rc_far_latency``
+     - Events of which half are on far levels, with eight fixed window levels
+       per side, so that nothing recenters. Every direct-path update is
+       checked at 14 cycles, 15 for a REPLACE.
+   * - ``rc_evict_race``
+     - Three slides that each evict a full bucket while 400 far ADDs of 29
+       other books follow the trigger, then every level of every book
+       deleted from the best, so that each one is published
+   * - ``park_full``
+     - Two jumps at once, with 1.5 park queues' worth of events for the first
+       book behind them. The input must stall on the full queue
+       (``CNT_STALL_PARK_FULL``) and the model checks that nothing is lost or
+       reordered.
+   * - ``far_full``
+     - At the make pnr size, one new far level per cycle over every book
+       side until the first exception. The first FAR_FULL must mark its book
+       STALE, and the updates are checked afterwards against the model,
+       given the design's FAR_FULL and TABLE_FULL decisions.
+
+``rc_measure`` takes the number of slides and jumps and the longest
+trigger-to-release time of each from the recentering registers, and fails when
+the count differs from the one it caused or the time passes its limit. The
+other books' rate is counted at the input. Every beat taken on ``s_axis`` is
+recorded with its cycle and book, and a REPLACE counts two slots. The interval
+starts 12 cycles after the first trigger's handshake, when it reaches the
+recentering unit, and ends the register's time after the last trigger's
+arrival. The rate is the other books' slots in that interval divided by its
+length, and it must be at least 0.9. Events of the recentered book are sent
+only in the first cycles after its trigger, so they fall outside the interval.
+The test also reports how long after the release the book's last parked event
+was published, beside the figures.
 
 Requirements and corner cases
 -----------------------------
@@ -404,7 +493,8 @@ as below.
    * - The stash overflows at full load
      - ``fill_s41`` to ``fill_s43``
    * - Events arrive for a book in the middle of a jump
-     - ``far_jump_midflight`` (not built)
+     - ``far_jump_midflight``, ``rc_jump_busy_book``, ``rc_two_jumps``
+       (not built)
    * - The output is held for 10,000 cycles, then every dirty book is
        published exactly once with its latest state
      - ``hold_output``, ``hold_first_change``, ``hold_four_books``,
@@ -420,7 +510,7 @@ as below.
      - ``fill_s41`` to ``fill_s43``, ``fill_pnr_s44``, ``fill_formal_s45``
    * - One-bucket slide within 400 cycles, jump within 1,200, other books at
        0.9 slots per cycle meanwhile
-     - Recentering test (not built)
+     - ``rc_slide_``, ``rc_jump_`` and ``rc_two_jumps_`` tests (not built)
    * - Every exception and its effect
      - ``exc_`` cases, ``repl_rejected``, ``excq_overflow``, ``exc_same_cycle``
    * - Untracked locates and sequence gaps
@@ -468,8 +558,8 @@ result misses them.
      - Load at the first reject and the fill curve
    * - Recentering
      - Slide 400 cycles, jump 1,200, others 0.9 slots per cycle
-     - Not built
-     - None yet
+     - ``rc_slide_``, ``rc_jump_`` and ``rc_two_jumps_`` tests
+     - Longest slide or jump, other books' slots per cycle, replay time
    * - Coverage
      - 90% of lines and branches, and every cover point below
      - Coverage run
