@@ -27,6 +27,11 @@ Tests
   recentering.
 - test ``case_rc_third_trigger``: the recentering engines and their trigger queue are not built.
 - test ``case_rc_two_jumps``: window jumps and the park queues are not built.
+- test ``case_rc_clear_mid_jump``: window jumps, the park queues and the CLEAR and LIVE rebuild
+  are not built.
+- test ``case_rc_range_edges``: the far store is not built, so prices beyond the fixed window are
+  rejected with PRICE_RANGE.
+- test ``case_rc_trigger_corners``: window jumps, the far store and the park queues are not built.
 - test ``park_full``: the park queues are not built, so the stall counter of a full queue stays at 0.
 - test ``park_full_pnr``: the park queues are not built, so the stall counter of a full queue stays
   at 0.

@@ -395,6 +395,15 @@ Cases by topic
        EXECUTEs, and the same after seven ADDs to level 70
    * - ``rc_reset_mid_jump``
      - Reset during two jumps, and during a slide with the output held
+   * - ``rc_trigger_corners``
+     - Both windows of one book emptied back to back, five ADDs above a bid
+       window in a row, and a new best removed right behind the ADD that
+       moves its window
+   * - ``rc_range_edges``
+     - Windows at both ends of the price range, where they cannot slide
+       further, and prices one tick beyond each end
+   * - ``rc_clear_mid_jump``
+     - A CLEAR, snapshot ADDs and LIVE for a book whose jump is running
 
 LEVEL_OVERFLOW is shown by quantity only. An overflow of the order count
 needs 65,535 live orders on one level. That is nearly the whole default order
