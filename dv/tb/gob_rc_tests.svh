@@ -636,17 +636,13 @@ class gob_rc_tests extends gob_tests;
     int              pick;
     gob_shadow       pool;
     key = book * 2 + side;
-    if (near_orders.order.exists(key)) begin
-      foreach (near_orders.order[key][id]) begin
-        ids.push_back(id);
-        prices.push_back(near_orders.order[key][id].price);
-      end
+    for (int index = 0; index < near_orders.count(key); index++) begin
+      ids.push_back(near_orders.ids[key][index]);
+      prices.push_back(near_orders.order[key][ids[$]].price);
     end
-    if (far_orders.order.exists(key)) begin
-      foreach (far_orders.order[key][id]) begin
-        ids.push_back(id);
-        prices.push_back(far_orders.order[key][id].price);
-      end
+    for (int index = 0; index < far_orders.count(key); index++) begin
+      ids.push_back(far_orders.ids[key][index]);
+      prices.push_back(far_orders.order[key][ids[$]].price);
     end
     while (ids.size() > 0) begin
       pick = 0;
@@ -858,11 +854,13 @@ class gob_rc_tests extends gob_tests;
 
   // Order of a side farthest from where its prices now are
   function longint unsigned stale_order(int unsigned key);
+    longint unsigned id;
     longint unsigned chosen;
     int              distance;
     int              widest;
     widest = -1;
-    foreach (near_orders.order[key][id]) begin
+    for (int index = 0; index < near_orders.count(key); index++) begin
+      id       = near_orders.ids[key][index];
       distance = near_orders.order[key][id].price - base_of(key / 2) - center[key];
       if (distance < 0) distance = -distance;
       if (distance > widest) begin
