@@ -461,8 +461,9 @@ their anchors inside the inner buckets, or on far levels on the worse side
    * - ``park_full``
      - Two jumps at once, with 1.5 park queues' worth of events for the first
        book behind them. The input must stall on the full queue
-       (``CNT_STALL_PARK_FULL``) and the model checks that nothing is lost or
-       reordered.
+       (``CNT_STALL_PARK_FULL``). Both sides are then deleted from the best,
+       so that the model sees every level and nothing lost or reordered goes
+       unnoticed.
    * - ``far_full``
      - At the make pnr size, one new far level per cycle over every book
        side until the first exception. The first FAR_FULL must mark its book

@@ -307,6 +307,7 @@ class gob_rc_tests extends gob_tests;
       push_add(far_orders, book, SIDE_BID, base_of(book) + bid_window() - tick, 1, id);
     end
     trigger = draft(EV_DELETE, book, 0, anchor, 0, 0);
+    near_orders.remove(book * 2 + SIDE_BID, anchor);
   endtask
 
   task set_up_jump_empty(int unsigned book, bit side, output gob_event_t trigger,
@@ -324,6 +325,7 @@ class gob_rc_tests extends gob_tests;
       if (tick == 0) focus = id;
     end
     trigger = draft(EV_DELETE, book, 0, anchor, 0, 0);
+    near_orders.remove(book * 2 + side, anchor);
   endtask
 
   task set_up_jump_above(int unsigned book, output gob_event_t trigger,
@@ -707,6 +709,11 @@ class gob_rc_tests extends gob_tests;
              parked, stalls - stalls_before, PARK_DEPTH);
     if (stalls == stalls_before) tb_error("rc: the park queue never filled");
     check_recentered(0, 2);
+
+    // Publish every level of both jumped sides
+    reveal(0, SIDE_BID);
+    reveal(1, SIDE_ASK);
+    env.feed.wait_done();
   endtask
 
   // The reference model takes no FAR_FULL decision, so a replay that meets one cannot be checked
