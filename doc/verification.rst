@@ -444,7 +444,8 @@ their anchors inside the inner buckets, or on far levels on the worse side
        window that pulls three buckets, a jump above a window of three full
        buckets, or two such jumps at once on books 0 and 1. The other books
        keep the input busy in every cycle, with ``+far_share=`` percent of
-       their events on far levels.
+       their events on far levels. Afterwards every level of the recentered
+       sides is deleted from the best, so that each moved level is published.
    * - ``rc_random``
      - Random traffic whose prices drift, with ADDs and REPLACEs far above and
        below the window, sides emptied and refilled up to 3,000 ticks away,

@@ -430,6 +430,10 @@ class gob_rc_tests extends gob_tests;
     foreach (trigger[index]) begin
       trigger[index] = restamp(trigger[index]);
       env.feed.push_beat(trigger[index]);
+      if (trigger[index].etype == EV_ADD) begin
+        near_orders.add(busy_books[index] * 2 + SIDE_BID, focus[index], SIDE_BID,
+                        trigger[index].price, trigger[index].qty);
+      end
     end
     parked_each = (trigger.size() > 1) ? 4 : 8;
     foreach (trigger[index]) begin
@@ -504,6 +508,10 @@ class gob_rc_tests extends gob_tests;
         tb_error($sformatf("rc: no update of book %0d for its last parked event", book));
       end
     end
+
+    // Publish every level that the recentering moved
+    foreach (busy_books[index]) reveal(busy_books[index], (index == 1) ? SIDE_ASK : SIDE_BID);
+    env.feed.wait_done();
   endtask
 
   // Latency with half of the traffic on far levels and no recentering
