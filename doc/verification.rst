@@ -681,12 +681,16 @@ failed in any test. Coverage has not been run.
    * - Tests
      - Outcome
      - Result
-   * - The 43 directed cases not named below
+   * - The 44 directed cases not named below, ``rc_dense_drain`` among them
      - Pass
      - None failing
-   * - ``far_`` and ``snap_`` cases
+   * - ``far_``, ``rc_``, ``park_`` and ``snap_`` cases
      - Fail
      - Their units are not built
+   * - ``rc_`` tests, ``park_full``, ``park_full_pnr``, ``far_full_pnr``
+     - Fail
+     - Recentering, the far store and the park queues are not built, and the
+       recentering registers are not in the register header
    * - ``random_s11`` to ``random_s13``
      - Pass
      - 4,582, 3,897 and 8,253 direct-path updates checked, each at 14 or 15
