@@ -9,6 +9,7 @@ interface gob_bookctl_if;
   logic [BOOK_W-1:0] book;
   gob_state_e        state;
   logic [EPOCH_W-1:0] epoch;
+  logic              rebuild_stale;
   logic              ack;
 
   modport csr (
@@ -17,6 +18,7 @@ interface gob_bookctl_if;
     output book,
     input  state,
     input  epoch,
+    input  rebuild_stale,
     input  ack
   );
 
@@ -26,6 +28,7 @@ interface gob_bookctl_if;
     input  book,
     output state,
     output epoch,
+    output rebuild_stale,
     output ack
   );
 endinterface
