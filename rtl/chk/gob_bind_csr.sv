@@ -36,5 +36,12 @@ bind gob_csr gob_csr_chk u_csr_chk (
     .ctl_ack       (bookctl.ack),
     .excq_count    (excq_count),
     .excq_drop     (excq_drop),
-    .irq           (irq)
+    .irq           (irq),
+    .cnt_clear     (cnt_clear_q),
+    .book_walking  (book_walking),
+    .dir_done      (dir_ack),
+    .dir_refused   (dir_refused),
+    .dir_stale_req (dir_stale_req),
+    .overflow_s12  (overflow_s12),
+    .far_full_s12  (far_full_s12)
 );

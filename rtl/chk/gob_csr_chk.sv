@@ -43,8 +43,43 @@ module gob_csr_chk
 
     input logic [COUNT_W-1:0] excq_count,
     input logic [        1:0] excq_drop,
-    input logic               irq
+    input logic               irq,
+
+    input logic cnt_clear,
+    input logic book_walking,
+    input logic dir_done,
+    input logic dir_refused,
+    input logic dir_stale_req,
+    input logic overflow_s12,
+    input logic far_full_s12
 );
+
+  logic dir_written_q;
+
+  // Note each directory write of the transaction in progress
+  always_ff @(posedge clk) begin
+    if (!rst_n || dir_done) begin
+      dir_written_q <= 1'b0;
+    end else if (dir_req && dir_we && dir_ack) begin
+      dir_written_q <= 1'b1;
+    end
+  end
+
+  // Leave the directory unwritten by a refused write
+  a_refused_unwritten :
+  assert property (@(posedge clk) disable iff (!rst_n) dir_done && dir_refused |-> !dir_written_q);
+
+  // Mark a book stale before its new locate resolves
+  a_stale_before_write :
+  assert property (@(posedge clk) disable iff (!rst_n) dir_stale_req |-> !(dir_req && dir_we));
+
+  // Clear the per-book counters only between walks
+  a_clear_after_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) cnt_clear |-> !book_walking);
+
+  // Queue one late exception a slot
+  a_one_late_reason :
+  assert property (@(posedge clk) disable iff (!rst_n) !(overflow_s12 && far_full_s12));
 
   // Accept nothing in reset
   a_ready_reset :

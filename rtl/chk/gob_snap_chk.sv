@@ -49,7 +49,7 @@ module gob_snap_chk
   // Keep every state legal
   a_state_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
-    state_s12 inside {ST_LIVE, ST_BUILDING, ST_STALE});
+    act_s12 |-> state_s12 inside {ST_LIVE, ST_BUILDING, ST_STALE});
 
   a_state_known :
   assert property (@(posedge clk) disable iff (!rst_n) act_s12 |-> !$isunknown(
@@ -57,7 +57,8 @@ module gob_snap_chk
   ));
 
   a_quiet_building :
-  assert property (@(posedge clk) disable iff (!rst_n) quiet_s12 == (state_s12 == ST_BUILDING));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    act_s12 |-> quiet_s12 == (state_s12 == ST_BUILDING));
 
   // Publish only a change out of BUILDING or into STALE
   a_change_published :

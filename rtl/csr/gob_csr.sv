@@ -38,6 +38,9 @@ module gob_csr
            gob_cfg_if.csr     cfg,
            gob_bookctl_if.csr bookctl,
            gob_stat_if.csr    stat,
+           gob_book_if.reader book,
+           gob_view_if.reader view,
+           gob_bookst_if.csr  bookst,
     output logic              init_done
 );
 
@@ -68,6 +71,10 @@ module gob_csr
   localparam logic [AXIL_AW-1:0] ADDR_BOOK_BASE = 16'h0054;
   localparam logic [AXIL_AW-1:0] ADDR_BOOK_STATE = 16'h0058;
   localparam logic [AXIL_AW-1:0] ADDR_BOOK_CMD = 16'h005C;
+  localparam logic [AXIL_AW-1:0] ADDR_BOOK_APPLIED = 16'h0060;
+  localparam logic [AXIL_AW-1:0] ADDR_BOOK_REJECTED = 16'h0064;
+  localparam logic [AXIL_AW-1:0] ADDR_BOOK_UPDATES = 16'h0068;
+  localparam logic [AXIL_AW-1:0] ADDR_BOOK_CAUSES = 16'h006C;
   localparam logic [AXIL_AW-1:0] ADDR_EXCQ_COUNT = 16'h0080;
   localparam logic [AXIL_AW-1:0] ADDR_EXCQ_POP = 16'h0084;
   localparam logic [AXIL_AW-1:0] ADDR_EXCQ_REASON = 16'h0088;
@@ -76,6 +83,8 @@ module gob_csr
   localparam logic [AXIL_AW-1:0] ADDR_EXCQ_ORDER_LO = 16'h0094;
   localparam logic [AXIL_AW-1:0] ADDR_EXCQ_ORDER_HI = 16'h0098;
   localparam logic [AXIL_AW-1:0] ADDR_EXCQ_SEQ = 16'h009C;
+  localparam logic [AXIL_AW-1:0] ADDR_RC_SLIDE_MAX = 16'h00A0;
+  localparam logic [AXIL_AW-1:0] ADDR_RC_JUMP_MAX = 16'h00A4;
   localparam logic [AXIL_AW-1:0] ADDR_CNT_BASE = 16'h0100;
   localparam logic [AXIL_AW-1:0] ADDR_CNT_END = 16'h0300;
 
@@ -83,37 +92,44 @@ module gob_csr
   localparam int unsigned CTRL_CNT_CLEAR = 0;
   localparam int unsigned CTRL_EXCQ_FLUSH = 1;
   localparam int unsigned DIR_ENTRY_VALID = 31;
+  localparam int unsigned BOOK_STATE_REBUILD_STALE = 4;
   localparam int unsigned BOOK_STATE_EPOCH = 8;
 
   // Register decode codes
-  localparam logic [4:0] REG_NONE = 5'd0;
-  localparam logic [4:0] REG_ID = 5'd1;
-  localparam logic [4:0] REG_VERSION = 5'd2;
-  localparam logic [4:0] REG_SCRATCH = 5'd3;
-  localparam logic [4:0] REG_CTRL = 5'd4;
-  localparam logic [4:0] REG_STATUS = 5'd5;
-  localparam logic [4:0] REG_STASH_USED = 5'd6;
-  localparam logic [4:0] REG_IRQ_STATUS = 5'd7;
-  localparam logic [4:0] REG_IRQ_MASK = 5'd8;
-  localparam logic [4:0] REG_BUILD_BOOKS = 5'd9;
-  localparam logic [4:0] REG_BUILD_WIN_TICKS = 5'd10;
-  localparam logic [4:0] REG_BUILD_LOCATES = 5'd11;
-  localparam logic [4:0] REG_BUILD_ORDERS = 5'd12;
-  localparam logic [4:0] REG_DIR_SEL = 5'd13;
-  localparam logic [4:0] REG_DIR_ENTRY = 5'd14;
-  localparam logic [4:0] REG_BOOK_SEL = 5'd15;
-  localparam logic [4:0] REG_BOOK_BASE = 5'd16;
-  localparam logic [4:0] REG_BOOK_STATE = 5'd17;
-  localparam logic [4:0] REG_BOOK_CMD = 5'd18;
-  localparam logic [4:0] REG_EXCQ_COUNT = 5'd19;
-  localparam logic [4:0] REG_EXCQ_POP = 5'd20;
-  localparam logic [4:0] REG_EXCQ_REASON = 5'd21;
-  localparam logic [4:0] REG_EXCQ_LOCATE = 5'd22;
-  localparam logic [4:0] REG_EXCQ_BOOK = 5'd23;
-  localparam logic [4:0] REG_EXCQ_ORDER_LO = 5'd24;
-  localparam logic [4:0] REG_EXCQ_ORDER_HI = 5'd25;
-  localparam logic [4:0] REG_EXCQ_SEQ = 5'd26;
-  localparam logic [4:0] REG_COUNTER = 5'd27;
+  localparam logic [5:0] REG_NONE = 6'd0;
+  localparam logic [5:0] REG_ID = 6'd1;
+  localparam logic [5:0] REG_VERSION = 6'd2;
+  localparam logic [5:0] REG_SCRATCH = 6'd3;
+  localparam logic [5:0] REG_CTRL = 6'd4;
+  localparam logic [5:0] REG_STATUS = 6'd5;
+  localparam logic [5:0] REG_STASH_USED = 6'd6;
+  localparam logic [5:0] REG_IRQ_STATUS = 6'd7;
+  localparam logic [5:0] REG_IRQ_MASK = 6'd8;
+  localparam logic [5:0] REG_BUILD_BOOKS = 6'd9;
+  localparam logic [5:0] REG_BUILD_WIN_TICKS = 6'd10;
+  localparam logic [5:0] REG_BUILD_LOCATES = 6'd11;
+  localparam logic [5:0] REG_BUILD_ORDERS = 6'd12;
+  localparam logic [5:0] REG_DIR_SEL = 6'd13;
+  localparam logic [5:0] REG_DIR_ENTRY = 6'd14;
+  localparam logic [5:0] REG_BOOK_SEL = 6'd15;
+  localparam logic [5:0] REG_BOOK_BASE = 6'd16;
+  localparam logic [5:0] REG_BOOK_STATE = 6'd17;
+  localparam logic [5:0] REG_BOOK_CMD = 6'd18;
+  localparam logic [5:0] REG_EXCQ_COUNT = 6'd19;
+  localparam logic [5:0] REG_EXCQ_POP = 6'd20;
+  localparam logic [5:0] REG_EXCQ_REASON = 6'd21;
+  localparam logic [5:0] REG_EXCQ_LOCATE = 6'd22;
+  localparam logic [5:0] REG_EXCQ_BOOK = 6'd23;
+  localparam logic [5:0] REG_EXCQ_ORDER_LO = 6'd24;
+  localparam logic [5:0] REG_EXCQ_ORDER_HI = 6'd25;
+  localparam logic [5:0] REG_EXCQ_SEQ = 6'd26;
+  localparam logic [5:0] REG_COUNTER = 6'd27;
+  localparam logic [5:0] REG_BOOK_APPLIED = 6'd28;
+  localparam logic [5:0] REG_BOOK_REJECTED = 6'd29;
+  localparam logic [5:0] REG_BOOK_UPDATES = 6'd30;
+  localparam logic [5:0] REG_BOOK_CAUSES = 6'd31;
+  localparam logic [5:0] REG_RC_SLIDE_MAX = 6'd32;
+  localparam logic [5:0] REG_RC_JUMP_MAX = 6'd33;
 
   typedef enum logic [2:0] {
     CSR_IDLE,
@@ -149,7 +165,7 @@ module gob_csr
   logic                            op_whole_q;
   logic           [           1:0] resp_q;
   logic           [   AXIL_DW-1:0] rdata_q;
-  logic           [           4:0] reg_sel;
+  logic           [           5:0] reg_sel;
   logic           [   AXIL_AW-1:0] word_addr;
   logic                            remote_ready;
   logic                            remote_ack;
@@ -158,6 +174,7 @@ module gob_csr
   logic           [           1:0] head_step_q;
   logic           [   AXIL_DW-1:0] head_rdata;
   logic           [   AXIL_DW-1:0] local_rdata;
+  logic                            book_reg;
 
   // Registers
   logic           [   AXIL_DW-1:0] scratch_q;
@@ -173,6 +190,9 @@ module gob_csr
   // Counters and exception queue
   logic                            exc_s6;
   logic                            overflow_s12;
+  logic                            far_full_s12;
+  logic           [          15:0] slide_max;
+  logic           [          15:0] jump_max;
   logic           [           1:0] excq_drop;
   logic           [   EXCQ_CW-1:0] excq_count;
   logic                            excq_nonempty;
@@ -188,6 +208,23 @@ module gob_csr
   logic                            cnt_latch;
   logic                            cnt_mapped;
   logic           [   AXIL_DW-1:0] cnt_rdata;
+
+  // Directory writes and per-book counters
+  logic                            dir_req;
+  logic                            dir_ack;
+  logic                            dir_refused;
+  gob_dir_entry_t                  dir_rdata;
+  logic                            dir_stale_req;
+  logic           [    BOOK_W-1:0] dir_stale_book;
+  logic                            dir_init_done;
+  logic                            book_walking;
+  logic                            book_rd_req;
+  logic                            book_rd_ack;
+  logic           [          31:0] book_applied;
+  logic           [          31:0] book_rejected;
+  logic           [          31:0] book_updates;
+  logic           [           5:0] book_causes;
+  logic                            book_init_done;
 
   // Accept channels only out of reset, each into its own holding register
   assign s_axil_awready = rst_n && !aw_full_q;
@@ -267,6 +304,12 @@ module gob_csr
       ADDR_BOOK_BASE:       reg_sel = REG_BOOK_BASE;
       ADDR_BOOK_STATE:      reg_sel = REG_BOOK_STATE;
       ADDR_BOOK_CMD:        reg_sel = REG_BOOK_CMD;
+      ADDR_BOOK_APPLIED:    reg_sel = REG_BOOK_APPLIED;
+      ADDR_BOOK_REJECTED:   reg_sel = REG_BOOK_REJECTED;
+      ADDR_BOOK_UPDATES:    reg_sel = REG_BOOK_UPDATES;
+      ADDR_BOOK_CAUSES:     reg_sel = REG_BOOK_CAUSES;
+      ADDR_RC_SLIDE_MAX:    reg_sel = REG_RC_SLIDE_MAX;
+      ADDR_RC_JUMP_MAX:     reg_sel = REG_RC_JUMP_MAX;
       ADDR_EXCQ_COUNT:      reg_sel = REG_EXCQ_COUNT;
       ADDR_EXCQ_POP:        reg_sel = REG_EXCQ_POP;
       ADDR_EXCQ_REASON:     reg_sel = REG_EXCQ_REASON;
@@ -304,6 +347,8 @@ module gob_csr
       REG_BOOK_SEL:        local_rdata = AXIL_DW'(book_sel_q);
       REG_EXCQ_COUNT:      local_rdata = AXIL_DW'(excq_count);
       REG_COUNTER:         local_rdata = cnt_rdata;
+      REG_RC_SLIDE_MAX:    local_rdata = AXIL_DW'(slide_max);
+      REG_RC_JUMP_MAX:     local_rdata = AXIL_DW'(jump_max);
       default:             local_rdata = '0;
     endcase
   end
@@ -322,10 +367,11 @@ module gob_csr
   end
 
   // Request the other units, held until acknowledged
+  assign book_reg = (reg_sel == REG_BOOK_APPLIED) || (reg_sel == REG_BOOK_REJECTED)
+                 || (reg_sel == REG_BOOK_UPDATES) || (reg_sel == REG_BOOK_CAUSES);
   assign remote_ready = (reg_sel == REG_BOOK_STATE) || (reg_sel == REG_BOOK_CMD) || init_done_all;
 
-  assign cfg.dir_req = req_q && (reg_sel == REG_DIR_ENTRY);
-  assign cfg.dir_we = op_write_q;
+  assign dir_req = req_q && (reg_sel == REG_DIR_ENTRY);
   assign cfg.dir_locate = dir_sel_q;
   assign cfg.dir_wdata.valid = op_data_q[DIR_ENTRY_VALID];
   assign cfg.dir_wdata.book = op_data_q[8:0];
@@ -335,28 +381,90 @@ module gob_csr
   assign cfg.base_book = book_sel_q;
   assign cfg.base_wdata = op_data_q;
 
-  assign bookctl.req = req_q && ((reg_sel == REG_BOOK_STATE) || (reg_sel == REG_BOOK_CMD));
-  assign bookctl.mark_stale = op_write_q;
-  assign bookctl.book = book_sel_q;
+  assign book_rd_req = req_q && book_reg;
+
+  // A directory write marks its book stale through the same port as the stale command
+  assign bookctl.req = (req_q && ((reg_sel == REG_BOOK_STATE) || (reg_sel == REG_BOOK_CMD)))
+                    || dir_stale_req;
+  assign bookctl.mark_stale = op_write_q || dir_stale_req;
+  assign bookctl.book = dir_stale_req ? dir_stale_book : book_sel_q;
 
   always_comb begin
     case (reg_sel)
       REG_DIR_ENTRY: begin
-        remote_ack = cfg.dir_ack;
-        remote_rdata = AXIL_DW'(cfg.dir_rdata.book);
-        remote_rdata[DIR_ENTRY_VALID] = cfg.dir_rdata.valid;
+        remote_ack = dir_ack;
+        remote_rdata = AXIL_DW'(dir_rdata.book);
+        remote_rdata[DIR_ENTRY_VALID] = dir_rdata.valid;
       end
       REG_BOOK_BASE: begin
         remote_ack   = cfg.base_ack;
         remote_rdata = cfg.base_rdata;
       end
+      REG_BOOK_APPLIED: begin
+        remote_ack   = book_rd_ack;
+        remote_rdata = book_applied;
+      end
+      REG_BOOK_REJECTED: begin
+        remote_ack   = book_rd_ack;
+        remote_rdata = book_rejected;
+      end
+      REG_BOOK_UPDATES: begin
+        remote_ack   = book_rd_ack;
+        remote_rdata = book_updates;
+      end
+      REG_BOOK_CAUSES: begin
+        remote_ack   = book_rd_ack;
+        remote_rdata = AXIL_DW'(book_causes);
+      end
       default: begin
         remote_ack = bookctl.ack;
         remote_rdata = AXIL_DW'(bookctl.state);
+        remote_rdata[BOOK_STATE_REBUILD_STALE] = bookctl.rebuild_stale;
         remote_rdata[BOOK_STATE_EPOCH+:EPOCH_W] = bookctl.epoch;
       end
     endcase
   end
+
+  gob_csr_dir u_dir (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .req       (dir_req),
+      .we        (op_write_q),
+      .locate    (dir_sel_q),
+      .wdata     (cfg.dir_wdata),
+      .ack       (dir_ack),
+      .refused   (dir_refused),
+      .rdata     (dir_rdata),
+      .dir_req   (cfg.dir_req),
+      .dir_we    (cfg.dir_we),
+      .dir_rdata (cfg.dir_rdata),
+      .dir_ack   (cfg.dir_ack),
+      .stale_req (dir_stale_req),
+      .stale_book(dir_stale_book),
+      .stale_ack (dir_stale_req && bookctl.ack),
+      .init_done (dir_init_done)
+  );
+
+  gob_csr_book u_book (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .pipe        (pipe),
+      .view        (view),
+      .bookst      (bookst),
+      .cmd_stale   (bookctl.ack && bookctl.mark_stale && !dir_stale_req),
+      .locate_stale(bookctl.ack && dir_stale_req),
+      .ctl_book    (bookctl.book),
+      .clear       (cnt_clear_q),
+      .walking     (book_walking),
+      .rd_req      (book_rd_req),
+      .rd_book     (book_sel_q),
+      .rd_ack      (book_rd_ack),
+      .rd_applied  (book_applied),
+      .rd_rejected (book_rejected),
+      .rd_updates  (book_updates),
+      .rd_causes   (book_causes),
+      .init_done   (book_init_done)
+  );
 
   // Read the queue head once the walk has ended
   assign head_re = (state_q == CSR_HEAD) && (head_step_q == 2'd0) && init_done_all;
@@ -413,7 +521,8 @@ module gob_csr
                 resp_q  <= RESP_SLVERR;
                 state_q <= CSR_RRESP;
               end
-              REG_DIR_ENTRY, REG_BOOK_BASE, REG_BOOK_STATE: begin
+              REG_DIR_ENTRY, REG_BOOK_BASE, REG_BOOK_STATE, REG_BOOK_APPLIED, REG_BOOK_REJECTED,
+              REG_BOOK_UPDATES, REG_BOOK_CAUSES: begin
                 state_q <= CSR_REMOTE;
               end
               REG_EXCQ_REASON, REG_EXCQ_LOCATE, REG_EXCQ_BOOK,
@@ -437,9 +546,14 @@ module gob_csr
                 REG_IRQ_MASK: begin
                   irq_mask_q <= op_data_q[0];
                 end
+                // Hold a counter clear until the walk of the previous one has ended
                 REG_CTRL: begin
-                  cnt_clear_q  <= op_data_q[CTRL_CNT_CLEAR];
-                  excq_flush_q <= op_data_q[CTRL_EXCQ_FLUSH];
+                  if (op_data_q[CTRL_CNT_CLEAR] && book_walking) begin
+                    state_q <= CSR_DECODE;
+                  end else begin
+                    cnt_clear_q  <= op_data_q[CTRL_CNT_CLEAR];
+                    excq_flush_q <= op_data_q[CTRL_EXCQ_FLUSH];
+                  end
                 end
                 REG_DIR_SEL: begin
                   if (op_data_q < DIR_LOCATES) begin
@@ -486,6 +600,9 @@ module gob_csr
             req_q   <= 1'b0;
             rdata_q <= op_write_q ? '0 : remote_rdata;
             state_q <= op_write_q ? CSR_BRESP : CSR_RRESP;
+            if (reg_sel == REG_DIR_ENTRY && dir_refused) begin
+              resp_q <= RESP_SLVERR;
+            end
           end else if (remote_ready) begin
             req_q <= 1'b1;
           end
@@ -532,6 +649,8 @@ module gob_csr
                      && (pipe.s[6].exc != EXC_NONE);
   assign overflow_s12 = pipe.s[12].valid && pipe.s[12].tracked && !pipe.s[12].parked
                      && pipe.s[12].lvl_overflow;
+  assign far_full_s12 = pipe.s[12].valid && pipe.s[12].tracked && !pipe.s[12].parked
+                     && pipe.s[12].far_full;
 
   gob_csr_count #(
       .INDEX_W(CNT_IDX_W)
@@ -540,15 +659,20 @@ module gob_csr
       .rst_n       (rst_n),
       .pipe        (pipe),
       .stat        (stat),
+      .gap_s3      (book.gap),
       .exc_s6      (exc_s6),
       .overflow_s12(overflow_s12),
+      .far_full_s12(far_full_s12),
+      .rc_stale    (bookst.rc_stale),
       .excq_drop   (excq_drop),
       .clear       (cnt_clear_q),
       .rd_index    (cnt_index),
       .rd_hi       (cnt_hi),
       .rd_latch    (cnt_latch),
       .rd_mapped   (cnt_mapped),
-      .rd_data     (cnt_rdata)
+      .rd_data     (cnt_rdata),
+      .slide_max   (slide_max),
+      .jump_max    (jump_max)
   );
 
   gob_csr_excq u_excq (
@@ -556,7 +680,8 @@ module gob_csr
       .rst_n        (rst_n),
       .pipe         (pipe),
       .exc_s6       (exc_s6),
-      .overflow_s12 (overflow_s12),
+      .late_s12     (overflow_s12 || far_full_s12),
+      .late_reason  (overflow_s12 ? EXC_LEVEL_OVERFLOW : EXC_FAR_FULL),
       .drop         (excq_drop),
       .pop          (excq_pop_q),
       .flush        (excq_flush_q),
@@ -579,7 +704,7 @@ module gob_csr
       init_done_q <= 1'b0;
     end else begin
       irq_q       <= irq_mask_q && excq_nonempty;
-      init_done_q <= 1'b1;
+      init_done_q <= dir_init_done && book_init_done;
     end
   end
 

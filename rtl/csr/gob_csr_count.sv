@@ -10,8 +10,11 @@ module gob_csr_count
 
           gob_pipe_if.unit       pipe,
           gob_stat_if.csr        stat,
+    input logic                  gap_s3,
     input logic                  exc_s6,
     input logic                  overflow_s12,
+    input logic                  far_full_s12,
+    input logic                  rc_stale,
     input logic            [1:0] excq_drop,
     input logic                  clear,
 
@@ -19,7 +22,10 @@ module gob_csr_count
     input  logic               rd_hi,
     input  logic               rd_latch,
     output logic               rd_mapped,
-    output logic [       31:0] rd_data
+    output logic [       31:0] rd_data,
+
+    output logic [15:0] slide_max,
+    output logic [15:0] jump_max
 );
 
   localparam int unsigned COUNTER_W = 64;
@@ -39,12 +45,20 @@ module gob_csr_count
   localparam int unsigned CNT_UPD_CONFLATED = 16;
   localparam int unsigned CNT_KICK = 17;
   localparam int unsigned CNT_EXCQ_DROP = 18;
+  localparam int unsigned CNT_STALL_CLEAR_WAIT = 19;
+  localparam int unsigned CNT_TRIG_WAIT = 20;
+  localparam int unsigned CNT_PULL_LATE = 21;
+  localparam int unsigned CNT_SLIDE_DONE = 22;
+  localparam int unsigned CNT_JUMP_DONE = 23;
+  localparam int unsigned CNT_FAR_FULL_ENGINE = 24;
+  localparam int unsigned CNT_GLOBAL_LAST = CNT_FAR_FULL_ENGINE;
   localparam int unsigned CNT_EXC_BASE = 32;
   localparam int unsigned EXC_REASONS = 32'(EXC_FAR_FULL);
   localparam int unsigned CNT_LEVEL_OVERFLOW = CNT_EXC_BASE + 32'(EXC_LEVEL_OVERFLOW);
+  localparam int unsigned CNT_FAR_FULL = CNT_EXC_BASE + 32'(EXC_FAR_FULL);
 
   localparam logic [SLOTS-1:0] ONES = {SLOTS{1'b1}};
-  localparam logic [SLOTS-1:0] PRESENT = (ONES >> (SLOTS - CNT_EXCQ_DROP - 1))
+  localparam logic [SLOTS-1:0] PRESENT = (ONES >> (SLOTS - CNT_GLOBAL_LAST - 1))
                                        | ((ONES >> (SLOTS - EXC_REASONS)) << (CNT_EXC_BASE + 1));
 
   logic [COUNTER_W-1:0] count          [SLOTS];
@@ -52,6 +66,8 @@ module gob_csr_count
 
   logic                 new_s2;
   logic                 new_s4;
+  logic [         15:0] slide_max_q;
+  logic [         15:0] jump_max_q;
   logic [  INDEX_W-1:0] acc_index;
   logic [  INDEX_W-1:0] exc_index;
 
@@ -76,7 +92,7 @@ module gob_csr_count
       inc[acc_index] = 2'd1;
     end
     inc[CNT_UNTRACKED]       = {1'b0, new_s4 && !pipe.s[4].tracked};
-    inc[CNT_SEQ_GAP]         = {1'b0, new_s4 && pipe.s[4].gap};
+    inc[CNT_SEQ_GAP]         = {1'b0, gap_s3};
     inc[CNT_STALL_REPLACE]   = {1'b0, stat.stall_replace};
     inc[CNT_STALL_ENGINE]    = {1'b0, stat.stall_engine};
     inc[CNT_STALL_REPLAY]    = {1'b0, stat.stall_replay};
@@ -86,6 +102,12 @@ module gob_csr_count
     inc[CNT_UPD_CONFLATED]   = {1'b0, stat.upd_conflated};
     inc[CNT_KICK]            = {1'b0, stat.kick};
     inc[CNT_EXCQ_DROP]       = excq_drop;
+    inc[CNT_STALL_CLEAR_WAIT] = {1'b0, stat.stall_clear_wait};
+    inc[CNT_TRIG_WAIT]       = {1'b0, stat.trig_wait};
+    inc[CNT_PULL_LATE]       = {1'b0, stat.pull_late};
+    inc[CNT_SLIDE_DONE]      = {1'b0, stat.slide_done};
+    inc[CNT_JUMP_DONE]       = {1'b0, stat.jump_done};
+    inc[CNT_FAR_FULL_ENGINE] = {1'b0, rc_stale};
 
     if (exc_s6) begin
       inc[exc_index] = 2'd1;
@@ -93,7 +115,28 @@ module gob_csr_count
     if (overflow_s12) begin
       inc[CNT_LEVEL_OVERFLOW] = inc[CNT_LEVEL_OVERFLOW] + 2'd1;
     end
+    if (far_full_s12) begin
+      inc[CNT_FAR_FULL] = inc[CNT_FAR_FULL] + 2'd1;
+    end
   end
+
+  // Keep the longest slide and jump
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      slide_max_q <= '0;
+      jump_max_q  <= '0;
+    end else begin
+      if (stat.slide_done && stat.rc_cycles > slide_max_q) begin
+        slide_max_q <= stat.rc_cycles;
+      end
+      if (stat.jump_done && stat.rc_cycles > jump_max_q) begin
+        jump_max_q <= stat.rc_cycles;
+      end
+    end
+  end
+
+  assign slide_max = slide_max_q;
+  assign jump_max  = jump_max_q;
 
   // Count where a register exists
   for (genvar index = 0; index < SLOTS; index++) begin : g_count

@@ -10,7 +10,8 @@ module gob_csr_excq
 
            gob_pipe_if.unit       pipe,
     input  logic                  exc_s6,
-    input  logic                  overflow_s12,
+    input  logic                  late_s12,
+    input  gob_exc_e              late_reason,
     output logic            [1:0] drop,
 
     input  logic               pop,
@@ -76,14 +77,14 @@ module gob_csr_excq
     entry_s12.order_id         = pipe.s[12].evt.order_id;
     entry_s12.book[BOOK_W-1:0] = pipe.s[12].book;
     entry_s12.locate           = pipe.s[12].evt.locate;
-    entry_s12.reason           = EXC_LEVEL_OVERFLOW;
+    entry_s12.reason           = late_reason;
   end
 
   // Queue the S12 entry ahead of the S6 one
   assign count        = wr_ptr_q - rd_ptr_q;
-  assign first_valid  = overflow_s12 || exc_s6;
-  assign second_valid = overflow_s12 && exc_s6;
-  assign first        = overflow_s12 ? entry_s12 : entry_s6;
+  assign first_valid  = late_s12 || exc_s6;
+  assign second_valid = late_s12 && exc_s6;
+  assign first        = late_s12 ? entry_s12 : entry_s6;
   assign take_first   = first_valid && (32'(count) < EXCQ_DEPTH);
   assign take_second  = second_valid && (32'(count) + 32'd1 < EXCQ_DEPTH);
   assign drop         = 2'(first_valid && !take_first) + 2'(second_valid && !take_second);

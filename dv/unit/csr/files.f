@@ -3,6 +3,9 @@
 ../../../rtl/if/gob_cfg_if.sv
 ../../../rtl/if/gob_bookctl_if.sv
 ../../../rtl/if/gob_stat_if.sv
+../../../rtl/if/gob_book_if.sv
+../../../rtl/if/gob_view_if.sv
+../../../rtl/if/gob_bookst_if.sv
 ../../../rtl/common/gob_ram_1r1w.sv
 -F ../../../rtl/csr/files.f
 ../../../rtl/chk/gob_ram_1r1w_chk.sv

@@ -42,6 +42,9 @@ module gob_csr_tb;
   gob_cfg_if cfg ();
   gob_bookctl_if bookctl ();
   gob_stat_if stat ();
+  gob_book_if book ();
+  gob_view_if view ();
+  gob_bookst_if bookst ();
 
   int unsigned                   errors;
   int unsigned                   cycle;
@@ -51,10 +54,21 @@ module gob_csr_tb;
   logic            [PRICE_W-1:0] base_mem     [int unsigned];
   gob_state_e                    book_state   [int unsigned];
   logic                          dir_req_seen;
+  int unsigned                   dir_writes;
+  int unsigned                   stale_marks[int unsigned];
 
   // Reference counters and exception queue
   longint unsigned               model_count  [COUNTERS];
   logic            [      124:0] model_excq   [       $];
+  int unsigned                   model_slide_max;
+  int unsigned                   model_jump_max;
+
+  // Reference per-book counters, kept for a few books that the slots use
+  localparam int unsigned COUNTED_BOOKS = 6;
+  int unsigned                   model_applied [COUNTED_BOOKS];
+  int unsigned                   model_rejected[COUNTED_BOOKS];
+  int unsigned                   model_updates [COUNTED_BOOKS];
+  logic            [        5:0] model_causes  [NUM_BOOKS];
 
   gob_csr dut (
       .clk           (clk),
@@ -84,6 +98,9 @@ module gob_csr_tb;
       .cfg           (cfg.csr),
       .bookctl       (bookctl.csr),
       .stat          (stat.csr),
+      .book          (book.reader),
+      .view          (view.reader),
+      .bookst        (bookst.csr),
       .init_done     (csr_init_done)
   );
 
@@ -236,6 +253,7 @@ module gob_csr_tb;
       repeat ($urandom_range(0, 3)) @(negedge clk);
       if (cfg.dir_we) begin
         dir_mem[cfg.dir_locate] = cfg.dir_wdata;
+        dir_writes++;
       end
       cfg.dir_rdata = dir_mem.exists(cfg.dir_locate) ? dir_mem[cfg.dir_locate] : '0;
       cfg.dir_ack   = 1'b1;
@@ -269,6 +287,7 @@ module gob_csr_tb;
     bookctl.ack   = 1'b0;
     bookctl.state = ST_LIVE;
     bookctl.epoch = '0;
+    bookctl.rebuild_stale = 1'b0;
   end
 
   always begin
@@ -277,9 +296,12 @@ module gob_csr_tb;
       repeat ($urandom_range(0, 3)) @(negedge clk);
       if (bookctl.mark_stale) begin
         book_state[bookctl.book] = ST_STALE;
+        stale_marks[bookctl.book] = stale_marks.exists(bookctl.book) ? stale_marks[bookctl.book] + 1
+                                                                     : 1;
       end
       bookctl.state = book_state.exists(bookctl.book) ? book_state[bookctl.book] : ST_LIVE;
       bookctl.epoch = EPOCH_W'(bookctl.book + 5);
+      bookctl.rebuild_stale = bookctl.book[0];
       bookctl.ack   = 1'b1;
       @(negedge clk);
       bookctl.ack = 1'b0;
@@ -303,6 +325,18 @@ module gob_csr_tb;
     stat.upd_sent        = 1'b0;
     stat.upd_direct      = 1'b0;
     stat.upd_conflated   = 1'b0;
+    stat.stall_clear_wait = 1'b0;
+    stat.trig_wait       = 1'b0;
+    stat.slide_done      = 1'b0;
+    stat.jump_done       = 1'b0;
+    stat.rc_cycles       = '0;
+    stat.pull_late       = 1'b0;
+    book.gap             = 1'b0;
+    view.valid           = 1'b0;
+    view.side_mask       = '0;
+    view.book            = '0;
+    bookst.rc_stale      = 1'b0;
+    bookst.rc_stale_book = '0;
   endtask
 
   // A random slot of one kind
@@ -336,46 +370,112 @@ module gob_csr_tb;
     end
   endtask
 
+  // A slot of the counted books for S10, moved on to S12 two cycles later
+  function automatic gob_slot_t book_slot(input int unsigned late_percent);
+    gob_slot_t slot;
+    slot              = random_slot();
+    slot.book         = BOOK_W'($urandom_range(0, COUNTED_BOOKS - 1));
+    slot.eng          = '0;
+    slot.eng.book     = BOOK_W'($urandom_range(0, COUNTED_BOOKS - 1));
+    slot.eng.pull_merge = ($urandom_range(0, 1) == 0);
+    slot.exc          = ($urandom_range(0, 3) == 0) ? gob_exc_e'($urandom_range(1, 6)) : EXC_NONE;
+    slot.lvl_overflow = ($urandom_range(0, 99) < late_percent);
+    slot.far_full     = !slot.lvl_overflow && ($urandom_range(0, 99) < late_percent);
+    return slot;
+  endfunction
+
+  // Count the S12 slot and its published sides in the reference
+  task automatic model_book_slot(input gob_slot_t slot, input logic valid, input logic [1:0] mask);
+    int unsigned counted;
+    bit          counts;
+    counts = slot.valid && ((slot.tracked && slot.kind != SLOT_ENGINE)
+                            || (slot.kind == SLOT_ENGINE && slot.eng.pull_merge));
+    counted = (slot.kind == SLOT_ENGINE) ? slot.eng.book : slot.book;
+    if (counts) begin
+      if (slot.kind == SLOT_EVENT && slot.tracked) begin
+        if (slot.exc == EXC_NONE) model_applied[counted]++;
+        else model_rejected[counted]++;
+      end
+      if (valid) model_updates[counted] += 32'(mask[0]) + 32'(mask[1]);
+    end
+    if (slot.valid && slot.tracked && !slot.parked
+        && (slot.kind == SLOT_EVENT || slot.kind == SLOT_REPLACE_ADD)) begin
+      if (slot.exc == EXC_PRICE_RANGE) model_causes[slot.book][0] = 1'b1;
+      if (slot.lvl_overflow) model_causes[slot.book][1] = 1'b1;
+      if (slot.far_full) model_causes[slot.book][2] = 1'b1;
+    end
+  endtask
+
   // Drive random slots and pulses, count them in the reference
   task automatic run_traffic(input int unsigned cycles, input int unsigned exc_percent);
     gob_slot_t   s2;
     gob_slot_t   s4;
     gob_slot_t   s6;
     gob_slot_t   s12;
+    logic [1:0]  mask;
     int unsigned acc_index;
     for (int unsigned step = 0; step < cycles; step++) begin
       @(negedge clk);
       s2 = random_slot();
       s4 = random_slot();
       s6 = random_slot();
-      s12 = random_slot();
-      s6.exc = ($urandom_range(0, 99) < exc_percent) ? gob_exc_e'($urandom_range(1, 8)) : EXC_NONE;
-      s12.lvl_overflow = ($urandom_range(0, 99) < exc_percent);
+      s6.exc = ($urandom_range(0, 99) < exc_percent) ? gob_exc_e'($urandom_range(1, 6)) : EXC_NONE;
       pipe.s[2] = s2;
       pipe.s[4] = s4;
       pipe.s[6] = s6;
-      pipe.s[12] = s12;
+      pipe.s[12] = pipe.s[11];
+      pipe.s[11] = pipe.s[10];
+      pipe.s[10] = book_slot(exc_percent);
+      s12 = pipe.s[12];
+      mask = 2'($urandom);
+      view.valid = ($urandom_range(0, 1) == 0);
+      view.side_mask = mask;
+      view.book = (s12.kind == SLOT_ENGINE) ? s12.eng.book : s12.book;
+      book.gap = ($urandom_range(0, 3) == 0);
       stat.stall_replace = ($urandom_range(0, 3) == 0);
       stat.stall_engine = ($urandom_range(0, 3) == 0);
       stat.stall_replay = ($urandom_range(0, 3) == 0);
       stat.stall_park_full = ($urandom_range(0, 3) == 0);
+      stat.stall_clear_wait = ($urandom_range(0, 3) == 0);
+      stat.trig_wait = ($urandom_range(0, 3) == 0);
+      stat.pull_late = ($urandom_range(0, 3) == 0);
+      stat.slide_done = ($urandom_range(0, 15) == 0);
+      stat.jump_done = !stat.slide_done && ($urandom_range(0, 15) == 0);
+      stat.rc_cycles = 16'($urandom);
       stat.kick = ($urandom_range(0, 3) == 0);
       stat.upd_sent = ($urandom_range(0, 1) == 0);
       stat.upd_direct = ($urandom_range(0, 1) == 0);
       stat.upd_conflated = ($urandom_range(0, 1) == 0);
+      bookst.rc_stale = ($urandom_range(0, 31) == 0);
+      bookst.rc_stale_book = BOOK_W'($urandom_range(0, COUNTED_BOOKS - 1));
 
       if (s2.valid && s2.kind == SLOT_EVENT && !s2.replay) begin
         acc_index = (s2.evt.etype >= 1 && s2.evt.etype <= 7) ? s2.evt.etype : 0;
         model_count[acc_index]++;
       end
-      if (s4.valid && s4.kind == SLOT_EVENT && !s4.replay) begin
-        if (!s4.tracked) model_count[gob_reg("GOB_CNT_UNTRACKED")]++;
-        if (s4.gap) model_count[gob_reg("GOB_CNT_SEQ_GAP")]++;
+      if (s4.valid && s4.kind == SLOT_EVENT && !s4.replay && !s4.tracked) begin
+        model_count[gob_reg("GOB_CNT_UNTRACKED")]++;
       end
+      if (book.gap) model_count[gob_reg("GOB_CNT_SEQ_GAP")]++;
       if (stat.stall_replace) model_count[gob_reg("GOB_CNT_STALL_REPLACE")]++;
       if (stat.stall_engine) model_count[gob_reg("GOB_CNT_STALL_ENGINE")]++;
       if (stat.stall_replay) model_count[gob_reg("GOB_CNT_STALL_REPLAY")]++;
       if (stat.stall_park_full) model_count[gob_reg("GOB_CNT_STALL_PARK_FULL")]++;
+      if (stat.stall_clear_wait) model_count[gob_reg("GOB_CNT_STALL_CLEAR_WAIT")]++;
+      if (stat.trig_wait) model_count[gob_reg("GOB_CNT_TRIG_WAIT")]++;
+      if (stat.pull_late) model_count[gob_reg("GOB_CNT_PULL_LATE")]++;
+      if (stat.slide_done) begin
+        model_count[gob_reg("GOB_CNT_SLIDE_DONE")]++;
+        if (stat.rc_cycles > model_slide_max) model_slide_max = stat.rc_cycles;
+      end
+      if (stat.jump_done) begin
+        model_count[gob_reg("GOB_CNT_JUMP_DONE")]++;
+        if (stat.rc_cycles > model_jump_max) model_jump_max = stat.rc_cycles;
+      end
+      if (bookst.rc_stale) begin
+        model_count[gob_reg("GOB_CNT_FAR_FULL_ENGINE")]++;
+        model_causes[bookst.rc_stale_book][4] = 1'b1;
+      end
       if (stat.kick) model_count[gob_reg("GOB_CNT_KICK")]++;
       if (stat.upd_sent) model_count[gob_reg("GOB_CNT_UPD_SENT")]++;
       if (stat.upd_direct) model_count[gob_reg("GOB_CNT_UPD_DIRECT")]++;
@@ -384,23 +484,56 @@ module gob_csr_tb;
       if (s12.valid && s12.tracked && !s12.parked && s12.lvl_overflow) begin
         model_count[gob_reg("GOB_CNT_EXC_BASE")+EXC_LEVEL_OVERFLOW]++;
         model_push(excq_entry(s12, EXC_LEVEL_OVERFLOW));
+      end else if (s12.valid && s12.tracked && !s12.parked && s12.far_full) begin
+        model_count[gob_reg("GOB_CNT_EXC_BASE")+EXC_FAR_FULL]++;
+        model_push(excq_entry(s12, EXC_FAR_FULL));
       end
       if (s6.valid && s6.tracked && !s6.parked && s6.exc != EXC_NONE) begin
         model_count[gob_reg("GOB_CNT_EXC_BASE")+s6.exc]++;
         model_push(excq_entry(s6, s6.exc));
       end
+      model_book_slot(s12, view.valid, mask);
     end
     @(negedge clk);
     quiet_pipe();
     repeat (4) @(negedge clk);
   endtask
 
+  // Per-book counters and causes against the reference
+  task automatic check_books(input string phase);
+    for (int unsigned index = 0; index < COUNTED_BOOKS; index++) begin
+      expect_write("BOOK_SEL", addr("GOB_BOOK_SEL"), index);
+      expect_read($sformatf("%s book %0d applied", phase, index), addr("GOB_BOOK_APPLIED"),
+                  model_applied[index]);
+      expect_read($sformatf("%s book %0d rejected", phase, index), addr("GOB_BOOK_REJECTED"),
+                  model_rejected[index]);
+      expect_read($sformatf("%s book %0d updates", phase, index), addr("GOB_BOOK_UPDATES"),
+                  model_updates[index]);
+      expect_read($sformatf("%s book %0d causes", phase, index), addr("GOB_BOOK_CAUSES"),
+                  32'(model_causes[index]));
+    end
+    expect_read({phase, " slide max"}, addr("GOB_RC_SLIDE_MAX"), model_slide_max);
+    expect_read({phase, " jump max"}, addr("GOB_RC_JUMP_MAX"), model_jump_max);
+  endtask
+
+  // Clear the per-book reference
+  function automatic void model_clear_books();
+    for (int unsigned index = 0; index < COUNTED_BOOKS; index++) begin
+      model_applied[index]  = 0;
+      model_rejected[index] = 0;
+      model_updates[index]  = 0;
+    end
+    for (int unsigned index = 0; index < NUM_BOOKS; index++) model_causes[index] = '0;
+    model_slide_max = 0;
+    model_jump_max  = 0;
+  endfunction
+
   // Every counter against the reference, LO then HI
   task automatic check_counters(input string phase);
     int unsigned index;
     bit          present;
     for (index = 0; index < COUNTERS; index++) begin
-      present = (index <= gob_reg("GOB_CNT_EXCQ_DROP")) ||
+      present = (index <= gob_reg("GOB_CNT_GLOBAL_LAST")) ||
           (index > gob_reg("GOB_CNT_EXC_BASE") && index <= gob_reg("GOB_CNT_EXC_BASE") + 8);
       if (present) begin
         expect_read($sformatf("%s counter %0d LO", phase, index), AXIL_AW'(gob_cnt_addr(index, 0)),
@@ -412,6 +545,18 @@ module gob_csr_tb;
                     32'd0, 2'b10);
       end
     end
+  endtask
+
+  // Write one directory entry and check the response and the stale marks of its book
+  task automatic map_locate(input string what, input int unsigned locate, input int unsigned book,
+                            input bit valid, input logic [1:0] want_resp, input int unsigned marks);
+    int unsigned writes;
+    writes = dir_writes;
+    expect_write({what, " DIR_SEL"}, addr("GOB_DIR_SEL"), locate);
+    expect_write(what, addr("GOB_DIR_ENTRY"), (valid ? 32'h8000_0000 : 32'd0) | book, want_resp);
+    check({what, " directory written"}, 64'(dir_writes - writes), 64'(want_resp == 2'b00));
+    check({what, " stale marks"}, 64'(stale_marks.exists(book) ? stale_marks[book] : 0),
+          64'(marks));
   endtask
 
   // Pop every queued entry and compare its fields
@@ -459,6 +604,8 @@ module gob_csr_tb;
     for (int index = 0; index < COUNTERS; index++) begin
       model_count[index] = 0;
     end
+    model_clear_books();
+    dir_writes = 0;
     quiet_pipe();
 
     $display("gob_csr_tb: reset");
@@ -560,20 +707,45 @@ module gob_csr_tb;
     expect_read("BOOK_BASE", addr("GOB_BOOK_BASE"), 32'hFFFF_F000);
     expect_read("BOOK_STATE live", addr("GOB_BOOK_STATE"),
                 32'(ST_LIVE) | (((32'd3 + 32'd5) & 32'hF) << gob_reg("GOB_BOOK_STATE_EPOCH_SHIFT"
-                )));
+                )) | gob_reg("GOB_BOOK_STATE_REBUILD_STALE_MASK"));
     expect_write("BOOK_STATE read-only", addr("GOB_BOOK_STATE"), 32'd0, 2'b10);
     expect_write("BOOK_CMD no-op", addr("GOB_BOOK_CMD"), 32'd0);
     check("no stale mark", 64'(book_state.exists(3)), 64'd0);
     expect_write("BOOK_CMD stale", addr("GOB_BOOK_CMD"), gob_reg("GOB_BOOK_CMD_MARK_STALE_MASK"));
     check("stale mark", 64'(book_state[3]), 64'(ST_STALE));
+    model_causes[3][3] = 1'b1;
     expect_read("BOOK_STATE stale", addr("GOB_BOOK_STATE"),
                 32'(ST_STALE) | (((32'd3 + 32'd5) & 32'hF) << gob_reg("GOB_BOOK_STATE_EPOCH_SHIFT"
-                )));
+                )) | gob_reg("GOB_BOOK_STATE_REBUILD_STALE_MASK"));
+    expect_read("BOOK_CAUSES command", addr("GOB_BOOK_CAUSES"), gob_reg(
+                "GOB_BOOK_CAUSES_COMMAND_MASK"));
+
+    // One locate per book
+    $display("gob_csr_tb: one locate per book");
+    map_locate("first locate", 10, 7, 1, 2'b00, 0);
+    map_locate("second locate refused", 11, 7, 1, 2'b10, 0);
+    check("refused entry unwritten", 64'(dir_mem.exists(11)), 64'd0);
+    map_locate("same locate again", 10, 7, 1, 2'b00, 0);
+    map_locate("unmap", 10, 7, 0, 2'b00, 0);
+    map_locate("new locate after unmap", 11, 7, 1, 2'b00, 1);
+    expect_write("BOOK_SEL 7", addr("GOB_BOOK_SEL"), 32'd7);
+    expect_read("BOOK_CAUSES locate", addr("GOB_BOOK_CAUSES"), gob_reg(
+                "GOB_BOOK_CAUSES_LOCATE_MASK"));
+    map_locate("locate moved to a new book", 11, 8, 1, 2'b00, 0);
+    map_locate("freed book takes a locate", 12, 7, 1, 2'b00, 2);
+    map_locate("moved locate back refused", 11, 7, 1, 2'b10, 2);
+    check("refused move kept", 64'(dir_mem[11]), 64'({1'b1, 9'd8}));
+    map_locate("unmap again", 12, 7, 0, 2'b00, 2);
+    map_locate("locate taken from its book", 11, 7, 1, 2'b00, 3);
+    check("book 8 never marked", 64'(stale_marks.exists(8)), 64'd0);
+    map_locate("book 8 takes another locate", 13, 8, 1, 2'b00, 1);
+    expect_write("BOOK_SEL back", addr("GOB_BOOK_SEL"), 32'd3);
 
     // Counters and exceptions under random slots
     $display("gob_csr_tb: counters and exception queue, %0d cycles", TRAFFIC_CYCLES);
     run_traffic(TRAFFIC_CYCLES, 1);
     check_counters("traffic");
+    check_books("traffic");
     expect_read("STATUS nonempty", addr("GOB_STATUS"), gob_reg("GOB_STATUS_INIT_DONE_MASK"
                 ) | ((model_excq.size() != 0) ? gob_reg("GOB_STATUS_EXCQ_NONEMPTY_MASK"
                 ) : 0) | ((model_excq.size() == EXCQ_DEPTH) ? gob_reg("GOB_STATUS_EXCQ_FULL_MASK"
@@ -612,8 +784,36 @@ module gob_csr_tb;
     for (int index = 0; index < COUNTERS; index++) begin
       model_count[index] = 0;
     end
+    model_clear_books();
     check_counters("cleared");
+    check_books("cleared");
     expect_read("CTRL reads zero", addr("GOB_CTRL"), 32'd0);
+
+    // Count during the walk of a clear, and hold a second clear until the walk ends
+    $display("gob_csr_tb: traffic during the clear walk");
+    run_traffic(400, 5);
+    check_books("before the second clear");
+    fork
+      expect_write("clear under traffic", addr("GOB_CTRL"), gob_reg("GOB_CTRL_CNT_CLEAR_MASK"));
+      begin
+        wait (dut.cnt_clear_q);
+        @(negedge clk);
+        for (int index = 0; index < COUNTERS; index++) model_count[index] = 0;
+        model_clear_books();
+      end
+    join
+    run_traffic(300, 5);
+    data = 32'(dut.book_walking);
+    if (NUM_BOOKS > 300 && !data[0]) begin
+      errors++;
+      $error("the walk of the first clear ended under traffic, so the hold is not exercised");
+    end
+    expect_write("second clear", addr("GOB_CTRL"), gob_reg("GOB_CTRL_CNT_CLEAR_MASK"));
+    for (int index = 0; index < COUNTERS; index++) model_count[index] = 0;
+    model_clear_books();
+    run_traffic(200, 5);
+    check_counters("after two clears");
+    check_books("after two clears");
 
     // Reset in mid-transaction
     $display("gob_csr_tb: reset during a read");
