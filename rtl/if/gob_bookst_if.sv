@@ -66,6 +66,11 @@ interface gob_bookst_if;
     output rc_stale_book
   );
 
+  modport csr (
+    input  rc_stale,
+    input  rc_stale_book
+  );
+
   modport reader (
     input  epoch_s3,
     input  state_s12,

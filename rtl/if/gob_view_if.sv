@@ -34,4 +34,10 @@ interface gob_view_if;
     input  timestamp,
     input  view
   );
+
+  modport reader (
+    input  valid,
+    input  side_mask,
+    input  book
+  );
 endinterface

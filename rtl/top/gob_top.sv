@@ -55,6 +55,8 @@ module gob_top
   gob_view_if    view_bus ();
   gob_cfg_if     cfg_bus ();
   gob_stat_if    stat_bus ();
+  gob_clear_if   clear_bus ();
+  gob_eng_if     eng_bus ();
 
   logic ingress_init_done;
   logic ordtab_init_done;
@@ -148,14 +150,33 @@ module gob_top
     .init_done     (conflate_init_done)
   );
 
-  // Book states and epochs
+  // Hold every rebuild at its park queue until the issue stage binds queues and grants engine
+  // slots
+  assign clear_bus.quiet = '0;
+  assign eng_bus.gnt     = '0;
+
+  // Report no far sweep pass and no dropped eviction while the far store is not connected
+  assign bookst_bus.far_sweep_pass = 1'b0;
+  assign bookst_bus.rc_stale       = 1'b0;
+  assign bookst_bus.rc_stale_book  = '0;
+
+  // Report no recentering and no late far pull while those units are not connected
+  assign stat_bus.trig_wait  = 1'b0;
+  assign stat_bus.slide_done = 1'b0;
+  assign stat_bus.jump_done  = 1'b0;
+  assign stat_bus.rc_cycles  = '0;
+  assign stat_bus.pull_late  = 1'b0;
+
+  // Book states, epochs and rebuilds
   gob_snap u_snap (
     .clk     (clk),
     .rst_n   (rst_n),
     .pipe    (pipe.unit),
     .book    (book_bus.reader),
     .bookst  (bookst_bus.snap),
-    .bookctl (bookctl_bus.snap)
+    .bookctl (bookctl_bus.snap),
+    .clear   (clear_bus.snap),
+    .eng     (eng_bus.engine)
   );
 
   // Registers, counters and exceptions
@@ -187,6 +208,9 @@ module gob_top
     .cfg            (cfg_bus.csr),
     .bookctl        (bookctl_bus.csr),
     .stat           (stat_bus.csr),
+    .book           (book_bus.reader),
+    .view           (view_bus.reader),
+    .bookst         (bookst_bus.csr),
     .init_done      (csr_init_done)
   );
 
