@@ -59,12 +59,17 @@ through the interfaces in ``rtl/if``, each with one modport per side.
        update formatter
      - ``gob_view_if`` (conflate), ``gob_stat_if`` (conflate)
    * - ``gob_snap``
-     - Book states and epochs, state marks
-     - ``gob_bookst_if`` (snap), ``gob_bookctl_if`` (snap)
+     - Book states, epochs and their budget, state marks, the CLEAR and
+       LIVE rebuild and its engine slots
+     - ``gob_bookst_if`` (snap), ``gob_bookctl_if`` (snap),
+       ``gob_clear_if`` (snap), ``gob_eng_if`` (engine), ``gob_book_if``
+       (reader)
    * - ``gob_csr``
-     - AXI4-Lite slave, registers, counters and the exception queue
+     - AXI4-Lite slave, registers, global and per-book counters, the
+       one-locate rule of the directory and the exception queue
      - ``gob_cfg_if`` (csr), ``gob_bookctl_if`` (csr), ``gob_stat_if``
-       (csr), ``gob_pipe_if`` (unit)
+       (csr), ``gob_book_if`` (reader), ``gob_view_if`` (reader),
+       ``gob_bookst_if`` (csr), ``gob_pipe_if`` (unit)
 
 Every unit reads the slot pipeline through ``gob_pipe_if.unit`` and acts
 only on slots that are valid and tracked. ``gob_hazard`` is the only unit
@@ -347,6 +352,118 @@ When both sides of a book go out, the bid beat goes
 first. The pending gap flags (one per book) are set by slots in S12 and
 cleared by the next beat of that book that is formatted.
 
+Book states and rebuild
+-----------------------
+
+``gob_snap`` keeps each book's state (LIVE, BUILDING or STALE), the stale
+flag of its rebuild, its 4-bit epoch and two 4-bit counts of epoch changes,
+all in flops. The state of the book in ``s[11]`` is registered for S12, so
+the S12 outputs (``state_s12``, ``quiet_s12`` and ``state_changed_s12``)
+come from a register and the effect of the slot itself. A stale command
+or a dropped engine eviction in the same cycle lands after the slot.
+
+The table gives the effect of a slot at S12 on its book.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Slot
+     - LIVE
+     - BUILDING
+     - STALE
+   * - CLEAR
+     - BUILDING, flag 0
+     - BUILDING, flag 0
+     - BUILDING, flag 0
+   * - LIVE
+     - no change
+     - LIVE, or STALE if the flag is set
+     - no change
+   * - PRICE_RANGE, LEVEL_OVERFLOW or FAR_FULL
+     - STALE
+     - flag set
+     - no change
+   * - any other
+     - no change
+     - no change
+     - no change
+
+A stale command, a locate change and an engine's dropped eviction act as
+the stale causes in the third row. CLEAR of a STALE book therefore starts
+a normal rebuild, and a clean LIVE makes it LIVE again. LIVE on a book that
+is not BUILDING changes nothing and publishes nothing. A change of state
+that leaves the book LIVE or STALE publishes both sides. A BUILDING book
+publishes nothing, CLEAR included.
+
+A CLEAR reaches S12 with the park queue that ``gob_hazard`` bound to its
+book at S3 (``slot.park_queue``). Each of the four queues has a rebuild
+sequencer that steps through these states:
+
+#. Wait for ``gob_clear_if.quiet`` of the queue, so no older slot of the
+   book is still between S4 and S14.
+#. Wait for the epoch budget, then advance the epoch. At most one epoch
+   advances per cycle, lowest queue first.
+#. Take the ``ENG_SNAP`` engine port, which serves one rebuild at a time,
+   and request ``LVL_ROWS_PER_WIN`` engine slots. The first carries
+   ``side_zero`` and every one carries ``lvl_we`` and ``lvl_zero`` for its
+   row. Each request is held until granted.
+#. Count 11 cycles after the last grant, so the last slot has passed S12,
+   and pulse ``release_queue``. The queue then replays the book's parked
+   events into the BUILDING book.
+
+A book's epoch may change at most 15 times within the current and the
+previous sweep pass, so a reused epoch value never meets an entry that the
+sweepers have not yet freed. ``changes_now`` counts the changes since the
+last pass boundary and ``changes_prev`` those of the interval before. At a
+boundary every book moves its current count to the previous one at once.
+A boundary falls when the order table's sweeper and, in the far build, the
+far store's sweeper have each ended a pass that began at or after the last
+boundary. A pass that was already under way at the boundary does not
+count, because it may have read an entry before the entry's epoch became
+stale. A CLEAR beyond the budget keeps its queue bound and waits in step 2,
+so its snapshot events wait in the queue. The wait can span two boundaries
+when all 15 changes fell in the current interval.
+
+The engine slots and the quiet and release signals belong to the park
+queues in ``gob_hazard``, so a rebuild completes only where those are
+connected.
+
+Registers and counters
+----------------------
+
+``gob_csr`` serves one AXI4-Lite access at a time. Registers that reach
+another unit go through a request held until acknowledged.
+
+A directory write goes through ``gob_csr_dir``, which reads the old entry
+of the locate, reads the new book's row of a table with one entry per book
+(mapped bit, known bit and last locate, in a RAM walked to zero after
+reset), refuses a second locate, marks the book stale through ``gob_bookctl_if``
+when its locate changes, writes the directory, and then updates the rows of
+the old and the new book. The stale mark comes before the directory write,
+so no event resolves through the new locate before the mark.
+
+``gob_csr_book`` keeps the per-book counters (applied, rejected and
+published side views, 32 bits each) in one RAM row per book with a
+generation bit. The row of the book in ``s[10]`` is read and written back
+at S12 with the slot's counts, forwarded from the two writes before it. A
+far pull's engine slot counts its published views under ``eng.book``. A
+row whose generation differs from the current one reads as zero, so
+``CNT_CLEAR`` flips the generation and clears every book at once. A
+background walk then rewrites every row in cycles with no counted slot in
+``s[10]``, and the next clear waits for it, because a row left with the old
+generation would otherwise read as current after a second flip. Register
+reads use the RAM's second port and the same forwarding. The stale causes
+sit in flops, six bits a book, because several causes of different books
+can arrive in one cycle.
+
+The global counters count new beats at S2 (by type) and S3 (sequence gaps,
+from ``gob_book_if.gap``), because a parked slot is no longer valid from
+S4. Untracked beats are never parked and are counted at S4. A replayed slot
+has ``replay`` set and is never counted again. LEVEL_OVERFLOW and FAR_FULL
+are taken from ``s[12]`` and queued ahead of an S6 exception of the same
+cycle.
+
 RAMs
 ----
 
@@ -504,9 +621,9 @@ Not yet built
 -------------
 
 The far store (``gob_far``), the recentering engines (``gob_recenter``),
-the park queues in ``gob_hazard``, the far bucket pulls into the cache,
-the order-table sweeper and the CLEAR and LIVE rebuild in ``gob_snap`` are
-not built in this release, so every epoch stays at 0. The issue stage
+the park queues in ``gob_hazard``, the far bucket pulls into the cache and
+the order-table sweeper are not built in this release. Without the park
+queues a rebuild in ``gob_snap`` never completes, so every epoch stays at 0. The issue stage
 has only two sources (the second half of a REPLACE first, then the input
 event), and every book side keeps its window at its base.
 The interface document gives the behaviour these parts will have.

@@ -694,7 +694,9 @@ may arrive in either order or together, and ``s_axil_bvalid`` and
 * a write to a read-only register,
 * a write with any byte strobe clear,
 * a select value beyond the build's size, or a directory entry that names
-  a book beyond it (see `Directory window`_ and `Book window`_).
+  a book beyond it (see `Directory window`_ and `Book window`_),
+* a directory entry that would give a book a second locate (see
+  `Directory window`_).
 
 A write that answers SLVERR changes nothing. A read of a write-only
 register returns 0 with OKAY. ``s_axil_awprot`` and ``s_axil_arprot`` are
@@ -730,7 +732,8 @@ turn.
      - WO
      - 0
      - Commands, write 1 to act, read as 0. [0] ``CNT_CLEAR`` sets every
-       counter to 0. [1] ``EXCQ_FLUSH`` empties the exception queue.
+       counter, book counter, stale cause and ``RC_*_MAX`` to 0.
+       [1] ``EXCQ_FLUSH`` empties the exception queue.
    * - 0x0010
      - ``STATUS``
      - RO
@@ -798,12 +801,33 @@ turn.
      - ``BOOK_STATE``
      - RO
      - 0
-     - [1:0] ``STATE`` of the selected book, [11:8] ``EPOCH``
+     - [1:0] ``STATE`` of the selected book (0 LIVE, 1 BUILDING,
+       2 STALE), [4] ``REBUILD_STALE``, [11:8] ``EPOCH``
    * - 0x005C
      - ``BOOK_CMD``
      - WO
      - 0
      - [0] ``MARK_STALE``, write 1 to mark the selected book STALE
+   * - 0x0060
+     - ``BOOK_APPLIED``
+     - RO
+     - 0
+     - Events of the selected book that were applied
+   * - 0x0064
+     - ``BOOK_REJECTED``
+     - RO
+     - 0
+     - Events of the selected book that were rejected
+   * - 0x0068
+     - ``BOOK_UPDATES``
+     - RO
+     - 0
+     - Side views of the selected book that were published
+   * - 0x006C
+     - ``BOOK_CAUSES``
+     - RO
+     - 0
+     - Stale causes of the selected book, sticky (see `Book counters`_)
    * - 0x0080
      - ``EXCQ_COUNT``
      - RO
@@ -844,6 +868,16 @@ turn.
      - RO
      - 0
      - ``seq`` of the head entry
+   * - 0x00A0
+     - ``RC_SLIDE_MAX``
+     - RO
+     - 0
+     - [15:0] longest slide, in cycles from its trigger to its release
+   * - 0x00A4
+     - ``RC_JUMP_MAX``
+     - RO
+     - 0
+     - [15:0] longest jump, in cycles from its trigger to its release
    * - 0x0100 + 8 i
      - ``CNT_LO(i)``
      - RO
@@ -860,9 +894,11 @@ The ``BUILD_*`` registers read the size of the build, for example 512,
 every size, and only its low bits are used at the smaller ones.
 
 Accesses that reach a RAM wait until the walk has ended. They are the
-reads and writes of ``DIR_ENTRY`` and ``BOOK_BASE`` and the reads of the
-exception queue head registers. Every other register answers at once,
-also during the walk.
+reads and writes of ``DIR_ENTRY`` and ``BOOK_BASE``, the reads of the
+exception queue head registers and of ``BOOK_APPLIED``, ``BOOK_REJECTED``,
+``BOOK_UPDATES`` and ``BOOK_CAUSES``, and a ``CTRL`` write with
+``CNT_CLEAR`` set. Every other register answers at once, also during the
+walk.
 
 Counters
 ~~~~~~~~
@@ -894,16 +930,13 @@ Every counter is 64 bits wide and counts up from 0 after reset or after a
      - Cycles with ``s_axis_tready`` low because of a REPLACE
    * - 11
      - ``CNT_STALL_ENGINE``
-     - Cycles with ``s_axis_tready`` low for an engine slot (0 in this
-       release)
+     - Cycles with ``s_axis_tready`` low for an engine slot
    * - 12
      - ``CNT_STALL_REPLAY``
-     - Cycles with ``s_axis_tready`` low for a replay slot (0 in this
-       release)
+     - Cycles with ``s_axis_tready`` low for a replay slot
    * - 13
      - ``CNT_STALL_PARK_FULL``
-     - Cycles with ``s_axis_tready`` low for a full park queue (0 in this
-       release)
+     - Cycles with ``s_axis_tready`` low for a full park queue
    * - 14
      - ``CNT_UPD_SENT``
      - Update beats taken on ``m_axis``
@@ -919,16 +952,98 @@ Every counter is 64 bits wide and counts up from 0 after reset or after a
    * - 18
      - ``CNT_EXCQ_DROP``
      - Exception entries dropped because the queue was full
+   * - 19
+     - ``CNT_STALL_CLEAR_WAIT``
+     - Cycles with ``s_axis_tready`` low for a CLEAR that waits for a free
+       park queue
+   * - 20
+     - ``CNT_TRIG_WAIT``
+     - Cycles in which a recentering trigger waits for an engine or a park
+       queue
+   * - 21
+     - ``CNT_PULL_LATE``
+     - Views held because a far pull was late
+   * - 22
+     - ``CNT_SLIDE_DONE``
+     - Slides completed
+   * - 23
+     - ``CNT_JUMP_DONE``
+     - Jumps completed
+   * - 24
+     - ``CNT_FAR_FULL_ENGINE``
+     - Levels that a recentering engine dropped because the far store had
+       no free slot
    * - 32 + r
      - ``CNT_EXC(r)``
      - Exceptions of reason ``r`` (1 to 8), including those dropped from
        the queue
 
 Every accepted beat is counted once by type, whether or not its locate is
-tracked, and a REPLACE counts once although it takes two slots.
-Once every offered update has been taken, ``CNT_UPD_SENT`` equals the
-``msg_seq`` of the next update, modulo 2**32. Indices 19 to 32 and above
-40 hold no counter.
+tracked, and a REPLACE counts once although it takes two slots. A beat
+that waits in a park queue and is replayed is not counted again, and
+neither is its gap. Once every offered update has been taken,
+``CNT_UPD_SENT`` equals the ``msg_seq`` of the next update, modulo 2**32.
+``CNT_EXC(7)`` and ``CNT_EXC(8)`` count LEVEL_OVERFLOW and FAR_FULL, which
+apply the event as far as it goes and mark the book stale. A dropped
+engine eviction has no event, so it is counted in ``CNT_FAR_FULL_ENGINE``
+and queues no exception. Indices 25 to 32 and above 40 hold no counter.
+
+Book counters
+~~~~~~~~~~~~~
+
+Every book has three 32-bit counters and a set of stale causes, which
+you read through the book window. The counters wrap at 2**32. A tracked
+event is counted in ``BOOK_APPLIED`` when it is applied and in
+``BOOK_REJECTED`` when an exception of reasons 1 to 6 rejects it, so
+each event counts once in one of them. CLEAR and LIVE count as applied,
+and so do events that raise LEVEL_OVERFLOW or FAR_FULL. A REPLACE counts
+once. ``BOOK_UPDATES`` counts the side views that the book publishes, two
+for an event that publishes both sides. It counts them before
+conflation, so it can exceed the updates that leave the block for that
+book.
+
+``BOOK_CAUSES`` holds one bit for each cause that has marked the book
+stale, or set the stale flag of its rebuild, since reset or the last
+``CNT_CLEAR``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Bit
+     - Name
+     - Cause
+   * - 0
+     - ``PRICE_RANGE``
+     - An event of the book was rejected with PRICE_RANGE
+   * - 1
+     - ``LEVEL_OVERFLOW``
+     - A level of the book saturated
+   * - 2
+     - ``FAR_FULL``
+     - An event found no free far slot for its level
+   * - 3
+     - ``COMMAND``
+     - A write of 1 to ``BOOK_CMD``
+   * - 4
+     - ``ENGINE``
+     - A recentering engine dropped a level of the book
+   * - 5
+     - ``LOCATE``
+     - The book was mapped to a locate other than its last one
+
+An event is counted, and its causes recorded, 12 cycles after it is taken
+(13 for the update of a REPLACE), or that much after its replay when it
+waited in a park queue. A read of a book counter waits until the walk
+has ended and returns the count of one cycle between its address
+handshake and ``s_axil_rvalid``.
+
+``CNT_CLEAR`` clears the book counters of every book at once. The block
+then rewrites every book's counters in the background, using cycles in
+which no counted slot passes, which takes at least ``BUILD_BOOKS``
+cycles. A second ``CTRL`` write with ``CNT_CLEAR`` set waits for its
+write response until that rewrite has ended, and a heavy input load
+delays it.
 
 Directory window
 ~~~~~~~~~~~~~~~~
@@ -939,9 +1054,50 @@ To unmap it, write 0 to ``DIR_ENTRY``. To read the entry back, write
 ``DIR_SEL`` and read ``DIR_ENTRY``. ``DIR_SEL`` keeps its value, so you
 can read or write the same entry again without selecting it.
 
+A book has at most one mapped locate, because the order table hashes each
+order with the locate of its event. The block remembers, for every book,
+the locate it was last mapped to and whether that mapping still stands. A
+write of ``VALID | B`` to the entry of locate ``L`` has the outcome below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Book ``B`` before the write
+     - Outcome
+   * - Mapped to ``L`` already
+     - OKAY, nothing changes
+   * - Mapped to another locate
+     - SLVERR, nothing changes
+   * - Never mapped since reset, or last mapped to ``L``
+     - OKAY, ``L`` maps to ``B``
+   * - Unmapped, and last mapped to another locate
+     - OKAY, ``L`` maps to ``B`` and ``B`` is marked STALE
+
+The stale mark is needed because the live orders of ``B`` were hashed
+under its old locate. Such a book becomes LIVE again only through a CLEAR
+and rebuild, and during a rebuild the mark sets the rebuild's stale flag
+instead. The mark is recorded in ``BOOK_CAUSES`` as ``LOCATE``.
+
+A book is unmapped when its locate's entry is written invalid or is
+written to map that locate to another book. Either frees the book for a
+new locate. For example, to move book 3 from locate 100 to locate 200,
+write 0 to the entry of locate 100 and then ``VALID | 3`` to the entry of
+locate 200. Book 3 is then STALE until its next rebuild.
+
+A directory write and events of the same book in flight meet as follows.
+The stale mark, when there is one, takes effect before the new entry is
+written. An event resolves its locate in the cycle after it is taken, so
+events resolved before the write keep the old mapping and every event
+that resolves through the new mapping finds the book already STALE (or
+its rebuild flag set). Events of the old mapping that are still in flight
+complete under the book's earlier state, and the mark publishes nothing
+by itself.
+
 A write of ``DIR_SEL`` at or beyond ``BUILD_LOCATES``, or a write of a valid
 entry whose book is at or beyond ``BUILD_BOOKS``, answers SLVERR and changes
-nothing. A directory write takes effect at once. A read shares the RAM with
+nothing. A directory write reads the old entry first and takes effect
+before its write response. A read shares the RAM with
 input traffic and completes under full input load. The RAM is taken for it
 after 16 refused cycles, and the read is granted at most 18 cycles after its
 first refusal, or one cycle more when a REPLACE was just taken (see `Input
@@ -954,7 +1110,10 @@ Write the book number to ``BOOK_SEL`` first. ``BOOK_BASE`` then reads or
 writes that book's base, ``BOOK_STATE`` reads its state and epoch, and a
 write of 1 to ``BOOK_CMD`` marks it STALE. Marking a book that is already
 STALE changes nothing. A mark publishes nothing by itself, and the book's
-next update carries the new state. A write of ``BOOK_SEL`` at or beyond
+next update carries the new state. A mark of a BUILDING book sets its
+rebuild's stale flag, which ``BOOK_STATE`` shows as ``REBUILD_STALE``, and
+the book stays BUILDING until its LIVE, which then ends in STALE.
+``REBUILD_STALE`` reads 0 in every other state. A write of ``BOOK_SEL`` at or beyond
 ``BUILD_BOOKS`` answers SLVERR and leaves the selection as it was. A write
 of 0 to ``BOOK_CMD`` does nothing.
 
@@ -983,6 +1142,11 @@ Read ``CNT_LO(i)`` and then ``CNT_HI(i)``, with no other counter read in
 between. The two halves then come from one cycle. A read of ``CNT_HI(i)``
 returns the high half latched by the last ``CNT_LO`` read if that read was
 of counter ``i``, and the live high half otherwise.
+
+``RC_SLIDE_MAX`` and ``RC_JUMP_MAX`` hold the longest slide and jump since
+reset or the last ``CNT_CLEAR``, counted from the cycle in which the
+trigger entered the trigger queue to the engine's release of the book,
+and stop at 65,535.
 
 Concurrent requests
 -------------------
