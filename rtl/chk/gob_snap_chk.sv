@@ -6,20 +6,20 @@ module gob_snap_chk
     input logic clk,
     input logic rst_n,
 
-    input logic       act_s12,
-    input logic       clear_s12,
-    input logic       live_s12,
-    input gob_state_e before_s12,
-    input gob_state_e state_s12,
-    input logic       state_changed_s12,
-    input logic       quiet_s12,
-    input logic [PARK_Q_W-1:0] queue_s12,
+    input logic                      act_s12,
+    input logic                      clear_s12,
+    input logic                      live_s12,
+    input gob_state_e                before_s12,
+    input gob_state_e                state_s12,
+    input logic                      state_changed_s12,
+    input logic                      quiet_s12,
+    input logic       [PARK_Q_W-1:0] queue_s12,
 
     input logic [PARK_QUEUES-1:0] release_queue,
 
     input logic              advance,
     input logic [BOOK_W-1:0] advance_book,
-    input logic [EPOCH_W:0]  advance_changes,
+    input logic [ EPOCH_W:0] advance_changes,
 
     input logic         eng_req,
     input gob_eng_cmd_t eng_cmd,
@@ -41,8 +41,7 @@ module gob_snap_chk
     if (!rst_n) begin
       bound_q <= '0;
     end else begin
-      bound_q <= (bound_q & ~release_queue)
-              | ((clear_s12 ? PARK_QUEUES'(1) : '0) << queue_s12);
+      bound_q <= (bound_q & ~release_queue) | ((clear_s12 ? PARK_QUEUES'(1) : '0) << queue_s12);
     end
   end
 
@@ -101,8 +100,9 @@ module gob_snap_chk
 
   // Hold an engine request and its work until granted
   a_eng_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    eng_req && !eng_gnt |=> eng_req && $stable(eng_cmd));
+  assert property (@(posedge clk) disable iff (!rst_n) eng_req && !eng_gnt |=> eng_req && $stable(
+      eng_cmd
+  ));
 
   a_eng_gnt_req :
   assert property (@(posedge clk) disable iff (!rst_n) eng_gnt |-> eng_req);

@@ -52,6 +52,7 @@ module gob_csr_count
   localparam int unsigned CNT_JUMP_DONE = 23;
   localparam int unsigned CNT_FAR_FULL_ENGINE = 24;
   localparam int unsigned CNT_GLOBAL_LAST = CNT_FAR_FULL_ENGINE;
+  localparam int unsigned WAITS = CNT_GLOBAL_LAST - CNT_STALL_CLEAR_WAIT + 1;
   localparam int unsigned CNT_EXC_BASE = 32;
   localparam int unsigned EXC_REASONS = 32'(EXC_FAR_FULL);
   localparam int unsigned CNT_LEVEL_OVERFLOW = CNT_EXC_BASE + 32'(EXC_LEVEL_OVERFLOW);
@@ -66,8 +67,6 @@ module gob_csr_count
 
   logic                 new_s2;
   logic                 new_s4;
-  logic [         15:0] slide_max_q;
-  logic [         15:0] jump_max_q;
   logic [  INDEX_W-1:0] acc_index;
   logic [  INDEX_W-1:0] exc_index;
 
@@ -75,12 +74,27 @@ module gob_csr_count
   logic [  INDEX_W-1:0] shadow_index_q;
   logic                 shadow_ok_q;
 
+  logic [    WAITS-1:0] wait_inc;
+  logic [         15:0] slide_max_q;
+  logic [         15:0] jump_max_q;
+
   // New input beats, one slot after issue
   assign new_s2 = pipe.s[2].valid && (pipe.s[2].kind == SLOT_EVENT) && !pipe.s[2].replay;
   assign new_s4 = pipe.s[4].valid && (pipe.s[4].kind == SLOT_EVENT) && !pipe.s[4].replay;
   assign acc_index = ((pipe.s[2].evt.etype >= EV_ADD) && (pipe.s[2].evt.etype <= EV_LIVE))
                    ? INDEX_W'(pipe.s[2].evt.etype) : INDEX_W'(CNT_ACC_OTHER);
   assign exc_index = INDEX_W'(CNT_EXC_BASE) + INDEX_W'(pipe.s[6].exc);
+
+  // Gather waits, recentering and engine drops
+  always_comb begin
+    wait_inc = '0;
+    wait_inc[CNT_STALL_CLEAR_WAIT-CNT_STALL_CLEAR_WAIT] = stat.stall_clear_wait;
+    wait_inc[CNT_TRIG_WAIT-CNT_STALL_CLEAR_WAIT] = stat.trig_wait;
+    wait_inc[CNT_PULL_LATE-CNT_STALL_CLEAR_WAIT] = stat.pull_late;
+    wait_inc[CNT_SLIDE_DONE-CNT_STALL_CLEAR_WAIT] = stat.slide_done;
+    wait_inc[CNT_JUMP_DONE-CNT_STALL_CLEAR_WAIT] = stat.jump_done;
+    wait_inc[CNT_FAR_FULL_ENGINE-CNT_STALL_CLEAR_WAIT] = rc_stale;
+  end
 
   // Collect increments
   always_comb begin
@@ -102,12 +116,10 @@ module gob_csr_count
     inc[CNT_UPD_CONFLATED]   = {1'b0, stat.upd_conflated};
     inc[CNT_KICK]            = {1'b0, stat.kick};
     inc[CNT_EXCQ_DROP]       = excq_drop;
-    inc[CNT_STALL_CLEAR_WAIT] = {1'b0, stat.stall_clear_wait};
-    inc[CNT_TRIG_WAIT]       = {1'b0, stat.trig_wait};
-    inc[CNT_PULL_LATE]       = {1'b0, stat.pull_late};
-    inc[CNT_SLIDE_DONE]      = {1'b0, stat.slide_done};
-    inc[CNT_JUMP_DONE]       = {1'b0, stat.jump_done};
-    inc[CNT_FAR_FULL_ENGINE] = {1'b0, rc_stale};
+
+    for (int unsigned index = 0; index < WAITS; index++) begin
+      inc[CNT_STALL_CLEAR_WAIT+index] = {1'b0, wait_inc[index]};
+    end
 
     if (exc_s6) begin
       inc[exc_index] = 2'd1;

@@ -6,22 +6,22 @@ module gob_csr_dir
     input logic clk,
     input logic rst_n,
 
-    input  logic                  req,
-    input  logic                  we,
-    input  logic [  LOCATE_W-1:0] locate,
-    input  gob_dir_entry_t        wdata,
-    output logic                  ack,
-    output logic                  refused,
-    output gob_dir_entry_t        rdata,
+    input  logic                          req,
+    input  logic                          we,
+    input  logic           [LOCATE_W-1:0] locate,
+    input  gob_dir_entry_t                wdata,
+    output logic                          ack,
+    output logic                          refused,
+    output gob_dir_entry_t                rdata,
 
-    output logic                  dir_req,
-    output logic                  dir_we,
-    input  gob_dir_entry_t        dir_rdata,
-    input  logic                  dir_ack,
+    output logic           dir_req,
+    output logic           dir_we,
+    input  gob_dir_entry_t dir_rdata,
+    input  logic           dir_ack,
 
-    output logic                  stale_req,
-    output logic [    BOOK_W-1:0] stale_book,
-    input  logic                  stale_ack,
+    output logic              stale_req,
+    output logic [BOOK_W-1:0] stale_book,
+    input  logic              stale_ack,
 
     output logic init_done
 );
@@ -49,25 +49,25 @@ module gob_csr_dir
     D_ACK
   } gob_dir_state_e;
 
-  gob_dir_state_e   state_q;
-  logic             dir_req_q;
-  logic             stale_req_q;
-  logic             refused_q;
-  gob_dir_entry_t   old_q;
-  gob_dir_entry_t   rdata_q;
+  gob_dir_state_e                 state_q;
+  logic                           dir_req_q;
+  logic                           stale_req_q;
+  logic                           refused_q;
+  gob_dir_entry_t                 old_q;
+  gob_dir_entry_t                 rdata_q;
 
-  logic             init_q;
-  logic [BOOK_W-1:0] init_row_q;
+  logic                           init_q;
+  logic             [ BOOK_W-1:0] init_row_q;
 
-  logic             table_re;
-  logic [ENTRY_W-1:0] table_rdata;
-  gob_book_locate_t table_entry;
-  logic             table_we;
-  logic [BOOK_W-1:0] table_waddr;
-  gob_book_locate_t table_wdata;
-  logic             unmap_old;
-  (* unused *) logic             unused_gnt2;
-  (* unused *) logic [ENTRY_W-1:0] unused_rdata2;
+  logic                           table_re;
+  logic             [ENTRY_W-1:0] table_rdata;
+  gob_book_locate_t               table_entry;
+  logic                           table_we;
+  logic             [ BOOK_W-1:0] table_waddr;
+  gob_book_locate_t               table_wdata;
+  logic                           unmap_old;
+  (* unused *)logic                           unused_gnt2;
+  (* unused *)logic             [ENTRY_W-1:0] unused_rdata2;
 
   // Decide on the entry read for the new book
   assign table_entry = gob_book_locate_t'(table_rdata);
@@ -132,24 +132,24 @@ module gob_csr_dir
             dir_req_q <= 1'b1;
           end
         end
-        D_UNMAP: state_q <= D_MAP;
-        D_MAP:   state_q <= D_ACK;
-        D_ACK:   state_q <= D_IDLE;
-        default: state_q <= D_IDLE;
+        D_UNMAP:     state_q <= D_MAP;
+        D_MAP:       state_q <= D_ACK;
+        D_ACK:       state_q <= D_IDLE;
+        default:     state_q <= D_IDLE;
       endcase
     end
   end
 
   // Read, then write the directory entry
-  assign dir_req = dir_req_q;
-  assign dir_we  = state_q == D_WRITE;
+  assign dir_req    = dir_req_q;
+  assign dir_we     = state_q == D_WRITE;
 
   assign stale_req  = stale_req_q;
   assign stale_book = wdata.book[BOOK_W-1:0];
 
-  assign ack     = state_q == D_ACK;
-  assign refused = refused_q;
-  assign rdata   = rdata_q;
+  assign ack        = state_q == D_ACK;
+  assign refused    = refused_q;
+  assign rdata      = rdata_q;
 
   // Walk the table to zero after reset
   always_ff @(posedge clk) begin
@@ -167,7 +167,7 @@ module gob_csr_dir
   assign init_done = !init_q;
 
   // Update the book-to-locate table
-  assign table_re = state_q == D_LOOK;
+  assign table_re  = state_q == D_LOOK;
 
   always_comb begin
     table_we    = 1'b0;

@@ -32,48 +32,48 @@ module gob_snap
   } gob_rebuild_e;
 
   // Book state, in flops
-  gob_state_e [NUM_BOOKS-1:0]               state_q;
-  logic       [NUM_BOOKS-1:0]               stale_flag_q;
-  logic       [NUM_BOOKS-1:0][ EPOCH_W-1:0] epoch_q;
-  logic       [NUM_BOOKS-1:0][CHANGE_W-1:0] changes_now_q;
-  logic       [NUM_BOOKS-1:0][CHANGE_W-1:0] changes_prev_q;
-  gob_state_e [NUM_BOOKS-1:0]               state_d;
-  logic       [NUM_BOOKS-1:0]               stale_flag_d;
+  gob_state_e   [  NUM_BOOKS-1:0]               state_q;
+  logic         [  NUM_BOOKS-1:0]               stale_flag_q;
+  logic         [  NUM_BOOKS-1:0][ EPOCH_W-1:0] epoch_q;
+  logic         [  NUM_BOOKS-1:0][CHANGE_W-1:0] changes_now_q;
+  logic         [  NUM_BOOKS-1:0][CHANGE_W-1:0] changes_prev_q;
+  gob_state_e   [  NUM_BOOKS-1:0]               state_d;
+  logic         [  NUM_BOOKS-1:0]               stale_flag_d;
 
   // Slot in S12 and its book read at S11
-  gob_state_e                               before_s12_q;
-  logic                                     flag_before_s12_q;
-  logic                                     act_s12;
-  logic                                     clear_s12;
-  logic                                     live_s12;
-  logic                                     cause_s12;
-  gob_state_e                               after_s12;
-  logic                                     flag_after_s12;
-  logic       [   BOOK_W-1:0]               book_s12;
+  gob_state_e                                   before_s12_q;
+  logic                                         flag_before_s12_q;
+  logic                                         act_s12;
+  logic                                         clear_s12;
+  logic                                         live_s12;
+  logic                                         cause_s12;
+  gob_state_e                                   after_s12;
+  logic                                         flag_after_s12;
+  logic         [     BOOK_W-1:0]               book_s12;
 
   // Causes that do not come with a slot
-  logic                                     ctl_go;
-  logic                                     ctl_stale;
-  logic                                     rc_stale;
-  logic                                     ctl_ack_q;
-  gob_state_e                               ctl_state_q;
-  logic       [  EPOCH_W-1:0]               ctl_epoch_q;
-  logic                                     ctl_flag_q;
+  logic                                         ctl_go;
+  logic                                         ctl_stale;
+  logic                                         rc_stale;
+  logic                                         ctl_ack_q;
+  gob_state_e                                   ctl_state_q;
+  logic         [    EPOCH_W-1:0]               ctl_epoch_q;
+  logic                                         ctl_flag_q;
 
   // Sweep passes
-  logic                                     ord_started_q;
-  logic                                     ord_done_q;
-  logic                                     far_started_q;
-  logic                                     far_done_q;
-  logic                                     far_pass;
-  logic                                     ord_done;
-  logic                                     far_done;
-  logic                                     boundary;
+  logic                                         ord_started_q;
+  logic                                         ord_done_q;
+  logic                                         far_started_q;
+  logic                                         far_done_q;
+  logic                                         far_pass;
+  logic                                         ord_done;
+  logic                                         far_done;
+  logic                                         boundary;
 
   // Rebuilds, one per park queue
   gob_rebuild_e [PARK_QUEUES-1:0]               rebuild_q;
-  logic         [PARK_QUEUES-1:0][ BOOK_W-1:0]  rebuild_book_q;
-  logic         [PARK_QUEUES-1:0][DRAIN_W-1:0]  drain_q;
+  logic         [PARK_QUEUES-1:0][  BOOK_W-1:0] rebuild_book_q;
+  logic         [PARK_QUEUES-1:0][ DRAIN_W-1:0] drain_q;
   logic         [PARK_QUEUES-1:0]               budget_ok;
   logic         [PARK_QUEUES-1:0]               advance_want;
   logic         [PARK_QUEUES-1:0]               advance_pick;
@@ -93,11 +93,11 @@ module gob_snap
   gob_eng_cmd_t                                 eng_cmd;
 
   // Classify the slot in S12
-  assign book_s12  = pipe.s[12].book;
+  assign book_s12 = pipe.s[12].book;
   assign act_s12   = pipe.s[12].valid && pipe.s[12].tracked && !pipe.s[12].parked
                   && (pipe.s[12].kind == SLOT_EVENT || pipe.s[12].kind == SLOT_REPLACE_ADD);
   assign clear_s12 = act_s12 && pipe.s[12].kind == SLOT_EVENT && pipe.s[12].evt.etype == EV_CLEAR;
-  assign live_s12  = act_s12 && pipe.s[12].kind == SLOT_EVENT && pipe.s[12].evt.etype == EV_LIVE;
+  assign live_s12 = act_s12 && pipe.s[12].kind == SLOT_EVENT && pipe.s[12].evt.etype == EV_LIVE;
   assign cause_s12 = act_s12 && (pipe.s[12].exc == EXC_PRICE_RANGE || pipe.s[12].lvl_overflow
                                || pipe.s[12].far_full);
 
@@ -127,9 +127,9 @@ module gob_snap
                                  && (after_s12 != ST_BUILDING);
 
   // Take stale commands once per request, and engine drops in the far build
-  assign ctl_go    = bookctl.req && !ctl_ack_q;
+  assign ctl_go = bookctl.req && !ctl_ack_q;
   assign ctl_stale = ctl_go && bookctl.mark_stale;
-  assign rc_stale  = FAR_LEVELS && bookst.rc_stale;
+  assign rc_stale = FAR_LEVELS && bookst.rc_stale;
 
   // Next state of every book
   // A cause without a slot lands after the S12 slot of its cycle, so it sets the flag of a
@@ -183,10 +183,10 @@ module gob_snap
   // Find pass boundaries
   // A pass that was under way at the last boundary may have passed an entry before its epoch
   // changed, so only a pass that began at or after the boundary counts.
-  assign far_pass = FAR_LEVELS && bookst.far_sweep_pass;
-  assign ord_done = ord_done_q || (bookst.sweep_pass && ord_started_q);
-  assign far_done = !FAR_LEVELS || far_done_q || (far_pass && far_started_q);
-  assign boundary = ord_done && far_done;
+  assign far_pass               = FAR_LEVELS && bookst.far_sweep_pass;
+  assign ord_done               = ord_done_q || (bookst.sweep_pass && ord_started_q);
+  assign far_done               = !FAR_LEVELS || far_done_q || (far_pass && far_started_q);
+  assign boundary               = ord_done && far_done;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -294,8 +294,8 @@ module gob_snap
     logic bind_here;
     logic last_here;
 
-    assign bind_here = clear_s12 && pipe.s[12].park_queue == PARK_Q_W'(queue);
-    assign last_here = eng_last && eng_owner_q == PARK_Q_W'(queue);
+    assign bind_here = clear_s12 && pipe.s[12].park_queue == PARK_Q_W'(unsigned'(queue));
+    assign last_here = eng_last && eng_owner_q == PARK_Q_W'(unsigned'(queue));
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -331,7 +331,7 @@ module gob_snap
           // Release once the last engine slot has passed S12
           RB_DRAIN: begin
             drain_q[queue] <= drain_q[queue] - 1'b1;
-            if (drain_q[queue] == DRAIN_W'(1)) begin
+            if (drain_q[queue] == DRAIN_W'(1'b1)) begin
               rebuild_q[queue] <= RB_RELEASE;
               release_q[queue] <= 1'b1;
             end

@@ -50,25 +50,25 @@ module gob_csr_tb;
   int unsigned                   cycle;
 
   // Reference state of the units behind the bus
-  gob_dir_entry_t                dir_mem      [int unsigned];
-  logic            [PRICE_W-1:0] base_mem     [int unsigned];
-  gob_state_e                    book_state   [int unsigned];
+  gob_dir_entry_t                dir_mem         [int unsigned];
+  logic            [PRICE_W-1:0] base_mem        [int unsigned];
+  gob_state_e                    book_state      [int unsigned];
   logic                          dir_req_seen;
   int unsigned                   dir_writes;
-  int unsigned                   stale_marks[int unsigned];
+  int unsigned                   stale_marks     [int unsigned];
 
   // Reference counters and exception queue
-  longint unsigned               model_count  [COUNTERS];
-  logic            [      124:0] model_excq   [       $];
+  longint unsigned               model_count     [COUNTERS];
+  logic            [      124:0] model_excq      [       $];
   int unsigned                   model_slide_max;
   int unsigned                   model_jump_max;
 
   // Reference per-book counters, kept for a few books that the slots use
   localparam int unsigned COUNTED_BOOKS = 6;
-  int unsigned                   model_applied [COUNTED_BOOKS];
-  int unsigned                   model_rejected[COUNTED_BOOKS];
-  int unsigned                   model_updates [COUNTED_BOOKS];
-  logic            [        5:0] model_causes  [NUM_BOOKS];
+  int unsigned       model_applied [COUNTED_BOOKS];
+  int unsigned       model_rejected[COUNTED_BOOKS];
+  int unsigned       model_updates [COUNTED_BOOKS];
+  logic        [5:0] model_causes  [    NUM_BOOKS];
 
   gob_csr dut (
       .clk           (clk),
@@ -284,7 +284,7 @@ module gob_csr_tb;
 
   // Book state side of the snapshot unit, epoch taken from the book number
   initial begin
-    bookctl.ack   = 1'b0;
+    bookctl.ack = 1'b0;
     bookctl.state = ST_LIVE;
     bookctl.epoch = '0;
     bookctl.rebuild_stale = 1'b0;
@@ -296,13 +296,13 @@ module gob_csr_tb;
       repeat ($urandom_range(0, 3)) @(negedge clk);
       if (bookctl.mark_stale) begin
         book_state[bookctl.book] = ST_STALE;
-        stale_marks[bookctl.book] = stale_marks.exists(bookctl.book) ? stale_marks[bookctl.book] + 1
-                                                                     : 1;
+        stale_marks[bookctl.book] = stale_marks.exists(bookctl.book) ?
+            stale_marks[bookctl.book] + 1 : 1;
       end
       bookctl.state = book_state.exists(bookctl.book) ? book_state[bookctl.book] : ST_LIVE;
       bookctl.epoch = EPOCH_W'(bookctl.book + 5);
       bookctl.rebuild_stale = bookctl.book[0];
-      bookctl.ack   = 1'b1;
+      bookctl.ack = 1'b1;
       @(negedge clk);
       bookctl.ack = 1'b0;
     end
@@ -313,30 +313,30 @@ module gob_csr_tb;
     for (int stage = 1; stage <= STAGES; stage++) begin
       pipe.s[stage] = '0;
     end
-    pipe.ord_fwd_sel     = '0;
-    pipe.lvl_fwd_sel     = '0;
-    pipe.side_older      = '0;
-    stat.stall_replace   = 1'b0;
-    stat.stall_engine    = 1'b0;
-    stat.stall_replay    = 1'b0;
-    stat.stall_park_full = 1'b0;
-    stat.stash_used      = '0;
-    stat.kick            = 1'b0;
-    stat.upd_sent        = 1'b0;
-    stat.upd_direct      = 1'b0;
-    stat.upd_conflated   = 1'b0;
+    pipe.ord_fwd_sel      = '0;
+    pipe.lvl_fwd_sel      = '0;
+    pipe.side_older       = '0;
+    stat.stall_replace    = 1'b0;
+    stat.stall_engine     = 1'b0;
+    stat.stall_replay     = 1'b0;
+    stat.stall_park_full  = 1'b0;
+    stat.stash_used       = '0;
+    stat.kick             = 1'b0;
+    stat.upd_sent         = 1'b0;
+    stat.upd_direct       = 1'b0;
+    stat.upd_conflated    = 1'b0;
     stat.stall_clear_wait = 1'b0;
-    stat.trig_wait       = 1'b0;
-    stat.slide_done      = 1'b0;
-    stat.jump_done       = 1'b0;
-    stat.rc_cycles       = '0;
-    stat.pull_late       = 1'b0;
-    book.gap             = 1'b0;
-    view.valid           = 1'b0;
-    view.side_mask       = '0;
-    view.book            = '0;
-    bookst.rc_stale      = 1'b0;
-    bookst.rc_stale_book = '0;
+    stat.trig_wait        = 1'b0;
+    stat.slide_done       = 1'b0;
+    stat.jump_done        = 1'b0;
+    stat.rc_cycles        = '0;
+    stat.pull_late        = 1'b0;
+    book.gap              = 1'b0;
+    view.valid            = 1'b0;
+    view.side_mask        = '0;
+    view.book             = '0;
+    bookst.rc_stale       = 1'b0;
+    bookst.rc_stale_book  = '0;
   endtask
 
   // A random slot of one kind
@@ -373,14 +373,14 @@ module gob_csr_tb;
   // A slot of the counted books for S10, moved on to S12 two cycles later
   function automatic gob_slot_t book_slot(input int unsigned late_percent);
     gob_slot_t slot;
-    slot              = random_slot();
-    slot.book         = BOOK_W'($urandom_range(0, COUNTED_BOOKS - 1));
-    slot.eng          = '0;
-    slot.eng.book     = BOOK_W'($urandom_range(0, COUNTED_BOOKS - 1));
+    slot                = random_slot();
+    slot.book           = BOOK_W'($urandom_range(0, COUNTED_BOOKS - 1));
+    slot.eng            = '0;
+    slot.eng.book       = BOOK_W'($urandom_range(0, COUNTED_BOOKS - 1));
     slot.eng.pull_merge = ($urandom_range(0, 1) == 0);
-    slot.exc          = ($urandom_range(0, 3) == 0) ? gob_exc_e'($urandom_range(1, 6)) : EXC_NONE;
-    slot.lvl_overflow = ($urandom_range(0, 99) < late_percent);
-    slot.far_full     = !slot.lvl_overflow && ($urandom_range(0, 99) < late_percent);
+    slot.exc            = ($urandom_range(0, 3) == 0) ? gob_exc_e'($urandom_range(1, 6)) : EXC_NONE;
+    slot.lvl_overflow   = ($urandom_range(0, 99) < late_percent);
+    slot.far_full       = !slot.lvl_overflow && ($urandom_range(0, 99) < late_percent);
     return slot;
   endfunction
 
@@ -408,11 +408,11 @@ module gob_csr_tb;
 
   // Drive random slots and pulses, count them in the reference
   task automatic run_traffic(input int unsigned cycles, input int unsigned exc_percent);
-    gob_slot_t   s2;
-    gob_slot_t   s4;
-    gob_slot_t   s6;
-    gob_slot_t   s12;
-    logic [1:0]  mask;
+    gob_slot_t s2;
+    gob_slot_t s4;
+    gob_slot_t s6;
+    gob_slot_t s12;
+    logic [1:0] mask;
     int unsigned acc_index;
     for (int unsigned step = 0; step < cycles; step++) begin
       @(negedge clk);
@@ -729,8 +729,8 @@ module gob_csr_tb;
     map_locate("unmap", 10, 7, 0, 2'b00, 0);
     map_locate("new locate after unmap", 11, 7, 1, 2'b00, 1);
     expect_write("BOOK_SEL 7", addr("GOB_BOOK_SEL"), 32'd7);
-    expect_read("BOOK_CAUSES locate", addr("GOB_BOOK_CAUSES"), gob_reg(
-                "GOB_BOOK_CAUSES_LOCATE_MASK"));
+    expect_read("BOOK_CAUSES locate", addr("GOB_BOOK_CAUSES"), gob_reg("GOB_BOOK_CAUSES_LOCATE_MASK"
+                ));
     map_locate("locate moved to a new book", 11, 8, 1, 2'b00, 0);
     map_locate("freed book takes a locate", 12, 7, 1, 2'b00, 2);
     map_locate("moved locate back refused", 11, 7, 1, 2'b10, 2);

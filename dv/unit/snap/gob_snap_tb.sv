@@ -48,15 +48,15 @@ module gob_snap_tb #(
   int unsigned queue_rows      [PARK_QUEUES];
   longint      queue_last_gnt  [PARK_QUEUES];
   int unsigned queue_waited    [PARK_QUEUES];
-  int unsigned book_queue      [NUM_BOOKS];
+  int unsigned book_queue      [  NUM_BOOKS];
   bit          hold_quiet;
   int unsigned grant_percent;
 
   // Reference book states and epochs
-  gob_state_e  model_state     [NUM_BOOKS];
-  bit          model_flag      [NUM_BOOKS];
-  int unsigned model_epoch     [NUM_BOOKS];
-  longint      model_changes   [NUM_BOOKS][$];
+  gob_state_e  model_state     [  NUM_BOOKS];
+  bit          model_flag      [  NUM_BOOKS];
+  int unsigned model_epoch     [  NUM_BOOKS];
+  longint      model_changes   [  NUM_BOOKS] [$];
 
   // Reference sweep passes: a boundary falls once each sweeper has ended a pass that began at
   // or after the previous boundary
@@ -68,7 +68,7 @@ module gob_snap_tb #(
   bit          far_qualified;
 
   // Slots waiting to issue, and stimulus of the current cycle
-  gob_slot_t   script          [$];
+  gob_slot_t   script          [          $];
   bit          random_on;
   int unsigned random_books;
   bit          pulse_ord;
@@ -226,34 +226,34 @@ module gob_snap_tb #(
     if (slot.valid && slot.tracked && slot.kind == SLOT_EVENT && slot.evt.etype == EV_CLEAR) begin
       queue = free_queue();
       if (queue == NO_QUEUE) return '0;
-      slot.park_queue          = PARK_Q_W'(queue);
-      queue_busy[queue]        = 1'b1;
-      queue_book[queue]        = slot.book;
-      book_queue[slot.book]    = queue;
-      queue_bound[queue]       = 1'b0;
-      queue_quiet_seen[queue]  = 1'b0;
-      queue_advanced[queue]    = 1'b0;
-      queue_rows[queue]        = 0;
-      queue_waited[queue]      = 0;
+      slot.park_queue         = PARK_Q_W'(queue);
+      queue_busy[queue]       = 1'b1;
+      queue_book[queue]       = slot.book;
+      book_queue[slot.book]   = queue;
+      queue_bound[queue]      = 1'b0;
+      queue_quiet_seen[queue] = 1'b0;
+      queue_advanced[queue]   = 1'b0;
+      queue_rows[queue]       = 0;
+      queue_waited[queue]     = 0;
     end
     return slot;
   endfunction
 
   // Expected effect of the S12 slot on its book
   task automatic model_slot(input gob_slot_t slot);
-    bit         act;
-    bit         cause;
-    gob_state_e prior;
-    gob_state_e after;
-    bit         flag;
+    bit          act;
+    bit          cause;
+    gob_state_e  prior;
+    gob_state_e  after;
+    bit          flag;
     int unsigned book_index;
     book_index = slot.book;
     act = slot.valid && slot.tracked && !slot.parked
        && (slot.kind == SLOT_EVENT || slot.kind == SLOT_REPLACE_ADD);
     prior = model_state[book_index];
     after = prior;
-    flag   = model_flag[book_index];
-    cause  = slot.exc == EXC_PRICE_RANGE || slot.lvl_overflow || slot.far_full;
+    flag = model_flag[book_index];
+    cause = slot.exc == EXC_PRICE_RANGE || slot.lvl_overflow || slot.far_full;
     if (act) begin
       if (slot.kind == SLOT_EVENT && slot.evt.etype == EV_CLEAR) begin
         after = ST_BUILDING;
@@ -322,8 +322,13 @@ module gob_snap_tb #(
         end else if (got != ((model_epoch[index] + 1) % 16)) begin
           fail($sformatf("book %0d epoch %0d after %0d", index, got, model_epoch[index]));
         end else if (changes_since(index, boundary_prev) >= BUDGET) begin
-          fail($sformatf("book %0d epoch change %0d beyond the budget", index,
-                         changes_since(index, boundary_prev) + 1));
+          fail($sformatf(
+               "book %0d epoch change %0d beyond the budget",
+               index,
+               changes_since(
+                   index, boundary_prev
+               ) + 1
+               ));
         end
         if (got == 0) wraps++;
         model_epoch[index]++;
@@ -338,8 +343,8 @@ module gob_snap_tb #(
         if (budget_allows(queue_book[index])) begin
           queue_waited[index]++;
           if (queue_waited[index] > ADVANCE_WITHIN) begin
-            fail($sformatf("queue %0d book %0d did not advance its epoch", index,
-                           queue_book[index]));
+            fail($sformatf("queue %0d book %0d did not advance its epoch", index, queue_book[index]
+                 ));
             queue_waited[index] = 0;
           end
         end else begin
@@ -377,11 +382,16 @@ module gob_snap_tb #(
         if (!queue_busy[index] || !queue_bound[index]) begin
           fail($sformatf("queue %0d released while not bound", index));
         end else if (queue_rows[index] != LVL_ROWS_PER_WIN) begin
-          fail($sformatf("queue %0d released after %0d of %0d rows", index, queue_rows[index],
-                         LVL_ROWS_PER_WIN));
+          fail(
+              $sformatf(
+              "queue %0d released after %0d of %0d rows", index, queue_rows[index], LVL_ROWS_PER_WIN
+              ));
         end else if (cycle - queue_last_gnt[index] < DRAIN_CYCLES) begin
-          fail($sformatf("queue %0d released %0d cycles after its last slot", index,
-                         cycle - queue_last_gnt[index]));
+          fail($sformatf(
+               "queue %0d released %0d cycles after its last slot",
+               index,
+               cycle - queue_last_gnt[index]
+               ));
         end
         releases++;
         queue_busy[index]             = 1'b0;
@@ -404,8 +414,13 @@ module gob_snap_tb #(
       ctl_seen_epoch = bookctl.epoch;
       if (bookctl.state !== model_state[ctl_book] || bookctl.epoch !== 4'(model_epoch[ctl_book])
           || bookctl.rebuild_stale !== model_flag[ctl_book]) begin
-        fail($sformatf("book %0d register read state %0d flag %0b epoch %0d", ctl_book,
-                       bookctl.state, bookctl.rebuild_stale, bookctl.epoch));
+        fail($sformatf(
+             "book %0d register read state %0d flag %0b epoch %0d",
+             ctl_book,
+             bookctl.state,
+             bookctl.rebuild_stale,
+             bookctl.epoch
+             ));
       end
       ctl_want = 1'b0;
       ctl_done = 1'b1;
@@ -434,17 +449,17 @@ module gob_snap_tb #(
     observe_grant();
 
     // Lookups and pulses
-    book.book              = BOOK_W'($urandom_range(0, NUM_BOOKS - 1));
-    bookst.sweep_book      = BOOK_W'($urandom_range(0, NUM_BOOKS - 1));
-    bookst.far_sweep_book  = BOOK_W'($urandom_range(0, NUM_BOOKS - 1));
-    bookst.rc_book         = BOOK_W'($urandom_range(0, NUM_BOOKS - 1));
-    bookst.sweep_pass      = pulse_ord;
-    bookst.far_sweep_pass  = pulse_far;
-    bookst.rc_stale        = rc_pulse;
-    bookst.rc_stale_book   = BOOK_W'(rc_book_now);
-    bookctl.req            = ctl_want || ctl_hold;
-    bookctl.mark_stale     = ctl_mark;
-    bookctl.book           = BOOK_W'(ctl_book);
+    book.book             = BOOK_W'($urandom_range(0, NUM_BOOKS - 1));
+    bookst.sweep_book     = BOOK_W'($urandom_range(0, NUM_BOOKS - 1));
+    bookst.far_sweep_book = BOOK_W'($urandom_range(0, NUM_BOOKS - 1));
+    bookst.rc_book        = BOOK_W'($urandom_range(0, NUM_BOOKS - 1));
+    bookst.sweep_pass     = pulse_ord;
+    bookst.far_sweep_pass = pulse_far;
+    bookst.rc_stale       = rc_pulse;
+    bookst.rc_stale_book  = BOOK_W'(rc_book_now);
+    bookctl.req           = ctl_want || ctl_hold;
+    bookctl.mark_stale    = ctl_mark;
+    bookctl.book          = BOOK_W'(ctl_book);
     #1;
 
     // Combinational outputs
@@ -507,8 +522,13 @@ module gob_snap_tb #(
   function automatic void expect_state(input string what, input int unsigned book_index,
                                        input gob_state_e want);
     if (model_state[book_index] != want) begin
-      fail($sformatf("%s: book %0d reference state %0d, expected %0d", what, book_index,
-                     model_state[book_index], want));
+      fail($sformatf(
+           "%s: book %0d reference state %0d, expected %0d",
+           what,
+           book_index,
+           model_state[book_index],
+           want
+           ));
     end
   endfunction
 
@@ -547,8 +567,8 @@ module gob_snap_tb #(
   function automatic void expect_waiting(input string what, input int unsigned book_index,
                                          input int unsigned changes);
     if (model_epoch[book_index] != changes || book_queue[book_index] == NO_QUEUE) begin
-      fail($sformatf("%s: book %0d at %0d changes, not waiting", what, book_index,
-                     model_epoch[book_index]));
+      fail($sformatf(
+           "%s: book %0d at %0d changes, not waiting", what, book_index, model_epoch[book_index]));
     end else begin
       epoch_waits++;
     end
@@ -600,16 +620,16 @@ module gob_snap_tb #(
     epoch_waits   = 0;
     wraps         = 0;
     for (int stage = 1; stage <= STAGES; stage++) pipe.s[stage] = '0;
-    book.book              = '0;
-    bookst.sweep_book      = '0;
-    bookst.far_sweep_book  = '0;
-    bookst.rc_book         = '0;
-    bookst.sweep_pass      = 1'b0;
-    bookst.far_sweep_pass  = 1'b0;
-    bookst.rc_stale        = 1'b0;
-    bookst.rc_stale_book   = '0;
-    bookctl.mark_stale     = 1'b0;
-    bookctl.book           = '0;
+    book.book             = '0;
+    bookst.sweep_book     = '0;
+    bookst.far_sweep_book = '0;
+    bookst.rc_book        = '0;
+    bookst.sweep_pass     = 1'b0;
+    bookst.far_sweep_pass = 1'b0;
+    bookst.rc_stale       = 1'b0;
+    bookst.rc_stale_book  = '0;
+    bookctl.mark_stale    = 1'b0;
+    bookctl.book          = '0;
 
     $display("gob_snap_tb: reset (FAR_LEVELS %0d)", FAR_LEVELS);
     do_reset(4);
@@ -706,8 +726,8 @@ module gob_snap_tb #(
     for (int unsigned round = 0; round < 10; round++) rebuild(book_index, 1);
     settle("ten rounds");
     if (changes_since(book_index, boundary_prev) != BUDGET) begin
-      fail($sformatf("budget test: %0d changes in the window", changes_since(book_index,
-                                                                             boundary_prev)));
+      fail($sformatf(
+           "budget test: %0d changes in the window", changes_since(book_index, boundary_prev)));
     end
     rebuild(book_index, 2);
     run(300);
@@ -748,8 +768,8 @@ module gob_snap_tb #(
     $display("gob_snap_tb: epoch wrap during snapshot rebuilds");
     book_index = 15;
     for (int unsigned round = 0; round < 40; round++) begin
-      rebuild(book_index, $urandom_range(0, 4), ($urandom_range(0, 3) == 0) ? EXC_PRICE_RANGE
-              : EXC_NONE);
+      rebuild(book_index, $urandom_range(0, 4), ($urandom_range(0, 3
+              ) == 0) ? EXC_PRICE_RANGE : EXC_NONE);
       if (round % 6 == 5) begin
         settle("wrap rounds");
         pass_boundary();
@@ -783,14 +803,15 @@ module gob_snap_tb #(
       if ($urandom_range(0, 2) == 0) pulse_ord = 1'b1;
       if ($urandom_range(0, 2) == 0) pulse_far = 1'b1;
       grant_percent = $urandom_range(10, 100);
-      if ($urandom_range(0, 4) == 0) request($urandom_range(0, 1), $urandom_range(0, random_books - 1));
+      if ($urandom_range(0, 4) == 0)
+        request($urandom_range(0, 1), $urandom_range(0, random_books - 1));
     end
     random_on = 1'b0;
     repeat (4) pass_boundary();
     settle("random");
 
-    $display("gob_snap_tb: %0d CLEARs bound, %0d released, %0d LIVE, %0d ended STALE", clears_bound,
-             releases, lives_live, lives_stale);
+    $display("gob_snap_tb: %0d CLEARs bound, %0d released, %0d LIVE, %0d ended STALE",
+             clears_bound, releases, lives_live, lives_stale);
     $display("gob_snap_tb: %0d budget waits, %0d epoch wraps", epoch_waits, wraps);
     if (releases == 0 || lives_stale == 0 || lives_live == 0 || wraps == 0 || epoch_waits == 0) begin
       fail("traffic did not reach every case");
