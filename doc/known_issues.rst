@@ -14,10 +14,28 @@ Tests
 - test ``case_far_jump_midflight``: window jumps and the park queues are not built.
 - test ``case_far_row_share``: the far store is not built.
 - test ``case_far_slide_park``: recentering slides and the park queues are not built.
-- test ``case_snap_clear_rebuild``: CLEAR and LIVE do nothing until the rebuild in the snapshot unit is
-  built.
-- test ``case_snap_epoch_wrap``: epochs stay at zero until the rebuild is built, so the wrap is not
-  exercised.
+- test ``case_snap_clear_rebuild``: a rebuild waits for its park queue to go quiet and for its engine
+  slots, which the issue stage does not provide yet, so the cleared book stays BUILDING.
+- test ``case_snap_epoch_wrap``: the rebuilds wait for the park queues as above, and the sixteenth
+  epoch change also waits for a sweep-pass boundary, which needs the order-table sweeper's pass
+  pulse.
+- test ``random_s11``: the random traffic sends CLEAR and LIVE as harmless faults and the reference
+  model ignores them, but a CLEAR now starts a rebuild. The traffic and the model must follow the
+  rebuild.
+- test ``random_s12``: its traffic sends CLEAR as a harmless fault, as for ``random_s11``.
+- test ``random_s13``: its traffic sends CLEAR as a harmless fault, as for ``random_s11``.
+- test ``random_tob_s14``: its traffic sends CLEAR as a harmless fault, as for ``random_s11``.
+- test ``random_pnr_s61``: its traffic sends CLEAR as a harmless fault, as for ``random_s11``.
+- test ``random_pnr_s62``: its traffic sends CLEAR as a harmless fault, as for ``random_s11``.
+- test ``random_tob_pnr_s64``: its traffic sends CLEAR as a harmless fault, as for ``random_s11``.
+- test ``random_formal_s63``: its traffic sends CLEAR as a harmless fault, as for ``random_s11``.
+- test ``hold_s51``: its traffic sends CLEAR as a harmless fault, as for ``random_s11``.
+- test ``hold_pnr_s52``: its traffic sends CLEAR as a harmless fault, as for ``random_s11``.
+- test ``case_dir_two_locates``: the case maps two locates to one book, which the directory now
+  refuses with SLVERR. The case must follow the one-locate rule.
+- test ``case_dir_remap``: its last part maps locate 101 to book 3 while locate 100 still maps there,
+  which is now refused, and then gives book 0 a new locate, which marks it STALE. The case and the
+  reference model must follow the one-locate rule.
 
 Targets
 -------
@@ -52,8 +70,10 @@ Features not yet built
   FAR_FULL exception. The default build therefore behaves as the no-far build, and a price outside
   the book's fixed window is PRICE_RANGE.
 - The park queues and replay in ``gob_hazard``, and engine slots with the one-in-16 reservation.
-- CLEAR and LIVE rebuild in ``gob_snap``: book epochs stay at zero and BUILDING is never entered.
-  The order table's sweeper of stale epochs is not needed until then.
+- The park-queue end of the CLEAR and LIVE rebuild: ``gob_snap`` sets a cleared book BUILDING, but
+  without the queue binding, the quiet signal and the engine slots of ``gob_hazard`` the rebuild
+  never advances the epoch or releases the book, so book epochs stay at zero. The order table's
+  sweeper does not yet pulse the end of its passes.
 - The no-far build option as a parameter (it is the only behaviour built), so only the default,
   top-of-book and make pnr builds are linted and tested.
 - Two of the required proofs: that per side the level quantities sum to the quantities of the live
