@@ -36,7 +36,7 @@ module gob_csr_book
   localparam int unsigned CAUSE_COMMAND = 3;
   localparam int unsigned CAUSE_ENGINE = 4;
   localparam int unsigned CAUSE_LOCATE = 5;
-  localparam int unsigned SUBBANKS = (NUM_BOOKS >= 64) ? 8 : 1;
+  localparam int unsigned SUBBANKS = NUM_BOOKS;
 
   typedef struct packed {
     logic        gen;
@@ -83,6 +83,10 @@ module gob_csr_book
   // Register reads on the second port
   logic                                           rd_wait_q;
   logic                                           rd_gnt;
+  logic                                           rd_shared;
+  logic                                           rd_take;
+  logic                                           rd_main1_q;
+  logic                                           rd_main2_q;
   logic                                           rd1_q;
   logic                                           rd2_q;
   logic          [    BOOK_W-1:0]                 rd1_book_q;
@@ -210,28 +214,34 @@ module gob_csr_book
   assign walking   = init_q || walk_q;
   assign init_done = !init_q;
 
-  // Read a book for the registers on the second port
+  // Read a book for the registers on the second port, or share the main read of the same row,
+  // which is the one case the second port refuses
+  assign rd_shared = rd_wait_q && !init_q && op_s10 && addr_s10 == rd_book;
+  assign rd_take   = rd_gnt || rd_shared;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rd_wait_q <= 1'b0;
       rd1_q     <= 1'b0;
       rd2_q     <= 1'b0;
     end else begin
-      if (rd_gnt) begin
+      if (rd_take) begin
         rd_wait_q <= 1'b0;
       end else if (rd_req && !rd_wait_q && !rd1_q && !rd2_q && !rd_ack) begin
         rd_wait_q <= 1'b1;
       end
-      rd1_q <= rd_gnt;
+      rd1_q <= rd_take;
       rd2_q <= rd1_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rd_gnt) begin
+    if (rd_take) begin
       rd1_book_q <= rd_book;
+      rd_main1_q <= rd_shared;
     end
     rd2_book_q <= rd1_book_q;
+    rd_main2_q <= rd_main1_q;
   end
 
   always_comb begin
@@ -240,7 +250,7 @@ module gob_csr_book
     end else if (wb2_q && wb2_addr_q == rd2_book_q) begin
       rd_base = wb2_row_q;
     end else begin
-      rd_base = gob_book_row_t'(ram_rdata2);
+      rd_base = gob_book_row_t'(rd_main2_q ? ram_rdata : ram_rdata2);
     end
     rd_current = rd_base.gen == gen_q;
   end
@@ -274,7 +284,7 @@ module gob_csr_book
       .re    (op_s10),
       .raddr (addr_s10),
       .rdata (ram_rdata),
-      .re2   (rd_wait_q && !init_q),
+      .re2   (rd_wait_q && !init_q && !rd_shared),
       .raddr2(rd_book),
       .gnt2  (rd_gnt),
       .rdata2(ram_rdata2),

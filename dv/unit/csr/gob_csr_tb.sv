@@ -65,10 +65,12 @@ module gob_csr_tb;
 
   // Reference per-book counters, kept for a few books that the slots use
   localparam int unsigned COUNTED_BOOKS = 6;
-  int unsigned       model_applied [COUNTED_BOOKS];
-  int unsigned       model_rejected[COUNTED_BOOKS];
-  int unsigned       model_updates [COUNTED_BOOKS];
-  logic        [5:0] model_causes  [    NUM_BOOKS];
+  int unsigned       model_applied                 [COUNTED_BOOKS];
+  int unsigned       model_rejected                [COUNTED_BOOKS];
+  int unsigned       model_updates                 [COUNTED_BOOKS];
+  logic        [5:0] model_causes                  [    NUM_BOOKS];
+  int unsigned       traffic_books = COUNTED_BOOKS;
+  int unsigned       shared_reads;
 
   gob_csr dut (
       .clk           (clk),
@@ -374,9 +376,9 @@ module gob_csr_tb;
   function automatic gob_slot_t book_slot(input int unsigned late_percent);
     gob_slot_t slot;
     slot                = random_slot();
-    slot.book           = BOOK_W'($urandom_range(0, COUNTED_BOOKS - 1));
+    slot.book           = BOOK_W'($urandom_range(0, traffic_books - 1));
     slot.eng            = '0;
-    slot.eng.book       = BOOK_W'($urandom_range(0, COUNTED_BOOKS - 1));
+    slot.eng.book       = BOOK_W'($urandom_range(0, traffic_books - 1));
     slot.eng.pull_merge = ($urandom_range(0, 1) == 0);
     slot.exc            = ($urandom_range(0, 3) == 0) ? gob_exc_e'($urandom_range(1, 6)) : EXC_NONE;
     slot.lvl_overflow   = ($urandom_range(0, 99) < late_percent);
@@ -746,6 +748,40 @@ module gob_csr_tb;
     run_traffic(TRAFFIC_CYCLES, 1);
     check_counters("traffic");
     check_books("traffic");
+
+    // Read a book while its own events pass back to back
+    $display("gob_csr_tb: book counters read under traffic on the same book");
+    traffic_books = 1;
+    shared_reads  = 0;
+    expect_write("BOOK_SEL 0", addr("GOB_BOOK_SEL"), 32'd0);
+    fork
+      begin
+        run_traffic(800, 1);
+        traffic_books = COUNTED_BOOKS;
+      end
+      repeat (20) begin
+        int unsigned low;
+        int unsigned high;
+        low = model_applied[0];
+        bus_read(addr("GOB_BOOK_APPLIED"), data, resp);
+        high = model_applied[0];
+        check("read under traffic resp", 64'(resp), 64'd0);
+        if (data < low || data > high) begin
+          errors++;
+          $error("BOOK_APPLIED under traffic read %0d, outside %0d to %0d", data, low, high);
+        end
+      end
+      while (traffic_books == 1) begin
+        @(negedge clk);
+        shared_reads += dut.u_book.rd_shared;
+      end
+    join
+    $display("gob_csr_tb: %0d reads shared the main read", shared_reads);
+    if (shared_reads == 0) begin
+      errors++;
+      $error("no read shared the main read");
+    end
+    check_books("after same-book traffic");
     expect_read("STATUS nonempty", addr("GOB_STATUS"), gob_reg("GOB_STATUS_INIT_DONE_MASK"
                 ) | ((model_excq.size() != 0) ? gob_reg("GOB_STATUS_EXCQ_NONEMPTY_MASK"
                 ) : 0) | ((model_excq.size() == EXCQ_DEPTH) ? gob_reg("GOB_STATUS_EXCQ_FULL_MASK"
