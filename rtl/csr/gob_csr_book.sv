@@ -214,8 +214,9 @@ module gob_csr_book
   assign walking   = init_q || walk_q;
   assign init_done = !init_q;
 
-  // Read a book for the registers on the second port, or share the main read of the same row,
-  // which is the one case the second port refuses
+  // Read a book for the registers
+  // The second port refuses a read of the row that the main port reads, so such a read takes the
+  // main read's data instead.
   assign rd_shared = rd_wait_q && !init_q && op_s10 && addr_s10 == rd_book;
   assign rd_take   = rd_gnt || rd_shared;
 

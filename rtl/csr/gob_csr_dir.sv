@@ -73,7 +73,7 @@ module gob_csr_dir
   assign table_entry = gob_book_locate_t'(table_rdata);
   assign unmap_old   = old_q.valid && !(wdata.valid && old_q.book == wdata.book);
 
-  // Step the write: old entry, new book's locate, stale mark, directory, then the table
+  // Step through the old entry, the book's locate, the mark, the directory and the table
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q     <= D_IDLE;

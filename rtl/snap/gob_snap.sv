@@ -120,7 +120,7 @@ module gob_snap
     end
   end
 
-  // Publish the state; a BUILDING book publishes nothing
+  // Publish the state, nothing for a BUILDING book
   assign bookst.state_s12 = after_s12;
   assign bookst.quiet_s12 = after_s12 == ST_BUILDING;
   assign bookst.state_changed_s12 = act_s12 && (after_s12 != before_s12_q)
@@ -131,7 +131,7 @@ module gob_snap
   assign ctl_stale = ctl_go && bookctl.mark_stale;
   assign rc_stale = FAR_LEVELS && bookst.rc_stale;
 
-  // Next state of every book
+  // Step the state of every book
   // A cause without a slot lands after the S12 slot of its cycle, so it sets the flag of a
   // rebuild that this cycle's CLEAR starts.
   always_comb begin
