@@ -152,8 +152,10 @@ Features not yet built
   FAR_FULL exception. The default build therefore behaves as the no-far build, and a price outside
   the book's fixed window is PRICE_RANGE.
 - The park queues and replay in ``gob_hazard``, and engine slots with the one-in-16 reservation.
-- CLEAR and LIVE rebuild in ``gob_snap``: book epochs stay at zero and BUILDING is never entered.
-  The order table's sweeper of stale epochs is not needed until then.
+- The park-queue end of the CLEAR and LIVE rebuild: ``gob_snap`` sets a cleared book BUILDING, but
+  without the queue binding, the quiet signal and the engine slots of ``gob_hazard`` the rebuild
+  never advances the epoch or releases the book, so book epochs stay at zero. The order table's
+  sweeper does not yet pulse the end of its passes.
 - The no-far build option as a parameter (it is the only behaviour built), so only the default,
   top-of-book and make pnr builds are linted and tested.
 - Two of the required proofs: that per side the level quantities sum to the quantities of the live
