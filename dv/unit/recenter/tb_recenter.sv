@@ -1,0 +1,1352 @@
+// Recentering unit testbench
+
+module tb_recenter;
+  import gob_pkg::*;
+  import gob_recenter_pkg::*;
+
+  localparam int unsigned FAR_LATENCY = 4;
+  localparam int unsigned RESERVE_EVERY = 16;
+  localparam int unsigned SLIDE_LIMIT = 400;
+  localparam int unsigned JUMP_LIMIT = 1200;
+  localparam int unsigned RUN_TIMEOUT = 20000;
+  localparam int unsigned QUEUES_FREE = 4;
+
+  typedef logic [BOOK_W+OFFSET_W:0] key_t;
+  typedef logic [BOOK_W+LVL_RROW_W:0] row_key_t;
+  typedef logic [BOOK_W+8:0] count_key_t;
+
+  // Far response waiting for its cycle
+  typedef struct {
+    longint     due;
+    logic       hit;
+    gob_level_t level;
+    logic       full;
+    logic       found;
+    logic [7:0] bucket;
+    logic [6:0] count;
+  } far_rsp_t;
+
+  // Main far write riding on an input slot
+  typedef struct {
+    logic [BOOK_W-1:0]   book;
+    logic                side;
+    logic [OFFSET_W-1:0] offset;
+    logic                far_write;
+    gob_level_t          level;
+    logic [SEQ_W-1:0]    seq;
+  } input_t;
+
+  logic                 clk;
+  logic                 rst_n;
+  longint               cycle;
+  int                   errors;
+
+  gob_pipe_if pipe ();
+  gob_rc_if rc ();
+  gob_eng_if eng ();
+  gob_claim_if claim ();
+  gob_lvleng_if lvl ();
+  gob_fareng_if far_rc0 ();
+  gob_fareng_if far_rc1 ();
+  gob_fareng_if far_pull ();
+  gob_far_if far_mon ();
+  gob_bookst_if bookst ();
+  gob_stat_if stat ();
+
+  gob_recenter dut (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .pipe    (pipe),
+      .rc      (rc),
+      .eng     (eng),
+      .claim   (claim),
+      .lvl     (lvl),
+      .far_rc0 (far_rc0),
+      .far_rc1 (far_rc1),
+      .far_pull(far_pull),
+      .far_mon (far_mon),
+      .bookst  (bookst),
+      .stat    (stat)
+  );
+
+  // Reference levels of every book side, and the stores the unit moves them between
+  gob_level_t           truth        [key_t];
+  gob_level_t           far_store    [key_t];
+  int                   far_counts   [count_key_t];
+  int                   far_capacity;
+  logic [LVL_ROW_W-1:0] level_rows   [row_key_t];
+  bucket_t              win          [2][NUM_BOOKS];
+  logic [WIN_TICKS-1:0] bits         [2][NUM_BOOKS];
+  logic                 cache_empty  [2][NUM_BOOKS];
+  logic [EPOCH_W-1:0]   epochs       [NUM_BOOKS];
+  key_t                 dropped      [$];
+
+  // Hazard stand-in
+  logic                 input_busy;
+  int                   input_rate;
+  input_t               injected     [$];
+  int                   inject_count;
+  input_t               inject_head;
+  logic                 input_draw;
+  logic [1:0]           engine_rr;
+  gob_slot_t            issue;
+  logic [ENGINES-1:0]   grant;
+  logic                 claim_bound  [PARK_QUEUES];
+  logic [BOOK_W-1:0]    claim_book_q [PARK_QUEUES];
+  int                   quiet_wait   [PARK_QUEUES];
+  int                   queues_free;
+  logic [1:0]           claim_granted;
+  int                   claim_delay  [2];
+
+  // Far port stand-in
+  far_rsp_t             far_rsp      [3][$];
+  logic                 far_turn;
+  logic [2:0]           far_gnt;
+
+  // Results seen at the ports
+  int                   done_count   [NUM_BOOKS];
+  int                   stale_count  [NUM_BOOKS];
+  int                   slides;
+  int                   jumps;
+  int                   last_cycles  [NUM_BOOKS];
+  int                   trig_waits;
+  int                   max_slide;
+  int                   max_jump;
+  int                   merges;
+  gob_pulled_t [PULL_LEVELS-1:0] merged;
+  logic                 merged_held;
+  logic [SEQ_W-1:0]     merged_seq;
+  logic [LOCATE_W-1:0]  merged_locate;
+  logic [BOOK_W-1:0]    merged_book;
+  logic                 merged_side;
+  int                   merge_errors;
+  int                   pull_removals;
+  int                   short_merges;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  function automatic key_t key_of(input int book, input logic side, input int offset);
+    return {BOOK_W'(book), side, OFFSET_W'(offset)};
+  endfunction
+
+  function automatic count_key_t count_key(input int book, input logic side, input int offset);
+    return {BOOK_W'(book), side, 8'(offset / FAR_BUCKET_TICKS)};
+  endfunction
+
+  function automatic bit in_window(input int start, input int offset);
+    return offset >= start * BUCKET_TICKS && offset < start * BUCKET_TICKS + WIN_TICKS;
+  endfunction
+
+  function automatic row_key_t row_key(input int book, input logic side, input int offset);
+    int ring;
+    ring = offset % WIN_TICKS;
+    return {BOOK_W'(book), side, LVL_RROW_W'(ring / LVL_PER_ROW)};
+  endfunction
+
+  function automatic bit better(input logic side, input int a, input int b);
+    return (side == SIDE_ASK) ? a < b : a > b;
+  endfunction
+
+  function automatic int rank(input logic side, input int offset);
+    return (side == SIDE_ASK) ? offset : RANGE_TICKS - 1 - offset;
+  endfunction
+
+  // Far store model: counts per 64-tick bucket follow every insert and delete
+  function automatic void far_put(input int book, input logic side, input int offset,
+                                  input gob_level_t level);
+    key_t key;
+    key = key_of(book, side, offset);
+    if (far_store.exists(key)) begin
+      if (level == '0) begin
+        far_store.delete(key);
+        far_counts[count_key(book, side, offset)]--;
+      end else begin
+        far_store[key] = level;
+      end
+    end else if (level != '0) begin
+      far_store[key] = level;
+      if (!far_counts.exists(count_key(book, side, offset))) begin
+        far_counts[count_key(book, side, offset)] = 0;
+      end
+      far_counts[count_key(book, side, offset)]++;
+    end
+  endfunction
+
+  function automatic int far_count(input int book, input logic side, input int bucket);
+    count_key_t key;
+    key = {BOOK_W'(book), side, 8'(bucket)};
+    return far_counts.exists(key) ? far_counts[key] : 0;
+  endfunction
+
+  function automatic gob_level_t row_level(input int book, input logic side, input int offset);
+    row_key_t key;
+    int       lane;
+    key  = row_key(book, side, offset);
+    lane = (offset % WIN_TICKS) % LVL_PER_ROW;
+    if (!level_rows.exists(key)) begin
+      return '0;
+    end
+    return level_rows[key][lane*LEVEL_W+:LEVEL_W];
+  endfunction
+
+  function automatic void row_put(input int book, input logic side, input int offset,
+                                  input gob_level_t level);
+    row_key_t key;
+    int       lane;
+    key  = row_key(book, side, offset);
+    lane = (offset % WIN_TICKS) % LVL_PER_ROW;
+    if (!level_rows.exists(key)) begin
+      level_rows[key] = '0;
+    end
+    level_rows[key][lane*LEVEL_W+:LEVEL_W] = level;
+    bits[side][book][offset%WIN_TICKS] = level != '0;
+  endfunction
+
+  // Execute one far request at its grant
+  function automatic far_rsp_t far_execute(input gob_far_op_e op, input int book, input logic side,
+                                           input logic [EPOCH_W-1:0] epoch, input int offset,
+                                           input gob_level_t level, input logic toward_high);
+    far_rsp_t rsp;
+    key_t     key;
+    rsp     = '{default: '0};
+    rsp.due = cycle + FAR_LATENCY;
+    key     = key_of(book, side, offset);
+    if (epoch != epochs[book]) begin
+      $error("far request for book %0d carries epoch %0d, expected %0d", book, epoch, epochs[book]);
+      errors++;
+    end
+    case (op)
+      FAR_LOOKUP: begin
+        rsp.hit   = far_store.exists(key);
+        rsp.level = rsp.hit ? far_store[key] : '0;
+      end
+      FAR_INSERT: begin
+        if (far_store.exists(key)) begin
+          $error("far insert of book %0d side %0d offset %0d, which is present", book, side, offset);
+          errors++;
+        end else if (far_store.num() >= far_capacity) begin
+          rsp.full = 1'b1;
+          dropped.push_back(key);
+        end else begin
+          far_put(book, side, offset, level);
+        end
+      end
+      FAR_DELETE: begin
+        rsp.hit = far_store.exists(key);
+        far_put(book, side, offset, '0);
+      end
+      default: begin
+        for (int step = 0; step < FAR_BUCKETS; step++) begin
+          int bucket;
+          bucket = toward_high ? offset / FAR_BUCKET_TICKS + step : offset / FAR_BUCKET_TICKS - step;
+          if (bucket < 0 || bucket >= FAR_BUCKETS) begin
+            break;
+          end
+          if (far_count(book, side, bucket) != 0) begin
+            rsp.found  = 1'b1;
+            rsp.bucket = 8'(bucket);
+            rsp.count  = 7'(far_count(book, side, bucket));
+            break;
+          end
+        end
+      end
+    endcase
+    return rsp;
+  endfunction
+
+  // Issue: one slot in 16 for the engines under busy input, every free cycle otherwise
+  always_comb begin
+    logic input_slot;
+    logic reserved;
+    int   pick;
+    issue      = '0;
+    grant      = '0;
+    reserved   = (cycle % RESERVE_EVERY) == 0;
+    input_slot = rst_n && (inject_count != 0 || input_busy || input_draw);
+    pick       = -1;
+    if (rst_n && eng.req != '0 && (reserved || !input_slot)) begin
+      for (int step = 0; step < ENGINES; step++) begin
+        int e;
+        e = (int'(engine_rr) + step) % ENGINES;
+        if (pick < 0 && eng.req[e]) begin
+          pick = e;
+        end
+      end
+    end
+    if (pick >= 0) begin
+      grant[pick]  = 1'b1;
+      issue.valid  = 1'b1;
+      issue.kind   = SLOT_ENGINE;
+      issue.engine = gob_engine_e'(pick);
+      issue.eng    = eng.cmd[pick];
+    end else if (input_slot) begin
+      issue.valid   = 1'b1;
+      issue.kind    = SLOT_EVENT;
+      issue.tracked = 1'b1;
+      if (inject_count != 0) begin
+        issue.book          = inject_head.book;
+        issue.side          = inject_head.side;
+        issue.evt.side      = inject_head.side;
+        issue.offset        = inject_head.offset;
+        issue.lvl_far       = inject_head.far_write;
+        issue.lvl_qty       = inject_head.level.qty;
+        issue.evt.order_id  = 64'(inject_head.level.count);
+        issue.evt.seq       = inject_head.seq;
+        issue.evt.locate    = LOCATE_W'(inject_head.book + 100);
+        issue.evt.timestamp = 64'(cycle);
+      end else begin
+        issue.book     = BOOK_W'(NUM_BOOKS - 1);
+        issue.side     = cycle[0];
+        issue.evt.side = cycle[0];
+        issue.offset   = OFFSET_W'(cycle);
+      end
+    end
+  end
+
+  assign eng.gnt   = grant;
+  assign pipe.s[1] = issue;
+
+  always @(posedge clk) begin
+    for (int stage = 2; stage <= STAGES; stage++) begin
+      pipe.s[stage] <= rst_n ? pipe.s[stage-1] : '0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      engine_rr <= '0;
+    end else if (grant != '0) begin
+      for (int e = 0; e < ENGINES; e++) begin
+        if (grant[e]) begin
+          engine_rr <= 2'(e + 1);
+        end
+      end
+    end
+    input_draw <= $urandom_range(99) < input_rate;
+    if (rst_n && issue.valid && issue.kind == SLOT_EVENT && inject_count != 0) begin
+      void'(injected.pop_front());
+      inject_count = injected.size();
+      if (inject_count != 0) begin
+        inject_head = injected[0];
+      end
+    end
+  end
+
+  // Cycle count
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+    end
+  end
+
+  // Level rows: read at S8, row at S10, write at S11
+  logic [LVL_ROW_W-1:0] row_s9;
+  logic [LVL_ROW_W-1:0] row_s10;
+
+  always @(posedge clk) begin
+    gob_slot_t slot;
+    slot = pipe.s[8];
+    if (slot.valid && slot.kind == SLOT_ENGINE && slot.eng.lvl_re) begin
+      row_key_t key;
+      key = {slot.eng.book, slot.eng.side, slot.eng.rrow};
+      row_s9 <= level_rows.exists(key) ? level_rows[key] : '0;
+    end
+    row_s10 <= row_s9;
+  end
+
+  assign lvl.rdata  = row_s10;
+  assign lvl.rvalid = pipe.s[10].valid && pipe.s[10].kind == SLOT_ENGINE && pipe.s[10].eng.lvl_re;
+
+  always @(posedge clk) begin
+    gob_slot_t slot;
+    slot = pipe.s[11];
+    if (rst_n && slot.valid && slot.kind == SLOT_ENGINE && slot.eng.lvl_we) begin
+      row_key_t key;
+      key = {slot.eng.book, slot.eng.side, slot.eng.wrow};
+      if (!book_bound(int'(slot.eng.book))) begin
+        $error("level row write for book %0d, which is not claimed", slot.eng.book);
+        errors++;
+      end
+      level_rows[key] <= lvl.wdata;
+    end
+  end
+
+  function automatic bit book_bound(input int book);
+    for (int q = 0; q < PARK_QUEUES; q++) begin
+      if (claim_bound[q] && claim_book_q[q] == BOOK_W'(book)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Side state: read at S4 and shown at S6, window and bitmap written at S12
+  always @(posedge clk) begin
+    gob_slot_t slot;
+    slot = pipe.s[5];
+    rc.st_valid <= rst_n && slot.valid && slot.kind == SLOT_ENGINE && slot.eng.side_re;
+    if (slot.valid && slot.kind == SLOT_ENGINE && slot.eng.side_re) begin
+      for (int side = 0; side < 2; side++) begin
+        int best;
+        best = -1;
+        foreach (truth[key]) begin
+          if (key[BOOK_W+OFFSET_W:OFFSET_W+1] == slot.eng.book && key[OFFSET_W] == 1'(side)) begin
+            if (best < 0 || better(1'(side), int'(key[OFFSET_W-1:0]), best)) begin
+              best = int'(key[OFFSET_W-1:0]);
+            end
+          end
+        end
+        rc.st_win_bucket[side] <= win[side][slot.eng.book];
+        rc.st_bitmap[side]     <= BM_ROW_W'(bits[side][slot.eng.book]);
+        rc.st_best_valid[side] <= best >= 0 && !cache_empty[side][slot.eng.book];
+        rc.st_best[side]       <= OFFSET_W'((best < 0) ? 0 : best);
+        rc.st_tail_valid[side] <= 1'b0;
+        rc.st_tail[side]       <= '0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    gob_slot_t slot;
+    slot = pipe.s[12];
+    if (rst_n && slot.valid && slot.kind == SLOT_ENGINE && slot.eng.side_we) begin
+      win[slot.eng.side][slot.eng.book]  <= rc.wr_win_bucket;
+      bits[slot.eng.side][slot.eng.book] <= rc.wr_bitmap[WIN_TICKS-1:0];
+      for (int word = 0; word < BM_WORDS; word++) begin
+        if (rc.wr_bitmap[BM_WORDS*BM_WORD_W+word] != (rc.wr_bitmap[word*BM_WORD_W+:BM_WORD_W] != '0)) begin
+          $error("bitmap summary bit %0d of book %0d is wrong", word, slot.eng.book);
+          errors++;
+        end
+      end
+    end
+  end
+
+  // Book claims: grant after a few cycles to a free queue, then quiet after the drain
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      claim.claim_gnt     <= '0;
+      claim.quiet         <= '0;
+      claim_granted       <= '0;
+      for (int q = 0; q < PARK_QUEUES; q++) begin
+        claim_bound[q] <= 1'b0;
+        quiet_wait[q]  <= 0;
+      end
+      claim_delay[0] <= 0;
+      claim_delay[1] <= 0;
+    end else begin
+      int bound;
+      bound = 0;
+      for (int q = 0; q < PARK_QUEUES; q++) begin
+        if (claim_bound[q]) begin
+          bound++;
+        end
+        if (claim.release_queue[q]) begin
+          if (!claim_bound[q]) begin
+            $error("queue %0d released while free", q);
+            errors++;
+          end
+          claim_bound[q] <= 1'b0;
+          claim.quiet[q] <= 1'b0;
+        end else if (claim_bound[q] && quiet_wait[q] > 0) begin
+          quiet_wait[q] <= quiet_wait[q] - 1;
+        end else if (claim_bound[q]) begin
+          claim.quiet[q] <= 1'b1;
+        end
+      end
+      claim.claim_gnt <= '0;
+      for (int e = 0; e < 2; e++) begin
+        if (!claim.claim_req[e]) begin
+          claim_granted[e] <= 1'b0;
+          claim_delay[e]   <= $urandom_range(6);
+        end else if (claim_delay[e] > 0) begin
+          claim_delay[e] <= claim_delay[e] - 1;
+        end else if (!claim_granted[e] && bound < queues_free &&
+                     !book_bound(int'(claim.claim_book[e]))) begin
+          int free;
+          free = -1;
+          for (int q = PARK_QUEUES - 1; q >= 0; q--) begin
+            if (!claim_bound[q] && !claim.release_queue[q]) begin
+              free = q;
+            end
+          end
+          if (free >= 0) begin
+            claim_bound[free]    <= 1'b1;
+            claim_book_q[free]   <= claim.claim_book[e];
+            quiet_wait[free]     <= $urandom_range(20);
+            claim.quiet[free]    <= 1'b0;
+            claim.claim_queue[e] <= PARK_Q_W'(free);
+            claim.claim_gnt[e]   <= 1'b1;
+            claim_granted[e]     <= 1'b1;
+            bound++;
+            break;
+          end
+        end
+      end
+    end
+  end
+
+  // Epochs for the engines' far requests
+  assign bookst.rc_epoch = epochs[bookst.rc_book];
+
+  // Far ports: one request a cycle on the engine copy, recentering prior pulls
+  always_comb begin
+    far_gnt = '0;
+    if (far_rc0.req && (!far_rc1.req || !far_turn)) begin
+      far_gnt[0] = 1'b1;
+    end else if (far_rc1.req) begin
+      far_gnt[1] = 1'b1;
+    end else if (far_pull.req) begin
+      far_gnt[2] = 1'b1;
+    end
+  end
+
+  assign far_rc0.gnt  = far_gnt[0];
+  assign far_rc1.gnt  = far_gnt[1];
+  assign far_pull.gnt = far_gnt[2];
+
+  task automatic drive_rsp(input int port, output logic valid, output far_rsp_t rsp);
+    valid = far_rsp[port].size() != 0 && far_rsp[port][0].due <= cycle + 1;
+    rsp   = valid ? far_rsp[port][0] : '{default: '0};
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int port = 0; port < 3; port++) begin
+        far_rsp[port].delete();
+      end
+      far_turn           <= 1'b0;
+      far_rc0.rsp_valid  <= 1'b0;
+      far_rc1.rsp_valid  <= 1'b0;
+      far_pull.rsp_valid <= 1'b0;
+    end else begin
+      logic     valid;
+      far_rsp_t rsp;
+
+      // Retire the responses shown in this cycle
+      if (far_rc0.rsp_valid) void'(far_rsp[0].pop_front());
+      if (far_rc1.rsp_valid) void'(far_rsp[1].pop_front());
+      if (far_pull.rsp_valid) void'(far_rsp[2].pop_front());
+
+      // Execute the granted request ahead of this cycle's main write
+      if (far_gnt[0]) begin
+        far_rsp[0].push_back(far_execute(far_rc0.op, int'(far_rc0.book), far_rc0.side, far_rc0.epoch,
+                                         int'(far_rc0.offset), far_rc0.level, far_rc0.toward_high));
+        far_turn <= 1'b1;
+      end
+      if (far_gnt[1]) begin
+        far_rsp[1].push_back(far_execute(far_rc1.op, int'(far_rc1.book), far_rc1.side, far_rc1.epoch,
+                                         int'(far_rc1.offset), far_rc1.level, far_rc1.toward_high));
+        far_turn <= 1'b0;
+      end
+      if (far_gnt[2]) begin
+        if (far_pull.op == FAR_INSERT || far_pull.op == FAR_DELETE) begin
+          $error("pull engine writes the far store");
+          errors++;
+        end
+        far_rsp[2].push_back(far_execute(far_pull.op, int'(far_pull.book), far_pull.side, far_pull.epoch,
+                                         int'(far_pull.offset), far_pull.level, far_pull.toward_high));
+      end
+
+      // Present the next responses
+      drive_rsp(0, valid, rsp);
+      far_rc0.rsp_valid <= valid;
+      far_rc0.rsp_hit   <= rsp.hit;
+      far_rc0.rsp_level <= rsp.level;
+      far_rc0.rsp_full  <= rsp.full;
+      far_rc0.rsp_found <= rsp.found;
+      far_rc0.rsp_bucket <= rsp.bucket;
+      far_rc0.rsp_count <= rsp.count;
+      drive_rsp(1, valid, rsp);
+      far_rc1.rsp_valid <= valid;
+      far_rc1.rsp_hit   <= rsp.hit;
+      far_rc1.rsp_level <= rsp.level;
+      far_rc1.rsp_full  <= rsp.full;
+      far_rc1.rsp_found <= rsp.found;
+      far_rc1.rsp_bucket <= rsp.bucket;
+      far_rc1.rsp_count <= rsp.count;
+      drive_rsp(2, valid, rsp);
+      far_pull.rsp_valid <= valid;
+      far_pull.rsp_hit   <= rsp.hit;
+      far_pull.rsp_level <= rsp.level;
+      far_pull.rsp_full  <= rsp.full;
+      far_pull.rsp_found <= rsp.found;
+      far_pull.rsp_bucket <= rsp.bucket;
+      far_pull.rsp_count <= rsp.count;
+    end
+  end
+
+  // Main far writes at S11, applied after the engine request of the same cycle
+  always_comb begin
+    gob_slot_t slot;
+    slot              = pipe.s[11];
+    far_mon.wr        = slot.valid && slot.kind == SLOT_EVENT && slot.lvl_far;
+    far_mon.new_level = {slot.lvl_qty, CNT_W'(slot.evt.order_id)};
+    far_mon.full      = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    gob_slot_t slot;
+    slot = pipe.s[11];
+    #0;
+    if (rst_n && far_mon.wr) begin
+      key_t       key;
+      gob_level_t level;
+      key   = key_of(int'(slot.book), slot.side, int'(slot.offset));
+      level = far_mon.new_level;
+      if (level == '0 && far_store.exists(key)) begin
+        pull_removals++;
+      end
+      far_put(int'(slot.book), slot.side, int'(slot.offset), level);
+      if (level == '0) begin
+        truth.delete(key);
+      end else begin
+        truth[key] = level;
+      end
+    end
+  end
+
+  // Results at the ports
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (bookst.rc_stale) begin
+        stale_count[bookst.rc_stale_book]++;
+      end
+      if (stat.trig_wait) begin
+        trig_waits++;
+      end
+      if (stat.slide_done) begin
+        slides++;
+      end
+      if (stat.jump_done) begin
+        jumps++;
+      end
+      for (int q = 0; q < PARK_QUEUES; q++) begin
+        if (claim.release_queue[q]) begin
+          done_count[claim_book_q[q]]++;
+          last_cycles[claim_book_q[q]] = (stat.slide_done || stat.jump_done) ? int'(stat.rc_cycles) : 0;
+        end
+      end
+    end
+  end
+
+  // Merges at S11 of the pull engine's slot
+  always @(posedge clk) begin
+    gob_slot_t slot;
+    slot = pipe.s[11];
+    if (rst_n && slot.valid && slot.kind == SLOT_ENGINE && slot.eng.pull_merge) begin
+      merges++;
+      merged        <= rc.merge_level;
+      merged_held   <= rc.merge_held;
+      merged_seq    <= rc.merge_seq;
+      merged_locate <= rc.merge_locate;
+      merged_book   <= slot.eng.book;
+      merged_side   <= slot.eng.side;
+      check_merge(int'(slot.eng.book), slot.eng.side, rc.merge_level);
+    end
+  end
+
+  // Expected merge: the far levels past the pull's start, best first
+  int pull_from_of [2][NUM_BOOKS];
+
+  function automatic void check_merge(input int book, input logic side,
+                                      input gob_pulled_t [PULL_LEVELS-1:0] levels);
+    int expect_offsets[$];
+    int start;
+    int shown;
+    start = pull_from_of[side][book];
+    foreach (far_store[key]) begin
+      if (key[BOOK_W+OFFSET_W:OFFSET_W+1] == BOOK_W'(book) && key[OFFSET_W] == side &&
+          rank(side, int'(key[OFFSET_W-1:0])) > rank(side, start)) begin
+        expect_offsets.push_back(int'(key[OFFSET_W-1:0]));
+      end
+    end
+    expect_offsets.sort() with (rank(side, item));
+    shown = 0;
+    for (int k = 0; k < PULL_LEVELS; k++) begin
+      if (levels[k].valid) begin
+        shown++;
+      end
+    end
+    if (shown < expect_offsets.size() && shown < PULL_LEVELS) begin
+      if (pull_removals == 0) begin
+        $error("merge of book %0d side %0d shows %0d levels of %0d", book, side, shown,
+               expect_offsets.size());
+        merge_errors++;
+        errors++;
+      end else begin
+        short_merges++;
+      end
+    end
+    pull_removals = 0;
+    for (int k = 0; k < shown; k++) begin
+      if (k < expect_offsets.size()) begin
+        if (!levels[k].valid || int'(levels[k].offset) != expect_offsets[k] ||
+            levels[k].value != far_store[key_of(book, side, expect_offsets[k])]) begin
+          $error("merge of book %0d side %0d level %0d: got valid %0d offset %0d qty %0d, expected offset %0d qty %0d",
+                 book, side, k, levels[k].valid, levels[k].offset, levels[k].value.qty, expect_offsets[k],
+                 far_store[key_of(book, side, expect_offsets[k])].qty);
+          merge_errors++;
+          errors++;
+        end
+      end else if (levels[k].valid) begin
+        $error("merge of book %0d side %0d carries level %0d at offset %0d past the far levels",
+               book, side, k, levels[k].offset);
+        merge_errors++;
+        errors++;
+      end
+    end
+  endfunction
+
+  // Test steps
+
+  function automatic gob_level_t random_level();
+    gob_level_t level;
+    level.qty   = QTY_W'($urandom_range(1000, 1));
+    level.count = CNT_W'($urandom_range(5, 1));
+    return level;
+  endfunction
+
+  // Place a side with its window and levels, each in the store the window selects
+  task automatic place_side(input int book, input logic side, input int start, input int offsets[$]);
+    key_t keys[$];
+    foreach (truth[key]) begin
+      if (key[BOOK_W+OFFSET_W:OFFSET_W+1] == BOOK_W'(book) && key[OFFSET_W] == side) begin
+        keys.push_back(key);
+      end
+    end
+    foreach (keys[k]) begin
+      truth.delete(keys[k]);
+      far_put(book, side, int'(keys[k][OFFSET_W-1:0]), '0);
+    end
+    for (int ring = 0; ring < WIN_TICKS; ring++) begin
+      row_put(book, side, ring, '0);
+    end
+    win[side][book]         = bucket_t'(start);
+    cache_empty[side][book] = 1'b0;
+    foreach (offsets[k]) begin
+      gob_level_t level;
+      level = random_level();
+      truth[key_of(book, side, offsets[k])] = level;
+      if (in_window(start, offsets[k])) begin
+        row_put(book, side, offsets[k], level);
+      end else begin
+        far_put(book, side, offsets[k], level);
+      end
+    end
+  endtask
+
+  // Offsets of a whole bucket, or of every few ticks of it
+  function automatic void add_bucket(ref int offsets[$], input int bucket, input int step);
+    for (int tick = 0; tick < BUCKET_TICKS; tick += step) begin
+      offsets.push_back(bucket * BUCKET_TICKS + tick);
+    end
+  endfunction
+
+  task automatic trigger(input int book, input logic side, input logic jump);
+    @(negedge clk);
+    rc.trig      = 1'b1;
+    rc.trig_book = BOOK_W'(book);
+    rc.trig_side = side;
+    rc.trig_jump = jump;
+    @(negedge clk);
+    rc.trig = 1'b0;
+  endtask
+
+  // Window start a recenter must reach, from the levels and the placement rule
+  function automatic int expected_start(input int book, input logic side);
+    int best;
+    int start;
+    int position;
+    int last;
+    best  = -1;
+    start = int'(win[side][book]);
+    last  = int'(LAST_BUCKET);
+    foreach (truth[key]) begin
+      if (key[BOOK_W+OFFSET_W:OFFSET_W+1] == BOOK_W'(book) && key[OFFSET_W] == side) begin
+        if (best < 0 || better(side, int'(key[OFFSET_W-1:0]), best)) begin
+          best = int'(key[OFFSET_W-1:0]);
+        end
+      end
+    end
+    if (best < 0) begin
+      return start;
+    end
+    if (cache_empty[side][book]) begin
+      best = (best / FAR_BUCKET_TICKS) * FAR_BUCKET_TICKS + ((side == SIDE_ASK) ? 0 : FAR_BUCKET_TICKS - 1);
+    end
+    position = best / BUCKET_TICKS - start;
+    if (position == 1 || position == 2) begin
+      return start;
+    end else if (position == 0) begin
+      start = start - 1;
+    end else if (position == 3) begin
+      start = start + 1;
+    end else begin
+      start = best / BUCKET_TICKS - ((side == SIDE_ASK) ? 1 : 2);
+    end
+    return (start < 0) ? 0 : (start > last) ? last : start;
+  endfunction
+
+  // Every level where the window says, values intact, bitmap right
+  task automatic check_side(input int book, input logic side, input int start, input string name);
+    int bad;
+    int far_levels;
+    bad = 0;
+    if (int'(win[side][book]) != start) begin
+      $error("%s: window of book %0d side %0d starts at bucket %0d, expected %0d", name, book, side,
+             win[side][book], start);
+      bad++;
+    end
+    foreach (dropped[k]) begin
+      truth.delete(dropped[k]);
+    end
+    dropped.delete();
+    foreach (truth[key]) begin
+      int offset;
+      if (key[BOOK_W+OFFSET_W:OFFSET_W+1] != BOOK_W'(book) || key[OFFSET_W] != side) continue;
+      offset = int'(key[OFFSET_W-1:0]);
+      if (in_window(start, offset)) begin
+        if (row_level(book, side, offset) != truth[key] || far_store.exists(key)) begin
+          $error("%s: level %0d of book %0d side %0d not in its ring row (qty %0d, far %0d)", name,
+                 offset, book, side, row_level(book, side, offset).qty, far_store.exists(key));
+          bad++;
+        end
+      end else begin
+        if (!far_store.exists(key) || far_store[key] != truth[key]) begin
+          $error("%s: level %0d of book %0d side %0d not in the far store", name, offset, book, side);
+          bad++;
+        end
+        if (better(side, offset, start * BUCKET_TICKS + ((side == SIDE_ASK) ? 0 : WIN_TICKS - 1))) begin
+          $error("%s: far level %0d of book %0d side %0d lies on the better side of the window", name,
+                 offset, book, side);
+          bad++;
+        end
+      end
+    end
+    far_levels = 0;
+    foreach (far_store[key]) begin
+      if (key[BOOK_W+OFFSET_W:OFFSET_W+1] != BOOK_W'(book) || key[OFFSET_W] != side) continue;
+      far_levels++;
+      if (!truth.exists(key)) begin
+        $error("%s: far store holds level %0d of book %0d side %0d, which does not exist", name,
+               key[OFFSET_W-1:0], book, side);
+        bad++;
+      end
+    end
+    for (int ring = 0; ring < WIN_TICKS; ring++) begin
+      int         offset;
+      gob_level_t level;
+      offset = start * BUCKET_TICKS + ((ring - start * BUCKET_TICKS) % WIN_TICKS + WIN_TICKS) % WIN_TICKS;
+      level  = truth.exists(key_of(book, side, offset)) ? truth[key_of(book, side, offset)] : '0;
+      if (row_level(book, side, offset) != level) begin
+        $error("%s: ring position %0d of book %0d side %0d holds qty %0d, expected %0d", name, ring, book,
+               side, row_level(book, side, offset).qty, level.qty);
+        bad++;
+      end
+      if (bits[side][book][ring] != (level != '0)) begin
+        $error("%s: bitmap bit %0d of book %0d side %0d is %0d", name, ring, book, side,
+               bits[side][book][ring]);
+        bad++;
+      end
+    end
+    if (bad == 0) begin
+      $display("  %s: book %0d side %0d window at bucket %0d, %0d far levels, all in place", name, book,
+               side, start, far_levels);
+    end
+    errors += bad;
+  endtask
+
+  task automatic wait_done(input int book, input int count, input string name);
+    longint start;
+    start = cycle;
+    while (done_count[book] < count) begin
+      @(posedge clk);
+      if (cycle - start > RUN_TIMEOUT) begin
+        $error("%s: book %0d not released after %0d cycles", name, book, RUN_TIMEOUT);
+        $display("DEBUG e0 state %0d e1 state %0d", dut.u_engine0.state, dut.u_engine1.state);
+        for (int j = 0; j < 3; j++) $display("DEBUG e0 job %0d state %0d hits %h evict %h pend %0d", j, dut.u_engine0.job_state[j], dut.u_engine0.job_hits[j], dut.u_engine0.job_evict[j], dut.u_engine0.job_pend[j]);
+        $display("DEBUG work %h final %0d tags %0d freq %0d slot %0d stale %0d ptrs %0d %0d %0d", dut.u_engine0.work, dut.u_engine0.final_done, dut.u_engine0.tags_out, dut.u_engine0.freq_valid, dut.u_engine0.slot_req, dut.u_engine0.stale_pending, dut.u_engine0.alloc_ptr, dut.u_engine0.slot_ptr, dut.u_engine0.pipe_ptr);
+        errors++;
+        return;
+      end
+    end
+    repeat (2) @(posedge clk);
+  endtask
+
+  // Run one recenter and check it, with its time against a limit
+  task automatic recenter(input int book, input logic side, input logic jump, input int limit,
+                          input string name);
+    int prior;
+    int start;
+    start  = expected_start(book, side);
+    prior = done_count[book];
+    trigger(book, side, jump);
+    wait_done(book, prior + 1, name);
+    check_side(book, side, start, name);
+    if (limit > 0) begin
+      $display("  %s: %0d cycles from trigger to release (limit %0d)", name, last_cycles[book], limit);
+      if (last_cycles[book] > limit) begin
+        $error("%s: took %0d cycles, over the limit of %0d", name, last_cycles[book], limit);
+        errors++;
+      end
+    end
+  endtask
+
+  task automatic reset_unit();
+    rst_n = 1'b0;
+    rc.trig = 1'b0;
+    rc.pull_req = 1'b0;
+    rc.pull_wait = 1'b0;
+    injected.delete();
+    inject_count = 0;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+  endtask
+
+  task automatic check_idle(input string name);
+    repeat (30) @(posedge clk);
+    if (eng.req != '0 || claim.claim_req != '0 || far_rc0.req || far_rc1.req || far_pull.req) begin
+      $error("%s: requests left after reset (slots %b, claims %b)", name, eng.req, claim.claim_req);
+      errors++;
+    end else begin
+      $display("  %s: no request left after reset", name);
+    end
+  endtask
+
+  // Scenarios
+
+  task automatic run_slides();
+    int offsets[$];
+    int start;
+    $display("slides up and down on both sides");
+    start = 40;
+
+    // Bid best in the top bucket: the bottom bucket leaves for the far store
+    offsets = {};
+    add_bucket(offsets, start, 1);
+    add_bucket(offsets, start + 1, 3);
+    add_bucket(offsets, start + 3, 7);
+    add_bucket(offsets, start - 2, 5);
+    place_side(1, SIDE_BID, start, offsets);
+    recenter(1, SIDE_BID, 1'b0, SLIDE_LIMIT, "bid slide up");
+
+    // Bid best in the bottom bucket: the bucket below enters from the far store
+    offsets = {};
+    add_bucket(offsets, start, 2);
+    add_bucket(offsets, start - 1, 1);
+    add_bucket(offsets, start - 3, 9);
+    place_side(2, SIDE_BID, start, offsets);
+    recenter(2, SIDE_BID, 1'b0, SLIDE_LIMIT, "bid slide down");
+
+    // Ask best in the bottom bucket
+    offsets = {};
+    add_bucket(offsets, start, 4);
+    add_bucket(offsets, start + 3, 1);
+    add_bucket(offsets, start + 5, 2);
+    place_side(3, SIDE_ASK, start, offsets);
+    recenter(3, SIDE_ASK, 1'b0, SLIDE_LIMIT, "ask slide down");
+
+    // Ask best in the top bucket
+    offsets = {};
+    add_bucket(offsets, start + 3, 1);
+    add_bucket(offsets, start + 4, 1);
+    add_bucket(offsets, start + 6, 3);
+    place_side(4, SIDE_ASK, start, offsets);
+    recenter(4, SIDE_ASK, 1'b0, SLIDE_LIMIT, "ask slide up");
+
+    // Best already inner: nothing moves
+    offsets = {};
+    add_bucket(offsets, start + 1, 5);
+    place_side(5, SIDE_BID, start, offsets);
+    recenter(5, SIDE_BID, 1'b0, 0, "bid inner");
+
+    // At the top of the range the window stays
+    offsets = {};
+    add_bucket(offsets, int'(LAST_BUCKET) + 3, 1);
+    place_side(6, SIDE_BID, int'(LAST_BUCKET), offsets);
+    recenter(6, SIDE_BID, 1'b0, 0, "bid at range end");
+  endtask
+
+  task automatic run_jumps();
+    int offsets[$];
+    $display("jumps");
+
+    // Empty window with far levels below and an empty cache
+    offsets = {};
+    add_bucket(offsets, 20, 3);
+    add_bucket(offsets, 17, 1);
+    add_bucket(offsets, 12, 8);
+    place_side(7, SIDE_BID, 60, offsets);
+    cache_empty[SIDE_BID][7] = 1'b1;
+    recenter(7, SIDE_BID, 1'b1, JUMP_LIMIT, "bid jump, empty window");
+
+    // The same on the ask side, with the cache holding the far best
+    offsets = {};
+    add_bucket(offsets, 90, 2);
+    add_bucket(offsets, 95, 1);
+    place_side(8, SIDE_ASK, 60, offsets);
+    recenter(8, SIDE_ASK, 1'b1, JUMP_LIMIT, "ask jump, empty window");
+
+    // An ADD above the bid window
+    offsets = {};
+    add_bucket(offsets, 40, 1);
+    add_bucket(offsets, 41, 2);
+    add_bucket(offsets, 42, 4);
+    add_bucket(offsets, 43, 1);
+    add_bucket(offsets, 30, 6);
+    offsets.push_back(50 * BUCKET_TICKS + 7);
+    place_side(9, SIDE_BID, 40, offsets);
+    recenter(9, SIDE_BID, 1'b1, JUMP_LIMIT, "bid jump, ADD above");
+
+    // An ADD below the ask window, one bucket out
+    offsets = {};
+    add_bucket(offsets, 40, 2);
+    add_bucket(offsets, 42, 1);
+    offsets.push_back(39 * BUCKET_TICKS + 3);
+    place_side(10, SIDE_ASK, 40, offsets);
+    recenter(10, SIDE_ASK, 1'b1, JUMP_LIMIT, "ask jump, ADD below");
+  endtask
+
+  // Start two jumps a cycle apart and check both
+  task automatic two_jumps(input int book_a, input logic side_a, input int book_b, input logic side_b,
+                           input string name);
+    int start_a;
+    int start_b;
+    int prior_a;
+    int prior_b;
+    start_a  = expected_start(book_a, side_a);
+    start_b  = expected_start(book_b, side_b);
+    prior_a = done_count[book_a];
+    prior_b = done_count[book_b];
+    fork
+      trigger(book_a, side_a, 1'b1);
+      begin
+        @(negedge clk);
+        trigger(book_b, side_b, 1'b1);
+      end
+    join
+    wait_done(book_a, prior_a + 1, name);
+    wait_done(book_b, prior_b + 1, name);
+    check_side(book_a, side_a, start_a, name);
+    check_side(book_b, side_b, start_b, name);
+    $display("  %s: %0d and %0d cycles from trigger to release (limit %0d)", name, last_cycles[book_a],
+             last_cycles[book_b], JUMP_LIMIT);
+    if (last_cycles[book_a] > JUMP_LIMIT || last_cycles[book_b] > JUMP_LIMIT) begin
+      $error("%s: over the limit of %0d", name, JUMP_LIMIT);
+      errors++;
+    end
+  endtask
+
+  // Two jumps at once: one pulls four full buckets into an empty window, the other evicts a full
+  // window for an ADD far above it
+  task automatic place_heavy_jumps(input int book_a, input int book_b);
+    int offsets[$];
+    offsets = {};
+    for (int bucket = 100; bucket < 104; bucket++) add_bucket(offsets, bucket, 1);
+    place_side(book_a, SIDE_ASK, 40, offsets);
+    cache_empty[SIDE_ASK][book_a] = 1'b1;
+    offsets = {};
+    for (int bucket = 40; bucket < 44; bucket++) add_bucket(offsets, bucket, 1);
+    add_bucket(offsets, 30, 2);
+    offsets.push_back(90 * BUCKET_TICKS + 1);
+    place_side(book_b, SIDE_BID, 40, offsets);
+  endtask
+
+  task automatic run_concurrent();
+    $display("two concurrent jumps");
+    place_heavy_jumps(11, 12);
+    two_jumps(11, SIDE_ASK, 12, SIDE_BID, "concurrent jumps");
+  endtask
+
+  // Three triggers at once, and repeats of one of them, with two queues free
+  task automatic run_third();
+    int offsets[$];
+    int starts[3];
+    int prior[3];
+    int waits;
+    $display("a third trigger while two engines run");
+    for (int k = 0; k < 3; k++) begin
+      offsets = {};
+      add_bucket(offsets, 50, 1);
+      add_bucket(offsets, 51, 4);
+      add_bucket(offsets, 53, 2);
+      place_side(k + 1, SIDE_BID, 50, offsets);
+      starts[k] = expected_start(k + 1, SIDE_BID);
+      prior[k] = done_count[k+1];
+    end
+    queues_free = 1;
+    waits = trig_waits;
+    trigger(1, SIDE_BID, 1'b0);
+    trigger(2, SIDE_BID, 1'b0);
+    trigger(3, SIDE_BID, 1'b0);
+    trigger(3, SIDE_BID, 1'b0);
+    trigger(1, SIDE_BID, 1'b0);
+    for (int k = 0; k < 3; k++) begin
+      wait_done(k + 1, prior[k] + 1, "third trigger");
+    end
+    repeat (200) @(posedge clk);
+    for (int k = 0; k < 3; k++) begin
+      check_side(k + 1, SIDE_BID, starts[k], "third trigger");
+    end
+    if (done_count[3] != prior[2] + 1) begin
+      $error("a repeated trigger ran book 3 %0d times", done_count[3] - prior[2]);
+      errors++;
+    end
+    $display("  third trigger: %0d cycles counted waiting", trig_waits - waits);
+    if (trig_waits == waits) begin
+      $error("third trigger: no waiting cycle counted");
+      errors++;
+    end
+    queues_free = QUEUES_FREE;
+  endtask
+
+  // Eviction into a full far store drops levels and marks the book
+  task automatic run_far_full();
+    int offsets[$];
+    int stale_before;
+    $display("eviction with no free far slot");
+    offsets = {};
+    add_bucket(offsets, 70, 1);
+    add_bucket(offsets, 73, 3);
+    place_side(10, SIDE_BID, 70, offsets);
+    far_capacity = far_store.num() + 10;
+    stale_before = stale_count[10];
+    recenter(10, SIDE_BID, 1'b0, SLIDE_LIMIT, "far full");
+    if (stale_count[10] == stale_before) begin
+      $error("far full: no stale mark for book 10");
+      errors++;
+    end else begin
+      $display("  far full: book 10 marked stale %0d times", stale_count[10] - stale_before);
+    end
+    far_capacity = 1 << 30;
+  endtask
+
+  // Pull requests and main far writes on input slots
+  task automatic inject(input int book, input logic side, input int offset, input logic far_write,
+                        input gob_level_t level);
+    input_t entry;
+    entry.book      = BOOK_W'(book);
+    entry.side      = side;
+    entry.offset    = OFFSET_W'(offset);
+    entry.far_write = far_write;
+    entry.level     = level;
+    entry.seq       = SEQ_W'(cycle);
+    injected.push_back(entry);
+    inject_count = injected.size();
+    inject_head  = injected[0];
+  endtask
+
+  task automatic pull(input int book, input logic side, input int from, input logic held);
+    pull_from_of[side][book] = from;
+    inject(book, side, from, 1'b0, '0);
+    repeat (12) @(negedge clk);
+    rc.pull_req  = 1'b1;
+    rc.pull_book = BOOK_W'(book);
+    rc.pull_side = side;
+    rc.pull_from = OFFSET_W'(from);
+    rc.pull_wait = held;
+    @(negedge clk);
+    rc.pull_req  = 1'b0;
+    rc.pull_wait = 1'b0;
+  endtask
+
+  task automatic wait_merge(input int count, input string name);
+    longint start;
+    start = cycle;
+    while (merges < count) begin
+      @(posedge clk);
+      if (cycle - start > RUN_TIMEOUT) begin
+        $error("%s: no merge after %0d cycles", name, RUN_TIMEOUT);
+        errors++;
+        return;
+      end
+    end
+    @(posedge clk);
+  endtask
+
+  task automatic run_pulls();
+    int         offsets[$];
+    int         prior;
+    int         errors_before;
+    int         base;
+    gob_level_t level;
+    $display("far pulls");
+    base = 46 * BUCKET_TICKS;
+
+    // Far levels past a window tail, the window's own levels above them
+    offsets = {};
+    add_bucket(offsets, 50, 9);
+    add_bucket(offsets, 45, 13);
+    add_bucket(offsets, 41, 11);
+    add_bucket(offsets, 30, 5);
+    place_side(5, SIDE_BID, 50, offsets);
+    prior = merges;
+    errors_before = merge_errors;
+    pull(5, SIDE_BID, 50 * BUCKET_TICKS, 1'b0);
+    wait_merge(prior + 1, "pull past a window tail");
+    if (merge_errors == errors_before) begin
+      $display("  pull past a window tail: %0d levels merged", count_valid(merged));
+    end
+
+    // Levels patched by main writes while the pull scans
+    offsets = {base + 10, base + 6, base + 2, base - 40, base - 41};
+    place_side(6, SIDE_BID, 50, offsets);
+    prior = merges;
+    errors_before = merge_errors;
+    pull(6, SIDE_BID, base + 12, 1'b1);
+    level     = truth[key_of(6, SIDE_BID, base + 10)];
+    level.qty = level.qty + 50;
+    inject(6, SIDE_BID, base + 10, 1'b1, level);
+    repeat (3) @(negedge clk);
+    inject(6, SIDE_BID, base + 8, 1'b1, random_level());
+    repeat (5) @(negedge clk);
+    inject(6, SIDE_BID, base + 6, 1'b1, '0);
+    repeat (20) @(negedge clk);
+    inject(6, SIDE_BID, base - 20, 1'b1, random_level());
+    level     = truth[key_of(6, SIDE_BID, base + 10)];
+    level.qty = level.qty + 50;
+    inject(6, SIDE_BID, base + 10, 1'b1, level);
+    wait_merge(prior + 1, "pull patched");
+    if (merge_errors == errors_before) begin
+      $display("  pull patched by main writes: %0d levels merged, level %0d has qty %0d", count_valid(merged),
+               base + 10, merged[0].value.qty);
+    end
+    if (!merged_held) begin
+      $error("pull patched: the held view was not marked");
+      errors++;
+    end
+
+    // Random writes across many pulls
+    for (int round = 0; round < 40; round++) begin
+      int from;
+      offsets = {};
+      for (int k = 0; k < 12; k++) begin
+        offsets.push_back($urandom_range(base + 60, base - 200));
+      end
+      offsets.sort();
+      place_side(7, SIDE_ASK, 20, offsets);
+      from = offsets[0] - 1;
+      prior = merges;
+      pull(7, SIDE_ASK, from, 1'b0);
+      for (int k = 0; k < 6; k++) begin
+        repeat ($urandom_range(12)) @(negedge clk);
+        inject(7, SIDE_ASK, $urandom_range(base + 60, from + 1), 1'b1,
+               ($urandom_range(3) == 0) ? gob_level_t'('0) : random_level());
+      end
+      wait_merge(prior + 1, "pull soak");
+    end
+    $display("  pull soak: %0d merges checked, %0d errors", merges, merge_errors);
+  endtask
+
+  function automatic int count_valid(input gob_pulled_t [PULL_LEVELS-1:0] levels);
+    int count;
+    count = 0;
+    for (int k = 0; k < PULL_LEVELS; k++) begin
+      if (levels[k].valid) count++;
+    end
+    return count;
+  endfunction
+
+  task automatic run_reset();
+    int offsets[$];
+    $display("reset in mid-recenter");
+    offsets = {};
+    for (int bucket = 40; bucket < 44; bucket++) add_bucket(offsets, bucket, 1);
+    add_bucket(offsets, 80, 1);
+    place_side(8, SIDE_BID, 40, offsets);
+    trigger(8, SIDE_BID, 1'b1);
+    repeat (150) @(posedge clk);
+    reset_unit();
+    check_idle("reset in mid-recenter");
+    offsets = {};
+    add_bucket(offsets, 40, 1);
+    add_bucket(offsets, 43, 2);
+    place_side(9, SIDE_BID, 40, offsets);
+    recenter(9, SIDE_BID, 1'b0, SLIDE_LIMIT, "slide after reset");
+  endtask
+
+  // Slide and jump times with busy input and both engines at work
+  task automatic run_timing();
+    int offsets[$];
+    $display("times with busy input (engine slots one in %0d)", RESERVE_EVERY);
+    input_busy = 1'b1;
+
+    // Slides: a full bucket leaves, a full bucket enters
+    offsets = {};
+    for (int bucket = 40; bucket < 44; bucket++) add_bucket(offsets, bucket, 1);
+    place_side(1, SIDE_BID, 40, offsets);
+    recenter(1, SIDE_BID, 1'b0, SLIDE_LIMIT, "busy bid slide up");
+    offsets = {};
+    add_bucket(offsets, 40, 1);
+    add_bucket(offsets, 39, 1);
+    add_bucket(offsets, 38, 1);
+    place_side(2, SIDE_BID, 40, offsets);
+    recenter(2, SIDE_BID, 1'b0, SLIDE_LIMIT, "busy bid slide down");
+
+    // Two jumps at once
+    place_heavy_jumps(3, 4);
+    two_jumps(3, SIDE_ASK, 4, SIDE_BID, "busy concurrent jumps");
+    input_busy = 1'b0;
+  endtask
+
+  // Watchdog
+  initial begin
+    #(2 * 4000000);
+    $error("watchdog: the test did not finish");
+    $fatal(1, "FAIL tb_recenter");
+  end
+
+  initial begin
+    errors       = 0;
+    far_capacity = 1 << 30;
+    input_busy   = 1'b0;
+    input_rate   = 30;
+    queues_free  = QUEUES_FREE;
+    slides       = 0;
+    jumps        = 0;
+    trig_waits   = 0;
+    merges       = 0;
+    merge_errors = 0;
+    rc.trig      = 1'b0;
+    rc.pull_req  = 1'b0;
+    rc.pull_wait = 1'b0;
+    for (int book = 0; book < NUM_BOOKS; book++) begin
+      epochs[book]      = EPOCH_W'($urandom());
+      done_count[book]  = 0;
+      stale_count[book] = 0;
+      last_cycles[book] = 0;
+      for (int side = 0; side < 2; side++) begin
+        win[side][book]          = '0;
+        bits[side][book]         = '0;
+        cache_empty[side][book]  = 1'b0;
+        pull_from_of[side][book] = 0;
+      end
+    end
+    $display("recenter unit test: %0d books, %0d-tick window, %0d-tick buckets", NUM_BOOKS, WIN_TICKS,
+             BUCKET_TICKS);
+    reset_unit();
+    run_slides();
+    run_jumps();
+    run_concurrent();
+    run_third();
+    run_far_full();
+    run_pulls();
+    run_timing();
+    run_reset();
+    $display("%0d slides and %0d jumps counted", slides, jumps);
+    if (errors == 0) begin
+      $display("PASS tb_recenter");
+    end else begin
+      $display("FAIL tb_recenter: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,507 @@
+// Far pull engine
+
+module gob_rc_pull
+  import gob_pkg::*;
+  import gob_recenter_pkg::*;
+(
+    input logic            clk,
+    input logic            rst_n,
+          gob_pipe_if.unit pipe,
+
+    // Requests and held views from the side stage at S12
+    input logic                pull_req,
+    input logic [  BOOK_W-1:0] pull_book,
+    input logic                pull_side,
+    input logic [OFFSET_W-1:0] pull_from,
+    input logic                pull_wait,
+
+    // Main far writes at S11
+    input logic       mon_wr,
+    input gob_level_t mon_level,
+    input logic       mon_full,
+
+    // Books claimed by the recentering engines
+    input logic [       1:0] rc_claimed,
+    input logic [BOOK_W-1:0] rc_book   [2],
+
+    // Epoch lookup, valid when selected
+    output logic [ BOOK_W-1:0] book,
+    input  logic               epoch_sel,
+    input  logic [EPOCH_W-1:0] epoch_in,
+
+    // Far store
+    gob_fareng_if.engine far,
+
+    // Merge slot
+    output logic                           slot_req,
+    output gob_eng_cmd_t                   slot_cmd,
+    input  logic                           slot_gnt,
+    output gob_pulled_t  [PULL_LEVELS-1:0] merge_level,
+    output logic                           merge_held,
+    output logic         [   LOCATE_W-1:0] merge_locate,
+    output logic         [      SEQ_W-1:0] merge_seq,
+    output logic         [       TS_W-1:0] merge_timestamp
+);
+
+  localparam int unsigned Q_W = $clog2(PULL_QUEUE);
+  localparam int unsigned Q_CNT_W = Q_W + 1;
+  localparam int unsigned USED_W = $clog2(PULL_LEVELS + 1);
+  localparam int unsigned TAG_CNT_W = TAG_W + 1;
+  localparam logic [OFFSET_W-1:0] RANK_LAST = '1;
+
+  typedef enum logic [2:0] {
+    P_IDLE,
+    P_EPOCH,
+    P_SEEK,
+    P_LOOK,
+    P_DRAIN,
+    P_MERGE,
+    P_MERGING
+  } state_e;
+
+  typedef struct packed {
+    logic                lookup;
+    logic [OFFSET_W-1:0] rank;
+    logic                patched;
+    gob_level_t          value;
+  } tag_t;
+
+  typedef struct packed {
+    logic [BOOK_W-1:0]         book;
+    logic                      side;
+    logic [OFFSET_W-1:0] from;
+    logic                      held;
+    logic [LOCATE_W-1:0]       locate;
+    logic [SEQ_W-1:0]          seq;
+    logic [TS_W-1:0]           timestamp;
+  } entry_t;
+
+  typedef struct packed {
+    logic [OFFSET_W-1:0] rank;
+    gob_level_t          value;
+  } level_t;
+
+  // Request queue
+  entry_t                        queue           [PULL_QUEUE];
+  logic        [ PULL_QUEUE-1:0] queued;
+  logic        [        Q_W-1:0] head;
+  logic        [        Q_W-1:0] tail;
+  logic        [    Q_CNT_W-1:0] count;
+  logic                          event_s12;
+  logic        [ PULL_QUEUE-1:0] event_hit;
+  logic                          req_dup;
+  logic                          push;
+  logic                          pop;
+  entry_t                        active;
+
+  // Scan
+  state_e                        state;
+  logic        [    EPOCH_W-1:0] epoch;
+  logic        [   OFFSET_W-1:0] from_rank;
+  logic        [   OFFSET_W-1:0] cursor;
+  logic                          cursor_end;
+  logic        [   OFFSET_W-1:0] look_rank;
+  logic        [   OFFSET_W-1:0] look_last;
+  logic        [   OFFSET_W-1:0] known;
+  logic                          capped;
+  logic                          complete;
+  logic                          seek_out;
+  logic                          seek_dirty;
+  logic        [   OFFSET_W-1:0] dirty_rank;
+  logic                          dirty_hit;
+  logic                          dirty_now;
+  logic        [   OFFSET_W-1:0] dirty_low;
+  logic                          seek_retry;
+  logic                          seek_rsp;
+  logic                          look_rsp;
+  logic                          drop;
+
+  // Levels found, best first
+  level_t      [PULL_LEVELS-1:0] found;
+  logic        [     USED_W-1:0] used;
+  level_t      [PULL_LEVELS-1:0] list;
+  logic        [     USED_W-1:0] list_used;
+  logic        [   OFFSET_W-1:0] list_known;
+
+  // Far requests and responses
+  logic                          freq_valid;
+  gob_far_op_e                   freq_op;
+  logic        [   OFFSET_W-1:0] freq_rank;
+  logic                          freq_load;
+  logic                          take_seek;
+  logic                          take_look;
+  tag_t                          tags            [      TAGS];
+  logic        [      TAG_W-1:0] tag_wptr;
+  logic        [      TAG_W-1:0] tag_rptr;
+  logic        [  TAG_CNT_W-1:0] tags_out;
+  tag_t                          rsp_tag;
+  logic                          room;
+  logic        [   OFFSET_W-1:0] rsp_bucket_rank;
+  logic        [   OFFSET_W-1:0] bucket_first;
+
+  // Main writes of the active side
+  logic                          mon_hit;
+  logic        [   OFFSET_W-1:0] mon_rank;
+  gob_level_t                    mon_value;
+  logic                          mon_known;
+
+  logic                          claimed_now;
+  logic                          mine_s11;
+
+  function automatic logic [OFFSET_W-1:0] offset_of(input logic side,
+                                                    input logic [OFFSET_W-1:0] rank);
+    return rank_of(side, rank);
+  endfunction
+
+  // Queue requests, one entry per book side
+  assign event_s12 = pipe.s[12].valid && pipe.s[12].tracked &&
+                     (pipe.s[12].kind == SLOT_EVENT || pipe.s[12].kind == SLOT_REPLACE_ADD);
+
+  always_comb begin
+    req_dup = 1'b0;
+    for (int unsigned q = 0; q < PULL_QUEUE; q++) begin
+      event_hit[q] = queued[q] && event_s12 && pipe.s[12].book == queue[q].book &&
+                     pipe.s[12].evt.side == queue[q].side;
+      if (queued[q] && queue[q].book == pull_book && queue[q].side == pull_side) begin
+        req_dup = 1'b1;
+      end
+    end
+  end
+
+  assign push   = pull_req && !req_dup && count != Q_CNT_W'(PULL_QUEUE);
+  assign active = queue[head];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queued <= '0;
+      head   <= '0;
+      tail   <= '0;
+      count  <= '0;
+    end else begin
+      if (push) begin
+        queued[tail] <= 1'b1;
+        tail         <= tail + 1'b1;
+      end
+      if (pop) begin
+        queued[head] <= 1'b0;
+        head         <= head + 1'b1;
+      end
+      count <= count + Q_CNT_W'(push) - Q_CNT_W'(pop);
+    end
+  end
+
+  // Keep the header of each queued side's latest event, and whether its view was held
+  always_ff @(posedge clk) begin
+    for (int unsigned q = 0; q < PULL_QUEUE; q++) begin
+      if (event_hit[q]) begin
+        queue[q].locate    <= pipe.s[12].evt.locate;
+        queue[q].seq       <= pipe.s[12].evt.seq;
+        queue[q].timestamp <= pipe.s[12].evt.timestamp;
+        if (pull_wait) begin
+          queue[q].held <= 1'b1;
+        end
+      end
+    end
+    if (push) begin
+      queue[tail].book      <= pull_book;
+      queue[tail].side      <= pull_side;
+      queue[tail].from      <= pull_from;
+      queue[tail].held      <= pull_wait;
+      queue[tail].locate    <= pipe.s[12].evt.locate;
+      queue[tail].seq       <= pipe.s[12].evt.seq;
+      queue[tail].timestamp <= pipe.s[12].evt.timestamp;
+    end
+  end
+
+  // Stop while a recentering engine holds the book, and start again after its release
+  always_comb begin
+    claimed_now = 1'b0;
+    for (int unsigned e = 0; e < 2; e++) begin
+      if (rc_claimed[e] && rc_book[e] == active.book) begin
+        claimed_now = 1'b1;
+      end
+    end
+  end
+
+  assign book = active.book;
+  assign mine_s11 = pipe.s[11].valid && pipe.s[11].kind == SLOT_ENGINE &&
+                    pipe.s[11].engine == ENG_FAR_PULL;
+
+  // Main far write on the active side
+  assign mon_hit   = state != P_IDLE && state != P_EPOCH && mon_wr && pipe.s[11].valid &&
+                     pipe.s[11].book == active.book && pipe.s[11].side == active.side;
+  assign mon_rank = rank_of(active.side, pipe.s[11].offset);
+  assign mon_value = mon_full ? '0 : mon_level;
+  assign mon_known = mon_rank > from_rank && mon_rank <= known;
+
+  // Far requests: a bucket search, then the lookups of the bucket found
+  assign room = (tags_out + TAG_CNT_W'(freq_valid)) < TAG_CNT_W'(TAGS);
+  assign take_seek = state == P_SEEK && !seek_out && !capped && !cursor_end;
+  assign take_look = state == P_LOOK && !capped;
+  assign freq_load = (!freq_valid || far.gnt) && room && (take_seek || take_look);
+  assign rsp_tag = tags[tag_rptr];
+
+  assign far.req = freq_valid;
+  assign far.op = freq_op;
+  assign far.book = active.book;
+  assign far.side = active.side;
+  assign far.epoch = epoch;
+  assign far.offset = offset_of(active.side, freq_rank);
+  assign far.level = '0;
+  assign far.toward_high = active.side == SIDE_ASK;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      freq_valid <= 1'b0;
+    end else if (freq_load) begin
+      freq_valid <= 1'b1;
+    end else if (far.gnt) begin
+      freq_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (freq_load) begin
+      freq_op   <= take_seek ? FAR_NEAREST : FAR_LOOKUP;
+      freq_rank <= take_seek ? cursor : look_rank;
+    end
+  end
+
+  // Requests in flight, patched by main writes until their response
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_wptr <= '0;
+      tag_rptr <= '0;
+      tags_out <= '0;
+    end else begin
+      if (freq_valid && far.gnt) begin
+        tag_wptr <= tag_wptr + 1'b1;
+      end
+      if (far.rsp_valid) begin
+        tag_rptr <= tag_rptr + 1'b1;
+      end
+      tags_out <= tags_out + TAG_CNT_W'(freq_valid && far.gnt) - TAG_CNT_W'(far.rsp_valid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned t = 0; t < TAGS; t++) begin
+      if (mon_hit && tags[t].lookup && tags[t].rank == mon_rank) begin
+        tags[t].patched <= 1'b1;
+        tags[t].value   <= mon_value;
+      end
+    end
+    if (freq_valid && far.gnt) begin
+      tags[tag_wptr].lookup  <= freq_op == FAR_LOOKUP;
+      tags[tag_wptr].rank    <= freq_rank;
+      tags[tag_wptr].patched <= mon_hit && freq_rank == mon_rank;
+      tags[tag_wptr].value   <= mon_value;
+    end
+  end
+
+  // First rank of the bucket a search found
+  assign rsp_bucket_rank = OFFSET_W'((active.side == SIDE_ASK) ? far.rsp_bucket : 8'(~far.rsp_bucket))
+                           << FAR_SHIFT;
+  assign bucket_first = (cursor > rsp_bucket_rank) ? cursor : rsp_bucket_rank;
+  assign seek_rsp = far.rsp_valid && !rsp_tag.lookup;
+  assign look_rsp = far.rsp_valid && rsp_tag.lookup;
+
+  // A search is repeated when a main write made a level in the buckets it skipped
+  assign dirty_hit = mon_hit && seek_out && mon_value != '0 && mon_rank >= cursor;
+  assign dirty_now = seek_dirty || dirty_hit;
+  assign dirty_low = (seek_dirty && !(dirty_hit && mon_rank < dirty_rank)) ? dirty_rank : mon_rank;
+  assign seek_retry = dirty_now && (!far.rsp_found || dirty_low < bucket_first);
+
+  // Levels found: a main write inside the known range patches them, then a lookup appends
+  always_comb begin
+    logic       [USED_W-1:0] position;
+    logic                    present;
+    gob_level_t              value;
+    list       = found;
+    list_used  = used;
+    list_known = known;
+    position   = '0;
+    present    = 1'b0;
+    for (int unsigned k = 0; k < PULL_LEVELS; k++) begin
+      if (USED_W'(k) < used && found[k].rank < mon_rank) begin
+        position = position + 1'b1;
+      end
+      if (USED_W'(k) < used && found[k].rank == mon_rank) begin
+        present = 1'b1;
+      end
+    end
+    if (mon_hit && mon_known) begin
+      if (present && mon_value == '0) begin
+        for (int unsigned k = 0; k + 1 < PULL_LEVELS; k++) begin
+          if (USED_W'(k) >= position) begin
+            list[k] = found[k+1];
+          end
+        end
+        list_used = used - 1'b1;
+      end else if (present) begin
+        list[position].value = mon_value;
+      end else if (mon_value != '0) begin
+        for (int unsigned k = 1; k < PULL_LEVELS; k++) begin
+          if (USED_W'(k) > position) begin
+            list[k] = found[k-1];
+          end
+        end
+        list[position].rank  = mon_rank;
+        list[position].value = mon_value;
+        if (used == USED_W'(PULL_LEVELS)) begin
+          list_known = list[PULL_LEVELS-1].rank;
+        end else begin
+          list_used = used + 1'b1;
+        end
+      end
+    end
+    value = (mon_hit && mon_rank == rsp_tag.rank) ? mon_value :
+            rsp_tag.patched ? rsp_tag.value :
+            far.rsp_hit ? far.rsp_level : '0;
+    if (look_rsp && !capped && list_used != USED_W'(PULL_LEVELS)) begin
+      if (value != '0) begin
+        list[list_used].rank  = rsp_tag.rank;
+        list[list_used].value = value;
+        list_used             = list_used + 1'b1;
+      end
+      list_known = rsp_tag.rank;
+    end
+    if (seek_rsp && !capped && !seek_retry) begin
+      list_known = far.rsp_found ? bucket_first - 1'b1 : RANK_LAST;
+    end
+  end
+
+  assign complete = capped || cursor_end;
+  assign pop      = (state == P_MERGING && mine_s11 && pipe.s[11].eng.pull_merge) ||
+                    (state == P_DRAIN && drop && tags_out == '0 && !freq_valid);
+
+  // Scan control
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state      <= P_IDLE;
+      seek_out   <= 1'b0;
+      seek_dirty <= 1'b0;
+      drop       <= 1'b0;
+      capped     <= 1'b0;
+      cursor_end <= 1'b0;
+      slot_req   <= 1'b0;
+      used       <= '0;
+    end else begin
+      case (state)
+        P_IDLE: begin
+          if (count != '0) begin
+            state <= P_EPOCH;
+            drop  <= 1'b0;
+          end
+        end
+        P_EPOCH: begin
+          if (epoch_sel && !claimed_now) begin
+            state <= P_SEEK;
+          end
+        end
+        P_SEEK, P_LOOK: begin
+          if (claimed_now || (epoch_sel && epoch_in != epoch)) begin
+            state <= P_DRAIN;
+            drop  <= !claimed_now;
+          end else if (complete && tags_out == '0 && !freq_valid) begin
+            state <= P_MERGE;
+          end else if (state == P_SEEK && seek_rsp && !capped && !seek_retry && far.rsp_found) begin
+            state <= P_LOOK;
+          end else if (freq_load && take_look && look_rank == look_last) begin
+            state <= P_SEEK;
+          end
+        end
+        P_DRAIN: begin
+          if (tags_out == '0 && !freq_valid) begin
+            state <= drop ? P_IDLE : P_EPOCH;
+          end
+        end
+        P_MERGE: begin
+          if (!slot_req) begin
+            slot_req <= 1'b1;
+          end else if (slot_gnt) begin
+            slot_req <= 1'b0;
+            state    <= P_MERGING;
+          end
+        end
+        P_MERGING: begin
+          if (mine_s11 && pipe.s[11].eng.pull_merge) begin
+            state <= P_IDLE;
+          end
+        end
+        default: state <= P_IDLE;
+      endcase
+
+      // Start each scan empty
+      if (state == P_EPOCH) begin
+        used       <= '0;
+        capped     <= 1'b0;
+        seek_out   <= 1'b0;
+        seek_dirty <= 1'b0;
+        cursor_end <= active.from == rank_of(active.side, RANK_LAST);
+      end else begin
+        used   <= list_used;
+        capped <= capped || list_used == USED_W'(PULL_LEVELS);
+        if (freq_load && take_seek) begin
+          seek_out   <= 1'b1;
+          seek_dirty <= 1'b0;
+        end else if (seek_rsp) begin
+          seek_out   <= 1'b0;
+          seek_dirty <= 1'b0;
+        end else if (dirty_hit) begin
+          seek_dirty <= 1'b1;
+        end
+        if (seek_rsp && !capped && !seek_retry && !far.rsp_found) begin
+          cursor_end <= 1'b1;
+        end
+        if (freq_load && take_look && look_rank == look_last && look_last == RANK_LAST) begin
+          cursor_end <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Scan positions and the levels found
+  always_ff @(posedge clk) begin
+    if (state == P_EPOCH) begin
+      epoch     <= epoch_in;
+      from_rank <= rank_of(active.side, active.from);
+      cursor    <= rank_of(active.side, active.from) + 1'b1;
+      known     <= rank_of(active.side, active.from);
+    end else begin
+      found <= list;
+      known <= list_known;
+    end
+    if (dirty_hit && !seek_rsp) begin
+      dirty_rank <= dirty_low;
+    end
+    if (seek_rsp && far.rsp_found) begin
+      look_rank <= bucket_first;
+      look_last <= rsp_bucket_rank | OFFSET_W'(FAR_BUCKET_TICKS - 1);
+    end else if (freq_load && take_look) begin
+      look_rank <= look_rank + 1'b1;
+    end
+    if (freq_load && take_look && look_rank == look_last) begin
+      cursor <= look_last + 1'b1;
+    end
+  end
+
+  // Merge slot and its levels
+  always_comb begin
+    slot_cmd            = '0;
+    slot_cmd.book       = active.book;
+    slot_cmd.side       = active.side;
+    slot_cmd.pull_merge = 1'b1;
+    for (int unsigned k = 0; k < PULL_LEVELS; k++) begin
+      merge_level[k].valid  = USED_W'(k) < used;
+      merge_level[k].offset = offset_of(active.side, found[k].rank);
+      merge_level[k].value  = found[k].value;
+    end
+  end
+
+  assign merge_held      = active.held;
+  assign merge_locate    = active.locate;
+  assign merge_seq       = active.seq;
+  assign merge_timestamp = active.timestamp;
+
+endmodule

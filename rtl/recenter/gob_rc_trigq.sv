@@ -1,0 +1,129 @@
+// Recenter trigger queue
+
+module gob_rc_trigq
+  import gob_pkg::*;
+  import gob_recenter_pkg::*;
+(
+    input logic               clk,
+    input logic               rst_n,
+    input logic [STAMP_W-1:0] now,
+
+    input logic              trig,
+    input logic [BOOK_W-1:0] trig_book,
+    input logic              trig_side,
+    input logic              trig_jump,
+
+    output logic        head_valid,
+    output trig_entry_t head,
+    input  logic        pop
+);
+
+  localparam int unsigned KEYS = 2 * NUM_BOOKS;
+  localparam int unsigned KEY_W = BOOK_W + 1;
+  localparam int unsigned FILL_W = KEY_W + 1;
+
+  logic                     in_valid;
+  trig_entry_t              in_entry;
+  logic        [  KEYS-1:0] pending;
+  logic        [ KEY_W-1:0] in_key;
+  logic        [ KEY_W-1:0] head_key;
+  logic                     push;
+
+  logic        [ KEY_W-1:0] wptr;
+  logic        [ KEY_W-1:0] rptr;
+  logic        [FILL_W-1:0] stored;
+  logic                     ram_re;
+  logic        [       1:0] reading;
+  trig_entry_t              ram_rdata;
+
+  // Register the trigger with its arrival stamp
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid <= 1'b0;
+    end else begin
+      in_valid <= trig;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    in_entry.book  <= trig_book;
+    in_entry.side  <= trig_side;
+    in_entry.jump  <= trig_jump;
+    in_entry.stamp <= now;
+  end
+
+  assign in_key = {in_entry.side, in_entry.book};
+  assign head_key = {head.side, head.book};
+
+  // Drop a trigger whose book side already waits, keeping the first arrival
+  assign push = in_valid && !pending[in_key];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending <= '0;
+    end else begin
+      if (pop) begin
+        pending[head_key] <= 1'b0;
+      end
+      if (push) begin
+        pending[in_key] <= 1'b1;
+      end
+    end
+  end
+
+  // Store entries in arrival order; every book side is stored at most once, so it never fills
+  /* verilator lint_off PINCONNECTEMPTY */
+  gob_ram_1r1w #(
+      .DEPTH(KEYS),
+      .WIDTH($bits(trig_entry_t))
+  ) u_ram (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .re    (ram_re),
+      .raddr (rptr),
+      .rdata (ram_rdata),
+      .re2   (1'b0),
+      .raddr2('0),
+      .gnt2  (),
+      .rdata2(),
+      .we    (push),
+      .waddr (wptr),
+      .wdata (in_entry),
+      .wmask (1'b1)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Prefetch the next entry into the head register
+  assign ram_re = (stored != '0) && !head_valid && (reading == '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wptr       <= '0;
+      rptr       <= '0;
+      stored     <= '0;
+      reading    <= '0;
+      head_valid <= 1'b0;
+    end else begin
+      if (push) begin
+        wptr <= wptr + 1'b1;
+      end
+      if (ram_re) begin
+        rptr <= rptr + 1'b1;
+      end
+      stored  <= stored + FILL_W'(push) - FILL_W'(ram_re);
+      reading <= {reading[0], ram_re};
+      if (reading[1]) begin
+        head_valid <= 1'b1;
+      end else if (pop) begin
+        head_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reading[1]) begin
+      head <= ram_rdata;
+    end
+  end
+
+endmodule

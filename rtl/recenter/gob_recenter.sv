@@ -1,0 +1,280 @@
+// Window recentering and far pulls
+
+module gob_recenter
+  import gob_pkg::*;
+  import gob_recenter_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+          gob_pipe_if.unit       pipe,
+          gob_rc_if.recenter     rc,
+          gob_eng_if.engine      eng,
+          gob_claim_if.engine    claim,
+          gob_lvleng_if.engine   lvl,
+          gob_fareng_if.engine   far_rc0,
+          gob_fareng_if.engine   far_rc1,
+          gob_fareng_if.engine   far_pull,
+          gob_far_if.monitor     far_mon,
+          gob_bookst_if.recenter bookst,
+          gob_stat_if.recenter   stat
+);
+
+  localparam int unsigned RC = 2;
+
+  logic         [  STAMP_W-1:0] now;
+  logic                         head_valid;
+  trig_entry_t                  head;
+  logic                         pop;
+  logic         [       RC-1:0] start;
+  logic         [       RC-1:0] idle;
+  logic         [       RC-1:0] busy;
+  logic         [       RC-1:0] claimed;
+  logic         [   BOOK_W-1:0] book          [RC];
+  logic         [       RC-1:0] release_req;
+  logic         [ PARK_Q_W-1:0] free_queue [RC];
+  logic         [       RC-1:0] release_ok;
+  logic         [       RC-1:0] slot_req;
+  gob_eng_cmd_t                 slot_cmd      [RC];
+  logic         [LVL_ROW_W-1:0] wdata         [RC];
+  logic         [          7:0] wr_win_bucket [RC];
+  logic         [ BM_ROW_W-1:0] wr_bitmap     [RC];
+  logic         [       RC-1:0] stale_pending;
+  logic         [       RC-1:0] stale_ack;
+  logic         [       RC-1:0] done_jump;
+  logic         [         15:0] done_cycles   [RC];
+  logic         [       RC-1:0] done_moved;
+  logic         [       RC-1:0] released;
+
+  logic         [          1:0] phase;
+  logic         [   BOOK_W-1:0] pull_book;
+  logic                         pull_slot_req;
+  gob_eng_cmd_t                 pull_slot_cmd;
+
+  // Cycle count for trigger stamps, and the epoch lookup taken in turn
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      now   <= '0;
+      phase <= '0;
+    end else begin
+      now   <= now + 1'b1;
+      phase <= (phase == 2'd2) ? 2'd0 : phase + 1'b1;
+    end
+  end
+
+  assign bookst.rc_book = (phase == 2'd0) ? book[0] : (phase == 2'd1) ? book[1] : pull_book;
+
+  // Trigger queue
+  gob_rc_trigq u_trigq (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .now       (now),
+      .trig      (rc.trig),
+      .trig_book (rc.trig_book),
+      .trig_side (rc.trig_side),
+      .trig_jump (rc.trig_jump),
+      .head_valid(head_valid),
+      .head      (head),
+      .pop       (pop)
+  );
+
+  // Start an idle engine on the head trigger unless the other engine holds its book
+  always_comb begin
+    start = '0;
+    if (head_valid) begin
+      if (idle[0] && !(busy[1] && book[1] == head.book)) begin
+        start[0] = 1'b1;
+      end else if (idle[1] && !(busy[0] && book[0] == head.book)) begin
+        start[1] = 1'b1;
+      end
+    end
+  end
+
+  assign pop = start != '0;
+
+  // Count a cycle with a trigger that found no engine or no queue
+  always_comb begin
+    stat.trig_wait = head_valid && !pop;
+    for (int unsigned e = 0; e < RC; e++) begin
+      if (claim.claim_req[e] && !claim.claim_gnt[e]) begin
+        stat.trig_wait = 1'b1;
+      end
+    end
+  end
+
+  // Engines
+  gob_rc_engine #(
+      .ENGINE(ENG_RECENTER0)
+  ) u_engine0 (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .now          (now),
+      .pipe         (pipe),
+      .start        (start[0]),
+      .start_entry  (head),
+      .idle         (idle[0]),
+      .busy         (busy[0]),
+      .book         (book[0]),
+      .claim_req    (claim.claim_req[0]),
+      .claim_gnt    (claim.claim_gnt[0]),
+      .claim_queue  (claim.claim_queue[0]),
+      .quiet        (claim.quiet),
+      .release_req  (release_req[0]),
+      .release_queue(free_queue[0]),
+      .release_ok   (release_ok[0]),
+      .claimed      (claimed[0]),
+      .epoch_sel    (phase == 2'd0),
+      .epoch_in     (bookst.rc_epoch),
+      .slot_req     (slot_req[0]),
+      .slot_cmd     (slot_cmd[0]),
+      .slot_gnt     (eng.gnt[ENG_RECENTER0]),
+      .lvl_rdata    (lvl.rdata),
+      .lvl_wdata    (wdata[0]),
+      .st_valid     (rc.st_valid),
+      .st_win_bucket(rc.st_win_bucket),
+      .st_bitmap    (rc.st_bitmap),
+      .st_best_valid(rc.st_best_valid),
+      .st_best      (rc.st_best),
+      .wr_win_bucket(wr_win_bucket[0]),
+      .wr_bitmap    (wr_bitmap[0]),
+      .far          (far_rc0),
+      .stale_pending(stale_pending[0]),
+      .stale_ack    (stale_ack[0]),
+      .done_jump    (done_jump[0]),
+      .done_cycles  (done_cycles[0]),
+      .done_moved   (done_moved[0])
+  );
+
+  gob_rc_engine #(
+      .ENGINE(ENG_RECENTER1)
+  ) u_engine1 (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .now          (now),
+      .pipe         (pipe),
+      .start        (start[1]),
+      .start_entry  (head),
+      .idle         (idle[1]),
+      .busy         (busy[1]),
+      .book         (book[1]),
+      .claim_req    (claim.claim_req[1]),
+      .claim_gnt    (claim.claim_gnt[1]),
+      .claim_queue  (claim.claim_queue[1]),
+      .quiet        (claim.quiet),
+      .release_req  (release_req[1]),
+      .release_queue(free_queue[1]),
+      .release_ok   (release_ok[1]),
+      .claimed      (claimed[1]),
+      .epoch_sel    (phase == 2'd1),
+      .epoch_in     (bookst.rc_epoch),
+      .slot_req     (slot_req[1]),
+      .slot_cmd     (slot_cmd[1]),
+      .slot_gnt     (eng.gnt[ENG_RECENTER1]),
+      .lvl_rdata    (lvl.rdata),
+      .lvl_wdata    (wdata[1]),
+      .st_valid     (rc.st_valid),
+      .st_win_bucket(rc.st_win_bucket),
+      .st_bitmap    (rc.st_bitmap),
+      .st_best_valid(rc.st_best_valid),
+      .st_best      (rc.st_best),
+      .wr_win_bucket(wr_win_bucket[1]),
+      .wr_bitmap    (wr_bitmap[1]),
+      .far          (far_rc1),
+      .stale_pending(stale_pending[1]),
+      .stale_ack    (stale_ack[1]),
+      .done_jump    (done_jump[1]),
+      .done_cycles  (done_cycles[1]),
+      .done_moved   (done_moved[1])
+  );
+
+  for (genvar e = 0; e < RC; e++) begin : g_claim_book
+    assign claim.claim_book[e] = book[e];
+  end
+
+  // Pull engine
+  gob_rc_pull u_pull (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pipe           (pipe),
+      .pull_req       (rc.pull_req),
+      .pull_book      (rc.pull_book),
+      .pull_side      (rc.pull_side),
+      .pull_from      (rc.pull_from),
+      .pull_wait      (rc.pull_wait),
+      .mon_wr         (far_mon.wr),
+      .mon_level      (far_mon.new_level),
+      .mon_full       (far_mon.full),
+      .rc_claimed     (claimed),
+      .rc_book        (book),
+      .book           (pull_book),
+      .epoch_sel      (phase == 2'd2),
+      .epoch_in       (bookst.rc_epoch),
+      .far            (far_pull),
+      .slot_req       (pull_slot_req),
+      .slot_cmd       (pull_slot_cmd),
+      .slot_gnt       (eng.gnt[ENG_FAR_PULL]),
+      .merge_level    (rc.merge_level),
+      .merge_held     (rc.merge_held),
+      .merge_locate   (rc.merge_locate),
+      .merge_seq      (rc.merge_seq),
+      .merge_timestamp(rc.merge_timestamp)
+  );
+
+  // Engine slot requests; the snapshot entry is driven by its own unit
+  always_comb begin
+    eng.req                = '0;
+    eng.req[ENG_RECENTER0] = slot_req[0];
+    eng.req[ENG_RECENTER1] = slot_req[1];
+    eng.req[ENG_FAR_PULL]  = pull_slot_req;
+    eng.cmd[ENG_RECENTER0] = slot_cmd[0];
+    eng.cmd[ENG_RECENTER1] = slot_cmd[1];
+    eng.cmd[ENG_SNAP]      = '0;
+    eng.cmd[ENG_FAR_PULL]  = pull_slot_cmd;
+  end
+
+  // Row written at S11 and side state written at S12, from the engine that owns the slot
+  assign lvl.wdata = (pipe.s[11].engine == ENG_RECENTER1) ? wdata[1] : wdata[0];
+
+  always_comb begin
+    if (pipe.s[12].engine == ENG_RECENTER1) begin
+      rc.wr_win_bucket = wr_win_bucket[1];
+      rc.wr_bitmap     = wr_bitmap[1];
+    end else begin
+      rc.wr_win_bucket = wr_win_bucket[0];
+      rc.wr_bitmap     = wr_bitmap[0];
+    end
+  end
+
+  // Release one engine a cycle, so the counters see every move
+  assign release_ok[0] = 1'b1;
+  assign release_ok[1] = !release_req[0];
+  assign released      = release_req & release_ok;
+
+  always_comb begin
+    claim.release_queue = '0;
+    for (int unsigned e = 0; e < RC; e++) begin
+      if (released[e]) begin
+        claim.release_queue[free_queue[e]] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    stat.slide_done = 1'b0;
+    stat.jump_done  = 1'b0;
+    stat.rc_cycles  = '0;
+    for (int unsigned e = 0; e < RC; e++) begin
+      if (released[e] && done_moved[e]) begin
+        stat.slide_done = !done_jump[e];
+        stat.jump_done  = done_jump[e];
+        stat.rc_cycles  = done_cycles[e];
+      end
+    end
+  end
+
+  // Report one dropped eviction a cycle
+  assign stale_ack[0]         = stale_pending[0];
+  assign stale_ack[1]         = stale_pending[1] && !stale_pending[0];
+  assign bookst.rc_stale      = stale_pending != '0;
+  assign bookst.rc_stale_book = stale_pending[0] ? book[0] : book[1];
+
+endmodule
