@@ -12,4 +12,6 @@
 -F ../../../rtl/recenter/files.f
 ../../../rtl/chk/gob_ram_1r1w_chk.sv
 ../../../rtl/chk/gob_bind_ram.sv
+../../../rtl/chk/gob_recenter_chk.sv
+../../../rtl/chk/gob_bind_recenter.sv
 tb_recenter.sv

@@ -306,12 +306,22 @@ module tb_recenter;
     end
   end
 
-  assign eng.gnt   = grant;
-  assign pipe.s[1] = issue;
+  assign eng.gnt = grant;
+
+  // Advance the slots one stage a cycle
+  gob_slot_t stages[2:STAGES];
 
   always @(posedge clk) begin
+    stages[2] <= rst_n ? issue : '0;
+    for (int stage = 3; stage <= STAGES; stage++) begin
+      stages[stage] <= rst_n ? stages[stage-1] : '0;
+    end
+  end
+
+  always_comb begin
+    pipe.s[1] = issue;
     for (int stage = 2; stage <= STAGES; stage++) begin
-      pipe.s[stage] <= rst_n ? pipe.s[stage-1] : '0;
+      pipe.s[stage] = stages[stage];
     end
   end
 
@@ -372,7 +382,7 @@ module tb_recenter;
         $error("level row write for book %0d, which is not claimed", slot.eng.book);
         errors++;
       end
-      level_rows[key] <= lvl.wdata;
+      level_rows[key] = lvl.wdata;
     end
   end
 
@@ -868,9 +878,6 @@ module tb_recenter;
       @(posedge clk);
       if (cycle - start > RUN_TIMEOUT) begin
         $error("%s: book %0d not released after %0d cycles", name, book, RUN_TIMEOUT);
-        $display("DEBUG e0 state %0d e1 state %0d", dut.u_engine0.state, dut.u_engine1.state);
-        for (int j = 0; j < 3; j++) $display("DEBUG e0 job %0d state %0d hits %h evict %h pend %0d", j, dut.u_engine0.job_state[j], dut.u_engine0.job_hits[j], dut.u_engine0.job_evict[j], dut.u_engine0.job_pend[j]);
-        $display("DEBUG work %h final %0d tags %0d freq %0d slot %0d stale %0d ptrs %0d %0d %0d", dut.u_engine0.work, dut.u_engine0.final_done, dut.u_engine0.tags_out, dut.u_engine0.freq_valid, dut.u_engine0.slot_req, dut.u_engine0.stale_pending, dut.u_engine0.alloc_ptr, dut.u_engine0.slot_ptr, dut.u_engine0.pipe_ptr);
         errors++;
         return;
       end
@@ -1242,7 +1249,26 @@ module tb_recenter;
       end
       wait_merge(prior + 1, "pull soak");
     end
-    $display("  pull soak: %0d merges checked, %0d errors", merges, merge_errors);
+
+    // Sparse sides, where searches skip empty buckets while new levels appear in them
+    for (int round = 0; round < 60; round++) begin
+      int from;
+      offsets = {};
+      for (int k = 0; k < 3; k++) begin
+        offsets.push_back($urandom_range(base + 900, base + 100));
+      end
+      place_side(7, SIDE_ASK, 20, offsets);
+      from = base + 99;
+      prior = merges;
+      pull(7, SIDE_ASK, from, 1'b0);
+      for (int k = 0; k < 10; k++) begin
+        repeat ($urandom_range(40)) @(negedge clk);
+        inject(7, SIDE_ASK, $urandom_range(base + 900, from + 1), 1'b1, random_level());
+      end
+      wait_merge(prior + 1, "sparse pull soak");
+    end
+    $display("  pull soak: %0d merges checked, %0d short after a removal, %0d errors", merges,
+             short_merges, merge_errors);
   endtask
 
   function automatic int count_valid(input gob_pulled_t [PULL_LEVELS-1:0] levels);

@@ -1,0 +1,33 @@
+// Recentering checker binding
+
+bind gob_recenter gob_recenter_chk u_recenter_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .busy(busy),
+    .book(book),
+    .claim_req(claim.claim_req),
+    .claim_book(claim.claim_book),
+    .claim_gnt(claim.claim_gnt),
+    .claim_queue(claim.claim_queue),
+    .release_queue(claim.release_queue),
+    .slot_req(eng.req),
+    .slot_cmd(eng.cmd),
+    .slot_gnt(eng.gnt),
+    .far_req({far_pull.req, far_rc1.req, far_rc0.req}),
+    .far_gnt({far_pull.gnt, far_rc1.gnt, far_rc0.gnt}),
+    .far_rsp({far_pull.rsp_valid, far_rc1.rsp_valid, far_rc0.rsp_valid}),
+    .far_cmd({
+      {far_pull.op, far_pull.offset, far_pull.level, far_pull.toward_high},
+      {far_rc1.op, far_rc1.offset, far_rc1.level, far_rc1.toward_high},
+      {far_rc0.op, far_rc0.offset, far_rc0.level, far_rc0.toward_high}
+    }),
+    .far_book({far_pull.book, far_rc1.book, far_rc0.book}),
+    .far_side({far_pull.side, far_rc1.side, far_rc0.side}),
+    .far_epoch({far_pull.epoch, far_rc1.epoch, far_rc0.epoch}),
+    .slide_done(stat.slide_done),
+    .jump_done(stat.jump_done),
+    .rc_cycles(stat.rc_cycles),
+    .merge_s11(pipe.s[11].valid && pipe.s[11].kind == gob_pkg::SLOT_ENGINE && pipe.s[11].eng.pull_merge),
+    .merge_level(rc.merge_level),
+    .merge_side(pipe.s[11].eng.side)
+);

@@ -1,0 +1,186 @@
+// Recentering checks
+
+module gob_recenter_chk
+  import gob_pkg::*;
+  import gob_recenter_pkg::*;
+#(
+    parameter int unsigned CLAIM_BOUND = 8192
+) (
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic         [            1:0]              busy,
+    input logic         [     BOOK_W-1:0]              book         [      2],
+    input logic         [            1:0]              claim_req,
+    input logic         [     BOOK_W-1:0]              claim_book   [      2],
+    input logic         [            1:0]              claim_gnt,
+    input logic         [   PARK_Q_W-1:0]              claim_queue  [      2],
+    input logic         [PARK_QUEUES-1:0]              release_queue,
+    input logic         [    ENGINES-1:0]              slot_req,
+    input gob_eng_cmd_t                                slot_cmd     [ENGINES],
+    input logic         [    ENGINES-1:0]              slot_gnt,
+    input logic         [            2:0]              far_req,
+    input logic         [            2:0]              far_gnt,
+    input logic         [            2:0]              far_rsp,
+    input far_req_t     [            2:0]              far_cmd,
+    input logic         [            2:0][ BOOK_W-1:0] far_book,
+    input logic         [            2:0]              far_side,
+    input logic         [            2:0][EPOCH_W-1:0] far_epoch,
+    input logic                                        slide_done,
+    input logic                                        jump_done,
+    input logic         [           15:0]              rc_cycles,
+    input logic                                        merge_s11,
+    input gob_pulled_t  [PULL_LEVELS-1:0]              merge_level,
+    input logic                                        merge_side
+);
+
+  localparam int unsigned OUT_W = TAG_W + 2;
+
+  logic        [         1:0] holding;
+  logic        [PARK_Q_W-1:0] held_queue [2];
+  int unsigned                held_cycles[2];
+  logic        [   OUT_W-1:0] outstanding[3];
+
+  // Track each engine's claim from grant to release
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      holding        <= '0;
+      held_cycles[0] <= 0;
+      held_cycles[1] <= 0;
+    end else begin
+      for (int unsigned e = 0; e < 2; e++) begin
+        if (claim_gnt[e]) begin
+          holding[e]     <= 1'b1;
+          held_queue[e]  <= claim_queue[e];
+          held_cycles[e] <= 0;
+        end else if (holding[e] && release_queue[held_queue[e]]) begin
+          holding[e] <= 1'b0;
+        end else if (holding[e]) begin
+          held_cycles[e] <= held_cycles[e] + 1;
+        end
+      end
+    end
+  end
+
+  // Count far requests in flight on each port
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned port = 0; port < 3; port++) begin
+        outstanding[port] <= '0;
+      end
+    end else begin
+      for (int unsigned port = 0; port < 3; port++) begin
+        outstanding[port] <= outstanding[port] + OUT_W'(far_req[port] && far_gnt[port]) -
+                             OUT_W'(far_rsp[port]);
+      end
+    end
+  end
+
+  // One engine per book
+  a_one_engine_per_book :
+  assert property (@(posedge clk) disable iff (!rst_n) busy == 2'b11 |-> book[0] != book[1]);
+
+  // Claims and releases paired
+  a_claim_granted_on_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    claim_gnt[0] |-> claim_req[0] && !holding[0]);
+
+  a_claim_granted_on_request1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    claim_gnt[1] |-> claim_req[1] && !holding[1]);
+
+  a_distinct_queues :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    holding == 2'b11 |-> held_queue[0] != held_queue[1]);
+
+  for (genvar q = 0; q < PARK_QUEUES; q++) begin : g_release
+    a_release_held_queue :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      release_queue[q] |-> (holding[0] && held_queue[0] == PARK_Q_W'(q)) ||
+                           (holding[1] && held_queue[1] == PARK_Q_W'(q)));
+  end
+
+  a_release_one_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(release_queue));
+
+  // Requests held until granted
+  for (genvar e = 0; e < 2; e++) begin : g_claim_hold
+    a_claim_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      claim_req[e] && !claim_gnt[e] |=> claim_req[e] && claim_book[e] == $past(
+        claim_book[e]
+    ));
+  end
+
+  for (genvar e = 0; e < ENGINES; e++) begin : g_slot_hold
+    if (e != ENG_SNAP) begin : g_own
+      a_slot_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        slot_req[e] && !slot_gnt[e] |=> slot_req[e] && slot_cmd[e] == $past(
+          slot_cmd[e]
+      ));
+
+      a_slot_row_pairs :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        slot_req[e] && slot_cmd[e].lvl_we && slot_cmd[e].lvl_re |-> slot_cmd[e].rrow == slot_cmd[e].wrow);
+    end
+  end
+
+  a_slot_snap_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !slot_req[ENG_SNAP]);
+
+  for (genvar port = 0; port < 3; port++) begin : g_far
+    a_far_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      far_req[port] && !far_gnt[port] |=> far_req[port] && far_cmd[port] == $past(
+        far_cmd[port]
+    ) && far_book[port] == $past(
+        far_book[port]
+    ) && far_side[port] == $past(
+        far_side[port]
+    ) && far_epoch[port] == $past(
+        far_epoch[port]
+    ));
+
+    // Responses counted against requests
+    a_far_response_expected :
+    assert property (@(posedge clk) disable iff (!rst_n) far_rsp[port] |-> outstanding[port] != '0);
+
+    a_far_in_flight_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) outstanding[port] <= OUT_W'(TAGS));
+  end
+
+  a_pull_reads_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    far_req[2] |-> far_cmd[2].op == FAR_LOOKUP || far_cmd[2].op == FAR_NEAREST);
+
+  // Trigger-to-release figures and the claim bound
+  a_one_move_report :
+  assert property (@(posedge clk) disable iff (!rst_n) !(slide_done && jump_done));
+
+  for (genvar e = 0; e < 2; e++) begin : g_bound
+    a_claim_released :
+    assert property (@(posedge clk) disable iff (!rst_n) holding[e] |-> held_cycles[e] < CLAIM_BOUND);
+  end
+
+  c_slide_in_limit :
+  cover property (@(posedge clk) disable iff (!rst_n) slide_done && rc_cycles <= 16'd400);
+
+  c_jump_in_limit :
+  cover property (@(posedge clk) disable iff (!rst_n) jump_done && rc_cycles <= 16'd1200);
+
+  c_two_engines :
+  cover property (@(posedge clk) disable iff (!rst_n) busy == 2'b11);
+
+  // Merged levels form a prefix in price order
+  for (genvar k = 1; k < PULL_LEVELS; k++) begin : g_merge
+    a_merge_prefix :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      merge_s11 && merge_level[k].valid |-> merge_level[k-1].valid &&
+        rank_of(
+        merge_side, merge_level[k-1].offset
+    ) < rank_of(
+        merge_side, merge_level[k].offset
+    ));
+  end
+
+endmodule
