@@ -10,16 +10,38 @@ bind gob_recenter gob_recenter_chk u_recenter_chk (
     .claim_gnt(claim.claim_gnt),
     .claim_queue(claim.claim_queue),
     .release_queue(claim.release_queue),
-    .slot_req(eng.req),
-    .slot_cmd(eng.cmd),
-    .slot_gnt(eng.gnt),
+    .slot_req({
+      eng.req[gob_pkg::ENG_FAR_PULL],
+      eng.req[gob_pkg::ENG_RECENTER1],
+      eng.req[gob_pkg::ENG_RECENTER0]
+    }),
+    .slot_cmd({
+      eng.cmd[gob_pkg::ENG_FAR_PULL],
+      eng.cmd[gob_pkg::ENG_RECENTER1],
+      eng.cmd[gob_pkg::ENG_RECENTER0]
+    }),
+    .slot_gnt({
+      eng.gnt[gob_pkg::ENG_FAR_PULL],
+      eng.gnt[gob_pkg::ENG_RECENTER1],
+      eng.gnt[gob_pkg::ENG_RECENTER0]
+    }),
+    .snap_req(eng.req[gob_pkg::ENG_SNAP]),
     .far_req({far_pull.req, far_rc1.req, far_rc0.req}),
     .far_gnt({far_pull.gnt, far_rc1.gnt, far_rc0.gnt}),
     .far_rsp({far_pull.rsp_valid, far_rc1.rsp_valid, far_rc0.rsp_valid}),
     .far_cmd({
-      {far_pull.op, far_pull.offset, far_pull.level, far_pull.toward_high},
-      {far_rc1.op, far_rc1.offset, far_rc1.level, far_rc1.toward_high},
-      {far_rc0.op, far_rc0.offset, far_rc0.level, far_rc0.toward_high}
+      far_pull.op,
+      far_pull.offset,
+      far_pull.level,
+      far_pull.toward_high,
+      far_rc1.op,
+      far_rc1.offset,
+      far_rc1.level,
+      far_rc1.toward_high,
+      far_rc0.op,
+      far_rc0.offset,
+      far_rc0.level,
+      far_rc0.toward_high
     }),
     .far_book({far_pull.book, far_rc1.book, far_rc0.book}),
     .far_side({far_pull.side, far_rc1.side, far_rc0.side}),
@@ -27,7 +49,7 @@ bind gob_recenter gob_recenter_chk u_recenter_chk (
     .slide_done(stat.slide_done),
     .jump_done(stat.jump_done),
     .rc_cycles(stat.rc_cycles),
-    .merge_s11(pipe.s[11].valid && pipe.s[11].kind == gob_pkg::SLOT_ENGINE && pipe.s[11].eng.pull_merge),
+    .merge_s11    (pipe.s[11].valid && pipe.s[11].kind == gob_pkg::SLOT_ENGINE && pipe.s[11].eng.pull_merge),
     .merge_level(rc.merge_level),
     .merge_side(pipe.s[11].eng.side)
 );

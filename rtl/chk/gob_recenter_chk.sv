@@ -4,24 +4,26 @@ module gob_recenter_chk
   import gob_pkg::*;
   import gob_recenter_pkg::*;
 #(
-    parameter int unsigned CLAIM_BOUND = 8192
+    parameter  int unsigned CLAIM_BOUND = 8192,
+    localparam int unsigned FAR_REQ_W   = $bits(far_req_t)
 ) (
     input logic                                        clk,
     input logic                                        rst_n,
     input logic         [            1:0]              busy,
-    input logic         [     BOOK_W-1:0]              book         [      2],
+    input logic         [     BOOK_W-1:0]              book         [2],
     input logic         [            1:0]              claim_req,
-    input logic         [     BOOK_W-1:0]              claim_book   [      2],
+    input logic         [     BOOK_W-1:0]              claim_book   [2],
     input logic         [            1:0]              claim_gnt,
-    input logic         [   PARK_Q_W-1:0]              claim_queue  [      2],
+    input logic         [   PARK_Q_W-1:0]              claim_queue  [2],
     input logic         [PARK_QUEUES-1:0]              release_queue,
-    input logic         [    ENGINES-1:0]              slot_req,
-    input gob_eng_cmd_t                                slot_cmd     [ENGINES],
-    input logic         [    ENGINES-1:0]              slot_gnt,
+    input logic         [            2:0]              slot_req,
+    input gob_eng_cmd_t [            2:0]              slot_cmd,
+    input logic         [            2:0]              slot_gnt,
+    input logic                                        snap_req,
     input logic         [            2:0]              far_req,
     input logic         [            2:0]              far_gnt,
     input logic         [            2:0]              far_rsp,
-    input far_req_t     [            2:0]              far_cmd,
+    input logic         [3*FAR_REQ_W-1:0]              far_cmd,
     input logic         [            2:0][ BOOK_W-1:0] far_book,
     input logic         [            2:0]              far_side,
     input logic         [            2:0][EPOCH_W-1:0] far_epoch,
@@ -35,10 +37,28 @@ module gob_recenter_chk
 
   localparam int unsigned OUT_W = TAG_W + 2;
 
-  logic        [         1:0] holding;
-  logic        [PARK_Q_W-1:0] held_queue [2];
-  int unsigned                held_cycles[2];
-  logic        [   OUT_W-1:0] outstanding[3];
+  logic         [          1:0] holding;
+  logic         [ PARK_Q_W-1:0] held_queue     [2];
+  int unsigned                  held_cycles    [2];
+  logic         [    OUT_W-1:0] outstanding    [3];
+  logic         [   BOOK_W-1:0] claim_book_last[2];
+  gob_eng_cmd_t [          2:0] slot_cmd_last;
+  logic         [FAR_REQ_W-1:0] far_cmd_last   [3];
+
+  // Keep last cycle's requests to check that a waiting request holds
+  always_ff @(posedge clk) begin
+    claim_book_last[0] <= claim_book[0];
+    claim_book_last[1] <= claim_book[1];
+    slot_cmd_last      <= slot_cmd;
+    for (int unsigned port = 0; port < 3; port++) begin
+      far_cmd_last[port] <= far_cmd[port*FAR_REQ_W+:FAR_REQ_W];
+    end
+  end
+
+  gob_far_op_e pull_op;
+
+  // The operation leads the pull port's request
+  assign pull_op = gob_far_op_e'(far_cmd[3*FAR_REQ_W-1-:2]);
 
   // Track each engine's claim from grant to release
   always_ff @(posedge clk) begin
@@ -95,8 +115,8 @@ module gob_recenter_chk
   for (genvar q = 0; q < PARK_QUEUES; q++) begin : g_release
     a_release_held_queue :
     assert property (@(posedge clk) disable iff (!rst_n)
-      release_queue[q] |-> (holding[0] && held_queue[0] == PARK_Q_W'(q)) ||
-                           (holding[1] && held_queue[1] == PARK_Q_W'(q)));
+      release_queue[q] |-> (holding[0] && held_queue[0] == PARK_Q_W'(unsigned'(q))) ||
+                           (holding[1] && held_queue[1] == PARK_Q_W'(unsigned'(q))));
   end
 
   a_release_one_at_a_time :
@@ -106,34 +126,28 @@ module gob_recenter_chk
   for (genvar e = 0; e < 2; e++) begin : g_claim_hold
     a_claim_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-      claim_req[e] && !claim_gnt[e] |=> claim_req[e] && claim_book[e] == $past(
-        claim_book[e]
-    ));
+      claim_req[e] && !claim_gnt[e] |=> claim_req[e] && claim_book[e] == claim_book_last[e]);
   end
 
-  for (genvar e = 0; e < ENGINES; e++) begin : g_slot_hold
-    if (e != ENG_SNAP) begin : g_own
-      a_slot_held :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        slot_req[e] && !slot_gnt[e] |=> slot_req[e] && slot_cmd[e] == $past(
-          slot_cmd[e]
-      ));
+  for (genvar e = 0; e < 3; e++) begin : g_slot_hold
+    a_slot_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      slot_req[e] && !slot_gnt[e] |=> slot_req[e] && slot_cmd[e] == slot_cmd_last[e]);
 
-      a_slot_row_pairs :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        slot_req[e] && slot_cmd[e].lvl_we && slot_cmd[e].lvl_re |-> slot_cmd[e].rrow == slot_cmd[e].wrow);
-    end
+    a_slot_row_pairs :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      slot_req[e] && slot_cmd[e].lvl_we && slot_cmd[e].lvl_re |-> slot_cmd[e].rrow == slot_cmd[e].wrow);
   end
 
   a_slot_snap_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !slot_req[ENG_SNAP]);
+  assert property (@(posedge clk) disable iff (!rst_n) !snap_req);
 
   for (genvar port = 0; port < 3; port++) begin : g_far
     a_far_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-      far_req[port] && !far_gnt[port] |=> far_req[port] && far_cmd[port] == $past(
-        far_cmd[port]
-    ) && far_book[port] == $past(
+      far_req[port] && !far_gnt[port] |=> far_req[port] &&
+        far_cmd[port*FAR_REQ_W+:FAR_REQ_W] == far_cmd_last[port] &&
+        far_book[port] == $past(
         far_book[port]
     ) && far_side[port] == $past(
         far_side[port]
@@ -151,7 +165,7 @@ module gob_recenter_chk
 
   a_pull_reads_only :
   assert property (@(posedge clk) disable iff (!rst_n)
-    far_req[2] |-> far_cmd[2].op == FAR_LOOKUP || far_cmd[2].op == FAR_NEAREST);
+    far_req[2] |-> pull_op == FAR_LOOKUP || pull_op == FAR_NEAREST);
 
   // Trigger-to-release figures and the claim bound
   a_one_move_report :

@@ -203,9 +203,11 @@ module gob_rc_engine
   logic                           skip_slot;
 
   // Ring bucket of a ring row
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [1:0] ring_of(input logic [LVL_RROW_W-1:0] row);
-    return 2'(row >> (LVL_RROW_W - 2));
+    return row[LVL_RROW_W-1-:2];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Offset of a lane of a ring row in the window starting at a bucket
   function automatic logic [OFFSET_W-1:0] lane_offset(
@@ -283,22 +285,20 @@ module gob_rc_engine
     delete_job = '0;
     evicting   = 1'b0;
     evict_job  = '0;
-    for (int unsigned k = JOBS; k > 0; k--) begin
-      int unsigned j;
-      j = k - 1;
+    for (int unsigned j = 0; j < JOBS; j++) begin
       job_free[j] = (job_state[j] == J_FREE);
       if (!job_free[j]) begin
         all_free = 1'b0;
       end
-      if (job_state[j] == J_LOOKUP) begin
+      if (!looking && job_state[j] == J_LOOKUP) begin
         looking  = 1'b1;
         look_job = JOB_W'(j);
       end
-      if (job_hits[j] != '0 && job_state[j] != J_FREE) begin
+      if (!deleting && job_hits[j] != '0 && job_state[j] != J_FREE) begin
         deleting   = 1'b1;
         delete_job = JOB_W'(j);
       end
-      if (job_state[j] == J_EVICT && job_evict[j] != '0) begin
+      if (!evicting && job_state[j] == J_EVICT && job_evict[j] != '0) begin
         evicting  = 1'b1;
         evict_job = JOB_W'(j);
       end
@@ -672,6 +672,7 @@ module gob_rc_engine
               job_state[j] <= J_FREE;
             end
           end
+          J_FREE:  ;
           default: ;
         endcase
         if (freq_load && take_delete && !take_lookup && delete_job == JOB_W'(j)) begin

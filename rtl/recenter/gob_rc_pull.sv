@@ -82,7 +82,7 @@ module gob_rc_pull
   } level_t;
 
   // Request queue
-  entry_t                        queue           [PULL_QUEUE];
+  entry_t                        queue            [PULL_QUEUE];
   logic        [ PULL_QUEUE-1:0] queued;
   logic        [        Q_W-1:0] head;
   logic        [        Q_W-1:0] tail;
@@ -90,6 +90,7 @@ module gob_rc_pull
   logic                          event_s12;
   logic        [ PULL_QUEUE-1:0] event_hit;
   logic                          req_dup;
+  logic                          head_event;
   logic                          push;
   logic                          pop;
   entry_t                        active;
@@ -130,12 +131,13 @@ module gob_rc_pull
   logic                          freq_load;
   logic                          take_seek;
   logic                          take_look;
-  tag_t                          tags            [      TAGS];
+  tag_t                          tags             [      TAGS];
   logic        [      TAG_W-1:0] tag_wptr;
   logic        [      TAG_W-1:0] tag_rptr;
   logic        [  TAG_CNT_W-1:0] tags_out;
   tag_t                          rsp_tag;
   logic                          room;
+  logic        [            7:0] rsp_bucket_index;
   logic        [   OFFSET_W-1:0] rsp_bucket_rank;
   logic        [   OFFSET_W-1:0] bucket_first;
 
@@ -300,8 +302,8 @@ module gob_rc_pull
   end
 
   // First rank of the bucket a search found
-  assign rsp_bucket_rank = OFFSET_W'((active.side == SIDE_ASK) ? far.rsp_bucket : 8'(~far.rsp_bucket))
-                           << FAR_SHIFT;
+  assign rsp_bucket_index = (active.side == SIDE_ASK) ? far.rsp_bucket : ~far.rsp_bucket;
+  assign rsp_bucket_rank = OFFSET_W'(rsp_bucket_index) << FAR_SHIFT;
   assign bucket_first = (cursor > rsp_bucket_rank) ? cursor : rsp_bucket_rank;
   assign seek_rsp = far.rsp_valid && !rsp_tag.lookup;
   assign look_rsp = far.rsp_valid && rsp_tag.lookup;
@@ -499,9 +501,11 @@ module gob_rc_pull
     end
   end
 
-  assign merge_held      = active.held;
-  assign merge_locate    = active.locate;
-  assign merge_seq       = active.seq;
-  assign merge_timestamp = active.timestamp;
+  // Take the header from the slot ahead of the merge when it belongs to the side
+  assign head_event      = event_hit[head];
+  assign merge_held      = active.held || (head_event && pull_wait);
+  assign merge_locate    = head_event ? pipe.s[12].evt.locate : active.locate;
+  assign merge_seq       = head_event ? pipe.s[12].evt.seq : active.seq;
+  assign merge_timestamp = head_event ? pipe.s[12].evt.timestamp : active.timestamp;
 
 endmodule

@@ -31,7 +31,7 @@ module gob_recenter
   logic         [       RC-1:0] claimed;
   logic         [   BOOK_W-1:0] book          [RC];
   logic         [       RC-1:0] release_req;
-  logic         [ PARK_Q_W-1:0] free_queue [RC];
+  logic         [ PARK_Q_W-1:0] free_queue    [RC];
   logic         [       RC-1:0] release_ok;
   logic         [       RC-1:0] slot_req;
   gob_eng_cmd_t                 slot_cmd      [RC];

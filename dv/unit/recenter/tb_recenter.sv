@@ -644,6 +644,17 @@ module tb_recenter;
     end
   end
 
+  // Latest event of each side, for the header of a held view
+  logic [SEQ_W-1:0] last_seq[2][NUM_BOOKS];
+
+  always @(posedge clk) begin
+    gob_slot_t slot;
+    slot = pipe.s[12];
+    if (rst_n && slot.valid && slot.tracked && slot.kind == SLOT_EVENT) begin
+      last_seq[slot.evt.side][slot.book] <= slot.evt.seq;
+    end
+  end
+
   // Merges at S11 of the pull engine's slot
   always @(posedge clk) begin
     gob_slot_t slot;
@@ -657,6 +668,21 @@ module tb_recenter;
       merged_book   <= slot.eng.book;
       merged_side   <= slot.eng.side;
       check_merge(int'(slot.eng.book), slot.eng.side, rc.merge_level);
+      if (rc.merge_held) begin
+        gob_slot_t ahead;
+        logic [SEQ_W-1:0] expect_seq;
+        ahead      = pipe.s[12];
+        expect_seq = last_seq[slot.eng.side][slot.eng.book];
+        if (ahead.valid && ahead.tracked && ahead.kind == SLOT_EVENT && ahead.book == slot.eng.book &&
+            ahead.evt.side == slot.eng.side) begin
+          expect_seq = ahead.evt.seq;
+        end
+        if (rc.merge_seq != expect_seq || rc.merge_locate != LOCATE_W'(slot.eng.book + 100)) begin
+          $error("held merge of book %0d side %0d carries sequence %0d, expected %0d", slot.eng.book,
+                 slot.eng.side, rc.merge_seq, expect_seq);
+          errors++;
+        end
+      end
     end
   end
 
@@ -1021,9 +1047,14 @@ module tb_recenter;
     recenter(10, SIDE_ASK, 1'b1, JUMP_LIMIT, "ask jump, ADD below");
   endtask
 
-  // Start two jumps a cycle apart and check both
   task automatic two_jumps(input int book_a, input logic side_a, input int book_b, input logic side_b,
                            input string name);
+    two_moves(book_a, side_a, book_b, side_b, 1'b1, JUMP_LIMIT, name);
+  endtask
+
+  // Start two recenters a cycle apart and check both
+  task automatic two_moves(input int book_a, input logic side_a, input int book_b, input logic side_b,
+                           input logic jump, input int limit, input string name);
     int start_a;
     int start_b;
     int prior_a;
@@ -1033,10 +1064,10 @@ module tb_recenter;
     prior_a = done_count[book_a];
     prior_b = done_count[book_b];
     fork
-      trigger(book_a, side_a, 1'b1);
+      trigger(book_a, side_a, jump);
       begin
         @(negedge clk);
-        trigger(book_b, side_b, 1'b1);
+        trigger(book_b, side_b, jump);
       end
     join
     wait_done(book_a, prior_a + 1, name);
@@ -1044,9 +1075,9 @@ module tb_recenter;
     check_side(book_a, side_a, start_a, name);
     check_side(book_b, side_b, start_b, name);
     $display("  %s: %0d and %0d cycles from trigger to release (limit %0d)", name, last_cycles[book_a],
-             last_cycles[book_b], JUMP_LIMIT);
-    if (last_cycles[book_a] > JUMP_LIMIT || last_cycles[book_b] > JUMP_LIMIT) begin
-      $error("%s: over the limit of %0d", name, JUMP_LIMIT);
+             last_cycles[book_b], limit);
+    if (last_cycles[book_a] > limit || last_cycles[book_b] > limit) begin
+      $error("%s: over the limit of %0d", name, limit);
       errors++;
     end
   endtask
@@ -1230,6 +1261,28 @@ module tb_recenter;
       errors++;
     end
 
+    // A view held by a late pull while more events of the side pass
+    offsets = {base - 30, base - 90, base - 150};
+    place_side(6, SIDE_BID, 50, offsets);
+    prior = merges;
+    pull(6, SIDE_BID, base, 1'b0);
+    for (int k = 0; k < 8; k++) begin
+      inject(6, SIDE_BID, 50 * BUCKET_TICKS + k, 1'b0, '0);
+      if (k == 3) begin
+        repeat (11) @(negedge clk);
+        rc.pull_wait = 1'b1;
+        @(negedge clk);
+        rc.pull_wait = 1'b0;
+      end
+    end
+    wait_merge(prior + 1, "held pull");
+    if (!merged_held) begin
+      $error("held pull: the held view was not marked");
+      errors++;
+    end else begin
+      $display("  held pull: merged with the header of sequence %0d", merged_seq);
+    end
+
     // Random writes across many pulls
     for (int round = 0; round < 40; round++) begin
       int from;
@@ -1316,9 +1369,47 @@ module tb_recenter;
     place_side(2, SIDE_BID, 40, offsets);
     recenter(2, SIDE_BID, 1'b0, SLIDE_LIMIT, "busy bid slide down");
 
+    // Two slides at once, each pulling a full bucket
+    for (int k = 0; k < 2; k++) begin
+      offsets = {};
+      add_bucket(offsets, 40, 1);
+      add_bucket(offsets, 39, 1);
+      add_bucket(offsets, 37, 2);
+      place_side(5 + k, SIDE_ASK, 37, offsets);
+      offsets = {};
+      add_bucket(offsets, 40, 1);
+      add_bucket(offsets, 39, 1);
+      add_bucket(offsets, 38, 1);
+      place_side(5 + k, SIDE_BID, 40, offsets);
+    end
+    two_moves(5, SIDE_BID, 6, SIDE_BID, 1'b0, SLIDE_LIMIT, "busy concurrent slides");
+
     // Two jumps at once
     place_heavy_jumps(3, 4);
     two_jumps(3, SIDE_ASK, 4, SIDE_BID, "busy concurrent jumps");
+    input_busy = 1'b0;
+  endtask
+
+  // The largest jumps: ADDs filled three buckets above a full window before the claim, so each
+  // jump evicts 256 levels and pulls 192
+  task automatic run_largest();
+    int offsets[$];
+    $display("largest jumps with busy input");
+    input_busy = 1'b1;
+    for (int k = 0; k < 2; k++) begin
+      offsets = {};
+      for (int bucket = 40; bucket < 44; bucket++) add_bucket(offsets, bucket, 1);
+      for (int bucket = 50; bucket < 54; bucket++) add_bucket(offsets, bucket, 1);
+      place_side(7 + k, SIDE_BID, 40, offsets);
+    end
+    recenter(7, SIDE_BID, 1'b1, JUMP_LIMIT, "largest jump alone");
+    for (int k = 0; k < 2; k++) begin
+      offsets = {};
+      for (int bucket = 40; bucket < 44; bucket++) add_bucket(offsets, bucket, 1);
+      for (int bucket = 50; bucket < 54; bucket++) add_bucket(offsets, bucket, 1);
+      place_side(7 + k, SIDE_BID, 40, offsets);
+    end
+    two_jumps(7, SIDE_BID, 8, SIDE_BID, "largest jumps at once");
     input_busy = 1'b0;
   endtask
 
@@ -1358,14 +1449,18 @@ module tb_recenter;
     $display("recenter unit test: %0d books, %0d-tick window, %0d-tick buckets", NUM_BOOKS, WIN_TICKS,
              BUCKET_TICKS);
     reset_unit();
-    run_slides();
-    run_jumps();
-    run_concurrent();
-    run_third();
-    run_far_full();
-    run_pulls();
-    run_timing();
-    run_reset();
+    if ($test$plusargs("largest")) begin
+      run_largest();
+    end else begin
+      run_slides();
+      run_jumps();
+      run_concurrent();
+      run_third();
+      run_far_full();
+      run_pulls();
+      run_timing();
+      run_reset();
+    end
     $display("%0d slides and %0d jumps counted", slides, jumps);
     if (errors == 0) begin
       $display("PASS tb_recenter");
