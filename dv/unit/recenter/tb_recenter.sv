@@ -120,6 +120,7 @@ module tb_recenter;
   logic [BOOK_W-1:0]    merged_book;
   logic                 merged_side;
   int                   merge_errors;
+  logic                 quiet_checks;
   int                   pull_removals;
   int                   short_merges;
 
@@ -890,11 +891,17 @@ module tb_recenter;
         bad++;
       end
     end
-    if (bad == 0) begin
+    if (bad == 0 && !quiet_checks) begin
       $display("  %s: book %0d side %0d window at bucket %0d, %0d far levels, all in place", name, book,
                side, start, far_levels);
     end
     errors += bad;
+  endtask
+
+  task automatic check_side_quiet(input int book, input logic side, input int start, input string name);
+    quiet_checks = 1'b1;
+    check_side(book, side, start, name);
+    quiet_checks = 1'b0;
   endtask
 
   task automatic wait_done(input int book, input int count, input string name);
@@ -1390,6 +1397,70 @@ module tb_recenter;
     input_busy = 1'b0;
   endtask
 
+  // Random sides on several books at once, with random claim delays and queue shortage
+  task automatic run_soak(input int rounds);
+    int moves;
+    $display("random recenters on several books at once");
+    moves = 0;
+    for (int round = 0; round < rounds; round++) begin
+      int books[$];
+      int sides[$];
+      int starts[$];
+      int priors[$];
+      int count;
+      count       = $urandom_range(4, 1);
+      input_busy  = $urandom_range(1);
+      queues_free = $urandom_range(PARK_QUEUES, 1);
+      for (int k = 0; k < count; k++) begin
+        int   offsets[$];
+        int   start;
+        int   best_bucket;
+        logic side;
+        side  = $urandom_range(1);
+        start = $urandom_range(200, 12);
+        offsets = {};
+        best_bucket = start + $urandom_range(3);
+        if ($urandom_range(5) == 0) begin
+          best_bucket = (side == SIDE_ASK) ? start - $urandom_range(8, 1) : start + $urandom_range(11, 4);
+        end else if ($urandom_range(5) == 0) begin
+          best_bucket = (side == SIDE_ASK) ? start + $urandom_range(12, 4) : start - $urandom_range(9, 1);
+        end
+        for (int level = 0; level < $urandom_range(60, 1); level++) begin
+          int bucket;
+          bucket = (side == SIDE_ASK) ? best_bucket + $urandom_range(6) : best_bucket - $urandom_range(6);
+          offsets.push_back(bucket * BUCKET_TICKS + $urandom_range(BUCKET_TICKS - 1));
+        end
+        offsets.push_back(best_bucket * BUCKET_TICKS + ((side == SIDE_ASK) ? 0 : BUCKET_TICKS - 1));
+        place_side(k + 1, side, start, offsets);
+        books.push_back(k + 1);
+        sides.push_back(side);
+        starts.push_back(expected_start(k + 1, side));
+        priors.push_back(done_count[k+1]);
+      end
+      for (int k = 0; k < count; k++) begin
+        trigger(books[k], sides[k], 1'b0);
+        if ($urandom_range(3) == 0) begin
+          trigger(books[k], sides[k], 1'b0);
+        end
+      end
+      for (int k = 0; k < count; k++) begin
+        wait_done(books[k], priors[k] + 1, "random recenters");
+      end
+      while (!dut.idle[0] || !dut.idle[1] || dut.head_valid) begin
+        @(posedge clk);
+      end
+      repeat (4) @(posedge clk);
+      for (int k = 0; k < count; k++) begin
+        check_side_quiet(books[k], sides[k], starts[k], "random recenters");
+        moves++;
+      end
+    end
+    input_busy  = 1'b0;
+    queues_free = QUEUES_FREE;
+    $display("  random recenters: %0d sides checked, %0d slides and %0d jumps counted so far", moves,
+             slides, jumps);
+  endtask
+
   // The largest jumps: ADDs filled three buckets above a full window before the claim, so each
   // jump evicts 256 levels and pulls 192
   task automatic run_largest();
@@ -1431,6 +1502,7 @@ module tb_recenter;
     trig_waits   = 0;
     merges       = 0;
     merge_errors = 0;
+    quiet_checks = 1'b0;
     rc.trig      = 1'b0;
     rc.pull_req  = 1'b0;
     rc.pull_wait = 1'b0;
@@ -1459,6 +1531,7 @@ module tb_recenter;
       run_far_full();
       run_pulls();
       run_timing();
+      run_soak(150);
       run_reset();
     end
     $display("%0d slides and %0d jumps counted", slides, jumps);
