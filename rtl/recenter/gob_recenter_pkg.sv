@@ -16,7 +16,7 @@ package gob_recenter_pkg;
   localparam int unsigned STAMP_W = 24;
 
   // Row jobs of one engine and far operations in flight per port
-  localparam int unsigned JOBS = 3;
+  localparam int unsigned JOBS = 4;
   localparam int unsigned JOB_W = $clog2(JOBS);
   localparam int unsigned TAGS = 8;
   localparam int unsigned TAG_W = $clog2(TAGS);
