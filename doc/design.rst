@@ -54,6 +54,13 @@ through the interfaces in ``rtl/if``, each with one modport per side.
        detection and the published views
      - ``gob_level_if`` (reader), ``gob_refill_if`` (topn),
        ``gob_bookst_if`` (reader), ``gob_view_if`` (topn)
+   * - ``gob_recenter``
+     - Trigger queue, the two recentering engines and the far pull engine
+       (not yet instantiated in ``gob_top``)
+     - ``gob_rc_if`` (recenter), ``gob_eng_if`` (engine), ``gob_claim_if``
+       (engine), ``gob_lvleng_if`` (engine), ``gob_fareng_if`` (engine),
+       ``gob_far_if`` (monitor), ``gob_bookst_if`` (recenter),
+       ``gob_stat_if`` (recenter), ``gob_pipe_if`` (unit)
    * - ``gob_conflate``
      - Direct path, dirty bits, dirty-book FIFO, publish store and the
        update formatter
@@ -347,6 +354,193 @@ When both sides of a book go out, the bid beat goes
 first. The pending gap flags (one per book) are set by slots in S12 and
 cleared by the next beat of that book that is formatted.
 
+Recentering
+-----------
+
+``gob_recenter`` keeps each book side's window around its best price. It
+holds a trigger queue, two recentering engines (``ENG_RECENTER0`` and
+``ENG_RECENTER1``) and the far pull engine (``ENG_FAR_PULL``). Each engine
+works through engine slots and its own far store port. An engine never
+changes a top-N cache, so a recenter never changes a published view.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Port (modport)
+     - Use
+   * - ``gob_pipe_if`` (unit)
+     - Finds the engine's own slots at S6, S10, S11 and S12 by
+       ``kind == SLOT_ENGINE`` and ``engine``, and takes event headers and
+       main far writes at S11 and S12
+   * - ``gob_rc_if`` (recenter)
+     - Triggers, side state, window and bitmap writes, pull requests and
+       merges
+   * - ``gob_eng_if`` (engine)
+     - Slot requests on ``ENG_RECENTER0``, ``ENG_RECENTER1`` and
+       ``ENG_FAR_PULL``. The ``ENG_SNAP`` entry is driven to zero.
+   * - ``gob_claim_if`` (engine)
+     - Book claims, quiet and queue releases
+   * - ``gob_lvleng_if`` (engine)
+     - Level rows read by ``lvl_re`` slots and written by ``lvl_we`` slots
+   * - ``gob_fareng_if`` (engine), three ports
+     - ``far_rc0``, ``far_rc1`` and ``far_pull``
+   * - ``gob_far_if`` (monitor)
+     - Main far writes at S11, which patch the pull buffer
+   * - ``gob_bookst_if`` (recenter)
+     - Epoch lookup and the stale mark of a dropped eviction
+   * - ``gob_stat_if`` (recenter)
+     - ``trig_wait``, ``slide_done``, ``jump_done`` and ``rc_cycles``
+
+Because ``gob_snap`` drives the ``ENG_SNAP`` entry of the same request
+vector, you connect ``gob_recenter`` to a ``gob_eng_if`` instance of its
+own and merge the two at the top. The merged ``req`` is the OR of both
+instances, ``cmd[ENG_SNAP]`` comes from the snapshot unit's instance and
+every other ``cmd`` entry from this one, and both instances get the full
+``gnt`` vector.
+
+Trigger queue
+~~~~~~~~~~~~~
+
+A trigger from S12 is registered with its arrival cycle and stored once
+per book side. A second trigger for a side that is still queued is
+dropped, and the first arrival time is kept. The entries sit in a RAM of
+2 x NUM_BOOKS words, one for every book side, so the queue cannot
+overflow. The head goes to an idle engine unless the other engine holds
+its book, in which case it waits at the head. ``stat.trig_wait`` is high
+in every cycle in which the head waits or an engine's claim is not yet
+granted.
+
+Engine flow
+~~~~~~~~~~~
+
+An engine claims its book and waits, from the cycle after the grant, for
+the queue to be quiet and for the book's epoch. It then requests one
+``side_re`` slot and at the same time asks ``FAR_NEAREST`` for the best far
+bucket of the side, searching down from the top of the range for a bid
+and up from offset 0 for an ask. The best price is ``st_best`` when the
+cache is not empty, and otherwise the edge of the nearest far bucket on
+the better side. With ``p`` the window bucket (0 to 3, in price order)
+that holds the best price, the new window start is chosen as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Best price
+     - New window start
+   * - ``p`` is 1 or 2, or the side has no level
+     - Unchanged, and the engine releases the book at once
+   * - ``p`` is 0
+     - One bucket lower
+   * - ``p`` is 3
+     - One bucket higher
+   * - Outside the window
+     - The best bid in bucket 2 or the best ask in bucket 1
+   * - Any start
+     - Clamped to buckets 0 to 252, the last start whose window ends
+       inside the range and the 8-bit window field
+
+Each of the four ring buckets holds one window bucket. A ring bucket
+changes when its window bucket differs between the old and the new window.
+For each changing ring bucket the engine asks ``FAR_NEAREST`` whether the
+far bucket of the entering window bucket has levels. It then works through
+the ring rows of the changing buckets in order, one row job per row, with
+four jobs in flight. A row whose old bits in the bitmap are zero and whose
+entering bucket has no far levels is skipped. Otherwise the job looks up
+the row's entering offsets (only when the far bucket has levels), deletes
+every level it finds, and requests one slot with ``lvl_we`` on the row and
+``lvl_re`` on the same row when the row held levels. The row read at S10 is
+the old content, and the row written at S11 is the pulled content. The job
+then inserts every old level at its offset in the old window. A row with
+no old levels and nothing pulled asks for no slot.
+
+The slot of the last row also carries ``side_we``, with the new window
+start and the bitmap, in which the buckets that stay keep their bits and
+each changed row gets the bits of its pulled levels. When no row changes,
+the engine sends a slot with ``side_we`` alone. ``wr_bitmap`` carries the
+ring bits in its low ``WIN_TICKS`` bits and the word summary above them,
+as ``st_bitmap`` does.
+
+Far requests leave in the order planning searches, lookups, deletes and
+inserts, one a cycle, with up to eight in flight per port. The engine
+releases its queue only when the ``side_we`` slot has passed S12 and every
+far request has been answered, because a replayed slot must find an
+evicted level in the far store. Only one engine releases in a cycle, and
+the other waits one cycle. The release pulses ``slide_done`` for a move of
+one bucket and ``jump_done`` for a trigger marked as a jump or a longer
+move, with ``rc_cycles`` counted from the trigger's arrival and saturated
+at 65,535. A run that moves nothing pulses neither.
+
+An insert answered with ``rsp_full`` drops its level. The engine then
+pulses ``rc_stale`` with its book at least once before its release.
+
+The engines and the pull engine share the ``rc_book`` lookup in turn, one
+cycle each, so an engine waits at most three cycles for its epoch.
+
+Far pulls
+~~~~~~~~~
+
+The pull engine keeps up to four requests, one per book side. A request
+for a side already queued, or one that finds the queue full, is dropped,
+and the side stage raises it again with a later event. For the head
+request the engine searches with ``FAR_NEAREST`` from the offset past
+``pull_from`` toward the worse prices, looks up every offset of the bucket
+found in price order, and repeats with the next bucket until it holds
+PULL_LEVELS levels or no far level is left.
+
+The buffer holds exactly the far levels between ``pull_from`` and the last
+offset it knows. A main far write at S11 to an offset in that range
+updates the level, inserts it in price order, or removes it. A write to an
+offset whose lookup is still in flight replaces the lookup's answer. A
+write that makes a level in a bucket that an unanswered search skipped
+makes the engine search again. Once the buffer is full, later answers are
+dropped, and an insert that would make nine levels drops the worst one.
+The merge slot is requested when every answer is in, and the buffer goes
+out on ``merge_level`` while the slot is in S11.
+
+For every queued side the engine keeps the header of the side's latest
+event at S12 and whether ``pull_wait`` was raised for it. The slot just
+ahead of the merge counts as the latest event. The pull stops and starts
+again while a recentering engine holds its book, and it is dropped when
+the book's epoch changes before its merge slot is requested.
+
+Recentering figures
+~~~~~~~~~~~~~~~~~~~
+
+``make test`` runs the unit test ``recenter_default``, whose models grant
+one slot in 16 to the engines under busy input and serve one far request a
+cycle for all three ports, recentering first. The figures below are cycles
+from the trigger to the release at the default size.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Case, input busy
+     - Cycles
+     - Limit
+   * - Slide up, a full bucket leaves
+     - 148
+     - 400
+   * - Slide down, a full bucket enters
+     - 181
+     - 400
+   * - Two slides down at once
+     - 317 and 301
+     - 400
+   * - Two jumps at once, one pulling four full buckets and one evicting a
+       full window
+     - 780 and 750
+     - 1,200
+   * - Two jumps at once, each evicting a full window and pulling three full
+       buckets (``recenter_largest``)
+     - 1,337 and 1,321
+     - 1,200
+
+The last case misses its limit, because each moved level costs two or
+three far requests on the shared engine copy (see the known issues).
+
 RAMs
 ----
 
@@ -396,6 +590,10 @@ different sub-bank (the top address bits). Content is not reset.
    * - Dirty-book FIFO
      - conflate
      - 512 x 9
+     -
+   * - Recenter trigger queue
+     - recenter
+     - 1,024 x 35, one book side, jump flag and arrival cycle per word
      -
    * - Exception queue
      - csr

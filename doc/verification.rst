@@ -468,8 +468,9 @@ result misses them.
      - Load at the first reject and the fill curve
    * - Recentering
      - Slide 400 cycles, jump 1,200, others 0.9 slots per cycle
-     - Not built
-     - None yet
+     - ``recenter_default``, ``recenter_largest`` (unit tests)
+     - Cycles from trigger to release of each slide and jump. The figure
+       for other books is not measured until the unit is in ``gob_top``.
    * - Coverage
      - 90% of lines and branches, and every cover point below
      - Coverage run
@@ -564,6 +565,59 @@ The RAM wrapper has a unit testbench of its own, which checks the tiled
 arrays against the behavioural model of the wrapper. gob_hazard with the
 level store also has a unit testbench. The unit tests run from the unit
 list, and each prints ``PASS`` or ``FAIL`` as the top-level tests do.
+
+Recentering unit testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_recenter`` drives ``gob_recenter`` with its recentering checker bound.
+Its models stand in for the units around it. The issue model grants the
+engines every slot without an input beat, and one slot in 16 when the
+input is busy. The claim model grants a claim a few cycles after the
+request to a free queue and raises quiet up to 20 cycles later. The level
+rows and the side state are kept per book side, and the far store model
+keeps its own levels and 64-tick bucket counts and answers every request
+four cycles after its grant, one request a cycle for all three ports.
+Beside these stores the testbench keeps the true set of levels of every
+side. After each release it checks that every level lies in its ring row
+or in the far store as the window says, with its value intact, that no far
+level lies on the better side of the window, that ring rows and bitmap
+match the levels, and that the window starts where the placement rule puts
+it. A merge is checked against the far levels past ``pull_from`` in the far
+model in the cycle of the merge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Part
+     - Cases
+   * - Slides
+     - Up and down on both sides, a best already inner, a window at the top
+       of the range
+   * - Jumps
+     - An empty window with and without a cached best, an ADD above the
+       bid window and below the ask window, two jumps at once
+   * - Queue
+     - Three books triggered with repeats while one queue is free
+   * - Far full
+     - A slide whose evictions find no free far slot, marking the book
+       stale
+   * - Pulls
+     - Levels past a window tail, main writes that change, add and remove
+       levels during the pull (including a level written from 100 to 150),
+       a held view, and 100 pulls with random main writes
+   * - Random
+     - 150 rounds of up to four books at once, random windows and levels,
+       repeated triggers, busy or idle input and one to four free queues
+   * - Times
+     - Slides, two slides at once and two jumps at once under busy input,
+       each against its limit
+   * - Reset
+     - A reset during a jump, after which no request is left and a slide
+       completes
+
+The unit list runs it at the default and the layout size, and runs the
+largest jumps (``+largest``) as tests of their own.
 
 Results
 -------
