@@ -120,6 +120,7 @@ module tb_recenter;
   logic [BOOK_W-1:0]    merged_book;
   logic                 merged_side;
   int                   merge_errors;
+  int                   stale_lookups;
   logic                 quiet_checks;
   int                   pull_removals;
   int                   short_merges;
@@ -209,15 +210,21 @@ module tb_recenter;
   // Execute one far request at its grant
   function automatic far_rsp_t far_execute(input gob_far_op_e op, input int book, input logic side,
                                            input logic [EPOCH_W-1:0] epoch, input int offset,
-                                           input gob_level_t level, input logic toward_high);
+                                           input gob_level_t level, input logic toward_high,
+                                           input logic from_pull);
     far_rsp_t rsp;
     key_t     key;
     rsp     = '{default: '0};
     rsp.due = cycle + FAR_LATENCY;
     key     = key_of(book, side, offset);
+    // A pull may still run on an epoch that has changed, and then finds nothing
     if (epoch != epochs[book]) begin
-      $error("far request for book %0d carries epoch %0d, expected %0d", book, epoch, epochs[book]);
-      errors++;
+      if (!from_pull) begin
+        $error("far request for book %0d carries epoch %0d, expected %0d", book, epoch, epochs[book]);
+        errors++;
+      end
+      stale_lookups++;
+      return rsp;
     end
     case (op)
       FAR_LOOKUP: begin
@@ -546,12 +553,12 @@ module tb_recenter;
       // Execute the granted request ahead of this cycle's main write
       if (far_gnt[0]) begin
         far_rsp[0].push_back(far_execute(far_rc0.op, int'(far_rc0.book), far_rc0.side, far_rc0.epoch,
-                                         int'(far_rc0.offset), far_rc0.level, far_rc0.toward_high));
+                                         int'(far_rc0.offset), far_rc0.level, far_rc0.toward_high, 1'b0));
         far_turn <= 1'b1;
       end
       if (far_gnt[1]) begin
         far_rsp[1].push_back(far_execute(far_rc1.op, int'(far_rc1.book), far_rc1.side, far_rc1.epoch,
-                                         int'(far_rc1.offset), far_rc1.level, far_rc1.toward_high));
+                                         int'(far_rc1.offset), far_rc1.level, far_rc1.toward_high, 1'b0));
         far_turn <= 1'b0;
       end
       if (far_gnt[2]) begin
@@ -560,7 +567,7 @@ module tb_recenter;
           errors++;
         end
         far_rsp[2].push_back(far_execute(far_pull.op, int'(far_pull.book), far_pull.side, far_pull.epoch,
-                                         int'(far_pull.offset), far_pull.level, far_pull.toward_high));
+                                         int'(far_pull.offset), far_pull.level, far_pull.toward_high, 1'b1));
       end
 
       // Present the next responses
@@ -1290,6 +1297,77 @@ module tb_recenter;
       $display("  held pull: merged with the header of sequence %0d", merged_seq);
     end
 
+    // A pull that runs to the end of the range
+    offsets = {70, 30, 5, 0};
+    place_side(5, SIDE_BID, 50, offsets);
+    prior = merges;
+    errors_before = merge_errors;
+    pull(5, SIDE_BID, 100, 1'b0);
+    wait_merge(prior + 1, "pull to the range end");
+    if (merge_errors == errors_before) begin
+      $display("  pull to the range end: %0d levels merged", count_valid(merged));
+    end
+
+    // A pull slowed by two jumps, which go first on the far store, while main writes change
+    // and remove levels it has already found
+    place_heavy_jumps(11, 12);
+    offsets = {base + 10, base + 6, base + 2, base - 40, base - 41, base - 50};
+    place_side(6, SIDE_BID, 50, offsets);
+    prior = merges;
+    errors_before = merge_errors;
+    fork
+      two_jumps(11, SIDE_ASK, 12, SIDE_BID, "jumps beside a pull");
+      begin
+        repeat (20) @(negedge clk);
+        pull(6, SIDE_BID, base + 12, 1'b0);
+        repeat (60) @(negedge clk);
+        inject(6, SIDE_BID, base + 6, 1'b1, '0);
+        level     = truth[key_of(6, SIDE_BID, base + 10)];
+        level.qty = level.qty + 50;
+        inject(6, SIDE_BID, base + 10, 1'b1, level);
+        inject(6, SIDE_BID, base + 4, 1'b1, random_level());
+        repeat (30) @(negedge clk);
+        inject(6, SIDE_BID, base + 2, 1'b1, '0);
+        wait_merge(prior + 1, "pull beside jumps");
+      end
+    join
+    if (merge_errors == errors_before) begin
+      $display("  pull beside jumps: %0d levels merged", count_valid(merged));
+    end
+
+    // A pull whose book is claimed for a recenter starts again after the release
+    offsets = {};
+    add_bucket(offsets, 50, 1);
+    add_bucket(offsets, 53, 4);
+    add_bucket(offsets, 44, 3);
+    add_bucket(offsets, 40, 5);
+    place_side(8, SIDE_BID, 50, offsets);
+    prior = merges;
+    errors_before = merge_errors;
+    pull(8, SIDE_BID, 50 * BUCKET_TICKS, 1'b0);
+    recenter(8, SIDE_BID, 1'b0, SLIDE_LIMIT, "slide during a pull");
+    wait_merge(prior + 1, "pull after a recenter");
+    if (merge_errors == errors_before) begin
+      $display("  pull after a recenter: %0d levels merged", count_valid(merged));
+    end
+
+    // A pull whose book gets a new epoch is dropped
+    offsets = {};
+    add_bucket(offsets, 40, 2);
+    add_bucket(offsets, 30, 2);
+    place_side(9, SIDE_BID, 50, offsets);
+    prior = merges;
+    pull(9, SIDE_BID, 50 * BUCKET_TICKS, 1'b0);
+    repeat (20) @(negedge clk);
+    epochs[9] = epochs[9] + 1'b1;
+    repeat (400) @(negedge clk);
+    if (merges != prior || dut.u_pull.state != 0) begin
+      $error("pull with a new epoch: %0d merges, engine not idle", merges - prior);
+      errors++;
+    end else begin
+      $display("  pull with a new epoch: dropped without a merge");
+    end
+
     // Random writes across many pulls
     for (int round = 0; round < 40; round++) begin
       int from;
@@ -1502,6 +1580,7 @@ module tb_recenter;
     trig_waits   = 0;
     merges       = 0;
     merge_errors = 0;
+    stale_lookups = 0;
     quiet_checks = 1'b0;
     rc.trig      = 1'b0;
     rc.pull_req  = 1'b0;
