@@ -508,34 +508,45 @@ the book's epoch changes before its merge slot is requested.
 Recentering figures
 ~~~~~~~~~~~~~~~~~~~
 
-``make test`` runs the unit test ``recenter_default``, whose models grant
-one slot in 16 to the engines under busy input and serve one far request a
-cycle for all three ports, recentering first. The figures below are cycles
-from the trigger to the release at the default size.
+``make test`` runs the unit tests ``recenter_default`` and ``recenter_pnr``,
+whose models grant one slot in 16 to the engines under busy input and
+serve one far request a cycle for all three ports, recentering first. The
+figures below are cycles from the trigger to the release at the default
+and the layout size.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 25 25
+   :widths: 46 18 18 18
 
    * - Case, input busy
-     - Cycles
+     - Default
+     - Layout
      - Limit
    * - Slide up, a full bucket leaves
-     - 148
+     - 149
+     - 103
      - 400
    * - Slide down, a full bucket enters
-     - 181
+     - 197
+     - 88
      - 400
    * - Two slides down at once
-     - 317 and 301
+     - 286 and 300
+     - 124 and 106
      - 400
    * - Two jumps at once, one pulling four full buckets and one evicting a
        full window
-     - 780 and 750
+     - 768 and 754
+     - 236 and 283
      - 1,200
-   * - Two jumps at once, each evicting a full window and pulling three full
+   * - The same jump alone, evicting a full window and pulling three full
        buckets (``recenter_largest``)
+     - 703
+     - 232
+     - 1,200
+   * - Two such jumps at once (``recenter_largest``)
      - 1,337 and 1,321
+     - 416 and 400
      - 1,200
 
 The last case misses its limit, because each moved level costs two or

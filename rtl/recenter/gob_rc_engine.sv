@@ -473,8 +473,8 @@ module gob_rc_engine
     end
   end
 
-  // Row for the slot in s[11], and the row read two stages before it
-  // Rows reach S11 in slot order, which skipped jobs leave
+  // Drive the row of the slot in s[11]. Rows reach S11 in slot order, which skipped jobs
+  // leave, so the order is kept apart from the job ring.
   assign pipe_ptr  = pipe_order[pipe_rd];
   assign lvl_wdata = job_data[pipe_ptr];
 
@@ -484,6 +484,7 @@ module gob_rc_engine
     end
   end
 
+  // Hold the old row for one stage
   always_ff @(posedge clk) begin
     if (mine_s10 && pipe.s[10].eng.lvl_re) begin
       read_row <= lvl_rdata;
@@ -582,6 +583,8 @@ module gob_rc_engine
           state      <= E_WORK;
           bare_final <= plan_work == '0;
         end
+        // Release only when every insert is answered, because a replayed slot must find each
+        // evicted level in the far store
         E_WORK: begin
           if (work == '0 && all_free && final_done && tags_out == '0 && !freq_valid &&
               !slot_req && !stale_pending) begin

@@ -71,7 +71,8 @@ module gob_rc_trigq
     end
   end
 
-  // Store entries in arrival order; every book side is stored at most once, so it never fills
+  // Store entries in arrival order. A book side is stored at most once, which bounds the
+  // queue at its depth.
   /* verilator lint_off PINCONNECTEMPTY */
   gob_ram_1r1w #(
       .DEPTH(KEYS),

@@ -43,7 +43,7 @@ package gob_recenter_pkg;
     logic                toward_high;
   } far_req_t;
 
-  // Window bucket holding an offset, saturated to the bucket field
+  // Window bucket of an offset
   function automatic logic [OFFSET_W-1:0] bucket_of(input logic [OFFSET_W-1:0] offset);
     return offset >> BUCKET_SHIFT;
   endfunction
