@@ -407,7 +407,9 @@ per book side. A second trigger for a side that is still queued is
 dropped, and the first arrival time is kept. The entries sit in a RAM of
 2 x NUM_BOOKS words, one for every book side, so the queue cannot
 overflow. The head goes to an idle engine unless the other engine holds
-its book, in which case it waits at the head. ``stat.trig_wait`` is high
+its book. Such a head goes to the back of the queue when other entries
+wait, so that both sides of one book triggered together do not hold up
+other books, and otherwise it waits at the head. ``stat.trig_wait`` is high
 in every cycle in which the head waits or an engine's claim is not yet
 granted.
 
@@ -539,8 +541,8 @@ and the layout size.
      - 768 and 754
      - 236 and 283
      - 1,200
-   * - The same jump alone, evicting a full window and pulling three full
-       buckets (``recenter_largest``)
+   * - One jump evicting a full window and pulling three full buckets
+       (``recenter_largest``)
      - 703
      - 232
      - 1,200

@@ -598,7 +598,8 @@ model in the cycle of the merge.
      - An empty window with and without a cached best, an ADD above the
        bid window and below the ask window, two jumps at once
    * - Queue
-     - Three books triggered with repeats while one queue is free
+     - Three books triggered with repeats while one queue is free, and both
+       sides of one book triggered ahead of another book
    * - Far full
      - A slide whose evictions find no free far slot, marking the book
        stale

@@ -15,7 +15,9 @@ module gob_rc_trigq
 
     output logic        head_valid,
     output trig_entry_t head,
-    input  logic        pop
+    output logic        head_alone,
+    input  logic        pop,
+    input  logic        requeue
 );
 
   localparam int unsigned KEYS = 2 * NUM_BOOKS;
@@ -28,6 +30,9 @@ module gob_rc_trigq
   logic        [ KEY_W-1:0] in_key;
   logic        [ KEY_W-1:0] head_key;
   logic                     push;
+  logic                     cycle_back;
+  logic                     write;
+  trig_entry_t              write_data;
 
   logic        [ KEY_W-1:0] wptr;
   logic        [ KEY_W-1:0] rptr;
@@ -52,11 +57,17 @@ module gob_rc_trigq
     in_entry.stamp <= now;
   end
 
-  assign in_key = {in_entry.side, in_entry.book};
-  assign head_key = {head.side, head.book};
+  assign in_key     = {in_entry.side, in_entry.book};
+  assign head_key   = {head.side, head.book};
 
   // Drop a trigger whose book side already waits, keeping the first arrival
-  assign push = in_valid && !pending[in_key];
+  assign push       = in_valid && !pending[in_key];
+
+  // Move a blocked head to the back, in a cycle without a new entry
+  assign head_alone = stored == '0 && reading == '0;
+  assign cycle_back = requeue && head_valid && !push;
+  assign write      = push || cycle_back;
+  assign write_data = push ? in_entry : head;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -87,9 +98,9 @@ module gob_rc_trigq
       .raddr2('0),
       .gnt2  (),
       .rdata2(),
-      .we    (push),
+      .we    (write),
       .waddr (wptr),
-      .wdata (in_entry),
+      .wdata (write_data),
       .wmask (1'b1)
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -105,17 +116,17 @@ module gob_rc_trigq
       reading    <= '0;
       head_valid <= 1'b0;
     end else begin
-      if (push) begin
+      if (write) begin
         wptr <= wptr + 1'b1;
       end
       if (ram_re) begin
         rptr <= rptr + 1'b1;
       end
-      stored  <= stored + FILL_W'(push) - FILL_W'(ram_re);
+      stored  <= stored + FILL_W'(write) - FILL_W'(ram_re);
       reading <= {reading[0], ram_re};
       if (reading[1]) begin
         head_valid <= 1'b1;
-      end else if (pop) begin
+      end else if (pop || cycle_back) begin
         head_valid <= 1'b0;
       end
     end

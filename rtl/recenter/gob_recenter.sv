@@ -25,6 +25,8 @@ module gob_recenter
   logic                         head_valid;
   trig_entry_t                  head;
   logic                         pop;
+  logic                         requeue;
+  logic                         head_alone;
   logic         [       RC-1:0] start;
   logic         [       RC-1:0] idle;
   logic         [       RC-1:0] busy;
@@ -74,7 +76,9 @@ module gob_recenter
       .trig_jump (rc.trig_jump),
       .head_valid(head_valid),
       .head      (head),
-      .pop       (pop)
+      .head_alone(head_alone),
+      .pop       (pop),
+      .requeue   (requeue)
   );
 
   // Start an idle engine on the head trigger unless the other engine holds its book
@@ -90,6 +94,9 @@ module gob_recenter
   end
 
   assign pop = start != '0;
+
+  // Send a head whose book is taken to the back while an engine is idle and others wait
+  assign requeue = head_valid && !pop && idle != '0 && !head_alone;
 
   // Count a cycle with a trigger that found no engine or no queue
   always_comb begin

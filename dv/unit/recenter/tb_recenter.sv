@@ -109,6 +109,7 @@ module tb_recenter;
   int                   slides;
   int                   jumps;
   int                   last_cycles  [NUM_BOOKS];
+  longint               release_cycle[NUM_BOOKS];
   int                   trig_waits;
   int                   max_slide;
   int                   max_jump;
@@ -646,6 +647,7 @@ module tb_recenter;
       for (int q = 0; q < PARK_QUEUES; q++) begin
         if (claim.release_queue[q]) begin
           done_count[claim_book_q[q]]++;
+          release_cycle[claim_book_q[q]] = cycle;
           last_cycles[claim_book_q[q]] = (stat.slide_done || stat.jump_done) ? int'(stat.rc_cycles) : 0;
         end
       end
@@ -1159,6 +1161,46 @@ module tb_recenter;
     queues_free = QUEUES_FREE;
   endtask
 
+  // Both sides of one book, then another book: the other book must not wait behind the second
+  // side
+  task automatic run_both_sides();
+    int     offsets[$];
+    int     starts[3];
+    int     priors[2];
+    longint second_side;
+    $display("both sides of one book with another book behind");
+    offsets = {};
+    add_bucket(offsets, 60, 1);
+    add_bucket(offsets, 63, 2);
+    place_side(1, SIDE_BID, 60, offsets);
+    offsets = {};
+    add_bucket(offsets, 60, 1);
+    add_bucket(offsets, 62, 3);
+    place_side(1, SIDE_ASK, 60, offsets);
+    offsets = {};
+    add_bucket(offsets, 60, 1);
+    add_bucket(offsets, 63, 2);
+    place_side(2, SIDE_BID, 60, offsets);
+    starts[0] = expected_start(1, SIDE_BID);
+    starts[1] = expected_start(1, SIDE_ASK);
+    starts[2] = expected_start(2, SIDE_BID);
+    priors[0] = done_count[1];
+    priors[1] = done_count[2];
+    trigger(1, SIDE_BID, 1'b0);
+    trigger(1, SIDE_ASK, 1'b0);
+    trigger(2, SIDE_BID, 1'b0);
+    wait_done(1, priors[0] + 2, "both sides");
+    second_side = release_cycle[1];
+    wait_done(2, priors[1] + 1, "both sides");
+    check_side(1, SIDE_BID, starts[0], "both sides");
+    check_side(1, SIDE_ASK, starts[1], "both sides");
+    check_side(2, SIDE_BID, starts[2], "both sides");
+    if (release_cycle[2] > second_side) begin
+      $error("both sides: book 2 waited behind the second side of book 1");
+      errors++;
+    end
+  endtask
+
   // Eviction into a full far store drops levels and marks the book
   task automatic run_far_full();
     int offsets[$];
@@ -1607,6 +1649,7 @@ module tb_recenter;
       run_jumps();
       run_concurrent();
       run_third();
+      run_both_sides();
       run_far_full();
       run_pulls();
       run_timing();
