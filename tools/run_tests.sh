@@ -10,7 +10,7 @@ limit=${TEST_TIMEOUT:-1200}
 root=$(pwd)
 mkdir -p "$out"
 
-# Run one test line: NAME FILELIST TOP SEED [+plusarg|file.c|-DNAME|-GNAME=V|rinit]...
+# Run one test line: NAME FILELIST TOP SEED [+plusarg|file.c|-DNAME|-GNAME=V|rinit|rinit=MODULE]...
 run_one() {
   local name=$1 flist=$2 top=$3 seed=$4
   shift 4
@@ -19,6 +19,7 @@ run_one() {
   for extra in "$@"; do
     case "$extra" in
       rinit) args+=("--two-state=random:$seed" "--two-state-module" "gob_top") ;;
+      rinit=*) args+=("--two-state=random:$seed" "--two-state-module" "${extra#rinit=}") ;;
       *.c) args+=("$root/$extra") ;;
       *) args+=("$extra") ;;
     esac
