@@ -525,21 +525,21 @@ and the layout size.
      - Layout
      - Limit
    * - Slide up, a full bucket leaves
-     - 149
-     - 103
+     - 150
+     - 91
      - 400
    * - Slide down, a full bucket enters
-     - 197
+     - 181
      - 88
      - 400
    * - Two slides down at once
-     - 286 and 300
+     - 317 and 301
      - 124 and 106
      - 400
    * - Two jumps at once, one pulling four full buckets and one evicting a
        full window
-     - 768 and 754
-     - 236 and 283
+     - 780 and 750
+     - 222 and 268
      - 1,200
    * - One jump evicting a full window and pulling three full buckets
        (``recenter_largest``)
@@ -547,7 +547,7 @@ and the layout size.
      - 232
      - 1,200
    * - Two such jumps at once (``recenter_largest``)
-     - 1,337 and 1,321
+     - 1,322 and 1,336
      - 416 and 400
      - 1,200
 

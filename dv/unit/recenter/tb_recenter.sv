@@ -87,6 +87,10 @@ module tb_recenter;
   input_t               injected     [$];
   int                   inject_count;
   input_t               inject_head;
+  logic                 issue_busy;
+  int                   issue_count;
+  input_t               issue_head;
+  logic                 issue_injected;
   logic                 input_draw;
   logic [1:0]           engine_rr;
   gob_slot_t            issue;
@@ -274,7 +278,8 @@ module tb_recenter;
     issue      = '0;
     grant      = '0;
     reserved   = (cycle % RESERVE_EVERY) == 0;
-    input_slot = rst_n && (inject_count != 0 || input_busy || input_draw);
+    issue_injected = 1'b0;
+    input_slot = rst_n && (issue_count != 0 || issue_busy || input_draw);
     pick       = -1;
     if (rst_n && eng.req != '0 && (reserved || !input_slot)) begin
       for (int step = 0; step < ENGINES; step++) begin
@@ -295,16 +300,17 @@ module tb_recenter;
       issue.valid   = 1'b1;
       issue.kind    = SLOT_EVENT;
       issue.tracked = 1'b1;
-      if (inject_count != 0) begin
-        issue.book          = inject_head.book;
-        issue.side          = inject_head.side;
-        issue.evt.side      = inject_head.side;
-        issue.offset        = inject_head.offset;
-        issue.lvl_far       = inject_head.far_write;
-        issue.lvl_qty       = inject_head.level.qty;
-        issue.evt.order_id  = 64'(inject_head.level.count);
-        issue.evt.seq       = inject_head.seq;
-        issue.evt.locate    = LOCATE_W'(inject_head.book + 100);
+      if (issue_count != 0) begin
+        issue_injected      = 1'b1;
+        issue.book          = issue_head.book;
+        issue.side          = issue_head.side;
+        issue.evt.side      = issue_head.side;
+        issue.offset        = issue_head.offset;
+        issue.lvl_far       = issue_head.far_write;
+        issue.lvl_qty       = issue_head.level.qty;
+        issue.evt.order_id  = 64'(issue_head.level.count);
+        issue.evt.seq       = issue_head.seq;
+        issue.evt.locate    = LOCATE_W'(issue_head.book + 100);
         issue.evt.timestamp = 64'(cycle);
       end else begin
         issue.book     = BOOK_W'(NUM_BOOKS - 1);
@@ -316,6 +322,14 @@ module tb_recenter;
   end
 
   assign eng.gnt = grant;
+
+  // Take the input settings at the falling edge, so that a step of the test never changes a
+  // grant in the cycle the unit samples it
+  always @(negedge clk) begin
+    issue_busy  <= input_busy;
+    issue_count <= inject_count;
+    issue_head  <= inject_head;
+  end
 
   // Advance the slots one stage a cycle
   gob_slot_t stages[2:STAGES];
@@ -345,7 +359,7 @@ module tb_recenter;
       end
     end
     input_draw <= $urandom_range(99) < input_rate;
-    if (rst_n && issue.valid && issue.kind == SLOT_EVENT && inject_count != 0) begin
+    if (rst_n && issue_injected) begin
       void'(injected.pop_front());
       inject_count = injected.size();
       if (inject_count != 0) begin
