@@ -403,7 +403,9 @@ Trigger queue
 ~~~~~~~~~~~~~
 
 A trigger from S12 is registered with its arrival cycle and stored once
-per book side. A second trigger for a side that is still queued is
+per book side. A trigger for a side that an engine has claimed but whose
+state it has not yet read is dropped, because every slot that can raise it
+passes S12 before the book is quiet. A second trigger for a side that is still queued is
 dropped, and the first arrival time is kept. The entries sit in a RAM of
 2 x NUM_BOOKS words, one for every book side, so the queue cannot
 overflow. The head goes to an idle engine unless the other engine holds

@@ -599,7 +599,8 @@ model in the cycle of the merge.
        bid window and below the ask window, two jumps at once
    * - Queue
      - Three books triggered with repeats while one queue is free, and both
-       sides of one book triggered ahead of another book
+       sides of one book triggered ahead of another book, and a repeat
+       trigger while its side waits to be read
    * - Far full
      - A slide whose evictions find no free far slot, marking the book
        stale

@@ -17,6 +17,8 @@ module gob_rc_engine
     output logic                     idle,
     output logic                     busy,
     output logic        [BOOK_W-1:0] book,
+    output logic                     side,
+    output logic                     unread,
 
     // Book claim
     output logic                   claim_req,
@@ -106,7 +108,6 @@ module gob_rc_engine
   typedef logic [LVL_ROW_W-1:0] row_t;
 
   state_e                         state;
-  logic                           side;
   logic                           jump;
   logic         [    STAMP_W-1:0] stamp;
   logic         [   PARK_Q_W-1:0] queue;
@@ -248,6 +249,9 @@ module gob_rc_engine
 
   assign idle = (state == E_IDLE);
   assign busy = !idle;
+
+  // Side state not yet read, so a trigger for the side now adds nothing
+  assign unread = state == E_CLAIM || state == E_QUIET;
   assign claimed = (state > E_CLAIM);
 
   // Find own slots in the pipeline

@@ -26,6 +26,9 @@ module gob_recenter
   trig_entry_t                  head;
   logic                         pop;
   logic                         requeue;
+  logic                         covered;
+  logic         [       RC-1:0] unread;
+  logic         [       RC-1:0] engine_side;
   logic                         head_alone;
   logic         [       RC-1:0] start;
   logic         [       RC-1:0] idle;
@@ -70,7 +73,7 @@ module gob_recenter
       .clk       (clk),
       .rst_n     (rst_n),
       .now       (now),
-      .trig      (rc.trig),
+      .trig      (rc.trig && !covered),
       .trig_book (rc.trig_book),
       .trig_side (rc.trig_side),
       .trig_jump (rc.trig_jump),
@@ -80,6 +83,17 @@ module gob_recenter
       .pop       (pop),
       .requeue   (requeue)
   );
+
+  // Drop a trigger for a side that an engine has claimed and not yet read. Every slot that can
+  // raise one passes S12 before the book is quiet, so the engine's read sees its effect.
+  always_comb begin
+    covered = 1'b0;
+    for (int unsigned e = 0; e < RC; e++) begin
+      if (unread[e] && book[e] == rc.trig_book && engine_side[e] == rc.trig_side) begin
+        covered = 1'b1;
+      end
+    end
+  end
 
   // Start an idle engine on the head trigger unless the other engine holds its book
   always_comb begin
@@ -121,6 +135,8 @@ module gob_recenter
       .idle         (idle[0]),
       .busy         (busy[0]),
       .book         (book[0]),
+      .side         (engine_side[0]),
+      .unread       (unread[0]),
       .claim_req    (claim.claim_req[0]),
       .claim_gnt    (claim.claim_gnt[0]),
       .claim_queue  (claim.claim_queue[0]),
@@ -163,6 +179,8 @@ module gob_recenter
       .idle         (idle[1]),
       .busy         (busy[1]),
       .book         (book[1]),
+      .side         (engine_side[1]),
+      .unread       (unread[1]),
       .claim_req    (claim.claim_req[1]),
       .claim_gnt    (claim.claim_gnt[1]),
       .claim_queue  (claim.claim_queue[1]),

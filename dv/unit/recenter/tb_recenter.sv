@@ -1215,6 +1215,32 @@ module tb_recenter;
     end
   endtask
 
+  // A trigger for a side whose engine has claimed it but not yet read it adds no run
+  task automatic run_covered();
+    int offsets[$];
+    int start;
+    int prior;
+    $display("a trigger while its side waits to be read");
+    offsets = {};
+    add_bucket(offsets, 60, 1);
+    add_bucket(offsets, 63, 2);
+    place_side(3, SIDE_BID, 60, offsets);
+    start = expected_start(3, SIDE_BID);
+    prior = done_count[3];
+    trigger(3, SIDE_BID, 1'b0);
+    while (!dut.unread[0] && !dut.unread[1]) begin
+      @(posedge clk);
+    end
+    trigger(3, SIDE_BID, 1'b0);
+    wait_done(3, prior + 1, "covered trigger");
+    repeat (300) @(posedge clk);
+    check_side(3, SIDE_BID, start, "covered trigger");
+    if (done_count[3] != prior + 1) begin
+      $error("covered trigger: book 3 ran %0d times", done_count[3] - prior);
+      errors++;
+    end
+  endtask
+
   // Eviction into a full far store drops levels and marks the book
   task automatic run_far_full();
     int offsets[$];
@@ -1664,6 +1690,7 @@ module tb_recenter;
       run_concurrent();
       run_third();
       run_both_sides();
+      run_covered();
       run_far_full();
       run_pulls();
       run_timing();
