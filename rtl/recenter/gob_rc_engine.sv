@@ -788,13 +788,17 @@ module gob_rc_engine
   assign claim_req     = state == E_CLAIM;
   assign done_moved    = target != old_bucket;
 
-  always_comb begin
+  // Count the wait a cycle ahead, so the report leaves from a register
+  always_ff @(posedge clk) begin
     logic [STAMP_W-1:0] waited;
-    logic [        7:0] distance;
-    waited      = now - stamp;
-    done_cycles = (waited > STAMP_W'(16'hFFFF)) ? 16'hFFFF : waited[15:0];
-    distance    = (target > old_bucket) ? target - old_bucket : old_bucket - target;
-    done_jump   = jump || distance > 8'd1;
+    waited = now + 1'b1 - stamp;
+    done_cycles <= (waited > STAMP_W'(16'hFFFF)) ? 16'hFFFF : waited[15:0];
+  end
+
+  always_comb begin
+    logic [7:0] distance;
+    distance  = (target > old_bucket) ? target - old_bucket : old_bucket - target;
+    done_jump = jump || distance > 8'd1;
   end
 
 endmodule
