@@ -433,7 +433,8 @@ that holds the best price, the new window start is chosen as follows.
 
    * - Best price
      - New window start
-   * - ``p`` is 1 or 2, or the side has no level
+   * - ``p`` is 1 or 2, the side has no level, or the cache is empty while
+       the window holds levels
      - Unchanged, and the engine releases the book at once
    * - ``p`` is 0
      - One bucket lower

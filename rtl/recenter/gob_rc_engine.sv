@@ -260,9 +260,10 @@ module gob_rc_engine
   assign mine_s11 = pipe.s[11].valid && pipe.s[11].kind == SLOT_ENGINE && pipe.s[11].engine == ENGINE;
   assign mine_s12 = pipe.s[12].valid && pipe.s[12].kind == SLOT_ENGINE && pipe.s[12].engine == ENGINE;
 
-  // Best price from the cache, else the nearest far bucket on the better side
+  // Best price from the cache, else the nearest far bucket on the better side. A window with
+  // levels and an empty cache is left where it is, because its best level is not known.
   always_comb begin
-    best_valid = cache_best_valid || far_best_found;
+    best_valid = cache_best_valid || (far_best_found && old_bits == '0);
     if (cache_best_valid) begin
       best = cache_best;
     end else if (side == SIDE_ASK) begin

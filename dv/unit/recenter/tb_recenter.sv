@@ -837,6 +837,20 @@ module tb_recenter;
       return start;
     end
     if (cache_empty[side][book]) begin
+      if (bits[side][book] != '0) begin
+        return start;
+      end
+      best = -1;
+      foreach (far_store[key]) begin
+        if (key[BOOK_W+OFFSET_W:OFFSET_W+1] == BOOK_W'(book) && key[OFFSET_W] == side) begin
+          if (best < 0 || better(side, int'(key[OFFSET_W-1:0]), best)) begin
+            best = int'(key[OFFSET_W-1:0]);
+          end
+        end
+      end
+      if (best < 0) begin
+        return start;
+      end
       best = (best / FAR_BUCKET_TICKS) * FAR_BUCKET_TICKS + ((side == SIDE_ASK) ? 0 : FAR_BUCKET_TICKS - 1);
     end
     position = best / BUCKET_TICKS - start;
@@ -1049,6 +1063,14 @@ module tb_recenter;
     place_side(7, SIDE_BID, 60, offsets);
     cache_empty[SIDE_BID][7] = 1'b1;
     recenter(7, SIDE_BID, 1'b1, JUMP_LIMIT, "bid jump, empty window");
+
+    // Window levels with an empty cache stay where they are
+    offsets = {};
+    add_bucket(offsets, 61, 5);
+    add_bucket(offsets, 50, 1);
+    place_side(6, SIDE_BID, 60, offsets);
+    cache_empty[SIDE_BID][6] = 1'b1;
+    recenter(6, SIDE_BID, 1'b1, 0, "bid window without a cached best");
 
     // The same on the ask side, with the cache holding the far best
     offsets = {};
