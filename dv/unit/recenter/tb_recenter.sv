@@ -912,6 +912,21 @@ module tb_recenter;
         bad++;
       end
     end
+    for (int bucket = 0; bucket < FAR_BUCKETS; bucket++) begin
+      int levels;
+      levels = 0;
+      foreach (far_store[key]) begin
+        if (key[BOOK_W+OFFSET_W:OFFSET_W+1] == BOOK_W'(book) && key[OFFSET_W] == side &&
+            int'(key[OFFSET_W-1:0]) / FAR_BUCKET_TICKS == bucket) begin
+          levels++;
+        end
+      end
+      if (levels != far_count(book, side, bucket)) begin
+        $error("%s: far bucket %0d of book %0d side %0d counts %0d levels, holds %0d", name, bucket, book,
+               side, far_count(book, side, bucket), levels);
+        bad++;
+      end
+    end
     for (int ring = 0; ring < WIN_TICKS; ring++) begin
       int         offset;
       gob_level_t level;
@@ -1349,6 +1364,27 @@ module tb_recenter;
     wait_merge(prior + 1, "pull past a window tail");
     if (merge_errors == errors_before) begin
       $display("  pull past a window tail: %0d levels merged", count_valid(merged));
+    end
+
+    // A level found by the pull and then raised by an ADD of 50 from 100 to 150, in the far store
+    // only
+    offsets = {base + 10, base + 6, base + 2, base - 40};
+    place_side(6, SIDE_BID, 50, offsets);
+    truth[key_of(6, SIDE_BID, base + 6)] = {QTY_W'(100), CNT_W'(1)};
+    far_put(6, SIDE_BID, base + 6, {QTY_W'(100), CNT_W'(1)});
+    prior = merges;
+    pull(6, SIDE_BID, base + 12, 1'b0);
+    while (dut.u_pull.used < 2) begin
+      @(negedge clk);
+    end
+    inject(6, SIDE_BID, base + 6, 1'b1, {QTY_W'(150), CNT_W'(2)});
+    wait_merge(prior + 1, "pull raised after its lookup");
+    if (merged[1].offset != OFFSET_W'(base + 6) || merged[1].value.qty != 150) begin
+      $error("pull raised after its lookup: level %0d merged with qty %0d, expected 150", merged[1].offset,
+             merged[1].value.qty);
+      errors++;
+    end else begin
+      $display("  pull raised after its lookup: level %0d merged with qty 150", base + 6);
     end
 
     // Levels patched by main writes while the pull scans
