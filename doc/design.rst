@@ -418,8 +418,10 @@ granted.
 Engine flow
 ~~~~~~~~~~~
 
-An engine claims its book and waits, from the cycle after the grant, for
-the queue to be quiet and for the book's epoch. It then requests one
+An engine claims its book and waits for the queue to be quiet and for the
+book's epoch. It takes ``quiet`` from the second cycle after the grant, so
+that a slot which passed S3 in the grant cycle is counted even where
+``quiet`` is a register. It then requests one
 ``side_re`` slot and at the same time asks ``FAR_NEAREST`` for the best far
 bucket of the side, searching down from the top of the range for a bid
 and up from offset 0 for an ask. The best price is ``st_best`` when the

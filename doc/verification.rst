@@ -573,7 +573,8 @@ Recentering unit testbench
 Its models stand in for the units around it. The issue model grants the
 engines every slot without an input beat, and one slot in 16 when the
 input is busy. The claim model grants a claim a few cycles after the
-request to a free queue and raises quiet up to 20 cycles later. The level
+request to a free queue and raises quiet up to 20 cycles later, once no
+slot of the book is in S4 to S14. The level
 rows and the side state are kept per book side, and the far store model
 keeps its own levels and 64-tick bucket counts and answers every request
 four cycles after its grant, one request a cycle for all three ports.

@@ -113,6 +113,7 @@ module gob_rc_engine
   logic         [   PARK_Q_W-1:0] queue;
   logic         [    EPOCH_W-1:0] epoch;
   logic                           epoch_valid;
+  logic                           settled;
 
   // Side state and target
   logic                           side_re_sent;
@@ -511,6 +512,7 @@ module gob_rc_engine
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state          <= E_IDLE;
+      settled        <= 1'b0;
       epoch_valid    <= 1'b0;
       side_re_sent   <= 1'b0;
       st_seen        <= 1'b0;
@@ -554,15 +556,19 @@ module gob_rc_engine
           end
         end
         E_CLAIM: begin
+          settled <= 1'b0;
           if (claim_gnt) begin
             state <= E_QUIET;
           end
         end
+        // Take quiet from the second cycle after the grant, so that a slot which passed S3 in
+        // the grant cycle is counted even where quiet is registered
         E_QUIET: begin
+          settled <= 1'b1;
           if (epoch_sel) begin
             epoch_valid <= 1'b1;
           end
-          if (quiet[queue] && epoch_valid) begin
+          if (quiet[queue] && epoch_valid && settled) begin
             state <= E_READ;
           end
         end

@@ -409,6 +409,16 @@ module tb_recenter;
     end
   end
 
+  // A slot of the book between S4 and S14
+  function automatic bit in_flight(input logic [BOOK_W-1:0] book);
+    for (int stage = 4; stage <= STAGES; stage++) begin
+      if (pipe.s[stage].valid && pipe.s[stage].tracked && pipe.s[stage].book == book) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic bit book_bound(input int book);
     for (int q = 0; q < PARK_QUEUES; q++) begin
       if (claim_bound[q] && claim_book_q[q] == BOOK_W'(book)) begin
@@ -488,7 +498,11 @@ module tb_recenter;
         end else if (claim_bound[q] && quiet_wait[q] > 0) begin
           quiet_wait[q] <= quiet_wait[q] - 1;
         end else if (claim_bound[q]) begin
-          claim.quiet[q] <= 1'b1;
+          claim.quiet[q] <= !in_flight(claim_book_q[q]);
+        end
+        if (claim_bound[q] && issue.valid && issue.kind == SLOT_EVENT && issue.book == claim_book_q[q]) begin
+          $error("an event of book %0d issued while the book is claimed", claim_book_q[q]);
+          errors++;
         end
       end
       claim.claim_gnt <= '0;
