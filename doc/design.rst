@@ -403,10 +403,10 @@ Trigger queue
 ~~~~~~~~~~~~~
 
 A trigger from S12 is registered with its arrival cycle and stored once
-per book side. A trigger for a side that an engine has claimed but whose
-state it has not yet read is dropped, because every slot that can raise it
-passes S12 before the book is quiet. A second trigger for a side that is still queued is
-dropped, and the first arrival time is kept. The entries sit in a RAM of
+per book side. A second trigger for a side that is still queued is
+dropped, and the first arrival time is kept. A trigger for a side that an
+engine has claimed but not yet read is dropped too, because every slot that
+can raise it passes S12 before the book is quiet. The entries sit in a RAM of
 2 x NUM_BOOKS words, one for every book side, so the queue cannot
 overflow. The head goes to an idle engine unless the other engine holds
 its book. Such a head goes to the back of the queue when other entries
@@ -421,9 +421,8 @@ Engine flow
 An engine claims its book and waits for the queue to be quiet and for the
 book's epoch. It takes ``quiet`` from the second cycle after the grant, so
 that a slot which passed S3 in the grant cycle is counted even where
-``quiet`` is a register. It then requests one
-``side_re`` slot and at the same time asks ``FAR_NEAREST`` for the best far
-bucket of the side, searching down from the top of the range for a bid
+``quiet`` is a register. It then requests one ``side_re`` slot and at the
+same time asks ``FAR_NEAREST`` for the best far bucket of the side, searching down from the top of the range for a bid
 and up from offset 0 for an ask. The best price is ``st_best`` when the
 cache is not empty, and otherwise the edge of the nearest far bucket on
 the better side. With ``p`` the window bucket (0 to 3, in price order)
@@ -508,9 +507,34 @@ out on ``merge_level`` while the slot is in S11.
 
 For every queued side the engine keeps the header of the side's latest
 event at S12 and whether ``pull_wait`` was raised for it. The slot just
-ahead of the merge counts as the latest event. The pull stops and starts
-again while a recentering engine holds its book, and it is dropped when
-the book's epoch changes before its merge slot is requested.
+ahead of the merge counts as the latest event. The pull stops while a
+recentering engine holds its book and starts again after the release, and
+it is dropped when the book's epoch changes before its merge slot is
+requested.
+
+Boundary assumptions
+~~~~~~~~~~~~~~~~~~~~
+
+The unit relies on the points below, which its unit testbench models.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Neighbour
+     - Behaviour relied on
+   * - ``gob_hazard``
+     - An engine slot has ``valid`` set and ``kind == SLOT_ENGINE``, and
+       ``quiet`` is exact from the second cycle after a claim grant
+   * - ``gob_far``
+     - A request is carried out in its grant cycle or later, a main far
+       write at S11 is seen by engine requests granted after that cycle,
+       and an insert or delete is done when it is answered
+   * - ``gob_side``
+     - ``st_bitmap`` carries the ring bits in its low ``WIN_TICKS`` bits,
+       and ``st_best`` is the side's best level wherever it lives
+   * - ``gob_snap``
+     - ``rc_epoch`` answers ``rc_book`` in the same cycle
 
 Recentering figures
 ~~~~~~~~~~~~~~~~~~~
