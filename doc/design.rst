@@ -554,8 +554,8 @@ and the layout size.
      - Layout
      - Limit
    * - Slide up, a full bucket leaves
-     - 150
-     - 91
+     - 139
+     - 98
      - 400
    * - Slide down, a full bucket enters
      - 181
@@ -565,10 +565,15 @@ and the layout size.
      - 317 and 301
      - 124 and 106
      - 400
-   * - Two jumps at once, one pulling four full buckets and one evicting a
-       full window
-     - 780 and 750
-     - 222 and 268
+   * - Two jumps at once, one pulling three full buckets into an empty
+       window and one evicting a full window
+     - 751 and 736
+     - 236 and 283
+     - 1,200
+   * - Two jumps at once, each pulling three full buckets into an empty
+       window
+     - 824 and 808
+     - 252 and 266
      - 1,200
    * - One jump evicting a full window and pulling three full buckets
        (``recenter_largest``)

@@ -613,8 +613,8 @@ model in the cycle of the merge.
      - 150 rounds of up to four books at once, random windows and levels,
        repeated triggers, busy or idle input and one to four free queues
    * - Times
-     - Slides, two slides at once and two jumps at once under busy input,
-       each against its limit
+     - Slides, two slides at once and two pairs of jumps at once under busy
+       input, each against its limit
    * - Reset
      - A reset during a jump, after which no request is left and a slide
        completes

@@ -1626,6 +1626,15 @@ module tb_recenter;
     // Two jumps at once
     place_heavy_jumps(3, 4);
     two_jumps(3, SIDE_ASK, 4, SIDE_BID, "busy concurrent jumps");
+
+    // Two jumps at once into empty windows, each pulling three full buckets
+    for (int k = 0; k < 2; k++) begin
+      offsets = {};
+      for (int bucket = 100; bucket < 104; bucket++) add_bucket(offsets, bucket, 1);
+      place_side(9 + k, SIDE_ASK, 40, offsets);
+      cache_empty[SIDE_ASK][9+k] = 1'b1;
+    end
+    two_jumps(9, SIDE_ASK, 10, SIDE_ASK, "busy full pulls at once");
     input_busy = 1'b0;
   endtask
 
