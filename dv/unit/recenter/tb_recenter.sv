@@ -1163,7 +1163,7 @@ module tb_recenter;
     end
   endtask
 
-  // Two jumps at once: one pulls four full buckets into an empty window, the other evicts a full
+  // Two jumps at once: one pulls three full buckets into an empty window, the other evicts a full
   // window for an ADD far above it
   task automatic place_heavy_jumps(input int book_a, input int book_b);
     int offsets[$];
