@@ -46,6 +46,9 @@ Weaknesses
   shown it, and a bound assertion fires if it happens, but it is not proven impossible.
 - At most 40 live orders of different books can share one order ID, because the candidate slots
   depend on the order ID alone.
+- At the layout size a window bucket is 16 ticks, so the 8-bit window field of a side reaches only
+  offset 4,095. Recentering clamps the window start at bucket 252, and a best price above that stays
+  a far level above its window.
 - The displacement-kick counter pulses once a cycle, while up to five kicks can happen in a cycle;
   the excess is queued in a saturating count and can be lost in a long burst.
 
