@@ -36,10 +36,10 @@ module tb_recenter;
     logic [SEQ_W-1:0]    seq;
   } input_t;
 
-  logic                 clk;
-  logic                 rst_n;
-  longint               cycle;
-  int                   errors;
+  logic   clk;
+  logic   rst_n;
+  longint cycle;
+  int     errors;
 
   gob_pipe_if pipe ();
   gob_rc_if rc ();
@@ -70,65 +70,65 @@ module tb_recenter;
   );
 
   // Reference levels of every book side, and the stores the unit moves them between
-  gob_level_t           truth        [key_t];
-  gob_level_t           far_store    [key_t];
-  int                   far_counts   [count_key_t];
-  int                   far_capacity;
-  logic [LVL_ROW_W-1:0] level_rows   [row_key_t];
-  bucket_t              win          [2][NUM_BOOKS];
-  logic [WIN_TICKS-1:0] bits         [2][NUM_BOOKS];
-  logic                 cache_empty  [2][NUM_BOOKS];
-  logic [EPOCH_W-1:0]   epochs       [NUM_BOOKS];
-  key_t                 dropped      [$];
+  gob_level_t                    truth          [      key_t];
+  gob_level_t                    far_store      [      key_t];
+  int                            far_counts     [count_key_t];
+  int                            far_capacity;
+  logic        [  LVL_ROW_W-1:0] level_rows     [  row_key_t];
+  bucket_t                       win            [          2] [NUM_BOOKS];
+  logic        [  WIN_TICKS-1:0] bits           [          2] [NUM_BOOKS];
+  logic                          cache_empty    [          2] [NUM_BOOKS];
+  logic        [    EPOCH_W-1:0] epochs         [  NUM_BOOKS];
+  key_t                          dropped        [          $];
 
   // Hazard stand-in
-  logic                 input_busy;
-  int                   input_rate;
-  input_t               injected     [$];
-  int                   inject_count;
-  input_t               inject_head;
-  logic                 issue_busy;
-  int                   issue_count;
-  input_t               issue_head;
-  logic                 issue_injected;
-  logic                 input_draw;
-  logic [1:0]           engine_rr;
-  gob_slot_t            issue;
-  logic [ENGINES-1:0]   grant;
-  logic                 claim_bound  [PARK_QUEUES];
-  logic [BOOK_W-1:0]    claim_book_q [PARK_QUEUES];
-  int                   quiet_wait   [PARK_QUEUES];
-  int                   queues_free;
-  logic [1:0]           claim_granted;
-  int                   claim_delay  [2];
+  logic                          input_busy;
+  int                            input_rate;
+  input_t                        injected       [          $];
+  int                            inject_count;
+  input_t                        inject_head;
+  logic                          issue_busy;
+  int                            issue_count;
+  input_t                        issue_head;
+  logic                          issue_injected;
+  logic                          input_draw;
+  logic        [            1:0] engine_rr;
+  gob_slot_t                     issue;
+  logic        [    ENGINES-1:0] grant;
+  logic                          claim_bound    [PARK_QUEUES];
+  logic        [     BOOK_W-1:0] claim_book_q   [PARK_QUEUES];
+  int                            quiet_wait     [PARK_QUEUES];
+  int                            queues_free;
+  logic        [            1:0] claim_granted;
+  int                            claim_delay    [          2];
 
   // Far port stand-in
-  far_rsp_t             far_rsp      [3][$];
-  logic                 far_turn;
-  logic [2:0]           far_gnt;
+  far_rsp_t                      far_rsp        [          3] [        $];
+  logic                          far_turn;
+  logic        [            2:0] far_gnt;
 
   // Results seen at the ports
-  int                   done_count   [NUM_BOOKS];
-  int                   stale_count  [NUM_BOOKS];
-  int                   slides;
-  int                   jumps;
-  int                   last_cycles  [NUM_BOOKS];
-  longint               release_cycle[NUM_BOOKS];
-  int                   trig_waits;
-  int                   max_slide;
-  int                   max_jump;
-  int                   merges;
+  int                            done_count     [  NUM_BOOKS];
+  int                            stale_count    [  NUM_BOOKS];
+  int                            slides;
+  int                            jumps;
+  int                            last_cycles    [  NUM_BOOKS];
+  longint                        release_cycle  [  NUM_BOOKS];
+  int                            trig_waits;
+  int                            max_slide;
+  int                            max_jump;
+  int                            merges;
   gob_pulled_t [PULL_LEVELS-1:0] merged;
-  logic                 merged_held;
-  logic [SEQ_W-1:0]     merged_seq;
-  logic [LOCATE_W-1:0]  merged_locate;
-  logic [BOOK_W-1:0]    merged_book;
-  logic                 merged_side;
-  int                   merge_errors;
-  int                   stale_lookups;
-  logic                 quiet_checks;
-  int                   pull_removals;
-  int                   short_merges;
+  logic                          merged_held;
+  logic        [      SEQ_W-1:0] merged_seq;
+  logic        [   LOCATE_W-1:0] merged_locate;
+  logic        [     BOOK_W-1:0] merged_book;
+  logic                          merged_side;
+  int                            merge_errors;
+  int                            stale_lookups;
+  logic                          quiet_checks;
+  int                            pull_removals;
+  int                            short_merges;
 
   initial begin
     clk = 1'b0;
@@ -213,10 +213,9 @@ module tb_recenter;
   endfunction
 
   // Execute one far request at its grant
-  function automatic far_rsp_t far_execute(input gob_far_op_e op, input int book, input logic side,
-                                           input logic [EPOCH_W-1:0] epoch, input int offset,
-                                           input gob_level_t level, input logic toward_high,
-                                           input logic from_pull);
+  function automatic far_rsp_t far_execute(
+      input gob_far_op_e op, input int book, input logic side, input logic [EPOCH_W-1:0] epoch,
+      input int offset, input gob_level_t level, input logic toward_high, input logic from_pull);
     far_rsp_t rsp;
     key_t     key;
     rsp     = '{default: '0};
@@ -225,7 +224,8 @@ module tb_recenter;
     // A pull may still run on an epoch that has changed, and then finds nothing
     if (epoch != epochs[book]) begin
       if (!from_pull) begin
-        $error("far request for book %0d carries epoch %0d, expected %0d", book, epoch, epochs[book]);
+        $error("far request for book %0d carries epoch %0d, expected %0d", book, epoch,
+               epochs[book]);
         errors++;
       end
       stale_lookups++;
@@ -238,7 +238,8 @@ module tb_recenter;
       end
       FAR_INSERT: begin
         if (far_store.exists(key)) begin
-          $error("far insert of book %0d side %0d offset %0d, which is present", book, side, offset);
+          $error("far insert of book %0d side %0d offset %0d, which is present", book, side,
+                 offset);
           errors++;
         end else if (far_store.num() >= far_capacity) begin
           rsp.full = 1'b1;
@@ -275,12 +276,12 @@ module tb_recenter;
     logic input_slot;
     logic reserved;
     int   pick;
-    issue      = '0;
-    grant      = '0;
-    reserved   = (cycle % RESERVE_EVERY) == 0;
+    issue          = '0;
+    grant          = '0;
+    reserved       = (cycle % RESERVE_EVERY) == 0;
     issue_injected = 1'b0;
-    input_slot = rst_n && (issue_count != 0 || issue_busy || input_draw);
-    pick       = -1;
+    input_slot     = rst_n && (issue_count != 0 || issue_busy || input_draw);
+    pick           = -1;
     if (rst_n && eng.req != '0 && (reserved || !input_slot)) begin
       for (int step = 0; step < ENGINES; step++) begin
         int e;
@@ -472,9 +473,9 @@ module tb_recenter;
   // Book claims: grant after a few cycles to a free queue, then quiet after the drain
   always @(posedge clk) begin
     if (!rst_n) begin
-      claim.claim_gnt     <= '0;
-      claim.quiet         <= '0;
-      claim_granted       <= '0;
+      claim.claim_gnt <= '0;
+      claim.quiet     <= '0;
+      claim_granted   <= '0;
       for (int q = 0; q < PARK_QUEUES; q++) begin
         claim_bound[q] <= 1'b0;
         quiet_wait[q]  <= 0;
@@ -512,8 +513,9 @@ module tb_recenter;
           claim_delay[e]   <= $urandom_range(6);
         end else if (claim_delay[e] > 0) begin
           claim_delay[e] <= claim_delay[e] - 1;
-        end else if (!claim_granted[e] && bound < queues_free &&
-                     !book_bound(int'(claim.claim_book[e]))) begin
+        end else if (!claim_granted[e] && bound < queues_free && !book_bound(
+                int'(claim.claim_book[e])
+            )) begin
           int free;
           free = -1;
           for (int q = PARK_QUEUES - 1; q >= 0; q--) begin
@@ -581,13 +583,29 @@ module tb_recenter;
 
       // Execute the granted request ahead of this cycle's main write
       if (far_gnt[0]) begin
-        far_rsp[0].push_back(far_execute(far_rc0.op, int'(far_rc0.book), far_rc0.side, far_rc0.epoch,
-                                         int'(far_rc0.offset), far_rc0.level, far_rc0.toward_high, 1'b0));
+        far_rsp[0].push_back(far_execute(
+                             far_rc0.op,
+                             int'(far_rc0.book),
+                             far_rc0.side,
+                             far_rc0.epoch,
+                             int'(far_rc0.offset),
+                             far_rc0.level,
+                             far_rc0.toward_high,
+                             1'b0
+                             ));
         far_turn <= 1'b1;
       end
       if (far_gnt[1]) begin
-        far_rsp[1].push_back(far_execute(far_rc1.op, int'(far_rc1.book), far_rc1.side, far_rc1.epoch,
-                                         int'(far_rc1.offset), far_rc1.level, far_rc1.toward_high, 1'b0));
+        far_rsp[1].push_back(far_execute(
+                             far_rc1.op,
+                             int'(far_rc1.book),
+                             far_rc1.side,
+                             far_rc1.epoch,
+                             int'(far_rc1.offset),
+                             far_rc1.level,
+                             far_rc1.toward_high,
+                             1'b0
+                             ));
         far_turn <= 1'b0;
       end
       if (far_gnt[2]) begin
@@ -595,32 +613,40 @@ module tb_recenter;
           $error("pull engine writes the far store");
           errors++;
         end
-        far_rsp[2].push_back(far_execute(far_pull.op, int'(far_pull.book), far_pull.side, far_pull.epoch,
-                                         int'(far_pull.offset), far_pull.level, far_pull.toward_high, 1'b1));
+        far_rsp[2].push_back(far_execute(
+                             far_pull.op,
+                             int'(far_pull.book),
+                             far_pull.side,
+                             far_pull.epoch,
+                             int'(far_pull.offset),
+                             far_pull.level,
+                             far_pull.toward_high,
+                             1'b1
+                             ));
       end
 
       // Present the next responses
       drive_rsp(0, valid, rsp);
       far_rc0.rsp_valid <= valid;
-      far_rc0.rsp_hit   <= rsp.hit;
+      far_rc0.rsp_hit <= rsp.hit;
       far_rc0.rsp_level <= rsp.level;
-      far_rc0.rsp_full  <= rsp.full;
+      far_rc0.rsp_full <= rsp.full;
       far_rc0.rsp_found <= rsp.found;
       far_rc0.rsp_bucket <= rsp.bucket;
       far_rc0.rsp_count <= rsp.count;
       drive_rsp(1, valid, rsp);
       far_rc1.rsp_valid <= valid;
-      far_rc1.rsp_hit   <= rsp.hit;
+      far_rc1.rsp_hit <= rsp.hit;
       far_rc1.rsp_level <= rsp.level;
-      far_rc1.rsp_full  <= rsp.full;
+      far_rc1.rsp_full <= rsp.full;
       far_rc1.rsp_found <= rsp.found;
       far_rc1.rsp_bucket <= rsp.bucket;
       far_rc1.rsp_count <= rsp.count;
       drive_rsp(2, valid, rsp);
       far_pull.rsp_valid <= valid;
-      far_pull.rsp_hit   <= rsp.hit;
+      far_pull.rsp_hit <= rsp.hit;
       far_pull.rsp_level <= rsp.level;
-      far_pull.rsp_full  <= rsp.full;
+      far_pull.rsp_full <= rsp.full;
       far_pull.rsp_found <= rsp.found;
       far_pull.rsp_bucket <= rsp.bucket;
       far_pull.rsp_count <= rsp.count;
@@ -716,8 +742,8 @@ module tb_recenter;
           expect_seq = ahead.evt.seq;
         end
         if (rc.merge_seq != expect_seq || rc.merge_locate != LOCATE_W'(slot.eng.book + 100)) begin
-          $error("held merge of book %0d side %0d carries sequence %0d, expected %0d", slot.eng.book,
-                 slot.eng.side, rc.merge_seq, expect_seq);
+          $error("held merge of book %0d side %0d carries sequence %0d, expected %0d",
+                 slot.eng.book, slot.eng.side, rc.merge_seq, expect_seq);
           errors++;
         end
       end
@@ -725,7 +751,7 @@ module tb_recenter;
   end
 
   // Expected merge: the far levels past the pull's start, best first
-  int pull_from_of [2][NUM_BOOKS];
+  int pull_from_of[2][NUM_BOOKS];
 
   function automatic void check_merge(input int book, input logic side,
                                       input gob_pulled_t [PULL_LEVELS-1:0] levels);
@@ -734,8 +760,11 @@ module tb_recenter;
     int shown;
     start = pull_from_of[side][book];
     foreach (far_store[key]) begin
-      if (key[BOOK_W+OFFSET_W:OFFSET_W+1] == BOOK_W'(book) && key[OFFSET_W] == side &&
-          rank(side, int'(key[OFFSET_W-1:0])) > rank(side, start)) begin
+      if (key[BOOK_W+OFFSET_W:OFFSET_W+1] == BOOK_W'(book) && key[OFFSET_W] == side && rank(
+              side, int'(key[OFFSET_W-1:0])
+          ) > rank(
+              side, start
+          )) begin
         expect_offsets.push_back(int'(key[OFFSET_W-1:0]));
       end
     end
@@ -760,10 +789,13 @@ module tb_recenter;
     for (int k = 0; k < shown; k++) begin
       if (k < expect_offsets.size()) begin
         if (!levels[k].valid || int'(levels[k].offset) != expect_offsets[k] ||
-            levels[k].value != far_store[key_of(book, side, expect_offsets[k])]) begin
-          $error("merge of book %0d side %0d level %0d: got valid %0d offset %0d qty %0d, expected offset %0d qty %0d",
-                 book, side, k, levels[k].valid, levels[k].offset, levels[k].value.qty, expect_offsets[k],
-                 far_store[key_of(book, side, expect_offsets[k])].qty);
+            levels[k].value != far_store[key_of(
+                book, side, expect_offsets[k]
+            )]) begin
+          $error(
+              "merge of book %0d side %0d level %0d: got valid %0d offset %0d qty %0d, expected offset %0d qty %0d",
+              book, side, k, levels[k].valid, levels[k].offset, levels[k].value.qty,
+              expect_offsets[k], far_store[key_of(book, side, expect_offsets[k])].qty);
           merge_errors++;
           errors++;
         end
@@ -786,7 +818,8 @@ module tb_recenter;
   endfunction
 
   // Place a side with its window and levels, each in the store the window selects
-  task automatic place_side(input int book, input logic side, input int start, input int offsets[$]);
+  task automatic place_side(input int book, input logic side, input int start,
+                            input int offsets[$]);
     key_t keys[$];
     foreach (truth[key]) begin
       if (key[BOOK_W+OFFSET_W:OFFSET_W+1] == BOOK_W'(book) && key[OFFSET_W] == side) begin
@@ -886,8 +919,8 @@ module tb_recenter;
     int far_levels;
     bad = 0;
     if (int'(win[side][book]) != start) begin
-      $error("%s: window of book %0d side %0d starts at bucket %0d, expected %0d", name, book, side,
-             win[side][book], start);
+      $error("%s: window of book %0d side %0d starts at bucket %0d, expected %0d", name, book,
+             side, win[side][book], start);
       bad++;
     end
     foreach (dropped[k]) begin
@@ -906,12 +939,15 @@ module tb_recenter;
         end
       end else begin
         if (!far_store.exists(key) || far_store[key] != truth[key]) begin
-          $error("%s: level %0d of book %0d side %0d not in the far store", name, offset, book, side);
+          $error("%s: level %0d of book %0d side %0d not in the far store", name, offset, book,
+                 side);
           bad++;
         end
-        if (better(side, offset, start * BUCKET_TICKS + ((side == SIDE_ASK) ? 0 : WIN_TICKS - 1))) begin
-          $error("%s: far level %0d of book %0d side %0d lies on the better side of the window", name,
-                 offset, book, side);
+        if (better(
+                side, offset, start * BUCKET_TICKS + ((side == SIDE_ASK) ? 0 : WIN_TICKS - 1)
+            )) begin
+          $error("%s: far level %0d of book %0d side %0d lies on the better side of the window",
+                 name, offset, book, side);
           bad++;
         end
       end
@@ -936,8 +972,8 @@ module tb_recenter;
         end
       end
       if (levels != far_count(book, side, bucket)) begin
-        $error("%s: far bucket %0d of book %0d side %0d counts %0d levels, holds %0d", name, bucket, book,
-               side, far_count(book, side, bucket), levels);
+        $error("%s: far bucket %0d of book %0d side %0d counts %0d levels, holds %0d", name,
+               bucket, book, side, far_count(book, side, bucket), levels);
         bad++;
       end
     end
@@ -945,10 +981,10 @@ module tb_recenter;
       int         offset;
       gob_level_t level;
       offset = start * BUCKET_TICKS + ((ring - start * BUCKET_TICKS) % WIN_TICKS + WIN_TICKS) % WIN_TICKS;
-      level  = truth.exists(key_of(book, side, offset)) ? truth[key_of(book, side, offset)] : '0;
+      level = truth.exists(key_of(book, side, offset)) ? truth[key_of(book, side, offset)] : '0;
       if (row_level(book, side, offset) != level) begin
-        $error("%s: ring position %0d of book %0d side %0d holds qty %0d, expected %0d", name, ring, book,
-               side, row_level(book, side, offset).qty, level.qty);
+        $error("%s: ring position %0d of book %0d side %0d holds qty %0d, expected %0d", name,
+               ring, book, side, row_level(book, side, offset).qty, level.qty);
         bad++;
       end
       if (bits[side][book][ring] != (level != '0)) begin
@@ -958,13 +994,14 @@ module tb_recenter;
       end
     end
     if (bad == 0 && !quiet_checks) begin
-      $display("  %s: book %0d side %0d window at bucket %0d, %0d far levels, all in place", name, book,
-               side, start, far_levels);
+      $display("  %s: book %0d side %0d window at bucket %0d, %0d far levels, all in place", name,
+               book, side, start, far_levels);
     end
     errors += bad;
   endtask
 
-  task automatic check_side_quiet(input int book, input logic side, input int start, input string name);
+  task automatic check_side_quiet(input int book, input logic side, input int start,
+                                  input string name);
     quiet_checks = 1'b1;
     check_side(book, side, start, name);
     quiet_checks = 1'b0;
@@ -989,13 +1026,14 @@ module tb_recenter;
                           input string name);
     int prior;
     int start;
-    start  = expected_start(book, side);
+    start = expected_start(book, side);
     prior = done_count[book];
     trigger(book, side, jump);
     wait_done(book, prior + 1, name);
     check_side(book, side, start, name);
     if (limit > 0) begin
-      $display("  %s: %0d cycles from trigger to release (limit %0d)", name, last_cycles[book], limit);
+      $display("  %s: %0d cycles from trigger to release (limit %0d)", name, last_cycles[book],
+               limit);
       if (last_cycles[book] > limit) begin
         $error("%s: took %0d cycles, over the limit of %0d", name, last_cycles[book], limit);
         errors++;
@@ -1032,7 +1070,7 @@ module tb_recenter;
     int offsets[$];
     int start;
     $display("slides up and down on both sides");
-    start = 40;
+    start   = 40;
 
     // Bid best in the top bucket: the bottom bucket leaves for the far store
     offsets = {};
@@ -1128,20 +1166,21 @@ module tb_recenter;
     recenter(10, SIDE_ASK, 1'b1, JUMP_LIMIT, "ask jump, ADD below");
   endtask
 
-  task automatic two_jumps(input int book_a, input logic side_a, input int book_b, input logic side_b,
-                           input string name);
+  task automatic two_jumps(input int book_a, input logic side_a, input int book_b,
+                           input logic side_b, input string name);
     two_moves(book_a, side_a, book_b, side_b, 1'b1, JUMP_LIMIT, name);
   endtask
 
   // Start two recenters a cycle apart and check both
-  task automatic two_moves(input int book_a, input logic side_a, input int book_b, input logic side_b,
-                           input logic jump, input int limit, input string name);
+  task automatic two_moves(input int book_a, input logic side_a, input int book_b,
+                           input logic side_b, input logic jump, input int limit,
+                           input string name);
     int start_a;
     int start_b;
     int prior_a;
     int prior_b;
-    start_a  = expected_start(book_a, side_a);
-    start_b  = expected_start(book_b, side_b);
+    start_a = expected_start(book_a, side_a);
+    start_b = expected_start(book_b, side_b);
     prior_a = done_count[book_a];
     prior_b = done_count[book_b];
     fork
@@ -1155,8 +1194,8 @@ module tb_recenter;
     wait_done(book_b, prior_b + 1, name);
     check_side(book_a, side_a, start_a, name);
     check_side(book_b, side_b, start_b, name);
-    $display("  %s: %0d and %0d cycles from trigger to release (limit %0d)", name, last_cycles[book_a],
-             last_cycles[book_b], limit);
+    $display("  %s: %0d and %0d cycles from trigger to release (limit %0d)", name,
+             last_cycles[book_a], last_cycles[book_b], limit);
     if (last_cycles[book_a] > limit || last_cycles[book_b] > limit) begin
       $error("%s: over the limit of %0d", name, limit);
       errors++;
@@ -1187,8 +1226,8 @@ module tb_recenter;
   // Three triggers at once, and repeats of one of them, with two queues free
   task automatic run_third();
     int offsets[$];
-    int starts[3];
-    int prior[3];
+    int starts [3];
+    int prior  [3];
     int waits;
     $display("a third trigger while two engines run");
     for (int k = 0; k < 3; k++) begin
@@ -1198,7 +1237,7 @@ module tb_recenter;
       add_bucket(offsets, 53, 2);
       place_side(k + 1, SIDE_BID, 50, offsets);
       starts[k] = expected_start(k + 1, SIDE_BID);
-      prior[k] = done_count[k+1];
+      prior[k]  = done_count[k+1];
     end
     queues_free = 1;
     waits = trig_waits;
@@ -1229,9 +1268,9 @@ module tb_recenter;
   // Both sides of one book, then another book: the other book must not wait behind the second
   // side
   task automatic run_both_sides();
-    int     offsets[$];
-    int     starts[3];
-    int     priors[2];
+    int     offsets     [$];
+    int     starts      [3];
+    int     priors      [2];
     longint second_side;
     $display("both sides of one book with another book behind");
     offsets = {};
@@ -1357,7 +1396,7 @@ module tb_recenter;
   endtask
 
   task automatic run_pulls();
-    int         offsets[$];
+    int         offsets       [$];
     int         prior;
     int         errors_before;
     int         base;
@@ -1384,7 +1423,7 @@ module tb_recenter;
     // only
     offsets = {base + 10, base + 6, base + 2, base - 40};
     place_side(6, SIDE_BID, 50, offsets);
-    truth[key_of(6, SIDE_BID, base + 6)] = {QTY_W'(100), CNT_W'(1)};
+    truth[key_of(6, SIDE_BID, base+6)] = {QTY_W'(100), CNT_W'(1)};
     far_put(6, SIDE_BID, base + 6, {QTY_W'(100), CNT_W'(1)});
     prior = merges;
     pull(6, SIDE_BID, base + 12, 1'b0);
@@ -1394,8 +1433,8 @@ module tb_recenter;
     inject(6, SIDE_BID, base + 6, 1'b1, {QTY_W'(150), CNT_W'(2)});
     wait_merge(prior + 1, "pull raised after its lookup");
     if (merged[1].offset != OFFSET_W'(base + 6) || merged[1].value.qty != 150) begin
-      $error("pull raised after its lookup: level %0d merged with qty %0d, expected 150", merged[1].offset,
-             merged[1].value.qty);
+      $error("pull raised after its lookup: level %0d merged with qty %0d, expected 150",
+             merged[1].offset, merged[1].value.qty);
       errors++;
     end else begin
       $display("  pull raised after its lookup: level %0d merged with qty 150", base + 6);
@@ -1407,7 +1446,7 @@ module tb_recenter;
     prior = merges;
     errors_before = merge_errors;
     pull(6, SIDE_BID, base + 12, 1'b1);
-    level     = truth[key_of(6, SIDE_BID, base + 10)];
+    level     = truth[key_of(6, SIDE_BID, base+10)];
     level.qty = level.qty + 50;
     inject(6, SIDE_BID, base + 10, 1'b1, level);
     repeat (3) @(negedge clk);
@@ -1416,13 +1455,13 @@ module tb_recenter;
     inject(6, SIDE_BID, base + 6, 1'b1, '0);
     repeat (20) @(negedge clk);
     inject(6, SIDE_BID, base - 20, 1'b1, random_level());
-    level     = truth[key_of(6, SIDE_BID, base + 10)];
+    level     = truth[key_of(6, SIDE_BID, base+10)];
     level.qty = level.qty + 50;
     inject(6, SIDE_BID, base + 10, 1'b1, level);
     wait_merge(prior + 1, "pull patched");
     if (merge_errors == errors_before) begin
-      $display("  pull patched by main writes: %0d levels merged, level %0d has qty %0d", count_valid(merged),
-               base + 10, merged[0].value.qty);
+      $display("  pull patched by main writes: %0d levels merged, level %0d has qty %0d",
+               count_valid(merged), base + 10, merged[0].value.qty);
     end
     if (!merged_held) begin
       $error("pull patched: the held view was not marked");
@@ -1476,7 +1515,7 @@ module tb_recenter;
         pull(6, SIDE_BID, base + 12, 1'b0);
         repeat (60) @(negedge clk);
         inject(6, SIDE_BID, base + 6, 1'b1, '0);
-        level     = truth[key_of(6, SIDE_BID, base + 10)];
+        level     = truth[key_of(6, SIDE_BID, base+10)];
         level.qty = level.qty + 50;
         inject(6, SIDE_BID, base + 10, 1'b1, level);
         inject(6, SIDE_BID, base + 4, 1'b1, random_level());
@@ -1531,13 +1570,13 @@ module tb_recenter;
       end
       offsets.sort();
       place_side(7, SIDE_ASK, 20, offsets);
-      from = offsets[0] - 1;
+      from  = offsets[0] - 1;
       prior = merges;
       pull(7, SIDE_ASK, from, 1'b0);
       for (int k = 0; k < 6; k++) begin
         repeat ($urandom_range(12)) @(negedge clk);
-        inject(7, SIDE_ASK, $urandom_range(base + 60, from + 1), 1'b1,
-               ($urandom_range(3) == 0) ? gob_level_t'('0) : random_level());
+        inject(7, SIDE_ASK, $urandom_range(base + 60, from + 1), 1'b1, ($urandom_range(3
+               ) == 0) ? gob_level_t'('0) : random_level());
       end
       wait_merge(prior + 1, "pull soak");
     end
@@ -1550,7 +1589,7 @@ module tb_recenter;
         offsets.push_back($urandom_range(base + 900, base + 100));
       end
       place_side(7, SIDE_ASK, 20, offsets);
-      from = base + 99;
+      from  = base + 99;
       prior = merges;
       pull(7, SIDE_ASK, from, 1'b0);
       for (int k = 0; k < 10; k++) begin
@@ -1644,8 +1683,8 @@ module tb_recenter;
     $display("random recenters on several books at once");
     moves = 0;
     for (int round = 0; round < rounds; round++) begin
-      int books[$];
-      int sides[$];
+      int books [$];
+      int sides [$];
       int starts[$];
       int priors[$];
       int count;
@@ -1653,22 +1692,25 @@ module tb_recenter;
       input_busy  = $urandom_range(1);
       queues_free = $urandom_range(PARK_QUEUES, 1);
       for (int k = 0; k < count; k++) begin
-        int   offsets[$];
-        int   start;
-        int   best_bucket;
+        int offsets[$];
+        int start;
+        int best_bucket;
         logic side;
-        side  = $urandom_range(1);
+        side = $urandom_range(1);
         start = $urandom_range(200, 12);
         offsets = {};
         best_bucket = start + $urandom_range(3);
         if ($urandom_range(5) == 0) begin
-          best_bucket = (side == SIDE_ASK) ? start - $urandom_range(8, 1) : start + $urandom_range(11, 4);
+          best_bucket = (side == SIDE_ASK) ? start - $urandom_range(8, 1) :
+              start + $urandom_range(11, 4);
         end else if ($urandom_range(5) == 0) begin
-          best_bucket = (side == SIDE_ASK) ? start + $urandom_range(12, 4) : start - $urandom_range(9, 1);
+          best_bucket = (side == SIDE_ASK) ? start + $urandom_range(12, 4) :
+              start - $urandom_range(9, 1);
         end
         for (int level = 0; level < $urandom_range(60, 1); level++) begin
           int bucket;
-          bucket = (side == SIDE_ASK) ? best_bucket + $urandom_range(6) : best_bucket - $urandom_range(6);
+          bucket = (side == SIDE_ASK) ? best_bucket + $urandom_range(6) :
+              best_bucket - $urandom_range(6);
           offsets.push_back(bucket * BUCKET_TICKS + $urandom_range(BUCKET_TICKS - 1));
         end
         offsets.push_back(best_bucket * BUCKET_TICKS + ((side == SIDE_ASK) ? 0 : BUCKET_TICKS - 1));
@@ -1698,8 +1740,8 @@ module tb_recenter;
     end
     input_busy  = 1'b0;
     queues_free = QUEUES_FREE;
-    $display("  random recenters: %0d sides checked, %0d slides and %0d jumps counted so far", moves,
-             slides, jumps);
+    $display("  random recenters: %0d sides checked, %0d slides and %0d jumps counted so far",
+             moves, slides, jumps);
   endtask
 
   // The largest jumps: ADDs filled three buckets above a full window before the claim, so each
@@ -1733,21 +1775,21 @@ module tb_recenter;
   end
 
   initial begin
-    errors       = 0;
-    far_capacity = 1 << 30;
-    input_busy   = 1'b0;
-    input_rate   = 30;
-    queues_free  = QUEUES_FREE;
-    slides       = 0;
-    jumps        = 0;
-    trig_waits   = 0;
-    merges       = 0;
-    merge_errors = 0;
+    errors        = 0;
+    far_capacity  = 1 << 30;
+    input_busy    = 1'b0;
+    input_rate    = 30;
+    queues_free   = QUEUES_FREE;
+    slides        = 0;
+    jumps         = 0;
+    trig_waits    = 0;
+    merges        = 0;
+    merge_errors  = 0;
     stale_lookups = 0;
-    quiet_checks = 1'b0;
-    rc.trig      = 1'b0;
-    rc.pull_req  = 1'b0;
-    rc.pull_wait = 1'b0;
+    quiet_checks  = 1'b0;
+    rc.trig       = 1'b0;
+    rc.pull_req   = 1'b0;
+    rc.pull_wait  = 1'b0;
     for (int book = 0; book < NUM_BOOKS; book++) begin
       epochs[book]      = EPOCH_W'($urandom());
       done_count[book]  = 0;
@@ -1760,8 +1802,8 @@ module tb_recenter;
         pull_from_of[side][book] = 0;
       end
     end
-    $display("recenter unit test: %0d books, %0d-tick window, %0d-tick buckets", NUM_BOOKS, WIN_TICKS,
-             BUCKET_TICKS);
+    $display("recenter unit test: %0d books, %0d-tick window, %0d-tick buckets", NUM_BOOKS,
+             WIN_TICKS, BUCKET_TICKS);
     reset_unit();
     if ($test$plusargs("largest")) begin
       run_largest();
