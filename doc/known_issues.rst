@@ -19,9 +19,9 @@ Tests
 - test ``case_snap_epoch_wrap``: epochs stay at zero until the rebuild is built, so the wrap is not
   exercised.
 - test ``recenter_largest``: two jumps at once that each evict a full window and pull three full
-  buckets take about 1,330 cycles against the limit of 1,200. Each moved level costs a lookup, a
-  delete or an insert on the engine copy of the far store, which serves one operation a cycle for
-  both engines, so the two jumps need about 1,290 far operations.
+  buckets take about 1,330 cycles against the limit of 1,200. Each pulled level costs a lookup and a
+  delete and each evicted level an insert on the engine copy of the far store, which serves one
+  operation a cycle for both engines, so the two jumps need about 1,290 far operations.
 
 Targets
 -------
