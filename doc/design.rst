@@ -748,10 +748,11 @@ rules below keep every path inside one cycle.
 Not yet built
 -------------
 
-The far store (``gob_far``), the recentering engines (``gob_recenter``),
-the park queues in ``gob_hazard``, the far bucket pulls into the cache,
-the order-table sweeper and the CLEAR and LIVE rebuild in ``gob_snap`` are
-not built in this release, so every epoch stays at 0. The issue stage
+The far store (``gob_far``), the park queues in ``gob_hazard``, the far
+bucket merges into the cache, the order-table sweeper and the CLEAR and
+LIVE rebuild in ``gob_snap`` are not built in this release, so every epoch
+stays at 0. ``gob_recenter`` is built and tested on its own (see
+`Recentering`_) but is not yet instantiated in ``gob_top``. The issue stage
 has only two sources (the second half of a REPLACE first, then the input
 event), and every book side keeps its window at its base.
 The interface document gives the behaviour these parts will have.
