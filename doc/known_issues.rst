@@ -118,6 +118,10 @@ Tests
 - test ``random_rebuild_formal_s66``: as ``random_rebuild_s15``.
 - test ``hold_s51``: its traffic has sequence gaps, whose flags on every book side are integrated later.
 - test ``hold_pnr_s52``: as ``hold_s51``.
+- test ``recenter_largest``: two jumps at once that each evict a full window and pull three full
+  buckets take about 1,330 cycles against the limit of 1,200. Each pulled level costs a lookup and a
+  delete and each evicted level an insert on the engine copy of the far store, which serves one
+  operation a cycle for both engines, so the two jumps need about 1,290 far operations.
 
 Targets
 -------
@@ -142,6 +146,9 @@ Weaknesses
   shown it, and a bound assertion fires if it happens, but it is not proven impossible.
 - At most 40 live orders of different books can share one order ID, because the candidate slots
   depend on the order ID alone.
+- At the layout size a window bucket is 16 ticks, so the 8-bit window field of a side reaches only
+  offset 4,095. Recentering clamps the window start at bucket 252, and a best price above that stays
+  a far level above its window.
 - The displacement-kick counter pulses once a cycle, while up to five kicks can happen in a cycle;
   the excess is queued in a saturating count and can be lost in a long burst.
 
