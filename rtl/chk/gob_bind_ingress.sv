@@ -1,6 +1,8 @@
 // Ingress checker binding
 
-bind gob_ingress gob_ingress_chk u_ingress_chk (
+bind gob_ingress gob_ingress_chk #(
+    .PRICE_TICKS(FAR_LEVELS ? RANGE_TICKS : WIN_TICKS)
+) u_ingress_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .init_done_all (init_done_all),
@@ -9,7 +11,10 @@ bind gob_ingress gob_ingress_chk u_ingress_chk (
     .s_axis_tready (s_axis_tready),
     .s_axis_tdata  (s_axis_tdata),
     .evt_valid     (evt.valid),
+    .beat_accept   (evt.beat_accept),
     .replace_accept(evt.replace_accept),
+    .clear_accept  (evt.clear_accept),
+    .held_not_clear(evt.held_not_clear),
     .book_tracked  (book.tracked),
     .book_offset   (book.offset),
     .book_price_ok (book.price_ok),

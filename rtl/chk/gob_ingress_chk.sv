@@ -2,7 +2,9 @@
 
 module gob_ingress_chk
   import gob_pkg::*;
-(
+#(
+    parameter int unsigned PRICE_TICKS = WIN_TICKS
+) (
     input logic clk,
     input logic rst_n,
     input logic init_done_all,
@@ -12,7 +14,10 @@ module gob_ingress_chk
     input logic         s_axis_tready,
     input logic [255:0] s_axis_tdata,
     input logic         evt_valid,
+    input logic         beat_accept,
     input logic         replace_accept,
+    input logic         clear_accept,
+    input logic         held_not_clear,
 
     input logic                book_tracked,
     input logic [OFFSET_W-1:0] book_offset,
@@ -48,13 +53,26 @@ module gob_ingress_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     replace_accept |-> s_axis_tvalid && s_axis_tready);
 
-  // Keep the book results known and in the window
+  a_clear_in_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    clear_accept |-> beat_accept && !replace_accept);
+
+  a_beat_accept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    beat_accept == (s_axis_tvalid && s_axis_tready));
+
+  // Offer a held beat that is not a CLEAR again in the next cycle
+  a_held_not_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    held_not_clear |=> s_axis_tvalid && !clear_accept);
+
+  // Keep the book results known and in the price range
   a_book_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({book_tracked, book_price_ok}));
 
   a_offset_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-    book_price_ok |-> (32'(book_offset) < WIN_TICKS));
+    book_price_ok |-> (32'(book_offset) < PRICE_TICKS));
 
   // Answer each register request once, only after the walk
   a_dir_ack_req :

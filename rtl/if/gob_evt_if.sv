@@ -7,8 +7,13 @@ interface gob_evt_if;
   logic       valid;
   gob_event_t evt;
 
-  // S0: a REPLACE beat is handshaken in this cycle
+  // S0: handshakes in this cycle
+  logic       beat_accept;
   logic       replace_accept;
+  logic       clear_accept;
+
+  // S0: the offered beat was refused and is not a CLEAR, so the next cycle offers it again
+  logic       held_not_clear;
 
   // Issue plan: the slot two cycles ahead is free for a new beat
   logic       accept_next;
@@ -16,14 +21,20 @@ interface gob_evt_if;
   modport ingress (
     output valid,
     output evt,
+    output beat_accept,
     output replace_accept,
+    output clear_accept,
+    output held_not_clear,
     input  accept_next
   );
 
   modport hazard (
     input  valid,
     input  evt,
+    input  beat_accept,
     input  replace_accept,
+    input  clear_accept,
+    input  held_not_clear,
     output accept_next
   );
 endinterface

@@ -2,7 +2,9 @@
 
 module gob_ingress
   import gob_pkg::*;
-(
+#(
+    parameter bit FAR_LEVELS = 1'b1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -25,6 +27,7 @@ module gob_ingress
   localparam int unsigned WALK_ROWS = (DIR_ROWS > NUM_BOOKS) ? DIR_ROWS : NUM_BOOKS;
   localparam int unsigned WALK_W = $clog2(WALK_ROWS);
   localparam int unsigned DIFF_W = PRICE_W + 1;
+  localparam int unsigned PRICE_TICKS = FAR_LEVELS ? RANGE_TICKS : WIN_TICKS;
 
   typedef gob_dir_entry_t [DIR_PER_ROW-1:0] gob_dir_row_t;
 
@@ -67,8 +70,8 @@ module gob_ingress
   logic           [ DIR_LANE_W-1:0] cfg_dir_lane;
 
   // Book resolve at S3
+  logic                             event_s3;
   logic                             new_s3;
-  logic                             replay_s3;
   logic                             replace_add_s3;
 
   // Book bases
@@ -119,7 +122,12 @@ module gob_ingress
     beat.reserved = '0;
   end
 
+  assign evt.beat_accept    = beat_fire;
   assign evt.replace_accept = beat_fire && (beat.etype == EV_REPLACE);
+  assign evt.clear_accept   = beat_fire && (beat.etype == EV_CLEAR);
+
+  // A refused beat must be offered again unchanged, so the issue plan knows the next one
+  assign evt.held_not_clear = s_axis_tvalid && !s_axis_tready && (beat.etype != EV_CLEAR);
 
   // Register the beat for issue in S1
   always_ff @(posedge clk) begin
@@ -156,10 +164,10 @@ module gob_ingress
     end
   end
 
-  // Read the directory row in S1
-  assign dir_in_range_s1 = (32'(evt_q.locate) < DIR_LOCATES);
-  assign dir_re          = evt_valid_q && dir_in_range_s1;
-  assign dir_raddr       = evt_q.locate[DIR_INDEX_W-1:DIR_LANE_W];
+  // Read the directory row in S1 for a new or replayed event
+  assign dir_in_range_s1 = (32'(pipe.s[1].evt.locate) < DIR_LOCATES);
+  assign dir_re          = pipe.s[1].valid && (pipe.s[1].kind == SLOT_EVENT) && dir_in_range_s1;
+  assign dir_raddr       = pipe.s[1].evt.locate[DIR_INDEX_W-1:DIR_LANE_W];
 
   // Carry the directory read and the gap to S3
   always_ff @(posedge clk) begin
@@ -173,7 +181,7 @@ module gob_ingress
     end else begin
       dir_rd_s2_q   <= dir_re;
       dir_rd_s3_q   <= dir_rd_s2_q;
-      dir_lane_s2_q <= evt_q.locate[DIR_LANE_W-1:0];
+      dir_lane_s2_q <= pipe.s[1].evt.locate[DIR_LANE_W-1:0];
       dir_lane_s3_q <= dir_lane_s2_q;
       gap_s2_q      <= gap_s1;
       gap_s3_q      <= gap_s2_q;
@@ -181,26 +189,24 @@ module gob_ingress
   end
 
   // Resolve the book in S3
+  // The gap belongs to the new beat only, because a replayed event was checked when it arrived.
   assign dir_row_s3     = gob_dir_row_t'(dir_rdata);
   assign dir_entry_s3   = dir_row_s3[dir_lane_s3_q];
-  assign new_s3         = pipe.s[3].valid && (pipe.s[3].kind == SLOT_EVENT) && !pipe.s[3].replay;
-  assign replay_s3      = pipe.s[3].valid && (pipe.s[3].kind == SLOT_EVENT) && pipe.s[3].replay;
+  assign event_s3       = pipe.s[3].valid && (pipe.s[3].kind == SLOT_EVENT);
+  assign new_s3         = event_s3 && !pipe.s[3].replay;
   assign replace_add_s3 = pipe.s[3].valid && (pipe.s[3].kind == SLOT_REPLACE_ADD);
 
   always_comb begin
     book.tracked = 1'b0;
     book.book    = '0;
     book.gap     = 1'b0;
-    if (new_s3) begin
+    if (event_s3) begin
       book.tracked = dir_rd_s3_q && dir_entry_s3.valid;
       book.book    = book.tracked ? dir_entry_s3.book[BOOK_W-1:0] : '0;
-      book.gap     = gap_s3_q;
+      book.gap     = new_s3 && gap_s3_q;
     end else if (replace_add_s3) begin
       book.tracked = pipe.s[4].tracked;
       book.book    = pipe.s[4].book;
-    end else if (replay_s3) begin
-      book.tracked = pipe.s[3].tracked;
-      book.book    = pipe.s[3].book;
     end
   end
 
@@ -229,7 +235,7 @@ module gob_ingress
     if (base_rd_s5_q) begin
       book.base     = base_rdata;
       book.offset   = price_diff_s5[OFFSET_W-1:0];
-      book.price_ok = !price_diff_s5[DIFF_W-1] && (price_diff_s5[PRICE_W-1:0] < WIN_TICKS);
+      book.price_ok = !price_diff_s5[DIFF_W-1] && (price_diff_s5[PRICE_W-1:0] < PRICE_TICKS);
     end
   end
 

@@ -1,12 +1,16 @@
 // Ingress unit test
 
-module gob_ingress_tb;
+module gob_ingress_tb
   import gob_pkg::*;
+#(
+    parameter bit FAR_LEVELS = 1'b1
+);
 
   localparam int unsigned WATCHDOG_CYCLES = 400_000;
   localparam int unsigned PHASE_BEATS = 4_000;
   localparam int unsigned TEST_BOOKS = (NUM_BOOKS < 8) ? NUM_BOOKS : 8;
   localparam int unsigned CSR_READ_LIMIT = 64;
+  localparam int unsigned PRICE_TICKS = FAR_LEVELS ? RANGE_TICKS : WIN_TICKS;
 
   typedef struct {
     int unsigned    effective;
@@ -34,6 +38,7 @@ module gob_ingress_tb;
   int unsigned         errors;
   int unsigned         cycle;
   int unsigned         checked_s3;
+  int unsigned         replayed_s3;
   int unsigned         checked_s5;
   int unsigned         tracked_s3;
   int unsigned         gaps_s3;
@@ -68,7 +73,9 @@ module gob_ingress_tb;
   int unsigned         held_back;
   int unsigned         held_back_run;
 
-  gob_ingress dut (
+  gob_ingress #(
+      .FAR_LEVELS(FAR_LEVELS)
+  ) dut (
       .clk          (clk),
       .rst_n        (rst_n),
       .s_axis_tvalid(s_axis_tvalid),
@@ -157,7 +164,7 @@ module gob_ingress_tb;
       issue_cycle[stage] <= issue_cycle[stage-1];
       expect_gap[stage]  <= expect_gap[stage-1];
     end
-    if (pipe.s[3].valid && !pipe.s[3].replay) begin
+    if (pipe.s[3].valid) begin
       pipe.s[4].tracked <= book.tracked;
       pipe.s[4].book    <= book.book;
       pipe.s[4].gap     <= book.gap;
@@ -194,26 +201,23 @@ module gob_ingress_tb;
     logic           [  PRICE_W:0] diff;
 
     if (rst_n && init_done) begin
-      // Book at S3
-      if (pipe.s[3].valid && pipe.s[3].kind == SLOT_EVENT && !pipe.s[3].replay) begin
+      // Book at S3, from the directory for new and replayed events alike
+      if (pipe.s[3].valid && pipe.s[3].kind == SLOT_EVENT) begin
         in_range     = (32'(pipe.s[3].evt.locate) < DIR_LOCATES);
         entry        = dir_at(pipe.s[3].evt.locate, issue_cycle[3]);
         want_tracked = in_range && entry.valid;
         want_book    = want_tracked ? entry.book[BOOK_W-1:0] : '0;
         check("S3 tracked", 64'(book.tracked), 64'(want_tracked));
         check("S3 book", 64'(book.book), 64'(want_book));
-        check("S3 gap", 64'(book.gap), 64'(expect_gap[3]));
+        check("S3 gap", 64'(book.gap), 64'(!pipe.s[3].replay && expect_gap[3]));
         checked_s3++;
+        replayed_s3 += pipe.s[3].replay;
         tracked_s3 += want_tracked;
         gaps_s3 += expect_gap[3];
       end else if (pipe.s[3].valid && pipe.s[3].kind == SLOT_REPLACE_ADD) begin
         check("S3 replace tracked", 64'(book.tracked), 64'(pipe.s[4].tracked));
         check("S3 replace book", 64'(book.book), 64'(pipe.s[4].book));
         check("S3 replace gap", 64'(book.gap), 64'd0);
-      end else if (pipe.s[3].valid && pipe.s[3].replay) begin
-        check("S3 replay tracked", 64'(book.tracked), 64'(pipe.s[3].tracked));
-        check("S3 replay book", 64'(book.book), 64'(pipe.s[3].book));
-        check("S3 replay gap", 64'(book.gap), 64'd0);
       end else begin
         check("S3 idle tracked", 64'(book.tracked), 64'd0);
       end
@@ -225,7 +229,7 @@ module gob_ingress_tb;
         check("S5 base", 64'(book.base), 64'(base));
         check("S5 offset", 64'(book.offset), 64'(diff[OFFSET_W-1:0]));
         check("S5 price_ok", 64'(book.price_ok),
-              64'(!diff[PRICE_W] && (diff[PRICE_W-1:0] < WIN_TICKS)));
+              64'(!diff[PRICE_W] && (diff[PRICE_W-1:0] < PRICE_TICKS)));
         checked_s5++;
         price_ok_s5 += book.price_ok;
       end else begin
@@ -425,6 +429,7 @@ module gob_ingress_tb;
     held_back       = 0;
     held_back_run   = 0;
     checked_s3      = 0;
+    replayed_s3     = 0;
     checked_s5      = 0;
     tracked_s3      = 0;
     gaps_s3         = 0;
@@ -448,7 +453,7 @@ module gob_ingress_tb;
     cfg.base_book   = '0;
     cfg.base_wdata  = '0;
 
-    $display("gob_ingress_tb: reset and init walk");
+    $display("gob_ingress_tb: reset and init walk, price range %0d ticks", PRICE_TICKS);
     repeat (4) @(negedge clk);
     check("tready in reset", 64'(s_axis_tready), 64'd0);
     rst_n = 1'b1;
@@ -539,10 +544,11 @@ module gob_ingress_tb;
     traffic_phase("after reset", PHASE_BEATS / 4, 1'b0);
 
     $display(
-        "gob_ingress_tb: %0d slots checked at S3 (%0d tracked, %0d gaps), %0d at S5 (%0d in window)",
-        checked_s3, tracked_s3, gaps_s3, checked_s5, price_ok_s5);
+        "gob_ingress_tb: %0d slots checked at S3 (%0d tracked, %0d gaps, %0d replays), %0d at S5 (%0d in range)",
+        checked_s3, tracked_s3, gaps_s3, replayed_s3, checked_s5, price_ok_s5);
     $display("gob_ingress_tb: %0d beats held back for register reads", held_back);
-    if (checked_s3 == 0 || tracked_s3 == 0 || gaps_s3 == 0 || price_ok_s5 == 0 || held_back == 0) begin
+    if (checked_s3 == 0 || tracked_s3 == 0 || gaps_s3 == 0 || replayed_s3 == 0 || price_ok_s5 == 0
+        || held_back == 0) begin
       errors++;
       $error("traffic did not reach every case");
     end
