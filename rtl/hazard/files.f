@@ -1,1 +1,3 @@
+gob_hazard_issue.sv
+gob_hazard_park.sv
 gob_hazard.sv

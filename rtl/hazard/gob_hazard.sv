@@ -2,11 +2,16 @@
 
 module gob_hazard
   import gob_pkg::*;
-(
+#(
+    parameter bit PARK_ON_CLEAR = 1'b1
+) (
     input logic                clk,
     input logic                rst_n,
     input logic                init_done,
           gob_evt_if.hazard    evt,
+          gob_eng_if.hazard    eng,
+          gob_claim_if.hazard  claim,
+          gob_clear_if.hazard  clear,
           gob_pipe_if.hazard   pipe,
           gob_book_if.reader   book,
           gob_bookst_if.reader bookst,
@@ -15,86 +20,144 @@ module gob_hazard
           gob_stat_if.hazard   stat
 );
 
-  // Issue sources, highest priority first
-  localparam int SRC_REPLACE_ADD = 0;
-  localparam int SRC_EVENT = 1;
-  localparam int SOURCES = 2;
-
   localparam int ORD_FWD = 4;
   localparam int LVL_FWD = 3;
   localparam int SIDE_FWD = 3;
 
-  logic      [ SOURCES-1:0] source_req;
-  gob_slot_t                source_slot     [ SOURCES];
-  gob_slot_t                issue_slot;
+  gob_slot_t                  issue_slot;
+  gob_slot_t                  stage_q          [2:STAGES];
+  gob_slot_t                  stage_d          [2:STAGES];
+  gob_slot_t                  book_resolved;
 
-  gob_slot_t                stage_q         [2:STAGES];
-  gob_slot_t                stage_d         [2:STAGES];
-  gob_slot_t                book_resolved;
+  logic      [   ORD_FWD-1:0] ord_match;
+  logic      [   LVL_FWD-1:0] lvl_match;
+  logic      [   LVL_FWD-1:0] lvl_newest;
+  logic      [  SIDE_FWD-1:0] side_match;
+  logic      [   ORD_FWD-1:0] ord_fwd_q;
+  logic      [   LVL_FWD-1:0] lvl_fwd_q;
+  logic      [  SIDE_FWD-1:0] side_older_q;
 
-  logic      [ ORD_FWD-1:0] ord_match;
-  logic      [ LVL_FWD-1:0] lvl_match;
-  logic      [ LVL_FWD-1:0] lvl_newest;
-  logic      [SIDE_FWD-1:0] side_match;
-  logic      [ ORD_FWD-1:0] ord_fwd_q;
-  logic      [ LVL_FWD-1:0] lvl_fwd_q;
-  logic      [SIDE_FWD-1:0] side_older_q;
+  // Park queue links
+  logic                       older_replace;
+  logic      [  PARK_Q_W-1:0] clear_queue;
+  logic                       clear_room;
+  logic                       park_room;
+  logic                       s3_event;
+  logic                       s3_park;
+  logic      [    STAGES:4]   later_tracked;
+  logic      [    BOOK_W-1:0] later_book       [4:STAGES];
+  logic      [           2:0] pending_events;
+  logic                       replay_pop;
+  logic      [           2:0] replay_count;
+  gob_event_t                 replay_evt;
+  logic      [  PARK_Q_W-1:0] replay_queue;
+  logic      [           1:0] replay_is_replace;
 
-  logic                     stall_replace_q;
+  // Follow a REPLACE in s[2] with its second slot
+  assign older_replace = stage_q[2].valid && stage_q[2].kind == SLOT_EVENT
+                      && stage_q[2].evt.etype == EV_REPLACE;
 
-  // Build the second slot of a REPLACE from the REPLACE in s[2]
+  // Issue one slot a cycle
+  gob_hazard_issue u_issue (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .init_done        (init_done),
+      .evt              (evt),
+      .eng              (eng),
+      .older_replace    (older_replace),
+      .older_replay     (stage_q[2].replay),
+      .older_queue      (stage_q[2].park_queue),
+      .older_evt        (stage_q[2].evt),
+      .clear_queue      (clear_queue),
+      .clear_room       (clear_room),
+      .park_room        (park_room),
+      .replay_count     (replay_count),
+      .replay_evt       (replay_evt),
+      .replay_queue     (replay_queue),
+      .replay_is_replace(replay_is_replace),
+      .replay_pop       (replay_pop),
+      .issue_slot       (issue_slot),
+      .stall_replace    (stat.stall_replace),
+      .stall_engine     (stat.stall_engine),
+      .stall_replay     (stat.stall_replay),
+      .stall_park_full  (stat.stall_park_full),
+      .stall_clear_wait (stat.stall_clear_wait)
+  );
+
+  // Count the new events that may still reach S3
   always_comb begin
-    source_slot[SRC_REPLACE_ADD] = '0;
-    source_slot[SRC_REPLACE_ADD].valid = 1'b1;
-    source_slot[SRC_REPLACE_ADD].kind = SLOT_REPLACE_ADD;
-    source_slot[SRC_REPLACE_ADD].replay = stage_q[2].replay;
-    source_slot[SRC_REPLACE_ADD].park_queue = stage_q[2].park_queue;
-    source_slot[SRC_REPLACE_ADD].evt = stage_q[2].evt;
-    source_req[SRC_REPLACE_ADD]             = stage_q[2].valid
-                                           && stage_q[2].kind == SLOT_EVENT
-                                           && stage_q[2].evt.etype == EV_REPLACE;
-  end
-
-  // Build the input event slot
-  always_comb begin
-    source_slot[SRC_EVENT]       = '0;
-    source_slot[SRC_EVENT].valid = 1'b1;
-    source_slot[SRC_EVENT].kind  = SLOT_EVENT;
-    source_slot[SRC_EVENT].evt   = evt.evt;
-    source_req[SRC_EVENT]        = evt.valid;
-  end
-
-  // Pick the first source that asks, else an idle slot
-  always_comb begin
-    issue_slot = '0;
-    for (int src = SOURCES - 1; src >= 0; src--) begin
-      if (source_req[src]) begin
-        issue_slot = source_slot[src];
+    pending_events = 3'(evt.valid) + 3'(evt.beat_accept);
+    for (int unsigned k = 2; k <= 3; k++) begin
+      if (stage_q[k].valid && stage_q[k].kind == SLOT_EVENT && !stage_q[k].replay) begin
+        pending_events = pending_events + 1'b1;
       end
     end
   end
 
-  // Plan the slot two cycles ahead
-  // The cycle after a REPLACE handshake issues its REPLACE_ADD, so no beat may be taken for it.
-  assign evt.accept_next = init_done && !evt.replace_accept;
+  // Collect the books of the tracked slots past S3
+  always_comb begin
+    for (int unsigned k = 4; k <= STAGES; k++) begin
+      later_tracked[k] = stage_q[k].valid && stage_q[k].tracked;
+      later_book[k]    = stage_q[k].book;
+    end
+  end
+
+  assign s3_event = stage_q[3].valid && stage_q[3].kind == SLOT_EVENT;
+
+  // Park and replay
+  gob_hazard_park #(
+      .PARK_ON_CLEAR(PARK_ON_CLEAR)
+  ) u_park (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear_accept     (evt.clear_accept),
+      .held_not_clear   (evt.held_not_clear),
+      .clear_queue      (clear_queue),
+      .s3_event         (s3_event),
+      .s3_replay        (stage_q[3].replay),
+      .s3_queue         (stage_q[3].park_queue),
+      .s3_evt           (stage_q[3].evt),
+      .s3_tracked       (book.tracked),
+      .s3_book          (book.book),
+      .s3_park          (s3_park),
+      .later_tracked    (later_tracked),
+      .later_book       (later_book),
+      .pending_events   (pending_events),
+      .clear_room       (clear_room),
+      .park_room        (park_room),
+      .replay_pop       (replay_pop),
+      .replay_count     (replay_count),
+      .replay_evt       (replay_evt),
+      .replay_queue     (replay_queue),
+      .replay_is_replace(replay_is_replace),
+      .claim            (claim),
+      .clear            (clear)
+  );
 
   // Resolve the book group in S3
-  // A REPLACE_ADD follows its REPLACE by one stage and copies its book, so the directory result
-  // on the book interface is not used for it.
+  // A REPLACE_ADD follows its REPLACE by one stage and copies its book and park decision, so
+  // the directory result on the book interface is not used for it.
   always_comb begin
     book_resolved        = stage_q[3];
     book_resolved.parked = 1'b0;
+    book_resolved.gap    = 1'b0;
     if (stage_q[3].kind == SLOT_REPLACE_ADD) begin
       book_resolved.tracked = stage_q[4].tracked;
       book_resolved.book    = stage_q[4].book;
       book_resolved.epoch   = stage_q[4].epoch;
-      book_resolved.gap     = 1'b0;
+      book_resolved.parked  = stage_q[4].parked;
+    end else if (stage_q[3].kind == SLOT_ENGINE) begin
+      book_resolved.tracked = 1'b0;
+      book_resolved.book    = stage_q[3].eng.book;
+      book_resolved.epoch   = '0;
     end else begin
       book_resolved.tracked = book.tracked;
       book_resolved.book    = book.book;
       book_resolved.epoch   = bookst.epoch_s3;
       book_resolved.gap     = book.gap;
+      book_resolved.parked  = s3_park;
     end
+    book_resolved.valid = stage_q[3].valid && !book_resolved.parked;
   end
 
   // Advance every stage, capturing results at S3, S5 and S11
@@ -199,22 +262,5 @@ module gob_hazard
   assign pipe.ord_fwd_sel = ord_fwd_q;
   assign pipe.lvl_fwd_sel = lvl_fwd_q;
   assign pipe.side_older  = side_older_q;
-
-  // Count the cycle of low tready after each REPLACE
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stall_replace_q <= 1'b0;
-    end else begin
-      stall_replace_q <= init_done && evt.replace_accept;
-    end
-  end
-
-  assign stat.stall_replace   = stall_replace_q;
-
-  // No engine, replay or park sources are issued yet
-  assign stat.stall_engine    = 1'b0;
-  assign stat.stall_replay    = 1'b0;
-  assign stat.stall_park_full = 1'b0;
-  assign stat.stall_clear_wait = 1'b0;
 
 endmodule

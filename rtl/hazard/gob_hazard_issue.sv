@@ -1,0 +1,212 @@
+// Issue plan, engine grants and the issue mux
+
+module gob_hazard_issue
+  import gob_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+
+    gob_evt_if.hazard evt,
+    gob_eng_if.hazard eng,
+
+    // REPLACE in s[2] and the queue state
+    input logic                     older_replace,
+    input logic                     older_replay,
+    input logic      [PARK_Q_W-1:0] older_queue,
+    input gob_event_t               older_evt,
+    input logic      [PARK_Q_W-1:0] clear_queue,
+    input logic                     clear_room,
+    input logic                     park_room,
+
+    // Prefetched replay entries
+    input  logic      [          2:0] replay_count,
+    input  gob_event_t                replay_evt,
+    input  logic      [PARK_Q_W-1:0]  replay_queue,
+    input  logic      [          1:0] replay_is_replace,
+    output logic                      replay_pop,
+
+    output gob_slot_t issue_slot,
+
+    // Cycles with s_axis_tready low, by cause
+    output logic stall_replace,
+    output logic stall_engine,
+    output logic stall_replay,
+    output logic stall_park_full,
+    output logic stall_clear_wait
+);
+
+  localparam int unsigned RESERVE_EVERY = 16;
+  localparam int unsigned RESERVE_W = $clog2(RESERVE_EVERY);
+  localparam int unsigned ENGINE_W = $clog2(ENGINES);
+
+  typedef enum logic [1:0] {
+    PLAN_OPEN,
+    PLAN_ADD,
+    PLAN_ENGINE,
+    PLAN_REPLAY
+  } gob_plan_e;
+
+  gob_plan_e                     plan_now_q;
+  gob_plan_e                     plan_next_q;
+  gob_plan_e                     plan;
+  logic      [RESERVE_W-1:0]     reserve_q;
+  logic                          input_owed_q;
+  logic                          engine_wants;
+  logic                          replay_taken;
+  logic                          next_replace;
+  logic                          add_due;
+  logic                          replay_ok;
+  logic                          replay_ready;
+  logic                          replay_second;
+
+  logic                          add_req;
+  logic                          replay_req;
+  logic                          engine_req;
+  logic      [ ENGINE_W-1:0]     engine_turn_q;
+  logic      [ ENGINE_W-1:0]     engine_pick;
+  logic                          engine_found;
+  logic      [  ENGINES-1:0]     gnt;
+
+  logic                          stall_replace_q;
+  logic                          stall_engine_q;
+  logic                          stall_replay_q;
+  logic                          stall_park_full_q;
+  logic                          stall_clear_wait_q;
+
+  assign engine_wants = init_done && (|eng.req);
+
+  // Plan the slot two cycles ahead
+  // The entry that the next slot replays is known now, so a replayed REPLACE books its second
+  // slot here as a new one does.
+  always_comb begin
+    replay_ready  = replay_count != 0;
+    replay_second = replay_count > 1;
+    replay_taken  = plan_now_q == PLAN_REPLAY && replay_ready;
+    next_replace = plan_next_q == PLAN_REPLAY
+                && (replay_taken ? replay_second && replay_is_replace[1]
+                                 : replay_ready && replay_is_replace[0]);
+    add_due      = evt.replace_accept || next_replace;
+    replay_ok    = !input_owed_q
+                && (32'(replay_count) > 32'(replay_taken) + 32'(plan_next_q == PLAN_REPLAY));
+    if (add_due) begin
+      plan = PLAN_ADD;
+    end else if (engine_wants && reserve_q == RESERVE_W'(RESERVE_EVERY - 1)) begin
+      plan = PLAN_ENGINE;
+    end else if (replay_ok) begin
+      plan = PLAN_REPLAY;
+    end else begin
+      plan = PLAN_OPEN;
+    end
+  end
+
+  assign evt.accept_next = init_done && plan == PLAN_OPEN && clear_room && park_room;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      plan_now_q   <= PLAN_OPEN;
+      plan_next_q  <= PLAN_OPEN;
+      reserve_q    <= '0;
+      input_owed_q <= 1'b0;
+    end else begin
+      plan_now_q  <= plan_next_q;
+      plan_next_q <= plan;
+      if (!engine_wants || plan == PLAN_ENGINE) begin
+        reserve_q <= '0;
+      end else if (reserve_q != RESERVE_W'(RESERVE_EVERY - 1)) begin
+        reserve_q <= reserve_q + 1'b1;
+      end
+      if (plan == PLAN_REPLAY) begin
+        input_owed_q <= 1'b1;
+      end else if (plan == PLAN_OPEN) begin
+        input_owed_q <= 1'b0;
+      end
+    end
+  end
+
+  // Pick the next requesting engine in turn
+  always_comb begin
+    engine_pick  = engine_turn_q;
+    engine_found = 1'b0;
+    for (int unsigned step = 0; step < ENGINES; step++) begin
+      if (!engine_found && eng.req[engine_turn_q+ENGINE_W'(step)]) begin
+        engine_pick  = engine_turn_q + ENGINE_W'(step);
+        engine_found = 1'b1;
+      end
+    end
+  end
+
+  // Choose the source: REPLACE_ADD, reserved engine slot, replay, beat, then any engine
+  always_comb begin
+    add_req    = older_replace;
+    replay_req = !add_req && plan_now_q == PLAN_REPLAY && replay_ready;
+    engine_req = !add_req && engine_wants
+              && (plan_now_q == PLAN_ENGINE || (!replay_req && !evt.valid));
+
+    issue_slot = '0;
+    gnt        = '0;
+    if (add_req) begin
+      issue_slot.valid      = 1'b1;
+      issue_slot.kind       = SLOT_REPLACE_ADD;
+      issue_slot.replay     = older_replay;
+      issue_slot.park_queue = older_queue;
+      issue_slot.evt        = older_evt;
+    end else if (engine_req) begin
+      issue_slot.valid     = 1'b1;
+      issue_slot.kind      = SLOT_ENGINE;
+      issue_slot.engine    = gob_engine_e'(engine_pick);
+      issue_slot.eng       = eng.cmd[engine_pick];
+      gnt[engine_pick]     = 1'b1;
+    end else if (replay_req) begin
+      issue_slot.valid      = 1'b1;
+      issue_slot.kind       = SLOT_EVENT;
+      issue_slot.replay     = 1'b1;
+      issue_slot.park_queue = replay_queue;
+      issue_slot.evt        = replay_evt;
+    end else if (evt.valid) begin
+      issue_slot.valid = 1'b1;
+      issue_slot.kind  = SLOT_EVENT;
+      issue_slot.evt   = evt.evt;
+      if (evt.evt.etype == EV_CLEAR) begin
+        issue_slot.park_queue = clear_queue;
+      end
+    end
+  end
+
+  assign replay_pop = replay_req;
+  assign eng.gnt    = gnt;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      engine_turn_q <= '0;
+    end else if (|gnt) begin
+      engine_turn_q <= engine_pick + 1'b1;
+    end
+  end
+
+  // Count each cycle of low tready by the cause that planned it
+  // The second slot of a replayed REPLACE counts as a replay stall.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stall_replace_q    <= 1'b0;
+      stall_engine_q     <= 1'b0;
+      stall_replay_q     <= 1'b0;
+      stall_park_full_q  <= 1'b0;
+      stall_clear_wait_q <= 1'b0;
+    end else begin
+      stall_replace_q    <= init_done && evt.replace_accept;
+      stall_engine_q     <= init_done && plan == PLAN_ENGINE;
+      stall_replay_q     <= init_done && !evt.replace_accept
+                         && (plan == PLAN_REPLAY || plan == PLAN_ADD);
+      stall_park_full_q  <= init_done && plan == PLAN_OPEN && !park_room;
+      stall_clear_wait_q <= init_done && plan == PLAN_OPEN && park_room && !clear_room;
+    end
+  end
+
+  assign stall_replace    = stall_replace_q;
+  assign stall_engine     = stall_engine_q;
+  assign stall_replay     = stall_replay_q;
+  assign stall_park_full  = stall_park_full_q;
+  assign stall_clear_wait = stall_clear_wait_q;
+
+endmodule
