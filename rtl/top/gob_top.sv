@@ -3,7 +3,8 @@
 module gob_top
   import gob_pkg::*;
 #(
-  parameter int unsigned TOPN_LEVELS = TOPN_PUB
+  parameter int unsigned TOPN_LEVELS = TOPN_PUB,
+  parameter bit          FAR_LEVELS  = 1'b0
 ) (
   input  logic                 clk,
   input  logic                 rst_n,
@@ -55,6 +56,9 @@ module gob_top
   gob_view_if    view_bus ();
   gob_cfg_if     cfg_bus ();
   gob_stat_if    stat_bus ();
+  gob_eng_if     eng_bus ();
+  gob_claim_if   claim_bus ();
+  gob_clear_if   clear_bus ();
 
   logic ingress_init_done;
   logic ordtab_init_done;
@@ -68,8 +72,18 @@ module gob_top
   assign init_done = ingress_init_done && ordtab_init_done && level_init_done
                   && side_init_done && conflate_init_done && csr_init_done;
 
+  // Hold the engine, claim and release inputs idle until the engines are connected
+  assign eng_bus.req             = '0;
+  assign eng_bus.cmd             = '{default: '0};
+  assign claim_bus.claim_req     = '0;
+  assign claim_bus.claim_book    = '{default: '0};
+  assign claim_bus.release_queue = '0;
+  assign clear_bus.release_queue = '0;
+
   // Decode, directory, sequence and price
-  gob_ingress u_ingress (
+  gob_ingress #(
+    .FAR_LEVELS (FAR_LEVELS)
+  ) u_ingress (
     .clk           (clk),
     .rst_n         (rst_n),
     .s_axis_tvalid (s_axis_tvalid),
@@ -84,11 +98,17 @@ module gob_top
   );
 
   // Issue, slot pipeline and forwarding
-  gob_hazard u_hazard (
+  // A CLEAR parks its book only once the snapshot unit rebuilds and releases it.
+  gob_hazard #(
+    .PARK_ON_CLEAR (1'b0)
+  ) u_hazard (
     .clk       (clk),
     .rst_n     (rst_n),
     .init_done (init_done),
     .evt       (evt_bus.hazard),
+    .eng       (eng_bus.hazard),
+    .claim     (claim_bus.hazard),
+    .clear     (clear_bus.hazard),
     .pipe      (pipe.hazard),
     .book      (book_bus.reader),
     .bookst    (bookst_bus.reader),
