@@ -3,6 +3,7 @@ chk/gob_ingress_chk.sv
 chk/gob_csr_chk.sv
 chk/gob_snap_chk.sv
 chk/gob_hazard_chk.sv
+chk/gob_hazard_park_chk.sv
 chk/gob_ordtab_chk.sv
 chk/gob_level_chk.sv
 chk/gob_side_chk.sv

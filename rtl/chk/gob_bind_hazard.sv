@@ -6,10 +6,14 @@ bind gob_hazard gob_hazard_chk u_hazard_chk (
     .init_done     (init_done),
     .evt_valid     (evt.valid),
     .evt_beat      (evt.evt),
+    .beat_accept   (evt.beat_accept),
     .replace_accept(evt.replace_accept),
     .accept_next   (evt.accept_next),
     .issue_valid   (pipe.s[1].valid),
     .issue_kind    (pipe.s[1].kind),
+    .issue_replay  (pipe.s[1].replay),
+    .issue_engine  (pipe.s[1].engine),
+    .issue_eng     (pipe.s[1].eng),
     .issue_evt     (pipe.s[1].evt),
     .older_valid   (pipe.s[2].valid),
     .older_kind    (pipe.s[2].kind),
@@ -17,5 +21,42 @@ bind gob_hazard gob_hazard_chk u_hazard_chk (
     .ord_fwd_sel   (pipe.ord_fwd_sel),
     .lvl_fwd_sel   (pipe.lvl_fwd_sel),
     .side_older    (pipe.side_older),
-    .stall_replace (stat.stall_replace)
+    .s4_valid      (pipe.s[4].valid),
+    .s4_parked     (pipe.s[4].parked),
+    .eng_req       (eng.req),
+    .eng_cmd       (eng.cmd),
+    .eng_gnt       (eng.gnt),
+    .stall_replace (stat.stall_replace),
+    .stall_engine  (stat.stall_engine),
+    .stall_replay  (stat.stall_replay),
+    .stall_park_full(stat.stall_park_full),
+    .stall_clear_wait(stat.stall_clear_wait)
+);
+
+bind gob_hazard_park gob_hazard_park_chk #(
+    .PARK_ON_CLEAR(PARK_ON_CLEAR)
+) u_hazard_park_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .clear_accept(clear_accept),
+    .clear_pick  (clear_pick),
+    .free        (free),
+    .bound       (bound),
+    .book        (book_q),
+    .wr          (wr_q),
+    .rd          (rd_q),
+    .s3_event    (s3_event),
+    .s3_replay   (s3_replay),
+    .s3_queue    (s3_queue),
+    .s3_evt      (s3_evt),
+    .s3_tracked  (s3_tracked),
+    .s3_book     (s3_book),
+    .s3_park     (s3_park),
+    .park_write  (park_write),
+    .hit_index   (hit_index),
+    .commit      (commit),
+    .claim_req   (claim.claim_req),
+    .claim_gnt   (claim_gnt),
+    .release_any (release_any),
+    .quiet       (claim.quiet)
 );
