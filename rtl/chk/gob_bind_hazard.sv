@@ -45,6 +45,7 @@ bind gob_hazard_park gob_hazard_park_chk #(
     .book        (book_q),
     .wr          (wr_q),
     .rd          (rd_q),
+    .used        (used),
     .s3_event    (s3_event),
     .s3_replay   (s3_replay),
     .s3_queue    (s3_queue),

@@ -15,6 +15,7 @@ module gob_hazard_park_chk
     input logic [     BOOK_W-1:0] book          [PARK_QUEUES],
     input logic [      PARK_AW:0] wr            [PARK_QUEUES],
     input logic [      PARK_AW:0] rd            [PARK_QUEUES],
+    input logic [      PARK_AW:0] used          [PARK_QUEUES],
 
     input logic                s3_event,
     input logic                s3_replay,
@@ -40,7 +41,7 @@ module gob_hazard_park_chk
   // Keep every queue within its depth
   for (genvar q = 0; q < PARK_QUEUES; q++) begin : g_queue
     a_no_overflow :
-    assert property (@(posedge clk) disable iff (!rst_n) 32'(wr[q] - rd[q]) <= PARK_DEPTH);
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(used[q]) <= PARK_DEPTH);
 
     a_release_quiet :
     assert property (@(posedge clk) disable iff (!rst_n) release_any[q] |-> quiet[q]);
@@ -54,7 +55,7 @@ module gob_hazard_park_chk
 
   a_write_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    park_write |-> 32'(wr[hit_index] - rd[hit_index]) < PARK_DEPTH);
+    park_write |-> 32'(used[hit_index]) < PARK_DEPTH);
 
   a_commit_held :
   assert property (@(posedge clk) disable iff (!rst_n) commit |-> wr[s3_queue] != rd[s3_queue]);

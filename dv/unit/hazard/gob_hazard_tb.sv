@@ -3,16 +3,27 @@
 module gob_hazard_tb;
   import gob_pkg::*;
 
-  localparam int unsigned PHASE_SLOTS = 12000;
-  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  int unsigned PHASE_SLOTS = 12000;
+  localparam int unsigned WATCHDOG_CYCLES = 800000;
   localparam int unsigned COUNT_FILL = 65600;
   localparam int unsigned LOCATES = 8;
+  localparam int unsigned EXTRA_LOCATES = 2;
+  localparam int unsigned POOL = LOCATES + EXTRA_LOCATES;
   localparam int unsigned ORDER_IDS = 12;
   localparam int unsigned BOOKS_USED = 4;
   localparam int unsigned HOT_OFFSETS = 6;
   localparam int unsigned PROGRESS_EVERY = 4000;
+  localparam int unsigned RESERVE_SPAN = 16;
 
   typedef logic [BOOK_W+RING_W:0] level_key_t;
+
+  // Park queue model
+  typedef enum {
+    MQ_FREE,
+    MQ_RESERVED,
+    MQ_BOUND,
+    MQ_DRAIN
+  } queue_state_e;
 
   // Order-table stand-in result
   typedef struct packed {
@@ -46,12 +57,18 @@ module gob_hazard_tb;
   gob_level_if level_bus ();
   gob_refill_if refill_bus ();
   gob_stat_if stat_bus ();
+  gob_eng_if eng_bus ();
+  gob_claim_if claim_bus ();
+  gob_clear_if clear_bus ();
 
   gob_hazard u_hazard (
       .clk      (clk),
       .rst_n    (rst_n),
       .init_done(init_done),
       .evt      (evt_bus.hazard),
+      .eng      (eng_bus.hazard),
+      .claim    (claim_bus.hazard),
+      .clear    (clear_bus.hazard),
       .pipe     (pipe.hazard),
       .book     (book_bus.reader),
       .bookst   (bookst_bus.reader),
@@ -69,15 +86,53 @@ module gob_hazard_tb;
       .init_done(init_done)
   );
 
+  // Engine, claim and release owners
+  int unsigned                                     engine_percent;
+  int unsigned                                     claim_percent;
+  int unsigned                                     release_delay;
+  logic                                            hold_release;
+  logic           [    BOOK_W-1:0]                 claim_books     [          4];
+  logic                                            force_claim;
+  logic           [    BOOK_W-1:0]                 force_book;
+  int unsigned                                     claims_granted;
+  int unsigned                                     claim_releases;
+  int unsigned                                     clear_releases;
+
+  gob_hazard_owners u_owners (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .init_done     (init_done),
+      .eng           (eng_bus.engine),
+      .claim         (claim_bus.engine),
+      .clear         (clear_bus.snap),
+      .pipe          (pipe.unit),
+      .engine_percent(engine_percent),
+      .claim_percent (claim_percent),
+      .release_delay (release_delay),
+      .hold_release  (hold_release),
+      .claim_books   (claim_books),
+      .force_claim   (force_claim),
+      .force_book    (force_book),
+      .claims_granted(claims_granted),
+      .claim_releases(claim_releases),
+      .clear_releases(clear_releases)
+  );
+
   // Stimulus tables
-  logic           [  LOCATE_W-1:0]                 locate_pool     [    LOCATES];
-  logic           [    BOOK_W-1:0]                 locate_book     [    LOCATES];
-  logic                                            locate_tracked  [    LOCATES];
+  logic           [  LOCATE_W-1:0]                 locate_pool     [       POOL];
+  logic           [    BOOK_W-1:0]                 locate_book     [       POOL];
+  logic                                            locate_tracked  [       POOL];
   logic           [ ORDER_IDS-1:0][ORDER_ID_W-1:0] order_pool;
   logic           [    RING_W-1:0]                 hot_offsets     [HOT_OFFSETS];
 
   // Reference state
   gob_slot_t                                       model           [   1:STAGES];
+  logic                                            predicted;
+  queue_state_e                                    mq_state        [PARK_QUEUES];
+  logic           [    BOOK_W-1:0]                 mq_book         [PARK_QUEUES];
+  gob_event_t                                      mq_entries      [PARK_QUEUES][$];
+  int unsigned                                     mq_issued       [PARK_QUEUES];
+  gob_event_t                                      directed        [$];
   gob_level_t                                      level_store     [level_key_t];
   refill_expect_t                                  refill_expect   [          2];
 
@@ -116,6 +171,19 @@ module gob_hazard_tb;
   int unsigned                                     refill_shared;
   int unsigned                                     init_cycles;
   logic                                            replace_last;
+  logic                                            settled;
+  logic                                            last_replay;
+  int unsigned                                     plain_cycles;
+  int unsigned                                     engine_slots;
+  int unsigned                                     engine_wanted;
+  int unsigned                                     replays;
+  int unsigned                                     parked_new;
+  int unsigned                                     caught;
+  int unsigned                                     rebinds;
+  int unsigned                                     split_pass;
+  int unsigned                                     split_parked;
+  int unsigned                                     stall_count     [          5];
+  int unsigned                                     most_parked;
 
   // Clock
   initial begin
@@ -125,7 +193,7 @@ module gob_hazard_tb;
 
   // Look up the stimulus tables
   function automatic int unsigned locate_index(input logic [LOCATE_W-1:0] locate);
-    for (int i = 0; i < LOCATES; i++) begin
+    for (int i = 0; i < POOL; i++) begin
       if (locate_pool[i] == locate) return i;
     end
     return 0;
@@ -297,7 +365,10 @@ module gob_hazard_tb;
 
   // Take beats as the issue plan allows
   assign handshake              = s_tvalid && s_tready;
+  assign evt_bus.beat_accept    = handshake;
   assign evt_bus.replace_accept = handshake && s_beat.etype == EV_REPLACE;
+  assign evt_bus.clear_accept   = handshake && s_beat.etype == EV_CLEAR;
+  assign evt_bus.held_not_clear = s_tvalid && !s_tready && s_beat.etype != EV_CLEAR;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -311,8 +382,13 @@ module gob_hazard_tb;
       evt_bus.evt <= s_beat;
     end
     if (!s_tvalid || handshake) begin
-      s_tvalid <= $urandom_range(99) < offer_percent;
-      s_beat   <= random_beat(s_beat);
+      if (directed.size() > 0) begin
+        s_tvalid <= 1'b1;
+        s_beat   <= directed.pop_front();
+      end else begin
+        s_tvalid <= $urandom_range(99) < offer_percent;
+        s_beat   <= random_beat(s_beat);
+      end
     end
   end
 
@@ -351,6 +427,9 @@ module gob_hazard_tb;
     if (expected.valid) begin
       bad |= dut.kind !== expected.kind || dut.evt !== expected.evt
           || dut.replay !== expected.replay || dut.park_queue !== expected.park_queue;
+      if (expected.kind == SLOT_ENGINE) begin
+        bad |= dut.engine !== expected.engine || dut.eng !== expected.eng;
+      end
       if (k >= 4) begin
         bad |= dut.tracked !== expected.tracked || dut.book !== expected.book
             || dut.gap !== expected.gap || dut.epoch !== expected.epoch
@@ -381,6 +460,246 @@ module gob_hazard_tb;
     end
   endtask
 
+  // Find the bound queue of a book, or -1
+  function automatic int bound_queue(input logic [BOOK_W-1:0] book_index);
+    for (int q = 0; q < PARK_QUEUES; q++) begin
+      if ((mq_state[q] == MQ_BOUND || mq_state[q] == MQ_DRAIN) && mq_book[q] == book_index) return q;
+    end
+    return -1;
+  endfunction
+
+  function automatic int lowest_free();
+    for (int q = 0; q < PARK_QUEUES; q++) begin
+      if (mq_state[q] == MQ_FREE) return q;
+    end
+    return -1;
+  endfunction
+
+  function automatic logic all_free();
+    for (int q = 0; q < PARK_QUEUES; q++) begin
+      if (mq_state[q] != MQ_FREE) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic fail(input string message);
+    errors++;
+    $error("[hazard_tb] cycle %0d: %s", cycle_count, message);
+  endtask
+
+  // Check an issue slot that no beat or REPLACE predicted, then take it into the model
+  task automatic check_free_issue();
+    gob_slot_t dut;
+    int q;
+    dut = pipe.s[1];
+    if (dut.valid && dut.kind == SLOT_ENGINE) begin
+      if (!$onehot(eng_bus.gnt) || !eng_bus.gnt[dut.engine] || !eng_bus.req[dut.engine]
+          || dut.eng !== eng_bus.cmd[dut.engine]) begin
+        fail($sformatf("engine slot %p without its grant %b of request %b", dut, eng_bus.gnt,
+                       eng_bus.req));
+      end
+      engine_slots++;
+      last_replay = 1'b0;
+    end else if (dut.valid && dut.kind == SLOT_EVENT && dut.replay) begin
+      q = int'(dut.park_queue);
+      if (mq_state[q] != MQ_DRAIN || mq_issued[q] >= mq_entries[q].size()) begin
+        fail($sformatf("replay from queue %0d in state %s with %0d of %0d issued", q,
+                       mq_state[q].name(), mq_issued[q], mq_entries[q].size()));
+      end else if (dut.evt !== mq_entries[q][mq_issued[q]]) begin
+        fail($sformatf("replay %p from queue %0d, expected %p", dut.evt, q,
+                       mq_entries[q][mq_issued[q]]));
+      end
+      if (last_replay) fail("two replay slots without a slot for input between them");
+      mq_issued[q]++;
+      replays++;
+      last_replay = 1'b1;
+    end else if (dut.valid) begin
+      fail($sformatf("slot %p issued with no beat, REPLACE or grant", dut));
+    end else if (|eng_bus.req) begin
+      fail($sformatf("idle slot while engines %b request", eng_bus.req));
+    end else begin
+      last_replay = 1'b0;
+    end
+    if (dut.kind != SLOT_ENGINE && eng_bus.gnt != '0) begin
+      fail($sformatf("grant %b without an engine slot", eng_bus.gnt));
+    end
+    model[1] = dut;
+    if (!dut.valid) model[1] = '0;
+  endtask
+
+  // Check the quiet flags against the model pipeline
+  task automatic check_quiet();
+    logic expected;
+    for (int q = 0; q < PARK_QUEUES; q++) begin
+      expected = mq_state[q] == MQ_BOUND;
+      for (int k = 4; k <= STAGES; k++) begin
+        if (model[k].valid && model[k].tracked && model[k].book == mq_book[q]) expected = 1'b0;
+      end
+      if (claim_bus.quiet[q] !== expected || clear_bus.quiet[q] !== expected) begin
+        fail($sformatf("quiet[%0d] is %b and %b, expected %b", q, claim_bus.quiet[q],
+                       clear_bus.quiet[q], expected));
+      end
+    end
+  endtask
+
+  // Check each cycle of low tready against the stall pulses
+  task automatic check_stalls();
+    logic [4:0] pulses;
+    pulses = {stat_bus.stall_clear_wait, stat_bus.stall_park_full, stat_bus.stall_replay,
+              stat_bus.stall_engine, stat_bus.stall_replace};
+    for (int i = 0; i < 5; i++) stall_count[i] += pulses[i];
+    if (settled && (s_tready ? pulses != '0 : !$onehot(pulses))) begin
+      fail($sformatf("tready %b with stall pulses %b", s_tready, pulses));
+    end
+    if (pulses[0] !== replace_last) begin
+      fail($sformatf("stall_replace is %b after a REPLACE beat %b", pulses[0], replace_last));
+    end
+
+    // Without engines or bound queues the input waits only for REPLACEs
+    if (plain_cycles >= 2 * RESERVE_SPAN && s_tready !== !replace_last) begin
+      fail($sformatf("tready %b with no engine or queue in use", s_tready));
+    end
+  endtask
+
+  // Decide the slot in S3 and fill the book group of S4, as the model sees it
+  task automatic model_s3(output gob_slot_t resolved, output int bind_queue,
+                          output logic [PARK_QUEUES-1:0] rebound,
+                          output logic [PARK_QUEUES-1:0] returned);
+    gob_slot_t slot;
+    int index, src, hit;
+    logic tracked, parked;
+    logic [BOOK_W-1:0] book_index;
+    slot       = model[3];
+    resolved   = slot;
+    bind_queue = -1;
+    rebound    = '0;
+    returned   = '0;
+    parked     = 1'b0;
+    resolved.parked = 1'b0;
+    resolved.gap    = 1'b0;
+    if (slot.kind == SLOT_REPLACE_ADD) begin
+      resolved.tracked = model[4].tracked;
+      resolved.book    = model[4].book;
+      resolved.epoch   = model[4].epoch;
+      parked           = model[4].parked;
+      if (slot.valid && model[4].tracked && bound_queue(model[4].book) >= 0) begin
+        if (parked) split_parked++;
+        else split_pass++;
+      end
+    end else if (slot.kind == SLOT_ENGINE) begin
+      resolved.tracked = 1'b0;
+      resolved.book    = slot.eng.book;
+      resolved.epoch   = '0;
+    end else begin
+      index            = locate_index(slot.evt.locate);
+      tracked          = locate_tracked[index];
+      book_index       = locate_book[index];
+      resolved.tracked = tracked;
+      resolved.book    = book_index;
+      resolved.epoch   = epoch_of(book_index);
+      resolved.gap     = slot.evt.seq[0];
+      if (slot.valid) begin
+        src = int'(slot.park_queue);
+        hit = tracked ? bound_queue(book_index) : -1;
+        if (slot.replay && mq_state[src] == MQ_BOUND) begin
+          parked = 1'b1;
+          caught++;
+        end else begin
+          if (hit >= 0 && !(slot.replay && hit == src)) begin
+            parked = 1'b1;
+            if (mq_entries[hit].size() >= PARK_DEPTH) fail($sformatf("queue %0d overflows", hit));
+            mq_entries[hit].push_back(slot.evt);
+            if (!slot.replay) parked_new++;
+            if (mq_entries[hit].size() > most_parked) most_parked = mq_entries[hit].size();
+          end
+          if (slot.replay) begin
+            if (mq_entries[src].size() == 0 || mq_issued[src] == 0) begin
+              fail($sformatf("replay of queue %0d passed S3 without an issued entry", src));
+            end else begin
+              void'(mq_entries[src].pop_front());
+              mq_issued[src]--;
+            end
+          end
+        end
+        if (slot.evt.etype == EV_CLEAR) begin
+          if (!slot.replay) begin
+            if (mq_state[src] != MQ_RESERVED) begin
+              fail($sformatf("CLEAR carries queue %0d in state %s", src, mq_state[src].name()));
+            end
+            if (tracked && !parked) bind_queue = src;
+            else returned[src] = 1'b1;
+          end else if (tracked && !parked) begin
+            rebound[src]   = 1'b1;
+            mq_issued[src] = 0;
+            rebinds++;
+          end
+        end
+      end
+    end
+    resolved.parked = parked;
+    resolved.valid  = slot.valid && !parked;
+  endtask
+
+  // Step the queue states as the design registers them
+  task automatic model_queues(input int clear_pick, input int bind_queue,
+                              input logic [PARK_QUEUES-1:0] rebound,
+                              input logic [PARK_QUEUES-1:0] returned,
+                              input logic [BOOK_W-1:0] bind_book);
+    queue_state_e state_next[PARK_QUEUES];
+    int granted;
+    granted = -1;
+
+    // Check the claim grant
+    for (int c = 0; c < 2; c++) begin
+      if (claim_bus.claim_gnt[c]) begin
+        if (granted >= 0) fail("two claims granted in one cycle");
+        if (!claim_bus.claim_req[c]) fail($sformatf("claim %0d granted without a request", c));
+        if (bound_queue(claim_bus.claim_book[c]) >= 0) begin
+          fail($sformatf("claim of book %0d granted while it is bound", claim_bus.claim_book[c]));
+        end
+        granted = int'(claim_bus.claim_queue[c]);
+        if (mq_state[granted] != MQ_FREE || granted == clear_pick) begin
+          fail($sformatf("claim granted queue %0d in state %s", granted,
+                         mq_state[granted].name()));
+        end
+      end
+    end
+
+    for (int q = 0; q < PARK_QUEUES; q++) begin
+      state_next[q] = mq_state[q];
+      case (mq_state[q])
+        MQ_FREE: begin
+          if (q == clear_pick) begin
+            state_next[q] = MQ_RESERVED;
+          end else if (q == granted) begin
+            state_next[q] = MQ_BOUND;
+            mq_book[q]    = claim_bus.claim_book[claim_bus.claim_gnt[1]];
+          end
+        end
+        MQ_RESERVED: begin
+          if (q == bind_queue) begin
+            state_next[q] = MQ_BOUND;
+            mq_book[q]    = bind_book;
+          end else if (returned[q]) begin
+            state_next[q] = MQ_FREE;
+          end
+        end
+        MQ_BOUND: begin
+          if (claim_bus.release_queue[q] || clear_bus.release_queue[q]) state_next[q] = MQ_DRAIN;
+        end
+        default: begin
+          if (rebound[q]) state_next[q] = MQ_BOUND;
+          else if (mq_entries[q].size() == 0) state_next[q] = MQ_FREE;
+        end
+      endcase
+      if ((claim_bus.release_queue[q] || clear_bus.release_queue[q]) && mq_state[q] != MQ_BOUND)
+      begin
+        fail($sformatf("queue %0d released in state %s", q, mq_state[q].name()));
+      end
+    end
+    for (int q = 0; q < PARK_QUEUES; q++) mq_state[q] = state_next[q];
+  endtask
+
   // Check one cycle against the model and advance the model
   always @(negedge clk) begin
     automatic logic [3:0] ord_expected = '0;
@@ -395,6 +714,11 @@ module gob_hazard_tb;
     automatic logic main_read;
     automatic logic expect_gnt;
     automatic longint sum;
+    automatic gob_slot_t resolved;
+    automatic int bind_queue;
+    automatic int clear_pick;
+    automatic logic [PARK_QUEUES-1:0] rebound;
+    automatic logic [PARK_QUEUES-1:0] returned;
 
     cycle_count++;
     if (cycle_count > WATCHDOG_CYCLES) begin
@@ -407,6 +731,14 @@ module gob_hazard_tb;
       for (int k = 0; k < 2; k++) refill_expect[k].granted = 1'b0;
       init_cycles  = 0;
       replace_last = 1'b0;
+      settled      = 1'b0;
+      last_replay  = 1'b0;
+      plain_cycles = 0;
+      for (int q = 0; q < PARK_QUEUES; q++) begin
+        mq_state[q] = MQ_FREE;
+        mq_entries[q].delete();
+        mq_issued[q] = 0;
+      end
     end else if (!init_done) begin
       init_cycles++;
     end else begin
@@ -416,8 +748,19 @@ module gob_hazard_tb;
       end
       init_cycles = LVL_ROWS;
 
-      // Check every stage
-      for (int k = 1; k <= STAGES; k++) check_slot(k, pipe.s[k], model[k]);
+      // Check every stage, taking an engine, replay or idle slot into the model
+      if (predicted) begin
+        check_slot(1, pipe.s[1], model[1]);
+        if (model[1].kind == SLOT_EVENT) last_replay = 1'b0;
+      end else begin
+        check_free_issue();
+      end
+      if (predicted && eng_bus.gnt != '0) fail($sformatf("grant %b in a planned slot", eng_bus.gnt));
+      for (int k = 2; k <= STAGES; k++) check_slot(k, pipe.s[k], model[k]);
+      check_quiet();
+      check_stalls();
+      settled = 1'b1;
+      if (|eng_bus.req) engine_wanted++;
 
       // Check the order select
       subject = model[4];
@@ -521,53 +864,47 @@ module gob_hazard_tb;
         $error("[hazard_tb] cycle %0d: level_if valid without an operation", cycle_count);
       end
 
-      // Expect a REPLACE stall in the cycle after each REPLACE beat, with tready low
       if (evt_bus.replace_accept) replace_beats++;
       if (stat_bus.stall_replace) stall_pulses++;
-      if (stat_bus.stall_replace !== replace_last || (stat_bus.stall_replace && s_tready)) begin
-        errors++;
-        $error("[hazard_tb] cycle %0d: stall_replace is %b, tready %b", cycle_count,
-               stat_bus.stall_replace, s_tready);
-      end
       replace_last = evt_bus.replace_accept;
-      if (stat_bus.stall_engine || stat_bus.stall_replay || stat_bus.stall_park_full) begin
-        errors++;
-        $error("[hazard_tb] cycle %0d: a stall other than REPLACE", cycle_count);
-      end
+      if (|eng_bus.req || !all_free()) plain_cycles = 0;
+      else plain_cycles++;
 
-      // Advance the model
+      // Advance the model, reserving a queue for a CLEAR beat
       next_model[1] = '0;
+      predicted = 1'b1;
+      clear_pick = -1;
       if (handshake && model[1].valid && model[1].kind == SLOT_EVENT
           && model[1].evt.etype == EV_REPLACE) begin
-        errors++;
-        $error("[hazard_tb] cycle %0d: a beat was taken for a REPLACE_ADD slot", cycle_count);
+        fail("a beat was taken for a REPLACE_ADD slot");
       end
       if (handshake) begin
         next_model[1].valid = 1'b1;
         next_model[1].kind  = SLOT_EVENT;
         next_model[1].evt   = s_beat;
+        if (s_beat.etype == EV_CLEAR) begin
+          clear_pick = lowest_free();
+          if (clear_pick < 0) fail("a CLEAR was taken with no free queue");
+          else next_model[1].park_queue = PARK_Q_W'(clear_pick);
+        end
         slots_issued++;
         phase_slots++;
       end else if (model[1].valid && model[1].kind == SLOT_EVENT
                    && model[1].evt.etype == EV_REPLACE) begin
-        next_model[1].valid = 1'b1;
-        next_model[1].kind  = SLOT_REPLACE_ADD;
-        next_model[1].evt   = model[1].evt;
+        next_model[1].valid      = 1'b1;
+        next_model[1].kind       = SLOT_REPLACE_ADD;
+        next_model[1].replay     = model[1].replay;
+        next_model[1].park_queue = model[1].park_queue;
+        next_model[1].evt        = model[1].evt;
+      end else begin
+        predicted = 1'b0;
       end
       for (int k = 2; k <= STAGES; k++) next_model[k] = model[k-1];
 
-      // Resolve the book at S3
-      if (model[3].kind == SLOT_REPLACE_ADD) begin
-        next_model[4].tracked = model[4].tracked;
-        next_model[4].book    = model[4].book;
-        next_model[4].epoch   = model[4].epoch;
-        next_model[4].gap     = 1'b0;
-      end else begin
-        next_model[4].tracked = locate_tracked[locate_index(model[3].evt.locate)];
-        next_model[4].book    = locate_book[locate_index(model[3].evt.locate)];
-        next_model[4].epoch   = epoch_of(next_model[4].book);
-        next_model[4].gap     = model[3].evt.seq[0];
-      end
+      // Resolve the book and park at S3
+      model_s3(resolved, bind_queue, rebound, returned);
+      next_model[4] = resolved;
+      model_queues(clear_pick, bind_queue, rebound, returned, resolved.book);
 
       // Resolve the order at S5 and the overflow at S11
       next_model[6] = with_ord(model[5], ord_for(model[5], model[6]));
@@ -607,6 +944,190 @@ module gob_hazard_tb;
     wait (phase_slots >= PHASE_SLOTS);
   endtask
 
+  // Build a directed beat
+  function automatic gob_event_t make_beat(input gob_etype_e etype, input int unsigned locate_at,
+                                           input int unsigned order_at, input logic [2:0] flags);
+    gob_event_t beat;
+    beat          = '0;
+    beat.etype    = etype;
+    beat.flags    = flags;
+    beat.side     = SIDE_BID;
+    beat.locate   = locate_pool[locate_at];
+    beat.order_id = order_pool[order_at%ORDER_IDS];
+    beat.price    = PRICE_W'(hot_offsets[order_at%HOT_OFFSETS]);
+    beat.qty      = QTY_W'(order_at + 1);
+    beat.seq      = $urandom;
+    return beat;
+  endfunction
+
+  // Stop random traffic and wait until every queue is free and the pipeline is empty
+  task automatic settle();
+    offer_percent  = 0;
+    claim_percent  = 0;
+    engine_percent = 0;
+    hold_release   = 1'b0;
+    do @(posedge clk); while (directed.size() > 0 || s_tvalid || !all_free());
+    repeat (2 * STAGES) @(posedge clk);
+  endtask
+
+  // Claim a book on the first claimant, then drop the request after its grant
+  task automatic claim_now(input logic [BOOK_W-1:0] book_index);
+    int unsigned earlier;
+    #1 earlier  = claims_granted;
+    force_book  = book_index;
+    force_claim = 1'b1;
+    do @(posedge clk); while (claims_granted == earlier);
+    #1 force_claim = 1'b0;
+  endtask
+
+  // Wait at the start of a cycle until a beat sits in a stage
+  task automatic wait_in_stage(input int k, input gob_event_t beat);
+    do begin
+      @(posedge clk);
+      #1;
+    end while (!(pipe.s[k].valid && pipe.s[k].kind == SLOT_EVENT && !pipe.s[k].replay
+                 && pipe.s[k].evt == beat));
+  endtask
+
+  // Claim a book in the cycle its ADD is in S2: the queue must hold the ADD before the CANCEL
+  task automatic case_claim_order();
+    gob_event_t add, cancel;
+    int q;
+    $display("[hazard_tb] case: claim with an ADD in S2 and its CANCEL behind it");
+    settle();
+    add    = make_beat(EV_ADD, 1, 2, 3'b000);
+    cancel = make_beat(EV_CANCEL, 1, 2, 3'b001);
+    hold_release = 1'b1;
+    directed.push_back(add);
+    directed.push_back(cancel);
+    wait_in_stage(2, add);
+    force_book  = locate_book[1];
+    force_claim = 1'b1;
+    @(posedge clk);
+    #1 force_claim = 1'b0;
+    repeat (4) @(posedge clk);
+    q = bound_queue(locate_book[1]);
+    if (q < 0 || mq_entries[q].size() != 2 || mq_entries[q][0] != add
+        || mq_entries[q][1] != cancel) begin
+      fail("the claim did not park the ADD ahead of the CANCEL");
+    end
+    settle();
+  endtask
+
+  // Claim a book with a REPLACE in S3 and in S2: its second slot follows the first
+  task automatic case_replace_split();
+    gob_event_t replace;
+    int unsigned passed, held;
+    $display("[hazard_tb] case: REPLACE split by a claim");
+    for (int k = 3; k >= 2; k--) begin
+      settle();
+      passed  = split_pass;
+      held    = split_parked;
+      replace = make_beat(EV_REPLACE, 2, 4, 3'b010);
+      directed.push_back(replace);
+      wait_in_stage(k, replace);
+      force_book  = locate_book[2];
+      force_claim = 1'b1;
+      @(posedge clk);
+      #1 force_claim = 1'b0;
+      repeat (4) @(posedge clk);
+      if (k == 3 ? split_pass == passed : split_parked == held) begin
+        fail($sformatf("the REPLACE_ADD did not follow its REPLACE claimed in S%0d", k));
+      end
+    end
+    settle();
+  endtask
+
+  // Run three back-to-back REPLACEs beside engine and replay slots
+  task automatic case_replace_burst();
+    int unsigned beats, replayed;
+    $display("[hazard_tb] case: three REPLACEs beside engine and replay slots");
+    settle();
+    hold_release = 1'b1;
+    claim_now(locate_book[3]);
+    for (int i = 0; i < PARK_DEPTH / 2; i++) directed.push_back(make_beat(EV_ADD, 3, i, 3'b000));
+    wait (directed.size() == 0);
+    repeat (2 * STAGES) @(posedge clk);
+    engine_percent = 100;
+    beats    = replace_beats;
+    replayed = replays;
+    hold_release = 1'b0;
+    wait (replays > replayed);
+    for (int i = 0; i < 3; i++) directed.push_back(make_beat(EV_REPLACE, 0, 6 + i, 3'b010));
+    wait (directed.size() == 0);
+    repeat (2 * STAGES) @(posedge clk);
+    if (replace_beats != beats + 3) fail("the three REPLACEs were not all taken");
+    settle();
+  endtask
+
+  // Send five CLEARs on consecutive beats, each with a snapshot ADD behind
+  task automatic case_five_clears();
+    int unsigned waits;
+    int unsigned picks[5] = '{0, 1, 2, 3, LOCATES};
+    $display("[hazard_tb] case: five CLEARs in a row");
+    settle();
+    waits = stall_count[4];
+    release_delay = 40;
+    for (int i = 0; i < 5; i++) directed.push_back(make_beat(EV_CLEAR, picks[i], 0, 3'b000));
+    for (int i = 0; i < 5; i++) directed.push_back(make_beat(EV_ADD, picks[i], i, 3'b000));
+    settle();
+    release_delay = 8;
+    if (stall_count[4] == waits) fail("the fifth CLEAR did not wait for a queue");
+  endtask
+
+  // Park a CLEAR behind a claim, so its replay binds the queue again and catches the ADDs after it
+  task automatic case_caught_again();
+    int unsigned earlier;
+    $display("[hazard_tb] case: replayed CLEAR binds its queue again");
+    settle();
+    earlier = caught;
+    hold_release = 1'b1;
+    claim_now(locate_book[1]);
+    directed.push_back(make_beat(EV_CLEAR, 1, 0, 3'b000));
+    for (int i = 0; i < PARK_DEPTH / 2 - 1; i++) directed.push_back(make_beat(EV_ADD, 1, i, 3'b000));
+    wait (directed.size() == 0);
+    repeat (2 * STAGES) @(posedge clk);
+    hold_release = 1'b0;
+    settle();
+    if (caught == earlier) fail("no replayed event was caught again");
+  endtask
+
+  // Fill a bound queue until the input stalls, then release it
+  task automatic case_queue_full();
+    int unsigned stalls;
+    $display("[hazard_tb] case: %0d events for a queue of %0d", PARK_DEPTH + 8, PARK_DEPTH);
+    settle();
+    stalls = stall_count[3];
+    hold_release = 1'b1;
+    claim_now(locate_book[1]);
+    for (int i = 0; i < PARK_DEPTH + 8; i++) begin
+      directed.push_back(make_beat(EV_ADD, 1, i % ORDER_IDS, 3'b000));
+    end
+    wait (stall_count[3] > stalls + 20);
+    if (!s_tvalid || s_tready) fail("a full queue did not hold the input back");
+    hold_release = 1'b0;
+    settle();
+    if (most_parked + 5 < PARK_DEPTH) fail($sformatf("queue filled to %0d only", most_parked));
+  endtask
+
+  // Reset while a queue replays
+  task automatic case_reset_in_replay();
+    int unsigned replayed;
+    $display("[hazard_tb] case: reset in the middle of a replay");
+    settle();
+    hold_release = 1'b1;
+    claim_now(locate_book[2]);
+    for (int i = 0; i < PARK_DEPTH / 2; i++) directed.push_back(make_beat(EV_ADD, 2, i, 3'b000));
+    wait (directed.size() == 0);
+    repeat (2 * STAGES) @(posedge clk);
+    replayed     = replays;
+    hold_release = 1'b0;
+    wait (replays >= replayed + 2);
+    reset_and_walk(4);
+    directed.delete();
+    if (!all_free()) fail("a queue is still bound after reset");
+  endtask
+
   // Sequence the test
   initial begin
     int unsigned seed;
@@ -614,12 +1135,14 @@ module gob_hazard_tb;
     // Reseed only when a seed is given, else keep the simulator's fixed seed
     seed = 0;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    void'($value$plusargs("phase_slots=%d", PHASE_SLOTS));
 
-    for (int i = 0; i < LOCATES; i++) begin
+    for (int i = 0; i < POOL; i++) begin
       locate_pool[i]    = LOCATE_W'(100 + 37 * i);
-      locate_book[i]    = BOOK_W'(((i % BOOKS_USED) * 5 + 3) % NUM_BOOKS);
+      locate_book[i]    = BOOK_W'(((i < LOCATES ? i % BOOKS_USED : i - 4) * 5 + 3) % NUM_BOOKS);
       locate_tracked[i] = i != LOCATES - 1;
     end
+    for (int i = 0; i < 4; i++) claim_books[i] = locate_book[i];
     for (int i = 0; i < ORDER_IDS; i++) order_pool[i] = {$urandom, $urandom};
     order_pool[1]  = order_pool[0] ^ 64'h8000_0000_0000_0000;
     hot_offsets[0] = 0;
@@ -637,6 +1160,13 @@ module gob_hazard_tb;
     fill_level     = 1'b0;
     s_tvalid       = 1'b0;
     s_beat         = '0;
+    engine_percent = 0;
+    claim_percent  = 0;
+    release_delay  = 8;
+    hold_release   = 1'b0;
+    force_claim    = 1'b0;
+    force_book     = '0;
+    predicted      = 1'b0;
     $display(
         "[hazard_tb] seed %0d (0 keeps the simulator seed), %0d books, %0d-tick window, %0d levels a row",
         seed, NUM_BOOKS, WIN_TICKS, LVL_PER_ROW);
@@ -645,6 +1175,30 @@ module gob_hazard_tb;
     $display("[hazard_tb] init walk done after %0d cycles", init_cycles);
     run_phase("back to back", 100, 40);
     run_phase("gaps", 60, 30);
+
+    // Engine slots and claims under traffic
+    engine_percent = 60;
+    engine_slots   = 0;
+    engine_wanted  = 0;
+    run_phase("engines", 100, 40);
+    if (engine_slots * RESERVE_SPAN < engine_wanted) begin
+      fail($sformatf("engines got %0d slots in %0d cycles of requests", engine_slots, engine_wanted));
+    end
+    claim_percent = 40;
+    run_phase("claims and engines", 90, 40);
+    engine_percent = 0;
+    run_phase("claims", 100, 50);
+
+    // Directed cases of parking and replay
+    case_claim_order();
+    case_replace_split();
+    case_replace_burst();
+    case_five_clears();
+    case_caught_again();
+    case_queue_full();
+    case_reset_in_replay();
+    run_phase("after the reset", 80, 40);
+    settle();
 
     // Reset under traffic
     $display("[hazard_tb] reset under traffic");
@@ -661,8 +1215,7 @@ module gob_hazard_tb;
     fill_level = 1'b0;
 
     // Drain and read every row back
-    offer_percent = 0;
-    repeat (2 * STAGES) @(posedge clk);
+    settle();
     $display("[hazard_tb] reading back %0d rows", 2 * LVL_ROWS);
     readback_index = 0;
     readback = 1'b1;
@@ -695,6 +1248,19 @@ module gob_hazard_tb;
       errors++;
       $error("[hazard_tb] no REPLACE stall seen");
     end
+    if (replays == 0 || parked_new == 0 || caught == 0 || rebinds == 0 || split_pass == 0
+        || split_parked == 0 || claims_granted == 0 || engine_slots == 0 || clear_releases == 0) begin
+      fail("a park or engine case was never reached");
+    end
+    for (int i = 1; i < 5; i++) begin
+      if (stall_count[i] == 0) fail($sformatf("stall cause %0d never seen", i));
+    end
+    $display("[hazard_tb] %0d engine slots, %0d replays, %0d parked, %0d caught again, %0d rebinds",
+             engine_slots, replays, parked_new, caught, rebinds);
+    $display("[hazard_tb] %0d claims, %0d claim and %0d CLEAR releases, deepest queue %0d",
+             claims_granted, claim_releases, clear_releases, most_parked);
+    $display("[hazard_tb] stalls: REPLACE %0d, engine %0d, replay %0d, park full %0d, CLEAR wait %0d",
+             stall_count[0], stall_count[1], stall_count[2], stall_count[3], stall_count[4]);
 
     $display(
         "[hazard_tb] %0d slots, %0d level ops, %0d overflows (%0d on the count), %0d refills checked",
