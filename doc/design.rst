@@ -36,11 +36,13 @@ through the interfaces in ``rtl/if``, each with one modport per side.
      - ``gob_evt_if`` (ingress), ``gob_book_if`` (ingress),
        ``gob_cfg_if`` (ingress), ``gob_pipe_if`` (unit)
    * - ``gob_hazard``
-     - Issues slots, holds the slot pipeline, captures every unit result
+     - Issues slots, grants engine slots, parks and replays the events of
+       bound books, holds the slot pipeline, captures every unit result
        into the next stage and computes the forwarding selects
-     - ``gob_evt_if`` (hazard), ``gob_pipe_if`` (hazard), readers of
+     - ``gob_evt_if``, ``gob_eng_if``, ``gob_claim_if``, ``gob_clear_if``,
+       ``gob_pipe_if`` and ``gob_stat_if`` (hazard), readers of
        ``gob_book_if``, ``gob_bookst_if``, ``gob_ord_if`` and
-       ``gob_level_if``, ``gob_stat_if`` (hazard)
+       ``gob_level_if``
    * - ``gob_ordtab``
      - Order table with cuckoo hashing and stash, order resolve,
        exceptions and the level operation of each slot
@@ -69,9 +71,11 @@ through the interfaces in ``rtl/if``, each with one modport per side.
 Every unit reads the slot pipeline through ``gob_pipe_if.unit`` and acts
 only on slots that are valid and tracked. ``gob_hazard`` is the only unit
 that writes the pipeline. The interfaces ``gob_far_if``, ``gob_rc_if``,
-``gob_eng_if``, ``gob_claim_if`` and ``gob_rowacc_if`` are defined for the
-far store, the recentering engines and the park queues, which are not yet
-built (see `Not yet built`_).
+``gob_fareng_if``, ``gob_win_if`` and ``gob_lvleng_if`` are defined for the
+far store and the recentering engines, which are not yet built (see
+`Not yet built`_). ``gob_top`` holds the engine requests, claims and queue
+releases idle until those engines and the rebuild in ``gob_snap`` drive
+them.
 
 Slots
 -----
@@ -196,10 +200,8 @@ A beat handshaken in cycle ``t`` is in stage ``n`` in cycle ``t + n``.
 
 The latency is therefore 14 cycles from handshake to update for a
 single-slot event and 15 for a REPLACE. ``s_axis_tready`` is registered
-from the issue plan of the next cycle (``evt.accept_next``), which
-``gob_hazard`` lowers in a cycle in which a REPLACE is handshaken. The
-cycle after is taken by the second slot, so an accepted beat does not wait
-in the ingress register.
+from the issue plan of the next cycle (``evt.accept_next``), so an accepted
+beat never waits in the ingress register (see `Issue stage`_).
 
 Register reads of the directory and the book bases use the second read
 port of their RAM, which is refused whenever an input slot reads the same
@@ -250,6 +252,214 @@ from S11, S12 and S13 covers the whole read-to-write distance. The side
 rows are read in S4 and changed in S11, and the side stage keeps the
 newest row of each book side it holds in flight, using ``side_older`` to
 know which rows are out of date.
+
+Issue stage
+-----------
+
+``gob_hazard_issue`` starts one slot a cycle from the first of these
+sources that has one:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 62
+
+   * - Order
+     - Source
+     - Issued when
+   * - 1
+     - Second slot of a REPLACE
+     - The REPLACE, new or replayed, is in ``s[2]``
+   * - 2
+     - Reserved engine slot
+     - The plan reserved the slot, one in 16 while any engine requests
+   * - 3
+     - Replay slot
+     - The plan reserved the slot for the next prefetched entry of a
+       draining park queue
+   * - 4
+     - Input beat
+     - The beat was handshaken in the cycle before
+   * - 5
+     - Engine slot
+     - Any engine requests and no source above has a slot
+
+The plan decides, two cycles ahead, what each slot is for: the second slot
+of a REPLACE, an engine, a replay or the input. ``evt.accept_next`` is high
+only for an input slot, and ``gob_ingress`` registers it as
+``s_axis_tready``, so tready falls in the cycle after a REPLACE is accepted
+and in the cycle before a reserved engine slot or a replay slot. An
+accepted beat is therefore issued in the next cycle, and the latency stays
+fixed whatever engines and replays do. A replayed REPLACE books its second
+slot in the plan as a new one does, because its type is known from the
+prefetched entry.
+
+With no engine requesting and no queue bound the plan is always an input
+slot except after a REPLACE, so the issue behaviour is the same as with no
+park queues at all.
+
+The reservation counter counts planned slots while any engine requests and
+reserves the 16th. When that slot is due for a REPLACE's second slot, the
+reservation moves to the next one. An engine request therefore waits at
+most 18 cycles for a slot, and each engine at most four such waits.
+
+Engine slots
+~~~~~~~~~~~~
+
+Four engines share the slots through ``gob_eng_if``. An engine holds
+``req[e]`` and ``cmd[e]`` until ``gnt[e]``, which is high in the cycle its
+slot is ``s[1]``, so the slot is in ``s[k]`` exactly ``k - 1`` cycles after
+the grant. The grant goes to the requesting engine next in turn after the
+last one granted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Engine slot value
+   * - ``kind``
+     - ``SLOT_ENGINE``
+   * - ``engine``, ``eng``
+     - The granted engine and its command
+   * - ``tracked``
+     - 0, so no unit does event work for the slot
+   * - ``book``
+     - ``eng.book`` from S3 on
+
+Stall counters
+~~~~~~~~~~~~~~
+
+Each cycle in which the plan lowers ``s_axis_tready`` pulses exactly one
+``gob_stat_if`` signal. The ingress hold-back for register reads is not
+counted here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Signal
+     - Cycle with tready low because
+   * - ``stall_replace``
+     - A REPLACE was accepted in the cycle before
+   * - ``stall_engine``
+     - The next slot is reserved for an engine
+   * - ``stall_replay``
+     - The next slot is a replay or the second slot of a replayed REPLACE
+   * - ``stall_park_full``
+     - A bound queue has no room for the events still in flight
+   * - ``stall_clear_wait``
+     - No queue is free for a CLEAR that may come next
+
+Park queues
+-----------
+
+``gob_hazard_park`` has four queues of ``PARK_DEPTH`` events (512 at the
+default size, 32 at the layout size and 8 at the formal size) in one
+``gob_ram_1r1w`` of ``4 x PARK_DEPTH`` rows of one event. A queue is bound
+to one book while that book is recentered or rebuilt, and a book has at
+most one queue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - State
+     - Meaning
+   * - FREE
+     - Holds nothing and can be reserved or claimed
+   * - RESERVED
+     - Taken by a CLEAR between its handshake and S3
+   * - BOUND
+     - Parks every event of its book. The owner releases it with
+       ``release_queue[q]``.
+   * - DRAIN
+     - Replays its events in order. New events of the book still join the
+       back. The queue is FREE once it is empty.
+
+A recentering engine binds a queue with a claim on ``gob_claim_if``: it
+holds ``claim_req[c]`` and ``claim_book[c]`` until ``claim_gnt[c]``, which
+comes with ``claim_queue[c]``. One claim is granted a cycle, the two
+claimants in turn. A claim waits while its book has a queue, while no queue
+is free and in a cycle in which a CLEAR binds in S3. The queue is BOUND
+from the next cycle, so an event of the book in S3 in the grant cycle still
+passes.
+
+A CLEAR takes the lowest free queue in the cycle it is handshaken and
+carries it in ``park_queue``. In S3 it binds that queue to its book and
+goes on down the pipeline, and ``gob_snap`` releases the queue through
+``gob_clear_if`` when the rebuild is done. A CLEAR that is untracked, or
+whose book already has a queue, returns its reservation in S3. While no
+queue is free, ``s_axis_tready`` stays low, so a CLEAR waits at the input
+and neither it nor the snapshot behind it is taken. Engine and replay
+slots go on meanwhile. Because tready is a register, the unit cannot see
+the next beat, so it keeps tready low whenever no queue is free, except
+when the beat on the port was refused and is not a CLEAR, which must be
+offered again unchanged.
+
+``quiet[q]``, on both ``gob_claim_if`` and ``gob_clear_if``, is high while
+queue ``q`` is BOUND and no tracked slot of its book is in S4 to S14.
+Engine slots are not counted, and the CLEAR that bound the queue is, so a
+rebuild starts after its CLEAR has left the pipeline. An owner must
+release a queue only while it is quiet.
+
+Park decision
+~~~~~~~~~~~~~
+
+Every event is checked once, in S3, where its book is known, and every
+write to a queue is made there, one a cycle in issue order. A parked slot
+is invalid from S4 on, so no unit sees it. The rules for an event slot are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Slot in S3
+     - Result
+   * - Replayed, and its own queue is BOUND again
+     - Parked, not written. It keeps its place in the queue.
+   * - Tracked, and its book has a queue that is not the one it was
+       replayed from
+     - Parked, written at the back of that queue
+   * - Replayed from the DRAIN queue of its book, or any other case
+     - Passes. A replayed slot advances its queue's read pointer.
+   * - Second slot of a REPLACE
+     - Follows the park decision of its first slot, and is never written
+       (the replay issues it again)
+
+A CLEAR of a book that already has a queue is parked like any event of the
+book and its reservation is returned. When it is replayed and passes, it
+binds the queue it came from again, with no reservation of its own, and
+the events behind it that are already replayed in S1 and S2 are caught
+again and keep their places. ``gob_snap`` sees the CLEAR with that queue in
+``park_queue`` and releases it as for a new CLEAR.
+
+A queue's events are written only while it has room for every new event
+that may still reach S3: the slots in S1 to S3, the beat handshaken in this
+cycle and the one that tready would let in next. When a bound queue has
+no room for them, tready falls until replays make room, so a queue never
+overflows. The check counts every new event in flight whatever its book.
+
+Replay
+~~~~~~
+
+A DRAIN queue is read ahead into a four-entry prefetch buffer, up to four
+entries read or in flight, from its own fetch pointer. The read pointer
+moves only when a replayed slot passes S3, so the fetch pointer is reset
+to it when the queue is bound again, and the buffer and the reads in flight
+are dropped. One queue is read at a time. After 16 reads, or when it has
+nothing more to read, the next DRAIN queue in turn takes over once the
+buffer is empty.
+
+A replay slot is planned only after an input slot has been planned since
+the last one, so replays take at most one slot in two. A book whose queue
+is draining and that takes half of the input or more keeps its queue
+busy, because its new events join the back as fast as the replays leave.
+A directory write that moves a parked book's locate to another book is
+not ordered against the queue.
+
+After reset every queue is FREE and the buffer is empty. ``gob_top`` sets
+the parameter ``PARK_ON_CLEAR`` of ``gob_hazard`` to 0 while the rebuild in
+``gob_snap`` is not built, so a CLEAR is an ordinary event there.
 
 Order table
 -----------
@@ -504,9 +714,8 @@ Not yet built
 -------------
 
 The far store (``gob_far``), the recentering engines (``gob_recenter``),
-the park queues in ``gob_hazard``, the far bucket pulls into the cache,
-the order-table sweeper and the CLEAR and LIVE rebuild in ``gob_snap`` are
-not built in this release, so every epoch stays at 0. The issue stage
-has only two sources (the second half of a REPLACE first, then the input
-event), and every book side keeps its window at its base.
+the far bucket pulls into the cache, the order-table sweeper and the CLEAR
+and LIVE rebuild in ``gob_snap`` are not built in this release, so every
+epoch stays at 0, no engine requests a slot, and every book side keeps its
+window at its base.
 The interface document gives the behaviour these parts will have.
