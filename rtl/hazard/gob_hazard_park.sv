@@ -105,6 +105,7 @@ module gob_hazard_park
   logic                                  rebind;
 
   // Room and quiet
+  gob_park_ptr_t                         used              [PARK_QUEUES];
   logic             [ PARK_QUEUES-1:0]   room_ok;
   logic             [ PARK_QUEUES-1:0]   busy;
 
@@ -250,8 +251,8 @@ module gob_hazard_park
   // Check room for every new event in flight and the next beat
   always_comb begin
     for (int unsigned q = 0; q < PARK_QUEUES; q++) begin
-      room_ok[q] = !bound[q]
-                || (32'(wr_q[q] - rd_q[q]) + 32'(pending_events) + 1 <= PARK_DEPTH);
+      used[q]    = wr_q[q] - rd_q[q];
+      room_ok[q] = !bound[q] || (32'(used[q]) + 32'(pending_events) + 1 <= PARK_DEPTH);
     end
   end
 
