@@ -49,6 +49,9 @@ module gob_level_rmw_fv
   gob_level_if  level_bus ();
   gob_refill_if refill_bus ();
   gob_stat_if   stat_bus ();
+  gob_eng_if    eng_bus ();
+  gob_claim_if  claim_bus ();
+  gob_clear_if  clear_bus ();
 
   logic                  first_q = 1'b1;
   logic                  tready_q;
@@ -133,7 +136,18 @@ module gob_level_rmw_fv
   assign all_done = level_done && others_done;
   assign evt_bus.valid = evt_valid_q;
   assign evt_bus.evt = evt_q;
+  assign evt_bus.beat_accept = beat_valid && tready_q;
   assign evt_bus.replace_accept = beat_valid && tready_q && beat.etype == EV_REPLACE;
+  assign evt_bus.clear_accept = beat_valid && tready_q && beat.etype == EV_CLEAR;
+  assign evt_bus.held_not_clear = 1'b0;
+
+  // Keep the engines and park queues idle, which the park order proof covers
+  assign eng_bus.req = '0;
+  assign eng_bus.cmd = '{default: '0};
+  assign claim_bus.claim_req = '0;
+  assign claim_bus.claim_book = '{default: '0};
+  assign claim_bus.release_queue = '0;
+  assign clear_bus.release_queue = '0;
 
   // Drive the book and order results from free inputs
   assign book_bus.tracked = book_tracked;
@@ -175,11 +189,16 @@ module gob_level_rmw_fv
   end
 
   // Units under proof
-  gob_hazard u_hazard (
+  gob_hazard #(
+      .PARK_ON_CLEAR(1'b0)
+  ) u_hazard (
       .clk      (clk),
       .rst_n    (rst_n),
       .init_done(all_done),
       .evt      (evt_bus.hazard),
+      .eng      (eng_bus.hazard),
+      .claim    (claim_bus.hazard),
+      .clear    (clear_bus.hazard),
       .pipe     (pipe.hazard),
       .book     (book_bus.reader),
       .bookst   (bookst_bus.reader),

@@ -12,7 +12,7 @@ cover: depth 36
 smtbmc yices
 
 [script]
-read_slang -D GOB_SIZE_FORMAL gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_ram_1r1w.sv gob_hazard.sv gob_level.sv gob_level_rmw_fv.sv --top gob_level_rmw_fv
+read_slang -D GOB_SIZE_FORMAL gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_ram_1r1w.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_level.sv gob_level_rmw_fv.sv --top gob_level_rmw_fv
 prep -top gob_level_rmw_fv
 
 [files]
@@ -25,7 +25,12 @@ prep -top gob_level_rmw_fv
 ../../../rtl/if/gob_level_if.sv
 ../../../rtl/if/gob_refill_if.sv
 ../../../rtl/if/gob_stat_if.sv
+../../../rtl/if/gob_eng_if.sv
+../../../rtl/if/gob_claim_if.sv
+../../../rtl/if/gob_clear_if.sv
 ../../../rtl/common/gob_ram_1r1w.sv
+../../../rtl/hazard/gob_hazard_issue.sv
+../../../rtl/hazard/gob_hazard_park.sv
 ../../../rtl/hazard/gob_hazard.sv
 ../../../rtl/level/gob_level.sv
 gob_level_rmw_fv.sv

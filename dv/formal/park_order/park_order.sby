@@ -1,0 +1,41 @@
+[tasks]
+order: default
+cover
+
+[options]
+order: mode bmc
+order: depth 20
+cover: mode cover
+cover: depth 24
+
+[engines]
+order: smtbmc yices
+cover: smtbmc yices
+
+[script]
+order: read_slang -D GOB_SIZE_FORMAL gob_pkg.sv gob_evt_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_stat_if.sv gob_ram_1r1w.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_park_order_fv.sv --top gob_park_order_fv
+cover: read_slang -D GOB_SIZE_FORMAL -D GOB_FV_COVER gob_pkg.sv gob_evt_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_stat_if.sv gob_ram_1r1w.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_park_order_fv.sv --top gob_park_order_fv
+prep -top gob_park_order_fv
+flatten
+memory_map
+opt -full
+setundef -zero -init
+opt -full
+
+[files]
+../../../rtl/pkg/gob_pkg.sv
+../../../rtl/if/gob_evt_if.sv
+../../../rtl/if/gob_eng_if.sv
+../../../rtl/if/gob_claim_if.sv
+../../../rtl/if/gob_clear_if.sv
+../../../rtl/if/gob_pipe_if.sv
+../../../rtl/if/gob_book_if.sv
+../../../rtl/if/gob_bookst_if.sv
+../../../rtl/if/gob_ord_if.sv
+../../../rtl/if/gob_level_if.sv
+../../../rtl/if/gob_stat_if.sv
+../../../rtl/common/gob_ram_1r1w.sv
+../../../rtl/hazard/gob_hazard_issue.sv
+../../../rtl/hazard/gob_hazard_park.sv
+../../../rtl/hazard/gob_hazard.sv
+gob_park_order_fv.sv
