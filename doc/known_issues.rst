@@ -11,9 +11,9 @@ Tests
   window is rejected with PRICE_RANGE instead of entering the far store.
 - test ``case_far_window_place``: window placement on an empty side belongs to the far build, which is
   not built; the no-far build keeps each window at the book's base.
-- test ``case_far_jump_midflight``: window jumps and the park queues are not built.
+- test ``case_far_jump_midflight``: window jumps are not built.
 - test ``case_far_row_share``: the far store is not built.
-- test ``case_far_slide_park``: recentering slides and the park queues are not built.
+- test ``case_far_slide_park``: recentering slides are not built.
 - test ``case_snap_clear_rebuild``: CLEAR and LIVE do nothing until the rebuild in the snapshot unit is
   built.
 - test ``case_snap_epoch_wrap``: epochs stay at zero until the rebuild is built, so the wrap is not
@@ -51,15 +51,19 @@ Features not yet built
 - The far store (``gob_far``), recentering (``gob_recenter``), window placement and jumps, and the
   FAR_FULL exception. The default build therefore behaves as the no-far build, and a price outside
   the book's fixed window is PRICE_RANGE.
-- The park queues and replay in ``gob_hazard``, and engine slots with the one-in-16 reservation.
+- The engines that request slots and claim park queues (``gob_recenter``, and the rebuild in
+  ``gob_snap``) are not connected, so ``gob_top`` holds their requests and releases idle and sets
+  ``PARK_ON_CLEAR`` of ``gob_hazard`` to 0. The park queues, replay and engine slots are tested
+  in the hazard unit testbench only.
 - CLEAR and LIVE rebuild in ``gob_snap``: book epochs stay at zero and BUILDING is never entered.
   The order table's sweeper of stale epochs is not needed until then.
 - The no-far build option as a parameter (it is the only behaviour built), so only the default,
   top-of-book and make pnr builds are linted and tested.
-- Two of the required proofs: that per side the level quantities sum to the quantities of the live
-  orders (it needs an abstraction of the order table), and that parked events replay in order (the
-  park queues are not built). The conflation proof is bounded at depths 9 and 23, which reach
-  neither long holds nor the full publication bound.
+- One of the required proofs: that per side the level quantities sum to the quantities of the live
+  orders (it needs an abstraction of the order table). The conflation proof is bounded at depths 9
+  and 23, which reach neither long holds nor the full publication bound, and the park order proof
+  at depth 20, which reaches one release and replay but not a second release after a replayed
+  CLEAR.
 - Line and branch coverage, the mutant runs, make pnr, the equivalence check of a routed netlist and
   the gate-level test. The testbench builds in Verilator for coverage, but no coverage run is made.
 - Timing of the macro tiles uses the macro's single typical-corner model beside slow-corner cells,
