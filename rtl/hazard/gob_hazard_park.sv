@@ -246,6 +246,8 @@ module gob_hazard_park
   end
 
   // Keep a queue for a CLEAR that may be offered next
+  // tready is planned before the next beat is seen, so it stays low with no free queue unless a
+  // refused beat that is not a CLEAR waits on the port.
   assign clear_room = !PARK_ON_CLEAR || (|free_after) || held_not_clear;
 
   // Check room for every new event in flight and the next beat
