@@ -293,9 +293,10 @@ fixed whatever engines and replays do. A replayed REPLACE books its second
 slot in the plan as a new one does, because its type is known from the
 prefetched entry.
 
-With no engine requesting and no queue bound the plan is always an input
-slot except after a REPLACE, so the issue behaviour is the same as with no
-park queues at all.
+With no engine requesting and every queue free, the plan is an input slot
+in every cycle except the one after a REPLACE, so the issue behaviour is the
+same as with no park queues at all (1.00 slots per cycle in ``make test``'s
+throughput test).
 
 The reservation counter counts planned slots while any engine requests and
 reserves the 16th. When that slot is due for a REPLACE's second slot, the
