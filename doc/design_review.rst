@@ -33,8 +33,10 @@ Findings
      - high
      - Events are parked at one point, in issue order. The read pointer of a
        queue advances only when a replayed slot passes S3.
-     - Case ``far_slide_park``. Not yet covered, because the park queues are
-       not built.
+     - Unit tests ``hazard_default``, ``hazard_pnr`` and ``hazard_formal``
+       (claim with an ADD in S2, replayed CLEAR that binds its queue again),
+       and the park order proof. Case ``far_slide_park`` waits for
+       recentering.
    * - DR-02
      - The first slot of a REPLACE passes S3 just before its book is claimed
        and the second slot is parked. The first slot then fails PRICE_RANGE
@@ -42,8 +44,9 @@ Findings
      - high
      - The second slot of a REPLACE always follows the park decision of the
        first.
-     - Case ``far_slide_park``. Not yet covered, because the park queues are
-       not built.
+     - Unit tests ``hazard_default``, ``hazard_pnr`` and ``hazard_formal``
+       (REPLACE split by a claim in S3 and in S2). Case ``far_slide_park``
+       waits for recentering.
    * - DR-03
      - An ADD above the bid window, or a DELETE that empties the window while
        far levels remain, published a view without the real best level. A
@@ -138,7 +141,8 @@ Findings
      - high
      - ``s_axis_tready`` is registered from the next cycle's issue plan, so an
        accepted beat never waits.
-     - Case ``repl_back_to_back`` and top-level test ``latency``.
+     - Case ``repl_back_to_back``, top-level test ``latency`` and the hazard
+       unit tests (three REPLACEs beside engine and replay slots).
    * - DR-14
      - The side stage did the bitmap update, the cache insert, the next-set
        search, the ranking and the merge of a refill row in one cycle, which
@@ -179,7 +183,8 @@ Findings
 Open rows
 ---------
 
-Rows DR-01, DR-02, DR-03, DR-05, DR-06, DR-16 and DR-17 depend on the far
-store, recentering, the park queues or the rebuild, none of which is built
-in this release. Their case files are in the suite already and fail until
-those units exist.
+Rows DR-03, DR-05, DR-06, DR-16 and DR-17 depend on the far store,
+recentering or the rebuild, none of which is built in this release. Their
+case files are in the suite already and fail until those units exist. The
+park queues of DR-01 and DR-02 are covered in the hazard unit tests, and
+their top-level case waits for recentering.
