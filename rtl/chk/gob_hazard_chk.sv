@@ -3,36 +3,36 @@
 module gob_hazard_chk
   import gob_pkg::*;
 (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 init_done,
-    input logic                 evt_valid,
-    input gob_event_t           evt_beat,
-    input logic                 beat_accept,
-    input logic                 replace_accept,
-    input logic                 accept_next,
-    input logic                 issue_valid,
-    input gob_slot_kind_e       issue_kind,
-    input logic                 issue_replay,
-    input gob_engine_e          issue_engine,
-    input gob_eng_cmd_t         issue_eng,
-    input gob_event_t           issue_evt,
-    input logic                 older_valid,
-    input gob_slot_kind_e       older_kind,
-    input gob_event_t           older_evt,
-    input logic           [3:0] ord_fwd_sel,
-    input logic           [2:0] lvl_fwd_sel,
-    input logic           [2:0] side_older,
-    input logic                 s4_valid,
-    input logic                 s4_parked,
-    input logic   [ENGINES-1:0] eng_req,
-    input gob_eng_cmd_t         eng_cmd        [ENGINES],
-    input logic   [ENGINES-1:0] eng_gnt,
-    input logic                 stall_replace,
-    input logic                 stall_engine,
-    input logic                 stall_replay,
-    input logic                 stall_park_full,
-    input logic                 stall_clear_wait
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         init_done,
+    input logic                         evt_valid,
+    input gob_event_t                   evt_beat,
+    input logic                         beat_accept,
+    input logic                         replace_accept,
+    input logic                         accept_next,
+    input logic                         issue_valid,
+    input gob_slot_kind_e               issue_kind,
+    input logic                         issue_replay,
+    input gob_engine_e                  issue_engine,
+    input gob_eng_cmd_t                 issue_eng,
+    input gob_event_t                   issue_evt,
+    input logic                         older_valid,
+    input gob_slot_kind_e               older_kind,
+    input gob_event_t                   older_evt,
+    input logic           [        3:0] ord_fwd_sel,
+    input logic           [        2:0] lvl_fwd_sel,
+    input logic           [        2:0] side_older,
+    input logic                         s4_valid,
+    input logic                         s4_parked,
+    input logic           [ENGINES-1:0] eng_req,
+    input gob_eng_cmd_t                 eng_cmd         [ENGINES],
+    input logic           [ENGINES-1:0] eng_gnt,
+    input logic                         stall_replace,
+    input logic                         stall_engine,
+    input logic                         stall_replay,
+    input logic                         stall_park_full,
+    input logic                         stall_clear_wait
 );
 
   localparam int unsigned ENGINE_GAP = 19;
@@ -58,12 +58,15 @@ module gob_hazard_chk
     |-> !beat_accept);
 
   a_one_stall_cause :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0({stall_engine, stall_replay, stall_park_full, stall_clear_wait}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {stall_engine, stall_replay, stall_park_full, stall_clear_wait}
+  ));
 
   // Grant one requesting engine, only with its slot in s[1]
   a_gnt_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(eng_gnt) && (eng_gnt & ~eng_req) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      eng_gnt
+  ) && (eng_gnt & ~eng_req) == '0);
 
   a_gnt_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -75,8 +78,7 @@ module gob_hazard_chk
 
   // Give every empty slot to a requesting engine
   a_idle_to_engine :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    init_done && (|eng_req) |-> issue_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) init_done && (|eng_req) |-> issue_valid);
 
   // Grant within the reserved pattern and in turn
   always_ff @(posedge clk) begin
@@ -108,7 +110,9 @@ module gob_hazard_chk
     // Hold a request and its command until the grant
     a_req_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-      eng_req[e] && !eng_gnt[e] |=> eng_req[e] && $stable(cmd));
+      eng_req[e] && !eng_gnt[e] |=> eng_req[e] && $stable(
+        cmd
+    ));
   end
 
   // Keep a parked slot out of S4
@@ -138,8 +142,19 @@ module gob_hazard_chk
   // Keep controls known
   a_controls_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {issue_valid, accept_next, ord_fwd_sel, lvl_fwd_sel, side_older, eng_gnt, stall_replace,
-       stall_engine, stall_replay, stall_park_full, stall_clear_wait}
+      {
+        issue_valid,
+        accept_next,
+        ord_fwd_sel,
+        lvl_fwd_sel,
+        side_older,
+        eng_gnt,
+        stall_replace,
+        stall_engine,
+        stall_replay,
+        stall_park_full,
+        stall_clear_wait
+      }
   ));
 
   // Count a stall only after a REPLACE handshake

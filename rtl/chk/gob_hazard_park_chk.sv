@@ -12,29 +12,29 @@ module gob_hazard_park_chk
     input logic [PARK_QUEUES-1:0] clear_pick,
     input logic [PARK_QUEUES-1:0] free,
     input logic [PARK_QUEUES-1:0] bound,
-    input logic [     BOOK_W-1:0] book          [PARK_QUEUES],
-    input logic [      PARK_AW:0] wr            [PARK_QUEUES],
-    input logic [      PARK_AW:0] rd            [PARK_QUEUES],
-    input logic [      PARK_AW:0] used          [PARK_QUEUES],
+    input logic [     BOOK_W-1:0] book        [PARK_QUEUES],
+    input logic [      PARK_AW:0] wr          [PARK_QUEUES],
+    input logic [      PARK_AW:0] rd          [PARK_QUEUES],
+    input logic [      PARK_AW:0] used        [PARK_QUEUES],
 
-    input logic                s3_event,
-    input logic                s3_replay,
-    input logic [PARK_Q_W-1:0] s3_queue,
-    input gob_event_t          s3_evt,
-    input logic                s3_tracked,
-    input logic [  BOOK_W-1:0] s3_book,
-    input logic                s3_park,
-    input logic                park_write,
-    input logic [PARK_Q_W-1:0] hit_index,
-    input logic                commit,
+    input logic                      s3_event,
+    input logic                      s3_replay,
+    input logic       [PARK_Q_W-1:0] s3_queue,
+    input gob_event_t                s3_evt,
+    input logic                      s3_tracked,
+    input logic       [  BOOK_W-1:0] s3_book,
+    input logic                      s3_park,
+    input logic                      park_write,
+    input logic       [PARK_Q_W-1:0] hit_index,
+    input logic                      commit,
 
-    input logic [          1:0] claim_req,
-    input logic [          1:0] claim_gnt,
+    input logic [            1:0] claim_req,
+    input logic [            1:0] claim_gnt,
     input logic [PARK_QUEUES-1:0] release_any,
     input logic [PARK_QUEUES-1:0] quiet
 );
 
-  gob_event_t expected[NUM_BOOKS][$];
+  gob_event_t expected [NUM_BOOKS][$];
   logic       s3_pass;
   logic       order_ok;
 
@@ -67,8 +67,9 @@ module gob_hazard_park_chk
 
   // Grant at most one claim, only when asked
   a_claim_gnt :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0(claim_gnt) && (claim_gnt & ~claim_req) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      claim_gnt
+  ) && (claim_gnt & ~claim_req) == '0);
 
   // Pass each book's events out of S3 in arrival order
   always_comb begin

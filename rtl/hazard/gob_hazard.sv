@@ -24,34 +24,34 @@ module gob_hazard
   localparam int LVL_FWD = 3;
   localparam int SIDE_FWD = 3;
 
-  gob_slot_t                  issue_slot;
-  gob_slot_t                  stage_q          [2:STAGES];
-  gob_slot_t                  stage_d          [2:STAGES];
-  gob_slot_t                  book_resolved;
+  gob_slot_t                 issue_slot;
+  gob_slot_t                 stage_q           [2:STAGES];
+  gob_slot_t                 stage_d           [2:STAGES];
+  gob_slot_t                 book_resolved;
 
-  logic      [   ORD_FWD-1:0] ord_match;
-  logic      [   LVL_FWD-1:0] lvl_match;
-  logic      [   LVL_FWD-1:0] lvl_newest;
-  logic      [  SIDE_FWD-1:0] side_match;
-  logic      [   ORD_FWD-1:0] ord_fwd_q;
-  logic      [   LVL_FWD-1:0] lvl_fwd_q;
-  logic      [  SIDE_FWD-1:0] side_older_q;
+  logic       [ ORD_FWD-1:0] ord_match;
+  logic       [ LVL_FWD-1:0] lvl_match;
+  logic       [ LVL_FWD-1:0] lvl_newest;
+  logic       [SIDE_FWD-1:0] side_match;
+  logic       [ ORD_FWD-1:0] ord_fwd_q;
+  logic       [ LVL_FWD-1:0] lvl_fwd_q;
+  logic       [SIDE_FWD-1:0] side_older_q;
 
   // Park queue links
-  logic                       older_replace;
-  logic      [  PARK_Q_W-1:0] clear_queue;
-  logic                       clear_room;
-  logic                       park_room;
-  logic                       s3_event;
-  logic                       s3_park;
-  logic      [    STAGES:4]   later_tracked;
-  logic      [    BOOK_W-1:0] later_book       [4:STAGES];
-  logic      [           2:0] pending_events;
-  logic                       replay_pop;
-  logic      [           2:0] replay_count;
-  gob_event_t                 replay_evt;
-  logic      [  PARK_Q_W-1:0] replay_queue;
-  logic      [           1:0] replay_is_replace;
+  logic                      older_replace;
+  logic       [PARK_Q_W-1:0] clear_queue;
+  logic                      clear_room;
+  logic                      park_room;
+  logic                      s3_event;
+  logic                      s3_park;
+  logic       [    STAGES:4] later_tracked;
+  logic       [  BOOK_W-1:0] later_book        [4:STAGES];
+  logic       [         2:0] pending_events;
+  logic                      replay_pop;
+  logic       [         2:0] replay_count;
+  gob_event_t                replay_evt;
+  logic       [PARK_Q_W-1:0] replay_queue;
+  logic       [         1:0] replay_is_replace;
 
   // Follow a REPLACE in s[2] with its second slot
   assign older_replace = stage_q[2].valid && stage_q[2].kind == SLOT_EVENT

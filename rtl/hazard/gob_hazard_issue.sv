@@ -11,19 +11,19 @@ module gob_hazard_issue
     gob_eng_if.hazard eng,
 
     // REPLACE in s[2] and the queue state
-    input logic                     older_replace,
-    input logic                     older_replay,
-    input logic      [PARK_Q_W-1:0] older_queue,
-    input gob_event_t               older_evt,
-    input logic      [PARK_Q_W-1:0] clear_queue,
-    input logic                     clear_room,
-    input logic                     park_room,
+    input logic                      older_replace,
+    input logic                      older_replay,
+    input logic       [PARK_Q_W-1:0] older_queue,
+    input gob_event_t                older_evt,
+    input logic       [PARK_Q_W-1:0] clear_queue,
+    input logic                      clear_room,
+    input logic                      park_room,
 
     // Prefetched replay entries
-    input  logic      [          2:0] replay_count,
+    input  logic       [         2:0] replay_count,
     input  gob_event_t                replay_evt,
-    input  logic      [PARK_Q_W-1:0]  replay_queue,
-    input  logic      [          1:0] replay_is_replace,
+    input  logic       [PARK_Q_W-1:0] replay_queue,
+    input  logic       [         1:0] replay_is_replace,
     output logic                      replay_pop,
 
     output gob_slot_t issue_slot,
@@ -47,32 +47,32 @@ module gob_hazard_issue
     PLAN_REPLAY
   } gob_plan_e;
 
-  gob_plan_e                     plan_now_q;
-  gob_plan_e                     plan_next_q;
-  gob_plan_e                     plan;
-  logic      [RESERVE_W-1:0]     reserve_q;
-  logic                          input_owed_q;
-  logic                          engine_wants;
-  logic                          replay_taken;
-  logic                          next_replace;
-  logic                          add_due;
-  logic                          replay_ok;
-  logic                          replay_ready;
-  logic                          replay_second;
+  gob_plan_e                 plan_now_q;
+  gob_plan_e                 plan_next_q;
+  gob_plan_e                 plan;
+  logic      [RESERVE_W-1:0] reserve_q;
+  logic                      input_owed_q;
+  logic                      engine_wants;
+  logic                      replay_taken;
+  logic                      next_replace;
+  logic                      add_due;
+  logic                      replay_ok;
+  logic                      replay_ready;
+  logic                      replay_second;
 
-  logic                          add_req;
-  logic                          replay_req;
-  logic                          engine_req;
-  logic      [ ENGINE_W-1:0]     engine_turn_q;
-  logic      [ ENGINE_W-1:0]     engine_pick;
-  logic                          engine_found;
-  logic      [  ENGINES-1:0]     gnt;
+  logic                      add_req;
+  logic                      replay_req;
+  logic                      engine_req;
+  logic      [ ENGINE_W-1:0] engine_turn_q;
+  logic      [ ENGINE_W-1:0] engine_pick;
+  logic                      engine_found;
+  logic      [  ENGINES-1:0] gnt;
 
-  logic                          stall_replace_q;
-  logic                          stall_engine_q;
-  logic                          stall_replay_q;
-  logic                          stall_park_full_q;
-  logic                          stall_clear_wait_q;
+  logic                      stall_replace_q;
+  logic                      stall_engine_q;
+  logic                      stall_replay_q;
+  logic                      stall_park_full_q;
+  logic                      stall_clear_wait_q;
 
   assign engine_wants = init_done && (|eng.req);
 
@@ -80,13 +80,13 @@ module gob_hazard_issue
   // The entry that the next slot replays is known now, so a replayed REPLACE books its second
   // slot here as a new one does.
   always_comb begin
-    replay_ready  = replay_count != 0;
+    replay_ready = replay_count != 0;
     replay_second = replay_count > 1;
-    replay_taken  = plan_now_q == PLAN_REPLAY && replay_ready;
+    replay_taken = plan_now_q == PLAN_REPLAY && replay_ready;
     next_replace = plan_next_q == PLAN_REPLAY
                 && (replay_taken ? replay_second && replay_is_replace[1]
                                  : replay_ready && replay_is_replace[0]);
-    add_due      = evt.replace_accept || next_replace;
+    add_due = evt.replace_accept || next_replace;
     replay_ok    = !input_owed_q
                 && (32'(replay_count) > 32'(replay_taken) + 32'(plan_next_q == PLAN_REPLAY));
     if (add_due) begin
@@ -138,13 +138,13 @@ module gob_hazard_issue
 
   // Choose the source: REPLACE_ADD, reserved engine slot, replay, beat, then any engine
   always_comb begin
-    add_req    = older_replace;
+    add_req = older_replace;
     replay_req = !add_req && plan_now_q == PLAN_REPLAY && replay_ready;
     engine_req = !add_req && engine_wants
               && (plan_now_q == PLAN_ENGINE || (!replay_req && !evt.valid));
 
     issue_slot = '0;
-    gnt        = '0;
+    gnt = '0;
     if (add_req) begin
       issue_slot.valid      = 1'b1;
       issue_slot.kind       = SLOT_REPLACE_ADD;
@@ -152,11 +152,11 @@ module gob_hazard_issue
       issue_slot.park_queue = older_queue;
       issue_slot.evt        = older_evt;
     end else if (engine_req) begin
-      issue_slot.valid     = 1'b1;
-      issue_slot.kind      = SLOT_ENGINE;
-      issue_slot.engine    = gob_engine_e'(engine_pick);
-      issue_slot.eng       = eng.cmd[engine_pick];
-      gnt[engine_pick]     = 1'b1;
+      issue_slot.valid  = 1'b1;
+      issue_slot.kind   = SLOT_ENGINE;
+      issue_slot.engine = gob_engine_e'(engine_pick);
+      issue_slot.eng    = eng.cmd[engine_pick];
+      gnt[engine_pick]  = 1'b1;
     end else if (replay_req) begin
       issue_slot.valid      = 1'b1;
       issue_slot.kind       = SLOT_EVENT;
@@ -194,11 +194,11 @@ module gob_hazard_issue
       stall_park_full_q  <= 1'b0;
       stall_clear_wait_q <= 1'b0;
     end else begin
-      stall_replace_q    <= init_done && evt.replace_accept;
-      stall_engine_q     <= init_done && plan == PLAN_ENGINE;
+      stall_replace_q <= init_done && evt.replace_accept;
+      stall_engine_q <= init_done && plan == PLAN_ENGINE;
       stall_replay_q     <= init_done && !evt.replace_accept
                          && (plan == PLAN_REPLAY || plan == PLAN_ADD);
-      stall_park_full_q  <= init_done && plan == PLAN_OPEN && !park_room;
+      stall_park_full_q <= init_done && plan == PLAN_OPEN && !park_room;
       stall_clear_wait_q <= init_done && plan == PLAN_OPEN && park_room && !clear_room;
     end
   end

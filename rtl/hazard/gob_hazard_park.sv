@@ -14,13 +14,13 @@ module gob_hazard_park
     output logic [PARK_Q_W-1:0] clear_queue,
 
     // S3 slot and its book
-    input  logic                s3_event,
-    input  logic                s3_replay,
-    input  logic [PARK_Q_W-1:0] s3_queue,
-    input  gob_event_t          s3_evt,
-    input  logic                s3_tracked,
-    input  logic [  BOOK_W-1:0] s3_book,
-    output logic                s3_park,
+    input  logic                      s3_event,
+    input  logic                      s3_replay,
+    input  logic       [PARK_Q_W-1:0] s3_queue,
+    input  gob_event_t                s3_evt,
+    input  logic                      s3_tracked,
+    input  logic       [  BOOK_W-1:0] s3_book,
+    output logic                      s3_park,
 
     // Tracked slots in S4 to S14
     input logic [STAGES:4] later_tracked,
@@ -32,11 +32,11 @@ module gob_hazard_park
     output logic       park_room,
 
     // Prefetched replay entries, oldest first
-    input  logic                replay_pop,
-    output logic [         2:0] replay_count,
-    output gob_event_t          replay_evt,
-    output logic [PARK_Q_W-1:0] replay_queue,
-    output logic [         1:0] replay_is_replace,
+    input  logic                      replay_pop,
+    output logic       [         2:0] replay_count,
+    output gob_event_t                replay_evt,
+    output logic       [PARK_Q_W-1:0] replay_queue,
+    output logic       [         1:0] replay_is_replace,
 
     gob_claim_if.hazard claim,
     gob_clear_if.hazard clear
@@ -61,78 +61,78 @@ module gob_hazard_park
   typedef logic [PTR_W-1:0] gob_park_ptr_t;
 
   // Queue state
-  gob_queue_state_e                      state_q           [PARK_QUEUES];
-  gob_queue_state_e                      state_d           [PARK_QUEUES];
-  logic             [      BOOK_W-1:0]   book_q            [PARK_QUEUES];
-  logic             [      BOOK_W-1:0]   book_d            [PARK_QUEUES];
-  gob_park_ptr_t                         wr_q              [PARK_QUEUES];
-  gob_park_ptr_t                         wr_d              [PARK_QUEUES];
-  gob_park_ptr_t                         rd_q              [PARK_QUEUES];
-  gob_park_ptr_t                         rd_d              [PARK_QUEUES];
-  gob_park_ptr_t                         fetch_ptr_q       [PARK_QUEUES];
-  gob_park_ptr_t                         fetch_ptr_d       [PARK_QUEUES];
-  logic             [ PARK_QUEUES-1:0]   free;
-  logic             [ PARK_QUEUES-1:0]   bound;
-  logic             [ PARK_QUEUES-1:0]   release_any;
+  gob_queue_state_e                          state_q          [PARK_QUEUES];
+  gob_queue_state_e                          state_d          [PARK_QUEUES];
+  logic             [            BOOK_W-1:0] book_q           [PARK_QUEUES];
+  logic             [            BOOK_W-1:0] book_d           [PARK_QUEUES];
+  gob_park_ptr_t                             wr_q             [PARK_QUEUES];
+  gob_park_ptr_t                             wr_d             [PARK_QUEUES];
+  gob_park_ptr_t                             rd_q             [PARK_QUEUES];
+  gob_park_ptr_t                             rd_d             [PARK_QUEUES];
+  gob_park_ptr_t                             fetch_ptr_q      [PARK_QUEUES];
+  gob_park_ptr_t                             fetch_ptr_d      [PARK_QUEUES];
+  logic             [       PARK_QUEUES-1:0] free;
+  logic             [       PARK_QUEUES-1:0] bound;
+  logic             [       PARK_QUEUES-1:0] release_any;
 
   // Reservations and claims
-  logic             [ PARK_QUEUES-1:0]   clear_pick;
-  logic             [    PARK_Q_W-1:0]   clear_pick_index;
-  logic                                  clear_found;
-  logic                                  claim_found;
-  logic                                  candidate_found;
-  logic             [    PARK_Q_W-1:0]   clear_queue_q;
-  logic             [ PARK_QUEUES-1:0]   free_for_claim;
-  logic             [ PARK_QUEUES-1:0]   claim_pick;
-  logic             [    PARK_Q_W-1:0]   claim_pick_index;
-  logic             [   CLAIMANTS-1:0]   claim_ok;
-  logic             [   CLAIMANTS-1:0]   claim_gnt;
-  logic                                  claim_turn_q;
-  logic                                  claim_block;
-  logic             [      BOOK_W-1:0]   claim_book_gnt;
-  logic             [ PARK_QUEUES-1:0]   free_after;
+  logic             [       PARK_QUEUES-1:0] clear_pick;
+  logic             [          PARK_Q_W-1:0] clear_pick_index;
+  logic                                      clear_found;
+  logic                                      claim_found;
+  logic                                      candidate_found;
+  logic             [          PARK_Q_W-1:0] clear_queue_q;
+  logic             [       PARK_QUEUES-1:0] free_for_claim;
+  logic             [       PARK_QUEUES-1:0] claim_pick;
+  logic             [          PARK_Q_W-1:0] claim_pick_index;
+  logic             [         CLAIMANTS-1:0] claim_ok;
+  logic             [         CLAIMANTS-1:0] claim_gnt;
+  logic                                      claim_turn_q;
+  logic                                      claim_block;
+  logic             [            BOOK_W-1:0] claim_book_gnt;
+  logic             [       PARK_QUEUES-1:0] free_after;
 
   // S3 decision
-  logic             [ PARK_QUEUES-1:0]   hit;
-  logic                                  hit_any;
-  logic             [    PARK_Q_W-1:0]   hit_index;
-  logic                                  caught;
-  logic                                  park_write;
-  logic                                  commit;
-  logic                                  s3_clear;
-  logic                                  new_bind;
-  logic                                  new_return;
-  logic                                  rebind;
+  logic             [       PARK_QUEUES-1:0] hit;
+  logic                                      hit_any;
+  logic             [          PARK_Q_W-1:0] hit_index;
+  logic                                      caught;
+  logic                                      park_write;
+  logic                                      commit;
+  logic                                      s3_clear;
+  logic                                      new_bind;
+  logic                                      new_return;
+  logic                                      rebind;
 
   // Room and quiet
-  gob_park_ptr_t                         used              [PARK_QUEUES];
-  logic             [ PARK_QUEUES-1:0]   room_ok;
-  logic             [ PARK_QUEUES-1:0]   busy;
+  gob_park_ptr_t                             used             [PARK_QUEUES];
+  logic             [       PARK_QUEUES-1:0] room_ok;
+  logic             [       PARK_QUEUES-1:0] busy;
 
   // Prefetch
-  logic                                  active_q;
-  logic             [    PARK_Q_W-1:0]   active_queue_q;
-  logic             [      TURN_W-1:0]   turn_q;
-  logic                                  active_drain;
-  logic                                  unread;
-  logic                                  turn_done;
-  logic                                  flush;
-  logic                                  fetch;
-  logic             [ PARK_QUEUES-1:0]   candidate;
-  logic                                  candidate_any;
-  logic             [    PARK_Q_W-1:0]   candidate_index;
-  logic             [             1:0]   fetch_valid_q;
-  logic             [    PARK_Q_W-1:0]   fetch_queue_q     [2];
-  logic             [     FETCH_W-1:0]   in_flight;
-  logic             [     FETCH_W-1:0]   fetched_q;
-  logic             [     FETCH_W-1:0]   kept;
-  gob_event_t                            fetched_evt_q     [FETCH_DEPTH];
-  logic             [    PARK_Q_W-1:0]   fetched_queue_q   [FETCH_DEPTH];
+  logic                                      active_q;
+  logic             [          PARK_Q_W-1:0] active_queue_q;
+  logic             [            TURN_W-1:0] turn_q;
+  logic                                      active_drain;
+  logic                                      unread;
+  logic                                      turn_done;
+  logic                                      flush;
+  logic                                      fetch;
+  logic             [       PARK_QUEUES-1:0] candidate;
+  logic                                      candidate_any;
+  logic             [          PARK_Q_W-1:0] candidate_index;
+  logic             [                   1:0] fetch_valid_q;
+  logic             [          PARK_Q_W-1:0] fetch_queue_q    [          2];
+  logic             [           FETCH_W-1:0] in_flight;
+  logic             [           FETCH_W-1:0] fetched_q;
+  logic             [           FETCH_W-1:0] kept;
+  gob_event_t                                fetched_evt_q    [FETCH_DEPTH];
+  logic             [          PARK_Q_W-1:0] fetched_queue_q  [FETCH_DEPTH];
 
   // Park RAM
-  logic                                  ram_we;
-  logic             [ PARK_RAM_AW-1:0]   ram_waddr;
-  logic             [ PARK_RAM_AW-1:0]   ram_raddr;
+  logic                                      ram_we;
+  logic             [       PARK_RAM_AW-1:0] ram_waddr;
+  logic             [       PARK_RAM_AW-1:0] ram_raddr;
   logic             [$bits(gob_event_t)-1:0] ram_rdata;
 
   // Classify the queues
@@ -280,10 +280,10 @@ module gob_hazard_park
   // Pick the queue to prefetch from, in turn among the draining ones
   always_comb begin
     active_drain = active_q && state_q[active_queue_q] == Q_DRAIN;
-    unread       = fetch_ptr_q[active_queue_q] != wr_q[active_queue_q];
-    turn_done    = turn_q == TURN_W'(REPLAY_TURN - 1);
-    flush        = rebind && active_q && s3_queue == active_queue_q;
-    in_flight    = FETCH_W'(fetch_valid_q[0]) + FETCH_W'(fetch_valid_q[1]);
+    unread = fetch_ptr_q[active_queue_q] != wr_q[active_queue_q];
+    turn_done = turn_q == TURN_W'(REPLAY_TURN - 1);
+    flush = rebind && active_q && s3_queue == active_queue_q;
+    in_flight = FETCH_W'(fetch_valid_q[0]) + FETCH_W'(fetch_valid_q[1]);
     fetch        = active_drain && unread && !turn_done && !flush
                 && (32'(fetched_q) + 32'(in_flight) < FETCH_DEPTH);
     for (int unsigned q = 0; q < PARK_QUEUES; q++) begin

@@ -25,32 +25,32 @@ module gob_park_order_fv
 
   localparam int unsigned VERSION_W = 4;
 
-  gob_evt_if    evt_bus ();
-  gob_eng_if    eng_bus ();
-  gob_claim_if  claim_bus ();
-  gob_clear_if  clear_bus ();
-  gob_pipe_if   pipe ();
-  gob_book_if   book_bus ();
+  gob_evt_if evt_bus ();
+  gob_eng_if eng_bus ();
+  gob_claim_if claim_bus ();
+  gob_clear_if clear_bus ();
+  gob_pipe_if pipe ();
+  gob_book_if book_bus ();
   gob_bookst_if bookst_bus ();
-  gob_ord_if    ord_bus ();
-  gob_level_if  level_bus ();
-  gob_stat_if   stat_bus ();
+  gob_ord_if ord_bus ();
+  gob_level_if level_bus ();
+  gob_stat_if stat_bus ();
 
-  logic                     first_q = 1'b1;
-  logic                     tready_q;
-  logic                     fire;
-  logic                     evt_valid_q;
-  gob_event_t               evt_q;
-  logic                     held_q;
-  gob_event_t               held_beat_q;
-  logic [      BOOK_W-1:0]  watch_book_q;
-  logic [ VERSION_W-1:0]    version_q;
-  logic [ VERSION_W-1:0]    passed_q;
-  logic [     ENGINES-1:0]  eng_wait_q;
-  logic [             1:0]  claim_wait_q;
-  logic [      BOOK_W-1:0]  claim_book_q [2];
-  logic                     watch_pass;
-  gob_event_t               beat;
+  logic                       first_q = 1'b1;
+  logic                       tready_q;
+  logic                       fire;
+  logic                       evt_valid_q;
+  gob_event_t                 evt_q;
+  logic                       held_q;
+  gob_event_t                 held_beat_q;
+  logic       [   BOOK_W-1:0] watch_book_q;
+  logic       [VERSION_W-1:0] version_q;
+  logic       [VERSION_W-1:0] passed_q;
+  logic       [  ENGINES-1:0] eng_wait_q;
+  logic       [          1:0] claim_wait_q;
+  logic       [   BOOK_W-1:0] claim_book_q   [2];
+  logic                       watch_pass;
+  gob_event_t                 beat;
 
   // Start in reset
   always_ff @(posedge clk) begin
@@ -120,25 +120,25 @@ module gob_park_order_fv
   end
 
   // Resolve every event to the book of its locate
-  assign book_bus.tracked  = 1'b1;
-  assign book_bus.book     = pipe.s[3].evt.locate[BOOK_W-1:0];
-  assign book_bus.gap      = 1'b0;
-  assign book_bus.offset   = '0;
-  assign book_bus.price_ok = 1'b0;
-  assign book_bus.base     = '0;
+  assign book_bus.tracked    = 1'b1;
+  assign book_bus.book       = pipe.s[3].evt.locate[BOOK_W-1:0];
+  assign book_bus.gap        = 1'b0;
+  assign book_bus.offset     = '0;
+  assign book_bus.price_ok   = 1'b0;
+  assign book_bus.base       = '0;
 
   assign bookst_bus.epoch_s3 = '0;
 
-  assign ord_bus.exc       = EXC_NONE;
-  assign ord_bus.ord_hit   = 1'b0;
-  assign ord_bus.ord_loc   = '0;
-  assign ord_bus.repl_ok   = 1'b0;
-  assign ord_bus.lvl_valid = 1'b0;
-  assign ord_bus.side      = 1'b0;
-  assign ord_bus.offset    = '0;
-  assign ord_bus.lvl_add   = 1'b0;
-  assign ord_bus.lvl_qty   = '0;
-  assign ord_bus.lvl_cnt   = 1'b0;
+  assign ord_bus.exc         = EXC_NONE;
+  assign ord_bus.ord_hit     = 1'b0;
+  assign ord_bus.ord_loc     = '0;
+  assign ord_bus.repl_ok     = 1'b0;
+  assign ord_bus.lvl_valid   = 1'b0;
+  assign ord_bus.side        = 1'b0;
+  assign ord_bus.offset      = '0;
+  assign ord_bus.lvl_add     = 1'b0;
+  assign ord_bus.lvl_qty     = '0;
+  assign ord_bus.lvl_cnt     = 1'b0;
 
   assign level_bus.valid     = 1'b0;
   assign level_bus.old_level = '0;
@@ -168,13 +168,13 @@ module gob_park_order_fv
     assume (rst_n || (eng_req == '0 && claim_req == '0));
   end
 
-  assign eng_bus.req                = eng_req;
-  assign eng_bus.cmd                = '{default: '0};
-  assign claim_bus.claim_req        = claim_req;
-  assign claim_bus.claim_book[0]    = claim_book0;
-  assign claim_bus.claim_book[1]    = claim_book1;
-  assign claim_bus.release_queue    = claim_release;
-  assign clear_bus.release_queue    = clear_release;
+  assign eng_bus.req             = eng_req;
+  assign eng_bus.cmd             = '{default: '0};
+  assign claim_bus.claim_req     = claim_req;
+  assign claim_bus.claim_book[0] = claim_book0;
+  assign claim_bus.claim_book[1] = claim_book1;
+  assign claim_bus.release_queue = claim_release;
+  assign clear_bus.release_queue = clear_release;
 
   // Unit under proof
   gob_hazard u_hazard (
@@ -217,8 +217,8 @@ module gob_park_order_fv
   always_comb begin
     c_caught : cover (rst_n && pipe.s[4].replay && pipe.s[4].parked);
     c_replayed : cover (rst_n && watch_pass && pipe.s[4].replay);
-    c_rebound : cover (rst_n && pipe.s[3].valid && pipe.s[3].replay
-                       && pipe.s[3].evt.etype == EV_CLEAR);
+    c_rebound :
+    cover (rst_n && pipe.s[3].valid && pipe.s[3].replay && pipe.s[3].evt.etype == EV_CLEAR);
   end
 `endif
 

@@ -13,11 +13,11 @@ module gob_hazard_owners
     gob_pipe_if.unit    pipe,
 
     // Traffic knobs
-    input int unsigned engine_percent,
-    input int unsigned claim_percent,
-    input int unsigned release_delay,
-    input logic        hold_release,
-    input logic [BOOK_W-1:0] claim_books[4],
+    input int unsigned              engine_percent,
+    input int unsigned              claim_percent,
+    input int unsigned              release_delay,
+    input logic                     hold_release,
+    input logic        [BOOK_W-1:0] claim_books   [4],
 
     // Directed claim on the first claimant, seen by the grant in the same cycle
     input logic              force_claim,
@@ -30,17 +30,17 @@ module gob_hazard_owners
 
   localparam int unsigned CLAIMANTS = 2;
 
-  logic [ENGINES-1:0] eng_req_q;
-  gob_eng_cmd_t       eng_cmd_q       [ENGINES];
-  logic [CLAIMANTS-1:0] claim_req_q;
-  logic [BOOK_W-1:0]  claim_book_q    [CLAIMANTS];
-  logic [CLAIMANTS-1:0] claim_held_q;
-  logic [PARK_Q_W-1:0] claim_queue_q  [CLAIMANTS];
-  int unsigned        claim_wait_q    [CLAIMANTS];
-  logic [PARK_QUEUES-1:0] clear_owned_q;
-  int unsigned        clear_wait_q    [PARK_QUEUES];
-  logic [PARK_QUEUES-1:0] claim_release_q;
-  logic [PARK_QUEUES-1:0] clear_release_q;
+  logic         [    ENGINES-1:0] eng_req_q;
+  gob_eng_cmd_t                   eng_cmd_q       [    ENGINES];
+  logic         [  CLAIMANTS-1:0] claim_req_q;
+  logic         [     BOOK_W-1:0] claim_book_q    [  CLAIMANTS];
+  logic         [  CLAIMANTS-1:0] claim_held_q;
+  logic         [   PARK_Q_W-1:0] claim_queue_q   [  CLAIMANTS];
+  int unsigned                    claim_wait_q    [  CLAIMANTS];
+  logic         [PARK_QUEUES-1:0] clear_owned_q;
+  int unsigned                    clear_wait_q    [PARK_QUEUES];
+  logic         [PARK_QUEUES-1:0] claim_release_q;
+  logic         [PARK_QUEUES-1:0] clear_release_q;
 
   // Count across resets
   initial begin
@@ -52,8 +52,8 @@ module gob_hazard_owners
   // Build a random engine command
   function automatic gob_eng_cmd_t random_cmd();
     gob_eng_cmd_t cmd;
-    cmd            = gob_eng_cmd_t'({$urandom, $urandom});
-    cmd.book       = claim_books[$urandom_range(3)];
+    cmd      = gob_eng_cmd_t'({$urandom, $urandom});
+    cmd.book = claim_books[$urandom_range(3)];
     return cmd;
   endfunction
 

@@ -87,16 +87,16 @@ module gob_hazard_tb;
   );
 
   // Engine, claim and release owners
-  int unsigned                                     engine_percent;
-  int unsigned                                     claim_percent;
-  int unsigned                                     release_delay;
-  logic                                            hold_release;
-  logic           [    BOOK_W-1:0]                 claim_books     [          4];
-  logic                                            force_claim;
-  logic           [    BOOK_W-1:0]                 force_book;
-  int unsigned                                     claims_granted;
-  int unsigned                                     claim_releases;
-  int unsigned                                     clear_releases;
+  int unsigned              engine_percent;
+  int unsigned              claim_percent;
+  int unsigned              release_delay;
+  logic                     hold_release;
+  logic        [BOOK_W-1:0] claim_books    [4];
+  logic                     force_claim;
+  logic        [BOOK_W-1:0] force_book;
+  int unsigned              claims_granted;
+  int unsigned              claim_releases;
+  int unsigned              clear_releases;
 
   gob_hazard_owners u_owners (
       .clk           (clk),
@@ -130,9 +130,9 @@ module gob_hazard_tb;
   logic                                            predicted;
   queue_state_e                                    mq_state        [PARK_QUEUES];
   logic           [    BOOK_W-1:0]                 mq_book         [PARK_QUEUES];
-  gob_event_t                                      mq_entries      [PARK_QUEUES][$];
+  gob_event_t                                      mq_entries      [PARK_QUEUES] [$];
   int unsigned                                     mq_issued       [PARK_QUEUES];
-  gob_event_t                                      directed        [$];
+  gob_event_t                                      directed        [          $];
   gob_level_t                                      level_store     [level_key_t];
   refill_expect_t                                  refill_expect   [          2];
 
@@ -463,7 +463,8 @@ module gob_hazard_tb;
   // Find the bound queue of a book, or -1
   function automatic int bound_queue(input logic [BOOK_W-1:0] book_index);
     for (int q = 0; q < PARK_QUEUES; q++) begin
-      if ((mq_state[q] == MQ_BOUND || mq_state[q] == MQ_DRAIN) && mq_book[q] == book_index) return q;
+      if ((mq_state[q] == MQ_BOUND || mq_state[q] == MQ_DRAIN) && mq_book[q] == book_index)
+        return q;
     end
     return -1;
   endfunction
@@ -493,21 +494,28 @@ module gob_hazard_tb;
     int q;
     dut = pipe.s[1];
     if (dut.valid && dut.kind == SLOT_ENGINE) begin
-      if (!$onehot(eng_bus.gnt) || !eng_bus.gnt[dut.engine] || !eng_bus.req[dut.engine]
-          || dut.eng !== eng_bus.cmd[dut.engine]) begin
-        fail($sformatf("engine slot %p without its grant %b of request %b", dut, eng_bus.gnt,
-                       eng_bus.req));
+      if (!$onehot(
+              eng_bus.gnt
+          ) || !eng_bus.gnt[dut.engine] || !eng_bus.req[dut.engine] ||
+              dut.eng !== eng_bus.cmd[dut.engine]) begin
+        fail($sformatf(
+             "engine slot %p without its grant %b of request %b", dut, eng_bus.gnt, eng_bus.req));
       end
       engine_slots++;
       last_replay = 1'b0;
     end else if (dut.valid && dut.kind == SLOT_EVENT && dut.replay) begin
       q = int'(dut.park_queue);
       if (mq_state[q] != MQ_DRAIN || mq_issued[q] >= mq_entries[q].size()) begin
-        fail($sformatf("replay from queue %0d in state %s with %0d of %0d issued", q,
-                       mq_state[q].name(), mq_issued[q], mq_entries[q].size()));
+        fail($sformatf(
+             "replay from queue %0d in state %s with %0d of %0d issued",
+             q,
+             mq_state[q].name(),
+             mq_issued[q],
+             mq_entries[q].size()
+             ));
       end else if (dut.evt !== mq_entries[q][mq_issued[q]]) begin
-        fail($sformatf("replay %p from queue %0d, expected %p", dut.evt, q,
-                       mq_entries[q][mq_issued[q]]));
+        fail($sformatf(
+             "replay %p from queue %0d, expected %p", dut.evt, q, mq_entries[q][mq_issued[q]]));
       end
       if (last_replay) fail("two replay slots without a slot for input between them");
       mq_issued[q]++;
@@ -536,8 +544,13 @@ module gob_hazard_tb;
         if (model[k].valid && model[k].tracked && model[k].book == mq_book[q]) expected = 1'b0;
       end
       if (claim_bus.quiet[q] !== expected || clear_bus.quiet[q] !== expected) begin
-        fail($sformatf("quiet[%0d] is %b and %b, expected %b", q, claim_bus.quiet[q],
-                       clear_bus.quiet[q], expected));
+        fail($sformatf(
+             "quiet[%0d] is %b and %b, expected %b",
+             q,
+             claim_bus.quiet[q],
+             clear_bus.quiet[q],
+             expected
+             ));
       end
     end
   endtask
@@ -545,8 +558,13 @@ module gob_hazard_tb;
   // Check each cycle of low tready against the stall pulses
   task automatic check_stalls();
     logic [4:0] pulses;
-    pulses = {stat_bus.stall_clear_wait, stat_bus.stall_park_full, stat_bus.stall_replay,
-              stat_bus.stall_engine, stat_bus.stall_replace};
+    pulses = {
+      stat_bus.stall_clear_wait,
+      stat_bus.stall_park_full,
+      stat_bus.stall_replay,
+      stat_bus.stall_engine,
+      stat_bus.stall_replace
+    };
     for (int i = 0; i < 5; i++) stall_count[i] += pulses[i];
     if (settled && (s_tready ? pulses != '0 : !$onehot(pulses))) begin
       fail($sformatf("tready %b with stall pulses %b", s_tready, pulses));
@@ -569,12 +587,12 @@ module gob_hazard_tb;
     int index, src, hit;
     logic tracked, parked;
     logic [BOOK_W-1:0] book_index;
-    slot       = model[3];
-    resolved   = slot;
-    bind_queue = -1;
-    rebound    = '0;
-    returned   = '0;
-    parked     = 1'b0;
+    slot            = model[3];
+    resolved        = slot;
+    bind_queue      = -1;
+    rebound         = '0;
+    returned        = '0;
+    parked          = 1'b0;
     resolved.parked = 1'b0;
     resolved.gap    = 1'b0;
     if (slot.kind == SLOT_REPLACE_ADD) begin
@@ -641,10 +659,9 @@ module gob_hazard_tb;
   endtask
 
   // Step the queue states as the design registers them
-  task automatic model_queues(input int clear_pick, input int bind_queue,
-                              input logic [PARK_QUEUES-1:0] rebound,
-                              input logic [PARK_QUEUES-1:0] returned,
-                              input logic [BOOK_W-1:0] bind_book);
+  task automatic model_queues(
+      input int clear_pick, input int bind_queue, input logic [PARK_QUEUES-1:0] rebound,
+      input logic [PARK_QUEUES-1:0] returned, input logic [BOOK_W-1:0] bind_book);
     queue_state_e state_next[PARK_QUEUES];
     int granted;
     granted = -1;
@@ -659,8 +676,7 @@ module gob_hazard_tb;
         end
         granted = int'(claim_bus.claim_queue[c]);
         if (mq_state[granted] != MQ_FREE || granted == clear_pick) begin
-          fail($sformatf("claim granted queue %0d in state %s", granted,
-                         mq_state[granted].name()));
+          fail($sformatf("claim granted queue %0d in state %s", granted, mq_state[granted].name()));
         end
       end
     end
@@ -755,7 +771,8 @@ module gob_hazard_tb;
       end else begin
         check_free_issue();
       end
-      if (predicted && eng_bus.gnt != '0) fail($sformatf("grant %b in a planned slot", eng_bus.gnt));
+      if (predicted && eng_bus.gnt != '0)
+        fail($sformatf("grant %b in a planned slot", eng_bus.gnt));
       for (int k = 2; k <= STAGES; k++) check_slot(k, pipe.s[k], model[k]);
       check_quiet();
       check_stalls();
@@ -973,7 +990,7 @@ module gob_hazard_tb;
   // Claim a book on the first claimant, then drop the request after its grant
   task automatic claim_now(input logic [BOOK_W-1:0] book_index);
     int unsigned earlier;
-    #1 earlier  = claims_granted;
+    #1 earlier = claims_granted;
     force_book  = book_index;
     force_claim = 1'b1;
     do @(posedge clk); while (claims_granted == earlier);
@@ -985,8 +1002,8 @@ module gob_hazard_tb;
     do begin
       @(posedge clk);
       #1;
-    end while (!(pipe.s[k].valid && pipe.s[k].kind == SLOT_EVENT && !pipe.s[k].replay
-                 && pipe.s[k].evt == beat));
+    end while (!(pipe.s[k].valid && pipe.s[k].kind == SLOT_EVENT && !pipe.s[k].replay &&
+                 pipe.s[k].evt == beat));
   endtask
 
   // Claim a book in the cycle its ADD is in S2: the queue must hold the ADD before the CANCEL
@@ -1063,7 +1080,7 @@ module gob_hazard_tb;
   // Send five CLEARs on consecutive beats, each with a snapshot ADD behind
   task automatic case_five_clears();
     int unsigned waits;
-    int unsigned picks[5] = '{0, 1, 2, 3, LOCATES};
+    int unsigned picks [5] = '{0, 1, 2, 3, LOCATES};
     $display("[hazard_tb] case: five CLEARs in a row");
     settle();
     waits = stall_count[4];
@@ -1084,7 +1101,8 @@ module gob_hazard_tb;
     hold_release = 1'b1;
     claim_now(locate_book[1]);
     directed.push_back(make_beat(EV_CLEAR, 1, 0, 3'b000));
-    for (int i = 0; i < PARK_DEPTH / 2 - 1; i++) directed.push_back(make_beat(EV_ADD, 1, i, 3'b000));
+    for (int i = 0; i < PARK_DEPTH / 2 - 1; i++)
+      directed.push_back(make_beat(EV_ADD, 1, i, 3'b000));
     wait (directed.size() == 0);
     repeat (2 * STAGES) @(posedge clk);
     hold_release = 1'b0;
@@ -1182,7 +1200,8 @@ module gob_hazard_tb;
     engine_wanted  = 0;
     run_phase("engines", 100, 40);
     if (engine_slots * RESERVE_SPAN < engine_wanted) begin
-      fail($sformatf("engines got %0d slots in %0d cycles of requests", engine_slots, engine_wanted));
+      fail($sformatf("engines got %0d slots in %0d cycles of requests", engine_slots, engine_wanted
+           ));
     end
     claim_percent = 40;
     run_phase("claims and engines", 90, 40);
@@ -1259,8 +1278,9 @@ module gob_hazard_tb;
              engine_slots, replays, parked_new, caught, rebinds);
     $display("[hazard_tb] %0d claims, %0d claim and %0d CLEAR releases, deepest queue %0d",
              claims_granted, claim_releases, clear_releases, most_parked);
-    $display("[hazard_tb] stalls: REPLACE %0d, engine %0d, replay %0d, park full %0d, CLEAR wait %0d",
-             stall_count[0], stall_count[1], stall_count[2], stall_count[3], stall_count[4]);
+    $display(
+        "[hazard_tb] stalls: REPLACE %0d, engine %0d, replay %0d, park full %0d, CLEAR wait %0d",
+        stall_count[0], stall_count[1], stall_count[2], stall_count[3], stall_count[4]);
 
     $display(
         "[hazard_tb] %0d slots, %0d level ops, %0d overflows (%0d on the count), %0d refills checked",
