@@ -35,7 +35,10 @@ First review
      - high
      - Events are parked at one point, in issue order. The read pointer of a
        queue advances only when a replayed slot passes S3.
-     - Case ``far_slide_park``
+     - Unit tests ``hazard_default``, ``hazard_pnr`` and ``hazard_formal``
+       (claim with an ADD in S2, replayed CLEAR that binds its queue again),
+       and the park order proof. Case ``far_slide_park`` waits for
+       recentering.
    * - R2
      - The first slot of a REPLACE passes S3 just before its book is claimed
        and the second slot is parked. The first slot then fails PRICE_RANGE
@@ -43,7 +46,9 @@ First review
      - high
      - The second slot of a REPLACE always follows the park decision of the
        first.
-     - Case ``far_slide_park``
+     - Unit tests ``hazard_default``, ``hazard_pnr`` and ``hazard_formal``
+       (REPLACE split by a claim in S3 and in S2). Case ``far_slide_park``
+       waits for recentering.
    * - R3
      - An ADD above the bid window, or a DELETE that empties the window while
        far levels remain, published a view without the real best level. A
@@ -135,7 +140,8 @@ First review
      - high
      - ``s_axis_tready`` is registered from the next cycle's issue plan, so an
        accepted beat never waits.
-     - Case ``repl_back_to_back``, ``latency``
+     - Case ``repl_back_to_back``, top-level test ``latency`` and the hazard
+       unit tests (three REPLACEs beside engine and replay slots).
    * - R14
      - The side stage did the bitmap update, the cache insert, the next-set
        search, the ranking and the merge of a refill row in one cycle, which
