@@ -72,13 +72,16 @@ module gob_top
   assign init_done = ingress_init_done && ordtab_init_done && level_init_done
                   && side_init_done && conflate_init_done && csr_init_done;
 
-  // Hold the engine, claim and release inputs idle until the engines are connected
-  assign eng_bus.req             = '0;
-  assign eng_bus.cmd             = '{default: '0};
-  assign claim_bus.claim_req     = '0;
-  assign claim_bus.claim_book    = '{default: '0};
-  assign claim_bus.release_queue = '0;
-  assign clear_bus.release_queue = '0;
+  // Hold the recentering engines' inputs idle until they are connected
+  assign eng_bus.req[ENG_RECENTER0] = 1'b0;
+  assign eng_bus.req[ENG_RECENTER1] = 1'b0;
+  assign eng_bus.req[ENG_FAR_PULL]  = 1'b0;
+  assign eng_bus.cmd[ENG_RECENTER0] = '0;
+  assign eng_bus.cmd[ENG_RECENTER1] = '0;
+  assign eng_bus.cmd[ENG_FAR_PULL]  = '0;
+  assign claim_bus.claim_req        = '0;
+  assign claim_bus.claim_book       = '{default: '0};
+  assign claim_bus.release_queue    = '0;
 
   // Decode, directory, sequence and price
   gob_ingress #(
@@ -167,11 +170,6 @@ module gob_top
     .m_axis_tlast  (m_axis_tlast),
     .init_done     (conflate_init_done)
   );
-
-  // Hold every rebuild at its park queue until the issue stage binds queues and grants engine
-  // slots
-  assign clear_bus.quiet = '0;
-  assign eng_bus.gnt     = '0;
 
   // Report no far sweep pass and no dropped eviction while the far store is not connected
   assign bookst_bus.far_sweep_pass = 1'b0;
