@@ -24,5 +24,13 @@ bind gob_ordtab gob_ordtab_chk u_ordtab_chk (
   .hist_match     (hist_match),
   .sweep_we       (sweep_we),
   .sweep_bank     (sweep_bank),
-  .sweep_stash_clr (sweep_stash_clr)
+  .sweep_stash_clr (sweep_stash_clr),
+  .sweep_row       (sweep_row),
+  .sweep_visit     (u_sweep.stash_visit),
+  .sweep_stash_idx (sweep_stash_idx),
+  .sweep_pass      (sweep_pass),
+  .main_kick       (main_kick),
+  .eng_kick        (eng_kick),
+  .stat_kick       (stat.kick),
+  .eng_drop        (u_engine.drop)
 );

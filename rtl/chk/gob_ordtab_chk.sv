@@ -27,8 +27,24 @@ module gob_ordtab_chk
   input logic [ORD_BANKS-1:0]     hist_match,
   input logic                     sweep_we,
   input logic [ORD_BANK_W-1:0]    sweep_bank,
-  input logic                     sweep_stash_clr
+  input logic                     sweep_stash_clr,
+  input logic [ORD_ROW_AW-1:0]    sweep_row,
+  input logic                     sweep_visit,
+  input logic [STASH_W-1:0]       sweep_stash_idx,
+  input logic                     sweep_pass,
+  input logic                     main_kick,
+  input logic [MOTION_SLOTS-1:0]  eng_kick,
+  input logic [KICK_COUNT_W-1:0]  stat_kick,
+  input logic [MOTION_SLOTS-1:0]  eng_drop
 );
+
+  localparam int unsigned PASS_ROWS = ORD_BANKS * ORD_ROWS;
+  localparam int unsigned PASS_W    = ORD_BANK_W + ORD_ROW_AW;
+
+  logic [PASS_W-1:0] visit_next;
+  int unsigned       kicks_now;
+
+  assign kicks_now = unsigned'($countones({main_kick, eng_kick}));
 
   // Walk first, then traffic
   a_init_done_holds :
@@ -79,6 +95,33 @@ module gob_ordtab_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     sweep_we |-> (!(main_ram_we && (main_bank == sweep_bank)) && !eng_we[sweep_bank]));
 
+  // Every kick is counted, in the cycle after it
+  a_kicks_fit :
+  assert property (@(posedge clk) disable iff (!rst_n) kicks_now <= CYCLE_KICKS);
+  a_kick_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $past(rst_n) |-> (32'(stat_kick) == $past(kicks_now)));
+
+  // The sweeper visits every row of every bank in order with one stash entry each, and the
+  // pass pulse follows the last row, so each pass checks every row and every stash entry
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      visit_next <= '0;
+    end else if (sweep_visit) begin
+      visit_next <= visit_next + 1'b1;
+    end
+  end
+
+  a_sweep_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sweep_visit |-> (({sweep_bank, sweep_row} == visit_next)
+                     && (sweep_stash_idx == visit_next[STASH_W-1:0])));
+  a_sweep_pass_at_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $past(rst_n) |-> (sweep_pass == $past(sweep_visit && (32'(visit_next) == PASS_ROWS - 1))));
+  a_sweep_rows_fit_stash :
+  assert property (@(posedge clk) PASS_ROWS % STASH_ENTRIES == 0);
+
   // A key lives in one place, except a victim kicked in the last two cycles
   a_one_bank_hit :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ram_match));
@@ -98,6 +141,12 @@ module gob_ordtab_chk
   cover property (@(posedge clk) disable iff (!rst_n) |hist_match);
   c_kicked_entry_twice :
   cover property (@(posedge clk) disable iff (!rst_n) (ram_match != '0) && stash_hit);
+  c_sweep_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) sweep_pass);
+  c_engine_drops_stale :
+  cover property (@(posedge clk) disable iff (!rst_n) eng_drop != '0);
+  c_three_kicks :
+  cover property (@(posedge clk) disable iff (!rst_n) kicks_now == CYCLE_KICKS);
   c_two_engine_writes :
   cover property (@(posedge clk) disable iff (!rst_n) !$onehot0(eng_we));
 

@@ -84,7 +84,7 @@ module gob_csr_count
     inc[CNT_UPD_SENT]        = {1'b0, stat.upd_sent};
     inc[CNT_UPD_DIRECT]      = {1'b0, stat.upd_direct};
     inc[CNT_UPD_CONFLATED]   = {1'b0, stat.upd_conflated};
-    inc[CNT_KICK]            = {1'b0, stat.kick};
+    inc[CNT_KICK]            = stat.kick;
     inc[CNT_EXCQ_DROP]       = excq_drop;
 
     if (exc_s6) begin

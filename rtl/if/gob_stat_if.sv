@@ -10,9 +10,9 @@ interface gob_stat_if;
   logic                 stall_park_full;
   logic                 stall_clear_wait;
 
-  // Order table
+  // Order table, with the number of displacement kicks in each cycle (at most three)
   logic [STASH_W:0]     stash_used;
-  logic                 kick;
+  logic [1:0]           kick;
 
   // Recentering: a cycle with a trigger waiting for an engine or a queue, each slide and jump
   // released, and each view that waited for a late far pull

@@ -16,8 +16,6 @@ module gob_ordtab
 
   localparam int unsigned FLIGHT = 4;
   localparam int unsigned YOUNGER = 3;
-  localparam int unsigned KICK_OWED_W = 8;
-  localparam int unsigned KICK_OWED_MAX = (1 << KICK_OWED_W) - 1;
 
   // Bank ports
   logic [ORD_BANKS-1:0]  bank_re;
@@ -83,6 +81,11 @@ module gob_ordtab
   logic                  intent_valid;
   logic [ORD_BANK_W-1:0] intent_bank;
   logic [ORD_ROW_AW-1:0] intent_row;
+  logic                  intent_kick;
+
+  // Locate and epoch of each book, learned at S3
+  gob_book_key_t         book_key [NUM_BOOKS];
+  logic                  learn_s3;
 
   // Engine
   logic [MOTION_SLOTS-1:0]  eng_stash_we;
@@ -112,7 +115,6 @@ module gob_ordtab
   gob_ord_slot_loc_t        eng_hist2_loc_q [ORD_BANKS];
   gob_ord_entry_t           eng_hist2_entry_q [ORD_BANKS];
   logic [ORD_BANKS-1:0]     hist_match;
-  logic [KICK_OWED_W-1:0]   kicks_owed_q;
 
   // Sweeper
   logic                     sweep_re2;
@@ -124,9 +126,8 @@ module gob_ordtab
   logic [ORD_WAYS-1:0]      sweep_wmask;
   logic                     sweep_stash_clr;
   logic [STASH_W-1:0]       sweep_stash_idx;
-  logic [MOTION_SLOTS:0]    kicks_q;
-  logic [KICK_OWED_W:0]     kicks_new;
-  logic [KICK_OWED_W:0]     kicks_sum;
+  logic                     sweep_pass;
+  logic [KICK_COUNT_W-1:0]  kicks_now;
 
   // Zero all rows after reset
   always_ff @(posedge clk) begin
@@ -145,13 +146,14 @@ module gob_ordtab
 
   assign init_done = init_done_q;
 
-  // Hash the order ID of the issued slot
+  // Hash the locate and order ID of the issued slot
   assign look_s1 = pipe.s[1].valid && (pipe.s[1].kind == SLOT_EVENT);
 
   for (genvar b = 0; b < ORD_BANKS; b++) begin : g_bank
     gob_ordtab_hash #(
       .BANK(b)
     ) u_hash (
+      .locate   (pipe.s[1].evt.locate),
       .order_id (pipe.s[1].evt.order_id),
       .row      (rows_s1[b])
     );
@@ -354,8 +356,25 @@ module gob_ordtab
     .intent_valid   (intent_valid),
     .intent_bank    (intent_bank),
     .intent_row     (intent_row),
+    .intent_kick    (intent_kick),
     .ord            (ord)
   );
+
+  // Learn each book's locate and epoch from its slots at S3. Every entry was written by a slot
+  // that passed S3 first, so the engine rehashes it with the locate it was hashed with, and an
+  // entry whose epoch differs from the copy is stale for certain.
+  assign learn_s3 = pipe.s[3].valid && (pipe.s[3].kind == SLOT_EVENT) && book.tracked;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned k = 0; k < NUM_BOOKS; k++) begin
+        book_key[k] <= '0;
+      end
+    end else if (learn_s3) begin
+      book_key[book.book].locate <= pipe.s[3].evt.locate;
+      book_key[book.book].epoch  <= bookst.epoch_s3;
+    end
+  end
 
   // Collect the keys of the slots behind the S4 victim
   always_comb begin
@@ -396,9 +415,11 @@ module gob_ordtab
     .raddr2         (eng_raddr2),
     .gnt2           (eng_gnt2),
     .rdata2         (bank_rdata2),
+    .book_key       (book_key),
     .main_valid     (intent_valid),
     .main_bank      (intent_bank),
     .main_row       (intent_row),
+    .main_kick      (intent_kick),
     .sweep_valid    (sweep_we),
     .sweep_bank     (sweep_bank),
     .sweep_row      (sweep_row),
@@ -463,35 +484,17 @@ module gob_ordtab
     end
   end
 
-  // Queue kicks, because several come in a cycle and the counter takes one pulse
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      kicks_q <= '0;
-    end else begin
-      kicks_q <= {main_kick, eng_kick};
-    end
-  end
-
-  always_comb begin
-    kicks_new = '0;
-    for (int unsigned k = 0; k <= MOTION_SLOTS; k++) begin
-      kicks_new = kicks_new + (KICK_OWED_W + 1)'(kicks_q[k]);
-    end
-    kicks_sum = (KICK_OWED_W + 1)'(kicks_owed_q) + kicks_new
-              - (KICK_OWED_W + 1)'(kicks_owed_q != '0);
-  end
+  // Count the kicks of each cycle, the engine keeps them within what the counter adds
+  assign kicks_now = KICK_COUNT_W'(unsigned'($countones({main_kick, eng_kick})));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      kicks_owed_q <= '0;
-    end else if (kicks_sum > (KICK_OWED_W + 1)'(KICK_OWED_MAX)) begin
-      kicks_owed_q <= KICK_OWED_W'(KICK_OWED_MAX);
+      stat.kick <= '0;
     end else begin
-      kicks_owed_q <= KICK_OWED_W'(kicks_sum);
+      stat.kick <= kicks_now;
     end
   end
 
-  assign stat.kick       = kicks_owed_q != '0;
   assign stat.stash_used = stash_used;
 
   // Stale-epoch sweeper
@@ -520,10 +523,10 @@ module gob_ordtab
     .stash_clr      (sweep_stash_clr),
     .stash_idx      (sweep_stash_idx),
     .sweep_book     (bookst.sweep_book),
-    .sweep_epoch    (bookst.sweep_epoch)
+    .sweep_epoch    (bookst.sweep_epoch),
+    .pass_done      (sweep_pass)
   );
 
-  // The sweeper's pass boundary is not used before the rebuild
-  assign bookst.sweep_pass = 1'b0;
+  assign bookst.sweep_pass = sweep_pass;
 
 endmodule

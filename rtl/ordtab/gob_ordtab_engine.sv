@@ -26,10 +26,14 @@ module gob_ordtab_engine
   input  logic [ORD_BANKS-1:0]     gnt2,
   input  logic [ROW_W-1:0]         rdata2 [ORD_BANKS],
 
+  // Locate and epoch of every book, for the rehash and the stale check
+  input  gob_book_key_t            book_key [NUM_BOOKS],
+
   // Main pipeline write in this cycle, before its accept is known
   input  logic                     main_valid,
   input  logic [ORD_BANK_W-1:0]    main_bank,
   input  logic [ORD_ROW_AW-1:0]    main_row,
+  input  logic                     main_kick,
 
   // Sweeper clear in this cycle
   input  logic                     sweep_valid,
@@ -61,6 +65,7 @@ module gob_ordtab_engine
   logic [ORD_BANKS-1:0]      pend_q       [MOTION_SLOTS];
   logic [ORD_BANKS-1:0]      pend_dirty_q [MOTION_SLOTS];
   logic [ROW_W-1:0]          copy_q       [MOTION_SLOTS][ORD_BANKS];
+  logic [MOTION_SLOTS-1:0]   stale_q;
 
   // Read return tags, two stages per bank
   logic [MOTION_SLOTS-1:0]   tag1_q       [ORD_BANKS];
@@ -88,6 +93,7 @@ module gob_ordtab_engine
   logic [MOTION_SLOTS-1:0]   abort;
   logic [MOTION_SLOTS-1:0]   give_up;
   logic [MOTION_SLOTS-1:0]   blocked;
+  logic [MOTION_SLOTS-1:0]   drop;
   logic [STASH_ENTRIES-1:0]  stash_in_flight;
   logic [STASH_ENTRIES-1:0]  stash_in_flight_q;
   logic [ORD_SLOTS-1:0]      slot_in_flight [MOTION_SLOTS];
@@ -95,6 +101,7 @@ module gob_ordtab_engine
 
   // Granted writes
   logic [ORD_BANKS-1:0]      grant_any;
+  logic [ORD_BANKS-1:0]      grant_ok;
   logic [MOTION_W-1:0]       grant_slot  [ORD_BANKS];
   logic [MOTION_SLOTS-1:0]   fire;
   logic [MOTION_SLOTS-1:0]   fire_kick;
@@ -113,6 +120,11 @@ module gob_ordtab_engine
   logic [STASH_W-1:0]        cand_idx_q;
   logic [ORD_ROW_AW-1:0]     cand_rows_q [ORD_BANKS];
   logic [ORD_ROW_AW-1:0]     kick_rows   [MOTION_SLOTS][ORD_BANKS];
+  gob_book_key_t             cand_key;
+  gob_book_key_t             victim_key  [MOTION_SLOTS];
+  logic                      cand_stale;
+  logic                      cand_stale_q;
+  logic [MOTION_SLOTS-1:0]   victim_stale;
 
   // Read issue
   logic [ORD_BANKS-1:0]      read_any;
@@ -228,14 +240,19 @@ module gob_ordtab_engine
       logic busy_bank;
       ready[m]   = busy_q[m] && (&have_now[m]);
       abort[m]   = ready[m] && !cur_entry[m].valid;
-      give_up[m] = ready[m] && cur_entry[m].valid && !any_free[m]
+
+      // Drop an entry whose book has moved to a new epoch instead of placing it. It waits for
+      // its reads like any decision, so no read returns to a slot that has started again.
+      drop[m]    = ready[m] && cur_entry[m].valid && stale_q[m];
+      give_up[m] = ready[m] && cur_entry[m].valid && !stale_q[m] && !any_free[m]
                 && (kicks_q[m] == KICK_W'(MAX_KICKS));
 
       key_hit    = stash_in_flight_q[sidx_q[m]] || (!any_free[m] && slot_in_flight[m][target[m]]);
       blocked[m] = key_hit;
 
       busy_bank  = main_valid && (main_bank == target_bank[m]);
-      request[m] = ready[m] && cur_entry[m].valid && !give_up[m] && !blocked[m] && !busy_bank;
+      request[m] = ready[m] && cur_entry[m].valid && !stale_q[m] && !give_up[m] && !blocked[m]
+                && !busy_bank;
     end
   end
 
@@ -254,9 +271,25 @@ module gob_ordtab_engine
       end
     end
 
+    // Hold back kicks past the cycle's limit, the main slot's kick counted first
+    begin
+      int unsigned kicks_granted;
+      kicks_granted = main_kick ? 1 : 0;
+      for (int unsigned b = 0; b < ORD_BANKS; b++) begin
+        grant_ok[b] = grant_any[b];
+        if (grant_any[b] && !any_free[grant_slot[b]]) begin
+          if (kicks_granted < CYCLE_KICKS) begin
+            kicks_granted++;
+          end else begin
+            grant_ok[b] = 1'b0;
+          end
+        end
+      end
+    end
+
     fire = '0;
     for (int unsigned b = 0; b < ORD_BANKS; b++) begin
-      if (grant_any[b]) begin
+      if (grant_ok[b]) begin
         fire[grant_slot[b]] = 1'b1;
       end
     end
@@ -269,17 +302,17 @@ module gob_ordtab_engine
   // Drive the table writes of the granted slots
   always_comb begin
     for (int unsigned b = 0; b < ORD_BANKS; b++) begin
-      eng_we[b]    = grant_any[b];
+      eng_we[b]    = grant_ok[b];
       eng_row[b]   = rows_q[grant_slot[b]][b];
       eng_way[b]   = target[grant_slot[b]][0];
       eng_entry[b] = cur_entry[grant_slot[b]];
     end
   end
 
-  // Drive the stash write of each granted slot, the victim of a kick or an empty entry
+  // Drive the stash write of each granted or dropping slot, the victim of a kick or an empty entry
   always_comb begin
     for (int unsigned m = 0; m < MOTION_SLOTS; m++) begin
-      stash_we[m]     = fire[m];
+      stash_we[m]     = fire[m] || drop[m];
       stash_idx[m]    = sidx_q[m];
       stash_wentry[m] = fire_kick[m] ? victim[m] : '0;
     end
@@ -291,7 +324,7 @@ module gob_ordtab_engine
   always_comb begin
     res_clr = '0;
     for (int unsigned m = 0; m < MOTION_SLOTS; m++) begin
-      if (abort[m] || give_up[m] || moved[m]) begin
+      if (abort[m] || give_up[m] || moved[m] || drop[m]) begin
         res_clr[sidx_q[m]] = 1'b1;
       end
     end
@@ -348,17 +381,29 @@ module gob_ordtab_engine
   assign res_set     = start;
   assign res_set_idx = start_idx;
 
+  // Look up the book of the candidate and of each victim
+  always_comb begin
+    cand_key   = book_key[stash_entry[cand_idx].book[BOOK_W-1:0]];
+    cand_stale = cand_key.epoch != stash_entry[cand_idx].epoch;
+    for (int unsigned m = 0; m < MOTION_SLOTS; m++) begin
+      victim_key[m]   = book_key[victim[m].book[BOOK_W-1:0]];
+      victim_stale[m] = victim_key[m].epoch != victim[m].epoch;
+    end
+  end
+
   // Register the candidate and its rows
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cand_valid_q <= 1'b0;
       cand_idx_q   <= '0;
+      cand_stale_q <= 1'b0;
       for (int unsigned b = 0; b < ORD_BANKS; b++) begin
         cand_rows_q[b] <= '0;
       end
     end else begin
       cand_valid_q <= cand_valid;
       cand_idx_q   <= cand_idx;
+      cand_stale_q <= cand_stale;
       for (int unsigned b = 0; b < ORD_BANKS; b++) begin
         cand_rows_q[b] <= cand_rows[b];
       end
@@ -370,6 +415,7 @@ module gob_ordtab_engine
     gob_ordtab_hash #(
       .BANK(b)
     ) u_start_hash (
+      .locate   (cand_key.locate),
       .order_id (stash_entry[cand_idx].order_id),
       .row      (cand_rows[b])
     );
@@ -378,6 +424,7 @@ module gob_ordtab_engine
       gob_ordtab_hash #(
         .BANK(b)
       ) u_kick_hash (
+        .locate   (victim_key[m].locate),
         .order_id (victim[m].order_id),
         .row      (kick_rows[m][b])
       );
@@ -440,6 +487,7 @@ module gob_ordtab_engine
     if (!rst_n) begin
       busy_q       <= '0;
       prev_valid_q <= '0;
+      stale_q      <= '0;
       for (int unsigned m = 0; m < MOTION_SLOTS; m++) begin
         sidx_q[m]       <= '0;
         kicks_q[m]      <= '0;
@@ -476,6 +524,7 @@ module gob_ordtab_engine
           kicks_q[m]      <= kicks_q[m] + 1'b1;
           prev_valid_q[m] <= 1'b1;
           prev_slot_q[m]  <= target[m];
+          stale_q[m]      <= victim_stale[m];
 
           // The victim's bucket in the kicked bank is the one just read, and it is full
           have_q[m]       <= ORD_BANKS'(1'b1) << target_bank[m];
@@ -483,7 +532,7 @@ module gob_ordtab_engine
             rows_q[m][b] <= kick_rows[m][b];
           end
         end
-        if (moved[m] || abort[m] || give_up[m]) begin
+        if (moved[m] || abort[m] || give_up[m] || drop[m]) begin
           busy_q[m] <= 1'b0;
         end
 
@@ -493,6 +542,7 @@ module gob_ordtab_engine
           sidx_q[m]       <= start_idx;
           kicks_q[m]      <= '0;
           prev_valid_q[m] <= 1'b0;
+          stale_q[m]      <= cand_stale_q;
           have_q[m]       <= '0;
           pend_q[m]       <= read_start & gnt2;
           pend_dirty_q[m] <= start_hit;

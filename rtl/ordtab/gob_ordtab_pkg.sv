@@ -20,6 +20,10 @@ package gob_ordtab_pkg;
   // Engine writes kept for the claim check, up to one per bank a cycle
   localparam int unsigned ENG_LOG = WRITE_AGE * ORD_BANKS;
 
+  // Most kicks in one cycle, the main slot's included, so the count fits the counter's increment
+  localparam int unsigned CYCLE_KICKS = 3;
+  localparam int unsigned KICK_COUNT_W = 2;
+
   // Low order ID bits the engine compares with the keys in flight. A false match only delays
   // a move, and the short compare keeps the check off the write path.
   localparam int unsigned FLIGHT_KEY_W = 16;
@@ -37,6 +41,12 @@ package gob_ordtab_pkg;
     gob_ord_loc_t   loc;
     gob_ord_entry_t entry;
   } gob_ord_rec_t;
+
+  // Locate and epoch of a book as last seen at S3
+  typedef struct packed {
+    logic [LOCATE_W-1:0] locate;
+    logic [EPOCH_W-1:0]  epoch;
+  } gob_book_key_t;
 
   // Book number as stored in an entry
   function automatic logic [8:0] book_field(input logic [BOOK_W-1:0] book);

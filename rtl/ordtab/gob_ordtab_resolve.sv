@@ -43,10 +43,11 @@ module gob_ordtab_resolve
   output gob_ord_entry_t        stash_entry,
   output logic                  kick,
 
-  // RAM bank this slot may write, known before its accept
+  // RAM bank this slot may write and whether it may kick, known before its accept
   output logic                  intent_valid,
   output logic [ORD_BANK_W-1:0] intent_bank,
   output logic [ORD_ROW_AW-1:0] intent_row,
+  output logic                  intent_kick,
 
   gob_ord_if.ordtab             ord
 );
@@ -285,6 +286,7 @@ module gob_ordtab_resolve
     intent_valid = acting && order_event && !wr_loc.in_stash && (is_add ? !live : live);
     intent_bank  = wr_loc.bank;
     intent_row   = wr_loc.row;
+    intent_kick  = acting && is_add && !live && !ram_free && victim_ok;
   end
 
   // Keep the writes of the four older slots

@@ -34,9 +34,10 @@ module gob_ordtab_sweep
   output logic                     stash_clr,
   output logic [STASH_W-1:0]       stash_idx,
 
-  // Epoch of one book at a time
+  // Epoch of one book at a time, and the end of each pass over every row and the stash
   output logic [BOOK_W-1:0]        sweep_book,
-  input  logic [EPOCH_W-1:0]       sweep_epoch
+  input  logic [EPOCH_W-1:0]       sweep_epoch,
+  output logic                     pass_done
 );
 
   typedef enum logic [2:0] {
@@ -68,6 +69,9 @@ module gob_ordtab_sweep
   logic                  row_hit;
   logic                  bank_free;
   logic                  last_row;
+  logic                  last_bank;
+  logic                  pass_done_q;
+  logic                  stash_visit;
 
   // Writes to the swept row since its read
   assign row_hit = (main_valid && (main_bank == bank_q) && (main_row == row_q))
@@ -102,11 +106,13 @@ module gob_ordtab_sweep
   assign wmask = stale_q;
 
   // A stash entry in motion belongs to the engine and is left alone
-  assign stash_clr = (state_q == SW_STASH) && stash_tag.valid && !stash_reserved[stash_idx_q]
+  assign stash_visit = state_q == SW_STASH;
+  assign stash_clr   = stash_visit && stash_tag.valid && !stash_reserved[stash_idx_q]
                   && (stash_tag.epoch != sweep_epoch);
   assign stash_idx = stash_idx_q;
 
-  assign last_row = row_q == ORD_ROW_AW'(ORD_ROWS - 1);
+  assign last_row  = row_q == ORD_ROW_AW'(ORD_ROWS - 1);
+  assign last_bank = bank_q == ORD_BANK_W'(ORD_BANKS - 1);
 
   // Step through the rows of every bank, one stash entry after each row
   always_ff @(posedge clk) begin
@@ -117,8 +123,10 @@ module gob_ordtab_sweep
       stash_idx_q <= '0;
       dirty_q     <= 1'b0;
       stale_q     <= '0;
+      pass_done_q <= 1'b0;
     end else begin
-      dirty_q <= dirty_q || row_hit;
+      dirty_q     <= dirty_q || row_hit;
+      pass_done_q <= stash_visit && last_row && last_bank;
       case (state_q)
         SW_READ: begin
           if (re2 && gnt2) begin
@@ -166,6 +174,10 @@ module gob_ordtab_sweep
       endcase
     end
   end
+
+  // The stash index steps once a row and the rows of a pass are a multiple of the stash, so
+  // every stash entry is checked in every pass
+  assign pass_done = pass_done_q;
 
   // Pick out the fields of the stale check
   always_comb begin
