@@ -57,19 +57,11 @@ module gob_ram_1r1w #(
       .wmask  (wmask)
     );
   end else begin : g_flops
-    localparam int unsigned SB_W = (SUBBANKS > 1) ? $clog2(SUBBANKS) : 1;
-
     logic [WIDTH-1:0] mem [DEPTH];
     logic [WIDTH-1:0] rd_stage;
 
-    // Second-port grant by sub-bank, the top address bits
-    if (!READ2) begin : g_no_read2
-      assign gnt2 = 1'b0;
-    end else if (SUBBANKS <= 1) begin : g_one_bank
-      assign gnt2 = re2 && !re;
-    end else begin : g_banked
-      assign gnt2 = re2 && (!re || (raddr[AW-1 -: SB_W] != raddr2[AW-1 -: SB_W]));
-    end
+    assign gnt2 = gob_pkg::ram_read2_grant(READ2, SUBBANKS, AW, re, 32'(raddr), re2,
+                                           32'(raddr2));
 
     // Write with lane mask; reads in the same cycle see the old word
     always_ff @(posedge clk) begin

@@ -34,7 +34,6 @@ module gob_ram_tiled #(
   localparam int unsigned TILE_ROWS  = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
   localparam int unsigned TR_W       = (TILE_ROWS > 1) ? $clog2(TILE_ROWS) : 1;
   localparam int unsigned PAD_W      = COLS * TILE_WIDTH;
-  localparam int unsigned SB_W       = (SUBBANKS > 1) ? $clog2(SUBBANKS) : 1;
 
   // Banked second port: a sub-bank spans whole tile rows, so the two reads use different tiles
   localparam bit BANKED = READ2 && (SUBBANKS > 1) && (DEPTH / SUBBANKS >= TILE_DEPTH);
@@ -49,15 +48,9 @@ module gob_ram_tiled #(
   logic [TR_W-1:0]  rtile2_q;
   logic             gnt2_int;
 
-  // Grant, same rule as the behavioural model
-  if (!READ2) begin : g_no_read2
-    assign gnt2_int = 1'b0;
-  end else if (SUBBANKS <= 1) begin : g_one_bank
-    assign gnt2_int = re2 && !re;
-  end else begin : g_banked_grant
-    assign gnt2_int = re2 && (!re || (raddr[AW-1 -: SB_W] != raddr2[AW-1 -: SB_W]));
-  end
-  assign gnt2 = gnt2_int;
+  assign gnt2_int = gob_pkg::ram_read2_grant(READ2, SUBBANKS, AW, re, 32'(raddr), re2,
+                                             32'(raddr2));
+  assign gnt2     = gnt2_int;
 
   // Tile selects
   if (TILE_ROWS > 1) begin : g_tile_sel

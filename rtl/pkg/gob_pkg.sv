@@ -304,6 +304,24 @@ package gob_pkg;
     logic                  far_full;
   } gob_slot_t;
 
+  // Grant of the RAM wrapper's second read port, shared by its behavioural and tiled forms. A
+  // built port is granted while the main read is idle or, with sub-banks, reads another
+  // sub-bank (the top address bits).
+  function automatic logic ram_read2_grant(input bit read2, input int unsigned subbanks,
+                                           input int unsigned addr_w, input logic re,
+                                           input logic [31:0] raddr, input logic re2,
+                                           input logic [31:0] raddr2);
+    int unsigned shift;
+    if (!read2) begin
+      return 1'b0;
+    end
+    if (subbanks <= 1) begin
+      return re2 && !re;
+    end
+    shift = addr_w - unsigned'($clog2(subbanks));
+    return re2 && (!re || ((raddr >> shift) != (raddr2 >> shift)));
+  endfunction
+
   // Directory entry
   typedef struct packed {
     logic              valid;
