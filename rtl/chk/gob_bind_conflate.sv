@@ -24,5 +24,10 @@ bind gob_conflate gob_conflate_chk #(
   .fifo_stored       (16'(u_fifo.stored)),
   .fifo_read_pending (u_fifo.read_pending),
   .fifo_head_count   (u_fifo.head_count),
+  .gap_set           (gap_set),
+  .gap_pending       (gap_pending),
+  .dequeue           (dequeue),
+  .out_gap           (out_gap),
+  .out_key           ({out_book, out_side}),
   .upd_sent          (stat.upd_sent)
 );

@@ -30,8 +30,16 @@ module gob_conflate_chk
   input logic [2:1]                  fifo_read_pending,
   input logic [1:0]                  fifo_head_count,
 
+  input logic                        gap_set,
+  input logic [NUM_BOOKS-1:0][1:0]   gap_pending,
+  input logic                        dequeue,
+  input logic                        out_gap,
+  input logic [BOOK_W:0]             out_key,
+
   input logic                        upd_sent
 );
+
+  localparam int unsigned SIDES = 2 * NUM_BOOKS;
 
   // Only some fields of the beat are checked here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -39,10 +47,41 @@ module gob_conflate_chk
   /* verilator lint_on UNUSEDSIGNAL */
   logic [31:0] handshakes;
   int unsigned fifo_level;
+  logic        taken;
+  logic        gap_since_format;
+  logic [SIDES-1:0] pending;
+  logic [SIDES-1:0] pending_q;
+  logic [BOOK_W:0]  out_key_q;
+  logic [SIDES-1:0] gap_fell;
+  logic [SIDES-1:0] gap_rose;
+  logic [SIDES-1:0] taken_side;
 
   assign beat       = gob_update_t'(m_axis_tdata);
   assign fifo_level = 32'(fifo_stored) + 32'(fifo_read_pending[1]) + 32'(fifo_read_pending[2])
                     + 32'(fifo_head_count);
+
+  assign taken = m_axis_tvalid && m_axis_tready;
+
+  // Gaps found from the format of the update at the output until now
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gap_since_format <= 1'b0;
+    end else if (gap_set) begin
+      gap_since_format <= 1'b1;
+    end else if (dequeue) begin
+      gap_since_format <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pending_q <= pending;
+    out_key_q <= out_key;
+  end
+
+  assign pending    = SIDES'(gap_pending);
+  assign gap_fell   = pending_q & ~pending;
+  assign gap_rose   = pending & ~pending_q;
+  assign taken_side = SIDES'(1'b1) << out_key_q;
 
   // Count handshakes for the message sequence
   always_ff @(posedge clk) begin
@@ -85,6 +124,33 @@ module gob_conflate_chk
 
   a_msg_seq: assert property (@(posedge clk) disable iff (!rst_n)
     m_axis_tvalid |-> beat.msg_seq == handshakes);
+
+  // Pending gaps: a gap flags every side, and a flag falls only when an update of its side that
+  // carried it is taken with no gap found since that update was formatted
+  a_gap_flags_all: assert property (@(posedge clk) disable iff (!rst_n)
+    gap_set |=> (&pending));
+
+  a_gap_rises_on_gap: assert property (@(posedge clk) disable iff (!rst_n)
+    $past(rst_n) && (gap_rose != '0) |-> $past(gap_set));
+
+  a_gap_falls_on_take: assert property (@(posedge clk) disable iff (!rst_n)
+    $past(rst_n) && (gap_fell != '0) |->
+      $past(taken && out_gap && !gap_since_format && !gap_set) && ((gap_fell & ~taken_side) == '0));
+
+  a_gap_cleared: assert property (@(posedge clk) disable iff (!rst_n)
+    taken && out_gap && !gap_since_format && !gap_set |=> !pending[out_key_q]);
+
+  a_gap_kept: assert property (@(posedge clk) disable iff (!rst_n)
+    taken && (gap_since_format || gap_set) |=> pending[out_key_q]);
+
+  a_gap_bit_is_flag: assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_tvalid |-> (beat.gap == out_gap));
+
+  c_gap_kept_at_take: cover property (@(posedge clk) disable iff (!rst_n)
+    taken && out_gap && gap_since_format);
+
+  c_gap_set_at_clear: cover property (@(posedge clk) disable iff (!rst_n)
+    taken && out_gap && !gap_since_format && gap_set);
 
   // Direct path only behind an empty FIFO and no fetch in flight
   a_direct_clear: assert property (@(posedge clk) disable iff (!rst_n)

@@ -6,7 +6,7 @@ module gob_conflate
   input  logic         clk,
   input  logic         rst_n,
 
-  gob_pipe_if.unit     pipe,
+  gob_book_if.reader   book,
   gob_view_if.conflate view,
   gob_stat_if.conflate stat,
 
@@ -18,7 +18,6 @@ module gob_conflate
   output logic         init_done
 );
 
-  localparam int unsigned VIEW_STAGE   = 12;
   localparam int unsigned QUEUE_DEPTH  = 5;
   localparam int unsigned QUEUE_CNT_W  = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned FETCH_STAGES = 3;
@@ -48,10 +47,10 @@ module gob_conflate
     return 3'(sides[0]) + 3'(sides[1]);
   endfunction
 
-  // Per-book flags
+  // Per-book flags, and a pending gap per book side
   logic [NUM_BOOKS-1:0]          dirty;
   logic [NUM_BOOKS-1:0][1:0]     dirty_sides;
-  logic [NUM_BOOKS-1:0]          gap_pending;
+  logic [NUM_BOOKS-1:0][1:0]     gap_pending;
 
   // View change at S12
   logic [1:0]                    store_write;
@@ -107,8 +106,13 @@ module gob_conflate
   logic [31:0]                   msg_count;
   logic                          out_valid;
   logic                          out_direct;
+  logic [BOOK_W-1:0]             out_book;
+  logic                          out_side;
+  logic                          out_gap;
+  logic                          out_taken;
   logic                          gap_set;
-  logic [BOOK_W-1:0]             gap_book;
+  logic                          gap_moved;
+  logic                          gap_clear;
 
   // Build the publish store words
   for (genvar side = 0; side < 2; side++) begin : g_word
@@ -339,7 +343,7 @@ module gob_conflate
     formatted.book[BOOK_W-1:0] = head_beat.book;
     formatted.side             = head_beat.side;
     formatted.state            = head_beat.word.state;
-    formatted.gap              = gap_pending[head_beat.book];
+    formatted.gap              = gap_pending[head_beat.book][head_beat.side];
     formatted.nlevels          = head_beat.word.view.nlevels;
     formatted.msg_seq          = msg_count;
     formatted.seq              = head_beat.word.seq;
@@ -350,21 +354,33 @@ module gob_conflate
     formatted.depth            = head_beat.word.view.depth;
   end
 
-  // Hold the pending gap per book; a set in the clear cycle wins
-  assign gap_set  = pipe.s[VIEW_STAGE].valid && pipe.s[VIEW_STAGE].tracked
-                 && pipe.s[VIEW_STAGE].gap;
-  assign gap_book = pipe.s[VIEW_STAGE].book;
+  // A gap may have lost an event of any book, so it flags every side
+  assign gap_set   = book.gap;
+  assign out_taken = m_axis_tvalid && m_axis_tready;
+
+  // Note a gap found since the update at the output was formatted. One update waits there at a
+  // time, so this bit stands for a gap count captured at the format and compared at acceptance.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gap_moved <= 1'b0;
+    end else if (gap_set) begin
+      gap_moved <= 1'b1;
+    end else if (dequeue) begin
+      gap_moved <= 1'b0;
+    end
+  end
+
+  // Clear a side's flag once an update carrying it is taken with no gap found since its format.
+  // A set in the same cycle wins.
+  assign gap_clear = out_taken && out_gap && !gap_moved;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       gap_pending <= '0;
-    end else begin
-      if (dequeue) begin
-        gap_pending[head_beat.book] <= 1'b0;
-      end
-      if (gap_set) begin
-        gap_pending[gap_book] <= 1'b1;
-      end
+    end else if (gap_set) begin
+      gap_pending <= '1;
+    end else if (gap_clear) begin
+      gap_pending[out_book][out_side] <= 1'b0;
     end
   end
 
@@ -373,10 +389,16 @@ module gob_conflate
     if (!rst_n) begin
       out_valid  <= 1'b0;
       out_direct <= 1'b0;
+      out_book   <= '0;
+      out_side   <= 1'b0;
+      out_gap    <= 1'b0;
       msg_count  <= '0;
     end else if (dequeue) begin
       out_valid  <= 1'b1;
       out_direct <= head_beat.direct;
+      out_book   <= head_beat.book;
+      out_side   <= head_beat.side;
+      out_gap    <= formatted.gap;
       msg_count  <= msg_count + 32'd1;
     end else if (m_axis_tready) begin
       out_valid <= 1'b0;

@@ -138,7 +138,7 @@ module gob_top
   gob_conflate u_conflate (
     .clk           (clk),
     .rst_n         (rst_n),
-    .pipe          (pipe.unit),
+    .book          (book_bus.reader),
     .view          (view_bus.conflate),
     .stat          (stat_bus.conflate),
     .m_axis_tvalid (m_axis_tvalid),

@@ -1,5 +1,5 @@
 ../../../rtl/pkg/gob_pkg.sv
-../../../rtl/if/gob_pipe_if.sv
+../../../rtl/if/gob_book_if.sv
 ../../../rtl/if/gob_view_if.sv
 ../../../rtl/if/gob_stat_if.sv
 ../../../rtl/common/gob_ram_1r1w.sv

@@ -30,14 +30,14 @@ module tb_conflate;
   logic m_axis_tlast;
   logic init_done;
 
-  gob_pipe_if pipe ();
+  gob_book_if book_bus ();
   gob_view_if view_bus ();
   gob_stat_if stat_bus ();
 
   gob_conflate u_dut (
     .clk           (clk),
     .rst_n         (rst_n),
-    .pipe          (pipe.unit),
+    .book          (book_bus.reader),
     .view          (view_bus.conflate),
     .stat          (stat_bus.conflate),
     .m_axis_tvalid (m_axis_tvalid),
@@ -54,8 +54,26 @@ module tb_conflate;
   int unsigned write_cycle [bit [32:0]];
   int unsigned pending_seq [SIDES][$];
   int unsigned pending_sent [SIDES][$];
-  int unsigned gap_sets [NUM_BOOKS][$];
   int unsigned beats_after [SIDES];
+
+  // Gap model: a flag per side at the start of this cycle and of the one before, and the
+  // number of gaps before each of those cycles
+  bit [SIDES-1:0] gap_flags;
+  bit [SIDES-1:0] gap_flags_prev;
+  int unsigned    gaps_seen;
+  int unsigned    gaps_seen_prev;
+  int unsigned    out_gap_count;
+  int unsigned    gap_errors;
+  int unsigned    last_gap_cycle;
+
+  // Beats taken, for the directed gap cases
+  typedef struct {
+    int unsigned book;
+    bit          side;
+    bit          gap;
+    int unsigned cycle;
+  } taken_t;
+  taken_t         taken_log [$];
   int unsigned next_seq;
   int unsigned cycle;
   int unsigned beats;
@@ -111,13 +129,13 @@ module tb_conflate;
     view_bus.valid     = 1'b0;
     view_bus.side_mask = 2'b00;
     view_bus.book      = '0;
-    for (int unsigned stage = 1; stage <= STAGES; stage++) begin
-      pipe.s[stage] = '0;
-    end
-    pipe.ord_fwd_sel = '0;
-    pipe.lvl_fwd_sel = '0;
-    pipe.side_older  = '0;
-    m_axis_tready    = 1'b1;
+    book_bus.tracked   = 1'b0;
+    book_bus.book      = '0;
+    book_bus.gap       = 1'b0;
+    book_bus.offset    = '0;
+    book_bus.price_ok  = 1'b0;
+    book_bus.base      = '0;
+    m_axis_tready      = 1'b1;
     rst_n            = 1'b0;
     written.delete();
     write_cycle.delete();
@@ -128,9 +146,12 @@ module tb_conflate;
       pending_seq[key].delete();
       pending_sent[key].delete();
     end
-    for (int unsigned book = 0; book < NUM_BOOKS; book++) begin
-      gap_sets[book].delete();
-    end
+    gap_flags        = '0;
+    gap_flags_prev   = '0;
+    gaps_seen        = 0;
+    gaps_seen_prev   = 0;
+    out_gap_count    = 0;
+    taken_log.delete();
     beats            = 0;
     direct_pulses    = 0;
     sent_pulses      = 0;
@@ -145,11 +166,13 @@ module tb_conflate;
     while (!init_done) @(negedge clk);
   endtask
 
-  // Drive one cycle of S12 inputs; call at a falling edge
+  // Drive one cycle of S12 view inputs and the S3 gap of a new beat; call at a falling edge.
+  // A gap comes with tracked and untracked beats alike.
   task automatic drive(input bit valid, input int unsigned book, input logic [1:0] mask,
                        input bit gap, input bit tracked);
-    gob_slot_t slot;
-    slot = '0;
+    book_bus.gap     = gap;
+    book_bus.tracked = tracked;
+    book_bus.book    = BOOK_W'($urandom);
     if (valid && mask != 2'b00) begin
       next_seq++;
       view_bus.valid     = 1'b1;
@@ -161,18 +184,17 @@ module tb_conflate;
       view_bus.timestamp = {$urandom, $urandom};
       view_bus.view[0]   = random_view();
       view_bus.view[1]   = random_view();
-      slot.valid         = 1'b1;
-      slot.tracked       = 1'b1;
     end else begin
       view_bus.valid     = 1'b0;
       view_bus.side_mask = 2'b00;
       view_bus.book      = BOOK_W'($urandom);
-      slot.valid         = gap;
-      slot.tracked       = tracked;
     end
-    slot.book     = BOOK_W'(book);
-    slot.gap      = gap;
-    pipe.s[12]    = slot;
+  endtask
+
+  // A gap alone, in a cycle with no view change
+  task automatic gap_cycle();
+    drive(1'b0, 0, 2'b00, 1'b1, $urandom_range(1));
+    @(negedge clk);
   endtask
 
   task automatic idle_cycle();
@@ -209,7 +231,6 @@ module tb_conflate;
     bit          new_beat;
     bit          want_gap;
     int unsigned key;
-    int unsigned remaining;
     expect_t     entry;
     if (!rst_n) begin
       prev_valid     = 1'b0;
@@ -218,20 +239,16 @@ module tb_conflate;
       beat     = gob_update_t'(m_axis_tdata);
       new_beat = m_axis_tvalid && (!prev_valid || prev_handshake);
 
-      // Gap from sets that passed S12 before the format cycle
+      // A new beat was formatted in the cycle before, and carries its side's flag as it stood
+      // then, with the gap count of that cycle
       if (new_beat) begin
-        want_gap  = 1'b0;
-        remaining = 0;
-        while (gap_sets[beat.book].size() > remaining) begin
-          if (gap_sets[beat.book][remaining] < cycle - 1) begin
-            want_gap = 1'b1;
-            gap_sets[beat.book].delete(remaining);
-          end else begin
-            remaining++;
-          end
-        end
+        key      = side_key(beat.book, beat.side);
+        want_gap = gap_flags_prev[key];
+        out_gap_count = gaps_seen_prev;
         if (beat.gap != want_gap) begin
-          fail($sformatf("book %0d gap %0d, expected %0d", beat.book, beat.gap, want_gap));
+          gap_errors++;
+          fail($sformatf("book %0d side %0d gap %0d, expected %0d", beat.book, beat.side,
+                         beat.gap, want_gap));
         end
         if (check_latency && written.exists({beat.seq, beat.side})) begin
           if (cycle - write_cycle[{beat.seq, beat.side}] > latency_limit) begin
@@ -273,6 +290,7 @@ module tb_conflate;
           fail("reserved bits set");
         end
         last_sent[key] = beat.seq;
+        taken_log.push_back('{book: beat.book, side: beat.side, gap: beat.gap, cycle: cycle});
         if (count_after) begin
           beats_after[key]++;
         end
@@ -293,9 +311,17 @@ module tb_conflate;
         beats++;
       end
 
-      // Gap sets of this cycle
-      if (pipe.s[12].valid && pipe.s[12].tracked && pipe.s[12].gap) begin
-        gap_sets[pipe.s[12].book].push_back(cycle);
+      // Step the gap model: a gap flags every side and wins over a clear, and a taken update
+      // that carried its flag clears it unless a gap was found since its format
+      gap_flags_prev = gap_flags;
+      gaps_seen_prev = gaps_seen;
+      if (book_bus.gap) begin
+        gap_flags = '1;
+        gaps_seen++;
+        last_gap_cycle = cycle;
+      end else if (m_axis_tvalid && m_axis_tready && beat.gap && (out_gap_count == gaps_seen))
+      begin
+        gap_flags[side_key(beat.book, beat.side)] = 1'b0;
       end
 
       prev_valid     = m_axis_tvalid;
@@ -606,10 +632,130 @@ module tb_conflate;
     end
   endtask
 
+  // Gap flag of the last taken beat of one side
+  function automatic bit last_gap(input int unsigned book, input bit side,
+                                  output int unsigned when);
+    for (int index = int'(taken_log.size()) - 1; index >= 0; index--) begin
+      if (taken_log[index].book == book && taken_log[index].side == side) begin
+        when = taken_log[index].cycle;
+        return taken_log[index].gap;
+      end
+    end
+    when = 0;
+    fail($sformatf("book %0d side %0d has no taken beat", book, side));
+    return 1'b0;
+  endfunction
+
+  task automatic expect_gap(input string label, input int unsigned book, input bit want);
+    int unsigned when;
+    bit          got;
+    got = last_gap(book, 1'b0, when);
+    $display("gap: %s, book %0d bid published with gap %0d", label, book, got);
+    if (got != want) begin
+      fail($sformatf("gap: %s, book %0d gap %0d, expected %0d", label, book, got, want));
+    end
+  endtask
+
+  // Publish one bid change of a book and let it out
+  task automatic publish_bid(input int unsigned book);
+    drive(1'b1, book, 2'b01, 1'b0, 1'b1);
+    @(negedge clk);
+    quiesce($sformatf("gap publish %0d", book));
+  endtask
+
+  // Directed gap cases at the output
+  task automatic test_gap();
+    int unsigned book;
+    int unsigned when;
+    book = (NUM_BOOKS > 3) ? 3 : NUM_BOOKS - 1;
+
+    // A gap while the output is held flags every side, whether or not it was changed
+    $display("gap: a gap with the output held");
+    reset_all();
+    m_axis_tready = 1'b0;
+    drive(1'b1, 0, 2'b01, 1'b0, 1'b1);
+    @(negedge clk);
+    drive(1'b1, 1, 2'b01, 1'b0, 1'b1);
+    @(negedge clk);
+    repeat (4) idle_cycle();
+    gap_cycle();
+    drive(1'b1, 2 % NUM_BOOKS, 2'b01, 1'b0, 1'b1);
+    @(negedge clk);
+    repeat (200) idle_cycle();
+    quiesce("gap held");
+    expect_gap("formatted before the gap", 0, 1'b0);
+    expect_gap("formatted after the gap", 1, 1'b1);
+    publish_bid(0);
+    expect_gap("first update after the gap", 0, 1'b1);
+    publish_bid(0);
+    expect_gap("second update after the gap", 0, 1'b0);
+    publish_bid(1);
+    expect_gap("update after a flagged one", 1, 1'b0);
+    publish_bid(book);
+    expect_gap("side never changed", book, 1'b1);
+
+    // A second gap while a flagged update waits at the output keeps the flag
+    $display("gap: a second gap while a flagged update waits");
+    reset_all();
+    gap_cycle();
+    m_axis_tready = 1'b0;
+    drive(1'b1, book, 2'b01, 1'b0, 1'b1);
+    @(negedge clk);
+    repeat (4) idle_cycle();
+    gap_cycle();
+    repeat (4) idle_cycle();
+    quiesce("gap second");
+    expect_gap("flagged update held over a second gap", book, 1'b1);
+    publish_bid(book);
+    expect_gap("next update after the second gap", book, 1'b1);
+    publish_bid(book);
+    expect_gap("update after that", book, 1'b0);
+
+    // A gap in the cycle that takes a flagged update wins over the clear
+    $display("gap: a set and a clear in one cycle");
+    reset_all();
+    gap_cycle();
+    m_axis_tready = 1'b0;
+    drive(1'b1, book, 2'b01, 1'b0, 1'b1);
+    @(negedge clk);
+    repeat (4) idle_cycle();
+    m_axis_tready = 1'b1;
+    gap_cycle();
+    repeat (4) idle_cycle();
+    quiesce("gap same cycle");
+    if (!last_gap(book, 1'b0, when) || when != last_gap_cycle) begin
+      fail($sformatf("gap: the flagged update was taken at cycle %0d, the gap came at %0d", when,
+                     last_gap_cycle));
+    end
+    publish_bid(book);
+    expect_gap("update after a set met a clear", book, 1'b1);
+    publish_bid(book);
+    expect_gap("update after that", book, 1'b0);
+
+    // The clear alone, one cycle before a gap
+    $display("gap: a clear one cycle before a gap");
+    reset_all();
+    gap_cycle();
+    m_axis_tready = 1'b0;
+    drive(1'b1, book, 2'b01, 1'b0, 1'b1);
+    @(negedge clk);
+    repeat (4) idle_cycle();
+    m_axis_tready = 1'b1;
+    idle_cycle();
+    gap_cycle();
+    quiesce("gap clear first");
+    publish_bid(book);
+    expect_gap("update after a clear then a gap", book, 1'b1);
+    if (gap_errors != 0) begin
+      fail($sformatf("gap: %0d beats differ from the gap model", gap_errors));
+    end
+  endtask
+
   initial begin
     cycle    = 0;
     next_seq = 0;
     errors   = 0;
+    gap_errors = 0;
     rst_n    = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "all";
@@ -626,6 +772,7 @@ module tb_conflate;
     if (test_name == "many_books" || test_name == "all") test_many_books();
     if (test_name == "direct" || test_name == "all") test_direct();
     if (test_name == "soak" || test_name == "all") test_soak();
+    if (test_name == "gap" || test_name == "all") test_gap();
     if (errors == 0) begin
       $display("PASS tb_conflate %s", test_name);
     end else begin
