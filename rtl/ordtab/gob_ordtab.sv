@@ -127,6 +127,7 @@ module gob_ordtab
   logic                     sweep_stash_clr;
   logic [STASH_W-1:0]       sweep_stash_idx;
   logic                     sweep_pass;
+  gob_sweep_rec_t           sweep_log [WRITE_AGE];
   logic [KICK_COUNT_W-1:0]  kicks_now;
 
   // Zero all rows after reset
@@ -344,6 +345,7 @@ module gob_ordtab
     .stash_free_idx (stash_free_idx),
     .eng_log_valid  (eng_log_valid),
     .eng_log_loc    (eng_log_loc),
+    .sweep_log      (sweep_log),
     .ram_we         (main_ram_we),
     .ram_bank       (main_bank),
     .ram_row        (main_row),
@@ -480,6 +482,23 @@ module gob_ordtab
       for (int unsigned k = ORD_BANKS; k < ENG_LOG; k++) begin
         eng_log_valid[k] <= eng_log_valid[k - ORD_BANKS];
         eng_log_loc[k]   <= eng_log_loc[k - ORD_BANKS];
+      end
+    end
+  end
+
+  // Log sweeper clears for the victim check, as the engine writes are
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned k = 0; k < WRITE_AGE; k++) begin
+        sweep_log[k] <= '0;
+      end
+    end else begin
+      sweep_log[0].valid <= sweep_we;
+      sweep_log[0].bank  <= sweep_bank;
+      sweep_log[0].row   <= sweep_row;
+      sweep_log[0].ways  <= sweep_wmask;
+      for (int unsigned k = 1; k < WRITE_AGE; k++) begin
+        sweep_log[k] <= sweep_log[k-1];
       end
     end
   end

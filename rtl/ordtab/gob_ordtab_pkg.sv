@@ -35,6 +35,14 @@ package gob_ordtab_pkg;
     logic                  way;
   } gob_ord_slot_loc_t;
 
+  // One clear of the sweeper
+  typedef struct packed {
+    logic                  valid;
+    logic [ORD_BANK_W-1:0] bank;
+    logic [ORD_ROW_AW-1:0] row;
+    logic [ORD_WAYS-1:0]   ways;
+  } gob_sweep_rec_t;
+
   // One write of an older slot
   typedef struct packed {
     logic           wrote;

@@ -28,9 +28,10 @@ module gob_ordtab_resolve
   input  logic                  stash_free_any,
   input  logic [STASH_W-1:0]    stash_free_idx,
 
-  // Engine writes of the last cycles
+  // Engine writes and sweeper clears of the last cycles
   input  logic [ENG_LOG-1:0]    eng_log_valid,
   input  gob_ord_slot_loc_t     eng_log_loc [ENG_LOG],
+  input  gob_sweep_rec_t        sweep_log [WRITE_AGE],
 
   // Table write
   output logic                  ram_we,
@@ -167,6 +168,15 @@ module gob_ordtab_resolve
       end
       for (int unsigned k = 0; k < ENG_LOG; k++) begin
         if (eng_log_valid[k] && (eng_log_loc[k] == slot_loc)) begin
+          touched[s] = 1'b1;
+        end
+      end
+
+      // A slot the sweeper cleared after the read is no victim, or its stale entry would come
+      // back into the stash
+      for (int unsigned k = 0; k < WRITE_AGE; k++) begin
+        if (sweep_log[k].valid && (sweep_log[k].bank == slot_loc.bank)
+            && (sweep_log[k].row == slot_loc.row) && sweep_log[k].ways[slot_loc.way]) begin
           touched[s] = 1'b1;
         end
       end
