@@ -4,14 +4,19 @@ module tb_ordtab;
   import gob_pkg::*;
   import ordtab_ref_pkg::*;
 
-  localparam int unsigned WATCHDOG_CYCLES = 3_000_000;
+  localparam int unsigned WATCHDOG_CYCLES = 5_000_000;
   localparam int unsigned UNTRACKED_BASE = 16'hF000;
   localparam int unsigned FILL_STOP_PCT = 95;
   localparam int unsigned TARGET_LOAD_PCT = 85;
   localparam int unsigned MAX_ERRORS = 20;
 
-  // Rows of all banks at up to eight cycles a row, with room for the stash
-  localparam int unsigned SWEEP_PASS_CYCLES = 8 * ORD_BANKS * ORD_ROWS + 1000;
+  // ID choice of a fill
+  localparam int unsigned ID_RANDOM     = 0;
+  localparam int unsigned ID_SEQUENTIAL = 1;
+  localparam int unsigned ID_SHARED     = 2;
+
+  // Books that share order ID 1 in the shared-ID case
+  localparam int unsigned SHARED_BOOKS = 41;
 
   typedef struct {
     bit         idle;
@@ -59,6 +64,25 @@ module tb_ordtab;
   logic [EPOCH_W-1:0] book_epoch [NUM_BOOKS];
   longint unsigned id_next;
 
+  // Next per-book order ID of the shared-ID fill, so that every ID is live in many books
+  longint unsigned book_next_id [NUM_BOOKS];
+
+  // Kicks seen on the table and stash writes, the kicks the counter showed, sweep passes and
+  // stale entries dropped by the engine
+  int unsigned kicks_seen;
+  int unsigned kicks_last_cycle;
+  int unsigned kick_mismatches;
+  int unsigned sweep_passes;
+  int unsigned engine_drops;
+
+  // Stale entries found by a scan of the banks and the stash
+  event        scan_request;
+  int unsigned stale_in_bank [ORD_BANKS];
+
+  // Each book has its own locate, drawn at random below the untracked ones
+  logic [LOCATE_W-1:0] book_locate [NUM_BOOKS];
+  int unsigned         locate_book [int unsigned];
+
   // Clock
   initial begin
     clk = 1'b0;
@@ -67,8 +91,24 @@ module tb_ordtab;
 
   // Book of a locate, one locate per book and a few untracked ones
   function automatic bit locate_tracked(logic [LOCATE_W-1:0] locate);
-    return locate < LOCATE_W'(NUM_BOOKS);
+    return locate_book.exists(int'(locate));
   endfunction
+
+  function automatic logic [BOOK_W-1:0] locate_to_book(logic [LOCATE_W-1:0] locate);
+    return locate_book.exists(int'(locate)) ? BOOK_W'(locate_book[int'(locate)]) : '0;
+  endfunction
+
+  task automatic draw_locates();
+    locate_book.delete();
+    for (int unsigned book = 0; book < NUM_BOOKS; book++) begin
+      int unsigned locate;
+      do begin
+        locate = $urandom_range(UNTRACKED_BASE - 1);
+      end while (locate_book.exists(locate));
+      book_locate[book]   = LOCATE_W'(locate);
+      locate_book[locate] = book;
+    end
+  endtask
 
   function automatic int book_base(int unsigned book);
     return 10_000 + 1_000 * int'(book);
@@ -98,7 +138,7 @@ module tb_ordtab;
     logic [OFFSET_W-1:0] offset;
     int                  base;
     book_bus.tracked  = locate_tracked(stage_q[3].evt.locate);
-    book_bus.book     = BOOK_W'(stage_q[3].evt.locate);
+    book_bus.book     = locate_to_book(stage_q[3].evt.locate);
     book_bus.gap      = 1'b0;
     base              = book_base(stage_q[5].book);
     book_bus.base     = PRICE_W'(base);
@@ -239,11 +279,87 @@ module tb_ordtab;
     end
   end
 
+  // Count kicks independently: a write that replaces a valid bank entry while that same entry
+  // is written into the stash in the same cycle
+  gob_ord_entry_t bank_old [ORD_BANKS][ORD_WAYS];
+
+  for (genvar b = 0; b < ORD_BANKS; b++) begin : g_peek
+    always_comb begin
+      for (int way = 0; way < ORD_WAYS; way++) begin
+        bank_old[b][way] = u_dut.g_bank[b].u_ram.g_flops.mem[u_dut.bank_waddr[b]]
+                           [way*ORD_ENTRY_W +: ORD_ENTRY_W];
+      end
+    end
+
+    // Stale entries of one bank, for the sweeper checks
+    always @(scan_request) begin
+      stale_in_bank[b] = 0;
+      for (int row = 0; row < ORD_ROWS; row++) begin
+        for (int way = 0; way < ORD_WAYS; way++) begin
+          gob_ord_entry_t entry;
+          entry = u_dut.g_bank[b].u_ram.g_flops.mem[row][way*ORD_ENTRY_W +: ORD_ENTRY_W];
+          if (entry.valid && (entry.epoch != book_epoch[entry.book[BOOK_W-1:0]])) begin
+            stale_in_bank[b]++;
+          end
+        end
+      end
+    end
+  end
+
+  function automatic int unsigned kicks_this_cycle();
+    int unsigned count;
+    count = 0;
+    for (int b = 0; b < ORD_BANKS; b++) begin
+      for (int way = 0; way < ORD_WAYS; way++) begin
+        gob_ord_entry_t old_entry;
+        gob_ord_entry_t new_entry;
+        old_entry = bank_old[b][way];
+        new_entry = u_dut.bank_wdata[b][way*ORD_ENTRY_W +: ORD_ENTRY_W];
+        if (u_dut.bank_we[b] && u_dut.bank_wmask[b][way] && old_entry.valid
+            && (new_entry != old_entry)) begin
+          for (int idx = 0; idx < STASH_ENTRIES; idx++) begin
+            if (u_dut.u_stash.write_sel[idx] && (u_dut.u_stash.write_entry[idx] == old_entry)) begin
+              count++;
+              break;
+            end
+          end
+        end
+      end
+    end
+    return count;
+  endfunction
+
+  // The counter shows each cycle's kicks in the cycle after
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      kicks_last_cycle = 0;
+    end else begin
+      if (int'(stat_bus.kick) != kicks_last_cycle) begin
+        kick_mismatches++;
+        errors++;
+        $error("cycle %0d: kick count %0d, %0d kicks seen in the cycle before", cycle,
+               stat_bus.kick, kicks_last_cycle);
+      end
+      kicks_last_cycle = kicks_this_cycle();
+      kicks_seen += kicks_last_cycle;
+    end
+  end
+
+  // Sweep passes and engine drops
+  always @(posedge clk) begin
+    if (rst_n && bookst_bus.sweep_pass) begin
+      sweep_passes++;
+    end
+    if (rst_n) begin
+      engine_drops += $countones(u_dut.u_engine.drop);
+    end
+  end
+
   // Counters and watchdog
   always @(posedge clk) begin
     cycle++;
-    if (rst_n && stat_bus.kick) begin
-      kicks++;
+    if (rst_n) begin
+      kicks += int'(stat_bus.kick);
     end
     if (rst_n && (int'(stat_bus.stash_used) > max_stash)) begin
       max_stash = stat_bus.stash_used;
@@ -253,13 +369,13 @@ module tb_ordtab;
     end
   end
 
-  // Stimulus helpers
-  function automatic gob_event_t make_event(gob_etype_e etype, int unsigned locate, bit side,
+  // Stimulus helpers; a target below NUM_BOOKS is a book, any other an untracked locate
+  function automatic gob_event_t make_event(gob_etype_e etype, int unsigned target, bit side,
                                             longint unsigned order_id, int price, int unsigned qty);
     gob_event_t evt;
     evt           = '0;
     evt.etype     = etype;
-    evt.locate    = LOCATE_W'(locate);
+    evt.locate    = (target < NUM_BOOKS) ? book_locate[target] : LOCATE_W'(target);
     evt.side      = side;
     evt.order_id  = order_id;
     evt.price     = PRICE_W'(price);
@@ -473,7 +589,7 @@ module tb_ordtab;
   endtask
 
   // Fill to the stop load, ADDs at the given rate, the rest change orders but remove none
-  task automatic fill(string name, int unsigned add_pct, bit sequential);
+  task automatic fill(string name, int unsigned add_pct, int unsigned id_mode);
     int unsigned next_mark;
     int unsigned stop;
     int unsigned rejects_at_start;
@@ -488,17 +604,27 @@ module tb_ordtab;
     stalled          = 0;
     last_rejects     = full_rejects;
     $display("[%0d] fill %s: ADD rate %0d%%, %s IDs, %0d entries", cycle, name, add_pct,
-             sequential ? "sequential" : "random", ORD_ENTRIES);
+             (id_mode == ID_SEQUENTIAL) ? "sequential"
+                                        : ((id_mode == ID_SHARED) ? "shared" : "random"),
+             ORD_ENTRIES);
     $display("  load%%  orders  stash  rejects  kicks");
     while ((model.live_count() < int'(stop)) && (stalled < 4 * ORD_ENTRIES)) begin
       ref_key_t key;
       int unsigned load_pct;
       if (($urandom_range(99) < add_pct) || !model.pick(key)) begin
         longint unsigned id;
-        id = sequential ? id_next : random_id();
+        int unsigned     book;
+        book = $urandom_range(NUM_BOOKS - 1);
+        if (id_mode == ID_SEQUENTIAL) begin
+          id = id_next;
+        end else if ((id_mode == ID_SHARED) && ($urandom_range(1) == 1)) begin
+          id = book_next_id[book];
+          book_next_id[book]++;
+        end else begin
+          id = random_id();
+        end
         id_next++;
-        add($urandom_range(NUM_BOOKS - 1), $urandom_range(1), id, random_tick(), $urandom_range(
-            100, 1000));
+        add(book, $urandom_range(1), id, random_tick(), $urandom_range(100, 1000));
       end else begin
         int unsigned rest;
         rest = model.orders[key].qty;
@@ -636,22 +762,119 @@ module tb_ordtab;
     empty_table();
 
     // Every book moves on with the table nearly full, and the sweeper must free it all
-    fill("before sweep", 100, 1'b0);
+    fill("before sweep", 100, ID_RANDOM);
     for (int unsigned book = 0; book < NUM_BOOKS; book++) begin
       new_epoch(book);
     end
     // Reuse stale slots while the sweeper runs over them
     random_mix(6000, 80);
-    $display("[%0d] epoch: waiting %0d cycles for a sweep pass", cycle, SWEEP_PASS_CYCLES);
-    repeat (SWEEP_PASS_CYCLES) @(negedge clk);
-    if (stat_bus.stash_used != 0) begin
-      errors++;
-      $error("epoch: %0d stale entries left in the stash after a sweep pass", stat_bus.stash_used);
-    end
+    wait_passes(2);
+    scan_stale("after two sweep passes");
     empty_table();
     track_full_load = 1;
-    fill("after sweep", 100, 1'b0);
+    fill("after sweep", 100, ID_RANDOM);
     track_full_load = 0;
+    empty_table();
+  endtask
+
+  // Wait for whole sweep passes, with traffic of every book meanwhile
+  task automatic wait_passes(int unsigned passes);
+    int unsigned target;
+    target = sweep_passes + passes;
+    $display("[%0d] sweep: waiting for %0d passes under traffic", cycle, passes);
+    while (sweep_passes < target) begin
+      random_mix(200, 70);
+    end
+    $display("[%0d] sweep: %0d passes done", cycle, sweep_passes);
+  endtask
+
+  // Every stale entry must be gone from the banks and the stash
+  task automatic scan_stale(string label);
+    int unsigned stale;
+    drain();
+    -> scan_request;
+    @(negedge clk);
+    stale = 0;
+    foreach (stale_in_bank[b]) begin
+      stale += stale_in_bank[b];
+    end
+    for (int idx = 0; idx < STASH_ENTRIES; idx++) begin
+      gob_ord_entry_t entry;
+      entry = u_dut.u_stash.entry_q[idx];
+      if (u_dut.u_stash.valid_q[idx] && (entry.epoch != book_epoch[entry.book[BOOK_W-1:0]]))
+      begin
+        stale++;
+      end
+    end
+    $display("[%0d] sweep: %s, %0d stale entries left", cycle, label, stale);
+    if (stale != 0) begin
+      errors++;
+      $error("sweep: %0d stale entries left %s", stale, label);
+    end
+  endtask
+
+  // Sixteen epoch changes of one book bring its epoch back to the value its old orders carry.
+  // With a full sweep pass after the eighth, none of those orders may be found again.
+  task automatic epoch_wrap_test();
+    int unsigned     book;
+    longint unsigned old_ids [$];
+    book = 1 % NUM_BOOKS;
+    $display("[%0d] epoch wrap: book %0d at epoch %0d", cycle, book, book_epoch[book]);
+    random_mix(2000, 50);
+    for (int n = 0; n < int'(ORD_ENTRIES / 8); n++) begin
+      longint unsigned id;
+      id = random_id();
+      old_ids.push_back(id);
+      add(book, $urandom_range(1), id, random_tick(), 40);
+    end
+    drain();
+    repeat (8) new_epoch(book);
+    wait_passes(2);
+    scan_stale("eight epochs on");
+    repeat (8) new_epoch(book);
+    $display("[%0d] epoch wrap: book %0d back at epoch %0d, looking up %0d old orders", cycle,
+             book, book_epoch[book], old_ids.size());
+    foreach (old_ids[k]) begin
+      op(EV_CANCEL, book, old_ids[k], 1);
+    end
+    foreach (old_ids[k]) begin
+      add(book, 1'b0, old_ids[k], random_tick(), 15);
+    end
+    foreach (old_ids[k]) begin
+      op(EV_DELETE, book, old_ids[k], 0);
+    end
+    empty_table();
+  endtask
+
+  // One order ID in many books, each book with its own locate
+  task automatic shared_ids();
+    int unsigned rejects_at_start;
+    int unsigned books;
+    books            = (NUM_BOOKS < SHARED_BOOKS) ? NUM_BOOKS : SHARED_BOOKS;
+    rejects_at_start = full_rejects;
+    $display("[%0d] shared IDs: order ID 1 in %0d books on an empty table", cycle, books);
+    for (int unsigned book = 0; book < books; book++) begin
+      add(book, 1'b0, 64'd1, random_tick(), 10 + book);
+    end
+    drain();
+    $display("[%0d] shared IDs: order ID 1 in the other %0d books", cycle, NUM_BOOKS - books);
+    for (int unsigned book = books; book < NUM_BOOKS; book++) begin
+      add(book, 1'b1, 64'd1, random_tick(), 10 + book);
+    end
+    drain();
+    for (int unsigned book = 0; book < NUM_BOOKS; book++) begin
+      op(EV_CANCEL, book, 64'd1, 1);
+    end
+    drain();
+    if (full_rejects != rejects_at_start) begin
+      errors++;
+      $error("shared IDs: %0d TABLE_FULL for order ID 1 in %0d books",
+             full_rejects - rejects_at_start, NUM_BOOKS);
+    end
+    empty_table();
+
+    // Half the ADDs take their book's next ID, so each ID is live in many books at once
+    fill("shared", 100, ID_SHARED);
     empty_table();
   endtask
 
@@ -672,6 +895,13 @@ module tb_ordtab;
     slots_checked   = 0;
     full_rejects    = 0;
     kicks           = 0;
+    kicks_seen      = 0;
+    kick_mismatches = 0;
+    sweep_passes    = 0;
+    engine_drops    = 0;
+    foreach (book_next_id[b]) begin
+      book_next_id[b] = 1;
+    end
     max_stash       = 0;
     first_full_load = -1;
     lowest_full_load = -1;
@@ -681,6 +911,7 @@ module tb_ordtab;
     end
     seq_next        = 0;
     id_next         = 64'h0000_0100_0000_0000;
+    draw_locates();
     $display("tb_ordtab: seed %0d, %0d books, %0d entries, stash %0d", seed, NUM_BOOKS,
              ORD_ENTRIES, STASH_ENTRIES);
 
@@ -698,16 +929,17 @@ module tb_ordtab;
       empty_table();
     end
 
-    fill("burst", 100, 1'b0);
+    fill("burst", 100, ID_RANDOM);
     if (!fill_only) begin
       stash_hammer(3000);
     end
     empty_table();
-    fill("sequential", 100, 1'b1);
+    fill("sequential", 100, ID_SEQUENTIAL);
     empty_table();
+    shared_ids();
 
     if (!fill_only) begin
-      fill("mix", 40, 1'b0);
+      fill("mix", 40, ID_RANDOM);
       random_mix(20000, 85);
       empty_table();
 
@@ -727,10 +959,23 @@ module tb_ordtab;
       // Stale entries stay in the table without a sweeper, so the load figures stop here
       track_full_load = 0;
       epoch_test();
+      epoch_wrap_test();
     end
 
     $display("tb_ordtab: %0d slots checked, %0d TABLE_FULL, %0d kicks, stash peak %0d",
              slots_checked, full_rejects, kicks, max_stash);
+    $display("tb_ordtab: %0d kicks seen on the table, %0d counted, %0d cycles differ", kicks_seen,
+             kicks, kick_mismatches);
+    $display("tb_ordtab: %0d sweep passes, %0d stale entries dropped by the engine", sweep_passes,
+             engine_drops);
+    if (kicks != kicks_seen) begin
+      errors++;
+      $error("kick counter %0d, %0d kicks seen", kicks, kicks_seen);
+    end
+    if (!fill_only && (ORD_ENTRIES >= 1024) && (engine_drops == 0)) begin
+      errors++;
+      $error("the engine never dropped a stale entry");
+    end
     // The load target holds for the table sizes that ship, not the formal one
     if ((lowest_full_load >= 0) && (ORD_ENTRIES >= 1024)) begin
       $display("tb_ordtab: lowest load at a TABLE_FULL %0d orders (%0.1f%%), target %0d%%",
