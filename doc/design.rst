@@ -55,9 +55,10 @@ through the interfaces in ``rtl/if``, each with one modport per side.
      - ``gob_level_if`` (reader), ``gob_refill_if`` (topn),
        ``gob_bookst_if`` (reader), ``gob_view_if`` (topn)
    * - ``gob_conflate``
-     - Direct path, dirty bits, dirty-book FIFO, publish store and the
-       update formatter
-     - ``gob_view_if`` (conflate), ``gob_stat_if`` (conflate)
+     - Direct path, dirty bits, dirty-book FIFO, publish store, pending
+       gap flags and the update formatter
+     - ``gob_view_if`` (conflate), ``gob_book_if`` (reader),
+       ``gob_stat_if`` (conflate)
    * - ``gob_snap``
      - Book states and epochs, state marks
      - ``gob_bookst_if`` (snap), ``gob_bookctl_if`` (snap)
@@ -254,19 +255,27 @@ know which rows are out of date.
 Order table
 -----------
 
-The order table has four banks of two-entry buckets, so every order ID has
+The order table has four banks of two-entry buckets, so every order has
 eight candidate slots, one bucket in each bank. Each bank has its own hash
-of the order ID: a per-bank salt, two non-linear rounds of rotations, XORs
-and AND-NOT terms, and an XOR fold to the row width, so no multiplier is
-needed. A plain rotate-and-fold hash was tried first and rejected ADDs at
-70% load with sequential order IDs. The banks are read in S1 from the order
-ID alone, because the book is not known until S3. In S3 every entry is
-compared with the order ID, the book and the book's epoch, and the 32-entry
-stash CAM and the engine's recent writes are searched at the same time. S4
-forwards the newest older slot on the same order from S6 to S8, and S5
-takes the result of the slot one ahead from its own record. An entry whose
-epoch differs from its book's current epoch matches nothing and counts as
-free.
+of the event's locate and order ID: a per-bank salt, two non-linear rounds
+of rotations, XORs and AND-NOT terms, and an XOR fold to the row width, so
+no multiplier is needed. The locate enters after the first round, rotated
+to a different offset in each bank, so two keys that share every bucket in
+one bank are apart in the other three. The banks are read in S1 with the
+locate from the beat, because the book is not known until S3. This is
+exact because a book has one locate, which the directory enforces. In S3
+every entry is compared with the order ID, the book and the book's epoch,
+and the 32-entry stash CAM and the engine's recent writes are searched at
+the same time. S4 forwards the newest older slot on the same order from S6
+to S8, and S5 takes the result of the slot one ahead from its own record.
+An entry whose epoch differs from its book's current epoch matches nothing
+and counts as free to its own book.
+
+Because the locate is part of the hash, one order ID live in many books
+spreads over different buckets. Order ID 1 added in all 512 books of an
+empty table is accepted, and a fill in which half the ADDs reuse the
+order IDs of other books reaches the same load as one with random IDs
+(unit tests ``ordtab_full`` and ``ordtab_pnr_s1``).
 
 An ADD that finds none of its eight slots free takes one of them and moves
 the entry it displaces to the stash. A background displacement engine keeps
@@ -277,14 +286,39 @@ second read ports and makes at most one write a cycle in each bank that the
 main slot leaves free. The engine never moves an entry whose order ID (low
 16 bits) is in a slot between S2 and S5, a slot in S1 finds a moved entry in
 a two-cycle write history at S3, and the engine reads a bucket again after
-any write to its row. An ADD never takes a slot written by an older slot or
-by the engine in the last four cycles. An ADD is rejected as TABLE_FULL
-only when all eight slots and every unreserved stash entry are taken.
+any write to its row. An ADD never takes, and never displaces, a slot
+written by an older slot, by the engine or by the sweeper in the last four
+cycles. An ADD is rejected as TABLE_FULL only when all eight slots and
+every unreserved stash entry are taken.
 
-A sweeper frees entries of stale epochs, one row at a time on the second
-read port of a bank that the engine leaves free, which is about 8 cycles a
-row and 262,000 cycles a pass at full size. Until the rebuild exists every
-epoch stays at zero, so it finds nothing to free.
+The engine rehashes a displaced entry from its book, so ``gob_ordtab``
+keeps the locate and epoch of every book (512 x 20 bits in flops), written
+from each tracked slot at S3. Every entry was written by a slot that passed
+S3 first, so the copy always holds the locate the entry was hashed with. An
+entry whose epoch differs from the copy is stale for certain, and the
+engine drops it instead of placing it. The copy can lag the book's epoch
+until the book's next slot, so the engine drops only what the copy shows
+to be stale and leaves the rest to the sweeper.
+
+At most three kicks are made in a cycle, the main slot's included. A
+fourth is held for a cycle, which needs three or four motion slots to kick
+in the same cycle. ``stat.kick`` carries the number of kicks of
+each cycle, one cycle later, and ``CNT_KICK`` adds it, so every kick is
+counted exactly.
+
+The sweeper visits every row of every bank in order, and one stash entry
+after each row, so every stash entry is checked several times in each pass.
+It reads a row on the second port of a bank that the engine leaves free,
+compares each entry's epoch with its book's current epoch, and clears the
+stale ways with a masked write on a cycle when neither the main slot nor
+the engine writes that bank. A row written since its read is read again, so
+a new entry is never cleared. A stash entry in motion is left to the
+engine. A row takes 6 cycles, or 7 with a clear, so a pass at full size
+takes at least 196,608 cycles, and more while the engine holds the ports.
+``bookst.sweep_pass`` pulses for one cycle after the last row of each
+pass, and ``gob_snap`` counts epoch changes against it. A stale entry can
+escape a pass only if it is moved into a row that the sweeper has already
+visited while its book has had no slot since the epoch changed.
 
 Side stage and refill
 ---------------------
@@ -344,8 +378,19 @@ pop is made only when the queue has room for two beats beyond those
 already claimed, and a direct update is taken only when at most one beat
 is ahead of it. The publication bound is 2 x NUM_BOOKS + 6 beats.
 When both sides of a book go out, the bid beat goes
-first. The pending gap flags (one per book) are set by slots in S12 and
-cleared by the next beat of that book that is formatted.
+first.
+
+A sequence gap may have lost an event of any book, so each book side has a
+pending gap flag (1,024 flops at full size), and every gap sets all of
+them. ``gob_ingress`` drives ``book.gap`` at S3 for every new beat, tracked
+or not and parked or not, and that is the cycle the flags are set. An
+update's ``gap`` bit is its side's flag in the cycle it is formatted. When
+an update is taken at the output and carried the flag, the flag is cleared,
+unless a gap was found after the update was formatted. One update waits at
+the output at a time, so a single bit that every gap sets and every format
+clears stands for a gap count captured at the format and compared at
+acceptance, and it cannot wrap. A gap in the cycle of an acceptance wins
+over the clear.
 
 RAMs
 ----
@@ -355,7 +400,9 @@ optional second read port. A read presented in cycle ``n`` returns data in
 cycle ``n + 2``. A write in cycle ``n`` is seen by reads presented after
 ``n``, and a read in the same cycle returns the old word. The second port
 is granted in the same cycle when the main port is idle or addresses a
-different sub-bank (the top address bits). Content is not reset.
+different sub-bank (the top address bits). The rule is one function in
+``gob_pkg`` (``ram_read2_grant``), used by the behavioural and the tiled
+forms. Content is not reset.
 
 .. list-table::
    :header-rows: 1
@@ -396,6 +443,10 @@ different sub-bank (the top address bits). Content is not reset.
    * - Dirty-book FIFO
      - conflate
      - 512 x 9
+     -
+   * - Book locates and epochs
+     - ordtab
+     - 512 x 20, in flops
      -
    * - Exception queue
      - csr
@@ -490,7 +541,7 @@ rules below keep every path inside one cycle.
 
 * Wide key compares (64-bit order ID, level key, book side) are made one
   stage early in ``gob_hazard`` and registered as selects.
-* Hash functions end in XOR folds of the order ID. There is no multiplier
+* Hash functions end in XOR folds of the order ID and locate. There is no multiplier
   and no divide anywhere.
 * The only loop on per book-side state is the S11 side loop, which holds
   one bitmap bit, one cache insert, remove or update and the refill append.
@@ -504,9 +555,9 @@ Not yet built
 -------------
 
 The far store (``gob_far``), the recentering engines (``gob_recenter``),
-the park queues in ``gob_hazard``, the far bucket pulls into the cache,
-the order-table sweeper and the CLEAR and LIVE rebuild in ``gob_snap`` are
-not built in this release, so every epoch stays at 0. The issue stage
+the park queues in ``gob_hazard``, the far bucket pulls into the cache
+and the CLEAR and LIVE rebuild in ``gob_snap`` are not built in this
+release, so every epoch stays at 0. The issue stage
 has only two sources (the second half of a REPLACE first, then the input
 event), and every book side keeps its window at its base.
 The interface document gives the behaviour these parts will have.

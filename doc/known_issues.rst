@@ -18,6 +18,26 @@ Tests
   built.
 - test ``case_snap_epoch_wrap``: epochs stay at zero until the rebuild is built, so the wrap is not
   exercised.
+- test ``random_s11``: the testbench still checks one gap flag per book, while a gap now flags every
+  book side, so an update of another book that carries the flag is reported as an error.
+- test ``random_s12``: the testbench still checks one gap flag per book, while a gap now flags every
+  book side, so an update of another book that carries the flag is reported as an error.
+- test ``random_s13``: the testbench still checks one gap flag per book, while a gap now flags every
+  book side, so an update of another book that carries the flag is reported as an error.
+- test ``random_tob_s14``: the testbench still checks one gap flag per book, while a gap now flags every
+  book side, so an update of another book that carries the flag is reported as an error.
+- test ``random_pnr_s61``: the testbench still checks one gap flag per book, while a gap now flags every
+  book side, so an update of another book that carries the flag is reported as an error.
+- test ``random_pnr_s62``: the testbench still checks one gap flag per book, while a gap now flags every
+  book side, so an update of another book that carries the flag is reported as an error.
+- test ``random_tob_pnr_s64``: the testbench still checks one gap flag per book, while a gap now flags every
+  book side, so an update of another book that carries the flag is reported as an error.
+- test ``random_formal_s63``: the testbench still checks one gap flag per book, while a gap now flags every
+  book side, so an update of another book that carries the flag is reported as an error.
+- test ``hold_s51``: the testbench still checks one gap flag per book, while a gap now flags every
+  book side, so an update of another book that carries the flag is reported as an error.
+- test ``hold_pnr_s52``: the testbench still checks one gap flag per book, while a gap now flags every
+  book side, so an update of another book that carries the flag is reported as an error.
 
 Targets
 -------
@@ -40,10 +60,6 @@ Weaknesses
 - The side stage predicts its refill row at S8 from the slots in flight. A long burst of removals on
   one side with mispredicted rows could publish fewer than five levels while more exist. No test has
   shown it, and a bound assertion fires if it happens, but it is not proven impossible.
-- At most 40 live orders of different books can share one order ID, because the candidate slots
-  depend on the order ID alone.
-- The displacement-kick counter pulses once a cycle, while up to five kicks can happen in a cycle;
-  the excess is queued in a saturating count and can be lost in a long burst.
 
 Features not yet built
 ----------------------
@@ -53,7 +69,6 @@ Features not yet built
   the book's fixed window is PRICE_RANGE.
 - The park queues and replay in ``gob_hazard``, and engine slots with the one-in-16 reservation.
 - CLEAR and LIVE rebuild in ``gob_snap``: book epochs stay at zero and BUILDING is never entered.
-  The order table's sweeper of stale epochs is not needed until then.
 - The no-far build option as a parameter (it is the only behaviour built), so only the default,
   top-of-book and make pnr builds are linted and tested.
 - Two of the required proofs: that per side the level quantities sum to the quantities of the live
