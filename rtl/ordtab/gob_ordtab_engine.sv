@@ -115,6 +115,8 @@ module gob_ordtab_engine
   logic [ORD_ROW_AW-1:0]     start_rows  [ORD_BANKS];
   logic                      cand_valid;
   logic [STASH_W-1:0]        cand_idx;
+  logic                      pick_valid_q;
+  logic [STASH_W-1:0]        pick_idx_q;
   logic [ORD_ROW_AW-1:0]     cand_rows   [ORD_BANKS];
   logic                      cand_valid_q;
   logic [STASH_W-1:0]        cand_idx_q;
@@ -330,16 +332,18 @@ module gob_ordtab_engine
     end
   end
 
-  // Pick the next stash entry to put in motion a cycle ahead, so a start reads its buckets at
-  // once from registered rows. A valid entry that is not reserved keeps its key, so the
-  // registered rows still fit when it starts. The entry started in this cycle is picked again
-  // and refused next cycle, which keeps the start off this path and costs one start cycle.
+  // Pick the next stash entry to put in motion two cycles ahead, then look up its book and hash
+  // it, so a start reads its buckets at once from registered rows. A valid entry that is not
+  // reserved keeps its key, so rows hashed from an entry that is valid and unreserved both then
+  // and at the start still fit. The two entries on their way to a start are left out of the pick.
   always_comb begin
     logic [STASH_ENTRIES-1:0] upper;
     logic                     found_upper;
     logic                     found_any;
     for (int unsigned idx = 0; idx < STASH_ENTRIES; idx++) begin
-      start_cand[idx] = stash_entry[idx].valid && !stash_reserved[idx];
+      start_cand[idx] = stash_entry[idx].valid && !stash_reserved[idx]
+                     && !(pick_valid_q && (pick_idx_q == STASH_W'(idx)))
+                     && !(cand_valid_q && (cand_idx_q == STASH_W'(idx)));
       upper[idx]      = start_cand[idx] && (STASH_W'(idx) >= start_ptr_q);
     end
 
@@ -383,17 +387,19 @@ module gob_ordtab_engine
 
   // Look up the book of the candidate and of each victim
   always_comb begin
-    cand_key   = book_key[stash_entry[cand_idx].book[BOOK_W-1:0]];
-    cand_stale = cand_key.epoch != stash_entry[cand_idx].epoch;
+    cand_key   = book_key[stash_entry[pick_idx_q].book[BOOK_W-1:0]];
+    cand_stale = cand_key.epoch != stash_entry[pick_idx_q].epoch;
     for (int unsigned m = 0; m < MOTION_SLOTS; m++) begin
       victim_key[m]   = book_key[victim[m].book[BOOK_W-1:0]];
       victim_stale[m] = victim_key[m].epoch != victim[m].epoch;
     end
   end
 
-  // Register the candidate and its rows
+  // Register the pick, then the candidate and its rows
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      pick_valid_q <= 1'b0;
+      pick_idx_q   <= '0;
       cand_valid_q <= 1'b0;
       cand_idx_q   <= '0;
       cand_stale_q <= 1'b0;
@@ -401,8 +407,10 @@ module gob_ordtab_engine
         cand_rows_q[b] <= '0;
       end
     end else begin
-      cand_valid_q <= cand_valid;
-      cand_idx_q   <= cand_idx;
+      pick_valid_q <= cand_valid;
+      pick_idx_q   <= cand_idx;
+      cand_valid_q <= pick_valid_q && stash_entry[pick_idx_q].valid && !stash_reserved[pick_idx_q];
+      cand_idx_q   <= pick_idx_q;
       cand_stale_q <= cand_stale;
       for (int unsigned b = 0; b < ORD_BANKS; b++) begin
         cand_rows_q[b] <= cand_rows[b];
@@ -416,7 +424,7 @@ module gob_ordtab_engine
       .BANK(b)
     ) u_start_hash (
       .locate   (cand_key.locate),
-      .order_id (stash_entry[cand_idx].order_id),
+      .order_id (stash_entry[pick_idx_q].order_id),
       .row      (cand_rows[b])
     );
 
