@@ -18,26 +18,16 @@ Tests
   built.
 - test ``case_snap_epoch_wrap``: epochs stay at zero until the rebuild is built, so the wrap is not
   exercised.
-- test ``random_s11``: the testbench still checks one gap flag per book, while a gap now flags every
-  book side, so an update of another book that carries the flag is reported as an error.
-- test ``random_s12``: the testbench still checks one gap flag per book, while a gap now flags every
-  book side, so an update of another book that carries the flag is reported as an error.
-- test ``random_s13``: the testbench still checks one gap flag per book, while a gap now flags every
-  book side, so an update of another book that carries the flag is reported as an error.
-- test ``random_tob_s14``: the testbench still checks one gap flag per book, while a gap now flags every
-  book side, so an update of another book that carries the flag is reported as an error.
-- test ``random_pnr_s61``: the testbench still checks one gap flag per book, while a gap now flags every
-  book side, so an update of another book that carries the flag is reported as an error.
-- test ``random_pnr_s62``: the testbench still checks one gap flag per book, while a gap now flags every
-  book side, so an update of another book that carries the flag is reported as an error.
-- test ``random_tob_pnr_s64``: the testbench still checks one gap flag per book, while a gap now flags every
-  book side, so an update of another book that carries the flag is reported as an error.
-- test ``random_formal_s63``: the testbench still checks one gap flag per book, while a gap now flags every
-  book side, so an update of another book that carries the flag is reported as an error.
-- test ``hold_s51``: the testbench still checks one gap flag per book, while a gap now flags every
-  book side, so an update of another book that carries the flag is reported as an error.
-- test ``hold_pnr_s52``: the testbench still checks one gap flag per book, while a gap now flags every
-  book side, so an update of another book that carries the flag is reported as an error.
+- test ``random_s11``: the testbench checks gap flags per book, while a gap now flags every side.
+- test ``random_s12``: the testbench checks gap flags per book, while a gap now flags every side.
+- test ``random_s13``: the testbench checks gap flags per book, while a gap now flags every side.
+- test ``random_tob_s14``: the testbench checks gap flags per book, while a gap now flags every side.
+- test ``random_pnr_s61``: the testbench checks gap flags per book, while a gap now flags every side.
+- test ``random_pnr_s62``: the testbench checks gap flags per book, while a gap now flags every side.
+- test ``random_tob_pnr_s64``: the testbench checks gap flags per book, while a gap now flags every side.
+- test ``random_formal_s63``: the testbench checks gap flags per book, while a gap now flags every side.
+- test ``hold_s51``: the testbench checks gap flags per book, while a gap now flags every side.
+- test ``hold_pnr_s52``: the testbench checks gap flags per book, while a gap now flags every side.
 
 Targets
 -------

@@ -27,7 +27,7 @@ module gob_no_loss_order_fv
     input logic [BOOK_W-1:0] watch_book
 );
 
-  gob_pipe_if pipe ();
+  gob_book_if book_bus ();
   gob_view_if view_bus ();
   gob_stat_if stat_bus ();
 
@@ -79,16 +79,13 @@ module gob_no_loss_order_fv
   assign view_bus.view[SIDE_BID] = view_bid;
   assign view_bus.view[SIDE_ASK] = view_ask;
 
-  always_comb begin
-    for (int k = 1; k <= STAGES; k++) begin
-      pipe.s[k] = '0;
-    end
-    pipe.s[12] = slot_s12;
-  end
-
-  assign pipe.ord_fwd_sel = '0;
-  assign pipe.lvl_fwd_sel = '0;
-  assign pipe.side_older = '0;
+  // Only the gap of the S3 book interface reaches conflation
+  assign book_bus.tracked = slot_s12.tracked;
+  assign book_bus.book = slot_s12.book;
+  assign book_bus.gap = slot_s12.gap;
+  assign book_bus.offset = '0;
+  assign book_bus.price_ok = 1'b0;
+  assign book_bus.base = '0;
 
   // Tag every change of the watched book with the next version, carried in seq, and mark each
   // side's view with the version and the side, so a beat shows which change it holds
@@ -124,7 +121,7 @@ module gob_no_loss_order_fv
   gob_conflate u_conflate (
       .clk          (clk),
       .rst_n        (rst_n),
-      .pipe         (pipe.unit),
+      .book         (book_bus.reader),
       .view         (view_bus.conflate),
       .stat         (stat_bus.conflate),
       .m_axis_tvalid(m_axis_tvalid),
