@@ -103,6 +103,8 @@ module gob_conflate
   logic [QUEUE_DEPTH-1:0]        queue_patch;
   logic [BEAT_W-1:0]             queue_patch_data [QUEUE_DEPTH];
   gob_update_t                   formatted;
+  logic [31:0]                   msg_base;
+  logic                          dequeued;
   logic [31:0]                   msg_count;
   logic                          out_valid;
   logic                          out_direct;
@@ -392,16 +394,28 @@ module gob_conflate
       out_book   <= '0;
       out_side   <= 1'b0;
       out_gap    <= 1'b0;
-      msg_count  <= '0;
     end else if (dequeue) begin
       out_valid  <= 1'b1;
       out_direct <= head_beat.direct;
       out_book   <= head_beat.book;
       out_side   <= head_beat.side;
       out_gap    <= formatted.gap;
-      msg_count  <= msg_count + 32'd1;
     end else if (m_axis_tready) begin
       out_valid <= 1'b0;
+    end
+  end
+
+  // Count formatted beats a cycle late, so the message sequence does not wait on m_axis_tready.
+  // Synthesis otherwise folds the late dequeue into the carry of the increment.
+  assign msg_count = msg_base + 32'(dequeued);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      msg_base <= '0;
+      dequeued <= 1'b0;
+    end else begin
+      msg_base <= msg_count;
+      dequeued <= dequeue;
     end
   end
 
