@@ -146,13 +146,9 @@ Weaknesses
 - The side stage predicts its refill row at S8 from the slots in flight. A long burst of removals on
   one side with mispredicted rows could publish fewer than five levels while more exist. No test has
   shown it, and a bound assertion fires if it happens, but it is not proven impossible.
-- At most 40 live orders of different books can share one order ID, because the candidate slots
-  depend on the order ID alone.
 - At the layout size a window bucket is 16 ticks, so the 8-bit window field of a side reaches only
   offset 4,095. Recentering clamps the window start at bucket 252, and a best price above that stays
   a far level above its window.
-- The displacement-kick counter pulses once a cycle, while up to five kicks can happen in a cycle;
-  the excess is queued in a saturating count and can be lost in a long burst.
 
 Features not yet built
 ----------------------
@@ -170,7 +166,6 @@ Features not yet built
   ``PARK_ON_CLEAR`` of ``gob_hazard`` to 0. The park queues, replay and engine slots are tested
   in the hazard unit testbench only.
 - CLEAR and LIVE rebuild in ``gob_snap``: book epochs stay at zero and BUILDING is never entered.
-  The order table's sweeper of stale epochs is not needed until then.
 - The no-far build option as a parameter (it is the only behaviour built), so only the default,
   top-of-book and make pnr builds are linted and tested.
 - One of the required proofs: that per side the level quantities sum to the quantities of the live

@@ -28,9 +28,10 @@ module gob_ordtab_resolve
   input  logic                  stash_free_any,
   input  logic [STASH_W-1:0]    stash_free_idx,
 
-  // Engine writes of the last cycles
+  // Engine writes and sweeper clears of the last cycles
   input  logic [ENG_LOG-1:0]    eng_log_valid,
   input  gob_ord_slot_loc_t     eng_log_loc [ENG_LOG],
+  input  gob_sweep_rec_t        sweep_log [WRITE_AGE],
 
   // Table write
   output logic                  ram_we,
@@ -43,10 +44,11 @@ module gob_ordtab_resolve
   output gob_ord_entry_t        stash_entry,
   output logic                  kick,
 
-  // RAM bank this slot may write, known before its accept
+  // RAM bank this slot may write and whether it may kick, known before its accept
   output logic                  intent_valid,
   output logic [ORD_BANK_W-1:0] intent_bank,
   output logic [ORD_ROW_AW-1:0] intent_row,
+  output logic                  intent_kick,
 
   gob_ord_if.ordtab             ord
 );
@@ -169,6 +171,15 @@ module gob_ordtab_resolve
           touched[s] = 1'b1;
         end
       end
+
+      // A slot the sweeper cleared after the read is no victim, or its stale entry would come
+      // back into the stash
+      for (int unsigned k = 0; k < WRITE_AGE; k++) begin
+        if (sweep_log[k].valid && (sweep_log[k].bank == slot_loc.bank)
+            && (sweep_log[k].row == slot_loc.row) && sweep_log[k].ways[slot_loc.way]) begin
+          touched[s] = 1'b1;
+        end
+      end
       claimable[s] = free_q[s] && !touched[s];
     end
   end
@@ -285,6 +296,7 @@ module gob_ordtab_resolve
     intent_valid = acting && order_event && !wr_loc.in_stash && (is_add ? !live : live);
     intent_bank  = wr_loc.bank;
     intent_row   = wr_loc.row;
+    intent_kick  = acting && is_add && !live && !ram_free && victim_ok;
   end
 
   // Keep the writes of the four older slots
