@@ -17,3 +17,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/common/gob_ram_1r1w.sv" -match "*raddr2*"
 // neither
 lint_off -rule UNDRIVEN -file "*/if/gob_bookst_if.sv" -match "*far_sweep_book*"
 lint_off -rule UNDRIVEN -file "*/if/gob_bookst_if.sv" -match "*rc_book*"
+
+// The far store's helpers take whole entries, writes and indices and read only the fields they
+// compare
+lint_off -rule UNUSEDSIGNAL -file "*/far/gob_far_pkg.sv"
