@@ -13,5 +13,14 @@ bind gob_level gob_level_chk u_level_chk (
     .refill_gnt (refill.gnt),
     .level_valid(level.valid),
     .new_level  (level.new_level),
-    .overflow   (level.overflow)
+    .overflow   (level.overflow),
+    .far_levels  (FAR_LEVELS),
+    .far_rd      (far.rd),
+    .far_wr      (far.wr),
+    .far_full    (level.far_full),
+    .rd_level_s10(rd_level_s10),
+    .rd_far_s10  (rd_far_s10),
+    .level_write (level_write),
+    .eng_write   (eng_write),
+    .eng_read    (eng_read)
 );

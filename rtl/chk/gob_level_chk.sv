@@ -15,7 +15,16 @@ module gob_level_chk
     input logic                        refill_gnt,
     input logic                        level_valid,
     input gob_level_t                  new_level,
-    input logic                        overflow
+    input logic                        overflow,
+    input logic                        far_levels,
+    input logic                        far_rd,
+    input logic                        far_wr,
+    input logic                        far_full,
+    input logic                        rd_level_s10,
+    input logic                        rd_far_s10,
+    input logic                        level_write,
+    input logic                        eng_write,
+    input logic                        eng_read
 );
 
   localparam int unsigned RROW_LSB = LVL_ADDR_W - LVL_RROW_W;
@@ -54,10 +63,31 @@ module gob_level_chk
   a_overflow_valid :
   assert property (@(posedge clk) disable iff (!rst_n) overflow |-> level_valid);
 
+  // Write a level only to a store that was read for it
+  a_level_write_read :
+  assert property (@(posedge clk) disable iff (!rst_n) level_write |-> $past(rd_level_s10));
+
+  a_far_write_read :
+  assert property (@(posedge clk) disable iff (!rst_n) far_wr |-> $past(rd_far_s10));
+
+  a_far_full_write :
+  assert property (@(posedge clk) disable iff (!rst_n) far_full |-> far_wr);
+
+  // No far traffic in the no-far build
+  a_no_far :
+  assert property (@(posedge clk) disable iff (!rst_n) !far_levels |-> !far_rd && !far_wr);
+
+  // Engine rows never share a cycle with a level operation
+  a_engine_write_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_write |-> !level_write && !far_wr);
+
+  a_engine_read_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_read |-> !read_op);
+
   // Keep controls known
   a_controls_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {init_done, read_op, refill_gnt, level_valid, overflow}
+      {init_done, read_op, refill_gnt, level_valid, overflow, far_rd, far_wr, eng_write}
   ));
 
 endmodule

@@ -2,13 +2,18 @@
 
 module gob_level
   import gob_pkg::*;
-(
-    input  logic               clk,
-    input  logic               rst_n,
-           gob_pipe_if.unit    pipe,
-           gob_level_if.level  level,
-           gob_refill_if.level refill,
-    output logic               init_done
+#(
+    parameter bit FAR_LEVELS = 1'b1
+) (
+    input  logic                clk,
+    input  logic                rst_n,
+           gob_pipe_if.unit     pipe,
+           gob_level_if.level   level,
+           gob_refill_if.level  refill,
+           gob_win_if.reader    win,
+           gob_far_if.level     far,
+           gob_lvleng_if.level  lvleng,
+    output logic                init_done
 );
 
   localparam int unsigned SIDES = 2;
@@ -30,7 +35,20 @@ module gob_level
 
   row_addr_t                    walk_row;
 
+  logic                         slot_op_s7;
+  logic                         rd_level_s8;
+  logic                         rd_level_s9;
+  logic                         rd_level_s10;
+  logic                         rd_far_s8;
+  logic                         rd_far_s9;
+  logic                         rd_far_s10;
   logic                         read_op;
+  logic                         eng_read;
+  logic                         eng_write;
+  logic                         eng_zero;
+  logic                         in_far;
+  logic                         level_write;
+  gob_level_t                   stored_level;
   logic                         refill_shared;
   logic       [            1:0] refill_side_q;
   logic       [            1:0] refill_shared_q;
@@ -67,10 +85,41 @@ module gob_level
     end
   end
 
-  // Present the level read in S8 at row {ring row, book}
-  assign read_op = pipe.s[8].valid && pipe.s[8].tracked && pipe.s[8].lvl_valid;
-  assign ram_raddr = {pipe.s[8].offset[RING_W-1:LVL_SLOT_W], pipe.s[8].book};
-  assign ram_re = {read_op && pipe.s[8].side, read_op && !pipe.s[8].side};
+  // Register the store choice of the side stage in S7
+  // The no-far build reads every level from the level store.
+  assign slot_op_s7 = pipe.s[7].valid && pipe.s[7].tracked && pipe.s[7].lvl_valid;
+  assign far.rd = FAR_LEVELS && slot_op_s7 && win.rd_far;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_level_s8  <= 1'b0;
+      rd_level_s9  <= 1'b0;
+      rd_level_s10 <= 1'b0;
+      rd_far_s8    <= 1'b0;
+      rd_far_s9    <= 1'b0;
+      rd_far_s10   <= 1'b0;
+    end else begin
+      rd_level_s8  <= slot_op_s7 && (!FAR_LEVELS || win.rd_level);
+      rd_level_s9  <= rd_level_s8;
+      rd_level_s10 <= rd_level_s9;
+      rd_far_s8    <= far.rd;
+      rd_far_s9    <= rd_far_s8;
+      rd_far_s10   <= rd_far_s9;
+    end
+  end
+
+  // Present the level read in S8 at row {ring row, book}, or the row an engine slot reads
+  assign read_op = rd_level_s8 && pipe.s[8].valid && pipe.s[8].tracked && pipe.s[8].lvl_valid;
+  assign eng_read = pipe.s[8].valid && pipe.s[8].kind == SLOT_ENGINE && pipe.s[8].eng.lvl_re;
+  assign ram_raddr = eng_read ? {pipe.s[8].eng.rrow, pipe.s[8].eng.book}
+                              : {pipe.s[8].offset[RING_W-1:LVL_SLOT_W], pipe.s[8].book};
+  assign ram_re = eng_read ? {pipe.s[8].eng.side, !pipe.s[8].eng.side}
+                           : {read_op && pipe.s[8].side, read_op && !pipe.s[8].side};
+
+  // Hand the engine its row in S10
+  assign lvleng.rvalid = pipe.s[10].valid && pipe.s[10].kind == SLOT_ENGINE
+                      && pipe.s[10].eng.lvl_re;
+  assign lvleng.rdata = ram_rdata[pipe.s[10].eng.side];
 
   // Present the refill read on the second port
   // A refill of the very row that the main read presents takes the main read's data, because
@@ -109,8 +158,11 @@ module gob_level
     end
   end
 
+  // Take the stores that were read, one of them zero when both were
+  assign stored_level = (rd_level_s10 ? rmw_ram_level : '0) | (rd_far_s10 ? far.value : '0);
+
   always_comb begin
-    rmw_old = rmw_ram_level;
+    rmw_old = stored_level;
     for (int k = 0; k < FWD_STAGES; k++) begin
       if (pipe.lvl_fwd_sel[k]) begin
         rmw_old = written[k];
@@ -167,29 +219,55 @@ module gob_level
   assign written[1] = written_s12_q;
   assign written[2] = written_s13_q;
 
-  // Write one level in S11, or a zero row during the walk
-  assign ram_wdata  = {LVL_PER_ROW{write_new_q}};
+  // Send the new level to the far store when the exact window puts it there
+  assign in_far = FAR_LEVELS && win.in_far;
+  assign level_write = write_op_q && !in_far;
+  assign far.wr = write_op_q && in_far;
+  assign far.new_level = write_new_q;
+
+  // Write one level in S11, an engine row, or a zero row during the walk
+  assign eng_write = pipe.s[11].valid && pipe.s[11].kind == SLOT_ENGINE && pipe.s[11].eng.lvl_we;
+  assign eng_zero  = eng_write && pipe.s[11].eng.lvl_zero;
 
   always_comb begin
-    if (init_done) begin
-      ram_waddr = {pipe.s[11].offset[RING_W-1:LVL_SLOT_W], pipe.s[11].book};
-      ram_wmask = '0;
-      ram_wmask[pipe.s[11].offset[LVL_SLOT_W-1:0]] = 1'b1;
-    end else begin
-      ram_waddr = walk_row;
-      ram_wmask = '1;
+    ram_wdata = {LVL_PER_ROW{write_new_q}};
+    if (eng_zero) begin
+      ram_wdata = '0;
+    end else if (eng_write) begin
+      ram_wdata = lvleng.wdata;
     end
   end
 
-  assign ram_we = {
-    !init_done || (write_op_q && pipe.s[11].side), !init_done || (write_op_q && !pipe.s[11].side)
-  };
+  always_comb begin
+    if (!init_done) begin
+      ram_waddr = walk_row;
+      ram_wmask = '1;
+    end else if (eng_write) begin
+      ram_waddr = {pipe.s[11].eng.wrow, pipe.s[11].eng.book};
+      ram_wmask = '1;
+    end else begin
+      ram_waddr = {pipe.s[11].offset[RING_W-1:LVL_SLOT_W], pipe.s[11].book};
+      ram_wmask = '0;
+      ram_wmask[pipe.s[11].offset[LVL_SLOT_W-1:0]] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (!init_done || eng_zero) begin
+      ram_we = '1;
+    end else if (eng_write) begin
+      ram_we = {pipe.s[11].eng.side, !pipe.s[11].eng.side};
+    end else begin
+      ram_we = {level_write && pipe.s[11].side, level_write && !pipe.s[11].side};
+    end
+  end
 
   // Report the level operation
   assign level.valid = write_op_q;
   assign level.old_level = write_old_q;
   assign level.new_level = write_new_q;
   assign level.overflow = write_overflow_q;
+  assign level.far_full = FAR_LEVELS && far.full;
 
   // One store per side
   for (genvar side = 0; side < SIDES; side++) begin : g_store

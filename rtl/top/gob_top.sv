@@ -55,6 +55,9 @@ module gob_top
   gob_view_if    view_bus ();
   gob_cfg_if     cfg_bus ();
   gob_stat_if    stat_bus ();
+  gob_win_if     win_bus ();
+  gob_far_if     far_bus ();
+  gob_lvleng_if  lvleng_bus ();
 
   logic ingress_init_done;
   logic ordtab_init_done;
@@ -109,6 +112,15 @@ module gob_top
     .init_done (ordtab_init_done)
   );
 
+  // Hold every level in the level store until the side stage and the far store are connected
+  assign win_bus.rd_level = 1'b1;
+  assign win_bus.rd_far   = 1'b0;
+  assign win_bus.in_far   = 1'b0;
+  assign far_bus.hit      = 1'b0;
+  assign far_bus.value    = '0;
+  assign far_bus.full     = 1'b0;
+  assign lvleng_bus.wdata = '0;
+
   // Level store
   gob_level u_level (
     .clk       (clk),
@@ -116,6 +128,9 @@ module gob_top
     .pipe      (pipe.unit),
     .level     (level_bus.level),
     .refill    (refill_bus.level),
+    .win       (win_bus.reader),
+    .far       (far_bus.level),
+    .lvleng    (lvleng_bus.level),
     .init_done (level_init_done)
   );
 

@@ -35,6 +35,19 @@ module tb_side;
   logic level_init_done;
 
 `ifdef SIDE_WITH_LEVEL
+  // Every level in the level store
+  gob_win_if win_bus ();
+  gob_far_if far_bus ();
+  gob_lvleng_if lvleng_bus ();
+
+  assign win_bus.rd_level = 1'b1;
+  assign win_bus.rd_far   = 1'b0;
+  assign win_bus.in_far   = 1'b0;
+  assign far_bus.hit      = 1'b0;
+  assign far_bus.value    = '0;
+  assign far_bus.full     = 1'b0;
+  assign lvleng_bus.wdata = '0;
+
   // Level store of the design, its forwarding select played here
   gob_level u_level (
       .clk      (clk),
@@ -42,6 +55,9 @@ module tb_side;
       .pipe     (pipe.unit),
       .level    (level_bus.level),
       .refill   (refill_bus.level),
+      .win      (win_bus.reader),
+      .far      (far_bus.level),
+      .lvleng   (lvleng_bus.level),
       .init_done(level_init_done)
   );
 `else
