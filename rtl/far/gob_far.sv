@@ -41,6 +41,7 @@ module gob_far
   logic          [WBUF_CNT_W-1:0] occupancy     [FAR_BANKS];
   logic           [          1:0] write_inflight;
   logic                           write_ok;
+  logic           [FAR_BANKS-1:0] bank_waiting;
   logic                           buffers_ok;
   logic                           flush_room;
 
@@ -138,6 +139,7 @@ module gob_far
       .s10_rd        (s10_rd),
       .s10_rows      (s10_rows),
       .write_ok      (write_ok),
+      .bank_waiting  (bank_waiting),
       .write_inflight(write_inflight),
       .claim         (claim),
       .change_valid  (change_valid),
@@ -176,6 +178,12 @@ module gob_far
   end
 
   assign write_ok = buffers_ok && flush_room;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < FAR_BANKS; bank++) begin
+      bank_waiting[bank] = occupancy[bank] != '0;
+    end
+  end
   assign sweep_push_ok = !claim.valid
                       && 32'(occupancy[sweep_bank]) + 32'(write_inflight) + 1 <= WBUF_DEPTH;
 

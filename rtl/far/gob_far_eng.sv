@@ -26,6 +26,7 @@ module gob_far_eng
 
     // Room for one more write operation in the buffers, and the ones in flight
     input  logic                           write_ok,
+    input  logic           [FAR_BANKS-1:0] bank_waiting,
     output logic           [          1:0] write_inflight,
 
     // Chosen write, registered, for the bank buffers
@@ -112,6 +113,9 @@ module gob_far_eng
   logic           [ FAR_WAY_W-1:0] hit_way;
   gob_level_t                      hit_level;
   logic [FAR_BANK_W+FAR_WAY_W:0]   choice;
+  logic [FAR_BANK_W+FAR_WAY_W:0]   quiet_choice;
+  logic [FAR_BANK_W+FAR_WAY_W:0]   any_choice;
+  logic           [ FAR_SLOTS-1:0] quiet_free;
 
   eng_rsp_t                        rsp_e3;
   gob_far_claim_t                  claim_d;
@@ -288,7 +292,19 @@ module gob_far_eng
     end
   end
 
-  assign choice = far_choose(free);
+  // Prefer a bank with no write waiting that the main slot is not writing now
+  always_comb begin
+    for (int unsigned bank = 0; bank < FAR_BANKS; bank++) begin
+      for (int unsigned way = 0; way < FAR_WAYS; way++) begin
+        quiet_free[bank*FAR_WAYS+way] = free[bank*FAR_WAYS+way] && !bank_waiting[bank]
+                                     && !(plan.valid && plan.bank == FAR_BANK_W'(bank));
+      end
+    end
+  end
+
+  assign quiet_choice = far_choose(quiet_free);
+  assign any_choice   = far_choose(free);
+  assign choice       = quiet_choice[FAR_BANK_W+FAR_WAY_W] ? quiet_choice : any_choice;
 
   // Decide the write of an insert or delete
   always_comb begin
