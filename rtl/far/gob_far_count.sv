@@ -84,6 +84,7 @@ module gob_far_count
   gob_far_delta_t                   fifo_in;
   logic                             fifo_pop;
   logic                             same_key;
+  gob_far_delta_t                   held;
   logic           [  FAR_PORTS-1:0] flush;
   logic                             chosen;
 
@@ -118,18 +119,26 @@ module gob_far_count
                                               || op_c0.kind == CNT_NEAREST}};
 
   // Merge engine changes of one bucket, flush on a new bucket
-  assign same_key = delta_q[change_port].valid && delta_q[change_port].book == change_book
-                 && delta_q[change_port].side == change_side
-                 && delta_q[change_port].bucket == change_bucket;
+  always_comb begin
+    same_key = 1'b0;
+    held     = '0;
+    for (int unsigned port = 0; port < FAR_PORTS; port++) begin
+      if (change_port == 2'(port)) begin
+        held     = delta_q[port];
+        same_key = delta_q[port].valid && delta_q[port].book == change_book
+                && delta_q[port].side == change_side && delta_q[port].bucket == change_bucket;
+      end
+    end
+  end
 
   always_comb begin
     fifo_push = 1'b0;
     fifo_in   = '0;
     flush     = '0;
     chosen    = 1'b0;
-    if (change_valid && !same_key && delta_q[change_port].valid) begin
+    if (change_valid && !same_key && held.valid) begin
       fifo_push = 1'b1;
-      fifo_in   = delta_q[change_port];
+      fifo_in   = held;
     end else begin
       for (int unsigned port = 0; port < FAR_PORTS; port++) begin
         if (delta_q[port].valid && (near_wait[port] || port_idle[port])
