@@ -286,6 +286,229 @@ read port of a bank that the engine leaves free, which is about 8 cycles a
 row and 262,000 cycles a pass at full size. Until the rebuild exists every
 epoch stays at zero, so it finds nothing to free.
 
+Level store
+-----------
+
+``gob_level`` holds every window level in two stores, one per side, with
+16 levels per row. The side stage tells it at S7, on ``gob_win_if``,
+which stores to read for the slot in ``s[7]``. ``gob_level`` registers
+``rd_level`` and reads the level row at S8 only when it was set, and it
+drives ``gob_far_if.rd`` from ``rd_far``. Both are set while the side is
+empty or an older slot in flight may still place the window.
+
+At S10 the old value of the level is the forwarded value when
+``pipe.lvl_fwd_sel`` selects an older slot. Otherwise it is the OR of the
+level-row value (when the row was read) and ``gob_far_if.value`` (when
+the far store was read). When both were read the side was empty, so at
+most one of them is non-zero. The new value goes to the level store at
+S11 when ``gob_win_if.in_far`` is low, and to the far store through
+``gob_far_if.wr`` when it is high. ``gob_far_if.full`` is passed on as
+``gob_level_if.far_full``.
+
+Engine slots use the same ports. ``lvl_re`` reads row ``{rrow, book}`` of
+``eng.side`` at S8 and returns it on ``gob_lvleng_if.rdata`` with
+``rvalid`` when the slot is in ``s[10]``. ``lvl_we`` writes row
+``{wrow, book}`` of ``eng.side`` at S11 with ``gob_lvleng_if.wdata``, and
+``lvl_zero`` with ``lvl_we`` writes zero to that row of both sides. The
+book is parked for these slots, so they are not forwarded.
+
+The parameter ``FAR_LEVELS`` (default 1) leaves the far path out when it
+is 0. The level row is then read for every level operation, nothing is
+driven on ``gob_far_if`` and ``far_full`` stays low, which is the
+behaviour of the window-only build.
+
+Far store
+---------
+
+``gob_far`` holds the levels that lie outside their side's window. It
+has four banks of ``FAR_ROWS`` rows (1,024 at the default size, 64 at the
+layout size, 4 at the formal size), and each row holds four entries.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Entry field
+     - Bits
+     - Meaning
+   * - valid
+     - 1
+     - The entry holds a level
+   * - epoch
+     - 4
+     - Epoch of the book when the level was written
+   * - book
+     - ``BOOK_W``
+     - Book of the level (9 at the default size)
+   * - side
+     - 1
+     - Side of the level
+   * - offset
+     - 14
+     - Offset of the level from the book base
+   * - qty, count
+     - 32, 16
+     - Aggregate quantity and order count
+
+An entry matches a key when it is valid and its book, side, offset and
+epoch equal the key's book, side, offset and current epoch. An entry is
+free for a key when it is not valid, or when it belongs to the key's book
+with another epoch. An entry of another book with a stale epoch stays
+taken until the sweeper frees it. The main slot and the engines read
+different copies of the four banks, and every write goes to both.
+
+Hash
+~~~~
+
+Each key has one candidate row in each bank, so it has 16 candidate
+slots. The key is 24 bits wide, with the offset in bits 13 to 0, the side
+in bit 14 and the book from bit 15 up, zero-extended. ``rotl(x, n)``
+rotates a 24-bit value left by ``n``. The row in bank ``b`` is computed
+as follows.
+
+1. ``x = key XOR SALT[b]``
+2. ``x = x XOR (NOT rotl(x, 1) AND rotl(x, 2))``
+3. ``y = x XOR rotl(x, A[b]) XOR rotl(x, B[b])``
+4. Bit ``i`` of the row is the XOR of every bit ``j`` of ``y`` (0 to 23)
+   with ``j mod FAR_ROW_AW = i``, where ``FAR_ROW_AW`` is the row address
+   width (10, 6 or 2).
+
+Note that when ``FAR_ROW_AW`` divides 24, a rotation by ``n`` before the
+fold equals a rotation by ``n mod FAR_ROW_AW`` after it. The rotation
+pairs are chosen so that step 3 stays invertible after the fold at
+every size, which it would not be with 7 and 14 in bank 1 at 6 row bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bank
+     - SALT
+     - A
+     - B
+   * - 0
+     - 0x9E3779
+     - 5
+     - 9
+   * - 1
+     - 0x7F4A7C
+     - 7
+     - 15
+   * - 2
+     - 0xC2B2AE
+     - 11
+     - 17
+   * - 3
+     - 0x27D4EB
+     - 13
+     - 19
+
+Main path
+~~~~~~~~~
+
+The key of the slot in ``s[7]`` is hashed at S7 and registered. When
+``gob_far_if.rd`` was set, the four candidate rows of the main copy are
+read at S8 and return at S10. At S10 every candidate entry is brought up
+to date with the writes that the read could not see: the writes of the
+two cycles before, the plan of the slot in S11 and the engine writes that
+are chosen or waiting. The slot then finds its level or chooses a slot
+for it, and ``gob_far_if.value`` carries the level (zero when absent).
+This forwarding is by bank and row, not by level, so two new levels of
+one row in consecutive slots take different ways.
+
+A slot that finds no match chooses a free slot as follows. The candidate
+row with the most free ways is taken, the lowest bank when rows tie, and
+in it the lowest free way. A slot is not free when the slot in S11 plans
+to write it or an engine write is chosen or waiting for it.
+
+The slot in S11 plans to write the entry it found, or the slot it chose
+when the new level is not zero. ``gob_far_if.wr`` comes late in S11, so
+the slot behind it treats the plan as done whether the write happens or
+not. At S11 the entry is written under a one-way mask when ``wr`` is set:
+the level with its key and epoch, or an invalid entry when the new level
+is zero. ``gob_far_if.full`` is raised at S11 when ``wr`` is set, the
+level is new and not zero, and no candidate slot was free. The level is
+then dropped. The main slot writes at most one bank per cycle.
+
+Engine port
+~~~~~~~~~~~
+
+The three ``gob_fareng_if`` ports (``ENG_RECENTER0``, ``ENG_RECENTER1``,
+``ENG_FAR_PULL``) share one operation per cycle on the engine copy. The
+two recentering engines take turns, the pull engine comes next and the
+sweeper takes the cycles left over. An operation is granted in the cycle
+its request is held, and its response arrives three cycles later with
+``rsp_valid``, so responses follow request order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Operation
+     - Response
+   * - ``FAR_LOOKUP``
+     - ``rsp_hit`` and ``rsp_level`` of the key
+   * - ``FAR_INSERT``
+     - Writes the level. An existing entry of the key is replaced
+       (``rsp_hit``), a new one takes a free slot, and ``rsp_full`` is
+       set when none was free
+   * - ``FAR_DELETE``
+     - Removes the key. ``rsp_hit`` and ``rsp_level`` give what was there
+   * - ``FAR_NEAREST``
+     - ``rsp_found``, ``rsp_bucket`` and ``rsp_count`` of the nearest
+       coarse bucket at or beyond the bucket of ``offset``, toward higher
+       buckets when ``toward_high`` is set
+
+An engine insert treats as taken every slot that the main slot in S11
+plans to write, every slot that another engine operation has chosen or
+is waiting to write, and every way of the rows that the main slot in S10
+is reading, because that slot may claim one of them in the same cycle.
+Entries written since the engine's own read are brought up to date as on
+the main path. Among the free slots left, the insert uses the rule of
+the main path over the banks that have no write waiting and that the
+slot in S11 is not writing, and over all banks when none of those has a
+free slot. Note that an engine insert can report full while a way of a
+row read by the main slot in S10 is still free.
+
+Engine and sweeper writes wait in a buffer of eight writes per bank and
+are written in cycles in which the main slot leaves the bank free. An
+operation that writes is granted only while every buffer has room for it
+and for the writes in flight. Because engine inserts avoid busy banks, an
+engine delete is the only write that can wait for a bank that the main
+path keeps writing, and one slot in 16 is an engine slot, which writes no
+far entry.
+
+Bucket counts
+~~~~~~~~~~~~~
+
+For each book side a row holds a 7-bit count of far levels in each of the
+256 coarse buckets of 64 ticks. A main insert or delete changes its count
+from S12 through a read-modify-write pipeline that forwards its own last
+two writes. Engine changes of one bucket are merged per port and queued
+when the port moves to another bucket, asks for ``FAR_NEAREST`` or goes
+idle. The queue (eight entries) is written in cycles without a main
+change, and an operation that writes is granted only while it has room,
+so an engine that moves many buckets in a row can wait for main far
+inserts and deletes. A ``side_zero`` engine slot zeroes
+both rows of its book at S12. ``FAR_NEAREST`` is granted only when its
+port has no change left to write, reads the row, and finds the bucket with
+a two-level priority search over 16 groups of 16 buckets.
+
+Sweeper
+~~~~~~~
+
+The sweeper walks every row of every bank on the engine copy. For each
+row it looks up the epoch of each entry's book on ``gob_bookst_if``
+(``far_sweep_book``, ``far_sweep_epoch``), one way per cycle, and frees
+the entries whose epoch is not their book's current epoch. The row is
+read again instead when any write or claim touched it meanwhile, or when
+the main slot in S10 reads it in the cycle of the write. A pass takes
+about eight cycles a row when the engine port is idle, and
+``far_sweep_pass`` pulses at the end of each pass.
+
+After reset ``gob_far`` writes zero to every far row of both copies and
+every count row, one row per cycle, and then raises ``init_done``. That
+takes ``FAR_ROWS`` cycles, within the initialization of the level store.
+
 Side stage and refill
 ---------------------
 
