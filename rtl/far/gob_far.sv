@@ -332,7 +332,7 @@ module gob_far
       .clk          (clk),
       .rst_n        (rst_n),
       .walk         (walk),
-      .walk_row     (BOOK_W'(walk_row)),
+      .walk_row     (walk_row[BOOK_W-1:0]),
       .main_valid   (count_valid),
       .main_up      (count_up),
       .main_book    (pipe.s[12].book),
