@@ -17,6 +17,9 @@ module gob_far_chk
     input logic           [FAR_BANK_W-1:0]        plan_bank,
     input far_row_t                               plan_row,
     input logic           [FAR_WAYS-1:0]          plan_mask,
+    input logic           [FAR_BANK_W-1:0]        main_bank,
+    input far_row_t                               main_row,
+    input gob_far_write_t                         pending [FAR_BANKS][WBUF_DEPTH],
     input logic                                   claim_valid,
     input logic           [FAR_BANK_W-1:0]        claim_bank,
     input far_row_t                               claim_row,
@@ -34,6 +37,19 @@ module gob_far_chk
 );
 
   localparam int unsigned REQ_W = FAR_REQ_W;
+
+  logic main_over_pending;
+
+  // Main write onto a way that a buffered write still holds
+  always_comb begin
+    main_over_pending = 1'b0;
+    for (int unsigned index = 0; index < WBUF_DEPTH; index++) begin
+      if (main_valid && pending[main_bank][index].valid && pending[main_bank][index].row == main_row
+          && (pending[main_bank][index].mask & main_mask) != '0) begin
+        main_over_pending = 1'b1;
+      end
+    end
+  end
 
   // End the walk once and keep every port quiet during it
   a_init_holds :
@@ -57,6 +73,10 @@ module gob_far_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     claim_valid && plan_valid && claim_bank == plan_bank && claim_row == plan_row
     |-> (claim_mask & plan_mask) == '0);
+
+  // Never let a buffered write land on a level the main slot wrote after it
+  a_main_not_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) !main_over_pending);
 
   // Bank buffers and the count flush queue never overflow
   for (genvar bank = 0; bank < FAR_BANKS; bank++) begin : g_buffer
