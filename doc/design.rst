@@ -326,6 +326,26 @@ layout size, 4 at the formal size), and each row holds four entries.
 
 .. list-table::
    :header-rows: 1
+   :widths: 30 20 50
+
+   * - Interface
+     - Modport
+     - Use
+   * - ``gob_pipe_if``
+     - unit
+     - Keys of the slots in S7 to S12, ``side_zero`` engine slots at S12
+   * - ``gob_far_if``
+     - far
+     - Main path read at S7, value at S10, write and full at S11
+   * - ``gob_fareng_if`` (three)
+     - far
+     - ``ENG_RECENTER0``, ``ENG_RECENTER1`` and ``ENG_FAR_PULL``
+   * - ``gob_bookst_if``
+     - far
+     - Epoch lookup and pass end of the sweeper
+
+.. list-table::
+   :header-rows: 1
    :widths: 20 10 70
 
    * - Entry field
@@ -437,7 +457,10 @@ The three ``gob_fareng_if`` ports (``ENG_RECENTER0``, ``ENG_RECENTER1``,
 two recentering engines take turns, the pull engine comes next and the
 sweeper takes the cycles left over. An operation is granted in the cycle
 its request is held, and its response arrives three cycles later with
-``rsp_valid``, so responses follow request order.
+``rsp_valid``, so responses follow request order. An operation granted in
+cycle ``g`` sees every far write made up to cycle ``g + 1``, so an engine
+that keeps far levels (the pull buffer) patches them with the main writes
+on ``gob_far_if.monitor`` from cycle ``g + 2`` on.
 
 .. list-table::
    :header-rows: 1
