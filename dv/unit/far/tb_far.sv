@@ -697,6 +697,53 @@ module tb_far;
     idle(20);
   endtask
 
+  // An engine insert and a main insert want the same free way of one row, in a store with room
+  task automatic race_for_row(int lead);
+    int      eng_book = NUM_BOOKS - 1;
+    int      main_offset = $urandom_range(0, RANGE_TICKS - 1);
+    bit      main_side = $urandom_range(0, 1);
+    longint  main_key = key_of(book_first, main_side, main_offset);
+    longint  eng_key = -1;
+    tb_req_t request;
+
+    for (int attempt = 0; attempt < 1000 * FAR_ROWS && eng_key < 0; attempt++) begin
+      longint key = key_of(eng_book, $urandom_range(0, 1), $urandom_range(0, RANGE_TICKS - 1));
+      if (model.value(key).count == 0 && far_row(0, key) == far_row(0, main_key)) eng_key = key;
+    end
+    if (eng_key < 0 || model.value(main_key).count != 0) begin
+      fail("no key pair found for the row race");
+      return;
+    end
+
+    request.op     = FAR_INSERT;
+    request.book   = eng_book;
+    request.side   = key_side(eng_key);
+    request.offset = key_offset(eng_key);
+    request.epoch  = epoch_of[eng_book];
+    request.level  = random_level();
+    request.high   = 1'b0;
+
+    model.exact = 1'b0;
+    step(main_slot(book_first, main_side, main_offset, 1'b1, 1'b1, 1'b0));
+    repeat (6 - lead) step(idle_slot());
+    todo[0].push_back(request);
+    drain_ports();
+
+    // Both levels kept, then both read back and removed
+    if (model.value(main_key).count == 0 || model.value(eng_key).count == 0) begin
+      fail($sformatf("row race with lead %0d dropped a level", lead));
+    end
+    step(main_slot(book_first, main_side, main_offset, 1'b1, 1'b1, 1'b1));
+    request.op = FAR_LOOKUP;
+    todo[0].push_back(request);
+    request.op = FAR_DELETE;
+    todo[0].push_back(request);
+    drain_ports();
+
+    // Both slots are free again, as the model has them
+    model.exact = 1'b1;
+  endtask
+
   // Every live level removed through the main path
   task automatic drain_main();
     longint keys[$];
@@ -842,6 +889,13 @@ module tb_far;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     wait_init();
+
+    // Engine and main inserts for one free way of an empty row
+    book_first = 0;
+    for (int lead = -4; lead <= 4; lead++) begin
+      race_for_row(lead);
+    end
+    $display("tb_far: engine and main races for one row done");
 
     // Main path on a small pool, exact placement
     $display("tb_far: main traffic, exact model");
