@@ -93,7 +93,7 @@ module gob_far_chk
   a_flush_room :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(flush_count) <= FLUSH_DEPTH);
 
-  // Engine handshake: one grant a cycle, requests held until granted, responses three cycles on
+  // Engine handshake: one grant a cycle, requests held until granted, every grant answered
   a_one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(gnt));
 
@@ -105,12 +105,24 @@ module gob_far_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       req[port] && !gnt[port] |=> req[port] && $stable(request[port*REQ_W+:REQ_W]));
 
-    a_rsp_in_time :
-    assert property (@(posedge clk) disable iff (!rst_n) gnt[port] |-> ##3 rsp_valid[port]);
+    // Count the operations granted and not yet answered
+    logic [3:0] outstanding;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        outstanding <= '0;
+      end else begin
+        outstanding <= outstanding + 4'(gnt[port]) - 4'(rsp_valid[port]);
+      end
+    end
 
     a_rsp_asked :
     assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_valid[port] |-> $past(gnt[port], 3));
+      rsp_valid[port] |-> outstanding != '0 || gnt[port]);
+
+    a_rsp_progress :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      outstanding != '0 |-> ##[0:63] rsp_valid[port]);
   end
 
   // Counts never fall below zero

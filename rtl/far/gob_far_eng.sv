@@ -70,7 +70,11 @@ module gob_far_eng
     logic [EPOCH_W-1:0]  epoch;
     logic [OFFSET_W-1:0] offset;
     gob_level_t          level;
+    logic                high;
   } eng_op_t;
+
+  localparam int unsigned REPLAY_DEPTH = 3;
+  localparam int unsigned REPLAY_W = 2;
 
   // Response of one operation
   typedef struct packed {
@@ -116,6 +120,20 @@ module gob_far_eng
   logic [FAR_BANK_W+FAR_WAY_W:0]   quiet_choice;
   logic [FAR_BANK_W+FAR_WAY_W:0]   any_choice;
   logic           [ FAR_SLOTS-1:0] quiet_free;
+  logic           [ FAR_SLOTS-1:0] open;
+
+  // Operations sent round again, oldest first
+  eng_op_t                         replay_q     [REPLAY_DEPTH];
+  logic           [  REPLAY_W-1:0] replay_count;
+  logic                            replay_ready;
+  logic                            replay_take;
+  logic                            retry;
+  logic                            squash_e1;
+  logic                            squash_e0;
+  eng_op_t                         replay_next  [REPLAY_DEPTH];
+  logic           [  REPLAY_W-1:0] replay_next_count;
+  logic           [ FAR_PORTS-1:0] queued;
+  logic           [ FAR_PORTS-1:0] head_near_ok;
 
   eng_rsp_t                        rsp_e3;
   gob_far_claim_t                  claim_d;
@@ -136,10 +154,26 @@ module gob_far_eng
         FAR_DELETE:  ready[port] = write_ok;
         default:     ready[port] = 1'b0;
       endcase
-      ready[port] = ready[port] && req[port] && init_done;
-      near_wait[port] = req[port] && req_op[port] == FAR_NEAREST;
+      ready[port] = ready[port] && req[port] && init_done && replay_count == '0;
+      near_wait[port] = (req[port] && req_op[port] == FAR_NEAREST)
+                     || (replay_count != '0 && replay_q[0].port == 2'(port)
+                         && replay_q[0].op == FAR_NEAREST);
+      head_near_ok[port] = replay_q[0].port == 2'(port) && near_ok[port] && !write_busy[port];
     end
   end
+
+  // The oldest operation sent round again goes first, when it may
+  always_comb begin
+    case (replay_q[0].op)
+      FAR_LOOKUP:  replay_ready = 1'b1;
+      FAR_NEAREST: replay_ready = head_near_ok != '0;
+      FAR_INSERT:  replay_ready = write_ok;
+      FAR_DELETE:  replay_ready = write_ok;
+      default:     replay_ready = 1'b0;
+    endcase
+  end
+
+  assign replay_take = replay_count != '0 && replay_ready;
 
   // Grant one operation a cycle: recentering engines in turn, then the pull, then the sweeper
   always_comb begin
@@ -154,7 +188,7 @@ module gob_far_eng
   end
 
   assign any_gnt   = |gnt;
-  assign sweep_gnt = init_done && !any_gnt && sweep_req;
+  assign sweep_gnt = init_done && !any_gnt && replay_count == '0 && sweep_req;
   assign rc0.gnt   = gnt[0];
   assign rc1.gnt   = gnt[1];
   assign pull.gnt  = gnt[2];
@@ -183,6 +217,7 @@ module gob_far_eng
         op_e0.epoch  = rc1.epoch;
         op_e0.offset = rc1.offset;
         op_e0.level  = rc1.level;
+        op_e0.high   = rc1.toward_high;
       end
       2'd2: begin
         op_e0.op     = pull.op;
@@ -191,6 +226,7 @@ module gob_far_eng
         op_e0.epoch  = pull.epoch;
         op_e0.offset = pull.offset;
         op_e0.level  = pull.level;
+        op_e0.high   = pull.toward_high;
       end
       default: begin
         op_e0.op     = rc0.op;
@@ -199,8 +235,13 @@ module gob_far_eng
         op_e0.epoch  = rc0.epoch;
         op_e0.offset = rc0.offset;
         op_e0.level  = rc0.level;
+        op_e0.high   = rc0.toward_high;
       end
     endcase
+    if (replay_count != '0) begin
+      op_e0       = replay_q[0];
+      op_e0.valid = replay_take;
+    end
   end
 
   // Nearest search goes to the count pipeline in the grant cycle
@@ -208,8 +249,7 @@ module gob_far_eng
   assign near_book   = op_e0.book;
   assign near_side   = op_e0.side;
   assign near_bucket = far_bucket(op_e0.offset);
-  assign near_high   = sel == 2'd1 ? rc1.toward_high : (sel == 2'd2 ? pull.toward_high
-                                                                     : rc0.toward_high);
+  assign near_high   = op_e0.high;
 
   // Read the candidate rows of the engine copy
   always_comb begin
@@ -226,6 +266,8 @@ module gob_far_eng
   always_ff @(posedge clk) begin
     op_e1         <= op_e0;
     op_e2         <= op_e1;
+    if (squash_e0) op_e1.valid <= 1'b0;
+    if (squash_e1) op_e2.valid <= 1'b0;
     sweep_e1      <= sweep_gnt;
     sweep_e2      <= sweep_e1;
     sweep_bank_e1 <= sweep_bank;
@@ -265,6 +307,7 @@ module gob_far_eng
         if (far_covers(plan, bank, rows_e2[bank], way)) begin
           taken = 1'b1;
         end
+        open[bank*FAR_WAYS+way] = !taken && far_free(entry, op_e2.book, op_e2.epoch);
         if (s10_rd && s10_rows[bank] == rows_e2[bank]) begin
           taken = 1'b1;
         end
@@ -306,6 +349,48 @@ module gob_far_eng
   assign any_choice   = far_choose(free);
   assign choice       = quiet_choice[FAR_BANK_W+FAR_WAY_W] ? quiet_choice : any_choice;
 
+  // Choose again later when the only free slots lie in rows of the main slot in S10
+  assign retry = op_e2.valid && op_e2.op == FAR_INSERT && !hit && !choice[FAR_BANK_W+FAR_WAY_W]
+              && open != '0;
+  assign squash_e1 = retry && op_e1.valid && op_e1.port == op_e2.port;
+  assign squash_e0 = retry && op_e0.valid && op_e0.port == op_e2.port;
+
+  // Queue the retried operation with the younger ones of its port, in order
+  always_comb begin
+    logic [REPLAY_W-1:0] count;
+    for (int unsigned index = 0; index < REPLAY_DEPTH; index++) begin
+      replay_next[index] = replay_q[index];
+    end
+    count = replay_count;
+    if (replay_take) begin
+      for (int unsigned index = 0; index + 1 < REPLAY_DEPTH; index++) begin
+        replay_next[index] = replay_q[index+1];
+      end
+      count = count - 1'b1;
+    end
+    if (retry) begin
+      replay_next[count] = op_e2;
+      count = count + 1'b1;
+      if (squash_e1) begin
+        replay_next[count] = op_e1;
+        count = count + 1'b1;
+      end
+      if (squash_e0) begin
+        replay_next[count] = op_e0;
+        count = count + 1'b1;
+      end
+    end
+    replay_next_count = count;
+  end
+
+  always_ff @(posedge clk) begin
+    replay_q     <= replay_next;
+    replay_count <= replay_next_count;
+    if (!rst_n) begin
+      replay_count <= '0;
+    end
+  end
+
   // Decide the write of an insert or delete
   always_comb begin
     claim_d          = '0;
@@ -314,7 +399,7 @@ module gob_far_eng
     claim_d.mask     = '0;
     claim_d.mask[hit ? hit_way : choice[FAR_WAY_W-1:0]] = 1'b1;
     change_d         = 1'b0;
-    if (op_e2.valid && op_e2.op == FAR_INSERT) begin
+    if (op_e2.valid && op_e2.op == FAR_INSERT && !retry) begin
       claim_d.valid        = hit || choice[FAR_BANK_W+FAR_WAY_W];
       claim_d.entry.valid  = 1'b1;
       claim_d.entry.epoch  = op_e2.epoch;
@@ -338,7 +423,7 @@ module gob_far_eng
     change_side    <= op_e2.side;
     change_bucket  <= far_bucket(op_e2.offset);
     change_up      <= op_e2.op == FAR_INSERT;
-    rsp_e3.valid   <= op_e2.valid;
+    rsp_e3.valid   <= op_e2.valid && !retry;
     rsp_e3.port    <= op_e2.port;
     rsp_e3.nearest <= op_e2.op == FAR_NEAREST;
     rsp_e3.hit     <= hit;
@@ -365,8 +450,19 @@ module gob_far_eng
 
   // Ports with nothing asked and nothing in flight
   always_comb begin
+    queued = '0;
+    for (int unsigned index = 0; index < REPLAY_DEPTH; index++) begin
+      for (int unsigned port = 0; port < FAR_PORTS; port++) begin
+        if (REPLAY_W'(index) < replay_count && replay_q[index].port == 2'(port)) begin
+          queued[port] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
     for (int unsigned port = 0; port < FAR_PORTS; port++) begin
-      busy[port] = (op_e1.valid && op_e1.port == 2'(port))
+      busy[port] = queued[port] || (op_e1.valid && op_e1.port == 2'(port))
                 || (op_e2.valid && op_e2.port == 2'(port))
                 || (rsp_e3.valid && rsp_e3.port == 2'(port));
       port_idle[port] = !req[port] && !busy[port] && !gnt[port];
@@ -376,7 +472,7 @@ module gob_far_eng
     end
   end
 
-  // Responses in grant order, three cycles after the grant
+  // Responses in grant order, three cycles after the grant unless an insert went round again
   assign rc0.rsp_valid  = rsp_e3.valid && rsp_e3.port == 2'd0;
   assign rc1.rsp_valid  = rsp_e3.valid && rsp_e3.port == 2'd1;
   assign pull.rsp_valid = rsp_e3.valid && rsp_e3.port == 2'd2;

@@ -83,6 +83,7 @@ module tb_far;
   int          near_checked;
   int          sweep_passes;
   int          grants;
+  int          retries;
   bit          traffic_on;
 
   // Phase knobs
@@ -309,6 +310,10 @@ module tb_far;
         end
       end
       FAR_INSERT: begin
+        // Levels live now or deleted lately, the main plan and two engine claims bound the
+        // taken candidates, since an insert whose free slots lie only in rows of the main slot
+        // in S10 chooses again later
+        request.bound = model.row_bound(key) + 3;
         if (eng_bus[port].rsp_full) begin
           full_seen++;
           if (old.count != 0 || request.bound < FAR_WAYS * FAR_BANKS) begin
@@ -392,28 +397,6 @@ module tb_far;
     end
   endtask
 
-  // Bound on the slots an engine insert in E2 may find taken
-  task automatic bound_inserts();
-    for (int port = 0; port < PORTS; port++) begin
-      for (int index = 0; index < outstanding[port].size(); index++) begin
-        if (outstanding[port][index].gnt_cycle == cycle - 2
-            && outstanding[port][index].op == FAR_INSERT) begin
-          longint key = key_of(outstanding[port][index].book, outstanding[port][index].side,
-                               outstanding[port][index].offset);
-          int bound = model.row_bound(key) + 3;
-          if (stage[10].slot.valid && stage[10].rd) begin
-            longint main_key = key_of(stage[10].slot.book, stage[10].slot.side,
-                                      stage[10].slot.offset);
-            for (int bank = 0; bank < FAR_BANKS; bank++) begin
-              if (far_row(bank, main_key) == far_row(bank, key)) bound += FAR_WAYS;
-            end
-          end
-          outstanding[port][index].bound = bound;
-        end
-      end
-    end
-  endtask
-
   // One cycle: move the slots, play S11, check S10 and the ports
   task automatic step(tb_slot_t next);
     @(negedge clk);
@@ -432,9 +415,9 @@ module tb_far;
     if (far_bus.full && !(stage[11].slot.valid && stage[11].wr)) fail("full without a write");
     check_s10(stage[10]);
     sample_ports();
-    bound_inserts();
     age_deletes();
     if (bookst_bus.far_sweep_pass) sweep_passes++;
+    if (u_dut.u_eng.retry) retries++;
   endtask
 
   task automatic idle(int cycles);
@@ -971,8 +954,8 @@ module tb_far;
     throughput(1000, 1'b0);
 
     idle(50);
-    $display("tb_far: %0d main slots checked, %0d engine responses, %0d nearest, %0d full (%0d exact), %0d sweeper passes",
-             main_checked, eng_done, near_checked, full_seen, full_exact, sweep_passes);
+    $display("tb_far: %0d main slots checked, %0d engine responses, %0d nearest, %0d full (%0d exact), %0d sweeper passes, %0d engine inserts chosen again",
+             main_checked, eng_done, near_checked, full_seen, full_exact, sweep_passes, retries);
     if (errors == 0) begin
       $display("PASS tb_far");
     end else begin
