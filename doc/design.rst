@@ -456,11 +456,12 @@ The three ``gob_fareng_if`` ports (``ENG_RECENTER0``, ``ENG_RECENTER1``,
 ``ENG_FAR_PULL``) share one operation per cycle on the engine copy. The
 two recentering engines take turns, the pull engine comes next and the
 sweeper takes the cycles left over. An operation is granted in the cycle
-its request is held, and its response arrives three cycles later with
-``rsp_valid``, so responses follow request order. An operation granted in
-cycle ``g`` sees every far write made up to cycle ``g + 1``, so an engine
-that keeps far levels (the pull buffer) patches them with the main writes
-on ``gob_far_if.monitor`` from cycle ``g + 2`` on.
+its request is held, and its response normally arrives three cycles later
+with ``rsp_valid``. Responses always follow request order. An operation
+that reads its rows in cycle ``g`` sees every far write made up to cycle
+``g + 1``, so an engine that keeps far levels (the pull buffer) patches
+them with the main writes on ``gob_far_if.monitor`` from cycle ``g + 2``
+on.
 
 .. list-table::
    :header-rows: 1
@@ -489,8 +490,15 @@ Entries written since the engine's own read are brought up to date as on
 the main path. Among the free slots left, the insert uses the rule of
 the main path over the banks that have no write waiting and that the
 slot in S11 is not writing, and over all banks when none of those has a
-free slot. Note that an engine insert can report full while a way of a
-row read by the main slot in S10 is still free.
+free slot.
+
+When the only free slots of an engine insert lie in rows that the main
+slot in S10 is reading, the insert chooses again. It goes back to the
+grant stage together with the younger operations of its port already in
+flight, which are dropped and sent again in order, and no new request is
+granted until they have left. The next attempt sees the main slot's
+claim, so ``rsp_full`` is set only when all 16 candidate slots are taken
+or claimed.
 
 Engine and sweeper writes wait in a buffer of eight writes per bank and
 are written in cycles in which the main slot leaves the bank free. An
