@@ -4,36 +4,36 @@ module gob_far_chk
   import gob_pkg::*;
   import gob_far_pkg::*;
 (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic                                   init_done,
-    input logic                                   far_rd,
-    input logic                                   far_wr,
-    input logic                                   far_full,
-    input logic                                   read_s11,
-    input logic                                   main_valid,
-    input logic           [FAR_WAYS-1:0]          main_mask,
-    input logic                                   plan_valid,
-    input logic           [FAR_BANK_W-1:0]        plan_bank,
-    input far_row_t                               plan_row,
-    input logic           [FAR_WAYS-1:0]          plan_mask,
-    input logic           [FAR_BANK_W-1:0]        main_bank,
-    input far_row_t                               main_row,
-    input gob_far_write_t                         pending [FAR_BANKS][WBUF_DEPTH],
-    input logic                                   claim_valid,
-    input logic           [FAR_BANK_W-1:0]        claim_bank,
-    input far_row_t                               claim_row,
-    input logic           [FAR_WAYS-1:0]          claim_mask,
-    input logic           [FAR_BANKS-1:0]         buf_push,
-    input logic           [FAR_BANKS-1:0]         buf_pop,
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      init_done,
+    input logic                                      far_rd,
+    input logic                                      far_wr,
+    input logic                                      far_full,
+    input logic                                      read_s11,
+    input logic                                      main_valid,
+    input logic           [            FAR_WAYS-1:0] main_mask,
+    input logic                                      plan_valid,
+    input logic           [          FAR_BANK_W-1:0] plan_bank,
+    input far_row_t                                  plan_row,
+    input logic           [            FAR_WAYS-1:0] plan_mask,
+    input logic           [          FAR_BANK_W-1:0] main_bank,
+    input far_row_t                                  main_row,
+    input gob_far_write_t                            pending       [FAR_BANKS][WBUF_DEPTH],
+    input logic                                      claim_valid,
+    input logic           [          FAR_BANK_W-1:0] claim_bank,
+    input far_row_t                                  claim_row,
+    input logic           [            FAR_WAYS-1:0] claim_mask,
+    input logic           [           FAR_BANKS-1:0] buf_push,
+    input logic           [           FAR_BANKS-1:0] buf_pop,
     input logic           [FAR_BANKS*WBUF_CNT_W-1:0] occupancy,
-    input logic           [FAR_PORTS-1:0]         req,
-    input logic           [FAR_PORTS-1:0]         gnt,
-    input logic           [FAR_PORTS-1:0]         rsp_valid,
-    input logic           [FAR_PORTS*FAR_REQ_W-1:0] request,
-    input logic                                   count_update,
-    input logic                                   count_negative,
-    input logic           [FLUSH_CNT_W-1:0]       flush_count
+    input logic           [           FAR_PORTS-1:0] req,
+    input logic           [           FAR_PORTS-1:0] gnt,
+    input logic           [           FAR_PORTS-1:0] rsp_valid,
+    input logic           [ FAR_PORTS*FAR_REQ_W-1:0] request,
+    input logic                                      count_update,
+    input logic                                      count_negative,
+    input logic           [         FLUSH_CNT_W-1:0] flush_count
 );
 
   localparam int unsigned REQ_W = FAR_REQ_W;
@@ -103,7 +103,9 @@ module gob_far_chk
 
     a_req_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-      req[port] && !gnt[port] |=> req[port] && $stable(request[port*REQ_W+:REQ_W]));
+      req[port] && !gnt[port] |=> req[port] && $stable(
+        request[port*REQ_W+:REQ_W]
+    ));
 
     // Count the operations granted and not yet answered
     logic [3:0] outstanding;
@@ -127,8 +129,7 @@ module gob_far_chk
 
   // Counts never fall below zero
   a_count_positive :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    count_update |-> !count_negative);
+  assert property (@(posedge clk) disable iff (!rst_n) count_update |-> !count_negative);
 
   // Keep controls known
   a_controls_known :

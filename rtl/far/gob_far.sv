@@ -4,86 +4,86 @@ module gob_far
   import gob_pkg::*;
   import gob_far_pkg::*;
 (
-    input  logic                 clk,
-    input  logic                 rst_n,
-           gob_pipe_if.unit      pipe,
-           gob_far_if.far        far,
-           gob_fareng_if.far     rc0,
-           gob_fareng_if.far     rc1,
-           gob_fareng_if.far     pull,
-           gob_bookst_if.far     bookst,
-    output logic                 init_done
+    input  logic             clk,
+    input  logic             rst_n,
+           gob_pipe_if.unit  pipe,
+           gob_far_if.far    far,
+           gob_fareng_if.far rc0,
+           gob_fareng_if.far rc1,
+           gob_fareng_if.far pull,
+           gob_bookst_if.far bookst,
+    output logic             init_done
 );
 
   localparam int unsigned WALK_ROWS = (FAR_ROWS > NUM_BOOKS) ? FAR_ROWS : NUM_BOOKS;
   localparam int unsigned WALK_W = $clog2(WALK_ROWS);
 
-  logic           [   WALK_W-1:0] walk_row;
-  logic                           walk;
+  logic           [    WALK_W-1:0] walk_row;
+  logic                            walk;
 
   // Main and engine copies, written alike
-  logic                           main_re;
-  far_row_t                       main_raddr    [FAR_BANKS];
-  logic           [FAR_ROW_W-1:0] main_rdata    [FAR_BANKS];
-  logic                           eng_re;
-  far_row_t                       eng_raddr     [FAR_BANKS];
-  logic           [FAR_ROW_W-1:0] eng_rdata     [FAR_BANKS];
-  gob_far_write_t                 bank_write    [FAR_BANKS];
-  gob_far_write_t                 hist1         [FAR_BANKS];
-  gob_far_write_t                 hist2         [FAR_BANKS];
+  logic                            main_re;
+  far_row_t                        main_raddr     [FAR_BANKS];
+  logic           [ FAR_ROW_W-1:0] main_rdata     [FAR_BANKS];
+  logic                            eng_re;
+  far_row_t                        eng_raddr      [FAR_BANKS];
+  logic           [ FAR_ROW_W-1:0] eng_rdata      [FAR_BANKS];
+  gob_far_write_t                  bank_write     [FAR_BANKS];
+  gob_far_write_t                  hist1          [FAR_BANKS];
+  gob_far_write_t                  hist2          [FAR_BANKS];
 
   // Bank buffers
-  logic           [FAR_BANKS-1:0] buf_push;
-  gob_far_write_t                 buf_in;
-  logic           [FAR_BANKS-1:0] buf_pop;
-  gob_far_write_t                 buf_head      [FAR_BANKS];
-  gob_far_write_t                 pending       [FAR_BANKS][WBUF_DEPTH];
-  logic          [WBUF_CNT_W-1:0] occupancy     [FAR_BANKS];
-  logic           [          1:0] write_inflight;
-  logic                           write_ok;
-  logic           [FAR_BANKS-1:0] bank_waiting;
-  logic                           buffers_ok;
-  logic                           flush_room;
+  logic           [ FAR_BANKS-1:0] buf_push;
+  gob_far_write_t                  buf_in;
+  logic           [ FAR_BANKS-1:0] buf_pop;
+  gob_far_write_t                  buf_head       [FAR_BANKS];
+  gob_far_write_t                  pending        [FAR_BANKS] [WBUF_DEPTH];
+  logic           [WBUF_CNT_W-1:0] occupancy      [FAR_BANKS];
+  logic           [           1:0] write_inflight;
+  logic                            write_ok;
+  logic           [ FAR_BANKS-1:0] bank_waiting;
+  logic                            buffers_ok;
+  logic                            flush_room;
 
   // Main path
-  logic                           s10_rd;
-  far_row_t                       s10_rows      [FAR_BANKS];
-  gob_far_claim_t                 plan;
-  gob_far_claim_t                 main_write;
-  logic                           count_valid;
-  logic                           count_up;
-  logic                           zero_valid;
+  logic                            s10_rd;
+  far_row_t                        s10_rows       [FAR_BANKS];
+  gob_far_claim_t                  plan;
+  gob_far_claim_t                  main_write;
+  logic                            count_valid;
+  logic                            count_up;
+  logic                            zero_valid;
 
   // Engine port
-  gob_far_claim_t                 claim;
-  logic                           change_valid;
-  logic           [          1:0] change_port;
-  logic           [   BOOK_W-1:0] change_book;
-  logic                           change_side;
-  logic           [FAR_BKT_W-1:0] change_bucket;
-  logic                           change_up;
-  logic           [FAR_PORTS-1:0] near_ok;
-  logic           [FAR_PORTS-1:0] near_wait;
-  logic           [FAR_PORTS-1:0] port_idle;
-  logic                           near_valid;
-  logic           [   BOOK_W-1:0] near_book;
-  logic                           near_side;
-  logic           [FAR_BKT_W-1:0] near_bucket;
-  logic                           near_high;
-  logic                           near_found;
-  logic           [FAR_BKT_W-1:0] near_result;
-  logic           [FAR_CNT_W-1:0] near_count;
+  gob_far_claim_t                  claim;
+  logic                            change_valid;
+  logic           [           1:0] change_port;
+  logic           [    BOOK_W-1:0] change_book;
+  logic                            change_side;
+  logic           [ FAR_BKT_W-1:0] change_bucket;
+  logic                            change_up;
+  logic           [ FAR_PORTS-1:0] near_ok;
+  logic           [ FAR_PORTS-1:0] near_wait;
+  logic           [ FAR_PORTS-1:0] port_idle;
+  logic                            near_valid;
+  logic           [    BOOK_W-1:0] near_book;
+  logic                            near_side;
+  logic           [ FAR_BKT_W-1:0] near_bucket;
+  logic                            near_high;
+  logic                            near_found;
+  logic           [ FAR_BKT_W-1:0] near_result;
+  logic           [ FAR_CNT_W-1:0] near_count;
 
   // Sweeper
-  logic                           sweep_req;
-  logic          [FAR_BANK_W-1:0] sweep_bank;
-  far_row_t                       sweep_row;
-  logic                           sweep_gnt;
-  logic                           sweep_valid;
-  gob_far_entry_t                 sweep_entries [FAR_WAYS];
-  logic                           sweep_push_ok;
-  logic                           sweep_push;
-  gob_far_write_t                 sweep_write;
+  logic                            sweep_req;
+  logic           [FAR_BANK_W-1:0] sweep_bank;
+  far_row_t                        sweep_row;
+  logic                            sweep_gnt;
+  logic                            sweep_valid;
+  gob_far_entry_t                  sweep_entries  [ FAR_WAYS];
+  logic                            sweep_push_ok;
+  logic                            sweep_push;
+  gob_far_write_t                  sweep_write;
 
   // Walk every far row and count row to zero after reset
   always_ff @(posedge clk) begin
@@ -189,30 +189,30 @@ module gob_far
 
   // Stale-epoch sweeper
   gob_far_sweep u_sweep (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .init_done (init_done),
-      .req       (sweep_req),
-      .bank      (sweep_bank),
-      .row       (sweep_row),
-      .gnt       (sweep_gnt),
-      .data_valid(sweep_valid),
-      .entries   (sweep_entries),
-      .pending   (pending),
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .init_done  (init_done),
+      .req        (sweep_req),
+      .bank       (sweep_bank),
+      .row        (sweep_row),
+      .gnt        (sweep_gnt),
+      .data_valid (sweep_valid),
+      .entries    (sweep_entries),
+      .pending    (pending),
       .plan_valid (plan.valid),
       .plan_bank  (plan.bank),
       .plan_row   (plan.row),
       .claim_valid(claim.valid),
       .claim_bank (claim.bank),
       .claim_row  (claim.row),
-      .s10_rd    (s10_rd),
-      .s10_rows  (s10_rows),
-      .push_ok   (sweep_push_ok),
-      .push      (sweep_push),
-      .push_write(sweep_write),
-      .epoch_book(bookst.far_sweep_book),
-      .epoch     (bookst.far_sweep_epoch),
-      .pass      (bookst.far_sweep_pass)
+      .s10_rd     (s10_rd),
+      .s10_rows   (s10_rows),
+      .push_ok    (sweep_push_ok),
+      .push       (sweep_push),
+      .push_write (sweep_write),
+      .epoch_book (bookst.far_sweep_book),
+      .epoch      (bookst.far_sweep_epoch),
+      .pass       (bookst.far_sweep_pass)
   );
 
   // Buffer the engine and sweeper writes by bank

@@ -4,43 +4,43 @@ module gob_far_count
   import gob_pkg::*;
   import gob_far_pkg::*;
 (
-    input  logic                       clk,
-    input  logic                       rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // Initialization walk
-    input  logic                       walk,
-    input  logic [         BOOK_W-1:0] walk_row,
+    input logic              walk,
+    input logic [BOOK_W-1:0] walk_row,
 
     // Main insert or delete and engine zero of the slot in S12
-    input  logic                       main_valid,
-    input  logic                       main_up,
-    input  logic [         BOOK_W-1:0] main_book,
-    input  logic                       main_side,
-    input  logic [      FAR_BKT_W-1:0] main_bucket,
-    input  logic                       zero_valid,
-    input  logic [         BOOK_W-1:0] zero_book,
+    input logic                 main_valid,
+    input logic                 main_up,
+    input logic [   BOOK_W-1:0] main_book,
+    input logic                 main_side,
+    input logic [FAR_BKT_W-1:0] main_bucket,
+    input logic                 zero_valid,
+    input logic [   BOOK_W-1:0] zero_book,
 
     // Engine inserts and deletes that changed a level
-    input  logic                       change_valid,
-    input  logic [                1:0] change_port,
-    input  logic [         BOOK_W-1:0] change_book,
-    input  logic                       change_side,
-    input  logic [      FAR_BKT_W-1:0] change_bucket,
-    input  logic                       change_up,
-    input  logic [      FAR_PORTS-1:0] near_wait,
-    input  logic [      FAR_PORTS-1:0] port_idle,
-    output logic                       flush_room,
+    input  logic                 change_valid,
+    input  logic [          1:0] change_port,
+    input  logic [   BOOK_W-1:0] change_book,
+    input  logic                 change_side,
+    input  logic [FAR_BKT_W-1:0] change_bucket,
+    input  logic                 change_up,
+    input  logic [FAR_PORTS-1:0] near_wait,
+    input  logic [FAR_PORTS-1:0] port_idle,
+    output logic                 flush_room,
 
     // Nearest search, granted only when near_ok
-    output logic [      FAR_PORTS-1:0] near_ok,
-    input  logic                       near_valid,
-    input  logic [         BOOK_W-1:0] near_book,
-    input  logic                       near_side,
-    input  logic [      FAR_BKT_W-1:0] near_bucket,
-    input  logic                       near_high,
-    output logic                       near_found,
-    output logic [      FAR_BKT_W-1:0] near_result,
-    output logic [      FAR_CNT_W-1:0] near_count
+    output logic [FAR_PORTS-1:0] near_ok,
+    input  logic                 near_valid,
+    input  logic [   BOOK_W-1:0] near_book,
+    input  logic                 near_side,
+    input  logic [FAR_BKT_W-1:0] near_bucket,
+    input  logic                 near_high,
+    output logic                 near_found,
+    output logic [FAR_BKT_W-1:0] near_result,
+    output logic [FAR_CNT_W-1:0] near_count
 );
 
   localparam int unsigned SIDES = 2;
@@ -75,8 +75,8 @@ module gob_far_count
     logic [FAR_CNT_W-1:0] value;
   } cnt_write_t;
 
-  gob_far_delta_t                   delta_q      [  FAR_PORTS];
-  gob_far_delta_t                   fifo         [FLUSH_DEPTH];
+  gob_far_delta_t                   delta_q    [  FAR_PORTS];
+  gob_far_delta_t                   fifo       [FLUSH_DEPTH];
   logic           [      PTR_W-1:0] fifo_rd;
   logic           [      PTR_W-1:0] fifo_wr;
   logic           [FLUSH_CNT_W-1:0] fifo_count;
@@ -95,24 +95,24 @@ module gob_far_count
   cnt_write_t                       hist2;
   cnt_write_t                       write_c2;
 
-  logic           [ COUNT_ROW_W-1:0] ram_rdata   [SIDES];
-  logic           [ COUNT_ROW_W-1:0] row_c2;
-  logic           [   FAR_CNT_W-1:0] old_count;
-  logic           [FAR_DELTA_W:0]    sum;
-  logic           [   FAR_CNT_W-1:0] new_count;
-  logic           [ COUNT_ROW_W-1:0] row_fwd;
-  logic           [ FAR_BUCKETS-1:0] nonzero;
-  logic                              near_c3;
-  logic                              high_c3;
-  logic           [ COUNT_ROW_W-1:0] row_c3;
-  logic           [ FAR_BUCKETS-1:0] nonzero_c3;
-  logic           [      GROUPS-1:0] summary;
+  logic           [COUNT_ROW_W-1:0] ram_rdata  [      SIDES];
+  logic           [COUNT_ROW_W-1:0] row_c2;
+  logic           [  FAR_CNT_W-1:0] old_count;
+  logic           [  FAR_DELTA_W:0] total;
+  logic           [  FAR_CNT_W-1:0] new_count;
+  logic           [COUNT_ROW_W-1:0] row_fwd;
+  logic           [FAR_BUCKETS-1:0] nonzero;
+  logic                             near_c3;
+  logic                             high_c3;
+  logic           [COUNT_ROW_W-1:0] row_c3;
+  logic           [FAR_BUCKETS-1:0] nonzero_c3;
+  logic           [     GROUPS-1:0] summary;
 
-  logic           [       SIDES-1:0] ram_re;
-  logic           [       SIDES-1:0] ram_we;
-  logic           [      BOOK_W-1:0] ram_waddr;
-  logic           [ COUNT_ROW_W-1:0] ram_wdata;
-  logic           [ FAR_BUCKETS-1:0] ram_wmask;
+  logic           [      SIDES-1:0] ram_re;
+  logic           [      SIDES-1:0] ram_we;
+  logic           [     BOOK_W-1:0] ram_waddr;
+  logic           [COUNT_ROW_W-1:0] ram_wdata;
+  logic           [FAR_BUCKETS-1:0] ram_wmask;
 
   // Read the row of the side in C0
   assign ram_re = {op_c0.side, !op_c0.side} & {2{op_c0.kind == CNT_UPDATE
@@ -124,7 +124,7 @@ module gob_far_count
     held     = '0;
     for (int unsigned port = 0; port < FAR_PORTS; port++) begin
       if (change_port == 2'(port)) begin
-        held     = delta_q[port];
+        held = delta_q[port];
         same_key = delta_q[port].valid && delta_q[port].book == change_book
                 && delta_q[port].side == change_side && delta_q[port].bucket == change_bucket;
       end
@@ -272,16 +272,16 @@ module gob_far_count
 
   // Add the delta, held between zero and full
   assign old_count = row_fwd[op_c2.bucket*FAR_CNT_W+:FAR_CNT_W];
-  assign sum = {{(FAR_DELTA_W + 1 - FAR_CNT_W) {1'b0}}, old_count}
+  assign total = {{(FAR_DELTA_W + 1 - FAR_CNT_W) {1'b0}}, old_count}
              + {op_c2.delta[FAR_DELTA_W-1], op_c2.delta};
 
   always_comb begin
-    if (sum[FAR_DELTA_W]) begin
+    if (total[FAR_DELTA_W]) begin
       new_count = '0;
-    end else if (sum[FAR_DELTA_W-1:FAR_CNT_W] != '0) begin
+    end else if (total[FAR_DELTA_W-1:FAR_CNT_W] != '0) begin
       new_count = '1;
     end else begin
-      new_count = sum[FAR_CNT_W-1:0];
+      new_count = total[FAR_CNT_W-1:0];
     end
   end
 
@@ -311,7 +311,7 @@ module gob_far_count
       ram_wdata = '0;
       ram_wmask = '1;
     end else if (op_c2.kind == CNT_UPDATE) begin
-      ram_we[op_c2.side]       = 1'b1;
+      ram_we[op_c2.side]      = 1'b1;
       ram_wmask[op_c2.bucket] = 1'b1;
     end
   end
@@ -350,8 +350,8 @@ module gob_far_count
 
   // Two-level search: the group of 16 buckets, then the bucket in it
   always_comb begin
-    logic [3:0]  group;
-    logic [3:0]  lane;
+    logic [ 3:0] group;
+    logic [ 3:0] lane;
     logic [15:0] members;
     logic        taken;
     for (int unsigned index = 0; index < GROUPS; index++) begin

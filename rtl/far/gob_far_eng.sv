@@ -4,60 +4,60 @@ module gob_far_eng
   import gob_pkg::*;
   import gob_far_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           init_done,
-           gob_fareng_if.far               rc0,
-           gob_fareng_if.far               rc1,
-           gob_fareng_if.far               pull,
+    input logic             clk,
+    input logic             rst_n,
+    input logic             init_done,
+          gob_fareng_if.far rc0,
+          gob_fareng_if.far rc1,
+          gob_fareng_if.far pull,
 
     // Engine copy reads
-    output logic                           ram_re,
-    output far_row_t                       ram_raddr    [FAR_BANKS],
-    input  logic           [FAR_ROW_W-1:0] ram_rdata    [FAR_BANKS],
+    output logic                     ram_re,
+    output far_row_t                 ram_raddr[FAR_BANKS],
+    input  logic     [FAR_ROW_W-1:0] ram_rdata[FAR_BANKS],
 
     // Writes seen since the read, waiting, or planned by the main slot
-    input  gob_far_write_t                 hist1        [FAR_BANKS],
-    input  gob_far_write_t                 hist2        [FAR_BANKS],
-    input  gob_far_write_t                 pending      [FAR_BANKS][WBUF_DEPTH],
-    input  gob_far_claim_t                 plan,
-    input  logic                           s10_rd,
-    input  far_row_t                       s10_rows     [FAR_BANKS],
+    input gob_far_write_t hist1   [FAR_BANKS],
+    input gob_far_write_t hist2   [FAR_BANKS],
+    input gob_far_write_t pending [FAR_BANKS][WBUF_DEPTH],
+    input gob_far_claim_t plan,
+    input logic           s10_rd,
+    input far_row_t       s10_rows[FAR_BANKS],
 
     // Room for one more write operation in the buffers, and the ones in flight
-    input  logic                           write_ok,
-    input  logic           [FAR_BANKS-1:0] bank_waiting,
-    output logic           [          1:0] write_inflight,
+    input  logic                 write_ok,
+    input  logic [FAR_BANKS-1:0] bank_waiting,
+    output logic [          1:0] write_inflight,
 
     // Chosen write, registered, for the bank buffers
-    output gob_far_claim_t                 claim,
+    output gob_far_claim_t claim,
 
     // Count changes and nearest searches
-    output logic                           change_valid,
-    output logic           [          1:0] change_port,
-    output logic           [   BOOK_W-1:0] change_book,
-    output logic                           change_side,
-    output logic           [FAR_BKT_W-1:0] change_bucket,
-    output logic                           change_up,
-    input  logic           [FAR_PORTS-1:0] near_ok,
-    output logic           [FAR_PORTS-1:0] near_wait,
-    output logic           [FAR_PORTS-1:0] port_idle,
-    output logic                           near_valid,
-    output logic           [   BOOK_W-1:0] near_book,
-    output logic                           near_side,
-    output logic           [FAR_BKT_W-1:0] near_bucket,
-    output logic                           near_high,
-    input  logic                           near_found,
-    input  logic           [FAR_BKT_W-1:0] near_result,
-    input  logic           [FAR_CNT_W-1:0] near_count,
+    output logic                 change_valid,
+    output logic [          1:0] change_port,
+    output logic [   BOOK_W-1:0] change_book,
+    output logic                 change_side,
+    output logic [FAR_BKT_W-1:0] change_bucket,
+    output logic                 change_up,
+    input  logic [FAR_PORTS-1:0] near_ok,
+    output logic [FAR_PORTS-1:0] near_wait,
+    output logic [FAR_PORTS-1:0] port_idle,
+    output logic                 near_valid,
+    output logic [   BOOK_W-1:0] near_book,
+    output logic                 near_side,
+    output logic [FAR_BKT_W-1:0] near_bucket,
+    output logic                 near_high,
+    input  logic                 near_found,
+    input  logic [FAR_BKT_W-1:0] near_result,
+    input  logic [FAR_CNT_W-1:0] near_count,
 
     // Sweeper reads, lowest priority
-    input  logic                           sweep_req,
+    input  logic                            sweep_req,
     input  logic           [FAR_BANK_W-1:0] sweep_bank,
-    input  far_row_t                       sweep_row,
-    output logic                           sweep_gnt,
-    output logic                           sweep_valid,
-    output gob_far_entry_t                 sweep_entries[FAR_WAYS]
+    input  far_row_t                        sweep_row,
+    output logic                            sweep_gnt,
+    output logic                            sweep_valid,
+    output gob_far_entry_t                  sweep_entries[FAR_WAYS]
 );
 
   // One operation between grant and response
@@ -86,58 +86,58 @@ module gob_far_eng
     logic       full;
   } eng_rsp_t;
 
-  logic           [ FAR_PORTS-1:0] req;
-  gob_far_op_e                     req_op       [FAR_PORTS];
-  logic           [ FAR_PORTS-1:0] ready;
-  logic           [ FAR_PORTS-1:0] gnt;
-  logic                            rr_q;
-  logic                            any_gnt;
-  logic           [           1:0] sel;
+  logic           [         FAR_PORTS-1:0] req;
+  gob_far_op_e                             req_op            [   FAR_PORTS];
+  logic           [         FAR_PORTS-1:0] ready;
+  logic           [         FAR_PORTS-1:0] gnt;
+  logic                                    rr_q;
+  logic                                    any_gnt;
+  logic           [                   1:0] sel;
 
-  eng_op_t                         op_e0;
-  eng_op_t                         op_e1;
-  eng_op_t                         op_e2;
-  logic                            sweep_e1;
-  logic                            sweep_e2;
-  logic           [FAR_BANK_W-1:0] sweep_bank_e1;
-  logic           [FAR_BANK_W-1:0] sweep_bank_e2;
-  far_row_t                        rows_e0      [FAR_BANKS];
-  far_row_t                        rows_e1      [FAR_BANKS];
-  far_row_t                        rows_e2      [FAR_BANKS];
-  logic           [ FAR_PORTS-1:0] busy;
-  logic           [ FAR_PORTS-1:0] write_busy;
-  logic                            e1_write;
-  logic                            e2_write;
+  eng_op_t                                 op_e0;
+  eng_op_t                                 op_e1;
+  eng_op_t                                 op_e2;
+  logic                                    sweep_e1;
+  logic                                    sweep_e2;
+  logic           [        FAR_BANK_W-1:0] sweep_bank_e1;
+  logic           [        FAR_BANK_W-1:0] sweep_bank_e2;
+  far_row_t                                rows_e0           [   FAR_BANKS];
+  far_row_t                                rows_e1           [   FAR_BANKS];
+  far_row_t                                rows_e2           [   FAR_BANKS];
+  logic           [         FAR_PORTS-1:0] busy;
+  logic           [         FAR_PORTS-1:0] write_busy;
+  logic                                    e1_write;
+  logic                                    e2_write;
 
-  gob_far_entry_t                  view         [FAR_SLOTS];
-  logic           [ FAR_SLOTS-1:0] match;
-  logic           [ FAR_SLOTS-1:0] free;
-  logic                            hit;
-  logic           [FAR_BANK_W-1:0] hit_bank;
-  logic           [ FAR_WAY_W-1:0] hit_way;
-  gob_level_t                      hit_level;
-  logic [FAR_BANK_W+FAR_WAY_W:0]   choice;
-  logic [FAR_BANK_W+FAR_WAY_W:0]   quiet_choice;
-  logic [FAR_BANK_W+FAR_WAY_W:0]   any_choice;
-  logic           [ FAR_SLOTS-1:0] quiet_free;
-  logic           [ FAR_SLOTS-1:0] open;
+  gob_far_entry_t                          view              [   FAR_SLOTS];
+  logic           [         FAR_SLOTS-1:0] match;
+  logic           [         FAR_SLOTS-1:0] free;
+  logic                                    hit;
+  logic           [        FAR_BANK_W-1:0] hit_bank;
+  logic           [         FAR_WAY_W-1:0] hit_way;
+  gob_level_t                              hit_level;
+  logic           [FAR_BANK_W+FAR_WAY_W:0] choice;
+  logic           [FAR_BANK_W+FAR_WAY_W:0] quiet_choice;
+  logic           [FAR_BANK_W+FAR_WAY_W:0] any_choice;
+  logic           [         FAR_SLOTS-1:0] quiet_free;
+  logic           [         FAR_SLOTS-1:0] open;
 
   // Operations sent round again, oldest first
-  eng_op_t                         replay_q     [REPLAY_DEPTH];
-  logic           [  REPLAY_W-1:0] replay_count;
-  logic                            replay_ready;
-  logic                            replay_take;
-  logic                            retry;
-  logic                            squash_e1;
-  logic                            squash_e0;
-  eng_op_t                         replay_next  [REPLAY_DEPTH];
-  logic           [  REPLAY_W-1:0] replay_next_count;
-  logic           [ FAR_PORTS-1:0] queued;
-  logic           [ FAR_PORTS-1:0] head_near_ok;
+  eng_op_t                                 replay_q          [REPLAY_DEPTH];
+  logic           [          REPLAY_W-1:0] replay_count;
+  logic                                    replay_ready;
+  logic                                    replay_take;
+  logic                                    retry;
+  logic                                    squash_e1;
+  logic                                    squash_e0;
+  eng_op_t                                 replay_next       [REPLAY_DEPTH];
+  logic           [          REPLAY_W-1:0] replay_next_count;
+  logic           [         FAR_PORTS-1:0] queued;
+  logic           [         FAR_PORTS-1:0] head_near_ok;
 
-  eng_rsp_t                        rsp_e3;
-  gob_far_claim_t                  claim_d;
-  logic                            change_d;
+  eng_rsp_t                                rsp_e3;
+  gob_far_claim_t                          claim_d;
+  logic                                    change_d;
 
   // Requests of the three ports
   assign req       = {pull.req, rc1.req, rc0.req};
@@ -208,7 +208,7 @@ module gob_far_eng
     sel = gnt[1] ? 2'd1 : (gnt[2] ? 2'd2 : 2'd0);
     op_e0 = '0;
     op_e0.valid = any_gnt;
-    op_e0.port  = sel;
+    op_e0.port = sel;
     case (sel)
       2'd1: begin
         op_e0.op     = rc1.op;
@@ -254,8 +254,8 @@ module gob_far_eng
   // Read the candidate rows of the engine copy
   always_comb begin
     for (int unsigned bank = 0; bank < FAR_BANKS; bank++) begin
-      rows_e0[bank] = sweep_gnt ? sweep_row
-                                : far_hash(FAR_BANK_W'(bank), far_key(op_e0.book, op_e0.side, op_e0.offset));
+      rows_e0[bank] = sweep_gnt ? sweep_row :
+          far_hash(FAR_BANK_W'(bank), far_key(op_e0.book, op_e0.side, op_e0.offset));
     end
   end
 
@@ -264,8 +264,8 @@ module gob_far_eng
 
   // Carry the operation to its data
   always_ff @(posedge clk) begin
-    op_e1         <= op_e0;
-    op_e2         <= op_e1;
+    op_e1 <= op_e0;
+    op_e2 <= op_e1;
     if (squash_e0) op_e1.valid <= 1'b0;
     if (squash_e1) op_e2.valid <= 1'b0;
     sweep_e1      <= sweep_gnt;
@@ -312,10 +312,10 @@ module gob_far_eng
           taken = 1'b1;
         end
 
-        view[bank*FAR_WAYS+way]  = entry;
-        match[bank*FAR_WAYS+way] = far_match(entry, op_e2.book, op_e2.side, op_e2.offset,
-                                             op_e2.epoch);
-        free[bank*FAR_WAYS+way]  = !taken && far_free(entry, op_e2.book, op_e2.epoch);
+        view[bank*FAR_WAYS+way] = entry;
+        match[bank*FAR_WAYS+way] =
+            far_match(entry, op_e2.book, op_e2.side, op_e2.offset, op_e2.epoch);
+        free[bank*FAR_WAYS+way] = !taken && far_free(entry, op_e2.book, op_e2.epoch);
       end
     end
   end
@@ -346,8 +346,8 @@ module gob_far_eng
   end
 
   assign quiet_choice = far_choose(quiet_free);
-  assign any_choice   = far_choose(free);
-  assign choice       = quiet_choice[FAR_BANK_W+FAR_WAY_W] ? quiet_choice : any_choice;
+  assign any_choice = far_choose(free);
+  assign choice = quiet_choice[FAR_BANK_W+FAR_WAY_W] ? quiet_choice : any_choice;
 
   // Choose again later when the only free slots lie in rows of the main slot in S10
   assign retry = op_e2.valid && op_e2.op == FAR_INSERT && !hit && !choice[FAR_BANK_W+FAR_WAY_W]
@@ -393,12 +393,12 @@ module gob_far_eng
 
   // Decide the write of an insert or delete
   always_comb begin
-    claim_d          = '0;
-    claim_d.bank     = hit ? hit_bank : choice[FAR_WAY_W+:FAR_BANK_W];
-    claim_d.row      = rows_e2[claim_d.bank];
-    claim_d.mask     = '0;
-    claim_d.mask[hit ? hit_way : choice[FAR_WAY_W-1:0]] = 1'b1;
-    change_d         = 1'b0;
+    claim_d = '0;
+    claim_d.bank = hit ? hit_bank : choice[FAR_WAY_W+:FAR_BANK_W];
+    claim_d.row = rows_e2[claim_d.bank];
+    claim_d.mask = '0;
+    claim_d.mask[hit?hit_way : choice[FAR_WAY_W-1:0]] = 1'b1;
+    change_d = 1'b0;
     if (op_e2.valid && op_e2.op == FAR_INSERT && !retry) begin
       claim_d.valid        = hit || choice[FAR_BANK_W+FAR_WAY_W];
       claim_d.entry.valid  = 1'b1;

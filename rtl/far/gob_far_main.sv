@@ -4,61 +4,61 @@ module gob_far_main
   import gob_pkg::*;
   import gob_far_pkg::*;
 (
-    input  logic                      clk,
-    input  logic                      rst_n,
-           gob_pipe_if.unit           pipe,
-           gob_far_if.far             far,
+    input logic            clk,
+    input logic            rst_n,
+          gob_pipe_if.unit pipe,
+          gob_far_if.far   far,
 
     // Main copy reads
-    output logic                      ram_re,
-    output far_row_t                  ram_raddr [FAR_BANKS],
-    input  logic      [FAR_ROW_W-1:0] ram_rdata [FAR_BANKS],
+    output logic                     ram_re,
+    output far_row_t                 ram_raddr[FAR_BANKS],
+    input  logic     [FAR_ROW_W-1:0] ram_rdata[FAR_BANKS],
 
     // Writes of the last two cycles, newest in hist1
-    input  gob_far_write_t            hist1     [FAR_BANKS],
-    input  gob_far_write_t            hist2     [FAR_BANKS],
+    input gob_far_write_t hist1[FAR_BANKS],
+    input gob_far_write_t hist2[FAR_BANKS],
 
     // Engine writes waiting in the bank buffers and the one chosen last cycle
-    input  gob_far_write_t            pending   [FAR_BANKS][WBUF_DEPTH],
-    input  gob_far_claim_t            eng_claim,
+    input gob_far_write_t pending  [FAR_BANKS][WBUF_DEPTH],
+    input gob_far_claim_t eng_claim,
 
     // Slot in S10 and its candidate rows, the plan of the slot in S11 and its write
-    output logic                      s10_rd,
-    output far_row_t                  s10_rows  [FAR_BANKS],
-    output gob_far_claim_t            plan,
-    output gob_far_claim_t            write,
+    output logic           s10_rd,
+    output far_row_t       s10_rows[FAR_BANKS],
+    output gob_far_claim_t plan,
+    output gob_far_claim_t write,
 
     // Count change of the slot in S12
-    output logic                      count_valid,
-    output logic                      count_up
+    output logic count_valid,
+    output logic count_up
 );
 
   // Candidate rows from S7 to S10
-  logic                              rd_s8;
-  logic                              rd_s9;
-  logic                              rd_s10;
-  far_row_t                          rows_s8        [FAR_BANKS];
-  far_row_t                          rows_s9        [FAR_BANKS];
-  far_row_t                          rows_s10       [FAR_BANKS];
-  far_row_t                          rows_s11       [FAR_BANKS];
+  logic                                    rd_s8;
+  logic                                    rd_s9;
+  logic                                    rd_s10;
+  far_row_t                                rows_s8   [FAR_BANKS];
+  far_row_t                                rows_s9   [FAR_BANKS];
+  far_row_t                                rows_s10  [FAR_BANKS];
+  far_row_t                                rows_s11  [FAR_BANKS];
 
-  gob_far_entry_t                    view           [FAR_SLOTS];
-  logic           [   FAR_SLOTS-1:0] match;
-  logic           [   FAR_SLOTS-1:0] free;
-  logic                              hit;
-  logic           [FAR_BANK_W-1:0]   hit_bank;
-  logic           [ FAR_WAY_W-1:0]   hit_way;
-  gob_level_t                        hit_level;
+  gob_far_entry_t                          view      [FAR_SLOTS];
+  logic           [         FAR_SLOTS-1:0] match;
+  logic           [         FAR_SLOTS-1:0] free;
+  logic                                    hit;
+  logic           [        FAR_BANK_W-1:0] hit_bank;
+  logic           [         FAR_WAY_W-1:0] hit_way;
+  gob_level_t                              hit_level;
   logic           [FAR_BANK_W+FAR_WAY_W:0] choice;
 
   // S10 decision held for S11
-  logic                              rd_s11;
-  logic                              hit_s11;
-  logic                              free_s11;
-  logic           [FAR_BANK_W-1:0]   bank_s11;
-  logic           [ FAR_WAY_W-1:0]   way_s11;
-  logic                              keep;
-  logic                              claims;
+  logic                                    rd_s11;
+  logic                                    hit_s11;
+  logic                                    free_s11;
+  logic           [        FAR_BANK_W-1:0] bank_s11;
+  logic           [         FAR_WAY_W-1:0] way_s11;
+  logic                                    keep;
+  logic                                    claims;
 
   // Hash the key of the slot in S7
   always_ff @(posedge clk) begin
@@ -77,8 +77,10 @@ module gob_far_main
 
   always_ff @(posedge clk) begin
     for (int unsigned bank = 0; bank < FAR_BANKS; bank++) begin
-      rows_s8[bank]  <= far_hash(FAR_BANK_W'(bank), far_key(pipe.s[7].book, pipe.s[7].side, pipe.s[7].offset));
-      rows_s9[bank]  <= rows_s8[bank];
+      rows_s8[bank] <= far_hash(
+          FAR_BANK_W'(bank), far_key(pipe.s[7].book, pipe.s[7].side, pipe.s[7].offset)
+      );
+      rows_s9[bank] <= rows_s8[bank];
       rows_s10[bank] <= rows_s9[bank];
       rows_s11[bank] <= rows_s10[bank];
     end
@@ -111,10 +113,10 @@ module gob_far_main
           taken = 1'b1;
         end
 
-        view[bank*FAR_WAYS+way]  = entry;
-        match[bank*FAR_WAYS+way] = far_match(entry, pipe.s[10].book, pipe.s[10].side, pipe.s[10].offset,
-                                             pipe.s[10].epoch);
-        free[bank*FAR_WAYS+way]  = !taken && far_free(entry, pipe.s[10].book, pipe.s[10].epoch);
+        view[bank*FAR_WAYS+way] = entry;
+        match[bank*FAR_WAYS+way] =
+            far_match(entry, pipe.s[10].book, pipe.s[10].side, pipe.s[10].offset, pipe.s[10].epoch);
+        free[bank*FAR_WAYS+way] = !taken && far_free(entry, pipe.s[10].book, pipe.s[10].epoch);
       end
     end
   end
@@ -153,15 +155,15 @@ module gob_far_main
   // Plan of the slot in S11, taken as done by younger slots whether or not it writes
   // The write enable comes late in S11 from the side stage, so S10 counts the planned slot as
   // taken instead of waiting for it. A phantom plan only makes a younger slot choose another.
-  assign keep = far.new_level.count != '0;
+  assign keep   = far.new_level.count != '0;
   assign claims = rd_s11 && (hit_s11 || (keep && free_s11));
 
   always_comb begin
-    plan              = '0;
-    plan.valid        = claims;
-    plan.bank         = bank_s11;
-    plan.row          = rows_s11[bank_s11];
-    plan.mask         = '0;
+    plan               = '0;
+    plan.valid         = claims;
+    plan.bank          = bank_s11;
+    plan.row           = rows_s11[bank_s11];
+    plan.mask          = '0;
     plan.mask[way_s11] = 1'b1;
     if (keep) begin
       plan.entry.valid  = 1'b1;

@@ -3,17 +3,17 @@
 package gob_far_pkg;
   import gob_pkg::*;
 
-  localparam int unsigned FAR_BANK_W  = 2;
-  localparam int unsigned FAR_WAY_W   = 2;
-  localparam int unsigned FAR_SLOTS   = FAR_BANKS * FAR_WAYS;
-  localparam int unsigned FAR_KEY_W   = 24;
-  localparam int unsigned FAR_BKT_W   = 8;
+  localparam int unsigned FAR_BANK_W = 2;
+  localparam int unsigned FAR_WAY_W = 2;
+  localparam int unsigned FAR_SLOTS = FAR_BANKS * FAR_WAYS;
+  localparam int unsigned FAR_KEY_W = 24;
+  localparam int unsigned FAR_BKT_W = 8;
   localparam int unsigned FAR_DELTA_W = 8;
-  localparam int unsigned FAR_PORTS   = 3;
+  localparam int unsigned FAR_PORTS = 3;
 
   // Engine writes waiting for a free cycle of their bank
-  localparam int unsigned WBUF_DEPTH  = 8;
-  localparam int unsigned WBUF_CNT_W  = $clog2(WBUF_DEPTH + 1);
+  localparam int unsigned WBUF_DEPTH = 8;
+  localparam int unsigned WBUF_CNT_W = $clog2(WBUF_DEPTH + 1);
 
   // Count deltas of the engines waiting for the count pipeline
   localparam int unsigned FLUSH_DEPTH = 8;
@@ -33,7 +33,7 @@ package gob_far_pkg;
   } gob_far_entry_t;
 
   localparam int unsigned FAR_ENTRY_W = $bits(gob_far_entry_t);
-  localparam int unsigned FAR_ROW_W   = FAR_WAYS * FAR_ENTRY_W;
+  localparam int unsigned FAR_ROW_W = FAR_WAYS * FAR_ENTRY_W;
 
   typedef logic [FAR_ROW_AW-1:0] far_row_t;
 
@@ -64,13 +64,12 @@ package gob_far_pkg;
   } gob_far_delta_t;
 
   // Key as hashed: offset in bits 13:0, side in bit 14, book from bit 15
-  function automatic logic [FAR_KEY_W-1:0] far_key(input logic [BOOK_W-1:0] book,
-                                                   input logic side,
+  function automatic logic [FAR_KEY_W-1:0] far_key(input logic [BOOK_W-1:0] book, input logic side,
                                                    input logic [OFFSET_W-1:0] offset);
     logic [FAR_KEY_W-1:0] key;
-    key                 = '0;
-    key[OFFSET_W-1:0]   = offset;
-    key[OFFSET_W]       = side;
+    key                     = '0;
+    key[OFFSET_W-1:0]       = offset;
+    key[OFFSET_W]           = side;
     key[OFFSET_W+1+:BOOK_W] = book;
     return key;
   endfunction
@@ -84,16 +83,19 @@ package gob_far_pkg;
   function automatic far_row_t far_hash(input logic [FAR_BANK_W-1:0] bank,
                                         input logic [FAR_KEY_W-1:0] key);
     localparam logic [FAR_KEY_W-1:0] SALT[FAR_BANKS] = '{
-      24'h9E3779, 24'h7F4A7C, 24'hC2B2AE, 24'h27D4EB
+        24'h9E3779,
+        24'h7F4A7C,
+        24'hC2B2AE,
+        24'h27D4EB
     };
     localparam int unsigned ROT_A[FAR_BANKS] = '{5, 7, 11, 13};
     localparam int unsigned ROT_B[FAR_BANKS] = '{9, 15, 17, 19};
-    logic [FAR_KEY_W-1:0] mixed;
-    logic [FAR_KEY_W-1:0] spread;
-    far_row_t             row;
+    logic     [FAR_KEY_W-1:0] mixed;
+    logic     [FAR_KEY_W-1:0] spread;
+    far_row_t                 row;
 
-    mixed  = key ^ SALT[bank];
-    mixed  = mixed ^ (~far_rotl(mixed, 1) & far_rotl(mixed, 2));
+    mixed = key ^ SALT[bank];
+    mixed = mixed ^ (~far_rotl(mixed, 1) & far_rotl(mixed, 2));
     spread = mixed ^ far_rotl(mixed, ROT_A[bank]) ^ far_rotl(mixed, ROT_B[bank]);
 
     row = '0;
@@ -122,8 +124,7 @@ package gob_far_pkg;
   // Whether a waiting or planned write covers one way of a row of a bank
   function automatic logic far_covers(input gob_far_claim_t claim, input int unsigned bank,
                                       input far_row_t row, input int unsigned way);
-    return claim.valid && claim.bank == FAR_BANK_W'(bank) && claim.row == row
-        && claim.mask[way];
+    return claim.valid && claim.bank == FAR_BANK_W'(bank) && claim.row == row && claim.mask[way];
   endfunction
 
   // Entry holds this key in the current epoch
@@ -151,13 +152,12 @@ package gob_far_pkg;
   endfunction
 
   // Insert choice: the bank with most free ways, lowest bank on a tie, then its lowest free way
-  function automatic logic [FAR_BANK_W+FAR_WAY_W:0] far_choose(
-      input logic [FAR_SLOTS-1:0] free);
-    logic [2:0]            best_count;
+  function automatic logic [FAR_BANK_W+FAR_WAY_W:0] far_choose(input logic [FAR_SLOTS-1:0] free);
+    logic [           2:0] best_count;
     logic [FAR_BANK_W-1:0] best_bank;
-    logic [FAR_WAY_W-1:0]  best_way;
-    logic [2:0]            count;
-    logic [FAR_WAYS-1:0]   best_free;
+    logic [ FAR_WAY_W-1:0] best_way;
+    logic [           2:0] count;
+    logic [  FAR_WAYS-1:0] best_free;
     best_count = '0;
     best_bank  = '0;
     for (int unsigned step = 0; step < FAR_BANKS; step++) begin

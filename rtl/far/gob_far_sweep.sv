@@ -4,9 +4,9 @@ module gob_far_sweep
   import gob_pkg::*;
   import gob_far_pkg::*;
 (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic                            init_done,
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
 
     // Reads through the engine port when no engine asks
     output logic                            req,
@@ -14,28 +14,28 @@ module gob_far_sweep
     output far_row_t                        row,
     input  logic                            gnt,
     input  logic                            data_valid,
-    input  gob_far_entry_t                  entries  [  FAR_WAYS],
+    input  gob_far_entry_t                  entries   [FAR_WAYS],
 
     // Writes and claims that make the swept row out of date
-    input  gob_far_write_t                  pending  [ FAR_BANKS][WBUF_DEPTH],
-    input  logic                            plan_valid,
-    input  logic           [FAR_BANK_W-1:0] plan_bank,
-    input  far_row_t                        plan_row,
-    input  logic                            claim_valid,
-    input  logic           [FAR_BANK_W-1:0] claim_bank,
-    input  far_row_t                        claim_row,
-    input  logic                            s10_rd,
-    input  far_row_t                        s10_rows [ FAR_BANKS],
+    input gob_far_write_t                  pending    [FAR_BANKS][WBUF_DEPTH],
+    input logic                            plan_valid,
+    input logic           [FAR_BANK_W-1:0] plan_bank,
+    input far_row_t                        plan_row,
+    input logic                            claim_valid,
+    input logic           [FAR_BANK_W-1:0] claim_bank,
+    input far_row_t                        claim_row,
+    input logic                            s10_rd,
+    input far_row_t                        s10_rows   [FAR_BANKS],
 
     // Free the stale ways through the bank buffer
-    input  logic                            push_ok,
-    output logic                            push,
-    output gob_far_write_t                  push_write,
+    input  logic           push_ok,
+    output logic           push,
+    output gob_far_write_t push_write,
 
     // Epoch of one book at a time, and the end of each pass
-    output logic           [    BOOK_W-1:0] epoch_book,
-    input  logic           [   EPOCH_W-1:0] epoch,
-    output logic                            pass
+    output logic [ BOOK_W-1:0] epoch_book,
+    input  logic [EPOCH_W-1:0] epoch,
+    output logic               pass
 );
 
   typedef enum logic [2:0] {
@@ -45,17 +45,17 @@ module gob_far_sweep
     SW_WRITE
   } sweep_state_e;
 
-  sweep_state_e                state_q;
-  logic        [FAR_BANK_W-1:0] bank_q;
-  far_row_t                    row_q;
-  logic        [ FAR_WAY_W-1:0] way_q;
-  gob_far_entry_t              tag_q   [FAR_WAYS];
-  logic        [  FAR_WAYS-1:0] stale_q;
-  logic                        dirty_q;
-  logic                        row_pending;
-  logic                        row_claimed;
-  logic                        row_read;
-  logic                        last_row;
+  sweep_state_e                    state_q;
+  logic           [FAR_BANK_W-1:0] bank_q;
+  far_row_t                        row_q;
+  logic           [ FAR_WAY_W-1:0] way_q;
+  gob_far_entry_t                  tag_q       [FAR_WAYS];
+  logic           [  FAR_WAYS-1:0] stale_q;
+  logic                            dirty_q;
+  logic                            row_pending;
+  logic                            row_claimed;
+  logic                            row_read;
+  logic                            last_row;
 
   assign req  = init_done && state_q == SW_READ;
   assign bank = bank_q;

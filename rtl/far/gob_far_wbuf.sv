@@ -3,19 +3,19 @@
 module gob_far_wbuf
   import gob_far_pkg::*;
 (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic                  push,
-    input  gob_far_write_t        push_write,
-    input  logic                  pop,
-    output gob_far_write_t        head,
-    output gob_far_write_t        entries   [WBUF_DEPTH],
-    output logic [WBUF_CNT_W-1:0] occupancy
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            push,
+    input  gob_far_write_t                  push_write,
+    input  logic                            pop,
+    output gob_far_write_t                  head,
+    output gob_far_write_t                  entries   [WBUF_DEPTH],
+    output logic           [WBUF_CNT_W-1:0] occupancy
 );
 
   localparam int unsigned PTR_W = $clog2(WBUF_DEPTH);
 
-  gob_far_write_t             store    [WBUF_DEPTH];
+  gob_far_write_t             store     [WBUF_DEPTH];
   logic           [PTR_W-1:0] read_ptr;
   logic           [PTR_W-1:0] write_ptr;
 

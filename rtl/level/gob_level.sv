@@ -5,15 +5,15 @@ module gob_level
 #(
     parameter bit FAR_LEVELS = 1'b1
 ) (
-    input  logic                clk,
-    input  logic                rst_n,
-           gob_pipe_if.unit     pipe,
-           gob_level_if.level   level,
-           gob_refill_if.level  refill,
-           gob_win_if.reader    win,
-           gob_far_if.level     far,
-           gob_lvleng_if.level  lvleng,
-    output logic                init_done
+    input  logic               clk,
+    input  logic               rst_n,
+           gob_pipe_if.unit    pipe,
+           gob_level_if.level  level,
+           gob_refill_if.level refill,
+           gob_win_if.reader   win,
+           gob_far_if.level    far,
+           gob_lvleng_if.level lvleng,
+    output logic               init_done
 );
 
   localparam int unsigned SIDES = 2;
@@ -227,7 +227,7 @@ module gob_level
 
   // Write one level in S11, an engine row, or a zero row during the walk
   assign eng_write = pipe.s[11].valid && pipe.s[11].kind == SLOT_ENGINE && pipe.s[11].eng.lvl_we;
-  assign eng_zero  = eng_write && pipe.s[11].eng.lvl_zero;
+  assign eng_zero = eng_write && pipe.s[11].eng.lvl_zero;
 
   always_comb begin
     ram_wdata = {LVL_PER_ROW{write_new_q}};

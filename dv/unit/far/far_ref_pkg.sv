@@ -47,9 +47,9 @@ package far_ref_pkg;
 
   // Row of a key in a bank, as the design document gives it
   function automatic int far_row(int bank, longint key);
-    bit [KEY_BITS-1:0] salt   [4] = '{24'h9E3779, 24'h7F4A7C, 24'hC2B2AE, 24'h27D4EB};
-    int                first  [4] = '{5, 7, 11, 13};
-    int                second [4] = '{9, 15, 17, 19};
+    bit [KEY_BITS-1:0] salt  [4] = '{24'h9E3779, 24'h7F4A7C, 24'hC2B2AE, 24'h27D4EB};
+    int                first [4] = '{5, 7, 11, 13};
+    int                second[4] = '{9, 15, 17, 19};
     bit [KEY_BITS-1:0] state;
     bit [KEY_BITS-1:0] chunk;
     int                width;
@@ -69,11 +69,11 @@ package far_ref_pkg;
   endfunction
 
   class far_ref;
-    ref_slot_t  slots      [FAR_BANKS][FAR_ROWS][FAR_WAYS];
-    int         epoch      [NUM_BOOKS];
-    gob_level_t levels     [longint];
-    int         counts     [longint];
-    int         row_users  [FAR_BANKS][FAR_ROWS];
+    ref_slot_t  slots           [FAR_BANKS] [FAR_ROWS] [FAR_WAYS];
+    int         epoch           [NUM_BOOKS];
+    gob_level_t levels[longint];
+    int         counts[longint];
+    int         row_users       [FAR_BANKS] [FAR_ROWS];
     int         used;
     bit         exact;
 
@@ -139,9 +139,11 @@ package far_ref_pkg;
         int r = far_row(b, key);
         for (int w = 0; w < FAR_WAYS; w++) begin
           ref_slot_t entry = slots[b][r][w];
-          if (entry.valid && key_of(entry.book, entry.side, entry.offset) == key
-              && entry.epoch == epoch[key_book(key)]
-              && !(plan.valid && plan.bank == b && plan.row == r && plan.way == w)) begin
+          if (entry.valid && key_of(
+                  entry.book, entry.side, entry.offset
+              ) == key && entry.epoch == epoch[key_book(
+                  key
+              )] && !(plan.valid && plan.bank == b && plan.row == r && plan.way == w)) begin
             bank = b;
             row  = r;
             way  = w;
@@ -160,14 +162,14 @@ package far_ref_pkg;
       row  = 0;
       way  = 0;
       for (int b = 0; b < FAR_BANKS; b++) begin
-        int r     = far_row(b, key);
-        int free  = 0;
+        int r = far_row(b, key);
+        int free = 0;
         int first = -1;
         for (int w = 0; w < FAR_WAYS; w++) begin
           ref_slot_t entry = slots[b][r][w];
           bit        open;
-          open = !entry.valid
-              || (entry.book == key_book(key) && entry.epoch != epoch[key_book(key)]);
+          open = !entry.valid ||
+              (entry.book == key_book(key) && entry.epoch != epoch[key_book(key)]);
           if (plan.valid && plan.bank == b && plan.row == r && plan.way == w) open = 1'b0;
           if (open) begin
             free++;

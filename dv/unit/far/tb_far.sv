@@ -48,7 +48,7 @@ module tb_far;
   gob_fareng_if pull_bus ();
   gob_bookst_if bookst_bus ();
 
-  virtual gob_fareng_if eng_bus [PORTS];
+  virtual gob_fareng_if eng_bus[PORTS];
 
   gob_far u_dut (
       .clk      (clk),
@@ -62,37 +62,37 @@ module tb_far;
       .init_done(init_done)
   );
 
-  far_ref      model;
-  tb_slot_t    stage        [1:STAGES];
-  tb_slot_t    plan_queue   [$];
-  ref_plan_t   last_plan;
-  tb_req_t     todo         [PORTS][$];
-  tb_req_t     outstanding  [PORTS][$];
-  tb_req_t     held         [PORTS];
-  bit          holding      [PORTS];
-  longint      deleted_keys [$];
-  int          deleted_at   [$];
-  int          epoch_of     [NUM_BOOKS];
+  far_ref    model;
+  tb_slot_t  stage        [ 1:STAGES];
+  tb_slot_t  plan_queue   [        $];
+  ref_plan_t last_plan;
+  tb_req_t   todo         [    PORTS] [$];
+  tb_req_t   outstanding  [    PORTS] [$];
+  tb_req_t   held         [    PORTS];
+  bit        holding      [    PORTS];
+  longint    deleted_keys [        $];
+  int        deleted_at   [        $];
+  int        epoch_of     [NUM_BOOKS];
 
-  int          cycle;
-  int          errors;
-  int          main_checked;
-  int          full_seen;
-  int          full_exact;
-  int          eng_done;
-  int          near_checked;
-  int          sweep_passes;
-  int          grants;
-  int          retries;
-  bit          traffic_on;
+  int        cycle;
+  int        errors;
+  int        main_checked;
+  int        full_seen;
+  int        full_exact;
+  int        eng_done;
+  int        near_checked;
+  int        sweep_passes;
+  int        grants;
+  int        retries;
+  bit        traffic_on;
 
   // Phase knobs
-  int          main_rate;
-  int          phantom_rate;
-  int          zero_rate;
-  int          pool_books;
-  int          pool_offsets;
-  int          book_first;
+  int        main_rate;
+  int        phantom_rate;
+  int        zero_rate;
+  int        pool_books;
+  int        pool_offsets;
+  int        book_first;
 
   initial begin
     clk = 1'b0;
@@ -151,19 +151,19 @@ module tb_far;
   // Engine slot that zeroes the counts of a book
   function automatic tb_slot_t zero_slot(int book);
     tb_slot_t entry = idle_slot();
-    entry.slot.valid              = 1'b1;
-    entry.slot.kind               = SLOT_ENGINE;
-    entry.slot.eng.book           = BOOK_W'(book);
-    entry.slot.eng.side_zero      = 1'b1;
+    entry.slot.valid         = 1'b1;
+    entry.slot.kind          = SLOT_ENGINE;
+    entry.slot.eng.book      = BOOK_W'(book);
+    entry.slot.eng.side_zero = 1'b1;
     return entry;
   endfunction
 
   // Random main slot from the phase's key pool
   function automatic tb_slot_t random_main();
-    int book   = book_first + $urandom_range(0, pool_books - 1);
-    bit side   = $urandom_range(0, 1);
+    int book = book_first + $urandom_range(0, pool_books - 1);
+    bit side = $urandom_range(0, 1);
     int offset = ($urandom_range(0, pool_offsets - 1) * 37) % RANGE_TICKS;
-    int pick   = $urandom_range(0, 99);
+    int pick = $urandom_range(0, 99);
     if (pick < phantom_rate) begin
       // Window levels use odd offsets, far levels multiples of 37 below, so the pools differ
       return main_slot(book, side, (offset | 1) ^ 16'h2000, 1'b0, 1'b1, 1'b0);
@@ -173,14 +173,14 @@ module tb_far;
 
   // Decide the S11 write of the slot in s[11] and apply it to the model
   task automatic play_s11(ref tb_slot_t entry);
-    longint     key;
-    bit         hit;
-    bit         found;
-    int         bank;
-    int         row;
-    int         way;
-    ref_plan_t  plan;
-    int         bound;
+    longint    key;
+    bit        hit;
+    bit        found;
+    int        bank;
+    int        row;
+    int        way;
+    ref_plan_t plan;
+    int        bound;
 
     plan.valid = 1'b0;
     if (!(entry.slot.valid && entry.rd)) begin
@@ -206,7 +206,7 @@ module tb_far;
         entry.expect_full = !found;
       end else begin
         bound = model.row_bound(key) + 2;
-        entry.full_known  = bound < FAR_WAYS * FAR_BANKS;
+        entry.full_known = bound < FAR_WAYS * FAR_BANKS;
         entry.expect_full = 1'b0;
       end
     end
@@ -230,8 +230,14 @@ module tb_far;
     key = key_of(entry.slot.book, entry.slot.side, entry.slot.offset);
 
     if (entry.full_known && dut_full != entry.expect_full) begin
-      fail($sformatf("far full %0b, expected %0b for book %0d side %0d offset %0d", dut_full,
-                     entry.expect_full, entry.slot.book, entry.slot.side, entry.slot.offset));
+      fail($sformatf(
+           "far full %0b, expected %0b for book %0d side %0d offset %0d",
+           dut_full,
+           entry.expect_full,
+           entry.slot.book,
+           entry.slot.side,
+           entry.slot.offset
+           ));
     end
     if (dut_full) begin
       full_seen++;
@@ -286,9 +292,15 @@ module tb_far;
     end
     main_checked++;
     if (far_bus.value !== expected || far_bus.hit !== (expected.count != 0)) begin
-      fail($sformatf("S10 value %p hit %0b, expected %p for book %0d side %0d offset %0d",
-                     far_bus.value, far_bus.hit, expected, entry.slot.book, entry.slot.side,
-                     entry.slot.offset));
+      fail($sformatf(
+           "S10 value %p hit %0b, expected %p for book %0d side %0d offset %0d",
+           far_bus.value,
+           far_bus.hit,
+           expected,
+           entry.slot.book,
+           entry.slot.side,
+           entry.slot.offset
+           ));
     end
   endtask
 
@@ -304,9 +316,16 @@ module tb_far;
       FAR_LOOKUP: begin
         if (eng_bus[port].rsp_hit !== (old.count != 0) || (old.count != 0
             && eng_bus[port].rsp_level !== old)) begin
-          fail($sformatf("port %0d lookup of %0d/%0d/%0d: hit %0b level %p, expected %p", port,
-                         request.book, request.side, request.offset, eng_bus[port].rsp_hit,
-                         eng_bus[port].rsp_level, old));
+          fail($sformatf(
+               "port %0d lookup of %0d/%0d/%0d: hit %0b level %p, expected %p",
+               port,
+               request.book,
+               request.side,
+               request.offset,
+               eng_bus[port].rsp_hit,
+               eng_bus[port].rsp_level,
+               old
+               ));
         end
       end
       FAR_INSERT: begin
@@ -317,8 +336,14 @@ module tb_far;
         if (eng_bus[port].rsp_full) begin
           full_seen++;
           if (old.count != 0 || request.bound < FAR_WAYS * FAR_BANKS) begin
-            fail($sformatf("port %0d insert of %0d/%0d/%0d full with at most %0d slots taken",
-                           port, request.book, request.side, request.offset, request.bound));
+            fail($sformatf(
+                 "port %0d insert of %0d/%0d/%0d full with at most %0d slots taken",
+                 port,
+                 request.book,
+                 request.side,
+                 request.offset,
+                 request.bound
+                 ));
           end
         end else begin
           model.set_level(key, request.level);
@@ -326,9 +351,15 @@ module tb_far;
       end
       FAR_DELETE: begin
         if (eng_bus[port].rsp_hit !== (old.count != 0)) begin
-          fail($sformatf("port %0d delete of %0d/%0d/%0d: hit %0b, expected %0b", port,
-                         request.book, request.side, request.offset, eng_bus[port].rsp_hit,
-                         old.count != 0));
+          fail($sformatf(
+               "port %0d delete of %0d/%0d/%0d: hit %0b, expected %0b",
+               port,
+               request.book,
+               request.side,
+               request.offset,
+               eng_bus[port].rsp_hit,
+               old.count != 0
+               ));
         end
         if (old.count != 0) begin
           hold_delete(key);
@@ -336,15 +367,25 @@ module tb_far;
         end
       end
       default: begin
-        found = model.nearest(request.book, request.side, request.offset >> 6, request.high,
-                              bucket, count);
+        found = model.nearest(request.book, request.side, request.offset >> 6, request.high, bucket,
+                              count);
         near_checked++;
         if (eng_bus[port].rsp_found !== found || (found && (eng_bus[port].rsp_bucket !== 8'(bucket)
             || eng_bus[port].rsp_count !== FAR_CNT_W'(count)))) begin
-          fail($sformatf("port %0d nearest of %0d/%0d from %0d high %0b: %0b %0d %0d, expected %0b %0d %0d",
-                         port, request.book, request.side, request.offset >> 6, request.high,
-                         eng_bus[port].rsp_found, eng_bus[port].rsp_bucket,
-                         eng_bus[port].rsp_count, found, bucket, count));
+          fail($sformatf(
+               "port %0d nearest of %0d/%0d from %0d high %0b: %0b %0d %0d, expected %0b %0d %0d",
+               port,
+               request.book,
+               request.side,
+               request.offset >> 6,
+               request.high,
+               eng_bus[port].rsp_found,
+               eng_bus[port].rsp_bucket,
+               eng_bus[port].rsp_count,
+               found,
+               bucket,
+               count
+               ));
         end
       end
     endcase
@@ -492,7 +533,7 @@ module tb_far;
     for (int attempt = 0; attempt < 20 * pairs && done < pairs; attempt++) begin
       int        bank = $urandom_range(0, FAR_BANKS - 1);
       int        row = $urandom_range(0, FAR_ROWS - 1);
-      ref_slot_t victim[2];
+      ref_slot_t victim                                  [2];
       longint    first;
       longint    second;
       int        bank1;
@@ -514,8 +555,8 @@ module tb_far;
       victim[0] = model.slots[bank][row][1];
       victim[1] = model.slots[bank][row][2];
       for (int index = 0; index < 2; index++) begin
-        step(main_slot(victim[index].book, victim[index].side, victim[index].offset, 1'b1, 1'b1,
-                       1'b1));
+        step(main_slot(
+             victim[index].book, victim[index].side, victim[index].offset, 1'b1, 1'b1, 1'b1));
       end
       idle(STAGES);
 
@@ -524,8 +565,16 @@ module tb_far;
       first = -1;
       second = -1;
       for (int search = 0; search < 1000 * FAR_ROWS && second < 0; search++) begin
-        longint key = key_of($urandom_range(0, MAIN_BOOKS - 1), $urandom_range(0, 1),
-                             $urandom_range(0, RANGE_TICKS - 1));
+        longint key = key_of(
+            $urandom_range(
+                0, MAIN_BOOKS - 1
+            ),
+            $urandom_range(
+                0, 1
+            ),
+            $urandom_range(
+                0, RANGE_TICKS - 1)
+        );
         if (model.value(key).count != 0 || far_row(bank, key) != row || key == first) continue;
         if (first < 0) begin
           if (model.choose(key, none, bank1, row1, way1) && bank1 == bank) begin
@@ -595,8 +644,8 @@ module tb_far;
       step(main_slot(entry.book, entry.side, entry.offset, 1'b1, 1'b1, 1'b1));
       idle(20);
     end
-    if (model.free_slots() != 1) fail($sformatf("%0d slots free, one expected",
-                                                model.free_slots()));
+    if (model.free_slots() != 1)
+      fail($sformatf("%0d slots free, one expected", model.free_slots()));
   endtask
 
   // The free slot of a full store, and a key of a book whose candidates include it
@@ -612,17 +661,17 @@ module tb_far;
 
   // An engine insert and a main insert race for the one free slot
   task automatic race_for_slot(int lead);
-    int     bank;
-    int     row;
-    int     way;
-    bit     picked = 1'b0;
-    longint main_key;
-    longint eng_key;
-    int     eng_book = NUM_BOOKS - 1;
+    int      bank;
+    int      row;
+    int      way;
+    bit      picked = 1'b0;
+    longint  main_key;
+    longint  eng_key;
+    int      eng_book = NUM_BOOKS - 1;
     tb_req_t request;
-    bit     eng_full;
-    bit     main_full;
-    int     before_full = full_seen;
+    bit      eng_full;
+    bit      main_full;
+    int      before_full = full_seen;
 
     picked = model.first_free(bank, row);
     for (int w = FAR_WAYS - 1; w >= 0; w--) begin
@@ -644,7 +693,7 @@ module tb_far;
     request.high   = 1'b0;
 
     // The main slot reaches S10 lead cycles after the engine's E2, nine cycles after issue
-    model.exact = 1'b0;
+    model.exact    = 1'b0;
     step(main_slot(book_first, key_side(main_key), key_offset(main_key), 1'b1, 1'b1, 1'b0));
     repeat (6 - lead) step(idle_slot());
     todo[0].push_back(request);
@@ -655,8 +704,8 @@ module tb_far;
     eng_full  = model.value(eng_key).count == 0;
     main_full = model.value(main_key).count == 0;
     if (eng_full == main_full) begin
-      fail($sformatf("race with lead %0d: engine full %0b, main full %0b", lead, eng_full,
-                     main_full));
+      fail($sformatf("race with lead %0d: engine full %0b, main full %0b", lead, eng_full, main_full
+           ));
     end
     if (full_seen - before_full != 1) begin
       fail($sformatf("race with lead %0d: %0d full reports", lead, full_seen - before_full));
@@ -706,7 +755,7 @@ module tb_far;
     request.level  = random_level();
     request.high   = 1'b0;
 
-    model.exact = 1'b0;
+    model.exact    = 1'b0;
     step(main_slot(book_first, main_side, main_offset, 1'b1, 1'b1, 1'b0));
     repeat (6 - lead) step(idle_slot());
     todo[0].push_back(request);
@@ -734,8 +783,9 @@ module tb_far;
       if (key_book(key) < MAIN_BOOKS) keys.push_back(key);
     end
     foreach (keys[index]) begin
-      step(main_slot(key_book(keys[index]), key_side(keys[index]), key_offset(keys[index]),
-                     1'b1, 1'b1, 1'b1));
+      step(main_slot(
+           key_book(keys[index]), key_side(keys[index]), key_offset(keys[index]), 1'b1, 1'b1, 1'b1
+           ));
     end
     idle(20);
   endtask
@@ -753,7 +803,7 @@ module tb_far;
       request.epoch  = epoch_of[request.book];
       request.level  = '0;
       request.high   = $urandom_range(0, 1);
-      todo[$urandom_range(0, PORTS - 1)].push_back(request);
+      todo[$urandom_range(0, PORTS-1)].push_back(request);
     end
     drain_ports();
   endtask
@@ -813,7 +863,7 @@ module tb_far;
     int  start_grants;
     int  start_cycle;
     real rate;
-    model.exact = 1'b0;
+    model.exact  = 1'b0;
     start_grants = grants;
     start_cycle  = cycle;
     repeat (cycles) begin
@@ -828,9 +878,10 @@ module tb_far;
       step(random_main());
     end
     rate = real'(grants - start_grants) / real'(cycle - start_cycle);
-    $display("tb_far: %s buckets: engine operations %0d in %0d cycles (%0.3f a cycle), main slots on far levels",
-             local_bucket ? "one bucket a port" : "many", grants - start_grants,
-             cycle - start_cycle, rate);
+    $display(
+        "tb_far: %s buckets: engine operations %0d in %0d cycles (%0.3f a cycle), main slots on far levels",
+        local_bucket ? "one bucket a port" : "many", grants - start_grants, cycle - start_cycle,
+        rate);
     if (local_bucket && rate < 0.9) begin
       fail("engines ran fewer than 0.9 far operations a cycle");
     end
@@ -850,7 +901,7 @@ module tb_far;
     end
     pipe.ord_fwd_sel = '0;
     pipe.lvl_fwd_sel = '0;
-    pipe.side_older  = '0;
+    pipe.side_older = '0;
     far_bus.rd = 1'b0;
     far_bus.wr = 1'b0;
     far_bus.new_level = '0;
@@ -954,8 +1005,9 @@ module tb_far;
     throughput(1000, 1'b0);
 
     idle(50);
-    $display("tb_far: %0d main slots checked, %0d engine responses, %0d nearest, %0d full (%0d exact), %0d sweeper passes, %0d engine inserts chosen again",
-             main_checked, eng_done, near_checked, full_seen, full_exact, sweep_passes, retries);
+    $display(
+        "tb_far: %0d main slots checked, %0d engine responses, %0d nearest, %0d full (%0d exact), %0d sweeper passes, %0d engine inserts chosen again",
+        main_checked, eng_done, near_checked, full_seen, full_exact, sweep_passes, retries);
     if (errors == 0) begin
       $display("PASS tb_far");
     end else begin

@@ -15,11 +15,11 @@ module tb_far_level;
 
   // Slot with the window decisions the side stage would make
   typedef struct {
-    gob_slot_t  slot;
-    bit         in_far;
-    bit         read_both;
-    gob_level_t expect_old;
-    gob_level_t expect_new;
+    gob_slot_t            slot;
+    bit                   in_far;
+    bit                   read_both;
+    gob_level_t           expect_old;
+    gob_level_t           expect_new;
     logic [LVL_ROW_W-1:0] wdata;
   } tb_slot_t;
 
@@ -65,9 +65,9 @@ module tb_far_level;
       .init_done(far_init_done)
   );
 
-  tb_slot_t   stage [1:STAGES];
-  gob_level_t levels [longint];
-  int         side_levels [NUM_BOOKS][2];
+  tb_slot_t   stage        [ 1:STAGES];
+  gob_level_t levels         [longint];
+  int         side_levels  [NUM_BOOKS] [2];
   int         cycle;
   int         errors;
   int         checked;
@@ -80,7 +80,7 @@ module tb_far_level;
   end
 
   assign bookst_bus.far_sweep_epoch = '0;
-  assign refill_bus.req  = 1'b0;
+  assign refill_bus.req = 1'b0;
   assign refill_bus.side = 1'b0;
   assign refill_bus.book = '0;
   assign refill_bus.rrow = '0;
@@ -153,7 +153,7 @@ module tb_far_level;
     entry.slot.eng.wrow     = LVL_RROW_W'(wrow);
     for (int lane = 0; lane < LVL_PER_ROW; lane++) begin
       gob_level_t level;
-      level.qty   = $urandom_range(1, 5000);
+      level.qty = $urandom_range(1, 5000);
       level.count = CNT_W'($urandom_range(1, 9));
       entry.wdata[lane*LEVEL_W+:LEVEL_W] = level;
     end
@@ -236,10 +236,16 @@ module tb_far_level;
       checked++;
       if (!level_bus.valid || level_bus.old_level !== stage[11].expect_old
           || level_bus.new_level !== stage[11].expect_new) begin
-        fail($sformatf("book %0d side %0d offset %0d: old %p new %p, expected %p %p",
-                       stage[11].slot.book, stage[11].slot.side, stage[11].slot.offset,
-                       level_bus.old_level, level_bus.new_level, stage[11].expect_old,
-                       stage[11].expect_new));
+        fail($sformatf(
+             "book %0d side %0d offset %0d: old %p new %p, expected %p %p",
+             stage[11].slot.book,
+             stage[11].slot.side,
+             stage[11].slot.offset,
+             level_bus.old_level,
+             level_bus.new_level,
+             stage[11].expect_old,
+             stage[11].expect_new
+             ));
       end
       if (level_bus.far_full) fail("far store full at low load");
     end else if (level_bus.valid) begin
@@ -250,14 +256,17 @@ module tb_far_level;
     // Engine rows
     if (stage[10].slot.valid && stage[10].slot.kind == SLOT_ENGINE && stage[10].slot.eng.lvl_re)
     begin
-      logic [LVL_ROW_W-1:0] expected = model_row(stage[10].slot.eng.book,
-                                                 stage[10].slot.eng.side,
-                                                 stage[10].slot.eng.rrow);
+      logic [LVL_ROW_W-1:0] expected = model_row(
+          stage[10].slot.eng.book, stage[10].slot.eng.side, stage[10].slot.eng.rrow
+      );
       rows_checked++;
       if (!lvleng_bus.rvalid || lvleng_bus.rdata !== expected) begin
-        fail($sformatf("engine read of row %0d book %0d side %0d differs",
-                       stage[10].slot.eng.rrow, stage[10].slot.eng.book,
-                       stage[10].slot.eng.side));
+        fail($sformatf(
+             "engine read of row %0d book %0d side %0d differs",
+             stage[10].slot.eng.rrow,
+             stage[10].slot.eng.book,
+             stage[10].slot.eng.side
+             ));
       end
     end else if (lvleng_bus.rvalid) begin
       fail("engine row without a read");
@@ -267,8 +276,9 @@ module tb_far_level;
       for (int side = 0; side < 2; side++) begin
         if (stage[11].slot.eng.lvl_zero || side == stage[11].slot.eng.side) begin
           for (int lane = 0; lane < LVL_PER_ROW; lane++) begin
-            longint     key = key_of(stage[11].slot.eng.book, side,
-                                     stage[11].slot.eng.wrow * LVL_PER_ROW + lane);
+            longint key = key_of(
+                stage[11].slot.eng.book, side, stage[11].slot.eng.wrow * LVL_PER_ROW + lane
+            );
             gob_level_t level = stage[11].wdata[lane*LEVEL_W+:LEVEL_W];
             set_level(key, stage[11].slot.eng.lvl_zero ? '0 : level);
           end
@@ -291,20 +301,23 @@ module tb_far_level;
       if (pick < 10) begin
         step(idle_slot());
       end else begin
-        int  book = $urandom_range(0, BOOKS_USED - 1);
-        bit  side = $urandom_range(0, 1);
-        int  offset = (pick < 55 || !FAR_LEVELS) ? $urandom_range(0, WIN_TICKS - 1)
-                                                 : WIN_TICKS + $urandom_range(0, FAR_POOL - 1) * 97;
-        bit  add;
+        int book = $urandom_range(0, BOOKS_USED - 1);
+        bit side = $urandom_range(0, 1);
+        int offset = (pick < 55 || !FAR_LEVELS) ? $urandom_range(
+            0, WIN_TICKS - 1
+        ) : WIN_TICKS + $urandom_range(
+            0, FAR_POOL - 1
+        ) * 97;
+        bit add;
         if (pick > 85) begin
-          book = last_book;
-          side = last_side;
+          book   = last_book;
+          side   = last_side;
           offset = last_offset;
         end
         add = value(key_of(book, side, offset)).count == 0 || $urandom_range(0, 99) < 60;
         step(level_slot(book, side, offset, add, $urandom_range(1, 900)));
-        last_book = book;
-        last_side = side;
+        last_book   = book;
+        last_side   = side;
         last_offset = offset;
       end
     end
@@ -339,13 +352,13 @@ module tb_far_level;
     foreach (side_levels[book, side]) side_levels[book][side] = 0;
     pipe.ord_fwd_sel = '0;
     pipe.lvl_fwd_sel = '0;
-    pipe.side_older  = '0;
+    pipe.side_older = '0;
     win_bus.rd_level = 1'b0;
-    win_bus.rd_far   = 1'b0;
-    win_bus.in_far   = 1'b0;
+    win_bus.rd_far = 1'b0;
+    win_bus.in_far = 1'b0;
     lvleng_bus.wdata = '0;
-    rc0_bus.req  = 1'b0;
-    rc1_bus.req  = 1'b0;
+    rc0_bus.req = 1'b0;
+    rc1_bus.req = 1'b0;
     pull_bus.req = 1'b0;
 
     rst_n = 1'b0;
@@ -358,8 +371,8 @@ module tb_far_level;
     engine_rows(40);
     traffic(3000);
 
-    $display("tb_far_level: %0d level operations checked (%0d far), %0d engine rows read",
-             checked, far_ops, rows_checked);
+    $display("tb_far_level: %0d level operations checked (%0d far), %0d engine rows read", checked,
+             far_ops, rows_checked);
     if (FAR_LEVELS && far_ops == 0) fail("no far level operation");
     if (errors == 0) $display("PASS tb_far_level");
     else $display("FAIL tb_far_level: %0d errors", errors);
