@@ -99,7 +99,7 @@ module gob_level
       rd_far_s9    <= 1'b0;
       rd_far_s10   <= 1'b0;
     end else begin
-      rd_level_s8  <= slot_op_s7 && (!FAR_LEVELS || win.rd_level);
+      rd_level_s8  <= slot_op_s7 && win.rd_level;
       rd_level_s9  <= rd_level_s8;
       rd_level_s10 <= rd_level_s9;
       rd_far_s8    <= far.rd;
@@ -109,7 +109,8 @@ module gob_level
   end
 
   // Present the level read in S8 at row {ring row, book}, or the row an engine slot reads
-  assign read_op = rd_level_s8 && pipe.s[8].valid && pipe.s[8].tracked && pipe.s[8].lvl_valid;
+  assign read_op = (!FAR_LEVELS || rd_level_s8) && pipe.s[8].valid && pipe.s[8].tracked
+                && pipe.s[8].lvl_valid;
   assign eng_read = pipe.s[8].valid && pipe.s[8].kind == SLOT_ENGINE && pipe.s[8].eng.lvl_re;
   assign ram_raddr = eng_read ? {pipe.s[8].eng.rrow, pipe.s[8].eng.book}
                               : {pipe.s[8].offset[RING_W-1:LVL_SLOT_W], pipe.s[8].book};
@@ -159,7 +160,8 @@ module gob_level
   end
 
   // Take the stores that were read, one of them zero when both were
-  assign stored_level = (rd_level_s10 ? rmw_ram_level : '0) | (rd_far_s10 ? far.value : '0);
+  assign stored_level = ((!FAR_LEVELS || rd_level_s10) ? rmw_ram_level : '0)
+                      | (rd_far_s10 ? far.value : '0);
 
   always_comb begin
     rmw_old = stored_level;

@@ -12,7 +12,7 @@ cover: depth 36
 smtbmc yices
 
 [script]
-read_slang -D GOB_SIZE_FORMAL gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_ram_1r1w.sv gob_hazard.sv gob_level.sv gob_level_rmw_fv.sv --top gob_level_rmw_fv
+read_slang -D GOB_SIZE_FORMAL gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_win_if.sv gob_far_if.sv gob_lvleng_if.sv gob_ram_1r1w.sv gob_hazard.sv gob_level.sv gob_level_rmw_fv.sv --top gob_level_rmw_fv
 prep -top gob_level_rmw_fv
 
 [files]
@@ -25,6 +25,9 @@ prep -top gob_level_rmw_fv
 ../../../rtl/if/gob_level_if.sv
 ../../../rtl/if/gob_refill_if.sv
 ../../../rtl/if/gob_stat_if.sv
+../../../rtl/if/gob_win_if.sv
+../../../rtl/if/gob_far_if.sv
+../../../rtl/if/gob_lvleng_if.sv
 ../../../rtl/common/gob_ram_1r1w.sv
 ../../../rtl/hazard/gob_hazard.sv
 ../../../rtl/level/gob_level.sv
