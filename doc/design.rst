@@ -290,7 +290,7 @@ Level store
 -----------
 
 ``gob_level`` holds every window level in two stores, one per side, with
-16 levels per row. The side stage tells it at S7, on ``gob_win_if``,
+up to 16 levels per row. The side stage tells it at S7, on ``gob_win_if``,
 which stores to read for the slot in ``s[7]``. ``gob_level`` registers
 ``rd_level`` and reads the level row at S8 only when it was set, and it
 drives ``gob_far_if.rd`` from ``rd_far``. Both are set while the side is
@@ -395,8 +395,8 @@ as follows.
 
 Note that when ``FAR_ROW_AW`` divides 24, a rotation by ``n`` before the
 fold equals a rotation by ``n mod FAR_ROW_AW`` after it. The rotation
-pairs are chosen so that step 3 stays invertible after the fold at
-every size, which it would not be with 7 and 14 in bank 1 at 6 row bits.
+amounts are chosen so that step 3 stays invertible after the fold at
+every size, so every row of every bank can be reached.
 
 .. list-table::
    :header-rows: 1
@@ -519,8 +519,8 @@ when the port moves to another bucket, asks for ``FAR_NEAREST`` or goes
 idle. The queue (eight entries) is written in cycles without a main
 change, and an operation that writes is granted only while it has room,
 so an engine that moves many buckets in a row can wait for main far
-inserts and deletes. A ``side_zero`` engine slot zeroes
-both rows of its book at S12. ``FAR_NEAREST`` is granted only when its
+inserts and deletes. A ``side_zero`` engine slot zeroes both rows of its
+book from S12. ``FAR_NEAREST`` is granted only when its
 port has no change left to write, reads the row, and finds the bucket with
 a two-level priority search over 16 groups of 16 buckets.
 
