@@ -84,6 +84,7 @@ module tb_far;
   int        sweep_passes;
   int        grants;
   int        retries;
+  int        held_writes;
   bit        traffic_on;
 
   // Phase knobs
@@ -459,6 +460,9 @@ module tb_far;
     age_deletes();
     if (bookst_bus.far_sweep_pass) sweep_passes++;
     if (u_dut.u_eng.retry) retries++;
+    for (int bank = 0; bank < FAR_BANKS; bank++) begin
+      if (u_dut.buf_head[bank].valid && !u_dut.buf_pop[bank]) held_writes++;
+    end
   endtask
 
   task automatic idle(int cycles);
@@ -1006,8 +1010,9 @@ module tb_far;
 
     idle(50);
     $display(
-        "tb_far: %0d main slots checked, %0d engine responses, %0d nearest, %0d full (%0d exact), %0d sweeper passes, %0d engine inserts chosen again",
-        main_checked, eng_done, near_checked, full_seen, full_exact, sweep_passes, retries);
+        "tb_far: %0d main slots checked, %0d engine responses, %0d nearest, %0d full (%0d exact), %0d sweeper passes, %0d engine inserts chosen again, %0d cycles of buffered writes held by main writes",
+        main_checked, eng_done, near_checked, full_seen, full_exact, sweep_passes, retries,
+        held_writes);
     if (errors == 0) begin
       $display("PASS tb_far");
     end else begin
