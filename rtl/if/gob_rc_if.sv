@@ -11,7 +11,7 @@ interface gob_rc_if;
 
   // S6 of an engine slot with side_re: state of both sides of its book
   logic                st_valid;
-  logic [7:0]          st_win_bucket [2];
+  logic [WIN_POS_W-1:0] st_win_bucket [2];
   logic [BM_ROW_W-1:0] st_bitmap     [2];
   logic [1:0]          st_best_valid;
   logic [OFFSET_W-1:0] st_best       [2];
@@ -19,7 +19,7 @@ interface gob_rc_if;
   logic [OFFSET_W-1:0] st_tail       [2];
 
   // S12 of an engine slot with side_we: new window and bitmap of its side
-  logic [7:0]          wr_win_bucket;
+  logic [WIN_POS_W-1:0] wr_win_bucket;
   logic [BM_ROW_W-1:0] wr_bitmap;
 
   // S12: the cache of a side needs far levels past its tail

@@ -45,6 +45,8 @@ package gob_pkg;
   localparam int unsigned RING_W           = $clog2(WIN_TICKS);
   localparam int unsigned WIN_BUCKETS      = 4;
   localparam int unsigned BUCKET_TICKS     = WIN_TICKS / WIN_BUCKETS;
+  localparam int unsigned BUCKET_BITS      = $clog2(BUCKET_TICKS);
+  localparam int unsigned WIN_POS_W        = OFFSET_W - BUCKET_BITS;
   localparam int unsigned LVL_PER_ROW      = (BUCKET_TICKS < 16) ? BUCKET_TICKS : 16;
   localparam int unsigned LVL_SLOT_W       = $clog2(LVL_PER_ROW);
   localparam int unsigned LVL_ROWS_PER_WIN = WIN_TICKS / LVL_PER_ROW;
