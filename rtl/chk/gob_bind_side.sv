@@ -1,24 +1,28 @@
 // Side stage checker binding
 
 bind gob_topn gob_side_chk #(
-    .TOPN_LEVELS(TOPN_LEVELS)
+    .TOPN_LEVELS(TOPN_LEVELS),
+    .FAR_LEVELS (FAR_LEVELS)
 ) u_side_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .init_done     (init_done),
-    .read_valid    (pipe.s[4].valid),
-    .op            (op_s11),
-    .side          (pipe.s[11].side),
-    .row           (s11_op_row),
-    .win_bucket    (win_bucket_s11),
-    .tail_rank     (op_tail_rank_s11),
-    .row_next      (s11_next),
-    .tail_next     (s11_tail),
-    .tail_rank_next(s11_tail_rank),
-    .rank_bits     (bm.s11_rank_bits),
-    .refill_req    (refill.req),
-    .refill_gnt    (refill.gnt),
-    .refill_rrow   (refill.rrow),
-    .view_valid    (view.valid),
-    .view_mask     (view.side_mask)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .init_done    (init_done),
+    .read_valid   (pipe.s[4].valid),
+    .op           (op_s11),
+    .side         (pipe.s[11].side),
+    .offset       (pipe.s[11].offset),
+    .in_far       (s11_in_far),
+    .row          (s11_op_row),
+    .tail_pos     (op_tail_pos_s11),
+    .row_next     (s11_next),
+    .tail_next    (s11_tail),
+    .tail_pos_next(s11_tail_pos),
+    .rank_bits    (bm.s11_rank_bits),
+    .refill_req   (refill.req),
+    .refill_gnt   (refill.gnt),
+    .refill_rrow  (refill.rrow),
+    .view_valid   (view.valid),
+    .view_mask    (view.side_mask),
+    .pull_wait    (rc.pull_wait),
+    .pull_req     (rc.pull_req)
 );

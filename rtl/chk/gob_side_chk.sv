@@ -4,7 +4,8 @@ module gob_side_chk
   import gob_pkg::*;
   import gob_side_pkg::*;
 #(
-    parameter int unsigned TOPN_LEVELS = TOPN_PUB
+    parameter int unsigned TOPN_LEVELS = TOPN_PUB,
+    parameter bit          FAR_LEVELS  = 1'b1
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -12,69 +13,85 @@ module gob_side_chk
     input logic                           read_valid,
     input logic                           op,
     input logic                           side,
+    input logic          [  OFFSET_W-1:0] offset,
+    input logic                           in_far,
     input gob_topn_row_t                  row,
-    input logic          [  BUCKET_W-1:0] win_bucket,
-    input logic          [    RING_W-1:0] tail_rank,
+    input gob_tail_pos_t                  tail_pos,
     input gob_topn_row_t                  row_next,
-    input logic          [    RING_W-1:0] tail_next,
-    input logic          [    RING_W-1:0] tail_rank_next,
+    input logic          [  OFFSET_W-1:0] tail_next,
+    input gob_tail_pos_t                  tail_pos_next,
     input logic          [ WIN_TICKS-1:0] rank_bits,
     input logic                           refill_req,
     input logic                           refill_gnt,
     input logic          [LVL_RROW_W-1:0] refill_rrow,
     input logic                           view_valid,
-    input logic          [           1:0] view_mask
+    input logic          [           1:0] view_mask,
+    input logic                           pull_wait,
+    input logic                           pull_req
 );
 
-  localparam int unsigned INDEX_W = $clog2(TOPN_CACHE);
+  logic [OFFSET_W-1:0] entry_key      [TOPN_CACHE];
+  logic                sorted;
+  logic                marked;
+  logic [ TOTAL_W-1:0] occupied;
+  logic [ TOTAL_W-1:0] window_ahead;
+  logic [ TOTAL_W-1:0] window_cached;
+  logic [ TOTAL_W-1:0] shown_needed;
+  logic                window_past_tail;
+  logic                far_short;
+  logic [OFFSET_W-1:0] row_tail;
 
-  logic [ RING_W-1:0] entry_rank    [TOPN_CACHE];
-  logic               sorted;
-  logic               marked;
-  logic [TOTAL_W-1:0] occupied;
-  logic [TOTAL_W-1:0] ahead_of_tail;
-  logic [TOTAL_W-1:0] shown_needed;
-  logic [ RING_W-1:0] row_tail_rank;
-
-  // Ranks of the cached levels after the slot
+  // Keys and window ranks of the cached levels after the slot
   always_comb begin
-    sorted = 1'b1;
-    marked = 1'b1;
+    sorted        = 1'b1;
+    marked        = 1'b1;
+    window_cached = '0;
     for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
-      entry_rank[k] = rank_of_ring(row_next.cache.entry[k].offset[RING_W-1:0],
-                                   row_next.win_bucket[WIN_BUCKET_W-1:0], side);
+      entry_key[k] = key_of(row_next.cache.entry[k].offset, side);
       if (USED_W'(k) < row_next.cache.used) begin
-        marked = marked && rank_bits[entry_rank[k]];
-        if (k > 0 && entry_rank[k] <= entry_rank[k-1]) begin
+        if (in_window(row_next.cache.entry[k].offset, row_next.win_bucket)) begin
+          window_cached = window_cached + 1'b1;
+          marked = marked && rank_bits[rank_of_ring(
+              row_next.cache.entry[k].offset[RING_W-1:0],
+              row_next.win_bucket[WIN_BUCKET_W-1:0],
+              side
+          )];
+        end
+        if (k > 0 && entry_key[k] <= entry_key[k-1]) begin
           sorted = 1'b0;
         end
       end
     end
   end
 
-  // Rank of the tail the slot starts from
+  // Tail the slot starts from
   always_comb begin
-    row_tail_rank = '0;
+    row_tail = '0;
     for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
       if (USED_W'(k + 1) == row.cache.used) begin
-        row_tail_rank = rank_of_ring(row.cache.entry[k].offset[RING_W-1:0],
-                                     row.win_bucket[WIN_BUCKET_W-1:0], side);
+        row_tail = row.cache.entry[k].offset;
       end
     end
   end
 
-  // Levels of the side and those up to the cache tail
+  // Window levels of the side, those up to the cache tail, and those past it
   always_comb begin
-    occupied      = TOTAL_W'(unsigned'($countones(rank_bits)));
-    ahead_of_tail = '0;
+    occupied         = TOTAL_W'(unsigned'($countones(rank_bits)));
+    window_ahead     = '0;
+    window_past_tail = 1'b0;
     for (int unsigned rank = 0; rank < WIN_TICKS; rank++) begin
-      if (row_next.cache.used != '0 && rank_bits[rank]
-          && RING_W'(rank) <= entry_rank[INDEX_W'(row_next.cache.used - 1'b1)]) begin
-        ahead_of_tail = ahead_of_tail + 1'b1;
+      if (rank_bits[rank]) begin
+        if (row_next.cache.used == '0 || past_tail(RING_W'(rank), tail_pos_next)) begin
+          window_past_tail = 1'b1;
+        end else begin
+          window_ahead = window_ahead + 1'b1;
+        end
       end
     end
     shown_needed = (row_next.total > TOTAL_W'(TOPN_LEVELS)) ? TOTAL_W'(TOPN_LEVELS)
                                                             : row_next.total;
+    far_short = row_next.far_levels != '0
+             && (!window_past_tail || (row_next.cache.used != '0 && tail_pos_next.above));
   end
 
   // End the walk once and keep slots out of it
@@ -91,37 +108,56 @@ module gob_side_chk
   a_cache_sorted :
   assert property (@(posedge clk) disable iff (!rst_n) op |-> sorted && marked);
   a_cache_best :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    op |-> ahead_of_tail == TOTAL_W'(row_next.cache.used));
+  assert property (@(posedge clk) disable iff (!rst_n) op |-> window_ahead == window_cached);
   a_total_matches_bitmap :
-  assert property (@(posedge clk) disable iff (!rst_n) op |-> occupied == row_next.total);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    op |-> occupied + row_next.far_levels == row_next.total);
 
   // The tail kept for the refill search is the last cached level
   a_tail_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
     op && row_next.cache.used != '0
-    |-> tail_next == row_next.cache.entry[row_next.cache.used-1'b1].offset[RING_W-1:0]);
+    |-> tail_next == row_next.cache.entry[row_next.cache.used-1'b1].offset);
 
-  // The window and tail rank prepared ahead of the loop match the row it starts from
-  a_window_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) op |-> win_bucket == row.win_bucket);
+  // The window moves only when the first level of an empty side places it, and a far level
+  // lies outside it
+  if (FAR_LEVELS) begin : g_far
+    a_window_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      op && row.total != '0 |-> row_next.win_bucket == row.win_bucket);
+    a_window_placed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      op && row.total == '0 && row_next.total != '0
+      |-> row_next.win_bucket == placed_window(offset, side) && !in_far);
+    a_far_outside :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      op && in_far |-> !in_window(offset, row.win_bucket));
+  end else begin : g_no_far
+    a_window_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      op |-> row_next.win_bucket == row.win_bucket);
+    a_no_far :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !in_far && !pull_req && !pull_wait
+      && (!op || (row_next.far_levels == '0 && offset < OFFSET_W'(WIN_TICKS))));
+  end
+
+  // The tail place prepared ahead of the loop matches the row it starts from
   a_row_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-    op |-> TOTAL_W'(row.cache.used) <= row.total);
+    op |-> TOTAL_W'(row.cache.used) <= row.total && row.far_levels <= row.total);
   a_tail_rank_ahead :
   assert property (@(posedge clk) disable iff (!rst_n)
-    op && row.cache.used != '0 |-> tail_rank == row_tail_rank);
+    op && row.cache.used != '0 |-> tail_pos == pos_of(row_tail, row.win_bucket, side));
   a_tail_rank_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
     op && row_next.cache.used != '0
-    |-> tail_rank_next == rank_of_ring(
-      tail_next, row_next.win_bucket[WIN_BUCKET_W-1:0], side
-  ));
+    |-> tail_pos_next == pos_of(tail_next, row_next.win_bucket, side));
 
-  // A published view never runs short of levels that exist
+  // A view never runs short of levels that the window holds past the cache tail
   a_view_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-    op |-> TOTAL_W'(row_next.cache.used) >= shown_needed);
+    op && !far_short |-> TOTAL_W'(row_next.cache.used) >= shown_needed);
 
   // The level store serves every refill row in the cycle it is asked for
   a_refill_granted :
@@ -134,11 +170,15 @@ module gob_side_chk
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       view_valid
   ) && (view_valid == (view_mask != 2'b00)));
+  a_wait_with_pull :
+  assert property (@(posedge clk) disable iff (!rst_n) pull_wait |-> pull_req);
 
   // The refill arrived too late to refill the cache completely
   c_cache_short :
   cover property (@(posedge clk) disable iff (!rst_n)
     op && row_next.cache.used < USED_W'(TOPN_CACHE)
        && TOTAL_W'(row_next.cache.used) < row_next.total);
+  c_far_short :
+  cover property (@(posedge clk) disable iff (!rst_n) op && far_short);
 
 endmodule

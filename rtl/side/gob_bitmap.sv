@@ -31,6 +31,9 @@ module gob_bitmap
   bm_bits_t                    row_s11;
   bm_bits_t                    written      [FWD_DEPTH];
   logic                        op_s12;
+  logic     [      BOOK_W-1:0] book_s12;
+  logic                        side_s12;
+  bm_bits_t                    bits_s12;
 
   bm_bits_t                    s6_row;
   bm_bits_t                    s6_rank_bits;
@@ -76,19 +79,20 @@ module gob_bitmap
   // Read both sides at the S4 book
   for (genvar side = 0; side < SIDES; side++) begin : g_read
     assign ram_re[side] = init_done && pipe.s[4].valid;
+    assign bm.s6_bits[side] = ram_rdata[side];
   end
 
   // S6: take the newest written row of the slot's side and search it from the cache tail
   always_comb begin
-    s6_row = ram_rdata[pipe.s[6].side];
+    s6_row = ram_rdata[slot_side(pipe.s[6])];
     for (int age = S6_FWD - 1; age >= 1; age--) begin
       if (bm.s6_fwd_sel[age]) begin
-        s6_row = written[age-1];
+        s6_row = (age == 1) ? bits_s12 : written[age-1];
       end
     end
   end
 
-  assign s6_rank_bits = rank_order(s6_row, bm.s6_rotation, pipe.s[6].side);
+  assign s6_rank_bits = rank_order(s6_row, bm.s6_rotation, slot_side(pipe.s[6]));
 
   gob_bm_rowfind #(
       .NTH(S7_NEXT)
@@ -104,7 +108,9 @@ module gob_bitmap
     bm.s7_found[0] <= s6_found;
     for (int unsigned nth = 0; nth < S7_NEXT; nth++) begin
       bm.s7_rank_row[0][nth] <= s6_rank_row[nth];
-      bm.s7_rrow[0][nth] <= ring_row_of_rank_row(s6_rank_row[nth], bm.s6_rotation, pipe.s[6].side);
+      bm.s7_rrow[0][nth] <= ring_row_of_rank_row(
+          s6_rank_row[nth], bm.s6_rotation, slot_side(pipe.s[6])
+      );
     end
   end
 
@@ -136,14 +142,14 @@ module gob_bitmap
 
   // Carry the RAM row of the slot's own side to S10, where every newer written row is taken
   always_ff @(posedge clk) begin
-    row_s7  <= ram_rdata[pipe.s[6].side];
+    row_s7  <= ram_rdata[slot_side(pipe.s[6])];
     row_s8  <= row_s7;
     row_s9  <= row_s8;
     row_s10 <= row_s9;
     row_s11 <= row_s10;
     for (int age = FWD_DEPTH - 1; age >= 1; age--) begin
       if (bm.s10_fwd_sel[age]) begin
-        row_s11 <= written[age-1];
+        row_s11 <= (age == 1) ? bits_s12 : written[age-1];
       end
     end
     if (bm.s10_fwd_sel[0]) begin
@@ -157,21 +163,33 @@ module gob_bitmap
   // Set or clear the level's bit
   always_comb begin
     s11_bits = s11_row;
-    if (bm.s11_op && bm.s11_set) begin
+    if (bm.s11_set) begin
       s11_bits[pipe.s[11].offset[RING_W-1:0]] = 1'b1;
     end
-    if (bm.s11_op && bm.s11_clear) begin
+    if (bm.s11_clear) begin
       s11_bits[pipe.s[11].offset[RING_W-1:0]] = 1'b0;
     end
   end
 
-  assign bm.s11_rank_bits = rank_order(s11_bits, bm.s11_rotation, pipe.s[11].side);
+  assign bm.s11_rank_bits = rank_order(s11_bits, bm.s11_rotation, slot_side(pipe.s[11]));
+
+  // Take an engine's row at S12, and keep it in the record of written rows from age 1 on
+  always_comb begin
+    bits_s12 = written[0];
+    if (bm.s12_we) begin
+      bits_s12 = bm.s12_bits;
+    end
+    if (bm.s12_zero) begin
+      bits_s12 = '0;
+    end
+  end
 
   // Keep the rows written ahead of the RAM
   always_ff @(posedge clk) begin
     written[0]   <= s11_bits;
+    written[1]   <= bits_s12;
     written_rank <= bm.s11_rank_bits;
-    for (int unsigned age = 1; age < FWD_DEPTH; age++) begin
+    for (int unsigned age = 2; age < FWD_DEPTH; age++) begin
       written[age] <= written[age-1];
     end
   end
@@ -184,12 +202,33 @@ module gob_bitmap
     end
   end
 
-  // Write back in S12, or zero during the walk. The row search counts levels per level-store
-  // row, so no word summary is stored.
-  assign ram_waddr = init_done ? pipe.s[12].book : walk_book;
-  assign ram_wdata = init_done ? written[0] : '0;
+  always_ff @(posedge clk) begin
+    book_s12 <= slot_book(pipe.s[11]);
+    side_s12 <= slot_side(pipe.s[11]);
+  end
+
+  // Occupied buckets of the S12 side before and after its slot
+  always_ff @(posedge clk) begin
+    for (int unsigned bucket = 0; bucket < WIN_BUCKETS; bucket++) begin
+      bm.s12_pre_buckets[bucket] <= |s11_row[bucket*BUCKET_TICKS+:BUCKET_TICKS];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned bucket = 0; bucket < WIN_BUCKETS; bucket++) begin
+      bm.s12_post_buckets[bucket] = |bits_s12[bucket*BUCKET_TICKS+:BUCKET_TICKS];
+    end
+  end
+
+  assign bm.s12_rank_bits = written_rank;
+
+  // Write back in S12, or zero during the walk; a CLEAR zeroes both sides. The row search
+  // counts levels per level-store row, so no word summary is stored.
+  assign ram_waddr = init_done ? book_s12 : walk_book;
+  assign ram_wdata = init_done ? bits_s12 : '0;
   for (genvar side = 0; side < SIDES; side++) begin : g_write
-    assign ram_we[side] = !init_done || (op_s12 && pipe.s[12].side == 1'(unsigned'(side)));
+    assign ram_we[side] = !init_done
+        || (op_s12 && (side_s12 == 1'(unsigned'(side)) || bm.s12_zero));
   end
 
   // One RAM per side. The second read port is not used, so its outputs stay open.
@@ -202,7 +241,7 @@ module gob_bitmap
         .clk   (clk),
         .rst_n (rst_n),
         .re    (ram_re[side]),
-        .raddr (pipe.s[4].book),
+        .raddr (slot_book(pipe.s[4])),
         .rdata (ram_rdata[side]),
         .re2   (1'b0),
         .raddr2('0),

@@ -28,6 +28,18 @@ interface gob_bm_if;
   // S11: occupancy after the operation, in search rank order
   logic [   WIN_TICKS-1:0] s11_rank_bits;
 
+  // S6: both sides' rows for an engine read
+  logic [   WIN_TICKS-1:0] s6_bits       [2];
+
+  // S12: engine writes of the S12 side, its buckets before and after the slot in ring order, and
+  // its occupancy after the slot in rank order
+  logic                    s12_we;
+  logic                    s12_zero;
+  logic [   WIN_TICKS-1:0] s12_bits;
+  logic [ WIN_BUCKETS-1:0] s12_pre_buckets;
+  logic [ WIN_BUCKETS-1:0] s12_post_buckets;
+  logic [   WIN_TICKS-1:0] s12_rank_bits;
+
   modport topn(
       output s6_fwd_sel,
       output s6_rotation,
@@ -42,7 +54,14 @@ interface gob_bm_if;
       output s11_op,
       output s11_set,
       output s11_clear,
-      input s11_rank_bits
+      input s11_rank_bits,
+      input s6_bits,
+      output s12_we,
+      output s12_zero,
+      output s12_bits,
+      input s12_pre_buckets,
+      input s12_post_buckets,
+      input s12_rank_bits
   );
 
   modport bitmap(
@@ -59,6 +78,13 @@ interface gob_bm_if;
       input s11_op,
       input s11_set,
       input s11_clear,
-      output s11_rank_bits
+      output s11_rank_bits,
+      output s6_bits,
+      input s12_we,
+      input s12_zero,
+      input s12_bits,
+      output s12_pre_buckets,
+      output s12_post_buckets,
+      output s12_rank_bits
   );
 endinterface

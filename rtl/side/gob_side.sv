@@ -3,7 +3,8 @@
 module gob_side
   import gob_pkg::*;
 #(
-    parameter int unsigned TOPN_LEVELS = TOPN_PUB
+    parameter int unsigned TOPN_LEVELS = TOPN_PUB,
+    parameter bit          FAR_LEVELS  = 1'b1
 ) (
     input  logic                clk,
     input  logic                rst_n,
@@ -13,6 +14,9 @@ module gob_side
            gob_refill_if.topn   refill,
            gob_bookst_if.reader bookst,
            gob_view_if.topn     view,
+           gob_win_if.side      win,
+           gob_rc_if.side       rc,
+           gob_stat_if.side     stat,
     output logic                init_done
 );
 
@@ -34,7 +38,8 @@ module gob_side
 
   // Top-N caches and views
   gob_topn #(
-      .TOPN_LEVELS(TOPN_LEVELS)
+      .TOPN_LEVELS(TOPN_LEVELS),
+      .FAR_LEVELS (FAR_LEVELS)
   ) u_topn (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -44,6 +49,9 @@ module gob_side
       .refill   (refill),
       .bookst   (bookst),
       .view     (view),
+      .win      (win),
+      .rc       (rc),
+      .stat     (stat),
       .bm       (bm.topn),
       .init_done(topn_init_done)
   );

@@ -6,8 +6,10 @@ package gob_side_pkg;
   // Cache geometry
   localparam int unsigned USED_W = $clog2(TOPN_CACHE + 1);
   localparam int unsigned TOTAL_W = OFFSET_W + 1;
-  localparam int unsigned BUCKET_W = 8;
+  localparam int unsigned BUCKET_W = WIN_POS_W;
   localparam int unsigned WIN_BUCKET_W = $clog2(WIN_BUCKETS);
+  localparam int unsigned BUCKET_SHIFT = BUCKET_BITS;
+  localparam int unsigned RANGE_BUCKETS = RANGE_TICKS / BUCKET_TICKS;
 
   // Rows written by the S11 slots still ahead of the RAM, which is read at S4
   localparam int unsigned FWD_DEPTH = 8;
@@ -18,6 +20,14 @@ package gob_side_pkg;
   localparam int unsigned OLDER = 4;
   localparam int unsigned OLDER_W = $clog2(OLDER);
   localparam int unsigned S7_NEXT = OLDER + 1;
+
+  // Place of a cache tail against the window: a far tail above it (every window level follows),
+  // a far tail below it (none follows), or the window rank of a tail inside it
+  typedef struct packed {
+    logic              above;
+    logic              below;
+    logic [RING_W-1:0] rank;
+  } gob_tail_pos_t;
 
   // One cached level
   typedef struct packed {
@@ -32,10 +42,12 @@ package gob_side_pkg;
     gob_cache_entry_t [TOPN_CACHE-1:0] entry;
   } gob_cache_t;
 
-  // Top-N and window state of one book side
+  // Top-N and window state of one book side: every level of the side, those in the far store,
+  // and the best of them wherever they live
   typedef struct packed {
     logic [BUCKET_W-1:0] win_bucket;
     logic [TOTAL_W-1:0]  total;
+    logic [TOTAL_W-1:0]  far_levels;
     gob_cache_t          cache;
   } gob_topn_row_t;
 
@@ -105,5 +117,91 @@ package gob_side_pkg;
     position_row = ring_row - win_start_row(rotation);
     return (side == SIDE_ASK) ? position_row : ~position_row;
   endfunction
+
+  // Book and side of a slot; an engine slot names them in its command. The helpers below take
+  // whole slots and offsets and read only the fields they need.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [BOOK_W-1:0] slot_book(input gob_slot_t slot);
+    return (slot.kind == SLOT_ENGINE) ? slot.eng.book : slot.book;
+  endfunction
+
+  function automatic logic slot_side(input gob_slot_t slot);
+    return (slot.kind == SLOT_ENGINE) ? slot.eng.side : slot.side;
+  endfunction
+
+  // Engine slot that passes its side's row through the S11 loop and writes it at S12
+  function automatic logic row_engine(input gob_slot_t slot);
+    return slot.valid && slot.kind == SLOT_ENGINE
+        && (slot.eng.side_we || slot.eng.side_zero || slot.eng.pull_merge);
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Price order key of a level: lower is better on both sides
+  function automatic logic [OFFSET_W-1:0] key_of(input logic [OFFSET_W-1:0] offset,
+                                                 input logic side);
+    return (side == SIDE_ASK) ? offset : ~offset;
+  endfunction
+
+  // Window bucket that holds an offset, counted from the window's first bucket
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [BUCKET_W:0] bucket_in_window(input logic [OFFSET_W-1:0] offset,
+                                                          input logic [BUCKET_W-1:0] win_bucket);
+    return {1'b0, offset[OFFSET_W-1:BUCKET_SHIFT]} - {1'b0, win_bucket};
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic in_window(input logic [OFFSET_W-1:0] offset,
+                                     input logic [BUCKET_W-1:0] win_bucket);
+    return bucket_in_window(offset, win_bucket) < (BUCKET_W + 1)'(WIN_BUCKETS);
+  endfunction
+
+  // A far level on the better side of the window: above the bid window or below the ask window
+  function automatic logic better_than_window(input logic [OFFSET_W-1:0] offset,
+                                              input logic [BUCKET_W-1:0] win_bucket,
+                                              input logic side);
+    logic [BUCKET_W:0] bucket;
+    bucket = bucket_in_window(offset, win_bucket);
+    if (side == SIDE_ASK) begin
+      return bucket[BUCKET_W];
+    end
+    return !bucket[BUCKET_W] && bucket >= (BUCKET_W + 1)'(WIN_BUCKETS);
+  endfunction
+
+  // Place of a level against the window
+  function automatic gob_tail_pos_t pos_of(input logic [OFFSET_W-1:0] offset,
+                                           input logic [BUCKET_W-1:0] win_bucket,
+                                           input logic side);
+    gob_tail_pos_t pos;
+    pos.rank  = rank_of_ring(offset[RING_W-1:0], win_bucket[WIN_BUCKET_W-1:0], side);
+    pos.above = !in_window(offset, win_bucket) && better_than_window(offset, win_bucket, side);
+    pos.below = !in_window(offset, win_bucket) && !better_than_window(offset, win_bucket, side);
+    return pos;
+  endfunction
+
+  // A window rank that follows a tail
+  function automatic logic past_tail(input logic [RING_W-1:0] rank, input gob_tail_pos_t pos);
+    return pos.above || (!pos.below && rank > pos.rank);
+  endfunction
+
+  // Window of a side placed by its first level: the best bid in bucket 2 and the best ask in
+  // bucket 1, kept inside the range
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [BUCKET_W-1:0] placed_window(input logic [OFFSET_W-1:0] offset,
+                                                        input logic side);
+    logic [BUCKET_W-1:0] bucket;
+    logic [BUCKET_W-1:0] below;
+    bucket = offset[OFFSET_W-1:BUCKET_SHIFT];
+    below  = (side == SIDE_ASK) ? BUCKET_W'(1'b1) : BUCKET_W'(2'd2);
+    if (bucket < below) begin
+      return '0;
+    end
+    if (bucket - below > BUCKET_W'(RANGE_BUCKETS - WIN_BUCKETS)) begin
+      return BUCKET_W'(RANGE_BUCKETS - WIN_BUCKETS);
+    end
+    return bucket - below;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

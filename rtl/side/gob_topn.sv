@@ -4,7 +4,8 @@ module gob_topn
   import gob_pkg::*;
   import gob_side_pkg::*;
 #(
-    parameter int unsigned TOPN_LEVELS = TOPN_PUB
+    parameter int unsigned TOPN_LEVELS = TOPN_PUB,
+    parameter bit          FAR_LEVELS  = 1'b1
 ) (
     input  logic                clk,
     input  logic                rst_n,
@@ -14,6 +15,9 @@ module gob_topn
            gob_refill_if.topn   refill,
            gob_bookst_if.reader bookst,
            gob_view_if.topn     view,
+           gob_win_if.side      win,
+           gob_rc_if.side       rc,
+           gob_stat_if.side     stat,
            gob_bm_if.topn       bm,
     output logic                init_done
 );
@@ -57,22 +61,32 @@ module gob_topn
   logic          [      BOOK_W-1:0] written_book       [FWD_DEPTH];
   logic          [   FWD_DEPTH-1:0] written_side;
   gob_topn_row_t                    written_row        [FWD_DEPTH];
-  logic          [      RING_W-1:0] written_tail       [FWD_DEPTH];
-  logic          [      RING_W-1:0] s11_tail;
-  logic          [      RING_W-1:0] s11_tail_rank;
+  logic          [    OFFSET_W-1:0] written_tail       [FWD_DEPTH];
+  logic          [    OFFSET_W-1:0] s11_tail;
+  gob_tail_pos_t                    s11_tail_pos;
+  logic          [    BUCKET_W-1:0] s11_win_next;
+  logic                             s11_in_far;
 
   logic          [      S6_FWD-1:0] s6_sel_next        [    SIDES];
   logic          [      S6_FWD-1:0] s6_sel             [    SIDES];
   logic          [   FWD_DEPTH-1:0] s11_sel_next       [    SIDES];
   gob_topn_row_t                    ram_row            [    SIDES];
   logic          [      USED_W-1:0] s6_used;
-  logic          [      RING_W-1:0] s6_tail;
+  logic          [    OFFSET_W-1:0] s6_tail;
+  logic          [    BUCKET_W-1:0] s6_win;
+  logic          [     TOTAL_W-1:0] s6_total;
+  gob_tail_pos_t                    s6_tail_pos;
   logic          [WIN_BUCKET_W-1:0] s6_rotation;
   logic                             s6_last_older;
   logic                             s6_s10_older;
   logic          [      USED_W-1:0] s7_used;
   logic          [WIN_BUCKET_W-1:0] s7_rotation;
   logic          [      RING_W-1:0] s7_tail;
+  logic          [    BUCKET_W-1:0] s7_win;
+  logic          [     TOTAL_W-1:0] s7_total;
+  logic          [    BUCKET_W-1:0] s7_known_win;
+  logic          [     TOTAL_W-1:0] s7_known_total;
+  logic                             s7_may_place;
   logic                             s7_last_older;
   logic                             s7_s11_older;
   logic                             op_s7;
@@ -106,11 +120,12 @@ module gob_topn
   logic                             op_s11;
   logic          [       SIDES-1:0] s11_last;
   gob_topn_row_t                    op_row_s11;
-  logic          [      RING_W-1:0] op_tail_rank_s11;
-  logic          [    BUCKET_W-1:0] win_bucket_s11;
-  logic          [      RING_W-1:0] s10_tail;
+  gob_tail_pos_t                    op_tail_pos_s11;
+  logic          [    OFFSET_W-1:0] s10_tail;
+  logic          [    BUCKET_W-1:0] s10_win;
   logic          [WIN_BUCKET_W-1:0] s10_rotation;
-  logic          [      RING_W-1:0] op_rank_s11;
+  gob_tail_pos_t                    op_pos_s11;
+  gob_tail_pos_t                    op_place_pos_s11;
   logic          [      RING_W-1:0] lane_rank_s11      [    LANES];
   logic          [       LANES-1:0] own_lane_s11;
   gob_topn_row_t                    s11_op_row;
@@ -118,8 +133,37 @@ module gob_topn
   gob_topn_row_t                    s11_next;
   logic                             s11_set;
   logic                             s11_clear;
+  logic                             eng_s11;
+  logic                             row_s11_op;
+  logic                             merge_s11;
+  logic          [WIN_BUCKET_W-1:0] s11_rotation;
 
   logic                             op_s12;
+  logic                             row_s12;
+  logic                             we_s12;
+  logic                             zero_s12;
+  logic                             merge_s12;
+  logic                             held_s12;
+  logic          [    LOCATE_W-1:0] merge_locate_s12;
+  logic          [       SEQ_W-1:0] merge_seq_s12;
+  logic          [        TS_W-1:0] merge_timestamp_s12;
+  logic          [      BOOK_W-1:0] book_s12;
+  logic                             side_s12;
+  logic          [    BUCKET_W-1:0] pre_win_s12;
+  logic          [     TOTAL_W-1:0] pre_far_s12;
+  logic                             pre_best_valid_s12;
+  logic          [    OFFSET_W-1:0] pre_best_s12;
+  gob_topn_row_t                    row_out_s12;
+  gob_tail_pos_t                    tail_pos_s12;
+  gob_topn_row_t                    fwd_row            [FWD_DEPTH];
+  logic          [     TOTAL_W-1:0] window_levels_s12;
+  logic          [     TOTAL_W-1:0] cached_far_s12;
+  logic                             window_past_tail_s12;
+  logic                             pull_s12;
+  logic                             short_s12;
+  logic                             hold_s12;
+  logic          [             2:0] cond_pre;
+  logic          [             2:0] cond_post;
   gob_shown_t                       pre_s12;
   gob_shown_t                       kept_s12           [    SIDES];
   gob_shown_t                       post_s12           [    SIDES];
@@ -175,12 +219,13 @@ module gob_topn
     for (int unsigned side = 0; side < SIDES; side++) begin
       s6_sel_next[side] = '0;
       for (int age = S6_FWD - 1; age >= 2; age--) begin
-        if (written_valid[age-2] && written_book[age-2] == pipe.s[5].book
+        if (written_valid[age-2] && written_book[age-2] == slot_book(pipe.s[5])
             && written_side[age-2] == 1'(side)) begin
           s6_sel_next[side] = S6_FWD'(1'b1) << age;
         end
       end
-      if (op_s11 && pipe.s[11].book == pipe.s[5].book && pipe.s[11].side == 1'(side)) begin
+      if (row_s11_op && slot_book(pipe.s[11]) == slot_book(pipe.s[5])
+          && slot_side(pipe.s[11]) == 1'(side)) begin
         s6_sel_next[side] = S6_FWD'(2);
       end
     end
@@ -191,12 +236,13 @@ module gob_topn
     for (int unsigned side = 0; side < SIDES; side++) begin
       s11_sel_next[side] = '0;
       for (int age = FWD_DEPTH - 1; age >= 1; age--) begin
-        if (written_valid[age-1] && written_book[age-1] == pipe.s[10].book
+        if (written_valid[age-1] && written_book[age-1] == slot_book(pipe.s[10])
             && written_side[age-1] == 1'(side)) begin
           s11_sel_next[side] = FWD_DEPTH'(1'b1) << age;
         end
       end
-      if (op_s11 && pipe.s[11].book == pipe.s[10].book && pipe.s[11].side == 1'(side)) begin
+      if (row_s11_op && slot_book(pipe.s[11]) == slot_book(pipe.s[10])
+          && slot_side(pipe.s[11]) == 1'(side)) begin
         s11_sel_next[side] = FWD_DEPTH'(1);
       end
     end
@@ -216,38 +262,44 @@ module gob_topn
     end
   end
 
-  // S6: take the newest written row of the slot's side. The window comes from the RAM row,
-  // because no slot changes it.
+  // S6: take the newest written row of the slot's side
   for (genvar side = 0; side < SIDES; side++) begin : g_ram_row
     assign ram_row[side] = ram_rdata[side];
   end
 
   always_comb begin
-    s6_used = ram_row[pipe.s[6].side].cache.used;
-    s6_tail = '0;
+    s6_used  = ram_row[slot_side(pipe.s[6])].cache.used;
+    s6_win   = ram_row[slot_side(pipe.s[6])].win_bucket;
+    s6_total = ram_row[slot_side(pipe.s[6])].total;
+    s6_tail  = '0;
     for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
-      if (USED_W'(k + 1) == ram_row[pipe.s[6].side].cache.used) begin
-        s6_tail = ram_row[pipe.s[6].side].cache.entry[k].offset[RING_W-1:0];
+      if (USED_W'(k + 1) == ram_row[slot_side(pipe.s[6])].cache.used) begin
+        s6_tail = ram_row[slot_side(pipe.s[6])].cache.entry[k].offset;
       end
     end
     for (int age = S6_FWD - 1; age >= 1; age--) begin
-      if (s6_sel[pipe.s[6].side][age]) begin
-        s6_used = written_row[age-1].cache.used;
-        s6_tail = written_tail[age-1];
+      if (s6_sel[slot_side(pipe.s[6])][age]) begin
+        s6_used  = fwd_row[age-1].cache.used;
+        s6_win   = fwd_row[age-1].win_bucket;
+        s6_total = fwd_row[age-1].total;
+        s6_tail  = written_tail[age-1];
       end
     end
   end
 
-  assign s6_rotation = ram_row[pipe.s[6].side].win_bucket[WIN_BUCKET_W-1:0];
-  assign bm.s6_fwd_sel = s6_sel[pipe.s[6].side];
+  // Search from the tail, from the window's start past a tail above it, and nowhere past a
+  // tail below it
+  assign s6_rotation = s6_win[WIN_BUCKET_W-1:0];
+  assign s6_tail_pos = pos_of(s6_tail, s6_win, slot_side(pipe.s[6]));
+  assign bm.s6_fwd_sel = s6_sel[slot_side(pipe.s[6])];
   assign bm.s6_rotation = s6_rotation;
-  assign bm.s6_from_valid = s6_used != '0;
-  assign bm.s6_from_rank = rank_of_ring(s6_tail, s6_rotation, pipe.s[6].side);
+  assign bm.s6_from_valid = s6_used != '0 && !s6_tail_pos.above;
+  assign bm.s6_from_rank = s6_tail_pos.below ? '1 : s6_tail_pos.rank;
 
   // Mark the slot that writes the row of the next cycle, and the older slot of the side whose
   // level operation is exact by S7
-  assign s6_last_older = op_s11 && pipe.s[11].book == pipe.s[6].book
-                      && pipe.s[11].side == pipe.s[6].side;
+  assign s6_last_older = row_s11_op && slot_book(pipe.s[11]) == slot_book(pipe.s[6])
+                      && slot_side(pipe.s[11]) == slot_side(pipe.s[6]);
   assign s6_s10_older = pipe.s[10].valid && pipe.s[10].tracked && pipe.s[10].lvl_valid
                      && pipe.s[10].kind != SLOT_ENGINE && pipe.s[10].book == pipe.s[6].book
                      && pipe.s[10].side == pipe.s[6].side;
@@ -255,7 +307,9 @@ module gob_topn
   always_ff @(posedge clk) begin
     s7_used     <= s6_used;
     s7_rotation <= s6_rotation;
-    s7_tail     <= s6_tail;
+    s7_tail     <= s6_tail[RING_W-1:0];
+    s7_win      <= s6_win;
+    s7_total    <= s6_total;
   end
 
   always_ff @(posedge clk) begin
@@ -295,7 +349,7 @@ module gob_topn
 
   // Search the row written in the last cycle from its own tail
   always_ff @(posedge clk) begin
-    written_tail_rank <= s11_tail_rank;
+    written_tail_rank <= s11_tail_pos.below ? '1 : s11_tail_pos.rank;
   end
 
   assign bm.s7_from_rank = written_tail_rank;
@@ -312,7 +366,7 @@ module gob_topn
         .older_rrow  (s7_older_rrow),
         .used        ((source == 0) ? s7_used : written_row[0].cache.used),
         .rotation    (s7_rotation),
-        .tail_offset ((source == 0) ? s7_tail : written_tail[0]),
+        .tail_offset ((source == 0) ? s7_tail : written_tail[0][RING_W-1:0]),
         .found       (bm.s7_found[source]),
         .rrow        (bm.s7_rrow[source]),
         .rank_row    (bm.s7_rank_row[source]),
@@ -329,6 +383,22 @@ module gob_topn
       refill_req_s8 <= 1'b0;
     end else begin
       refill_req_s8 <= op_s7 && s7_want;
+    end
+  end
+
+  // Choose the stores that the S7 level is read from. While the side is empty, or may be
+  // emptied and placed again by the older slots in flight, the window is not known yet.
+  assign s7_known_win   = s7_last_older ? written_row[0].win_bucket : s7_win;
+  assign s7_known_total = s7_last_older ? written_row[0].total : s7_total;
+  assign s7_may_place   = s7_known_total == '0
+                       || (s7_known_total <= TOTAL_W'(OLDER) && |(s7_older & s7_adding));
+
+  always_comb begin
+    win.rd_level = 1'b1;
+    win.rd_far   = 1'b0;
+    if (FAR_LEVELS) begin
+      win.rd_level = s7_may_place || in_window(pipe.s[7].offset, s7_known_win);
+      win.rd_far   = s7_may_place || !in_window(pipe.s[7].offset, s7_known_win);
     end
   end
 
@@ -367,7 +437,7 @@ module gob_topn
       rows_s11[side] <= rows_s10[side];
       for (int age = FWD_DEPTH - 1; age >= 1; age--) begin
         if (s11_sel_next[side][age]) begin
-          rows_s11[side] <= written_row[age-1];
+          rows_s11[side] <= fwd_row[age-1];
         end
       end
     end
@@ -377,23 +447,32 @@ module gob_topn
   // the loop starts from a register and not from a wide late select
   always_comb begin
     s10_tail = '0;
+    s10_win  = rows_s10[slot_side(pipe.s[10])].win_bucket;
     for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
-      if (USED_W'(k + 1) == rows_s10[pipe.s[10].side].cache.used) begin
-        s10_tail = rows_s10[pipe.s[10].side].cache.entry[k].offset[RING_W-1:0];
+      if (USED_W'(k + 1) == rows_s10[slot_side(pipe.s[10])].cache.used) begin
+        s10_tail = rows_s10[slot_side(pipe.s[10])].cache.entry[k].offset;
       end
     end
     for (int age = FWD_DEPTH - 1; age >= 1; age--) begin
-      if (s11_sel_next[pipe.s[10].side][age]) begin
+      if (s11_sel_next[slot_side(pipe.s[10])][age]) begin
         s10_tail = written_tail[age-1];
+        s10_win  = fwd_row[age-1].win_bucket;
       end
+    end
+    if (s11_sel_next[slot_side(pipe.s[10])][0]) begin
+      s10_win = s11_win_next;
     end
   end
 
-  // Rank the slot's level and the refill lanes one stage early
-  assign s10_rotation = rows_s10[pipe.s[10].side].win_bucket[WIN_BUCKET_W-1:0];
+  // Rank the slot's level and the refill lanes one stage early, in the window the slot will
+  // see and in the window its level would place
+  assign s10_rotation = s10_win[WIN_BUCKET_W-1:0];
 
   always_ff @(posedge clk) begin
-    op_rank_s11 <= rank_of_ring(pipe.s[10].offset[RING_W-1:0], s10_rotation, pipe.s[10].side);
+    op_pos_s11 <= pos_of(pipe.s[10].offset, s10_win, pipe.s[10].side);
+    op_place_pos_s11 <= pos_of(
+        pipe.s[10].offset, placed_window(pipe.s[10].offset, pipe.s[10].side), pipe.s[10].side
+    );
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       lane_rank_s11[lane] <= rank_of_ring(
           {rrow_s10, LVL_SLOT_W'(lane)}, s10_rotation, pipe.s[10].side
@@ -403,19 +482,16 @@ module gob_topn
   end
 
   always_ff @(posedge clk) begin
-    win_bucket_s11 <= rows_s10[pipe.s[10].side].win_bucket;
-    op_row_s11 <= rows_s10[pipe.s[10].side];
-    op_tail_rank_s11 <= rank_of_ring(
-        s10_tail, rows_s10[pipe.s[10].side].win_bucket[WIN_BUCKET_W-1:0], pipe.s[10].side
-    );
+    op_row_s11 <= rows_s10[slot_side(pipe.s[10])];
+    op_tail_pos_s11 <= pos_of(s10_tail, s10_win, slot_side(pipe.s[10]));
     for (int age = FWD_DEPTH - 1; age >= 1; age--) begin
-      if (s11_sel_next[pipe.s[10].side][age]) begin
-        op_row_s11 <= written_row[age-1];
+      if (s11_sel_next[slot_side(pipe.s[10])][age]) begin
+        op_row_s11 <= fwd_row[age-1];
       end
     end
-    if (s11_sel_next[pipe.s[10].side][0]) begin
-      op_row_s11       <= s11_next;
-      op_tail_rank_s11 <= s11_tail_rank;
+    if (s11_sel_next[slot_side(pipe.s[10])][0]) begin
+      op_row_s11      <= s11_next;
+      op_tail_pos_s11 <= s11_tail_pos;
     end
   end
 
@@ -468,9 +544,12 @@ module gob_topn
     note_s13.value  <= note_s12.value;
   end
 
-  // Take the newest state of both sides at S11
+  // Take the newest state of both sides at S11, for level operations and engine rows
   assign op_s11 = pipe.s[11].valid && pipe.s[11].tracked && pipe.s[11].lvl_valid
                && pipe.s[11].kind != SLOT_ENGINE && level.valid;
+  assign eng_s11 = row_engine(pipe.s[11]);
+  assign row_s11_op = op_s11 || eng_s11;
+  assign merge_s11 = FAR_LEVELS && eng_s11 && pipe.s[11].eng.pull_merge;
 
   always_comb begin
     for (int unsigned side = 0; side < SIDES; side++) begin
@@ -478,52 +557,68 @@ module gob_topn
     end
   end
 
-  // Apply the slot's level to its side; only the old count matters to the cache
-  assign bm.s10_fwd_sel  = s11_sel_next[pipe.s[10].side];
+  // Apply the slot's level to its side; only the old count matters to the cache. The bitmap is
+  // ranked in the window that the level would place on an empty side.
+  assign s11_rotation = (FAR_LEVELS && s11_op_row.total == '0) ?
+      placed_window(pipe.s[11].offset, pipe.s[11].side)[WIN_BUCKET_W-1:0] :
+      s11_op_row.win_bucket[WIN_BUCKET_W-1:0];
+  assign bm.s10_fwd_sel  = s11_sel_next[slot_side(pipe.s[10])];
   assign s11_op_row      = op_row_s11;
-  assign bm.s11_rotation = win_bucket_s11[WIN_BUCKET_W-1:0];
-  assign bm.s11_op       = op_s11;
+  assign bm.s11_rotation = s11_rotation;
+  assign bm.s11_op       = row_s11_op;
   assign bm.s11_set      = s11_set;
   assign bm.s11_clear    = s11_clear;
+  assign win.in_far      = op_s11 && s11_in_far;
 
-  gob_topn_update u_update (
-      .row           (s11_op_row),
-      .win_bucket    (win_bucket_s11),
-      .tail_rank     (op_tail_rank_s11),
-      .op_rank       (op_rank_s11),
-      .lane_rank     (lane_rank_s11),
-      .own_lane      (own_lane_s11),
-      .op            (op_s11),
-      .side          (pipe.s[11].side),
-      .offset        (pipe.s[11].offset),
-      .old_count     (level.old_level.count),
-      .new_level     (level.new_level),
-      .rank_bits     (bm.s11_rank_bits),
-      .refill_valid  (refill_s11),
-      .refill_rrow   (rrow_s11),
-      .refill_lane   (lane_s11),
-      .set_bit       (s11_set),
-      .clear_bit     (s11_clear),
-      .row_next      (s11_next),
-      .tail_next     (s11_tail),
-      .tail_rank_next(s11_tail_rank)
+  gob_topn_update #(
+      .FAR_LEVELS(FAR_LEVELS)
+  ) u_update (
+      .row            (s11_op_row),
+      .tail_pos       (op_tail_pos_s11),
+      .op_pos         (op_pos_s11),
+      .op_place_pos   (op_place_pos_s11),
+      .lane_rank      (lane_rank_s11),
+      .own_lane       (own_lane_s11),
+      .op             (op_s11),
+      .side           (slot_side(pipe.s[11])),
+      .offset         (pipe.s[11].offset),
+      .old_count      (level.old_level.count),
+      .new_level      (level.new_level),
+      .rank_bits      (bm.s11_rank_bits),
+      .refill_valid   (refill_s11 && op_s11),
+      .refill_rrow    (rrow_s11),
+      .refill_lane    (lane_s11),
+      .merge          (merge_s11),
+      .merge_level    (rc.merge_level),
+      .in_far         (s11_in_far),
+      .set_bit        (s11_set),
+      .clear_bit      (s11_clear),
+      .win_next       (s11_win_next),
+      .row_next       (s11_next),
+      .tail_next      (s11_tail),
+      .tail_pos_next  (s11_tail_pos)
   );
 
-  // Keep the rows written ahead of the RAM
+  // Keep the rows written ahead of the RAM; an engine's row enters the record at age 1, once
+  // S12 has written it
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       written_valid <= '0;
     end else begin
-      written_valid <= {written_valid[FWD_DEPTH-2:0], op_s11};
+      written_valid <= {written_valid[FWD_DEPTH-2:0], row_s11_op};
     end
   end
 
   always_ff @(posedge clk) begin
-    written_book[0] <= pipe.s[11].book;
-    written_side[0] <= pipe.s[11].side;
+    written_book[0] <= slot_book(pipe.s[11]);
+    written_side[0] <= slot_side(pipe.s[11]);
     written_row[0]  <= s11_next;
     written_tail[0] <= s11_tail;
-    for (int unsigned age = 1; age < FWD_DEPTH; age++) begin
+    written_book[1] <= written_book[0];
+    written_side[1] <= written_side[0];
+    written_row[1]  <= row_out_s12;
+    written_tail[1] <= written_tail[0];
+    for (int unsigned age = 2; age < FWD_DEPTH; age++) begin
       written_book[age] <= written_book[age-1];
       written_side[age] <= written_side[age-1];
       written_row[age]  <= written_row[age-1];
@@ -531,13 +626,75 @@ module gob_topn
     end
   end
 
+  // Recentering need of a side: a jump, or a slide up or down one bucket
+  function automatic logic [2:0] recenter_need(input logic [BUCKET_W-1:0] win_bucket,
+                                               input logic [TOTAL_W-1:0] far_levels,
+                                               input logic best_valid,
+                                               input logic [OFFSET_W-1:0] best_offset,
+                                               input logic [WIN_BUCKETS-1:0] ring_buckets,
+                                               input logic side);
+    logic [WIN_BUCKETS-1:0] position;
+    logic [WIN_BUCKET_W-1:0] best;
+    logic jump;
+    for (int unsigned p = 0; p < WIN_BUCKETS; p++) begin
+      position[p] = ring_buckets[WIN_BUCKET_W'(p)+win_bucket[WIN_BUCKET_W-1:0]];
+    end
+    best = '0;
+    for (int unsigned p = 0; p < WIN_BUCKETS; p++) begin
+      if (position[WIN_BUCKETS-1-p] && side == SIDE_ASK) begin
+        best = WIN_BUCKET_W'(WIN_BUCKETS - 1 - p);
+      end
+      if (position[p] && side == SIDE_BID) begin
+        best = WIN_BUCKET_W'(p);
+      end
+    end
+    jump = (position == '0 && far_levels != '0)
+        || (best_valid && better_than_window(best_offset, win_bucket, side));
+    return {
+      jump,
+      !jump && position != '0 && best == WIN_BUCKET_W'(WIN_BUCKETS - 1)
+          && win_bucket != BUCKET_W'(RANGE_BUCKETS - WIN_BUCKETS),
+      !jump && position != '0 && best == '0 && win_bucket != '0
+    };
+  endfunction
+
+  // Rows written ahead of the RAM, the newest as S12 writes it
+  always_comb begin
+    fwd_row[0] = row_out_s12;
+    for (int unsigned age = 1; age < FWD_DEPTH; age++) begin
+      fwd_row[age] = written_row[age];
+    end
+  end
+
   // Hold both sides before the slot for S12
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      op_s12 <= 1'b0;
+      op_s12    <= 1'b0;
+      row_s12   <= 1'b0;
+      we_s12    <= 1'b0;
+      zero_s12  <= 1'b0;
+      merge_s12 <= 1'b0;
     end else begin
-      op_s12 <= op_s11;
+      op_s12    <= op_s11;
+      row_s12   <= row_s11_op;
+      we_s12    <= eng_s11 && pipe.s[11].eng.side_we;
+      zero_s12  <= eng_s11 && pipe.s[11].eng.side_zero;
+      merge_s12 <= merge_s11;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    book_s12            <= slot_book(pipe.s[11]);
+    side_s12            <= slot_side(pipe.s[11]);
+    pre_win_s12         <= s11_op_row.win_bucket;
+    pre_far_s12         <= s11_op_row.far_levels;
+    pre_best_valid_s12  <= s11_op_row.cache.used != '0;
+    pre_best_s12        <= s11_op_row.cache.entry[0].offset;
+    tail_pos_s12        <= s11_tail_pos;
+    held_s12            <= rc.merge_held;
+    merge_locate_s12    <= rc.merge_locate;
+    merge_seq_s12       <= rc.merge_seq;
+    merge_timestamp_s12 <= rc.merge_timestamp;
   end
 
   always_ff @(posedge clk) begin
@@ -547,26 +704,106 @@ module gob_topn
     end
   end
 
-  // Take the changed side from its written row and the other side as it was
+  // Apply an engine's window write or clear to the row. Levels that the new window leaves out
+  // are far, so the far count follows from the new bitmap.
+  assign window_levels_s12 = TOTAL_W'(unsigned'($countones(rc.wr_bitmap[WIN_TICKS-1:0])));
+
   always_comb begin
-    for (int unsigned side = 0; side < SIDES; side++) begin
-      post_s12[side] = (op_s12 && pipe.s[12].side == 1'(side)) ?
-          shown_of(written_row[0].cache, USED_W'(TOPN_LEVELS)) : kept_s12[side];
+    row_out_s12 = written_row[0];
+    if (we_s12) begin
+      row_out_s12.win_bucket = rc.wr_win_bucket;
+      row_out_s12.far_levels        = written_row[0].total - window_levels_s12;
+    end
+    if (zero_s12) begin
+      row_out_s12 = '0;
     end
   end
 
-  // S12: write the side back, or zero during the walk
-  assign ram_waddr = init_done ? pipe.s[12].book : walk_book;
-  assign ram_wdata = init_done ? written_row[0] : '0;
-  for (genvar side = 0; side < SIDES; side++) begin : g_write
-    assign ram_we[side] = !init_done || (op_s12 && pipe.s[12].side == 1'(unsigned'(side)));
+  assign bm.s12_we   = we_s12;
+  assign bm.s12_zero = zero_s12;
+  assign bm.s12_bits = rc.wr_bitmap[WIN_TICKS-1:0];
+
+  // Take the changed side from its written row and the other side as it was
+  always_comb begin
+    for (int unsigned side = 0; side < SIDES; side++) begin
+      post_s12[side] = ((op_s12 || merge_s12) && side_s12 == 1'(side)) ?
+          shown_of(row_out_s12.cache, USED_W'(TOPN_LEVELS)) : kept_s12[side];
+    end
   end
 
+  // S12: write the side back, or zero during the walk; a CLEAR zeroes both sides
+  assign ram_waddr = init_done ? book_s12 : walk_book;
+  assign ram_wdata = init_done ? row_out_s12 : '0;
+  for (genvar side = 0; side < SIDES; side++) begin : g_write
+    assign ram_we[side] = !init_done
+        || (row_s12 && (side_s12 == 1'(unsigned'(side)) || zero_s12));
+  end
+
+  // Ask for a recenter once each time the need of a side changes, and again after every window
+  // write that leaves a need
+  assign cond_pre = recenter_need(
+      pre_win_s12,
+      pre_far_s12,
+      pre_best_valid_s12,
+      pre_best_s12,
+      bm.s12_pre_buckets,
+      side_s12
+  );
+  assign cond_post = recenter_need(
+      row_out_s12.win_bucket,
+      row_out_s12.far_levels,
+      row_out_s12.cache.used != '0,
+      row_out_s12.cache.entry[0].offset,
+      bm.s12_post_buckets,
+      side_s12
+  );
+
+  assign rc.trig      = FAR_LEVELS && (op_s12 || we_s12) && cond_post != '0
+                     && (cond_post != cond_pre || we_s12);
+  assign rc.trig_book = book_s12;
+  assign rc.trig_side = side_s12;
+  assign rc.trig_jump = cond_post[2];
+
+  // Count the far levels in the cache, and look for a window level past its tail
+  always_comb begin
+    cached_far_s12 = '0;
+    for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
+      if (USED_W'(k) < row_out_s12.cache.used
+          && !in_window(row_out_s12.cache.entry[k].offset, row_out_s12.win_bucket)) begin
+        cached_far_s12 = cached_far_s12 + 1'b1;
+      end
+    end
+    window_past_tail_s12 = 1'b0;
+    for (int unsigned rank = 0; rank < WIN_TICKS; rank++) begin
+      if (bm.s12_rank_bits[rank] && past_tail(RING_W'(rank), tail_pos_s12)) begin
+        window_past_tail_s12 = 1'b1;
+      end
+    end
+  end
+
+  // Pull far levels past the tail when nothing in the window follows it
+  assign pull_s12 = FAR_LEVELS && (op_s12 || merge_s12) && row_out_s12.cache.used != '0
+                 && row_out_s12.cache.used < USED_W'(TOPN_CACHE) && !window_past_tail_s12
+                 && row_out_s12.far_levels > cached_far_s12;
+
+  always_comb begin
+    rc.pull_from = '0;
+    for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
+      if (USED_W'(k + 1) == row_out_s12.cache.used) begin
+        rc.pull_from = row_out_s12.cache.entry[k].offset;
+      end
+    end
+  end
+
+  assign rc.pull_req  = pull_s12;
+  assign rc.pull_book = book_s12;
+  assign rc.pull_side = side_s12;
+
   // Detect a change of the published levels
-  assign changed = op_s12 && pre_s12 != post_s12[pipe.s[12].side];
+  assign changed = (op_s12 || merge_s12) && pre_s12 != post_s12[side_s12];
   always_comb begin
     change_mask = '0;
-    change_mask[pipe.s[12].side] = changed;
+    change_mask[side_s12] = changed;
     if (bookst.state_changed_s12) begin
       change_mask = 2'b11;
     end
@@ -586,12 +823,29 @@ module gob_topn
     end
   end
 
+  // Hold a view that the pull has not yet filled, and publish it from the merge
+  assign short_s12 = TOTAL_W'(post_s12[side_s12].used) < TOTAL_W'(TOPN_LEVELS)
+                  && TOTAL_W'(post_s12[side_s12].used) < row_out_s12.total;
+
   always_comb begin
     publish_mask = '0;
-    if (slot_s12 && !replace_first && bookst.state_s12 != ST_BUILDING) begin
+    if (slot_s12 && !replace_first) begin
       publish_mask = change_mask | (replace_second ? replace_mask : 2'b00);
     end
+    if (merge_s12 && (held_s12 || changed)) begin
+      publish_mask[side_s12] = 1'b1;
+    end
+    if (bookst.quiet_s12) begin
+      publish_mask = '0;
+    end
+    hold_s12 = pull_s12 && short_s12 && publish_mask[side_s12];
+    if (hold_s12) begin
+      publish_mask[side_s12] = 1'b0;
+    end
   end
+
+  assign rc.pull_wait   = hold_s12;
+  assign stat.pull_late = hold_s12 && !merge_s12;
 
   // Fill both views
   for (genvar side = 0; side < SIDES; side++) begin : g_view
@@ -605,11 +859,34 @@ module gob_topn
 
   assign view.valid     = publish_mask != '0;
   assign view.side_mask = publish_mask;
-  assign view.book      = pipe.s[12].book;
-  assign view.locate    = pipe.s[12].evt.locate;
+  assign view.book      = book_s12;
+  assign view.locate    = merge_s12 ? merge_locate_s12 : pipe.s[12].evt.locate;
   assign view.state     = bookst.state_s12;
-  assign view.seq       = pipe.s[12].evt.seq;
-  assign view.timestamp = pipe.s[12].evt.timestamp;
+  assign view.seq       = merge_s12 ? merge_seq_s12 : pipe.s[12].evt.seq;
+  assign view.timestamp = merge_s12 ? merge_timestamp_s12 : pipe.s[12].evt.timestamp;
+
+  // Present both sides of an engine's book at S6
+  assign rc.st_valid = pipe.s[6].valid && pipe.s[6].kind == SLOT_ENGINE && pipe.s[6].eng.side_re;
+
+  always_comb begin
+    for (int unsigned side = 0; side < SIDES; side++) begin
+      rc.st_win_bucket[side] = ram_row[side].win_bucket;
+      rc.st_bitmap[side] = '0;
+      rc.st_bitmap[side][WIN_TICKS-1:0] = bm.s6_bits[side];
+      for (int unsigned word = 0; word < BM_WORDS; word++) begin
+        rc.st_bitmap[side][WIN_TICKS+word] = |bm.s6_bits[side][word*BM_WORD_W+:BM_WORD_W];
+      end
+      rc.st_best_valid[side] = ram_row[side].cache.used != '0;
+      rc.st_tail_valid[side] = ram_row[side].cache.used != '0;
+      rc.st_best[side] = ram_row[side].cache.entry[0].offset;
+      rc.st_tail[side] = '0;
+      for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
+        if (USED_W'(k + 1) == ram_row[side].cache.used) begin
+          rc.st_tail[side] = ram_row[side].cache.entry[k].offset;
+        end
+      end
+    end
+  end
 
   // One RAM per side. The second read port is not used, so its outputs stay open.
   for (genvar side = 0; side < SIDES; side++) begin : g_ram
@@ -621,7 +898,7 @@ module gob_topn
         .clk   (clk),
         .rst_n (rst_n),
         .re    (ram_re[side]),
-        .raddr (pipe.s[4].book),
+        .raddr (slot_book(pipe.s[4])),
         .rdata (ram_rdata[side]),
         .re2   (1'b0),
         .raddr2('0),

@@ -3,11 +3,13 @@
 module gob_topn_update
   import gob_pkg::*;
   import gob_side_pkg::*;
-(
+#(
+    parameter bit FAR_LEVELS = 1'b1
+) (
     input  gob_topn_row_t                   row,
-    input  logic          [   BUCKET_W-1:0] win_bucket,
-    input  logic          [     RING_W-1:0] tail_rank,
-    input  logic          [     RING_W-1:0] op_rank,
+    input  gob_tail_pos_t                   tail_pos,
+    input  gob_tail_pos_t                   op_pos,
+    input  gob_tail_pos_t                   op_place_pos,
     input  logic          [     RING_W-1:0] lane_rank     [LVL_PER_ROW],
     input  logic          [LVL_PER_ROW-1:0] own_lane,
     input  logic                            op,
@@ -19,11 +21,15 @@ module gob_topn_update
     input  logic                            refill_valid,
     input  logic          [ LVL_RROW_W-1:0] refill_rrow,
     input  gob_level_t                      refill_lane   [LVL_PER_ROW],
+    input  logic                            merge,
+    input  gob_pulled_t   [PULL_LEVELS-1:0] merge_level,
+    output logic                            in_far,
     output logic                            set_bit,
     output logic                            clear_bit,
+    output logic          [   BUCKET_W-1:0] win_next,
     output gob_topn_row_t                   row_next,
-    output logic          [     RING_W-1:0] tail_next,
-    output logic          [     RING_W-1:0] tail_rank_next
+    output logic          [   OFFSET_W-1:0] tail_next,
+    output gob_tail_pos_t                   tail_pos_next
 );
 
   localparam int unsigned CACHE = TOPN_CACHE;
@@ -32,8 +38,15 @@ module gob_topn_update
   localparam int unsigned STEPS = 3;
 
   gob_cache_t                          cache;
-  logic             [WIN_BUCKET_W-1:0] rotation;
-  logic             [      RING_W-1:0] entry_rank       [CACHE];
+  logic             [    BUCKET_W-1:0] win_bucket;
+  logic             [    OFFSET_W-1:0] entry_key        [CACHE];
+  logic             [    OFFSET_W-1:0] op_key;
+  logic             [    OFFSET_W-1:0] tail_offset;
+  logic             [    OFFSET_W-1:0] tail_key;
+  logic                                placing;
+  logic                                far_better_tail;
+  logic                                window_past_tail;
+  gob_tail_pos_t                       op_tail_pos;
   logic             [       CACHE-1:0] live;
   logic             [       CACHE-1:0] hit;
   logic             [       CACHE-1:0] better;
@@ -52,6 +65,7 @@ module gob_topn_update
   gob_cache_entry_t                    after_op         [CACHE];
   logic             [      USED_W-1:0] used_op;
   logic             [     TOTAL_W-1:0] total_op;
+  logic             [     TOTAL_W-1:0] far_op;
 
   logic             [      RING_W-1:0] row_first_rank;
   logic             [       LANES-1:0] lane_eligible;
@@ -65,38 +79,53 @@ module gob_topn_update
   logic             [       STEPS-1:0] step_ok;
   logic             [      USED_W-1:0] step_count       [STEPS];
   gob_cache_entry_t                    step_entry       [STEPS] [CACHE];
-  logic             [      RING_W-1:0] last_offset;
+  logic             [    OFFSET_W-1:0] last_offset;
   logic                                last_better;
   logic                                last_hit;
-  logic             [      RING_W-1:0] before_offset;
-  logic             [      RING_W-1:0] before_rank;
-  logic             [      RING_W-1:0] kept_tail        [STEPS];
-  logic             [      RING_W-1:0] kept_tail_rank   [STEPS];
-  logic             [      RING_W-1:0] step_tail        [STEPS];
-  logic             [      RING_W-1:0] step_tail_rank   [STEPS];
+  logic             [    OFFSET_W-1:0] before_offset;
+  gob_tail_pos_t                       before_pos;
+  logic             [    OFFSET_W-1:0] kept_tail        [STEPS];
+  gob_tail_pos_t                       kept_tail_pos    [STEPS];
+  logic             [    OFFSET_W-1:0] step_tail        [STEPS];
+  gob_tail_pos_t                       step_tail_pos    [STEPS];
   logic             [      USED_W-1:0] chosen_count;
   gob_cache_entry_t                    chosen_entry     [CACHE];
-  logic             [      RING_W-1:0] chosen_tail;
-  logic             [      RING_W-1:0] chosen_tail_rank;
+  logic             [    OFFSET_W-1:0] chosen_tail;
+  gob_tail_pos_t                       chosen_tail_pos;
+  gob_topn_row_t                       row_op;
 
-  // Take the window from outside the loop, because no slot changes it
-  assign cache    = row.cache;
-  assign rotation = win_bucket[WIN_BUCKET_W-1:0];
+  logic             [ PULL_LEVELS-1:0] merge_ok;
+  logic             [     USED_W-1:0] merge_before     [PULL_LEVELS];
+  logic             [     USED_W-1:0] merge_room;
+  logic             [     USED_W-1:0] merge_count;
+  gob_cache_t                          merged;
+  logic             [    OFFSET_W-1:0] merged_tail;
+  gob_tail_pos_t                       merged_tail_pos;
+
+  assign cache      = row.cache;
+  assign win_bucket = row.win_bucket;
 
   // Classify the level operation
   assign creates   = op && old_count == '0 && new_level.count != '0;
   assign empties   = op && old_count != '0 && new_level.count == '0;
   assign changes   = op && old_count != '0 && new_level.count != '0;
-  assign set_bit   = creates;
-  assign clear_bit = empties;
 
-  // Compare the level with every cached entry
+  // Place the window of an empty side around its first level; a level elsewhere is far
+  assign placing   = FAR_LEVELS && row.total == '0;
+  assign in_far    = FAR_LEVELS && !placing && !in_window(offset, win_bucket);
+  assign win_next  = (placing && creates) ? placed_window(offset, side) : win_bucket;
+  assign set_bit   = creates && !in_far;
+  assign clear_bit = empties && !in_far;
+
+  // Compare the level with every cached entry by price
+  assign op_key = key_of(offset, side);
+
   always_comb begin
     for (int unsigned k = 0; k < CACHE; k++) begin
-      entry_rank[k] = rank_of_ring(cache.entry[k].offset[RING_W-1:0], rotation, side);
-      live[k]       = USED_W'(k) < cache.used;
-      hit[k]        = live[k] && cache.entry[k].offset == offset;
-      better[k]     = live[k] && entry_rank[k] < op_rank;
+      entry_key[k] = key_of(cache.entry[k].offset, side);
+      live[k]      = USED_W'(k) < cache.used;
+      hit[k]       = live[k] && cache.entry[k].offset == offset;
+      better[k]    = live[k] && entry_key[k] < op_key;
     end
   end
 
@@ -114,10 +143,26 @@ module gob_topn_update
   assign complete = TOTAL_W'(cache.used) == row.total;
   assign tail_valid = cache.used != '0;
 
-  // A new level past the tail of a partial cache is left to the refill append. The cached
-  // levels are in rank order, so better is a run from entry 0 and the insert goes where it ends.
+  always_comb begin
+    tail_offset = '0;
+    for (int unsigned k = 0; k < CACHE; k++) begin
+      if (USED_W'(k + 1) == cache.used) begin
+        tail_offset = cache.entry[k].offset;
+      end
+    end
+  end
+
+  assign tail_key = key_of(tail_offset, side);
+
+  // Window levels may follow a far tail only when it lies below the window; a far tail above
+  // it could have uncached far levels between it and the window.
+  assign far_better_tail = tail_valid && tail_pos.above;
+
+  // A new level past the tail of a partial cache is left to the refill append or the far pull.
+  // The cached levels are in price order, so better is a run from entry 0 and the insert goes
+  // where it ends.
   assign do_insert = creates && !better[CACHE-1]
-                  && (complete || (tail_valid && op_rank < tail_rank));
+                  && (complete || (tail_valid && op_key < tail_key));
   assign do_remove = empties && in_cache;
   assign do_update = changes && in_cache;
 
@@ -156,13 +201,19 @@ module gob_topn_update
     end
   end
 
-  // Count the levels of the side
+  // Count the levels of the side and those in the far store
   always_comb begin
     total_op = row.total;
+    far_op   = row.far_levels;
     if (creates) begin
       total_op = row.total + 1'b1;
     end else if (empties) begin
       total_op = row.total - 1'b1;
+    end
+    if (creates && in_far) begin
+      far_op = row.far_levels + 1'b1;
+    end else if (empties && in_far) begin
+      far_op = row.far_levels - 1'b1;
     end
   end
 
@@ -170,7 +221,7 @@ module gob_topn_update
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       lane_eligible[lane]     = rank_bits[lane_rank[lane]]
-                             && (!tail_valid || lane_rank[lane] > tail_rank);
+                             && (!tail_valid || past_tail(lane_rank[lane], tail_pos));
       lane_entry[lane].offset = offset_of_ring({refill_rrow, LVL_SLOT_W'(lane)}, win_bucket);
       lane_entry[lane].qty = refill_lane[lane].qty;
       lane_entry[lane].count = refill_lane[lane].count;
@@ -188,8 +239,18 @@ module gob_topn_update
     gap = 1'b0;
     for (int unsigned rank = 0; rank < WIN_TICKS; rank++) begin
       if (rank_bits[rank] && RING_W'(rank) < row_first_rank
-          && (!tail_valid || RING_W'(rank) > tail_rank)) begin
+          && (!tail_valid || past_tail(RING_W'(rank), tail_pos))) begin
         gap = 1'b1;
+      end
+    end
+  end
+
+  // Note any window level past the tail, which a far level below the window may not pass
+  always_comb begin
+    window_past_tail = 1'b0;
+    for (int unsigned rank = 0; rank < WIN_TICKS; rank++) begin
+      if (rank_bits[rank] && (!tail_valid || past_tail(RING_W'(rank), tail_pos))) begin
+        window_past_tail = 1'b1;
       end
     end
   end
@@ -218,46 +279,46 @@ module gob_topn_update
 
   // Find the last two cached levels without waiting for the operation
   always_comb begin
-    last_offset   = '0;
     last_better   = 1'b0;
     last_hit      = 1'b0;
     before_offset = '0;
-    before_rank   = '0;
     for (int unsigned k = 0; k < CACHE; k++) begin
       if (USED_W'(k + 1) == cache.used) begin
-        last_offset = cache.entry[k].offset[RING_W-1:0];
         last_better = better[k];
         last_hit    = hit[k];
       end
       if (USED_W'(k + 2) == cache.used) begin
-        before_offset = cache.entry[k].offset[RING_W-1:0];
-        before_rank   = entry_rank[k];
+        before_offset = cache.entry[k].offset;
       end
     end
   end
+
+  assign last_offset   = tail_offset;
+  assign before_pos  = pos_of(before_offset, win_bucket, side);
+  assign op_tail_pos = placing ? op_place_pos : op_pos;
 
   // Take the tail that each operation leaves when nothing is appended. A removal of the tail
   // leaves the level before it, an insert behind the tail becomes the tail, and an insert into
   // a full cache pushes the old tail out.
   always_comb begin
-    kept_tail[0]      = '0;
-    kept_tail_rank[0] = '0;
+    kept_tail[0]       = '0;
+    kept_tail_pos[0] = '0;
     if (cache.used > USED_W'(1'b1)) begin
-      kept_tail[0]      = last_hit ? before_offset : last_offset;
-      kept_tail_rank[0] = last_hit ? before_rank : tail_rank;
+      kept_tail[0]       = last_hit ? before_offset : last_offset;
+      kept_tail_pos[0] = last_hit ? before_pos : tail_pos;
     end
-    kept_tail[1]      = '0;
-    kept_tail_rank[1] = '0;
+    kept_tail[1]       = '0;
+    kept_tail_pos[1] = '0;
     if (tail_valid) begin
-      kept_tail[1]      = last_offset;
-      kept_tail_rank[1] = tail_rank;
+      kept_tail[1]       = last_offset;
+      kept_tail_pos[1] = tail_pos;
       if (do_insert) begin
-        kept_tail[1]      = better[CACHE-2] ? offset[RING_W-1:0] : before_offset;
-        kept_tail_rank[1] = better[CACHE-2] ? op_rank : before_rank;
+        kept_tail[1]       = better[CACHE-2] ? offset : before_offset;
+        kept_tail_pos[1] = better[CACHE-2] ? op_tail_pos : before_pos;
       end
     end
-    kept_tail[2]      = (!tail_valid || last_better) ? offset[RING_W-1:0] : last_offset;
-    kept_tail_rank[2] = (!tail_valid || last_better) ? op_rank : tail_rank;
+    kept_tail[2]       = (!tail_valid || last_better) ? offset : last_offset;
+    kept_tail_pos[2] = (!tail_valid || last_better) ? op_tail_pos : tail_pos;
   end
 
   // Prepare the append for each cache size the operation can leave (one less, the same, one
@@ -266,15 +327,15 @@ module gob_topn_update
     for (int choice = 0; choice < int'(STEPS); choice++) begin
       int base;
       base = int'(cache.used) + choice - 1;
-      step_ok[choice]    = refill_valid && !gap && base >= 0 && base < int'(CACHE)
-                      && int'(total_op) > base;
+      step_ok[choice]    = refill_valid && !gap && !far_better_tail && base >= 0
+                      && base < int'(CACHE) && int'(total_op) > base;
       step_count[choice] = '0;
       if (step_ok[choice]) begin
         step_count[choice] = (int'(appended) > int'(CACHE) - base)
                            ? USED_W'(unsigned'(int'(CACHE) - base)) : USED_W'(appended);
       end
       step_tail[choice] = '0;
-      step_tail_rank[choice] = '0;
+      step_tail_pos[choice] = '0;
       for (int k = 0; k < int'(CACHE); k++) begin
         step_entry[choice][k] = '0;
         for (int unsigned index = 0; index < LANES; index++) begin
@@ -286,13 +347,13 @@ module gob_topn_update
       for (int unsigned index = 0; index < LANES; index++) begin
         if (ordered_eligible[index]
             && int'(ordered_before[index]) + 1 == int'(step_count[choice])) begin
-          step_tail[choice] = ordered_entry[index].offset[RING_W-1:0];
-          step_tail_rank[choice] = ordered_rank[index];
+          step_tail[choice] = ordered_entry[index].offset;
+          step_tail_pos[choice] = '{above: 1'b0, below: 1'b0, rank: ordered_rank[index]};
         end
       end
       if (step_count[choice] == '0) begin
         step_tail[choice] = kept_tail[choice];
-        step_tail_rank[choice] = kept_tail_rank[choice];
+        step_tail_pos[choice] = kept_tail_pos[choice];
       end
     end
   end
@@ -303,31 +364,78 @@ module gob_topn_update
       chosen_count = step_count[0];
       chosen_entry = step_entry[0];
       chosen_tail = step_tail[0];
-      chosen_tail_rank = step_tail_rank[0];
+      chosen_tail_pos = step_tail_pos[0];
     end else if (do_insert && cache.used != USED_W'(CACHE)) begin
       chosen_count = step_count[2];
       chosen_entry = step_entry[2];
       chosen_tail = step_tail[2];
-      chosen_tail_rank = step_tail_rank[2];
+      chosen_tail_pos = step_tail_pos[2];
     end else begin
       chosen_count = step_count[1];
       chosen_entry = step_entry[1];
       chosen_tail = step_tail[1];
-      chosen_tail_rank = step_tail_rank[1];
+      chosen_tail_pos = step_tail_pos[1];
     end
   end
 
   // Append the levels that come next, as far as the cache has room
   always_comb begin
-    row_next            = row;
-    row_next.total      = total_op;
-    row_next.cache.used = used_op + chosen_count;
+    row_op            = row;
+    row_op.win_bucket = win_next;
+    row_op.total      = total_op;
+    row_op.far_levels        = far_op;
+    row_op.cache.used = used_op + chosen_count;
     for (int unsigned k = 0; k < CACHE; k++) begin
-      row_next.cache.entry[k] = (USED_W'(k) < used_op) ? after_op[k] : chosen_entry[k];
+      row_op.cache.entry[k] = (USED_W'(k) < used_op) ? after_op[k] : chosen_entry[k];
     end
   end
 
-  assign tail_next      = chosen_tail;
-  assign tail_rank_next = chosen_tail_rank;
+  // Take the pulled far levels that still follow the tail. A window level past the tail comes
+  // before every far level below the window, so it stops them.
+  always_comb begin
+    for (int unsigned m = 0; m < PULL_LEVELS; m++) begin
+      merge_ok[m] = merge && merge_level[m].valid && merge_level[m].value.count != '0
+                 && !in_window(merge_level[m].offset, win_bucket)
+                 && (!tail_valid || key_of(merge_level[m].offset, side) > tail_key)
+                 && (!window_past_tail
+                     || better_than_window(merge_level[m].offset, win_bucket, side));
+    end
+    for (int unsigned m = 0; m < PULL_LEVELS; m++) begin
+      merge_before[m] = USED_W'(unsigned'($countones(merge_ok & ((PULL_LEVELS'(1'b1) << m) - 1'b1))));
+    end
+  end
+
+  assign merge_room  = USED_W'(CACHE) - cache.used;
+  assign merge_count = (USED_W'(unsigned'($countones(merge_ok))) > merge_room) ?
+      merge_room : USED_W'(unsigned'($countones(merge_ok)));
+
+  always_comb begin
+    merged            = cache;
+    merged.used       = cache.used + merge_count;
+    merged_tail       = tail_offset;
+    merged_tail_pos = tail_pos;
+    for (int unsigned m = 0; m < PULL_LEVELS; m++) begin
+      if (merge_ok[m] && merge_before[m] < merge_room) begin
+        merged.entry[cache.used+merge_before[m]].offset = merge_level[m].offset;
+        merged.entry[cache.used+merge_before[m]].qty    = merge_level[m].value.qty;
+        merged.entry[cache.used+merge_before[m]].count  = merge_level[m].value.count;
+        merged_tail       = merge_level[m].offset;
+        merged_tail_pos = pos_of(merge_level[m].offset, win_bucket, side);
+      end
+    end
+  end
+
+  // Choose between the level operation and the merge of a pull slot
+  always_comb begin
+    row_next        = row_op;
+    tail_next       = chosen_tail;
+    tail_pos_next = chosen_tail_pos;
+    if (merge) begin
+      row_next        = row;
+      row_next.cache  = merged;
+      tail_next       = merged_tail;
+      tail_pos_next = merged_tail_pos;
+    end
+  end
 
 endmodule
