@@ -55,6 +55,8 @@ module gob_top
   gob_view_if    view_bus ();
   gob_cfg_if     cfg_bus ();
   gob_stat_if    stat_bus ();
+  gob_win_if     win_bus ();
+  gob_rc_if      rc_bus ();
 
   logic ingress_init_done;
   logic ordtab_init_done;
@@ -120,8 +122,10 @@ module gob_top
   );
 
   // Side stage: bitmaps and top-N cache
+  // The window stays at the book's base until the far store and recentering are connected
   gob_side #(
-    .TOPN_LEVELS (TOPN_LEVELS)
+    .TOPN_LEVELS (TOPN_LEVELS),
+    .FAR_LEVELS  (1'b0)
   ) u_side (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -131,6 +135,9 @@ module gob_top
     .refill    (refill_bus.topn),
     .bookst    (bookst_bus.reader),
     .view      (view_bus.topn),
+    .win       (win_bus.side),
+    .rc        (rc_bus.side),
+    .stat      (stat_bus.side),
     .init_done (side_init_done)
   );
 

@@ -8,6 +8,11 @@ module tb_side;
 `else
   localparam int unsigned TOPN_LEVELS = TOPN_PUB;
 `endif
+`ifdef SIDE_NO_FAR
+  localparam bit FAR_LEVELS = 1'b0;
+`else
+  localparam bit FAR_LEVELS = 1'b1;
+`endif
   localparam int unsigned DEFAULT_SLOTS = 20000;
   localparam int unsigned MAX_REPORTS = 20;
 
@@ -31,6 +36,9 @@ module tb_side;
   gob_refill_if refill_bus ();
   gob_bookst_if bookst_bus ();
   gob_view_if view_bus ();
+  gob_win_if win_bus ();
+  gob_rc_if rc_bus ();
+  gob_stat_if stat_bus ();
 
   logic level_init_done;
 
@@ -49,7 +57,8 @@ module tb_side;
 `endif
 
   gob_side #(
-      .TOPN_LEVELS(TOPN_LEVELS)
+      .TOPN_LEVELS(TOPN_LEVELS),
+      .FAR_LEVELS (FAR_LEVELS)
   ) dut (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -59,6 +68,9 @@ module tb_side;
       .refill   (refill_bus.topn),
       .bookst   (bookst_bus.reader),
       .view     (view_bus.topn),
+      .win      (win_bus.side),
+      .rc       (rc_bus.side),
+      .stat     (stat_bus.side),
       .init_done(init_done)
   );
 
@@ -502,6 +514,7 @@ module tb_side;
     book_bus.base                = base[stage[5].slot.book];
     bookst_bus.state_s12         = stage[12].state;
     bookst_bus.state_changed_s12 = stage[12].state_changed;
+    bookst_bus.quiet_s12         = stage[12].state == ST_BUILDING;
   endtask
 
   // Run the queue through the pipeline
@@ -588,6 +601,13 @@ module tb_side;
 `ifndef SIDE_WITH_LEVEL
     refill_bus.gnt = 1'b1;
 `endif
+    rc_bus.wr_win_bucket   = '0;
+    rc_bus.wr_bitmap       = '0;
+    rc_bus.merge_level     = '0;
+    rc_bus.merge_held      = 1'b0;
+    rc_bus.merge_locate    = '0;
+    rc_bus.merge_seq       = '0;
+    rc_bus.merge_timestamp = '0;
     for (int n = 1; n <= int'(STAGES); n++) begin
       stage[n] = blank_slot();
     end
@@ -723,6 +743,25 @@ module tb_side;
       end
     end
     scenario("churn at the top");
+
+    // Dense bids from 143 down to 64, then five removals of the best back to back
+    if (WIN_TICKS >= 256) begin
+      fill_side(9, SIDE_BID, 64, 1, 80);
+      scenario("fill book 9 dense");
+      for (int k = 0; k < 5; k++) begin
+        push_remove(9, SIDE_BID, planned_level(9, SIDE_BID, 0));
+      end
+      scenario("five removals of the best");
+      fill_side(10, SIDE_BID, 64, 1, 80);
+      scenario("fill book 10 dense");
+      for (int k = 0; k < 7; k++) begin
+        push_add(10, SIDE_BID, 70, 3);
+      end
+      for (int k = 0; k < 5; k++) begin
+        push_remove(10, SIDE_BID, planned_level(10, SIDE_BID, 0));
+      end
+      scenario("seven adds deep, then five removals of the best");
+    end
 
     // Random traffic on fixed seeds, a few books and then all
     for (int k = 0; k < int'(random_slots) / 2; k++) begin
