@@ -31,9 +31,11 @@ interface gob_rc_if;
   // S12: the view of a side waits for its pull
   logic                pull_wait;
 
-  // S11 of an engine slot with pull_merge: far levels past the tail, best first, and the
-  // header of the side's latest event for a view that waited
+  // S11 of an engine slot with pull_merge: far levels past the tail, best first, the offset
+  // they follow (the pull's pull_from), and the header of the side's latest event for a view
+  // that waited
   gob_pulled_t [PULL_LEVELS-1:0] merge_level;
+  logic [OFFSET_W-1:0]       merge_from;
   logic                      merge_held;
   logic [LOCATE_W-1:0]       merge_locate;
   logic [SEQ_W-1:0]          merge_seq;
@@ -59,6 +61,7 @@ interface gob_rc_if;
     output pull_from,
     output pull_wait,
     input  merge_level,
+    input  merge_from,
     input  merge_held,
     input  merge_locate,
     input  merge_seq,
@@ -85,6 +88,7 @@ interface gob_rc_if;
     input  pull_from,
     input  pull_wait,
     output merge_level,
+    output merge_from,
     output merge_held,
     output merge_locate,
     output merge_seq,

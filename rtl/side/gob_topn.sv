@@ -97,6 +97,7 @@ module gob_topn
   logic          [       OLDER-1:0] s7_older_refill;
   logic          [  LVL_RROW_W-1:0] s7_older_rrow      [    OLDER];
   logic                             s7_want;
+  logic                             s7_own_row;
   logic          [  LVL_RROW_W-1:0] s7_want_rrow;
   logic          [      RING_W-1:0] written_tail_rank;
   logic          [             1:0] s7_want_source;
@@ -162,6 +163,12 @@ module gob_topn
   logic                             pull_s12;
   logic                             short_s12;
   logic                             hold_s12;
+  logic                             hold_other_s12;
+  logic          [     TOTAL_W-1:0] other_total_s12;
+  logic                             other_far_gap_s12;
+  logic          [    OFFSET_W-1:0] other_tail_s12;
+  logic                             other_short_s12;
+  logic          [    OFFSET_W-1:0] own_pull_from;
   logic          [             2:0] cond_pre;
   logic          [             2:0] cond_post;
   gob_shown_t                       pre_s12;
@@ -375,8 +382,13 @@ module gob_topn
     );
   end
 
-  assign s7_want      = s7_last_older ? s7_want_source[1] : s7_want_source[0];
-  assign s7_want_rrow = s7_last_older ? s7_want_rrow_source[1] : s7_want_rrow_source[0];
+  // Read the slot's own row when nothing else follows the tail, so that a new window level
+  // behind the far levels of a partial cache is appended there
+  assign s7_own_row = pipe.s[7].lvl_add && pipe.s[7].lvl_cnt && !win.rd_far;
+  assign s7_want = (s7_last_older ? s7_want_source[1] : s7_want_source[0]) || s7_own_row;
+  assign s7_want_rrow = (s7_last_older ? s7_want_source[1] : s7_want_source[0]) ?
+      (s7_last_older ? s7_want_rrow_source[1] : s7_want_rrow_source[0]) :
+      pipe.s[7].offset[RING_W-1:LVL_SLOT_W];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -391,7 +403,7 @@ module gob_topn
   assign s7_known_win   = s7_last_older ? written_row[0].win_bucket : s7_win;
   assign s7_known_total = s7_last_older ? written_row[0].total : s7_total;
   assign s7_may_place   = s7_known_total == '0
-                       || (s7_known_total <= TOTAL_W'(OLDER) && |(s7_older & s7_adding));
+                       || (s7_known_total <= TOTAL_W'(OLDER) && |s7_older);
 
   always_comb begin
     win.rd_level = 1'b1;
@@ -495,11 +507,11 @@ module gob_topn
     end
   end
 
-  // S10: patch the refill row with the three levels written since its read
+  // S10: patch the refill row with the three window levels written since its read
   assign note[0] = note_s13;
   assign note[1] = note_s12;
   always_comb begin
-    note[2].valid  = op_s11;
+    note[2].valid  = op_s11 && !s11_in_far;
     note[2].book   = pipe.s[11].book;
     note[2].side   = pipe.s[11].side;
     note[2].offset = pipe.s[11].offset;
@@ -574,6 +586,7 @@ module gob_topn
       .FAR_LEVELS(FAR_LEVELS)
   ) u_update (
       .row            (s11_op_row),
+      .base           (base_s11),
       .tail_pos       (op_tail_pos_s11),
       .op_pos         (op_pos_s11),
       .op_place_pos   (op_place_pos_s11),
@@ -590,6 +603,7 @@ module gob_topn
       .refill_lane    (lane_s11),
       .merge          (merge_s11),
       .merge_level    (rc.merge_level),
+      .merge_from     (rc.merge_from),
       .in_far         (s11_in_far),
       .set_bit        (s11_set),
       .clear_bit      (s11_clear),
@@ -625,6 +639,18 @@ module gob_topn
       written_tail[age] <= written_tail[age-1];
     end
   end
+
+  // Cached levels of a side that live in the far store
+  function automatic logic [TOTAL_W-1:0] far_count(input gob_topn_row_t row);
+    logic [TOTAL_W-1:0] count;
+    count = '0;
+    for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
+      if (USED_W'(k) < row.cache.used && !in_window(row.cache.entry[k].offset, row.win_bucket)) begin
+        count = count + 1'b1;
+      end
+    end
+    return count;
+  endfunction
 
   // Recentering need of a side: a jump, or a slide up or down one bucket
   function automatic logic [2:0] recenter_need(input logic [BUCKET_W-1:0] win_bucket,
@@ -775,29 +801,58 @@ module gob_topn
     end
     window_past_tail_s12 = 1'b0;
     for (int unsigned rank = 0; rank < WIN_TICKS; rank++) begin
-      if (bm.s12_rank_bits[rank] && past_tail(RING_W'(rank), tail_pos_s12)) begin
+      if (bm.s12_rank_bits[rank]
+          && (row_out_s12.cache.used == '0 || past_tail(RING_W'(rank), tail_pos_s12))) begin
         window_past_tail_s12 = 1'b1;
       end
     end
   end
 
-  // Pull far levels past the tail when nothing in the window follows it
-  assign pull_s12 = FAR_LEVELS && (op_s12 || merge_s12) && row_out_s12.cache.used != '0
+  // Pull far levels past the tail when nothing in the window follows it. An empty cache pulls
+  // from the end of the range on the side's better end, where no level can be left uncached.
+  assign pull_s12 = FAR_LEVELS && (op_s12 || merge_s12)
                  && row_out_s12.cache.used < USED_W'(TOPN_CACHE) && !window_past_tail_s12
                  && row_out_s12.far_levels > cached_far_s12;
 
   always_comb begin
-    rc.pull_from = '0;
+    own_pull_from = (side_s12 == SIDE_ASK) ? '0 : '1;
     for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
       if (USED_W'(k + 1) == row_out_s12.cache.used) begin
-        rc.pull_from = row_out_s12.cache.entry[k].offset;
+        own_pull_from = row_out_s12.cache.entry[k].offset;
       end
     end
   end
 
-  assign rc.pull_req  = pull_s12;
+  // Keep the other side's depth and tail for a state change that publishes it
+  always_ff @(posedge clk) begin
+    other_total_s12 <= s11_row[!slot_side(pipe.s[11])].total;
+    other_far_gap_s12 <= s11_row[!slot_side(pipe.s[11])].far_levels
+        > far_count(s11_row[!slot_side(pipe.s[11])]);
+    other_tail_s12 <= (slot_side(pipe.s[11]) == SIDE_ASK) ? '1 : '0;
+    for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
+      if (USED_W'(k + 1) == s11_row[!slot_side(pipe.s[11])].cache.used) begin
+        other_tail_s12 <= s11_row[!slot_side(pipe.s[11])].cache.entry[k].offset;
+      end
+    end
+  end
+
+  assign other_short_s12 = FAR_LEVELS && other_far_gap_s12
+      && TOTAL_W'(kept_s12[!side_s12].used) < TOTAL_W'(TOPN_LEVELS)
+      && TOTAL_W'(kept_s12[!side_s12].used) < other_total_s12;
+
+  // Report the held side's pull first, then the slot's own pull
+  always_comb begin
+    rc.pull_req  = pull_s12;
+    rc.pull_side = side_s12;
+    rc.pull_from = own_pull_from;
+    if (hold_other_s12 && !hold_s12) begin
+      rc.pull_req  = 1'b1;
+      rc.pull_side = !side_s12;
+      rc.pull_from = other_tail_s12;
+    end
+  end
+
   assign rc.pull_book = book_s12;
-  assign rc.pull_side = side_s12;
 
   // Detect a change of the published levels
   assign changed = (op_s12 || merge_s12) && pre_s12 != post_s12[side_s12];
@@ -842,17 +897,24 @@ module gob_topn
     if (hold_s12) begin
       publish_mask[side_s12] = 1'b0;
     end
+
+    // A state change publishes the other side too; one that waits for its own pull is held
+    // as well, and named to the pull engine unless the slot's side already is
+    hold_other_s12 = other_short_s12 && publish_mask[!side_s12];
+    if (hold_other_s12) begin
+      publish_mask[!side_s12] = 1'b0;
+    end
   end
 
-  assign rc.pull_wait   = hold_s12;
-  assign stat.pull_late = hold_s12 && !merge_s12;
+  assign rc.pull_wait   = hold_s12 || hold_other_s12;
+  assign stat.pull_late = (hold_s12 || hold_other_s12) && !merge_s12;
 
   // Fill both views
   for (genvar side = 0; side < SIDES; side++) begin : g_view
     gob_topn_view u_view (
         .cache(post_s12[side]),
         .side (1'(side)),
-        .base (base_s12),
+        .base (merge_s12 ? row_out_s12.base : base_s12),
         .view (view.view[side])
     );
   end

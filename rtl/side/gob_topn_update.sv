@@ -7,6 +7,7 @@ module gob_topn_update
     parameter bit FAR_LEVELS = 1'b1
 ) (
     input  gob_topn_row_t                   row,
+    input  logic          [    PRICE_W-1:0] base,
     input  gob_tail_pos_t                   tail_pos,
     input  gob_tail_pos_t                   op_pos,
     input  gob_tail_pos_t                   op_place_pos,
@@ -23,6 +24,7 @@ module gob_topn_update
     input  gob_level_t                      refill_lane   [LVL_PER_ROW],
     input  logic                            merge,
     input  gob_pulled_t   [PULL_LEVELS-1:0] merge_level,
+    input  logic          [   OFFSET_W-1:0] merge_from,
     output logic                            in_far,
     output logic                            set_bit,
     output logic                            clear_bit,
@@ -94,6 +96,7 @@ module gob_topn_update
   gob_tail_pos_t                       chosen_tail_pos;
   gob_topn_row_t                       row_op;
 
+  logic                                merge_follows;
   logic             [ PULL_LEVELS-1:0] merge_ok;
   logic             [     USED_W-1:0] merge_before     [PULL_LEVELS];
   logic             [     USED_W-1:0] merge_room;
@@ -225,7 +228,7 @@ module gob_topn_update
       lane_entry[lane].offset = offset_of_ring({refill_rrow, LVL_SLOT_W'(lane)}, win_bucket);
       lane_entry[lane].qty = refill_lane[lane].qty;
       lane_entry[lane].count = refill_lane[lane].count;
-      if (op && own_lane[lane]) begin
+      if (op && own_lane[lane] && !in_far) begin
         lane_entry[lane].qty   = new_level.qty;
         lane_entry[lane].count = new_level.count;
       end
@@ -381,6 +384,7 @@ module gob_topn_update
   // Append the levels that come next, as far as the cache has room
   always_comb begin
     row_op            = row;
+    row_op.base       = op ? base : row.base;
     row_op.win_bucket = win_next;
     row_op.total      = total_op;
     row_op.far_levels        = far_op;
@@ -391,10 +395,14 @@ module gob_topn_update
   end
 
   // Take the pulled far levels that still follow the tail. A window level past the tail comes
-  // before every far level below the window, so it stops them.
+  // before every far level below the window, so it stops them. A tail ahead of the offset the
+  // levels follow may have lost levels in between to an insert, so the merge is dropped then,
+  // and an empty cache takes only a pull from the end of the range.
+  assign merge_follows = key_of(merge_from, side) <= (tail_valid ? tail_key : '0);
+
   always_comb begin
     for (int unsigned m = 0; m < PULL_LEVELS; m++) begin
-      merge_ok[m] = merge && merge_level[m].valid && merge_level[m].value.count != '0
+      merge_ok[m] = merge && merge_follows && merge_level[m].valid && merge_level[m].value.count != '0
                  && !in_window(merge_level[m].offset, win_bucket)
                  && (!tail_valid || key_of(merge_level[m].offset, side) > tail_key)
                  && (!window_past_tail

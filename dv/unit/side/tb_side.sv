@@ -10,21 +10,57 @@ module tb_side;
 `endif
 `ifdef SIDE_NO_FAR
   localparam bit FAR_LEVELS = 1'b0;
+`elsif SIDE_WITH_LEVEL
+  localparam bit FAR_LEVELS = 1'b0;
 `else
   localparam bit FAR_LEVELS = 1'b1;
 `endif
   localparam int unsigned DEFAULT_SLOTS = 20000;
   localparam int unsigned MAX_REPORTS = 20;
+  localparam int BUCKETS = WIN_BUCKETS;
+  localparam int RANGE_WINDOW_MAX = RANGE_TICKS / BUCKET_TICKS - WIN_BUCKETS;
+  localparam int ENGINE_DRAIN = 16;
 
   // Slot with what the testbench expects of it
   typedef struct {
-    gob_slot_t  slot;
-    logic       op;
-    logic       state_changed;
-    gob_state_e state;
-    logic [1:0] mask;
-    gob_view_t  view[2];
+    gob_slot_t           slot;
+    logic                op;
+    logic                state_changed;
+    gob_state_e          state;
+    logic [1:0]          mask;
+    gob_view_t           view[2];
+    logic                rd_level;
+    logic                rd_far;
+    logic                trig;
+    logic                trig_jump;
+    logic                held;
+    logic [LOCATE_W-1:0] merge_locate;
+    logic [SEQ_W-1:0]    merge_seq;
+    logic [TS_W-1:0]     merge_timestamp;
+    int                  new_window;
+    logic [WIN_TICKS-1:0] new_bitmap;
   } tb_slot_t;
+
+  typedef gob_level_t level_map_t[int];
+
+  // Recentering engine of the testbench, one per book
+  typedef enum {
+    RC_IDLE,
+    RC_WAIT_QUIET,
+    RC_RUN
+  } rc_state_e;
+
+  // Far pull of one book side
+  typedef struct {
+    logic                active;
+    logic                issued;
+    int                  from;
+    logic                held;
+    int                  due;
+    logic [LOCATE_W-1:0] locate;
+    logic [SEQ_W-1:0]    seq;
+    logic [TS_W-1:0]     timestamp;
+  } pull_t;
 
   logic clk;
   logic rst_n;
@@ -74,18 +110,25 @@ module tb_side;
       .init_done(init_done)
   );
 
-  // Level store as the S11 writes leave it
-  gob_level_t                  store                 [        2] [NUM_BOOKS][WIN_TICKS];
-
-  // Reference book sides: offset to level, iterated in price order
-  gob_level_t                  book_side             [        2] [NUM_BOOKS][int];
+  // Every level of every side as the S11 writes leave it, wherever it lives
+  level_map_t                  store                 [        2] [NUM_BOOKS];
 
   // Levels as the generator sees them, every queued slot applied
-  gob_level_t                  planned               [        2] [NUM_BOOKS][WIN_TICKS];
+  level_map_t                  planned               [        2] [NUM_BOOKS];
+
+  // Window of every side, in buckets from the book's base
+  int                          window                [        2] [NUM_BOOKS];
 
   logic        [  PRICE_W-1:0] base                  [NUM_BOOKS];
   tb_slot_t                    stage                 [ 1:STAGES];
   tb_slot_t                    queue                 [        $];
+  tb_slot_t                    engine_queue          [        $];
+  tb_slot_t                    parked_slots          [NUM_BOOKS] [$];
+  rc_state_e                   rc_state              [NUM_BOOKS];
+  logic                        rc_again              [NUM_BOOKS];
+  int                          rc_release            [NUM_BOOKS];
+  pull_t                       pull                  [        2] [NUM_BOOKS];
+  logic                        owed                  [        2] [NUM_BOOKS];
   logic                        replace_pending_valid;
   logic        [          1:0] replace_pending_mask;
   logic        [LVL_ROW_W-1:0] refill_row_d1;
@@ -98,6 +141,12 @@ module tb_side;
   int unsigned                 checked_views;
   int unsigned                 published;
   int unsigned                 last_book;
+  int unsigned                 triggers;
+  int unsigned                 recenters;
+  int unsigned                 merges;
+  int unsigned                 holds;
+  int unsigned                 far_slots;
+  int unsigned                 state_reads;
 
   // Clock and watchdog
   initial begin
@@ -112,17 +161,129 @@ module tb_side;
     end
   end
 
+  task automatic report(input string message);
+    errors++;
+    if (errors <= MAX_REPORTS) begin
+      $error("cycle %0d: %s", cycles, message);
+    end
+  endtask
+
   // Idle slot that expects nothing
   function automatic tb_slot_t blank_slot();
     tb_slot_t entry;
-    entry.slot          = '0;
-    entry.op            = 1'b0;
-    entry.state_changed = 1'b0;
-    entry.state         = ST_LIVE;
-    entry.mask          = '0;
-    entry.view[0]       = '0;
-    entry.view[1]       = '0;
+    entry.slot            = '0;
+    entry.op              = 1'b0;
+    entry.state_changed   = 1'b0;
+    entry.state           = ST_LIVE;
+    entry.mask            = '0;
+    entry.view[0]         = '0;
+    entry.view[1]         = '0;
+    entry.rd_level        = 1'b0;
+    entry.rd_far          = 1'b0;
+    entry.trig            = 1'b0;
+    entry.trig_jump       = 1'b0;
+    entry.held            = 1'b0;
+    entry.merge_locate    = '0;
+    entry.merge_seq       = '0;
+    entry.merge_timestamp = '0;
+    entry.new_window      = 0;
+    entry.new_bitmap      = '0;
     return entry;
+  endfunction
+
+  // Level of a map, zero where there is none
+  function automatic gob_level_t level_at(input level_map_t levels, input int offset);
+    if (levels.exists(offset)) begin
+      return levels[offset];
+    end
+    return '0;
+  endfunction
+
+  function automatic logic in_window_of(input int side, input int book_id, input int offset);
+    return offset >= window[side][book_id] * int'(BUCKET_TICKS)
+        && offset < window[side][book_id] * int'(BUCKET_TICKS) + int'(WIN_TICKS);
+  endfunction
+
+  // Offset held at a ring position of a side's window
+  function automatic int offset_at_ring(input int side, input int book_id, input int ring);
+    int start;
+    start = (window[side][book_id] % BUCKETS) * int'(BUCKET_TICKS);
+    return window[side][book_id] * int'(BUCKET_TICKS) + ((ring - start + int'(WIN_TICKS)) % int'(WIN_TICKS));
+  endfunction
+
+  // A price better than another on a side
+  function automatic logic better(input int side, input int offset, input int other);
+    return (side == SIDE_ASK) ? offset < other : offset > other;
+  endfunction
+
+  // Best offset of a side, -1 when it is empty
+  function automatic int best_of(input level_map_t levels, input int side);
+    int offset;
+    if (levels.size() == 0) begin
+      return -1;
+    end
+    if (side == SIDE_ASK) begin
+      void'(levels.first(offset));
+    end else begin
+      void'(levels.last(offset));
+    end
+    return offset;
+  endfunction
+
+  // Window placed by the first level of an empty side
+  function automatic int placed(input int side, input int offset);
+    int bucket;
+    bucket = offset / int'(BUCKET_TICKS) - ((side == SIDE_ASK) ? 1 : 2);
+    if (bucket < 0) begin
+      bucket = 0;
+    end
+    if (bucket > RANGE_WINDOW_MAX) begin
+      bucket = RANGE_WINDOW_MAX;
+    end
+    return bucket;
+  endfunction
+
+  // Recentering need of a side: bit 2 a jump, bit 1 a slide up, bit 0 a slide down
+  function automatic logic [2:0] need_of(input int side, input int book_id, input int win);
+    logic [BUCKETS-1:0] used;
+    int                 far_count;
+    int                 best;
+    int                 best_bucket;
+    logic               jump;
+    int                 offset;
+    logic               more;
+    used      = '0;
+    far_count = 0;
+    more      = store[side][book_id].first(offset);
+    while (more) begin
+      int position;
+      position = offset / int'(BUCKET_TICKS) - win;
+      if (position >= 0 && position < BUCKETS) begin
+        used[position] = 1'b1;
+      end else begin
+        far_count++;
+      end
+      more = store[side][book_id].next(offset);
+    end
+    best = best_of(store[side][book_id], side);
+    jump = (used == '0 && far_count != 0)
+        || (best >= 0 && ((side == SIDE_ASK) ? best < win * int'(BUCKET_TICKS)
+                                             : best >= (win + BUCKETS) * int'(BUCKET_TICKS)));
+    best_bucket = 0;
+    for (int position = 0; position < BUCKETS; position++) begin
+      if (used[position] && side == SIDE_BID) begin
+        best_bucket = position;
+      end
+    end
+    if (side == SIDE_ASK) begin
+      for (int position = BUCKETS - 1; position >= 0; position--) begin
+        if (used[position]) begin
+          best_bucket = position;
+        end
+      end
+    end
+    return {jump, !jump && used != '0 && best_bucket == BUCKETS - 1 && win != RANGE_WINDOW_MAX,
+            !jump && used != '0 && best_bucket == 0 && win != 0};
   endfunction
 
   // Reference view of one side, bids from the highest price
@@ -136,31 +297,72 @@ module tb_side;
     level_no = 0;
     previous = 0;
     if (side == SIDE_ASK) begin
-      more = book_side[side][book_id].first(offset);
+      more = store[side][book_id].first(offset);
     end else begin
-      more = book_side[side][book_id].last(offset);
+      more = store[side][book_id].last(offset);
     end
     while (more && level_no < int'(TOPN_LEVELS)) begin
       if (level_no == 0) begin
         view.best_price = base[book_id] + PRICE_W'(offset);
-        view.best_qty   = book_side[side][book_id][offset].qty;
-        view.best_count = book_side[side][book_id][offset].count;
+        view.best_qty   = store[side][book_id][offset].qty;
+        view.best_count = store[side][book_id][offset].count;
       end else begin
         view.depth[level_no-1].distance = OFFSET_W'((side == SIDE_ASK) ? offset - previous
                                                                        : previous - offset);
-        view.depth[level_no-1].qty = book_side[side][book_id][offset].qty;
-        view.depth[level_no-1].count = book_side[side][book_id][offset].count;
+        view.depth[level_no-1].qty = store[side][book_id][offset].qty;
+        view.depth[level_no-1].count = store[side][book_id][offset].count;
       end
       previous = offset;
       level_no++;
       if (side == SIDE_ASK) begin
-        more = book_side[side][book_id].next(offset);
+        more = store[side][book_id].next(offset);
       end else begin
-        more = book_side[side][book_id].prev(offset);
+        more = store[side][book_id].prev(offset);
       end
     end
     view.nlevels = NLEV_W'(level_no);
     return view;
+  endfunction
+
+  // Any of the shown levels of a side outside its window
+  function automatic logic far_shown(input int side, input int book_id);
+    int   offset;
+    int   level_no;
+    logic more;
+    level_no = 0;
+    if (side == SIDE_ASK) begin
+      more = store[side][book_id].first(offset);
+    end else begin
+      more = store[side][book_id].last(offset);
+    end
+    while (more && level_no < int'(TOPN_LEVELS)) begin
+      if (!in_window_of(side, book_id, offset)) begin
+        return 1'b1;
+      end
+      level_no++;
+      if (side == SIDE_ASK) begin
+        more = store[side][book_id].next(offset);
+      end else begin
+        more = store[side][book_id].prev(offset);
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic gob_level_t planned_step(input gob_level_t level, input gob_slot_t slot);
+    gob_level_t result;
+    result = level;
+    if (slot.lvl_add) begin
+      result.qty   = level.qty + slot.lvl_qty;
+      result.count = level.count + CNT_W'(slot.lvl_cnt);
+    end else begin
+      result.qty   = level.qty - slot.lvl_qty;
+      result.count = level.count - CNT_W'(slot.lvl_cnt);
+    end
+    if (result.count == '0) begin
+      result.qty = '0;
+    end
+    return result;
   endfunction
 
   // Queue one slot and apply its level to the plan
@@ -168,7 +370,8 @@ module tb_side;
                            input logic side, input int offset, input logic add,
                            input int unsigned qty, input logic count, input logic op,
                            input logic tracked = 1'b1);
-    tb_slot_t entry;
+    tb_slot_t   entry;
+    gob_level_t level;
     entry                    = blank_slot();
     entry.slot.valid         = 1'b1;
     entry.slot.kind          = kind;
@@ -191,16 +394,12 @@ module tb_side;
     end else if ($urandom_range(199) == 0) begin
       entry.state = ST_BUILDING;
     end
-    if (op && tracked) begin
-      if (add) begin
-        planned[side][book_id][offset].qty += QTY_W'(qty);
-        planned[side][book_id][offset].count += CNT_W'(count);
+    if (op && tracked && kind != SLOT_ENGINE) begin
+      level = planned_step(level_at(planned[side][book_id], offset), entry.slot);
+      if (level.count == '0) begin
+        planned[side][book_id].delete(offset);
       end else begin
-        planned[side][book_id][offset].qty -= QTY_W'(qty);
-        planned[side][book_id][offset].count -= CNT_W'(count);
-        if (planned[side][book_id][offset].count == '0) begin
-          planned[side][book_id][offset].qty = '0;
-        end
+        planned[side][book_id][offset] = level;
       end
     end
     queue.push_back(entry);
@@ -214,9 +413,13 @@ module tb_side;
     end
   endtask
 
+  function automatic logic offset_ok(input int offset);
+    return offset >= 0 && offset < (FAR_LEVELS ? int'(RANGE_TICKS) : int'(WIN_TICKS));
+  endfunction
+
   task automatic push_add(input int book_id, input logic side, input int offset,
                           input int unsigned qty);
-    if (offset < 0 || offset >= int'(WIN_TICKS)) begin
+    if (!offset_ok(offset)) begin
       return;
     end
     push_slot(SLOT_EVENT, EV_ADD, book_id, side, offset, 1'b1, qty, 1'b1, 1'b1);
@@ -226,10 +429,10 @@ module tb_side;
   task automatic push_remove(input int book_id, input logic side, input int offset);
     gob_level_t  level;
     int unsigned qty;
-    if (offset < 0 || offset >= int'(WIN_TICKS)) begin
+    if (!offset_ok(offset)) begin
       return;
     end
-    level = planned[side][book_id][offset];
+    level = level_at(planned[side][book_id], offset);
     if (level.count == '0) begin
       return;
     end
@@ -240,10 +443,10 @@ module tb_side;
   // Reduce a level without removing an order
   task automatic push_reduce(input int book_id, input logic side, input int offset);
     gob_level_t level;
-    if (offset < 0 || offset >= int'(WIN_TICKS)) begin
+    if (!offset_ok(offset)) begin
       return;
     end
-    level = planned[side][book_id][offset];
+    level = level_at(planned[side][book_id], offset);
     if (level.qty <= 32'(level.count)) begin
       return;
     end
@@ -256,10 +459,10 @@ module tb_side;
                               input int unsigned qty);
     gob_level_t  level;
     int unsigned old_qty;
-    if (from < 0 || to < 0 || to >= int'(WIN_TICKS)) begin
+    if (!offset_ok(from) || !offset_ok(to)) begin
       return;
     end
-    level = planned[side][book_id][from];
+    level = level_at(planned[side][book_id], from);
     if (level.count == '0) begin
       return;
     end
@@ -270,28 +473,61 @@ module tb_side;
 
   // Best or nth occupied offset in the plan, -1 when there is none
   function automatic int planned_level(input int book_id, input logic side, input int nth);
-    int seen;
+    int   seen;
+    int   offset;
+    logic more;
     seen = 0;
-    for (int rank = 0; rank < int'(WIN_TICKS); rank++) begin
-      int offset;
-      offset = (side == SIDE_ASK) ? rank : int'(WIN_TICKS) - 1 - rank;
-      if (planned[side][book_id][offset].count != '0) begin
-        if (seen == nth) begin
-          return offset;
-        end
-        seen++;
+    if (side == SIDE_ASK) begin
+      more = planned[side][book_id].first(offset);
+    end else begin
+      more = planned[side][book_id].last(offset);
+    end
+    while (more) begin
+      if (seen == nth) begin
+        return offset;
+      end
+      seen++;
+      if (side == SIDE_ASK) begin
+        more = planned[side][book_id].next(offset);
+      end else begin
+        more = planned[side][book_id].prev(offset);
       end
     end
     return -1;
   endfunction
 
   function automatic int planned_levels(input int book_id, input logic side);
-    int levels;
-    levels = 0;
-    for (int offset = 0; offset < int'(WIN_TICKS); offset++) begin
-      levels += (planned[side][book_id][offset].count != '0) ? 1 : 0;
+    return planned[side][book_id].size();
+  endfunction
+
+  // Price for a new level: anywhere in the window without far levels, and otherwise mostly
+  // near the best, sometimes far behind it and rarely ahead of it
+  function automatic int new_offset(input int book_id, input logic side);
+    int best;
+    int choice;
+    int offset;
+    if (!FAR_LEVELS) begin
+      return $urandom_range(WIN_TICKS - 1);
     end
-    return levels;
+    best = planned_level(book_id, side, 0);
+    if (best < 0) begin
+      return $urandom_range(RANGE_TICKS - 1);
+    end
+    choice = $urandom_range(99);
+    if (choice < 75) begin
+      offset = best + ((side == SIDE_ASK) ? 1 : -1) * $urandom_range(WIN_TICKS * 3 / 4);
+    end else if (choice < 97) begin
+      offset = best + ((side == SIDE_ASK) ? 1 : -1) * $urandom_range(8 * WIN_TICKS, WIN_TICKS);
+    end else begin
+      offset = best + ((side == SIDE_ASK) ? -1 : 1) * $urandom_range(2 * WIN_TICKS, 1);
+    end
+    if (offset < 0) begin
+      offset = 0;
+    end
+    if (offset >= int'(RANGE_TICKS)) begin
+      offset = int'(RANGE_TICKS) - 1;
+    end
+    return offset;
   endfunction
 
   // One random slot, often on the last book
@@ -312,7 +548,8 @@ module tb_side;
     end else if (choice < 7) begin
       push_slot(SLOT_EVENT, EV_ADD, book_id, side, 0, 1'b1, 5, 1'b1, 1'b1, 1'b0);
     end else if (choice < 9) begin
-      // An engine slot must leave the side alone even with a stray level operation
+      // An engine slot with no side work must leave the side alone even with a stray level
+      // operation
 `ifdef SIDE_WITH_LEVEL
       push_slot(SLOT_ENGINE, EV_ADD, book_id, side, 0, 1'b1, 5, 1'b1, 1'b0);
 `else
@@ -321,7 +558,7 @@ module tb_side;
     end else if (choice < 11) begin
       push_slot(SLOT_EVENT, EV_CANCEL, book_id, side, 0, 1'b0, 0, 1'b0, 1'b0);
     end else if (choice < 50 || offset < 0) begin
-      push_add(book_id, side, $urandom_range(WIN_TICKS - 1), $urandom_range(1000, 1));
+      push_add(book_id, side, new_offset(book_id, side), $urandom_range(1000, 1));
     end else if (choice < 75) begin
       push_remove(book_id, side, offset);
     end else if (choice < 94) begin
@@ -331,40 +568,270 @@ module tb_side;
       push_slot(SLOT_EVENT, EV_REPLACE, book_id, side, 0, 1'b0, 0, 1'b0, 1'b0);
       push_slot(SLOT_REPLACE_ADD, EV_REPLACE, book_id, side, 0, 1'b1, 0, 1'b0, 1'b0);
     end else begin
-      push_replace(book_id, side, offset, $urandom_range(WIN_TICKS - 1), $urandom_range(500, 1));
+      push_replace(book_id, side, offset, new_offset(book_id, side), $urandom_range(500, 1));
     end
   endtask
 
-  // Compare the level store's result with the model
-  task automatic check_level();
+  // Engine slot of the testbench's recentering or pull engine
+  function automatic tb_slot_t engine_slot(input int book_id, input int side);
+    tb_slot_t entry;
+    entry               = blank_slot();
+    entry.slot.valid    = 1'b1;
+    entry.slot.kind     = SLOT_ENGINE;
+    entry.slot.engine   = ENG_RECENTER0;
+    entry.slot.eng.book = BOOK_W'(book_id);
+    entry.slot.eng.side = 1'(side);
+    return entry;
+  endfunction
+
+  // Bitmap of the levels inside a window, by ring position
+  function automatic logic [WIN_TICKS-1:0] window_bits(input int side, input int book_id,
+                                                       input int win);
+    logic [WIN_TICKS-1:0] bits;
+    int                   offset;
+    logic                 more;
+    bits = '0;
+    more = store[side][book_id].first(offset);
+    while (more) begin
+      if (offset >= win * int'(BUCKET_TICKS)
+          && offset < win * int'(BUCKET_TICKS) + int'(WIN_TICKS)) begin
+        bits[offset%int'(WIN_TICKS)] = 1'b1;
+      end
+      more = store[side][book_id].next(offset);
+    end
+    return bits;
+  endfunction
+
+  // Any slot of a book in flight other than engine slots
+  function automatic logic book_busy(input int book_id);
+    for (int n = 1; n <= int'(STAGES); n++) begin
+      if (stage[n].slot.valid && stage[n].slot.kind != SLOT_ENGINE
+          && int'(stage[n].slot.book) == book_id) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Any engine slot of a book queued or in flight
+  function automatic logic engine_pending(input int book_id);
+    foreach (engine_queue[k]) begin
+      if (int'(engine_queue[k].slot.eng.book) == book_id) begin
+        return 1'b1;
+      end
+    end
+    for (int n = 1; n <= int'(STAGES); n++) begin
+      if (stage[n].slot.valid && stage[n].slot.kind == SLOT_ENGINE
+          && int'(stage[n].slot.eng.book) == book_id) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Start the engine work of a quiet book: read both sides, then write each side that needs a
+  // new window
+  task automatic start_recenter(input int book_id);
     tb_slot_t   entry;
-    gob_level_t expected_old;
-    entry = stage[11];
-    if (entry.slot.valid && entry.slot.tracked && entry.slot.lvl_valid
-        && entry.slot.kind != SLOT_ENGINE) begin
-      expected_old = store[entry.slot.side][entry.slot.book][entry.slot.offset];
-      if (!level_bus.valid || level_bus.old_level !== expected_old
-          || level_bus.new_level !== planned_step(
-              expected_old, entry.slot
-          )) begin
-        errors++;
-        if (errors <= MAX_REPORTS) begin
-          $error("cycle %0d: level result %p, expected old %p", cycles, level_bus.old_level,
-                 expected_old);
+    logic [2:0] need;
+    int         target;
+    entry = engine_slot(book_id, 0);
+    entry.slot.eng.side_re = 1'b1;
+    engine_queue.push_back(entry);
+    for (int side = 0; side < 2; side++) begin
+      need = need_of(side, book_id, window[side][book_id]);
+      if (need != '0) begin
+        if (need[2]) begin
+          target = placed(side, best_of(store[side][book_id], side));
+        end else if (need[1]) begin
+          target = window[side][book_id] + 1;
+        end else begin
+          target = window[side][book_id] - 1;
+        end
+        entry = engine_slot(book_id, side);
+        entry.slot.eng.side_we = 1'b1;
+        entry.new_window = target;
+        entry.new_bitmap = window_bits(side, book_id, target);
+        engine_queue.push_back(entry);
+        recenters++;
+      end
+    end
+    rc_state[book_id]   = RC_RUN;
+    rc_release[book_id] = int'(cycles) + int'(STAGES) + 4;
+  endtask
+
+  // Move the engines of the testbench along: start a quiet book, release a finished one, and
+  // issue pulls that are due
+  task automatic run_engines();
+    for (int book_id = 0; book_id < int'(NUM_BOOKS); book_id++) begin
+      if (rc_state[book_id] == RC_WAIT_QUIET && !book_busy(book_id)
+          && !engine_pending(book_id) && !pull[0][book_id].active && !pull[1][book_id].active) begin
+        start_recenter(book_id);
+      end else if (rc_state[book_id] == RC_RUN && int'(cycles) >= rc_release[book_id]
+                   && !engine_pending(book_id)) begin
+        while (parked_slots[book_id].size() != 0) begin
+          queue.push_front(parked_slots[book_id].pop_back());
+        end
+        rc_state[book_id] = rc_again[book_id] ? RC_WAIT_QUIET : RC_IDLE;
+        rc_again[book_id] = 1'b0;
+      end
+    end
+    for (int side = 0; side < 2; side++) begin
+      for (int book_id = 0; book_id < int'(NUM_BOOKS); book_id++) begin
+        if (pull[side][book_id].active && !pull[side][book_id].issued
+            && int'(cycles) >= pull[side][book_id].due && rc_state[book_id] != RC_RUN) begin
+          tb_slot_t entry;
+          entry = engine_slot(book_id, side);
+          entry.slot.engine = ENG_FAR_PULL;
+          entry.slot.eng.pull_merge = 1'b1;
+          engine_queue.push_back(entry);
+          pull[side][book_id].issued = 1'b1;
         end
       end
     end
   endtask
 
-  // Apply the S11 slot to the store and the reference, and form what S12 must show
+  // Far levels of a side past an offset, best first, as the pull engine presents them
+  function automatic gob_pulled_t [PULL_LEVELS-1:0] pulled_levels(input int side, input int book_id,
+                                                                  input int from, input int limit);
+    gob_pulled_t [PULL_LEVELS-1:0] levels;
+    int                            count;
+    int                            offset;
+    logic                          more;
+    levels = '0;
+    count  = 0;
+    if (side == SIDE_ASK) begin
+      more = store[side][book_id].first(offset);
+    end else begin
+      more = store[side][book_id].last(offset);
+    end
+    while (more && count < limit) begin
+      if (better(side, from, offset) && !in_window_of(side, book_id, offset)) begin
+        levels[count].valid  = 1'b1;
+        levels[count].offset = OFFSET_W'(offset);
+        levels[count].value  = store[side][book_id][offset];
+        count++;
+      end
+      if (side == SIDE_ASK) begin
+        more = store[side][book_id].next(offset);
+      end else begin
+        more = store[side][book_id].prev(offset);
+      end
+    end
+    return levels;
+  endfunction
+
+  // Compare the level store's result and the far decision with the model
+  always @(posedge clk) begin
+    if ($test$plusargs("trace") && pipe.s[11].valid && (pipe.s[11].kind == SLOT_ENGINE ? pipe.s[11].eng.book : pipe.s[11].book) == 10) begin
+      $display("T %0d s11 kind %0d side %0d off %0d add %b cnt %b in_far %b dutwin %0d total %0d far %0d used %0d tbwin %0d/%0d eng we %b re %b merge %b", cycles,
+        pipe.s[11].kind, pipe.s[11].side, pipe.s[11].offset, pipe.s[11].lvl_add, pipe.s[11].lvl_cnt, win_bus.in_far,
+        dut.u_topn.op_row_s11.win_bucket, dut.u_topn.op_row_s11.total, dut.u_topn.op_row_s11.far_levels, dut.u_topn.op_row_s11.cache.used,
+        window[0][10], window[1][10], pipe.s[11].eng.side_we, pipe.s[11].eng.side_re, pipe.s[11].eng.pull_merge);
+    end
+  end
+
+  always @(posedge clk) begin
+    if ($test$plusargs("trace") && pipe.s[12].valid && pipe.s[12].kind == SLOT_ENGINE && pipe.s[12].eng.pull_merge) begin
+      $display("M %0d book %0d side %0d used %0d total %0d far %0d cachedfar %0d wpt %b pull %b short %b held %b mask %b win %0d tail %p",
+        cycles, pipe.s[12].eng.book, pipe.s[12].eng.side, dut.u_topn.row_out_s12.cache.used, dut.u_topn.row_out_s12.total,
+        dut.u_topn.row_out_s12.far_levels, dut.u_topn.cached_far_s12, dut.u_topn.window_past_tail_s12, dut.u_topn.pull_s12,
+        dut.u_topn.short_s12, dut.u_topn.held_s12, view_bus.side_mask, dut.u_topn.row_out_s12.win_bucket, dut.u_topn.tail_pos_s12);
+      for (int k = 0; k < 8; k++) $display("   entry %0d off %0d cnt %0d", k, dut.u_topn.row_out_s12.cache.entry[k].offset, dut.u_topn.row_out_s12.cache.entry[k].count);
+      for (int k = 0; k < 8; k++) $display("   merge %0d v %b off %0d", k, dut.u_topn.u_update.merge_level[k].valid, dut.u_topn.u_update.merge_level[k].offset);
+    end
+  end
+
+  task automatic check_level();
+    tb_slot_t   entry;
+    gob_level_t expected_old;
+    logic       expected_far;
+    int         side;
+    int         book_id;
+    entry = stage[11];
+    side = int'(entry.slot.side);
+    book_id = int'(entry.slot.book);
+    if (entry.slot.valid && entry.slot.tracked && entry.slot.lvl_valid
+        && entry.slot.kind != SLOT_ENGINE) begin
+      expected_old = level_at(store[side][book_id], int'(entry.slot.offset));
+      if (!level_bus.valid || level_bus.old_level !== expected_old
+          || level_bus.new_level !== planned_step(
+              expected_old, entry.slot
+          )) begin
+        report($sformatf("level result %p, expected old %p", level_bus.old_level, expected_old));
+      end
+      expected_far = FAR_LEVELS && store[side][book_id].size() != 0
+                  && !in_window_of(side, book_id, int'(entry.slot.offset));
+      far_slots += expected_far ? 1 : 0;
+      if (win_bus.in_far !== expected_far) begin
+        report($sformatf("book %0d side %0d offset %0d: in_far %b, expected %b", book_id, side,
+                         entry.slot.offset, win_bus.in_far, expected_far));
+      end
+      if (expected_far ? !entry.rd_far : !entry.rd_level) begin
+        report($sformatf("book %0d side %0d offset %0d: read level %b far %b at S7, far %b",
+                         book_id, side, entry.slot.offset, entry.rd_level, entry.rd_far,
+                         expected_far));
+      end
+    end else if (win_bus.in_far !== 1'b0) begin
+      report("in_far without a level operation");
+    end
+  endtask
+
+  // Check the state that an engine reads at S6
+  task automatic check_s6();
+    tb_slot_t entry;
+    logic     expected;
+    entry    = stage[6];
+    expected = entry.slot.valid && entry.slot.kind == SLOT_ENGINE && entry.slot.eng.side_re;
+    if (rc_bus.st_valid !== expected) begin
+      report($sformatf("st_valid %b, expected %b", rc_bus.st_valid, expected));
+    end
+    if (!expected) begin
+      return;
+    end
+    state_reads++;
+    for (int side = 0; side < 2; side++) begin
+      int                   book_id;
+      int                   best;
+      logic [WIN_TICKS-1:0] bits;
+      book_id = int'(entry.slot.eng.book);
+      best    = best_of(store[side][book_id], side);
+      bits    = window_bits(side, book_id, window[side][book_id]);
+      if (int'(rc_bus.st_win_bucket[side]) != window[side][book_id]
+          || rc_bus.st_bitmap[side][WIN_TICKS-1:0] !== bits
+          || rc_bus.st_best_valid[side] !== (best >= 0)
+          || rc_bus.st_tail_valid[side] !== (best >= 0)) begin
+        report($sformatf("book %0d side %0d: state window %0d valid %b, expected %0d %b",
+                         book_id, side, rc_bus.st_win_bucket[side], rc_bus.st_best_valid[side],
+                         window[side][book_id], best >= 0));
+      end
+      for (int word = 0; word < int'(BM_WORDS); word++) begin
+        if (rc_bus.st_bitmap[side][WIN_TICKS+word] !== |bits[word*BM_WORD_W+:BM_WORD_W]) begin
+          report($sformatf("book %0d side %0d: summary bit %0d", book_id, side, word));
+        end
+      end
+      if (best >= 0 && (int'(rc_bus.st_best[side]) != best
+          || !store[side][book_id].exists(int'(rc_bus.st_tail[side]))
+          || better(side, int'(rc_bus.st_tail[side]), best))) begin
+        report($sformatf("book %0d side %0d: best %0d tail %0d, expected best %0d", book_id, side,
+                         rc_bus.st_best[side], rc_bus.st_tail[side], best));
+      end
+    end
+  endtask
+
+  // Apply the S11 slot to the model, and form what S12 must show
   task automatic retire_s11();
     tb_slot_t        entry;
     gob_view_t       view_before;
+    gob_level_t      level;
     int              side;
     int              book_id;
     int              offset;
     logic      [1:0] mask;
+    logic      [2:0] need_before;
+    logic      [2:0] need_after;
     logic            active;
+    logic            was_empty;
     entry   = stage[11];
     side    = int'(entry.slot.side);
     book_id = int'(entry.slot.book);
@@ -373,13 +840,21 @@ module tb_side;
     mask    = '0;
     if (active && entry.slot.lvl_valid) begin
       view_before = ref_view(side, book_id);
-      store[side][book_id][offset] = planned_step(store[side][book_id][offset], entry.slot);
-      if (store[side][book_id][offset].count == '0) begin
-        book_side[side][book_id].delete(offset);
+      need_before = need_of(side, book_id, window[side][book_id]);
+      was_empty   = store[side][book_id].size() == 0;
+      level       = planned_step(level_at(store[side][book_id], offset), entry.slot);
+      if (level.count == '0) begin
+        store[side][book_id].delete(offset);
       end else begin
-        book_side[side][book_id][offset] = store[side][book_id][offset];
+        store[side][book_id][offset] = level;
+        if (FAR_LEVELS && was_empty) begin
+          window[side][book_id] = placed(side, offset);
+        end
       end
       mask[side] = view_before != ref_view(side, book_id);
+      need_after = need_of(side, book_id, window[side][book_id]);
+      stage[11].trig = FAR_LEVELS && need_after != '0 && need_after != need_before;
+      stage[11].trig_jump = need_after[2];
     end
     if (active && entry.state_changed) begin
       mask = 2'b11;
@@ -391,83 +866,200 @@ module tb_side;
     end else if (active && entry.slot.kind == SLOT_REPLACE_ADD) begin
       mask |= replace_pending_valid ? replace_pending_mask : 2'b00;
       replace_pending_valid = 1'b0;
-    end else begin
+    end else if (entry.slot.valid) begin
       replace_pending_valid = 1'b0;
     end
     if (entry.state == ST_BUILDING) begin
       mask = '0;
+    end
+
+    // Engine work on the model
+    if (entry.slot.valid && entry.slot.kind == SLOT_ENGINE) begin
+      side    = int'(entry.slot.eng.side);
+      book_id = int'(entry.slot.eng.book);
+      if (entry.slot.eng.side_we) begin
+        window[side][book_id] = entry.new_window;
+        need_after = need_of(side, book_id, window[side][book_id]);
+        stage[11].trig = FAR_LEVELS && need_after != '0;
+        stage[11].trig_jump = need_after[2];
+      end
+      if (entry.slot.eng.side_zero) begin
+        for (int zero_side = 0; zero_side < 2; zero_side++) begin
+          store[zero_side][book_id].delete();
+          window[zero_side][book_id] = 0;
+          owed[zero_side][book_id] = 1'b0;
+        end
+      end
     end
     stage[11].mask = active ? mask : 2'b00;
     if (active) begin
       stage[11].view[0] = ref_view(0, book_id);
       stage[11].view[1] = ref_view(1, book_id);
     end
+    if (entry.slot.valid && entry.slot.kind == SLOT_ENGINE && entry.slot.eng.pull_merge) begin
+      stage[11].view[side] = ref_view(side, book_id);
+      stage[11].view[1-side] = ref_view(1 - side, book_id);
+    end
   endtask
-
-  function automatic gob_level_t planned_step(input gob_level_t level, input gob_slot_t slot);
-    gob_level_t result;
-    result = level;
-    if (slot.lvl_add) begin
-      result.qty   = level.qty + slot.lvl_qty;
-      result.count = level.count + CNT_W'(slot.lvl_cnt);
-    end else begin
-      result.qty   = level.qty - slot.lvl_qty;
-      result.count = level.count - CNT_W'(slot.lvl_cnt);
-    end
-    if (result.count == '0) begin
-      result.qty = '0;
-    end
-    return result;
-  endfunction
 
   // Compare the S12 outputs with the reference
   task automatic check_s12();
     tb_slot_t entry;
-    entry = stage[12];
-    if (view_bus.valid !== (entry.mask != 2'b00)
-        || (entry.mask != 2'b00 && view_bus.side_mask !== entry.mask)) begin
-      errors++;
-      if (errors <= MAX_REPORTS) begin
-        $error("cycle %0d book %0d: side mask %b valid %b, expected %b", cycles, entry.slot.book,
-               view_bus.side_mask, view_bus.valid, entry.mask);
-      end
+    logic     merge;
+    int       book_id;
+    logic [1:0] got;
+    entry   = stage[12];
+    merge   = entry.slot.valid && entry.slot.kind == SLOT_ENGINE && entry.slot.eng.pull_merge;
+    book_id = int'((entry.slot.kind == SLOT_ENGINE) ? entry.slot.eng.book : entry.slot.book);
+    got     = view_bus.valid ? view_bus.side_mask : 2'b00;
+    if (view_bus.valid !== (view_bus.side_mask != 2'b00) || $isunknown(view_bus.side_mask)) begin
+      report("view valid does not match its mask");
     end
-    if (entry.mask != 2'b00) begin
-      published++;
-      for (int side = 0; side < 2; side++) begin
+
+    // Held views: only with a pull asked for in the same cycle and far levels to show
+    if (rc_bus.pull_wait === 1'b1) begin
+      int side;
+      side = int'(rc_bus.pull_side);
+      holds++;
+      if (rc_bus.pull_req !== 1'b1 || int'(rc_bus.pull_book) != book_id
+          || !far_shown(side, book_id) || (!entry.mask[side] && !owed[side][book_id]
+                                           && !(merge && entry.held))) begin
+        report($sformatf("book %0d side %0d: view held with no far levels to wait for", book_id,
+                         side));
+      end
+      owed[side][book_id] = 1'b1;
+    end
+    for (int side = 0; side < 2; side++) begin
+      logic waited;
+      waited = rc_bus.pull_wait === 1'b1 && int'(rc_bus.pull_side) == side;
+      if (got[side]) begin
         checked_views++;
         if (view_bus.view[side] !== entry.view[side]) begin
-          errors++;
-          if (errors <= MAX_REPORTS) begin
-            $error("cycle %0d book %0d side %0d: view %p, expected %p", cycles, entry.slot.book,
-                   side, view_bus.view[side], entry.view[side]);
+          report($sformatf("book %0d side %0d kind %0d offset %0d: view %p, expected %p", book_id,
+                           side, entry.slot.kind, entry.slot.offset, view_bus.view[side],
+                           entry.view[side]));
+          if ($test$plusargs("trace")) begin
+            int o;
+            logic m;
+            for (int k = 0; k < 8; k++) $display("  dut %0d off %0d qty %0d cnt %0d", k, dut.u_topn.row_out_s12.cache.entry[k].offset, dut.u_topn.row_out_s12.cache.entry[k].qty, dut.u_topn.row_out_s12.cache.entry[k].count);
+            m = (side == SIDE_ASK) ? store[side][book_id].first(o) : store[side][book_id].last(o);
+            for (int k = 0; k < 10 && m; k++) begin
+              $display("  ref off %0d qty %0d cnt %0d", o, store[side][book_id][o].qty, store[side][book_id][o].count);
+              m = (side == SIDE_ASK) ? store[side][book_id].next(o) : store[side][book_id].prev(o);
+            end
           end
         end
-      end
-      if (view_bus.book !== entry.slot.book || view_bus.seq !== entry.slot.evt.seq
-          || view_bus.state !== entry.state || view_bus.locate !== entry.slot.evt.locate) begin
-        errors++;
-        if (errors <= MAX_REPORTS) begin
-          $error("cycle %0d: header book %0d seq %0d state %0d", cycles, view_bus.book,
-                 view_bus.seq, view_bus.state);
+        if (!entry.mask[side] && !owed[side][book_id] && !merge) begin
+          report($sformatf("book %0d side %0d: published with no change", book_id, side));
         end
+        owed[side][book_id] = 1'b0;
+      end else if (entry.mask[side] && !waited && !owed[side][book_id]) begin
+        report($sformatf("book %0d side %0d: change not published", book_id, side));
+      end else if (merge && entry.held && int'(entry.slot.eng.side) == side && !waited
+                   && entry.state != ST_BUILDING) begin
+        report($sformatf("book %0d side %0d: held view not published by its merge", book_id,
+                         side));
+      end
+    end
+    if (got != 2'b00) begin
+      published++;
+      if (int'(view_bus.book) != book_id || view_bus.state !== entry.state
+          || (!merge && (view_bus.seq !== entry.slot.evt.seq
+                         || view_bus.locate !== entry.slot.evt.locate))
+          || (merge && (view_bus.seq !== entry.merge_seq || view_bus.locate !== entry.merge_locate
+                        || view_bus.timestamp !== entry.merge_timestamp))) begin
+        report($sformatf("header book %0d seq %0d state %0d", view_bus.book, view_bus.seq,
+                         view_bus.state));
+      end
+    end
+    if (stat_bus.pull_late !== (rc_bus.pull_wait === 1'b1 && !merge)) begin
+      report("pull_late does not follow the held views");
+    end
+
+    // Recenter triggers
+    if (rc_bus.trig !== entry.trig || (entry.trig && (rc_bus.trig_jump !== entry.trig_jump
+        || int'(rc_bus.trig_book) != book_id
+        || int'(rc_bus.trig_side) != int'((entry.slot.kind == SLOT_ENGINE) ? entry.slot.eng.side
+                                                                            : entry.slot.side)))) begin
+      report($sformatf("book %0d: trigger %b jump %b, expected %b %b", book_id, rc_bus.trig,
+                       rc_bus.trig_jump, entry.trig, entry.trig_jump));
+    end
+    if (rc_bus.trig === 1'b1) begin
+      triggers++;
+      if (rc_state[book_id] == RC_IDLE) begin
+        rc_state[book_id] = RC_WAIT_QUIET;
+      end else if (rc_state[book_id] == RC_RUN) begin
+        rc_again[book_id] = 1'b1;
+      end
+    end
+
+    // Far pulls: the tail is a level of the side, and a pull starts once
+    if (rc_bus.pull_req === 1'b1) begin
+      int side;
+      side = int'(rc_bus.pull_side);
+      if (!FAR_LEVELS || int'(rc_bus.pull_book) != book_id
+          || !(store[side][book_id].exists(int'(rc_bus.pull_from))
+               || int'(rc_bus.pull_from) == ((side == SIDE_ASK) ? 0 : int'(RANGE_TICKS) - 1))) begin
+        report($sformatf("book %0d side %0d: pull from %0d is not a level", book_id, side,
+                         rc_bus.pull_from));
+      end
+      if (!pull[side][book_id].active) begin
+        pull[side][book_id].active = 1'b1;
+        pull[side][book_id].issued = 1'b0;
+        pull[side][book_id].held   = 1'b0;
+        pull[side][book_id].from   = int'(rc_bus.pull_from);
+        pull[side][book_id].due    = int'(cycles) + $urandom_range(24, 1);
+      end
+      if (rc_bus.pull_wait === 1'b1) begin
+        pull[side][book_id].held = 1'b1;
+      end
+    end
+    for (int side = 0; side < 2; side++) begin
+      if (pull[side][book_id].active && entry.slot.valid && entry.slot.kind != SLOT_ENGINE
+          && entry.slot.tracked) begin
+        pull[side][book_id].locate    = entry.slot.evt.locate;
+        pull[side][book_id].seq       = entry.slot.evt.seq;
+        pull[side][book_id].timestamp = entry.slot.evt.timestamp;
       end
     end
   endtask
 
-  // Snapshot the refill row asked for in S8, view_before the S11 write of this cycle
+  // Snapshot the refill row asked for in S8, before the S11 write of this cycle
   task automatic capture_refill();
     logic [LVL_ROW_W-1:0] row;
     row = '0;
     if (refill_bus.req) begin
       for (int lane = 0; lane < int'(LVL_PER_ROW); lane++) begin
-        row[lane*LEVEL_W+:LEVEL_W] =
-          store[refill_bus.side][refill_bus.book][int'(refill_bus.rrow) * LVL_PER_ROW + lane];
+        row[lane*LEVEL_W+:LEVEL_W] = level_at(
+            store[refill_bus.side][refill_bus.book],
+            offset_at_ring(refill_bus.side, refill_bus.book, int'(refill_bus.rrow) * LVL_PER_ROW + lane)
+        );
       end
     end
     refill_row_d2 = refill_row_d1;
     refill_row_d1 = row;
   endtask
+
+  // Issue the next slot: engine slots first, then the input skipping parked books. The second
+  // slot of a REPLACE follows its first.
+  function automatic tb_slot_t issue();
+    tb_slot_t entry;
+    if (engine_queue.size() != 0) begin
+      return engine_queue.pop_front();
+    end
+    while (queue.size() != 0) begin
+      entry = queue[0];
+      if (entry.slot.valid && entry.slot.kind != SLOT_ENGINE
+          && rc_state[int'(entry.slot.book)] != RC_IDLE
+          && !(entry.slot.kind == SLOT_REPLACE_ADD && stage[1].slot.valid
+               && stage[1].slot.kind == SLOT_EVENT && stage[1].slot.book == entry.slot.book)) begin
+        parked_slots[int'(entry.slot.book)].push_back(queue.pop_front());
+      end else begin
+        return queue.pop_front();
+      end
+    end
+    return blank_slot();
+  endfunction
 
   // Drive the stage registers and what the other units would return
   task automatic drive_stages();
@@ -475,11 +1067,7 @@ module tb_side;
     for (int n = STAGES; n > 1; n--) begin
       stage[n] = stage[n-1];
     end
-    if (queue.size() != 0) begin
-      stage[1] = queue.pop_front();
-    end else begin
-      stage[1] = blank_slot();
-    end
+    stage[1] = issue();
     for (int n = 1; n <= int'(STAGES); n++) begin
       pipe.s[n] = stage[n].slot;
     end
@@ -506,33 +1094,116 @@ module tb_side;
 `else
     level_bus.valid     = entry.slot.valid && entry.slot.tracked && entry.slot.lvl_valid
                        && entry.slot.kind != SLOT_ENGINE;
-    level_bus.old_level = store[entry.slot.side][entry.slot.book][entry.slot.offset];
+    level_bus.old_level = level_at(store[entry.slot.side][entry.slot.book], int'(entry.slot.offset));
     level_bus.new_level = planned_step(level_bus.old_level, entry.slot);
     level_bus.overflow = 1'b0;
+    level_bus.far_full = 1'b0;
     refill_bus.data = refill_row_d2;
 `endif
     book_bus.base                = base[stage[5].slot.book];
     bookst_bus.state_s12         = stage[12].state;
     bookst_bus.state_changed_s12 = stage[12].state_changed;
     bookst_bus.quiet_s12         = stage[12].state == ST_BUILDING;
+
+    // Present a pull's far levels at S11, as the model holds them there
+    rc_bus.merge_level     = '0;
+    rc_bus.merge_from      = '0;
+    rc_bus.merge_held      = 1'b0;
+    rc_bus.merge_locate    = '0;
+    rc_bus.merge_seq       = '0;
+    rc_bus.merge_timestamp = '0;
+    if (entry.slot.valid && entry.slot.kind == SLOT_ENGINE && entry.slot.eng.pull_merge) begin
+      int side;
+      int book_id;
+      side    = int'(entry.slot.eng.side);
+      book_id = int'(entry.slot.eng.book);
+      rc_bus.merge_level = pulled_levels(
+          side,
+          book_id,
+          pull[side][book_id].from,
+          ($urandom_range(3) == 0) ? $urandom_range(PULL_LEVELS, 1) : PULL_LEVELS
+      );
+      rc_bus.merge_from = OFFSET_W'(pull[side][book_id].from);
+      rc_bus.merge_held = pull[side][book_id].held;
+      rc_bus.merge_locate = pull[side][book_id].locate;
+      rc_bus.merge_seq = pull[side][book_id].seq;
+      rc_bus.merge_timestamp = pull[side][book_id].timestamp;
+      stage[11].held = pull[side][book_id].held;
+      stage[11].merge_locate = pull[side][book_id].locate;
+      stage[11].merge_seq = pull[side][book_id].seq;
+      stage[11].merge_timestamp = pull[side][book_id].timestamp;
+      stage[11].state = ST_LIVE;
+      pull[side][book_id].active = 1'b0;
+      merges++;
+    end
+
+    // Present an engine's window write at S12
+    rc_bus.wr_win_bucket = '0;
+    rc_bus.wr_bitmap     = '0;
+    if (stage[12].slot.valid && stage[12].slot.kind == SLOT_ENGINE && stage[12].slot.eng.side_we) begin
+      rc_bus.wr_win_bucket = WIN_POS_W'(stage[12].new_window);
+      rc_bus.wr_bitmap[WIN_TICKS-1:0] = stage[12].new_bitmap;
+    end
   endtask
 
   // Run the queue through the pipeline
   task automatic one_cycle();
     @(posedge clk);
     check_s12();
+    check_s6();
     check_level();
+    stage[7].rd_level = win_bus.rd_level;
+    stage[7].rd_far   = win_bus.rd_far;
     capture_refill();
     retire_s11();
+    run_engines();
     @(negedge clk);
     drive_stages();
   endtask
 
-  task automatic run_queue();
-    while (queue.size() != 0 || stage[12].slot.valid || stage[11].slot.valid) begin
-      one_cycle();
+  function automatic logic engines_busy();
+    for (int book_id = 0; book_id < int'(NUM_BOOKS); book_id++) begin
+      if (rc_state[book_id] != RC_IDLE) begin
+        return 1'b1;
+      end
     end
-    repeat (STAGES) one_cycle();
+    for (int side = 0; side < 2; side++) begin
+      for (int book_id = 0; book_id < int'(NUM_BOOKS); book_id++) begin
+        if (pull[side][book_id].active) begin
+          return 1'b1;
+        end
+      end
+    end
+    return engine_queue.size() != 0;
+  endfunction
+
+  task automatic run_queue();
+    int quiet;
+    quiet = 0;
+    while (quiet < int'(STAGES) + 2) begin
+      one_cycle();
+      quiet = (queue.size() == 0 && !engines_busy() && !stage[1].slot.valid) ? quiet + 1 : 0;
+    end
+  endtask
+
+  // Clear every model after reset
+  task automatic clear_models();
+    for (int side = 0; side < 2; side++) begin
+      for (int book_id = 0; book_id < int'(NUM_BOOKS); book_id++) begin
+        store[side][book_id].delete();
+        planned[side][book_id].delete();
+        window[side][book_id] = 0;
+        owed[side][book_id]   = 1'b0;
+        pull[side][book_id]   = '{default: '0};
+      end
+    end
+    for (int book_id = 0; book_id < int'(NUM_BOOKS); book_id++) begin
+      rc_state[book_id]   = RC_IDLE;
+      rc_again[book_id]   = 1'b0;
+      rc_release[book_id] = 0;
+      parked_slots[book_id].delete();
+    end
+    engine_queue.delete();
   endtask
 
   // Reset with slots in flight, then start again from empty books
@@ -557,26 +1228,25 @@ module tb_side;
     $display("[%0t] init walk done again", $time);
   endtask
 
-  // Clear every model after reset
-  task automatic clear_models();
+  // Clear a book as a CLEAR's engine slot does, once its slots have drained
+  task automatic clear_book(input int book_id);
+    tb_slot_t entry;
+    run_queue();
+    entry = engine_slot(book_id, $urandom_range(1));
+    entry.slot.engine = ENG_SNAP;
+    entry.slot.eng.side_zero = 1'b1;
+    engine_queue.push_back(entry);
     for (int side = 0; side < 2; side++) begin
-      for (int book_id = 0; book_id < int'(NUM_BOOKS); book_id++) begin
-        book_side[side][book_id].delete();
-        for (int offset = 0; offset < int'(WIN_TICKS); offset++) begin
-          store[side][book_id][offset]   = '0;
-          planned[side][book_id][offset] = '0;
-        end
-      end
+      planned[side][book_id].delete();
     end
+    run_queue();
   endtask
 
   // Fill a side with single-order levels at a fixed spacing
   task automatic fill_side(input int book_id, input logic side, input int first, input int step,
                            input int levels);
     for (int k = 0; k < levels; k++) begin
-      if (first + k * step >= 0 && first + k * step < int'(WIN_TICKS)) begin
-        push_add(book_id, side, first + k * step, 10 + k);
-      end
+      push_add(book_id, side, first + k * step, 10 + k);
     end
   endtask
 
@@ -587,50 +1257,9 @@ module tb_side;
              errors);
   endtask
 
-  initial begin
+  // Window-only scenarios, which the far build also runs
+  task automatic window_scenarios();
     int best;
-    cycles                = 0;
-    errors                = 0;
-    checked_views         = 0;
-    published             = 0;
-    last_book             = 0;
-    refill_row_d1         = '0;
-    refill_row_d2         = '0;
-    replace_pending_valid = 1'b0;
-    replace_pending_mask  = '0;
-`ifndef SIDE_WITH_LEVEL
-    refill_bus.gnt = 1'b1;
-`endif
-    rc_bus.wr_win_bucket   = '0;
-    rc_bus.wr_bitmap       = '0;
-    rc_bus.merge_level     = '0;
-    rc_bus.merge_held      = 1'b0;
-    rc_bus.merge_locate    = '0;
-    rc_bus.merge_seq       = '0;
-    rc_bus.merge_timestamp = '0;
-    for (int n = 1; n <= int'(STAGES); n++) begin
-      stage[n] = blank_slot();
-    end
-    for (int book_id = 0; book_id < int'(NUM_BOOKS); book_id++) begin
-      base[book_id] = PRICE_W'(1000 * book_id) - PRICE_W'(300);
-    end
-    clear_models();
-    drive_stages();
-
-    // Take the length of the random runs from +slots=N, and scale the watchdog with it
-    if (!$value$plusargs("slots=%d", random_slots)) begin
-      random_slots = DEFAULT_SLOTS;
-    end
-    watchdog_cycles = 20 * random_slots + 100000;
-
-    // Reset and walk
-    rst_n = 1'b0;
-    repeat (4) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
-    while (!init_done || !level_init_done) @(posedge clk);
-    $display("[%0t] init walk done after %0d cycles", $time, cycles);
-    @(negedge clk);
 
     // Delete the best level, add to it on the next slot
     fill_side(1, SIDE_BID, 20, 3, 12);
@@ -744,7 +1373,8 @@ module tb_side;
     end
     scenario("churn at the top");
 
-    // Dense bids from 143 down to 64, then five removals of the best back to back
+    // Dense bids from 143 down to 64, then five removals of the best back to back, the second
+    // time after seven adds to the level at 70
     if (WIN_TICKS >= 256) begin
       fill_side(9, SIDE_BID, 64, 1, 80);
       scenario("fill book 9 dense");
@@ -761,6 +1391,154 @@ module tb_side;
         push_remove(10, SIDE_BID, planned_level(10, SIDE_BID, 0));
       end
       scenario("seven adds deep, then five removals of the best");
+    end
+  endtask
+
+  // Far levels, window placement, recentering and pulls
+  task automatic far_scenarios();
+    int book_id;
+    int center;
+    int spot;
+    book_id = (NUM_BOOKS > 12) ? 12 : 3;
+    center  = 5000;
+
+    // An empty side placed by its first ADD, the next ADD far below it on the next slot
+    clear_book(book_id);
+    push_add(book_id, SIDE_BID, center, 10);
+    push_add(book_id, SIDE_BID, center - 2 * WIN_TICKS, 11);
+    push_add(book_id, SIDE_ASK, center + 3, 12);
+    push_add(book_id, SIDE_ASK, center + 3 * WIN_TICKS, 13);
+    scenario("placement with far levels in flight");
+
+    // A sparse side whose fifth level lives far away: pulls fill the cache
+    clear_book(book_id);
+    for (int k = 0; k < 8; k++) begin
+      push_add(book_id, SIDE_BID, center - k, 20 + k);
+    end
+    push_add(book_id, SIDE_BID, center - 2 * WIN_TICKS, 30);
+    push_add(book_id, SIDE_BID, center - 3 * WIN_TICKS, 31);
+    push_add(book_id, SIDE_BID, center - 3 * WIN_TICKS - 7, 32);
+    scenario("fill with far levels behind the window");
+    for (int k = 0; k < 6; k++) begin
+      push_remove(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 0));
+    end
+    scenario("removals down to the far levels");
+
+    // Empty the window with far levels left, then jump
+    while (planned_level(book_id, SIDE_BID, 0) >= center - WIN_TICKS) begin
+      push_remove(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 0));
+    end
+    scenario("window emptied with far levels left");
+
+    // ADD above the bid window and below the ask window, shown at once
+    fill_side(book_id, SIDE_ASK, center + 10, 3, 12);
+    scenario("fill asks");
+    spot = planned_level(book_id, SIDE_BID, 0);
+    push_add(book_id, SIDE_BID, spot + 4 * WIN_TICKS, 40);
+    push_add(book_id, SIDE_ASK, planned_level(book_id, SIDE_ASK, 0) - 3 * WIN_TICKS, 41);
+    push_remove(book_id, SIDE_BID, spot);
+    scenario("add beyond the better end of the window");
+
+    // Slides: walk the best bid up and down across the window's buckets
+    clear_book(book_id);
+    for (int k = 0; k < 10; k++) begin
+      push_add(book_id, SIDE_BID, center - 3 * k, 50 + k);
+    end
+    scenario("fill for slides");
+    for (int k = 1; k <= 3 * int'(BUCKET_TICKS); k += 2) begin
+      push_add(book_id, SIDE_BID, center + k, 60);
+    end
+    scenario("best walks up");
+    for (int k = 0; k < 40; k++) begin
+      push_remove(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 0));
+    end
+    scenario("best walks down");
+
+    // Window at the ends of the range
+    clear_book(book_id);
+    push_add(book_id, SIDE_BID, 3, 70);
+    push_add(book_id, SIDE_ASK, RANGE_TICKS - 2, 71);
+    push_add(book_id, SIDE_BID, 1, 72);
+    push_add(book_id, SIDE_ASK, RANGE_TICKS - 1, 73);
+    scenario("windows at the range ends");
+
+    // Pull merges with concurrent slots on the same side
+    clear_book(book_id);
+    for (int k = 0; k < 6; k++) begin
+      push_add(book_id, SIDE_ASK, center + k, 80 + k);
+    end
+    for (int k = 0; k < 12; k++) begin
+      push_add(book_id, SIDE_ASK, center + 2 * WIN_TICKS + 5 * k, 90 + k);
+    end
+    scenario("asks with far levels");
+    for (int k = 0; k < 300; k++) begin
+      int choice;
+      choice = $urandom_range(9);
+      if (choice < 4 && planned_levels(book_id, SIDE_ASK) > 1) begin
+        push_remove(book_id, SIDE_ASK, planned_level(book_id, SIDE_ASK, $urandom_range(6)));
+      end else if (choice < 7) begin
+        push_add(book_id, SIDE_ASK, new_offset(book_id, SIDE_ASK), $urandom_range(90, 1));
+      end else if (choice < 8) begin
+        push_reduce(book_id, SIDE_ASK, planned_level(book_id, SIDE_ASK, $urandom_range(9)));
+      end else begin
+        push_idle(1);
+      end
+    end
+    scenario("pulls with concurrent slots");
+
+    // A CLEAR with both sides full, then fresh windows
+    clear_book(book_id);
+    push_add(book_id, SIDE_BID, 9000, 5);
+    push_add(book_id, SIDE_ASK, 9001, 6);
+    scenario("fresh windows after a clear");
+  endtask
+
+  initial begin
+    cycles                = 0;
+    errors                = 0;
+    checked_views         = 0;
+    published             = 0;
+    last_book             = 0;
+    triggers              = 0;
+    recenters             = 0;
+    merges                = 0;
+    holds                 = 0;
+    far_slots             = 0;
+    state_reads           = 0;
+    refill_row_d1         = '0;
+    refill_row_d2         = '0;
+    replace_pending_valid = 1'b0;
+    replace_pending_mask  = '0;
+`ifndef SIDE_WITH_LEVEL
+    refill_bus.gnt = 1'b1;
+`endif
+    for (int n = 1; n <= int'(STAGES); n++) begin
+      stage[n] = blank_slot();
+    end
+    for (int book_id = 0; book_id < int'(NUM_BOOKS); book_id++) begin
+      base[book_id] = PRICE_W'(1000 * book_id) - PRICE_W'(300);
+    end
+    clear_models();
+    drive_stages();
+
+    // Take the length of the random runs from +slots=N, and scale the watchdog with it
+    if (!$value$plusargs("slots=%d", random_slots)) begin
+      random_slots = DEFAULT_SLOTS;
+    end
+    watchdog_cycles = 40 * random_slots + 200000;
+
+    // Reset and walk
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    while (!init_done || !level_init_done) @(posedge clk);
+    $display("[%0t] init walk done after %0d cycles", $time, cycles);
+    @(negedge clk);
+
+    window_scenarios();
+    if (FAR_LEVELS) begin
+      far_scenarios();
     end
 
     // Random traffic on fixed seeds, a few books and then all
@@ -785,7 +1563,10 @@ module tb_side;
     end
     scenario("after reset");
 
-    if (errors == 0 && checked_views != 0) begin
+    $display("far slots %0d, triggers %0d, recenters %0d, state reads %0d, merges %0d, held %0d",
+             far_slots, triggers, recenters, state_reads, merges, holds);
+    if (errors == 0 && checked_views != 0 && (!FAR_LEVELS || (far_slots != 0 && merges != 0
+        && recenters != 0 && state_reads != 0))) begin
       $display("PASS: %0d updates, %0d views checked, %0d cycles", published, checked_views,
                cycles);
     end else begin
