@@ -143,6 +143,9 @@ module gob_side_chk
   end
 
   // The tail place prepared ahead of the loop matches the row it starts from
+  a_base_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    op |-> !$isunknown(row.base) && !$isunknown(row_next.base));
   a_row_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
     op |-> TOTAL_W'(row.cache.used) <= row.total && row.far_levels <= row.total);

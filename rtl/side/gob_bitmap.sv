@@ -171,6 +171,7 @@ module gob_bitmap
     end
   end
 
+  assign bm.s11_pre_rank_bits = rank_order(s11_row, bm.s11_rotation, slot_side(pipe.s[11]));
   assign bm.s11_rank_bits = rank_order(s11_bits, bm.s11_rotation, slot_side(pipe.s[11]));
 
   // Take an engine's row at S12, and keep it in the record of written rows from age 1 on

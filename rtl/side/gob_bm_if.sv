@@ -25,7 +25,8 @@ interface gob_bm_if;
   logic                    s11_set;
   logic                    s11_clear;
 
-  // S11: occupancy after the operation, in search rank order
+  // S11: occupancy before and after the operation, in search rank order
+  logic [   WIN_TICKS-1:0] s11_pre_rank_bits;
   logic [   WIN_TICKS-1:0] s11_rank_bits;
 
   // S6: both sides' rows for an engine read
@@ -54,6 +55,7 @@ interface gob_bm_if;
       output s11_op,
       output s11_set,
       output s11_clear,
+      input s11_pre_rank_bits,
       input s11_rank_bits,
       input s6_bits,
       output s12_we,
@@ -78,6 +80,7 @@ interface gob_bm_if;
       input s11_op,
       input s11_set,
       input s11_clear,
+      output s11_pre_rank_bits,
       output s11_rank_bits,
       output s6_bits,
       input s12_we,

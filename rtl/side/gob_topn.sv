@@ -163,11 +163,11 @@ module gob_topn
   logic                             pull_s12;
   logic                             short_s12;
   logic                             hold_s12;
-  logic                             hold_other_s12;
-  logic          [     TOTAL_W-1:0] other_total_s12;
-  logic                             other_far_gap_s12;
-  logic          [    OFFSET_W-1:0] other_tail_s12;
-  logic                             other_short_s12;
+  logic          [       SIDES-1:0] hold_kept_s12;
+  logic          [     TOTAL_W-1:0] kept_total_s12     [    SIDES];
+  logic          [       SIDES-1:0] kept_far_gap_s12;
+  logic          [    OFFSET_W-1:0] kept_tail_s12      [    SIDES];
+  logic          [       SIDES-1:0] kept_short_s12;
   logic          [    OFFSET_W-1:0] own_pull_from;
   logic          [             2:0] cond_pre;
   logic          [             2:0] cond_post;
@@ -586,7 +586,7 @@ module gob_topn
       .FAR_LEVELS(FAR_LEVELS)
   ) u_update (
       .row            (s11_op_row),
-      .base           (base_s11),
+      .slot_base      (base_s11),
       .tail_pos       (op_tail_pos_s11),
       .op_pos         (op_pos_s11),
       .op_place_pos   (op_place_pos_s11),
@@ -597,6 +597,7 @@ module gob_topn
       .offset         (pipe.s[11].offset),
       .old_count      (level.old_level.count),
       .new_level      (level.new_level),
+      .pre_rank_bits  (bm.s11_pre_rank_bits),
       .rank_bits      (bm.s11_rank_bits),
       .refill_valid   (refill_s11 && op_s11),
       .refill_rrow    (rrow_s11),
@@ -641,11 +642,12 @@ module gob_topn
   end
 
   // Cached levels of a side that live in the far store
-  function automatic logic [TOTAL_W-1:0] far_count(input gob_topn_row_t row);
+  function automatic logic [TOTAL_W-1:0] far_count(input logic [BUCKET_W-1:0] win_bucket,
+                                                    input gob_cache_t cache);
     logic [TOTAL_W-1:0] count;
     count = '0;
     for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
-      if (USED_W'(k) < row.cache.used && !in_window(row.cache.entry[k].offset, row.win_bucket)) begin
+      if (USED_W'(k) < cache.used && !in_window(cache.entry[k].offset, win_bucket)) begin
         count = count + 1'b1;
       end
     end
@@ -823,32 +825,43 @@ module gob_topn
     end
   end
 
-  // Keep the other side's depth and tail for a state change that publishes it
+  // Keep both sides' depth and tail for a slot that publishes a side it leaves alone
   always_ff @(posedge clk) begin
-    other_total_s12 <= s11_row[!slot_side(pipe.s[11])].total;
-    other_far_gap_s12 <= s11_row[!slot_side(pipe.s[11])].far_levels
-        > far_count(s11_row[!slot_side(pipe.s[11])]);
-    other_tail_s12 <= (slot_side(pipe.s[11]) == SIDE_ASK) ? '1 : '0;
-    for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
-      if (USED_W'(k + 1) == s11_row[!slot_side(pipe.s[11])].cache.used) begin
-        other_tail_s12 <= s11_row[!slot_side(pipe.s[11])].cache.entry[k].offset;
+    for (int unsigned side = 0; side < SIDES; side++) begin
+      kept_total_s12[side]   <= s11_row[side].total;
+      kept_far_gap_s12[side] <= s11_row[side].far_levels
+          > far_count(s11_row[side].win_bucket, s11_row[side].cache);
+      kept_tail_s12[side]    <= (1'(side) == SIDE_ASK) ? '0 : '1;
+      for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
+        if (USED_W'(k + 1) == s11_row[side].cache.used) begin
+          kept_tail_s12[side] <= s11_row[side].cache.entry[k].offset;
+        end
       end
     end
   end
 
-  assign other_short_s12 = FAR_LEVELS && other_far_gap_s12
-      && TOTAL_W'(kept_s12[!side_s12].used) < TOTAL_W'(TOPN_LEVELS)
-      && TOTAL_W'(kept_s12[!side_s12].used) < other_total_s12;
+  always_comb begin
+    for (int unsigned side = 0; side < SIDES; side++) begin
+      kept_short_s12[side] = FAR_LEVELS && kept_far_gap_s12[side]
+          && !((op_s12 || merge_s12) && side_s12 == 1'(side))
+          && TOTAL_W'(kept_s12[side].used) < TOTAL_W'(TOPN_LEVELS)
+          && TOTAL_W'(kept_s12[side].used) < kept_total_s12[side];
+    end
+  end
 
-  // Report the held side's pull first, then the slot's own pull
+  // Report the slot's own held side first, then a held side it left alone, then its own pull
   always_comb begin
     rc.pull_req  = pull_s12;
     rc.pull_side = side_s12;
     rc.pull_from = own_pull_from;
-    if (hold_other_s12 && !hold_s12) begin
-      rc.pull_req  = 1'b1;
-      rc.pull_side = !side_s12;
-      rc.pull_from = other_tail_s12;
+    if (!hold_s12) begin
+      for (int side = SIDES - 1; side >= 0; side--) begin
+        if (hold_kept_s12[side]) begin
+          rc.pull_req  = 1'b1;
+          rc.pull_side = 1'(unsigned'(side));
+          rc.pull_from = kept_tail_s12[side];
+        end
+      end
     end
   end
 
@@ -898,16 +911,18 @@ module gob_topn
       publish_mask[side_s12] = 1'b0;
     end
 
-    // A state change publishes the other side too; one that waits for its own pull is held
-    // as well, and named to the pull engine unless the slot's side already is
-    hold_other_s12 = other_short_s12 && publish_mask[!side_s12];
-    if (hold_other_s12) begin
-      publish_mask[!side_s12] = 1'b0;
+    // A slot can publish a side it leaves alone, as a state change does; one that waits for
+    // its own pull is held as well
+    for (int unsigned side = 0; side < SIDES; side++) begin
+      hold_kept_s12[side] = kept_short_s12[side] && publish_mask[side];
+      if (hold_kept_s12[side]) begin
+        publish_mask[side] = 1'b0;
+      end
     end
   end
 
-  assign rc.pull_wait   = hold_s12 || hold_other_s12;
-  assign stat.pull_late = (hold_s12 || hold_other_s12) && !merge_s12;
+  assign rc.pull_wait   = hold_s12 || hold_kept_s12 != '0;
+  assign stat.pull_late = rc.pull_wait && !merge_s12;
 
   // Fill both views
   for (genvar side = 0; side < SIDES; side++) begin : g_view

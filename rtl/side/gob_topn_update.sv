@@ -7,7 +7,7 @@ module gob_topn_update
     parameter bit FAR_LEVELS = 1'b1
 ) (
     input  gob_topn_row_t                   row,
-    input  logic          [    PRICE_W-1:0] base,
+    input  logic          [    PRICE_W-1:0] slot_base,
     input  gob_tail_pos_t                   tail_pos,
     input  gob_tail_pos_t                   op_pos,
     input  gob_tail_pos_t                   op_place_pos,
@@ -18,6 +18,7 @@ module gob_topn_update
     input  logic          [   OFFSET_W-1:0] offset,
     input  logic          [      CNT_W-1:0] old_count,
     input  gob_level_t                      new_level,
+    input  logic          [  WIN_TICKS-1:0] pre_rank_bits,
     input  logic          [  WIN_TICKS-1:0] rank_bits,
     input  logic                            refill_valid,
     input  logic          [ LVL_RROW_W-1:0] refill_rrow,
@@ -46,6 +47,8 @@ module gob_topn_update
   logic             [    OFFSET_W-1:0] tail_offset;
   logic             [    OFFSET_W-1:0] tail_key;
   logic                                placing;
+  logic                                window_between;
+  logic                                appends_next;
   logic                                far_better_tail;
   logic                                window_past_tail;
   gob_tail_pos_t                       op_tail_pos;
@@ -161,11 +164,28 @@ module gob_topn_update
   // it could have uncached far levels between it and the window.
   assign far_better_tail = tail_valid && tail_pos.above;
 
-  // A new level past the tail of a partial cache is left to the refill append or the far pull.
-  // The cached levels are in price order, so better is a run from entry 0 and the insert goes
-  // where it ends.
+  // Note a window level between a window tail and the new level, from the bitmap before the
+  // operation so that the level's own bit stays off this path
+  always_comb begin
+    window_between = 1'b0;
+    for (int unsigned rank = 0; rank < WIN_TICKS; rank++) begin
+      if (pre_rank_bits[rank] && RING_W'(rank) > tail_pos.rank && RING_W'(rank) < op_pos.rank) begin
+        window_between = 1'b1;
+      end
+    end
+  end
+
+  // A new window level right behind a window tail is the next level of the side, because far
+  // levels lie behind the window and the cache holds every level ahead of its tail. It becomes
+  // the tail, so no refill lane is appended behind it in the same slot.
+  assign appends_next = !in_far && tail_valid && !tail_pos.above && !tail_pos.below
+                     && op_pos.rank > tail_pos.rank && !window_between;
+
+  // Any other new level past the tail of a partial cache is left to the refill append or the
+  // far pull. The cached levels are in price order, so better is a run from entry 0 and the
+  // insert goes where it ends.
   assign do_insert = creates && !better[CACHE-1]
-                  && (complete || (tail_valid && op_key < tail_key));
+                  && (complete || (tail_valid && op_key < tail_key) || appends_next);
   assign do_remove = empties && in_cache;
   assign do_update = changes && in_cache;
 
@@ -331,7 +351,8 @@ module gob_topn_update
       int base;
       base = int'(cache.used) + choice - 1;
       step_ok[choice]    = refill_valid && !gap && !far_better_tail && base >= 0
-                      && base < int'(CACHE) && int'(total_op) > base;
+                      && base < int'(CACHE) && int'(total_op) > base
+                      && !(choice == 2 && appends_next);
       step_count[choice] = '0;
       if (step_ok[choice]) begin
         step_count[choice] = (int'(appended) > int'(CACHE) - base)
@@ -384,7 +405,7 @@ module gob_topn_update
   // Append the levels that come next, as far as the cache has room
   always_comb begin
     row_op            = row;
-    row_op.base       = op ? base : row.base;
+    row_op.base       = op ? slot_base : row.base;
     row_op.win_bucket = win_next;
     row_op.total      = total_op;
     row_op.far_levels        = far_op;

@@ -722,26 +722,6 @@ module tb_side;
   endfunction
 
   // Compare the level store's result and the far decision with the model
-  always @(posedge clk) begin
-    if ($test$plusargs("trace") && pipe.s[11].valid && (pipe.s[11].kind == SLOT_ENGINE ? pipe.s[11].eng.book : pipe.s[11].book) == 10) begin
-      $display("T %0d s11 kind %0d side %0d off %0d add %b cnt %b in_far %b dutwin %0d total %0d far %0d used %0d tbwin %0d/%0d eng we %b re %b merge %b", cycles,
-        pipe.s[11].kind, pipe.s[11].side, pipe.s[11].offset, pipe.s[11].lvl_add, pipe.s[11].lvl_cnt, win_bus.in_far,
-        dut.u_topn.op_row_s11.win_bucket, dut.u_topn.op_row_s11.total, dut.u_topn.op_row_s11.far_levels, dut.u_topn.op_row_s11.cache.used,
-        window[0][10], window[1][10], pipe.s[11].eng.side_we, pipe.s[11].eng.side_re, pipe.s[11].eng.pull_merge);
-    end
-  end
-
-  always @(posedge clk) begin
-    if ($test$plusargs("trace") && pipe.s[12].valid && pipe.s[12].kind == SLOT_ENGINE && pipe.s[12].eng.pull_merge) begin
-      $display("M %0d book %0d side %0d used %0d total %0d far %0d cachedfar %0d wpt %b pull %b short %b held %b mask %b win %0d tail %p",
-        cycles, pipe.s[12].eng.book, pipe.s[12].eng.side, dut.u_topn.row_out_s12.cache.used, dut.u_topn.row_out_s12.total,
-        dut.u_topn.row_out_s12.far_levels, dut.u_topn.cached_far_s12, dut.u_topn.window_past_tail_s12, dut.u_topn.pull_s12,
-        dut.u_topn.short_s12, dut.u_topn.held_s12, view_bus.side_mask, dut.u_topn.row_out_s12.win_bucket, dut.u_topn.tail_pos_s12);
-      for (int k = 0; k < 8; k++) $display("   entry %0d off %0d cnt %0d", k, dut.u_topn.row_out_s12.cache.entry[k].offset, dut.u_topn.row_out_s12.cache.entry[k].count);
-      for (int k = 0; k < 8; k++) $display("   merge %0d v %b off %0d", k, dut.u_topn.u_update.merge_level[k].valid, dut.u_topn.u_update.merge_level[k].offset);
-    end
-  end
-
   task automatic check_level();
     tb_slot_t   entry;
     gob_level_t expected_old;
@@ -935,19 +915,8 @@ module tb_side;
       if (got[side]) begin
         checked_views++;
         if (view_bus.view[side] !== entry.view[side]) begin
-          report($sformatf("book %0d side %0d kind %0d offset %0d: view %p, expected %p", book_id,
-                           side, entry.slot.kind, entry.slot.offset, view_bus.view[side],
-                           entry.view[side]));
-          if ($test$plusargs("trace")) begin
-            int o;
-            logic m;
-            for (int k = 0; k < 8; k++) $display("  dut %0d off %0d qty %0d cnt %0d", k, dut.u_topn.row_out_s12.cache.entry[k].offset, dut.u_topn.row_out_s12.cache.entry[k].qty, dut.u_topn.row_out_s12.cache.entry[k].count);
-            m = (side == SIDE_ASK) ? store[side][book_id].first(o) : store[side][book_id].last(o);
-            for (int k = 0; k < 10 && m; k++) begin
-              $display("  ref off %0d qty %0d cnt %0d", o, store[side][book_id][o].qty, store[side][book_id][o].count);
-              m = (side == SIDE_ASK) ? store[side][book_id].next(o) : store[side][book_id].prev(o);
-            end
-          end
+          report($sformatf("book %0d side %0d: view %p, expected %p", book_id, side,
+                           view_bus.view[side], entry.view[side]));
         end
         if (!entry.mask[side] && !owed[side][book_id] && !merge) begin
           report($sformatf("book %0d side %0d: published with no change", book_id, side));
@@ -1404,11 +1373,24 @@ module tb_side;
 
     // An empty side placed by its first ADD, the next ADD far below it on the next slot
     clear_book(book_id);
-    push_add(book_id, SIDE_BID, center, 10);
-    push_add(book_id, SIDE_BID, center - 2 * WIN_TICKS, 11);
+    push_add(book_id, SIDE_BID, 5000, 10);
+    push_add(book_id, SIDE_BID, 4600, 11);
     push_add(book_id, SIDE_ASK, center + 3, 12);
     push_add(book_id, SIDE_ASK, center + 3 * WIN_TICKS, 13);
     scenario("placement with far levels in flight");
+
+    // Cache 1200 down to 1193 in the window, far levels at 900 and 800, then four removals
+    clear_book(book_id);
+    for (int offset = 1200; offset >= 1193; offset--) begin
+      push_add(book_id, SIDE_BID, offset, 5);
+    end
+    push_add(book_id, SIDE_BID, 900, 6);
+    push_add(book_id, SIDE_BID, 800, 7);
+    scenario("window tail with far levels behind it");
+    for (int k = 0; k < 4; k++) begin
+      push_remove(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 0));
+    end
+    scenario("removals down to a pull past the window tail");
 
     // A sparse side whose fifth level lives far away: pulls fill the cache
     clear_book(book_id);
