@@ -50,10 +50,12 @@ through the interfaces in ``rtl/if``, each with one modport per side.
      - Level store, read-modify-write with forwarding, refill row reads
      - ``gob_level_if`` (level), ``gob_refill_if`` (level)
    * - ``gob_side``
-     - Occupancy bitmaps and top-N cache of each book side, change
-       detection and the published views
+     - Occupancy bitmaps, windows and top-N cache of each book side,
+       change detection, the published views, recentering triggers and far
+       pulls
      - ``gob_level_if`` (reader), ``gob_refill_if`` (topn),
-       ``gob_bookst_if`` (reader), ``gob_view_if`` (topn)
+       ``gob_bookst_if`` (reader), ``gob_view_if`` (topn), ``gob_win_if``
+       (side), ``gob_rc_if`` (side), ``gob_stat_if`` (side)
    * - ``gob_conflate``
      - Direct path, dirty bits, dirty-book FIFO, publish store and the
        update formatter
@@ -183,8 +185,8 @@ A beat handshaken in cycle ``t`` is in stage ``n`` in cycle ``t + n``.
        remove or update, and the append of the patched refill levels.
      - level, side
    * - S12
-     - Change detection. Bitmap and top-N rows written back. Views out on
-       ``gob_view_if``. State marks applied. LEVEL_OVERFLOW queued. Dirty bit, FIFO or direct
+     - Change detection. Bitmap and top-N rows written back. Recenter
+       triggers and far pulls raised. Views out on ``gob_view_if``. State marks applied. LEVEL_OVERFLOW queued. Dirty bit, FIFO or direct
        path. Publish store written.
      - side, snap, csr, conflate
    * - S13
@@ -289,34 +291,152 @@ epoch stays at zero, so it finds nothing to free.
 Side stage and refill
 ---------------------
 
-Each side of a book has a two-level bitmap (16 words of 16 bits, with a
-16-bit summary rebuilt from the words rather than stored) indexed by ring
-position, and a cache of up to eight levels
-in price order, five of them published. The bid side finds its highest
-set bit and the ask side its lowest.
+Each side of a book has an occupancy bitmap of its window, indexed by ring
+position, and a top-N row. The row holds the window bucket, the number of
+levels of the side, how many of them live in the far store, the book base
+of the side's last event, and a cache of up to eight levels in price order,
+five of them published. The cache holds the best levels of the side wherever
+they live. Cached levels are ordered by a 14-bit price key (the offset for
+asks, its complement for bids), so far levels and window levels sort
+together. The bid side finds its highest set bit and the ask side its
+lowest.
+
+Windows
+~~~~~~~
+
+A window is four buckets placed on a bucket boundary. A level inside it
+lives at ring position ``offset mod WIN_TICKS``, and the bitmap is searched
+in window order, which is the ring rotated by whole buckets. When a side
+holds no level at all, its first ADD places the window in the S11 loop at no
+cost, with the best bid in bucket 2 and the best ask in bucket 1, clamped so
+that the window stays inside the 16,384-tick range. Otherwise only an
+engine's ``side_we`` slot moves a window. With ``FAR_LEVELS`` = 0 every
+window stays at the book's base, no level is far, and the side stage raises
+no trigger and no pull.
+
+At S7 the side stage tells the level path on ``gob_win_if`` which store
+holds the slot's level. It asks for both the level row and the far row while
+the side is empty, or while it holds no more levels than the older slots in
+flight could remove, because one of them or the slot itself may then place
+the window. At S11 ``in_far`` is exact, and the row's far count follows the
+level's count change.
 
 Per book-side state changes in one stage, S11, in a one-cycle loop that
-holds the bitmap bit, a single cache insert, remove or update, and the
-append of refilled levels behind the cache tail. The merge sits in the loop
-rather than in S12, because back-to-back slots of one side would otherwise
-lose merged levels unless the merge were forwarded into the loop anyway.
-The refill search itself runs at S6 and S7 from registered state, and
-the request is a register at S8. Every slot reads
-one refill row on the level store's second port, the next non-empty row
-past the rows already requested by older slots of the same book side,
-predicted from up to four of those slots while they are in flight. Back-to-back removals
-at the top therefore read successive rows. The row is patched at S10 with
-the level writes of the three slots ahead of it. A slot removes at most one
-cached level, and the three levels kept beyond the five published absorb
-the one-cycle delay of the refill. The side stage keeps its own record of
-the last eight rows written and picks the older ones a stage early. The
-S11 loop starts from its own register, loaded with the last result when
-the slot ahead wrote the same side, and the ranks it needs (the cache
-tail, the slot's own level and the refill lanes) are computed at S10.
+holds the bitmap bit, a single cache insert, remove or update, the window
+placement, the append of refilled levels behind the cache tail and the merge
+of a far pull. A new level past the tail of a partial cache is normally left
+to the refill or the pull. A new window level right behind a window tail is
+appended at once, because far levels lie behind the window and the cache
+holds every level ahead of its tail. That test reads the bitmap from before
+the operation, so the level's own bit stays off the path.
 
-The refill row is a prediction. A long burst of removals on one side with
-mispredicted rows could leave the cache below five levels while more exist.
-No test has shown it, and a bound assertion fires if it ever happens.
+Recentering and far pulls
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At S12 a slot with a level operation, and every ``side_we`` slot, compares
+the side's need before and after the slot and raises ``trig`` on
+``gob_rc_if`` when the need changes to one of those below, and after every
+``side_we`` that leaves a need.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Need
+     - Condition
+   * - Jump (``trig_jump``)
+     - The window holds no level while far levels are left, or the best
+       level of the side lies beyond the better end of the window
+   * - Slide up
+     - The best window level is in the window's top bucket and the window
+       does not touch the top of the range
+   * - Slide down
+     - The best window level is in the window's bottom bucket and the window
+       does not start at the book's base
+
+A slot raises ``pull_req`` at S12 when its side's cache holds fewer than
+eight levels, no window level lies past the cache tail and the side has more
+far levels than the cache holds. ``pull_from`` is the cache tail, or the end
+of the range on the better side (16,383 for bids, 0 for asks) when the cache
+is empty. The pull engine presents up to eight far levels past
+``pull_from``, best first, on ``merge_level`` while its ``pull_merge`` slot
+is in S11, and repeats ``pull_from`` on ``merge_from``. The merge appends the
+levels that follow the current tail and lie outside the window, and a level
+below the window stops at the first window level past the tail. The whole
+list is dropped when the tail lies ahead of ``merge_from``, because an
+insert may have pushed out a level in between, and the next slot asks again.
+
+When a view would publish fewer than ``TOPN_LEVELS`` levels while the side
+has more, and a pull is what it waits for, the side is left out of the
+update, ``pull_wait`` is raised with the pull, and ``stat.pull_late`` counts
+the held view. A slot that publishes a side it leaves alone, as a change of
+book state does, holds that side in the same way. The merge slot publishes
+the side when ``merge_held`` is set, or when the merge changed its view,
+with ``merge_locate``, ``merge_seq`` and ``merge_timestamp`` as the header
+and the base kept in the row.
+
+Engine slots
+~~~~~~~~~~~~
+
+Engine slots pass through the side stage's record of written rows like any
+other slot, so a later slot of the book side sees their writes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Command
+     - Stage
+     - Work
+   * - ``side_re``
+     - S4, S6
+     - Reads both sides of ``cmd.book`` at S4 and presents them on ``st_*``
+       at S6: window bucket, bitmap in ring order with one summary bit per
+       16-bit word above it, and the cache's best and tail offsets with
+       their valid bits
+   * - ``side_we``
+     - S12
+     - Writes the window bucket and bitmap of ``cmd.side`` from ``wr_*``.
+       The far count becomes the side's level count less the levels of the
+       new bitmap. The cache is left as it is
+   * - ``side_zero``
+     - S12
+     - Writes both sides' bitmap and top-N rows of ``cmd.book`` to empty
+   * - ``pull_merge``
+     - S11
+     - Merges the pulled levels into the cache of ``cmd.side`` and
+       publishes a held view at S12
+
+An engine write reaches the rows at S12, after the next slot's S11 loop has
+started. The slot right behind a ``side_we`` or ``side_zero`` must therefore
+not belong to the same book side, and a ``side_re`` must follow such a
+write of its book by at least nine slots. Parked books and the engines' wait
+for quiet give this to every slot except a pull merge, so the pull engine
+must not issue a merge for a book that a recentering engine is working on.
+
+Refill
+~~~~~~
+
+Every slot reads one refill row on the level store's second port. The refill
+search runs at S6 and S7 from registered state, and the request is a
+register at S8. The row is the next non-empty row past the rows already
+requested by older slots of the same book side, predicted from up to four
+of those slots while they are in flight. A slot that creates a window level
+and finds nothing else to read takes its own row. Back-to-back removals at
+the top therefore read successive rows. The row is patched at S10 with the
+window level writes of the three slots ahead of it, and far writes never
+patch it. A slot removes at most one cached level, and the three levels kept
+beyond the five published absorb the one-cycle delay of the refill. The side
+stage keeps its own record of the last eight rows written and picks the
+older ones a stage early. The S11 loop starts from its own register, loaded
+with the last result when the slot ahead wrote the same side, and the places
+it needs (the cache tail, the slot's own level and the refill lanes) are
+computed at S10.
+
+The refill row is a prediction. The side testbench runs the dense-book cases
+of five removals of the best, with and without seven earlier ADDs deep in
+the book, and they publish five levels every time. A bound assertion fires
+if a view runs short while the window holds levels past the cache tail.
 
 Level store rows are addressed ring row first (``{ring row, book}``), so
 two rows of one book side always sit in different sub-banks and the second
@@ -383,11 +503,11 @@ different sub-bank (the top address bits). Content is not reset.
      - Masked by level, second read port in 16 sub-banks
    * - Bitmap
      - side
-     - 2 sides x 512 x 272
+     - 2 sides x 512 x 256
      -
    * - Top-N and side state
      - side
-     - 2 sides x 512 x 523
+     - 2 sides x 512 x 570
      -
    * - Publish store
      - conflate
@@ -407,8 +527,9 @@ different sub-bank (the top address bits). Content is not reset.
 An order-table entry holds valid, epoch (4 bits), book (9), side, price
 (32), quantity (32) and order ID (64). A level holds quantity (32) and
 count (16). A directory entry holds a valid bit and the book (9). A top-N
-row holds the window bucket (8 bits), the side's level total (15), the
-number of cached levels (4) and eight cached levels of offset (14),
+row holds the book base (32 bits), the window bucket (8), the side's level
+count (15) and far level count (15), the number of cached levels (4) and
+eight cached levels of offset (14),
 quantity (32) and count (16). A publish store word holds locate, state,
 sequence, timestamp and the view of one side.
 
@@ -493,8 +614,10 @@ rules below keep every path inside one cycle.
 * Hash functions end in XOR folds of the order ID. There is no multiplier
   and no divide anywhere.
 * The only loop on per book-side state is the S11 side loop, which holds
-  one bitmap bit, one cache insert, remove or update and the refill append.
-  The refill search sits at S8 outside the loop.
+  one bitmap bit, one cache insert, remove or update, the refill append,
+  the window placement and the merge of a far pull. The refill search sits
+  at S6 and S7 outside the loop, and triggers, pulls and held views are
+  decided at S12 from registered state.
 * The level read-modify-write in S10 is a three-way forward mux, one
   saturating 32-bit add or subtract and one 16-bit count update.
 * RAM outputs are registered inside the wrapper, so no RAM access path

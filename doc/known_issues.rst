@@ -37,9 +37,14 @@ Targets
 Weaknesses
 ----------
 
-- The side stage predicts its refill row at S8 from the slots in flight. A long burst of removals on
-  one side with mispredicted rows could publish fewer than five levels while more exist. No test has
-  shown it, and a bound assertion fires if it happens, but it is not proven impossible.
+- The side stage predicts its refill row at S7 from the slots in flight. The dense-book cases of
+  five removals of the best publish five levels in the side testbench, and a bound assertion fires if
+  a view runs short while the window holds levels past the cache tail, but it is not proven
+  impossible.
+- The side stage with far levels (``FAR_LEVELS`` = 1) runs only in the side testbench and has not been
+  synthesized, because ``gob_top`` builds the side stage without far levels until the far store and
+  recentering are connected. Its S11 loop now compares 14-bit price keys and holds the window
+  placement and the pull merge, so its timing is not known.
 - At most 40 live orders of different books can share one order ID, because the candidate slots
   depend on the order ID alone.
 - The displacement-kick counter pulses once a cycle, while up to five kicks can happen in a cycle;
