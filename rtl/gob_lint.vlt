@@ -17,8 +17,3 @@ lint_off -rule UNUSEDSIGNAL -file "*/common/gob_ram_1r1w.sv" -match "*raddr2*"
 // neither
 lint_off -rule UNDRIVEN -file "*/if/gob_bookst_if.sv" -match "*far_sweep_book*"
 lint_off -rule UNDRIVEN -file "*/if/gob_bookst_if.sv" -match "*rc_book*"
-
-// The recentering unit drives the side stage's window writes and pull merges, and the no-far
-// build has none
-lint_off -rule UNDRIVEN -file "*/if/gob_rc_if.sv" -match "*wr_*"
-lint_off -rule UNDRIVEN -file "*/if/gob_rc_if.sv" -match "*merge_*"

@@ -122,7 +122,17 @@ module gob_top
   );
 
   // Side stage: bitmaps and top-N cache
-  // The window stays at the book's base until the far store and recentering are connected
+  // Hold the recentering inputs of the side stage idle until the recentering unit drives them.
+  // The window stays at the book's base until the far store and recentering are connected.
+  assign rc_bus.wr_win_bucket   = '0;
+  assign rc_bus.wr_bitmap       = '0;
+  assign rc_bus.merge_level     = '0;
+  assign rc_bus.merge_from      = '0;
+  assign rc_bus.merge_held      = 1'b0;
+  assign rc_bus.merge_locate    = '0;
+  assign rc_bus.merge_seq       = '0;
+  assign rc_bus.merge_timestamp = '0;
+
   gob_side #(
     .TOPN_LEVELS (TOPN_LEVELS),
     .FAR_LEVELS  (1'b0)
