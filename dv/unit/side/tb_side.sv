@@ -985,7 +985,7 @@ module tb_side;
     end
     for (int side = 0; side < 2; side++) begin
       if (pull[side][book_id].active && entry.slot.valid && entry.slot.kind != SLOT_ENGINE
-          && entry.slot.tracked) begin
+          && entry.slot.tracked && int'(entry.slot.side) == side) begin
         pull[side][book_id].locate    = entry.slot.evt.locate;
         pull[side][book_id].seq       = entry.slot.evt.seq;
         pull[side][book_id].timestamp = entry.slot.evt.timestamp;
