@@ -811,7 +811,7 @@ module gob_topn
   end
 
   // Pull far levels past the tail when nothing in the window follows it. An empty cache pulls
-  // from the end of the range on the side's better end, where no level can be left uncached.
+  // from the better end of the range, where no level can be left out of the cache.
   assign pull_s12 = FAR_LEVELS && (op_s12 || merge_s12)
                  && row_out_s12.cache.used < USED_W'(TOPN_CACHE) && !window_past_tail_s12
                  && row_out_s12.far_levels > cached_far_s12;
