@@ -103,6 +103,9 @@ module gob_topn
   logic          [             1:0] s7_want_source;
   logic          [  LVL_RROW_W-1:0] s7_want_rrow_source[        2];
   logic                             refill_req_s8;
+  logic                             refill_pred_s8;
+  logic          [  LVL_RROW_W-1:0] pred_rrow_s8;
+  logic          [  LVL_RROW_W-1:0] own_rrow_s8;
   logic                             refill_side_s8;
   logic          [      BOOK_W-1:0] refill_book_s8;
   logic          [  LVL_RROW_W-1:0] refill_rrow_s8;
@@ -348,11 +351,11 @@ module gob_topn
     end
   end
 
-  assign s7_older_refill  = {refill_req_s8, refill_s9, refill_s10, refill_s11};
+  assign s7_older_refill  = {refill_pred_s8, refill_s9, refill_s10, refill_s11};
   assign s7_older_rrow[0] = rrow_s11;
   assign s7_older_rrow[1] = rrow_s10;
   assign s7_older_rrow[2] = rrow_s9;
-  assign s7_older_rrow[3] = refill_rrow_s8;
+  assign s7_older_rrow[3] = pred_rrow_s8;
 
   // Search the row written in the last cycle from its own tail
   always_ff @(posedge clk) begin
@@ -382,19 +385,22 @@ module gob_topn
     );
   end
 
+  assign s7_want      = s7_last_older ? s7_want_source[1] : s7_want_source[0];
+  assign s7_want_rrow = s7_last_older ? s7_want_rrow_source[1] : s7_want_rrow_source[0];
+
   // Read the slot's own row when nothing else follows the tail, so that a new window level
-  // behind the far levels of a partial cache is appended there
-  assign s7_own_row = pipe.s[7].lvl_add && pipe.s[7].lvl_cnt && !win.rd_far;
-  assign s7_want = (s7_last_older ? s7_want_source[1] : s7_want_source[0]) || s7_own_row;
-  assign s7_want_rrow = (s7_last_older ? s7_want_source[1] : s7_want_source[0]) ?
-      (s7_last_older ? s7_want_rrow_source[1] : s7_want_rrow_source[0]) :
-      pipe.s[7].offset[RING_W-1:LVL_SLOT_W];
+  // behind the far levels of a partial cache is appended there. The choice is made at S8 to
+  // keep it off the prediction's path, and the prediction of later slots sees only predicted
+  // rows.
+  assign s7_own_row = FAR_LEVELS && pipe.s[7].lvl_add && pipe.s[7].lvl_cnt && !win.rd_far;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      refill_req_s8 <= 1'b0;
+      refill_req_s8  <= 1'b0;
+      refill_pred_s8 <= 1'b0;
     end else begin
-      refill_req_s8 <= op_s7 && s7_want;
+      refill_req_s8  <= op_s7 && (s7_want || s7_own_row);
+      refill_pred_s8 <= op_s7 && s7_want;
     end
   end
 
@@ -417,8 +423,11 @@ module gob_topn
   always_ff @(posedge clk) begin
     refill_side_s8 <= pipe.s[7].side;
     refill_book_s8 <= pipe.s[7].book;
-    refill_rrow_s8 <= s7_want_rrow;
+    pred_rrow_s8   <= s7_want_rrow;
+    own_rrow_s8    <= pipe.s[7].offset[RING_W-1:LVL_SLOT_W];
   end
+
+  assign refill_rrow_s8 = refill_pred_s8 ? pred_rrow_s8 : own_rrow_s8;
 
   assign refill.req  = refill_req_s8;
   assign refill.side = refill_side_s8;

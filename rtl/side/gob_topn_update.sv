@@ -178,7 +178,7 @@ module gob_topn_update
   // A new window level right behind a window tail is the next level of the side, because far
   // levels lie behind the window and the cache holds every level ahead of its tail. It becomes
   // the tail, so no refill lane is appended behind it in the same slot.
-  assign appends_next = !in_far && tail_valid && !tail_pos.above && !tail_pos.below
+  assign appends_next = FAR_LEVELS && !in_far && tail_valid && !tail_pos.above && !tail_pos.below
                      && op_pos.rank > tail_pos.rank && !window_between;
 
   // Any other new level past the tail of a partial cache is left to the refill append or the
