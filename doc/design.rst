@@ -325,9 +325,9 @@ Per book-side state changes in one stage, S11, in a one-cycle loop that
 holds the bitmap bit, a single cache insert, remove or update, the window
 placement, the append of refilled levels behind the cache tail and the merge
 of a far pull. A new level past the tail of a partial cache is normally left
-to the refill or the pull. A new window level right behind a window tail is
-appended at once, because far levels lie behind the window and the cache
-holds every level ahead of its tail. That test reads the bitmap from before
+to the refill or the pull. With far levels, a new window level right behind
+a window tail is appended at once, because far levels lie behind the window
+and the cache holds every level ahead of its tail. That test reads the bitmap from before
 the operation, so the level's own bit stays off the path.
 
 Recentering and far pulls
@@ -421,8 +421,9 @@ Every slot reads one refill row on the level store's second port. The refill
 search runs at S6 and S7 from registered state, and the request is a
 register at S8. The row is the next non-empty row past the rows already
 requested by older slots of the same book side, predicted from up to four
-of those slots while they are in flight. A slot that creates a window level
-and finds nothing else to read takes its own row. Back-to-back removals at
+of those slots while they are in flight. With far levels, a slot that
+creates a window level and finds nothing else to read takes its own row,
+chosen at S8 so that the prediction's path is left as it was. Back-to-back removals at
 the top therefore read successive rows. The row is patched at S10 with the
 window level writes of the three slots ahead of it, and far writes never
 patch it. A slot removes at most one cached level, and the three levels kept
