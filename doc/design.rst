@@ -413,6 +413,11 @@ not belong to the same book side, and a ``side_re`` must follow such a
 write of its book by at least nine slots. Parked books and the engines' wait
 for quiet give this to every slot except a pull merge, so the pull engine
 must not issue a merge for a book that a recentering engine is working on.
+A recentering engine must also wait until no far pull of its book is
+outstanding, because a recenter can move levels that a pull buffer holds
+into the window, where main writes no longer patch the buffer. For the same
+reason the pull buffer must take in order a far level created past
+``pull_from`` after its read, or end its list before that level.
 
 Refill
 ~~~~~~
