@@ -30,7 +30,7 @@ module gob_side_chk
     input logic                           pull_req
 );
 
-  logic [OFFSET_W-1:0] entry_key      [TOPN_CACHE];
+  logic [OFFSET_W-1:0] entry_key        [TOPN_CACHE];
   logic                sorted;
   logic                marked;
   logic [ TOTAL_W-1:0] occupied;
@@ -51,11 +51,8 @@ module gob_side_chk
       if (USED_W'(k) < row_next.cache.used) begin
         if (in_window(row_next.cache.entry[k].offset, row_next.win_bucket)) begin
           window_cached = window_cached + 1'b1;
-          marked = marked && rank_bits[rank_of_ring(
-              row_next.cache.entry[k].offset[RING_W-1:0],
-              row_next.win_bucket[WIN_BUCKET_W-1:0],
-              side
-          )];
+          marked = marked && rank_bits[rank_of_ring(row_next.cache.entry[k].offset[RING_W-1:0],
+                                                    row_next.win_bucket[WIN_BUCKET_W-1:0], side)];
         end
         if (k > 0 && entry_key[k] <= entry_key[k-1]) begin
           sorted = 1'b0;
@@ -128,10 +125,13 @@ module gob_side_chk
     a_window_placed :
     assert property (@(posedge clk) disable iff (!rst_n)
       op && row.total == '0 && row_next.total != '0
-      |-> row_next.win_bucket == placed_window(offset, side) && !in_far);
+      |-> row_next.win_bucket == placed_window(
+        offset, side
+    ) && !in_far);
     a_far_outside :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      op && in_far |-> !in_window(offset, row.win_bucket));
+    assert property (@(posedge clk) disable iff (!rst_n) op && in_far |-> !in_window(
+        offset, row.win_bucket
+    ));
   end else begin : g_no_far
     a_window_kept :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -144,18 +144,25 @@ module gob_side_chk
 
   // The tail place prepared ahead of the loop matches the row it starts from
   a_base_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    op |-> !$isunknown(row.base) && !$isunknown(row_next.base));
+  assert property (@(posedge clk) disable iff (!rst_n) op |-> !$isunknown(
+      row.base
+  ) && !$isunknown(
+      row_next.base
+  ));
   a_row_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
     op |-> TOTAL_W'(row.cache.used) <= row.total && row.far_levels <= row.total);
   a_tail_rank_ahead :
   assert property (@(posedge clk) disable iff (!rst_n)
-    op && row.cache.used != '0 |-> tail_pos == pos_of(row_tail, row.win_bucket, side));
+    op && row.cache.used != '0 |-> tail_pos == pos_of(
+      row_tail, row.win_bucket, side
+  ));
   a_tail_rank_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
     op && row_next.cache.used != '0
-    |-> tail_pos_next == pos_of(tail_next, row_next.win_bucket, side));
+    |-> tail_pos_next == pos_of(
+      tail_next, row_next.win_bucket, side
+  ));
 
   // A view never runs short of levels that the window holds past the cache tail
   a_view_full :

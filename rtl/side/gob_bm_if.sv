@@ -14,9 +14,9 @@ interface gob_bm_if;
   // S7: rows of the first levels past the cache tail, searched at S6 in the RAM or older row
   // (0) and at S7 in the row written in the last cycle (1), so the select comes last
   logic [      RING_W-1:0] s7_from_rank;
-  logic [     S7_NEXT-1:0] s7_found      [2];
-  logic [  LVL_RROW_W-1:0] s7_rrow       [2] [S7_NEXT];
-  logic [  LVL_RROW_W-1:0] s7_rank_row   [2] [S7_NEXT];
+  logic [     S7_NEXT-1:0] s7_found          [2];
+  logic [  LVL_RROW_W-1:0] s7_rrow           [2] [S7_NEXT];
+  logic [  LVL_RROW_W-1:0] s7_rank_row       [2] [S7_NEXT];
 
   // S10: newest written row by its age at S11, and the S11 level operation
   logic [   FWD_DEPTH-1:0] s10_fwd_sel;
@@ -30,7 +30,7 @@ interface gob_bm_if;
   logic [   WIN_TICKS-1:0] s11_rank_bits;
 
   // S6: both sides' rows for an engine read
-  logic [   WIN_TICKS-1:0] s6_bits       [2];
+  logic [   WIN_TICKS-1:0] s6_bits           [2];
 
   // S12: engine writes of the S12 side, its buckets before and after the slot in ring order, and
   // its occupancy after the slot in rank order

@@ -147,7 +147,7 @@ package gob_side_pkg;
   // Window bucket that holds an offset, counted from the window's first bucket
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [BUCKET_W:0] bucket_in_window(input logic [OFFSET_W-1:0] offset,
-                                                          input logic [BUCKET_W-1:0] win_bucket);
+                                                         input logic [BUCKET_W-1:0] win_bucket);
     return {1'b0, offset[OFFSET_W-1:BUCKET_SHIFT]} - {1'b0, win_bucket};
   endfunction
 
@@ -159,9 +159,8 @@ package gob_side_pkg;
   endfunction
 
   // A far level on the better side of the window: above the bid window or below the ask window
-  function automatic logic better_than_window(input logic [OFFSET_W-1:0] offset,
-                                              input logic [BUCKET_W-1:0] win_bucket,
-                                              input logic side);
+  function automatic logic better_than_window(
+      input logic [OFFSET_W-1:0] offset, input logic [BUCKET_W-1:0] win_bucket, input logic side);
     logic [BUCKET_W:0] bucket;
     bucket = bucket_in_window(offset, win_bucket);
     if (side == SIDE_ASK) begin
@@ -172,8 +171,7 @@ package gob_side_pkg;
 
   // Place of a level against the window
   function automatic gob_tail_pos_t pos_of(input logic [OFFSET_W-1:0] offset,
-                                           input logic [BUCKET_W-1:0] win_bucket,
-                                           input logic side);
+                                           input logic [BUCKET_W-1:0] win_bucket, input logic side);
     gob_tail_pos_t pos;
     pos.rank  = rank_of_ring(offset[RING_W-1:0], win_bucket[WIN_BUCKET_W-1:0], side);
     pos.above = !in_window(offset, win_bucket) && better_than_window(offset, win_bucket, side);

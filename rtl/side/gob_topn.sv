@@ -38,7 +38,7 @@ module gob_topn
   logic          [      BOOK_W-1:0] walk_book;
 
   logic          [       SIDES-1:0] ram_re;
-  logic          [  TOPN_ROW_W-1:0] ram_rdata          [    SIDES];
+  logic          [  TOPN_ROW_W-1:0] ram_rdata            [    SIDES];
   logic          [       SIDES-1:0] ram_we;
   logic          [      BOOK_W-1:0] ram_waddr;
   logic          [  TOPN_ROW_W-1:0] ram_wdata;
@@ -51,26 +51,26 @@ module gob_topn
   logic          [     PRICE_W-1:0] base_s11;
   logic          [     PRICE_W-1:0] base_s12;
 
-  gob_topn_row_t                    rows_s7            [    SIDES];
-  gob_topn_row_t                    rows_s8            [    SIDES];
-  gob_topn_row_t                    rows_s9            [    SIDES];
-  gob_topn_row_t                    rows_s10           [    SIDES];
-  gob_topn_row_t                    rows_s11           [    SIDES];
+  gob_topn_row_t                    rows_s7              [    SIDES];
+  gob_topn_row_t                    rows_s8              [    SIDES];
+  gob_topn_row_t                    rows_s9              [    SIDES];
+  gob_topn_row_t                    rows_s10             [    SIDES];
+  gob_topn_row_t                    rows_s11             [    SIDES];
 
   logic          [   FWD_DEPTH-1:0] written_valid;
-  logic          [      BOOK_W-1:0] written_book       [FWD_DEPTH];
+  logic          [      BOOK_W-1:0] written_book         [FWD_DEPTH];
   logic          [   FWD_DEPTH-1:0] written_side;
-  gob_topn_row_t                    written_row        [FWD_DEPTH];
-  logic          [    OFFSET_W-1:0] written_tail       [FWD_DEPTH];
+  gob_topn_row_t                    written_row          [FWD_DEPTH];
+  logic          [    OFFSET_W-1:0] written_tail         [FWD_DEPTH];
   logic          [    OFFSET_W-1:0] s11_tail;
   gob_tail_pos_t                    s11_tail_pos;
   logic          [    BUCKET_W-1:0] s11_win_next;
   logic                             s11_in_far;
 
-  logic          [      S6_FWD-1:0] s6_sel_next        [    SIDES];
-  logic          [      S6_FWD-1:0] s6_sel             [    SIDES];
-  logic          [   FWD_DEPTH-1:0] s11_sel_next       [    SIDES];
-  gob_topn_row_t                    ram_row            [    SIDES];
+  logic          [      S6_FWD-1:0] s6_sel_next          [    SIDES];
+  logic          [      S6_FWD-1:0] s6_sel               [    SIDES];
+  logic          [   FWD_DEPTH-1:0] s11_sel_next         [    SIDES];
+  gob_topn_row_t                    ram_row              [    SIDES];
   logic          [      USED_W-1:0] s6_used;
   logic          [    OFFSET_W-1:0] s6_tail;
   logic          [    BUCKET_W-1:0] s6_win;
@@ -93,15 +93,15 @@ module gob_topn
   logic          [       OLDER-1:0] s7_older;
   logic          [       OLDER-1:0] s7_removal;
   logic          [       OLDER-1:0] s7_adding;
-  logic          [    OFFSET_W-1:0] s7_own_offset      [    OLDER];
+  logic          [    OFFSET_W-1:0] s7_own_offset        [    OLDER];
   logic          [       OLDER-1:0] s7_older_refill;
-  logic          [  LVL_RROW_W-1:0] s7_older_rrow      [    OLDER];
+  logic          [  LVL_RROW_W-1:0] s7_older_rrow        [    OLDER];
   logic                             s7_want;
   logic                             s7_own_row;
   logic          [  LVL_RROW_W-1:0] s7_want_rrow;
   logic          [      RING_W-1:0] written_tail_rank;
   logic          [             1:0] s7_want_source;
-  logic          [  LVL_RROW_W-1:0] s7_want_rrow_source[        2];
+  logic          [  LVL_RROW_W-1:0] s7_want_rrow_source  [        2];
   logic                             refill_req_s8;
   logic                             refill_pred_s8;
   logic          [  LVL_RROW_W-1:0] pred_rrow_s8;
@@ -115,9 +115,9 @@ module gob_topn
   logic          [  LVL_RROW_W-1:0] rrow_s9;
   logic          [  LVL_RROW_W-1:0] rrow_s10;
   logic          [  LVL_RROW_W-1:0] rrow_s11;
-  gob_level_t                       lane_s10           [    LANES];
-  gob_level_t                       lane_s11           [    LANES];
-  level_note_t                      note               [  PATCHES];
+  gob_level_t                       lane_s10             [    LANES];
+  gob_level_t                       lane_s11             [    LANES];
+  level_note_t                      note                 [  PATCHES];
   level_note_t                      note_s12;
   level_note_t                      note_s13;
 
@@ -130,10 +130,10 @@ module gob_topn
   logic          [WIN_BUCKET_W-1:0] s10_rotation;
   gob_tail_pos_t                    op_pos_s11;
   gob_tail_pos_t                    op_place_pos_s11;
-  logic          [      RING_W-1:0] lane_rank_s11      [    LANES];
+  logic          [      RING_W-1:0] lane_rank_s11        [    LANES];
   logic          [       LANES-1:0] own_lane_s11;
   gob_topn_row_t                    s11_op_row;
-  gob_topn_row_t                    s11_row            [    SIDES];
+  gob_topn_row_t                    s11_row              [    SIDES];
   gob_topn_row_t                    s11_next;
   logic                             s11_set;
   logic                             s11_clear;
@@ -159,7 +159,7 @@ module gob_topn
   logic          [    OFFSET_W-1:0] pre_best_s12;
   gob_topn_row_t                    row_out_s12;
   gob_tail_pos_t                    tail_pos_s12;
-  gob_topn_row_t                    fwd_row            [FWD_DEPTH];
+  gob_topn_row_t                    fwd_row              [FWD_DEPTH];
   logic          [     TOTAL_W-1:0] window_levels_s12;
   logic          [     TOTAL_W-1:0] cached_far_s12;
   logic                             window_past_tail_s12;
@@ -167,16 +167,16 @@ module gob_topn
   logic                             short_s12;
   logic                             hold_s12;
   logic          [       SIDES-1:0] hold_kept_s12;
-  logic          [     TOTAL_W-1:0] kept_total_s12     [    SIDES];
+  logic          [     TOTAL_W-1:0] kept_total_s12       [    SIDES];
   logic          [       SIDES-1:0] kept_far_gap_s12;
-  logic          [    OFFSET_W-1:0] kept_tail_s12      [    SIDES];
+  logic          [    OFFSET_W-1:0] kept_tail_s12        [    SIDES];
   logic          [       SIDES-1:0] kept_short_s12;
   logic          [    OFFSET_W-1:0] own_pull_from;
   logic          [             2:0] cond_pre;
   logic          [             2:0] cond_post;
   gob_shown_t                       pre_s12;
-  gob_shown_t                       kept_s12           [    SIDES];
-  gob_shown_t                       post_s12           [    SIDES];
+  gob_shown_t                       kept_s12             [    SIDES];
+  gob_shown_t                       post_s12             [    SIDES];
   logic                             changed;
   logic          [             1:0] change_mask;
   logic          [             1:0] publish_mask;
@@ -229,13 +229,19 @@ module gob_topn
     for (int unsigned side = 0; side < SIDES; side++) begin
       s6_sel_next[side] = '0;
       for (int age = S6_FWD - 1; age >= 2; age--) begin
-        if (written_valid[age-2] && written_book[age-2] == slot_book(pipe.s[5])
-            && written_side[age-2] == 1'(side)) begin
+        if (written_valid[age-2] && written_book[age-2] == slot_book(
+                pipe.s[5]
+            ) && written_side[age-2] == 1'(side)) begin
           s6_sel_next[side] = S6_FWD'(1'b1) << age;
         end
       end
-      if (row_s11_op && slot_book(pipe.s[11]) == slot_book(pipe.s[5])
-          && slot_side(pipe.s[11]) == 1'(side)) begin
+      if (row_s11_op && slot_book(
+              pipe.s[11]
+          ) == slot_book(
+              pipe.s[5]
+          ) && slot_side(
+              pipe.s[11]
+          ) == 1'(side)) begin
         s6_sel_next[side] = S6_FWD'(2);
       end
     end
@@ -246,13 +252,19 @@ module gob_topn
     for (int unsigned side = 0; side < SIDES; side++) begin
       s11_sel_next[side] = '0;
       for (int age = FWD_DEPTH - 1; age >= 1; age--) begin
-        if (written_valid[age-1] && written_book[age-1] == slot_book(pipe.s[10])
-            && written_side[age-1] == 1'(side)) begin
+        if (written_valid[age-1] && written_book[age-1] == slot_book(
+                pipe.s[10]
+            ) && written_side[age-1] == 1'(side)) begin
           s11_sel_next[side] = FWD_DEPTH'(1'b1) << age;
         end
       end
-      if (row_s11_op && slot_book(pipe.s[11]) == slot_book(pipe.s[10])
-          && slot_side(pipe.s[11]) == 1'(side)) begin
+      if (row_s11_op && slot_book(
+              pipe.s[11]
+          ) == slot_book(
+              pipe.s[10]
+          ) && slot_side(
+              pipe.s[11]
+          ) == 1'(side)) begin
         s11_sel_next[side] = FWD_DEPTH'(1);
       end
     end
@@ -308,8 +320,15 @@ module gob_topn
 
   // Mark the slot that writes the row of the next cycle, and the older slot of the side whose
   // level operation is exact by S7
-  assign s6_last_older = row_s11_op && slot_book(pipe.s[11]) == slot_book(pipe.s[6])
-                      && slot_side(pipe.s[11]) == slot_side(pipe.s[6]);
+  assign s6_last_older = row_s11_op && slot_book(
+      pipe.s[11]
+  ) == slot_book(
+      pipe.s[6]
+  ) && slot_side(
+      pipe.s[11]
+  ) == slot_side(
+      pipe.s[6]
+  );
   assign s6_s10_older = pipe.s[10].valid && pipe.s[10].tracked && pipe.s[10].lvl_valid
                      && pipe.s[10].kind != SLOT_ENGINE && pipe.s[10].book == pipe.s[6].book
                      && pipe.s[10].side == pipe.s[6].side;
@@ -392,7 +411,7 @@ module gob_topn
   // behind the far levels of a partial cache is appended there. The choice is made at S8 to
   // keep it off the prediction's path, and the prediction of later slots sees only predicted
   // rows.
-  assign s7_own_row = FAR_LEVELS && pipe.s[7].lvl_add && pipe.s[7].lvl_cnt && !win.rd_far;
+  assign s7_own_row   = FAR_LEVELS && pipe.s[7].lvl_add && pipe.s[7].lvl_cnt && !win.rd_far;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -408,8 +427,7 @@ module gob_topn
   // emptied and placed again by the older slots in flight, the window is not known yet.
   assign s7_known_win   = s7_last_older ? written_row[0].win_bucket : s7_win;
   assign s7_known_total = s7_last_older ? written_row[0].total : s7_total;
-  assign s7_may_place   = s7_known_total == '0
-                       || (s7_known_total <= TOTAL_W'(OLDER) && |s7_older);
+  assign s7_may_place   = s7_known_total == '0 || (s7_known_total <= TOTAL_W'(OLDER) && |s7_older);
 
   always_comb begin
     win.rd_level = 1'b1;
@@ -429,7 +447,7 @@ module gob_topn
 
   assign refill_rrow_s8 = refill_pred_s8 ? pred_rrow_s8 : own_rrow_s8;
 
-  assign refill.req  = refill_req_s8;
+  assign refill.req = refill_req_s8;
   assign refill.side = refill_side_s8;
   assign refill.book = refill_book_s8;
   assign refill.rrow = refill_rrow_s8;
@@ -580,47 +598,47 @@ module gob_topn
 
   // Apply the slot's level to its side; only the old count matters to the cache. The bitmap is
   // ranked in the window that the level would place on an empty side.
-  assign s11_rotation = (FAR_LEVELS && s11_op_row.total == '0) ?
-      placed_window(pipe.s[11].offset, pipe.s[11].side)[WIN_BUCKET_W-1:0] :
-      s11_op_row.win_bucket[WIN_BUCKET_W-1:0];
-  assign bm.s10_fwd_sel  = s11_sel_next[slot_side(pipe.s[10])];
-  assign s11_op_row      = op_row_s11;
+  assign s11_rotation = (FAR_LEVELS && s11_op_row.total == '0) ? placed_window(
+      pipe.s[11].offset, pipe.s[11].side
+  ) [WIN_BUCKET_W-1:0] : s11_op_row.win_bucket[WIN_BUCKET_W-1:0];
+  assign bm.s10_fwd_sel = s11_sel_next[slot_side(pipe.s[10])];
+  assign s11_op_row = op_row_s11;
   assign bm.s11_rotation = s11_rotation;
-  assign bm.s11_op       = row_s11_op;
-  assign bm.s11_set      = s11_set;
-  assign bm.s11_clear    = s11_clear;
-  assign win.in_far      = op_s11 && s11_in_far;
+  assign bm.s11_op = row_s11_op;
+  assign bm.s11_set = s11_set;
+  assign bm.s11_clear = s11_clear;
+  assign win.in_far = op_s11 && s11_in_far;
 
   gob_topn_update #(
       .FAR_LEVELS(FAR_LEVELS)
   ) u_update (
-      .row            (s11_op_row),
-      .slot_base      (base_s11),
-      .tail_pos       (op_tail_pos_s11),
-      .op_pos         (op_pos_s11),
-      .op_place_pos   (op_place_pos_s11),
-      .lane_rank      (lane_rank_s11),
-      .own_lane       (own_lane_s11),
-      .op             (op_s11),
-      .side           (slot_side(pipe.s[11])),
-      .offset         (pipe.s[11].offset),
-      .old_count      (level.old_level.count),
-      .new_level      (level.new_level),
-      .pre_rank_bits  (bm.s11_pre_rank_bits),
-      .rank_bits      (bm.s11_rank_bits),
-      .refill_valid   (refill_s11 && op_s11),
-      .refill_rrow    (rrow_s11),
-      .refill_lane    (lane_s11),
-      .merge          (merge_s11),
-      .merge_level    (rc.merge_level),
-      .merge_from     (rc.merge_from),
-      .in_far         (s11_in_far),
-      .set_bit        (s11_set),
-      .clear_bit      (s11_clear),
-      .win_next       (s11_win_next),
-      .row_next       (s11_next),
-      .tail_next      (s11_tail),
-      .tail_pos_next  (s11_tail_pos)
+      .row          (s11_op_row),
+      .slot_base    (base_s11),
+      .tail_pos     (op_tail_pos_s11),
+      .op_pos       (op_pos_s11),
+      .op_place_pos (op_place_pos_s11),
+      .lane_rank    (lane_rank_s11),
+      .own_lane     (own_lane_s11),
+      .op           (op_s11),
+      .side         (slot_side(pipe.s[11])),
+      .offset       (pipe.s[11].offset),
+      .old_count    (level.old_level.count),
+      .new_level    (level.new_level),
+      .pre_rank_bits(bm.s11_pre_rank_bits),
+      .rank_bits    (bm.s11_rank_bits),
+      .refill_valid (refill_s11 && op_s11),
+      .refill_rrow  (rrow_s11),
+      .refill_lane  (lane_s11),
+      .merge        (merge_s11),
+      .merge_level  (rc.merge_level),
+      .merge_from   (rc.merge_from),
+      .in_far       (s11_in_far),
+      .set_bit      (s11_set),
+      .clear_bit    (s11_clear),
+      .win_next     (s11_win_next),
+      .row_next     (s11_next),
+      .tail_next    (s11_tail),
+      .tail_pos_next(s11_tail_pos)
   );
 
   // Keep the rows written ahead of the RAM; an engine's row enters the record at age 1, once
@@ -652,7 +670,7 @@ module gob_topn
 
   // Cached levels of a side that live in the far store
   function automatic logic [TOTAL_W-1:0] far_count(input logic [BUCKET_W-1:0] win_bucket,
-                                                    input gob_cache_t cache);
+                                                   input gob_cache_t cache);
     logic [TOTAL_W-1:0] count;
     count = '0;
     for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
@@ -664,12 +682,10 @@ module gob_topn
   endfunction
 
   // Recentering need of a side: a jump, or a slide up or down one bucket
-  function automatic logic [2:0] recenter_need(input logic [BUCKET_W-1:0] win_bucket,
-                                               input logic [TOTAL_W-1:0] far_levels,
-                                               input logic best_valid,
-                                               input logic [OFFSET_W-1:0] best_offset,
-                                               input logic [WIN_BUCKETS-1:0] ring_buckets,
-                                               input logic side);
+  function automatic logic [2:0] recenter_need(
+      input logic [BUCKET_W-1:0] win_bucket, input logic [TOTAL_W-1:0] far_levels,
+      input logic best_valid, input logic [OFFSET_W-1:0] best_offset,
+      input logic [WIN_BUCKETS-1:0] ring_buckets, input logic side);
     logic [WIN_BUCKETS-1:0] position;
     logic [WIN_BUCKET_W-1:0] best;
     logic jump;
@@ -685,8 +701,8 @@ module gob_topn
         best = WIN_BUCKET_W'(p);
       end
     end
-    jump = (position == '0 && far_levels != '0)
-        || (best_valid && better_than_window(best_offset, win_bucket, side));
+    jump = (position == '0 && far_levels != '0) ||
+        (best_valid && better_than_window(best_offset, win_bucket, side));
     return {
       jump,
       !jump && position != '0 && best == WIN_BUCKET_W'(WIN_BUCKETS - 1)
@@ -749,7 +765,7 @@ module gob_topn
     row_out_s12 = written_row[0];
     if (we_s12) begin
       row_out_s12.win_bucket = rc.wr_win_bucket;
-      row_out_s12.far_levels        = written_row[0].total - window_levels_s12;
+      row_out_s12.far_levels = written_row[0].total - window_levels_s12;
     end
     if (zero_s12) begin
       row_out_s12 = '0;
@@ -772,19 +788,13 @@ module gob_topn
   assign ram_waddr = init_done ? book_s12 : walk_book;
   assign ram_wdata = init_done ? row_out_s12 : '0;
   for (genvar side = 0; side < SIDES; side++) begin : g_write
-    assign ram_we[side] = !init_done
-        || (row_s12 && (side_s12 == 1'(unsigned'(side)) || zero_s12));
+    assign ram_we[side] = !init_done || (row_s12 && (side_s12 == 1'(unsigned'(side)) || zero_s12));
   end
 
   // Ask for a recenter once each time the need of a side changes, and again after every window
   // write that leaves a need
   assign cond_pre = recenter_need(
-      pre_win_s12,
-      pre_far_s12,
-      pre_best_valid_s12,
-      pre_best_s12,
-      bm.s12_pre_buckets,
-      side_s12
+      pre_win_s12, pre_far_s12, pre_best_valid_s12, pre_best_s12, bm.s12_pre_buckets, side_s12
   );
   assign cond_post = recenter_need(
       row_out_s12.win_bucket,
@@ -805,15 +815,17 @@ module gob_topn
   always_comb begin
     cached_far_s12 = '0;
     for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
-      if (USED_W'(k) < row_out_s12.cache.used
-          && !in_window(row_out_s12.cache.entry[k].offset, row_out_s12.win_bucket)) begin
+      if (USED_W'(k) < row_out_s12.cache.used && !in_window(
+              row_out_s12.cache.entry[k].offset, row_out_s12.win_bucket
+          )) begin
         cached_far_s12 = cached_far_s12 + 1'b1;
       end
     end
     window_past_tail_s12 = 1'b0;
     for (int unsigned rank = 0; rank < WIN_TICKS; rank++) begin
-      if (bm.s12_rank_bits[rank]
-          && (row_out_s12.cache.used == '0 || past_tail(RING_W'(rank), tail_pos_s12))) begin
+      if (bm.s12_rank_bits[rank] && (row_out_s12.cache.used == '0 || past_tail(
+              RING_W'(rank), tail_pos_s12
+          ))) begin
         window_past_tail_s12 = 1'b1;
       end
     end
@@ -837,10 +849,11 @@ module gob_topn
   // Keep both sides' depth and tail for a slot that publishes a side it leaves alone
   always_ff @(posedge clk) begin
     for (int unsigned side = 0; side < SIDES; side++) begin
-      kept_total_s12[side]   <= s11_row[side].total;
-      kept_far_gap_s12[side] <= s11_row[side].far_levels
-          > far_count(s11_row[side].win_bucket, s11_row[side].cache);
-      kept_tail_s12[side]    <= (1'(side) == SIDE_ASK) ? '0 : '1;
+      kept_total_s12[side] <= s11_row[side].total;
+      kept_far_gap_s12[side] <= s11_row[side].far_levels > far_count(
+          s11_row[side].win_bucket, s11_row[side].cache
+      );
+      kept_tail_s12[side] <= (1'(side) == SIDE_ASK) ? '0 : '1;
       for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
         if (USED_W'(k + 1) == s11_row[side].cache.used) begin
           kept_tail_s12[side] <= s11_row[side].cache.entry[k].offset;
@@ -952,7 +965,7 @@ module gob_topn
   assign view.timestamp = merge_s12 ? merge_timestamp_s12 : pipe.s[12].evt.timestamp;
 
   // Present both sides of an engine's book at S6
-  assign rc.st_valid = pipe.s[6].valid && pipe.s[6].kind == SLOT_ENGINE && pipe.s[6].eng.side_re;
+  assign rc.st_valid    = pipe.s[6].valid && pipe.s[6].kind == SLOT_ENGINE && pipe.s[6].eng.side_re;
 
   always_comb begin
     for (int unsigned side = 0; side < SIDES; side++) begin

@@ -11,7 +11,7 @@ module gob_topn_update
     input  gob_tail_pos_t                   tail_pos,
     input  gob_tail_pos_t                   op_pos,
     input  gob_tail_pos_t                   op_place_pos,
-    input  logic          [     RING_W-1:0] lane_rank     [LVL_PER_ROW],
+    input  logic          [     RING_W-1:0] lane_rank    [LVL_PER_ROW],
     input  logic          [LVL_PER_ROW-1:0] own_lane,
     input  logic                            op,
     input  logic                            side,
@@ -22,7 +22,7 @@ module gob_topn_update
     input  logic          [  WIN_TICKS-1:0] rank_bits,
     input  logic                            refill_valid,
     input  logic          [ LVL_RROW_W-1:0] refill_rrow,
-    input  gob_level_t                      refill_lane   [LVL_PER_ROW],
+    input  gob_level_t                      refill_lane  [LVL_PER_ROW],
     input  logic                            merge,
     input  gob_pulled_t   [PULL_LEVELS-1:0] merge_level,
     input  logic          [   OFFSET_W-1:0] merge_from,
@@ -40,91 +40,91 @@ module gob_topn_update
   localparam int unsigned LANE_CNT_W = $clog2(LANES + 1);
   localparam int unsigned STEPS = 3;
 
-  gob_cache_t                          cache;
-  logic             [    BUCKET_W-1:0] win_bucket;
-  logic             [    OFFSET_W-1:0] entry_key        [CACHE];
-  logic             [    OFFSET_W-1:0] op_key;
-  logic             [    OFFSET_W-1:0] tail_offset;
-  logic             [    OFFSET_W-1:0] tail_key;
-  logic                                placing;
-  logic                                window_between;
-  logic                                appends_next;
-  logic                                far_better_tail;
-  logic                                window_past_tail;
-  gob_tail_pos_t                       op_tail_pos;
-  logic             [       CACHE-1:0] live;
-  logic             [       CACHE-1:0] hit;
-  logic             [       CACHE-1:0] better;
-  logic             [       CACHE-1:0] from_hit;
-  logic                                tail_valid;
-  logic                                complete;
-  logic                                in_cache;
-  logic                                creates;
-  logic                                empties;
-  logic                                changes;
-  logic                                do_insert;
-  logic                                do_remove;
-  logic                                do_update;
+  gob_cache_t                         cache;
+  logic             [   BUCKET_W-1:0] win_bucket;
+  logic             [   OFFSET_W-1:0] entry_key        [      CACHE];
+  logic             [   OFFSET_W-1:0] op_key;
+  logic             [   OFFSET_W-1:0] tail_offset;
+  logic             [   OFFSET_W-1:0] tail_key;
+  logic                               placing;
+  logic                               window_between;
+  logic                               appends_next;
+  logic                               far_better_tail;
+  logic                               window_past_tail;
+  gob_tail_pos_t                      op_tail_pos;
+  logic             [      CACHE-1:0] live;
+  logic             [      CACHE-1:0] hit;
+  logic             [      CACHE-1:0] better;
+  logic             [      CACHE-1:0] from_hit;
+  logic                               tail_valid;
+  logic                               complete;
+  logic                               in_cache;
+  logic                               creates;
+  logic                               empties;
+  logic                               changes;
+  logic                               do_insert;
+  logic                               do_remove;
+  logic                               do_update;
 
-  gob_cache_entry_t                    op_entry;
-  gob_cache_entry_t                    after_op         [CACHE];
-  logic             [      USED_W-1:0] used_op;
-  logic             [     TOTAL_W-1:0] total_op;
-  logic             [     TOTAL_W-1:0] far_op;
+  gob_cache_entry_t                   op_entry;
+  gob_cache_entry_t                   after_op         [      CACHE];
+  logic             [     USED_W-1:0] used_op;
+  logic             [    TOTAL_W-1:0] total_op;
+  logic             [    TOTAL_W-1:0] far_op;
 
-  logic             [      RING_W-1:0] row_first_rank;
-  logic             [       LANES-1:0] lane_eligible;
-  gob_cache_entry_t                    lane_entry       [LANES];
-  logic                                gap;
-  gob_cache_entry_t                    ordered_entry    [LANES];
-  logic             [      RING_W-1:0] ordered_rank     [LANES];
-  logic             [       LANES-1:0] ordered_eligible;
-  logic             [  LANE_CNT_W-1:0] ordered_before   [LANES];
-  logic             [  LANE_CNT_W-1:0] appended;
-  logic             [       STEPS-1:0] step_ok;
-  logic             [      USED_W-1:0] step_count       [STEPS];
-  gob_cache_entry_t                    step_entry       [STEPS] [CACHE];
-  logic             [    OFFSET_W-1:0] last_offset;
-  logic                                last_better;
-  logic                                last_hit;
-  logic             [    OFFSET_W-1:0] before_offset;
-  gob_tail_pos_t                       before_pos;
-  logic             [    OFFSET_W-1:0] kept_tail        [STEPS];
-  gob_tail_pos_t                       kept_tail_pos    [STEPS];
-  logic             [    OFFSET_W-1:0] step_tail        [STEPS];
-  gob_tail_pos_t                       step_tail_pos    [STEPS];
-  logic             [      USED_W-1:0] chosen_count;
-  gob_cache_entry_t                    chosen_entry     [CACHE];
-  logic             [    OFFSET_W-1:0] chosen_tail;
-  gob_tail_pos_t                       chosen_tail_pos;
-  gob_topn_row_t                       row_op;
+  logic             [     RING_W-1:0] row_first_rank;
+  logic             [      LANES-1:0] lane_eligible;
+  gob_cache_entry_t                   lane_entry       [      LANES];
+  logic                               gap;
+  gob_cache_entry_t                   ordered_entry    [      LANES];
+  logic             [     RING_W-1:0] ordered_rank     [      LANES];
+  logic             [      LANES-1:0] ordered_eligible;
+  logic             [ LANE_CNT_W-1:0] ordered_before   [      LANES];
+  logic             [ LANE_CNT_W-1:0] appended;
+  logic             [      STEPS-1:0] step_ok;
+  logic             [     USED_W-1:0] step_count       [      STEPS];
+  gob_cache_entry_t                   step_entry       [      STEPS] [CACHE];
+  logic             [   OFFSET_W-1:0] last_offset;
+  logic                               last_better;
+  logic                               last_hit;
+  logic             [   OFFSET_W-1:0] before_offset;
+  gob_tail_pos_t                      before_pos;
+  logic             [   OFFSET_W-1:0] kept_tail        [      STEPS];
+  gob_tail_pos_t                      kept_tail_pos    [      STEPS];
+  logic             [   OFFSET_W-1:0] step_tail        [      STEPS];
+  gob_tail_pos_t                      step_tail_pos    [      STEPS];
+  logic             [     USED_W-1:0] chosen_count;
+  gob_cache_entry_t                   chosen_entry     [      CACHE];
+  logic             [   OFFSET_W-1:0] chosen_tail;
+  gob_tail_pos_t                      chosen_tail_pos;
+  gob_topn_row_t                      row_op;
 
-  logic                                merge_follows;
-  logic             [ PULL_LEVELS-1:0] merge_ok;
+  logic                               merge_follows;
+  logic             [PULL_LEVELS-1:0] merge_ok;
   logic             [     USED_W-1:0] merge_before     [PULL_LEVELS];
   logic             [     USED_W-1:0] merge_room;
   logic             [     USED_W-1:0] merge_count;
-  gob_cache_t                          merged;
-  logic             [    OFFSET_W-1:0] merged_tail;
-  gob_tail_pos_t                       merged_tail_pos;
+  gob_cache_t                         merged;
+  logic             [   OFFSET_W-1:0] merged_tail;
+  gob_tail_pos_t                      merged_tail_pos;
 
   assign cache      = row.cache;
   assign win_bucket = row.win_bucket;
 
   // Classify the level operation
-  assign creates   = op && old_count == '0 && new_level.count != '0;
-  assign empties   = op && old_count != '0 && new_level.count == '0;
-  assign changes   = op && old_count != '0 && new_level.count != '0;
+  assign creates    = op && old_count == '0 && new_level.count != '0;
+  assign empties    = op && old_count != '0 && new_level.count == '0;
+  assign changes    = op && old_count != '0 && new_level.count != '0;
 
   // Place the window of an empty side around its first level; a level elsewhere is far
-  assign placing   = FAR_LEVELS && row.total == '0;
-  assign in_far    = FAR_LEVELS && !placing && !in_window(offset, win_bucket);
-  assign win_next  = (placing && creates) ? placed_window(offset, side) : win_bucket;
-  assign set_bit   = creates && !in_far;
-  assign clear_bit = empties && !in_far;
+  assign placing    = FAR_LEVELS && row.total == '0;
+  assign in_far     = FAR_LEVELS && !placing && !in_window(offset, win_bucket);
+  assign win_next   = (placing && creates) ? placed_window(offset, side) : win_bucket;
+  assign set_bit    = creates && !in_far;
+  assign clear_bit  = empties && !in_far;
 
   // Compare the level with every cached entry by price
-  assign op_key = key_of(offset, side);
+  assign op_key     = key_of(offset, side);
 
   always_comb begin
     for (int unsigned k = 0; k < CACHE; k++) begin
@@ -145,8 +145,8 @@ module gob_topn_update
     end
   end
 
-  assign in_cache = |hit;
-  assign complete = TOTAL_W'(cache.used) == row.total;
+  assign in_cache   = |hit;
+  assign complete   = TOTAL_W'(cache.used) == row.total;
   assign tail_valid = cache.used != '0;
 
   always_comb begin
@@ -243,8 +243,8 @@ module gob_topn_update
   // Check every lane of the refill row past the tail and patch in this slot's own level
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      lane_eligible[lane]     = rank_bits[lane_rank[lane]]
-                             && (!tail_valid || past_tail(lane_rank[lane], tail_pos));
+      lane_eligible[lane] = rank_bits[lane_rank[lane]] &&
+          (!tail_valid || past_tail(lane_rank[lane], tail_pos));
       lane_entry[lane].offset = offset_of_ring({refill_rrow, LVL_SLOT_W'(lane)}, win_bucket);
       lane_entry[lane].qty = refill_lane[lane].qty;
       lane_entry[lane].count = refill_lane[lane].count;
@@ -261,8 +261,9 @@ module gob_topn_update
   always_comb begin
     gap = 1'b0;
     for (int unsigned rank = 0; rank < WIN_TICKS; rank++) begin
-      if (rank_bits[rank] && RING_W'(rank) < row_first_rank
-          && (!tail_valid || past_tail(RING_W'(rank), tail_pos))) begin
+      if (rank_bits[rank] && RING_W'(rank) < row_first_rank && (!tail_valid || past_tail(
+              RING_W'(rank), tail_pos
+          ))) begin
         gap = 1'b1;
       end
     end
@@ -316,7 +317,7 @@ module gob_topn_update
     end
   end
 
-  assign last_offset   = tail_offset;
+  assign last_offset = tail_offset;
   assign before_pos  = pos_of(before_offset, win_bucket, side);
   assign op_tail_pos = placing ? op_place_pos : op_pos;
 
@@ -324,23 +325,23 @@ module gob_topn_update
   // leaves the level before it, an insert behind the tail becomes the tail, and an insert into
   // a full cache pushes the old tail out.
   always_comb begin
-    kept_tail[0]       = '0;
+    kept_tail[0]     = '0;
     kept_tail_pos[0] = '0;
     if (cache.used > USED_W'(1'b1)) begin
-      kept_tail[0]       = last_hit ? before_offset : last_offset;
+      kept_tail[0]     = last_hit ? before_offset : last_offset;
       kept_tail_pos[0] = last_hit ? before_pos : tail_pos;
     end
-    kept_tail[1]       = '0;
+    kept_tail[1]     = '0;
     kept_tail_pos[1] = '0;
     if (tail_valid) begin
-      kept_tail[1]       = last_offset;
+      kept_tail[1]     = last_offset;
       kept_tail_pos[1] = tail_pos;
       if (do_insert) begin
-        kept_tail[1]       = better[CACHE-2] ? offset : before_offset;
+        kept_tail[1]     = better[CACHE-2] ? offset : before_offset;
         kept_tail_pos[1] = better[CACHE-2] ? op_tail_pos : before_pos;
       end
     end
-    kept_tail[2]       = (!tail_valid || last_better) ? offset : last_offset;
+    kept_tail[2]     = (!tail_valid || last_better) ? offset : last_offset;
     kept_tail_pos[2] = (!tail_valid || last_better) ? op_tail_pos : tail_pos;
   end
 
@@ -408,7 +409,7 @@ module gob_topn_update
     row_op.base       = op ? slot_base : row.base;
     row_op.win_bucket = win_next;
     row_op.total      = total_op;
-    row_op.far_levels        = far_op;
+    row_op.far_levels = far_op;
     row_op.cache.used = used_op + chosen_count;
     for (int unsigned k = 0; k < CACHE; k++) begin
       row_op.cache.entry[k] = (USED_W'(k) < used_op) ? after_op[k] : chosen_entry[k];
@@ -424,31 +425,34 @@ module gob_topn_update
   always_comb begin
     for (int unsigned m = 0; m < PULL_LEVELS; m++) begin
       merge_ok[m] = merge && merge_follows && merge_level[m].valid && merge_level[m].value.count != '0
-                 && !in_window(merge_level[m].offset, win_bucket)
-                 && (!tail_valid || key_of(merge_level[m].offset, side) > tail_key)
-                 && (!window_past_tail
-                     || better_than_window(merge_level[m].offset, win_bucket, side));
+                 && !in_window(merge_level[m].offset, win_bucket) &&
+          (!tail_valid || key_of(merge_level[m].offset, side) > tail_key) &&
+          (!window_past_tail || better_than_window(merge_level[m].offset, win_bucket, side));
     end
     for (int unsigned m = 0; m < PULL_LEVELS; m++) begin
-      merge_before[m] = USED_W'(unsigned'($countones(merge_ok & ((PULL_LEVELS'(1'b1) << m) - 1'b1))));
+      merge_before[m] =
+          USED_W'(unsigned'($countones(merge_ok & ((PULL_LEVELS'(1'b1) << m) - 1'b1))));
     end
   end
 
-  assign merge_room  = USED_W'(CACHE) - cache.used;
-  assign merge_count = (USED_W'(unsigned'($countones(merge_ok))) > merge_room) ?
-      merge_room : USED_W'(unsigned'($countones(merge_ok)));
+  assign merge_room = USED_W'(CACHE) - cache.used;
+  assign merge_count = (USED_W'(unsigned'($countones(
+      merge_ok
+  ))) > merge_room) ? merge_room : USED_W'(unsigned'($countones(
+      merge_ok
+  )));
 
   always_comb begin
-    merged            = cache;
-    merged.used       = cache.used + merge_count;
-    merged_tail       = tail_offset;
+    merged          = cache;
+    merged.used     = cache.used + merge_count;
+    merged_tail     = tail_offset;
     merged_tail_pos = tail_pos;
     for (int unsigned m = 0; m < PULL_LEVELS; m++) begin
       if (merge_ok[m] && merge_before[m] < merge_room) begin
         merged.entry[cache.used+merge_before[m]].offset = merge_level[m].offset;
-        merged.entry[cache.used+merge_before[m]].qty    = merge_level[m].value.qty;
-        merged.entry[cache.used+merge_before[m]].count  = merge_level[m].value.count;
-        merged_tail       = merge_level[m].offset;
+        merged.entry[cache.used+merge_before[m]].qty = merge_level[m].value.qty;
+        merged.entry[cache.used+merge_before[m]].count = merge_level[m].value.count;
+        merged_tail = merge_level[m].offset;
         merged_tail_pos = pos_of(merge_level[m].offset, win_bucket, side);
       end
     end
@@ -456,14 +460,14 @@ module gob_topn_update
 
   // Choose between the level operation and the merge of a pull slot
   always_comb begin
-    row_next        = row_op;
-    tail_next       = chosen_tail;
+    row_next      = row_op;
+    tail_next     = chosen_tail;
     tail_pos_next = chosen_tail_pos;
     if (merge) begin
-      row_next        = row;
-      row_next.cache  = merged;
-      tail_next       = merged_tail;
-      tail_pos_next = merged_tail_pos;
+      row_next       = row;
+      row_next.cache = merged;
+      tail_next      = merged_tail;
+      tail_pos_next  = merged_tail_pos;
     end
   end
 

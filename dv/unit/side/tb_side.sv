@@ -19,25 +19,24 @@ module tb_side;
   localparam int unsigned MAX_REPORTS = 20;
   localparam int BUCKETS = WIN_BUCKETS;
   localparam int RANGE_WINDOW_MAX = RANGE_TICKS / BUCKET_TICKS - WIN_BUCKETS;
-  localparam int ENGINE_DRAIN = 16;
 
   // Slot with what the testbench expects of it
   typedef struct {
-    gob_slot_t           slot;
-    logic                op;
-    logic                state_changed;
-    gob_state_e          state;
-    logic [1:0]          mask;
-    gob_view_t           view[2];
-    logic                rd_level;
-    logic                rd_far;
-    logic                trig;
-    logic                trig_jump;
-    logic                held;
-    logic [LOCATE_W-1:0] merge_locate;
-    logic [SEQ_W-1:0]    merge_seq;
-    logic [TS_W-1:0]     merge_timestamp;
-    int                  new_window;
+    gob_slot_t            slot;
+    logic                 op;
+    logic                 state_changed;
+    gob_state_e           state;
+    logic [1:0]           mask;
+    gob_view_t            view[2];
+    logic                 rd_level;
+    logic                 rd_far;
+    logic                 trig;
+    logic                 trig_jump;
+    logic                 held;
+    logic [LOCATE_W-1:0]  merge_locate;
+    logic [SEQ_W-1:0]     merge_seq;
+    logic [TS_W-1:0]      merge_timestamp;
+    int                   new_window;
     logic [WIN_TICKS-1:0] new_bitmap;
   } tb_slot_t;
 
@@ -54,7 +53,7 @@ module tb_side;
   typedef struct {
     logic                active;
     logic                issued;
-    int                  from;
+    int from;
     logic                held;
     int                  due;
     logic [LOCATE_W-1:0] locate;
@@ -123,7 +122,7 @@ module tb_side;
   tb_slot_t                    stage                 [ 1:STAGES];
   tb_slot_t                    queue                 [        $];
   tb_slot_t                    engine_queue          [        $];
-  tb_slot_t                    parked_slots          [NUM_BOOKS] [$];
+  tb_slot_t                    parked_slots          [NUM_BOOKS] [        $];
   rc_state_e                   rc_state              [NUM_BOOKS];
   logic                        rc_again              [NUM_BOOKS];
   int                          rc_release            [NUM_BOOKS];
@@ -282,8 +281,11 @@ module tb_side;
         end
       end
     end
-    return {jump, !jump && used != '0 && best_bucket == BUCKETS - 1 && win != RANGE_WINDOW_MAX,
-            !jump && used != '0 && best_bucket == 0 && win != 0};
+    return {
+      jump,
+      !jump && used != '0 && best_bucket == BUCKETS - 1 && win != RANGE_WINDOW_MAX,
+      !jump && used != '0 && best_bucket == 0 && win != 0
+    };
   endfunction
 
   // Reference view of one side, bids from the highest price
@@ -632,9 +634,9 @@ module tb_side;
   // Start the engine work of a quiet book: read both sides, then write each side that needs a
   // new window
   task automatic start_recenter(input int book_id);
-    tb_slot_t   entry;
-    logic [2:0] need;
-    int         target;
+    tb_slot_t       entry;
+    logic     [2:0] need;
+    int             target;
     entry = engine_slot(book_id, 0);
     entry.slot.eng.side_re = 1'b1;
     engine_queue.push_back(entry);
@@ -664,11 +666,16 @@ module tb_side;
   // issue pulls that are due
   task automatic run_engines();
     for (int book_id = 0; book_id < int'(NUM_BOOKS); book_id++) begin
-      if (rc_state[book_id] == RC_WAIT_QUIET && !book_busy(book_id)
-          && !engine_pending(book_id) && !pull[0][book_id].active && !pull[1][book_id].active) begin
+      if (rc_state[book_id] == RC_WAIT_QUIET && !book_busy(
+              book_id
+          ) && !engine_pending(
+              book_id
+          ) && !pull[0][book_id].active && !pull[1][book_id].active) begin
         start_recenter(book_id);
       end else if (rc_state[book_id] == RC_RUN && int'(cycles) >= rc_release[book_id]
-                   && !engine_pending(book_id)) begin
+                   && !engine_pending(
+              book_id
+          )) begin
         while (parked_slots[book_id].size() != 0) begin
           queue.push_front(parked_slots[book_id].pop_back());
         end
@@ -740,17 +747,29 @@ module tb_side;
           )) begin
         report($sformatf("level result %p, expected old %p", level_bus.old_level, expected_old));
       end
-      expected_far = FAR_LEVELS && store[side][book_id].size() != 0
-                  && !in_window_of(side, book_id, int'(entry.slot.offset));
+      expected_far = FAR_LEVELS && store[side][book_id].size() != 0 &&
+          !in_window_of(side, book_id, int'(entry.slot.offset));
       far_slots += expected_far ? 1 : 0;
       if (win_bus.in_far !== expected_far) begin
-        report($sformatf("book %0d side %0d offset %0d: in_far %b, expected %b", book_id, side,
-                         entry.slot.offset, win_bus.in_far, expected_far));
+        report($sformatf(
+               "book %0d side %0d offset %0d: in_far %b, expected %b",
+               book_id,
+               side,
+               entry.slot.offset,
+               win_bus.in_far,
+               expected_far
+               ));
       end
       if (expected_far ? !entry.rd_far : !entry.rd_level) begin
-        report($sformatf("book %0d side %0d offset %0d: read level %b far %b at S7, far %b",
-                         book_id, side, entry.slot.offset, entry.rd_level, entry.rd_far,
-                         expected_far));
+        report($sformatf(
+               "book %0d side %0d offset %0d: read level %b far %b at S7, far %b",
+               book_id,
+               side,
+               entry.slot.offset,
+               entry.rd_level,
+               entry.rd_far,
+               expected_far
+               ));
       end
     end else if (win_bus.in_far !== 1'b0) begin
       report("in_far without a level operation");
@@ -781,37 +800,51 @@ module tb_side;
           || rc_bus.st_bitmap[side][WIN_TICKS-1:0] !== bits
           || rc_bus.st_best_valid[side] !== (best >= 0)
           || rc_bus.st_tail_valid[side] !== (best >= 0)) begin
-        report($sformatf("book %0d side %0d: state window %0d valid %b, expected %0d %b",
-                         book_id, side, rc_bus.st_win_bucket[side], rc_bus.st_best_valid[side],
-                         window[side][book_id], best >= 0));
+        report($sformatf(
+               "book %0d side %0d: state window %0d valid %b, expected %0d %b",
+               book_id,
+               side,
+               rc_bus.st_win_bucket[side],
+               rc_bus.st_best_valid[side],
+               window[side][book_id],
+               best >= 0
+               ));
       end
       for (int word = 0; word < int'(BM_WORDS); word++) begin
         if (rc_bus.st_bitmap[side][WIN_TICKS+word] !== |bits[word*BM_WORD_W+:BM_WORD_W]) begin
           report($sformatf("book %0d side %0d: summary bit %0d", book_id, side, word));
         end
       end
-      if (best >= 0 && (int'(rc_bus.st_best[side]) != best
-          || !store[side][book_id].exists(int'(rc_bus.st_tail[side]))
-          || better(side, int'(rc_bus.st_tail[side]), best))) begin
-        report($sformatf("book %0d side %0d: best %0d tail %0d, expected best %0d", book_id, side,
-                         rc_bus.st_best[side], rc_bus.st_tail[side], best));
+      if (best >= 0 && (int'(rc_bus.st_best[side]) != best || !store[side][book_id].exists(
+              int'(rc_bus.st_tail[side])
+          ) || better(
+              side, int'(rc_bus.st_tail[side]), best
+          ))) begin
+        report($sformatf(
+               "book %0d side %0d: best %0d tail %0d, expected best %0d",
+               book_id,
+               side,
+               rc_bus.st_best[side],
+               rc_bus.st_tail[side],
+               best
+               ));
       end
     end
   endtask
 
   // Apply the S11 slot to the model, and form what S12 must show
   task automatic retire_s11();
-    tb_slot_t        entry;
-    gob_view_t       view_before;
-    gob_level_t      level;
-    int              side;
-    int              book_id;
-    int              offset;
-    logic      [1:0] mask;
-    logic      [2:0] need_before;
-    logic      [2:0] need_after;
-    logic            active;
-    logic            was_empty;
+    tb_slot_t         entry;
+    gob_view_t        view_before;
+    gob_level_t       level;
+    int               side;
+    int               book_id;
+    int               offset;
+    logic       [1:0] mask;
+    logic       [2:0] need_before;
+    logic       [2:0] need_after;
+    logic             active;
+    logic             was_empty;
     entry   = stage[11];
     side    = int'(entry.slot.side);
     book_id = int'(entry.slot.book);
@@ -867,7 +900,7 @@ module tb_side;
         for (int zero_side = 0; zero_side < 2; zero_side++) begin
           store[zero_side][book_id].delete();
           window[zero_side][book_id] = 0;
-          owed[zero_side][book_id] = 1'b0;
+          owed[zero_side][book_id]   = 1'b0;
         end
       end
     end
@@ -877,17 +910,17 @@ module tb_side;
       stage[11].view[1] = ref_view(1, book_id);
     end
     if (entry.slot.valid && entry.slot.kind == SLOT_ENGINE && entry.slot.eng.pull_merge) begin
-      stage[11].view[side] = ref_view(side, book_id);
+      stage[11].view[side]   = ref_view(side, book_id);
       stage[11].view[1-side] = ref_view(1 - side, book_id);
     end
   endtask
 
   // Compare the S12 outputs with the reference
   task automatic check_s12();
-    tb_slot_t entry;
-    logic     merge;
-    int       book_id;
-    logic [1:0] got;
+    tb_slot_t       entry;
+    logic           merge;
+    int             book_id;
+    logic     [1:0] got;
     entry   = stage[12];
     merge   = entry.slot.valid && entry.slot.kind == SLOT_ENGINE && entry.slot.eng.pull_merge;
     book_id = int'((entry.slot.kind == SLOT_ENGINE) ? entry.slot.eng.book : entry.slot.book);
@@ -901,11 +934,11 @@ module tb_side;
       int side;
       side = int'(rc_bus.pull_side);
       holds++;
-      if (rc_bus.pull_req !== 1'b1 || int'(rc_bus.pull_book) != book_id
-          || !far_shown(side, book_id) || (!entry.mask[side] && !owed[side][book_id]
-                                           && !(merge && entry.held))) begin
-        report($sformatf("book %0d side %0d: view held with no far levels to wait for", book_id,
-                         side));
+      if (rc_bus.pull_req !== 1'b1 || int'(rc_bus.pull_book) != book_id || !far_shown(
+              side, book_id
+          ) || (!entry.mask[side] && !owed[side][book_id] && !(merge && entry.held))) begin
+        report($sformatf(
+               "book %0d side %0d: view held with no far levels to wait for", book_id, side));
       end
       owed[side][book_id] = 1'b1;
     end
@@ -915,8 +948,13 @@ module tb_side;
       if (got[side]) begin
         checked_views++;
         if (view_bus.view[side] !== entry.view[side]) begin
-          report($sformatf("book %0d side %0d: view %p, expected %p", book_id, side,
-                           view_bus.view[side], entry.view[side]));
+          report($sformatf(
+                 "book %0d side %0d: view %p, expected %p",
+                 book_id,
+                 side,
+                 view_bus.view[side],
+                 entry.view[side]
+                 ));
         end
         if (!entry.mask[side] && !owed[side][book_id] && !merge) begin
           report($sformatf("book %0d side %0d: published with no change", book_id, side));
@@ -926,8 +964,7 @@ module tb_side;
         report($sformatf("book %0d side %0d: change not published", book_id, side));
       end else if (merge && entry.held && int'(entry.slot.eng.side) == side && !waited
                    && entry.state != ST_BUILDING) begin
-        report($sformatf("book %0d side %0d: held view not published by its merge", book_id,
-                         side));
+        report($sformatf("book %0d side %0d: held view not published by its merge", book_id, side));
       end
     end
     if (got != 2'b00) begin
@@ -937,8 +974,8 @@ module tb_side;
                          || view_bus.locate !== entry.slot.evt.locate))
           || (merge && (view_bus.seq !== entry.merge_seq || view_bus.locate !== entry.merge_locate
                         || view_bus.timestamp !== entry.merge_timestamp))) begin
-        report($sformatf("header book %0d seq %0d state %0d", view_bus.book, view_bus.seq,
-                         view_bus.state));
+        report($sformatf(
+               "header book %0d seq %0d state %0d", view_bus.book, view_bus.seq, view_bus.state));
       end
     end
     if (stat_bus.pull_late !== (rc_bus.pull_wait === 1'b1 && !merge)) begin
@@ -950,8 +987,14 @@ module tb_side;
         || int'(rc_bus.trig_book) != book_id
         || int'(rc_bus.trig_side) != int'((entry.slot.kind == SLOT_ENGINE) ? entry.slot.eng.side
                                                                             : entry.slot.side)))) begin
-      report($sformatf("book %0d: trigger %b jump %b, expected %b %b", book_id, rc_bus.trig,
-                       rc_bus.trig_jump, entry.trig, entry.trig_jump));
+      report($sformatf(
+             "book %0d: trigger %b jump %b, expected %b %b",
+             book_id,
+             rc_bus.trig,
+             rc_bus.trig_jump,
+             entry.trig,
+             entry.trig_jump
+             ));
     end
     if (rc_bus.trig === 1'b1) begin
       triggers++;
@@ -966,11 +1009,11 @@ module tb_side;
     if (rc_bus.pull_req === 1'b1) begin
       int side;
       side = int'(rc_bus.pull_side);
-      if (!FAR_LEVELS || int'(rc_bus.pull_book) != book_id
-          || !(store[side][book_id].exists(int'(rc_bus.pull_from))
-               || int'(rc_bus.pull_from) == ((side == SIDE_ASK) ? 0 : int'(RANGE_TICKS) - 1))) begin
-        report($sformatf("book %0d side %0d: pull from %0d is not a level", book_id, side,
-                         rc_bus.pull_from));
+      if (!FAR_LEVELS || int'(rc_bus.pull_book) != book_id || !(store[side][book_id].exists(
+              int'(rc_bus.pull_from)
+          ) || int'(rc_bus.pull_from) == ((side == SIDE_ASK) ? 0 : int'(RANGE_TICKS) - 1))) begin
+        report($sformatf(
+               "book %0d side %0d: pull from %0d is not a level", book_id, side, rc_bus.pull_from));
       end
       if (!pull[side][book_id].active) begin
         pull[side][book_id].active = 1'b1;
@@ -1001,7 +1044,8 @@ module tb_side;
       for (int lane = 0; lane < int'(LVL_PER_ROW); lane++) begin
         row[lane*LEVEL_W+:LEVEL_W] = level_at(
             store[refill_bus.side][refill_bus.book],
-            offset_at_ring(refill_bus.side, refill_bus.book, int'(refill_bus.rrow) * LVL_PER_ROW + lane)
+            offset_at_ring(
+                refill_bus.side, refill_bus.book, int'(refill_bus.rrow) * LVL_PER_ROW + lane)
         );
       end
     end
@@ -1063,7 +1107,8 @@ module tb_side;
 `else
     level_bus.valid     = entry.slot.valid && entry.slot.tracked && entry.slot.lvl_valid
                        && entry.slot.kind != SLOT_ENGINE;
-    level_bus.old_level = level_at(store[entry.slot.side][entry.slot.book], int'(entry.slot.offset));
+    level_bus.old_level =
+        level_at(store[entry.slot.side][entry.slot.book], int'(entry.slot.offset));
     level_bus.new_level = planned_step(level_bus.old_level, entry.slot);
     level_bus.overflow = 1'b0;
     level_bus.far_full = 1'b0;
@@ -1075,22 +1120,25 @@ module tb_side;
     bookst_bus.quiet_s12         = stage[12].state == ST_BUILDING;
 
     // Present a pull's far levels at S11, as the model holds them there
-    rc_bus.merge_level     = '0;
-    rc_bus.merge_from      = '0;
-    rc_bus.merge_held      = 1'b0;
-    rc_bus.merge_locate    = '0;
-    rc_bus.merge_seq       = '0;
-    rc_bus.merge_timestamp = '0;
+    rc_bus.merge_level           = '0;
+    rc_bus.merge_from            = '0;
+    rc_bus.merge_held            = 1'b0;
+    rc_bus.merge_locate          = '0;
+    rc_bus.merge_seq             = '0;
+    rc_bus.merge_timestamp       = '0;
     if (entry.slot.valid && entry.slot.kind == SLOT_ENGINE && entry.slot.eng.pull_merge) begin
       int side;
       int book_id;
-      side    = int'(entry.slot.eng.side);
+      side = int'(entry.slot.eng.side);
       book_id = int'(entry.slot.eng.book);
       rc_bus.merge_level = pulled_levels(
           side,
           book_id,
           pull[side][book_id].from,
-          ($urandom_range(3) == 0) ? $urandom_range(PULL_LEVELS, 1) : PULL_LEVELS
+          ($urandom_range(
+              3
+          ) == 0) ? $urandom_range(
+              PULL_LEVELS, 1) : PULL_LEVELS
       );
       rc_bus.merge_from = OFFSET_W'(pull[side][book_id].from);
       rc_bus.merge_held = pull[side][book_id].held;
@@ -1407,7 +1455,9 @@ module tb_side;
     scenario("removals down to the far levels");
 
     // Empty the window with far levels left, then jump
-    while (planned_level(book_id, SIDE_BID, 0) >= center - WIN_TICKS) begin
+    while (planned_level(
+        book_id, SIDE_BID, 0
+    ) >= center - WIN_TICKS) begin
       push_remove(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 0));
     end
     scenario("window emptied with far levels left");
