@@ -23,17 +23,18 @@ module gob_topn_predict
 
   localparam int unsigned NEXT_W = $clog2(S7_NEXT);
 
-  logic [    RING_W-1:0] own_rank    [OLDER];
-  logic [LVL_RROW_W-1:0] own_rrow    [OLDER];
-  logic [LVL_RROW_W-1:0] own_rank_row[OLDER];
+  logic [    RING_W-1:0] own_rank      [OLDER];
+  logic [LVL_RROW_W-1:0] own_rrow      [OLDER];
+  logic [LVL_RROW_W-1:0] own_rank_row  [OLDER];
   logic                  tail_valid;
   logic [    RING_W-1:0] tail_rank;
   logic [LVL_RROW_W-1:0] tail_rrow;
   logic [     OLDER-1:0] hit_tail;
-  logic [   S7_NEXT-1:0] hit_next    [OLDER];
-  logic [   S7_NEXT-1:0] before_next [OLDER];
-  logic [     OLDER-1:0] hit_own     [OLDER];
-  logic [     OLDER-1:0] before_own  [OLDER];
+  logic [   S7_NEXT-1:0] hit_next      [OLDER];
+  logic [LVL_RROW_W-1:0] older_rank_row[OLDER];
+  logic [   S7_NEXT-1:0] before_next   [OLDER];
+  logic [     OLDER-1:0] hit_own       [OLDER];
+  logic [     OLDER-1:0] before_own    [OLDER];
   logic [    NEXT_W-1:0] next_level;
   logic                  tail_back;
   logic                  ahead;
@@ -52,12 +53,15 @@ module gob_topn_predict
   assign tail_rank  = rank_of_ring(tail_offset, rotation, side);
   assign tail_rrow  = tail_offset[RING_W-1:LVL_SLOT_W];
 
-  // Compare every older refill row and every new level's row with each candidate row up front
+  // Compare every older refill row and every new level's row with each candidate row up front.
+  // The candidates are compared as rank rows, so that the window's rotation stays off the
+  // search's path and only turns the chosen row back into a ring row.
   always_comb begin
     for (int unsigned k = 0; k < OLDER; k++) begin
+      older_rank_row[k] = rank_row_of_ring_row(older_rrow[k], rotation, side);
       hit_tail[k] = older_rrow[k] == tail_rrow;
       for (int unsigned nth = 0; nth < S7_NEXT; nth++) begin
-        hit_next[k][nth]    = older_rrow[k] == rrow[nth];
+        hit_next[k][nth]    = older_rank_row[k] == rank_row[nth];
         before_next[k][nth] = own_rank_row[k] < rank_row[nth];
       end
       for (int unsigned other = 0; other < OLDER; other++) begin
