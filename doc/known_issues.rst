@@ -143,9 +143,10 @@ Targets
 Weaknesses
 ----------
 
-- The side stage predicts its refill row at S8 from the slots in flight. A long burst of removals on
-  one side with mispredicted rows could publish fewer than five levels while more exist. No test has
-  shown it, and a bound assertion fires if it happens, but it is not proven impossible.
+- The side stage predicts its refill row at S7 from the slots in flight. The dense-book cases of
+  five removals of the best publish five levels in the side testbench, and a bound assertion fires if
+  a view runs short while the window holds levels past the cache tail, but it is not proven
+  impossible.
 - At the layout size a window bucket is 16 ticks, so the 8-bit window field of a side reaches only
   offset 4,095. Recentering clamps the window start at bucket 252, and a best price above that stays
   a far level above its window.

@@ -11,7 +11,7 @@ interface gob_rc_if;
 
   // S6 of an engine slot with side_re: state of both sides of its book
   logic                st_valid;
-  logic [7:0]          st_win_bucket [2];
+  logic [WIN_POS_W-1:0] st_win_bucket [2];
   logic [BM_ROW_W-1:0] st_bitmap     [2];
   logic [1:0]          st_best_valid;
   logic [OFFSET_W-1:0] st_best       [2];
@@ -19,7 +19,7 @@ interface gob_rc_if;
   logic [OFFSET_W-1:0] st_tail       [2];
 
   // S12 of an engine slot with side_we: new window and bitmap of its side
-  logic [7:0]          wr_win_bucket;
+  logic [WIN_POS_W-1:0] wr_win_bucket;
   logic [BM_ROW_W-1:0] wr_bitmap;
 
   // S12: the cache of a side needs far levels past its tail
@@ -31,9 +31,11 @@ interface gob_rc_if;
   // S12: the view of a side waits for its pull
   logic                pull_wait;
 
-  // S11 of an engine slot with pull_merge: far levels past the tail, best first, and the
-  // header of the side's latest event for a view that waited
+  // S11 of an engine slot with pull_merge: far levels past the tail, best first, the offset
+  // they follow (the pull's pull_from), and the header of the side's latest event for a view
+  // that waited
   gob_pulled_t [PULL_LEVELS-1:0] merge_level;
+  logic [OFFSET_W-1:0]       merge_from;
   logic                      merge_held;
   logic [LOCATE_W-1:0]       merge_locate;
   logic [SEQ_W-1:0]          merge_seq;
@@ -59,6 +61,7 @@ interface gob_rc_if;
     output pull_from,
     output pull_wait,
     input  merge_level,
+    input  merge_from,
     input  merge_held,
     input  merge_locate,
     input  merge_seq,
@@ -85,6 +88,7 @@ interface gob_rc_if;
     input  pull_from,
     input  pull_wait,
     output merge_level,
+    output merge_from,
     output merge_held,
     output merge_locate,
     output merge_seq,

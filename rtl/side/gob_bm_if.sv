@@ -14,9 +14,9 @@ interface gob_bm_if;
   // S7: rows of the first levels past the cache tail, searched at S6 in the RAM or older row
   // (0) and at S7 in the row written in the last cycle (1), so the select comes last
   logic [      RING_W-1:0] s7_from_rank;
-  logic [     S7_NEXT-1:0] s7_found      [2];
-  logic [  LVL_RROW_W-1:0] s7_rrow       [2] [S7_NEXT];
-  logic [  LVL_RROW_W-1:0] s7_rank_row   [2] [S7_NEXT];
+  logic [     S7_NEXT-1:0] s7_found          [2];
+  logic [  LVL_RROW_W-1:0] s7_rrow           [2] [S7_NEXT];
+  logic [  LVL_RROW_W-1:0] s7_rank_row       [2] [S7_NEXT];
 
   // S10: newest written row by its age at S11, and the S11 level operation
   logic [   FWD_DEPTH-1:0] s10_fwd_sel;
@@ -25,8 +25,21 @@ interface gob_bm_if;
   logic                    s11_set;
   logic                    s11_clear;
 
-  // S11: occupancy after the operation, in search rank order
+  // S11: occupancy before and after the operation, in search rank order
+  logic [   WIN_TICKS-1:0] s11_pre_rank_bits;
   logic [   WIN_TICKS-1:0] s11_rank_bits;
+
+  // S6: both sides' rows for an engine read
+  logic [   WIN_TICKS-1:0] s6_bits           [2];
+
+  // S12: engine writes of the S12 side, its buckets before and after the slot in ring order, and
+  // its occupancy after the slot in rank order
+  logic                    s12_we;
+  logic                    s12_zero;
+  logic [   WIN_TICKS-1:0] s12_bits;
+  logic [ WIN_BUCKETS-1:0] s12_pre_buckets;
+  logic [ WIN_BUCKETS-1:0] s12_post_buckets;
+  logic [   WIN_TICKS-1:0] s12_rank_bits;
 
   modport topn(
       output s6_fwd_sel,
@@ -42,7 +55,15 @@ interface gob_bm_if;
       output s11_op,
       output s11_set,
       output s11_clear,
-      input s11_rank_bits
+      input s11_pre_rank_bits,
+      input s11_rank_bits,
+      input s6_bits,
+      output s12_we,
+      output s12_zero,
+      output s12_bits,
+      input s12_pre_buckets,
+      input s12_post_buckets,
+      input s12_rank_bits
   );
 
   modport bitmap(
@@ -59,6 +80,14 @@ interface gob_bm_if;
       input s11_op,
       input s11_set,
       input s11_clear,
-      output s11_rank_bits
+      output s11_pre_rank_bits,
+      output s11_rank_bits,
+      output s6_bits,
+      input s12_we,
+      input s12_zero,
+      input s12_bits,
+      output s12_pre_buckets,
+      output s12_post_buckets,
+      output s12_rank_bits
   );
 endinterface

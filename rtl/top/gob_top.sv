@@ -62,6 +62,7 @@ module gob_top
   gob_win_if     win_bus ();
   gob_far_if     far_bus ();
   gob_lvleng_if  lvleng_bus ();
+  gob_rc_if      rc_bus ();
 
   logic ingress_init_done;
   logic ordtab_init_done;
@@ -158,8 +159,20 @@ module gob_top
   );
 
   // Side stage: bitmaps and top-N cache
+  // Hold the recentering inputs of the side stage idle until the recentering unit drives them.
+  // The window stays at the book's base until the far store and recentering are connected.
+  assign rc_bus.wr_win_bucket   = '0;
+  assign rc_bus.wr_bitmap       = '0;
+  assign rc_bus.merge_level     = '0;
+  assign rc_bus.merge_from      = '0;
+  assign rc_bus.merge_held      = 1'b0;
+  assign rc_bus.merge_locate    = '0;
+  assign rc_bus.merge_seq       = '0;
+  assign rc_bus.merge_timestamp = '0;
+
   gob_side #(
-    .TOPN_LEVELS (TOPN_LEVELS)
+    .TOPN_LEVELS (TOPN_LEVELS),
+    .FAR_LEVELS  (1'b0)
   ) u_side (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -169,6 +182,9 @@ module gob_top
     .refill    (refill_bus.topn),
     .bookst    (bookst_bus.reader),
     .view      (view_bus.topn),
+    .win       (win_bus.side),
+    .rc        (rc_bus.side),
+    .stat      (stat_bus.side),
     .init_done (side_init_done)
   );
 
