@@ -26,5 +26,7 @@ common/gob_ram_1r1w.sv
 -F ordtab/files.f
 -F level/files.f
 -F side/files.f
+-F far/files.f
+-F recenter/files.f
 -F conflate/files.f
 top/gob_top.sv

@@ -8,6 +8,8 @@ chk/gob_ordtab_chk.sv
 chk/gob_level_chk.sv
 chk/gob_side_chk.sv
 chk/gob_conflate_chk.sv
+chk/gob_far_chk.sv
+chk/gob_recenter_chk.sv
 chk/gob_bind_ram.sv
 chk/gob_bind_ingress.sv
 chk/gob_bind_csr.sv
@@ -17,3 +19,5 @@ chk/gob_bind_ordtab.sv
 chk/gob_bind_level.sv
 chk/gob_bind_side.sv
 chk/gob_bind_conflate.sv
+chk/gob_bind_far.sv
+chk/gob_bind_recenter.sv

@@ -37,6 +37,7 @@ module gob_rc_pull
     output gob_eng_cmd_t                   slot_cmd,
     input  logic                           slot_gnt,
     output gob_pulled_t  [PULL_LEVELS-1:0] merge_level,
+    output logic         [   OFFSET_W-1:0] merge_from,
     output logic                           merge_held,
     output logic         [   LOCATE_W-1:0] merge_locate,
     output logic         [      SEQ_W-1:0] merge_seq,
@@ -503,6 +504,7 @@ module gob_rc_pull
 
   // Take the header from the slot ahead of the merge when it belongs to the side
   assign head_event      = event_hit[head];
+  assign merge_from      = active.from;
   assign merge_held      = active.held || (head_event && pull_wait);
   assign merge_locate    = head_event ? pipe.s[12].evt.locate : active.locate;
   assign merge_seq       = head_event ? pipe.s[12].evt.seq : active.seq;

@@ -238,23 +238,20 @@ module gob_recenter
       .slot_cmd       (pull_slot_cmd),
       .slot_gnt       (eng.gnt[ENG_FAR_PULL]),
       .merge_level    (rc.merge_level),
+      .merge_from     (rc.merge_from),
       .merge_held     (rc.merge_held),
       .merge_locate   (rc.merge_locate),
       .merge_seq      (rc.merge_seq),
       .merge_timestamp(rc.merge_timestamp)
   );
 
-  // Engine slot requests; the snapshot entry is driven by its own unit
-  always_comb begin
-    eng.req                = '0;
-    eng.req[ENG_RECENTER0] = slot_req[0];
-    eng.req[ENG_RECENTER1] = slot_req[1];
-    eng.req[ENG_FAR_PULL]  = pull_slot_req;
-    eng.cmd[ENG_RECENTER0] = slot_cmd[0];
-    eng.cmd[ENG_RECENTER1] = slot_cmd[1];
-    eng.cmd[ENG_SNAP]      = '0;
-    eng.cmd[ENG_FAR_PULL]  = pull_slot_cmd;
-  end
+  // Drive the engine slot requests; the snapshot entry belongs to its own unit
+  assign eng.req[ENG_RECENTER0] = slot_req[0];
+  assign eng.req[ENG_RECENTER1] = slot_req[1];
+  assign eng.req[ENG_FAR_PULL]  = pull_slot_req;
+  assign eng.cmd[ENG_RECENTER0] = slot_cmd[0];
+  assign eng.cmd[ENG_RECENTER1] = slot_cmd[1];
+  assign eng.cmd[ENG_FAR_PULL]  = pull_slot_cmd;
 
   // Row written at S11 and side state written at S12, from the engine that owns the slot
   assign lvl.wdata = (pipe.s[11].engine == ENG_RECENTER1) ? wdata[1] : wdata[0];

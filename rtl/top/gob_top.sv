@@ -4,7 +4,7 @@ module gob_top
   import gob_pkg::*;
 #(
   parameter int unsigned TOPN_LEVELS = TOPN_PUB,
-  parameter bit          FAR_LEVELS  = 1'b0
+  parameter bit          FAR_LEVELS  = 1'b1
 ) (
   input  logic                 clk,
   input  logic                 rst_n,
@@ -70,22 +70,12 @@ module gob_top
   logic side_init_done;
   logic conflate_init_done;
   logic csr_init_done;
+  logic far_init_done;
   logic init_done;
 
   // Every RAM walked
   assign init_done = ingress_init_done && ordtab_init_done && level_init_done
-                  && side_init_done && conflate_init_done && csr_init_done;
-
-  // Hold the recentering engines' inputs idle until they are connected
-  assign eng_bus.req[ENG_RECENTER0] = 1'b0;
-  assign eng_bus.req[ENG_RECENTER1] = 1'b0;
-  assign eng_bus.req[ENG_FAR_PULL]  = 1'b0;
-  assign eng_bus.cmd[ENG_RECENTER0] = '0;
-  assign eng_bus.cmd[ENG_RECENTER1] = '0;
-  assign eng_bus.cmd[ENG_FAR_PULL]  = '0;
-  assign claim_bus.claim_req        = '0;
-  assign claim_bus.claim_book       = '{default: '0};
-  assign claim_bus.release_queue    = '0;
+                  && side_init_done && conflate_init_done && csr_init_done && far_init_done;
 
   // Decode, directory, sequence and price
   gob_ingress #(
@@ -105,10 +95,7 @@ module gob_top
   );
 
   // Issue, slot pipeline and forwarding
-  // A CLEAR parks its book only once the snapshot unit rebuilds and releases it.
-  gob_hazard #(
-    .PARK_ON_CLEAR (1'b0)
-  ) u_hazard (
+  gob_hazard u_hazard (
     .clk       (clk),
     .rst_n     (rst_n),
     .init_done (init_done),
@@ -136,17 +123,10 @@ module gob_top
     .init_done (ordtab_init_done)
   );
 
-  // Hold every level in the level store until the side stage and the far store are connected
-  assign win_bus.rd_level = 1'b1;
-  assign win_bus.rd_far   = 1'b0;
-  assign win_bus.in_far   = 1'b0;
-  assign far_bus.hit      = 1'b0;
-  assign far_bus.value    = '0;
-  assign far_bus.full     = 1'b0;
-  assign lvleng_bus.wdata = '0;
-
   // Level store
-  gob_level u_level (
+  gob_level #(
+    .FAR_LEVELS (FAR_LEVELS)
+  ) u_level (
     .clk       (clk),
     .rst_n     (rst_n),
     .pipe      (pipe.unit),
@@ -158,21 +138,10 @@ module gob_top
     .init_done (level_init_done)
   );
 
-  // Side stage: bitmaps and top-N cache
-  // Hold the recentering inputs of the side stage idle until the recentering unit drives them.
-  // The window stays at the book's base until the far store and recentering are connected.
-  assign rc_bus.wr_win_bucket   = '0;
-  assign rc_bus.wr_bitmap       = '0;
-  assign rc_bus.merge_level     = '0;
-  assign rc_bus.merge_from      = '0;
-  assign rc_bus.merge_held      = 1'b0;
-  assign rc_bus.merge_locate    = '0;
-  assign rc_bus.merge_seq       = '0;
-  assign rc_bus.merge_timestamp = '0;
-
+  // Side stage: bitmaps, windows and top-N cache
   gob_side #(
     .TOPN_LEVELS (TOPN_LEVELS),
-    .FAR_LEVELS  (1'b0)
+    .FAR_LEVELS  (FAR_LEVELS)
   ) u_side (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -202,20 +171,47 @@ module gob_top
     .init_done     (conflate_init_done)
   );
 
-  // Report no far sweep pass and no dropped eviction while the far store is not connected
-  assign bookst_bus.far_sweep_pass = 1'b0;
-  assign bookst_bus.rc_stale       = 1'b0;
-  assign bookst_bus.rc_stale_book  = '0;
+  // Far store and recentering
+  if (FAR_LEVELS) begin : g_far
+    gob_fareng_if far_rc0_bus ();
+    gob_fareng_if far_rc1_bus ();
+    gob_fareng_if far_pull_bus ();
 
-  // Report no recentering and no late far pull while those units are not connected
-  assign stat_bus.trig_wait  = 1'b0;
-  assign stat_bus.slide_done = 1'b0;
-  assign stat_bus.jump_done  = 1'b0;
-  assign stat_bus.rc_cycles  = '0;
-  assign stat_bus.pull_late  = 1'b0;
+    gob_far u_far (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .pipe      (pipe.unit),
+      .far       (far_bus.far),
+      .rc0       (far_rc0_bus.far),
+      .rc1       (far_rc1_bus.far),
+      .pull      (far_pull_bus.far),
+      .bookst    (bookst_bus.far),
+      .init_done (far_init_done)
+    );
+
+    gob_recenter u_recenter (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .pipe     (pipe.unit),
+      .rc       (rc_bus.recenter),
+      .eng      (eng_bus.engine),
+      .claim    (claim_bus.engine),
+      .lvl      (lvleng_bus.engine),
+      .far_rc0  (far_rc0_bus.engine),
+      .far_rc1  (far_rc1_bus.engine),
+      .far_pull (far_pull_bus.engine),
+      .far_mon  (far_bus.monitor),
+      .bookst   (bookst_bus.recenter),
+      .stat     (stat_bus.recenter)
+    );
+  end else begin : g_no_far
+    assign far_init_done = 1'b1;
+  end
 
   // Book states, epochs and rebuilds
-  gob_snap u_snap (
+  gob_snap #(
+    .FAR_LEVELS (FAR_LEVELS)
+  ) u_snap (
     .clk     (clk),
     .rst_n   (rst_n),
     .pipe    (pipe.unit),
