@@ -168,16 +168,24 @@ module gob_far
   );
 
   // Room for every write in flight, one more operation and one sweep
+  // The credit is registered to keep it off the grant path, so it also counts the operation
+  // granted and the write pushed in the cycle it is computed.
   always_comb begin
     buffers_ok = 1'b1;
     for (int unsigned bank = 0; bank < FAR_BANKS; bank++) begin
-      if (32'(occupancy[bank]) + 32'(write_inflight) + 2 > WBUF_DEPTH) begin
+      if (32'(occupancy[bank]) + 32'(write_inflight) + 4 > WBUF_DEPTH) begin
         buffers_ok = 1'b0;
       end
     end
   end
 
-  assign write_ok = buffers_ok && flush_room;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_ok <= 1'b0;
+    end else begin
+      write_ok <= buffers_ok && flush_room;
+    end
+  end
 
   always_comb begin
     for (int unsigned bank = 0; bank < FAR_BANKS; bank++) begin

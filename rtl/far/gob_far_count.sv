@@ -206,7 +206,7 @@ module gob_far_count
     end
   end
 
-  assign flush_room = 32'(fifo_count) + 3 < FLUSH_DEPTH;
+  assign flush_room = 32'(fifo_count) + 4 < FLUSH_DEPTH;
 
   // Nearest only with nothing of its port left to count
   always_comb begin

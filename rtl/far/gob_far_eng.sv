@@ -102,6 +102,8 @@ module gob_far_eng
   logic           [        FAR_BANK_W-1:0] sweep_bank_e1;
   logic           [        FAR_BANK_W-1:0] sweep_bank_e2;
   far_row_t                                rows_e0           [   FAR_BANKS];
+  far_row_t                                port_rows         [   FAR_PORTS] [FAR_BANKS];
+  far_row_t                                replay_rows       [   FAR_BANKS];
   far_row_t                                rows_e1           [   FAR_BANKS];
   far_row_t                                rows_e2           [   FAR_BANKS];
   logic           [         FAR_PORTS-1:0] busy;
@@ -251,11 +253,21 @@ module gob_far_eng
   assign near_bucket = far_bucket(op_e0.offset);
   assign near_high   = op_e0.high;
 
-  // Read the candidate rows of the engine copy
+  // Hash every request ahead of the grant, then read the candidate rows of the one granted
   always_comb begin
     for (int unsigned bank = 0; bank < FAR_BANKS; bank++) begin
-      rows_e0[bank] = sweep_gnt ? sweep_row :
-          far_hash(FAR_BANK_W'(bank), far_key(op_e0.book, op_e0.side, op_e0.offset));
+      port_rows[0][bank] = far_hash(FAR_BANK_W'(bank), far_key(rc0.book, rc0.side, rc0.offset));
+      port_rows[1][bank] = far_hash(FAR_BANK_W'(bank), far_key(rc1.book, rc1.side, rc1.offset));
+      port_rows[2][bank] = far_hash(FAR_BANK_W'(bank), far_key(pull.book, pull.side, pull.offset));
+      replay_rows[bank] = far_hash(FAR_BANK_W'(bank),
+                                   far_key(replay_q[0].book, replay_q[0].side, replay_q[0].offset));
+      if (sweep_gnt) begin
+        rows_e0[bank] = sweep_row;
+      end else if (replay_count != '0) begin
+        rows_e0[bank] = replay_rows[bank];
+      end else begin
+        rows_e0[bank] = port_rows[sel][bank];
+      end
     end
   end
 
