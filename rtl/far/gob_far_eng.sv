@@ -91,7 +91,6 @@ module gob_far_eng
   logic           [         FAR_PORTS-1:0] ready;
   logic           [         FAR_PORTS-1:0] gnt;
   logic                                    rr_q;
-  logic                                    any_gnt;
   logic           [                   1:0] sel;
 
   eng_op_t                                 op_e0;
@@ -129,6 +128,8 @@ module gob_far_eng
   logic           [          REPLAY_W-1:0] replay_count;
   logic                                    replay_ready;
   logic                                    replay_take;
+  logic                                    replaying_q;
+  logic           [         FAR_PORTS-1:0] pick;
   logic                                    retry;
   logic                                    squash_e1;
   logic                                    squash_e0;
@@ -156,9 +157,9 @@ module gob_far_eng
         FAR_DELETE:  ready[port] = write_ok;
         default:     ready[port] = 1'b0;
       endcase
-      ready[port] = ready[port] && req[port] && init_done && replay_count == '0;
+      ready[port] = ready[port] && req[port] && init_done;
       near_wait[port] = (req[port] && req_op[port] == FAR_NEAREST)
-                     || (replay_count != '0 && replay_q[0].port == 2'(port)
+                     || (replaying_q && replay_q[0].port == 2'(port)
                          && replay_q[0].op == FAR_NEAREST);
       head_near_ok[port] = replay_q[0].port == 2'(port) && near_ok[port] && !write_busy[port];
     end
@@ -175,22 +176,24 @@ module gob_far_eng
     endcase
   end
 
-  assign replay_take = replay_count != '0 && replay_ready;
+  assign replay_take = replaying_q && replay_ready;
 
   // Grant one operation a cycle: recentering engines in turn, then the pull, then the sweeper
+  // Operations sent round again go before all of them. The choice among the ports is made
+  // without them and overridden last, to keep the replay state off the long select path.
   always_comb begin
-    gnt = '0;
+    pick = '0;
     if (ready[0] && (!ready[1] || !rr_q)) begin
-      gnt[0] = 1'b1;
+      pick[0] = 1'b1;
     end else if (ready[1]) begin
-      gnt[1] = 1'b1;
+      pick[1] = 1'b1;
     end else if (ready[2]) begin
-      gnt[2] = 1'b1;
+      pick[2] = 1'b1;
     end
   end
 
-  assign any_gnt   = |gnt;
-  assign sweep_gnt = init_done && !any_gnt && replay_count == '0 && sweep_req;
+  assign gnt       = replaying_q ? '0 : pick;
+  assign sweep_gnt = init_done && pick == '0 && !replaying_q && sweep_req;
   assign rc0.gnt   = gnt[0];
   assign rc1.gnt   = gnt[1];
   assign pull.gnt  = gnt[2];
@@ -207,9 +210,9 @@ module gob_far_eng
 
   // Take the granted request
   always_comb begin
-    sel = gnt[1] ? 2'd1 : (gnt[2] ? 2'd2 : 2'd0);
+    sel = pick[1] ? 2'd1 : (pick[2] ? 2'd2 : 2'd0);
     op_e0 = '0;
-    op_e0.valid = any_gnt;
+    op_e0.valid = pick != '0;
     op_e0.port = sel;
     case (sel)
       2'd1: begin
@@ -240,7 +243,7 @@ module gob_far_eng
         op_e0.high   = rc0.toward_high;
       end
     endcase
-    if (replay_count != '0) begin
+    if (replaying_q) begin
       op_e0       = replay_q[0];
       op_e0.valid = replay_take;
     end
@@ -261,12 +264,12 @@ module gob_far_eng
       port_rows[2][bank] = far_hash(FAR_BANK_W'(bank), far_key(pull.book, pull.side, pull.offset));
       replay_rows[bank] = far_hash(FAR_BANK_W'(bank),
                                    far_key(replay_q[0].book, replay_q[0].side, replay_q[0].offset));
-      if (sweep_gnt) begin
-        rows_e0[bank] = sweep_row;
-      end else if (replay_count != '0) begin
+      if (replaying_q) begin
         rows_e0[bank] = replay_rows[bank];
-      end else begin
+      end else if (pick != '0) begin
         rows_e0[bank] = port_rows[sel][bank];
+      end else begin
+        rows_e0[bank] = sweep_row;
       end
     end
   end
@@ -398,8 +401,10 @@ module gob_far_eng
   always_ff @(posedge clk) begin
     replay_q     <= replay_next;
     replay_count <= replay_next_count;
+    replaying_q  <= replay_next_count != '0;
     if (!rst_n) begin
       replay_count <= '0;
+      replaying_q  <= 1'b0;
     end
   end
 
