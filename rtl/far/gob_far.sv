@@ -109,6 +109,7 @@ module gob_far
       .ram_re     (main_re),
       .ram_raddr  (main_raddr),
       .ram_rdata  (main_rdata),
+      .now_write  (bank_write),
       .hist1      (hist1),
       .hist2      (hist2),
       .pending    (pending),

@@ -14,7 +14,8 @@ module gob_far_main
     output far_row_t                 ram_raddr[FAR_BANKS],
     input  logic     [FAR_ROW_W-1:0] ram_rdata[FAR_BANKS],
 
-    // Writes of the last two cycles, newest in hist1
+    // Writes of this cycle and the last two, newest in hist1
+    input gob_far_write_t now_write[FAR_BANKS],
     input gob_far_write_t hist1[FAR_BANKS],
     input gob_far_write_t hist2[FAR_BANKS],
 
@@ -37,12 +38,12 @@ module gob_far_main
   logic                                    rd_s8;
   logic                                    rd_s9;
   logic                                    rd_s10;
-  far_row_t                                rows_s8   [FAR_BANKS];
-  far_row_t                                rows_s9   [FAR_BANKS];
-  far_row_t                                rows_s10  [FAR_BANKS];
-  far_row_t                                rows_s11  [FAR_BANKS];
+  far_row_t                                rows_s8    [FAR_BANKS];
+  far_row_t                                rows_s9    [FAR_BANKS];
+  far_row_t                                rows_s10   [FAR_BANKS];
+  far_row_t                                rows_s11   [FAR_BANKS];
 
-  gob_far_entry_t                          view      [FAR_SLOTS];
+  gob_far_entry_t                          view       [FAR_SLOTS];
   logic           [         FAR_SLOTS-1:0] match;
   logic           [         FAR_SLOTS-1:0] free;
   logic                                    hit;
@@ -50,6 +51,15 @@ module gob_far_main
   logic           [         FAR_WAY_W-1:0] hit_way;
   gob_level_t                              hit_level;
   logic           [FAR_BANK_W+FAR_WAY_W:0] choice;
+
+  // Overlay selects and key matches of S10, found in S9
+  logic           [         FAR_SLOTS-1:0] sel1_q;
+  logic           [         FAR_SLOTS-1:0] sel2_q;
+  logic           [         FAR_BANKS-1:0] match1_q;
+  logic           [         FAR_BANKS-1:0] match2_q;
+  logic           [         FAR_BANKS-1:0] same_row_q;
+  logic                                    same_key_q;
+  logic           [         FAR_SLOTS-1:0] plan_here;
 
   // S10 decision held for S11
   logic                                    rd_s11;
@@ -90,17 +100,57 @@ module gob_far_main
   assign ram_re = rd_s8;
   assign ram_raddr = rows_s8;
 
+  // Find in S9 which writes the S10 overlay will take and whether they hold the slot's level
+  // The RAM data arrives late in S10, so only its own compare stays there and the level mux
+  // that follows does not wait for the overlay.
+  always_ff @(posedge clk) begin
+    for (int unsigned bank = 0; bank < FAR_BANKS; bank++) begin
+      for (int unsigned way = 0; way < FAR_WAYS; way++) begin
+        sel1_q[bank*FAR_WAYS+way] <= now_write[bank].valid && now_write[bank].row == rows_s9[bank]
+                                     && now_write[bank].mask[way];
+        sel2_q[bank*FAR_WAYS+way] <= hist1[bank].valid && hist1[bank].row == rows_s9[bank]
+                                     && hist1[bank].mask[way];
+      end
+      match1_q[bank] <= far_match(
+          now_write[bank].entry, pipe.s[9].book, pipe.s[9].side, pipe.s[9].offset, pipe.s[9].epoch
+      );
+      match2_q[bank] <= far_match(
+          hist1[bank].entry, pipe.s[9].book, pipe.s[9].side, pipe.s[9].offset, pipe.s[9].epoch
+      );
+      same_row_q[bank] <= rows_s10[bank] == rows_s9[bank];
+    end
+    same_key_q <= pipe.s[10].book == pipe.s[9].book && pipe.s[10].side == pipe.s[9].side
+                  && pipe.s[10].offset == pipe.s[9].offset && pipe.s[10].epoch == pipe.s[9].epoch;
+  end
+
   // Bring every candidate entry up to date in S10
   always_comb begin
     for (int unsigned bank = 0; bank < FAR_BANKS; bank++) begin
       for (int unsigned way = 0; way < FAR_WAYS; way++) begin
-        automatic gob_far_entry_t entry = far_way(ram_rdata[bank], way);
-        automatic logic taken = 1'b0;
+        far_slot_t      slot;
+        gob_far_entry_t entry;
+        logic           found;
+        logic           taken;
 
-        entry = far_apply(entry, hist2[bank], rows_s10[bank], way);
-        entry = far_apply(entry, hist1[bank], rows_s10[bank], way);
-        if (far_covers(plan, bank, rows_s10[bank], way)) begin
+        slot = far_slot_t'(bank * FAR_WAYS + way);
+        entry = far_way(ram_rdata[bank], way);
+        found =
+            far_match(entry, pipe.s[10].book, pipe.s[10].side, pipe.s[10].offset, pipe.s[10].epoch);
+        taken = 1'b0;
+
+        plan_here[slot] = plan.valid && plan.bank == FAR_BANK_W'(bank) && same_row_q[bank]
+                       && plan.mask[way];
+        if (sel2_q[slot]) begin
+          entry = hist2[bank].entry;
+          found = match2_q[bank];
+        end
+        if (sel1_q[slot]) begin
+          entry = hist1[bank].entry;
+          found = match1_q[bank];
+        end
+        if (plan_here[slot]) begin
           entry = plan.entry;
+          found = same_key_q && keep;
           taken = 1'b1;
         end
         for (int unsigned index = 0; index < WBUF_DEPTH; index++) begin
@@ -113,10 +163,9 @@ module gob_far_main
           taken = 1'b1;
         end
 
-        view[bank*FAR_WAYS+way] = entry;
-        match[bank*FAR_WAYS+way] =
-            far_match(entry, pipe.s[10].book, pipe.s[10].side, pipe.s[10].offset, pipe.s[10].epoch);
-        free[bank*FAR_WAYS+way] = !taken && far_free(entry, pipe.s[10].book, pipe.s[10].epoch);
+        view[slot]  = entry;
+        match[slot] = found;
+        free[slot]  = !taken && far_free(entry, pipe.s[10].book, pipe.s[10].epoch);
       end
     end
   end

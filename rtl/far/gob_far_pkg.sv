@@ -36,6 +36,7 @@ package gob_far_pkg;
   localparam int unsigned FAR_ROW_W = FAR_WAYS * FAR_ENTRY_W;
 
   typedef logic [FAR_ROW_AW-1:0] far_row_t;
+  typedef logic [FAR_BANK_W+FAR_WAY_W-1:0] far_slot_t;
 
   // One row write of one bank, the entry repeated on every masked way
   typedef struct packed {
