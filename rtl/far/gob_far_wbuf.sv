@@ -13,41 +13,35 @@ module gob_far_wbuf
     output logic           [WBUF_CNT_W-1:0] occupancy
 );
 
-  localparam int unsigned PTR_W = $clog2(WBUF_DEPTH);
+  gob_far_write_t                  store[WBUF_DEPTH];
+  logic           [WBUF_CNT_W-1:0] tail;
 
-  gob_far_write_t             store     [WBUF_DEPTH];
-  logic           [PTR_W-1:0] read_ptr;
-  logic           [PTR_W-1:0] write_ptr;
+  // Keep the writes in arrival order, the oldest in entry 0
+  // The entries shift down on a pop, so the claim checks read them without a rotation.
+  assign tail = occupancy - WBUF_CNT_W'(pop);
 
-  // Keep the writes in arrival order
   always_ff @(posedge clk) begin
+    if (pop) begin
+      for (int unsigned index = 0; index + 1 < WBUF_DEPTH; index++) begin
+        store[index] <= store[index+1];
+      end
+      store[WBUF_DEPTH-1].valid <= 1'b0;
+    end
+    for (int unsigned index = 0; index < WBUF_DEPTH; index++) begin
+      if (push && WBUF_CNT_W'(index) == tail) begin
+        store[index] <= push_write;
+      end
+    end
+    occupancy <= occupancy + WBUF_CNT_W'(push) - WBUF_CNT_W'(pop);
     if (!rst_n) begin
-      read_ptr  <= '0;
-      write_ptr <= '0;
       occupancy <= '0;
       for (int unsigned index = 0; index < WBUF_DEPTH; index++) begin
         store[index].valid <= 1'b0;
       end
-    end else begin
-      if (push) begin
-        store[write_ptr] <= push_write;
-        write_ptr        <= write_ptr + 1'b1;
-      end
-      if (pop) begin
-        store[read_ptr].valid <= 1'b0;
-        read_ptr              <= read_ptr + 1'b1;
-      end
-      occupancy <= occupancy + WBUF_CNT_W'(push) - WBUF_CNT_W'(pop);
     end
   end
 
-  // Head and every waiting write for the claim checks, oldest first
-  assign head = store[read_ptr];
-
-  always_comb begin
-    for (int unsigned index = 0; index < WBUF_DEPTH; index++) begin
-      entries[index] = store[read_ptr+PTR_W'(index)];
-    end
-  end
+  assign head    = store[0];
+  assign entries = store;
 
 endmodule
