@@ -48,7 +48,9 @@ module gob_far
   // Main path
   logic                            s10_rd;
   far_row_t                        s10_rows       [FAR_BANKS];
-  gob_far_claim_t                  plan;
+  logic                            s9_rd;
+  far_row_t                        s9_rows        [FAR_BANKS];
+  gob_far_loc_t                    plan;
   gob_far_claim_t                  main_write;
   logic                            count_valid;
   logic                            count_up;
@@ -116,7 +118,9 @@ module gob_far
       .eng_claim  (claim),
       .s10_rd     (s10_rd),
       .s10_rows   (s10_rows),
-      .plan       (plan),
+      .s9_rd      (s9_rd),
+      .s9_rows    (s9_rows),
+      .plan_loc   (plan),
       .write      (main_write),
       .count_valid(count_valid),
       .count_up   (count_up)
@@ -136,9 +140,12 @@ module gob_far
       .hist1         (hist1),
       .hist2         (hist2),
       .pending       (pending),
-      .plan          (plan),
-      .s10_rd        (s10_rd),
+      .plan_valid    (plan.valid),
+      .plan_bank     (plan.bank),
+      .plan_mask     (plan.mask),
       .s10_rows      (s10_rows),
+      .s9_rd         (s9_rd),
+      .s9_rows       (s9_rows),
       .write_ok      (write_ok),
       .bank_waiting  (bank_waiting),
       .write_inflight(write_inflight),

@@ -17,12 +17,15 @@ module gob_far_eng
     input  logic     [FAR_ROW_W-1:0] ram_rdata[FAR_BANKS],
 
     // Writes seen since the read, waiting, or planned by the main slot
-    input gob_far_write_t hist1   [FAR_BANKS],
-    input gob_far_write_t hist2   [FAR_BANKS],
-    input gob_far_write_t pending [FAR_BANKS][WBUF_DEPTH],
-    input gob_far_claim_t plan,
-    input logic           s10_rd,
-    input far_row_t       s10_rows[FAR_BANKS],
+    input gob_far_write_t                  hist1     [FAR_BANKS],
+    input gob_far_write_t                  hist2     [FAR_BANKS],
+    input gob_far_write_t                  pending   [FAR_BANKS][WBUF_DEPTH],
+    input logic                            plan_valid,
+    input logic           [FAR_BANK_W-1:0] plan_bank,
+    input logic           [  FAR_WAYS-1:0] plan_mask,
+    input far_row_t                        s10_rows  [FAR_BANKS],
+    input logic                            s9_rd,
+    input far_row_t                        s9_rows   [FAR_BANKS],
 
     // Room for one more write operation in the buffers, and the ones in flight
     input  logic                 write_ok,
@@ -130,6 +133,9 @@ module gob_far_eng
   logic                                    replay_take;
   logic                                    replaying_q;
   logic           [         FAR_PORTS-1:0] pick;
+  logic           [         FAR_BANKS-1:0] claim_row_q;
+  logic           [         FAR_BANKS-1:0] plan_row_q;
+  logic           [         FAR_BANKS-1:0] s10_row_q;
   logic                                    retry;
   logic                                    squash_e1;
   logic                                    squash_e0;
@@ -297,17 +303,32 @@ module gob_far_eng
     end
   end
 
+  // Compare in E1 the rows that the claim checks of E2 will need
+  always_ff @(posedge clk) begin
+    for (int unsigned bank = 0; bank < FAR_BANKS; bank++) begin
+      claim_row_q[bank] <= rows_e1[bank] == rows_e2[bank];
+      plan_row_q[bank]  <= rows_e1[bank] == s10_rows[bank];
+      s10_row_q[bank]   <= s9_rd && rows_e1[bank] == s9_rows[bank];
+    end
+  end
+
   // Bring the candidate entries up to date in E2
   // A main slot in S10 may claim any free way of its rows in this very cycle, so those ways
   // count as taken here to avoid a combinational path between the two choices.
   always_comb begin
     for (int unsigned bank = 0; bank < FAR_BANKS; bank++) begin
       for (int unsigned way = 0; way < FAR_WAYS; way++) begin
-        automatic gob_far_entry_t entry = far_way(ram_rdata[bank], way);
-        automatic logic taken = 1'b0;
+        gob_far_entry_t stored;
+        gob_far_entry_t entry;
+        logic           taken;
 
-        entry = far_apply(entry, hist2[bank], rows_e2[bank], way);
-        entry = far_apply(entry, hist1[bank], rows_e2[bank], way);
+        // Every way a waiting or chosen write covers is taken whatever it holds, so the free
+        // test reads the entry before those writes are laid over it.
+        stored = far_way(ram_rdata[bank], way);
+        stored = far_apply(stored, hist2[bank], rows_e2[bank], way);
+        stored = far_apply(stored, hist1[bank], rows_e2[bank], way);
+        entry  = stored;
+        taken  = 1'b0;
         for (int unsigned index = 0; index < WBUF_DEPTH; index++) begin
           if (pending[bank][index].valid && pending[bank][index].row == rows_e2[bank]
               && pending[bank][index].mask[way]) begin
@@ -315,22 +336,24 @@ module gob_far_eng
             taken = 1'b1;
           end
         end
-        if (far_covers(claim, bank, rows_e2[bank], way)) begin
+        if (claim.valid && claim.bank == FAR_BANK_W'(bank) && claim_row_q[bank]
+            && claim.mask[way]) begin
           entry = claim.entry;
           taken = 1'b1;
         end
-        if (far_covers(plan, bank, rows_e2[bank], way)) begin
+        if (plan_valid && plan_bank == FAR_BANK_W'(bank) && plan_row_q[bank] && plan_mask[way])
+        begin
           taken = 1'b1;
         end
-        open[bank*FAR_WAYS+way] = !taken && far_free(entry, op_e2.book, op_e2.epoch);
-        if (s10_rd && s10_rows[bank] == rows_e2[bank]) begin
+        open[bank*FAR_WAYS+way] = !taken && far_free(stored, op_e2.book, op_e2.epoch);
+        if (s10_row_q[bank]) begin
           taken = 1'b1;
         end
 
         view[bank*FAR_WAYS+way] = entry;
         match[bank*FAR_WAYS+way] =
             far_match(entry, op_e2.book, op_e2.side, op_e2.offset, op_e2.epoch);
-        free[bank*FAR_WAYS+way] = !taken && far_free(entry, op_e2.book, op_e2.epoch);
+        free[bank*FAR_WAYS+way] = !taken && far_free(stored, op_e2.book, op_e2.epoch);
       end
     end
   end
@@ -355,7 +378,7 @@ module gob_far_eng
     for (int unsigned bank = 0; bank < FAR_BANKS; bank++) begin
       for (int unsigned way = 0; way < FAR_WAYS; way++) begin
         quiet_free[bank*FAR_WAYS+way] = free[bank*FAR_WAYS+way] && !bank_waiting[bank]
-                                     && !(plan.valid && plan.bank == FAR_BANK_W'(bank));
+                                     && !(plan_valid && plan_bank == FAR_BANK_W'(bank));
       end
     end
   end

@@ -26,7 +26,9 @@ module gob_far_main
     // Slot in S10 and its candidate rows, the plan of the slot in S11 and its write
     output logic           s10_rd,
     output far_row_t       s10_rows[FAR_BANKS],
-    output gob_far_claim_t plan,
+    output logic           s9_rd,
+    output far_row_t       s9_rows [FAR_BANKS],
+    output gob_far_loc_t   plan_loc,
     output gob_far_claim_t write,
 
     // Count change of the slot in S12
@@ -68,6 +70,7 @@ module gob_far_main
   logic           [        FAR_BANK_W-1:0] bank_s11;
   logic           [         FAR_WAY_W-1:0] way_s11;
   logic                                    keep;
+  gob_far_claim_t                          plan;
   logic                                    claims;
 
   // Hash the key of the slot in S7
@@ -192,6 +195,8 @@ module gob_far_main
   assign far.value = (rd_s10 && hit) ? hit_level : '0;
   assign s10_rd    = rd_s10;
   assign s10_rows  = rows_s10;
+  assign s9_rd     = rd_s9;
+  assign s9_rows   = rows_s9;
 
   // Hold the decision for the write
   always_ff @(posedge clk) begin
@@ -223,6 +228,11 @@ module gob_far_main
       plan.entry.level  = far.new_level;
     end
   end
+
+  assign plan_loc.valid = plan.valid;
+  assign plan_loc.bank  = plan.bank;
+  assign plan_loc.row   = plan.row;
+  assign plan_loc.mask  = plan.mask;
 
   // Write at S11, or drop the level when no slot was free
   always_comb begin

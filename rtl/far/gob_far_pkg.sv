@@ -55,6 +55,14 @@ package gob_far_pkg;
     gob_far_entry_t        entry;
   } gob_far_claim_t;
 
+  // Place of a planned write, without its entry
+  typedef struct packed {
+    logic                  valid;
+    logic [FAR_BANK_W-1:0] bank;
+    far_row_t              row;
+    logic [FAR_WAYS-1:0]   mask;
+  } gob_far_loc_t;
+
   // Count change of one coarse bucket
   typedef struct packed {
     logic                   valid;
