@@ -120,7 +120,7 @@ module gob_far_eng
   logic           [        FAR_BANK_W-1:0] hit_bank;
   logic           [         FAR_WAY_W-1:0] hit_way;
   gob_level_t                              hit_level;
-  logic           [FAR_BANK_W+FAR_WAY_W:0] choice;
+  far_slot_t                               choice;
   logic           [FAR_BANK_W+FAR_WAY_W:0] quiet_choice;
   logic           [FAR_BANK_W+FAR_WAY_W:0] any_choice;
   logic           [         FAR_SLOTS-1:0] quiet_free;
@@ -385,11 +385,11 @@ module gob_far_eng
 
   assign quiet_choice = far_choose(quiet_free);
   assign any_choice = far_choose(free);
-  assign choice = quiet_choice[FAR_BANK_W+FAR_WAY_W] ? quiet_choice : any_choice;
+  assign choice = quiet_choice[FAR_BANK_W+FAR_WAY_W] ? quiet_choice[FAR_BANK_W+FAR_WAY_W-1:0]
+                                                     : any_choice[FAR_BANK_W+FAR_WAY_W-1:0];
 
   // Choose again later when the only free slots lie in rows of the main slot in S10
-  assign retry = op_e2.valid && op_e2.op == FAR_INSERT && !hit && !choice[FAR_BANK_W+FAR_WAY_W]
-              && open != '0;
+  assign retry = op_e2.valid && op_e2.op == FAR_INSERT && !hit && free == '0 && open != '0;
   assign squash_e1 = retry && op_e1.valid && op_e1.port == op_e2.port;
   assign squash_e0 = retry && op_e0.valid && op_e0.port == op_e2.port;
 
@@ -440,14 +440,14 @@ module gob_far_eng
     claim_d.mask[hit?hit_way : choice[FAR_WAY_W-1:0]] = 1'b1;
     change_d = 1'b0;
     if (op_e2.valid && op_e2.op == FAR_INSERT && !retry) begin
-      claim_d.valid        = hit || choice[FAR_BANK_W+FAR_WAY_W];
+      claim_d.valid        = hit || any_choice[FAR_BANK_W+FAR_WAY_W];
       claim_d.entry.valid  = 1'b1;
       claim_d.entry.epoch  = op_e2.epoch;
       claim_d.entry.book   = op_e2.book;
       claim_d.entry.side   = op_e2.side;
       claim_d.entry.offset = op_e2.offset;
       claim_d.entry.level  = op_e2.level;
-      change_d             = !hit && choice[FAR_BANK_W+FAR_WAY_W];
+      change_d             = !hit && free != '0;
     end else if (op_e2.valid && op_e2.op == FAR_DELETE) begin
       claim_d.valid = hit;
       change_d      = hit;
@@ -468,7 +468,7 @@ module gob_far_eng
     rsp_e3.nearest <= op_e2.op == FAR_NEAREST;
     rsp_e3.hit     <= hit;
     rsp_e3.level   <= hit_level;
-    rsp_e3.full    <= op_e2.op == FAR_INSERT && !hit && !choice[FAR_BANK_W+FAR_WAY_W];
+    rsp_e3.full    <= op_e2.op == FAR_INSERT && !hit && free == '0;
     if (!rst_n) begin
       claim.valid  <= 1'b0;
       change_valid <= 1'b0;
