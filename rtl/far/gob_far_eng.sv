@@ -17,15 +17,19 @@ module gob_far_eng
     input  logic     [FAR_ROW_W-1:0] ram_rdata[FAR_BANKS],
 
     // Writes seen since the read, waiting, or planned by the main slot
-    input gob_far_write_t                  hist1     [FAR_BANKS],
-    input gob_far_write_t                  hist2     [FAR_BANKS],
-    input gob_far_write_t                  pending   [FAR_BANKS][WBUF_DEPTH],
+    input gob_far_write_t                  hist1          [FAR_BANKS],
+    input gob_far_write_t                  hist2          [FAR_BANKS],
+    input gob_far_write_t                  pending        [FAR_BANKS][WBUF_DEPTH],
+    input logic                            sweep_push,
+    input logic           [FAR_BANK_W-1:0] sweep_push_bank,
+    input far_row_t                        sweep_push_row,
+    input logic           [  FAR_WAYS-1:0] sweep_push_mask,
     input logic                            plan_valid,
     input logic           [FAR_BANK_W-1:0] plan_bank,
     input logic           [  FAR_WAYS-1:0] plan_mask,
-    input far_row_t                        s10_rows  [FAR_BANKS],
+    input far_row_t                        s10_rows       [FAR_BANKS],
     input logic                            s9_rd,
-    input far_row_t                        s9_rows   [FAR_BANKS],
+    input far_row_t                        s9_rows        [FAR_BANKS],
 
     // Room for one more write operation in the buffers, and the ones in flight
     input  logic                 write_ok,
@@ -134,6 +138,7 @@ module gob_far_eng
   logic                                    replaying_q;
   logic           [         FAR_PORTS-1:0] pick;
   logic           [         FAR_BANKS-1:0] claim_row_q;
+  logic           [         FAR_SLOTS-1:0] waiting_q;
   logic           [         FAR_BANKS-1:0] plan_row_q;
   logic           [         FAR_BANKS-1:0] s10_row_q;
   logic                                    retry;
@@ -312,6 +317,28 @@ module gob_far_eng
     end
   end
 
+  // Find in E1 the ways that waiting writes hold in E2, those pushed in E1 included
+  // A write that leaves its buffer in E1 still counts as taken for one cycle, which only makes
+  // the choice a little more careful.
+  always_ff @(posedge clk) begin
+    for (int unsigned bank = 0; bank < FAR_BANKS; bank++) begin
+      for (int unsigned way = 0; way < FAR_WAYS; way++) begin
+        logic held;
+        held = (claim.valid && claim.bank == FAR_BANK_W'(bank) && claim.row == rows_e1[bank]
+                && claim.mask[way])
+            || (sweep_push && sweep_push_bank == FAR_BANK_W'(bank)
+                && sweep_push_row == rows_e1[bank] && sweep_push_mask[way]);
+        for (int unsigned index = 0; index < WBUF_DEPTH; index++) begin
+          if (pending[bank][index].valid && pending[bank][index].row == rows_e1[bank]
+              && pending[bank][index].mask[way]) begin
+            held = 1'b1;
+          end
+        end
+        waiting_q[bank*FAR_WAYS+way] <= held;
+      end
+    end
+  end
+
   // Bring the candidate entries up to date in E2
   // A main slot in S10 may claim any free way of its rows in this very cycle, so those ways
   // count as taken here to avoid a combinational path between the two choices.
@@ -329,11 +356,11 @@ module gob_far_eng
         stored = far_apply(stored, hist1[bank], rows_e2[bank], way);
         entry  = stored;
         taken  = 1'b0;
+        taken  = waiting_q[bank*FAR_WAYS+way];
         for (int unsigned index = 0; index < WBUF_DEPTH; index++) begin
           if (pending[bank][index].valid && pending[bank][index].row == rows_e2[bank]
               && pending[bank][index].mask[way]) begin
             entry = pending[bank][index].entry;
-            taken = 1'b1;
           end
         end
         if (claim.valid && claim.bank == FAR_BANK_W'(bank) && claim_row_q[bank]
