@@ -48,7 +48,9 @@ module gob_far
   // Main path
   logic                            s10_rd;
   far_row_t                        s10_rows       [FAR_BANKS];
-  gob_far_claim_t                  plan;
+  logic                            s9_rd;
+  far_row_t                        s9_rows        [FAR_BANKS];
+  gob_far_loc_t                    plan;
   gob_far_claim_t                  main_write;
   logic                            count_valid;
   logic                            count_up;
@@ -109,13 +111,16 @@ module gob_far
       .ram_re     (main_re),
       .ram_raddr  (main_raddr),
       .ram_rdata  (main_rdata),
+      .now_write  (bank_write),
       .hist1      (hist1),
       .hist2      (hist2),
       .pending    (pending),
       .eng_claim  (claim),
       .s10_rd     (s10_rd),
       .s10_rows   (s10_rows),
-      .plan       (plan),
+      .s9_rd      (s9_rd),
+      .s9_rows    (s9_rows),
+      .plan_loc   (plan),
       .write      (main_write),
       .count_valid(count_valid),
       .count_up   (count_up)
@@ -123,61 +128,76 @@ module gob_far
 
   // Engine operations on the engine copy
   gob_far_eng u_eng (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .init_done     (init_done),
-      .rc0           (rc0),
-      .rc1           (rc1),
-      .pull          (pull),
-      .ram_re        (eng_re),
-      .ram_raddr     (eng_raddr),
-      .ram_rdata     (eng_rdata),
-      .hist1         (hist1),
-      .hist2         (hist2),
-      .pending       (pending),
-      .plan          (plan),
-      .s10_rd        (s10_rd),
-      .s10_rows      (s10_rows),
-      .write_ok      (write_ok),
-      .bank_waiting  (bank_waiting),
-      .write_inflight(write_inflight),
-      .claim         (claim),
-      .change_valid  (change_valid),
-      .change_port   (change_port),
-      .change_book   (change_book),
-      .change_side   (change_side),
-      .change_bucket (change_bucket),
-      .change_up     (change_up),
-      .near_ok       (near_ok),
-      .near_wait     (near_wait),
-      .port_idle     (port_idle),
-      .near_valid    (near_valid),
-      .near_book     (near_book),
-      .near_side     (near_side),
-      .near_bucket   (near_bucket),
-      .near_high     (near_high),
-      .near_found    (near_found),
-      .near_result   (near_result),
-      .near_count    (near_count),
-      .sweep_req     (sweep_req),
-      .sweep_bank    (sweep_bank),
-      .sweep_row     (sweep_row),
-      .sweep_gnt     (sweep_gnt),
-      .sweep_valid   (sweep_valid),
-      .sweep_entries (sweep_entries)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_done      (init_done),
+      .rc0            (rc0),
+      .rc1            (rc1),
+      .pull           (pull),
+      .ram_re         (eng_re),
+      .ram_raddr      (eng_raddr),
+      .ram_rdata      (eng_rdata),
+      .hist1          (hist1),
+      .hist2          (hist2),
+      .pending        (pending),
+      .sweep_push     (sweep_push),
+      .sweep_push_bank(sweep_bank),
+      .sweep_push_row (sweep_write.row),
+      .sweep_push_mask(sweep_write.mask),
+      .plan_valid     (plan.valid),
+      .plan_bank      (plan.bank),
+      .plan_mask      (plan.mask),
+      .s10_rows       (s10_rows),
+      .s9_rd          (s9_rd),
+      .s9_rows        (s9_rows),
+      .write_ok       (write_ok),
+      .bank_waiting   (bank_waiting),
+      .write_inflight (write_inflight),
+      .claim          (claim),
+      .change_valid   (change_valid),
+      .change_port    (change_port),
+      .change_book    (change_book),
+      .change_side    (change_side),
+      .change_bucket  (change_bucket),
+      .change_up      (change_up),
+      .near_ok        (near_ok),
+      .near_wait      (near_wait),
+      .port_idle      (port_idle),
+      .near_valid     (near_valid),
+      .near_book      (near_book),
+      .near_side      (near_side),
+      .near_bucket    (near_bucket),
+      .near_high      (near_high),
+      .near_found     (near_found),
+      .near_result    (near_result),
+      .near_count     (near_count),
+      .sweep_req      (sweep_req),
+      .sweep_bank     (sweep_bank),
+      .sweep_row      (sweep_row),
+      .sweep_gnt      (sweep_gnt),
+      .sweep_valid    (sweep_valid),
+      .sweep_entries  (sweep_entries)
   );
 
   // Room for every write in flight, one more operation and one sweep
+  // The credit is registered to keep it off the grant path, so it also counts the operation
+  // granted and the write pushed in the cycle it is computed.
   always_comb begin
     buffers_ok = 1'b1;
     for (int unsigned bank = 0; bank < FAR_BANKS; bank++) begin
-      if (32'(occupancy[bank]) + 32'(write_inflight) + 2 > WBUF_DEPTH) begin
+      if (32'(occupancy[bank]) + 32'(write_inflight) + 4 > WBUF_DEPTH) begin
         buffers_ok = 1'b0;
       end
     end
   end
 
-  assign write_ok = buffers_ok && flush_room;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_ok <= 1'b0;
+    end else begin
+      write_ok <= buffers_ok && flush_room;
+    end
+  end
 
   always_comb begin
     for (int unsigned bank = 0; bank < FAR_BANKS; bank++) begin

@@ -17,12 +17,19 @@ module gob_far_eng
     input  logic     [FAR_ROW_W-1:0] ram_rdata[FAR_BANKS],
 
     // Writes seen since the read, waiting, or planned by the main slot
-    input gob_far_write_t hist1   [FAR_BANKS],
-    input gob_far_write_t hist2   [FAR_BANKS],
-    input gob_far_write_t pending [FAR_BANKS][WBUF_DEPTH],
-    input gob_far_claim_t plan,
-    input logic           s10_rd,
-    input far_row_t       s10_rows[FAR_BANKS],
+    input gob_far_write_t                  hist1          [FAR_BANKS],
+    input gob_far_write_t                  hist2          [FAR_BANKS],
+    input gob_far_write_t                  pending        [FAR_BANKS][WBUF_DEPTH],
+    input logic                            sweep_push,
+    input logic           [FAR_BANK_W-1:0] sweep_push_bank,
+    input far_row_t                        sweep_push_row,
+    input logic           [  FAR_WAYS-1:0] sweep_push_mask,
+    input logic                            plan_valid,
+    input logic           [FAR_BANK_W-1:0] plan_bank,
+    input logic           [  FAR_WAYS-1:0] plan_mask,
+    input far_row_t                        s10_rows       [FAR_BANKS],
+    input logic                            s9_rd,
+    input far_row_t                        s9_rows        [FAR_BANKS],
 
     // Room for one more write operation in the buffers, and the ones in flight
     input  logic                 write_ok,
@@ -91,7 +98,6 @@ module gob_far_eng
   logic           [         FAR_PORTS-1:0] ready;
   logic           [         FAR_PORTS-1:0] gnt;
   logic                                    rr_q;
-  logic                                    any_gnt;
   logic           [                   1:0] sel;
 
   eng_op_t                                 op_e0;
@@ -102,6 +108,8 @@ module gob_far_eng
   logic           [        FAR_BANK_W-1:0] sweep_bank_e1;
   logic           [        FAR_BANK_W-1:0] sweep_bank_e2;
   far_row_t                                rows_e0           [   FAR_BANKS];
+  far_row_t                                port_rows         [   FAR_PORTS] [FAR_BANKS];
+  far_row_t                                replay_rows       [   FAR_BANKS];
   far_row_t                                rows_e1           [   FAR_BANKS];
   far_row_t                                rows_e2           [   FAR_BANKS];
   logic           [         FAR_PORTS-1:0] busy;
@@ -116,7 +124,7 @@ module gob_far_eng
   logic           [        FAR_BANK_W-1:0] hit_bank;
   logic           [         FAR_WAY_W-1:0] hit_way;
   gob_level_t                              hit_level;
-  logic           [FAR_BANK_W+FAR_WAY_W:0] choice;
+  far_slot_t                               choice;
   logic           [FAR_BANK_W+FAR_WAY_W:0] quiet_choice;
   logic           [FAR_BANK_W+FAR_WAY_W:0] any_choice;
   logic           [         FAR_SLOTS-1:0] quiet_free;
@@ -127,6 +135,12 @@ module gob_far_eng
   logic           [          REPLAY_W-1:0] replay_count;
   logic                                    replay_ready;
   logic                                    replay_take;
+  logic                                    replaying_q;
+  logic           [         FAR_PORTS-1:0] pick;
+  logic           [         FAR_BANKS-1:0] claim_row_q;
+  logic           [         FAR_SLOTS-1:0] waiting_q;
+  logic           [         FAR_BANKS-1:0] plan_row_q;
+  logic           [         FAR_BANKS-1:0] s10_row_q;
   logic                                    retry;
   logic                                    squash_e1;
   logic                                    squash_e0;
@@ -154,9 +168,9 @@ module gob_far_eng
         FAR_DELETE:  ready[port] = write_ok;
         default:     ready[port] = 1'b0;
       endcase
-      ready[port] = ready[port] && req[port] && init_done && replay_count == '0;
+      ready[port] = ready[port] && req[port] && init_done;
       near_wait[port] = (req[port] && req_op[port] == FAR_NEAREST)
-                     || (replay_count != '0 && replay_q[0].port == 2'(port)
+                     || (replaying_q && replay_q[0].port == 2'(port)
                          && replay_q[0].op == FAR_NEAREST);
       head_near_ok[port] = replay_q[0].port == 2'(port) && near_ok[port] && !write_busy[port];
     end
@@ -173,22 +187,24 @@ module gob_far_eng
     endcase
   end
 
-  assign replay_take = replay_count != '0 && replay_ready;
+  assign replay_take = replaying_q && replay_ready;
 
   // Grant one operation a cycle: recentering engines in turn, then the pull, then the sweeper
+  // Operations sent round again go before all of them. The choice among the ports is made
+  // without them and overridden last, to keep the replay state off the long select path.
   always_comb begin
-    gnt = '0;
+    pick = '0;
     if (ready[0] && (!ready[1] || !rr_q)) begin
-      gnt[0] = 1'b1;
+      pick[0] = 1'b1;
     end else if (ready[1]) begin
-      gnt[1] = 1'b1;
+      pick[1] = 1'b1;
     end else if (ready[2]) begin
-      gnt[2] = 1'b1;
+      pick[2] = 1'b1;
     end
   end
 
-  assign any_gnt   = |gnt;
-  assign sweep_gnt = init_done && !any_gnt && replay_count == '0 && sweep_req;
+  assign gnt       = replaying_q ? '0 : pick;
+  assign sweep_gnt = init_done && pick == '0 && !replaying_q && sweep_req;
   assign rc0.gnt   = gnt[0];
   assign rc1.gnt   = gnt[1];
   assign pull.gnt  = gnt[2];
@@ -205,9 +221,9 @@ module gob_far_eng
 
   // Take the granted request
   always_comb begin
-    sel = gnt[1] ? 2'd1 : (gnt[2] ? 2'd2 : 2'd0);
+    sel = pick[1] ? 2'd1 : (pick[2] ? 2'd2 : 2'd0);
     op_e0 = '0;
-    op_e0.valid = any_gnt;
+    op_e0.valid = pick != '0;
     op_e0.port = sel;
     case (sel)
       2'd1: begin
@@ -238,7 +254,7 @@ module gob_far_eng
         op_e0.high   = rc0.toward_high;
       end
     endcase
-    if (replay_count != '0) begin
+    if (replaying_q) begin
       op_e0       = replay_q[0];
       op_e0.valid = replay_take;
     end
@@ -251,11 +267,21 @@ module gob_far_eng
   assign near_bucket = far_bucket(op_e0.offset);
   assign near_high   = op_e0.high;
 
-  // Read the candidate rows of the engine copy
+  // Hash every request ahead of the grant, then read the candidate rows of the one granted
   always_comb begin
     for (int unsigned bank = 0; bank < FAR_BANKS; bank++) begin
-      rows_e0[bank] = sweep_gnt ? sweep_row :
-          far_hash(FAR_BANK_W'(bank), far_key(op_e0.book, op_e0.side, op_e0.offset));
+      port_rows[0][bank] = far_hash(FAR_BANK_W'(bank), far_key(rc0.book, rc0.side, rc0.offset));
+      port_rows[1][bank] = far_hash(FAR_BANK_W'(bank), far_key(rc1.book, rc1.side, rc1.offset));
+      port_rows[2][bank] = far_hash(FAR_BANK_W'(bank), far_key(pull.book, pull.side, pull.offset));
+      replay_rows[bank] = far_hash(FAR_BANK_W'(bank),
+                                   far_key(replay_q[0].book, replay_q[0].side, replay_q[0].offset));
+      if (replaying_q) begin
+        rows_e0[bank] = replay_rows[bank];
+      end else if (pick != '0) begin
+        rows_e0[bank] = port_rows[sel][bank];
+      end else begin
+        rows_e0[bank] = sweep_row;
+      end
     end
   end
 
@@ -282,40 +308,79 @@ module gob_far_eng
     end
   end
 
+  // Compare in E1 the rows that the claim checks of E2 will need
+  always_ff @(posedge clk) begin
+    for (int unsigned bank = 0; bank < FAR_BANKS; bank++) begin
+      claim_row_q[bank] <= rows_e1[bank] == rows_e2[bank];
+      plan_row_q[bank]  <= rows_e1[bank] == s10_rows[bank];
+      s10_row_q[bank]   <= s9_rd && rows_e1[bank] == s9_rows[bank];
+    end
+  end
+
+  // Find in E1 the ways that waiting writes hold in E2, those pushed in E1 included
+  // A write that leaves its buffer in E1 still counts as taken for one cycle, which only makes
+  // the choice a little more careful.
+  always_ff @(posedge clk) begin
+    for (int unsigned bank = 0; bank < FAR_BANKS; bank++) begin
+      for (int unsigned way = 0; way < FAR_WAYS; way++) begin
+        logic held;
+        held = (claim.valid && claim.bank == FAR_BANK_W'(bank) && claim.row == rows_e1[bank]
+                && claim.mask[way])
+            || (sweep_push && sweep_push_bank == FAR_BANK_W'(bank)
+                && sweep_push_row == rows_e1[bank] && sweep_push_mask[way]);
+        for (int unsigned index = 0; index < WBUF_DEPTH; index++) begin
+          if (pending[bank][index].valid && pending[bank][index].row == rows_e1[bank]
+              && pending[bank][index].mask[way]) begin
+            held = 1'b1;
+          end
+        end
+        waiting_q[bank*FAR_WAYS+way] <= held;
+      end
+    end
+  end
+
   // Bring the candidate entries up to date in E2
   // A main slot in S10 may claim any free way of its rows in this very cycle, so those ways
   // count as taken here to avoid a combinational path between the two choices.
   always_comb begin
     for (int unsigned bank = 0; bank < FAR_BANKS; bank++) begin
       for (int unsigned way = 0; way < FAR_WAYS; way++) begin
-        automatic gob_far_entry_t entry = far_way(ram_rdata[bank], way);
-        automatic logic taken = 1'b0;
+        gob_far_entry_t stored;
+        gob_far_entry_t entry;
+        logic           taken;
 
-        entry = far_apply(entry, hist2[bank], rows_e2[bank], way);
-        entry = far_apply(entry, hist1[bank], rows_e2[bank], way);
+        // Every way a waiting or chosen write covers is taken whatever it holds, so the free
+        // test reads the entry before those writes are laid over it.
+        stored = far_way(ram_rdata[bank], way);
+        stored = far_apply(stored, hist2[bank], rows_e2[bank], way);
+        stored = far_apply(stored, hist1[bank], rows_e2[bank], way);
+        entry  = stored;
+        taken  = 1'b0;
+        taken  = waiting_q[bank*FAR_WAYS+way];
         for (int unsigned index = 0; index < WBUF_DEPTH; index++) begin
           if (pending[bank][index].valid && pending[bank][index].row == rows_e2[bank]
               && pending[bank][index].mask[way]) begin
             entry = pending[bank][index].entry;
-            taken = 1'b1;
           end
         end
-        if (far_covers(claim, bank, rows_e2[bank], way)) begin
+        if (claim.valid && claim.bank == FAR_BANK_W'(bank) && claim_row_q[bank]
+            && claim.mask[way]) begin
           entry = claim.entry;
           taken = 1'b1;
         end
-        if (far_covers(plan, bank, rows_e2[bank], way)) begin
+        if (plan_valid && plan_bank == FAR_BANK_W'(bank) && plan_row_q[bank] && plan_mask[way])
+        begin
           taken = 1'b1;
         end
-        open[bank*FAR_WAYS+way] = !taken && far_free(entry, op_e2.book, op_e2.epoch);
-        if (s10_rd && s10_rows[bank] == rows_e2[bank]) begin
+        open[bank*FAR_WAYS+way] = !taken && far_free(stored, op_e2.book, op_e2.epoch);
+        if (s10_row_q[bank]) begin
           taken = 1'b1;
         end
 
         view[bank*FAR_WAYS+way] = entry;
         match[bank*FAR_WAYS+way] =
             far_match(entry, op_e2.book, op_e2.side, op_e2.offset, op_e2.epoch);
-        free[bank*FAR_WAYS+way] = !taken && far_free(entry, op_e2.book, op_e2.epoch);
+        free[bank*FAR_WAYS+way] = !taken && far_free(stored, op_e2.book, op_e2.epoch);
       end
     end
   end
@@ -340,18 +405,18 @@ module gob_far_eng
     for (int unsigned bank = 0; bank < FAR_BANKS; bank++) begin
       for (int unsigned way = 0; way < FAR_WAYS; way++) begin
         quiet_free[bank*FAR_WAYS+way] = free[bank*FAR_WAYS+way] && !bank_waiting[bank]
-                                     && !(plan.valid && plan.bank == FAR_BANK_W'(bank));
+                                     && !(plan_valid && plan_bank == FAR_BANK_W'(bank));
       end
     end
   end
 
   assign quiet_choice = far_choose(quiet_free);
   assign any_choice = far_choose(free);
-  assign choice = quiet_choice[FAR_BANK_W+FAR_WAY_W] ? quiet_choice : any_choice;
+  assign choice = quiet_choice[FAR_BANK_W+FAR_WAY_W] ? quiet_choice[FAR_BANK_W+FAR_WAY_W-1:0]
+                                                     : any_choice[FAR_BANK_W+FAR_WAY_W-1:0];
 
   // Choose again later when the only free slots lie in rows of the main slot in S10
-  assign retry = op_e2.valid && op_e2.op == FAR_INSERT && !hit && !choice[FAR_BANK_W+FAR_WAY_W]
-              && open != '0;
+  assign retry = op_e2.valid && op_e2.op == FAR_INSERT && !hit && free == '0 && open != '0;
   assign squash_e1 = retry && op_e1.valid && op_e1.port == op_e2.port;
   assign squash_e0 = retry && op_e0.valid && op_e0.port == op_e2.port;
 
@@ -386,8 +451,10 @@ module gob_far_eng
   always_ff @(posedge clk) begin
     replay_q     <= replay_next;
     replay_count <= replay_next_count;
+    replaying_q  <= replay_next_count != '0;
     if (!rst_n) begin
       replay_count <= '0;
+      replaying_q  <= 1'b0;
     end
   end
 
@@ -400,14 +467,14 @@ module gob_far_eng
     claim_d.mask[hit?hit_way : choice[FAR_WAY_W-1:0]] = 1'b1;
     change_d = 1'b0;
     if (op_e2.valid && op_e2.op == FAR_INSERT && !retry) begin
-      claim_d.valid        = hit || choice[FAR_BANK_W+FAR_WAY_W];
+      claim_d.valid        = hit || any_choice[FAR_BANK_W+FAR_WAY_W];
       claim_d.entry.valid  = 1'b1;
       claim_d.entry.epoch  = op_e2.epoch;
       claim_d.entry.book   = op_e2.book;
       claim_d.entry.side   = op_e2.side;
       claim_d.entry.offset = op_e2.offset;
       claim_d.entry.level  = op_e2.level;
-      change_d             = !hit && choice[FAR_BANK_W+FAR_WAY_W];
+      change_d             = !hit && free != '0;
     end else if (op_e2.valid && op_e2.op == FAR_DELETE) begin
       claim_d.valid = hit;
       change_d      = hit;
@@ -428,7 +495,7 @@ module gob_far_eng
     rsp_e3.nearest <= op_e2.op == FAR_NEAREST;
     rsp_e3.hit     <= hit;
     rsp_e3.level   <= hit_level;
-    rsp_e3.full    <= op_e2.op == FAR_INSERT && !hit && !choice[FAR_BANK_W+FAR_WAY_W];
+    rsp_e3.full    <= op_e2.op == FAR_INSERT && !hit && free == '0;
     if (!rst_n) begin
       claim.valid  <= 1'b0;
       change_valid <= 1'b0;

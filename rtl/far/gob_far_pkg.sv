@@ -36,6 +36,7 @@ package gob_far_pkg;
   localparam int unsigned FAR_ROW_W = FAR_WAYS * FAR_ENTRY_W;
 
   typedef logic [FAR_ROW_AW-1:0] far_row_t;
+  typedef logic [FAR_BANK_W+FAR_WAY_W-1:0] far_slot_t;
 
   // One row write of one bank, the entry repeated on every masked way
   typedef struct packed {
@@ -53,6 +54,14 @@ package gob_far_pkg;
     logic [FAR_WAYS-1:0]   mask;
     gob_far_entry_t        entry;
   } gob_far_claim_t;
+
+  // Place of a planned write, without its entry
+  typedef struct packed {
+    logic                  valid;
+    logic [FAR_BANK_W-1:0] bank;
+    far_row_t              row;
+    logic [FAR_WAYS-1:0]   mask;
+  } gob_far_loc_t;
 
   // Count change of one coarse bucket
   typedef struct packed {
