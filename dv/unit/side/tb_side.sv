@@ -882,7 +882,11 @@ module tb_side;
     end else if (entry.slot.valid) begin
       replace_pending_valid = 1'b0;
     end
+    // A book that publishes nothing owes the change to its next update of the side
     if (entry.state == ST_BUILDING) begin
+      for (int owed_side = 0; owed_side < 2; owed_side++) begin
+        owed[owed_side][book_id] |= mask[owed_side];
+      end
       mask = '0;
     end
 
@@ -1053,19 +1057,21 @@ module tb_side;
     refill_row_d1 = row;
   endtask
 
-  // Issue the next slot: engine slots first, then the input skipping parked books. The second
-  // slot of a REPLACE follows its first.
+  // Issue the next slot: the second slot of a REPLACE right after its first, then engine slots,
+  // then the input skipping parked books
   function automatic tb_slot_t issue();
     tb_slot_t entry;
+    if (queue.size() != 0 && queue[0].slot.kind == SLOT_REPLACE_ADD && stage[1].slot.valid
+        && stage[1].slot.kind == SLOT_EVENT && stage[1].slot.evt.etype == EV_REPLACE) begin
+      return queue.pop_front();
+    end
     if (engine_queue.size() != 0) begin
       return engine_queue.pop_front();
     end
     while (queue.size() != 0) begin
       entry = queue[0];
       if (entry.slot.valid && entry.slot.kind != SLOT_ENGINE
-          && rc_state[int'(entry.slot.book)] != RC_IDLE
-          && !(entry.slot.kind == SLOT_REPLACE_ADD && stage[1].slot.valid
-               && stage[1].slot.kind == SLOT_EVENT && stage[1].slot.book == entry.slot.book)) begin
+          && rc_state[int'(entry.slot.book)] != RC_IDLE) begin
         parked_slots[int'(entry.slot.book)].push_back(queue.pop_front());
       end else begin
         return queue.pop_front();
