@@ -5,5 +5,6 @@ gob_bitmap.sv
 gob_topn_update.sv
 gob_topn_predict.sv
 gob_topn_view.sv
+gob_topn_far.sv
 gob_topn.sv
 gob_side.sv

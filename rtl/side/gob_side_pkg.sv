@@ -184,6 +184,19 @@ package gob_side_pkg;
     return pos.above || (!pos.below && rank > pos.rank);
   endfunction
 
+  // Cached levels of a side that live in the far store
+  function automatic logic [TOTAL_W-1:0] far_count(input logic [BUCKET_W-1:0] win_bucket,
+                                                   input gob_cache_t cache);
+    logic [TOTAL_W-1:0] count;
+    count = '0;
+    for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
+      if (USED_W'(k) < cache.used && !in_window(cache.entry[k].offset, win_bucket)) begin
+        count = count + 1'b1;
+      end
+    end
+    return count;
+  endfunction
+
   // Window of a side placed by its first level: the best bid in bucket 2 and the best ask in
   // bucket 1, kept inside the range
   /* verilator lint_off UNUSEDSIGNAL */

@@ -38,7 +38,7 @@ module gob_topn
   logic          [      BOOK_W-1:0] walk_book;
 
   logic          [       SIDES-1:0] ram_re;
-  logic          [  TOPN_ROW_W-1:0] ram_rdata            [    SIDES];
+  logic          [  TOPN_ROW_W-1:0] ram_rdata           [    SIDES];
   logic          [       SIDES-1:0] ram_we;
   logic          [      BOOK_W-1:0] ram_waddr;
   logic          [  TOPN_ROW_W-1:0] ram_wdata;
@@ -51,26 +51,26 @@ module gob_topn
   logic          [     PRICE_W-1:0] base_s11;
   logic          [     PRICE_W-1:0] base_s12;
 
-  gob_topn_row_t                    rows_s7              [    SIDES];
-  gob_topn_row_t                    rows_s8              [    SIDES];
-  gob_topn_row_t                    rows_s9              [    SIDES];
-  gob_topn_row_t                    rows_s10             [    SIDES];
-  gob_topn_row_t                    rows_s11             [    SIDES];
+  gob_topn_row_t                    rows_s7             [    SIDES];
+  gob_topn_row_t                    rows_s8             [    SIDES];
+  gob_topn_row_t                    rows_s9             [    SIDES];
+  gob_topn_row_t                    rows_s10            [    SIDES];
+  gob_topn_row_t                    rows_s11            [    SIDES];
 
   logic          [   FWD_DEPTH-1:0] written_valid;
-  logic          [      BOOK_W-1:0] written_book         [FWD_DEPTH];
+  logic          [      BOOK_W-1:0] written_book        [FWD_DEPTH];
   logic          [   FWD_DEPTH-1:0] written_side;
-  gob_topn_row_t                    written_row          [FWD_DEPTH];
-  logic          [    OFFSET_W-1:0] written_tail         [FWD_DEPTH];
+  gob_topn_row_t                    written_row         [FWD_DEPTH];
+  logic          [    OFFSET_W-1:0] written_tail        [FWD_DEPTH];
   logic          [    OFFSET_W-1:0] s11_tail;
   gob_tail_pos_t                    s11_tail_pos;
   logic          [    BUCKET_W-1:0] s11_win_next;
   logic                             s11_in_far;
 
-  logic          [      S6_FWD-1:0] s6_sel_next          [    SIDES];
-  logic          [      S6_FWD-1:0] s6_sel               [    SIDES];
-  logic          [   FWD_DEPTH-1:0] s11_sel_next         [    SIDES];
-  gob_topn_row_t                    ram_row              [    SIDES];
+  logic          [      S6_FWD-1:0] s6_sel_next         [    SIDES];
+  logic          [      S6_FWD-1:0] s6_sel              [    SIDES];
+  logic          [   FWD_DEPTH-1:0] s11_sel_next        [    SIDES];
+  gob_topn_row_t                    ram_row             [    SIDES];
   logic          [      USED_W-1:0] s6_used;
   logic          [    OFFSET_W-1:0] s6_tail;
   logic          [    BUCKET_W-1:0] s6_win;
@@ -93,15 +93,15 @@ module gob_topn
   logic          [       OLDER-1:0] s7_older;
   logic          [       OLDER-1:0] s7_removal;
   logic          [       OLDER-1:0] s7_adding;
-  logic          [    OFFSET_W-1:0] s7_own_offset        [    OLDER];
+  logic          [    OFFSET_W-1:0] s7_own_offset       [    OLDER];
   logic          [       OLDER-1:0] s7_older_refill;
-  logic          [  LVL_RROW_W-1:0] s7_older_rrow        [    OLDER];
+  logic          [  LVL_RROW_W-1:0] s7_older_rrow       [    OLDER];
   logic                             s7_want;
   logic                             s7_own_row;
   logic          [  LVL_RROW_W-1:0] s7_want_rrow;
   logic          [      RING_W-1:0] written_tail_rank;
   logic          [             1:0] s7_want_source;
-  logic          [  LVL_RROW_W-1:0] s7_want_rrow_source  [        2];
+  logic          [  LVL_RROW_W-1:0] s7_want_rrow_source [        2];
   logic                             refill_req_s8;
   logic                             refill_pred_s8;
   logic          [  LVL_RROW_W-1:0] pred_rrow_s8;
@@ -115,9 +115,9 @@ module gob_topn
   logic          [  LVL_RROW_W-1:0] rrow_s9;
   logic          [  LVL_RROW_W-1:0] rrow_s10;
   logic          [  LVL_RROW_W-1:0] rrow_s11;
-  gob_level_t                       lane_s10             [    LANES];
-  gob_level_t                       lane_s11             [    LANES];
-  level_note_t                      note                 [  PATCHES];
+  gob_level_t                       lane_s10            [    LANES];
+  gob_level_t                       lane_s11            [    LANES];
+  level_note_t                      note                [  PATCHES];
   level_note_t                      note_s12;
   level_note_t                      note_s13;
 
@@ -130,10 +130,10 @@ module gob_topn
   logic          [WIN_BUCKET_W-1:0] s10_rotation;
   gob_tail_pos_t                    op_pos_s11;
   gob_tail_pos_t                    op_place_pos_s11;
-  logic          [      RING_W-1:0] lane_rank_s11        [    LANES];
+  logic          [      RING_W-1:0] lane_rank_s11       [    LANES];
   logic          [       LANES-1:0] own_lane_s11;
   gob_topn_row_t                    s11_op_row;
-  gob_topn_row_t                    s11_row              [    SIDES];
+  gob_topn_row_t                    s11_row             [    SIDES];
   gob_topn_row_t                    s11_next;
   logic                             s11_set;
   logic                             s11_clear;
@@ -159,27 +159,20 @@ module gob_topn
   logic          [    OFFSET_W-1:0] pre_best_s12;
   gob_topn_row_t                    row_out_s12;
   gob_tail_pos_t                    tail_pos_s12;
-  gob_topn_row_t                    fwd_row              [FWD_DEPTH];
+  gob_topn_row_t                    fwd_row             [FWD_DEPTH];
   logic          [     TOTAL_W-1:0] window_levels_s12;
-  logic          [     TOTAL_W-1:0] cached_far_s12;
-  logic                             window_past_tail_s12;
-  logic                             pull_s12;
-  logic                             short_s12;
-  logic                             hold_s12;
-  logic          [       SIDES-1:0] hold_kept_s12;
-  logic          [     TOTAL_W-1:0] kept_total_s12       [    SIDES];
+  logic          [     TOTAL_W-1:0] kept_total_s12      [    SIDES];
   logic          [       SIDES-1:0] kept_far_gap_s12;
-  logic          [    OFFSET_W-1:0] kept_tail_s12        [    SIDES];
-  logic          [       SIDES-1:0] kept_short_s12;
-  logic          [    OFFSET_W-1:0] own_pull_from;
-  logic          [             2:0] cond_pre;
-  logic          [             2:0] cond_post;
+  logic          [    OFFSET_W-1:0] kept_tail_s12       [    SIDES];
   gob_shown_t                       pre_s12;
-  gob_shown_t                       kept_s12             [    SIDES];
-  gob_shown_t                       post_s12             [    SIDES];
+  gob_shown_t                       kept_s12            [    SIDES];
+  gob_shown_t                       post_s12            [    SIDES];
   logic                             changed;
   logic          [             1:0] change_mask;
+  logic          [             1:0] publish_pre;
   logic          [             1:0] publish_mask;
+  logic          [             1:0] hold_mask;
+  logic          [      USED_W-1:0] kept_used_s12       [    SIDES];
   logic          [             1:0] replace_mask;
   logic                             slot_s12;
   logic                             replace_first;
@@ -668,49 +661,6 @@ module gob_topn
     end
   end
 
-  // Cached levels of a side that live in the far store
-  function automatic logic [TOTAL_W-1:0] far_count(input logic [BUCKET_W-1:0] win_bucket,
-                                                   input gob_cache_t cache);
-    logic [TOTAL_W-1:0] count;
-    count = '0;
-    for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
-      if (USED_W'(k) < cache.used && !in_window(cache.entry[k].offset, win_bucket)) begin
-        count = count + 1'b1;
-      end
-    end
-    return count;
-  endfunction
-
-  // Recentering need of a side: a jump, or a slide up or down one bucket
-  function automatic logic [2:0] recenter_need(
-      input logic [BUCKET_W-1:0] win_bucket, input logic [TOTAL_W-1:0] far_levels,
-      input logic best_valid, input logic [OFFSET_W-1:0] best_offset,
-      input logic [WIN_BUCKETS-1:0] ring_buckets, input logic side);
-    logic [WIN_BUCKETS-1:0] position;
-    logic [WIN_BUCKET_W-1:0] best;
-    logic jump;
-    for (int unsigned p = 0; p < WIN_BUCKETS; p++) begin
-      position[p] = ring_buckets[WIN_BUCKET_W'(p)+win_bucket[WIN_BUCKET_W-1:0]];
-    end
-    best = '0;
-    for (int unsigned p = 0; p < WIN_BUCKETS; p++) begin
-      if (position[WIN_BUCKETS-1-p] && side == SIDE_ASK) begin
-        best = WIN_BUCKET_W'(WIN_BUCKETS - 1 - p);
-      end
-      if (position[p] && side == SIDE_BID) begin
-        best = WIN_BUCKET_W'(p);
-      end
-    end
-    jump = (position == '0 && far_levels != '0) ||
-        (best_valid && better_than_window(best_offset, win_bucket, side));
-    return {
-      jump,
-      !jump && position != '0 && best == WIN_BUCKET_W'(WIN_BUCKETS - 1)
-          && win_bucket != BUCKET_W'(RANGE_BUCKETS - WIN_BUCKETS),
-      !jump && position != '0 && best == '0 && win_bucket != '0
-    };
-  endfunction
-
   // Rows written ahead of the RAM, the newest as S12 writes it
   always_comb begin
     fwd_row[0] = row_out_s12;
@@ -791,61 +741,6 @@ module gob_topn
     assign ram_we[side] = !init_done || (row_s12 && (side_s12 == 1'(unsigned'(side)) || zero_s12));
   end
 
-  // Ask for a recenter once each time the need of a side changes, and again after every window
-  // write that leaves a need
-  assign cond_pre = recenter_need(
-      pre_win_s12, pre_far_s12, pre_best_valid_s12, pre_best_s12, bm.s12_pre_buckets, side_s12
-  );
-  assign cond_post = recenter_need(
-      row_out_s12.win_bucket,
-      row_out_s12.far_levels,
-      row_out_s12.cache.used != '0,
-      row_out_s12.cache.entry[0].offset,
-      bm.s12_post_buckets,
-      side_s12
-  );
-
-  assign rc.trig      = FAR_LEVELS && (op_s12 || we_s12) && cond_post != '0
-                     && (cond_post != cond_pre || we_s12);
-  assign rc.trig_book = book_s12;
-  assign rc.trig_side = side_s12;
-  assign rc.trig_jump = cond_post[2];
-
-  // Count the far levels in the cache, and look for a window level past its tail
-  always_comb begin
-    cached_far_s12 = '0;
-    for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
-      if (USED_W'(k) < row_out_s12.cache.used && !in_window(
-              row_out_s12.cache.entry[k].offset, row_out_s12.win_bucket
-          )) begin
-        cached_far_s12 = cached_far_s12 + 1'b1;
-      end
-    end
-    window_past_tail_s12 = 1'b0;
-    for (int unsigned rank = 0; rank < WIN_TICKS; rank++) begin
-      if (bm.s12_rank_bits[rank] && (row_out_s12.cache.used == '0 || past_tail(
-              RING_W'(rank), tail_pos_s12
-          ))) begin
-        window_past_tail_s12 = 1'b1;
-      end
-    end
-  end
-
-  // Pull far levels past the tail when nothing in the window follows it. An empty cache pulls
-  // from the better end of the range, where no level can be left out of the cache.
-  assign pull_s12 = FAR_LEVELS && (op_s12 || merge_s12)
-                 && row_out_s12.cache.used < USED_W'(TOPN_CACHE) && !window_past_tail_s12
-                 && row_out_s12.far_levels > cached_far_s12;
-
-  always_comb begin
-    own_pull_from = (side_s12 == SIDE_ASK) ? '0 : '1;
-    for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
-      if (USED_W'(k + 1) == row_out_s12.cache.used) begin
-        own_pull_from = row_out_s12.cache.entry[k].offset;
-      end
-    end
-  end
-
   // Keep both sides' depth and tail for a slot that publishes a side it leaves alone
   always_ff @(posedge clk) begin
     for (int unsigned side = 0; side < SIDES; side++) begin
@@ -861,33 +756,6 @@ module gob_topn
       end
     end
   end
-
-  always_comb begin
-    for (int unsigned side = 0; side < SIDES; side++) begin
-      kept_short_s12[side] = FAR_LEVELS && kept_far_gap_s12[side]
-          && !((op_s12 || merge_s12) && side_s12 == 1'(side))
-          && TOTAL_W'(kept_s12[side].used) < TOTAL_W'(TOPN_LEVELS)
-          && TOTAL_W'(kept_s12[side].used) < kept_total_s12[side];
-    end
-  end
-
-  // Report the slot's own held side first, then a held side it left alone, then its own pull
-  always_comb begin
-    rc.pull_req  = pull_s12;
-    rc.pull_side = side_s12;
-    rc.pull_from = own_pull_from;
-    if (!hold_s12) begin
-      for (int side = SIDES - 1; side >= 0; side--) begin
-        if (hold_kept_s12[side]) begin
-          rc.pull_req  = 1'b1;
-          rc.pull_side = 1'(unsigned'(side));
-          rc.pull_from = kept_tail_s12[side];
-        end
-      end
-    end
-  end
-
-  assign rc.pull_book = book_s12;
 
   // Detect a change of the published levels
   assign changed = (op_s12 || merge_s12) && pre_s12 != post_s12[side_s12];
@@ -913,38 +781,65 @@ module gob_topn
     end
   end
 
-  // Hold a view that the pull has not yet filled, and publish it from the merge
-  assign short_s12 = TOTAL_W'(post_s12[side_s12].used) < TOTAL_W'(TOPN_LEVELS)
-                  && TOTAL_W'(post_s12[side_s12].used) < row_out_s12.total;
-
+  // Gather what the slot publishes, before the views that wait for a far pull are held
   always_comb begin
-    publish_mask = '0;
+    publish_pre = '0;
     if (slot_s12 && !replace_first) begin
-      publish_mask = change_mask | (replace_second ? replace_mask : 2'b00);
+      publish_pre = change_mask | (replace_second ? replace_mask : 2'b00);
     end
     if (merge_s12 && (held_s12 || changed)) begin
-      publish_mask[side_s12] = 1'b1;
+      publish_pre[side_s12] = 1'b1;
     end
     if (bookst.quiet_s12) begin
-      publish_mask = '0;
-    end
-    hold_s12 = pull_s12 && short_s12 && publish_mask[side_s12];
-    if (hold_s12) begin
-      publish_mask[side_s12] = 1'b0;
-    end
-
-    // A slot can publish a side it leaves alone, as a state change does; one that waits for
-    // its own pull is held as well
-    for (int unsigned side = 0; side < SIDES; side++) begin
-      hold_kept_s12[side] = kept_short_s12[side] && publish_mask[side];
-      if (hold_kept_s12[side]) begin
-        publish_mask[side] = 1'b0;
-      end
+      publish_pre = '0;
     end
   end
 
-  assign rc.pull_wait   = hold_s12 || hold_kept_s12 != '0;
-  assign stat.pull_late = rc.pull_wait && !merge_s12;
+  // Recenter triggers, far pulls and held views
+  for (genvar side = 0; side < SIDES; side++) begin : g_kept_used
+    assign kept_used_s12[side] = kept_s12[side].used;
+  end
+
+  gob_topn_far #(
+      .TOPN_LEVELS(TOPN_LEVELS),
+      .FAR_LEVELS (FAR_LEVELS)
+  ) u_far (
+      .op            (op_s12),
+      .window_write  (we_s12),
+      .merge         (merge_s12),
+      .side          (side_s12),
+      .pre_win       (pre_win_s12),
+      .pre_far       (pre_far_s12),
+      .pre_best_valid(pre_best_valid_s12),
+      .pre_best      (pre_best_s12),
+      .pre_buckets   (bm.s12_pre_buckets),
+      .win_bucket    (row_out_s12.win_bucket),
+      .total         (row_out_s12.total),
+      .far_levels    (row_out_s12.far_levels),
+      .cache         (row_out_s12.cache),
+      .post_buckets  (bm.s12_post_buckets),
+      .rank_bits     (bm.s12_rank_bits),
+      .tail_pos      (tail_pos_s12),
+      .shown_used    (post_s12[side_s12].used),
+      .kept_used     (kept_used_s12),
+      .kept_total    (kept_total_s12),
+      .kept_far_gap  (kept_far_gap_s12),
+      .kept_tail     (kept_tail_s12),
+      .publish       (publish_pre),
+      .trig          (rc.trig),
+      .trig_jump     (rc.trig_jump),
+      .pull_req      (rc.pull_req),
+      .pull_side     (rc.pull_side),
+      .pull_from     (rc.pull_from),
+      .pull_wait     (rc.pull_wait),
+      .pull_late     (stat.pull_late),
+      .hold          (hold_mask)
+  );
+
+  assign rc.trig_book = book_s12;
+  assign rc.trig_side = side_s12;
+  assign rc.pull_book = book_s12;
+  assign publish_mask = publish_pre & ~hold_mask;
 
   // Fill both views
   for (genvar side = 0; side < SIDES; side++) begin : g_view

@@ -1,0 +1,164 @@
+// Recenter triggers, far pulls and held views at S12
+
+module gob_topn_far
+  import gob_pkg::*;
+  import gob_side_pkg::*;
+#(
+    parameter int unsigned TOPN_LEVELS = TOPN_PUB,
+    parameter bit          FAR_LEVELS  = 1'b1
+) (
+    input  logic                            op,
+    input  logic                            window_write,
+    input  logic                            merge,
+    input  logic                            side,
+    input  logic          [   BUCKET_W-1:0] pre_win,
+    input  logic          [    TOTAL_W-1:0] pre_far,
+    input  logic                            pre_best_valid,
+    input  logic          [   OFFSET_W-1:0] pre_best,
+    input  logic          [WIN_BUCKETS-1:0] pre_buckets,
+    input  logic          [   BUCKET_W-1:0] win_bucket,
+    input  logic          [    TOTAL_W-1:0] total,
+    input  logic          [    TOTAL_W-1:0] far_levels,
+    input  gob_cache_t                      cache,
+    input  logic          [WIN_BUCKETS-1:0] post_buckets,
+    input  logic          [  WIN_TICKS-1:0] rank_bits,
+    input  gob_tail_pos_t                   tail_pos,
+    input  logic          [     USED_W-1:0] shown_used,
+    input  logic          [     USED_W-1:0] kept_used     [2],
+    input  logic          [    TOTAL_W-1:0] kept_total    [2],
+    input  logic          [            1:0] kept_far_gap,
+    input  logic          [   OFFSET_W-1:0] kept_tail     [2],
+    input  logic          [            1:0] publish,
+    output logic                            trig,
+    output logic                            trig_jump,
+    output logic                            pull_req,
+    output logic                            pull_side,
+    output logic          [   OFFSET_W-1:0] pull_from,
+    output logic                            pull_wait,
+    output logic                            pull_late,
+    output logic          [            1:0] hold
+);
+
+  localparam int unsigned SIDES = 2;
+
+  logic [         2:0] need_pre;
+  logic [         2:0] need_post;
+  logic [ TOTAL_W-1:0] cached_far;
+  logic                window_past_tail;
+  logic                pull_own;
+  logic [OFFSET_W-1:0] own_from;
+  logic                short_own;
+  logic                hold_own;
+  logic [   SIDES-1:0] kept_short;
+  logic [   SIDES-1:0] hold_kept;
+
+  // Recentering need of a side: a jump, or a slide up or down one bucket
+  function automatic logic [2:0] recenter_need(
+      input logic [BUCKET_W-1:0] need_win, input logic [TOTAL_W-1:0] need_far,
+      input logic best_valid, input logic [OFFSET_W-1:0] best_offset,
+      input logic [WIN_BUCKETS-1:0] ring_buckets, input logic need_side);
+    logic [WIN_BUCKETS-1:0] position;
+    logic [WIN_BUCKET_W-1:0] best;
+    logic jump;
+    for (int unsigned p = 0; p < WIN_BUCKETS; p++) begin
+      position[p] = ring_buckets[WIN_BUCKET_W'(p)+need_win[WIN_BUCKET_W-1:0]];
+    end
+    best = '0;
+    for (int unsigned p = 0; p < WIN_BUCKETS; p++) begin
+      if (position[WIN_BUCKETS-1-p] && need_side == SIDE_ASK) begin
+        best = WIN_BUCKET_W'(WIN_BUCKETS - 1 - p);
+      end
+      if (position[p] && need_side == SIDE_BID) begin
+        best = WIN_BUCKET_W'(p);
+      end
+    end
+    jump = (position == '0 && need_far != '0) ||
+        (best_valid && better_than_window(best_offset, need_win, need_side));
+    return {
+      jump,
+      !jump && position != '0 && best == WIN_BUCKET_W'(WIN_BUCKETS - 1)
+          && need_win != BUCKET_W'(RANGE_BUCKETS - WIN_BUCKETS),
+      !jump && position != '0 && best == '0 && need_win != '0
+    };
+  endfunction
+
+  // Ask for a recenter once each time the need of a side changes, and again after every window
+  // write that leaves a need
+  assign need_pre = recenter_need(pre_win, pre_far, pre_best_valid, pre_best, pre_buckets, side);
+  assign need_post = recenter_need(
+      win_bucket, far_levels, cache.used != '0, cache.entry[0].offset, post_buckets, side
+  );
+
+  assign trig = FAR_LEVELS && (op || window_write) && need_post != '0
+             && (need_post != need_pre || window_write);
+  assign trig_jump = need_post[2];
+
+  // Count the far levels in the cache, and look for a window level past its tail
+  assign cached_far = far_count(win_bucket, cache);
+
+  always_comb begin
+    window_past_tail = 1'b0;
+    for (int unsigned rank = 0; rank < WIN_TICKS; rank++) begin
+      if (rank_bits[rank] && (cache.used == '0 || past_tail(RING_W'(rank), tail_pos))) begin
+        window_past_tail = 1'b1;
+      end
+    end
+  end
+
+  // Pull far levels past the tail when nothing in the window follows it. An empty cache pulls
+  // from the better end of the range, where no level can be left out of the cache.
+  assign pull_own = FAR_LEVELS && (op || merge) && cache.used < USED_W'(TOPN_CACHE)
+                 && !window_past_tail && far_levels > cached_far;
+
+  always_comb begin
+    own_from = (side == SIDE_ASK) ? '0 : '1;
+    for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
+      if (USED_W'(k + 1) == cache.used) begin
+        own_from = cache.entry[k].offset;
+      end
+    end
+  end
+
+  // Hold the slot's own side when its view waits for the pull
+  assign short_own = TOTAL_W'(shown_used) < TOTAL_W'(TOPN_LEVELS) && TOTAL_W'(shown_used) < total;
+  assign hold_own  = pull_own && short_own && publish[side];
+
+  // Hold a side that the slot publishes but leaves alone, as a state change does, when its view
+  // is short while far levels are missing from its cache
+  always_comb begin
+    for (int unsigned other = 0; other < SIDES; other++) begin
+      kept_short[other] = FAR_LEVELS && kept_far_gap[other]
+          && !((op || merge) && side == 1'(other))
+          && TOTAL_W'(kept_used[other]) < TOTAL_W'(TOPN_LEVELS)
+          && TOTAL_W'(kept_used[other]) < kept_total[other];
+      hold_kept[other] = kept_short[other] && publish[other];
+    end
+  end
+
+  always_comb begin
+    hold = hold_kept;
+    if (hold_own) begin
+      hold[side] = 1'b1;
+    end
+  end
+
+  // Report the slot's own held side first, then a held side it left alone, then its own pull
+  always_comb begin
+    pull_req  = pull_own;
+    pull_side = side;
+    pull_from = own_from;
+    if (!hold_own) begin
+      for (int other = SIDES - 1; other >= 0; other--) begin
+        if (hold_kept[other]) begin
+          pull_req  = 1'b1;
+          pull_side = 1'(unsigned'(other));
+          pull_from = kept_tail[other];
+        end
+      end
+    end
+  end
+
+  assign pull_wait = hold != '0;
+  assign pull_late = pull_wait && !merge;
+
+endmodule
