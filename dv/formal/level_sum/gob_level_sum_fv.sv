@@ -1,0 +1,390 @@
+// Level sum proof harness
+
+module gob_level_sum_fv
+  import gob_pkg::*;
+  import gob_ordtab_pkg::*;
+#(
+    parameter int unsigned ID_W = 5
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Event input, built into a beat below
+    input logic                   beat_valid,
+    input logic [            3:0] beat_etype,
+    input logic                   beat_side,
+    input logic [     BOOK_W-1:0] beat_book,
+    input logic [       ID_W-1:0] beat_id,
+    input logic [     RING_W-1:0] beat_tick,
+    input logic [      QTY_W-1:0] beat_qty,
+
+    // Order and book side under watch, held for the whole trace
+    input logic [BOOK_W-1:0] watch_book,
+    input logic [  ID_W-1:0] watch_id,
+    input logic              watch_side
+);
+
+  localparam int unsigned SUM_W = QTY_W + 5;
+  localparam int unsigned NUM_W = CNT_W + 5;
+  localparam int unsigned PLACES = ORD_ENTRIES + STASH_ENTRIES;
+
+  gob_evt_if    evt_bus ();
+  gob_pipe_if   pipe ();
+  gob_book_if   book_bus ();
+  gob_bookst_if bookst_bus ();
+  gob_ord_if    ord_bus ();
+  gob_level_if  level_bus ();
+  gob_refill_if refill_bus ();
+  gob_stat_if   stat_bus ();
+
+  logic               first_q = 1'b1;
+  logic [        1:0] rst_hist_q = 2'b11;
+  logic               tready_q;
+  logic               evt_valid_q;
+  gob_event_t         beat;
+  gob_event_t         evt_q;
+  logic               table_done;
+  logic               level_done;
+  logic               all_done;
+
+  logic [ BOOK_W-1:0] watch_book_q;
+  logic               watch_side_q;
+
+  typedef struct packed {
+    logic               live;
+    logic               side;
+    logic [PRICE_W-1:0] price;
+    logic [QTY_W-1:0]   qty;
+  } order_t;
+
+  logic [   ID_W-1:0] watch_id_q;
+  logic               key_s5;
+  logic               key_s6;
+  logic               event_s5;
+  logic               second_s5;
+  logic               replaced_s6;
+  order_t             order_q;
+  logic               expect_ok;
+  logic               expect_side;
+  logic [OFFSET_W-1:0] expect_offset;
+  logic               expect_add;
+  logic [  QTY_W-1:0] expect_qty;
+  logic               expect_cnt;
+
+  logic [  ROW_W-1:0] bank_row  [ORD_BANKS][ORD_ROWS];
+  gob_ord_entry_t     entries   [PLACES];
+  logic [ PLACES-1:0] key_match;
+  logic [ PLACES-1:0] key_wrong;
+
+  logic [  SUM_W-1:0] commit_qty_q;
+  logic [  NUM_W-1:0] commit_num_q;
+  logic [  SUM_W-1:0] replace_qty;
+  logic [  NUM_W-1:0] replace_num;
+  logic [  SUM_W-1:0] table_qty;
+  logic [  NUM_W-1:0] table_num;
+
+  // Start in reset, held for two cycles
+  always_ff @(posedge clk) begin
+    first_q    <= 1'b0;
+    rst_hist_q <= {rst_hist_q[0], rst_n};
+  end
+
+  always_comb begin
+    assume (!first_q || !rst_n);
+  end
+
+  always_comb begin
+    assume (!rst_n || rst_hist_q != 2'b10);
+  end
+
+  // Hold the watched order and book side
+  always_ff @(posedge clk) begin
+    watch_book_q <= watch_book;
+    watch_id_q   <= watch_id;
+    watch_side_q <= watch_side;
+  end
+
+  always_comb begin
+    assume (watch_book == watch_book_q && watch_id == watch_id_q && watch_side == watch_side_q);
+  end
+
+  // Build order events only, with prices in the window
+  always_comb begin
+    assume (beat_etype >= EV_ADD && beat_etype <= EV_REPLACE);
+  end
+
+  always_comb begin
+    beat          = '0;
+    beat.etype    = beat_etype;
+    beat.side     = beat_side;
+    beat.locate   = LOCATE_W'(beat_book);
+    beat.order_id = ORDER_ID_W'(beat_id);
+    beat.price    = PRICE_W'(beat_tick);
+    beat.qty      = QTY_W'(beat_qty);
+  end
+
+  // Model the ingress handshake as in the level update proof
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tready_q    <= 1'b0;
+      evt_valid_q <= 1'b0;
+    end else begin
+      tready_q    <= all_done && evt_bus.accept_next;
+      evt_valid_q <= beat_valid && tready_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    evt_q <= beat;
+  end
+
+  assign all_done = table_done && level_done;
+  assign evt_bus.valid = evt_valid_q;
+  assign evt_bus.evt = evt_q;
+  assign evt_bus.replace_accept = beat_valid && tready_q && beat.etype == EV_REPLACE;
+
+  // Resolve the book from the locate, every book tracked, base at zero
+  assign book_bus.tracked = 1'b1;
+  assign book_bus.book = pipe.s[3].evt.locate[BOOK_W-1:0];
+  assign book_bus.gap = 1'b0;
+  assign book_bus.base = '0;
+  assign book_bus.offset = OFFSET_W'(pipe.s[5].evt.price);
+  assign book_bus.price_ok = pipe.s[5].evt.price < PRICE_W'(WIN_TICKS);
+
+  // Hold every epoch, because no CLEAR is issued
+  assign bookst_bus.epoch_s3 = '0;
+  assign bookst_bus.state_s12 = ST_LIVE;
+  assign bookst_bus.state_changed_s12 = 1'b0;
+  assign bookst_bus.quiet_s12 = 1'b0;
+  assign bookst_bus.sweep_epoch = '0;
+
+  assign refill_bus.req = 1'b0;
+  assign refill_bus.side = 1'b0;
+  assign refill_bus.book = '0;
+  assign refill_bus.rrow = '0;
+
+  // Units under proof
+  gob_hazard u_hazard (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .init_done(all_done),
+      .evt      (evt_bus.hazard),
+      .pipe     (pipe.hazard),
+      .book     (book_bus.reader),
+      .bookst   (bookst_bus.reader),
+      .ord      (ord_bus.reader),
+      .level    (level_bus.reader),
+      .stat     (stat_bus.hazard)
+  );
+
+  gob_ordtab u_ordtab (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .pipe     (pipe.unit),
+      .book     (book_bus.reader),
+      .bookst   (bookst_bus.ordtab),
+      .ord      (ord_bus.ordtab),
+      .stat     (stat_bus.ordtab),
+      .init_done(table_done)
+  );
+
+  // Leave the level store out, which the level update proof covers
+  assign level_done = 1'b1;
+  assign level_bus.valid = 1'b0;
+  assign level_bus.old_level = '0;
+  assign level_bus.new_level = '0;
+  assign level_bus.overflow = 1'b0;
+  assign level_bus.far_full = 1'b0;
+
+  // Hold the watched order as the events leave S5
+  assign key_s5 = pipe.s[5].valid && pipe.s[5].tracked && pipe.s[5].book == watch_book_q
+               && pipe.s[5].evt.order_id == ORDER_ID_W'(watch_id_q);
+  assign key_s6 = pipe.s[6].valid && pipe.s[6].tracked && pipe.s[6].book == watch_book_q
+               && pipe.s[6].evt.order_id == ORDER_ID_W'(watch_id_q);
+  assign event_s5 = key_s5 && pipe.s[5].kind == SLOT_EVENT;
+  assign second_s5 = key_s5 && pipe.s[5].kind == SLOT_REPLACE_ADD;
+  assign replaced_s6 = key_s6 && pipe.s[6].kind == SLOT_EVENT
+                    && pipe.s[6].evt.etype == EV_REPLACE && pipe.s[6].repl_ok;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      order_q <= '0;
+    end else if (event_s5 && ord_bus.lvl_valid) begin
+      case (pipe.s[5].evt.etype)
+        EV_ADD: begin
+          order_q.live  <= 1'b1;
+          order_q.side  <= pipe.s[5].evt.side;
+          order_q.price <= pipe.s[5].evt.price;
+          order_q.qty   <= pipe.s[5].evt.qty;
+        end
+        EV_CANCEL, EV_EXECUTE: begin
+          order_q.qty  <= order_q.qty - pipe.s[5].evt.qty;
+          order_q.live <= order_q.qty != pipe.s[5].evt.qty;
+        end
+        EV_DELETE: begin
+          order_q.live <= 1'b0;
+        end
+        default: begin
+          order_q.price <= pipe.s[5].evt.price;
+          order_q.qty   <= pipe.s[5].evt.qty;
+        end
+      endcase
+    end
+  end
+
+  // Expect the level operation of the event from the held order
+  always_comb begin
+    expect_ok     = order_q.live;
+    expect_side   = order_q.side;
+    expect_offset = OFFSET_W'(order_q.price);
+    expect_add    = 1'b0;
+    expect_qty    = order_q.qty;
+    expect_cnt    = 1'b1;
+    case (pipe.s[5].evt.etype)
+      EV_ADD: begin
+        expect_ok     = !order_q.live;
+        expect_side   = pipe.s[5].evt.side;
+        expect_offset = OFFSET_W'(pipe.s[5].evt.price);
+        expect_add    = 1'b1;
+        expect_qty    = pipe.s[5].evt.qty;
+      end
+      EV_CANCEL, EV_EXECUTE: begin
+        expect_ok  = order_q.live && pipe.s[5].evt.qty <= order_q.qty;
+        expect_qty = pipe.s[5].evt.qty;
+        expect_cnt = pipe.s[5].evt.qty == order_q.qty;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Find the watched order in the banks and the stash
+  for (genvar b = 0; b < ORD_BANKS; b++) begin : g_bank_rows
+    for (genvar r = 0; r < ORD_ROWS; r++) begin : g_row
+      assign bank_row[b][r] = u_ordtab.g_bank[b].u_ram.g_flops.mem[r];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned b = 0; b < ORD_BANKS; b++) begin
+      for (int unsigned r = 0; r < ORD_ROWS; r++) begin
+        for (int unsigned w = 0; w < ORD_WAYS; w++) begin
+          entries[(b*ORD_ROWS+r)*ORD_WAYS+w] = bank_row[b][r][w*ORD_ENTRY_W+:ORD_ENTRY_W];
+        end
+      end
+    end
+    for (int unsigned idx = 0; idx < STASH_ENTRIES; idx++) begin
+      entries[ORD_ENTRIES+idx] = u_ordtab.stash_entries[idx];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned e = 0; e < PLACES; e++) begin
+      key_match[e] = entries[e].valid && entries[e].epoch == '0
+                  && entries[e].book == book_field(watch_book_q)
+                  && entries[e].order_id == ORDER_ID_W'(watch_id_q);
+      key_wrong[e] = key_match[e]
+                  && (entries[e].side != order_q.side || entries[e].price != order_q.price
+                      || entries[e].qty != order_q.qty);
+    end
+  end
+
+  // Match each level operation of the watched order with its change
+  a_event_op :
+  assert property (@(posedge clk)
+    !rst_n || !event_s5 || !ord_bus.lvl_valid
+    || (expect_ok && ord_bus.side == expect_side && ord_bus.offset == expect_offset
+        && ord_bus.lvl_add == expect_add && ord_bus.lvl_qty == expect_qty
+        && ord_bus.lvl_cnt == expect_cnt));
+
+  a_second_op :
+  assert property (@(posedge clk)
+    !rst_n || !second_s5
+    || (ord_bus.lvl_valid == replaced_s6
+        && (!replaced_s6
+            || (order_q.live && ord_bus.side == order_q.side
+                && ord_bus.offset == OFFSET_W'(order_q.price) && ord_bus.lvl_add
+                && ord_bus.lvl_qty == order_q.qty && ord_bus.lvl_cnt))));
+
+  // Keep the watched order in the table once, with the held values
+  a_entry_once :
+  assert property (@(posedge clk)
+    !rst_n || !table_done
+    || ((key_match & (key_match - PLACES'(1))) == '0 && (key_match != '0) == order_q.live));
+
+  a_entry_value :
+  assert property (@(posedge clk) !rst_n || !table_done || key_wrong == '0);
+
+`ifdef LEVEL_SUM_DIRECT
+  // Add each level operation as the order table commits it at S5
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit_qty_q <= '0;
+      commit_num_q <= '0;
+    end else if (ord_bus.lvl_valid && pipe.s[5].book == watch_book_q
+                 && ord_bus.side == watch_side_q) begin
+      if (ord_bus.lvl_add) begin
+        commit_qty_q <= commit_qty_q + SUM_W'(ord_bus.lvl_qty);
+        commit_num_q <= commit_num_q + NUM_W'(ord_bus.lvl_cnt);
+      end else begin
+        commit_qty_q <= commit_qty_q - SUM_W'(ord_bus.lvl_qty);
+        commit_num_q <= commit_num_q - NUM_W'(ord_bus.lvl_cnt);
+      end
+    end
+  end
+
+  // Count the new order of an accepted REPLACE whose second slot is still at S5
+  // The table takes the new price and quantity with the REPLACE, one cycle before its
+  // REPLACE_ADD reports the level operation.
+  always_comb begin
+    replace_qty = '0;
+    replace_num = '0;
+    if (pipe.s[6].valid && pipe.s[6].tracked && pipe.s[6].kind == SLOT_EVENT
+        && pipe.s[6].evt.etype == EV_REPLACE && pipe.s[6].repl_ok
+        && pipe.s[6].book == watch_book_q && pipe.s[6].side == watch_side_q) begin
+      replace_qty = SUM_W'(pipe.s[6].evt.qty);
+      replace_num = NUM_W'(1);
+    end
+  end
+
+  // Sum the live orders of the watched side, bank entries and stash
+  function automatic logic live_here(input gob_ord_entry_t entry, input logic [BOOK_W-1:0] book,
+                                     input logic side);
+    return entry.valid && entry.epoch == '0 && entry.book == book_field(book)
+        && entry.side == side;
+  endfunction
+
+  always_comb begin
+    table_qty = '0;
+    table_num = '0;
+    for (int unsigned e = 0; e < PLACES; e++) begin
+      if (live_here(entries[e], watch_book_q, watch_side_q)) begin
+        table_qty = table_qty + SUM_W'(entries[e].qty);
+        table_num = table_num + NUM_W'(1);
+      end
+    end
+  end
+
+  // Check the table against the committed operations
+  a_table :
+  assert property (@(posedge clk)
+    !rst_n || !table_done
+    || (table_qty == commit_qty_q + replace_qty && table_num == commit_num_q + replace_num));
+
+`endif
+
+  // Reach a stash write, a kick, an engine move and a REPLACE
+  c_stash :
+  cover property (@(posedge clk)
+    rst_n && ord_bus.lvl_valid && ord_bus.lvl_add && ord_bus.ord_loc.in_stash);
+
+  c_kick :
+  cover property (@(posedge clk) rst_n && u_ordtab.main_kick);
+
+  c_engine_move :
+  cover property (@(posedge clk) rst_n && u_ordtab.eng_we != '0);
+
+  c_replace :
+  cover property (@(posedge clk) rst_n && replace_num != '0);
+
+endmodule

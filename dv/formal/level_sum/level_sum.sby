@@ -1,0 +1,45 @@
+[tasks]
+order: default
+sum: default
+cover
+
+[options]
+order: mode bmc
+order: depth 24
+sum: mode bmc
+sum: depth 14
+cover: mode cover
+cover: depth 30
+
+[engines]
+order: abc bmc3
+sum: abc bmc3
+cover: smtbmc yices
+
+[script]
+~sum: read_slang -D GOB_SIZE_FORMAL gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_ram_1r1w.sv gob_ordtab_pkg.sv gob_ordtab_hash.sv gob_ordtab_stash.sv gob_ordtab_engine.sv gob_ordtab_sweep.sv gob_ordtab_resolve.sv gob_ordtab.sv gob_hazard.sv gob_level_sum_fv.sv --top gob_level_sum_fv
+sum: read_slang -D GOB_SIZE_FORMAL -D LEVEL_SUM_DIRECT gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_ram_1r1w.sv gob_ordtab_pkg.sv gob_ordtab_hash.sv gob_ordtab_stash.sv gob_ordtab_engine.sv gob_ordtab_sweep.sv gob_ordtab_resolve.sv gob_ordtab.sv gob_hazard.sv gob_level_sum_fv.sv --top gob_level_sum_fv
+prep -top gob_level_sum_fv
+memory_map
+opt -fast
+
+[files]
+../../../rtl/pkg/gob_pkg.sv
+../../../rtl/if/gob_evt_if.sv
+../../../rtl/if/gob_pipe_if.sv
+../../../rtl/if/gob_book_if.sv
+../../../rtl/if/gob_bookst_if.sv
+../../../rtl/if/gob_ord_if.sv
+../../../rtl/if/gob_level_if.sv
+../../../rtl/if/gob_refill_if.sv
+../../../rtl/if/gob_stat_if.sv
+../../../rtl/common/gob_ram_1r1w.sv
+../../../rtl/ordtab/gob_ordtab_pkg.sv
+../../../rtl/ordtab/gob_ordtab_hash.sv
+../../../rtl/ordtab/gob_ordtab_stash.sv
+../../../rtl/ordtab/gob_ordtab_engine.sv
+../../../rtl/ordtab/gob_ordtab_sweep.sv
+../../../rtl/ordtab/gob_ordtab_resolve.sv
+../../../rtl/ordtab/gob_ordtab.sv
+../../../rtl/hazard/gob_hazard.sv
+gob_level_sum_fv.sv
