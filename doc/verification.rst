@@ -497,6 +497,10 @@ Cases by topic
    * - ``ordtab_shared_id``
      - Order ID 1 added in 41 and then 48 books on back-to-back beats,
        then reduced, replaced and removed in each
+   * - ``level_sum_formal``
+     - Six rounds that fill the table to 16 orders over the 4 books of the
+       formal size and then reduce, replace and remove them, with the level
+       sum checker of the formal proofs bound (test ``case_level_sum_formal``)
    * - ``refill_dense_chain``
      - Five back-to-back removals of the best in a book with a level at
        every tick, also after seven ADDs that move the refill chain

@@ -37,19 +37,6 @@ module gob_level_sum_fv
   gob_refill_if refill_bus ();
   gob_stat_if   stat_bus ();
 
-  logic               first_q = 1'b1;
-  logic [        1:0] rst_hist_q = 2'b11;
-  logic               tready_q;
-  logic               evt_valid_q;
-  gob_event_t         beat;
-  gob_event_t         evt_q;
-  logic               table_done;
-  logic               level_done;
-  logic               all_done;
-
-  logic [ BOOK_W-1:0] watch_book_q;
-  logic               watch_side_q;
-
   typedef struct packed {
     logic               live;
     logic               side;
@@ -57,31 +44,42 @@ module gob_level_sum_fv
     logic [QTY_W-1:0]   qty;
   } order_t;
 
-  logic [   ID_W-1:0] watch_id_q;
-  logic               key_s5;
-  logic               key_s6;
-  logic               event_s5;
-  logic               second_s5;
-  logic               replaced_s6;
-  order_t             order_q;
-  logic               expect_ok;
-  logic               expect_side;
+  logic                first_q = 1'b1;
+  logic [         1:0] rst_hist_q = 2'b11;
+  logic                tready_q;
+  logic                evt_valid_q;
+  gob_event_t          beat;
+  gob_event_t          evt_q;
+  logic                table_done;
+
+  logic [  BOOK_W-1:0] watch_book_q;
+  logic [    ID_W-1:0] watch_id_q;
+  logic                watch_side_q;
+
+  logic                key_s5;
+  logic                key_s6;
+  logic                event_s5;
+  logic                second_s5;
+  logic                replaced_s6;
+  order_t              order_q;
+  logic                expect_ok;
+  logic                expect_side;
   logic [OFFSET_W-1:0] expect_offset;
-  logic               expect_add;
-  logic [  QTY_W-1:0] expect_qty;
-  logic               expect_cnt;
+  logic                expect_add;
+  logic [   QTY_W-1:0] expect_qty;
+  logic                expect_cnt;
 
-  logic [  ROW_W-1:0] bank_row  [ORD_BANKS][ORD_ROWS];
-  gob_ord_entry_t     entries   [PLACES];
-  logic [ PLACES-1:0] key_match;
-  logic [ PLACES-1:0] key_wrong;
+  logic [   ROW_W-1:0] bank_row  [ORD_BANKS][ORD_ROWS];
+  gob_ord_entry_t      entries   [PLACES];
+  logic [  PLACES-1:0] key_match;
+  logic [  PLACES-1:0] key_wrong;
 
-  logic [  SUM_W-1:0] commit_qty_q;
-  logic [  NUM_W-1:0] commit_num_q;
-  logic [  SUM_W-1:0] replace_qty;
-  logic [  NUM_W-1:0] replace_num;
-  logic [  SUM_W-1:0] table_qty;
-  logic [  NUM_W-1:0] table_num;
+  logic [   SUM_W-1:0] commit_qty_q;
+  logic [   NUM_W-1:0] commit_num_q;
+  logic [   SUM_W-1:0] replace_qty;
+  logic [   NUM_W-1:0] replace_num;
+  logic [   SUM_W-1:0] table_qty;
+  logic [   NUM_W-1:0] table_num;
 
   // Start in reset, held for two cycles
   always_ff @(posedge clk) begin
@@ -123,13 +121,13 @@ module gob_level_sum_fv
     beat.qty      = QTY_W'(beat_qty);
   end
 
-  // Model the ingress handshake as in the level update proof
+  // Model the ingress handshake, tready registered from the issue plan
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tready_q    <= 1'b0;
       evt_valid_q <= 1'b0;
     end else begin
-      tready_q    <= all_done && evt_bus.accept_next;
+      tready_q    <= table_done && evt_bus.accept_next;
       evt_valid_q <= beat_valid && tready_q;
     end
   end
@@ -138,7 +136,6 @@ module gob_level_sum_fv
     evt_q <= beat;
   end
 
-  assign all_done = table_done && level_done;
   assign evt_bus.valid = evt_valid_q;
   assign evt_bus.evt = evt_q;
   assign evt_bus.replace_accept = beat_valid && tready_q && beat.etype == EV_REPLACE;
@@ -167,7 +164,7 @@ module gob_level_sum_fv
   gob_hazard u_hazard (
       .clk      (clk),
       .rst_n    (rst_n),
-      .init_done(all_done),
+      .init_done(table_done),
       .evt      (evt_bus.hazard),
       .pipe     (pipe.hazard),
       .book     (book_bus.reader),
@@ -189,7 +186,6 @@ module gob_level_sum_fv
   );
 
   // Leave the level store out, which the level update proof covers
-  assign level_done = 1'b1;
   assign level_bus.valid = 1'b0;
   assign level_bus.old_level = '0;
   assign level_bus.new_level = '0;
@@ -373,18 +369,17 @@ module gob_level_sum_fv
 
 `endif
 
-  // Reach a stash write, a kick, an engine move and a REPLACE
-  c_stash :
+  // Reach a forwarded event, a REPLACE_ADD and a full reduce of the watched order
+  c_forward :
   cover property (@(posedge clk)
-    rst_n && ord_bus.lvl_valid && ord_bus.lvl_add && ord_bus.ord_loc.in_stash);
+    rst_n && event_s5 && ord_bus.lvl_valid && u_ordtab.u_resolve.fwd_ahead_q);
 
-  c_kick :
-  cover property (@(posedge clk) rst_n && u_ordtab.main_kick);
+  c_second :
+  cover property (@(posedge clk) rst_n && second_s5 && ord_bus.lvl_valid);
 
-  c_engine_move :
-  cover property (@(posedge clk) rst_n && u_ordtab.eng_we != '0);
-
-  c_replace :
-  cover property (@(posedge clk) rst_n && replace_num != '0);
+  c_reduced :
+  cover property (@(posedge clk)
+    rst_n && event_s5 && ord_bus.lvl_valid && !ord_bus.lvl_add && ord_bus.lvl_cnt
+    && pipe.s[5].evt.etype == EV_EXECUTE);
 
 endmodule

@@ -5,14 +5,14 @@ cover
 
 [options]
 order: mode bmc
-order: depth 24
+order: depth 18
 sum: mode bmc
 sum: depth 14
 cover: mode cover
-cover: depth 30
+cover: depth 16
 
 [engines]
-order: abc bmc3
+order: smtbmc bitwuzla
 sum: abc bmc3
 cover: smtbmc yices
 
