@@ -118,7 +118,7 @@ module gob_level_sum_fv
     beat.locate   = LOCATE_W'(beat_book);
     beat.order_id = ORDER_ID_W'(beat_id);
     beat.price    = PRICE_W'(beat_tick);
-    beat.qty      = QTY_W'(beat_qty);
+    beat.qty      = beat_qty;
   end
 
   // Model the ingress handshake, tready registered from the issue plan
@@ -146,7 +146,7 @@ module gob_level_sum_fv
   assign book_bus.gap = 1'b0;
   assign book_bus.base = '0;
   assign book_bus.offset = OFFSET_W'(pipe.s[5].evt.price);
-  assign book_bus.price_ok = pipe.s[5].evt.price < PRICE_W'(WIN_TICKS);
+  assign book_bus.price_ok = pipe.s[5].evt.price < WIN_TICKS;
 
   // Hold every epoch, because no CLEAR is issued
   assign bookst_bus.epoch_s3 = '0;
