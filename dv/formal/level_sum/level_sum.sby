@@ -5,7 +5,7 @@ cover
 
 [options]
 order: mode bmc
-order: depth 18
+order: depth 19
 sum: mode bmc
 sum: depth 14
 cover: mode cover
