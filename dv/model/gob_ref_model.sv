@@ -99,6 +99,9 @@ package gob_ref_model_pkg;
     // Exceptions and counters, and the design's hash-dependent decisions
     gob_model_exc_t          exceptions                             [$];
     longint                  counters[string];
+    int unsigned             book_applied[int unsigned];
+    int unsigned             book_rejected[int unsigned];
+    int unsigned             book_updates[int unsigned];
     bit                      table_full_seq[int unsigned];
     bit                      far_full_seq[int unsigned];
     longint                  event_index;
@@ -136,6 +139,9 @@ package gob_ref_model_pkg;
       gap_beats.delete();
       exceptions.delete();
       counters.delete();
+      book_applied.delete();
+      book_rejected.delete();
+      book_updates.delete();
       live_orders = 0;
       level_total = 0;
       have_seq    = 0;
@@ -463,6 +469,18 @@ package gob_ref_model_pkg;
       return 1;
     endfunction
 
+    // Book counters of one tracked event, rejects being reasons 1 to 6
+    function void count_book(int unsigned book, gob_exc_e exc, bit [1:0] published);
+      if (!book_applied.exists(book)) begin
+        book_applied[book]  = 0;
+        book_rejected[book] = 0;
+        book_updates[book]  = 0;
+      end
+      if (exc inside {[EXC_UNKNOWN_ID : EXC_QTY_MISMATCH]}) book_rejected[book]++;
+      else book_applied[book]++;
+      book_updates[book] += published[0] + published[1];
+    endfunction
+
     // Apply one accepted beat
     function gob_model_result_t apply(gob_event_t beat);
       gob_model_result_t       result;
@@ -675,6 +693,7 @@ package gob_ref_model_pkg;
         // Latest event of the side, which a late far pull publishes
         if (far_levels && touched[side]) history[key].push_back(record);
       end
+      count_book(book, exc, result.published);
       return result;
     endfunction
 

@@ -247,6 +247,8 @@ class gob_env;
           "counter UPD_SENT reads %0d, %0d updates received", value, strategy.received_since_reset
           ));
     end
+    check_recentering_counters();
+    check_book_counters();
     $display("counters: %0d compared", names.size() + 1);
     foreach (names[index]) begin
       string padded;
@@ -255,6 +257,55 @@ class gob_env;
       if (model.counter(names[index]) != 0)
         $display("  %s %0d", padded, model.counter(names[index]));
     end
+  endtask
+
+  // Recentering counters, as far as the model can tell them
+  task check_recentering_counters();
+    longint unsigned value;
+    string           names[$];
+
+    // Lost engine evictions have no event, so every test keeps the far store below them
+    csr.read_counter("FAR_FULL_ENGINE", value);
+    if (value != 0) tb_error($sformatf("counter FAR_FULL_ENGINE reads %0d, expected 0", value));
+
+    // Held views number at least the late pulls that the checker matched
+    csr.read_counter("PULL_LATE", value);
+    if (far_levels && value < matcher.late_pulls) begin
+      tb_error($sformatf("counter PULL_LATE reads %0d, %0d late pulls seen", value,
+                         matcher.late_pulls));
+    end
+    $display("counters: PULL_LATE %0d, %0d late pulls seen", value, matcher.late_pulls);
+
+    // The no-far build never recenters or pulls
+    if (far_levels) return;
+    names = '{"TRIG_WAIT", "PULL_LATE", "SLIDE_DONE", "JUMP_DONE"};
+    foreach (names[index]) begin
+      csr.read_counter(names[index], value);
+      if (value != 0) tb_error($sformatf("counter %s reads %0d in the no-far build", names[index], value));
+    end
+  endtask
+
+  // Applied, rejected and published counts of every book the model saw
+  task check_book_counters();
+    int unsigned value;
+    int unsigned compared;
+    string       names[3];
+    compared = 0;
+    names = '{"BOOK_APPLIED", "BOOK_REJECTED", "BOOK_UPDATES"};
+    foreach (model.book_applied[book]) begin
+      int unsigned expected[3];
+      expected = '{model.book_applied[book], model.book_rejected[book], model.book_updates[book]};
+      csr.write(reg_addr("BOOK_SEL"), book);
+      foreach (names[index]) begin
+        csr.read(reg_addr(names[index]), value);
+        if (value != expected[index]) begin
+          tb_error($sformatf("book %0d: %s reads %0d, model %0d", book, names[index], value,
+                             expected[index]));
+        end
+      end
+      compared++;
+    end
+    $display("counters: book counters of %0d books compared", compared);
   endtask
 
   // End of every test: publish all, then compare views, exceptions and counters
