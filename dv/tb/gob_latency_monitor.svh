@@ -124,8 +124,9 @@ class gob_latency_monitor;
 
   function void report();
     if (checked > 0) begin
-      $display("latency: %0d direct-path updates checked, min %0d max %0d (target 14, 15 for a REPLACE)", checked,
-               checked_minimum, checked_maximum);
+      $display(
+          "latency: %0d direct-path updates checked, min %0d max %0d (target 14, 15 for a REPLACE)",
+          checked, checked_minimum, checked_maximum);
     end else if (enforce) begin
       tb_error("latency: no direct-path update checked");
     end
