@@ -166,7 +166,8 @@ First review
      - medium
      - Recentering has priority over the sweeper and the far refill pulls on
        the far port. The recentering test runs two jumps at once.
-     - None yet
+     - Tests ``rc_two_jumps_far50``, ``rc_two_jumps_far100`` and
+       ``rc_two_jumps_pnr``
    * - R17
      - The replay after a recenter alternates with new input, so other books
        get about half the slots while a busy book's queue drains.
@@ -174,7 +175,8 @@ First review
      - None. The figure for other books is measured from the trigger to the
        engine's release, which the requirement names, and the replay
        interval is measured and reported beside it.
-     - None yet
+     - The ``rc_`` measurement tests, which print the replay interval
+       beside the rate of the other books
 
 Second review
 -------------
@@ -251,7 +253,9 @@ followed.
      - A second copy of the far banks is read only by the engines, every far
        write goes to both copies, and engine inserts use a bank that the main
        slot is not writing.
-     - None yet
+     - Tests ``rc_slide_up_far100``, ``rc_slide_down_far100``,
+       ``rc_jump_empty_far100``, ``rc_jump_above_far100`` and
+       ``rc_two_jumps_far100``
    * - R24
      - The refill chain runs ahead. In the book of R18, twelve back-to-back
        bid slots are seven ADDs to level 70, which move the chain down to row
@@ -282,7 +286,7 @@ followed.
      - An engine treats as taken every slot claimed by a main slot at S10 or
        S11, written since its own read, or claimed by the other engine, and
        chooses again.
-     - None yet
+     - Test ``rc_evict_race``
    * - R27
      - No pull starts past a window tail. The cache holds 1200 to 1193, all
        in the window, with far levels at 900 and 800. Deletes and executes
@@ -293,7 +297,7 @@ followed.
      - A pull starts whenever the cache holds fewer than eight levels, no
        window level lies past its tail and the side has more far levels than
        the cache holds.
-     - None yet
+     - Case ``far_pull_window_tail``
    * - R28
      - A pulled level goes stale. A pull reads far level 2950 with quantity
        100, an ADD of 50 at 2950 then writes 150 to the far store only, the
@@ -301,13 +305,11 @@ followed.
      - high
      - Pulled levels wait in a buffer per book side, patched by main far
        writes until the merge.
-     - None yet
+     - Case ``far_pull_add_race``
 
 Open rows
 ---------
 
-Rows R16, R17, R23 and R26 to R28 have no covering test yet. They need the
-recentering measurements and far-store cases that exercise two engines,
-far pulls and far traffic of other books at once. The cases named for the
-far store, the park queues and the rebuild fail until those units are
-integrated, as the known-issues list states.
+Every row now names a covering test. The tests named for recentering, the
+far store and the park queues are new in this release, and the
+known-issues list names those that fail on it.
