@@ -285,12 +285,15 @@ class gob_env;
     end
   endtask
 
-  // Applied, rejected and published counts of every book the model saw
+  // Applied, rejected and published counts of every book the model saw. A late far pull sends
+  // only the latest of the views it held, so after one the published count is only bounded.
   task check_book_counters();
-    int unsigned value;
-    int unsigned compared;
-    string       names[3];
+    int unsigned     value;
+    int unsigned     compared;
+    longint unsigned late;
+    string           names[3];
     compared = 0;
+    csr.read_counter("PULL_LATE", late);
     names = '{"BOOK_APPLIED", "BOOK_REJECTED", "BOOK_UPDATES"};
     foreach (model.book_applied[book]) begin
       int unsigned expected[3];
@@ -298,7 +301,7 @@ class gob_env;
       csr.write(reg_addr("BOOK_SEL"), book);
       foreach (names[index]) begin
         csr.read(reg_addr(names[index]), value);
-        if (value != expected[index]) begin
+        if (index == 2 && late != 0 ? value > expected[index] : value != expected[index]) begin
           tb_error($sformatf("book %0d: %s reads %0d, model %0d", book, names[index], value,
                              expected[index]));
         end

@@ -8,7 +8,7 @@ class gob_exc_checker;
   int reject_next;
   int overflow_next;
   int popped;
-  int skipped;
+  bit matched[int];
   bit draining;
   bit pause;
 
@@ -25,7 +25,7 @@ class gob_exc_checker;
     reject_next   = 0;
     overflow_next = 0;
     popped        = 0;
-    skipped       = 0;
+    matched.delete();
     collected.delete();
   endfunction
 
@@ -40,7 +40,9 @@ class gob_exc_checker;
     return reason == EXC_LEVEL_OVERFLOW || reason == EXC_FAR_FULL;
   endfunction
 
-  // Rejects keep event order, late entries keep event order; drops leave holes
+  // Rejects and late entries each keep event order, and drops leave holes. An event of a parked
+  // book queues its entry when it is replayed, so an entry may also match an earlier one that is
+  // still unmatched.
   function void match(gob_model_exc_t seen);
     bit overflow;
     int index;
@@ -59,13 +61,12 @@ class gob_exc_checker;
     overflow = late_reason(seen.reason);
     index    = overflow ? overflow_next : reject_next;
     for (; index < model.exceptions.size(); index++) begin
-      if (late_reason(model.exceptions[index].reason) != overflow) continue;
+      if (late_reason(model.exceptions[index].reason) != overflow || matched.exists(index)) continue;
       if (same(model.exceptions[index], seen)) begin
-        if (overflow) overflow_next = index + 1;
-        else reject_next = index + 1;
+        matched[index] = 1;
+        advance(overflow);
         return;
       end
-      skipped++;
     end
     tb_error($sformatf(
              "exception %s locate %0d book %0d order %0d seq %0d not expected",
@@ -75,6 +76,29 @@ class gob_exc_checker;
              seen.order_id,
              seen.seq
              ));
+  endfunction
+
+  // Move a class's first unmatched entry past those matched
+  function void advance(bit overflow);
+    int index;
+    index = overflow ? overflow_next : reject_next;
+    while (index < model.exceptions.size()
+           && (late_reason(model.exceptions[index].reason) != overflow || matched.exists(index)))
+      index++;
+    if (overflow) overflow_next = index;
+    else reject_next = index;
+  endfunction
+
+  // Entries of either class not matched yet
+  function int unmatched();
+    int count;
+    count = 0;
+    for (int index = 0; index < model.exceptions.size(); index++) begin
+      if (matched.exists(index)) continue;
+      if (index >= (late_reason(model.exceptions[index].reason) ? overflow_next : reject_next))
+        count++;
+    end
+    return count;
   endfunction
 
   task drain();
@@ -118,9 +142,9 @@ class gob_exc_checker;
                model.exceptions.size()
                ));
     end
-    if (skipped > dropped) begin
+    if (unmatched() > dropped) begin
       tb_error($sformatf(
-               "exceptions: %0d expected entries missing, only %0d dropped", skipped, dropped));
+               "exceptions: %0d expected entries missing, only %0d dropped", unmatched(), dropped));
     end
   endtask
 

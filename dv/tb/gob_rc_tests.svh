@@ -436,6 +436,10 @@ class gob_rc_tests extends gob_tests;
       end
     end
     parked_each = (trigger.size() > 1) ? 4 : 8;
+
+    // Put other books' events between the triggers and the cancels, because events taken before
+    // a book's queue is bound at the trigger are not parked
+    repeat (RC_TRIGGER_STAGE + 4) env.feed.push_beat(make_background());
     foreach (trigger[index]) begin
       for (int step = 0; step < parked_each; step++) begin
         one = beat(EV_CANCEL, busy_books[index], 0, focus[index], 0, 1);

@@ -666,6 +666,9 @@ class gob_tests;
     // Hand the replay to the common end checks
     env.model.exceptions = replay.exceptions;
     env.model.counters = replay.counters;
+    env.model.book_applied = replay.book_applied;
+    env.model.book_rejected = replay.book_rejected;
+    env.model.book_updates = replay.book_updates;
     env.exceptions.reject_next = replay.exceptions.size();
     env.strategy.deferred = 0;
     env.matcher.model = replay;
