@@ -7,119 +7,81 @@ runner reads the lines that begin with ``- test`` and reports those tests withou
 Tests
 -----
 
-- test ``case_far_add_above_window``: the far store and recentering are not built, so an ADD above the
-  window is rejected with PRICE_RANGE instead of entering the far store.
-- test ``case_far_window_place``: window placement on an empty side belongs to the far build, which is
-  not built; the no-far build keeps each window at the book's base.
-- test ``case_far_jump_midflight``: window jumps are not built.
-- test ``case_far_row_share``: the far store is not built.
-- test ``case_far_slide_park``: recentering slides and the park queues are not built.
-- test ``case_far_add_best_now``: the far store is not built, so the ADDs outside the window are
-  rejected with PRICE_RANGE and the far levels never reach the view.
-- test ``case_far_pull_add_race``: far levels and the pull of far levels into the cache are not
-- test ``case_far_slide_park``: recentering slides are not built.
-- test ``case_snap_clear_rebuild``: CLEAR and LIVE do nothing until the rebuild in the snapshot unit is
-  built.
-- test ``case_far_pull_window_tail``: far levels and the pull of far levels into the cache are not
-  built.
-- test ``case_park_replace_split``: recentering slides and the park queues are not built, so no
-  claim can split the REPLACE.
-- test ``case_rc_jump_busy_book``: window jumps, the far store and the park queues are not built.
-- test ``case_rc_reset_mid_jump``: window jumps and slides are not built, so the reset meets no
-  recentering.
-- test ``case_rc_third_trigger``: the recentering engines and their trigger queue are not built.
-- test ``case_rc_two_jumps``: window jumps and the park queues are not built.
-- test ``case_rc_clear_mid_jump``: window jumps, the park queues and the CLEAR and LIVE rebuild
-  are not built.
-- test ``case_rc_range_edges``: the far store is not built, so prices beyond the fixed window are
-  rejected with PRICE_RANGE.
-- test ``case_rc_trigger_corners``: window jumps, the far store and the park queues are not built.
-- test ``park_full``: the park queues are not built, so the stall counter of a full queue stays at 0.
-- test ``park_full_pnr``: the park queues are not built, so the stall counter of a full queue stays
-  at 0.
-- test ``far_full_pnr``: the far store is not built, so no FAR_FULL is raised, and the reference
-  model takes no FAR_FULL decision yet.
-- test ``rc_evict_race``: recentering slides and the far store are not built.
-- test ``rc_random_s71``: recentering is not built, and the slide and jump counters are not in the
-  register header yet.
-- test ``rc_random_s72``: recentering is not built, and the slide and jump counters are not in the
-  register header yet.
-- test ``rc_random_tob_s75``: recentering is not built, and the slide and jump counters are not in
-  the register header yet.
-- test ``rc_random_pnr_s73``: recentering is not built, and the slide and jump counters are not in
-  the register header yet.
-- test ``rc_random_pnr_s74``: recentering is not built, and the slide and jump counters are not in
-  the register header yet.
-- test ``rc_slide_up_far50``: recentering is not built, and its registers are not in the register
-  header yet.
-- test ``rc_slide_up_far100``: recentering is not built, and its registers are not in the register
-  header yet.
-- test ``rc_slide_down_far50``: recentering is not built, and its registers are not in the register
-  header yet.
-- test ``rc_slide_down_far100``: recentering is not built, and its registers are not in the
-  register header yet.
-- test ``rc_jump_empty_far50``: recentering is not built, and its registers are not in the register
-  header yet.
-- test ``rc_jump_empty_far100``: recentering is not built, and its registers are not in the
-  register header yet.
-- test ``rc_jump_above_far50``: recentering is not built, and its registers are not in the register
-  header yet.
-- test ``rc_jump_above_far100``: recentering is not built, and its registers are not in the
-  register header yet.
-- test ``rc_two_jumps_far50``: recentering is not built, and its registers are not in the register
-  header yet.
-- test ``rc_two_jumps_far100``: recentering is not built, and its registers are not in the register
-  header yet.
-- test ``rc_two_jumps_pnr``: recentering is not built, and its registers are not in the register
-  header yet.
-- test ``rc_far_latency``: the far store is not built, so the far levels are rejected with
-  PRICE_RANGE, and the slide and jump counters are not in the register header yet.
-- test ``rc_far_latency_pnr``: the far store is not built, so the far levels are rejected with
-  PRICE_RANGE, and the slide and jump counters are not in the register header yet.
-- test ``case_snap_clear_rebuild``: CLEAR and LIVE do nothing until the rebuild in the snapshot unit is
-  integrated, so the snapshot ADDs publish.
-- test ``case_snap_epoch_wrap``: epochs stay at zero until the rebuild is integrated, so the wrap is not
-  exercised.
-- test ``case_snap_building_events``: the rebuild is built in this round and integrated later, so events
-  of a building book still publish.
-- test ``case_snap_clear_burst``: the rebuild and the park queues are integrated later, so the CLEARs do
-  nothing and their snapshots publish.
-- test ``case_snap_stale_flag``: the rebuild's stale flag is integrated later, so a lost snapshot order
-  publishes at once.
-- test ``case_snap_epoch_limit``: the rebuild and the sweeper's epoch limit are integrated later.
-- test ``case_dir_locate_change``: the directory's one-locate rule and the stale mark of a locate change are
-  integrated later.
-- test ``case_dir_two_locates``: the directory still takes a second locate for a book, which the
-  specification now refuses. The refusal is integrated later.
-- test ``case_dir_remap``: as ``case_dir_two_locates``, its last step expects the refusal of a second
-  locate.
-- test ``case_seq_gap``: the gap flag still goes to the book of the beat that revealed it, while the
-  specification now flags every book side. The new flags are integrated later.
-- test ``case_exc_far_full_formal``: the far store is integrated later, so its far levels are rejected
-  as PRICE_RANGE.
-- test ``case_gap_every_side``: as ``case_seq_gap``, the gap flags of every book side are integrated
-  later.
-- test ``case_gap_held_update``: the gap count captured at formatting is integrated later, with the flags
-  of every book side.
-- test ``case_ordtab_shared_id``: the order hash still ignores the locate, so the 41st ADD of one order ID
-  is TABLE_FULL. The hash of the locate with the order ID is integrated later.
-- test ``random_s11``: the random mix sends CLEAR and LIVE and has sequence gaps, so it needs the rebuild
-  and the gap flags of every book side, both integrated later.
+- test ``case_deep_side``: the integrated design loses a far level. After book 1 has kept bids at
+  10000 and 10255 and the levels between are deleted from the top, the last update shows no level,
+  while the model holds the bid at 10000.
+- test ``case_dir_two_locates``: as ``case_snap_clear_rebuild``.
+- test ``case_far_slide_park``: the integrated design loses a far level. Once the slides are undone,
+  the last update of the bid side shows no level, while the model holds the bid at 5000.
+- test ``case_far_window_place``: as ``case_snap_clear_rebuild``.
+- test ``case_nofar_window_edge``: the no-far build still contains the far store and recentering, so
+  an ADD at the first offset past the window is taken as a far level instead of being rejected with
+  PRICE_RANGE.
+- test ``case_snap_clear_rebuild``: a CLEAR fires the rebuild's assertion ``a_bind_free`` about 12
+  cycles after its handshake, even a lone CLEAR of a book with one order.
+- test ``case_seq_gap``: an update that is formatted in the cycle in which the side's previous
+  flagged update is taken carries the gap flag again, although no gap was found after that update
+  was formatted.
+- test ``case_snap_epoch_wrap``: as ``case_snap_clear_rebuild``.
+- test ``case_exc_far_full_formal``: the make pnr and formal sizes do not elaborate, because
+  ``gob_recenter`` assigns a window array wider than 8 bits (10 bits at the make pnr size, 12 at the
+  formal size) to an 8-bit one.
+- test ``case_dir_locate_change``: as ``case_snap_clear_rebuild``.
+- test ``case_gap_every_side``: as ``case_snap_clear_rebuild``.
+- test ``case_snap_building_events``: as ``case_snap_clear_rebuild``.
+- test ``case_snap_clear_burst``: as ``case_snap_clear_rebuild``.
+- test ``case_snap_epoch_limit``: as ``case_snap_clear_rebuild``.
+- test ``case_snap_stale_flag``: as ``case_snap_clear_rebuild``.
+- test ``random_s11``: as ``case_seq_gap``, an update carries a gap flag that an earlier update
+  already carried.
 - test ``random_s12``: as ``random_s11``.
 - test ``random_s13``: as ``random_s11``.
-- test ``random_tob_s14``: as ``random_s11``.
-- test ``random_pnr_s61``: as ``random_s11``.
-- test ``random_pnr_s62``: as ``random_s11``.
-- test ``random_tob_pnr_s64``: as ``random_s11``.
-- test ``random_formal_s63``: as ``random_s11``.
-- test ``random_rebuild_s15``: as ``random_s11``, with rebuilds on every few hundred beats.
-- test ``random_rebuild_s16``: as ``random_rebuild_s15``.
-- test ``random_nofar_s17``: as ``random_rebuild_s15``, and the top does not yet pass ``FAR_LEVELS`` to the
-  design.
-- test ``random_rebuild_pnr_s65``: as ``random_rebuild_s15``.
-- test ``random_rebuild_formal_s66``: as ``random_rebuild_s15``.
-- test ``hold_s51``: its traffic has sequence gaps, whose flags on every book side are integrated later.
-- test ``hold_pnr_s52``: as ``hold_s51``.
+- test ``random_tob_s14``: the recentering checker's assertion ``a_slot_snap_idle`` fires after a
+  CLEAR that is followed by ADDs and a REPLACE of its book.
+- test ``random_rebuild_s15``: as ``random_tob_s14``.
+- test ``random_rebuild_s16``: as ``case_snap_clear_rebuild``.
+- test ``random_nofar_s17``: as ``random_tob_s14``, in the recentering unit that the no-far build
+  should not contain (see ``case_nofar_window_edge``).
+- test ``random_rebuild_pnr_s65``: as ``case_exc_far_full_formal``.
+- test ``random_rebuild_formal_s66``: as ``case_exc_far_full_formal``.
+- test ``random_pnr_s61``: as ``case_exc_far_full_formal``.
+- test ``random_pnr_s62``: as ``case_exc_far_full_formal``.
+- test ``random_tob_pnr_s64``: as ``case_exc_far_full_formal``.
+- test ``random_formal_s63``: as ``case_exc_far_full_formal``.
+- test ``hold_s51``: as ``case_snap_clear_rebuild``, its traffic contains CLEAR beats.
+- test ``hold_pnr_s52``: as ``case_exc_far_full_formal``.
+- test ``case_far_pull_add_race``: the integrated design loses far levels. The bid side publishes an
+  empty view at ``seq`` 23, while the model holds three levels from 2950 down.
+- test ``case_far_pull_window_tail``: a late far pull sends the latest view of the ask side under
+  the header of the first held event (``seq`` 27) instead of the latest one (``seq`` 33).
+- test ``case_rc_clear_mid_jump``: as ``case_snap_clear_rebuild``.
+- test ``park_full_pnr``: as ``case_exc_far_full_formal``.
+- test ``far_full_pnr``: as ``case_exc_far_full_formal``.
+- test ``rc_evict_race``: the side checker's assertion ``a_view_full`` fires while a recentering
+  runs with far traffic of other books.
+- test ``rc_random_s71``: a view skips a far level. The side publishes a farther far level, or fewer
+  levels, while a nearer far level is held and no FAR_FULL was raised.
+- test ``rc_random_s72``: as ``rc_random_s71``.
+- test ``rc_random_tob_s75``: a bid side is published again with the header of an older REPLACE
+  (``seq`` 7901) and an unchanged view, about 90 cycles after the update of the next event.
+- test ``rc_random_pnr_s73``: as ``case_exc_far_full_formal``.
+- test ``rc_random_pnr_s74``: as ``case_exc_far_full_formal``.
+- test ``rc_slide_up_far50``: as ``rc_evict_race``.
+- test ``rc_slide_up_far100``: as ``rc_evict_race``.
+- test ``rc_jump_empty_far50``: a view skips a far level. The side publishes a farther far level, or
+  fewer levels, while a nearer far level is held and no FAR_FULL was raised. It happens during the
+  set-up of the other books, before any recentering.
+- test ``rc_jump_empty_far100``: two ask sides of other books (books 22 and 60) are never published
+  with their final view after the jump.
+- test ``rc_jump_above_far50``: as ``rc_jump_empty_far50``.
+- test ``rc_jump_above_far100``: as ``rc_evict_race``.
+- test ``rc_two_jumps_far50``: as ``rc_jump_empty_far50``.
+- test ``rc_two_jumps_pnr``: as ``case_exc_far_full_formal``.
+- test ``rc_far_latency``: as ``rc_jump_empty_far50``.
+- test ``rc_far_latency_pnr``: as ``case_exc_far_full_formal``.
+- test ``latency_pnr``: as ``case_exc_far_full_formal``.
+- test ``fill_pnr_s44``: as ``case_exc_far_full_formal``.
+- test ``fill_formal_s45``: as ``case_exc_far_full_formal``.
 - test ``recenter_largest``: two jumps at once that each evict a full window and pull three full
   buckets take about 1,330 cycles against the limit of 1,200. Each pulled level costs a lookup and a
   delete and each evicted level an insert on the engine copy of the far store, which serves one
@@ -144,9 +106,9 @@ Weaknesses
 ----------
 
 - The side stage predicts its refill row at S7 from the slots in flight. The dense-book cases of
-  five removals of the best publish five levels in the side testbench, and a bound assertion fires if
-  a view runs short while the window holds levels past the cache tail, but it is not proven
-  impossible.
+  five removals of the best publish five levels in the side testbench. The bound assertion
+  ``a_view_full``, which fires if a view runs short while the window holds levels past the cache
+  tail, fails in the recentering tests with far traffic of other books (see ``rc_evict_race``).
 - At the layout size a window bucket is 16 ticks, so the 8-bit window field of a side reaches only
   offset 4,095. Recentering clamps the window start at bucket 252, and a best price above that stays
   a far level above its window.
@@ -154,21 +116,6 @@ Weaknesses
 Features not yet built
 ----------------------
 
-- The far store (``gob_far``), recentering (``gob_recenter``), window placement and jumps, and the
-  FAR_FULL exception. The default build therefore behaves as the no-far build, and a price outside
-  the book's fixed window is PRICE_RANGE.
-- The park queues and replay in ``gob_hazard``, and engine slots with the one-in-16 reservation.
-- The park-queue end of the CLEAR and LIVE rebuild: ``gob_snap`` sets a cleared book BUILDING, but
-  without the queue binding, the quiet signal and the engine slots of ``gob_hazard`` the rebuild
-  never advances the epoch or releases the book, so book epochs stay at zero. The order table's
-  sweeper does not yet pulse the end of its passes.
-- The engines that request slots and claim park queues (``gob_recenter``, and the rebuild in
-  ``gob_snap``) are not connected, so ``gob_top`` holds their requests and releases idle and sets
-  ``PARK_ON_CLEAR`` of ``gob_hazard`` to 0. The park queues, replay and engine slots are tested
-  in the hazard unit testbench only.
-- CLEAR and LIVE rebuild in ``gob_snap``: book epochs stay at zero and BUILDING is never entered.
-- The no-far build option as a parameter (it is the only behaviour built), so only the default,
-  top-of-book and make pnr builds are linted and tested.
 - One of the required proofs: that per side the level quantities sum to the quantities of the live
   orders (it needs an abstraction of the order table). The conflation proof is bounded at depths 9
   and 23, which reach neither long holds nor the full publication bound, and the park order proof

@@ -121,6 +121,8 @@ class gob_tests;
       void'(env.model.set_directory(locate_of(book), book, 1));
       env.csr.set_base(book, base_of(book));
       env.model.set_base(book, base_of(book));
+      env.log_register(REG_DIRECTORY, locate_of(book), book, 1);
+      env.log_register(REG_BASE, book, base_of(book), 1);
     end
     $display("directory and bases set for %0d books", count);
   endtask
