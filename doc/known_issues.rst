@@ -50,6 +50,9 @@ Tests
 - test ``random_formal_s63``: as ``case_exc_far_full_formal``.
 - test ``hold_s51``: as ``case_snap_clear_rebuild``, its traffic contains CLEAR beats.
 - test ``hold_pnr_s52``: as ``case_exc_far_full_formal``.
+- test ``case_far_add_back_to_back``: of far bid levels added on consecutive beats (1495, 6962 and
+  1922 below window levels from 8008 down), the update of 6962 is not sent and the next update shows
+  1922 as the fifth level in place of 6962.
 - test ``case_far_pull_add_race``: the integrated design loses far levels. The bid side publishes an
   empty view at ``seq`` 23, while the model holds three levels from 2950 down.
 - test ``case_far_pull_window_tail``: a late far pull sends the latest view of the ask side under
@@ -68,9 +71,8 @@ Tests
 - test ``rc_random_pnr_s74``: as ``case_exc_far_full_formal``.
 - test ``rc_slide_up_far50``: as ``rc_evict_race``.
 - test ``rc_slide_up_far100``: as ``rc_evict_race``.
-- test ``rc_jump_empty_far50``: a view skips a far level. The side publishes a farther far level, or
-  fewer levels, while a nearer far level is held and no FAR_FULL was raised. It happens during the
-  set-up of the other books, before any recentering.
+- test ``rc_jump_empty_far50``: as ``case_far_add_back_to_back``, during the set-up of the other
+  books and before any recentering. A run with the far replay shows no FAR_FULL.
 - test ``rc_jump_empty_far100``: two ask sides of other books (books 22 and 60) are never published
   with their final view after the jump.
 - test ``rc_jump_above_far50``: as ``rc_jump_empty_far50``.
