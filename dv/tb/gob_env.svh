@@ -187,6 +187,7 @@ class gob_env;
 
   // Book state and epoch by register against the model
   task check_book_state(int unsigned book);
+    bit          stale;
     int unsigned value;
     int unsigned state;
     int unsigned epoch;
@@ -206,6 +207,13 @@ class gob_env;
                ));
     end
     $display("book %0d: state %0d epoch %0d as expected", book, state, epoch);
+
+    // Stale flag of a rebuild, 0 outside BUILDING
+    stale = (value & reg_addr("BOOK_STATE_REBUILD_STALE_MASK")) != 0;
+    if (stale != (model.state_of(book) == ST_BUILDING && model.stale_flag.exists(book)
+                  && model.stale_flag[book])) begin
+      tb_error($sformatf("book %0d reads REBUILD_STALE %0d against the model", book, stale));
+    end
   endtask
 
   // Compare every counter the model keeps
@@ -275,6 +283,11 @@ class gob_env;
                          matcher.late_pulls));
     end
     $display("counters: PULL_LATE %0d, %0d late pulls seen", value, matcher.late_pulls);
+
+    // No CLEAR, no wait for a park queue
+    csr.read_counter("STALL_CLEAR_WAIT", value);
+    if (model.counter("ACC_CLEAR") == 0 && value != 0)
+      tb_error($sformatf("counter STALL_CLEAR_WAIT reads %0d with no CLEAR taken", value));
 
     // The no-far build never recenters or pulls
     if (far_levels) return;
