@@ -57,14 +57,17 @@ Tests
   empty view at ``seq`` 23, while the model holds three levels from 2950 down.
 - test ``case_far_pull_window_tail``: a late far pull sends the latest view of the ask side under
   the header of the first held event (``seq`` 27) instead of the latest one (``seq`` 33).
+- test ``case_rc_third_trigger``: ``CNT_STALL_CLEAR_WAIT`` reads 10 at the end of a case that sends
+  no CLEAR, while a third trigger waits for an engine (``CNT_TRIG_WAIT`` reads 542).
 - test ``case_rc_clear_mid_jump``: as ``case_snap_clear_rebuild``.
 - test ``park_full_pnr``: as ``case_exc_far_full_formal``.
 - test ``far_full_pnr``: as ``case_exc_far_full_formal``.
 - test ``rc_evict_race``: the side checker's assertion ``a_view_full`` fires while a recentering
   runs with far traffic of other books.
-- test ``rc_random_s71``: a view skips a far level. The side publishes a farther far level, or fewer
+- test ``rc_random_s71``: as ``case_far_pull_window_tail``, an update of book 5 carries the view of
+  ``seq`` 1649 under the header of ``seq`` 1648.
+- test ``rc_random_s72``: a view skips a far level. The side publishes a farther far level, or fewer
   levels, while a nearer far level is held and no FAR_FULL was raised.
-- test ``rc_random_s72``: as ``rc_random_s71``.
 - test ``rc_random_tob_s75``: a bid side is published again with the header of an older REPLACE
   (``seq`` 7901) and an unchanged view, about 90 cycles after the update of the next event.
 - test ``rc_random_pnr_s73``: as ``case_exc_far_full_formal``.
@@ -77,7 +80,8 @@ Tests
   with their final view after the jump.
 - test ``rc_jump_above_far50``: as ``rc_jump_empty_far50``.
 - test ``rc_jump_above_far100``: as ``rc_evict_race``.
-- test ``rc_two_jumps_far50``: as ``rc_jump_empty_far50``.
+- test ``rc_two_jumps_far50``: as ``rc_jump_empty_far50``, or a book side of another book that is
+  never published with its final view, as in ``rc_jump_empty_far100``.
 - test ``rc_two_jumps_pnr``: as ``case_exc_far_full_formal``.
 - test ``rc_far_latency``: as ``rc_jump_empty_far50``.
 - test ``rc_far_latency_pnr``: as ``case_exc_far_full_formal``.

@@ -138,18 +138,22 @@ below.
      - AXI4-Lite master tasks. Register offsets and fields come from the C
        register header through a DPI-C file, so the testbench and software use
        one map. Every directory write checks its response against the
-       model's one-locate rule, and a book's state and epoch can be read back
-       and compared.
+       model's one-locate rule, and a book's state, epoch and
+       ``REBUILD_STALE`` can be read back and compared.
    * - Exception drain
      - Pops the exception queue while random traffic runs and at the end of
-       every test, and compares every entry with the model's
+       every test, and compares every entry with the model's. Rejects and
+       late entries are each matched in event order, but an entry may also
+       match an earlier one still unmatched, because an event of a parked
+       book queues its entry when it is replayed.
    * - Latency monitor
      - Measures the cycles from each view-changing beat's handshake to its
        update, and checks the direct-path latency exactly where the
        specification fixes it (see `Direct-path latency`_)
    * - Counter check
-     - Reads every global counter at the end of a test and compares it with
-       the model's, and ``UPD_SENT`` with the updates received
+     - Compares the counters that the model can predict at the end of a
+       test (see `Counter check`_), and ``UPD_SENT`` with the updates
+       received
    * - Assertion watch
      - Counts every failed bound assertion and every other error that the
        simulator reports, through its VPI error callback
@@ -239,6 +243,30 @@ was waiting, the rules for a change that meets a popped update or an update
 being formatted can send the merged ask update first and the bid side
 again after it, and the order is then not checked. The end of each test
 prints how many both-sides events had the order checked.
+
+Counter check
+~~~~~~~~~~~~~
+
+At the end of every test the counter check compares the following:
+
+* the accept counters, ``CNT_UNTRACKED``, ``CNT_SEQ_GAP`` and every
+  ``CNT_EXC(r)`` with the model's counts,
+* ``BOOK_APPLIED`` and ``BOOK_REJECTED`` of every book that the model saw
+  an event of, with the model's counts,
+* ``BOOK_UPDATES`` of the same books, exactly while ``CNT_PULL_LATE``
+  reads 0 and otherwise as at most the model's count, because a late far
+  pull sends only the latest of the views it held,
+* ``CNT_FAR_FULL_ENGINE`` against 0, because every test keeps the far store
+  below the load at which evictions lose levels,
+* ``CNT_PULL_LATE`` against the late pulls that the update checker
+  matched, which it must reach,
+* ``CNT_STALL_CLEAR_WAIT`` against 0 in a test without a CLEAR, and
+  ``CNT_TRIG_WAIT``, ``CNT_PULL_LATE``, ``CNT_SLIDE_DONE`` and
+  ``CNT_JUMP_DONE`` against 0 in the no-far build.
+
+The other stall counters, and the slide and jump counts of the default
+build, depend on timing that the model does not follow. The recentering
+tests check the slide and jump counts that they cause.
 
 Traffic at every size
 ~~~~~~~~~~~~~~~~~~~~~
@@ -584,14 +612,14 @@ window, which the default build now accepts into the far store, so it
 uses a price past the end of the moved range. The ``nofar_window_edge``
 case holds for the no-far build only and runs on ``tb_nofar``.
 
-Cases that cannot pass yet
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+Cases of the units of this release
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The cases whose names begin with ``snap_`` need the rebuild, those whose
-names begin with ``far_``, ``rc_`` or ``park_`` need the far store,
-recentering and the park queues, and those whose names begin with ``gap_``
-and ``dir_`` need the gap flags of every book side and the one-locate
-directory. The known-issues list names each of them.
+The cases whose names begin with ``snap_`` exercise the rebuild, those whose
+names begin with ``far_``, ``rc_`` or ``park_`` the far store, recentering
+and the park queues, and those whose names begin with ``gap_`` and ``dir_``
+the gap flags of every book side and the one-locate directory. The
+known-issues list names those that fail.
 
 Recentering tests
 -----------------
@@ -640,10 +668,11 @@ their anchors inside the inner buckets, or on far levels on the worse side
        so that the model sees every level and nothing lost or reordered goes
        unnoticed.
    * - ``far_full``
-     - At the make pnr size, one new far level per cycle over every book
-       side until the first exception. The first FAR_FULL must mark its book
-       STALE, and the updates are checked afterwards against the model,
-       given the design's FAR_FULL and TABLE_FULL decisions.
+     - At the make pnr size and with ``+far_replay``, one new far level per
+       cycle over every book side until the first exception. Every FAR_FULL
+       must mark its book STALE and be counted in ``CNT_EXC(8)``, and the
+       updates and exception entries are checked at the end against the far
+       replay.
 
 ``rc_measure`` takes the number of slides and jumps and the longest
 trigger-to-release time of each from the recentering registers, and fails when
@@ -653,9 +682,10 @@ recorded with its cycle and book, and a REPLACE counts two slots. The interval
 starts 12 cycles after the first trigger's handshake, when it reaches the
 recentering unit, and ends the register's time after the last trigger's
 arrival. The rate is the other books' slots in that interval divided by its
-length, and it must be at least 0.9. Events of the recentered book are sent
-only in the first cycles after its trigger, so they fall outside the interval.
-The test also reports how long after the release the book's last parked event
+length, and it must be at least 0.9. The cancels of each recentered book
+follow its trigger after 16 events of other books, so that they arrive once
+its park queue is bound and are parked. They are left out of the count. The
+test also reports how long after the release the book's last parked event
 was published, beside the figures.
 
 Requirements and corner cases
