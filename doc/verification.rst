@@ -685,8 +685,9 @@ arrival. The rate is the other books' slots in that interval divided by its
 length, and it must be at least 0.9. The cancels of each recentered book
 follow its trigger after 16 events of other books, so that they arrive once
 its park queue is bound and are parked. They are left out of the count. The
-test also reports how long after the release the book's last parked event
-was published, beside the figures.
+test also reports how long after the end of the interval each book's last
+parked event was published, beside the figures. With two jumps the shorter
+one ends first, so this time can be negative for its book.
 
 Requirements and corner cases
 -----------------------------
@@ -949,14 +950,13 @@ largest jumps (``+largest``) as tests of their own.
 Results
 -------
 
-The top-level list was run on the RTL of this release through the test
-runner (the unit list was not run with it), with assertions on. This
-release does not yet contain the rebuild, the park queues, the far store,
-the gap flags of every book side, the one-locate directory or the order
-hash of the locate, so the tests that need them fail, each with its line in
-the known-issues list. The runner counted 52 passing, 33 known failing and
-none failing otherwise. ``exc_far_full`` was added after that run and
-fails in the same way as the ``far_`` cases. Coverage has not been run.
+The top-level list was run on the integrated RTL of this release through
+the test runner that ``make test`` calls, without the unit list and with
+assertions on. It is the first run with every unit of the
+release in ``gob_top``. The runner counted 65 passing, 56 known failing and
+none failing otherwise. Each known failure has its line in the known-issues
+list, and all of them are faults of the design against the specification.
+Coverage has not been run.
 
 .. list-table::
    :header-rows: 1
@@ -965,57 +965,76 @@ fails in the same way as the ``far_`` cases. Coverage has not been run.
    * - Tests
      - Outcome
      - Result
-   * - The 38 directed cases not named below
+   * - The directed cases not named below, including ``far_add_above_window``,
+       ``far_add_best_now``, ``far_jump_midflight``, ``far_row_share``,
+       ``park_replace_split``, ``rc_dense_drain``, ``rc_jump_busy_book``,
+       ``rc_range_edges``, ``rc_reset_mid_jump``, ``rc_trigger_corners``,
+       ``rc_two_jumps``, ``dir_remap``, ``gap_held_update``,
+       ``ordtab_shared_id`` and ``snap_reset_midbuild``
      - Pass
      - None failing
-   * - ``refill_dense_chain``, ``snap_reset_midbuild``, ``base_change``,
-       ``nofar_window_edge``
+   * - Every test at the make pnr or formal size (17 tests)
+     - Fail
+     - The recentering unit does not elaborate at these sizes
+   * - ``snap_`` cases other than ``snap_reset_midbuild``, ``dir_two_locates``,
+       ``dir_locate_change``, ``gap_every_side``, ``far_window_place``,
+       ``rc_clear_mid_jump``, ``random_rebuild_s16``, ``hold_s51``
+     - Fail
+     - A CLEAR fires the rebuild's assertion ``a_bind_free``
+   * - ``random_tob_s14``, ``random_rebuild_s15``, ``random_nofar_s17``
+     - Fail
+     - The recentering assertion ``a_slot_snap_idle`` fires after a CLEAR
+       followed by events of its book
+   * - ``nofar_window_edge``
+     - Fail
+     - The no-far build takes an ADD past the window as a far level
+   * - ``seq_gap``, ``random_s11`` to ``random_s13``
+     - Fail
+     - A gap flag is carried by two updates in a row
+   * - ``deep_side``, ``far_slide_park``, ``far_add_back_to_back``,
+       ``far_pull_add_race``, ``rc_random_s72``, ``rc_far_latency``,
+       ``rc_jump_empty_far50``, ``rc_jump_above_far50``,
+       ``rc_two_jumps_far50``, ``rc_jump_empty_far100``
+     - Fail
+     - A view skips or loses a far level, or a side is never published with
+       its final view
+   * - ``far_pull_window_tail``, ``rc_random_s71``
+     - Fail
+     - A late far pull carries the header of an older event
+   * - ``rc_evict_race``, ``rc_slide_up_far50``, ``rc_slide_up_far100``,
+       ``rc_jump_above_far100``
+     - Fail
+     - The side assertion ``a_view_full`` fires after the measurement
+   * - ``rc_random_tob_s75``
+     - Fail
+     - A side is published again with an older header and no change
+   * - ``rc_third_trigger``
+     - Fail
+     - ``CNT_STALL_CLEAR_WAIT`` counts without a CLEAR
+   * - ``park_full``
      - Pass
-     - New or changed cases that this release already meets
-   * - ``far_`` cases, ``exc_far_full``
-     - Fail
-     - The far store, recentering and the park queues are not integrated
-   * - ``snap_`` cases other than ``snap_reset_midbuild``
-     - Fail
-     - The rebuild is not integrated, so a CLEAR does nothing and the
-       snapshot publishes
-   * - ``seq_gap``, ``gap_every_side``, ``gap_held_update``
-     - Fail
-     - The gap flag still goes to the book of the beat that revealed it
-   * - ``dir_two_locates``, ``dir_remap``, ``dir_locate_change``
-     - Fail
-     - The directory takes a second locate for a book and a locate change
-       marks nothing
-   * - ``ordtab_shared_id``
-     - Fail
-     - The 41st ADD of one order ID is TABLE_FULL, because the hash does not
-       yet take the locate
-   * - ``random_`` and ``hold_`` tests
-     - Fail
-     - Their mix has sequence gaps and CLEAR and LIVE beats, which need the
-       gap flags and the rebuild
-   * - ``latency``, ``latency_tob``, ``latency_pnr``
+     - 832 events behind two jumps, 408 cycles stalled on the full queue
+   * - ``rc_slide_down_far50``, ``rc_slide_down_far100``
      - Pass
-     - 480, 293 and 480 updates, minimum 14 and maximum 15 cycles
+     - Longest slide 178 and 190 cycles (limit 400), other books at 0.927
+       and 0.932 slots per cycle
+   * - ``rc_two_jumps_far100``
+     - Pass
+     - Longest jump 858 cycles (limit 1,200), other books at 0.956 slots
+       per cycle
+   * - ``latency``, ``latency_tob``
+     - Pass
+     - 480 and 293 direct-path updates, minimum 14 and maximum 15 cycles
    * - ``throughput``, ``throughput_ready50``
      - Pass
      - 1.000 slots per cycle over 200,000 events in both
    * - ``fill_s41`` to ``fill_s43``
      - Pass
-     - First TABLE_FULL at 88.36%, 87.92% and 88.39% load
-   * - ``fill_pnr_s44``, ``fill_formal_s45``
-     - Pass
-     - No TABLE_FULL up to 94.92% and 93.75% load, where the test stops
+     - First TABLE_FULL at 87.59%, 88.33% and 88.62% load
 
-In a local copy of the testbench that reports errors without stopping,
-``random_s12``, ``random_pnr_s61`` and ``random_formal_s63`` ran to their
-end. Their errors were updates and exception entries that the model, which
-applies the CLEAR and LIVE beats of the mix, did not expect, and gap flags.
-No latency error was reported, and the direct-path latency stayed at 14
-and 15 cycles.
-
-At the formal size the order table does not always hold the fill target
-under mixed traffic. A trial of the formal random test (seed 125) with the
-load held at three quarters of the 16 entries, instead of half, met a
-TABLE_FULL below 85% load, although ``fill_formal_s45`` fills to 93.75% with
-ADDs alone. The random test therefore holds the load at half the table.
+The failing measurement tests printed their figures before they failed.
+The slides up took 145 and 167 cycles with the other books at 0.910 and
+0.922 slots per cycle (``rc_slide_up_far50`` and ``rc_slide_up_far100``),
+and the jump above the window 393 cycles at 0.944
+(``rc_jump_above_far100``). The last parked event of a recentered book was
+published 28 to 35 cycles after the end of the interval.

@@ -506,8 +506,8 @@ class gob_rc_tests extends gob_tests;
       book = busy_books[index];
       if (update_cycle.exists(book) && update_cycle[book].exists(last_parked[book])) begin
         drained = update_cycle[book][last_parked[book]] - stop;
-        $display("rc: book %0d published its last parked event %0d cycles after the release", book,
-                 drained);
+        $display("rc: book %0d published its last parked event %0d cycles after the last release",
+                 book, drained);
       end else begin
         tb_error($sformatf("rc: no update of book %0d for its last parked event", book));
       end
