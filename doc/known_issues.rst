@@ -61,6 +61,10 @@ Tests
   no CLEAR, while a third trigger waits for an engine (``CNT_TRIG_WAIT`` reads 542).
 - test ``case_rc_clear_mid_jump``: as ``case_snap_clear_rebuild``.
 - test ``park_full_pnr``: as ``case_exc_far_full_formal``.
+- test ``far_full``: no FAR_FULL is raised after 16,448 distinct far levels (16 or 17 below or above
+  the window of every book side), although the far store holds 16,384. When the far levels are then
+  deleted from the best, book 0's bid side publishes a far level (11233, quantity 69) that was
+  deleted before, under the header of an event of its ask side.
 - test ``far_full_pnr``: as ``case_exc_far_full_formal``.
 - test ``rc_evict_race``: the side checker's assertion ``a_view_full`` fires while a recentering
   runs with far traffic of other books.

@@ -668,11 +668,12 @@ their anchors inside the inner buckets, or on far levels on the worse side
        so that the model sees every level and nothing lost or reordered goes
        unnoticed.
    * - ``far_full``
-     - At the make pnr size and with ``+far_replay``, one new far level per
-       cycle over every book side until the first exception. Every FAR_FULL
-       must mark its book STALE and be counted in ``CNT_EXC(8)``, and the
-       updates and exception entries are checked at the end against the far
-       replay.
+     - At the default and make pnr sizes and with ``+far_replay``, one new
+       far level per cycle over every book side until the first exception,
+       or 64 levels past the size of the far store. Every FAR_FULL must mark
+       its book STALE and be counted in ``CNT_EXC(8)``. Every level is then
+       deleted from the best, and the updates and exception entries are
+       checked at the end against the far replay.
 
 ``rc_measure`` takes the number of slides and jumps and the longest
 trigger-to-release time of each from the recentering registers, and fails when
@@ -956,7 +957,8 @@ assertions on. It is the first run with every unit of the
 release in ``gob_top``. The runner counted 65 passing, 56 known failing and
 none failing otherwise. Each known failure has its line in the known-issues
 list, and all of them are faults of the design against the specification.
-Coverage has not been run.
+The default-size ``far_full`` test was added after that run and fails as
+its line states. Coverage has not been run.
 
 .. list-table::
    :header-rows: 1
@@ -1011,6 +1013,10 @@ Coverage has not been run.
    * - ``rc_third_trigger``
      - Fail
      - ``CNT_STALL_CLEAR_WAIT`` counts without a CLEAR
+   * - ``far_full``
+     - Fail
+     - No FAR_FULL with more far levels than the far store holds, and a
+       deleted far level published again
    * - ``park_full``
      - Pass
      - 832 events behind two jumps, 408 cycles stalled on the full queue

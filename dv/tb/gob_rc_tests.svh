@@ -801,6 +801,13 @@ class gob_rc_tests extends gob_tests;
     env.csr.read_counter("EXC_FAR_FULL", counted);
     if (counted != far_full)
       tb_error($sformatf("far_full: EXC_FAR_FULL reads %0d, %0d popped", counted, far_full));
+
+    // Delete every level from the best, so that a level lost without FAR_FULL is seen
+    for (int unsigned book = 0; book < books; book++) begin
+      for (int side = 0; side < 2; side++) reveal(book, side[0]);
+    end
+    env.feed.wait_done();
+    $display("far_full: every level deleted from the best");
   endtask
 
   // Random traffic with recentering
