@@ -294,7 +294,8 @@ class gob_env;
     names = '{"TRIG_WAIT", "PULL_LATE", "SLIDE_DONE", "JUMP_DONE"};
     foreach (names[index]) begin
       csr.read_counter(names[index], value);
-      if (value != 0) tb_error($sformatf("counter %s reads %0d in the no-far build", names[index], value));
+      if (value != 0)
+        tb_error($sformatf("counter %s reads %0d in the no-far build", names[index], value));
     end
   endtask
 

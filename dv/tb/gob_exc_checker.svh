@@ -61,7 +61,8 @@ class gob_exc_checker;
     overflow = late_reason(seen.reason);
     index    = overflow ? overflow_next : reject_next;
     for (; index < model.exceptions.size(); index++) begin
-      if (late_reason(model.exceptions[index].reason) != overflow || matched.exists(index)) continue;
+      if (late_reason(model.exceptions[index].reason) != overflow || matched.exists(index))
+        continue;
       if (same(model.exceptions[index], seen)) begin
         matched[index] = 1;
         advance(overflow);

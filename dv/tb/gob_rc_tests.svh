@@ -1,6 +1,6 @@
 // Recentering tests and measurements
 
-// Recentering figures, named as in the register header without GOB_
+// Recentering counters and registers, named as in the register header without GOB_CNT_ or GOB_
 localparam string RC_SLIDE_COUNT = "SLIDE_DONE";
 localparam string RC_JUMP_COUNT = "JUMP_DONE";
 localparam string RC_SLIDE_MAX = "RC_SLIDE_MAX";
@@ -107,7 +107,7 @@ class gob_rc_tests extends gob_tests;
       env.csr.read_counter(name, value);
     end else if (gob_reg_known(name) != 0) begin
       env.csr.read(reg_addr(name), word);
-      word = word & reg_addr("RC_MAX_CYCLES_MASK");
+      word  = word & reg_addr("RC_MAX_CYCLES_MASK");
       value = word;
     end else begin
       tb_error({"recentering register not in the header: ", name});
@@ -784,10 +784,9 @@ class gob_rc_tests extends gob_tests;
       if (seen.reason == EXC_FAR_FULL) begin
         far_full++;
         foreach (env.feed.log[entry]) if (env.feed.log[entry].seq == seen.seq) position = entry;
-        $display(
-            "far_full: FAR_FULL on book %0d seq %0d at beat %0d, %0.1f%% of the far store",
-            seen.book, seen.seq, position + 1,
-            100.0 * (position + 1) / (FAR_BANKS * FAR_ROWS * FAR_WAYS));
+        $display("far_full: FAR_FULL on book %0d seq %0d at beat %0d, %0.1f%% of the far store",
+                 seen.book, seen.seq, position + 1,
+                 100.0 * (position + 1) / (FAR_BANKS * FAR_ROWS * FAR_WAYS));
         env.csr.write(reg_addr("BOOK_SEL"), seen.book);
         env.csr.read(reg_addr("BOOK_STATE"), word);
         if ((word & reg_addr("BOOK_STATE_STATE_MASK")) != ST_STALE) begin
