@@ -121,6 +121,8 @@ class gob_tests;
       void'(env.model.set_directory(locate_of(book), book, 1));
       env.csr.set_base(book, base_of(book));
       env.model.set_base(book, base_of(book));
+      env.log_register(REG_DIRECTORY, locate_of(book), book, 1);
+      env.log_register(REG_BASE, book, base_of(book), 1);
     end
     $display("directory and bases set for %0d books", count);
   endtask
@@ -666,6 +668,9 @@ class gob_tests;
     // Hand the replay to the common end checks
     env.model.exceptions = replay.exceptions;
     env.model.counters = replay.counters;
+    env.model.book_applied = replay.book_applied;
+    env.model.book_rejected = replay.book_rejected;
+    env.model.book_updates = replay.book_updates;
     env.exceptions.reject_next = replay.exceptions.size();
     env.strategy.deferred = 0;
     env.matcher.model = replay;
