@@ -30,6 +30,10 @@ module gob_rc_engine
     input  logic                   release_ok,
     output logic                   claimed,
 
+    // Merge slot of the pull engine still to come
+    input logic              pull_open,
+    input logic [BOOK_W-1:0] pull_open_book,
+
     // Epoch lookup, valid when selected
     input logic               epoch_sel,
     input logic [EPOCH_W-1:0] epoch_in,
@@ -45,11 +49,11 @@ module gob_rc_engine
 
     // Side state
     input  logic                st_valid,
-    input  logic [         7:0] st_win_bucket[2],
+    input  bucket_t             st_win_bucket[2],
     input  logic [BM_ROW_W-1:0] st_bitmap    [2],
     input  logic [         1:0] st_best_valid,
     input  logic [OFFSET_W-1:0] st_best      [2],
-    output logic [         7:0] wr_win_bucket,
+    output bucket_t             wr_win_bucket,
     output logic [BM_ROW_W-1:0] wr_bitmap,
 
     // Far store
@@ -68,6 +72,7 @@ module gob_rc_engine
   localparam int unsigned ROWS = LVL_ROWS_PER_WIN;
   localparam int unsigned PEND_W = LVL_SLOT_W + 1;
   localparam int unsigned TAG_CNT_W = TAG_W + 1;
+  localparam int unsigned WRITE_GAP = 9;
 
   typedef enum logic [3:0] {
     E_IDLE,
@@ -203,6 +208,8 @@ module gob_rc_engine
   logic                           mine_s11;
   logic                           mine_s12;
   logic                           skip_slot;
+  logic                           side_written;
+  logic                           read_ok;
 
   // Ring bucket of a ring row
   /* verilator lint_off UNUSEDSIGNAL */
@@ -260,6 +267,19 @@ module gob_rc_engine
   assign mine_s10 = pipe.s[10].valid && pipe.s[10].kind == SLOT_ENGINE && pipe.s[10].engine == ENGINE;
   assign mine_s11 = pipe.s[11].valid && pipe.s[11].kind == SLOT_ENGINE && pipe.s[11].engine == ENGINE;
   assign mine_s12 = pipe.s[12].valid && pipe.s[12].kind == SLOT_ENGINE && pipe.s[12].engine == ENGINE;
+
+  // Hold the side read back while a side write of the book is fewer than WRITE_GAP slots ahead,
+  // or a pull merge of the book is still to come, because the read at S4 would miss that write
+  always_comb begin
+    side_written = 1'b0;
+    for (int unsigned k = 1; k <= WRITE_GAP; k++) begin
+      if (pipe.s[k].valid && pipe.s[k].kind == SLOT_ENGINE && pipe.s[k].eng.book == book &&
+          (pipe.s[k].eng.side_we || pipe.s[k].eng.side_zero || pipe.s[k].eng.pull_merge)) begin
+        side_written = 1'b1;
+      end
+    end
+    read_ok = !side_written && !(pull_open && pull_open_book == book);
+  end
 
   // Best price from the cache, else the nearest far bucket on the better side. A window with
   // levels and an empty cache is left where it is, because its best level is not known.
@@ -568,7 +588,7 @@ module gob_rc_engine
           if (epoch_sel) begin
             epoch_valid <= 1'b1;
           end
-          if (quiet[queue] && epoch_valid && settled) begin
+          if (quiet[queue] && epoch_valid && settled && read_ok) begin
             state <= E_READ;
           end
         end
@@ -803,9 +823,9 @@ module gob_rc_engine
   end
 
   always_comb begin
-    logic [7:0] distance;
+    bucket_t distance;
     distance  = (target > old_bucket) ? target - old_bucket : old_bucket - target;
-    done_jump = jump || distance > 8'd1;
+    done_jump = jump || distance > bucket_t'(1);
   end
 
 endmodule

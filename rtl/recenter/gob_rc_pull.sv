@@ -20,9 +20,10 @@ module gob_rc_pull
     input gob_level_t mon_level,
     input logic       mon_full,
 
-    // Books claimed by the recentering engines
-    input logic [       1:0] rc_claimed,
-    input logic [BOOK_W-1:0] rc_book   [2],
+    // Books claimed by the recentering engines, and a merge that they must wait for
+    input  logic [       1:0] rc_claimed,
+    input  logic [BOOK_W-1:0] rc_book   [2],
+    output logic              open,
 
     // Epoch lookup, valid when selected
     output logic [ BOOK_W-1:0] book,
@@ -48,6 +49,7 @@ module gob_rc_pull
   localparam int unsigned Q_CNT_W = Q_W + 1;
   localparam int unsigned USED_W = $clog2(PULL_LEVELS + 1);
   localparam int unsigned TAG_CNT_W = TAG_W + 1;
+  localparam int unsigned END_W = OFFSET_W + 1;
   localparam logic [OFFSET_W-1:0] RANK_LAST = '1;
 
   typedef enum logic [2:0] {
@@ -99,12 +101,12 @@ module gob_rc_pull
   // Scan
   state_e                        state;
   logic        [    EPOCH_W-1:0] epoch;
-  logic        [   OFFSET_W-1:0] from_rank;
+  logic        [   OFFSET_W-1:0] first_rank;
   logic        [   OFFSET_W-1:0] cursor;
   logic                          cursor_end;
   logic        [   OFFSET_W-1:0] look_rank;
   logic        [   OFFSET_W-1:0] look_last;
-  logic        [   OFFSET_W-1:0] known;
+  logic        [      END_W-1:0] known_end;
   logic                          capped;
   logic                          complete;
   logic                          seek_out;
@@ -116,14 +118,13 @@ module gob_rc_pull
   logic                          seek_retry;
   logic                          seek_rsp;
   logic                          look_rsp;
-  logic                          drop;
 
   // Levels found, best first
   level_t      [PULL_LEVELS-1:0] found;
   logic        [     USED_W-1:0] used;
   level_t      [PULL_LEVELS-1:0] list;
   logic        [     USED_W-1:0] list_used;
-  logic        [   OFFSET_W-1:0] list_known;
+  logic        [      END_W-1:0] list_end;
 
   // Far requests and responses
   logic                          freq_valid;
@@ -235,7 +236,7 @@ module gob_rc_pull
                      pipe.s[11].book == active.book && pipe.s[11].side == active.side;
   assign mon_rank = rank_of(active.side, pipe.s[11].offset);
   assign mon_value = mon_full ? '0 : mon_level;
-  assign mon_known = mon_rank > from_rank && mon_rank <= known;
+  assign mon_known = mon_rank >= first_rank && END_W'(mon_rank) < known_end;
 
   // Far requests: a bucket search, then the lookups of the bucket found
   assign room = (tags_out + TAG_CNT_W'(freq_valid)) < TAG_CNT_W'(TAGS);
@@ -322,7 +323,7 @@ module gob_rc_pull
     gob_level_t              value;
     list       = found;
     list_used  = used;
-    list_known = known;
+    list_end   = known_end;
     position   = '0;
     present    = 1'b0;
     for (int unsigned k = 0; k < PULL_LEVELS; k++) begin
@@ -352,7 +353,7 @@ module gob_rc_pull
         list[position].rank  = mon_rank;
         list[position].value = mon_value;
         if (used == USED_W'(PULL_LEVELS)) begin
-          list_known = list[PULL_LEVELS-1].rank;
+          list_end = END_W'(list[PULL_LEVELS-1].rank) + 1'b1;
         end else begin
           list_used = used + 1'b1;
         end
@@ -367,16 +368,16 @@ module gob_rc_pull
         list[list_used].value = value;
         list_used             = list_used + 1'b1;
       end
-      list_known = rsp_tag.rank;
+      list_end = END_W'(rsp_tag.rank) + 1'b1;
     end
     if (seek_rsp && !capped && !seek_retry) begin
-      list_known = far.rsp_found ? bucket_first - 1'b1 : RANK_LAST;
+      list_end = far.rsp_found ? END_W'(bucket_first) : END_W'(RANGE_TICKS);
     end
   end
 
   assign complete = capped || cursor_end;
   assign pop      = (state == P_MERGING && mine_s11 && pipe.s[11].eng.pull_merge) ||
-                    (state == P_DRAIN && drop && tags_out == '0 && !freq_valid);
+                    (state == P_DRAIN && tags_out == '0 && !freq_valid);
 
   // Scan control
   always_ff @(posedge clk) begin
@@ -384,7 +385,6 @@ module gob_rc_pull
       state      <= P_IDLE;
       seek_out   <= 1'b0;
       seek_dirty <= 1'b0;
-      drop       <= 1'b0;
       capped     <= 1'b0;
       cursor_end <= 1'b0;
       slot_req   <= 1'b0;
@@ -394,18 +394,20 @@ module gob_rc_pull
         P_IDLE: begin
           if (count != '0) begin
             state <= P_EPOCH;
-            drop  <= 1'b0;
           end
         end
+        // Drop a request whose book is claimed, because the recenter moves levels between the
+        // window and the far store. The side stage raises the pull again while it is needed.
         P_EPOCH: begin
-          if (epoch_sel && !claimed_now) begin
+          if (claimed_now) begin
+            state <= P_DRAIN;
+          end else if (epoch_sel) begin
             state <= P_SEEK;
           end
         end
         P_SEEK, P_LOOK: begin
           if (claimed_now || (epoch_sel && epoch_in != epoch)) begin
             state <= P_DRAIN;
-            drop  <= !claimed_now;
           end else if (complete && tags_out == '0 && !freq_valid) begin
             state <= P_MERGE;
           end else if (state == P_SEEK && seek_rsp && !capped && !seek_retry && far.rsp_found) begin
@@ -416,7 +418,7 @@ module gob_rc_pull
         end
         P_DRAIN: begin
           if (tags_out == '0 && !freq_valid) begin
-            state <= drop ? P_IDLE : P_EPOCH;
+            state <= P_IDLE;
           end
         end
         P_MERGE: begin
@@ -464,16 +466,19 @@ module gob_rc_pull
     end
   end
 
-  // Scan positions and the levels found
+  // Scan positions and the levels found. A pull from the best end of the range comes from an
+  // empty cache, so its first rank is searched too.
   always_ff @(posedge clk) begin
     if (state == P_EPOCH) begin
-      epoch     <= epoch_in;
-      from_rank <= rank_of(active.side, active.from);
-      cursor    <= rank_of(active.side, active.from) + 1'b1;
-      known     <= rank_of(active.side, active.from);
+      epoch      <= epoch_in;
+      first_rank <= (rank_of(active.side, active.from) == '0) ? '0 :
+                    rank_of(active.side, active.from) + 1'b1;
+      cursor     <= (rank_of(active.side, active.from) == '0) ? '0 :
+                    rank_of(active.side, active.from) + 1'b1;
+      known_end  <= '0;
     end else begin
-      found <= list;
-      known <= list_known;
+      found     <= list;
+      known_end <= list_end;
     end
     if (dirty_hit && !seek_rsp) begin
       dirty_rank <= dirty_low;
@@ -505,6 +510,7 @@ module gob_rc_pull
   // Take the header from the slot ahead of the merge when it belongs to the side
   assign head_event      = event_hit[head];
   assign merge_from      = active.from;
+  assign open            = state == P_MERGE || state == P_MERGING;
   assign merge_held      = active.held || (head_event && pull_wait);
   assign merge_locate    = head_event ? pipe.s[12].evt.locate : active.locate;
   assign merge_seq       = head_event ? pipe.s[12].evt.seq : active.seq;

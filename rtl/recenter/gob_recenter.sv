@@ -41,7 +41,7 @@ module gob_recenter
   logic         [       RC-1:0] slot_req;
   gob_eng_cmd_t                 slot_cmd      [RC];
   logic         [LVL_ROW_W-1:0] wdata         [RC];
-  logic         [          7:0] wr_win_bucket [RC];
+  bucket_t                      wr_win_bucket [RC];
   logic         [ BM_ROW_W-1:0] wr_bitmap     [RC];
   logic         [       RC-1:0] stale_pending;
   logic         [       RC-1:0] stale_ack;
@@ -52,6 +52,7 @@ module gob_recenter
 
   logic         [          1:0] phase;
   logic         [   BOOK_W-1:0] pull_book;
+  logic                         pull_open;
   logic                         pull_slot_req;
   gob_eng_cmd_t                 pull_slot_cmd;
 
@@ -145,6 +146,8 @@ module gob_recenter
       .release_queue(free_queue[0]),
       .release_ok   (release_ok[0]),
       .claimed      (claimed[0]),
+      .pull_open    (pull_open),
+      .pull_open_book(pull_book),
       .epoch_sel    (phase == 2'd0),
       .epoch_in     (bookst.rc_epoch),
       .slot_req     (slot_req[0]),
@@ -189,6 +192,8 @@ module gob_recenter
       .release_queue(free_queue[1]),
       .release_ok   (release_ok[1]),
       .claimed      (claimed[1]),
+      .pull_open    (pull_open),
+      .pull_open_book(pull_book),
       .epoch_sel    (phase == 2'd1),
       .epoch_in     (bookst.rc_epoch),
       .slot_req     (slot_req[1]),
@@ -230,6 +235,7 @@ module gob_recenter
       .mon_full       (far_mon.full),
       .rc_claimed     (claimed),
       .rc_book        (book),
+      .open           (pull_open),
       .book           (pull_book),
       .epoch_sel      (phase == 2'd2),
       .epoch_in       (bookst.rc_epoch),
