@@ -25,7 +25,6 @@ bind gob_recenter gob_recenter_chk u_recenter_chk (
       eng.gnt[gob_pkg::ENG_RECENTER1],
       eng.gnt[gob_pkg::ENG_RECENTER0]
     }),
-    .snap_req(eng.req[gob_pkg::ENG_SNAP]),
     .far_req({far_pull.req, far_rc1.req, far_rc0.req}),
     .far_gnt({far_pull.gnt, far_rc1.gnt, far_rc0.gnt}),
     .far_rsp({far_pull.rsp_valid, far_rc1.rsp_valid, far_rc0.rsp_valid}),

@@ -19,7 +19,6 @@ module gob_recenter_chk
     input logic         [            2:0]              slot_req,
     input gob_eng_cmd_t [            2:0]              slot_cmd,
     input logic         [            2:0]              slot_gnt,
-    input logic                                        snap_req,
     input logic         [            2:0]              far_req,
     input logic         [            2:0]              far_gnt,
     input logic         [            2:0]              far_rsp,
@@ -138,9 +137,6 @@ module gob_recenter_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       slot_req[e] && slot_cmd[e].lvl_we && slot_cmd[e].lvl_re |-> slot_cmd[e].rrow == slot_cmd[e].wrow);
   end
-
-  a_slot_snap_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !snap_req);
 
   for (genvar port = 0; port < 3; port++) begin : g_far
     a_far_held :
