@@ -4,7 +4,7 @@ module tb_recenter;
   import gob_pkg::*;
   import gob_recenter_pkg::*;
 
-  localparam int unsigned FAR_LATENCY = 4;
+  localparam int unsigned FAR_LATENCY = 3;
   localparam int unsigned RESERVE_EVERY = 16;
   localparam int unsigned SLIDE_LIMIT = 400;
   localparam int unsigned JUMP_LIMIT = 1200;
@@ -25,6 +25,19 @@ module tb_recenter;
     logic [7:0] bucket;
     logic [6:0] count;
   } far_rsp_t;
+
+  // Far request granted and not yet executed
+  typedef struct {
+    int                  port;
+    longint              granted;
+    gob_far_op_e         op;
+    int                  book;
+    logic                side;
+    logic [EPOCH_W-1:0]  epoch;
+    int                  offset;
+    gob_level_t          level;
+    logic                toward_high;
+  } far_req_t;
 
   // Main far write riding on an input slot
   typedef struct {
@@ -108,6 +121,7 @@ module tb_recenter;
 
   // Far port stand-in
   far_rsp_t                      far_rsp        [          3] [        $];
+  far_req_t                      far_later      [$];
   logic                          far_turn;
   logic        [            2:0] far_gnt;
 
@@ -216,14 +230,15 @@ module tb_recenter;
     bits[side][book][offset%WIN_TICKS] = level != '0;
   endfunction
 
-  // Execute one far request at its grant
+  // Execute one far request a cycle after its grant, after that cycle's main write
   function automatic far_rsp_t far_execute(
       input gob_far_op_e op, input int book, input logic side, input logic [EPOCH_W-1:0] epoch,
-      input int offset, input gob_level_t level, input logic toward_high, input logic from_pull);
+      input int offset, input gob_level_t level, input logic toward_high, input logic from_pull,
+      input longint granted);
     far_rsp_t rsp;
     key_t     key;
     rsp     = '{default: '0};
-    rsp.due = cycle + FAR_LATENCY;
+    rsp.due = granted + FAR_LATENCY;
     key     = key_of(book, side, offset);
     // A pull may still run on an epoch that has changed, and then finds nothing
     if (epoch != epochs[book]) begin
@@ -245,6 +260,9 @@ module tb_recenter;
           $error("far insert of book %0d side %0d offset %0d, which is present", book, side,
                  offset);
           errors++;
+          rsp.hit = 1'b1;
+          far_put(book, side, offset, '0);
+          far_put(book, side, offset, level);
         end else if (far_store.num() >= far_capacity) begin
           rsp.full = 1'b1;
           dropped.push_back(key);
@@ -253,7 +271,8 @@ module tb_recenter;
         end
       end
       FAR_DELETE: begin
-        rsp.hit = far_store.exists(key);
+        rsp.hit   = far_store.exists(key);
+        rsp.level = rsp.hit ? far_store[key] : '0;
         far_put(book, side, offset, '0);
       end
       default: begin
@@ -433,6 +452,57 @@ module tb_recenter;
     return 1'b0;
   endfunction
 
+  // Bitmap row: ring bits with one summary bit per word above them
+  function automatic logic [BM_ROW_W-1:0] bitmap_row(input logic [WIN_TICKS-1:0] ring);
+    logic [BM_ROW_W-1:0] row;
+    row                = '0;
+    row[WIN_TICKS-1:0] = ring;
+    for (int word = 0; word < BM_WORDS; word++) begin
+      row[BM_WORDS*BM_WORD_W+word] = ring[word*BM_WORD_W+:BM_WORD_W] != '0;
+    end
+    return row;
+  endfunction
+
+  function automatic bit side_write(input gob_slot_t slot);
+    return slot.valid && slot.kind == SLOT_ENGINE &&
+        (slot.eng.side_we || slot.eng.side_zero || slot.eng.pull_merge);
+  endfunction
+
+  // Slot order that the side stage needs from the engines
+  always @(posedge clk) begin
+    gob_slot_t now_slot;
+    gob_slot_t ahead;
+    now_slot = pipe.s[1];
+    ahead    = pipe.s[2];
+    if (rst_n && now_slot.valid && now_slot.kind == SLOT_ENGINE && now_slot.eng.side_re) begin
+      for (int k = 2; k <= 9; k++) begin
+        if (side_write(pipe.s[k]) && pipe.s[k].eng.book == now_slot.eng.book) begin
+          $error("side read of book %0d only %0d slots after a side write", now_slot.eng.book,
+                 k - 1);
+          errors++;
+        end
+      end
+    end
+    if (rst_n && now_slot.valid && ahead.valid && ahead.kind == SLOT_ENGINE &&
+        (ahead.eng.side_we || ahead.eng.side_zero)) begin
+      logic [BOOK_W-1:0] book;
+      logic              side;
+      book = (now_slot.kind == SLOT_ENGINE) ? now_slot.eng.book : now_slot.book;
+      side = (now_slot.kind == SLOT_ENGINE) ? now_slot.eng.side : now_slot.side;
+      if (book == ahead.eng.book && (side == ahead.eng.side || ahead.eng.side_zero)) begin
+        $error("slot of book %0d side %0d right after its side write", book, side);
+        errors++;
+      end
+    end
+    if (rst_n && now_slot.valid && now_slot.kind == SLOT_ENGINE && now_slot.eng.pull_merge) begin
+      if ((int'(dut.u_engine0.state) >= 3 && dut.u_engine0.book == now_slot.eng.book) ||
+          (int'(dut.u_engine1.state) >= 3 && dut.u_engine1.book == now_slot.eng.book)) begin
+        $error("pull merge of book %0d while an engine recenters it", now_slot.eng.book);
+        errors++;
+      end
+    end
+  end
+
   // Side state: read at S4 and shown at S6, window and bitmap written at S12
   always @(posedge clk) begin
     gob_slot_t slot;
@@ -450,7 +520,7 @@ module tb_recenter;
           end
         end
         rc.st_win_bucket[side] <= win[side][slot.eng.book];
-        rc.st_bitmap[side]     <= BM_ROW_W'(bits[side][slot.eng.book]);
+        rc.st_bitmap[side]     <= bitmap_row(bits[side][slot.eng.book]);
         rc.st_best_valid[side] <= best >= 0 && !cache_empty[side][slot.eng.book];
         rc.st_best[side]       <= OFFSET_W'((best < 0) ? 0 : best);
         rc.st_tail_valid[side] <= 1'b0;
@@ -572,6 +642,7 @@ module tb_recenter;
       for (int port = 0; port < 3; port++) begin
         far_rsp[port].delete();
       end
+      far_later.delete();
       far_turn           <= 1'b0;
       far_rc0.rsp_valid  <= 1'b0;
       far_rc1.rsp_valid  <= 1'b0;
@@ -585,31 +656,17 @@ module tb_recenter;
       if (far_rc1.rsp_valid) void'(far_rsp[1].pop_front());
       if (far_pull.rsp_valid) void'(far_rsp[2].pop_front());
 
-      // Execute the granted request ahead of this cycle's main write
+      // Hold each granted request for its execution
       if (far_gnt[0]) begin
-        far_rsp[0].push_back(far_execute(
-                             far_rc0.op,
-                             int'(far_rc0.book),
-                             far_rc0.side,
-                             far_rc0.epoch,
-                             int'(far_rc0.offset),
-                             far_rc0.level,
-                             far_rc0.toward_high,
-                             1'b0
-                             ));
+        far_later.push_back('{0, cycle, far_rc0.op, int'(far_rc0.book), far_rc0.side,
+                               far_rc0.epoch, int'(far_rc0.offset), far_rc0.level,
+                               far_rc0.toward_high});
         far_turn <= 1'b1;
       end
       if (far_gnt[1]) begin
-        far_rsp[1].push_back(far_execute(
-                             far_rc1.op,
-                             int'(far_rc1.book),
-                             far_rc1.side,
-                             far_rc1.epoch,
-                             int'(far_rc1.offset),
-                             far_rc1.level,
-                             far_rc1.toward_high,
-                             1'b0
-                             ));
+        far_later.push_back('{1, cycle, far_rc1.op, int'(far_rc1.book), far_rc1.side,
+                               far_rc1.epoch, int'(far_rc1.offset), far_rc1.level,
+                               far_rc1.toward_high});
         far_turn <= 1'b0;
       end
       if (far_gnt[2]) begin
@@ -617,16 +674,9 @@ module tb_recenter;
           $error("pull engine writes the far store");
           errors++;
         end
-        far_rsp[2].push_back(far_execute(
-                             far_pull.op,
-                             int'(far_pull.book),
-                             far_pull.side,
-                             far_pull.epoch,
-                             int'(far_pull.offset),
-                             far_pull.level,
-                             far_pull.toward_high,
-                             1'b1
-                             ));
+        far_later.push_back('{2, cycle, far_pull.op, int'(far_pull.book), far_pull.side,
+                               far_pull.epoch, int'(far_pull.offset), far_pull.level,
+                               far_pull.toward_high});
       end
 
       // Present the next responses
@@ -657,7 +707,7 @@ module tb_recenter;
     end
   end
 
-  // Main far writes at S11, applied after the engine request of the same cycle
+  // Main far writes at S11, applied ahead of the engine requests granted a cycle earlier
   always_comb begin
     gob_slot_t slot;
     slot              = pipe.s[11];
@@ -684,6 +734,23 @@ module tb_recenter;
       end else begin
         truth[key] = level;
       end
+    end
+
+    // Run the requests granted a cycle ago, which see this cycle's main write
+    while (rst_n && far_later.size() != 0 && far_later[0].granted < cycle) begin
+      far_req_t request;
+      request = far_later.pop_front();
+      far_rsp[request.port].push_back(far_execute(
+                                      request.op,
+                                      request.book,
+                                      request.side,
+                                      request.epoch,
+                                      request.offset,
+                                      request.level,
+                                      request.toward_high,
+                                      request.port == 2,
+                                      request.granted
+                                      ));
     end
   end
 
@@ -754,7 +821,8 @@ module tb_recenter;
     end
   end
 
-  // Expected merge: the far levels past the pull's start, best first
+  // Expected merge: the far levels past the pull's start, best first. A start at the best end
+  // of the range comes from an empty cache and takes the level there too.
   int pull_from_of[2][NUM_BOOKS];
 
   function automatic void check_merge(input int book, input logic side,
@@ -764,11 +832,9 @@ module tb_recenter;
     int shown;
     start = pull_from_of[side][book];
     foreach (far_store[key]) begin
-      if (key[BOOK_W+OFFSET_W:OFFSET_W+1] == BOOK_W'(book) && key[OFFSET_W] == side && rank(
-              side, int'(key[OFFSET_W-1:0])
-          ) > rank(
-              side, start
-          )) begin
+      if (key[BOOK_W+OFFSET_W:OFFSET_W+1] == BOOK_W'(book) && key[OFFSET_W] == side &&
+          (rank(side, int'(key[OFFSET_W-1:0])) > rank(side, start) ||
+           rank(side, start) == 0)) begin
         expect_offsets.push_back(int'(key[OFFSET_W-1:0]));
       end
     end
@@ -1492,6 +1558,22 @@ module tb_recenter;
       errors++;
     end else begin
       $display("  held pull: merged with the header of sequence %0d", merged_seq);
+    end
+
+    // Pulls of empty caches, which start at the best end of the range
+    offsets = {0, 1, 70, 300};
+    place_side(5, SIDE_ASK, 120, offsets);
+    prior = merges;
+    errors_before = merge_errors;
+    pull(5, SIDE_ASK, 0, 1'b0);
+    wait_merge(prior + 1, "empty ask cache pull");
+    offsets = {RANGE_TICKS - 1, RANGE_TICKS - 3, RANGE_TICKS - 200};
+    place_side(5, SIDE_BID, 100, offsets);
+    pull(5, SIDE_BID, RANGE_TICKS - 1, 1'b0);
+    wait_merge(prior + 2, "empty bid cache pull");
+    if (merge_errors == errors_before) begin
+      $display("  empty cache pulls: %0d bid levels merged, the best end included",
+               count_valid(merged));
     end
 
     // A pull that runs to the end of the range
