@@ -118,6 +118,7 @@ module gob_rc_pull
   logic                          seek_retry;
   logic                          seek_rsp;
   logic                          look_rsp;
+  logic                          drop;
 
   // Levels found, best first
   level_t      [PULL_LEVELS-1:0] found;
@@ -377,7 +378,7 @@ module gob_rc_pull
 
   assign complete = capped || cursor_end;
   assign pop      = (state == P_MERGING && mine_s11 && pipe.s[11].eng.pull_merge) ||
-                    (state == P_DRAIN && tags_out == '0 && !freq_valid);
+                    (state == P_DRAIN && drop && tags_out == '0 && !freq_valid);
 
   // Scan control
   always_ff @(posedge clk) begin
@@ -387,6 +388,7 @@ module gob_rc_pull
       seek_dirty <= 1'b0;
       capped     <= 1'b0;
       cursor_end <= 1'b0;
+      drop       <= 1'b0;
       slot_req   <= 1'b0;
       used       <= '0;
     end else begin
@@ -394,20 +396,20 @@ module gob_rc_pull
         P_IDLE: begin
           if (count != '0) begin
             state <= P_EPOCH;
+            drop  <= 1'b0;
           end
         end
-        // Drop a request whose book is claimed, because the recenter moves levels between the
-        // window and the far store. The side stage raises the pull again while it is needed.
+        // Scan again from the start after a recenter of the book, because its merge may have to
+        // publish a held view. A new epoch drops the request.
         P_EPOCH: begin
-          if (claimed_now) begin
-            state <= P_DRAIN;
-          end else if (epoch_sel) begin
+          if (epoch_sel && !claimed_now) begin
             state <= P_SEEK;
           end
         end
         P_SEEK, P_LOOK: begin
           if (claimed_now || (epoch_sel && epoch_in != epoch)) begin
             state <= P_DRAIN;
+            drop  <= !claimed_now;
           end else if (complete && tags_out == '0 && !freq_valid) begin
             state <= P_MERGE;
           end else if (state == P_SEEK && seek_rsp && !capped && !seek_retry && far.rsp_found) begin
@@ -418,7 +420,7 @@ module gob_rc_pull
         end
         P_DRAIN: begin
           if (tags_out == '0 && !freq_valid) begin
-            state <= P_IDLE;
+            state <= drop ? P_IDLE : P_EPOCH;
           end
         end
         P_MERGE: begin

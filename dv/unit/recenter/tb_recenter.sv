@@ -1614,8 +1614,7 @@ module tb_recenter;
       $display("  pull beside jumps: %0d levels merged", count_valid(merged));
     end
 
-    // A pull whose book is claimed for a recenter is dropped, and the side stage raises it
-    // again for the next event after the release
+    // A pull whose book is claimed for a recenter starts again after the release
     offsets = {};
     add_bucket(offsets, 50, 1);
     add_bucket(offsets, 53, 4);
@@ -1626,14 +1625,6 @@ module tb_recenter;
     errors_before = merge_errors;
     pull(8, SIDE_BID, 50 * BUCKET_TICKS, 1'b0);
     recenter(8, SIDE_BID, 1'b0, SLIDE_LIMIT, "slide during a pull");
-    repeat (40) @(negedge clk);
-    if (merges != prior || dut.u_pull.state != 0) begin
-      $error("pull during a recenter: %0d merges, engine not idle", merges - prior);
-      errors++;
-    end else begin
-      $display("  pull during a recenter: dropped without a merge");
-    end
-    pull(8, SIDE_BID, 50 * BUCKET_TICKS, 1'b0);
     wait_merge(prior + 1, "pull after a recenter");
     if (merge_errors == errors_before) begin
       $display("  pull after a recenter: %0d levels merged", count_valid(merged));
