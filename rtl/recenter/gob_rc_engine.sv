@@ -28,11 +28,9 @@ module gob_rc_engine
     output logic                   release_req,
     output logic [   PARK_Q_W-1:0] release_queue,
     input  logic                   release_ok,
-    output logic                   claimed,
 
-    // Merge slot of the pull engine still to come
-    input logic              pull_open,
-    input logic [BOOK_W-1:0] pull_open_book,
+    // Pull of the book queued or running
+    input logic pull_wait,
 
     // Epoch lookup, valid when selected
     input logic               epoch_sel,
@@ -260,7 +258,6 @@ module gob_rc_engine
 
   // Side state not yet read, so a trigger for the side now adds nothing
   assign unread = state == E_CLAIM || state == E_QUIET;
-  assign claimed = (state > E_CLAIM);
 
   // Find own slots in the pipeline
   assign mine_s6 = pipe.s[6].valid && pipe.s[6].kind == SLOT_ENGINE && pipe.s[6].engine == ENGINE;
@@ -269,7 +266,7 @@ module gob_rc_engine
   assign mine_s12 = pipe.s[12].valid && pipe.s[12].kind == SLOT_ENGINE && pipe.s[12].engine == ENGINE;
 
   // Hold the side read back while a side write of the book is fewer than WRITE_GAP slots ahead,
-  // or a pull merge of the book is still to come, because the read at S4 would miss that write
+  // because the read at S4 would miss that write, and while a pull of the book is not done
   always_comb begin
     side_written = 1'b0;
     for (int unsigned k = 1; k <= WRITE_GAP; k++) begin
@@ -278,7 +275,7 @@ module gob_rc_engine
         side_written = 1'b1;
       end
     end
-    read_ok = !side_written && !(pull_open && pull_open_book == book);
+    read_ok = !side_written && !pull_wait;
   end
 
   // Best price from the cache, else the nearest far bucket on the better side. A window with

@@ -20,10 +20,9 @@ module gob_rc_pull
     input gob_level_t mon_level,
     input logic       mon_full,
 
-    // Books claimed by the recentering engines, and a merge that they must wait for
-    input  logic [       1:0] rc_claimed,
+    // Pulls that the recentering engines wait for
     input  logic [BOOK_W-1:0] rc_book   [2],
-    output logic              open,
+    output logic [       1:0] rc_wait,
 
     // Epoch lookup, valid when selected
     output logic [ BOOK_W-1:0] book,
@@ -93,10 +92,17 @@ module gob_rc_pull
   logic                          event_s12;
   logic        [ PULL_QUEUE-1:0] event_hit;
   logic                          req_dup;
+  logic        [ PULL_QUEUE-1:0] req_hit;
+  logic                          head_closer;
+  logic                          rescan;
+  logic                          again;
   logic                          head_event;
   logic                          push;
   logic                          pop;
   entry_t                        active;
+  logic        [   LOCATE_W-1:0] last_locate;
+  logic        [      SEQ_W-1:0] last_seq;
+  logic        [       TS_W-1:0] last_timestamp;
 
   // Scan
   state_e                        state;
@@ -118,7 +124,6 @@ module gob_rc_pull
   logic                          seek_retry;
   logic                          seek_rsp;
   logic                          look_rsp;
-  logic                          drop;
 
   // Levels found, best first
   level_t      [PULL_LEVELS-1:0] found;
@@ -150,8 +155,9 @@ module gob_rc_pull
   gob_level_t                    mon_value;
   logic                          mon_known;
 
-  logic                          claimed_now;
   logic                          mine_s11;
+  logic                          merge_s11;
+  logic                          merge_s12;
 
   function automatic logic [OFFSET_W-1:0] offset_of(input logic side,
                                                     input logic [OFFSET_W-1:0] rank);
@@ -163,14 +169,14 @@ module gob_rc_pull
                      (pipe.s[12].kind == SLOT_EVENT || pipe.s[12].kind == SLOT_REPLACE_ADD);
 
   always_comb begin
-    req_dup = 1'b0;
     for (int unsigned q = 0; q < PULL_QUEUE; q++) begin
       event_hit[q] = queued[q] && event_s12 && pipe.s[12].book == queue[q].book &&
                      pipe.s[12].evt.side == queue[q].side;
-      if (queued[q] && queue[q].book == pull_book && queue[q].side == pull_side) begin
-        req_dup = 1'b1;
-      end
+      req_hit[q] = pull_req && queued[q] && queue[q].book == pull_book &&
+                   queue[q].side == pull_side;
     end
+    req_dup     = req_hit != '0;
+    head_closer = req_hit[head] && rank_of(pull_side, pull_from) < rank_of(pull_side, active.from);
   end
 
   assign push   = pull_req && !req_dup && count != Q_CNT_W'(PULL_QUEUE);
@@ -198,6 +204,9 @@ module gob_rc_pull
   // Keep the header of each queued side's latest event, and whether its view was held
   always_ff @(posedge clk) begin
     for (int unsigned q = 0; q < PULL_QUEUE; q++) begin
+      if (req_hit[q]) begin
+        queue[q].from <= pull_from;
+      end
       if (event_hit[q]) begin
         queue[q].locate    <= pipe.s[12].evt.locate;
         queue[q].seq       <= pipe.s[12].evt.seq;
@@ -212,18 +221,33 @@ module gob_rc_pull
       queue[tail].side      <= pull_side;
       queue[tail].from      <= pull_from;
       queue[tail].held      <= pull_wait;
-      queue[tail].locate    <= pipe.s[12].evt.locate;
-      queue[tail].seq       <= pipe.s[12].evt.seq;
-      queue[tail].timestamp <= pipe.s[12].evt.timestamp;
+      queue[tail].locate    <= event_s12 ? pipe.s[12].evt.locate : last_locate;
+      queue[tail].seq       <= event_s12 ? pipe.s[12].evt.seq : last_seq;
+      queue[tail].timestamp <= event_s12 ? pipe.s[12].evt.timestamp : last_timestamp;
     end
   end
 
-  // Stop while a recentering engine holds the book, and start again after its release
+  // Keep the header of the last merge for a pull that its slot raises at S12, because an
+  // engine slot carries no event header of its own
+  always_ff @(posedge clk) begin
+    if (mine_s11 && pipe.s[11].eng.pull_merge) begin
+      last_locate    <= merge_locate;
+      last_seq       <= merge_seq;
+      last_timestamp <= merge_timestamp;
+    end
+  end
+
+  // Hold back a recenter of a book with a pull queued or running. Its merge may have to
+  // publish a held view, and levels the recenter moves into the window would be missing from it.
+  // The merge slot counts until S12, where it may raise the next pull of its side.
   always_comb begin
-    claimed_now = 1'b0;
     for (int unsigned e = 0; e < 2; e++) begin
-      if (rc_claimed[e] && rc_book[e] == active.book) begin
-        claimed_now = 1'b1;
+      rc_wait[e] = (merge_s11 && pipe.s[11].eng.book == rc_book[e]) ||
+                   (merge_s12 && pipe.s[12].eng.book == rc_book[e]);
+      for (int unsigned q = 0; q < PULL_QUEUE; q++) begin
+        if (queued[q] && queue[q].book == rc_book[e]) begin
+          rc_wait[e] = 1'b1;
+        end
       end
     end
   end
@@ -231,6 +255,9 @@ module gob_rc_pull
   assign book = active.book;
   assign mine_s11 = pipe.s[11].valid && pipe.s[11].kind == SLOT_ENGINE &&
                     pipe.s[11].engine == ENG_FAR_PULL;
+  assign merge_s11 = mine_s11 && pipe.s[11].eng.pull_merge;
+  assign merge_s12 = pipe.s[12].valid && pipe.s[12].kind == SLOT_ENGINE &&
+                     pipe.s[12].engine == ENG_FAR_PULL && pipe.s[12].eng.pull_merge;
 
   // Main far write on the active side
   assign mon_hit   = state != P_IDLE && state != P_EPOCH && mon_wr && pipe.s[11].valid &&
@@ -378,7 +405,7 @@ module gob_rc_pull
 
   assign complete = capped || cursor_end;
   assign pop      = (state == P_MERGING && mine_s11 && pipe.s[11].eng.pull_merge) ||
-                    (state == P_DRAIN && drop && tags_out == '0 && !freq_valid);
+                    (state == P_DRAIN && !again && tags_out == '0 && !freq_valid);
 
   // Scan control
   always_ff @(posedge clk) begin
@@ -388,7 +415,8 @@ module gob_rc_pull
       seek_dirty <= 1'b0;
       capped     <= 1'b0;
       cursor_end <= 1'b0;
-      drop       <= 1'b0;
+      rescan     <= 1'b0;
+      again      <= 1'b0;
       slot_req   <= 1'b0;
       used       <= '0;
     end else begin
@@ -396,20 +424,22 @@ module gob_rc_pull
         P_IDLE: begin
           if (count != '0) begin
             state <= P_EPOCH;
-            drop  <= 1'b0;
           end
         end
-        // Scan again from the start after a recenter of the book, because its merge may have to
-        // publish a held view. A new epoch drops the request.
         P_EPOCH: begin
-          if (epoch_sel && !claimed_now) begin
+          if (epoch_sel) begin
             state <= P_SEEK;
           end
         end
+        // Drop the request when its book takes a new epoch, and scan again when the cache
+        // tail moved closer to the best, because the merge would then drop the whole list
         P_SEEK, P_LOOK: begin
-          if (claimed_now || (epoch_sel && epoch_in != epoch)) begin
+          if (epoch_sel && epoch_in != epoch) begin
             state <= P_DRAIN;
-            drop  <= !claimed_now;
+            again <= 1'b0;
+          end else if (rescan) begin
+            state <= P_DRAIN;
+            again <= 1'b1;
           end else if (complete && tags_out == '0 && !freq_valid) begin
             state <= P_MERGE;
           end else if (state == P_SEEK && seek_rsp && !capped && !seek_retry && far.rsp_found) begin
@@ -420,7 +450,7 @@ module gob_rc_pull
         end
         P_DRAIN: begin
           if (tags_out == '0 && !freq_valid) begin
-            state <= drop ? P_IDLE : P_EPOCH;
+            state <= again ? P_EPOCH : P_IDLE;
           end
         end
         P_MERGE: begin
@@ -438,6 +468,13 @@ module gob_rc_pull
         end
         default: state <= P_IDLE;
       endcase
+
+      // Note a closer tail for the scan of the head entry
+      if (head_closer && (state == P_EPOCH || state == P_SEEK || state == P_LOOK)) begin
+        rescan <= 1'b1;
+      end else if (state == P_EPOCH && epoch_sel) begin
+        rescan <= 1'b0;
+      end
 
       // Start each scan empty
       if (state == P_EPOCH) begin
@@ -512,7 +549,6 @@ module gob_rc_pull
   // Take the header from the slot ahead of the merge when it belongs to the side
   assign head_event      = event_hit[head];
   assign merge_from      = active.from;
-  assign open            = state == P_MERGE || state == P_MERGING;
   assign merge_held      = active.held || (head_event && pull_wait);
   assign merge_locate    = head_event ? pipe.s[12].evt.locate : active.locate;
   assign merge_seq       = head_event ? pipe.s[12].evt.seq : active.seq;

@@ -33,7 +33,6 @@ module gob_recenter
   logic         [       RC-1:0] start;
   logic         [       RC-1:0] idle;
   logic         [       RC-1:0] busy;
-  logic         [       RC-1:0] claimed;
   logic         [   BOOK_W-1:0] book          [RC];
   logic         [       RC-1:0] release_req;
   logic         [ PARK_Q_W-1:0] free_queue    [RC];
@@ -52,7 +51,7 @@ module gob_recenter
 
   logic         [          1:0] phase;
   logic         [   BOOK_W-1:0] pull_book;
-  logic                         pull_open;
+  logic         [       RC-1:0] pull_wait;
   logic                         pull_slot_req;
   gob_eng_cmd_t                 pull_slot_cmd;
 
@@ -145,9 +144,7 @@ module gob_recenter
       .release_req  (release_req[0]),
       .release_queue(free_queue[0]),
       .release_ok   (release_ok[0]),
-      .claimed      (claimed[0]),
-      .pull_open    (pull_open),
-      .pull_open_book(pull_book),
+      .pull_wait    (pull_wait[0]),
       .epoch_sel    (phase == 2'd0),
       .epoch_in     (bookst.rc_epoch),
       .slot_req     (slot_req[0]),
@@ -191,9 +188,7 @@ module gob_recenter
       .release_req  (release_req[1]),
       .release_queue(free_queue[1]),
       .release_ok   (release_ok[1]),
-      .claimed      (claimed[1]),
-      .pull_open    (pull_open),
-      .pull_open_book(pull_book),
+      .pull_wait    (pull_wait[1]),
       .epoch_sel    (phase == 2'd1),
       .epoch_in     (bookst.rc_epoch),
       .slot_req     (slot_req[1]),
@@ -233,9 +228,8 @@ module gob_recenter
       .mon_wr         (far_mon.wr),
       .mon_level      (far_mon.new_level),
       .mon_full       (far_mon.full),
-      .rc_claimed     (claimed),
       .rc_book        (book),
-      .open           (pull_open),
+      .rc_wait        (pull_wait),
       .book           (pull_book),
       .epoch_sel      (phase == 2'd2),
       .epoch_in       (bookst.rc_epoch),

@@ -1614,7 +1614,7 @@ module tb_recenter;
       $display("  pull beside jumps: %0d levels merged", count_valid(merged));
     end
 
-    // A pull whose book is claimed for a recenter starts again after the release
+    // A recenter of a book waits for the pull of its book to merge
     offsets = {};
     add_bucket(offsets, 50, 1);
     add_bucket(offsets, 53, 4);
@@ -1625,9 +1625,9 @@ module tb_recenter;
     errors_before = merge_errors;
     pull(8, SIDE_BID, 50 * BUCKET_TICKS, 1'b0);
     recenter(8, SIDE_BID, 1'b0, SLIDE_LIMIT, "slide during a pull");
-    wait_merge(prior + 1, "pull after a recenter");
+    wait_merge(prior + 1, "pull ahead of a recenter");
     if (merge_errors == errors_before) begin
-      $display("  pull after a recenter: %0d levels merged", count_valid(merged));
+      $display("  pull ahead of a recenter: %0d levels merged", count_valid(merged));
     end
 
     // A pull whose book gets a new epoch is dropped
