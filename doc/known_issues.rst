@@ -120,10 +120,6 @@ Tests
 - test ``random_rebuild_formal_s66``: as ``random_rebuild_s15``.
 - test ``hold_s51``: its traffic has sequence gaps, whose flags on every book side are integrated later.
 - test ``hold_pnr_s52``: as ``hold_s51``.
-- test ``recenter_largest``: two jumps at once that each evict a full window and pull three full
-  buckets take about 1,330 cycles against the limit of 1,200. Each pulled level costs a lookup and a
-  delete and each evicted level an insert on the engine copy of the far store, which serves one
-  operation a cycle for both engines, so the two jumps need about 1,290 far operations.
 
 Targets
 -------

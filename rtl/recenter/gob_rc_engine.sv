@@ -86,7 +86,7 @@ module gob_rc_engine
 
   typedef enum logic [2:0] {
     J_FREE,
-    J_LOOKUP,
+    J_TAKE,
     J_WAIT,
     J_READY,
     J_PIPE,
@@ -96,8 +96,7 @@ module gob_rc_engine
   typedef enum logic [2:0] {
     TAG_BEST,
     TAG_PROBE,
-    TAG_LOOKUP,
-    TAG_DELETE,
+    TAG_TAKE,
     TAG_INSERT
   } tag_kind_e;
 
@@ -151,7 +150,6 @@ module gob_rc_engine
   logic         [       JOBS-1:0] job_read;
   logic         [ LVL_SLOT_W-1:0] job_lane         [JOBS];
   logic         [     PEND_W-1:0] job_pend         [JOBS];
-  logic         [LVL_PER_ROW-1:0] job_hits         [JOBS];
   logic         [LVL_PER_ROW-1:0] job_evict        [JOBS];
   row_t                           job_data         [JOBS];
   logic         [      JOB_W-1:0] alloc_ptr;
@@ -164,9 +162,6 @@ module gob_rc_engine
   logic                           all_free;
   logic                           looking;
   logic         [      JOB_W-1:0] look_job;
-  logic                           deleting;
-  logic         [      JOB_W-1:0] delete_job;
-  logic         [ LVL_SLOT_W-1:0] delete_lane;
   logic                           evicting;
   logic         [      JOB_W-1:0] evict_job;
   logic         [ LVL_SLOT_W-1:0] evict_lane;
@@ -188,8 +183,7 @@ module gob_rc_engine
   logic                           take_best;
   logic                           take_probe;
   logic         [            1:0] probe_ring;
-  logic                           take_lookup;
-  logic                           take_delete;
+  logic                           take_level;
   logic                           take_insert;
   tag_t                           tags             [TAGS];
   logic         [      TAG_W-1:0] tag_wptr;
@@ -304,8 +298,6 @@ module gob_rc_engine
     all_free   = 1'b1;
     looking    = 1'b0;
     look_job   = '0;
-    deleting   = 1'b0;
-    delete_job = '0;
     evicting   = 1'b0;
     evict_job  = '0;
     for (int unsigned j = 0; j < JOBS; j++) begin
@@ -313,20 +305,15 @@ module gob_rc_engine
       if (!job_free[j]) begin
         all_free = 1'b0;
       end
-      if (!looking && job_state[j] == J_LOOKUP) begin
+      if (!looking && job_state[j] == J_TAKE) begin
         looking  = 1'b1;
         look_job = JOB_W'(j);
-      end
-      if (!deleting && job_hits[j] != '0 && job_state[j] != J_FREE) begin
-        deleting   = 1'b1;
-        delete_job = JOB_W'(j);
       end
       if (!evicting && job_state[j] == J_EVICT && job_evict[j] != '0) begin
         evicting  = 1'b1;
         evict_job = JOB_W'(j);
       end
     end
-    delete_lane = first_lane(job_hits[delete_job]);
     evict_lane  = first_lane(job_evict[evict_job]);
   end
 
@@ -351,7 +338,8 @@ module gob_rc_engine
     alloc     = state == E_WORK && work != '0 && job_free[alloc_ptr] && !(next_look && looking);
   end
 
-  // Choose the next far request: planning, lookups, deletes, then inserts
+  // Choose the next far request: planning, takes, then inserts. A take is a delete, which
+  // returns the level it removes, so an entering level costs one far operation.
   assign room = (tags_out + TAG_CNT_W'(freq_valid)) < TAG_CNT_W'(TAGS);
 
   always_comb begin
@@ -363,8 +351,7 @@ module gob_rc_engine
     end
     take_best             = state == E_READ && !best_sent;
     take_probe            = state == E_PROBE && probe_left != '0 && moving[probe_ring];
-    take_lookup           = looking;
-    take_delete           = deleting;
+    take_level           = looking;
     take_insert           = evicting;
     freq_next             = '0;
     freq_tag_next         = '0;
@@ -379,16 +366,12 @@ module gob_rc_engine
       freq_next.offset   = OFFSET_W'(held_bucket(target, probe_ring)) << BUCKET_SHIFT;
       freq_tag_next.kind = TAG_PROBE;
       freq_tag_next.ring = probe_ring;
-    end else if (take_lookup) begin
-      freq_next.op       = FAR_LOOKUP;
+    end else if (take_level) begin
+      freq_next.op       = FAR_DELETE;
       freq_next.offset   = lane_offset(target, job_row[look_job], job_lane[look_job]);
-      freq_tag_next.kind = TAG_LOOKUP;
+      freq_tag_next.kind = TAG_TAKE;
       freq_tag_next.job  = look_job;
       freq_tag_next.lane = job_lane[look_job];
-    end else if (take_delete) begin
-      freq_next.op       = FAR_DELETE;
-      freq_next.offset   = lane_offset(target, job_row[delete_job], delete_lane);
-      freq_tag_next.kind = TAG_DELETE;
     end else begin
       freq_next.op       = FAR_INSERT;
       freq_next.offset   = lane_offset(old_bucket, job_row[evict_job], evict_lane);
@@ -398,7 +381,7 @@ module gob_rc_engine
   end
 
   assign freq_load = (!freq_valid || far.gnt) && room && epoch_valid &&
-                     (take_best || take_probe || take_lookup || take_delete || take_insert);
+                     (take_best || take_probe || take_level || take_insert);
 
   assign far.req = freq_valid;
   assign far.op = freq.op;
@@ -549,7 +532,6 @@ module gob_rc_engine
       far_best_found <= 1'b0;
       for (int unsigned j = 0; j < JOBS; j++) begin
         job_state[j] <= J_FREE;
-        job_hits[j]  <= '0;
         job_evict[j] <= '0;
       end
     end else begin
@@ -674,8 +656,8 @@ module gob_rc_engine
       // Job steps
       for (int unsigned j = 0; j < JOBS; j++) begin
         case (job_state[j])
-          J_LOOKUP: begin
-            if (freq_load && take_lookup && look_job == JOB_W'(j) &&
+          J_TAKE: begin
+            if (freq_load && take_level && look_job == JOB_W'(j) &&
                 job_lane[j] == LVL_SLOT_W'(LVL_PER_ROW - 1)) begin
               job_state[j] <= J_WAIT;
             end
@@ -699,25 +681,19 @@ module gob_rc_engine
             end
           end
           J_EVICT: begin
-            if (job_evict[j] == '0 && job_hits[j] == '0) begin
+            if (job_evict[j] == '0) begin
               job_state[j] <= J_FREE;
             end
           end
           J_FREE:  ;
           default: ;
         endcase
-        if (freq_load && take_delete && !take_lookup && delete_job == JOB_W'(j)) begin
-          job_hits[j][delete_lane] <= 1'b0;
-        end
-        if (freq_load && take_insert && !take_lookup && !take_delete && evict_job == JOB_W'(j)) begin
+        if (freq_load && take_insert && !take_level && evict_job == JOB_W'(j)) begin
           job_evict[j][evict_lane] <= 1'b0;
-        end
-        if (far.rsp_valid && rsp_tag.kind == TAG_LOOKUP && rsp_tag.job == JOB_W'(j) && far.rsp_hit) begin
-          job_hits[j][rsp_tag.lane] <= 1'b1;
         end
       end
       if (alloc) begin
-        job_state[alloc_ptr] <= next_look ? J_LOOKUP : J_READY;
+        job_state[alloc_ptr] <= next_look ? J_TAKE : J_READY;
       end
       if (state == E_WORK && job_state[slot_ptr] == J_READY &&
           (skip_slot || (slot_load && slot_next.lvl_we))) begin
@@ -780,7 +756,7 @@ module gob_rc_engine
       end
     end
 
-    // Job data: lookups fill the new row, which then carries the old row for the inserts
+    // Job data: takes fill the new row, which then carries the old row for the inserts
     if (alloc) begin
       job_row[alloc_ptr]   <= next_row;
       job_read[alloc_ptr]  <= next_read;
@@ -791,12 +767,12 @@ module gob_rc_engine
     end
     for (int unsigned j = 0; j < JOBS; j++) begin
       if (!(alloc && alloc_ptr == JOB_W'(j))) begin
-        if (freq_load && take_lookup && look_job == JOB_W'(j)) begin
+        if (freq_load && take_level && look_job == JOB_W'(j)) begin
           job_lane[j] <= job_lane[j] + 1'b1;
         end
-        job_pend[j] <= job_pend[j] + PEND_W'(freq_load && take_lookup && look_job == JOB_W'(j)) -
-                       PEND_W'(far.rsp_valid && rsp_tag.kind == TAG_LOOKUP && rsp_tag.job == JOB_W'(j));
-        if (far.rsp_valid && rsp_tag.kind == TAG_LOOKUP && rsp_tag.job == JOB_W'(j)) begin
+        job_pend[j] <= job_pend[j] + PEND_W'(freq_load && take_level && look_job == JOB_W'(j)) -
+                       PEND_W'(far.rsp_valid && rsp_tag.kind == TAG_TAKE && rsp_tag.job == JOB_W'(j));
+        if (far.rsp_valid && rsp_tag.kind == TAG_TAKE && rsp_tag.job == JOB_W'(j)) begin
           job_data[j][32'(rsp_tag.lane)*LEVEL_W+:LEVEL_W] <= far.rsp_hit ? far.rsp_level : '0;
         end
         if (job_state[j] == J_PIPE && pipe_ptr == JOB_W'(j) && mine_s11 && pipe.s[11].eng.lvl_we) begin
