@@ -1130,7 +1130,7 @@ changes a top-N cache, so a recenter never changes a published view.
        merges
    * - ``gob_eng_if`` (engine)
      - Slot requests on ``ENG_RECENTER0``, ``ENG_RECENTER1`` and
-       ``ENG_FAR_PULL``. The ``ENG_SNAP`` entry is driven to zero.
+       ``ENG_FAR_PULL``. The ``ENG_SNAP`` entry is left to ``gob_snap``.
    * - ``gob_claim_if`` (engine)
      - Book claims, quiet and queue releases
    * - ``gob_lvleng_if`` (engine)
@@ -1144,12 +1144,8 @@ changes a top-N cache, so a recenter never changes a published view.
    * - ``gob_stat_if`` (recenter)
      - ``trig_wait``, ``slide_done``, ``jump_done`` and ``rc_cycles``
 
-Because ``gob_snap`` drives the ``ENG_SNAP`` entry of the same request
-vector, you connect ``gob_recenter`` to a ``gob_eng_if`` instance of its
-own and merge the two at the top. The merged ``req`` is the OR of both
-instances, ``cmd[ENG_SNAP]`` comes from the snapshot unit's instance and
-every other ``cmd`` entry from this one, and both instances get the full
-``gnt`` vector.
+``gob_recenter`` and ``gob_snap`` share one ``gob_eng_if`` instance, and
+each drives only its own entries of ``req`` and ``cmd``.
 
 Trigger queue
 ~~~~~~~~~~~~~
@@ -1173,7 +1169,11 @@ Engine flow
 An engine claims its book and waits for the queue to be quiet and for the
 book's epoch. It takes ``quiet`` from the second cycle after the grant, so
 that a slot which passed S3 in the grant cycle is counted even where
-``quiet`` is a register. It then requests one ``side_re`` slot and at the
+``quiet`` is a register. It also waits while a pull of the book is queued
+or running, until its merge slot has passed S12, and while a ``side_we``,
+``side_zero`` or ``pull_merge`` slot of the book is fewer than nine slots
+ahead in the pipeline, because the side stage reads at S4 and writes at
+S12. It then requests one ``side_re`` slot and at the
 same time asks ``FAR_NEAREST`` for the best far bucket of the side, searching down from the top of the range for a bid
 and up from offset 0 for an ask. The best price is ``st_best`` when the
 cache is not empty, and otherwise the edge of the nearest far bucket on
@@ -1196,8 +1196,12 @@ that holds the best price, the new window start is chosen as follows.
    * - Outside the window
      - The best bid in bucket 2 or the best ask in bucket 1
    * - Any start
-     - Clamped to buckets 0 to 252, the last start whose window ends
-       inside the range and the 8-bit window field
+     - Clamped to buckets 0 to RANGE_TICKS / BUCKET_TICKS - 4, the last
+       start whose window ends inside the range
+
+The window start is WIN_POS_W bits wide (8 at the default size, 10 at the
+layout size and 12 at the formal size), so windows reach the whole
+16,384-tick range at every size.
 
 Each of the four ring buckets holds one window bucket. A ring bucket
 changes when its window bucket differs between the old and the new window.
@@ -1205,9 +1209,9 @@ For each changing ring bucket the engine asks ``FAR_NEAREST`` whether the
 far bucket of the entering window bucket has levels. It then works through
 the ring rows of the changing buckets in order, one row job per row, with
 four jobs in flight. A row whose old bits in the bitmap are zero and whose
-entering bucket has no far levels is skipped. Otherwise the job looks up
-the row's entering offsets (only when the far bucket has levels), deletes
-every level it finds, and requests one slot with ``lvl_we`` on the row and
+entering bucket has no far levels is skipped. Otherwise the job takes
+the row's entering offsets with one ``FAR_DELETE`` each (only when the far
+bucket has levels), which returns the level it removes, and requests one slot with ``lvl_we`` on the row and
 ``lvl_re`` on the same row when the row held levels. The row read at S10 is
 the old content, and the row written at S11 is the pulled content. The job
 then inserts every old level at its offset in the old window. A row with
@@ -1220,8 +1224,8 @@ the engine sends a slot with ``side_we`` alone. ``wr_bitmap`` carries the
 ring bits in its low ``WIN_TICKS`` bits and the word summary above them,
 as ``st_bitmap`` does.
 
-Far requests leave in the order planning searches, lookups, deletes and
-inserts, one a cycle, with up to eight in flight per port. The engine
+Far requests leave in the order planning searches, takes and inserts, one
+a cycle, with up to eight in flight per port. The engine
 releases its queue only when the ``side_we`` slot has passed S12 and every
 far request has been answered, because a replayed slot must find an
 evicted level in the far store. Only one engine releases in a cycle, and
@@ -1241,9 +1245,14 @@ Far pulls
 
 The pull engine keeps up to four requests, one per book side. A request
 for a side already queued, or one that finds the queue full, is dropped,
-and the side stage raises it again with a later event. For the head
+and the side stage raises it again with a later event. A request for a
+queued side takes the new ``pull_from``. When that offset is better than
+the one the head request is scanning, the engine drains its answers and
+scans again, because the merge drops the whole list when the cache tail
+lies ahead of ``merge_from``. For the head
 request the engine searches with ``FAR_NEAREST`` from the offset past
-``pull_from`` toward the worse prices, looks up every offset of the bucket
+``pull_from`` toward the worse prices (from ``pull_from`` itself when it is
+16,383 for a bid or 0 for an ask, which marks an empty cache), looks up every offset of the bucket
 found in price order, and repeats with the next bucket until it holds
 PULL_LEVELS levels or no far level is left.
 
@@ -1258,11 +1267,15 @@ The merge slot is requested when every answer is in, and the buffer goes
 out on ``merge_level`` while the slot is in S11.
 
 For every queued side the engine keeps the header of the side's latest
-event at S12 and whether ``pull_wait`` was raised for it. The slot just
-ahead of the merge counts as the latest event. The pull stops while a
-recentering engine holds its book and starts again after the release, and
-it is dropped when the book's epoch changes before its merge slot is
-requested.
+event at S12 and whether ``pull_wait`` was raised for it. An event is matched
+to the side by the slot's ``side``, since EXEC and CANCEL events do not carry
+it. The slot just ahead of the merge counts as the latest event. A pull that
+a merge slot raises at S12 takes the header of that merge, because an
+engine slot has no event header. ``merge_from`` is the request's
+``pull_from``. A pull is dropped when the book's epoch changes before its
+merge slot is requested. It is never stopped by a recenter, which waits
+for it instead, so that a held view is published with the levels the pull
+found.
 
 Boundary assumptions
 ~~~~~~~~~~~~~~~~~~~~
@@ -1279,12 +1292,17 @@ The unit relies on the points below, which its unit testbench models.
      - An engine slot has ``valid`` set and ``kind == SLOT_ENGINE``, and
        ``quiet`` is exact from the second cycle after a claim grant
    * - ``gob_far``
-     - A request is carried out in its grant cycle or later, a main far
-       write at S11 is seen by engine requests granted after that cycle,
-       and an insert or delete is done when it is answered
+     - Answers come in order, 3 cycles after the grant or later. A read
+       granted in cycle g sees main far writes up to g+1, and the pull
+       buffer patches from the monitor from the grant on. ``FAR_DELETE``
+       returns the removed level in ``rsp_level``, and an insert or delete
+       is done when it is answered
    * - ``gob_side``
      - ``st_bitmap`` carries the ring bits in its low ``WIN_TICKS`` bits,
-       and ``st_best`` is the side's best level wherever it lives
+       ``st_best`` is the side's best level wherever it lives, the side's
+       far count after a ``side_we`` is its level count less the ring bits
+       of ``wr_bitmap``, and ``pull_req`` is raised on every slot where the
+       pull is needed
    * - ``gob_snap``
      - ``rc_epoch`` answers ``rc_book`` in the same cycle
 
@@ -1306,39 +1324,40 @@ and the layout size.
      - Layout
      - Limit
    * - Slide up, a full bucket leaves
-     - 139
-     - 98
+     - 141
+     - 90
      - 400
    * - Slide down, a full bucket enters
-     - 181
-     - 88
+     - 153
+     - 89
      - 400
    * - Two slides down at once
-     - 317 and 301
-     - 124 and 106
+     - 220 and 203
+     - 108 and 91
      - 400
    * - Two jumps at once, one pulling three full buckets into an empty
        window and one evicting a full window
-     - 751 and 736
-     - 236 and 283
+     - 458 and 604
+     - 186 and 232
      - 1,200
    * - Two jumps at once, each pulling three full buckets into an empty
        window
-     - 824 and 808
-     - 252 and 266
+     - 473 and 456
+     - 189 and 172
      - 1,200
    * - One jump evicting a full window and pulling three full buckets
        (``recenter_largest``)
-     - 703
-     - 232
+     - 526
+     - 184
      - 1,200
    * - Two such jumps at once (``recenter_largest``)
-     - 1,322 and 1,336
-     - 416 and 400
+     - 941 and 955
+     - 318 and 302
      - 1,200
 
-The last case misses its limit, because each moved level costs two or
-three far requests on the shared engine copy (see the known issues).
+Every case meets its limit. Each entering level costs one far request and
+each leaving level one, on the engine copy that serves both engines and the
+pull engine.
 
 RAMs
 ----
