@@ -50,5 +50,9 @@ bind gob_recenter gob_recenter_chk u_recenter_chk (
     .rc_cycles(stat.rc_cycles),
     .merge_s11    (pipe.s[11].valid && pipe.s[11].kind == gob_pkg::SLOT_ENGINE && pipe.s[11].eng.pull_merge),
     .merge_level(rc.merge_level),
-    .merge_side(pipe.s[11].eng.side)
+    .merge_side(pipe.s[11].eng.side),
+    .row_read_s10(pipe.s[10].valid && pipe.s[10].kind == gob_pkg::SLOT_ENGINE &&
+                  (pipe.s[10].engine == gob_pkg::ENG_RECENTER0 ||
+                   pipe.s[10].engine == gob_pkg::ENG_RECENTER1) && pipe.s[10].eng.lvl_re),
+    .row_rvalid(lvl.rvalid)
 );

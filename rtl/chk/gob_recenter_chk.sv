@@ -31,7 +31,9 @@ module gob_recenter_chk
     input logic         [           15:0]              rc_cycles,
     input logic                                        merge_s11,
     input gob_pulled_t  [PULL_LEVELS-1:0]              merge_level,
-    input logic                                        merge_side
+    input logic                                        merge_side,
+    input logic                                        row_read_s10,
+    input logic                                        row_rvalid
 );
 
   localparam int unsigned OUT_W = TAG_W + 2;
@@ -180,6 +182,10 @@ module gob_recenter_chk
 
   c_two_engines :
   cover property (@(posedge clk) disable iff (!rst_n) busy == 2'b11);
+
+  // Level row of an engine read present at S10
+  a_row_read :
+  assert property (@(posedge clk) disable iff (!rst_n) row_read_s10 |-> row_rvalid);
 
   // Merged levels form a prefix in price order
   for (genvar k = 1; k < PULL_LEVELS; k++) begin : g_merge
