@@ -1244,17 +1244,19 @@ Far pulls
 ~~~~~~~~~
 
 The pull engine keeps up to four requests, one per book side. A request
-for a side already queued, or one that finds the queue full, is dropped,
-and the side stage raises it again with a later event. A request for a
-queued side takes the new ``pull_from``. When that offset is better than
-the one the head request is scanning, the engine drains its answers and
-scans again, because the merge drops the whole list when the cache tail
-lies ahead of ``merge_from``. For the head
-request the engine searches with ``FAR_NEAREST`` from the offset past
-``pull_from`` toward the worse prices (from ``pull_from`` itself when it is
-16,383 for a bid or 0 for an ask, which marks an empty cache), looks up every offset of the bucket
-found in price order, and repeats with the next bucket until it holds
-PULL_LEVELS levels or no far level is left.
+that finds the queue full is dropped, and the side stage raises it again
+on a later slot. A request for a side that is already queued only updates
+its ``pull_from``. When the new offset is better than the one the head
+request is scanning, the engine drains its answers and scans again,
+because the merge drops the whole list when the cache tail lies ahead of
+``merge_from``.
+
+For the head request the engine searches with ``FAR_NEAREST`` from the
+offset past ``pull_from`` toward the worse prices, looks up every offset of
+the bucket found in price order, and repeats with the next bucket until it
+holds PULL_LEVELS levels or no far level is left. A ``pull_from`` of 16,383
+for a bid or 0 for an ask marks an empty cache, and the search then starts
+at that offset itself.
 
 The buffer holds exactly the far levels between ``pull_from`` and the last
 offset it knows. A main far write at S11 to an offset in that range
