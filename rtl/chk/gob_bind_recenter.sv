@@ -54,5 +54,6 @@ bind gob_recenter gob_recenter_chk u_recenter_chk (
     .row_read_s10(pipe.s[10].valid && pipe.s[10].kind == gob_pkg::SLOT_ENGINE &&
                   (pipe.s[10].engine == gob_pkg::ENG_RECENTER0 ||
                    pipe.s[10].engine == gob_pkg::ENG_RECENTER1) && pipe.s[10].eng.lvl_re),
-    .row_rvalid(lvl.rvalid)
+    .row_rvalid(lvl.rvalid),
+    .stage(pipe.s)
 );

@@ -33,7 +33,8 @@ module gob_recenter_chk
     input gob_pulled_t  [PULL_LEVELS-1:0]              merge_level,
     input logic                                        merge_side,
     input logic                                        row_read_s10,
-    input logic                                        row_rvalid
+    input logic                                        row_rvalid,
+    input gob_slot_t                                   stage        [1:STAGES]
 );
 
   localparam int unsigned OUT_W = TAG_W + 2;
@@ -186,6 +187,16 @@ module gob_recenter_chk
   // Level row of an engine read present at S10
   a_row_read :
   assert property (@(posedge clk) disable iff (!rst_n) row_read_s10 |-> row_rvalid);
+
+  // Side read of a recentering engine at least nine slots behind a side write of its book
+  for (genvar k = 2; k <= 9; k++) begin : g_read_gap
+    a_side_read_gap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      stage[1].valid && stage[1].kind == SLOT_ENGINE && stage[1].eng.side_re &&
+        (stage[1].engine == ENG_RECENTER0 || stage[1].engine == ENG_RECENTER1) &&
+        stage[k].valid && stage[k].kind == SLOT_ENGINE && stage[k].eng.book == stage[1].eng.book
+        |-> !(stage[k].eng.side_we || stage[k].eng.side_zero || stage[k].eng.pull_merge));
+  end
 
   // Merged levels form a prefix in price order
   for (genvar k = 1; k < PULL_LEVELS; k++) begin : g_merge
