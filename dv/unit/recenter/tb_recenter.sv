@@ -1186,6 +1186,23 @@ module tb_recenter;
     add_bucket(offsets, int'(LAST_BUCKET) + 3, 1);
     place_side(6, SIDE_BID, int'(LAST_BUCKET), offsets);
     recenter(6, SIDE_BID, 1'b0, 0, "bid at range end");
+
+    // Jumps to both ends of the range, which every window size must reach
+    offsets = {RANGE_TICKS - 1, RANGE_TICKS - 2, RANGE_TICKS - 3};
+    place_side(6, SIDE_ASK, 60, offsets);
+    recenter(6, SIDE_ASK, 1'b1, JUMP_LIMIT, "ask jump to range end");
+    if (win[SIDE_ASK][6] != bucket_t'(LAST_BUCKET)) begin
+      $error("ask jump to range end: window at bucket %0d, expected %0d", win[SIDE_ASK][6],
+             LAST_BUCKET);
+      errors++;
+    end
+    offsets = {0, 1, 3};
+    place_side(6, SIDE_BID, 60, offsets);
+    recenter(6, SIDE_BID, 1'b1, JUMP_LIMIT, "bid jump to range start");
+    if (win[SIDE_BID][6] != '0) begin
+      $error("bid jump to range start: window at bucket %0d, expected 0", win[SIDE_BID][6]);
+      errors++;
+    end
   endtask
 
   task automatic run_jumps();
