@@ -1275,7 +1275,8 @@ it. The slot just ahead of the merge counts as the latest event. A pull that
 a merge slot raises at S12 takes the header of that merge, because an
 engine slot has no event header. ``merge_from`` is the request's
 ``pull_from``. A pull is dropped when the book's epoch changes before its
-merge slot is requested. It is never stopped by a recenter, which waits
+merge slot is requested, and its merge slot carries no levels when the
+epoch changes later. It is never stopped by a recenter, which waits
 for it instead, so that a held view is published with the levels the pull
 found.
 

@@ -486,6 +486,12 @@ module gob_rc_pull
       end else begin
         used   <= list_used;
         capped <= capped || list_used == USED_W'(PULL_LEVELS);
+
+        // Empty a list whose book took a new epoch after its merge slot was requested, because
+        // the request is held until granted
+        if ((state == P_MERGE || state == P_MERGING) && epoch_sel && epoch_in != epoch) begin
+          used <= '0;
+        end
         if (freq_load && take_seek) begin
           seek_out   <= 1'b1;
           seek_dirty <= 1'b0;
@@ -515,6 +521,8 @@ module gob_rc_pull
       cursor     <= (rank_of(active.side, active.from) == '0) ? '0 :
                     rank_of(active.side, active.from) + 1'b1;
       known_end  <= '0;
+    end else if ((state == P_MERGE || state == P_MERGING) && epoch_sel && epoch_in != epoch) begin
+      known_end <= '0;
     end else begin
       found     <= list;
       known_end <= list_end;
