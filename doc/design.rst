@@ -1270,8 +1270,8 @@ out on ``merge_level`` while the slot is in S11.
 
 For every queued side the engine keeps the header of the side's latest
 event at S12 and whether ``pull_wait`` was raised for it. An event is matched
-to the side by the slot's ``side``, since EXEC and CANCEL events do not carry
-it. The slot just ahead of the merge counts as the latest event. A pull that
+to the side by the slot's ``side``, because the side field of an input beat
+that names only an order is not used. The slot just ahead of the merge counts as the latest event. A pull that
 a merge slot raises at S12 takes the header of that merge, because an
 engine slot has no event header. ``merge_from`` is the request's
 ``pull_from``. A pull is dropped when the book's epoch changes before its
