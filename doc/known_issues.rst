@@ -92,10 +92,6 @@ Tests
 - test ``latency_pnr``: as ``case_exc_far_full_formal``.
 - test ``fill_pnr_s44``: as ``case_exc_far_full_formal``.
 - test ``fill_formal_s45``: as ``case_exc_far_full_formal``.
-- test ``recenter_largest``: two jumps at once that each evict a full window and pull three full
-  buckets take about 1,330 cycles against the limit of 1,200. Each pulled level costs a lookup and a
-  delete and each evicted level an insert on the engine copy of the far store, which serves one
-  operation a cycle for both engines, so the two jumps need about 1,290 far operations.
 
 Targets
 -------

@@ -19,7 +19,6 @@ module gob_recenter_chk
     input logic         [            2:0]              slot_req,
     input gob_eng_cmd_t [            2:0]              slot_cmd,
     input logic         [            2:0]              slot_gnt,
-    input logic                                        snap_req,
     input logic         [            2:0]              far_req,
     input logic         [            2:0]              far_gnt,
     input logic         [            2:0]              far_rsp,
@@ -32,7 +31,10 @@ module gob_recenter_chk
     input logic         [           15:0]              rc_cycles,
     input logic                                        merge_s11,
     input gob_pulled_t  [PULL_LEVELS-1:0]              merge_level,
-    input logic                                        merge_side
+    input logic                                        merge_side,
+    input logic                                        row_read_s10,
+    input logic                                        row_rvalid,
+    input gob_slot_t                                   stage        [1:STAGES]
 );
 
   localparam int unsigned OUT_W = TAG_W + 2;
@@ -139,9 +141,6 @@ module gob_recenter_chk
       slot_req[e] && slot_cmd[e].lvl_we && slot_cmd[e].lvl_re |-> slot_cmd[e].rrow == slot_cmd[e].wrow);
   end
 
-  a_slot_snap_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !snap_req);
-
   for (genvar port = 0; port < 3; port++) begin : g_far
     a_far_held :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -184,6 +183,20 @@ module gob_recenter_chk
 
   c_two_engines :
   cover property (@(posedge clk) disable iff (!rst_n) busy == 2'b11);
+
+  // Level row of an engine read present at S10
+  a_row_read :
+  assert property (@(posedge clk) disable iff (!rst_n) row_read_s10 |-> row_rvalid);
+
+  // Side read of a recentering engine at least nine slots behind a side write of its book
+  for (genvar k = 2; k <= 9; k++) begin : g_read_gap
+    a_side_read_gap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      stage[1].valid && stage[1].kind == SLOT_ENGINE && stage[1].eng.side_re &&
+        (stage[1].engine == ENG_RECENTER0 || stage[1].engine == ENG_RECENTER1) &&
+        stage[k].valid && stage[k].kind == SLOT_ENGINE && stage[k].eng.book == stage[1].eng.book
+        |-> !(stage[k].eng.side_we || stage[k].eng.side_zero || stage[k].eng.pull_merge));
+  end
 
   // Merged levels form a prefix in price order
   for (genvar k = 1; k < PULL_LEVELS; k++) begin : g_merge

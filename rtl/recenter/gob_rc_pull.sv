@@ -20,9 +20,9 @@ module gob_rc_pull
     input gob_level_t mon_level,
     input logic       mon_full,
 
-    // Books claimed by the recentering engines
-    input logic [       1:0] rc_claimed,
-    input logic [BOOK_W-1:0] rc_book   [2],
+    // Pulls that the recentering engines wait for
+    input  logic [BOOK_W-1:0] rc_book   [2],
+    output logic [       1:0] rc_wait,
 
     // Epoch lookup, valid when selected
     output logic [ BOOK_W-1:0] book,
@@ -48,6 +48,7 @@ module gob_rc_pull
   localparam int unsigned Q_CNT_W = Q_W + 1;
   localparam int unsigned USED_W = $clog2(PULL_LEVELS + 1);
   localparam int unsigned TAG_CNT_W = TAG_W + 1;
+  localparam int unsigned END_W = OFFSET_W + 1;
   localparam logic [OFFSET_W-1:0] RANK_LAST = '1;
 
   typedef enum logic [2:0] {
@@ -91,20 +92,27 @@ module gob_rc_pull
   logic                          event_s12;
   logic        [ PULL_QUEUE-1:0] event_hit;
   logic                          req_dup;
+  logic        [ PULL_QUEUE-1:0] req_hit;
+  logic                          head_closer;
+  logic                          rescan;
+  logic                          again;
   logic                          head_event;
   logic                          push;
   logic                          pop;
   entry_t                        active;
+  logic        [   LOCATE_W-1:0] last_locate;
+  logic        [      SEQ_W-1:0] last_seq;
+  logic        [       TS_W-1:0] last_timestamp;
 
   // Scan
   state_e                        state;
   logic        [    EPOCH_W-1:0] epoch;
-  logic        [   OFFSET_W-1:0] from_rank;
+  logic        [   OFFSET_W-1:0] first_rank;
   logic        [   OFFSET_W-1:0] cursor;
   logic                          cursor_end;
   logic        [   OFFSET_W-1:0] look_rank;
   logic        [   OFFSET_W-1:0] look_last;
-  logic        [   OFFSET_W-1:0] known;
+  logic        [      END_W-1:0] known_end;
   logic                          capped;
   logic                          complete;
   logic                          seek_out;
@@ -116,14 +124,13 @@ module gob_rc_pull
   logic                          seek_retry;
   logic                          seek_rsp;
   logic                          look_rsp;
-  logic                          drop;
 
   // Levels found, best first
   level_t      [PULL_LEVELS-1:0] found;
   logic        [     USED_W-1:0] used;
   level_t      [PULL_LEVELS-1:0] list;
   logic        [     USED_W-1:0] list_used;
-  logic        [   OFFSET_W-1:0] list_known;
+  logic        [      END_W-1:0] list_end;
 
   // Far requests and responses
   logic                          freq_valid;
@@ -148,8 +155,9 @@ module gob_rc_pull
   gob_level_t                    mon_value;
   logic                          mon_known;
 
-  logic                          claimed_now;
   logic                          mine_s11;
+  logic                          merge_s11;
+  logic                          merge_s12;
 
   function automatic logic [OFFSET_W-1:0] offset_of(input logic side,
                                                     input logic [OFFSET_W-1:0] rank);
@@ -161,14 +169,14 @@ module gob_rc_pull
                      (pipe.s[12].kind == SLOT_EVENT || pipe.s[12].kind == SLOT_REPLACE_ADD);
 
   always_comb begin
-    req_dup = 1'b0;
     for (int unsigned q = 0; q < PULL_QUEUE; q++) begin
       event_hit[q] = queued[q] && event_s12 && pipe.s[12].book == queue[q].book &&
-                     pipe.s[12].evt.side == queue[q].side;
-      if (queued[q] && queue[q].book == pull_book && queue[q].side == pull_side) begin
-        req_dup = 1'b1;
-      end
+                     pipe.s[12].side == queue[q].side;
+      req_hit[q] = pull_req && queued[q] && queue[q].book == pull_book &&
+                   queue[q].side == pull_side;
     end
+    req_dup     = req_hit != '0;
+    head_closer = req_hit[head] && rank_of(pull_side, pull_from) < rank_of(pull_side, active.from);
   end
 
   assign push   = pull_req && !req_dup && count != Q_CNT_W'(PULL_QUEUE);
@@ -196,6 +204,9 @@ module gob_rc_pull
   // Keep the header of each queued side's latest event, and whether its view was held
   always_ff @(posedge clk) begin
     for (int unsigned q = 0; q < PULL_QUEUE; q++) begin
+      if (req_hit[q]) begin
+        queue[q].from <= pull_from;
+      end
       if (event_hit[q]) begin
         queue[q].locate    <= pipe.s[12].evt.locate;
         queue[q].seq       <= pipe.s[12].evt.seq;
@@ -210,18 +221,33 @@ module gob_rc_pull
       queue[tail].side      <= pull_side;
       queue[tail].from      <= pull_from;
       queue[tail].held      <= pull_wait;
-      queue[tail].locate    <= pipe.s[12].evt.locate;
-      queue[tail].seq       <= pipe.s[12].evt.seq;
-      queue[tail].timestamp <= pipe.s[12].evt.timestamp;
+      queue[tail].locate    <= event_s12 ? pipe.s[12].evt.locate : last_locate;
+      queue[tail].seq       <= event_s12 ? pipe.s[12].evt.seq : last_seq;
+      queue[tail].timestamp <= event_s12 ? pipe.s[12].evt.timestamp : last_timestamp;
     end
   end
 
-  // Stop while a recentering engine holds the book, and start again after its release
+  // Keep the header of the last merge for a pull that its slot raises at S12, because an
+  // engine slot carries no event header of its own
+  always_ff @(posedge clk) begin
+    if (mine_s11 && pipe.s[11].eng.pull_merge) begin
+      last_locate    <= merge_locate;
+      last_seq       <= merge_seq;
+      last_timestamp <= merge_timestamp;
+    end
+  end
+
+  // Hold back a recenter of a book with a pull queued or running. Its merge may have to
+  // publish a held view, and levels the recenter moves into the window would be missing from it.
+  // The merge slot counts until S12, where it may raise the next pull of its side.
   always_comb begin
-    claimed_now = 1'b0;
     for (int unsigned e = 0; e < 2; e++) begin
-      if (rc_claimed[e] && rc_book[e] == active.book) begin
-        claimed_now = 1'b1;
+      rc_wait[e] = (merge_s11 && pipe.s[11].eng.book == rc_book[e]) ||
+                   (merge_s12 && pipe.s[12].eng.book == rc_book[e]);
+      for (int unsigned q = 0; q < PULL_QUEUE; q++) begin
+        if (queued[q] && queue[q].book == rc_book[e]) begin
+          rc_wait[e] = 1'b1;
+        end
       end
     end
   end
@@ -229,13 +255,16 @@ module gob_rc_pull
   assign book = active.book;
   assign mine_s11 = pipe.s[11].valid && pipe.s[11].kind == SLOT_ENGINE &&
                     pipe.s[11].engine == ENG_FAR_PULL;
+  assign merge_s11 = mine_s11 && pipe.s[11].eng.pull_merge;
+  assign merge_s12 = pipe.s[12].valid && pipe.s[12].kind == SLOT_ENGINE &&
+                     pipe.s[12].engine == ENG_FAR_PULL && pipe.s[12].eng.pull_merge;
 
   // Main far write on the active side
   assign mon_hit   = state != P_IDLE && state != P_EPOCH && mon_wr && pipe.s[11].valid &&
                      pipe.s[11].book == active.book && pipe.s[11].side == active.side;
   assign mon_rank = rank_of(active.side, pipe.s[11].offset);
   assign mon_value = mon_full ? '0 : mon_level;
-  assign mon_known = mon_rank > from_rank && mon_rank <= known;
+  assign mon_known = mon_rank >= first_rank && END_W'(mon_rank) < known_end;
 
   // Far requests: a bucket search, then the lookups of the bucket found
   assign room = (tags_out + TAG_CNT_W'(freq_valid)) < TAG_CNT_W'(TAGS);
@@ -322,7 +351,7 @@ module gob_rc_pull
     gob_level_t              value;
     list       = found;
     list_used  = used;
-    list_known = known;
+    list_end   = known_end;
     position   = '0;
     present    = 1'b0;
     for (int unsigned k = 0; k < PULL_LEVELS; k++) begin
@@ -352,7 +381,7 @@ module gob_rc_pull
         list[position].rank  = mon_rank;
         list[position].value = mon_value;
         if (used == USED_W'(PULL_LEVELS)) begin
-          list_known = list[PULL_LEVELS-1].rank;
+          list_end = END_W'(list[PULL_LEVELS-1].rank) + 1'b1;
         end else begin
           list_used = used + 1'b1;
         end
@@ -367,16 +396,16 @@ module gob_rc_pull
         list[list_used].value = value;
         list_used             = list_used + 1'b1;
       end
-      list_known = rsp_tag.rank;
+      list_end = END_W'(rsp_tag.rank) + 1'b1;
     end
     if (seek_rsp && !capped && !seek_retry) begin
-      list_known = far.rsp_found ? bucket_first - 1'b1 : RANK_LAST;
+      list_end = far.rsp_found ? END_W'(bucket_first) : END_W'(RANGE_TICKS);
     end
   end
 
   assign complete = capped || cursor_end;
   assign pop      = (state == P_MERGING && mine_s11 && pipe.s[11].eng.pull_merge) ||
-                    (state == P_DRAIN && drop && tags_out == '0 && !freq_valid);
+                    (state == P_DRAIN && !again && tags_out == '0 && !freq_valid);
 
   // Scan control
   always_ff @(posedge clk) begin
@@ -384,9 +413,10 @@ module gob_rc_pull
       state      <= P_IDLE;
       seek_out   <= 1'b0;
       seek_dirty <= 1'b0;
-      drop       <= 1'b0;
       capped     <= 1'b0;
       cursor_end <= 1'b0;
+      rescan     <= 1'b0;
+      again      <= 1'b0;
       slot_req   <= 1'b0;
       used       <= '0;
     end else begin
@@ -394,18 +424,22 @@ module gob_rc_pull
         P_IDLE: begin
           if (count != '0) begin
             state <= P_EPOCH;
-            drop  <= 1'b0;
           end
         end
         P_EPOCH: begin
-          if (epoch_sel && !claimed_now) begin
+          if (epoch_sel) begin
             state <= P_SEEK;
           end
         end
+        // Drop the request when its book takes a new epoch, and scan again when the cache
+        // tail moved closer to the best, because the merge would then drop the whole list
         P_SEEK, P_LOOK: begin
-          if (claimed_now || (epoch_sel && epoch_in != epoch)) begin
+          if (epoch_sel && epoch_in != epoch) begin
             state <= P_DRAIN;
-            drop  <= !claimed_now;
+            again <= 1'b0;
+          end else if (rescan) begin
+            state <= P_DRAIN;
+            again <= 1'b1;
           end else if (complete && tags_out == '0 && !freq_valid) begin
             state <= P_MERGE;
           end else if (state == P_SEEK && seek_rsp && !capped && !seek_retry && far.rsp_found) begin
@@ -416,7 +450,7 @@ module gob_rc_pull
         end
         P_DRAIN: begin
           if (tags_out == '0 && !freq_valid) begin
-            state <= drop ? P_IDLE : P_EPOCH;
+            state <= again ? P_EPOCH : P_IDLE;
           end
         end
         P_MERGE: begin
@@ -435,6 +469,13 @@ module gob_rc_pull
         default: state <= P_IDLE;
       endcase
 
+      // Note a closer tail for the scan of the head entry
+      if (head_closer && (state == P_EPOCH || state == P_SEEK || state == P_LOOK)) begin
+        rescan <= 1'b1;
+      end else if (state == P_EPOCH && epoch_sel) begin
+        rescan <= 1'b0;
+      end
+
       // Start each scan empty
       if (state == P_EPOCH) begin
         used       <= '0;
@@ -445,6 +486,12 @@ module gob_rc_pull
       end else begin
         used   <= list_used;
         capped <= capped || list_used == USED_W'(PULL_LEVELS);
+
+        // Empty a list whose book took a new epoch after its merge slot was requested, because
+        // the request is held until granted
+        if ((state == P_MERGE || state == P_MERGING) && epoch_sel && epoch_in != epoch) begin
+          used <= '0;
+        end
         if (freq_load && take_seek) begin
           seek_out   <= 1'b1;
           seek_dirty <= 1'b0;
@@ -464,16 +511,21 @@ module gob_rc_pull
     end
   end
 
-  // Scan positions and the levels found
+  // Scan positions and the levels found. A pull from the best end of the range comes from an
+  // empty cache, so its first rank is searched too.
   always_ff @(posedge clk) begin
     if (state == P_EPOCH) begin
-      epoch     <= epoch_in;
-      from_rank <= rank_of(active.side, active.from);
-      cursor    <= rank_of(active.side, active.from) + 1'b1;
-      known     <= rank_of(active.side, active.from);
+      epoch      <= epoch_in;
+      first_rank <= (rank_of(active.side, active.from) == '0) ? '0 :
+                    rank_of(active.side, active.from) + 1'b1;
+      cursor     <= (rank_of(active.side, active.from) == '0) ? '0 :
+                    rank_of(active.side, active.from) + 1'b1;
+      known_end  <= '0;
+    end else if ((state == P_MERGE || state == P_MERGING) && epoch_sel && epoch_in != epoch) begin
+      known_end <= '0;
     end else begin
-      found <= list;
-      known <= list_known;
+      found     <= list;
+      known_end <= list_end;
     end
     if (dirty_hit && !seek_rsp) begin
       dirty_rank <= dirty_low;

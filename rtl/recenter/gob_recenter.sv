@@ -33,7 +33,6 @@ module gob_recenter
   logic         [       RC-1:0] start;
   logic         [       RC-1:0] idle;
   logic         [       RC-1:0] busy;
-  logic         [       RC-1:0] claimed;
   logic         [   BOOK_W-1:0] book          [RC];
   logic         [       RC-1:0] release_req;
   logic         [ PARK_Q_W-1:0] free_queue    [RC];
@@ -41,7 +40,7 @@ module gob_recenter
   logic         [       RC-1:0] slot_req;
   gob_eng_cmd_t                 slot_cmd      [RC];
   logic         [LVL_ROW_W-1:0] wdata         [RC];
-  logic         [          7:0] wr_win_bucket [RC];
+  bucket_t                      wr_win_bucket [RC];
   logic         [ BM_ROW_W-1:0] wr_bitmap     [RC];
   logic         [       RC-1:0] stale_pending;
   logic         [       RC-1:0] stale_ack;
@@ -52,6 +51,7 @@ module gob_recenter
 
   logic         [          1:0] phase;
   logic         [   BOOK_W-1:0] pull_book;
+  logic         [       RC-1:0] pull_wait;
   logic                         pull_slot_req;
   gob_eng_cmd_t                 pull_slot_cmd;
 
@@ -144,7 +144,7 @@ module gob_recenter
       .release_req  (release_req[0]),
       .release_queue(free_queue[0]),
       .release_ok   (release_ok[0]),
-      .claimed      (claimed[0]),
+      .pull_wait    (pull_wait[0]),
       .epoch_sel    (phase == 2'd0),
       .epoch_in     (bookst.rc_epoch),
       .slot_req     (slot_req[0]),
@@ -188,7 +188,7 @@ module gob_recenter
       .release_req  (release_req[1]),
       .release_queue(free_queue[1]),
       .release_ok   (release_ok[1]),
-      .claimed      (claimed[1]),
+      .pull_wait    (pull_wait[1]),
       .epoch_sel    (phase == 2'd1),
       .epoch_in     (bookst.rc_epoch),
       .slot_req     (slot_req[1]),
@@ -228,8 +228,8 @@ module gob_recenter
       .mon_wr         (far_mon.wr),
       .mon_level      (far_mon.new_level),
       .mon_full       (far_mon.full),
-      .rc_claimed     (claimed),
       .rc_book        (book),
+      .rc_wait        (pull_wait),
       .book           (pull_book),
       .epoch_sel      (phase == 2'd2),
       .epoch_in       (bookst.rc_epoch),
