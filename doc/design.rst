@@ -557,9 +557,12 @@ empty or an older slot in flight may still place the window.
 
 At S10 the old value of the level is the forwarded value when
 ``pipe.lvl_fwd_sel`` selects an older slot. Otherwise it is the OR of the
-level-row value (when the row was read) and ``gob_far_if.value`` (when
-the far store was read). When both were read the side was empty, so at
-most one of them is non-zero. The new value goes to the level store at
+level-row value (when only the row was read) or ``gob_far_if.value`` (when
+only the far store was read). When both were read, the side stage picks one
+with ``gob_win_if.pick_far`` at S10, from the window before the slot in
+S11, because the level row can hold a window level at the same ring
+position as a far level. That slot moves the window only when it places it
+on an empty side, and then both stores hold zero for the level. The new value goes to the level store at
 S11 when ``gob_win_if.in_far`` is low, and to the far store through
 ``gob_far_if.wr`` when it is high. ``gob_far_if.full`` is passed on as
 ``gob_level_if.far_full``.

@@ -5,18 +5,24 @@ interface gob_win_if;
   logic rd_level;
   logic rd_far;
 
+  // S10: the store whose value counts when both were read, from the window before the slot in
+  // s[11]
+  logic pick_far;
+
   // S11: the level of the slot in s[11] lives in the far store, from the exact window
   logic in_far;
 
   modport side (
     output rd_level,
     output rd_far,
+    output pick_far,
     output in_far
   );
 
   modport reader (
     input  rd_level,
     input  rd_far,
+    input  pick_far,
     input  in_far
   );
 endinterface

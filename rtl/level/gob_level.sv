@@ -48,6 +48,8 @@ module gob_level
   logic                         eng_zero;
   logic                         in_far;
   logic                         level_write;
+  logic                         take_level;
+  logic                         take_far;
   gob_level_t                   stored_level;
   logic                         refill_shared;
   logic       [            1:0] refill_side_q;
@@ -159,9 +161,11 @@ module gob_level
     end
   end
 
-  // Take the stores that were read, one of them zero when both were
-  assign stored_level = ((!FAR_LEVELS || rd_level_s10) ? rmw_ram_level : '0)
-                      | (rd_far_s10 ? far.value : '0);
+  // Take the store that holds the level. When both were read, the level row's lane can hold
+  // a window level at the same ring position, so the side stage picks one.
+  assign take_level = !FAR_LEVELS || (rd_level_s10 && (!rd_far_s10 || !win.pick_far));
+  assign take_far = FAR_LEVELS && rd_far_s10 && (!rd_level_s10 || win.pick_far);
+  assign stored_level = (take_level ? rmw_ram_level : '0) | (take_far ? far.value : '0);
 
   always_comb begin
     rmw_old = stored_level;

@@ -127,6 +127,7 @@ module gob_topn
   gob_tail_pos_t                    op_tail_pos_s11;
   logic          [    OFFSET_W-1:0] s10_tail;
   logic          [    BUCKET_W-1:0] s10_win;
+  logic          [    BUCKET_W-1:0] s10_pick_win;
   logic          [WIN_BUCKET_W-1:0] s10_rotation;
   gob_tail_pos_t                    op_pos_s11;
   gob_tail_pos_t                    op_place_pos_s11;
@@ -491,10 +492,17 @@ module gob_topn
         s10_win  = fwd_row[age-1].win_bucket;
       end
     end
+    s10_pick_win = s10_win;
     if (s11_sel_next[slot_side(pipe.s[10])][0]) begin
-      s10_win = s11_win_next;
+      s10_win      = s11_win_next;
+      s10_pick_win = s11_op_row.win_bucket;
     end
   end
+
+  // Pick the store of a level read from both. The slot in S11 moves the window only when it
+  // places it on an empty side, and then both stores hold zero for this level, so the window
+  // from before it will do and the S11 loop stays off this path.
+  assign win.pick_far = FAR_LEVELS && !in_window(pipe.s[10].offset, s10_pick_win);
 
   // Rank the slot's level and the refill lanes one stage early, in the window the slot will
   // see and in the window its level would place

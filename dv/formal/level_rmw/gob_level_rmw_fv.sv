@@ -214,6 +214,7 @@ module gob_level_rmw_fv
 
   assign win_bus.rd_level = 1'b1;
   assign win_bus.rd_far   = 1'b0;
+  assign win_bus.pick_far = 1'b0;
   assign win_bus.in_far   = 1'b0;
   assign far_bus.hit      = 1'b0;
   assign far_bus.value    = '0;

@@ -210,15 +210,16 @@ module tb_far_level;
     for (int n = 1; n <= STAGES; n++) pipe.s[n] = stage[n].slot;
     pipe.lvl_fwd_sel = forward_select();
 
-    // Both stores are read only while the side holds no level, so both hold zero for it
-    if (FAR_LEVELS && stage[7].slot.valid && stage[7].slot.lvl_valid
-        && side_levels[stage[7].slot.book][stage[7].slot.side] == 0) begin
+    // Read both stores now and then, also where the other one holds a level at the same ring
+    // position, as the side stage does while the window may still be placed
+    if (FAR_LEVELS && stage[7].slot.valid && stage[7].slot.lvl_valid) begin
       stage[7].read_both = $urandom_range(0, 1);
     end
 
     // Side stage decisions at S7 and S11
     win_bus.rd_level = !stage[7].in_far || stage[7].read_both;
     win_bus.rd_far   = stage[7].in_far || stage[7].read_both;
+    win_bus.pick_far = stage[10].in_far;
     win_bus.in_far   = stage[11].in_far;
     lvleng_bus.wdata = stage[11].wdata;
 
@@ -355,6 +356,7 @@ module tb_far_level;
     pipe.side_older = '0;
     win_bus.rd_level = 1'b0;
     win_bus.rd_far = 1'b0;
+    win_bus.pick_far = 1'b0;
     win_bus.in_far = 1'b0;
     lvleng_bus.wdata = '0;
     rc0_bus.req = 1'b0;

@@ -79,13 +79,14 @@ module tb_side;
 
 `ifdef SIDE_WITH_LEVEL
   // Every level in the level store
-  gob_win_if win_bus ();
+  gob_win_if level_win_bus ();
   gob_far_if far_bus ();
   gob_lvleng_if lvleng_bus ();
 
-  assign win_bus.rd_level = 1'b1;
-  assign win_bus.rd_far   = 1'b0;
-  assign win_bus.in_far   = 1'b0;
+  assign level_win_bus.rd_level = 1'b1;
+  assign level_win_bus.rd_far   = 1'b0;
+  assign level_win_bus.pick_far = 1'b0;
+  assign level_win_bus.in_far   = 1'b0;
   assign far_bus.hit      = 1'b0;
   assign far_bus.value    = '0;
   assign far_bus.full     = 1'b0;
@@ -98,7 +99,7 @@ module tb_side;
       .pipe     (pipe.unit),
       .level    (level_bus.level),
       .refill   (refill_bus.level),
-      .win      (win_bus.reader),
+      .win      (level_win_bus.reader),
       .far      (far_bus.level),
       .lvleng   (lvleng_bus.level),
       .init_done(level_init_done)
