@@ -50,9 +50,8 @@ Tests
 - test ``random_formal_s63``: as ``case_exc_far_full_formal``.
 - test ``hold_s51``: as ``case_snap_clear_rebuild``, its traffic contains CLEAR beats.
 - test ``hold_pnr_s52``: as ``case_exc_far_full_formal``.
-- test ``case_far_add_back_to_back``: of far bid levels added on consecutive beats (1495, 6962 and
-  1922 below window levels from 8008 down), the update of 6962 is not sent and the next update shows
-  1922 as the fifth level in place of 6962.
+- test ``case_far_add_back_to_back``: the case expects 8 updates, but the last ADD (1922) becomes the
+  sixth level and changes no published view, so 7 are sent and the model holds no eighth.
 - test ``case_far_pull_add_race``: the integrated design loses far levels. The bid side publishes an
   empty view at ``seq`` 23, while the model holds three levels from 2950 down.
 - test ``case_far_pull_window_tail``: a late far pull sends the latest view of the ask side under
@@ -70,24 +69,20 @@ Tests
   runs with far traffic of other books.
 - test ``rc_random_s71``: as ``case_far_pull_window_tail``, an update of book 5 carries the view of
   ``seq`` 1649 under the header of ``seq`` 1648.
-- test ``rc_random_s72``: a view skips a far level. The side publishes a farther far level, or fewer
-  levels, while a nearer far level is held and no FAR_FULL was raised.
+- test ``rc_random_s72``: book 18 publishes four bid levels at ``seq`` 2641 while it holds six. Its
+  cache ends in far levels above the window, so the refill append is refused, and the window level
+  past the tail also keeps the side from asking for a pull or holding the view.
 - test ``rc_random_tob_s75``: a bid side is published again with the header of an older REPLACE
   (``seq`` 7901) and an unchanged view, about 90 cycles after the update of the next event.
 - test ``rc_random_pnr_s73``: as ``case_exc_far_full_formal``.
 - test ``rc_random_pnr_s74``: as ``case_exc_far_full_formal``.
 - test ``rc_slide_up_far50``: as ``rc_evict_race``.
 - test ``rc_slide_up_far100``: as ``rc_evict_race``.
-- test ``rc_jump_empty_far50``: as ``case_far_add_back_to_back``, during the set-up of the other
-  books and before any recentering. A run with the far replay shows no FAR_FULL.
-- test ``rc_jump_empty_far100``: two ask sides of other books (books 22 and 60) are never published
-  with their final view after the jump.
-- test ``rc_jump_above_far50``: as ``rc_jump_empty_far50``.
+- test ``rc_jump_above_far50``: as ``rc_evict_race``.
 - test ``rc_jump_above_far100``: as ``rc_evict_race``.
-- test ``rc_two_jumps_far50``: as ``rc_jump_empty_far50``, or a book side of another book that is
-  never published with its final view, as in ``rc_jump_empty_far100``.
+- test ``rc_two_jumps_far50``: two ask sides of other books (the first is book 21) are never
+  published with their final view after the jump.
 - test ``rc_two_jumps_pnr``: as ``case_exc_far_full_formal``.
-- test ``rc_far_latency``: as ``rc_jump_empty_far50``.
 - test ``rc_far_latency_pnr``: as ``case_exc_far_full_formal``.
 - test ``latency_pnr``: as ``case_exc_far_full_formal``.
 - test ``fill_pnr_s44``: as ``case_exc_far_full_formal``.
