@@ -87,10 +87,10 @@ module tb_side;
   assign level_win_bus.rd_far   = 1'b0;
   assign level_win_bus.pick_far = 1'b0;
   assign level_win_bus.in_far   = 1'b0;
-  assign far_bus.hit      = 1'b0;
-  assign far_bus.value    = '0;
-  assign far_bus.full     = 1'b0;
-  assign lvleng_bus.wdata = '0;
+  assign far_bus.hit            = 1'b0;
+  assign far_bus.value          = '0;
+  assign far_bus.full           = 1'b0;
+  assign lvleng_bus.wdata       = '0;
 
   // Level store of the design, its forwarding select played here
   gob_level u_level (
