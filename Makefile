@@ -15,9 +15,17 @@ LINT_VLT  := rtl/gob_lint.vlt
 SLANG_WARN := -Werror -Weverything -Wno-unused-def -Wno-unused-package-parameter \
               -Wno-unused-package-typedef -Wno-empty-output-connection
 
+# The no-far build leaves open the far store's and the recentering engines' ends of their
+# interfaces, and their packages unused. Slang still counts reads in generate branches that are
+# not built, so these classes are waived for that build only. Verilator's UNDRIVEN check, which
+# is not waived, still catches a unit that reads an open signal there.
+SLANG_WARN_nofar := -Wno-unassigned-variable -Wno-unused-but-set-variable -Wno-unused-variable \
+                    -Wno-unused-package-subroutine
+
 # Shipped builds: name and options
-BUILDS          := default tob pnr
+BUILDS          := default nofar tob pnr
 OPTS_default    :=
+OPTS_nofar      := -GFAR_LEVELS=0
 OPTS_tob        := -GTOPN_LEVELS=1
 OPTS_pnr        := -DGOB_SIZE_PNR
 
@@ -39,7 +47,7 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	@verilator --lint-only -Wall $(LINT_VLT) -F $(RTL_LIST) -F $(CHK_LIST) --top-module gob_top $(OPTS_$*) \
 	  && echo "PASS lint-verilator-$*" || { echo "FAIL lint-verilator-$*"; exit 1; }
 	@echo "lint: build $* (slang)"
-	@slang -q --error-limit 20 $(SLANG_WARN) -F $(RTL_LIST) -F $(CHK_LIST) --top gob_top $(subst -G,-G ,$(OPTS_$*)) \
+	@slang -q --error-limit 20 $(SLANG_WARN) $(SLANG_WARN_$*) -F $(RTL_LIST) -F $(CHK_LIST) --top gob_top $(subst -G,-G ,$(OPTS_$*)) \
 	  && echo "PASS lint-slang-$*" || { echo "FAIL lint-slang-$*"; exit 1; }
 
 TEST_LISTS := dv/unit/units.list dv/tests/tests.list

@@ -7,6 +7,8 @@ bind gob_far gob_far_chk u_far_chk (
     .far_rd(far.rd),
     .far_wr(far.wr),
     .far_full(far.full),
+    .far_hit(far.hit),
+    .far_value(far.value),
     .read_s11(u_main.rd_s11),
     .main_valid(main_write.valid),
     .main_mask(main_write.mask),
@@ -27,6 +29,8 @@ bind gob_far gob_far_chk u_far_chk (
     .req({pull.req, rc1.req, rc0.req}),
     .gnt({pull.gnt, rc1.gnt, rc0.gnt}),
     .rsp_valid({pull.rsp_valid, rc1.rsp_valid, rc0.rsp_valid}),
+    .rsp_found({pull.rsp_found, rc1.rsp_found, rc0.rsp_found}),
+    .rsp_count({pull.rsp_count, rc1.rsp_count, rc0.rsp_count}),
     .request({
       pull.op,
       pull.book,

@@ -23,7 +23,7 @@ bind gob_hazard gob_hazard_chk u_hazard_chk (
     .side_older      (pipe.side_older),
     .s4_valid        (pipe.s[4].valid),
     .s4_parked       (pipe.s[4].parked),
-    .eng_req         (eng.req),
+    .eng_req         (u_issue.engine_request),
     .eng_cmd         (eng.cmd),
     .eng_gnt         (eng.gnt),
     .stall_replace   (stat.stall_replace),
@@ -56,7 +56,7 @@ bind gob_hazard_park gob_hazard_park_chk #(
     .park_write  (park_write),
     .hit_index   (hit_index),
     .commit      (commit),
-    .claim_req   (claim.claim_req),
+    .claim_req   (claim_request),
     .claim_gnt   (claim_gnt),
     .release_any (release_any),
     .quiet       (claim.quiet)

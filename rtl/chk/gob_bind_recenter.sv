@@ -25,7 +25,6 @@ bind gob_recenter gob_recenter_chk u_recenter_chk (
       eng.gnt[gob_pkg::ENG_RECENTER1],
       eng.gnt[gob_pkg::ENG_RECENTER0]
     }),
-    .snap_req(eng.req[gob_pkg::ENG_SNAP]),
     .far_req({far_pull.req, far_rc1.req, far_rc0.req}),
     .far_gnt({far_pull.gnt, far_rc1.gnt, far_rc0.gnt}),
     .far_rsp({far_pull.rsp_valid, far_rc1.rsp_valid, far_rc0.rsp_valid}),
@@ -51,5 +50,10 @@ bind gob_recenter gob_recenter_chk u_recenter_chk (
     .rc_cycles(stat.rc_cycles),
     .merge_s11    (pipe.s[11].valid && pipe.s[11].kind == gob_pkg::SLOT_ENGINE && pipe.s[11].eng.pull_merge),
     .merge_level(rc.merge_level),
-    .merge_side(pipe.s[11].eng.side)
+    .merge_side(pipe.s[11].eng.side),
+    .st_valid(rc.st_valid),
+    .st_best_valid(rc.st_best_valid),
+    .st_best(rc.st_best),
+    .st_tail_valid(rc.st_tail_valid),
+    .st_tail(rc.st_tail)
 );

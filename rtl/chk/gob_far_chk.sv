@@ -10,6 +10,8 @@ module gob_far_chk
     input logic                                      far_rd,
     input logic                                      far_wr,
     input logic                                      far_full,
+    input logic                                      far_hit,
+    input gob_level_t                                far_value,
     input logic                                      read_s11,
     input logic                                      main_valid,
     input logic           [            FAR_WAYS-1:0] main_mask,
@@ -30,6 +32,8 @@ module gob_far_chk
     input logic           [           FAR_PORTS-1:0] req,
     input logic           [           FAR_PORTS-1:0] gnt,
     input logic           [           FAR_PORTS-1:0] rsp_valid,
+    input logic           [           FAR_PORTS-1:0] rsp_found,
+    input logic           [FAR_PORTS*FAR_CNT_W-1:0] rsp_count,
     input logic           [ FAR_PORTS*FAR_REQ_W-1:0] request,
     input logic                                      count_update,
     input logic                                      count_negative,
@@ -64,6 +68,13 @@ module gob_far_chk
 
   a_full_on_write :
   assert property (@(posedge clk) disable iff (!rst_n) far_full |-> far_wr);
+
+  // Return a stored level as a hit, and zero otherwise
+  a_hit_has_level :
+  assert property (@(posedge clk) disable iff (!rst_n) far_hit |-> far_value.count != '0);
+
+  a_miss_is_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) !far_hit |-> far_value == '0);
 
   a_main_one_way :
   assert property (@(posedge clk) disable iff (!rst_n) main_valid |-> $onehot(main_mask));
@@ -125,6 +136,11 @@ module gob_far_chk
     a_rsp_progress :
     assert property (@(posedge clk) disable iff (!rst_n)
       outstanding != '0 |-> ##[0:63] rsp_valid[port]);
+
+    // Find only a bucket that holds levels
+    a_found_counted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid[port] && rsp_found[port] |-> rsp_count[port*FAR_CNT_W+:FAR_CNT_W] != '0);
   end
 
   // Counts never fall below zero

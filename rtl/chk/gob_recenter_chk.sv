@@ -19,7 +19,6 @@ module gob_recenter_chk
     input logic         [            2:0]              slot_req,
     input gob_eng_cmd_t [            2:0]              slot_cmd,
     input logic         [            2:0]              slot_gnt,
-    input logic                                        snap_req,
     input logic         [            2:0]              far_req,
     input logic         [            2:0]              far_gnt,
     input logic         [            2:0]              far_rsp,
@@ -32,7 +31,12 @@ module gob_recenter_chk
     input logic         [           15:0]              rc_cycles,
     input logic                                        merge_s11,
     input gob_pulled_t  [PULL_LEVELS-1:0]              merge_level,
-    input logic                                        merge_side
+    input logic                                        merge_side,
+    input logic                                        st_valid,
+    input logic         [            1:0]              st_best_valid,
+    input logic         [   OFFSET_W-1:0]              st_best      [2],
+    input logic         [            1:0]              st_tail_valid,
+    input logic         [   OFFSET_W-1:0]              st_tail      [2]
 );
 
   localparam int unsigned OUT_W = TAG_W + 2;
@@ -139,9 +143,6 @@ module gob_recenter_chk
       slot_req[e] && slot_cmd[e].lvl_we && slot_cmd[e].lvl_re |-> slot_cmd[e].rrow == slot_cmd[e].wrow);
   end
 
-  a_slot_snap_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !snap_req);
-
   for (genvar port = 0; port < 3; port++) begin : g_far
     a_far_held :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -184,6 +185,21 @@ module gob_recenter_chk
 
   c_two_engines :
   cover property (@(posedge clk) disable iff (!rst_n) busy == 2'b11);
+
+  // Side state: a cache with a best has a tail no better than it
+  for (genvar side = 0; side < 2; side++) begin : g_state
+    a_tail_with_best :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      st_valid |-> st_tail_valid[side] == st_best_valid[side]);
+
+    a_tail_behind_best :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      st_valid && st_tail_valid[side] |-> rank_of(
+        1'(side), st_best[side]
+    ) <= rank_of(
+        1'(side), st_tail[side]
+    ));
+  end
 
   // Merged levels form a prefix in price order
   for (genvar k = 1; k < PULL_LEVELS; k++) begin : g_merge

@@ -37,11 +37,16 @@ module gob_snap_chk
   logic [PARK_QUEUES-1:0] bound_q;
 
   // Track the queues that CLEARs have bound
+  // Index by the queue only under clear_s12, because the queue field of an idle stage can be
+  // unknown after reset and a shift by it would spoil every bit.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bound_q <= '0;
     end else begin
-      bound_q <= (bound_q & ~release_queue) | ((clear_s12 ? PARK_QUEUES'(1) : '0) << queue_s12);
+      bound_q <= bound_q & ~release_queue;
+      if (clear_s12) begin
+        bound_q[queue_s12] <= 1'b1;
+      end
     end
   end
 

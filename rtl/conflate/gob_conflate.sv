@@ -115,6 +115,7 @@ module gob_conflate
   logic                          gap_set;
   logic                          gap_moved;
   logic                          gap_clear;
+  logic                          format_cleared;
 
   // Build the publish store words
   for (genvar side = 0; side < 2; side++) begin : g_word
@@ -336,6 +337,10 @@ module gob_conflate
   end
 
   // Format the head beat in S13
+  // A flagged update of the same side taken in the format cycle clears the flag first, so an
+  // update formatted right behind it carries only a gap found since.
+  assign format_cleared = gap_clear && out_book == head_beat.book && out_side == head_beat.side;
+
   assign head_beat = out_beat_t'(queue_head);
   assign dequeue   = (queue_count != '0) && (!out_valid || m_axis_tready);
 
@@ -345,7 +350,7 @@ module gob_conflate
     formatted.book[BOOK_W-1:0] = head_beat.book;
     formatted.side             = head_beat.side;
     formatted.state            = head_beat.word.state;
-    formatted.gap              = gap_pending[head_beat.book][head_beat.side];
+    formatted.gap              = gap_pending[head_beat.book][head_beat.side] && !format_cleared;
     formatted.nlevels          = head_beat.word.view.nlevels;
     formatted.msg_seq          = msg_count;
     formatted.seq              = head_beat.word.seq;

@@ -2,7 +2,9 @@
 
 module gob_csr
   import gob_pkg::*;
-(
+#(
+    parameter bit FAR_LEVELS = 1'b1
+) (
     input logic clk,
     input logic rst_n,
     input logic init_done_all,
@@ -142,6 +144,7 @@ module gob_csr
 
   // Bus holding registers
   logic                            aw_full_q;
+  logic                            rc_stale;
   logic           [   AXIL_AW-1:0] aw_addr_q;
   logic                            w_full_q;
   logic           [   AXIL_DW-1:0] w_data_q;
@@ -445,7 +448,9 @@ module gob_csr
       .init_done (dir_init_done)
   );
 
-  gob_csr_book u_book (
+  gob_csr_book #(
+      .FAR_LEVELS(FAR_LEVELS)
+  ) u_book (
       .clk         (clk),
       .rst_n       (rst_n),
       .pipe        (pipe),
@@ -652,8 +657,16 @@ module gob_csr
   assign far_full_s12 = pipe.s[12].valid && pipe.s[12].tracked && !pipe.s[12].parked
                      && pipe.s[12].far_full;
 
+  // Count engine drops where the recentering engines are built
+  if (FAR_LEVELS) begin : g_rc_stale
+    assign rc_stale = bookst.rc_stale;
+  end else begin : g_no_rc_stale
+    assign rc_stale = 1'b0;
+  end
+
   gob_csr_count #(
-      .INDEX_W(CNT_IDX_W)
+      .INDEX_W   (CNT_IDX_W),
+      .FAR_LEVELS(FAR_LEVELS)
   ) u_count (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -663,7 +676,7 @@ module gob_csr
       .exc_s6      (exc_s6),
       .overflow_s12(overflow_s12),
       .far_full_s12(far_full_s12),
-      .rc_stale    (bookst.rc_stale),
+      .rc_stale    (rc_stale),
       .excq_drop   (excq_drop),
       .clear       (cnt_clear_q),
       .rd_index    (cnt_index),

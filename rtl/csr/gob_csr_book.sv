@@ -3,6 +3,7 @@
 module gob_csr_book
   import gob_pkg::*;
 #(
+    parameter  bit          FAR_LEVELS = 1'b1,
     localparam int unsigned CAUSE_BITS = 6
 ) (
     input logic clk,
@@ -49,6 +50,8 @@ module gob_csr_book
 
   // Generation and walks
   logic                                           gen_q;
+  logic                                           rc_stale;
+  logic         [     BOOK_W-1:0]                 rc_stale_book;
   logic                                           init_q;
   logic                                           walk_q;
   logic          [    BOOK_W-1:0]                 walk_row_q;
@@ -99,6 +102,15 @@ module gob_csr_book
   logic                                           ram_we;
   logic          [    BOOK_W-1:0]                 ram_waddr;
   gob_book_row_t                                  ram_wdata;
+
+  // Take engine drops where the recentering engines are built
+  if (FAR_LEVELS) begin : g_rc_stale
+    assign rc_stale      = bookst.rc_stale;
+    assign rc_stale_book = bookst.rc_stale_book;
+  end else begin : g_no_rc_stale
+    assign rc_stale      = 1'b0;
+    assign rc_stale_book = '0;
+  end
 
   // Stale causes, in flops
   logic          [ NUM_BOOKS-1:0][CAUSE_BITS-1:0] causes_q;
@@ -320,7 +332,7 @@ module gob_csr_book
           bits[CAUSE_COMMAND] = bits[CAUSE_COMMAND] || cmd_stale;
           bits[CAUSE_LOCATE]  = bits[CAUSE_LOCATE] || locate_stale;
         end
-        if (bookst.rc_stale && bookst.rc_stale_book == BOOK_W'(index)) begin
+        if (rc_stale && rc_stale_book == BOOK_W'(index)) begin
           bits[CAUSE_ENGINE] = 1'b1;
         end
         causes_q[index] <= bits;

@@ -3,7 +3,8 @@
 module gob_csr_count
   import gob_pkg::*;
 #(
-    parameter int unsigned INDEX_W = 6
+    parameter int unsigned INDEX_W    = 6,
+    parameter bit          FAR_LEVELS = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -66,6 +67,10 @@ module gob_csr_count
   logic [          1:0] inc            [SLOTS];
 
   logic                 new_s2;
+  logic                 trig_wait;
+  logic                 slide_done;
+  logic                 jump_done;
+  logic [         15:0] rc_cycles;
   logic                 new_s4;
   logic [  INDEX_W-1:0] acc_index;
   logic [  INDEX_W-1:0] exc_index;
@@ -85,14 +90,27 @@ module gob_csr_count
                    ? INDEX_W'(pipe.s[2].evt.etype) : INDEX_W'(CNT_ACC_OTHER);
   assign exc_index = INDEX_W'(CNT_EXC_BASE) + INDEX_W'(pipe.s[6].exc);
 
+  // Take recentering pulses where the engines are built
+  if (FAR_LEVELS) begin : g_recenter
+    assign trig_wait  = stat.trig_wait;
+    assign slide_done = stat.slide_done;
+    assign jump_done  = stat.jump_done;
+    assign rc_cycles  = stat.rc_cycles;
+  end else begin : g_no_recenter
+    assign trig_wait  = 1'b0;
+    assign slide_done = 1'b0;
+    assign jump_done  = 1'b0;
+    assign rc_cycles  = '0;
+  end
+
   // Gather waits, recentering and engine drops
   always_comb begin
     wait_inc = '0;
     wait_inc[CNT_STALL_CLEAR_WAIT-CNT_STALL_CLEAR_WAIT] = stat.stall_clear_wait;
-    wait_inc[CNT_TRIG_WAIT-CNT_STALL_CLEAR_WAIT] = stat.trig_wait;
+    wait_inc[CNT_TRIG_WAIT-CNT_STALL_CLEAR_WAIT] = trig_wait;
     wait_inc[CNT_PULL_LATE-CNT_STALL_CLEAR_WAIT] = stat.pull_late;
-    wait_inc[CNT_SLIDE_DONE-CNT_STALL_CLEAR_WAIT] = stat.slide_done;
-    wait_inc[CNT_JUMP_DONE-CNT_STALL_CLEAR_WAIT] = stat.jump_done;
+    wait_inc[CNT_SLIDE_DONE-CNT_STALL_CLEAR_WAIT] = slide_done;
+    wait_inc[CNT_JUMP_DONE-CNT_STALL_CLEAR_WAIT] = jump_done;
     wait_inc[CNT_FAR_FULL_ENGINE-CNT_STALL_CLEAR_WAIT] = rc_stale;
   end
 
@@ -138,11 +156,11 @@ module gob_csr_count
       slide_max_q <= '0;
       jump_max_q  <= '0;
     end else begin
-      if (stat.slide_done && stat.rc_cycles > slide_max_q) begin
-        slide_max_q <= stat.rc_cycles;
+      if (slide_done && rc_cycles > slide_max_q) begin
+        slide_max_q <= rc_cycles;
       end
-      if (stat.jump_done && stat.rc_cycles > jump_max_q) begin
-        jump_max_q <= stat.rc_cycles;
+      if (jump_done && rc_cycles > jump_max_q) begin
+        jump_max_q <= rc_cycles;
       end
     end
   end

@@ -3,7 +3,8 @@
 module gob_hazard
   import gob_pkg::*;
 #(
-    parameter bit PARK_ON_CLEAR = 1'b1
+    parameter bit PARK_ON_CLEAR = 1'b1,
+    parameter bit FAR_LEVELS    = 1'b1
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -58,7 +59,9 @@ module gob_hazard
                       && stage_q[2].evt.etype == EV_REPLACE;
 
   // Issue one slot a cycle
-  gob_hazard_issue u_issue (
+  gob_hazard_issue #(
+      .FAR_LEVELS(FAR_LEVELS)
+  ) u_issue (
       .clk              (clk),
       .rst_n            (rst_n),
       .init_done        (init_done),
@@ -106,7 +109,8 @@ module gob_hazard
 
   // Park and replay
   gob_hazard_park #(
-      .PARK_ON_CLEAR(PARK_ON_CLEAR)
+      .PARK_ON_CLEAR(PARK_ON_CLEAR),
+      .FAR_LEVELS   (FAR_LEVELS)
   ) u_park (
       .clk              (clk),
       .rst_n            (rst_n),

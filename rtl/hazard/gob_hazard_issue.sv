@@ -2,7 +2,9 @@
 
 module gob_hazard_issue
   import gob_pkg::*;
-(
+#(
+    parameter bit FAR_LEVELS = 1'b1
+) (
     input logic clk,
     input logic rst_n,
     input logic init_done,
@@ -67,6 +69,8 @@ module gob_hazard_issue
   logic      [ ENGINE_W-1:0] engine_pick;
   logic                      engine_found;
   logic      [  ENGINES-1:0] gnt;
+  logic      [  ENGINES-1:0] engine_request;
+  gob_eng_cmd_t              engine_cmd;
 
   logic                      stall_replace_q;
   logic                      stall_engine_q;
@@ -74,7 +78,19 @@ module gob_hazard_issue
   logic                      stall_park_full_q;
   logic                      stall_clear_wait_q;
 
-  assign engine_wants = init_done && (|eng.req);
+  // Take requests of the engines this build has
+  if (FAR_LEVELS) begin : g_far_engines
+    assign engine_request = eng.req;
+    assign engine_cmd     = eng.cmd[engine_pick];
+  end else begin : g_snap_engine
+    always_comb begin
+      engine_request           = '0;
+      engine_request[ENG_SNAP] = eng.req[ENG_SNAP];
+    end
+    assign engine_cmd = eng.cmd[ENG_SNAP];
+  end
+
+  assign engine_wants = init_done && (|engine_request);
 
   // Plan the slot two cycles ahead
   // The entry that the next slot replays is known now, so a replayed REPLACE books its second
@@ -129,7 +145,7 @@ module gob_hazard_issue
     engine_pick  = engine_turn_q;
     engine_found = 1'b0;
     for (int unsigned step = 0; step < ENGINES; step++) begin
-      if (!engine_found && eng.req[engine_turn_q+ENGINE_W'(step)]) begin
+      if (!engine_found && engine_request[engine_turn_q+ENGINE_W'(step)]) begin
         engine_pick  = engine_turn_q + ENGINE_W'(step);
         engine_found = 1'b1;
       end
@@ -155,7 +171,7 @@ module gob_hazard_issue
       issue_slot.valid  = 1'b1;
       issue_slot.kind   = SLOT_ENGINE;
       issue_slot.engine = gob_engine_e'(engine_pick);
-      issue_slot.eng    = eng.cmd[engine_pick];
+      issue_slot.eng    = engine_cmd;
       gnt[engine_pick]  = 1'b1;
     end else if (replay_req) begin
       issue_slot.valid      = 1'b1;

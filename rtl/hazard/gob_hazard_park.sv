@@ -3,7 +3,8 @@
 module gob_hazard_park
   import gob_pkg::*;
 #(
-    parameter bit PARK_ON_CLEAR = 1'b1
+    parameter bit PARK_ON_CLEAR = 1'b1,
+    parameter bit FAR_LEVELS    = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -90,6 +91,9 @@ module gob_hazard_park
   logic                                      claim_turn_q;
   logic                                      claim_block;
   logic             [            BOOK_W-1:0] claim_book_gnt;
+  logic             [         CLAIMANTS-1:0] claim_request;
+  logic             [            BOOK_W-1:0] claim_book        [CLAIMANTS];
+  logic             [       PARK_QUEUES-1:0] claim_release;
   logic             [       PARK_QUEUES-1:0] free_after;
 
   // S3 decision
@@ -135,12 +139,23 @@ module gob_hazard_park
   logic             [       PARK_RAM_AW-1:0] ram_raddr;
   logic             [$bits(gob_event_t)-1:0] ram_rdata;
 
+  // Take claims only where the recentering engines are built
+  if (FAR_LEVELS) begin : g_claims
+    assign claim_request = claim.claim_req;
+    assign claim_book    = claim.claim_book;
+    assign claim_release = claim.release_queue;
+  end else begin : g_no_claims
+    assign claim_request = '0;
+    assign claim_book    = '{default: '0};
+    assign claim_release = '0;
+  end
+
   // Classify the queues
   always_comb begin
     for (int unsigned q = 0; q < PARK_QUEUES; q++) begin
       free[q]        = state_q[q] == Q_FREE;
       bound[q]       = state_q[q] == Q_BOUND || state_q[q] == Q_DRAIN;
-      release_any[q] = claim.release_queue[q] || clear.release_queue[q];
+      release_any[q] = claim_release[q] || clear.release_queue[q];
     end
   end
 
@@ -209,9 +224,9 @@ module gob_hazard_park
     end
     claim_block = new_bind || !(|free_for_claim);
     for (int unsigned c = 0; c < CLAIMANTS; c++) begin
-      claim_ok[c] = claim.claim_req[c];
+      claim_ok[c] = claim_request[c];
       for (int unsigned q = 0; q < PARK_QUEUES; q++) begin
-        if (bound[q] && book_q[q] == claim.claim_book[c]) begin
+        if (bound[q] && book_q[q] == claim_book[c]) begin
           claim_ok[c] = 1'b0;
         end
       end
@@ -224,7 +239,7 @@ module gob_hazard_park
         claim_gnt[!claim_turn_q] = 1'b1;
       end
     end
-    claim_book_gnt = claim_gnt[1] ? claim.claim_book[1] : claim.claim_book[0];
+    claim_book_gnt = claim_gnt[1] ? claim_book[1] : claim_book[0];
     if (|claim_gnt) begin
       claim_pick[claim_pick_index] = 1'b1;
     end

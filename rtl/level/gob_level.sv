@@ -21,6 +21,9 @@ module gob_level
 
   typedef logic [LVL_ADDR_W-1:0] row_addr_t;
 
+  gob_level_t                   far_value;
+  logic                         far_full;
+  logic       [  LVL_ROW_W-1:0] engine_wdata;
   logic       [      SIDES-1:0] ram_re;
   row_addr_t                    ram_raddr;
   logic       [  LVL_ROW_W-1:0] ram_rdata        [     SIDES];
@@ -159,9 +162,20 @@ module gob_level
     end
   end
 
+  // Take far reads and engine rows where the far store is built
+  if (FAR_LEVELS) begin : g_far_inputs
+    assign far_value    = far.value;
+    assign far_full     = far.full;
+    assign engine_wdata = lvleng.wdata;
+  end else begin : g_no_far_inputs
+    assign far_value    = '0;
+    assign far_full     = 1'b0;
+    assign engine_wdata = '0;
+  end
+
   // Take the stores that were read, one of them zero when both were
   assign stored_level = ((!FAR_LEVELS || rd_level_s10) ? rmw_ram_level : '0)
-                      | (rd_far_s10 ? far.value : '0);
+                      | (rd_far_s10 ? far_value : '0);
 
   always_comb begin
     rmw_old = stored_level;
@@ -236,7 +250,7 @@ module gob_level
     if (eng_zero) begin
       ram_wdata = '0;
     end else if (eng_write) begin
-      ram_wdata = lvleng.wdata;
+      ram_wdata = engine_wdata;
     end
   end
 
@@ -269,7 +283,7 @@ module gob_level
   assign level.old_level = write_old_q;
   assign level.new_level = write_new_q;
   assign level.overflow = write_overflow_q;
-  assign level.far_full = FAR_LEVELS && far.full;
+  assign level.far_full = far_full;
 
   // One store per side
   for (genvar side = 0; side < SIDES; side++) begin : g_store

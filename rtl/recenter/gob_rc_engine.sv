@@ -40,16 +40,17 @@ module gob_rc_engine
     input  logic         slot_gnt,
 
     // Level rows
+    input  logic                 lvl_rvalid,
     input  logic [LVL_ROW_W-1:0] lvl_rdata,
     output logic [LVL_ROW_W-1:0] lvl_wdata,
 
     // Side state
     input  logic                st_valid,
-    input  logic [         7:0] st_win_bucket[2],
+    input  bucket_t             st_win_bucket[2],
     input  logic [BM_ROW_W-1:0] st_bitmap    [2],
     input  logic [         1:0] st_best_valid,
     input  logic [OFFSET_W-1:0] st_best      [2],
-    output logic [         7:0] wr_win_bucket,
+    output bucket_t             wr_win_bucket,
     output logic [BM_ROW_W-1:0] wr_bitmap,
 
     // Far store
@@ -492,7 +493,7 @@ module gob_rc_engine
 
   // Hold the old row for one stage
   always_ff @(posedge clk) begin
-    if (mine_s10 && pipe.s[10].eng.lvl_re) begin
+    if (mine_s10 && pipe.s[10].eng.lvl_re && lvl_rvalid) begin
       read_row <= lvl_rdata;
     end
   end
@@ -803,9 +804,9 @@ module gob_rc_engine
   end
 
   always_comb begin
-    logic [7:0] distance;
+    bucket_t distance;
     distance  = (target > old_bucket) ? target - old_bucket : old_bucket - target;
-    done_jump = jump || distance > 8'd1;
+    done_jump = jump || distance > bucket_t'(1);
   end
 
 endmodule

@@ -26,6 +26,9 @@ module gob_rc_pull
 
     // Epoch lookup, valid when selected
     output logic [ BOOK_W-1:0] book,
+    // A pull of this book is asked for, waiting or under way
+    input  logic [ BOOK_W-1:0] hold_book,
+    output logic               holds,
     input  logic               epoch_sel,
     input  logic [EPOCH_W-1:0] epoch_in,
 
@@ -95,6 +98,9 @@ module gob_rc_pull
   logic                          push;
   logic                          pop;
   entry_t                        active;
+  logic        [   LOCATE_W-1:0] merged_locate;
+  logic        [      SEQ_W-1:0] merged_seq;
+  logic        [       TS_W-1:0] merged_timestamp;
 
   // Scan
   state_e                        state;
@@ -210,9 +216,20 @@ module gob_rc_pull
       queue[tail].side      <= pull_side;
       queue[tail].from      <= pull_from;
       queue[tail].held      <= pull_wait;
-      queue[tail].locate    <= pipe.s[12].evt.locate;
-      queue[tail].seq       <= pipe.s[12].evt.seq;
-      queue[tail].timestamp <= pipe.s[12].evt.timestamp;
+      queue[tail].locate    <= event_s12 ? pipe.s[12].evt.locate : merged_locate;
+      queue[tail].seq       <= event_s12 ? pipe.s[12].evt.seq : merged_seq;
+      queue[tail].timestamp <= event_s12 ? pipe.s[12].evt.timestamp : merged_timestamp;
+    end
+  end
+
+  // Keep the header of the side just merged
+  // A merge slot that asks for a further pull carries no event, so that pull takes the header
+  // of the merged side's latest event, which its held view must show.
+  always_ff @(posedge clk) begin
+    if (state == P_MERGING && mine_s11 && pipe.s[11].eng.pull_merge) begin
+      merged_locate    <= active.locate;
+      merged_seq       <= active.seq;
+      merged_timestamp <= active.timestamp;
     end
   end
 
@@ -227,6 +244,16 @@ module gob_rc_pull
   end
 
   assign book = active.book;
+
+  // Tell the recentering engines about every pull of a book, the one asked for at S12 included
+  always_comb begin
+    holds = pull_req && pull_book == hold_book;
+    for (int unsigned q = 0; q < PULL_QUEUE; q++) begin
+      if (queued[q] && queue[q].book == hold_book) begin
+        holds = 1'b1;
+      end
+    end
+  end
   assign mine_s11 = pipe.s[11].valid && pipe.s[11].kind == SLOT_ENGINE &&
                     pipe.s[11].engine == ENG_FAR_PULL;
 

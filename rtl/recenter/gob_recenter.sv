@@ -41,7 +41,7 @@ module gob_recenter
   logic         [       RC-1:0] slot_req;
   gob_eng_cmd_t                 slot_cmd      [RC];
   logic         [LVL_ROW_W-1:0] wdata         [RC];
-  logic         [          7:0] wr_win_bucket [RC];
+  bucket_t                      wr_win_bucket [RC];
   logic         [ BM_ROW_W-1:0] wr_bitmap     [RC];
   logic         [       RC-1:0] stale_pending;
   logic         [       RC-1:0] stale_ack;
@@ -52,6 +52,7 @@ module gob_recenter
 
   logic         [          1:0] phase;
   logic         [   BOOK_W-1:0] pull_book;
+  logic                         pull_holds;
   logic                         pull_slot_req;
   gob_eng_cmd_t                 pull_slot_cmd;
 
@@ -96,9 +97,11 @@ module gob_recenter
   end
 
   // Start an idle engine on the head trigger unless the other engine holds its book
+  // A pull of the book finishes first. A claim would stop it, and a jump could then move the far
+  // levels it was fetching into the window while the cache still lacks them.
   always_comb begin
     start = '0;
-    if (head_valid) begin
+    if (head_valid && !pull_holds) begin
       if (idle[0] && !(busy[1] && book[1] == head.book)) begin
         start[0] = 1'b1;
       end else if (idle[1] && !(busy[0] && book[0] == head.book)) begin
@@ -150,6 +153,7 @@ module gob_recenter
       .slot_req     (slot_req[0]),
       .slot_cmd     (slot_cmd[0]),
       .slot_gnt     (eng.gnt[ENG_RECENTER0]),
+      .lvl_rvalid   (lvl.rvalid),
       .lvl_rdata    (lvl.rdata),
       .lvl_wdata    (wdata[0]),
       .st_valid     (rc.st_valid),
@@ -194,6 +198,7 @@ module gob_recenter
       .slot_req     (slot_req[1]),
       .slot_cmd     (slot_cmd[1]),
       .slot_gnt     (eng.gnt[ENG_RECENTER1]),
+      .lvl_rvalid   (lvl.rvalid),
       .lvl_rdata    (lvl.rdata),
       .lvl_wdata    (wdata[1]),
       .st_valid     (rc.st_valid),
@@ -231,6 +236,8 @@ module gob_recenter
       .rc_claimed     (claimed),
       .rc_book        (book),
       .book           (pull_book),
+      .hold_book      (head.book),
+      .holds          (pull_holds),
       .epoch_sel      (phase == 2'd2),
       .epoch_in       (bookst.rc_epoch),
       .far            (far_pull),

@@ -4,11 +4,10 @@ package gob_recenter_pkg;
   import gob_pkg::*;
 
   // Window geometry
-  localparam int unsigned BUCKET_W = 8;
+  localparam int unsigned BUCKET_W = WIN_POS_W;
   localparam int unsigned BUCKET_SHIFT = $clog2(BUCKET_TICKS);
   localparam int unsigned FAR_SHIFT = $clog2(FAR_BUCKET_TICKS);
-  localparam int unsigned WIN_PLACES_RAW = RANGE_TICKS / BUCKET_TICKS;
-  localparam int unsigned WIN_PLACES = (WIN_PLACES_RAW > 256) ? 256 : WIN_PLACES_RAW;
+  localparam int unsigned WIN_PLACES = RANGE_TICKS / BUCKET_TICKS;
   localparam int unsigned LAST_BUCKET = WIN_PLACES - WIN_BUCKETS;
   localparam int unsigned POS_W = OFFSET_W + 2;
 

@@ -37,6 +37,16 @@ module gob_topn
 
   logic          [      BOOK_W-1:0] walk_book;
 
+  // Recentering inputs
+  gob_pulled_t   [ PULL_LEVELS-1:0] rc_merge_level;
+  logic          [    OFFSET_W-1:0] rc_merge_from;
+  logic                             rc_merge_held;
+  logic          [    LOCATE_W-1:0] rc_merge_locate;
+  logic          [       SEQ_W-1:0] rc_merge_seq;
+  logic          [        TS_W-1:0] rc_merge_timestamp;
+  logic          [   WIN_POS_W-1:0] rc_wr_win_bucket;
+  logic          [   WIN_TICKS-1:0] rc_wr_bitmap;
+
   logic          [       SIDES-1:0] ram_re;
   logic          [  TOPN_ROW_W-1:0] ram_rdata            [    SIDES];
   logic          [       SIDES-1:0] ram_we;
@@ -630,8 +640,8 @@ module gob_topn
       .refill_rrow  (rrow_s11),
       .refill_lane  (lane_s11),
       .merge        (merge_s11),
-      .merge_level  (rc.merge_level),
-      .merge_from   (rc.merge_from),
+      .merge_level  (rc_merge_level),
+      .merge_from   (rc_merge_from),
       .in_far       (s11_in_far),
       .set_bit      (s11_set),
       .clear_bit    (s11_clear),
@@ -744,10 +754,10 @@ module gob_topn
     pre_best_valid_s12  <= s11_op_row.cache.used != '0;
     pre_best_s12        <= s11_op_row.cache.entry[0].offset;
     tail_pos_s12        <= s11_tail_pos;
-    held_s12            <= rc.merge_held;
-    merge_locate_s12    <= rc.merge_locate;
-    merge_seq_s12       <= rc.merge_seq;
-    merge_timestamp_s12 <= rc.merge_timestamp;
+    held_s12            <= rc_merge_held;
+    merge_locate_s12    <= rc_merge_locate;
+    merge_seq_s12       <= rc_merge_seq;
+    merge_timestamp_s12 <= rc_merge_timestamp;
   end
 
   always_ff @(posedge clk) begin
@@ -757,14 +767,35 @@ module gob_topn
     end
   end
 
+  // Take merges and window writes where the recentering engines are built
+  if (FAR_LEVELS) begin : g_rc_inputs
+    assign rc_merge_level     = rc.merge_level;
+    assign rc_merge_from      = rc.merge_from;
+    assign rc_merge_held      = rc.merge_held;
+    assign rc_merge_locate    = rc.merge_locate;
+    assign rc_merge_seq       = rc.merge_seq;
+    assign rc_merge_timestamp = rc.merge_timestamp;
+    assign rc_wr_win_bucket   = rc.wr_win_bucket;
+    assign rc_wr_bitmap       = rc.wr_bitmap[WIN_TICKS-1:0];
+  end else begin : g_no_rc_inputs
+    assign rc_merge_level     = '0;
+    assign rc_merge_from      = '0;
+    assign rc_merge_held      = 1'b0;
+    assign rc_merge_locate    = '0;
+    assign rc_merge_seq       = '0;
+    assign rc_merge_timestamp = '0;
+    assign rc_wr_win_bucket   = '0;
+    assign rc_wr_bitmap       = '0;
+  end
+
   // Apply an engine's window write or clear to the row. Levels that the new window leaves out
   // are far, so the far count follows from the new bitmap.
-  assign window_levels_s12 = TOTAL_W'(unsigned'($countones(rc.wr_bitmap[WIN_TICKS-1:0])));
+  assign window_levels_s12 = TOTAL_W'(unsigned'($countones(rc_wr_bitmap)));
 
   always_comb begin
     row_out_s12 = written_row[0];
     if (we_s12) begin
-      row_out_s12.win_bucket = rc.wr_win_bucket;
+      row_out_s12.win_bucket = rc_wr_win_bucket;
       row_out_s12.far_levels = written_row[0].total - window_levels_s12;
     end
     if (zero_s12) begin
@@ -774,7 +805,7 @@ module gob_topn
 
   assign bm.s12_we   = we_s12;
   assign bm.s12_zero = zero_s12;
-  assign bm.s12_bits = rc.wr_bitmap[WIN_TICKS-1:0];
+  assign bm.s12_bits = rc_wr_bitmap;
 
   // Take the changed side from its written row and the other side as it was
   always_comb begin

@@ -55,6 +55,7 @@ module gob_snap
   logic                                         ctl_go;
   logic                                         ctl_stale;
   logic                                         rc_stale;
+  logic         [     BOOK_W-1:0]               rc_stale_book;
   logic                                         ctl_ack_q;
   gob_state_e                                   ctl_state_q;
   logic         [    EPOCH_W-1:0]               ctl_epoch_q;
@@ -129,7 +130,13 @@ module gob_snap
   // Take stale commands once per request, and engine drops in the far build
   assign ctl_go = bookctl.req && !ctl_ack_q;
   assign ctl_stale = ctl_go && bookctl.mark_stale;
-  assign rc_stale = FAR_LEVELS && bookst.rc_stale;
+  if (FAR_LEVELS) begin : g_rc_stale
+    assign rc_stale      = bookst.rc_stale;
+    assign rc_stale_book = bookst.rc_stale_book;
+  end else begin : g_no_rc_stale
+    assign rc_stale      = 1'b0;
+    assign rc_stale_book = '0;
+  end
 
   // Step the state of every book
   // A cause without a slot lands after the S12 slot of its cycle, so it sets the flag of a
@@ -143,7 +150,7 @@ module gob_snap
         stale_flag_d[index] = flag_after_s12;
       end
       if ((ctl_stale && bookctl.book == BOOK_W'(index))
-          || (rc_stale && bookst.rc_stale_book == BOOK_W'(index))) begin
+          || (rc_stale && rc_stale_book == BOOK_W'(index))) begin
         if (state_d[index] == ST_BUILDING) begin
           stale_flag_d[index] = 1'b1;
         end else begin
@@ -177,13 +184,19 @@ module gob_snap
   // Look up epochs
   assign bookst.epoch_s3        = epoch_q[book.book];
   assign bookst.sweep_epoch     = epoch_q[bookst.sweep_book];
-  assign bookst.far_sweep_epoch = epoch_q[bookst.far_sweep_book];
-  assign bookst.rc_epoch        = epoch_q[bookst.rc_book];
+  if (FAR_LEVELS) begin : g_far_epochs
+    assign bookst.far_sweep_epoch = epoch_q[bookst.far_sweep_book];
+    assign bookst.rc_epoch        = epoch_q[bookst.rc_book];
+  end
 
   // Find pass boundaries
   // A pass that was under way at the last boundary may have passed an entry before its epoch
   // changed, so only a pass that began at or after the boundary counts.
-  assign far_pass               = FAR_LEVELS && bookst.far_sweep_pass;
+  if (FAR_LEVELS) begin : g_far_pass
+    assign far_pass = bookst.far_sweep_pass;
+  end else begin : g_no_far_pass
+    assign far_pass = 1'b0;
+  end
   assign ord_done               = ord_done_q || (bookst.sweep_pass && ord_started_q);
   assign far_done               = !FAR_LEVELS || far_done_q || (far_pass && far_started_q);
   assign boundary               = ord_done && far_done;

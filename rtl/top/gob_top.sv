@@ -95,7 +95,9 @@ module gob_top
   );
 
   // Issue, slot pipeline and forwarding
-  gob_hazard u_hazard (
+  gob_hazard #(
+    .FAR_LEVELS (FAR_LEVELS)
+  ) u_hazard (
     .clk       (clk),
     .rst_n     (rst_n),
     .init_done (init_done),
@@ -223,7 +225,9 @@ module gob_top
   );
 
   // Registers, counters and exceptions
-  gob_csr u_csr (
+  gob_csr #(
+    .FAR_LEVELS (FAR_LEVELS)
+  ) u_csr (
     .clk            (clk),
     .rst_n          (rst_n),
     .init_done_all  (init_done),
