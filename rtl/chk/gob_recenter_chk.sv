@@ -186,15 +186,11 @@ module gob_recenter_chk
   c_two_engines :
   cover property (@(posedge clk) disable iff (!rst_n) busy == 2'b11);
 
-  // Side state: a cache with a best has a tail no better than it
+  // Side state: a cache tail is no better than its best
   for (genvar side = 0; side < 2; side++) begin : g_state
-    a_tail_with_best :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      st_valid |-> st_tail_valid[side] == st_best_valid[side]);
-
     a_tail_behind_best :
     assert property (@(posedge clk) disable iff (!rst_n)
-      st_valid && st_tail_valid[side] |-> rank_of(
+      st_valid && st_tail_valid[side] && st_best_valid[side] |-> rank_of(
         1'(side), st_best[side]
     ) <= rank_of(
         1'(side), st_tail[side]

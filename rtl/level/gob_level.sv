@@ -23,7 +23,6 @@ module gob_level
 
   gob_level_t                   far_value;
   logic                         far_full;
-  logic       [  LVL_ROW_W-1:0] engine_wdata;
   logic       [      SIDES-1:0] ram_re;
   row_addr_t                    ram_raddr;
   logic       [  LVL_ROW_W-1:0] ram_rdata        [     SIDES];
@@ -162,15 +161,13 @@ module gob_level
     end
   end
 
-  // Take far reads and engine rows where the far store is built
+  // Take far reads where the far store is built
   if (FAR_LEVELS) begin : g_far_inputs
-    assign far_value    = far.value;
-    assign far_full     = far.full;
-    assign engine_wdata = lvleng.wdata;
+    assign far_value = far.value;
+    assign far_full  = far.full;
   end else begin : g_no_far_inputs
-    assign far_value    = '0;
-    assign far_full     = 1'b0;
-    assign engine_wdata = '0;
+    assign far_value = '0;
+    assign far_full  = 1'b0;
   end
 
   // Take the stores that were read, one of them zero when both were
@@ -250,7 +247,7 @@ module gob_level
     if (eng_zero) begin
       ram_wdata = '0;
     end else if (eng_write) begin
-      ram_wdata = engine_wdata;
+      ram_wdata = lvleng.wdata;
     end
   end
 

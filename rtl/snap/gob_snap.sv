@@ -184,10 +184,8 @@ module gob_snap
   // Look up epochs
   assign bookst.epoch_s3        = epoch_q[book.book];
   assign bookst.sweep_epoch     = epoch_q[bookst.sweep_book];
-  if (FAR_LEVELS) begin : g_far_epochs
-    assign bookst.far_sweep_epoch = epoch_q[bookst.far_sweep_book];
-    assign bookst.rc_epoch        = epoch_q[bookst.rc_book];
-  end
+  assign bookst.far_sweep_epoch = epoch_q[bookst.far_sweep_book];
+  assign bookst.rc_epoch        = epoch_q[bookst.rc_book];
 
   // Find pass boundaries
   // A pass that was under way at the last boundary may have passed an entry before its epoch

@@ -313,15 +313,19 @@ module tb_conflate;
 
       // Step the gap model: a gap flags every side and wins over a clear, and a taken update
       // that carried its flag clears it unless a gap was found since its format
+      // A clear in the format cycle comes before that cycle's format
       gap_flags_prev = gap_flags;
       gaps_seen_prev = gaps_seen;
+      if (m_axis_tvalid && m_axis_tready && beat.gap && (out_gap_count == gaps_seen)) begin
+        gap_flags_prev[side_key(beat.book, beat.side)] = 1'b0;
+        if (!book_bus.gap) begin
+          gap_flags[side_key(beat.book, beat.side)] = 1'b0;
+        end
+      end
       if (book_bus.gap) begin
         gap_flags = '1;
         gaps_seen++;
         last_gap_cycle = cycle;
-      end else if (m_axis_tvalid && m_axis_tready && beat.gap && (out_gap_count == gaps_seen))
-      begin
-        gap_flags[side_key(beat.book, beat.side)] = 1'b0;
       end
 
       prev_valid     = m_axis_tvalid;
