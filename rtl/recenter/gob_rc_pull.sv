@@ -170,7 +170,7 @@ module gob_rc_pull
     req_dup = 1'b0;
     for (int unsigned q = 0; q < PULL_QUEUE; q++) begin
       event_hit[q] = queued[q] && event_s12 && pipe.s[12].book == queue[q].book &&
-                     pipe.s[12].evt.side == queue[q].side;
+                     pipe.s[12].side == queue[q].side;
       if (queued[q] && queue[q].book == pull_book && queue[q].side == pull_side) begin
         req_dup = 1'b1;
       end
