@@ -55,5 +55,10 @@ bind gob_recenter gob_recenter_chk u_recenter_chk (
                   (pipe.s[10].engine == gob_pkg::ENG_RECENTER0 ||
                    pipe.s[10].engine == gob_pkg::ENG_RECENTER1) && pipe.s[10].eng.lvl_re),
     .row_rvalid(lvl.rvalid),
-    .stage(pipe.s)
+    .stage(pipe.s),
+    .st_valid(rc.st_valid),
+    .st_best_valid(rc.st_best_valid),
+    .st_best(rc.st_best),
+    .st_tail_valid(rc.st_tail_valid),
+    .st_tail(rc.st_tail)
 );

@@ -34,7 +34,12 @@ module gob_recenter_chk
     input logic                                        merge_side,
     input logic                                        row_read_s10,
     input logic                                        row_rvalid,
-    input gob_slot_t                                   stage        [1:STAGES]
+    input gob_slot_t                                   stage        [1:STAGES],
+    input logic                                        st_valid,
+    input logic         [            1:0]              st_best_valid,
+    input logic         [   OFFSET_W-1:0]              st_best      [2],
+    input logic         [            1:0]              st_tail_valid,
+    input logic         [   OFFSET_W-1:0]              st_tail      [2]
 );
 
   localparam int unsigned OUT_W = TAG_W + 2;
@@ -196,6 +201,16 @@ module gob_recenter_chk
         (stage[1].engine == ENG_RECENTER0 || stage[1].engine == ENG_RECENTER1) &&
         stage[k].valid && stage[k].kind == SLOT_ENGINE && stage[k].eng.book == stage[1].eng.book
         |-> !(stage[k].eng.side_we || stage[k].eng.side_zero || stage[k].eng.pull_merge));
+
+  // Side state: a cache tail is no better than its best
+  for (genvar side = 0; side < 2; side++) begin : g_state
+    a_tail_behind_best :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      st_valid && st_tail_valid[side] && st_best_valid[side] |-> rank_of(
+        1'(side), st_best[side]
+    ) <= rank_of(
+        1'(side), st_tail[side]
+    ));
   end
 
   // Merged levels form a prefix in price order

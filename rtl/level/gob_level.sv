@@ -21,6 +21,8 @@ module gob_level
 
   typedef logic [LVL_ADDR_W-1:0] row_addr_t;
 
+  gob_level_t                   far_value;
+  logic                         far_full;
   logic       [      SIDES-1:0] ram_re;
   row_addr_t                    ram_raddr;
   logic       [  LVL_ROW_W-1:0] ram_rdata        [     SIDES];
@@ -161,11 +163,20 @@ module gob_level
     end
   end
 
+  // Take far reads where the far store is built
+  if (FAR_LEVELS) begin : g_far_inputs
+    assign far_value = far.value;
+    assign far_full  = far.full;
+  end else begin : g_no_far_inputs
+    assign far_value = '0;
+    assign far_full  = 1'b0;
+  end
+
   // Take the store that holds the level. When both were read, the level row's lane can hold
   // a window level at the same ring position, so the side stage picks one.
   assign take_level = !FAR_LEVELS || (rd_level_s10 && (!rd_far_s10 || !win.pick_far));
   assign take_far = FAR_LEVELS && rd_far_s10 && (!rd_level_s10 || win.pick_far);
-  assign stored_level = (take_level ? rmw_ram_level : '0) | (take_far ? far.value : '0);
+  assign stored_level = (take_level ? rmw_ram_level : '0) | (take_far ? far_value : '0);
 
   always_comb begin
     rmw_old = stored_level;
@@ -273,7 +284,7 @@ module gob_level
   assign level.old_level = write_old_q;
   assign level.new_level = write_new_q;
   assign level.overflow = write_overflow_q;
-  assign level.far_full = FAR_LEVELS && far.full;
+  assign level.far_full = far_full;
 
   // One store per side
   for (genvar side = 0; side < SIDES; side++) begin : g_store

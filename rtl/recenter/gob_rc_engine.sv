@@ -42,6 +42,7 @@ module gob_rc_engine
     input  logic         slot_gnt,
 
     // Level rows
+    input  logic                 lvl_rvalid,
     input  logic [LVL_ROW_W-1:0] lvl_rdata,
     output logic [LVL_ROW_W-1:0] lvl_wdata,
 
@@ -492,7 +493,7 @@ module gob_rc_engine
 
   // Hold the old row for one stage
   always_ff @(posedge clk) begin
-    if (mine_s10 && pipe.s[10].eng.lvl_re) begin
+    if (mine_s10 && pipe.s[10].eng.lvl_re && lvl_rvalid) begin
       read_row <= lvl_rdata;
     end
   end
