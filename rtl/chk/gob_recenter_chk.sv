@@ -201,6 +201,7 @@ module gob_recenter_chk
         (stage[1].engine == ENG_RECENTER0 || stage[1].engine == ENG_RECENTER1) &&
         stage[k].valid && stage[k].kind == SLOT_ENGINE && stage[k].eng.book == stage[1].eng.book
         |-> !(stage[k].eng.side_we || stage[k].eng.side_zero || stage[k].eng.pull_merge));
+  end
 
   // Side state: a cache tail is no better than its best
   for (genvar side = 0; side < 2; side++) begin : g_state
