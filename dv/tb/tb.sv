@@ -13,7 +13,8 @@ module tb #(
   gob_tb_if bus (.clk(clk));
 
   gob_top #(
-      .TOPN_LEVELS(TOPN_LEVELS)
+      .TOPN_LEVELS(TOPN_LEVELS),
+      .FAR_LEVELS (FAR_LEVELS)
   ) dut (
       .clk           (clk),
       .rst_n         (bus.rst_n),
