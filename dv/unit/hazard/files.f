@@ -10,6 +10,9 @@
 ../../../rtl/if/gob_eng_if.sv
 ../../../rtl/if/gob_claim_if.sv
 ../../../rtl/if/gob_clear_if.sv
+../../../rtl/if/gob_win_if.sv
+../../../rtl/if/gob_far_if.sv
+../../../rtl/if/gob_lvleng_if.sv
 ../../../rtl/common/gob_ram_1r1w.sv
 -F ../../../rtl/hazard/files.f
 -F ../../../rtl/level/files.f

@@ -54,6 +54,11 @@ module gob_hazard_owners
     gob_eng_cmd_t cmd;
     cmd      = gob_eng_cmd_t'({$urandom, $urandom});
     cmd.book = claim_books[$urandom_range(3)];
+    // Keep the level rows out of it, because the level store acts on these and the testbench
+    // models its rows for the main slots only
+    cmd.lvl_re   = 1'b0;
+    cmd.lvl_we   = 1'b0;
+    cmd.lvl_zero = 1'b0;
     return cmd;
   endfunction
 

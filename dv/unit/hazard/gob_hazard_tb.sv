@@ -77,12 +77,28 @@ module gob_hazard_tb;
       .stat     (stat_bus.hazard)
   );
 
-  gob_level u_level (
+  gob_win_if win_bus ();
+  gob_far_if far_bus ();
+  gob_lvleng_if lvleng_bus ();
+
+  // Keep every level in the level store
+  assign win_bus.rd_level = 1'b1;
+  assign win_bus.rd_far   = 1'b0;
+  assign win_bus.in_far   = 1'b0;
+  assign win_bus.pick_far = 1'b0;
+  assign lvleng_bus.wdata = '0;
+
+  gob_level #(
+      .FAR_LEVELS(1'b0)
+  ) u_level (
       .clk      (clk),
       .rst_n    (rst_n),
       .pipe     (pipe.unit),
       .level    (level_bus.level),
       .refill   (refill_bus.level),
+      .win      (win_bus.reader),
+      .far      (far_bus.level),
+      .lvleng   (lvleng_bus.level),
       .init_done(init_done)
   );
 
