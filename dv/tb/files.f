@@ -5,3 +5,4 @@ gob_tb_pkg.sv
 tb.sv
 tb_tob.sv
 tb_nofar.sv
+tb_tob_nofar.sv
