@@ -60,7 +60,6 @@ through the interfaces in ``rtl/if``, each with one modport per side.
        (side), ``gob_rc_if`` (side), ``gob_stat_if`` (side)
    * - ``gob_recenter``
      - Trigger queue, the two recentering engines and the far pull engine
-       (not yet instantiated in ``gob_top``)
      - ``gob_rc_if`` (recenter), ``gob_eng_if`` (engine), ``gob_claim_if``
        (engine), ``gob_lvleng_if`` (engine), ``gob_fareng_if`` (engine),
        ``gob_far_if`` (monitor), ``gob_bookst_if`` (recenter),
@@ -85,12 +84,9 @@ through the interfaces in ``rtl/if``, each with one modport per side.
 
 Every unit reads the slot pipeline through ``gob_pipe_if.unit`` and acts
 only on slots that are valid and tracked. ``gob_hazard`` is the only unit
-that writes the pipeline. The interfaces ``gob_far_if``, ``gob_rc_if``,
-``gob_fareng_if``, ``gob_win_if`` and ``gob_lvleng_if`` are defined for the
-far store and the recentering engines, which are not yet built (see
-`Not yet built`_). ``gob_top`` holds the engine requests, claims and queue
-releases idle until those engines and the rebuild in ``gob_snap`` drive
-them.
+that writes the pipeline. In the no-far build (``FAR_LEVELS`` = 0)
+``gob_far`` and ``gob_recenter`` are not instantiated, and the units that
+read their outputs take the same parameter and read none of them.
 
 Slots
 -----
@@ -1533,11 +1529,7 @@ rules below keep every path inside one cycle.
 Not yet built
 -------------
 
-The far store (``gob_far``), the park queues in ``gob_hazard``, the far
-bucket merges into the cache, the order-table sweeper and the CLEAR and
-LIVE rebuild in ``gob_snap`` are not built in this release, so every epoch
-stays at 0. ``gob_recenter`` is built and tested on its own (see
-`Recentering`_) but is not yet instantiated in ``gob_top``. The issue stage
-has only two sources (the second half of a REPLACE first, then the input
-event), and every book side keeps its window at its base.
-The interface document gives the behaviour these parts will have.
+Every unit of the plan is in ``gob_top``. Synthesis, timing and layout of
+this release have not been run, so the far store's two copies and the park
+queues have not yet been mapped to macros by the synthesis script, and no
+path of the new units has been timed in the whole design.

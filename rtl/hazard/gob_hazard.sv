@@ -185,6 +185,7 @@ module gob_hazard
     stage_d[6].lvl_cnt       = ord.lvl_cnt;
 
     stage_d[12].lvl_overflow = level.valid && level.overflow;
+    stage_d[12].far_full     = level.valid && level.far_full;
   end
 
   // Register the slots, resetting only their valid bits

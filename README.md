@@ -11,44 +11,52 @@ from priority encoders over occupancy bitmaps and deeper levels from a cache kep
                    |                                                            ^
             +------v------+   +-----------+   +-----------+   +----------+  +---+--------+
             | gob_ingress |-->| gob_hazard|-->| gob_ordtab|-->| gob_level|->|  gob_side  |
-            | decode,     |   | issue,    |   | cuckoo    |   | level    |  | bitmap and |
-            | directory,  |   | slot pipe,|   | order     |   | store    |  | top-N      |
-            | gap, price  |   | forwarding|   | table     |   | RMW      |  | cache      |
-            +------^------+   +-----------+   +-----------+   +----------+  +---+--------+
-                   |                                                            |
-            +------+------+   +-----------+                               +-----v--------+
- AXI4-Lite->|   gob_csr   |-->| gob_snap  |                               | gob_conflate |
-   irq   <--| registers,  |   | book      |                               | dirty FIFO,  |
-            | counters,   |   | states    |                               | publish store|
-            | exceptions  |   +-----------+                               +--------------+
-            +-------------+
+            | decode,     |   | issue,    |   | cuckoo    |   | level    |  | bitmaps,   |
+            | directory,  |   | park      |   | order     |   | store    |  | windows,   |
+            | gap, price  |   | queues    |   | table     |   | RMW      |  | top-N cache|
+            +------^------+   +-----^-----+   +-----------+   +----^-----+  +---+----^---+
+                   |                | engine slots                 |            |    |
+            +------+------+   +-----+-----+   +--------------+     |      +-----v----+---+
+ AXI4-Lite->|   gob_csr   |-->| gob_snap  |   | gob_recenter |-----+------| gob_conflate |
+   irq   <--| registers,  |   | states,   |   | two engines, |<-----------| dirty FIFO,  |
+            | counters,   |   | CLEAR and |   | far pulls    |   triggers | publish store|
+            | exceptions  |   | rebuild   |   +------+-------+            +--------------+
+            +-------------+   +-----------+          |
+                                              +------v-------+
+                                              |   gob_far    |
+                                              | far store,   |
+                                              | bucket counts|
+                                              +--------------+
 ```
 
 ## Features
 
 This list claims only what the tests in this repository show. The known-issues list in
-`doc/known_issues.rst` names what is missing or failing.
+`doc/known_issues.rst` names every test that fails and every target that is missed.
 
-- One event per clock on a 256-bit AXI4-Stream: ADD, CANCEL, EXECUTE, DELETE and REPLACE, with
-  REPLACE taking two pipeline slots and `s_axis_tready` planned a cycle ahead, so an accepted beat
-  never waits.
-- A 65,536-entry locate directory, programmed over AXI4-Lite, with untracked locates dropped and
-  counted, and sequence gaps counted and flagged in the book's next update.
-- A 65,536-order table: four cuckoo-hashed banks of two-entry buckets, a 32-entry stash and a
-  background displacement engine with up to four entries in motion and eight kicks at most.
-- Per-side level stores of 256 ticks a book with a forwarded read-modify-write, two-level occupancy
-  bitmaps and a top-N cache of eight levels, five published, refilled from the level store.
+- One event per clock on a 256-bit AXI4-Stream: ADD, CANCEL, EXECUTE, DELETE, REPLACE, CLEAR and
+  LIVE, with REPLACE taking two pipeline slots and `s_axis_tready` planned a cycle ahead, so an
+  accepted beat never waits.
+- A 65,536-entry locate directory with one locate per book, untracked locates dropped and counted,
+  and sequence gaps flagged on every book side.
+- A 65,536-order table: four cuckoo-hashed banks of two-entry buckets over the locate and order ID,
+  a 32-entry stash, a displacement engine with up to four entries in motion, and a sweeper that
+  frees the entries of cleared books.
+- Per book side, a 16,384-tick price range with a 256-tick window in the level store and the levels
+  outside it in a 16,384-entry far store. The window is placed by the first ADD of an empty side
+  and moved by two recentering engines (one-bucket slides and jumps) in engine slots, while the
+  events of the book wait in one of four park queues and are replayed in order.
+- A top-N cache of eight levels per side, five published, holding the best levels wherever they
+  live, refilled from the level store and from the far store.
+- CLEAR and LIVE rebuilds with per-book epochs: a CLEAR empties the book in engine slots and sets
+  it BUILDING, and LIVE publishes the built book, or marks it STALE if a snapshot order was lost.
 - Conflated top-five updates on a 512-bit AXI4-Stream, one update per cycle, with output
   backpressure never reaching the input.
-- Exceptions (UNKNOWN_ID, DUPLICATE_ADD, TABLE_FULL, PRICE_RANGE, BAD_TYPE, QTY_MISMATCH,
-  LEVEL_OVERFLOW) in a 64-entry queue with an interrupt, PRICE_RANGE and LEVEL_OVERFLOW marking the
-  book STALE, and 64-bit global counters.
-- Builds: the default (512 books), top of book (`TOPN_LEVELS = 1`) and the make pnr size set
-  (`GOB_SIZE_PNR`: 16 books, 64-tick window, 1,024-entry order table).
-
-This release keeps each side's window fixed at the book's base, so a price outside the 256-tick
-window is rejected as PRICE_RANGE. The far store, recentering, park queues and the CLEAR and LIVE
-rebuild are not built yet.
+- Exceptions in a 64-entry queue with an interrupt, per-book counters, and 64-bit global counters
+  that include every stall cause, slides and jumps and their longest durations.
+- Builds: the default (512 books with the far store), no-far (`FAR_LEVELS = 0`, windows fixed at
+  each book's base), top of book (`TOPN_LEVELS = 1`) and the make pnr size set (`GOB_SIZE_PNR`:
+  16 books, 64-tick window, 1,024-entry order table).
 
 ## Using it
 
@@ -68,7 +76,8 @@ The test command is `make test`. The commands behind the simulator and synthesis
 - `doc/design.rst`: units, pipeline, RAMs and builds.
 - `doc/verification.rst`: the reference model, the testbench and the test plan.
 - `doc/design_review.rst`: the review record of the plan and the test covering each finding.
-- `doc/known_issues.rst`: failing tests, missed targets and features not yet built.
+- `doc/known_issues.rst`: failing tests, missed targets and weaknesses.
+- `dv/formal/README.rst`: the proofs, their depths and run times.
 - `include/gob_regs.h`: the register header for software.
 
 ## Measured results
@@ -78,25 +87,15 @@ The test command is `make test`. The commands behind the simulator and synthesis
 | Latency, handshake to update beat, single-slot event | at most 16, fixed | 14 | `make test` (latency) |
 | Latency, REPLACE | at most 16, fixed | 15 | `make test` (latency) |
 | Throughput over 200,000 events of the stated mix at 75% load, random backpressure | 0.97 slots per cycle | 1.00 | `make test` (throughput) |
-| First TABLE_FULL when filling at one ADD per cycle (three seeds) | none below 85% load | 87.6%, 87.5%, 88.5% | `make test` (fill) |
+| First TABLE_FULL when filling at one ADD per cycle (three seeds) | none below 85% load | 87.6%, 88.3%, 88.6% | `make test` (fill) |
+| One-bucket slide, trigger to release, half or all of the other books' slots on far levels | 400 cycles | 147 to 173 | `make test` (rc_slide_*) |
+| Window jump, trigger to release | 1,200 cycles | 358 to 413 | `make test` (rc_jump_*) |
+| Two jumps at once, longest | 1,200 cycles | 574 and 637 | `make test` (rc_two_jumps_*) |
+| Other books' slots per cycle during a recentering | 0.9 | 0.91 to 0.95 | `make test` (rc_*) |
 | Publication bound once the output is ready | stated | 2 x books + 6 beats (1,030) by construction, checked | `make test` (conflate unit tests) |
 
-Synthesis of the full-size default build for ASAP7 at the slow corner (`make synth-default`):
-
-| Figure | Target | Measured |
-| --- | --- | --- |
-| Worst setup slack at 2,350 ps, synthesis's layout estimate | 0 ps or more | +2.5 ps |
-| Worst setup slack, ideal-clock timing of the netlist before any repair | | -322 ps |
-| Standard cells | | 441,484 |
-| Area, of which macros | | 919,858 um2, 857,486 um2 |
-| 128x64 register-file macros | | 3,116 (level store 1,536, order table 1,280) |
-
-The reduced builds, by the same estimate: top of book (`make synth-tob`) -1.5 ps with 430,502
-cells, and the make pnr size set (`make synth-pnr`) +1.4 ps with 230,320 cells and 120 macros.
-The two slack figures differ because the ideal-clock timing counts wires by fan-out and buffers
-nothing. No layout has been run, so neither figure is signed off.
-
-`make formal` runs three SymbiYosys proofs at the formal size, all passing: the pipelined level
-update with forwarding against a one-event-at-a-time model (full proof), the bitmap row search
-(full proof) and conflation order and loss (bounded, depths 9 and 23). `dv/formal/README.rst` gives
-each proof's engine, depth and run time.
+Some of the recentering measurement lines also fail a later check of the views they publish; the
+known-issues list names them. Synthesis, timing and layout have not been run on this release, so it
+has no clock or area figures. `make formal` runs five SymbiYosys proofs at the formal size.
+`dv/formal/README.rst` gives each one's depth and the result of its last run, made on the units
+before their final merge; the proofs were not run again on the merged design.
