@@ -955,96 +955,41 @@ largest jumps (``+largest``) as tests of their own.
 Results
 -------
 
-The top-level list was run on the integrated RTL of this release through
-the test runner that ``make test`` calls, without the unit list and with
-assertions on. It is the first run with every unit of the
-release in ``gob_top``. The runner counted 65 passing, 56 known failing and
-none failing otherwise. Each known failure has its line in the known-issues
-list, and all of them are faults of the design against the specification.
-The default-size ``far_full`` test was added after that run and fails as
-its line states. Coverage has not been run.
+The whole suite (``make test``: unit tests and top-level tests, assertions
+on) was run on the merged RTL of this release. The runner counted 160
+passing tests and 22 failing ones, each of which has its line and reason in
+the known-issues list. Coverage has not been run.
+
+The measurement tests printed these figures, each beside its target.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 12 54
+   :widths: 40 20 40
 
-   * - Tests
-     - Outcome
+   * - Figure
+     - Target
      - Result
-   * - The directed cases not named below, including ``far_add_above_window``,
-       ``far_add_best_now``, ``far_jump_midflight``, ``far_row_share``,
-       ``park_replace_split``, ``rc_dense_drain``, ``rc_jump_busy_book``,
-       ``rc_range_edges``, ``rc_reset_mid_jump``, ``rc_trigger_corners``,
-       ``rc_two_jumps``, ``dir_remap``, ``gap_held_update``,
-       ``ordtab_shared_id`` and ``snap_reset_midbuild``
-     - Pass
-     - None failing
-   * - Every test at the make pnr or formal size (17 tests)
-     - Fail
-     - The recentering unit does not elaborate at these sizes
-   * - ``snap_`` cases other than ``snap_reset_midbuild``, ``dir_two_locates``,
-       ``dir_locate_change``, ``gap_every_side``, ``far_window_place``,
-       ``rc_clear_mid_jump``, ``random_rebuild_s16``, ``hold_s51``
-     - Fail
-     - A CLEAR fires the rebuild's assertion ``a_bind_free``
-   * - ``random_tob_s14``, ``random_rebuild_s15``, ``random_nofar_s17``
-     - Fail
-     - The recentering assertion ``a_slot_snap_idle`` fires after a CLEAR
-       followed by events of its book
-   * - ``nofar_window_edge``
-     - Fail
-     - The no-far build takes an ADD past the window as a far level
-   * - ``seq_gap``, ``random_s11`` to ``random_s13``
-     - Fail
-     - A gap flag is carried by two updates in a row
-   * - ``deep_side``, ``far_slide_park``, ``far_add_back_to_back``,
-       ``far_pull_add_race``, ``rc_random_s72``, ``rc_far_latency``,
-       ``rc_jump_empty_far50``, ``rc_jump_above_far50``,
-       ``rc_two_jumps_far50``, ``rc_jump_empty_far100``
-     - Fail
-     - A view skips or loses a far level, or a side is never published with
-       its final view
-   * - ``far_pull_window_tail``, ``rc_random_s71``
-     - Fail
-     - A late far pull carries the header of an older event
-   * - ``rc_evict_race``, ``rc_slide_up_far50``, ``rc_slide_up_far100``,
-       ``rc_jump_above_far100``
-     - Fail
-     - The side assertion ``a_view_full`` fires after the measurement
-   * - ``rc_random_tob_s75``
-     - Fail
-     - A side is published again with an older header and no change
-   * - ``rc_third_trigger``
-     - Fail
-     - ``CNT_STALL_CLEAR_WAIT`` counts without a CLEAR
-   * - ``far_full``
-     - Fail
-     - No FAR_FULL with more far levels than the far store holds, and a
-       deleted far level published again
-   * - ``park_full``
-     - Pass
-     - 832 events behind two jumps, 408 cycles stalled on the full queue
-   * - ``rc_slide_down_far50``, ``rc_slide_down_far100``
-     - Pass
-     - Longest slide 178 and 190 cycles (limit 400), other books at 0.927
-       and 0.932 slots per cycle
-   * - ``rc_two_jumps_far100``
-     - Pass
-     - Longest jump 858 cycles (limit 1,200), other books at 0.956 slots
-       per cycle
-   * - ``latency``, ``latency_tob``
-     - Pass
-     - 480 and 293 direct-path updates, minimum 14 and maximum 15 cycles
-   * - ``throughput``, ``throughput_ready50``
-     - Pass
-     - 1.000 slots per cycle over 200,000 events in both
-   * - ``fill_s41`` to ``fill_s43``
-     - Pass
-     - First TABLE_FULL at 87.59%, 88.33% and 88.62% load
-
-The failing measurement tests printed their figures before they failed.
-The slides up took 145 and 167 cycles with the other books at 0.910 and
-0.922 slots per cycle (``rc_slide_up_far50`` and ``rc_slide_up_far100``),
-and the jump above the window 393 cycles at 0.944
-(``rc_jump_above_far100``). The last parked event of a recentered book was
-published 28 to 35 cycles after the end of the interval.
+   * - Latency (``latency``, ``latency_tob``, ``latency_pnr``)
+     - 14 cycles, 15 for a REPLACE
+     - Minimum 14, maximum 15
+   * - Throughput (``throughput``, ``throughput_ready50``)
+     - 0.97 slots per cycle
+     - 1.00
+   * - Order table fill (``fill_s41`` to ``fill_s43``)
+     - No TABLE_FULL below 85% load
+     - First TABLE_FULL at 87.6%, 88.3% and 88.6%
+   * - One-bucket slide (``rc_slide_*``)
+     - 400 cycles
+     - 147 to 173
+   * - Jump (``rc_jump_*``)
+     - 1,200 cycles
+     - 358 to 413
+   * - Two jumps at once (``rc_two_jumps_*``)
+     - 1,200 cycles
+     - Longest 574 and 637, and 289 at the make pnr size
+   * - Other books during a recentering (``rc_*``)
+     - 0.9 slots per cycle
+     - 0.91 to 0.95
+   * - Last parked event published after the release (``rc_*``)
+     - Reported only
+     - 34 to 36 cycles
