@@ -11,11 +11,10 @@ Tests
 - test ``far_full``: a level that the far store refuses with FAR_FULL stays in the side stage's
   cache, so the published view keeps a level that the far store dropped (book 185 bid at offset
   5843). The side stage does not read the refusal at S11.
-- test ``far_full_pnr``: the testbench reports its FAR_FULL at ``seq`` 682 as unchecked ("only a
-  test run with +far_replay can check"), although the line passes ``+far_replay``.
-- test ``case_far_add_back_to_back``: the case expects 8 updates, but its last ADD (1922) becomes the
-  sixth bid level and changes no published view, so 7 are sent. The case's count is believed to be
-  wrong and has not yet been corrected against the model.
+- test ``far_full_pnr``: after every level has been deleted from the best, 28 book sides (books 2
+  to 15) are not published with their final view within the 100,000-cycle quiesce limit, at the
+  make pnr size. The last update of book 2's bid side carries ``seq`` 816, although events up to
+  ``seq`` 842 change its view.
 - test ``case_deep_side_far``: the window-only deep-side case, run in the far build, sends 692
   updates instead of 717. The book recenters there, and late far pulls hold up to 26 views into one
   update, which the specification allows, while the case counts every update. The same case passes

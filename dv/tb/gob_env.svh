@@ -331,7 +331,12 @@ class gob_env;
     string first;
     strategy.set_ready(100);
     quiesce();
-    if (far_replay) replay_far_full();
+    if (far_replay) begin
+      replay_far_full();
+
+      // Wait for the views still held, because a quiet output was all the deferred check could see
+      quiesce();
+    end
     unsent = matcher.unsent(first);
     if (unsent != 0) tb_error($sformatf("%0d book sides unpublished, first %s", unsent, first));
     if (model.errors != 0) tb_error(model.last_error);
@@ -394,6 +399,7 @@ class gob_env;
     strategy.deferred           = 0;
     exceptions.model            = replay;
     exceptions.collect_far_full = 0;
+    exceptions.far_replayed     = 1;
     foreach (held[index]) exceptions.match(held[index]);
   endtask
 

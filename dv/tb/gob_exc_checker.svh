@@ -12,8 +12,9 @@ class gob_exc_checker;
   bit draining;
   bit pause;
 
-  // Entries held for a replay with the design's far-full drops
+  // Entries held for a replay with the design's far-full drops, then matched against it
   bit collect_far_full;
+  bit far_replayed;
   gob_model_exc_t collected[$];
 
   function new(gob_csr_driver csr, gob_ref_model model);
@@ -27,6 +28,7 @@ class gob_exc_checker;
     popped        = 0;
     matched.delete();
     collected.delete();
+    far_replayed = 0;
   endfunction
 
   function bit same(gob_model_exc_t expected, gob_model_exc_t seen);
@@ -52,7 +54,7 @@ class gob_exc_checker;
       collected.push_back(seen);
       return;
     end
-    if (seen.reason == EXC_FAR_FULL) begin
+    if (seen.reason == EXC_FAR_FULL && !far_replayed) begin
       tb_error($sformatf("FAR_FULL at seq %0d, which only a test run with +far_replay can check",
                          seen.seq));
       return;
