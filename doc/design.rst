@@ -840,6 +840,13 @@ a window tail is appended at once, because far levels lie behind the window
 and the cache holds every level ahead of its tail. That test reads the bitmap from before
 the operation, so the level's own bit stays off the path.
 
+A new far level that the far store refuses (``gob_level_if.far_full``) is
+left out of the side. The loop builds the row that the refusal leaves, with
+the refill append alone and the level and far counts unchanged, beside the
+row of the operation, and the refusal only selects between the two. It
+arrives late in S11, so it passes through one multiplexer and not through
+the cache insert.
+
 Recentering and far pulls
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -8,9 +8,9 @@ counting them.
 Tests
 -----
 
-- test ``far_full``: a level that the far store refuses with FAR_FULL stays in the side stage's
-  cache, so the published view keeps a level that the far store dropped (book 185 bid at offset
-  5843). The side stage does not read the refusal at S11.
+- test ``far_full``: after the far replay has matched every update and FAR_FULL entry, the final
+  views of many book sides never arrive once every level is deleted from the best (as
+  ``far_full_pnr``). The cause has not been found.
 - test ``far_full_pnr``: after every level has been deleted from the best, 28 book sides (books 2
   to 15) are not published with their final view within the 100,000-cycle quiesce limit, at the
   make pnr size. The last update of book 2's bid side carries ``seq`` 816, although events up to
@@ -85,6 +85,10 @@ Weaknesses
   events publish one update between them.
 - The far store refuses a new level once the 16 candidate slots of its key are taken, which in the
   fill tests first happened at 84% to 89% of the store.
+- The level store forwards the new value of a far level that the far store refused to the younger
+  slots of the same level, as if it had been stored, until a later write. The side stage drops the
+  refused level from its cache, but a younger slot on the same price then sees a level that does
+  not exist.
 - A merge of a far pull requested before a CLEAR of its book can be granted just after the CLEAR's
   zeroing slot. The merge then carries no levels, because its list is emptied on the epoch change.
 

@@ -643,6 +643,7 @@ module gob_topn
       .merge        (merge_s11),
       .merge_level  (rc_merge_level),
       .merge_from   (rc_merge_from),
+      .refused      (op_s11 && level.far_full),
       .in_far       (s11_in_far),
       .set_bit      (s11_set),
       .clear_bit    (s11_clear),

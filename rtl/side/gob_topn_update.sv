@@ -26,6 +26,7 @@ module gob_topn_update
     input  logic                            merge,
     input  gob_pulled_t   [PULL_LEVELS-1:0] merge_level,
     input  logic          [   OFFSET_W-1:0] merge_from,
+    input  logic                            refused,
     output logic                            in_far,
     output logic                            set_bit,
     output logic                            clear_bit,
@@ -98,6 +99,12 @@ module gob_topn_update
   logic             [   OFFSET_W-1:0] chosen_tail;
   gob_tail_pos_t                      chosen_tail_pos;
   gob_topn_row_t                      row_op;
+
+  logic                               keep_ok;
+  logic             [     USED_W-1:0] keep_count;
+  logic             [   OFFSET_W-1:0] keep_tail;
+  gob_tail_pos_t                      keep_tail_pos;
+  gob_topn_row_t                      row_keep;
 
   logic                               merge_follows;
   logic             [PULL_LEVELS-1:0] merge_ok;
@@ -416,6 +423,36 @@ module gob_topn_update
     end
   end
 
+  // Prepare the row that a far level refused by the far store leaves. It is the append alone,
+  // so the refusal, which comes late in S11, only selects between two finished rows.
+  always_comb begin
+    keep_ok = refill_valid && !gap && !far_better_tail && cache.used < USED_W'(CACHE)
+           && TOTAL_W'(cache.used) < row.total;
+    keep_count = '0;
+    if (keep_ok) begin
+      keep_count = (int'(appended) > int'(CACHE) - int'(cache.used))
+                 ? USED_W'(CACHE) - cache.used : USED_W'(appended);
+    end
+    keep_tail     = tail_valid ? last_offset : '0;
+    keep_tail_pos = tail_valid ? tail_pos : '0;
+    for (int unsigned index = 0; index < LANES; index++) begin
+      if (keep_count != '0 && ordered_eligible[index]
+          && int'(ordered_before[index]) + 1 == int'(keep_count)) begin
+        keep_tail     = ordered_entry[index].offset;
+        keep_tail_pos = '{above: 1'b0, below: 1'b0, rank: ordered_rank[index]};
+      end
+    end
+  end
+
+  always_comb begin
+    row_keep            = row;
+    row_keep.base       = slot_base;
+    row_keep.cache.used = cache.used + keep_count;
+    for (int unsigned k = 0; k < CACHE; k++) begin
+      row_keep.cache.entry[k] = (USED_W'(k) < cache.used) ? cache.entry[k] : step_entry[1][k];
+    end
+  end
+
   // Take the pulled far levels that still follow the tail. A window level past the tail comes
   // before every far level below the window, so it stops them. A tail ahead of the offset the
   // levels follow may have lost levels in between to an insert, so the merge is dropped then,
@@ -458,11 +495,16 @@ module gob_topn_update
     end
   end
 
-  // Choose between the level operation and the merge of a pull slot
+  // Choose between the level operation, the row of a refused level and the merge of a pull slot
   always_comb begin
     row_next      = row_op;
     tail_next     = chosen_tail;
     tail_pos_next = chosen_tail_pos;
+    if (FAR_LEVELS && refused) begin
+      row_next      = row_keep;
+      tail_next     = keep_tail;
+      tail_pos_next = keep_tail_pos;
+    end
     if (merge) begin
       row_next       = row;
       row_next.cache = merged;
