@@ -956,8 +956,8 @@ Results
 -------
 
 The whole suite (``make test``: unit tests and top-level tests, assertions
-on) was run on the merged RTL of this release. The runner counted 160
-passing tests and 22 failing ones, each of which has its line and reason in
+on) was run on the merged RTL of this release. The runner counted 161
+passing tests and 21 failing ones, each of which has its line and reason in
 the known-issues list. Coverage has not been run.
 
 The measurement tests printed these figures, each beside its target.
