@@ -112,7 +112,7 @@ module gob_level_rmw_fv
             && watch_offset == watch_offset_q);
   end
 
-  // Model the ingress handshake as the contract gives it
+  // Model the ingress handshake as gob_ingress gives it
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tready_q    <= 1'b0;
