@@ -174,20 +174,8 @@ module gob_far_main
   end
 
   // Find the level, else choose a slot for it
-  always_comb begin
-    hit       = 1'b0;
-    hit_bank  = '0;
-    hit_way   = '0;
-    hit_level = '0;
-    for (int unsigned slot = 0; slot < FAR_SLOTS; slot++) begin
-      if (match[slot]) begin
-        hit       = 1'b1;
-        hit_bank  = FAR_BANK_W'(slot / FAR_WAYS);
-        hit_way   = FAR_WAY_W'(slot % FAR_WAYS);
-        hit_level = view[slot].level;
-      end
-    end
-  end
+  assign {hit, hit_bank, hit_way} = far_find(match);
+  assign hit_level = hit ? view[32'(hit_bank)*FAR_WAYS+32'(hit_way)].level : '0;
 
   assign choice    = far_choose(free);
 

@@ -186,6 +186,18 @@ package gob_far_pkg;
     return {best_count != 0, best_bank, best_way};
   endfunction
 
+  // Matching slot of a key, the last one if several match
+  function automatic logic [FAR_BANK_W+FAR_WAY_W:0] far_find(input logic [FAR_SLOTS-1:0] match);
+    logic [FAR_BANK_W+FAR_WAY_W:0] found;
+    found = '0;
+    for (int unsigned slot = 0; slot < FAR_SLOTS; slot++) begin
+      if (match[slot]) begin
+        found = {1'b1, FAR_BANK_W'(slot / FAR_WAYS), FAR_WAY_W'(slot % FAR_WAYS)};
+      end
+    end
+    return found;
+  endfunction
+
   // Coarse bucket of an offset
   function automatic logic [FAR_BKT_W-1:0] far_bucket(input logic [OFFSET_W-1:0] offset);
     return offset[OFFSET_W-1-:FAR_BKT_W];
