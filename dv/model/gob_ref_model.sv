@@ -43,8 +43,16 @@ package gob_ref_model_pkg;
     bit          replace;
     bit          building;
     bit          recenter;
+    bit          jump;
     gob_exc_e    exc;
   } gob_model_result_t;
+
+  // Recentering that an event needs
+  typedef enum int {
+    RECENTER_NONE  = 0,
+    RECENTER_SLIDE = 1,
+    RECENTER_JUMP  = 2
+  } gob_recenter_e;
 
   // Directory write outcomes
   typedef enum int {
@@ -361,8 +369,8 @@ package gob_ref_model_pkg;
       return start;
     endfunction
 
-    // Follow the recentering rules after an event on a side; returns 1 when one is needed
-    function bit track_window(int unsigned book, bit side, bit was_empty);
+    // Follow the recentering rules after an event on a side, and say which one is needed
+    function gob_recenter_e track_window(int unsigned book, bit side, bit was_empty);
       int unsigned key;
       int unsigned best;
       int unsigned bucket_ticks;
@@ -370,7 +378,7 @@ package gob_ref_model_pkg;
       bit          found;
 
       key = book * 2 + side;
-      if (!far_levels || side_levels(book, side) == 0) return 0;
+      if (!far_levels || side_levels(book, side) == 0) return RECENTER_NONE;
       if (side == SIDE_BID) found = levels[key].last(best);
       else found = levels[key].first(best);
 
@@ -378,25 +386,25 @@ package gob_ref_model_pkg;
       if (was_empty || !win_start.exists(key)) begin
         win_start[key] = placed_window(side, best);
         if (win_uncertain.exists(key)) win_uncertain.delete(key);
-        return 0;
+        return RECENTER_NONE;
       end
 
       // Jump when the best lies outside, slide when it sits in an outer bucket
       bucket_ticks = win_ticks / WIN_BUCKETS;
       if (best < win_start[key] || best >= win_start[key] + win_ticks) begin
         win_start[key] = placed_window(side, best);
-        return 1;
+        return RECENTER_JUMP;
       end
       position = (best - win_start[key]) / bucket_ticks;
       if (position == WIN_BUCKETS - 1 && win_start[key] + win_ticks < range_ticks) begin
         win_start[key] += bucket_ticks;
-        return 1;
+        return RECENTER_SLIDE;
       end
       if (position == 0 && win_start[key] > 0) begin
         win_start[key] -= bucket_ticks;
-        return 1;
+        return RECENTER_SLIDE;
       end
-      return 0;
+      return RECENTER_NONE;
     endfunction
 
     function bit book_uncertain(int unsigned book);
@@ -504,6 +512,7 @@ package gob_ref_model_pkg;
       bit               [ 1:0] touched;
       bit               [ 1:0] was_empty;
       gob_exc_e                exc;
+      gob_recenter_e           recenter;
 
       result       = '{default: 0, exc: EXC_NONE};
       result.index = event_index;
@@ -616,8 +625,11 @@ package gob_ref_model_pkg;
             level_sub(book, order.side, int'(order.price) - base_of(book), order.qty, 1);
             middle        = compute_view(book, order.side);
             replace_moved = (middle != old_view[order.side]);
-            // The first half may have emptied the side, so the window need not move here
-            dropped       = far_full(beat, book, order.side, offset, 0);
+
+            // A first half that empties the side lets the second half place the window, as the
+            // first level of an empty side is never a far level
+            if (side_levels(book, order.side) == 0) was_empty[order.side] = 1;
+            dropped = far_full(beat, book, order.side, offset, was_empty[order.side]);
             if (!dropped) overflow = level_add(book, order.side, offset, beat.qty);
             orders[book][order_id].price = beat.price;
             orders[book][order_id].qty   = beat.qty;
@@ -667,7 +679,10 @@ package gob_ref_model_pkg;
 
       // Recentering that the event needs
       for (int side = 0; side < 2; side++) begin
-        if (touched[side] && track_window(book, side[0], was_empty[side])) result.recenter = 1;
+        if (!touched[side]) continue;
+        recenter = track_window(book, side[0], was_empty[side]);
+        if (recenter != RECENTER_NONE) result.recenter = 1;
+        if (recenter == RECENTER_JUMP) result.jump = 1;
       end
 
       // Publication, bid side first, none while BUILDING
