@@ -21,11 +21,13 @@ class gob_feed;
   longint             offer_since;
   longint             stall_limit           = 100000;
 
-  // Output drain before the direct path is checked again
+  // Output drain before the direct path is checked again, and the last cycle in which a
+  // recentering that the feed waits for may still hold its book
   bit                 drain_after_both;
   bit                 draining;
   longint             drain_since;
   longint             drain_limit;
+  longint             parked_until;
 
   // Throughput window
   longint             accepted;
@@ -114,7 +116,8 @@ class gob_feed;
     string first;
     int    unsent;
     unsent = strategy.matcher.unsent(first);
-    return unsent == 0 && vif.cycle - strategy.last_valid > 16 && vif.cycle - last_accept_any > 16;
+    return unsent == 0 && vif.cycle - strategy.last_valid > 16 && vif.cycle - last_accept_any > 16
+        && vif.cycle > parked_until;
   endfunction
 
   function void start_window();
@@ -150,10 +153,13 @@ class gob_feed;
 
         // A recentering parks the book, so its later events have no fixed latency. With the
         // feed paused the engine works on the state that needed it, as the model does, and
-        // otherwise the model no longer knows that side's window.
+        // otherwise the model no longer knows that side's window. The pause lasts until the
+        // book is surely released, because the output can drain long before that.
         if (result.recenter) begin
           if (latency.armed && drain_after_both) begin
             if (!result.state_changed) start_drain();
+            parked_until = vif.cycle + RC_TRIGGER_STAGE
+                + (result.jump ? RC_JUMP_LIMIT : RC_SLIDE_LIMIT);
             latency.disarm(0);
           end else begin
             model.win_uncertain[result.book*2] = 1;
@@ -174,7 +180,8 @@ class gob_feed;
         if (output_drained()) begin
           draining = 0;
           if (strategy.mode == READY_HIGH) latency.arm(vif.cycle + 1);
-        end else if (vif.cycle - drain_since > drain_limit) begin
+        end else if (vif.cycle - ((parked_until > drain_since) ? parked_until : drain_since)
+                     > drain_limit) begin
           tb_error($sformatf("output not drained after %0d cycles", drain_limit));
           draining = 0;
         end

@@ -6,14 +6,6 @@ localparam string RC_JUMP_COUNT = "JUMP_DONE";
 localparam string RC_SLIDE_MAX = "RC_SLIDE_MAX";
 localparam string RC_JUMP_MAX = "RC_JUMP_MAX";
 
-// Targets of the requirements
-localparam int unsigned RC_SLIDE_LIMIT = 400;
-localparam int unsigned RC_JUMP_LIMIT = 1200;
-localparam real RC_OTHER_RATE = 0.9;
-
-// Slot pipeline stage at which a trigger reaches the recentering unit
-localparam int unsigned RC_TRIGGER_STAGE = 12;
-
 // One accepted beat, for slot counts over an interval
 typedef struct {
   longint      cycle;

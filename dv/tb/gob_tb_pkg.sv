@@ -98,6 +98,12 @@ package gob_tb_pkg;
     bit     direct;
   } gob_latency_entry_t;
 
+  // Recentering limits of the specification, and the stage at which a trigger arrives
+  localparam int unsigned RC_SLIDE_LIMIT = 400;
+  localparam int unsigned RC_JUMP_LIMIT = 1200;
+  localparam real RC_OTHER_RATE = 0.9;
+  localparam int unsigned RC_TRIGGER_STAGE = 12;
+
   `include "gob_csr_driver.svh"
   `include "gob_update_checker.svh"
   `include "gob_latency_monitor.svh"
