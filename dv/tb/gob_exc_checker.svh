@@ -72,12 +72,13 @@ class gob_exc_checker;
       end
     end
     tb_error($sformatf(
-             "exception %s locate %0d book %0d order %0d seq %0d not expected",
+             "exception %s locate %0d book %0d order %0d seq %0d not expected (%0d orders live now)",
              seen.reason.name(),
              seen.locate,
              seen.book,
              seen.order_id,
-             seen.seq
+             seen.seq,
+             model.live_orders
              ));
   endfunction
 

@@ -230,8 +230,11 @@ class gob_rc_tests extends gob_tests;
     pool = far ? far_orders : near_orders;
     draw = $urandom_range(99);
 
-    // ADD, or DELETE when the side is at its cap
-    if (pool.count(key) == 0 || (draw < 45 && pool.count(key) < pool_cap)) begin
+    // ADD, or DELETE when the side or the order table is at its cap. The table is held at half
+    // load, because the model cannot predict a TABLE_FULL.
+    if (pool.count(key) == 0
+        || (draw < 45 && pool.count(key) < pool_cap && env.model.live_orders < ORD_ENTRIES / 2))
+    begin
       id    = new_id();
       price = far ? far_price(book, side) : near_price(book, side);
       qty   = 1 + $urandom_range(99);

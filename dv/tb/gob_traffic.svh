@@ -274,7 +274,9 @@ class gob_tests;
         return 1;
       end
       snapshot_left[book]--;
-      if ($urandom_range(2) != 0) begin
+
+      // Snapshot ADDs keep to the load cap as well, and the usual mix runs in their place
+      if ($urandom_range(2) != 0 && shadow.total < load_cap) begin
         result = make_add(book);
         return 1;
       end
