@@ -25,17 +25,6 @@ Tests
 - test ``case_snap_epoch_limit``: as ``case_snap_epoch_wrap``.
 - test ``random_rebuild_s16``: ``s_axis_tready`` stays low for 100,000 cycles with a beat offered,
   in random traffic with rebuilds at the default size. The cause has not been found.
-- test ``random_rebuild_pnr_s65``: a direct-path update of book 7 comes 56 cycles after its event
-  instead of 14, at the make pnr size with rebuilds and recentering. The cause has not been found.
-- test ``random_rebuild_formal_s66``: an update of book 0's bid side matches no view of the model,
-  at the formal size with rebuilds and recentering.
-- test ``random_far_pnr_s61``: the random traffic of ``random_pnr_s61`` in the far build, where the
-  64-tick window recenters often. A direct-path update comes 58 cycles after its event instead of
-  14. The cause has not been found.
-- test ``random_far_pnr_s62``: as ``random_far_pnr_s61`` (47 cycles).
-- test ``random_far_tob_pnr_s64``: as ``random_far_pnr_s61``, in the top-of-book build (37 cycles
-  instead of 15 for a REPLACE).
-- test ``random_far_formal_s63``: as ``random_far_pnr_s61``, at the formal size (56 cycles).
 - test ``rc_random_s71``: the side stage's bound assertion ``a_view_full`` fires. A view runs short
   of window levels that lie past the cache tail while books recenter and other books trade on far
   levels, because the refill row is predicted and not chained by levels (see Weaknesses).
@@ -46,12 +35,14 @@ Tests
 - test ``rc_random_s72``: book 18 publishes four bid levels while it holds six. Its cache ends in
   far levels above the window, so the refill append is refused, and the window level past the tail
   keeps the side from asking for a pull or holding the view.
-- test ``rc_random_pnr_s73``: an update of book 12's bid side matches no view of the model, at the
-  make pnr size.
+- test ``case_far_pull_unknown_id``: a DELETE of an order that is not live arrives while a late far
+  pull holds the bid view, and the held update carries that DELETE's ``seq``. The event reaches no
+  order, so it belongs to neither side, and the update should carry the last DELETE of the bid
+  side. The same happens with the beat's side bit set to ask.
+- test ``rc_random_pnr_s73``: as ``case_far_pull_unknown_id``. A held bid update of book 12 carries
+  the ``seq`` of a DELETE of an unknown order, at the make pnr size.
 - test ``rc_evict_race``: 48 book sides are never published with their final view after three
   slides that each evict a full bucket while 29 other books add far levels.
-- test ``rc_far_latency_pnr``: an ADD of book 6 is rejected with TABLE_FULL at ``seq`` 2305, at the
-  make pnr size under far traffic, which the model does not expect.
 
 Targets
 -------
