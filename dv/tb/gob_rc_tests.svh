@@ -6,14 +6,6 @@ localparam string RC_JUMP_COUNT = "JUMP_DONE";
 localparam string RC_SLIDE_MAX = "RC_SLIDE_MAX";
 localparam string RC_JUMP_MAX = "RC_JUMP_MAX";
 
-// Targets of the requirements
-localparam int unsigned RC_SLIDE_LIMIT = 400;
-localparam int unsigned RC_JUMP_LIMIT = 1200;
-localparam real RC_OTHER_RATE = 0.9;
-
-// Slot pipeline stage at which a trigger reaches the recentering unit
-localparam int unsigned RC_TRIGGER_STAGE = 12;
-
 // One accepted beat, for slot counts over an interval
 typedef struct {
   longint      cycle;
@@ -238,8 +230,11 @@ class gob_rc_tests extends gob_tests;
     pool = far ? far_orders : near_orders;
     draw = $urandom_range(99);
 
-    // ADD, or DELETE when the side is at its cap
-    if (pool.count(key) == 0 || (draw < 45 && pool.count(key) < pool_cap)) begin
+    // ADD, or DELETE when the side or the order table is at its cap. The table is held at half
+    // load, because the model cannot predict a TABLE_FULL.
+    if (pool.count(key) == 0
+        || (draw < 45 && pool.count(key) < pool_cap && env.model.live_orders < ORD_ENTRIES / 2))
+    begin
       id    = new_id();
       price = far ? far_price(book, side) : near_price(book, side);
       qty   = 1 + $urandom_range(99);
