@@ -362,8 +362,9 @@ size. A level is placed by hashing its book, side and offset, and it has
 all 16 taken, the level is dropped (see FAR_FULL under `Exceptions`_).
 This can happen before the store is full, but not while fewer than 16
 levels are held in the whole block. The first level of an empty side is
-never a far level, because the first ADD of an empty side places the
-window around it.
+never a far level, because it places the window around itself. That level
+is made by an ADD, or by the second half of a REPLACE whose first half
+emptied the side.
 
 Levels and views
 ~~~~~~~~~~~~~~~~
@@ -630,7 +631,8 @@ An update held for a late far pull (see `Latency`_) is the one exception.
 It carries the view and the ``seq``, ``timestamp`` and ``locate`` of the
 latest event of its side when the pulled levels arrive, and that event
 need not have changed the view. The views of the events before it that
-were held with it are not sent.
+were held with it are not sent. An event rejected as UNKNOWN_ID belongs
+to neither side, so it is never the latest event of a side.
 
 Latency
 ~~~~~~~
@@ -752,7 +754,7 @@ Recentering
 ~~~~~~~~~~~
 
 The block keeps the best price of each side in the inner two buckets of
-its window. The first ADD of an empty side places the window at no cost,
+its window. The first level of an empty side places the window at no cost,
 with the best bid in bucket 2 or the best ask in bucket 1 (counting from 0
 at the low end), as far as the range allows. The block slides the window
 by one bucket when the best price reaches bucket 0 or bucket 3, unless the
@@ -868,9 +870,9 @@ Orders of different books that share one order ID therefore spread over
 different slots, and a feed may reuse order IDs in every book.
 
 FAR_FULL depends on the far store's hash, which a model cannot mirror
-either. It is possible only for a new level, for an ADD only on a side
-that already held a level, and only while at least 16 levels are held in
-the whole block.
+either. It is possible only for a new level on a side that still holds
+another level after the event's first half, and only while at least 16
+levels are held in the whole block.
 
 Exception queue
 ~~~~~~~~~~~~~~~
