@@ -563,6 +563,12 @@ S11 when ``gob_win_if.in_far`` is low, and to the far store through
 ``gob_far_if.wr`` when it is high. ``gob_far_if.full`` is passed on as
 ``gob_level_if.far_full``.
 
+A level that the far store refuses does not exist for any later slot. The
+refusal arrives late in S11, so the slot right behind it on the same level
+computes its result both from the forwarded value and from an empty level,
+and the refusal picks one at the S11 register. The values kept for
+forwarding from S12 and S13 are zero after a refusal.
+
 Engine slots use the same ports. ``lvl_re`` reads row ``{rrow, book}`` of
 ``eng.side`` at S8 and returns it on ``gob_lvleng_if.rdata`` with
 ``rvalid`` when the slot is in ``s[10]``. ``lvl_we`` writes row

@@ -85,10 +85,6 @@ Weaknesses
   events publish one update between them.
 - The far store refuses a new level once the 16 candidate slots of its key are taken, which in the
   fill tests first happened at 84% to 89% of the store.
-- The level store forwards the new value of a far level that the far store refused to the younger
-  slots of the same level, as if it had been stored, until a later write. The side stage drops the
-  refused level from its cache, but a younger slot on the same price then sees a level that does
-  not exist.
 - A merge of a far pull requested before a CLEAR of its book can be granted just after the CLEAR's
   zeroing slot. The merge then carries no levels, because its list is emptied on the epoch change.
 

@@ -62,6 +62,8 @@ module gob_level
   gob_level_t                   rmw_ram_level;
   gob_level_t                   rmw_old;
   gob_level_t                   rmw_new;
+  gob_level_t                   fresh_new;
+  logic                         after_drop;
   logic                         rmw_overflow;
   logic       [        QTY_W:0] qty_sum;
   logic       [        QTY_W:0] qty_diff;
@@ -210,6 +212,22 @@ module gob_level
     end
   end
 
+  // Compute the result for a level that the far store refuses in S11. The refusal comes late in
+  // S11, so the slot behind it computes both results and the refusal picks one at the register.
+  // A refused level is new, so it is zero for every later slot.
+  always_comb begin
+    fresh_new = '0;
+    if (pipe.s[10].lvl_add) begin
+      fresh_new.qty   = pipe.s[10].lvl_qty;
+      fresh_new.count = {{(CNT_W - 1) {1'b0}}, pipe.s[10].lvl_cnt};
+    end
+    if (fresh_new.count == '0) begin
+      fresh_new.qty = '0;
+    end
+  end
+
+  assign after_drop = far_full && pipe.lvl_fwd_sel[0];
+
   // Register the result for the S11 write
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -217,7 +235,7 @@ module gob_level
       write_overflow_q <= 1'b0;
     end else begin
       write_op_q       <= rmw_op;
-      write_overflow_q <= rmw_op && rmw_overflow;
+      write_overflow_q <= rmw_op && rmw_overflow && !after_drop;
     end
   end
 
@@ -225,9 +243,9 @@ module gob_level
   // The reset term covers a one-cycle reset, which would otherwise leave the value of the cycle
   // before it for the walk's first write.
   always_ff @(posedge clk) begin
-    write_old_q   <= rmw_old;
-    write_new_q   <= (rst_n && init_done) ? rmw_new : '0;
-    written_s12_q <= write_new_q;
+    write_old_q   <= after_drop ? '0 : rmw_old;
+    write_new_q   <= !(rst_n && init_done) ? '0 : after_drop ? fresh_new : rmw_new;
+    written_s12_q <= far_full ? '0 : write_new_q;
     written_s13_q <= written_s12_q;
   end
 

@@ -73,6 +73,9 @@ module tb_far_level;
   int         checked;
   int         far_ops;
   int         rows_checked;
+  bit         allow_full;
+  int         refusals;
+  longint     refused_key;
 
   initial begin
     clk = 1'b0;
@@ -248,7 +251,16 @@ module tb_far_level;
              stage[11].expect_new
              ));
       end
-      if (level_bus.far_full) fail("far store full at low load");
+      if (level_bus.far_full && !allow_full) fail("far store full at low load");
+
+      // Drop a refused level from the model, so that younger slots see it absent
+      if (level_bus.far_full && allow_full) begin
+        longint key = key_of(stage[11].slot.book, stage[11].slot.side, stage[11].slot.offset);
+        if (stage[11].expect_old.count != 0) fail("far store refused a level it holds");
+        set_level(key, '0);
+        refusals++;
+        refused_key = key;
+      end
     end else if (level_bus.valid) begin
       fail("level result without a level operation");
     end
@@ -325,6 +337,44 @@ module tb_far_level;
     idle(STAGES);
   endtask
 
+  // Fill the far store until it refuses a level, then send back-to-back slots on that level.
+  // The younger slots are forwarded from the refused one and must find the level absent.
+  task automatic refuse_forward();
+    int limit = FAR_BANKS * FAR_ROWS * FAR_WAYS + 64;
+    int added = 0;
+    int first_refusals;
+    int book;
+    bit side;
+    int offset;
+    allow_full = 1'b1;
+    while (refusals == 0 && added < limit) begin
+      book = added % BOOKS_USED;
+      side = (added / BOOKS_USED) % 2;
+      offset = WIN_TICKS + added / (2 * BOOKS_USED);
+      step(level_slot(book, side, offset, 1'b1, $urandom_range(1, 900)));
+      added++;
+    end
+    idle(STAGES);
+    $display("tb_far_level: far store refused a level after %0d new far levels", added);
+    if (refusals == 0) begin
+      fail("far store never refused a level");
+      return;
+    end
+    first_refusals = refusals;
+    book   = int'(refused_key >> 15);
+    side   = refused_key[14];
+    offset = int'(refused_key[13:0]);
+    step(level_slot(book, side, offset, 1'b1, 10));
+    step(level_slot(book, side, offset, 1'b1, 20));
+    step(level_slot(book, side, offset, 1'b0, 20));
+    step(level_slot(book, side, offset, 1'b1, 30));
+    idle(STAGES);
+    $display("tb_far_level: %0d refusals of one level in back-to-back slots",
+             refusals - first_refusals);
+    if (refusals - first_refusals != 3) fail("refused level not refused again on every ADD");
+    allow_full = 1'b0;
+  endtask
+
   // Engine rows of a quiet book: write, read back, zero
   task automatic engine_rows(int rounds);
     repeat (rounds) begin
@@ -372,6 +422,7 @@ module tb_far_level;
     traffic(6000);
     engine_rows(40);
     traffic(3000);
+    if (FAR_LEVELS) refuse_forward();
 
     $display("tb_far_level: %0d level operations checked (%0d far), %0d engine rows read", checked,
              far_ops, rows_checked);
