@@ -1257,11 +1257,24 @@ Far pulls
 
 The pull engine keeps up to four requests, one per book side. A request
 that finds the queue full is dropped, and the side stage raises it again
-on a later slot. A request for a side that is already queued only updates
-its ``pull_from``. When the new offset is better than the one the head
-request is scanning, the engine drains its answers and scans again,
-because the merge drops the whole list when the cache tail lies ahead of
-``merge_from``.
+on a later slot. A request whose view is held (``pull_wait``) waits in a
+backlog instead, because only its merge publishes that view. A request for
+a side that is already queued updates its ``pull_from``, and when it holds
+the view it also marks the entry held and takes the slot's header. When the
+new offset is better than the one the head request is scanning, the engine
+drains its answers and scans again, because the merge drops the whole list
+when the cache tail lies ahead of ``merge_from``.
+
+The backlog is a FIFO of 2 x NUM_BOOKS words that takes each book side at
+most once, so it cannot overflow, beside a table of the same depth with the
+header of the latest event of every side that waits in it. While the backlog
+holds a request, new held requests join it and other new requests are
+dropped, so a side is never both queued and in the backlog. The oldest
+backlog entry moves to the queue whenever the queue has room, marked held.
+It keeps the ``pull_from`` of its first request. When the cache tail has
+moved since, the merge shortens or drops the list, and the merge slot raises
+the pull again while the view is still short. A recentering engine waits
+for backlog entries of its book as it does for queued pulls.
 
 For the head request the engine searches with ``FAR_NEAREST`` from the
 offset past ``pull_from`` toward the worse prices, looks up every offset of
@@ -1429,6 +1442,15 @@ forms. Content is not reset.
    * - Recenter trigger queue
      - recenter
      - 1,024 x 35, one book side, jump flag and arrival cycle per word
+     -
+   * - Held pull backlog
+     - recenter
+     - 1,024 x 136, one book side, ``pull_from`` and event header per word
+     -
+   * - Held pull headers
+     - recenter
+     - 1,024 x 112, the latest event header of each waiting book side
+     -
    * - Book locates and epochs
      - ordtab
      - 512 x 20, in flops

@@ -8,13 +8,6 @@ counting them.
 Tests
 -----
 
-- test ``far_full``: after the far replay has matched every update and FAR_FULL entry, the final
-  views of many book sides never arrive once every level is deleted from the best (as
-  ``far_full_pnr``). The cause has not been found.
-- test ``far_full_pnr``: after every level has been deleted from the best, 28 book sides (books 2
-  to 15) are not published with their final view within the 100,000-cycle quiesce limit, at the
-  make pnr size. The last update of book 2's bid side carries ``seq`` 816, although events up to
-  ``seq`` 842 change its view.
 - test ``case_deep_side_far``: the window-only deep-side case, run in the far build, sends 692
   updates instead of 717. The book recenters there, and late far pulls hold up to 26 views into one
   update, which the specification allows, while the case counts every update. The same case passes
@@ -40,16 +33,14 @@ Tests
   of window levels that lie past the cache tail while books recenter and other books trade on far
   levels, because the refill row is predicted and not chained by levels (see Weaknesses).
 - test ``rc_random_tob_s75``: as ``rc_random_s71``.
-- test ``rc_random_pnr_s74``: as ``rc_random_s71``.
+- test ``rc_random_pnr_s74``: book 2 publishes four bid levels where five are due, at the make pnr
+  size, with no far pull asked for the side (as ``rc_random_s72``).
 - test ``rc_slide_up_far50``: as ``rc_random_s71``, after the slide has met its time limit.
 - test ``rc_jump_above_far50``: as ``rc_random_s71``, after the jump has met its time limit.
 - test ``rc_random_s72``: book 18 publishes four bid levels while it holds six. Its cache ends in
   far levels above the window, so the refill append is refused, and the window level past the tail
   keeps the side from asking for a pull or holding the view.
-- test ``rc_random_pnr_s73``: an update of book 12's bid side matches no view of the model, at the
-  make pnr size.
-- test ``rc_evict_race``: 48 book sides are never published with their final view after three
-  slides that each evict a full bucket while 29 other books add far levels.
+- test ``rc_random_pnr_s73``: as ``rc_random_s71``, at the make pnr size.
 - test ``rc_far_latency_pnr``: an ADD of book 6 is rejected with TABLE_FULL at ``seq`` 2305, at the
   make pnr size under far traffic, which the model does not expect.
 
@@ -85,6 +76,12 @@ Weaknesses
   events publish one update between them.
 - The far store refuses a new level once the 16 candidate slots of its key are taken, which in the
   fill tests first happened at 84% to 89% of the store.
+- A held far pull that finds the pull queue full waits in the backlog behind every other held
+  pull, and a recenter of its book waits for it too, so under many held views a recenter can miss
+  its time limit.
+- When a change of book state holds a side that already waits in the pull backlog, the backlog
+  keeps the header of that side's own latest event, so the merge can publish the new state under
+  an older sequence number.
 - A merge of a far pull requested before a CLEAR of its book can be granted just after the CLEAR's
   zeroing slot. The merge then carries no levels, because its list is emptied on the epoch change.
 

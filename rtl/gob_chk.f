@@ -10,6 +10,7 @@ chk/gob_side_chk.sv
 chk/gob_conflate_chk.sv
 chk/gob_far_chk.sv
 chk/gob_recenter_chk.sv
+chk/gob_rc_backlog_chk.sv
 chk/gob_bind_ram.sv
 chk/gob_bind_ingress.sv
 chk/gob_bind_csr.sv

@@ -62,3 +62,16 @@ bind gob_recenter gob_recenter_chk u_recenter_chk (
     .st_tail_valid(rc.st_tail_valid),
     .st_tail(rc.st_tail)
 );
+
+bind gob_rc_backlog gob_rc_backlog_chk u_backlog_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .push        (push),
+    .accept      (accept),
+    .pop         (pop),
+    .head_valid  (head_valid),
+    .loaded      (loaded),
+    .head_waiting(waiting[head_key]),
+    .stored      (stored),
+    .empty       (empty)
+);

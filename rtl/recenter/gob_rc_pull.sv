@@ -21,7 +21,7 @@ module gob_rc_pull
     input logic       mon_full,
 
     // Pulls that the recentering engines wait for
-    input  logic [BOOK_W-1:0] rc_book   [2],
+    input  logic [BOOK_W-1:0] rc_book[2],
     output logic [       1:0] rc_wait,
 
     // Epoch lookup, valid when selected
@@ -84,80 +84,88 @@ module gob_rc_pull
   } level_t;
 
   // Request queue
-  entry_t                        queue            [PULL_QUEUE];
-  logic        [ PULL_QUEUE-1:0] queued;
-  logic        [        Q_W-1:0] head;
-  logic        [        Q_W-1:0] tail;
-  logic        [    Q_CNT_W-1:0] count;
-  logic                          event_s12;
-  logic        [ PULL_QUEUE-1:0] event_hit;
-  logic                          req_dup;
-  logic        [ PULL_QUEUE-1:0] req_hit;
-  logic                          head_closer;
-  logic                          rescan;
-  logic                          again;
-  logic                          head_event;
-  logic                          push;
-  logic                          pop;
-  entry_t                        active;
-  logic        [   LOCATE_W-1:0] last_locate;
-  logic        [      SEQ_W-1:0] last_seq;
-  logic        [       TS_W-1:0] last_timestamp;
+  entry_t                         queue            [PULL_QUEUE];
+  logic         [ PULL_QUEUE-1:0] queued;
+  logic         [        Q_W-1:0] head;
+  logic         [        Q_W-1:0] tail;
+  logic         [    Q_CNT_W-1:0] count;
+  logic                           event_s12;
+  logic         [ PULL_QUEUE-1:0] event_hit;
+  logic                           req_dup;
+  logic         [ PULL_QUEUE-1:0] req_hit;
+  logic                           head_closer;
+  logic                           rescan;
+  logic                           again;
+  logic                           head_event;
+  logic                           push;
+  logic                           pop;
+  logic                           move;
+  pull_header_t                   slot_header;
+  logic                           backlog_push;
+  pull_held_t                     backlog_entry;
+  logic                           backlog_valid;
+  pull_held_t                     backlog_head;
+  logic                           backlog_empty;
+  logic         [            1:0] backlog_rc;
+  entry_t                         active;
+  logic         [   LOCATE_W-1:0] last_locate;
+  logic         [      SEQ_W-1:0] last_seq;
+  logic         [       TS_W-1:0] last_timestamp;
 
   // Scan
-  state_e                        state;
-  logic        [    EPOCH_W-1:0] epoch;
-  logic        [   OFFSET_W-1:0] first_rank;
-  logic        [   OFFSET_W-1:0] cursor;
-  logic                          cursor_end;
-  logic        [   OFFSET_W-1:0] look_rank;
-  logic        [   OFFSET_W-1:0] look_last;
-  logic        [      END_W-1:0] known_end;
-  logic                          capped;
-  logic                          complete;
-  logic                          seek_out;
-  logic                          seek_dirty;
-  logic        [   OFFSET_W-1:0] dirty_rank;
-  logic                          dirty_hit;
-  logic                          dirty_now;
-  logic        [   OFFSET_W-1:0] dirty_low;
-  logic                          seek_retry;
-  logic                          seek_rsp;
-  logic                          look_rsp;
+  state_e                         state;
+  logic         [    EPOCH_W-1:0] epoch;
+  logic         [   OFFSET_W-1:0] first_rank;
+  logic         [   OFFSET_W-1:0] cursor;
+  logic                           cursor_end;
+  logic         [   OFFSET_W-1:0] look_rank;
+  logic         [   OFFSET_W-1:0] look_last;
+  logic         [      END_W-1:0] known_end;
+  logic                           capped;
+  logic                           complete;
+  logic                           seek_out;
+  logic                           seek_dirty;
+  logic         [   OFFSET_W-1:0] dirty_rank;
+  logic                           dirty_hit;
+  logic                           dirty_now;
+  logic         [   OFFSET_W-1:0] dirty_low;
+  logic                           seek_retry;
+  logic                           seek_rsp;
+  logic                           look_rsp;
 
   // Levels found, best first
-  level_t      [PULL_LEVELS-1:0] found;
-  logic        [     USED_W-1:0] used;
-  level_t      [PULL_LEVELS-1:0] list;
-  logic        [     USED_W-1:0] list_used;
-  logic        [      END_W-1:0] list_end;
+  level_t       [PULL_LEVELS-1:0] found;
+  logic         [     USED_W-1:0] used;
+  level_t       [PULL_LEVELS-1:0] list;
+  logic         [     USED_W-1:0] list_used;
+  logic         [      END_W-1:0] list_end;
 
   // Far requests and responses
-  logic                          freq_valid;
-  gob_far_op_e                   freq_op;
-  logic        [   OFFSET_W-1:0] freq_rank;
-  logic                          freq_load;
-  logic                          take_seek;
-  logic                          take_look;
-  tag_t                          tags             [      TAGS];
-  logic        [      TAG_W-1:0] tag_wptr;
-  logic        [      TAG_W-1:0] tag_rptr;
-  logic        [  TAG_CNT_W-1:0] tags_out;
-  tag_t                          rsp_tag;
-  logic                          room;
-  logic        [            7:0] rsp_bucket_index;
-  logic        [   OFFSET_W-1:0] rsp_bucket_rank;
-  logic        [   OFFSET_W-1:0] bucket_first;
+  logic                           freq_valid;
+  gob_far_op_e                    freq_op;
+  logic         [   OFFSET_W-1:0] freq_rank;
+  logic                           freq_load;
+  logic                           take_seek;
+  logic                           take_look;
+  tag_t                           tags             [      TAGS];
+  logic         [      TAG_W-1:0] tag_wptr;
+  logic         [      TAG_W-1:0] tag_rptr;
+  logic         [  TAG_CNT_W-1:0] tags_out;
+  tag_t                           rsp_tag;
+  logic                           room;
+  logic         [            7:0] rsp_bucket_index;
+  logic         [   OFFSET_W-1:0] rsp_bucket_rank;
+  logic         [   OFFSET_W-1:0] bucket_first;
 
   // Main writes of the active side
-  logic                          mon_hit;
-  logic        [   OFFSET_W-1:0] mon_rank;
-  gob_level_t                    mon_value;
-  logic                          mon_known;
+  logic                           mon_hit;
+  logic         [   OFFSET_W-1:0] mon_rank;
+  gob_level_t                     mon_value;
+  logic                           mon_known;
 
-  logic                          mine_s11;
-  logic                          merge_s11;
-  logic                          merge_s12;
+  logic                           mine_s11;
+  logic                           merge_s11;
+  logic                           merge_s12;
 
   function automatic logic [OFFSET_W-1:0] offset_of(input logic side,
                                                     input logic [OFFSET_W-1:0] rank);
@@ -179,8 +187,43 @@ module gob_rc_pull
     head_closer = req_hit[head] && rank_of(pull_side, pull_from) < rank_of(pull_side, active.from);
   end
 
-  assign push   = pull_req && !req_dup && count != Q_CNT_W'(PULL_QUEUE);
+  // Queue a request while no held one waits in the backlog, so that a book side is in at most one
+  // of the two. A held request that finds no room waits there, because its view is published
+  // only by the merge. Other requests are raised again by later slots.
+  assign push = pull_req && !req_dup && count != Q_CNT_W'(PULL_QUEUE) && backlog_empty;
+  assign move = backlog_valid && count != Q_CNT_W'(PULL_QUEUE);
+  assign backlog_push = pull_req && pull_wait && !req_dup && !push;
   assign active = queue[head];
+
+  assign slot_header.locate = event_s12 ? pipe.s[12].evt.locate : last_locate;
+  assign slot_header.seq = event_s12 ? pipe.s[12].evt.seq : last_seq;
+  assign slot_header.timestamp = event_s12 ? pipe.s[12].evt.timestamp : last_timestamp;
+
+  always_comb begin
+    backlog_entry        = '0;
+    backlog_entry.book   = pull_book;
+    backlog_entry.side   = pull_side;
+    backlog_entry.from   = pull_from;
+    backlog_entry.header = slot_header;
+  end
+
+  // Held requests that found the queue full
+  gob_rc_backlog u_backlog (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push        (backlog_push),
+      .push_entry  (backlog_entry),
+      .event_valid (event_s12),
+      .event_book  (pipe.s[12].book),
+      .event_side  (pipe.s[12].side),
+      .event_header({pipe.s[12].evt.locate, pipe.s[12].evt.seq, pipe.s[12].evt.timestamp}),
+      .head_valid  (backlog_valid),
+      .head        (backlog_head),
+      .pop         (move),
+      .empty       (backlog_empty),
+      .rc_book     (rc_book),
+      .rc_waiting  (backlog_rc)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -189,7 +232,7 @@ module gob_rc_pull
       tail   <= '0;
       count  <= '0;
     end else begin
-      if (push) begin
+      if (push || move) begin
         queued[tail] <= 1'b1;
         tail         <= tail + 1'b1;
       end
@@ -197,7 +240,7 @@ module gob_rc_pull
         queued[head] <= 1'b0;
         head         <= head + 1'b1;
       end
-      count <= count + Q_CNT_W'(push) - Q_CNT_W'(pop);
+      count <= count + Q_CNT_W'(push || move) - Q_CNT_W'(pop);
     end
   end
 
@@ -215,15 +258,42 @@ module gob_rc_pull
           queue[q].held <= 1'b1;
         end
       end
+
+      // Take the slot's header for a side that it holds while leaving it alone, as a change of
+      // book state does, because the held view already shows that change
+      if (req_hit[q] && pull_wait) begin
+        queue[q].held      <= 1'b1;
+        queue[q].locate    <= slot_header.locate;
+        queue[q].seq       <= slot_header.seq;
+        queue[q].timestamp <= slot_header.timestamp;
+      end
     end
     if (push) begin
       queue[tail].book      <= pull_book;
       queue[tail].side      <= pull_side;
       queue[tail].from      <= pull_from;
       queue[tail].held      <= pull_wait;
-      queue[tail].locate    <= event_s12 ? pipe.s[12].evt.locate : last_locate;
-      queue[tail].seq       <= event_s12 ? pipe.s[12].evt.seq : last_seq;
-      queue[tail].timestamp <= event_s12 ? pipe.s[12].evt.timestamp : last_timestamp;
+      queue[tail].locate    <= slot_header.locate;
+      queue[tail].seq       <= slot_header.seq;
+      queue[tail].timestamp <= slot_header.timestamp;
+    end
+
+    // Move the oldest held request in, with the header of an event in this cycle
+    if (move) begin
+      queue[tail].book <= backlog_head.book;
+      queue[tail].side <= backlog_head.side;
+      queue[tail].from <= backlog_head.from;
+      queue[tail].held <= 1'b1;
+      if (event_s12 && pipe.s[12].book == backlog_head.book
+          && pipe.s[12].side == backlog_head.side) begin
+        queue[tail].locate    <= pipe.s[12].evt.locate;
+        queue[tail].seq       <= pipe.s[12].evt.seq;
+        queue[tail].timestamp <= pipe.s[12].evt.timestamp;
+      end else begin
+        queue[tail].locate    <= backlog_head.header.locate;
+        queue[tail].seq       <= backlog_head.header.seq;
+        queue[tail].timestamp <= backlog_head.header.timestamp;
+      end
     end
   end
 
@@ -243,7 +313,7 @@ module gob_rc_pull
   always_comb begin
     for (int unsigned e = 0; e < 2; e++) begin
       rc_wait[e] = (merge_s11 && pipe.s[11].eng.book == rc_book[e]) ||
-                   (merge_s12 && pipe.s[12].eng.book == rc_book[e]);
+                   (merge_s12 && pipe.s[12].eng.book == rc_book[e]) || backlog_rc[e];
       for (int unsigned q = 0; q < PULL_QUEUE; q++) begin
         if (queued[q] && queue[q].book == rc_book[e]) begin
           rc_wait[e] = 1'b1;
@@ -349,11 +419,11 @@ module gob_rc_pull
     logic       [USED_W-1:0] position;
     logic                    present;
     gob_level_t              value;
-    list       = found;
-    list_used  = used;
-    list_end   = known_end;
-    position   = '0;
-    present    = 1'b0;
+    list      = found;
+    list_used = used;
+    list_end  = known_end;
+    position  = '0;
+    present   = 1'b0;
     for (int unsigned k = 0; k < PULL_LEVELS; k++) begin
       if (USED_W'(k) < used && found[k].rank < mon_rank) begin
         position = position + 1'b1;
@@ -515,12 +585,18 @@ module gob_rc_pull
   // empty cache, so its first rank is searched too.
   always_ff @(posedge clk) begin
     if (state == P_EPOCH) begin
-      epoch      <= epoch_in;
-      first_rank <= (rank_of(active.side, active.from) == '0) ? '0 :
-                    rank_of(active.side, active.from) + 1'b1;
-      cursor     <= (rank_of(active.side, active.from) == '0) ? '0 :
-                    rank_of(active.side, active.from) + 1'b1;
-      known_end  <= '0;
+      epoch <= epoch_in;
+      first_rank <= (rank_of(
+          active.side, active.from
+      ) == '0) ? '0 : rank_of(
+          active.side, active.from
+      ) + 1'b1;
+      cursor <= (rank_of(
+          active.side, active.from
+      ) == '0) ? '0 : rank_of(
+          active.side, active.from
+      ) + 1'b1;
+      known_end <= '0;
     end else if ((state == P_MERGE || state == P_MERGING) && epoch_sel && epoch_in != epoch) begin
       known_end <= '0;
     end else begin

@@ -34,6 +34,21 @@ package gob_recenter_pkg;
     logic [STAMP_W-1:0] stamp;
   } trig_entry_t;
 
+  // Header of the latest event of a book side
+  typedef struct packed {
+    logic [LOCATE_W-1:0] locate;
+    logic [SEQ_W-1:0]    seq;
+    logic [TS_W-1:0]     timestamp;
+  } pull_header_t;
+
+  // Held pull request waiting for room in the pull queue
+  typedef struct packed {
+    logic [BOOK_W-1:0]         book;
+    logic                      side;
+    logic [OFFSET_W-1:0] from;
+    pull_header_t              header;
+  } pull_held_t;
+
   // Far request of one engine
   typedef struct packed {
     gob_far_op_e         op;

@@ -13,5 +13,6 @@
 ../../../rtl/chk/gob_ram_1r1w_chk.sv
 ../../../rtl/chk/gob_bind_ram.sv
 ../../../rtl/chk/gob_recenter_chk.sv
+../../../rtl/chk/gob_rc_backlog_chk.sv
 ../../../rtl/chk/gob_bind_recenter.sv
 tb_recenter.sv

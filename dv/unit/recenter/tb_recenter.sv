@@ -136,6 +136,7 @@ module tb_recenter;
   int                            max_slide;
   int                            max_jump;
   int                            merges;
+  int                            held_merges         [int];
   gob_pulled_t [PULL_LEVELS-1:0] merged;
   logic                          merged_held;
   logic        [      SEQ_W-1:0] merged_seq;
@@ -805,6 +806,7 @@ module tb_recenter;
       check_merge(int'(slot.eng.book), slot.eng.side, rc.merge_level);
       if (rc.merge_held) begin
         gob_slot_t ahead;
+        held_merges[{slot.eng.side, slot.eng.book}]++;
         logic [SEQ_W-1:0] expect_seq;
         ahead      = pipe.s[12];
         expect_seq = last_seq[slot.eng.side][slot.eng.book];
@@ -1468,6 +1470,26 @@ module tb_recenter;
     rc.pull_wait = 1'b0;
   endtask
 
+  // Held pull raised by its own event at S12, as the side stage raises it
+  task automatic held_pull(input int book, input logic side, input int from);
+    logic [SEQ_W-1:0] seq;
+    pull_from_of[side][book] = from;
+    seq = SEQ_W'(cycle);
+    inject(book, side, from, 1'b0, '0);
+    do begin
+      @(negedge clk);
+    end while (!(pipe.s[12].valid && pipe.s[12].kind == SLOT_EVENT && pipe.s[12].book == book
+                 && pipe.s[12].evt.seq == seq));
+    rc.pull_req  = 1'b1;
+    rc.pull_book = BOOK_W'(book);
+    rc.pull_side = side;
+    rc.pull_from = OFFSET_W'(from);
+    rc.pull_wait = 1'b1;
+    @(negedge clk);
+    rc.pull_req  = 1'b0;
+    rc.pull_wait = 1'b0;
+  endtask
+
   task automatic wait_merge(input int count, input string name);
     longint start;
     start = cycle;
@@ -1575,6 +1597,31 @@ module tb_recenter;
       errors++;
     end else begin
       $display("  held pull: merged with the header of sequence %0d", merged_seq);
+    end
+
+    // Held views of more sides than the pull queue holds, back to back. Every one must be
+    // published by a held merge, so those that find the queue full wait for room.
+    begin
+      int held_books[$];
+      held_books = {1, 2, 3, 4, 10, 13, 14};
+      held_merges.delete();
+      prior = merges;
+      foreach (held_books[k]) begin
+        place_side(held_books[k], SIDE_BID, 50, {base - 30, base - 90, base - 150, base - 400});
+      end
+      foreach (held_books[k]) begin
+        held_pull(held_books[k], SIDE_BID, base);
+      end
+      wait_merge(prior + held_books.size(), "held pulls past a full queue");
+      foreach (held_books[k]) begin
+        if (!held_merges.exists({SIDE_BID, BOOK_W'(held_books[k])})) begin
+          $error("held pulls past a full queue: book %0d bid never merged its held view",
+                 held_books[k]);
+          errors++;
+        end
+      end
+      $display("  held pulls past a full queue: %0d held merges for %0d sides, queue of %0d",
+               held_merges.num(), held_books.size(), PULL_QUEUE);
     end
 
     // Pulls of empty caches, which start at the best end of the range

@@ -1,0 +1,38 @@
+// Held pull backlog checks
+
+module gob_rc_backlog_chk
+  import gob_pkg::*;
+(
+    input logic              clk,
+    input logic              rst_n,
+    input logic              push,
+    input logic              accept,
+    input logic              pop,
+    input logic              head_valid,
+    input logic              loaded,
+    input logic              head_waiting,
+    input logic [BOOK_W+1:0] stored,
+    input logic              empty
+);
+
+  localparam int unsigned KEYS = 2 * NUM_BOOKS;
+
+  // Pop only a head whose header is complete
+  a_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid);
+
+  // Every loaded head still waits
+  a_head_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) loaded |-> head_waiting);
+
+  // One entry per book side bounds the queue at its depth
+  a_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(stored) <= KEYS);
+
+  a_accept_pushed :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> push);
+
+  a_empty_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) empty |-> !head_valid && stored == '0);
+
+endmodule

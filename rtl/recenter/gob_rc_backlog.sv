@@ -1,0 +1,193 @@
+// Held pull backlog
+
+module gob_rc_backlog
+  import gob_pkg::*;
+  import gob_recenter_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Held request that found the pull queue full
+    input logic       push,
+    input pull_held_t push_entry,
+
+    // Event headers at S12
+    input logic                      event_valid,
+    input logic         [BOOK_W-1:0] event_book,
+    input logic                      event_side,
+    input pull_header_t              event_header,
+
+    // Oldest held request, with the header of its side's latest event
+    output logic       head_valid,
+    output pull_held_t head,
+    input  logic       pop,
+    output logic       empty,
+
+    // Book sides that wait here
+    input  logic [BOOK_W-1:0] rc_book   [2],
+    output logic [       1:0] rc_waiting
+);
+
+  localparam int unsigned KEYS = 2 * NUM_BOOKS;
+  localparam int unsigned KEY_W = BOOK_W + 1;
+  localparam int unsigned FILL_W = KEY_W + 1;
+
+  logic         [  KEYS-1:0] waiting;
+  logic         [  KEYS-1:0] newer;
+  logic         [ KEY_W-1:0] push_key;
+  logic         [ KEY_W-1:0] event_key;
+  logic         [ KEY_W-1:0] head_key;
+  logic                      accept;
+  logic                      event_head;
+
+  logic         [ KEY_W-1:0] wptr;
+  logic         [ KEY_W-1:0] rptr;
+  logic         [FILL_W-1:0] stored;
+  logic                      fifo_re;
+  logic         [       1:0] reading;
+  pull_held_t                fifo_rdata;
+  logic                      loaded;
+
+  logic                      header_asked;
+  logic         [       1:0] header_reading;
+  logic                      header_fresh;
+  logic                      header_we;
+  pull_header_t              header_rdata;
+
+  assign push_key   = {push_entry.side, push_entry.book};
+  assign event_key  = {event_side, event_book};
+  assign head_key   = {head.side, head.book};
+
+  // Take a book side at most once, which bounds the backlog at its depth
+  assign accept     = push && !waiting[push_key];
+  assign event_head = event_valid && loaded && event_key == head_key;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waiting <= '0;
+      newer   <= '0;
+    end else begin
+      if (event_valid && waiting[event_key]) begin
+        newer[event_key] <= 1'b1;
+      end
+      if (pop) begin
+        waiting[head_key] <= 1'b0;
+        newer[head_key]   <= 1'b0;
+      end
+      if (accept) begin
+        waiting[push_key] <= 1'b1;
+        newer[push_key]   <= 1'b0;
+      end
+    end
+  end
+
+  // Store held requests in arrival order
+  /* verilator lint_off PINCONNECTEMPTY */
+  gob_ram_1r1w #(
+      .DEPTH(KEYS),
+      .WIDTH($bits(pull_held_t))
+  ) u_fifo (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .re    (fifo_re),
+      .raddr (rptr),
+      .rdata (fifo_rdata),
+      .re2   (1'b0),
+      .raddr2('0),
+      .gnt2  (),
+      .rdata2(),
+      .we    (accept),
+      .waddr (wptr),
+      .wdata (push_entry),
+      .wmask (1'b1)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Keep the latest event header of every waiting side
+  /* verilator lint_off PINCONNECTEMPTY */
+  gob_ram_1r1w #(
+      .DEPTH(KEYS),
+      .WIDTH($bits(pull_header_t))
+  ) u_header (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .re    (loaded && !header_asked),
+      .raddr (head_key),
+      .rdata (header_rdata),
+      .re2   (1'b0),
+      .raddr2('0),
+      .gnt2  (),
+      .rdata2(),
+      .we    (header_we),
+      .waddr (event_key),
+      .wdata (event_header),
+      .wmask (1'b1)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign header_we = event_valid && waiting[event_key];
+
+  // Prefetch the oldest request into the head register
+  assign fifo_re   = stored != '0 && !loaded && reading == '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wptr           <= '0;
+      rptr           <= '0;
+      stored         <= '0;
+      reading        <= '0;
+      loaded         <= 1'b0;
+      header_asked   <= 1'b0;
+      header_reading <= '0;
+      header_fresh   <= 1'b0;
+    end else begin
+      if (accept) begin
+        wptr <= wptr + 1'b1;
+      end
+      if (fifo_re) begin
+        rptr <= rptr + 1'b1;
+      end
+      stored         <= stored + FILL_W'(accept) - FILL_W'(fifo_re);
+      reading        <= {reading[0], fifo_re};
+      header_reading <= {header_reading[0], loaded && !header_asked};
+      if (reading[1]) begin
+        loaded       <= 1'b1;
+        header_asked <= 1'b0;
+        header_fresh <= 1'b0;
+      end else if (pop) begin
+        loaded       <= 1'b0;
+        header_asked <= 1'b0;
+      end else begin
+        if (loaded) begin
+          header_asked <= 1'b1;
+        end
+        if (event_head) begin
+          header_fresh <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Bring the head's header up to date. The table read misses the events of the two cycles
+  // after it, so those are taken straight from S12.
+  always_ff @(posedge clk) begin
+    if (reading[1]) begin
+      head <= fifo_rdata;
+    end else if (event_head) begin
+      head.header <= event_header;
+    end else if (header_reading[1] && !header_fresh && newer[head_key]) begin
+      head.header <= header_rdata;
+    end
+  end
+
+  assign head_valid = loaded && header_asked && header_reading == '0;
+  assign empty = stored == '0 && reading == '0 && !loaded;
+
+  // Tell the recentering engines which of their books wait here
+  always_comb begin
+    for (int unsigned e = 0; e < 2; e++) begin
+      rc_waiting[e] = waiting[{1'b0, rc_book[e]}] || waiting[{1'b1, rc_book[e]}];
+    end
+  end
+
+endmodule
