@@ -1,6 +1,7 @@
 gob_recenter_pkg.sv
 gob_rc_trigq.sv
 gob_rc_backlog.sv
+gob_rc_inflight.sv
 gob_rc_engine.sv
 gob_rc_pull.sv
 gob_recenter.sv

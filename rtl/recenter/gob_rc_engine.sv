@@ -70,7 +70,6 @@ module gob_rc_engine
 
   localparam int unsigned ROWS = LVL_ROWS_PER_WIN;
   localparam int unsigned PEND_W = LVL_SLOT_W + 1;
-  localparam int unsigned TAG_CNT_W = TAG_W + 1;
   localparam int unsigned WRITE_GAP = 9;
 
   typedef enum logic [3:0] {
@@ -189,7 +188,7 @@ module gob_rc_engine
   tag_t                           tags             [TAGS];
   logic         [      TAG_W-1:0] tag_wptr;
   logic         [      TAG_W-1:0] tag_rptr;
-  logic         [  TAG_CNT_W-1:0] tags_out;
+  logic                           drained;
   tag_t                           rsp_tag;
   logic                           room;
 
@@ -341,8 +340,6 @@ module gob_rc_engine
 
   // Choose the next far request: planning, takes, then inserts. A take is a delete, which
   // returns the level it removes, so an entering level costs one far operation.
-  assign room = (tags_out + TAG_CNT_W'(freq_valid)) < TAG_CNT_W'(TAGS);
-
   always_comb begin
     probe_ring = '0;
     for (int unsigned ring = WIN_BUCKETS; ring > 0; ring--) begin
@@ -393,17 +390,6 @@ module gob_rc_engine
   assign far.level = freq.level;
   assign far.toward_high = freq.toward_high;
 
-  // Hold the far request until granted
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      freq_valid <= 1'b0;
-    end else if (freq_load) begin
-      freq_valid <= 1'b1;
-    end else if (far.gnt) begin
-      freq_valid <= 1'b0;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (freq_load) begin
       freq     <= freq_next;
@@ -412,23 +398,20 @@ module gob_rc_engine
   end
 
   // Track requests in flight in grant order
-  assign rsp_tag = tags[tag_rptr];
+  gob_rc_inflight u_inflight (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .load   (freq_load),
+      .gnt    (far.gnt),
+      .rsp    (far.rsp_valid),
+      .valid  (freq_valid),
+      .wptr   (tag_wptr),
+      .rptr   (tag_rptr),
+      .room   (room),
+      .drained(drained)
+  );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tag_wptr <= '0;
-      tag_rptr <= '0;
-      tags_out <= '0;
-    end else begin
-      if (freq_valid && far.gnt) begin
-        tag_wptr <= tag_wptr + 1'b1;
-      end
-      if (far.rsp_valid) begin
-        tag_rptr <= tag_rptr + 1'b1;
-      end
-      tags_out <= tags_out + TAG_CNT_W'(freq_valid && far.gnt) - TAG_CNT_W'(far.rsp_valid);
-    end
-  end
+  assign rsp_tag = tags[tag_rptr];
 
   always_ff @(posedge clk) begin
     if (freq_valid && far.gnt) begin
@@ -597,7 +580,7 @@ module gob_rc_engine
         // Release only when every insert is answered, because a replayed slot must find each
         // evicted level in the far store
         E_WORK: begin
-          if (work == '0 && all_free && final_done && tags_out == '0 && !freq_valid &&
+          if (work == '0 && all_free && final_done && drained &&
               !slot_req && !stale_pending) begin
             state <= E_RELEASE;
           end

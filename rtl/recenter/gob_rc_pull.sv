@@ -47,7 +47,6 @@ module gob_rc_pull
   localparam int unsigned Q_W = $clog2(PULL_QUEUE);
   localparam int unsigned Q_CNT_W = Q_W + 1;
   localparam int unsigned USED_W = $clog2(PULL_LEVELS + 1);
-  localparam int unsigned TAG_CNT_W = TAG_W + 1;
   localparam int unsigned END_W = OFFSET_W + 1;
   localparam logic [OFFSET_W-1:0] RANK_LAST = '1;
 
@@ -150,7 +149,7 @@ module gob_rc_pull
   tag_t                           tags             [      TAGS];
   logic         [      TAG_W-1:0] tag_wptr;
   logic         [      TAG_W-1:0] tag_rptr;
-  logic         [  TAG_CNT_W-1:0] tags_out;
+  logic                           drained;
   tag_t                           rsp_tag;
   logic                           room;
   logic         [            7:0] rsp_bucket_index;
@@ -337,7 +336,6 @@ module gob_rc_pull
   assign mon_known = mon_rank >= first_rank && END_W'(mon_rank) < known_end;
 
   // Far requests: a bucket search, then the lookups of the bucket found
-  assign room = (tags_out + TAG_CNT_W'(freq_valid)) < TAG_CNT_W'(TAGS);
   assign take_seek = state == P_SEEK && !seek_out && !capped && !cursor_end;
   assign take_look = state == P_LOOK && !capped;
   assign freq_load = (!freq_valid || far.gnt) && room && (take_seek || take_look);
@@ -353,39 +351,27 @@ module gob_rc_pull
   assign far.toward_high = active.side == SIDE_ASK;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      freq_valid <= 1'b0;
-    end else if (freq_load) begin
-      freq_valid <= 1'b1;
-    end else if (far.gnt) begin
-      freq_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
     if (freq_load) begin
       freq_op   <= take_seek ? FAR_NEAREST : FAR_LOOKUP;
       freq_rank <= take_seek ? cursor : look_rank;
     end
   end
 
-  // Requests in flight, patched by main writes until their response
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tag_wptr <= '0;
-      tag_rptr <= '0;
-      tags_out <= '0;
-    end else begin
-      if (freq_valid && far.gnt) begin
-        tag_wptr <= tag_wptr + 1'b1;
-      end
-      if (far.rsp_valid) begin
-        tag_rptr <= tag_rptr + 1'b1;
-      end
-      tags_out <= tags_out + TAG_CNT_W'(freq_valid && far.gnt) - TAG_CNT_W'(far.rsp_valid);
-    end
-  end
+  // Track requests in flight in grant order
+  gob_rc_inflight u_inflight (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .load   (freq_load),
+      .gnt    (far.gnt),
+      .rsp    (far.rsp_valid),
+      .valid  (freq_valid),
+      .wptr   (tag_wptr),
+      .rptr   (tag_rptr),
+      .room   (room),
+      .drained(drained)
+  );
 
+  // Patch requests in flight with main writes until their response
   always_ff @(posedge clk) begin
     for (int unsigned t = 0; t < TAGS; t++) begin
       if (mon_hit && tags[t].lookup && tags[t].rank == mon_rank) begin
@@ -475,7 +461,7 @@ module gob_rc_pull
 
   assign complete = capped || cursor_end;
   assign pop      = (state == P_MERGING && mine_s11 && pipe.s[11].eng.pull_merge) ||
-                    (state == P_DRAIN && !again && tags_out == '0 && !freq_valid);
+                    (state == P_DRAIN && !again && drained);
 
   // Scan control
   always_ff @(posedge clk) begin
@@ -510,7 +496,7 @@ module gob_rc_pull
           end else if (rescan) begin
             state <= P_DRAIN;
             again <= 1'b1;
-          end else if (complete && tags_out == '0 && !freq_valid) begin
+          end else if (complete && drained) begin
             state <= P_MERGE;
           end else if (state == P_SEEK && seek_rsp && !capped && !seek_retry && far.rsp_found) begin
             state <= P_LOOK;
@@ -519,7 +505,7 @@ module gob_rc_pull
           end
         end
         P_DRAIN: begin
-          if (tags_out == '0 && !freq_valid) begin
+          if (drained) begin
             state <= again ? P_EPOCH : P_IDLE;
           end
         end
