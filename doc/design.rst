@@ -1299,9 +1299,12 @@ to the side by the slot's ``side``, because the side field of an input beat
 that names only an order is not used. The slot just ahead of the merge counts as the latest event. A pull that
 a merge slot raises at S12 takes the header of that merge, because an
 engine slot has no event header. ``merge_from`` is the request's
-``pull_from``. A pull is dropped when the book's epoch changes before its
-merge slot is requested, and its merge slot carries no levels when the
-epoch changes later. It is never stopped by a recenter, which waits
+``pull_from``. A pull is dropped when a CLEAR of its book passes S12, or
+when the book's epoch changes, before its merge slot is requested. A merge
+slot that was requested earlier cannot be withdrawn, so it carries no levels
+and publishes nothing. A backlog entry of a cleared book is dropped when it
+reaches the head of the backlog, unless a held request of the same side
+came after the CLEAR. A pull is never stopped by a recenter, which waits
 for it instead, so that a held view is published with the levels the pull
 found.
 

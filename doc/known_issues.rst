@@ -82,8 +82,10 @@ Weaknesses
 - When a change of book state holds a side that already waits in the pull backlog, the backlog
   keeps the header of that side's own latest event, so the merge can publish the new state under
   an older sequence number.
-- A merge of a far pull requested before a CLEAR of its book can be granted just after the CLEAR's
-  zeroing slot. The merge then carries no levels, because its list is emptied on the epoch change.
+- A merge slot of a far pull that was requested before a CLEAR of its book passed S12 carries no
+  levels and publishes nothing, but the issue stage can grant it fewer than nine slots after the
+  CLEAR's ``side_zero`` slot. The side stage then starts the merge from the row before the zeroing
+  and writes it back, so the cache of the cleared book keeps its old levels.
 
 Features not yet built
 ----------------------

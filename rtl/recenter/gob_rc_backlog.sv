@@ -17,6 +17,10 @@ module gob_rc_backlog
     input logic                      event_side,
     input pull_header_t              event_header,
 
+    // CLEAR of a book at S12, which cancels the requests of both its sides
+    input logic              clear,
+    input logic [BOOK_W-1:0] clear_book,
+
     // Oldest held request, with the header of its side's latest event
     output logic       head_valid,
     output pull_held_t head,
@@ -34,6 +38,10 @@ module gob_rc_backlog
 
   logic         [  KEYS-1:0] waiting;
   logic         [  KEYS-1:0] newer;
+  logic         [  KEYS-1:0] cancelled;
+  logic                      ready;
+  logic                      discard;
+  logic                      leave;
   logic         [ KEY_W-1:0] push_key;
   logic         [ KEY_W-1:0] event_key;
   logic         [ KEY_W-1:0] head_key;
@@ -64,19 +72,29 @@ module gob_rc_backlog
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      waiting <= '0;
-      newer   <= '0;
+      waiting   <= '0;
+      newer     <= '0;
+      cancelled <= '0;
     end else begin
       if (event_valid && waiting[event_key]) begin
         newer[event_key] <= 1'b1;
       end
-      if (pop) begin
-        waiting[head_key] <= 1'b0;
-        newer[head_key]   <= 1'b0;
+      if (clear) begin
+        cancelled[{1'b0, clear_book}] <= waiting[{1'b0, clear_book}];
+        cancelled[{1'b1, clear_book}] <= waiting[{1'b1, clear_book}];
+      end
+      if (leave) begin
+        waiting[head_key]   <= 1'b0;
+        newer[head_key]     <= 1'b0;
+        cancelled[head_key] <= 1'b0;
+      end
+      if (push && waiting[push_key]) begin
+        cancelled[push_key] <= 1'b0;
       end
       if (accept) begin
-        waiting[push_key] <= 1'b1;
-        newer[push_key]   <= 1'b0;
+        waiting[push_key]   <= 1'b1;
+        newer[push_key]     <= 1'b0;
+        cancelled[push_key] <= 1'b0;
       end
     end
   end
@@ -154,7 +172,7 @@ module gob_rc_backlog
         loaded       <= 1'b1;
         header_asked <= 1'b0;
         header_fresh <= 1'b0;
-      end else if (pop) begin
+      end else if (leave) begin
         loaded       <= 1'b0;
         header_asked <= 1'b0;
       end else begin
@@ -180,8 +198,12 @@ module gob_rc_backlog
     end
   end
 
-  assign head_valid = loaded && header_asked && header_reading == '0;
-  assign empty = stored == '0 && reading == '0 && !loaded;
+  // Drop a head whose book was cleared, unless a held request of the new epoch came since
+  assign ready      = loaded && header_asked && header_reading == '0;
+  assign discard    = ready && cancelled[head_key];
+  assign leave      = pop || discard;
+  assign head_valid = ready && !cancelled[head_key];
+  assign empty      = stored == '0 && reading == '0 && !loaded;
 
   // Tell the recentering engines which of their books wait here
   always_comb begin

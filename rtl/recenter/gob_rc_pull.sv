@@ -72,6 +72,7 @@ module gob_rc_pull
     logic                      side;
     logic [OFFSET_W-1:0] from;
     logic                      held;
+    logic                      cleared;
     logic [LOCATE_W-1:0]       locate;
     logic [SEQ_W-1:0]          seq;
     logic [TS_W-1:0]           timestamp;
@@ -99,6 +100,9 @@ module gob_rc_pull
   logic                           push;
   logic                           pop;
   logic                           move;
+  logic                           clear_s12;
+  logic                           cleared;
+  logic                           lost;
   pull_header_t                   slot_header;
   logic                           backlog_push;
   pull_held_t                     backlog_entry;
@@ -189,6 +193,13 @@ module gob_rc_pull
   // Queue a request while no held one waits in the backlog, so that a book side is in at most one
   // of the two. A held request that finds no room waits there, because its view is published
   // only by the merge. Other requests are raised again by later slots.
+  // Drop the requests of a book whose CLEAR passes S12, before its epoch changes. A merge slot
+  // already requested cannot be withdrawn, so it carries no levels and publishes nothing.
+  assign clear_s12 = pipe.s[12].valid && pipe.s[12].tracked && !pipe.s[12].parked &&
+                     pipe.s[12].kind == SLOT_EVENT && pipe.s[12].evt.etype == EV_CLEAR;
+  assign cleared = active.cleared || (clear_s12 && pipe.s[12].book == active.book);
+  assign lost = (epoch_sel && epoch_in != epoch) || cleared;
+
   assign push = pull_req && !req_dup && count != Q_CNT_W'(PULL_QUEUE) && backlog_empty;
   assign move = backlog_valid && count != Q_CNT_W'(PULL_QUEUE);
   assign backlog_push = pull_req && pull_wait && !req_dup && !push;
@@ -216,6 +227,8 @@ module gob_rc_pull
       .event_book  (pipe.s[12].book),
       .event_side  (pipe.s[12].side),
       .event_header({pipe.s[12].evt.locate, pipe.s[12].evt.seq, pipe.s[12].evt.timestamp}),
+      .clear       (clear_s12),
+      .clear_book  (pipe.s[12].book),
       .head_valid  (backlog_valid),
       .head        (backlog_head),
       .pop         (move),
@@ -249,6 +262,9 @@ module gob_rc_pull
       if (req_hit[q]) begin
         queue[q].from <= pull_from;
       end
+      if (queued[q] && clear_s12 && pipe.s[12].book == queue[q].book) begin
+        queue[q].cleared <= 1'b1;
+      end
       if (event_hit[q]) begin
         queue[q].locate    <= pipe.s[12].evt.locate;
         queue[q].seq       <= pipe.s[12].evt.seq;
@@ -272,6 +288,7 @@ module gob_rc_pull
       queue[tail].side      <= pull_side;
       queue[tail].from      <= pull_from;
       queue[tail].held      <= pull_wait;
+      queue[tail].cleared   <= 1'b0;
       queue[tail].locate    <= slot_header.locate;
       queue[tail].seq       <= slot_header.seq;
       queue[tail].timestamp <= slot_header.timestamp;
@@ -283,6 +300,7 @@ module gob_rc_pull
       queue[tail].side <= backlog_head.side;
       queue[tail].from <= backlog_head.from;
       queue[tail].held <= 1'b1;
+      queue[tail].cleared <= 1'b0;
       if (event_s12 && pipe.s[12].book == backlog_head.book
           && pipe.s[12].side == backlog_head.side) begin
         queue[tail].locate    <= pipe.s[12].evt.locate;
@@ -461,7 +479,8 @@ module gob_rc_pull
 
   assign complete = capped || cursor_end;
   assign pop      = (state == P_MERGING && mine_s11 && pipe.s[11].eng.pull_merge) ||
-                    (state == P_DRAIN && !again && drained);
+                    (state == P_DRAIN && !again && drained) ||
+                    (state == P_IDLE && count != '0 && cleared);
 
   // Scan control
   always_ff @(posedge clk) begin
@@ -478,19 +497,22 @@ module gob_rc_pull
     end else begin
       case (state)
         P_IDLE: begin
-          if (count != '0) begin
+          if (count != '0 && !cleared) begin
             state <= P_EPOCH;
           end
         end
         P_EPOCH: begin
-          if (epoch_sel) begin
+          if (cleared) begin
+            state <= P_DRAIN;
+            again <= 1'b0;
+          end else if (epoch_sel) begin
             state <= P_SEEK;
           end
         end
         // Drop the request when its book takes a new epoch, and scan again when the cache
         // tail moved closer to the best, because the merge would then drop the whole list
         P_SEEK, P_LOOK: begin
-          if (epoch_sel && epoch_in != epoch) begin
+          if (lost) begin
             state <= P_DRAIN;
             again <= 1'b0;
           end else if (rescan) begin
@@ -545,7 +567,7 @@ module gob_rc_pull
 
         // Empty a list whose book took a new epoch after its merge slot was requested, because
         // the request is held until granted
-        if ((state == P_MERGE || state == P_MERGING) && epoch_sel && epoch_in != epoch) begin
+        if ((state == P_MERGE || state == P_MERGING) && lost) begin
           used <= '0;
         end
         if (freq_load && take_seek) begin
@@ -583,7 +605,7 @@ module gob_rc_pull
           active.side, active.from
       ) + 1'b1;
       known_end <= '0;
-    end else if ((state == P_MERGE || state == P_MERGING) && epoch_sel && epoch_in != epoch) begin
+    end else if ((state == P_MERGE || state == P_MERGING) && lost) begin
       known_end <= '0;
     end else begin
       found     <= list;
@@ -610,7 +632,7 @@ module gob_rc_pull
     slot_cmd.side       = active.side;
     slot_cmd.pull_merge = 1'b1;
     for (int unsigned k = 0; k < PULL_LEVELS; k++) begin
-      merge_level[k].valid  = USED_W'(k) < used;
+      merge_level[k].valid  = USED_W'(k) < used && !cleared;
       merge_level[k].offset = offset_of(active.side, found[k].rank);
       merge_level[k].value  = found[k].value;
     end
@@ -619,7 +641,7 @@ module gob_rc_pull
   // Take the header from the slot ahead of the merge when it belongs to the side
   assign head_event      = event_hit[head];
   assign merge_from      = active.from;
-  assign merge_held      = active.held || (head_event && pull_wait);
+  assign merge_held      = (active.held || (head_event && pull_wait)) && !cleared;
   assign merge_locate    = head_event ? pipe.s[12].evt.locate : active.locate;
   assign merge_seq       = head_event ? pipe.s[12].evt.seq : active.seq;
   assign merge_timestamp = head_event ? pipe.s[12].evt.timestamp : active.timestamp;

@@ -47,6 +47,7 @@ module tb_recenter;
     logic                far_write;
     gob_level_t          level;
     logic [SEQ_W-1:0]    seq;
+    logic                clear;
   } input_t;
 
   logic   clk;
@@ -335,6 +336,7 @@ module tb_recenter;
         issue.lvl_qty       = issue_head.level.qty;
         issue.evt.order_id  = 64'(issue_head.level.count);
         issue.evt.seq       = issue_head.seq;
+        issue.evt.etype     = issue_head.clear ? EV_CLEAR : EV_ADD;
         issue.evt.locate    = LOCATE_W'(issue_head.book + 100);
         issue.evt.timestamp = 64'(cycle);
       end else begin
@@ -1451,6 +1453,21 @@ module tb_recenter;
     entry.far_write = far_write;
     entry.level     = level;
     entry.seq       = SEQ_W'(cycle);
+    entry.clear     = 1'b0;
+    injected.push_back(entry);
+    inject_count = injected.size();
+    inject_head  = injected[0];
+  endtask
+
+  task automatic inject_clear(input int book);
+    input_t entry;
+    entry.book      = BOOK_W'(book);
+    entry.side      = SIDE_BID;
+    entry.offset    = '0;
+    entry.far_write = 1'b0;
+    entry.level     = '0;
+    entry.seq       = SEQ_W'(cycle);
+    entry.clear     = 1'b1;
     injected.push_back(entry);
     inject_count = injected.size();
     inject_head  = injected[0];
@@ -1709,6 +1726,25 @@ module tb_recenter;
       errors++;
     end else begin
       $display("  pull with a new epoch: dropped without a merge");
+    end
+
+    // A held pull whose book is cleared while it scans is dropped, although its scan ends
+    // before the book's epoch changes
+    offsets = {};
+    add_bucket(offsets, 40, 2);
+    add_bucket(offsets, 30, 2);
+    place_side(9, SIDE_BID, 50, offsets);
+    prior = merges;
+    held_pull(9, SIDE_BID, 50 * BUCKET_TICKS);
+    inject_clear(9);
+    repeat (400) @(negedge clk);
+    epochs[9] = epochs[9] + 1'b1;
+    repeat (50) @(negedge clk);
+    if (merges != prior || dut.u_pull.state != 0) begin
+      $error("pull of a cleared book: %0d merges, engine not idle", merges - prior);
+      errors++;
+    end else begin
+      $display("  pull of a cleared book: dropped without a merge");
     end
 
     // Random writes across many pulls
