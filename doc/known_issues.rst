@@ -35,8 +35,6 @@ Tests
 - test ``rc_random_tob_s75``: as ``rc_random_s71``.
 - test ``rc_random_pnr_s74``: book 2 publishes four bid levels where five are due, at the make pnr
   size, with no far pull asked for the side (as ``rc_random_s72``).
-- test ``rc_slide_up_far50``: as ``rc_random_s71``, after the slide has met its time limit.
-- test ``rc_jump_above_far50``: as ``rc_random_s71``, after the jump has met its time limit.
 - test ``rc_random_s72``: book 18 publishes four bid levels while it holds six. Its cache ends in
   far levels above the window, so the refill append is refused, and the window level past the tail
   keeps the side from asking for a pull or holding the view.
@@ -84,8 +82,9 @@ Weaknesses
   an older sequence number.
 - A merge slot of a far pull that was requested before a CLEAR of its book passed S12 carries no
   levels and publishes nothing, but the issue stage can grant it fewer than nine slots after the
-  CLEAR's ``side_zero`` slot. The side stage then starts the merge from the row before the zeroing
-  and writes it back, so the cache of the cleared book keeps its old levels.
+  CLEAR's ``side_zero`` slot. The side stage keeps only one side of a ``side_zero`` slot in its
+  record of written rows, and none at the first age, so such a merge can start from the row before
+  the zeroing and write it back. No test reaches this order.
 
 Features not yet built
 ----------------------
