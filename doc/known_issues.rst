@@ -9,9 +9,14 @@ Tests
 -----
 
 - test ``case_deep_side_far``: the window-only deep-side case, run in the far build, sends 692
-  updates instead of 717. The book recenters there, and late far pulls hold up to 26 views into one
-  update, which the specification allows, while the case counts every update. The same case passes
-  in the no-far build (``case_deep_side``).
+  updates instead of 717, which the specification allows for a late far pull, while the case counts
+  every update. A slide moves book 1's bids below offset 64 to the far store, and the case then
+  deletes them back to back. The one pull of the side is asked for when the cache tail reaches the
+  last window level, and its merge slot is granted 151 cycles later, after those deletes, so their
+  views are held into one update. The pull looks up each offset of the 64-tick far bucket (112 lookups
+  with one rescan), and the deletes keep removing the levels it finds, so its list never fills
+  early. Publishing every view would need far levels to reach the cache at one per slot, where a
+  pull merges in one engine slot. The same case passes in the no-far build (``case_deep_side``).
 - test ``case_snap_epoch_wrap``: the sixteenth epoch change waits for a sweep-pass boundary, and one
   pass of the order-table sweeper takes about 200,000 cycles at full size, longer than the
   testbench's 100,000-cycle quiesce limit.
