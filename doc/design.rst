@@ -563,6 +563,12 @@ S11 when ``gob_win_if.in_far`` is low, and to the far store through
 ``gob_far_if.wr`` when it is high. ``gob_far_if.full`` is passed on as
 ``gob_level_if.far_full``.
 
+A level that the far store refuses does not exist for any later slot. The
+refusal arrives late in S11, so the slot right behind it on the same level
+computes its result both from the forwarded value and from an empty level,
+and the refusal picks one at the S11 register. The values kept for
+forwarding from S12 and S13 are zero after a refusal.
+
 Engine slots use the same ports. ``lvl_re`` reads row ``{rrow, book}`` of
 ``eng.side`` at S8 and returns it on ``gob_lvleng_if.rdata`` with
 ``rvalid`` when the slot is in ``s[10]``. ``lvl_we`` writes row
@@ -1251,11 +1257,24 @@ Far pulls
 
 The pull engine keeps up to four requests, one per book side. A request
 that finds the queue full is dropped, and the side stage raises it again
-on a later slot. A request for a side that is already queued only updates
-its ``pull_from``. When the new offset is better than the one the head
-request is scanning, the engine drains its answers and scans again,
-because the merge drops the whole list when the cache tail lies ahead of
-``merge_from``.
+on a later slot. A request whose view is held (``pull_wait``) waits in a
+backlog instead, because only its merge publishes that view. A request for
+a side that is already queued updates its ``pull_from``, and when it holds
+the view it also marks the entry held and takes the slot's header. When the
+new offset is better than the one the head request is scanning, the engine
+drains its answers and scans again, because the merge drops the whole list
+when the cache tail lies ahead of ``merge_from``.
+
+The backlog is a FIFO of 2 x NUM_BOOKS words that takes each book side at
+most once, so it cannot overflow, beside a table of the same depth with the
+header of the latest event of every side that waits in it. While the backlog
+holds a request, new held requests join it and other new requests are
+dropped, so a side is never both queued and in the backlog. The oldest
+backlog entry moves to the queue whenever the queue has room, marked held.
+It keeps the ``pull_from`` of its first request. When the cache tail has
+moved since, the merge shortens or drops the list, and the merge slot raises
+the pull again while the view is still short. A recentering engine waits
+for backlog entries of its book as it does for queued pulls.
 
 For the head request the engine searches with ``FAR_NEAREST`` from the
 offset past ``pull_from`` toward the worse prices, looks up every offset of
@@ -1280,9 +1299,12 @@ to the side by the slot's ``side``, because the side field of an input beat
 that names only an order is not used. The slot just ahead of the merge counts as the latest event. A pull that
 a merge slot raises at S12 takes the header of that merge, because an
 engine slot has no event header. ``merge_from`` is the request's
-``pull_from``. A pull is dropped when the book's epoch changes before its
-merge slot is requested, and its merge slot carries no levels when the
-epoch changes later. It is never stopped by a recenter, which waits
+``pull_from``. A pull is dropped when a CLEAR of its book passes S12, or
+when the book's epoch changes, before its merge slot is requested. A merge
+slot that was requested earlier cannot be withdrawn, so it carries no levels
+and publishes nothing. A backlog entry of a cleared book is dropped when it
+reaches the head of the backlog, unless a held request of the same side
+came after the CLEAR. A pull is never stopped by a recenter, which waits
 for it instead, so that a held view is published with the levels the pull
 found.
 
@@ -1423,6 +1445,15 @@ forms. Content is not reset.
    * - Recenter trigger queue
      - recenter
      - 1,024 x 35, one book side, jump flag and arrival cycle per word
+     -
+   * - Held pull backlog
+     - recenter
+     - 1,024 x 136, one book side, ``pull_from`` and event header per word
+     -
+   * - Held pull headers
+     - recenter
+     - 1,024 x 112, the latest event header of each waiting book side
+     -
    * - Book locates and epochs
      - ordtab
      - 512 x 20, in flops

@@ -8,17 +8,15 @@ counting them.
 Tests
 -----
 
-- test ``far_full``: after the far replay has matched every update and FAR_FULL entry, the final
-  views of many book sides never arrive once every level is deleted from the best (as
-  ``far_full_pnr``). The cause has not been found.
-- test ``far_full_pnr``: after every level has been deleted from the best, 28 book sides (books 2
-  to 15) are not published with their final view within the 100,000-cycle quiesce limit, at the
-  make pnr size. The last update of book 2's bid side carries ``seq`` 816, although events up to
-  ``seq`` 842 change its view.
 - test ``case_deep_side_far``: the window-only deep-side case, run in the far build, sends 692
-  updates instead of 717. The book recenters there, and late far pulls hold up to 26 views into one
-  update, which the specification allows, while the case counts every update. The same case passes
-  in the no-far build (``case_deep_side``).
+  updates instead of 717, which the specification allows for a late far pull, while the case counts
+  every update. A slide moves book 1's bids below offset 64 to the far store, and the case then
+  deletes them back to back. The one pull of the side is asked for when the cache tail reaches the
+  last window level, and its merge slot is granted 151 cycles later, after those deletes, so their
+  views are held into one update. The pull looks up each offset of the 64-tick far bucket (112 lookups
+  with one rescan), and the deletes keep removing the levels it finds, so its list never fills
+  early. Publishing every view would need far levels to reach the cache at one per slot, where a
+  pull merges in one engine slot. The same case passes in the no-far build (``case_deep_side``).
 - test ``case_snap_epoch_wrap``: the sixteenth epoch change waits for a sweep-pass boundary, and one
   pass of the order-table sweeper takes about 200,000 cycles at full size, longer than the
   testbench's 100,000-cycle quiesce limit.
@@ -29,9 +27,8 @@ Tests
   of window levels that lie past the cache tail while books recenter and other books trade on far
   levels, because the refill row is predicted and not chained by levels (see Weaknesses).
 - test ``rc_random_tob_s75``: as ``rc_random_s71``.
-- test ``rc_random_pnr_s74``: as ``rc_random_s71``.
-- test ``rc_slide_up_far50``: as ``rc_random_s71``, after the slide has met its time limit.
-- test ``rc_jump_above_far50``: as ``rc_random_s71``, after the jump has met its time limit.
+- test ``rc_random_pnr_s74``: book 2 publishes four bid levels where five are due, at the make pnr
+  size, with no far pull asked for the side (as ``rc_random_s72``).
 - test ``rc_random_s72``: book 18 publishes four bid levels while it holds six. Its cache ends in
   far levels above the window, so the refill append is refused, and the window level past the tail
   keeps the side from asking for a pull or holding the view.
@@ -39,10 +36,9 @@ Tests
   pull holds the bid view, and the held update carries that DELETE's ``seq``. The event reaches no
   order, so it belongs to neither side, and the update should carry the last DELETE of the bid
   side. The same happens with the beat's side bit set to ask.
-- test ``rc_random_pnr_s73``: as ``case_far_pull_unknown_id``. A held bid update of book 12 carries
-  the ``seq`` of a DELETE of an unknown order, at the make pnr size.
-- test ``rc_evict_race``: 48 book sides are never published with their final view after three
-  slides that each evict a full bucket while 29 other books add far levels.
+- test ``rc_random_pnr_s73``: the side stage's bound assertion ``a_view_full`` fires, as in
+  ``rc_random_s71``, at the make pnr size. Before the pull backlog was added, a held bid update of
+  book 12 carried the ``seq`` of a DELETE of an unknown order (as ``case_far_pull_unknown_id``).
 
 Targets
 -------
@@ -76,12 +72,17 @@ Weaknesses
   events publish one update between them.
 - The far store refuses a new level once the 16 candidate slots of its key are taken, which in the
   fill tests first happened at 84% to 89% of the store.
-- The level store forwards the new value of a far level that the far store refused to the younger
-  slots of the same level, as if it had been stored, until a later write. The side stage drops the
-  refused level from its cache, but a younger slot on the same price then sees a level that does
-  not exist.
-- A merge of a far pull requested before a CLEAR of its book can be granted just after the CLEAR's
-  zeroing slot. The merge then carries no levels, because its list is emptied on the epoch change.
+- A held far pull that finds the pull queue full waits in the backlog behind every other held
+  pull, and a recenter of its book waits for it too, so under many held views a recenter can miss
+  its time limit.
+- When a change of book state holds a side that already waits in the pull backlog, the backlog
+  keeps the header of that side's own latest event, so the merge can publish the new state under
+  an older sequence number.
+- A merge slot of a far pull that was requested before a CLEAR of its book passed S12 carries no
+  levels and publishes nothing, but the issue stage can grant it fewer than nine slots after the
+  CLEAR's ``side_zero`` slot. The side stage keeps only one side of a ``side_zero`` slot in its
+  record of written rows, and none at the first age, so such a merge can start from the row before
+  the zeroing and write it back. No test reaches this order.
 
 Features not yet built
 ----------------------

@@ -21,7 +21,7 @@ module gob_rc_pull
     input logic       mon_full,
 
     // Pulls that the recentering engines wait for
-    input  logic [BOOK_W-1:0] rc_book   [2],
+    input  logic [BOOK_W-1:0] rc_book[2],
     output logic [       1:0] rc_wait,
 
     // Epoch lookup, valid when selected
@@ -47,7 +47,6 @@ module gob_rc_pull
   localparam int unsigned Q_W = $clog2(PULL_QUEUE);
   localparam int unsigned Q_CNT_W = Q_W + 1;
   localparam int unsigned USED_W = $clog2(PULL_LEVELS + 1);
-  localparam int unsigned TAG_CNT_W = TAG_W + 1;
   localparam int unsigned END_W = OFFSET_W + 1;
   localparam logic [OFFSET_W-1:0] RANK_LAST = '1;
 
@@ -73,6 +72,7 @@ module gob_rc_pull
     logic                      side;
     logic [OFFSET_W-1:0] from;
     logic                      held;
+    logic                      cleared;
     logic [LOCATE_W-1:0]       locate;
     logic [SEQ_W-1:0]          seq;
     logic [TS_W-1:0]           timestamp;
@@ -84,80 +84,91 @@ module gob_rc_pull
   } level_t;
 
   // Request queue
-  entry_t                        queue            [PULL_QUEUE];
-  logic        [ PULL_QUEUE-1:0] queued;
-  logic        [        Q_W-1:0] head;
-  logic        [        Q_W-1:0] tail;
-  logic        [    Q_CNT_W-1:0] count;
-  logic                          event_s12;
-  logic        [ PULL_QUEUE-1:0] event_hit;
-  logic                          req_dup;
-  logic        [ PULL_QUEUE-1:0] req_hit;
-  logic                          head_closer;
-  logic                          rescan;
-  logic                          again;
-  logic                          head_event;
-  logic                          push;
-  logic                          pop;
-  entry_t                        active;
-  logic        [   LOCATE_W-1:0] last_locate;
-  logic        [      SEQ_W-1:0] last_seq;
-  logic        [       TS_W-1:0] last_timestamp;
+  entry_t                         queue            [PULL_QUEUE];
+  logic         [ PULL_QUEUE-1:0] queued;
+  logic         [        Q_W-1:0] head;
+  logic         [        Q_W-1:0] tail;
+  logic         [    Q_CNT_W-1:0] count;
+  logic                           event_s12;
+  logic         [ PULL_QUEUE-1:0] event_hit;
+  logic                           req_dup;
+  logic         [ PULL_QUEUE-1:0] req_hit;
+  logic                           head_closer;
+  logic                           rescan;
+  logic                           again;
+  logic                           head_event;
+  logic                           push;
+  logic                           pop;
+  logic                           move;
+  logic                           clear_s12;
+  logic                           cleared;
+  logic                           lost;
+  pull_header_t                   slot_header;
+  logic                           backlog_push;
+  pull_held_t                     backlog_entry;
+  logic                           backlog_valid;
+  pull_held_t                     backlog_head;
+  logic                           backlog_empty;
+  logic         [            1:0] backlog_rc;
+  entry_t                         active;
+  logic         [   LOCATE_W-1:0] last_locate;
+  logic         [      SEQ_W-1:0] last_seq;
+  logic         [       TS_W-1:0] last_timestamp;
 
   // Scan
-  state_e                        state;
-  logic        [    EPOCH_W-1:0] epoch;
-  logic        [   OFFSET_W-1:0] first_rank;
-  logic        [   OFFSET_W-1:0] cursor;
-  logic                          cursor_end;
-  logic        [   OFFSET_W-1:0] look_rank;
-  logic        [   OFFSET_W-1:0] look_last;
-  logic        [      END_W-1:0] known_end;
-  logic                          capped;
-  logic                          complete;
-  logic                          seek_out;
-  logic                          seek_dirty;
-  logic        [   OFFSET_W-1:0] dirty_rank;
-  logic                          dirty_hit;
-  logic                          dirty_now;
-  logic        [   OFFSET_W-1:0] dirty_low;
-  logic                          seek_retry;
-  logic                          seek_rsp;
-  logic                          look_rsp;
+  state_e                         state;
+  logic         [    EPOCH_W-1:0] epoch;
+  logic         [   OFFSET_W-1:0] first_rank;
+  logic         [   OFFSET_W-1:0] cursor;
+  logic                           cursor_end;
+  logic         [   OFFSET_W-1:0] look_rank;
+  logic         [   OFFSET_W-1:0] look_last;
+  logic         [      END_W-1:0] known_end;
+  logic                           capped;
+  logic                           complete;
+  logic                           seek_out;
+  logic                           seek_dirty;
+  logic         [   OFFSET_W-1:0] dirty_rank;
+  logic                           dirty_hit;
+  logic                           dirty_now;
+  logic         [   OFFSET_W-1:0] dirty_low;
+  logic                           seek_retry;
+  logic                           seek_rsp;
+  logic                           look_rsp;
 
   // Levels found, best first
-  level_t      [PULL_LEVELS-1:0] found;
-  logic        [     USED_W-1:0] used;
-  level_t      [PULL_LEVELS-1:0] list;
-  logic        [     USED_W-1:0] list_used;
-  logic        [      END_W-1:0] list_end;
+  level_t       [PULL_LEVELS-1:0] found;
+  logic         [     USED_W-1:0] used;
+  level_t       [PULL_LEVELS-1:0] list;
+  logic         [     USED_W-1:0] list_used;
+  logic         [      END_W-1:0] list_end;
 
   // Far requests and responses
-  logic                          freq_valid;
-  gob_far_op_e                   freq_op;
-  logic        [   OFFSET_W-1:0] freq_rank;
-  logic                          freq_load;
-  logic                          take_seek;
-  logic                          take_look;
-  tag_t                          tags             [      TAGS];
-  logic        [      TAG_W-1:0] tag_wptr;
-  logic        [      TAG_W-1:0] tag_rptr;
-  logic        [  TAG_CNT_W-1:0] tags_out;
-  tag_t                          rsp_tag;
-  logic                          room;
-  logic        [            7:0] rsp_bucket_index;
-  logic        [   OFFSET_W-1:0] rsp_bucket_rank;
-  logic        [   OFFSET_W-1:0] bucket_first;
+  logic                           freq_valid;
+  gob_far_op_e                    freq_op;
+  logic         [   OFFSET_W-1:0] freq_rank;
+  logic                           freq_load;
+  logic                           take_seek;
+  logic                           take_look;
+  tag_t                           tags             [      TAGS];
+  logic         [      TAG_W-1:0] tag_wptr;
+  logic         [      TAG_W-1:0] tag_rptr;
+  logic                           drained;
+  tag_t                           rsp_tag;
+  logic                           room;
+  logic         [            7:0] rsp_bucket_index;
+  logic         [   OFFSET_W-1:0] rsp_bucket_rank;
+  logic         [   OFFSET_W-1:0] bucket_first;
 
   // Main writes of the active side
-  logic                          mon_hit;
-  logic        [   OFFSET_W-1:0] mon_rank;
-  gob_level_t                    mon_value;
-  logic                          mon_known;
+  logic                           mon_hit;
+  logic         [   OFFSET_W-1:0] mon_rank;
+  gob_level_t                     mon_value;
+  logic                           mon_known;
 
-  logic                          mine_s11;
-  logic                          merge_s11;
-  logic                          merge_s12;
+  logic                           mine_s11;
+  logic                           merge_s11;
+  logic                           merge_s12;
 
   function automatic logic [OFFSET_W-1:0] offset_of(input logic side,
                                                     input logic [OFFSET_W-1:0] rank);
@@ -179,8 +190,52 @@ module gob_rc_pull
     head_closer = req_hit[head] && rank_of(pull_side, pull_from) < rank_of(pull_side, active.from);
   end
 
-  assign push   = pull_req && !req_dup && count != Q_CNT_W'(PULL_QUEUE);
+  // Queue a request while no held one waits in the backlog, so that a book side is in at most one
+  // of the two. A held request that finds no room waits there, because its view is published
+  // only by the merge. Other requests are raised again by later slots.
+  // Drop the requests of a book whose CLEAR passes S12, before its epoch changes. A merge slot
+  // already requested cannot be withdrawn, so it carries no levels and publishes nothing.
+  assign clear_s12 = pipe.s[12].valid && pipe.s[12].tracked && !pipe.s[12].parked &&
+                     pipe.s[12].kind == SLOT_EVENT && pipe.s[12].evt.etype == EV_CLEAR;
+  assign cleared = active.cleared || (clear_s12 && pipe.s[12].book == active.book);
+  assign lost = (epoch_sel && epoch_in != epoch) || cleared;
+
+  assign push = pull_req && !req_dup && count != Q_CNT_W'(PULL_QUEUE) && backlog_empty;
+  assign move = backlog_valid && count != Q_CNT_W'(PULL_QUEUE);
+  assign backlog_push = pull_req && pull_wait && !req_dup && !push;
   assign active = queue[head];
+
+  assign slot_header.locate = event_s12 ? pipe.s[12].evt.locate : last_locate;
+  assign slot_header.seq = event_s12 ? pipe.s[12].evt.seq : last_seq;
+  assign slot_header.timestamp = event_s12 ? pipe.s[12].evt.timestamp : last_timestamp;
+
+  always_comb begin
+    backlog_entry        = '0;
+    backlog_entry.book   = pull_book;
+    backlog_entry.side   = pull_side;
+    backlog_entry.from   = pull_from;
+    backlog_entry.header = slot_header;
+  end
+
+  // Held requests that found the queue full
+  gob_rc_backlog u_backlog (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push        (backlog_push),
+      .push_entry  (backlog_entry),
+      .event_valid (event_s12),
+      .event_book  (pipe.s[12].book),
+      .event_side  (pipe.s[12].side),
+      .event_header({pipe.s[12].evt.locate, pipe.s[12].evt.seq, pipe.s[12].evt.timestamp}),
+      .clear       (clear_s12),
+      .clear_book  (pipe.s[12].book),
+      .head_valid  (backlog_valid),
+      .head        (backlog_head),
+      .pop         (move),
+      .empty       (backlog_empty),
+      .rc_book     (rc_book),
+      .rc_waiting  (backlog_rc)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -189,7 +244,7 @@ module gob_rc_pull
       tail   <= '0;
       count  <= '0;
     end else begin
-      if (push) begin
+      if (push || move) begin
         queued[tail] <= 1'b1;
         tail         <= tail + 1'b1;
       end
@@ -197,7 +252,7 @@ module gob_rc_pull
         queued[head] <= 1'b0;
         head         <= head + 1'b1;
       end
-      count <= count + Q_CNT_W'(push) - Q_CNT_W'(pop);
+      count <= count + Q_CNT_W'(push || move) - Q_CNT_W'(pop);
     end
   end
 
@@ -207,6 +262,9 @@ module gob_rc_pull
       if (req_hit[q]) begin
         queue[q].from <= pull_from;
       end
+      if (queued[q] && clear_s12 && pipe.s[12].book == queue[q].book) begin
+        queue[q].cleared <= 1'b1;
+      end
       if (event_hit[q]) begin
         queue[q].locate    <= pipe.s[12].evt.locate;
         queue[q].seq       <= pipe.s[12].evt.seq;
@@ -215,15 +273,44 @@ module gob_rc_pull
           queue[q].held <= 1'b1;
         end
       end
+
+      // Take the slot's header for a side that it holds while leaving it alone, as a change of
+      // book state does, because the held view already shows that change
+      if (req_hit[q] && pull_wait) begin
+        queue[q].held      <= 1'b1;
+        queue[q].locate    <= slot_header.locate;
+        queue[q].seq       <= slot_header.seq;
+        queue[q].timestamp <= slot_header.timestamp;
+      end
     end
     if (push) begin
       queue[tail].book      <= pull_book;
       queue[tail].side      <= pull_side;
       queue[tail].from      <= pull_from;
       queue[tail].held      <= pull_wait;
-      queue[tail].locate    <= event_s12 ? pipe.s[12].evt.locate : last_locate;
-      queue[tail].seq       <= event_s12 ? pipe.s[12].evt.seq : last_seq;
-      queue[tail].timestamp <= event_s12 ? pipe.s[12].evt.timestamp : last_timestamp;
+      queue[tail].cleared   <= 1'b0;
+      queue[tail].locate    <= slot_header.locate;
+      queue[tail].seq       <= slot_header.seq;
+      queue[tail].timestamp <= slot_header.timestamp;
+    end
+
+    // Move the oldest held request in, with the header of an event in this cycle
+    if (move) begin
+      queue[tail].book <= backlog_head.book;
+      queue[tail].side <= backlog_head.side;
+      queue[tail].from <= backlog_head.from;
+      queue[tail].held <= 1'b1;
+      queue[tail].cleared <= 1'b0;
+      if (event_s12 && pipe.s[12].book == backlog_head.book
+          && pipe.s[12].side == backlog_head.side) begin
+        queue[tail].locate    <= pipe.s[12].evt.locate;
+        queue[tail].seq       <= pipe.s[12].evt.seq;
+        queue[tail].timestamp <= pipe.s[12].evt.timestamp;
+      end else begin
+        queue[tail].locate    <= backlog_head.header.locate;
+        queue[tail].seq       <= backlog_head.header.seq;
+        queue[tail].timestamp <= backlog_head.header.timestamp;
+      end
     end
   end
 
@@ -243,7 +330,7 @@ module gob_rc_pull
   always_comb begin
     for (int unsigned e = 0; e < 2; e++) begin
       rc_wait[e] = (merge_s11 && pipe.s[11].eng.book == rc_book[e]) ||
-                   (merge_s12 && pipe.s[12].eng.book == rc_book[e]);
+                   (merge_s12 && pipe.s[12].eng.book == rc_book[e]) || backlog_rc[e];
       for (int unsigned q = 0; q < PULL_QUEUE; q++) begin
         if (queued[q] && queue[q].book == rc_book[e]) begin
           rc_wait[e] = 1'b1;
@@ -267,7 +354,6 @@ module gob_rc_pull
   assign mon_known = mon_rank >= first_rank && END_W'(mon_rank) < known_end;
 
   // Far requests: a bucket search, then the lookups of the bucket found
-  assign room = (tags_out + TAG_CNT_W'(freq_valid)) < TAG_CNT_W'(TAGS);
   assign take_seek = state == P_SEEK && !seek_out && !capped && !cursor_end;
   assign take_look = state == P_LOOK && !capped;
   assign freq_load = (!freq_valid || far.gnt) && room && (take_seek || take_look);
@@ -283,39 +369,27 @@ module gob_rc_pull
   assign far.toward_high = active.side == SIDE_ASK;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      freq_valid <= 1'b0;
-    end else if (freq_load) begin
-      freq_valid <= 1'b1;
-    end else if (far.gnt) begin
-      freq_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
     if (freq_load) begin
       freq_op   <= take_seek ? FAR_NEAREST : FAR_LOOKUP;
       freq_rank <= take_seek ? cursor : look_rank;
     end
   end
 
-  // Requests in flight, patched by main writes until their response
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tag_wptr <= '0;
-      tag_rptr <= '0;
-      tags_out <= '0;
-    end else begin
-      if (freq_valid && far.gnt) begin
-        tag_wptr <= tag_wptr + 1'b1;
-      end
-      if (far.rsp_valid) begin
-        tag_rptr <= tag_rptr + 1'b1;
-      end
-      tags_out <= tags_out + TAG_CNT_W'(freq_valid && far.gnt) - TAG_CNT_W'(far.rsp_valid);
-    end
-  end
+  // Track requests in flight in grant order
+  gob_rc_inflight u_inflight (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .load   (freq_load),
+      .gnt    (far.gnt),
+      .rsp    (far.rsp_valid),
+      .valid  (freq_valid),
+      .wptr   (tag_wptr),
+      .rptr   (tag_rptr),
+      .room   (room),
+      .drained(drained)
+  );
 
+  // Patch requests in flight with main writes until their response
   always_ff @(posedge clk) begin
     for (int unsigned t = 0; t < TAGS; t++) begin
       if (mon_hit && tags[t].lookup && tags[t].rank == mon_rank) begin
@@ -349,11 +423,11 @@ module gob_rc_pull
     logic       [USED_W-1:0] position;
     logic                    present;
     gob_level_t              value;
-    list       = found;
-    list_used  = used;
-    list_end   = known_end;
-    position   = '0;
-    present    = 1'b0;
+    list      = found;
+    list_used = used;
+    list_end  = known_end;
+    position  = '0;
+    present   = 1'b0;
     for (int unsigned k = 0; k < PULL_LEVELS; k++) begin
       if (USED_W'(k) < used && found[k].rank < mon_rank) begin
         position = position + 1'b1;
@@ -405,7 +479,8 @@ module gob_rc_pull
 
   assign complete = capped || cursor_end;
   assign pop      = (state == P_MERGING && mine_s11 && pipe.s[11].eng.pull_merge) ||
-                    (state == P_DRAIN && !again && tags_out == '0 && !freq_valid);
+                    (state == P_DRAIN && !again && drained) ||
+                    (state == P_IDLE && count != '0 && cleared);
 
   // Scan control
   always_ff @(posedge clk) begin
@@ -422,25 +497,28 @@ module gob_rc_pull
     end else begin
       case (state)
         P_IDLE: begin
-          if (count != '0) begin
+          if (count != '0 && !cleared) begin
             state <= P_EPOCH;
           end
         end
         P_EPOCH: begin
-          if (epoch_sel) begin
+          if (cleared) begin
+            state <= P_DRAIN;
+            again <= 1'b0;
+          end else if (epoch_sel) begin
             state <= P_SEEK;
           end
         end
         // Drop the request when its book takes a new epoch, and scan again when the cache
         // tail moved closer to the best, because the merge would then drop the whole list
         P_SEEK, P_LOOK: begin
-          if (epoch_sel && epoch_in != epoch) begin
+          if (lost) begin
             state <= P_DRAIN;
             again <= 1'b0;
           end else if (rescan) begin
             state <= P_DRAIN;
             again <= 1'b1;
-          end else if (complete && tags_out == '0 && !freq_valid) begin
+          end else if (complete && drained) begin
             state <= P_MERGE;
           end else if (state == P_SEEK && seek_rsp && !capped && !seek_retry && far.rsp_found) begin
             state <= P_LOOK;
@@ -449,7 +527,7 @@ module gob_rc_pull
           end
         end
         P_DRAIN: begin
-          if (tags_out == '0 && !freq_valid) begin
+          if (drained) begin
             state <= again ? P_EPOCH : P_IDLE;
           end
         end
@@ -489,7 +567,7 @@ module gob_rc_pull
 
         // Empty a list whose book took a new epoch after its merge slot was requested, because
         // the request is held until granted
-        if ((state == P_MERGE || state == P_MERGING) && epoch_sel && epoch_in != epoch) begin
+        if ((state == P_MERGE || state == P_MERGING) && lost) begin
           used <= '0;
         end
         if (freq_load && take_seek) begin
@@ -515,13 +593,19 @@ module gob_rc_pull
   // empty cache, so its first rank is searched too.
   always_ff @(posedge clk) begin
     if (state == P_EPOCH) begin
-      epoch      <= epoch_in;
-      first_rank <= (rank_of(active.side, active.from) == '0) ? '0 :
-                    rank_of(active.side, active.from) + 1'b1;
-      cursor     <= (rank_of(active.side, active.from) == '0) ? '0 :
-                    rank_of(active.side, active.from) + 1'b1;
-      known_end  <= '0;
-    end else if ((state == P_MERGE || state == P_MERGING) && epoch_sel && epoch_in != epoch) begin
+      epoch <= epoch_in;
+      first_rank <= (rank_of(
+          active.side, active.from
+      ) == '0) ? '0 : rank_of(
+          active.side, active.from
+      ) + 1'b1;
+      cursor <= (rank_of(
+          active.side, active.from
+      ) == '0) ? '0 : rank_of(
+          active.side, active.from
+      ) + 1'b1;
+      known_end <= '0;
+    end else if ((state == P_MERGE || state == P_MERGING) && lost) begin
       known_end <= '0;
     end else begin
       found     <= list;
@@ -548,7 +632,7 @@ module gob_rc_pull
     slot_cmd.side       = active.side;
     slot_cmd.pull_merge = 1'b1;
     for (int unsigned k = 0; k < PULL_LEVELS; k++) begin
-      merge_level[k].valid  = USED_W'(k) < used;
+      merge_level[k].valid  = USED_W'(k) < used && !cleared;
       merge_level[k].offset = offset_of(active.side, found[k].rank);
       merge_level[k].value  = found[k].value;
     end
@@ -557,7 +641,7 @@ module gob_rc_pull
   // Take the header from the slot ahead of the merge when it belongs to the side
   assign head_event      = event_hit[head];
   assign merge_from      = active.from;
-  assign merge_held      = active.held || (head_event && pull_wait);
+  assign merge_held      = (active.held || (head_event && pull_wait)) && !cleared;
   assign merge_locate    = head_event ? pipe.s[12].evt.locate : active.locate;
   assign merge_seq       = head_event ? pipe.s[12].evt.seq : active.seq;
   assign merge_timestamp = head_event ? pipe.s[12].evt.timestamp : active.timestamp;

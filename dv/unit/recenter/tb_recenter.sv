@@ -47,6 +47,7 @@ module tb_recenter;
     logic                far_write;
     gob_level_t          level;
     logic [SEQ_W-1:0]    seq;
+    logic                clear;
   } input_t;
 
   logic   clk;
@@ -136,6 +137,7 @@ module tb_recenter;
   int                            max_slide;
   int                            max_jump;
   int                            merges;
+  int                            held_merges         [int];
   gob_pulled_t [PULL_LEVELS-1:0] merged;
   logic                          merged_held;
   logic        [      SEQ_W-1:0] merged_seq;
@@ -334,6 +336,7 @@ module tb_recenter;
         issue.lvl_qty       = issue_head.level.qty;
         issue.evt.order_id  = 64'(issue_head.level.count);
         issue.evt.seq       = issue_head.seq;
+        issue.evt.etype     = issue_head.clear ? EV_CLEAR : EV_ADD;
         issue.evt.locate    = LOCATE_W'(issue_head.book + 100);
         issue.evt.timestamp = 64'(cycle);
       end else begin
@@ -805,6 +808,7 @@ module tb_recenter;
       check_merge(int'(slot.eng.book), slot.eng.side, rc.merge_level);
       if (rc.merge_held) begin
         gob_slot_t ahead;
+        held_merges[{slot.eng.side, slot.eng.book}]++;
         logic [SEQ_W-1:0] expect_seq;
         ahead      = pipe.s[12];
         expect_seq = last_seq[slot.eng.side][slot.eng.book];
@@ -1449,6 +1453,21 @@ module tb_recenter;
     entry.far_write = far_write;
     entry.level     = level;
     entry.seq       = SEQ_W'(cycle);
+    entry.clear     = 1'b0;
+    injected.push_back(entry);
+    inject_count = injected.size();
+    inject_head  = injected[0];
+  endtask
+
+  task automatic inject_clear(input int book);
+    input_t entry;
+    entry.book      = BOOK_W'(book);
+    entry.side      = SIDE_BID;
+    entry.offset    = '0;
+    entry.far_write = 1'b0;
+    entry.level     = '0;
+    entry.seq       = SEQ_W'(cycle);
+    entry.clear     = 1'b1;
     injected.push_back(entry);
     inject_count = injected.size();
     inject_head  = injected[0];
@@ -1463,6 +1482,26 @@ module tb_recenter;
     rc.pull_side = side;
     rc.pull_from = OFFSET_W'(from);
     rc.pull_wait = held;
+    @(negedge clk);
+    rc.pull_req  = 1'b0;
+    rc.pull_wait = 1'b0;
+  endtask
+
+  // Held pull raised by its own event at S12, as the side stage raises it
+  task automatic held_pull(input int book, input logic side, input int from);
+    logic [SEQ_W-1:0] seq;
+    pull_from_of[side][book] = from;
+    seq = SEQ_W'(cycle);
+    inject(book, side, from, 1'b0, '0);
+    do begin
+      @(negedge clk);
+    end while (!(pipe.s[12].valid && pipe.s[12].kind == SLOT_EVENT && pipe.s[12].book == book
+                 && pipe.s[12].evt.seq == seq));
+    rc.pull_req  = 1'b1;
+    rc.pull_book = BOOK_W'(book);
+    rc.pull_side = side;
+    rc.pull_from = OFFSET_W'(from);
+    rc.pull_wait = 1'b1;
     @(negedge clk);
     rc.pull_req  = 1'b0;
     rc.pull_wait = 1'b0;
@@ -1577,6 +1616,31 @@ module tb_recenter;
       $display("  held pull: merged with the header of sequence %0d", merged_seq);
     end
 
+    // Held views of more sides than the pull queue holds, back to back. Every one must be
+    // published by a held merge, so those that find the queue full wait for room.
+    begin
+      int held_books[$];
+      held_books = {1, 2, 3, 4, 10, 13, 14};
+      held_merges.delete();
+      prior = merges;
+      foreach (held_books[k]) begin
+        place_side(held_books[k], SIDE_BID, 50, {base - 30, base - 90, base - 150, base - 400});
+      end
+      foreach (held_books[k]) begin
+        held_pull(held_books[k], SIDE_BID, base);
+      end
+      wait_merge(prior + held_books.size(), "held pulls past a full queue");
+      foreach (held_books[k]) begin
+        if (!held_merges.exists({SIDE_BID, BOOK_W'(held_books[k])})) begin
+          $error("held pulls past a full queue: book %0d bid never merged its held view",
+                 held_books[k]);
+          errors++;
+        end
+      end
+      $display("  held pulls past a full queue: %0d held merges for %0d sides, queue of %0d",
+               held_merges.num(), held_books.size(), PULL_QUEUE);
+    end
+
     // Pulls of empty caches, which start at the best end of the range
     offsets = {0, 1, 70, 300};
     place_side(5, SIDE_ASK, 120, offsets);
@@ -1662,6 +1726,25 @@ module tb_recenter;
       errors++;
     end else begin
       $display("  pull with a new epoch: dropped without a merge");
+    end
+
+    // A held pull whose book is cleared while it scans is dropped, although its scan ends
+    // before the book's epoch changes
+    offsets = {};
+    add_bucket(offsets, 40, 2);
+    add_bucket(offsets, 30, 2);
+    place_side(9, SIDE_BID, 50, offsets);
+    prior = merges;
+    held_pull(9, SIDE_BID, 50 * BUCKET_TICKS);
+    inject_clear(9);
+    repeat (400) @(negedge clk);
+    epochs[9] = epochs[9] + 1'b1;
+    repeat (50) @(negedge clk);
+    if (merges != prior || dut.u_pull.state != 0) begin
+      $error("pull of a cleared book: %0d merges, engine not idle", merges - prior);
+      errors++;
+    end else begin
+      $display("  pull of a cleared book: dropped without a merge");
     end
 
     // Random writes across many pulls
