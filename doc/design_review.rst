@@ -8,11 +8,11 @@ they could show with a concrete case. Each finding below gives that case,
 its severity, the change made to the architecture, and the test that
 would have failed without the change.
 
-The ids in the first column are local to this record. A test named in the
-last column is either a directed case file, which you run with the case
-runner, or a top-level test of the test list. Both are described in the
-verification guide, and the known-issues list names those that fail on
-this release.
+The ids in the first column are local to this record. The last column
+names each covering test as the test list or the unit list names it, and
+each proof by its harness. The verification guide describes them. Where a
+covering test fails on this release, the row says so, and the known-issues
+list gives the reason.
 
 First review
 ------------
@@ -35,10 +35,12 @@ First review
      - high
      - Events are parked at one point, in issue order. The read pointer of a
        queue advances only when a replayed slot passes S3.
-     - Unit tests ``hazard_default``, ``hazard_pnr`` and ``hazard_formal``
-       (claim with an ADD in S2, replayed CLEAR that binds its queue again),
-       and the park order proof. Case ``far_slide_park`` waits for
-       recentering.
+     - Unit tests ``hazard_default``, ``hazard_pnr`` and ``hazard_formal`` (a
+       claim with the ADD in S2 and its CANCEL behind it, and a replayed CLEAR
+       that binds its queue again) and the park order proof, which is bounded
+       at depth 20 and does not reach a second release after a replayed CLEAR.
+       At the top level, ``case_far_slide_park`` sends an ADD and a CANCEL of
+       one order right behind a slide trigger.
    * - R2
      - The first slot of a REPLACE passes S3 just before its book is claimed
        and the second slot is parked. The first slot then fails PRICE_RANGE
@@ -46,9 +48,11 @@ First review
      - high
      - The second slot of a REPLACE always follows the park decision of the
        first.
-     - Unit tests ``hazard_default``, ``hazard_pnr`` and ``hazard_formal``
-       (REPLACE split by a claim in S3 and in S2). Case ``far_slide_park``
-       waits for recentering.
+     - Unit tests ``hazard_default``, ``hazard_pnr`` and ``hazard_formal`` (a
+       REPLACE split by a claim in S3 and in S2), and
+       ``case_park_replace_split``, which sends 40 REPLACEs behind slide
+       triggers, each one cycle later than the last and every other one out of
+       range.
    * - R3
      - An ADD above the bid window, or a DELETE that empties the window while
        far levels remain, published a view without the real best level. A
@@ -58,7 +62,9 @@ First review
      - The top-N cache holds the best levels of a side wherever they are
        stored. Far levels enter it by ADD or by a pull of the next far
        bucket.
-     - Cases ``far_add_above_window`` and ``far_jump_midflight``
+     - ``case_far_add_above_window``, ``case_far_add_best_now`` (an ADD above
+       the bid window, a bid window emptied above far levels and a sparse side
+       whose fifth level is far) and ``case_far_jump_midflight``
    * - R4
      - With one-entry buckets and one entry in motion, the stash overflowed
        at about 77% load under back-to-back ADDs, and it was already 96% busy
@@ -67,7 +73,10 @@ First review
      - Buckets hold two entries, four entries can be in motion, and the
        displacement engine has priority over the sweeper on the second read
        port.
-     - ``fill_s41`` to ``fill_s43``, ``throughput``
+     - ``fill_s41`` to ``fill_s43`` (back-to-back ADDs up to the first
+       TABLE_FULL) and ``throughput``. ``case_stash_overflow_formal`` goes on
+       past the overflow at the formal size, then frees entries and fills the
+       table again.
    * - R5
      - After a CLEAR, an ADD at 5000 is followed by an ADD at 4600 in the
        next slot. The second sees an empty side at S7 and reads ring row 248,
@@ -76,7 +85,8 @@ First review
      - When S7 sees the side empty, or an older slot in flight that may place
        the window, it reads both the level row and the far row, and S11 uses
        the one that the exact window selects.
-     - Case ``far_window_place``
+     - ``case_far_window_place`` (ADD at 5000 and ADD at 4600 on the next beat,
+       on both sides and after a CLEAR)
    * - R6
      - Two new far levels in consecutive slots pick the same free entry of one
        far row, and the second overwrites the first. Unmasked far writes also
@@ -84,7 +94,12 @@ First review
      - high
      - Far forwarding works by bank and row, every far write is masked per
        entry, and a slot claimed by an older insert is refused.
-     - Case ``far_row_share``
+     - ``case_far_row_four_pnr``. Its far ADDs are ordered with the far hash of
+       the design description, so that 13 pairs on back-to-back beats would
+       take one slot without forwarding and four levels end in one far row.
+       Those four are then changed on back-to-back beats, and every far level
+       is published. The older ``case_far_row_share`` adds adjacent ticks,
+       which that hash puts in different rows, so it does not show this case.
    * - R7
      - The formatter pops book A in the cycle in which an event on A writes
        the publish store. The old view goes out and A is neither dirty nor
@@ -94,7 +109,8 @@ First review
      - A change in the cycle of its book's pop counts as after the pop, so the
        book is queued again. A popped update that has not left yet keeps the
        direct path closed.
-     - Cases ``pop_meets_change`` and ``hold_output``
+     - ``case_pop_meets_change``, ``case_hold_output`` and the unit test
+       ``conflate_pop_change``
    * - R8
      - The displacement engine writes entry E into a slot that an ADD read as
        free one cycle earlier. Or a CANCEL reads the banks in the cycle in
@@ -102,13 +118,18 @@ First review
      - high
      - Engine writes of the last four cycles count as older writers at S4,
        and the engine reads a bucket again when a main slot has claimed it.
-     - ``fill_s41`` to ``fill_s43``, ``random_s11`` to ``random_s13``
+     - ``fill_s41`` to ``fill_s43``, ``random_s11`` to ``random_s13``,
+       ``case_stash_overflow_formal`` (CANCELs and REPLACEs while the stash is
+       full), and the order table unit tests ``ordtab_pnr_s1``,
+       ``ordtab_pnr_s2``, ``ordtab_formal`` and ``ordtab_full``, which hit new
+       orders while they sit in the stash or in motion
    * - R9
      - A displacement chain stops after eight kicks and finds that an ADD has
        taken the last stash entry, so its entry has nowhere to go.
      - high
      - Every entry in motion keeps one stash entry reserved.
-     - ``fill_s41`` to ``fill_s43``
+     - ``fill_s41`` to ``fill_s43`` and ``case_stash_overflow_formal``, which
+       keeps adding past the full stash
    * - R10
      - An ADD is already in the order table when S10 finds that its level
        would pass 2\ :sup:`32` - 1. A later DELETE of the order then corrupts
@@ -116,7 +137,9 @@ First review
      - high
      - LEVEL_OVERFLOW applies the event, saturates the level and marks the
        book STALE. Level subtraction stops at zero.
-     - Cases ``exc_level_overflow`` and ``exc_same_cycle``
+     - ``case_exc_level_overflow`` (a level saturated by two ADDs, then both
+       orders deleted, and an overflow on the second half of a REPLACE) and
+       ``case_exc_same_cycle``
    * - R11
      - The first slot of a REPLACE empties the best level and publishes
        nothing, and the second slot adds a level below the top five and sees
@@ -124,7 +147,7 @@ First review
      - high
      - The change flag of the first slot is carried to the second, which
        publishes if either slot changed the view.
-     - Cases ``repl_best_to_deep`` and ``repl_same_price``
+     - ``case_repl_best_to_deep`` and ``case_repl_same_price``
    * - R12
      - Two beats per update carried only half an update per cycle, so the
        fourth back-to-back event that changes a view missed 16 cycles with
@@ -132,7 +155,8 @@ First review
      - high
      - One beat carries one side of one book, with the deeper prices sent as
        14-bit distances.
-     - Case ``output_capacity``, ``latency``
+     - ``case_output_capacity`` (480 back-to-back view changes over 16 books
+       with the output ready) and ``latency``
    * - R13
      - After three back-to-back REPLACEs the third waited two cycles in the
        skid buffer and reached 17 cycles. Engine and replay slots also made
@@ -140,8 +164,9 @@ First review
      - high
      - ``s_axis_tready`` is registered from the next cycle's issue plan, so an
        accepted beat never waits.
-     - Case ``repl_back_to_back``, top-level test ``latency`` and the hazard
-       unit tests (three REPLACEs beside engine and replay slots).
+     - ``case_repl_back_to_back``, ``latency``, and the unit tests
+       ``hazard_default``, ``hazard_pnr`` and ``hazard_formal`` (three REPLACEs
+       beside engine and replay slots)
    * - R14
      - The side stage did the bitmap update, the cache insert, the next-set
        search, the ranking and the merge of a refill row in one cycle, which
@@ -149,8 +174,9 @@ First review
      - high
      - Only the bitmap bit and one cache insert, remove or update stay in the
        one-cycle loop. The refill search and merge move to S12.
-     - Case ``exec_top_six`` for the behaviour. The loop delay is checked by
-       ``make synth-default``, not by a test, and no layout has been run.
+     - ``case_exec_top_six`` shows the behaviour. The loop delay is a result of
+       ``make synth-default``, which has not been run on this release (known-
+       issues list, Targets), so no current run covers it.
    * - R15
      - Six back-to-back EXECUTEs on the top six levels all read the same
        refill rows and drained the cache to four levels while the window held
@@ -158,7 +184,7 @@ First review
      - high
      - Refill rows are chained over the slots in flight, and a second read
        port on the level store lets every slot read one refill row.
-     - Case ``exec_top_six``
+     - ``case_exec_top_six``
    * - R16
      - Two jumps at once took about 1,090 of their 1,200 cycles, so any other
        user of the far port or of the reserved slots pushes a jump over its
@@ -166,8 +192,9 @@ First review
      - medium
      - Recentering has priority over the sweeper and the far refill pulls on
        the far port. The recentering test runs two jumps at once.
-     - Tests ``rc_two_jumps_far50``, ``rc_two_jumps_far100`` and
-       ``rc_two_jumps_pnr``
+     - ``rc_two_jumps_far50``, ``rc_two_jumps_far100`` and ``rc_two_jumps_pnr``
+       against the 1,200-cycle limit, and ``case_rc_two_jumps``,
+       ``case_rc_third_trigger`` and ``case_rc_many_jumps`` for the views
    * - R17
      - The replay after a recenter alternates with new input, so other books
        get about half the slots while a busy book's queue drains.
@@ -175,8 +202,12 @@ First review
      - None. The figure for other books is measured from the trigger to the
        engine's release, which the requirement names, and the replay
        interval is measured and reported beside it.
-     - The ``rc_`` measurement tests, which print the replay interval
-       beside the rate of the other books
+     - The ``rc_measure`` tests (``rc_slide_up_far50`` to
+       ``rc_two_jumps_pnr``), which print the replay interval beside the rate
+       of the other books. ``rc_slide_up_far50`` and ``rc_jump_above_far50``
+       fail on this release, on the bound assertion ``a_view_full`` after the
+       recentering has met its limit.
+
 
 Second review
 -------------
@@ -205,7 +236,12 @@ followed.
      - A slot keeps the refill rows of the older slots of its book side that
        are still in flight, patched by later level writes, and S12 appends
        from all of them.
-     - Case ``refill_dense_chain``
+     - ``case_refill_dense_chain`` and ``case_rc_dense_drain``, which pass. The
+       fix is built only in part, because the side stage predicts its refill
+       row at S7 instead of keeping the rows of the older slots (known-issues
+       list, Weaknesses). ``rc_random_s71``, ``rc_random_tob_s75`` and
+       ``rc_random_pnr_s74`` fail on the bound assertion ``a_view_full`` for
+       that reason.
    * - R19
      - A fifth CLEAR in a burst. After a feed restart five CLEARs arrive on
        consecutive beats. Four bind the park queues, and the fifth reaches S3
@@ -214,7 +250,10 @@ followed.
      - high
      - A CLEAR reserves a queue before issue. Without one it waits at the
        input with ``s_axis_tready`` low while engine and replay slots go on.
-     - Case ``snap_clear_burst``
+     - ``case_snap_clear_burst``, and ``case_rc_clear_other_book``, where a
+       CLEAR waits while two jumps and two CLEARs hold the four queues. While
+       no queue is free, ``s_axis_tready`` is also low on every other cycle
+       without a CLEAR (known-issues list, Weaknesses).
    * - R20
      - The order hash without the book. Order ID 1 is added in 41 books. All
        41 share eight slots, 32 fill the stash, the displacement engine
@@ -224,8 +263,8 @@ followed.
      - The hash takes the locate with the order ID at S1, a book has one
        locate, and a book-to-locate copy serves the engine's rehash. A new
        locate marks the book STALE until a rebuild.
-     - Cases ``ordtab_shared_id``, ``dir_two_locates`` and
-       ``dir_locate_change``
+     - ``case_ordtab_shared_id``, ``case_dir_two_locates`` and
+       ``case_dir_locate_change``
    * - R21
      - A book that loses a snapshot order is declared LIVE. A snapshot ADD
        during BUILDING is PRICE_RANGE, the state goes STALE and the half-built
@@ -234,7 +273,9 @@ followed.
      - high
      - A stale cause during BUILDING sets a flag, publication stays
        suppressed until LIVE, and LIVE ends in STALE if the flag is set.
-     - Cases ``snap_stale_flag`` and ``snap_building_events``
+     - ``case_snap_stale_flag`` (PRICE_RANGE, LEVEL_OVERFLOW and the stale
+       mark), ``case_snap_far_full_building_formal`` (FAR_FULL on a snapshot
+       order, with the far replay) and ``case_snap_building_events``
    * - R22
      - A gap is not flagged on the damaged book. Event 101, a DELETE of book
        B's best bid, is lost, and event 102 for an untracked locate, or for
@@ -243,7 +284,7 @@ followed.
      - high
      - A gap sets a pending flag on every book side, each cleared once an
        update carrying it is taken at the output.
-     - Cases ``gap_every_side`` and ``seq_gap``
+     - ``case_gap_every_side`` and ``case_seq_gap``
    * - R23
      - Recentering misses its limits when other books use far levels. With
        other books at 0.9 slots per cycle, all on far levels, recentering
@@ -253,7 +294,7 @@ followed.
      - A second copy of the far banks is read only by the engines, every far
        write goes to both copies, and engine inserts use a bank that the main
        slot is not writing.
-     - Tests ``rc_slide_up_far100``, ``rc_slide_down_far100``,
+     - ``rc_slide_up_far100``, ``rc_slide_down_far100``,
        ``rc_jump_empty_far100``, ``rc_jump_above_far100`` and
        ``rc_two_jumps_far100``
    * - R24
@@ -266,7 +307,10 @@ followed.
      - The refill row is chosen by levels: the row of the (n+1)-th occupied
        level past the cache tail, where n is the number of older slots in
        flight that may remove a cached level.
-     - Case ``refill_dense_chain``
+     - ``case_refill_dense_chain`` (seven ADDs to level 70, then five EXECUTEs
+       of the best) and ``case_rc_dense_drain``, which pass. As for R18, the
+       refill row is not chosen by levels in this release, and the
+       ``rc_random`` failures named there remain.
    * - R25
      - A second gap is lost. Gap G1 flags every side, and book B's update U
        is formatted with the flag and held at the output. Meanwhile another
@@ -275,7 +319,7 @@ followed.
      - high
      - A global gap count is captured in each formatted update, and the
        acceptance clears the flag only if the count has not moved.
-     - Case ``gap_held_update``
+     - ``case_gap_held_update``
    * - R26
      - An engine insert lands on a main insert. The engine reads far row 77
        of bank 2 from its copy, book A's ADD then claims the row's only free
@@ -286,7 +330,16 @@ followed.
      - An engine treats as taken every slot claimed by a main slot at S10 or
        S11, written since its own read, or claimed by the other engine, and
        chooses again.
-     - Test ``rc_evict_race``
+     - ``case_rc_evict_main_insert`` and ``case_rc_evict_main_insert_pnr``,
+       which pass. In each of 160 rounds two
+       slides evict one level each, and a far ADD of a third book follows the
+       triggers after 0 to 159 idle cycles. By the far hash of the design
+       description the ADD's level shares its bank 0 row with an evicted level,
+       and in 80 rounds the two evicted levels share it too. Every level is
+       then read back by a partial EXECUTE. ``rc_evict_race``, which evicts
+       full buckets under far ADDs of 29 books, fails on this release with 48
+       book sides never published with their final view, and its cause has not
+       been found.
    * - R27
      - No pull starts past a window tail. The cache holds 1200 to 1193, all
        in the window, with far levels at 900 and 800. Deletes and executes
@@ -297,7 +350,11 @@ followed.
      - A pull starts whenever the cache holds fewer than eight levels, no
        window level lies past its tail and the side has more far levels than
        the cache holds.
-     - Case ``far_pull_window_tail``
+     - ``case_far_pull_window_tail``. Two tests that fail on this release show
+       related faults. In ``rc_random_s72`` the refill append is refused behind
+       far levels above the window and the view stays short. In
+       ``case_far_pull_many_sides`` the views of four sides that need far
+       levels at once are never published again.
    * - R28
      - A pulled level goes stale. A pull reads far level 2950 with quantity
        100, an ADD of 50 at 2950 then writes 150 to the far store only, the
@@ -305,11 +362,20 @@ followed.
      - high
      - Pulled levels wait in a buffer per book side, patched by main far
        writes until the merge.
-     - Case ``far_pull_add_race``
+     - ``case_far_pull_add_race`` (the ADD 0 to 30 cycles after the DELETE that
+       starts the pull, then EXECUTEs on the level)
 
 Open rows
 ---------
 
-Every row now names a covering test. The tests named for recentering, the
-far store and the park queues are new in this release, and the
-known-issues list names those that fail on it.
+Every row names a covering test that exists and reaches its failing case.
+Five findings are not closed on this release:
+
+* R14 has no timing run, because synthesis has not been run on the far
+  store, recentering and rebuild.
+* R18 and R24 are fixed only in part. Their directed cases pass, but the
+  random recentering tests named under R18 fail on the view bound.
+* R26 passes its directed cases, while ``rc_evict_race`` fails for a reason
+  not yet found.
+* R27 passes its directed case, while ``case_far_pull_many_sides`` shows
+  far pulls of several sides at once that never complete.

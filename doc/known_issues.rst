@@ -52,6 +52,11 @@ Tests
   slides that each evict a full bucket while 29 other books add far levels.
 - test ``rc_far_latency_pnr``: an ADD of book 6 is rejected with TABLE_FULL at ``seq`` 2305, at the
   make pnr size under far traffic, which the model does not expect.
+- test ``case_far_pull_many_sides``: books 4 to 7 stop publishing after the third of their eight
+  back-to-back deletes, once their views need a far level past the cache, right behind the same
+  deletes on books 0 to 3. Their final views never arrive, as in ``far_full`` and
+  ``rc_evict_race``. With 400 idle cycles between the books the case passes. The cause has not been
+  found.
 
 Targets
 -------

@@ -299,7 +299,9 @@ and failed.
      - What it does
    * - ``case_NAME``
      - Runs the directed case file ``dv/tests/cases/NAME.case``, selected with
-       ``+case=FILE``. Every case file has one such entry.
+       ``+case=FILE``. Every case file has one such entry. A name that ends in
+       ``_pnr`` or ``_formal`` runs its case at that size, and ``_far`` runs a
+       window-only case in the far build.
    * - ``random_s11`` to ``random_s13``
      - 20,000 events over 16 to 256 books, a random mix with errors, random
        backpressure, one reset under traffic and a random initial state
@@ -426,8 +428,10 @@ Every case maps its locates and sets its bases at the top. The cases are
 written for the default size with five published levels. Books are numbered
 below 16 and locates below 256, except where a case tests the last locate,
 and prices stay inside the 256-tick window except where a case tests
-PRICE_RANGE or the far store. In the top-of-book build the model still
-checks every update, but the ``expect_updates`` lines no longer hold.
+PRICE_RANGE or the far store. A case that runs only at the make pnr or the
+formal size keeps to the books and locates of that size. In the top-of-book
+build the model still checks every update, but the ``expect_updates`` lines
+no longer hold.
 
 Cases by topic
 ~~~~~~~~~~~~~~
@@ -599,6 +603,48 @@ Cases by topic
        further, and prices one tick beyond each end
    * - ``rc_clear_mid_jump``
      - A CLEAR, snapshot ADDs and LIVE for a book whose jump is running
+   * - ``rc_clear_other_book``
+     - Two jumps and the CLEARs of two other books, which bind all four park
+       queues, a third CLEAR that waits for a free queue, events and REPLACEs
+       for every parked book, and a CLEAR of one jumping book behind its jump
+   * - ``far_row_four``
+     - At the make pnr size (``case_far_row_four_pnr``), 411 far ADDs in an
+       order chosen with the far hash of the design description, so that 13
+       back-to-back pairs would take one slot without forwarding and four
+       levels end in one far row. The four are changed on back-to-back beats,
+       one is emptied and added again, and every book is deleted from the best.
+   * - ``rc_evict_main_insert``, ``rc_evict_main_insert_pnr``
+     - 160 rounds in which two slides each evict one level and a far ADD of a
+       third book follows after 0 to 159 idle cycles. By the far hash, the
+       ADD's level and an evicted level share their bank 0 row, and in half the
+       rounds both evicted levels do. Partial EXECUTEs then read every level
+       back. The second case is laid out for the make pnr size and runs there.
+   * - ``rc_many_jumps``
+     - Both windows of 24 books emptied on back-to-back beats, so that 48
+       jumps wait for the two engines, then three far levels of every side
+       deleted from the best
+   * - ``far_pull_many_sides``
+     - Eight far levels on one side of each of eight books, deleted from the
+       best one side after another on back-to-back beats, so that the sides
+       need far pulls at once
+   * - ``book_counters``
+     - Every event type, each reject reason, a saturated level, five changes
+       of a held side, untracked events, a rebuild with a second LIVE, events
+       parked behind a slide and a stale mark, for the end check of the book
+       counters
+   * - ``snap_epoch_wrap_midbuild``
+     - At the make pnr size, fifteen rebuilds and a sixteenth CLEAR that wraps
+       the epoch to 0. Inside that rebuild the orders of the first epoch,
+       one of them on a far level, are reached, their IDs are added again and
+       one is added twice, and the far level is shown after the LIVE.
+   * - ``snap_far_full_building``
+     - At the formal size with ``+far_replay``, a snapshot ADD whose 16 far
+       candidate slots are all taken, chosen with the far hash. The FAR_FULL
+       sets the stale flag, and the LIVE ends in STALE.
+   * - ``stash_overflow``
+     - At the formal size with ``+far_replay``, 28 back-to-back ADDs into the
+       16 entries and 4 stash entries, CANCELs and REPLACEs of the full table,
+       then eight entries freed and 12 more ADDs
 
 LEVEL_OVERFLOW is shown by quantity only. An overflow of the order count
 needs 65,535 live orders on one level. That is nearly the whole default order
@@ -712,15 +758,20 @@ as below.
    * - A REPLACE moves an order across the best price on its side
      - ``repl_cross_best_bid``, ``repl_cross_best_ask``
    * - The stash overflows at full load
-     - ``fill_s41`` to ``fill_s43``
+     - ``fill_s41`` to ``fill_s43``, ``stash_overflow``
    * - Events arrive for a book in the middle of a jump
-     - ``far_jump_midflight``, ``rc_jump_busy_book``, ``rc_two_jumps``
+     - ``far_jump_midflight``, ``rc_jump_busy_book``, ``rc_two_jumps``,
+       ``rc_clear_other_book``
    * - The output is held for 10,000 cycles, then every dirty book is
        published exactly once with its latest state
      - ``hold_output``, ``hold_first_change``, ``hold_four_books``,
        ``hold_many_books``, ``hold_all_books``
    * - The epoch counter wraps during a snapshot rebuild
-     - ``snap_epoch_wrap``, ``snap_epoch_limit``
+     - ``snap_epoch_wrap``, ``snap_epoch_limit`` and
+       ``snap_epoch_wrap_midbuild``. At the default size a sweeper pass
+       outlasts the testbench's quiesce limit, so the first two also run at
+       the make pnr size (``case_snap_epoch_wrap_pnr``,
+       ``case_snap_epoch_limit_pnr``).
    * - CLEAR, snapshot and LIVE, with the book state machine
      - ``snap_`` cases, ``random_rebuild_s15``, ``random_rebuild_s16``
    * - Throughput of at least 0.97 slots per cycle
@@ -742,7 +793,8 @@ as below.
      - ``dir_remap``, ``dir_two_locates``, ``dir_locate_change``,
        ``base_change``, ``stale_register``
    * - Counters
-     - ``counters``, and the counter check at the end of every test
+     - ``counters``, ``book_counters``, and the counter check at the end of
+       every test
    * - Backpressure, errors and reset under traffic
      - ``random_`` tests, ``pop_meets_change``, ``reset_mid_traffic``
    * - Top-of-book build
@@ -887,6 +939,19 @@ reported.
    * - CP26
      - A directory write refused for a second locate
      - ``dir_two_locates``, ``dir_remap``
+   * - CP27
+     - Four levels in one far row, changed on back-to-back beats
+     - ``far_row_four``
+   * - CP28
+     - An engine insert and a main far insert on one far row within a few
+       cycles
+     - ``rc_evict_main_insert``
+   * - CP29
+     - A FAR_FULL during a rebuild
+     - ``snap_far_full_building``
+   * - CP30
+     - A CLEAR that waits while recentering engines hold two park queues
+     - ``rc_clear_other_book``
 
 Unit testbenches
 ----------------
@@ -959,6 +1024,14 @@ The whole suite (``make test``: unit tests and top-level tests, assertions
 on) was run on the merged RTL of this release. The runner counted 161
 passing tests and 21 failing ones, each of which has its line and reason in
 the known-issues list. Coverage has not been run.
+
+The directed cases added after that run were run on their own with the
+test runner, together with every case of the test list and every
+simulation test that the design review record names. Its proofs and
+synthesis were not run. The new cases pass except
+``case_far_pull_many_sides``, which has its line in the known-issues list,
+and the other results matched that list. The whole suite has not been run
+again since.
 
 The measurement tests printed these figures, each beside its target.
 
