@@ -299,7 +299,7 @@ and failed.
      - What it does
    * - ``case_NAME``
      - Runs the directed case file ``dv/tests/cases/NAME.case``, selected with
-       ``+case=FILE``. Every case file has one such entry. A name that ends in
+       ``+case=FILE``. Every case file has at least one such entry. A name that ends in
        ``_pnr`` or ``_formal`` runs its case at that size, and ``_far`` runs a
        window-only case in the far build.
    * - ``random_s11`` to ``random_s13``
@@ -1025,9 +1025,9 @@ on) was run on the merged RTL of this release. The runner counted 161
 passing tests and 21 failing ones, each of which has its line and reason in
 the known-issues list. Coverage has not been run.
 
-The directed cases added after that run were run on their own with the
-test runner, together with every case of the test list and every
-simulation test that the design review record names. Its proofs and
+The directed cases added since were run on their own with the test
+runner, together with every case of the test list and every simulation
+test that the design review record names. The record's proofs and
 synthesis were not run. The new cases pass except
 ``case_far_pull_many_sides``, which has its line in the known-issues list,
 and the other results matched that list. The whole suite has not been run
