@@ -299,9 +299,9 @@ and failed.
      - What it does
    * - ``case_NAME``
      - Runs the directed case file ``dv/tests/cases/NAME.case``, selected with
-       ``+case=FILE``. Every case file has at least one such entry. A name that ends in
-       ``_pnr`` or ``_formal`` runs its case at that size, and ``_far`` runs a
-       window-only case in the far build.
+       ``+case=FILE``. Every case file has at least one such entry. A name
+       that ends in ``_pnr`` or ``_formal`` runs its case at that size, and
+       ``_far`` runs a window-only case in the far build.
    * - ``random_s11`` to ``random_s13``
      - 20,000 events over 16 to 256 books, a random mix with errors, random
        backpressure, one reset under traffic and a random initial state
