@@ -39,6 +39,10 @@ Tests
 - test ``rc_random_pnr_s73``: the side stage's bound assertion ``a_view_full`` fires, as in
   ``rc_random_s71``, at the make pnr size. Before the pull backlog was added, a held bid update of
   book 12 carried the ``seq`` of a DELETE of an unknown order (as ``case_far_pull_unknown_id``).
+- test ``case_far_pull_many_sides``: books 4 to 7 stop publishing after the third of their eight
+  back-to-back deletes, once their views need a far level past the cache, right behind the same
+  deletes on books 0 to 3. Their final views never arrive, as in ``far_full`` and
+  ``rc_evict_race`` before the pull backlog. With 400 idle cycles between the books the case passes.
 
 Targets
 -------
