@@ -24,5 +24,10 @@ bind gob_topn gob_side_chk #(
     .view_valid   (view.valid),
     .view_mask    (view.side_mask),
     .pull_wait    (rc.pull_wait),
-    .pull_req     (rc.pull_req)
+    .pull_req     (rc.pull_req),
+    .publish_op   (op_s12 || merge_s12),
+    .publish_side (side_s12),
+    .publish_total(row_built_s12.total),
+    .kept_total   (kept_total_s12),
+    .shown_used   ('{post_s12[0].used, post_s12[1].used})
 );

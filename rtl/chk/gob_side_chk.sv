@@ -27,7 +27,12 @@ module gob_side_chk
     input logic                           view_valid,
     input logic          [           1:0] view_mask,
     input logic                           pull_wait,
-    input logic                           pull_req
+    input logic                           pull_req,
+    input logic                           publish_op,
+    input logic                           publish_side,
+    input logic          [   TOTAL_W-1:0] publish_total,
+    input logic          [   TOTAL_W-1:0] kept_total   [2],
+    input logic          [    USED_W-1:0] shown_used   [2]
 );
 
   logic [OFFSET_W-1:0] entry_key        [TOPN_CACHE];
@@ -40,6 +45,9 @@ module gob_side_chk
   logic                window_past_tail;
   logic                far_short;
   logic [OFFSET_W-1:0] row_tail;
+  logic [ TOTAL_W-1:0] side_total       [         2];
+  logic [ TOTAL_W-1:0] side_needed      [         2];
+  logic [         1:0] side_short;
 
   // Keys and window ranks of the cached levels after the slot
   always_comb begin
@@ -106,6 +114,9 @@ module gob_side_chk
   assert property (@(posedge clk) disable iff (!rst_n) op |-> sorted && marked);
   a_cache_best :
   assert property (@(posedge clk) disable iff (!rst_n) op |-> window_ahead == window_cached);
+  a_far_above_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    op |-> row_next.far_above <= row_next.far_levels);
   a_total_matches_bitmap :
   assert property (@(posedge clk) disable iff (!rst_n)
     op |-> occupied + row_next.far_levels == row_next.total);
@@ -151,7 +162,13 @@ module gob_side_chk
   ));
   a_row_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-    op |-> TOTAL_W'(row.cache.used) <= row.total && row.far_levels <= row.total);
+    op |-> TOTAL_W'(row.cache.used) <= row.total && row.far_levels <= row.total
+        && row.far_above <= row.far_levels);
+
+  // Views are held only where far pulls exist
+  a_owed_far :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    op |-> FAR_LEVELS || (!row.owed && !row_next.owed));
   a_tail_rank_ahead :
   assert property (@(posedge clk) disable iff (!rst_n)
     op && row.cache.used != '0 |-> tail_pos == pos_of(
@@ -164,10 +181,31 @@ module gob_side_chk
       tail_next, row_next.win_bucket, side
   ));
 
-  // A view never runs short of levels that the window holds past the cache tail
+  // Levels of each side after the S12 slot, and whether its view would show fewer than exist
+  always_comb begin
+    for (int unsigned other = 0; other < 2; other++) begin
+      side_total[other] = (publish_op && publish_side == 1'(other)) ? publish_total
+                                                                   : kept_total[other];
+      side_needed[other] = (side_total[other] > TOTAL_W'(TOPN_LEVELS)) ? TOTAL_W'(TOPN_LEVELS)
+                                                                       : side_total[other];
+      side_short[other] = TOTAL_W'(shown_used[other]) < side_needed[other];
+    end
+  end
+
+  // A published view shows five levels whenever five exist, and a view left short asks for a
+  // pull, whose slot brings in the missing levels
   a_view_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-    op && !far_short |-> TOTAL_W'(row_next.cache.used) >= shown_needed);
+    view_valid |-> (view_mask & side_short) == 2'b00);
+  if (FAR_LEVELS) begin : g_short_pulls
+    a_short_pulls :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      publish_op && side_short[publish_side] |-> pull_req);
+  end else begin : g_short_none
+    a_refill_full :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      op |-> TOTAL_W'(row_next.cache.used) >= shown_needed);
+  end
 
   // The level store serves every refill row in the cycle it is asked for
   a_refill_granted :
@@ -188,6 +226,9 @@ module gob_side_chk
   cover property (@(posedge clk) disable iff (!rst_n)
     op && row_next.cache.used < USED_W'(TOPN_CACHE)
        && TOTAL_W'(row_next.cache.used) < row_next.total);
+  c_view_short :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    op && TOTAL_W'(row_next.cache.used) < shown_needed);
   c_far_short :
   cover property (@(posedge clk) disable iff (!rst_n) op && far_short);
 

@@ -114,14 +114,12 @@ module gob_bitmap
     end
   end
 
-  // S7: search the row written in the last cycle alike, for a slot right behind its writer.
-  // Its tail is taken as valid, because an empty cache holds only for an empty side, whose
-  // bitmap has nothing to skip, and the valid check would sit on the search's longest path.
+  // S7: search the row written in the last cycle alike, for a slot right behind its writer
   gob_bm_rowfind #(
       .NTH(S7_NEXT)
   ) u_rowfind_last (
       .rank_bits (written_rank),
-      .from_valid(1'b1),
+      .from_valid(bm.s7_from_valid),
       .from_rank (bm.s7_from_rank),
       .found     (s7_found),
       .rank_row  (s7_rank_row)

@@ -13,6 +13,7 @@ interface gob_bm_if;
 
   // S7: rows of the first levels past the cache tail, searched at S6 in the RAM or older row
   // (0) and at S7 in the row written in the last cycle (1), so the select comes last
+  logic                    s7_from_valid;
   logic [      RING_W-1:0] s7_from_rank;
   logic [     S7_NEXT-1:0] s7_found          [2];
   logic [  LVL_RROW_W-1:0] s7_rrow           [2] [S7_NEXT];
@@ -46,6 +47,7 @@ interface gob_bm_if;
       output s6_rotation,
       output s6_from_valid,
       output s6_from_rank,
+      output s7_from_valid,
       output s7_from_rank,
       input s7_found,
       input s7_rrow,
@@ -71,6 +73,7 @@ interface gob_bm_if;
       input s6_rotation,
       input s6_from_valid,
       input s6_from_rank,
+      input s7_from_valid,
       input s7_from_rank,
       output s7_found,
       output s7_rrow,

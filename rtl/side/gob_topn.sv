@@ -114,6 +114,9 @@ module gob_topn
   logic          [  LVL_RROW_W-1:0] s7_want_rrow_source [        2];
   logic                             refill_req_s8;
   logic                             refill_pred_s8;
+  logic                             merge_s7;
+  logic                             refill_merge_s8;
+  logic                             written_tail_open;
   logic          [  LVL_RROW_W-1:0] pred_rrow_s8;
   logic          [  LVL_RROW_W-1:0] own_rrow_s8;
   logic                             refill_side_s8;
@@ -125,6 +128,8 @@ module gob_topn
   logic          [  LVL_RROW_W-1:0] rrow_s9;
   logic          [  LVL_RROW_W-1:0] rrow_s10;
   logic          [  LVL_RROW_W-1:0] rrow_s11;
+  logic          [      BOOK_W-1:0] book_s10;
+  logic                             side_s10;
   gob_level_t                       lane_s10            [    LANES];
   gob_level_t                       lane_s11            [    LANES];
   level_note_t                      note                [  PATCHES];
@@ -168,12 +173,16 @@ module gob_topn
   logic          [     TOTAL_W-1:0] pre_far_s12;
   logic                             pre_best_valid_s12;
   logic          [    OFFSET_W-1:0] pre_best_s12;
+  gob_topn_row_t                    row_built_s12;
   gob_topn_row_t                    row_out_s12;
+  logic                             own_last_s12;
+  logic                             owed_last;
+  logic                             owed_s12;
+  logic                             owed_next;
   gob_tail_pos_t                    tail_pos_s12;
   gob_topn_row_t                    fwd_row             [FWD_DEPTH];
   logic          [     TOTAL_W-1:0] window_levels_s12;
   logic          [     TOTAL_W-1:0] kept_total_s12      [    SIDES];
-  logic          [       SIDES-1:0] kept_far_gap_s12;
   logic          [    OFFSET_W-1:0] kept_tail_s12       [    SIDES];
   gob_shown_t                       pre_s12;
   gob_shown_t                       kept_s12            [    SIDES];
@@ -380,12 +389,15 @@ module gob_topn
   assign s7_older_rrow[2] = rrow_s9;
   assign s7_older_rrow[3] = pred_rrow_s8;
 
-  // Search the row written in the last cycle from its own tail
+  // Search the row written in the last cycle from its own tail, and from the window's start past
+  // an empty cache or a tail above the window
   always_ff @(posedge clk) begin
     written_tail_rank <= s11_tail_pos.below ? '1 : s11_tail_pos.rank;
+    written_tail_open <= s11_tail_pos.above || s11_next.cache.used == '0;
   end
 
-  assign bm.s7_from_rank = written_tail_rank;
+  assign bm.s7_from_rank  = written_tail_rank;
+  assign bm.s7_from_valid = !written_tail_open;
 
   // Predict for the older row and for the row written in the last cycle, and pick late
   for (genvar source = 0; source < 2; source++) begin : g_predict
@@ -417,13 +429,20 @@ module gob_topn
   // rows.
   assign s7_own_row   = FAR_LEVELS && pipe.s[7].lvl_add && pipe.s[7].lvl_cnt && !win.rd_far;
 
+  // Read the row of the first level past the tail for a pull merge, which appends it when
+  // window levels follow the tail
+  assign merge_s7     = FAR_LEVELS && row_engine(pipe.s[7]) && pipe.s[7].eng.pull_merge;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      refill_req_s8  <= 1'b0;
-      refill_pred_s8 <= 1'b0;
+      refill_req_s8   <= 1'b0;
+      refill_pred_s8  <= 1'b0;
+      refill_merge_s8 <= 1'b0;
     end else begin
-      refill_req_s8  <= op_s7 && (s7_want || s7_own_row);
+      refill_req_s8   <= (op_s7 && (s7_want || s7_own_row))
+                      || (merge_s7 && bm.s7_found[s7_last_older][0]);
       refill_pred_s8 <= op_s7 && s7_want;
+      refill_merge_s8 <= merge_s7;
     end
   end
 
@@ -443,13 +462,13 @@ module gob_topn
   end
 
   always_ff @(posedge clk) begin
-    refill_side_s8 <= pipe.s[7].side;
-    refill_book_s8 <= pipe.s[7].book;
-    pred_rrow_s8   <= s7_want_rrow;
+    refill_side_s8 <= slot_side(pipe.s[7]);
+    refill_book_s8 <= slot_book(pipe.s[7]);
+    pred_rrow_s8   <= merge_s7 ? bm.s7_rrow[s7_last_older][0] : s7_want_rrow;
     own_rrow_s8    <= pipe.s[7].offset[RING_W-1:LVL_SLOT_W];
   end
 
-  assign refill_rrow_s8 = refill_pred_s8 ? pred_rrow_s8 : own_rrow_s8;
+  assign refill_rrow_s8 = (refill_pred_s8 || refill_merge_s8) ? pred_rrow_s8 : own_rrow_s8;
 
   assign refill.req = refill_req_s8;
   assign refill.side = refill_side_s8;
@@ -525,7 +544,7 @@ module gob_topn
     );
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       lane_rank_s11[lane] <= rank_of_ring(
-          {rrow_s10, LVL_SLOT_W'(lane)}, s10_rotation, pipe.s[10].side
+          {rrow_s10, LVL_SLOT_W'(lane)}, s10_rotation, slot_side(pipe.s[10])
       );
       own_lane_s11[lane] <= pipe.s[10].offset[RING_W-1:0] == {rrow_s10, LVL_SLOT_W'(lane)};
     end
@@ -556,13 +575,15 @@ module gob_topn
     note[2].value  = level.new_level;
   end
 
+  assign book_s10 = slot_book(pipe.s[10]);
+  assign side_s10 = slot_side(pipe.s[10]);
+
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       lane_s10[lane] = refill.data[lane*LEVEL_W+:LEVEL_W];
     end
     for (int unsigned patch = 0; patch < PATCHES; patch++) begin
-      if (note[patch].valid && note[patch].book == pipe.s[10].book
-          && note[patch].side == pipe.s[10].side
+      if (note[patch].valid && note[patch].book == book_s10 && note[patch].side == side_s10
           && note[patch].offset[RING_W-1:LVL_SLOT_W] == rrow_s10) begin
         lane_s10[note[patch].offset[LVL_SLOT_W-1:0]] = note[patch].value;
       end
@@ -637,7 +658,7 @@ module gob_topn
       .new_level    (level.new_level),
       .pre_rank_bits(bm.s11_pre_rank_bits),
       .rank_bits    (bm.s11_rank_bits),
-      .refill_valid (refill_s11 && op_s11),
+      .refill_valid (refill_s11 && (op_s11 || merge_s11)),
       .refill_rrow  (rrow_s11),
       .refill_lane  (lane_s11),
       .merge        (merge_s11),
@@ -752,14 +773,47 @@ module gob_topn
   assign window_levels_s12 = TOTAL_W'(unsigned'($countones(rc_wr_bitmap)));
 
   always_comb begin
-    row_out_s12 = written_row[0];
+    row_built_s12 = written_row[0];
     if (we_s12) begin
-      row_out_s12.win_bucket = rc_wr_win_bucket;
-      row_out_s12.far_levels = written_row[0].total - window_levels_s12;
+      row_built_s12.win_bucket = rc_wr_win_bucket;
+      row_built_s12.far_levels = written_row[0].total - window_levels_s12;
+      row_built_s12.far_above  = '0;
     end
     if (zero_s12) begin
-      row_out_s12 = '0;
+      row_built_s12 = '0;
     end
+  end
+
+  // Keep a held view owed until its side is published. The S11 loop passes the bit through, so
+  // a slot right behind the last writer of its side takes the bit that S12 gave that writer.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      own_last_s12 <= 1'b0;
+    end else begin
+      own_last_s12 <= row_s11_op && s11_last[slot_side(pipe.s[11])];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    owed_last <= owed_next;
+  end
+
+  assign owed_s12 = !zero_s12 && (own_last_s12 ? owed_last : written_row[0].owed);
+
+  always_comb begin
+    owed_next = owed_s12;
+    if (op_s12 || merge_s12) begin
+      if (hold_mask[side_s12]) begin
+        owed_next = 1'b1;
+      end else if (publish_mask[side_s12]) begin
+        owed_next = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    row_out_s12      = row_built_s12;
+    row_out_s12.owed = owed_next;
   end
 
   assign bm.s12_we   = we_s12;
@@ -770,7 +824,7 @@ module gob_topn
   always_comb begin
     for (int unsigned side = 0; side < SIDES; side++) begin
       post_s12[side] = ((op_s12 || merge_s12) && side_s12 == 1'(side)) ?
-          shown_of(row_out_s12.cache, USED_W'(TOPN_LEVELS)) : kept_s12[side];
+          shown_of(row_built_s12.cache, USED_W'(TOPN_LEVELS)) : kept_s12[side];
     end
   end
 
@@ -785,10 +839,7 @@ module gob_topn
   always_ff @(posedge clk) begin
     for (int unsigned side = 0; side < SIDES; side++) begin
       kept_total_s12[side] <= s11_row[side].total;
-      kept_far_gap_s12[side] <= s11_row[side].far_levels > far_count(
-          s11_row[side].win_bucket, s11_row[side].cache
-      );
-      kept_tail_s12[side] <= (1'(side) == SIDE_ASK) ? '0 : '1;
+      kept_tail_s12[side]  <= (1'(side) == SIDE_ASK) ? '0 : '1;
       for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
         if (USED_W'(k + 1) == s11_row[side].cache.used) begin
           kept_tail_s12[side] <= s11_row[side].cache.entry[k].offset;
@@ -827,7 +878,7 @@ module gob_topn
     if (slot_s12 && !replace_first) begin
       publish_pre = change_mask | (replace_second ? replace_mask : 2'b00);
     end
-    if (merge_s12 && (held_s12 || changed)) begin
+    if (merge_s12 && (held_s12 || changed || owed_s12)) begin
       publish_pre[side_s12] = 1'b1;
     end
     if (bookst.quiet_s12) begin
@@ -853,17 +904,18 @@ module gob_topn
       .pre_best_valid(pre_best_valid_s12),
       .pre_best      (pre_best_s12),
       .pre_buckets   (bm.s12_pre_buckets),
-      .win_bucket    (row_out_s12.win_bucket),
-      .total         (row_out_s12.total),
-      .far_levels    (row_out_s12.far_levels),
-      .cache         (row_out_s12.cache),
+      .win_bucket    (row_built_s12.win_bucket),
+      .total         (row_built_s12.total),
+      .far_levels    (row_built_s12.far_levels),
+      .far_above     (row_built_s12.far_above),
+      .owed          (owed_s12),
+      .cache         (row_built_s12.cache),
       .post_buckets  (bm.s12_post_buckets),
       .rank_bits     (bm.s12_rank_bits),
       .tail_pos      (tail_pos_s12),
       .shown_used    (post_s12[side_s12].used),
       .kept_used     (kept_used_s12),
       .kept_total    (kept_total_s12),
-      .kept_far_gap  (kept_far_gap_s12),
       .kept_tail     (kept_tail_s12),
       .publish       (publish_pre),
       .trig          (rc.trig),
@@ -886,7 +938,7 @@ module gob_topn
     gob_topn_view u_view (
         .cache(post_s12[side]),
         .side (1'(side)),
-        .base (merge_s12 ? row_out_s12.base : base_s12),
+        .base (merge_s12 ? row_built_s12.base : base_s12),
         .view (view.view[side])
     );
   end

@@ -19,6 +19,8 @@ module gob_topn_far
     input  logic          [   BUCKET_W-1:0] win_bucket,
     input  logic          [    TOTAL_W-1:0] total,
     input  logic          [    TOTAL_W-1:0] far_levels,
+    input  logic          [    TOTAL_W-1:0] far_above,
+    input  logic                            owed,
     input  gob_cache_t                      cache,
     input  logic          [WIN_BUCKETS-1:0] post_buckets,
     input  logic          [  WIN_TICKS-1:0] rank_bits,
@@ -26,7 +28,6 @@ module gob_topn_far
     input  logic          [     USED_W-1:0] shown_used,
     input  logic          [     USED_W-1:0] kept_used     [2],
     input  logic          [    TOTAL_W-1:0] kept_total    [2],
-    input  logic          [            1:0] kept_far_gap,
     input  logic          [   OFFSET_W-1:0] kept_tail     [2],
     input  logic          [            1:0] publish,
     output logic                            trig,
@@ -45,9 +46,13 @@ module gob_topn_far
   logic [         2:0] need_post;
   logic [ TOTAL_W-1:0] cached_far;
   logic                window_past_tail;
+  logic                far_past_tail;
+  logic                above_past_tail;
   logic                pull_own;
   logic [OFFSET_W-1:0] own_from;
   logic                short_own;
+  logic                owe_own;
+  logic                ask_own;
   logic                hold_own;
   logic [   SIDES-1:0] kept_short;
   logic [   SIDES-1:0] hold_kept;
@@ -105,10 +110,17 @@ module gob_topn_far
     end
   end
 
-  // Pull far levels past the tail when nothing in the window follows it. An empty cache pulls
-  // from the better end of the range, where no level can be left out of the cache.
+  // Pull far levels past the tail when nothing in the window follows it, or when uncached far
+  // levels above the window may come before the window levels. An empty cache pulls from the
+  // better end of the range, where no level can be left out of the cache.
+  assign far_past_tail = !window_past_tail && far_levels > cached_far;
+  assign above_past_tail = (cache.used == '0 || tail_pos.above) && far_above > TOTAL_W'(cache.used);
+
+  // Ask for a pull also when the view is short of window levels that one refill row did not
+  // bring in. The pull slot then appends the next refill row, and publishes the held view.
+  assign short_own = TOTAL_W'(shown_used) < TOTAL_W'(TOPN_LEVELS) && TOTAL_W'(shown_used) < total;
   assign pull_own = FAR_LEVELS && (op || merge) && cache.used < USED_W'(TOPN_CACHE)
-                 && !window_past_tail && far_levels > cached_far;
+                 && (far_past_tail || above_past_tail || short_own);
 
   always_comb begin
     own_from = (side == SIDE_ASK) ? '0 : '1;
@@ -119,15 +131,18 @@ module gob_topn_far
     end
   end
 
-  // Hold the slot's own side when its view waits for the pull
-  assign short_own = TOTAL_W'(shown_used) < TOTAL_W'(TOPN_LEVELS) && TOTAL_W'(shown_used) < total;
-  assign hold_own  = pull_own && short_own && publish[side];
+  // Hold the slot's own side when its view waits for the pull, and while an earlier held view
+  // of the side is owed, so that the pull's merge publishes it once. The pull is asked for
+  // again in case the first request found the pull queue full.
+  assign owe_own  = FAR_LEVELS && op && owed && total != '0;
+  assign ask_own  = pull_own || owe_own;
+  assign hold_own = publish[side] && ((pull_own && short_own) || owe_own);
 
   // Hold a side that the slot publishes but leaves alone, as a state change does, when its view
-  // is short while far levels are missing from its cache
+  // is short
   always_comb begin
     for (int unsigned other = 0; other < SIDES; other++) begin
-      kept_short[other] = FAR_LEVELS && kept_far_gap[other]
+      kept_short[other] = FAR_LEVELS
           && !((op || merge) && side == 1'(other))
           && TOTAL_W'(kept_used[other]) < TOTAL_W'(TOPN_LEVELS)
           && TOTAL_W'(kept_used[other]) < kept_total[other];
@@ -144,7 +159,7 @@ module gob_topn_far
 
   // Report the slot's own held side first, then a held side it left alone, then its own pull
   always_comb begin
-    pull_req  = pull_own;
+    pull_req  = ask_own;
     pull_side = side;
     pull_from = own_from;
     if (!hold_own) begin

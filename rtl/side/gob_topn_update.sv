@@ -50,7 +50,7 @@ module gob_topn_update
   logic                               placing;
   logic                               window_between;
   logic                               appends_next;
-  logic                               far_better_tail;
+  logic                               above_open;
   logic                               window_past_tail;
   gob_tail_pos_t                      op_tail_pos;
   logic             [      CACHE-1:0] live;
@@ -72,6 +72,7 @@ module gob_topn_update
   logic             [     USED_W-1:0] used_op;
   logic             [    TOTAL_W-1:0] total_op;
   logic             [    TOTAL_W-1:0] far_op;
+  logic             [    TOTAL_W-1:0] far_above_op;
 
   logic             [     RING_W-1:0] row_first_rank;
   logic             [      LANES-1:0] lane_eligible;
@@ -106,6 +107,7 @@ module gob_topn_update
   gob_tail_pos_t                      keep_tail_pos;
   gob_topn_row_t                      row_keep;
 
+  logic                               merge_append;
   logic                               merge_follows;
   logic             [PULL_LEVELS-1:0] merge_ok;
   logic             [     USED_W-1:0] merge_before     [PULL_LEVELS];
@@ -165,11 +167,11 @@ module gob_topn_update
     end
   end
 
-  assign tail_key = key_of(tail_offset, side);
+  assign tail_key   = key_of(tail_offset, side);
 
-  // Window levels may follow a far tail only when it lies below the window; a far tail above
-  // it could have uncached far levels between it and the window.
-  assign far_better_tail = tail_valid && tail_pos.above;
+  // Every cached level lies on the better side of the window when the tail does, or when the
+  // cache is empty. Window levels follow it only once every far level there is cached.
+  assign above_open = !tail_valid || tail_pos.above;
 
   // Note a window level between a window tail and the new level, from the bitmap before the
   // operation so that the level's own bit stays off this path
@@ -244,6 +246,16 @@ module gob_topn_update
       far_op = row.far_levels + 1'b1;
     end else if (empties && in_far) begin
       far_op = row.far_levels - 1'b1;
+    end
+  end
+
+  // Count the far levels on the better side of the window
+  always_comb begin
+    far_above_op = row.far_above;
+    if (creates && in_far && op_pos.above) begin
+      far_above_op = row.far_above + 1'b1;
+    end else if (empties && in_far && op_pos.above) begin
+      far_above_op = row.far_above - 1'b1;
     end
   end
 
@@ -358,7 +370,8 @@ module gob_topn_update
     for (int choice = 0; choice < int'(STEPS); choice++) begin
       int base;
       base = int'(cache.used) + choice - 1;
-      step_ok[choice]    = refill_valid && !gap && !far_better_tail && base >= 0
+      step_ok[choice]    = refill_valid && !gap && base >= 0
+                      && !(above_open && int'(far_above_op) > base)
                       && base < int'(CACHE) && int'(total_op) > base
                       && !(choice == 2 && appends_next);
       step_count[choice] = '0;
@@ -417,6 +430,7 @@ module gob_topn_update
     row_op.win_bucket = win_next;
     row_op.total      = total_op;
     row_op.far_levels = far_op;
+    row_op.far_above  = far_above_op;
     row_op.cache.used = used_op + chosen_count;
     for (int unsigned k = 0; k < CACHE; k++) begin
       row_op.cache.entry[k] = (USED_W'(k) < used_op) ? after_op[k] : chosen_entry[k];
@@ -426,8 +440,8 @@ module gob_topn_update
   // Prepare the row that a far level refused by the far store leaves. It is the append alone,
   // so the refusal, which comes late in S11, only selects between two finished rows.
   always_comb begin
-    keep_ok = refill_valid && !gap && !far_better_tail && cache.used < USED_W'(CACHE)
-           && TOTAL_W'(cache.used) < row.total;
+    keep_ok = refill_valid && !gap && !(above_open && row.far_above > TOTAL_W'(cache.used))
+           && cache.used < USED_W'(CACHE) && TOTAL_W'(cache.used) < row.total;
     keep_count = '0;
     if (keep_ok) begin
       keep_count = (int'(appended) > int'(CACHE) - int'(cache.used))
@@ -446,7 +460,7 @@ module gob_topn_update
 
   always_comb begin
     row_keep            = row;
-    row_keep.base       = slot_base;
+    row_keep.base       = op ? slot_base : row.base;
     row_keep.cache.used = cache.used + keep_count;
     for (int unsigned k = 0; k < CACHE; k++) begin
       row_keep.cache.entry[k] = (USED_W'(k) < cache.used) ? cache.entry[k] : step_entry[1][k];
@@ -495,6 +509,10 @@ module gob_topn_update
     end
   end
 
+  // Append the refill row in a pull slot instead of merging when window levels follow the tail,
+  // because no far level can come before them then
+  assign merge_append = keep_ok && window_past_tail;
+
   // Choose between the level operation, the row of a refused level and the merge of a pull slot
   always_comb begin
     row_next      = row_op;
@@ -510,6 +528,11 @@ module gob_topn_update
       row_next.cache = merged;
       tail_next      = merged_tail;
       tail_pos_next  = merged_tail_pos;
+      if (merge_append) begin
+        row_next      = row_keep;
+        tail_next     = keep_tail;
+        tail_pos_next = keep_tail_pos;
+      end
     end
   end
 

@@ -343,31 +343,6 @@ module tb_side;
     return view;
   endfunction
 
-  // Any of the shown levels of a side outside its window
-  function automatic logic far_shown(input int side, input int book_id);
-    int   offset;
-    int   level_no;
-    logic more;
-    level_no = 0;
-    if (side == SIDE_ASK) begin
-      more = store[side][book_id].first(offset);
-    end else begin
-      more = store[side][book_id].last(offset);
-    end
-    while (more && level_no < int'(TOPN_LEVELS)) begin
-      if (!in_window_of(side, book_id, offset)) begin
-        return 1'b1;
-      end
-      level_no++;
-      if (side == SIDE_ASK) begin
-        more = store[side][book_id].next(offset);
-      end else begin
-        more = store[side][book_id].prev(offset);
-      end
-    end
-    return 1'b0;
-  endfunction
-
   function automatic gob_level_t planned_step(input gob_level_t level, input gob_slot_t slot);
     gob_level_t result;
     result = level;
@@ -950,14 +925,14 @@ module tb_side;
       report("view valid does not match its mask");
     end
 
-    // Held views: only with a pull asked for in the same cycle and far levels to show
+    // Held views: only with a pull asked for in the same cycle and levels to show
     if (rc_bus.pull_wait === 1'b1) begin
       int side;
       side = int'(rc_bus.pull_side);
       holds++;
-      if (rc_bus.pull_req !== 1'b1 || int'(rc_bus.pull_book) != book_id || !far_shown(
-              side, book_id
-          ) || (!entry.mask[side] && !owed[side][book_id] && !(merge && entry.held))) begin
+      if (rc_bus.pull_req !== 1'b1 || int'(rc_bus.pull_book) != book_id
+          || store[side][book_id].size() == 0
+          || (!entry.mask[side] && !owed[side][book_id] && !(merge && entry.held))) begin
         report($sformatf(
                "book %0d side %0d: view held with no far levels to wait for", book_id, side));
       end
@@ -1462,6 +1437,23 @@ module tb_side;
       push_remove(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 0));
     end
     scenario("removals down to a pull past the window tail");
+
+    // Far levels above the bid window, every one of them cached, then a new window level behind
+    // them: the level is appended from the refill row and the far level below is pulled
+    clear_book(book_id);
+    for (int k = 0; k < 4; k++) begin
+      push_add(book_id, SIDE_BID, center - k * int'(WIN_TICKS / 16), 20 + k);
+    end
+    push_add(book_id, SIDE_BID, center - 3 * WIN_TICKS, 30);
+    scenario("window levels and a far level below");
+    for (int k = 0; k < 4; k++) begin
+      push_add(book_id, SIDE_BID, center + 2 * WIN_TICKS + k, 40 + k);
+    end
+    for (int k = 0; k < 4; k++) begin
+      push_remove(book_id, SIDE_BID, center - k * int'(WIN_TICKS / 16));
+    end
+    push_add(book_id, SIDE_BID, center - 5 * int'(WIN_TICKS / 16), 50);
+    scenario("window level behind far levels above the window");
 
     // A sparse side whose fifth level lives far away: pulls fill the cache
     clear_book(book_id);
