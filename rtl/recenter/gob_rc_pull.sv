@@ -90,9 +90,13 @@ module gob_rc_pull
   logic        [        Q_W-1:0] tail;
   logic        [    Q_CNT_W-1:0] count;
   logic                          event_s12;
+  logic                          event_both;
+  logic                          event_side;
+  logic                          event_named;
   logic        [ PULL_QUEUE-1:0] event_hit;
   logic                          req_dup;
   logic        [ PULL_QUEUE-1:0] req_hit;
+  logic        [ PULL_QUEUE-1:0] wait_hit;
   logic                          head_closer;
   logic                          rescan;
   logic                          again;
@@ -168,14 +172,24 @@ module gob_rc_pull
   assign event_s12 = pipe.s[12].valid && pipe.s[12].tracked &&
                      (pipe.s[12].kind == SLOT_EVENT || pipe.s[12].kind == SLOT_REPLACE_ADD);
 
+  // Take the header of an event on the side of its ADD or of the order it names, or of an event
+  // that publishes both sides. An event with an unknown order or type names no side, and the
+  // second slot of a rejected REPLACE repeats its first.
+  assign event_both = pipe.s[12].evt.etype == EV_LIVE || pipe.s[12].evt.etype == EV_CLEAR;
+  assign event_side = (pipe.s[12].kind == SLOT_EVENT && pipe.s[12].evt.etype == EV_ADD) ?
+                      pipe.s[12].evt.side : pipe.s[12].side;
+  assign event_named = (pipe.s[12].kind == SLOT_REPLACE_ADD) ? pipe.s[12].lvl_valid :
+                       pipe.s[12].exc != EXC_UNKNOWN_ID && pipe.s[12].exc != EXC_BAD_TYPE;
+
   always_comb begin
     for (int unsigned q = 0; q < PULL_QUEUE; q++) begin
       event_hit[q] = queued[q] && event_s12 && pipe.s[12].book == queue[q].book &&
-                     pipe.s[12].side == queue[q].side;
+                     (event_both || (event_named && event_side == queue[q].side));
       req_hit[q] = pull_req && queued[q] && queue[q].book == pull_book &&
                    queue[q].side == pull_side;
     end
     req_dup     = req_hit != '0;
+    wait_hit    = pull_wait ? (pull_req ? req_hit : event_hit) : '0;
     head_closer = req_hit[head] && rank_of(pull_side, pull_from) < rank_of(pull_side, active.from);
   end
 
@@ -211,9 +225,9 @@ module gob_rc_pull
         queue[q].locate    <= pipe.s[12].evt.locate;
         queue[q].seq       <= pipe.s[12].evt.seq;
         queue[q].timestamp <= pipe.s[12].evt.timestamp;
-        if (pull_wait) begin
-          queue[q].held <= 1'b1;
-        end
+      end
+      if (wait_hit[q]) begin
+        queue[q].held <= 1'b1;
       end
     end
     if (push) begin
@@ -557,7 +571,7 @@ module gob_rc_pull
   // Take the header from the slot ahead of the merge when it belongs to the side
   assign head_event      = event_hit[head];
   assign merge_from      = active.from;
-  assign merge_held      = active.held || (head_event && pull_wait);
+  assign merge_held      = active.held || wait_hit[head];
   assign merge_locate    = head_event ? pipe.s[12].evt.locate : active.locate;
   assign merge_seq       = head_event ? pipe.s[12].evt.seq : active.seq;
   assign merge_timestamp = head_event ? pipe.s[12].evt.timestamp : active.timestamp;
