@@ -803,10 +803,11 @@ Side stage and refill
 
 Each side of a book has an occupancy bitmap of its window, indexed by ring
 position, and a top-N row. The row holds the window bucket, the number of
-levels of the side, how many of them live in the far store, the book base
-of the side's last event, and a cache of up to eight levels in price order,
-five of them published. The cache holds the best levels of the side wherever
-they live. Cached levels are ordered by a 14-bit price key (the offset for
+levels of the side, how many of them live in the far store and how many of
+those lie on the better side of the window, the book base of the side's last
+event, the owed flag of a held view, and a cache of up to eight levels in
+price order, five of them published. The cache holds the best levels of the
+side wherever they live. Cached levels are ordered by a 14-bit price key (the offset for
 asks, its complement for bids), so far levels and window levels sort
 together. The bid side finds its highest set bit and the ask side its
 lowest.
@@ -840,6 +841,14 @@ a window tail is appended at once, because far levels lie behind the window
 and the cache holds every level ahead of its tail. That test reads the bitmap from before
 the operation, so the level's own bit stays off the path.
 
+A refill row is appended behind a cache that is empty or ends above the
+window (bids above it, asks below it) only while the cache holds every far
+level above the window, because any other such level comes first. Every
+cached level is then above the window, so the loop compares the count of far
+levels above the window with the cache size the operation leaves, one
+compare per prepared cache size. A recenter leaves no far level above the
+window, so an engine's ``side_we`` clears the count.
+
 A new far level that the far store refuses (``gob_level_if.far_full``) is
 left out of the side. The loop builds the row that the refusal leaves, with
 the refill append alone and the level and far counts unchanged, beside the
@@ -872,25 +881,50 @@ the side's need before and after the slot and raises ``trig`` on
        does not start at the book's base
 
 A slot raises ``pull_req`` at S12 when its side's cache holds fewer than
-eight levels, no window level lies past the cache tail and the side has more
-far levels than the cache holds. ``pull_from`` is the cache tail, or the end
-of the range on the better side (16,383 for bids, 0 for asks) when the cache
-is empty. The pull engine presents up to eight far levels past
-``pull_from``, best first, on ``merge_level`` while its ``pull_merge`` slot
-is in S11, and repeats ``pull_from`` on ``merge_from``. The merge appends the
-levels that follow the current tail and lie outside the window, and a level
-below the window stops at the first window level past the tail. The whole
-list is dropped when the tail lies ahead of ``merge_from``, because an
-insert may have pushed out a level in between, and the next slot asks again.
+eight levels and one of the following holds:
+
+* No window level lies past the cache tail and the side has more far levels
+  than the cache holds.
+* The cache is empty or ends above the window, and the side has more far
+  levels above the window than the cache holds.
+* The view would show fewer than ``TOPN_LEVELS`` levels while the side has
+  more. This happens when the levels behind the tail are window levels in
+  more than one level-store row, for example after a recenter has moved far
+  levels behind a short cache into the window.
+
+``pull_from`` is the cache tail, or the end of the range on the better side
+(16,383 for bids, 0 for asks) when the cache is empty. The pull engine
+presents up to eight far levels past ``pull_from``, best first, on
+``merge_level`` while its ``pull_merge`` slot is in S11, and repeats
+``pull_from`` on ``merge_from``. The merge appends the levels that follow
+the current tail and lie outside the window, and a level below the window
+stops at the first window level past the tail. The whole list is dropped
+when the tail lies ahead of ``merge_from``, because an insert may have
+pushed out a level in between, and the next slot asks again.
+
+A ``pull_merge`` slot also reads the refill row of the first level past its
+tail at S8. When window levels follow the tail, and no uncached far level
+above the window can come before them, the slot appends that row as a level
+operation would and ignores the pulled levels, which cannot follow a window
+level then. A view that is still short after the merge is held again with a
+new pull, until the pulls have brought in enough levels.
 
 When a view would publish fewer than ``TOPN_LEVELS`` levels while the side
-has more, and a pull is what it waits for, the side is left out of the
-update, ``pull_wait`` is raised with the pull, and ``stat.pull_late`` counts
-the held view. A slot that publishes a side it leaves alone, as a change of
-book state does, holds that side in the same way. The merge slot publishes
-the side when ``merge_held`` is set, or when the merge changed its view,
-with ``merge_locate``, ``merge_seq`` and ``merge_timestamp`` as the header
-and the base kept in the row.
+has more, the side is left out of the update, ``pull_wait`` is raised with
+the pull, and ``stat.pull_late`` counts the held view. A slot that publishes
+a side it leaves alone, as a change of book state does, holds that side in
+the same way when its view is short. A held view sets the owed flag in the
+row, and a published view clears it. While the flag is set, every level
+operation of the side asks for the pull again, and one that would publish
+the side holds it too. The merge therefore sends the side once, and a
+request that found the pull queue full is repeated. The merge slot publishes the side when ``merge_held`` is set, when
+the flag is set, or when the merge changed its view, with ``merge_locate``,
+``merge_seq`` and ``merge_timestamp`` as the header and the base kept in
+the row.
+
+The S11 loop passes the owed flag through unchanged and S12 sets or clears
+it. A slot that takes its row from the slot right ahead of it therefore
+takes the flag from that slot's S12 result, kept in a register.
 
 Engine slots
 ~~~~~~~~~~~~
@@ -920,9 +954,10 @@ other slot, so a later slot of the book side sees their writes.
      - S12
      - Writes both sides' bitmap and top-N rows of ``cmd.book`` to empty
    * - ``pull_merge``
-     - S11
-     - Merges the pulled levels into the cache of ``cmd.side`` and
-       publishes a held view at S12
+     - S8, S11
+     - Reads a refill row at S8, merges the pulled levels or appends the
+       refill row into the cache of ``cmd.side`` at S11, and publishes a
+       held view at S12
 
 An engine write reaches the rows at S12, after the next slot's S11 loop has
 started. The slot right behind a ``side_we`` or ``side_zero`` must therefore
@@ -956,10 +991,17 @@ with the last result when the slot ahead wrote the same side, and the places
 it needs (the cache tail, the slot's own level and the refill lanes) are
 computed at S10.
 
-The refill row is a prediction. The side testbench runs the dense-book cases
-of five removals of the best, with and without seven earlier ADDs deep in
-the book, and they publish five levels every time. A bound assertion fires
-if a view runs short while the window holds levels past the cache tail.
+The refill row is a prediction, and one row can hold fewer levels than a
+slot needs, for example after a recenter has placed window levels behind a
+short cache. Such a view is held and filled by pull slots, as described
+under `Recentering and far pulls`_. The side testbench runs the dense-book
+cases of five removals of the best, with and without seven earlier ADDs deep
+in the book, and they publish five levels every time without a hold. The
+side checker asserts that every published view shows
+``min(TOPN_LEVELS, levels of the side)`` levels (``a_view_full``), and that a
+slot that leaves its view short raises ``pull_req`` (``a_short_pulls``). In
+the no-far build no view is held, and every level operation must leave the
+cache full enough to publish (``a_refill_full``).
 
 Level store rows are addressed ring row first (``{ring row, book}``), so
 two rows of one book side always sit in different sub-banks and the second
@@ -1275,9 +1317,14 @@ The merge slot is requested when every answer is in, and the buffer goes
 out on ``merge_level`` while the slot is in S11.
 
 For every queued side the engine keeps the header of the side's latest
-event at S12 and whether ``pull_wait`` was raised for it. An event is matched
-to the side by the slot's ``side``, because the side field of an input beat
-that names only an order is not used. The slot just ahead of the merge counts as the latest event. A pull that
+event at S12 and whether ``pull_wait`` was raised for it. An ADD belongs to
+the side of its beat and any other event to the slot's ``side``, except an
+event rejected as UNKNOWN_ID or BAD_TYPE, which names no side, and the second
+slot of a rejected REPLACE. A LIVE or CLEAR belongs to both sides. A
+``pull_wait`` that comes with a request marks the side that ``pull_side``
+names as held, and one without a request marks the side of the slot's
+event. The slot just ahead of the merge counts as
+the latest event. A pull that
 a merge slot raises at S12 takes the header of that merge, because an
 engine slot has no event header. ``merge_from`` is the request's
 ``pull_from``. A pull is dropped when the book's epoch changes before its
@@ -1410,7 +1457,7 @@ forms. Content is not reset.
      -
    * - Top-N and side state
      - side
-     - 2 sides x 512 x 570
+     - 2 sides x 512 x 586
      -
    * - Publish store
      - conflate
@@ -1437,10 +1484,10 @@ forms. Content is not reset.
 An order-table entry holds valid, epoch (4 bits), book (9), side, price
 (32), quantity (32) and order ID (64). A level holds quantity (32) and
 count (16). A directory entry holds a valid bit and the book (9). A top-N
-row holds the book base (32 bits), the window bucket (8), the side's level
-count (15) and far level count (15), the number of cached levels (4) and
-eight cached levels of offset (14),
-quantity (32) and count (16). A publish store word holds locate, state,
+row holds the owed flag, the book base (32 bits), the window bucket (8), the
+side's level count (15), far level count (15) and count of far levels above
+the window (15), the number of cached levels (4) and eight cached levels of
+offset (14), quantity (32) and count (16). A publish store word holds locate, state,
 sequence, timestamp and the view of one side.
 
 The stash (32 entries) and the book states and epochs are kept in flops.

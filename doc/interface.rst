@@ -659,10 +659,11 @@ Two cases have no fixed latency although the output is ready:
   it is replayed, so its update leaves later by the time it spent in the
   queue.
 * When the cached best levels of a side would publish fewer than
-  ``TOPN_LEVELS`` levels while the side holds more, and the next of them
-  are far levels that the block is still fetching (a late far pull), the
-  update waits for them. Such an update is counted, and it carries the
-  header of the side's latest event, as given under `Publication`_.
+  ``TOPN_LEVELS`` levels while the side holds more, and the block is still
+  fetching the next of them (a late far pull), the update waits for them.
+  The updates of later events of that side wait with it until the levels
+  arrive. Such an update is counted, and it carries the header of the
+  side's latest event, as given under `Publication`_.
 
 No other case makes an update of a book that is not parked miss its fixed
 latency.

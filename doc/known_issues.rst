@@ -36,18 +36,17 @@ Tests
 - test ``random_far_tob_pnr_s64``: as ``random_far_pnr_s61``, in the top-of-book build (37 cycles
   instead of 15 for a REPLACE).
 - test ``random_far_formal_s63``: as ``random_far_pnr_s61``, at the formal size (56 cycles).
-- test ``rc_random_s71``: the side stage's bound assertion ``a_view_full`` fires. A view runs short
-  of window levels that lie past the cache tail while books recenter and other books trade on far
-  levels, because the refill row is predicted and not chained by levels (see Weaknesses).
-- test ``rc_random_tob_s75``: as ``rc_random_s71``.
-- test ``rc_random_pnr_s74``: as ``rc_random_s71``.
-- test ``rc_slide_up_far50``: as ``rc_random_s71``, after the slide has met its time limit.
-- test ``rc_jump_above_far50``: as ``rc_random_s71``, after the jump has met its time limit.
-- test ``rc_random_s72``: book 18 publishes four bid levels while it holds six. Its cache ends in
-  far levels above the window, so the refill append is refused, and the window level past the tail
-  keeps the side from asking for a pull or holding the view.
-- test ``rc_random_pnr_s73``: an update of book 12's bid side matches no view of the model, at the
-  make pnr size.
+- test ``rc_random_s71``: 7 book sides are never published with their final view. Their views
+  were held for far pulls whose requests found the pull queue full, and no later event of the side
+  asked again (see Weaknesses). With a 16-entry queue, tried but not kept, one side is still left
+  unpublished: the pull of book 11's bid side, still asked for at ``seq`` 19728, is never merged,
+  and the jump triggered there runs about 6,500 cycles later without it.
+- test ``rc_random_s72``: as ``rc_random_s71`` (4 book sides). With a 16-entry queue the test
+  reaches its end and fails as ``rc_random_pnr_s74``.
+- test ``rc_random_tob_s75``: as ``rc_random_s72`` (7 book sides).
+- test ``rc_random_pnr_s74``: the counter ``STALL_CLEAR_WAIT`` reads 54 with no CLEAR taken, from
+  the ready stall while no park queue is free (see Weaknesses).
+- test ``rc_random_pnr_s73``: as ``rc_random_pnr_s74`` (60).
 - test ``rc_evict_race``: 48 book sides are never published with their final view after three
   slides that each evict a full bucket while 29 other books add far levels.
 - test ``rc_far_latency_pnr``: an ADD of book 6 is rejected with TABLE_FULL at ``seq`` 2305, at the
@@ -71,10 +70,13 @@ Weaknesses
 ----------
 
 - The side stage predicts its refill row at S7 from the slots in flight, instead of keeping the
-  refill rows of the older slots and choosing the next row by levels. The dense-book cases of five
-  removals of the best (``case_rc_dense_drain``, ``case_refill_dense_chain``) publish five levels,
-  but the bound assertion ``a_view_full`` fails under recentering with far traffic (see
-  ``rc_random_s71``).
+  refill rows of the older slots and choosing the next row by levels, and every slot appends from
+  its own row only. The dense-book cases of five removals of the best (``case_rc_dense_drain``,
+  ``case_refill_dense_chain``) publish five levels, but one row can bring in too few levels, most
+  often after a recenter has moved far levels behind a short cache into the window. The view is
+  then held until pull slots have appended the missing rows, and those events publish late.
+- The pull engine drops a request that finds its queue of four full. A view held for that pull is
+  published only when a later event of its side asks again.
 - While no park queue is free, ``s_axis_tready`` is held low on every other cycle, because the
   registered ready cannot see whether the next beat is a CLEAR. Other books then run at one beat in
   two until a queue frees, and those cycles are counted in ``CNT_STALL_CLEAR_WAIT`` although no
