@@ -62,10 +62,11 @@ Weaknesses
 ----------
 
 - The side stage predicts its refill row at S7 from the slots in flight, instead of keeping the
-  refill rows of the older slots and choosing the next row by levels. The dense-book cases of five
-  removals of the best (``case_rc_dense_drain``, ``case_refill_dense_chain``) publish five levels,
-  but the bound assertion ``a_view_full`` fails under recentering with far traffic (see
-  ``rc_random_s71``).
+  refill rows of the older slots and choosing the next row by levels, and every slot appends from
+  its own row only. The dense-book cases of five removals of the best (``case_rc_dense_drain``,
+  ``case_refill_dense_chain``) publish five levels, but one row can bring in too few levels, most
+  often after a recenter has moved far levels behind a short cache into the window. The view is
+  then held until pull slots have appended the missing rows, and those events publish late.
 - While no park queue is free, ``s_axis_tready`` is held low on every other cycle, because the
   registered ready cannot see whether the next beat is a CLEAR. Other books then run at one beat in
   two until a queue frees, and those cycles are counted in ``CNT_STALL_CLEAR_WAIT`` although no

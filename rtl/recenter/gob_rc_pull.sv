@@ -90,6 +90,9 @@ module gob_rc_pull
   logic         [        Q_W-1:0] tail;
   logic         [    Q_CNT_W-1:0] count;
   logic                           event_s12;
+  logic                           event_both;
+  logic                           event_side;
+  logic                           event_named;
   logic         [ PULL_QUEUE-1:0] event_hit;
   logic                           req_dup;
   logic         [ PULL_QUEUE-1:0] req_hit;
@@ -179,10 +182,19 @@ module gob_rc_pull
   assign event_s12 = pipe.s[12].valid && pipe.s[12].tracked &&
                      (pipe.s[12].kind == SLOT_EVENT || pipe.s[12].kind == SLOT_REPLACE_ADD);
 
+  // Take the header of an event on the side of its ADD or of the order it names, or of an event
+  // that publishes both sides. An event with an unknown order or type names no side, and the
+  // second slot of a rejected REPLACE repeats its first.
+  assign event_both = pipe.s[12].evt.etype == EV_LIVE || pipe.s[12].evt.etype == EV_CLEAR;
+  assign event_side = (pipe.s[12].kind == SLOT_EVENT && pipe.s[12].evt.etype == EV_ADD) ?
+                      pipe.s[12].evt.side : pipe.s[12].side;
+  assign event_named = (pipe.s[12].kind == SLOT_REPLACE_ADD) ? pipe.s[12].lvl_valid :
+                       pipe.s[12].exc != EXC_UNKNOWN_ID && pipe.s[12].exc != EXC_BAD_TYPE;
+
   always_comb begin
     for (int unsigned q = 0; q < PULL_QUEUE; q++) begin
       event_hit[q] = queued[q] && event_s12 && pipe.s[12].book == queue[q].book &&
-                     pipe.s[12].side == queue[q].side;
+                     (event_both || (event_named && event_side == queue[q].side));
       req_hit[q] = pull_req && queued[q] && queue[q].book == pull_book &&
                    queue[q].side == pull_side;
     end
@@ -223,9 +235,9 @@ module gob_rc_pull
       .rst_n       (rst_n),
       .push        (backlog_push),
       .push_entry  (backlog_entry),
-      .event_valid (event_s12),
+      .event_valid (event_s12 && event_named),
       .event_book  (pipe.s[12].book),
-      .event_side  (pipe.s[12].side),
+      .event_side  (event_side),
       .event_header({pipe.s[12].evt.locate, pipe.s[12].evt.seq, pipe.s[12].evt.timestamp}),
       .clear       (clear_s12),
       .clear_book  (pipe.s[12].book),
@@ -302,7 +314,7 @@ module gob_rc_pull
       queue[tail].held <= 1'b1;
       queue[tail].cleared <= 1'b0;
       if (event_s12 && pipe.s[12].book == backlog_head.book
-          && pipe.s[12].side == backlog_head.side) begin
+          && (event_both || (event_named && event_side == backlog_head.side))) begin
         queue[tail].locate    <= pipe.s[12].evt.locate;
         queue[tail].seq       <= pipe.s[12].evt.seq;
         queue[tail].timestamp <= pipe.s[12].evt.timestamp;
