@@ -13,9 +13,9 @@ interface gob_bookst_if;
   // S12: the book in s[12] publishes nothing (BUILDING, or a rebuild that lost an order)
   logic               quiet_s12;
 
-  // Order-table sweeper lookup, combinational, and the end of each of its passes
-  logic [BOOK_W-1:0]  sweep_book;
-  logic [EPOCH_W-1:0] sweep_epoch;
+  // Order-table sweeper lookups, combinational, and the end of each of its passes
+  logic [ORD_SWEEP_LOOKUPS-1:0][BOOK_W-1:0]  sweep_book;
+  logic [ORD_SWEEP_LOOKUPS-1:0][EPOCH_W-1:0] sweep_epoch;
   logic               sweep_pass;
 
   // Far-store sweeper lookup, combinational, and the end of each of its passes

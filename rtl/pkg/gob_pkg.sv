@@ -77,6 +77,9 @@ package gob_pkg;
   localparam int unsigned MOTION_SLOTS  = 4;
   localparam int unsigned MAX_KICKS     = 8;
 
+  // Epoch lookups of the order-table sweeper, one per bank entry and one for the stash
+  localparam int unsigned ORD_SWEEP_LOOKUPS = ORD_BANKS * ORD_WAYS + 1;
+
   // Directory
   localparam int unsigned DIR_PER_ROW   = 8;
   localparam int unsigned DIR_ROWS      = DIR_LOCATES / DIR_PER_ROW;
