@@ -25,11 +25,11 @@ module gob_ordtab_chk
   input logic [ORD_SLOTS-1:0]     ram_match,
   input logic                     stash_hit,
   input logic [ORD_BANKS-1:0]     hist_match,
-  input logic                     sweep_we,
-  input logic [ORD_BANK_W-1:0]    sweep_bank,
+  input logic [ORD_BANKS-1:0]     sweep_we,
+  input logic                     sweep_enable,
   input logic                     sweep_stash_clr,
-  input logic [ORD_ROW_AW-1:0]    sweep_row,
-  input logic                     sweep_visit,
+  input logic [ORD_BANKS-1:0]     sweep_row_done,
+  input logic [ORD_ROW_AW-1:0]    sweep_row_checked [ORD_BANKS],
   input logic [STASH_W-1:0]       sweep_stash_idx,
   input logic                     sweep_pass,
   input logic                     main_kick,
@@ -38,11 +38,11 @@ module gob_ordtab_chk
   input logic [MOTION_SLOTS-1:0]  eng_drop
 );
 
-  localparam int unsigned PASS_ROWS = ORD_BANKS * ORD_ROWS;
-  localparam int unsigned PASS_W    = ORD_BANK_W + ORD_ROW_AW;
-
-  logic [PASS_W-1:0] visit_next;
-  int unsigned       kicks_now;
+  logic [ORD_ROW_AW-1:0] visit_next [ORD_BANKS];
+  logic [ORD_BANKS-1:0]  visit_all;
+  logic [STASH_W-1:0]    stash_next;
+  int unsigned           stash_seen;
+  int unsigned           kicks_now;
 
   assign kicks_now = unsigned'($countones({main_kick, eng_kick}));
 
@@ -91,9 +91,11 @@ module gob_ordtab_chk
     (exc == EXC_TABLE_FULL) |-> (s5_etype == EV_ADD));
 
   // The sweeper takes only a bank that nobody else writes
-  a_sweep_leaves_busy_bank :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    sweep_we |-> (!(main_ram_we && (main_bank == sweep_bank)) && !eng_we[sweep_bank]));
+  for (genvar b = 0; b < ORD_BANKS; b++) begin : g_sweep_bank
+    a_sweep_leaves_busy_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_we[b] |-> (!(main_ram_we && (main_bank == ORD_BANK_W'(unsigned'(b)))) && !eng_we[b]));
+  end
 
   // Every kick is counted, in the cycle after it
   a_kicks_fit :
@@ -102,25 +104,50 @@ module gob_ordtab_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     $past(rst_n) |-> (32'(stat_kick) == $past(kicks_now)));
 
-  // The sweeper visits every row of every bank in order with one stash entry each, and the
-  // pass pulse follows the last row, so each pass checks every row and every stash entry
+  // Each bank's rows are checked in order, the stash one entry a cycle, and the pass pulse
+  // comes only after every row of every bank and a whole round of the stash since the last one
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      visit_next <= '0;
-    end else if (sweep_visit) begin
-      visit_next <= visit_next + 1'b1;
+      visit_all  <= '0;
+      stash_next <= '0;
+      stash_seen <= 0;
+      for (int unsigned b = 0; b < ORD_BANKS; b++) begin
+        visit_next[b] <= '0;
+      end
+    end else begin
+      if (sweep_enable) begin
+        stash_next <= stash_next + 1'b1;
+      end
+      stash_seen <= (sweep_enable && (&visit_all)) ? stash_seen + 1 : 0;
+      for (int unsigned b = 0; b < ORD_BANKS; b++) begin
+        if (sweep_row_done[b]) begin
+          visit_next[b] <= visit_next[b] + 1'b1;
+          if (32'(visit_next[b]) == ORD_ROWS - 1) begin
+            visit_all[b] <= 1'b1;
+          end
+        end
+      end
+      if (sweep_pass) begin
+        visit_all <= '0;
+      end
     end
   end
 
-  a_sweep_in_order :
+  for (genvar b = 0; b < ORD_BANKS; b++) begin : g_sweep_order
+    a_sweep_in_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_row_done[b] |-> (sweep_row_checked[b] == visit_next[b]));
+    a_sweep_lane_waits :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      visit_all[b] |-> !sweep_row_done[b]);
+  end
+
+  a_sweep_stash_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sweep_visit |-> (({sweep_bank, sweep_row} == visit_next)
-                     && (sweep_stash_idx == visit_next[STASH_W-1:0])));
+    sweep_enable |-> (sweep_stash_idx == stash_next));
   a_sweep_pass_at_end :
   assert property (@(posedge clk) disable iff (!rst_n)
-    $past(rst_n) |-> (sweep_pass == $past(sweep_visit && (32'(visit_next) == PASS_ROWS - 1))));
-  a_sweep_rows_fit_stash :
-  assert property (@(posedge clk) PASS_ROWS % STASH_ENTRIES == 0);
+    sweep_pass |-> ((&visit_all) && (stash_seen >= STASH_ENTRIES)));
 
   // A key lives in one place, except a victim kicked in the last two cycles
   a_one_bank_hit :
@@ -134,7 +161,9 @@ module gob_ordtab_chk
   c_stash_full :
   cover property (@(posedge clk) disable iff (!rst_n) 32'(stash_used) == STASH_ENTRIES);
   c_sweep_clears_row :
-  cover property (@(posedge clk) disable iff (!rst_n) sweep_we);
+  cover property (@(posedge clk) disable iff (!rst_n) sweep_we != '0);
+  c_sweep_clears_banks :
+  cover property (@(posedge clk) disable iff (!rst_n) !$onehot0(sweep_we));
   c_sweep_clears_stash :
   cover property (@(posedge clk) disable iff (!rst_n) sweep_stash_clr);
   c_moved_entry_found :

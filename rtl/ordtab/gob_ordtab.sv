@@ -117,17 +117,16 @@ module gob_ordtab
   logic [ORD_BANKS-1:0]     hist_match;
 
   // Sweeper
-  logic                     sweep_re2;
-  logic [ORD_BANK_W-1:0]    sweep_bank;
-  logic [ORD_ROW_AW-1:0]    sweep_row;
-  logic                     sweep_gnt2;
-  logic                     sweep_wreq;
-  logic                     sweep_we;
-  logic [ORD_WAYS-1:0]      sweep_wmask;
+  logic [ORD_BANKS-1:0]     sweep_re2;
+  logic [ORD_ROW_AW-1:0]    sweep_raddr2 [ORD_BANKS];
+  logic [ORD_BANKS-1:0]     sweep_wreq;
+  logic [ORD_BANKS-1:0]     sweep_we;
+  logic [ORD_ROW_AW-1:0]    sweep_waddr [ORD_BANKS];
+  logic [ORD_WAYS-1:0]      sweep_wmask [ORD_BANKS];
   logic                     sweep_stash_clr;
   logic [STASH_W-1:0]       sweep_stash_idx;
   logic                     sweep_pass;
-  gob_sweep_rec_t           sweep_log [WRITE_AGE];
+  gob_sweep_rec_t           sweep_log [SWEEP_LOG];
   logic [KICK_COUNT_W-1:0]  kicks_now;
 
   // Zero all rows after reset
@@ -163,8 +162,8 @@ module gob_ordtab
     assign bank_raddr[b] = rows_s1[b];
 
     // Give the second port to the engine first, then to the sweeper
-    assign bank_re2[b]    = eng_re2[b] || (sweep_re2 && (sweep_bank == ORD_BANK_W'(unsigned'(b))));
-    assign bank_raddr2[b] = eng_re2[b] ? eng_raddr2[b] : sweep_row;
+    assign bank_re2[b]    = eng_re2[b] || sweep_re2[b];
+    assign bank_raddr2[b] = eng_re2[b] ? eng_raddr2[b] : sweep_raddr2[b];
     assign eng_gnt2[b]    = bank_gnt2[b] && eng_re2[b];
 
     gob_ram_1r1w #(
@@ -207,11 +206,11 @@ module gob_ordtab
         bank_waddr[b] = eng_row[b];
         bank_wdata[b] = {ORD_WAYS{eng_entry[b]}};
         bank_wmask[b] = ORD_WAYS'(1'b1) << eng_way[b];
-      end else if (sweep_wreq && (sweep_bank == ORD_BANK_W'(unsigned'(b)))) begin
+      end else if (sweep_wreq[b]) begin
         bank_we[b]    = 1'b1;
-        bank_waddr[b] = sweep_row;
+        bank_waddr[b] = sweep_waddr[b];
         bank_wdata[b] = '0;
-        bank_wmask[b] = sweep_wmask;
+        bank_wmask[b] = sweep_wmask[b];
       end
     end
   end
@@ -423,8 +422,7 @@ module gob_ordtab
     .main_row       (intent_row),
     .main_kick      (intent_kick),
     .sweep_valid    (sweep_we),
-    .sweep_bank     (sweep_bank),
-    .sweep_row      (sweep_row),
+    .sweep_row      (sweep_waddr),
     .flight_valid      (flight_valid),
     .flight_id         (flight_id),
     .next_flight_valid (next_flight_valid),
@@ -489,16 +487,18 @@ module gob_ordtab
   // Log sweeper clears for the victim check, as the engine writes are
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int unsigned k = 0; k < WRITE_AGE; k++) begin
+      for (int unsigned k = 0; k < SWEEP_LOG; k++) begin
         sweep_log[k] <= '0;
       end
     end else begin
-      sweep_log[0].valid <= sweep_we;
-      sweep_log[0].bank  <= sweep_bank;
-      sweep_log[0].row   <= sweep_row;
-      sweep_log[0].ways  <= sweep_wmask;
-      for (int unsigned k = 1; k < WRITE_AGE; k++) begin
-        sweep_log[k] <= sweep_log[k-1];
+      for (int unsigned b = 0; b < ORD_BANKS; b++) begin
+        sweep_log[b].valid <= sweep_we[b];
+        sweep_log[b].bank  <= ORD_BANK_W'(b);
+        sweep_log[b].row   <= sweep_waddr[b];
+        sweep_log[b].ways  <= sweep_wmask[b];
+      end
+      for (int unsigned k = ORD_BANKS; k < SWEEP_LOG; k++) begin
+        sweep_log[k] <= sweep_log[k - ORD_BANKS];
       end
     end
   end
@@ -517,17 +517,14 @@ module gob_ordtab
   assign stat.stash_used = stash_used;
 
   // Stale-epoch sweeper
-  assign sweep_gnt2 = bank_gnt2[sweep_bank];
-
   gob_ordtab_sweep u_sweep (
     .clk            (clk),
     .rst_n          (rst_n),
     .enable         (init_done_q),
     .eng_re2        (eng_re2),
     .re2            (sweep_re2),
-    .bank           (sweep_bank),
-    .raddr2         (sweep_row),
-    .gnt2           (sweep_gnt2),
+    .raddr2         (sweep_raddr2),
+    .gnt2           (bank_gnt2),
     .rdata2         (bank_rdata2),
     .main_valid     (intent_valid),
     .main_bank      (intent_bank),
@@ -536,6 +533,7 @@ module gob_ordtab
     .eng_row        (eng_row),
     .wreq           (sweep_wreq),
     .we             (sweep_we),
+    .waddr          (sweep_waddr),
     .wmask          (sweep_wmask),
     .stash_entry    (stash_entries),
     .stash_reserved (stash_reserved),

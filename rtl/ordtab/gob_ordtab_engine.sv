@@ -36,9 +36,8 @@ module gob_ordtab_engine
   input  logic                     main_kick,
 
   // Sweeper clear in this cycle
-  input  logic                     sweep_valid,
-  input  logic [ORD_BANK_W-1:0]    sweep_bank,
-  input  logic [ORD_ROW_AW-1:0]    sweep_row,
+  input  logic [ORD_BANKS-1:0]     sweep_valid,
+  input  logic [ORD_ROW_AW-1:0]    sweep_row [ORD_BANKS],
 
   // Order IDs of the slots in S2 to S5, and in S1 to S4 for the next cycle
   input  logic [FLIGHT-1:0]        flight_valid,
@@ -139,16 +138,14 @@ module gob_ordtab_engine
   always_comb begin
     for (int unsigned b = 0; b < ORD_BANKS; b++) begin
       logic main_here;
-      logic sweep_here;
       main_here    = main_valid && (main_bank == ORD_BANK_W'(b));
-      sweep_here   = sweep_valid && (sweep_bank == ORD_BANK_W'(b));
       start_hit[b] = (main_here && (main_row == start_rows[b]))
                   || (eng_we[b] && (eng_row[b] == start_rows[b]))
-                  || (sweep_here && (sweep_row == start_rows[b]));
+                  || (sweep_valid[b] && (sweep_row[b] == start_rows[b]));
       for (int unsigned m = 0; m < MOTION_SLOTS; m++) begin
         held_hit[m][b] = (main_here && (main_row == rows_q[m][b]))
                       || (eng_we[b] && (eng_row[b] == rows_q[m][b]))
-                      || (sweep_here && (sweep_row == rows_q[m][b]));
+                      || (sweep_valid[b] && (sweep_row[b] == rows_q[m][b]));
       end
     end
   end

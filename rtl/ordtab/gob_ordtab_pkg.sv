@@ -17,8 +17,9 @@ package gob_ordtab_pkg;
   // Writes seen by the forwarding and claim checks
   localparam int unsigned WRITE_AGE = 4;
 
-  // Engine writes kept for the claim check, up to one per bank a cycle
+  // Engine writes and sweeper clears kept for the claim check, up to one per bank a cycle
   localparam int unsigned ENG_LOG = WRITE_AGE * ORD_BANKS;
+  localparam int unsigned SWEEP_LOG = WRITE_AGE * ORD_BANKS;
 
   // Most kicks in one cycle, the main slot's included, so the count fits the counter's increment
   localparam int unsigned CYCLE_KICKS = 3;

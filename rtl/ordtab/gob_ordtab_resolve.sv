@@ -31,7 +31,7 @@ module gob_ordtab_resolve
   // Engine writes and sweeper clears of the last cycles
   input  logic [ENG_LOG-1:0]    eng_log_valid,
   input  gob_ord_slot_loc_t     eng_log_loc [ENG_LOG],
-  input  gob_sweep_rec_t        sweep_log [WRITE_AGE],
+  input  gob_sweep_rec_t        sweep_log [SWEEP_LOG],
 
   // Table write
   output logic                  ram_we,
@@ -174,7 +174,7 @@ module gob_ordtab_resolve
 
       // A slot the sweeper cleared after the read is no victim, or its stale entry would come
       // back into the stash
-      for (int unsigned k = 0; k < WRITE_AGE; k++) begin
+      for (int unsigned k = 0; k < SWEEP_LOG; k++) begin
         if (sweep_log[k].valid && (sweep_log[k].bank == slot_loc.bank)
             && (sweep_log[k].row == slot_loc.row) && sweep_log[k].ways[slot_loc.way]) begin
           touched[s] = 1'b1;

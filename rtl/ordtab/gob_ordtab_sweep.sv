@@ -8,12 +8,11 @@ module gob_ordtab_sweep
   input  logic                     rst_n,
   input  logic                     enable,
 
-  // Second read port of a bank the engine leaves free
+  // Second read port of every bank, taken when the engine leaves it free
   input  logic [ORD_BANKS-1:0]     eng_re2,
-  output logic                     re2,
-  output logic [ORD_BANK_W-1:0]    bank,
-  output logic [ORD_ROW_AW-1:0]    raddr2,
-  input  logic                     gnt2,
+  output logic [ORD_BANKS-1:0]     re2,
+  output logic [ORD_ROW_AW-1:0]    raddr2 [ORD_BANKS],
+  input  logic [ORD_BANKS-1:0]     gnt2,
   input  logic [ROW_W-1:0]         rdata2 [ORD_BANKS],
 
   // Other writes in this cycle, the main slot before its accept is known
@@ -23,10 +22,11 @@ module gob_ordtab_sweep
   input  logic [ORD_BANKS-1:0]     eng_we,
   input  logic [ORD_ROW_AW-1:0]    eng_row [ORD_BANKS],
 
-  // Clear of stale entries in the swept row, asked for and done
-  output logic                     wreq,
-  output logic                     we,
-  output logic [ORD_WAYS-1:0]      wmask,
+  // Clears of stale entries, one row per bank, asked for and done
+  output logic [ORD_BANKS-1:0]     wreq,
+  output logic [ORD_BANKS-1:0]     we,
+  output logic [ORD_ROW_AW-1:0]    waddr [ORD_BANKS],
+  output logic [ORD_WAYS-1:0]      wmask [ORD_BANKS],
 
   // Stash entries
   input  gob_ord_entry_t           stash_entry [STASH_ENTRIES],
@@ -34,21 +34,14 @@ module gob_ordtab_sweep
   output logic                     stash_clr,
   output logic [STASH_W-1:0]       stash_idx,
 
-  // Epoch of one book at a time, and the end of each pass over every row and the stash
-  output logic [BOOK_W-1:0]        sweep_book,
-  input  logic [EPOCH_W-1:0]       sweep_epoch,
+  // Epochs of the books under check, and the end of each pass over every row and the stash
+  output logic [ORD_SWEEP_LOOKUPS-1:0][BOOK_W-1:0]  sweep_book,
+  input  logic [ORD_SWEEP_LOOKUPS-1:0][EPOCH_W-1:0] sweep_epoch,
   output logic                     pass_done
 );
 
-  typedef enum logic [2:0] {
-    SW_READ,
-    SW_WAIT,
-    SW_DATA,
-    SW_CHECK0,
-    SW_CHECK1,
-    SW_WRITE,
-    SW_STASH
-  } sweep_state_e;
+  localparam int unsigned STASH_LOOKUP = ORD_BANKS * ORD_WAYS;
+  localparam logic [ORD_ROW_AW-1:0] LAST_ROW = ORD_ROW_AW'(ORD_ROWS - 1);
 
   // Fields of an entry that decide whether it is stale
   typedef struct packed {
@@ -57,149 +50,167 @@ module gob_ordtab_sweep
     logic [BOOK_W-1:0]  book;
   } sweep_tag_t;
 
-  sweep_state_e          state_q;
-  logic [ORD_BANK_W-1:0] bank_q;
-  logic [ORD_ROW_AW-1:0] row_q;
-  logic [STASH_W-1:0]    stash_idx_q;
-  logic                  dirty_q;
-  logic [ORD_WAYS-1:0]   stale_q;
-  sweep_tag_t            row_tag [ORD_WAYS];
-  sweep_tag_t            tag_q [ORD_WAYS];
-  sweep_tag_t            stash_tag;
-  logic                  row_hit;
-  logic                  bank_free;
-  logic                  last_row;
-  logic                  last_bank;
-  logic                  pass_done_q;
-  logic                  stash_visit;
+  logic [ORD_BANKS-1:0]     lane_done;
 
-  // Writes to the swept row since its read
-  assign row_hit = (main_valid && (main_bank == bank_q) && (main_row == row_q))
-                || (eng_we[bank_q] && (eng_row[bank_q] == row_q));
-  assign bank_free = !(main_valid && (main_bank == bank_q)) && !eng_we[bank_q];
+  // Rows checked, read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ORD_BANKS-1:0]     row_done;
+  logic [ORD_ROW_AW-1:0]    row_checked [ORD_BANKS];
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                     pass_now;
+  logic [STASH_W-1:0]       stash_idx_q;
+  logic [STASH_W-1:0]       stash_seen_q;
+  logic                     pass_done_q;
+  sweep_tag_t               stash_tag;
 
-  // Read the row when the engine leaves the port free
-  assign re2    = enable && (state_q == SW_READ) && !eng_re2[bank_q];
-  assign bank   = bank_q;
-  assign raddr2 = row_q;
+  // One pipelined lane per bank: read, data, epoch check, clear
+  // A lane that cannot finish its oldest row drops the younger reads and reads them again
+  // later, so rows are checked in order and no row data has to wait for a busy write port.
+  for (genvar b = 0; b < ORD_BANKS; b++) begin : g_lane
+    logic [ORD_ROW_AW-1:0] next_q;
+    logic                  issued_q;
+    logic                  done_q;
+    logic [3:1]            valid_q;
+    logic [ORD_ROW_AW-1:0] row_q [1:4];
+    logic [4:1]            dirty_q;
+    logic                  valid4_q;
+    sweep_tag_t            tag_q [ORD_WAYS];
+    logic [ORD_WAYS-1:0]   stale_q;
+    logic [ORD_WAYS-1:0]   stale_d;
+    logic                  bank_free;
+    logic                  issue;
+    logic                  finish;
+    logic                  stall;
+    logic                  again;
+    logic [4:0]            hit;
 
-  // Look up the epoch of the entry under check
+    // Find other writes to the rows in flight
+    always_comb begin
+      bank_free = !(main_valid && (main_bank == ORD_BANK_W'(unsigned'(b)))) && !eng_we[b];
+      hit[0] = (main_valid && (main_bank == ORD_BANK_W'(unsigned'(b))) && (main_row == next_q))
+            || (eng_we[b] && (eng_row[b] == next_q));
+      for (int unsigned k = 1; k <= 4; k++) begin
+        hit[k] = (main_valid && (main_bank == ORD_BANK_W'(unsigned'(b))) && (main_row == row_q[k]))
+              || (eng_we[b] && (eng_row[b] == row_q[k]));
+      end
+    end
+
+    // Settle the oldest row
+    // A row with no stale entry is done whatever was written since its read, because every
+    // write since then placed a current entry.
+    assign wreq[b]  = valid4_q && (stale_q != '0) && !dirty_q[4];
+    assign we[b]    = wreq[b] && bank_free;
+    assign waddr[b] = row_q[4];
+    assign wmask[b] = stale_q;
+    assign finish   = valid4_q && ((stale_q == '0) || (!dirty_q[4] && bank_free));
+    assign stall    = valid4_q && !finish;
+    assign again    = stall && dirty_q[4];
+
+    // Read the next row while the lane flows
+    assign issue     = re2[b] && gnt2[b];
+    assign re2[b]    = enable && !done_q && !issued_q && !stall && !eng_re2[b];
+    assign raddr2[b] = next_q;
+
+    // Check the epochs of the row's entries
+    always_comb begin
+      for (int unsigned way = 0; way < ORD_WAYS; way++) begin
+        sweep_book[b*ORD_WAYS+way] = tag_q[way].book;
+        stale_d[way] = tag_q[way].valid && (tag_q[way].epoch != sweep_epoch[b*ORD_WAYS+way]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        next_q   <= '0;
+        issued_q <= 1'b0;
+        done_q   <= 1'b0;
+        valid_q  <= '0;
+        valid4_q <= 1'b0;
+        dirty_q  <= '0;
+        stale_q  <= '0;
+        for (int unsigned k = 1; k <= 4; k++) begin
+          row_q[k] <= '0;
+        end
+      end else if (stall) begin
+        // Drop the younger reads and wait on the oldest row, or read it again
+        valid_q    <= '0;
+        valid4_q   <= !again;
+        dirty_q[4] <= dirty_q[4] || hit[4];
+        next_q     <= again ? row_q[4] : row_q[4] + 1'b1;
+        issued_q   <= !again && (row_q[4] == LAST_ROW);
+      end else begin
+        valid_q    <= {valid_q[2:1], issue};
+        valid4_q   <= valid_q[3];
+        dirty_q    <= {dirty_q[3:1] | hit[3:1], hit[0]};
+        stale_q    <= stale_d;
+        row_q[1]   <= next_q;
+        row_q[2]   <= row_q[1];
+        row_q[3]   <= row_q[2];
+        row_q[4]   <= row_q[3];
+        if (issue) begin
+          next_q   <= next_q + 1'b1;
+          issued_q <= next_q == LAST_ROW;
+        end
+        if (finish && (row_q[4] == LAST_ROW)) begin
+          done_q <= 1'b1;
+        end
+        if (pass_now) begin
+          done_q   <= 1'b0;
+          issued_q <= 1'b0;
+        end
+      end
+    end
+
+    // Capture the row in the cycle its read returns
+    always_ff @(posedge clk) begin
+      for (int unsigned way = 0; way < ORD_WAYS; way++) begin
+        // Only the fields of the stale check are kept from the entry
+        /* verilator lint_off UNUSEDSIGNAL */
+        gob_ord_entry_t entry;
+        /* verilator lint_on UNUSEDSIGNAL */
+        entry = rdata2[b][way*ORD_ENTRY_W+:ORD_ENTRY_W];
+        tag_q[way].valid <= valid_q[2] && entry.valid;
+        tag_q[way].epoch <= entry.epoch;
+        tag_q[way].book  <= entry.book[BOOK_W-1:0];
+      end
+    end
+
+    assign lane_done[b]   = done_q;
+    assign row_done[b]    = finish;
+    assign row_checked[b] = row_q[4];
+  end
+
+  // Check one stash entry a cycle, leaving the entries in motion to the engine
   assign stash_tag.valid = stash_entry[stash_idx_q].valid;
   assign stash_tag.epoch = stash_entry[stash_idx_q].epoch;
   assign stash_tag.book  = stash_entry[stash_idx_q].book[BOOK_W-1:0];
 
-  always_comb begin
-    case (state_q)
-      SW_CHECK0: sweep_book = tag_q[0].book;
-      SW_CHECK1: sweep_book = tag_q[1].book;
-      SW_STASH:  sweep_book = stash_tag.book;
-      SW_READ, SW_WAIT, SW_DATA, SW_WRITE: sweep_book = '0;
-      default:   sweep_book = '0;
-    endcase
-  end
-
-  // Clear stale entries, lowest priority on the bank write port
-  // The bank port takes the request below the main slot and the engine. A request that meets
-  // a main slot that is then rejected writes without being counted, and repeats the same clear.
-  assign wreq  = (state_q == SW_WRITE) && !dirty_q;
-  assign we    = wreq && bank_free;
-  assign wmask = stale_q;
-
-  // A stash entry in motion belongs to the engine and is left alone
-  assign stash_visit = state_q == SW_STASH;
-  assign stash_clr   = stash_visit && stash_tag.valid && !stash_reserved[stash_idx_q]
-                  && (stash_tag.epoch != sweep_epoch);
+  assign sweep_book[STASH_LOOKUP] = stash_tag.book;
+  assign stash_clr = enable && stash_tag.valid && !stash_reserved[stash_idx_q]
+                  && (stash_tag.epoch != sweep_epoch[STASH_LOOKUP]);
   assign stash_idx = stash_idx_q;
 
-  assign last_row  = row_q == ORD_ROW_AW'(ORD_ROWS - 1);
-  assign last_bank = bank_q == ORD_BANK_W'(ORD_BANKS - 1);
+  // End the pass with one whole round of the stash after the last row of every bank
+  assign pass_now = enable && (&lane_done) && (stash_seen_q == STASH_W'(STASH_ENTRIES - 1));
 
-  // Step through the rows of every bank, one stash entry after each row
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q     <= SW_READ;
-      bank_q      <= '0;
-      row_q       <= '0;
-      stash_idx_q <= '0;
-      dirty_q     <= 1'b0;
-      stale_q     <= '0;
-      pass_done_q <= 1'b0;
+      stash_idx_q  <= '0;
+      stash_seen_q <= '0;
+      pass_done_q  <= 1'b0;
     end else begin
-      dirty_q     <= dirty_q || row_hit;
-      pass_done_q <= stash_visit && last_row && last_bank;
-      case (state_q)
-        SW_READ: begin
-          if (re2 && gnt2) begin
-            state_q <= SW_WAIT;
-            dirty_q <= row_hit;
-          end
-        end
-        SW_WAIT: begin
-          state_q <= SW_DATA;
-        end
-        SW_DATA: begin
-          state_q <= SW_CHECK0;
-        end
-        SW_CHECK0: begin
-          stale_q[0] <= tag_q[0].valid && (tag_q[0].epoch != sweep_epoch);
-          state_q    <= SW_CHECK1;
-        end
-        SW_CHECK1: begin
-          stale_q[1] <= tag_q[1].valid && (tag_q[1].epoch != sweep_epoch);
-          if (stale_q[0] || (tag_q[1].valid && (tag_q[1].epoch != sweep_epoch))) begin
-            state_q <= SW_WRITE;
-          end else begin
-            state_q <= SW_STASH;
-          end
-        end
-        SW_WRITE: begin
-          // Read the row again when it changed, so a new entry is never cleared
-          if (dirty_q) begin
-            state_q <= SW_READ;
-          end else if (bank_free) begin
-            state_q <= SW_STASH;
-          end
-        end
-        SW_STASH: begin
-          stash_idx_q <= stash_idx_q + 1'b1;
-          state_q     <= SW_READ;
-          row_q       <= row_q + 1'b1;
-          if (last_row) begin
-            bank_q <= bank_q + 1'b1;
-          end
-        end
-        default: begin
-          state_q <= SW_READ;
-        end
-      endcase
-    end
-  end
-
-  // The stash index steps once a row and the rows of a pass are a multiple of the stash, so
-  // every stash entry is checked in every pass
-  assign pass_done = pass_done_q;
-
-  // Pick out the fields of the stale check
-  always_comb begin
-    for (int unsigned way = 0; way < ORD_WAYS; way++) begin
-      // Only the fields of the stale check are kept from the entry
-      /* verilator lint_off UNUSEDSIGNAL */
-      gob_ord_entry_t entry;
-      /* verilator lint_on UNUSEDSIGNAL */
-      entry               = rdata2[bank_q][way*ORD_ENTRY_W+:ORD_ENTRY_W];
-      row_tag[way].valid  = entry.valid;
-      row_tag[way].epoch  = entry.epoch;
-      row_tag[way].book   = entry.book[BOOK_W-1:0];
-    end
-  end
-
-  // Capture the row in the cycle its read returns
-  always_ff @(posedge clk) begin
-    if (state_q == SW_DATA) begin
-      for (int unsigned way = 0; way < ORD_WAYS; way++) begin
-        tag_q[way] <= row_tag[way];
+      pass_done_q <= pass_now;
+      if (enable) begin
+        stash_idx_q <= stash_idx_q + 1'b1;
+      end
+      if (!enable || !(&lane_done) || pass_now) begin
+        stash_seen_q <= '0;
+      end else begin
+        stash_seen_q <= stash_seen_q + 1'b1;
       end
     end
   end
+
+  assign pass_done = pass_done_q;
 
 endmodule

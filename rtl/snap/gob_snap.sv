@@ -183,7 +183,9 @@ module gob_snap
 
   // Look up epochs
   assign bookst.epoch_s3        = epoch_q[book.book];
-  assign bookst.sweep_epoch     = epoch_q[bookst.sweep_book];
+  for (genvar lookup = 0; lookup < ORD_SWEEP_LOOKUPS; lookup++) begin : g_sweep_epoch
+    assign bookst.sweep_epoch[lookup] = epoch_q[bookst.sweep_book[lookup]];
+  end
   assign bookst.far_sweep_epoch = epoch_q[bookst.far_sweep_book];
   assign bookst.rc_epoch        = epoch_q[bookst.rc_book];
 

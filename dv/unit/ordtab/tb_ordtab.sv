@@ -147,7 +147,9 @@ module tb_ordtab;
   end
 
   assign bookst_bus.epoch_s3          = book_epoch[book_bus.book];
-  assign bookst_bus.sweep_epoch       = book_epoch[bookst_bus.sweep_book];
+  for (genvar lookup = 0; lookup < ORD_SWEEP_LOOKUPS; lookup++) begin : g_sweep_epoch
+    assign bookst_bus.sweep_epoch[lookup] = book_epoch[bookst_bus.sweep_book[lookup]];
+  end
   assign bookst_bus.state_s12         = ST_LIVE;
   assign bookst_bus.state_changed_s12 = 1'b0;
 
@@ -766,8 +768,13 @@ module tb_ordtab;
     for (int unsigned book = 0; book < NUM_BOOKS; book++) begin
       new_epoch(book);
     end
-    // Reuse stale slots while the sweeper runs over them
-    random_mix(6000, 80);
+    // Reuse stale slots, first with the sweeper held so that the engine meets stale entries
+    // in the stash, then while the sweeper runs over them
+    $display("[%0d] sweep: held for 3000 slots", cycle);
+    force u_dut.u_sweep.enable = 1'b0;
+    random_mix(3000, 80);
+    release u_dut.u_sweep.enable;
+    random_mix(3000, 80);
     wait_passes(2);
     scan_stale("after two sweep passes");
     empty_table();

@@ -450,7 +450,9 @@ module gob_snap_tb #(
 
     // Lookups and pulses
     book.book             = BOOK_W'($urandom_range(0, NUM_BOOKS - 1));
-    bookst.sweep_book     = BOOK_W'($urandom_range(0, NUM_BOOKS - 1));
+    for (int lookup = 0; lookup < ORD_SWEEP_LOOKUPS; lookup++) begin
+      bookst.sweep_book[lookup] = BOOK_W'($urandom_range(0, NUM_BOOKS - 1));
+    end
     bookst.far_sweep_book = BOOK_W'($urandom_range(0, NUM_BOOKS - 1));
     bookst.rc_book        = BOOK_W'($urandom_range(0, NUM_BOOKS - 1));
     bookst.sweep_pass     = pulse_ord;
@@ -466,8 +468,12 @@ module gob_snap_tb #(
     if (bookst.epoch_s3 !== 4'(model_epoch[book.book])) begin
       fail($sformatf("epoch_s3 of book %0d is %0d", book.book, bookst.epoch_s3));
     end
-    if (bookst.sweep_epoch !== 4'(model_epoch[bookst.sweep_book])
-        || bookst.far_sweep_epoch !== 4'(model_epoch[bookst.far_sweep_book])
+    for (int lookup = 0; lookup < ORD_SWEEP_LOOKUPS; lookup++) begin
+      if (bookst.sweep_epoch[lookup] !== 4'(model_epoch[bookst.sweep_book[lookup]])) begin
+        fail($sformatf("sweep epoch lookup %0d mismatch", lookup));
+      end
+    end
+    if (bookst.far_sweep_epoch !== 4'(model_epoch[bookst.far_sweep_book])
         || bookst.rc_epoch !== 4'(model_epoch[bookst.rc_book])) begin
       fail("epoch lookup mismatch");
     end
