@@ -18,9 +18,9 @@ interface gob_bookst_if;
   logic [ORD_SWEEP_LOOKUPS-1:0][EPOCH_W-1:0] sweep_epoch;
   logic               sweep_pass;
 
-  // Far-store sweeper lookup, combinational, and the end of each of its passes
-  logic [BOOK_W-1:0]  far_sweep_book;
-  logic [EPOCH_W-1:0] far_sweep_epoch;
+  // Far-store sweeper lookups, combinational, and the end of each of its passes
+  logic [FAR_SWEEP_LOOKUPS-1:0][BOOK_W-1:0]  far_sweep_book;
+  logic [FAR_SWEEP_LOOKUPS-1:0][EPOCH_W-1:0] far_sweep_epoch;
   logic               far_sweep_pass;
 
   // Recentering engines' lookup, combinational, and a book that lost a level it evicted

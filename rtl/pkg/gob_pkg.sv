@@ -90,6 +90,9 @@ package gob_pkg;
   // Far store
   localparam int unsigned FAR_BANKS      = 4;
   localparam int unsigned FAR_WAYS       = 4;
+
+  // Epoch lookups of the far-store sweeper, one per way of a row
+  localparam int unsigned FAR_SWEEP_LOOKUPS = FAR_WAYS;
   localparam int unsigned FAR_ROW_AW     = $clog2(FAR_ROWS);
   localparam int unsigned FAR_BUCKET_TICKS = 64;
   localparam int unsigned FAR_BUCKETS    = RANGE_TICKS / FAR_BUCKET_TICKS;
