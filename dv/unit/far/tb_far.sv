@@ -101,7 +101,9 @@ module tb_far;
   end
 
   // Book epochs for the sweeper
-  assign bookst_bus.far_sweep_epoch = EPOCH_W'(epoch_of[bookst_bus.far_sweep_book]);
+  for (genvar lookup = 0; lookup < FAR_SWEEP_LOOKUPS; lookup++) begin : g_sweep_epoch
+    assign bookst_bus.far_sweep_epoch[lookup] = EPOCH_W'(epoch_of[bookst_bus.far_sweep_book[lookup]]);
+  end
 
   task automatic fail(string what);
     errors++;
