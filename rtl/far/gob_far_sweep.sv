@@ -16,7 +16,7 @@ module gob_far_sweep
     input  logic                            data_valid,
     input  gob_far_entry_t                  entries   [FAR_WAYS],
 
-    // Writes and claims that make the swept row out of date
+    // Writes and claims that make a swept row out of date
     input gob_far_write_t                  pending    [FAR_BANKS][WBUF_DEPTH],
     input logic                            plan_valid,
     input logic           [FAR_BANK_W-1:0] plan_bank,
@@ -32,124 +32,151 @@ module gob_far_sweep
     output logic           push,
     output gob_far_write_t push_write,
 
-    // Epoch of one book at a time, and the end of each pass
-    output logic [ BOOK_W-1:0] epoch_book,
-    input  logic [EPOCH_W-1:0] epoch,
-    output logic               pass
+    // Epochs of the books of one row, and the end of each pass
+    output logic [FAR_SWEEP_LOOKUPS-1:0][ BOOK_W-1:0] epoch_book,
+    input  logic [FAR_SWEEP_LOOKUPS-1:0][EPOCH_W-1:0] epoch,
+    output logic                                      pass
 );
 
-  typedef enum logic [2:0] {
-    SW_READ,
-    SW_WAIT,
-    SW_CHECK,
-    SW_WRITE
-  } sweep_state_e;
+  localparam far_row_t LAST_ROW = far_row_t'(FAR_ROWS - 1);
+  localparam logic [FAR_BANK_W-1:0] LAST_BANK = FAR_BANK_W'(FAR_BANKS - 1);
 
-  sweep_state_e                    state_q;
+  // Rows in flight, read (R1), data (R2), epoch check (C) and clear (W)
   logic           [FAR_BANK_W-1:0] bank_q;
-  far_row_t                        row_q;
-  logic           [ FAR_WAY_W-1:0] way_q;
+  far_row_t                        next_q;
+  logic                            issued_q;
+  logic           [           2:1] read_q;
+  far_row_t                        read_row_q  [1:2];
+  logic                            check_q;
+  far_row_t                        check_row_q;
+  logic                            check_dirty_q;
   gob_far_entry_t                  tag_q       [FAR_WAYS];
+  logic                            clear_q;
+  far_row_t                        clear_row_q;
+  logic                            clear_dirty_q;
   logic           [  FAR_WAYS-1:0] stale_q;
-  logic                            dirty_q;
-  logic                            row_pending;
-  logic                            row_claimed;
-  logic                            row_read;
-  logic                            last_row;
+  logic           [  FAR_WAYS-1:0] stale_d;
+  logic                            issue;
+  logic                            again;
+  logic                            finish;
+  logic                            stall;
 
-  assign req  = init_done && state_q == SW_READ;
-  assign bank = bank_q;
-  assign row  = row_q;
-
-  // Writes waiting or planned for the swept row
-  always_comb begin
-    row_pending = 1'b0;
+  // Find waiting writes and claims on a row of the swept bank
+  function automatic logic row_pending(input gob_far_write_t waiting[WBUF_DEPTH],
+                                       input far_row_t swept);
+    logic found;
+    found = 1'b0;
     for (int unsigned index = 0; index < WBUF_DEPTH; index++) begin
-      if (pending[bank_q][index].valid && pending[bank_q][index].row == row_q) begin
-        row_pending = 1'b1;
+      if (waiting[index].valid && waiting[index].row == swept) begin
+        found = 1'b1;
       end
     end
-  end
+    return found;
+  endfunction
 
-  assign row_claimed = (plan_valid && plan_bank == bank_q && plan_row == row_q)
-                    || (claim_valid && claim_bank == bank_q && claim_row == row_q);
-  assign row_read = s10_rd && s10_rows[bank_q] == row_q;
+  function automatic logic row_claimed(input far_row_t swept, input logic [FAR_BANK_W-1:0] at,
+                                       input logic plan_on, input logic [FAR_BANK_W-1:0] plan_at,
+                                       input far_row_t plan_on_row, input logic claim_on,
+                                       input logic [FAR_BANK_W-1:0] claim_at,
+                                       input far_row_t claim_on_row);
+    return (plan_on && plan_at == at && plan_on_row == swept)
+        || (claim_on && claim_at == at && claim_on_row == swept);
+  endfunction
 
-  assign last_row = row_q == far_row_t'(FAR_ROWS - 1);
-
-  // Look up the epoch of one way's book a cycle
-  assign epoch_book = tag_q[way_q].book;
-
-  // The main slot in S10 writes its row directly in the next cycle, so a row it reads is
-  // never freed in the same cycle from the buffer.
-  assign push = state_q == SW_WRITE && push_ok && !dirty_q && !row_claimed && !row_read
-             && stale_q != '0;
+  // Settle the oldest row
+  // The main slot in S10 writes its row directly in the next cycle, so a row it reads is never
+  // freed in the same cycle from the buffer. A row with no stale way needs no write and is done.
+  assign again = clear_q && (stale_q != '0)
+              && (clear_dirty_q
+                  || row_claimed(clear_row_q, bank_q, plan_valid, plan_bank, plan_row,
+                                 claim_valid, claim_bank, claim_row)
+                  || (s10_rd && s10_rows[bank_q] == clear_row_q));
+  assign push = clear_q && (stale_q != '0) && !again && push_ok;
+  assign finish = clear_q && ((stale_q == '0) || push);
+  assign stall = clear_q && !finish;
 
   always_comb begin
     push_write       = '0;
     push_write.valid = 1'b1;
-    push_write.row   = row_q;
+    push_write.row   = clear_row_q;
     push_write.mask  = stale_q;
   end
 
-  // Read a row, check its ways, free the stale ones, then go on
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      state_q <= SW_READ;
-      bank_q  <= '0;
-      row_q   <= '0;
-      way_q   <= '0;
-      stale_q <= '0;
-      dirty_q <= 1'b0;
-      pass    <= 1'b0;
-    end else begin
-      pass <= 1'b0;
-      case (state_q)
-        SW_READ: begin
-          if (gnt) begin
-            state_q <= SW_WAIT;
-          end
-        end
-        SW_WAIT: begin
-          if (data_valid) begin
-            state_q <= SW_CHECK;
-            way_q   <= '0;
-            stale_q <= '0;
-            dirty_q <= row_pending || row_claimed;
-          end
-        end
-        SW_CHECK: begin
-          dirty_q <= dirty_q || row_claimed;
-          if (tag_q[way_q].valid && tag_q[way_q].epoch != epoch) begin
-            stale_q[way_q] <= 1'b1;
-          end
-          way_q <= way_q + 1'b1;
-          if (way_q == FAR_WAY_W'(FAR_WAYS - 1)) begin
-            state_q <= SW_WRITE;
-          end
-        end
-        SW_WRITE: begin
-          if (dirty_q || row_claimed || row_read) begin
-            state_q <= SW_READ;
-          end else if (stale_q == '0 || push_ok) begin
-            state_q <= SW_READ;
-            row_q   <= row_q + 1'b1;
-            if (last_row) begin
-              bank_q <= bank_q + 1'b1;
-              if (bank_q == FAR_BANK_W'(FAR_BANKS - 1)) begin
-                pass <= 1'b1;
-              end
-            end
-          end
-        end
-        default: state_q <= SW_READ;
-      endcase
+  // Read the next row of the bank while the rows flow
+  // A bank's rows all sit in the pipeline before the next bank starts, because the bank output
+  // also selects the buffer of the clear.
+  assign req   = init_done && !issued_q && !stall;
+  assign bank  = bank_q;
+  assign row   = next_q;
+  assign issue = req && gnt;
+
+  // Look up the epochs of the row's books, one way each
+  always_comb begin
+    for (int unsigned way = 0; way < FAR_WAYS; way++) begin
+      epoch_book[way] = tag_q[way].book;
+      stale_d[way]    = tag_q[way].valid && tag_q[way].epoch != epoch[way];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == SW_WAIT && data_valid) begin
-      tag_q <= entries;
+    if (!rst_n) begin
+      bank_q        <= '0;
+      next_q        <= '0;
+      issued_q      <= 1'b0;
+      read_q        <= '0;
+      check_q       <= 1'b0;
+      clear_q       <= 1'b0;
+      check_dirty_q <= 1'b0;
+      clear_dirty_q <= 1'b0;
+      stale_q       <= '0;
+      pass          <= 1'b0;
+      read_row_q[1] <= '0;
+      read_row_q[2] <= '0;
+      check_row_q   <= '0;
+      clear_row_q   <= '0;
+    end else if (stall) begin
+      // Drop the younger reads and wait on the oldest row, or read it again
+      pass     <= 1'b0;
+      read_q   <= '0;
+      check_q  <= 1'b0;
+      clear_q  <= !again;
+      next_q   <= again ? clear_row_q : clear_row_q + 1'b1;
+      issued_q <= !again && clear_row_q == LAST_ROW;
+    end else begin
+      pass          <= 1'b0;
+      read_q        <= {read_q[1], issue};
+      read_row_q[1] <= next_q;
+      read_row_q[2] <= read_row_q[1];
+      check_q       <= read_q[2];
+      check_row_q   <= read_row_q[2];
+      check_dirty_q <= row_pending(pending[bank_q], read_row_q[2])
+                    || row_claimed(read_row_q[2], bank_q, plan_valid, plan_bank, plan_row,
+                                   claim_valid, claim_bank, claim_row);
+      clear_q       <= check_q;
+      clear_row_q   <= check_row_q;
+      clear_dirty_q <= check_dirty_q
+                    || row_claimed(check_row_q, bank_q, plan_valid, plan_bank, plan_row,
+                                   claim_valid, claim_bank, claim_row);
+      stale_q       <= stale_d;
+      if (issue) begin
+        next_q   <= next_q + 1'b1;
+        issued_q <= next_q == LAST_ROW;
+      end
+
+      // Go on to the next bank once its last row is settled
+      if (finish && clear_row_q == LAST_ROW) begin
+        bank_q   <= bank_q + 1'b1;
+        issued_q <= 1'b0;
+        pass     <= bank_q == LAST_BANK;
+      end
+    end
+  end
+
+  // Capture the row in the cycle its read returns
+  always_ff @(posedge clk) begin
+    for (int unsigned way = 0; way < FAR_WAYS; way++) begin
+      tag_q[way]       <= entries[way];
+      tag_q[way].valid <= read_q[2] && data_valid && entries[way].valid;
     end
   end
 

@@ -186,7 +186,9 @@ module gob_snap
   for (genvar lookup = 0; lookup < ORD_SWEEP_LOOKUPS; lookup++) begin : g_sweep_epoch
     assign bookst.sweep_epoch[lookup] = epoch_q[bookst.sweep_book[lookup]];
   end
-  assign bookst.far_sweep_epoch = epoch_q[bookst.far_sweep_book];
+  for (genvar lookup = 0; lookup < FAR_SWEEP_LOOKUPS; lookup++) begin : g_far_sweep_epoch
+    assign bookst.far_sweep_epoch[lookup] = epoch_q[bookst.far_sweep_book[lookup]];
+  end
   assign bookst.rc_epoch        = epoch_q[bookst.rc_book];
 
   // Find pass boundaries

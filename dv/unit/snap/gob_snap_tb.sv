@@ -453,7 +453,9 @@ module gob_snap_tb #(
     for (int lookup = 0; lookup < ORD_SWEEP_LOOKUPS; lookup++) begin
       bookst.sweep_book[lookup] = BOOK_W'($urandom_range(0, NUM_BOOKS - 1));
     end
-    bookst.far_sweep_book = BOOK_W'($urandom_range(0, NUM_BOOKS - 1));
+    for (int lookup = 0; lookup < FAR_SWEEP_LOOKUPS; lookup++) begin
+      bookst.far_sweep_book[lookup] = BOOK_W'($urandom_range(0, NUM_BOOKS - 1));
+    end
     bookst.rc_book        = BOOK_W'($urandom_range(0, NUM_BOOKS - 1));
     bookst.sweep_pass     = pulse_ord;
     bookst.far_sweep_pass = pulse_far;
@@ -473,8 +475,12 @@ module gob_snap_tb #(
         fail($sformatf("sweep epoch lookup %0d mismatch", lookup));
       end
     end
-    if (bookst.far_sweep_epoch !== 4'(model_epoch[bookst.far_sweep_book])
-        || bookst.rc_epoch !== 4'(model_epoch[bookst.rc_book])) begin
+    for (int lookup = 0; lookup < FAR_SWEEP_LOOKUPS; lookup++) begin
+      if (bookst.far_sweep_epoch[lookup] !== 4'(model_epoch[bookst.far_sweep_book[lookup]])) begin
+        fail($sformatf("far sweep epoch lookup %0d mismatch", lookup));
+      end
+    end
+    if (bookst.rc_epoch !== 4'(model_epoch[bookst.rc_book])) begin
       fail("epoch lookup mismatch");
     end
     model_slot(pipe.s[12]);
