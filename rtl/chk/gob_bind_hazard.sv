@@ -30,7 +30,12 @@ bind gob_hazard gob_hazard_chk u_hazard_chk (
     .stall_engine    (stat.stall_engine),
     .stall_replay    (stat.stall_replay),
     .stall_park_full (stat.stall_park_full),
-    .stall_clear_wait(stat.stall_clear_wait)
+    .stall_clear_wait(stat.stall_clear_wait),
+    .clear_wait      (u_issue.clear_wait),
+    .clear_wait_new  (u_issue.wait_new_q),
+    .clear_held      (u_issue.hold_q),
+    .clear_held_evt  (u_issue.hold_evt_q),
+    .clear_hold_go   (u_issue.hold_go)
 );
 
 bind gob_hazard_park gob_hazard_park_chk #(
@@ -39,6 +44,7 @@ bind gob_hazard_park gob_hazard_park_chk #(
     .clk         (clk),
     .rst_n       (rst_n),
     .clear_accept(clear_accept),
+    .clear_hold_go(clear_hold_go),
     .clear_pick  (clear_pick),
     .free        (free),
     .bound       (bound),

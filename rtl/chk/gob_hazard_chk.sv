@@ -32,7 +32,12 @@ module gob_hazard_chk
     input logic                         stall_engine,
     input logic                         stall_replay,
     input logic                         stall_park_full,
-    input logic                         stall_clear_wait
+    input logic                         stall_clear_wait,
+    input logic                         clear_wait,
+    input logic                         clear_wait_new,
+    input logic                         clear_held,
+    input gob_event_t                   clear_held_evt,
+    input logic                         clear_hold_go
 );
 
   localparam int unsigned ENGINE_GAP = 19;
@@ -45,11 +50,29 @@ module gob_hazard_chk
 
   assign replace_add_due = older_valid && older_kind == SLOT_EVENT && older_evt.etype == EV_REPLACE;
 
-  // Issue an accepted beat at once
+  // Issue an accepted beat at once, unless it is a CLEAR that found no free queue
   a_event_issued :
   assert property (@(posedge clk) disable iff (!rst_n)
-    evt_valid |-> issue_valid && issue_kind == SLOT_EVENT && !issue_replay
+    (evt_valid && !clear_wait_new) |-> issue_valid && issue_kind == SLOT_EVENT && !issue_replay
                   && issue_evt == evt_beat);
+
+  // Take no beat while a CLEAR waits, and issue the CLEAR itself when it goes
+  a_no_beat_behind_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (clear_held || (evt_valid && clear_wait_new)) |-> !beat_accept);
+
+  a_waiting_clear_issued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    clear_hold_go |-> issue_valid && issue_kind == SLOT_EVENT && !issue_replay
+                      && issue_evt.etype == EV_CLEAR
+                      && issue_evt == (clear_held ? clear_held_evt : evt_beat));
+
+  // Count a CLEAR wait only where a CLEAR waited
+  a_clear_wait_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) stall_clear_wait |-> $past(clear_wait));
+
+  c_clear_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) clear_held);
 
   // Take no beat in a cycle that a stall cause holds
   a_no_beat_on_stall :

@@ -9,6 +9,7 @@ module gob_hazard_park_chk
     input logic rst_n,
 
     input logic                   clear_accept,
+    input logic                   clear_hold_go,
     input logic [PARK_QUEUES-1:0] clear_pick,
     input logic [PARK_QUEUES-1:0] free,
     input logic [PARK_QUEUES-1:0] bound,
@@ -60,10 +61,13 @@ module gob_hazard_park_chk
   a_commit_held :
   assert property (@(posedge clk) disable iff (!rst_n) commit |-> wr[s3_queue] != rd[s3_queue]);
 
-  // Find a queue for every CLEAR taken
+  // Reserve a queue for a CLEAR taken while one is free, and for a waiting CLEAR when it goes
   a_clear_queue :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !PARK_ON_CLEAR || !clear_accept || (|(clear_pick & free)));
+    !PARK_ON_CLEAR || !((clear_accept && (|free)) || clear_hold_go) || (|(clear_pick & free)));
+
+  a_clear_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(clear_accept && clear_hold_go));
 
   // Grant at most one claim, only when asked
   a_claim_gnt :

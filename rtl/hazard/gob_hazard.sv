@@ -41,7 +41,10 @@ module gob_hazard
   // Park queue links
   logic                      older_replace;
   logic       [PARK_Q_W-1:0] clear_queue;
-  logic                      clear_room;
+  logic                      clear_free_any;
+  logic       [PARK_Q_W-1:0] clear_free_queue;
+  logic                      clear_hold_go;
+  logic                      clear_held;
   logic                      park_room;
   logic                      s3_event;
   logic                      s3_park;
@@ -72,8 +75,11 @@ module gob_hazard
       .older_queue      (stage_q[2].park_queue),
       .older_evt        (stage_q[2].evt),
       .clear_queue      (clear_queue),
-      .clear_room       (clear_room),
+      .clear_free_any   (clear_free_any),
+      .clear_free_queue (clear_free_queue),
       .park_room        (park_room),
+      .clear_hold_go    (clear_hold_go),
+      .clear_held       (clear_held),
       .replay_count     (replay_count),
       .replay_evt       (replay_evt),
       .replay_queue     (replay_queue),
@@ -87,9 +93,9 @@ module gob_hazard
       .stall_clear_wait (stat.stall_clear_wait)
   );
 
-  // Count the new events that may still reach S3
+  // Count the new events that may still reach S3, a waiting CLEAR included
   always_comb begin
-    pending_events = 3'(evt.valid) + 3'(evt.beat_accept);
+    pending_events = 3'(evt.valid) + 3'(evt.beat_accept) + 3'(clear_held);
     for (int unsigned k = 2; k <= 3; k++) begin
       if (stage_q[k].valid && stage_q[k].kind == SLOT_EVENT && !stage_q[k].replay) begin
         pending_events = pending_events + 1'b1;
@@ -115,8 +121,10 @@ module gob_hazard
       .clk              (clk),
       .rst_n            (rst_n),
       .clear_accept     (evt.clear_accept),
-      .held_not_clear   (evt.held_not_clear),
+      .clear_hold_go    (clear_hold_go),
       .clear_queue      (clear_queue),
+      .clear_free_any   (clear_free_any),
+      .clear_free_queue (clear_free_queue),
       .s3_event         (s3_event),
       .s3_replay        (stage_q[3].replay),
       .s3_queue         (stage_q[3].park_queue),
@@ -127,7 +135,6 @@ module gob_hazard
       .later_tracked    (later_tracked),
       .later_book       (later_book),
       .pending_events   (pending_events),
-      .clear_room       (clear_room),
       .park_room        (park_room),
       .replay_pop       (replay_pop),
       .replay_count     (replay_count),

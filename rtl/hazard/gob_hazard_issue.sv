@@ -18,8 +18,13 @@ module gob_hazard_issue
     input logic       [PARK_Q_W-1:0] older_queue,
     input gob_event_t                older_evt,
     input logic       [PARK_Q_W-1:0] clear_queue,
-    input logic                      clear_room,
+    input logic                      clear_free_any,
+    input logic       [PARK_Q_W-1:0] clear_free_queue,
     input logic                      park_room,
+
+    // A CLEAR that found no free queue waits here, and goes when one is free
+    output logic                     clear_hold_go,
+    output logic                     clear_held,
 
     // Prefetched replay entries
     input  logic       [         2:0] replay_count,
@@ -61,6 +66,16 @@ module gob_hazard_issue
   logic                      replay_ok;
   logic                      replay_ready;
   logic                      replay_second;
+
+  logic                      wait_new_q;
+  logic                      hold_q;
+  gob_event_t                hold_evt_q;
+  logic                      held;
+  gob_event_t                held_evt;
+  logic                      clear_wait;
+  logic                      slot_open;
+  logic                      hold_go;
+  logic                      beat_go;
 
   logic                      add_req;
   logic                      replay_req;
@@ -116,7 +131,33 @@ module gob_hazard_issue
     end
   end
 
-  assign evt.accept_next = init_done && plan == PLAN_OPEN && clear_room && park_room;
+  // Hold a CLEAR that finds no free queue in the input stage, with tready low behind it
+  // The wait is known from the handshake itself, so the beat behind the CLEAR is never taken
+  // into a slot that the CLEAR has not yet used.
+  assign held       = hold_q || (evt.valid && wait_new_q);
+  assign held_evt   = hold_q ? hold_evt_q : evt.evt;
+  assign clear_wait = held || (evt.clear_accept && !clear_free_any);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wait_new_q <= 1'b0;
+      hold_q     <= 1'b0;
+    end else begin
+      wait_new_q <= evt.clear_accept && !clear_free_any;
+      hold_q     <= held && !hold_go;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (held) begin
+      hold_evt_q <= held_evt;
+    end
+  end
+
+  assign clear_hold_go = hold_go;
+  assign clear_held    = hold_q;
+
+  assign evt.accept_next = init_done && plan == PLAN_OPEN && park_room && !clear_wait;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -152,12 +193,16 @@ module gob_hazard_issue
     end
   end
 
-  // Choose the source: REPLACE_ADD, reserved engine slot, replay, beat, then any engine
+  // Choose the source: REPLACE_ADD, reserved engine slot, replay, waiting CLEAR, beat, then
+  // any engine
   always_comb begin
     add_req = older_replace;
     replay_req = !add_req && plan_now_q == PLAN_REPLAY && replay_ready;
+    slot_open = !add_req && !replay_req && !(engine_wants && plan_now_q == PLAN_ENGINE);
+    hold_go = held && clear_free_any && slot_open;
+    beat_go = evt.valid && !wait_new_q;
     engine_req = !add_req && engine_wants
-              && (plan_now_q == PLAN_ENGINE || (!replay_req && !evt.valid));
+              && (plan_now_q == PLAN_ENGINE || (!replay_req && !hold_go && !beat_go));
 
     issue_slot = '0;
     gnt = '0;
@@ -179,7 +224,12 @@ module gob_hazard_issue
       issue_slot.replay     = 1'b1;
       issue_slot.park_queue = replay_queue;
       issue_slot.evt        = replay_evt;
-    end else if (evt.valid) begin
+    end else if (hold_go) begin
+      issue_slot.valid      = 1'b1;
+      issue_slot.kind       = SLOT_EVENT;
+      issue_slot.park_queue = clear_free_queue;
+      issue_slot.evt        = held_evt;
+    end else if (beat_go) begin
       issue_slot.valid = 1'b1;
       issue_slot.kind  = SLOT_EVENT;
       issue_slot.evt   = evt.evt;
@@ -215,7 +265,7 @@ module gob_hazard_issue
       stall_replay_q     <= init_done && !evt.replace_accept
                          && (plan == PLAN_REPLAY || plan == PLAN_ADD);
       stall_park_full_q <= init_done && plan == PLAN_OPEN && !park_room;
-      stall_clear_wait_q <= init_done && plan == PLAN_OPEN && park_room && !clear_room;
+      stall_clear_wait_q <= init_done && plan == PLAN_OPEN && park_room && clear_wait;
     end
   end
 

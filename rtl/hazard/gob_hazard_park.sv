@@ -9,10 +9,13 @@ module gob_hazard_park
     input logic clk,
     input logic rst_n,
 
-    // S0 handshakes and the queue reserved for the CLEAR issued in this cycle
+    // CLEAR handshake in S0, the queue reserved for a CLEAR issued in this cycle, and the
+    // lowest free queue for a CLEAR that waited
     input  logic                clear_accept,
-    input  logic                held_not_clear,
+    input  logic                clear_hold_go,
     output logic [PARK_Q_W-1:0] clear_queue,
+    output logic                clear_free_any,
+    output logic [PARK_Q_W-1:0] clear_free_queue,
 
     // S3 slot and its book
     input  logic                      s3_event,
@@ -29,7 +32,6 @@ module gob_hazard_park
 
     // New events that may still reach S3, the beat planned next excluded
     input  logic [2:0] pending_events,
-    output logic       clear_room,
     output logic       park_room,
 
     // Prefetched replay entries, oldest first
@@ -94,7 +96,6 @@ module gob_hazard_park
   logic             [         CLAIMANTS-1:0] claim_request;
   logic             [            BOOK_W-1:0] claim_book        [CLAIMANTS];
   logic             [       PARK_QUEUES-1:0] claim_release;
-  logic             [       PARK_QUEUES-1:0] free_after;
 
   // S3 decision
   logic             [       PARK_QUEUES-1:0] hit;
@@ -159,9 +160,8 @@ module gob_hazard_park
     end
   end
 
-  // Reserve the lowest free queue for a CLEAR handshake
+  // Reserve the lowest free queue for a CLEAR handshake, or for a CLEAR that waited
   always_comb begin
-    clear_pick       = '0;
     clear_pick_index = '0;
     clear_found      = 1'b0;
     for (int unsigned q = 0; q < PARK_QUEUES; q++) begin
@@ -170,10 +170,17 @@ module gob_hazard_park
         clear_found      = 1'b1;
       end
     end
-    if (PARK_ON_CLEAR && clear_accept && free[clear_pick_index]) begin
+  end
+
+  always_comb begin
+    clear_pick = '0;
+    if (PARK_ON_CLEAR && (clear_accept || clear_hold_go) && clear_found) begin
       clear_pick[clear_pick_index] = 1'b1;
     end
   end
+
+  assign clear_free_any   = !PARK_ON_CLEAR || clear_found;
+  assign clear_free_queue = clear_pick_index;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -243,7 +250,6 @@ module gob_hazard_park
     if (|claim_gnt) begin
       claim_pick[claim_pick_index] = 1'b1;
     end
-    free_after = free_for_claim & ~claim_pick;
   end
 
   always_ff @(posedge clk) begin
@@ -259,11 +265,6 @@ module gob_hazard_park
   for (genvar c = 0; c < CLAIMANTS; c++) begin : g_claim_queue
     assign claim.claim_queue[c] = claim_pick_index;
   end
-
-  // Keep a queue for a CLEAR that may be offered next
-  // tready is planned before the next beat is seen, so it stays low with no free queue unless a
-  // refused beat that is not a CLEAR waits on the port.
-  assign clear_room = !PARK_ON_CLEAR || (|free_after) || held_not_clear;
 
   // Check room for every new event in flight and the next beat
   always_comb begin

@@ -11,6 +11,7 @@ module gob_hazard_tb;
   localparam int unsigned POOL = LOCATES + EXTRA_LOCATES;
   localparam int unsigned ORDER_IDS = 12;
   localparam int unsigned BOOKS_USED = 4;
+  localparam int unsigned FLOW_BEATS = 40;
   localparam int unsigned HOT_OFFSETS = 6;
   localparam int unsigned PROGRESS_EVERY = 4000;
   localparam int unsigned RESERVE_SPAN = 16;
@@ -200,6 +201,12 @@ module gob_hazard_tb;
   int unsigned                                     split_parked;
   int unsigned                                     stall_count     [          5];
   int unsigned                                     most_parked;
+
+  // CLEAR that found no free queue, as the model holds it
+  logic                                            clear_held;
+  gob_event_t                                      held_clear;
+  int                                              hold_pick;
+  int unsigned                                     clears_waited;
 
   // Clock
   initial begin
@@ -537,6 +544,17 @@ module gob_hazard_tb;
       mq_issued[q]++;
       replays++;
       last_replay = 1'b1;
+    end else if (dut.valid && dut.kind == SLOT_EVENT && clear_held) begin
+      hold_pick = lowest_free();
+      if (dut.evt !== held_clear) begin
+        fail($sformatf("slot %p issued while CLEAR %p waits", dut.evt, held_clear));
+      end else if (hold_pick < 0 || int'(dut.park_queue) != hold_pick) begin
+        fail($sformatf("waiting CLEAR issued with queue %0d, lowest free %0d", dut.park_queue,
+                       hold_pick));
+      end
+      clear_held = 1'b0;
+      clears_waited++;
+      last_replay = 1'b0;
     end else if (dut.valid) begin
       fail($sformatf("slot %p issued with no beat, REPLACE or grant", dut));
     end else if (|eng_bus.req) begin
@@ -766,6 +784,7 @@ module gob_hazard_tb;
       settled      = 1'b0;
       last_replay  = 1'b0;
       plain_cycles = 0;
+      clear_held   = 1'b0;
       for (int q = 0; q < PARK_QUEUES; q++) begin
         mq_state[q] = MQ_FREE;
         mq_entries[q].delete();
@@ -780,7 +799,8 @@ module gob_hazard_tb;
       end
       init_cycles = LVL_ROWS;
 
-      // Check every stage, taking an engine, replay or idle slot into the model
+      // Check every stage, taking an engine, replay, waiting CLEAR or idle slot into the model
+      hold_pick = -1;
       if (predicted) begin
         check_slot(1, pipe.s[1], model[1]);
         if (model[1].kind == SLOT_EVENT) last_replay = 1'b0;
@@ -903,22 +923,28 @@ module gob_hazard_tb;
       if (|eng_bus.req || !all_free()) plain_cycles = 0;
       else plain_cycles++;
 
-      // Advance the model, reserving a queue for a CLEAR beat
+      // Advance the model, reserving a queue for a CLEAR beat or for the CLEAR that waited
       next_model[1] = '0;
       predicted = 1'b1;
-      clear_pick = -1;
+      clear_pick = hold_pick;
+      if (handshake && clear_held) fail("a beat was taken while a CLEAR waits");
       if (handshake && model[1].valid && model[1].kind == SLOT_EVENT
           && model[1].evt.etype == EV_REPLACE) begin
         fail("a beat was taken for a REPLACE_ADD slot");
       end
-      if (handshake) begin
+      if (handshake && s_beat.etype == EV_CLEAR && lowest_free() < 0) begin
+        clear_held = 1'b1;
+        held_clear = s_beat;
+        predicted  = 1'b0;
+        slots_issued++;
+        phase_slots++;
+      end else if (handshake) begin
         next_model[1].valid = 1'b1;
         next_model[1].kind  = SLOT_EVENT;
         next_model[1].evt   = s_beat;
         if (s_beat.etype == EV_CLEAR) begin
           clear_pick = lowest_free();
-          if (clear_pick < 0) fail("a CLEAR was taken with no free queue");
-          else next_model[1].park_queue = PARK_Q_W'(clear_pick);
+          next_model[1].park_queue = PARK_Q_W'(clear_pick);
         end
         slots_issued++;
         phase_slots++;
@@ -1108,6 +1134,48 @@ module gob_hazard_tb;
     if (stall_count[4] == waits) fail("the fifth CLEAR did not wait for a queue");
   endtask
 
+  // Bind every queue, then send beats other than CLEAR, which must flow at full rate, and then
+  // a CLEAR, which is taken and waits with the input held behind it until a queue is free
+  task automatic case_flow_without_queue();
+    int unsigned waits;
+    int unsigned refused;
+    $display("[hazard_tb] case: %0d beats with every queue bound, then a CLEAR", FLOW_BEATS);
+    settle();
+    hold_release = 1'b1;
+    for (int i = 0; i < PARK_QUEUES; i++) directed.push_back(make_beat(EV_CLEAR, i, 0, 3'b000));
+    wait (directed.size() == 0);
+    repeat (2 * STAGES) @(posedge clk);
+    if (lowest_free() >= 0) fail("a queue is still free after four CLEARs");
+
+    // Send beats of an untracked locate, which are never parked
+    waits   = stall_count[4];
+    refused = 0;
+    for (int i = 0; i < FLOW_BEATS; i++) begin
+      directed.push_back(make_beat(EV_ADD, LOCATES - 1, i, 3'b000));
+    end
+    do begin
+      @(negedge clk);
+      if (s_tvalid && !s_tready) refused++;
+    end while (directed.size() > 0 || s_tvalid);
+    $display("[hazard_tb] %0d beats refused, %0d CLEAR waits counted", refused,
+             stall_count[4] - waits);
+    if (refused != 0) fail($sformatf("%0d beats refused with no CLEAR waiting", refused));
+    if (stall_count[4] != waits) fail("a CLEAR wait was counted with no CLEAR waiting");
+
+    // Send a CLEAR with beats behind it
+    waits = stall_count[4];
+    directed.push_back(make_beat(EV_CLEAR, LOCATES, 0, 3'b000));
+    for (int i = 0; i < 4; i++) directed.push_back(make_beat(EV_ADD, LOCATES - 1, i, 3'b000));
+    repeat (FLOW_BEATS) @(posedge clk);
+    #1;
+    if (!clear_held) fail("the CLEAR did not wait for a queue");
+    if (directed.size() != 3 || !s_tvalid || s_tready) fail("a beat was taken behind the CLEAR");
+    if (stall_count[4] < waits + FLOW_BEATS - 2) fail("the CLEAR wait was not counted");
+    hold_release = 1'b0;
+    settle();
+    if (clear_held) fail("the CLEAR never left the input stage");
+  endtask
+
   // Park a CLEAR behind a claim, so its replay binds the queue again and catches the ADDs after it
   task automatic case_caught_again();
     int unsigned earlier;
@@ -1229,6 +1297,7 @@ module gob_hazard_tb;
     case_replace_split();
     case_replace_burst();
     case_five_clears();
+    case_flow_without_queue();
     case_caught_again();
     case_queue_full();
     case_reset_in_replay();
@@ -1294,6 +1363,8 @@ module gob_hazard_tb;
              engine_slots, replays, parked_new, caught, rebinds);
     $display("[hazard_tb] %0d claims, %0d claim and %0d CLEAR releases, deepest queue %0d",
              claims_granted, claim_releases, clear_releases, most_parked);
+    $display("[hazard_tb] %0d CLEARs waited for a queue in the input stage", clears_waited);
+    if (clears_waited == 0) fail("no CLEAR waited for a queue");
     $display(
         "[hazard_tb] stalls: REPLACE %0d, engine %0d, replay %0d, park full %0d, CLEAR wait %0d",
         stall_count[0], stall_count[1], stall_count[2], stall_count[3], stall_count[4]);
