@@ -288,9 +288,13 @@ sources that has one:
      - The plan reserved the slot for the next prefetched entry of a
        draining park queue
    * - 4
-     - Input beat
-     - The beat was handshaken in the cycle before
+     - Waiting CLEAR
+     - A CLEAR waits in the input stage and a queue is free
    * - 5
+     - Input beat
+     - The beat was handshaken in the cycle before and is not a CLEAR
+       that found no free queue
+   * - 6
      - Engine slot
      - Any engine requests and no source above has a slot
 
@@ -360,7 +364,8 @@ counted here.
    * - ``stall_park_full``
      - A bound queue has no room for the events still in flight
    * - ``stall_clear_wait``
-     - No queue is free for a CLEAR that may come next
+     - A CLEAR waits in the input stage for a free queue, or was
+       handshaken in the cycle before with none free
 
 Park queues
 -----------
@@ -400,13 +405,21 @@ A CLEAR takes the lowest free queue in the cycle it is handshaken and
 carries it in ``park_queue``. In S3 it binds that queue to its book and
 goes on down the pipeline, and ``gob_snap`` releases the queue through
 ``gob_clear_if`` when the rebuild is done. A CLEAR that is untracked, or
-whose book already has a queue, returns its reservation in S3. While no
-queue is free, ``s_axis_tready`` stays low, so a CLEAR waits at the input
-and neither it nor the snapshot behind it is taken. Engine and replay
-slots go on meanwhile. Because tready is a register, the unit cannot see
-the next beat, so it keeps tready low whenever no queue is free, except
-when the beat on the port was refused and is not a CLEAR, which must be
-offered again unchanged.
+whose book already has a queue, returns its reservation in S3.
+
+A CLEAR handshaken while no queue is free is taken but not issued. It
+waits in the input stage of ``gob_hazard_issue`` (``hold_q``), and
+``evt.accept_next`` is low from its handshake cycle on, so the beat behind
+it stays on the port and the snapshot cannot overtake it. The wait is
+decided from the handshake itself (``evt.clear_accept``), which is why
+tready falls in the cycle right after the CLEAR. Engine and replay slots go
+on meanwhile. In the first slot in which a queue is free and no REPLACE
+half, planned engine slot or replay takes the slot, the CLEAR is issued
+with the lowest free queue, which it reserves in that cycle, and tready
+rises again two cycles later. Every other beat is issued in the cycle after
+its handshake whether queues are free or not, so beats of other books flow
+at full rate while every queue is bound, and only a CLEAR that has no
+queue holds the input.
 
 ``quiet[q]``, on both ``gob_claim_if`` and ``gob_clear_if``, is high while
 queue ``q`` is BOUND and no tracked slot of its book is in S4 to S14.
@@ -446,8 +459,8 @@ again and keep their places. ``gob_snap`` sees the CLEAR with that queue in
 ``park_queue`` and releases it as for a new CLEAR.
 
 A queue's events are written only while it has room for every new event
-that may still reach S3: the slots in S1 to S3, the beat handshaken in this
-cycle and the one that tready would let in next. When a bound queue has
+that may still reach S3: the slots in S1 to S3, a waiting CLEAR, the beat
+handshaken in this cycle and the one that tready would let in next. When a bound queue has
 no room for them, tready falls until replays make room, so a queue never
 overflows. The check counts every new event in flight whatever its book.
 
@@ -527,19 +540,35 @@ in the same cycle. ``stat.kick`` carries the number of kicks of
 each cycle, one cycle later, and ``CNT_KICK`` adds it, so every kick is
 counted exactly.
 
-The sweeper visits every row of every bank in order, and one stash entry
-after each row, so every stash entry is checked several times in each pass.
-It reads a row on the second port of a bank that the engine leaves free,
-compares each entry's epoch with its book's current epoch, and clears the
-stale ways with a masked write on a cycle when neither the main slot nor
-the engine writes that bank. A row written since its read is read again, so
-a new entry is never cleared. A stash entry in motion is left to the
-engine. A row takes 6 cycles, or 7 with a clear, so a pass at full size
-takes at least 196,608 cycles, and more while the engine holds the ports.
-``bookst.sweep_pass`` pulses for one cycle after the last row of each
-pass, and ``gob_snap`` counts epoch changes against it. A stale entry can
-escape a pass only if it is moved into a row that the sweeper has already
-visited while its book has had no slot since the epoch changed.
+The sweeper has one lane per bank, and the four lanes run at the same
+time. A lane reads its next row on the bank's second port in every cycle
+in which the engine leaves that port free and the port is granted. The
+data returns two cycles later and is registered, and in the next cycle the
+epochs of both entries are compared with their books' current epochs
+through the lane's own lookups on ``gob_bookst_if`` (``sweep_book`` and
+``sweep_epoch``, one pair per bank entry and one for the stash). A row
+with stale entries is then cleared with a masked write in a cycle when
+neither the main slot nor the engine writes that bank. Rows pass through
+the lane one a cycle, so a lane checks a row a cycle while its port and
+write port allow.
+
+A row that has been written by the main slot or the engine since its read
+is read again, so a new entry is never cleared. A row without a stale
+entry is done whatever was written since, because every such write placed
+a current entry. When the oldest row of a lane cannot be settled (its bank
+is busy, or it must be read again), the lane drops its younger reads and
+reads them again afterwards, so rows are settled in order and read data
+never waits for the write port.
+
+The stash is checked one entry a cycle, and a stash entry in motion is
+left to the engine. A pass ends when every lane has settled its last row
+and the stash has then had one whole round, and ``bookst.sweep_pass``
+pulses for one cycle. Each lane waits at its last row until then. A pass
+at full size takes about 8,200 cycles when the ports are free (about
+14,500 in the order-table unit test under traffic). ``gob_snap`` counts
+epoch changes against the pulse. A stale entry can escape a pass only if
+it is moved into a row that the sweeper has already visited while its
+book has had no slot since the epoch changed.
 
 Level store
 -----------
@@ -785,13 +814,20 @@ a two-level priority search over 16 groups of 16 buckets.
 Sweeper
 ~~~~~~~
 
-The sweeper walks every row of every bank on the engine copy. For each
-row it looks up the epoch of each entry's book on ``gob_bookst_if``
-(``far_sweep_book``, ``far_sweep_epoch``), one way per cycle, and frees
-the entries whose epoch is not their book's current epoch. The row is
-read again instead when any write or claim touched it meanwhile, or when
-the main slot in S10 reads it in the cycle of the write. A pass takes
-about eight cycles a row when the engine port is idle, and
+The sweeper walks every row of every bank on the engine copy, one bank
+after the other. It reads a row in every cycle in which the engine port
+has no other operation. When the row returns, it looks up the epochs of
+the books of all four ways at once on ``gob_bookst_if``
+(``far_sweep_book`` and ``far_sweep_epoch``, one pair per way), and in
+the next cycle it frees the entries whose epoch is not their book's
+current epoch with one masked write through the bank buffer. A row with
+stale ways is read again instead when any write or claim touched it
+meanwhile, or when the main slot in S10 reads it in the cycle of the
+write. When the oldest row cannot be settled, the younger reads are
+dropped and made again, so rows are settled in order. All rows of a bank
+leave the pipeline before the next bank starts, because the sweeper's bank
+output also selects the buffer of its clear. A pass takes about one cycle
+a row (4,100 cycles at full size) when the engine port is idle, and
 ``far_sweep_pass`` pulses at the end of each pass.
 
 After reset ``gob_far`` writes zero to every far row of both copies and
@@ -1072,7 +1108,9 @@ boundary. A pass that was already under way at the boundary does not
 count, because it may have read an entry before the entry's epoch became
 stale. A CLEAR beyond the budget keeps its queue bound and waits in step 2,
 so its snapshot events wait in the queue. The wait can span two boundaries
-when all 15 changes fell in the current interval.
+when all 15 changes fell in the current interval. At full size a boundary
+falls every 8,200 to 10,000 cycles in the random rebuild test, so such a
+CLEAR waits up to about 20,000 cycles.
 
 The engine slots and the quiet and release signals belong to the park
 queues in ``gob_hazard``, so a rebuild completes only where those are

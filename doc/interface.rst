@@ -474,7 +474,9 @@ or LIVE is dropped like any untracked event.
 The epoch of a book may change at most 15 times within the current and the
 previous pass of the order table's sweeper, which frees the entries of
 old epochs. A CLEAR beyond that limit waits in its book's park queue for
-the next pass boundary. It is neither lost nor reordered. The events of
+the next pass boundary, which is at most two passes away. A pass takes
+about 8,200 cycles at the default size while the table's read ports are
+free. The CLEAR is neither lost nor reordered. The events of
 its book that follow wait behind it and are applied after it in arrival
 order, and the other books go on. ``BOOK_STATE`` shows the epoch.
 
@@ -695,8 +697,10 @@ Input flow control
 ~~~~~~~~~~~~~~~~~~
 
 ``s_axis_tready`` is a register, planned one cycle ahead, so an accepted
-beat does not wait inside the block and every latency stays fixed. It is
-low in reset and during the walk. After the walk it is low only in the
+beat does not wait inside the block and every latency stays fixed. The one
+exception is a CLEAR that finds every park queue bound, which waits inside
+the block as described below. A CLEAR publishes nothing, so no latency
+changes. ``s_axis_tready`` is low in reset and during the walk. After the walk it is low only in the
 cases below, each counted as shown.
 
 .. list-table::
@@ -719,10 +723,12 @@ cases below, each counted as shown.
    * - While a bound park queue has no room for the events of its book
        already in flight
      - ``CNT_STALL_PARK_FULL``
-   * - While the offered beat is a CLEAR and all four park queues are
-       bound. The CLEAR is taken when a queue is free, and engine and
-       replay slots go on meanwhile.
-     - A register counter (see `Counters`_)
+   * - From the cycle after a CLEAR is handshaken while all four park
+       queues are bound, until a queue is free. The CLEAR itself is taken
+       and waits inside the block, and engine and replay slots go on
+       meanwhile. Beats of other types are taken as usual while every
+       queue is bound.
+     - ``CNT_STALL_CLEAR_WAIT``
    * - When a register read of ``DIR_ENTRY`` or ``BOOK_BASE`` has been
        refused the RAM for 16 cycles in a row by input traffic, so that
        the read cannot starve
@@ -1509,10 +1515,13 @@ Events of a book being recentered or rebuilt
    only when an update leaves and when an exception is queued.
 
 CLEAR meeting busy park queues
-   A CLEAR that finds every queue bound waits on ``s_axis`` with
-   ``s_axis_tready`` low until one is free. It is taken then, so no CLEAR
-   is lost and none is overtaken by the snapshot behind it, also for five
-   or more CLEARs on consecutive beats.
+   A CLEAR that finds every queue bound is taken and waits inside the
+   block, with ``s_axis_tready`` low from the next cycle until a queue is
+   free. It is then applied in the first slot that no engine or replay
+   takes, and ``s_axis_tready`` rises two cycles later unless another
+   cause holds it. No CLEAR is lost and none is overtaken by the snapshot behind it,
+   also for five or more CLEARs on consecutive beats. Beats other than a
+   CLEAR are never held because no queue is free.
 
 CLEAR beyond the epoch limit
    The CLEAR and the later events of its book wait in the book's queue

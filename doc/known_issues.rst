@@ -19,12 +19,6 @@ Tests
   updates instead of 717. The book recenters there, and late far pulls hold up to 26 views into one
   update, which the specification allows, while the case counts every update. The same case passes
   in the no-far build (``case_deep_side``).
-- test ``case_snap_epoch_wrap``: the sixteenth epoch change waits for a sweep-pass boundary, and one
-  pass of the order-table sweeper takes about 200,000 cycles at full size, longer than the
-  testbench's 100,000-cycle quiesce limit.
-- test ``case_snap_epoch_limit``: as ``case_snap_epoch_wrap``.
-- test ``random_rebuild_s16``: ``s_axis_tready`` stays low for 100,000 cycles with a beat offered,
-  in random traffic with rebuilds at the default size. The cause has not been found.
 - test ``random_rebuild_pnr_s65``: a direct-path update of book 7 comes 56 cycles after its event
   instead of 14, at the make pnr size with rebuilds and recentering. The cause has not been found.
 - test ``random_rebuild_formal_s66``: an update of book 0's bid side matches no view of the model,
@@ -75,12 +69,9 @@ Weaknesses
   removals of the best (``case_rc_dense_drain``, ``case_refill_dense_chain``) publish five levels,
   but the bound assertion ``a_view_full`` fails under recentering with far traffic (see
   ``rc_random_s71``).
-- While no park queue is free, ``s_axis_tready`` is held low on every other cycle, because the
-  registered ready cannot see whether the next beat is a CLEAR. Other books then run at one beat in
-  two until a queue frees, and those cycles are counted in ``CNT_STALL_CLEAR_WAIT`` although no
-  CLEAR waits. The specification lowers ready only while a CLEAR waits.
-- A CLEAR beyond the epoch budget can wait up to two passes of the order-table sweeper, about
-  400,000 cycles at full size, with its snapshot events in the park queue.
+- A CLEAR beyond the epoch budget can wait up to two pass boundaries of the sweepers, about 20,000
+  cycles at full size in the random rebuild test, with its snapshot events in the park queue. A
+  fifth CLEAR that finds every queue held by such a wait keeps the input stopped as long.
 - A late far pull can hold a side's view for many events (26 in ``case_deep_side_far``), so those
   events publish one update between them.
 - The far store refuses a new level once the 16 candidate slots of its key are taken, which in the
