@@ -10,6 +10,12 @@ module tb_ordtab;
   localparam int unsigned TARGET_LOAD_PCT = 85;
   localparam int unsigned MAX_ERRORS = 20;
 
+  // Longest sweep pass under traffic. The lanes read every bank at once, a row a cycle, but the
+  // engine has the second ports first and holds them for long stretches while the table fills,
+  // so the limit leaves room for that. The formal size is left out, where the engine is nearly
+  // always busy.
+  localparam int unsigned PASS_LIMIT = 6 * ORD_ROWS + 4 * STASH_ENTRIES + 256;
+
   // ID choice of a fill
   localparam int unsigned ID_RANDOM     = 0;
   localparam int unsigned ID_SEQUENTIAL = 1;
@@ -74,6 +80,9 @@ module tb_ordtab;
   int unsigned kick_mismatches;
   int unsigned sweep_passes;
   int unsigned engine_drops;
+  int unsigned pass_start;
+  bit          pass_held;
+  int unsigned longest_pass;
 
   // Stale entries found by a scan of the banks and the stash
   event        scan_request;
@@ -347,10 +356,16 @@ module tb_ordtab;
     end
   end
 
-  // Sweep passes and engine drops
+  // Sweep passes, the longest one that the sweeper ran through, and engine drops
   always @(posedge clk) begin
+    if (!rst_n || !u_dut.u_sweep.enable) begin
+      pass_held = 1'b1;
+    end
     if (rst_n && bookst_bus.sweep_pass) begin
       sweep_passes++;
+      if (!pass_held && cycle - pass_start > longest_pass) longest_pass = cycle - pass_start;
+      pass_start = cycle;
+      pass_held  = 1'b0;
     end
     if (rst_n) begin
       engine_drops += $countones(u_dut.u_engine.drop);
@@ -905,6 +920,9 @@ module tb_ordtab;
     kicks_seen      = 0;
     kick_mismatches = 0;
     sweep_passes    = 0;
+    longest_pass    = 0;
+    pass_start      = 0;
+    pass_held       = 1'b1;
     engine_drops    = 0;
     foreach (book_next_id[b]) begin
       book_next_id[b] = 1;
@@ -975,6 +993,11 @@ module tb_ordtab;
              kicks, kick_mismatches);
     $display("tb_ordtab: %0d sweep passes, %0d stale entries dropped by the engine", sweep_passes,
              engine_drops);
+    $display("tb_ordtab: longest sweep pass %0d cycles, limit %0d", longest_pass, PASS_LIMIT);
+    if ((ORD_ENTRIES >= 1024) && (longest_pass == 0 || longest_pass > PASS_LIMIT)) begin
+      errors++;
+      $error("sweep pass of %0d cycles, limit %0d", longest_pass, PASS_LIMIT);
+    end
     if (kicks != kicks_seen) begin
       errors++;
       $error("kick counter %0d, %0d kicks seen", kicks, kicks_seen);
