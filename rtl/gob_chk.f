@@ -9,6 +9,7 @@ chk/gob_level_chk.sv
 chk/gob_side_chk.sv
 chk/gob_conflate_chk.sv
 chk/gob_far_chk.sv
+chk/gob_far_sweep_chk.sv
 chk/gob_recenter_chk.sv
 chk/gob_bind_ram.sv
 chk/gob_bind_ingress.sv
@@ -20,4 +21,5 @@ chk/gob_bind_level.sv
 chk/gob_bind_side.sv
 chk/gob_bind_conflate.sv
 chk/gob_bind_far.sv
+chk/gob_bind_far_sweep.sv
 chk/gob_bind_recenter.sv
