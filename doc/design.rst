@@ -385,7 +385,8 @@ most one queue.
    * - FREE
      - Holds nothing and can be reserved or claimed
    * - RESERVED
-     - Taken by a CLEAR between its handshake and S3
+     - Taken by a CLEAR from its handshake, or from its issue after a wait,
+       until it reaches S3
    * - BOUND
      - Parks every event of its book. The owner releases it with
        ``release_queue[q]``.

@@ -19,7 +19,7 @@ Tests
   updates instead of 717. The book recenters there, and late far pulls hold up to 26 views into one
   update, which the specification allows, while the case counts every update. The same case passes
   in the no-far build (``case_deep_side``).
-- test ``random_rebuild_pnr_s65``: a direct-path update of book 7 comes 56 cycles after its event
+- test ``random_rebuild_pnr_s65``: a direct-path update of book 7 comes 60 cycles after its event
   instead of 14, at the make pnr size with rebuilds and recentering. The cause has not been found.
 - test ``random_rebuild_formal_s66``: an update of book 0's bid side matches no view of the model,
   at the formal size with rebuilds and recentering.
