@@ -565,8 +565,9 @@ The stash is checked one entry a cycle, and a stash entry in motion is
 left to the engine. A pass ends when every lane has settled its last row
 and the stash has then had one whole round, and ``bookst.sweep_pass``
 pulses for one cycle. Each lane waits at its last row until then. A pass
-at full size takes about 8,200 cycles when the ports are free (about
-14,500 in the order-table unit test under traffic). ``gob_snap`` counts
+at full size takes about 8,200 cycles when the ports are free. The engine
+has the second ports first, so while the table fills a pass can take
+longer (up to 35,000 cycles in the order-table unit test). ``gob_snap`` counts
 epoch changes against the pulse. A stale entry can escape a pass only if
 it is moved into a row that the sweeper has already visited while its
 book has had no slot since the epoch changed.
