@@ -34,18 +34,25 @@ Tests
   of window levels that lie past the cache tail while books recenter and other books trade on far
   levels, because the refill row is predicted and not chained by levels (see Weaknesses).
 - test ``rc_random_tob_s75``: as ``rc_random_s71``.
-- test ``rc_random_pnr_s74``: as ``rc_random_s71``.
+- test ``rc_random_pnr_s74``: the side stage's assertion ``a_cache_best`` fires, because the number
+  of window levels ahead of the cache tail and the number of cached window levels differ after a
+  slot, at the make pnr size. Before the input ran at full rate with every park queue in use, the
+  same traffic failed ``a_view_full`` as ``rc_random_s71``.
 - test ``rc_slide_up_far50``: as ``rc_random_s71``, after the slide has met its time limit.
 - test ``rc_jump_above_far50``: as ``rc_random_s71``, after the jump has met its time limit.
 - test ``rc_random_s72``: book 18 publishes four bid levels while it holds six. Its cache ends in
   far levels above the window, so the refill append is refused, and the window level past the tail
   keeps the side from asking for a pull or holding the view.
-- test ``rc_random_pnr_s73``: an update of book 12's bid side matches no view of the model, at the
-  make pnr size.
+- test ``rc_random_pnr_s73``: as ``rc_random_s71``, at the make pnr size. Before the input ran at
+  full rate with every park queue in use, an update of book 12's bid side matched no view of the
+  model.
 - test ``rc_evict_race``: 48 book sides are never published with their final view after three
   slides that each evict a full bucket while 29 other books add far levels.
 - test ``rc_far_latency_pnr``: an ADD of book 6 is rejected with TABLE_FULL at ``seq`` 2305, at the
-  make pnr size under far traffic, which the model does not expect.
+  make pnr size under far traffic, which the model does not expect. The table then holds 996 live
+  orders (964 in the banks and 32 in the stash, none stale), 97% of its 1,024 entries, because the
+  test's caps of 24 orders per side in each of its two pools and 8 fixed levels per side allow
+  about 1,800 orders in 16 books. The rejection is correct at that load.
 
 Targets
 -------
