@@ -7,22 +7,22 @@ module gob_far_sweep_chk
     input logic clk,
     input logic rst_n,
 
-    input logic                  read_back,
-    input logic                  data_valid,
-    input logic                  finish,
-    input logic                  push,
-    input logic [FAR_BANK_W-1:0] bank,
-    input far_row_t              row,
-    input logic                  pass,
+    input logic                      read_back,
+    input logic                      data_valid,
+    input logic                      finish,
+    input logic                      push,
+    input logic     [FAR_BANK_W-1:0] bank,
+    input far_row_t                  row,
+    input logic                      pass,
 
-    input logic                  plan_valid,
-    input logic [FAR_BANK_W-1:0] plan_bank,
-    input far_row_t              plan_row,
-    input logic                  claim_valid,
-    input logic [FAR_BANK_W-1:0] claim_bank,
-    input far_row_t              claim_row,
-    input logic                  s10_rd,
-    input far_row_t              s10_rows   [FAR_BANKS]
+    input logic                      plan_valid,
+    input logic     [FAR_BANK_W-1:0] plan_bank,
+    input far_row_t                  plan_row,
+    input logic                      claim_valid,
+    input logic     [FAR_BANK_W-1:0] claim_bank,
+    input far_row_t                  claim_row,
+    input logic                      s10_rd,
+    input far_row_t                  s10_rows   [FAR_BANKS]
 );
 
   localparam int unsigned PASS_ROWS = FAR_BANKS * FAR_ROWS;
@@ -46,8 +46,11 @@ module gob_far_sweep_chk
   assert property (@(posedge clk) disable iff (!rst_n) finish |-> ({bank, row} == settle_next));
 
   a_pass_at_end :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $past(rst_n) |-> (pass == $past(finish && 32'(settle_next) == PASS_ROWS - 1)));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> (pass == $past(
+      finish && 32'(settle_next) == PASS_ROWS - 1
+  )));
 
   // A clear never meets a main write, a main read or an engine write of its row
   a_clear_alone :

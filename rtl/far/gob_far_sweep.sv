@@ -46,11 +46,11 @@ module gob_far_sweep
   far_row_t                        next_q;
   logic                            issued_q;
   logic           [           2:1] read_q;
-  far_row_t                        read_row_q  [1:2];
+  far_row_t                        read_row_q    [     1:2];
   logic                            check_q;
   far_row_t                        check_row_q;
   logic                            check_dirty_q;
-  gob_far_entry_t                  tag_q       [FAR_WAYS];
+  gob_far_entry_t                  tag_q         [FAR_WAYS];
   logic                            clear_q;
   far_row_t                        clear_row_q;
   logic                            clear_dirty_q;
@@ -74,11 +74,10 @@ module gob_far_sweep
     return found;
   endfunction
 
-  function automatic logic row_claimed(input far_row_t swept, input logic [FAR_BANK_W-1:0] at,
-                                       input logic plan_on, input logic [FAR_BANK_W-1:0] plan_at,
-                                       input far_row_t plan_on_row, input logic claim_on,
-                                       input logic [FAR_BANK_W-1:0] claim_at,
-                                       input far_row_t claim_on_row);
+  function automatic logic row_claimed(
+      input far_row_t swept, input logic [FAR_BANK_W-1:0] at, input logic plan_on,
+      input logic [FAR_BANK_W-1:0] plan_at, input far_row_t plan_on_row, input logic claim_on,
+      input logic [FAR_BANK_W-1:0] claim_at, input far_row_t claim_on_row);
     return (plan_on && plan_at == at && plan_on_row == swept)
         || (claim_on && claim_at == at && claim_on_row == swept);
   endfunction
@@ -86,11 +85,9 @@ module gob_far_sweep
   // Settle the oldest row
   // The main slot in S10 writes its row directly in the next cycle, so a row it reads is never
   // freed in the same cycle from the buffer. A row with no stale way needs no write and is done.
-  assign again = clear_q && (stale_q != '0)
-              && (clear_dirty_q
-                  || row_claimed(clear_row_q, bank_q, plan_valid, plan_bank, plan_row,
-                                 claim_valid, claim_bank, claim_row)
-                  || (s10_rd && s10_rows[bank_q] == clear_row_q));
+  assign again = clear_q && (stale_q != '0) && (clear_dirty_q || row_claimed(
+      clear_row_q, bank_q, plan_valid, plan_bank, plan_row, claim_valid, claim_bank, claim_row
+  ) || (s10_rd && s10_rows[bank_q] == clear_row_q));
   assign push = clear_q && (stale_q != '0) && !again && push_ok;
   assign finish = clear_q && ((stale_q == '0) || push);
   assign stall = clear_q && !finish;
@@ -143,21 +140,23 @@ module gob_far_sweep
       next_q   <= again ? clear_row_q : clear_row_q + 1'b1;
       issued_q <= !again && clear_row_q == LAST_ROW;
     end else begin
-      pass          <= 1'b0;
-      read_q        <= {read_q[1], issue};
+      pass <= 1'b0;
+      read_q <= {read_q[1], issue};
       read_row_q[1] <= next_q;
       read_row_q[2] <= read_row_q[1];
-      check_q       <= read_q[2];
-      check_row_q   <= read_row_q[2];
-      check_dirty_q <= row_pending(pending[bank_q], read_row_q[2])
-                    || row_claimed(read_row_q[2], bank_q, plan_valid, plan_bank, plan_row,
-                                   claim_valid, claim_bank, claim_row);
-      clear_q       <= check_q;
-      clear_row_q   <= check_row_q;
-      clear_dirty_q <= check_dirty_q
-                    || row_claimed(check_row_q, bank_q, plan_valid, plan_bank, plan_row,
-                                   claim_valid, claim_bank, claim_row);
-      stale_q       <= stale_d;
+      check_q <= read_q[2];
+      check_row_q <= read_row_q[2];
+      check_dirty_q <= row_pending(
+          pending[bank_q], read_row_q[2]
+      ) || row_claimed(
+          read_row_q[2], bank_q, plan_valid, plan_bank, plan_row, claim_valid, claim_bank, claim_row
+      );
+      clear_q <= check_q;
+      clear_row_q <= check_row_q;
+      clear_dirty_q <= check_dirty_q || row_claimed(
+          check_row_q, bank_q, plan_valid, plan_bank, plan_row, claim_valid, claim_bank, claim_row
+      );
+      stale_q <= stale_d;
       if (issue) begin
         next_q   <= next_q + 1'b1;
         issued_q <= next_q == LAST_ROW;
