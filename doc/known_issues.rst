@@ -17,12 +17,6 @@ Tests
   with one rescan), and the deletes keep removing the levels it finds, so its list never fills
   early. Publishing every view would need far levels to reach the cache at one per slot, where a
   pull merges in one engine slot. The same case passes in the no-far build (``case_deep_side``).
-- test ``case_snap_epoch_wrap``: the sixteenth epoch change waits for a sweep-pass boundary, and one
-  pass of the order-table sweeper takes about 200,000 cycles at full size, longer than the
-  testbench's 100,000-cycle quiesce limit.
-- test ``case_snap_epoch_limit``: as ``case_snap_epoch_wrap``.
-- test ``random_rebuild_s16``: ``s_axis_tready`` stays low for 100,000 cycles with a beat offered,
-  in random traffic with rebuilds at the default size. The cause has not been found.
 - test ``rc_random_s71``: the side stage's bound assertion ``a_view_full`` fires. A view runs short
   of window levels that lie past the cache tail while books recenter and other books trade on far
   levels, because the refill row is predicted and not chained by levels (see Weaknesses).
@@ -67,12 +61,9 @@ Weaknesses
   ``case_refill_dense_chain``) publish five levels, but one row can bring in too few levels, most
   often after a recenter has moved far levels behind a short cache into the window. The view is
   then held until pull slots have appended the missing rows, and those events publish late.
-- While no park queue is free, ``s_axis_tready`` is held low on every other cycle, because the
-  registered ready cannot see whether the next beat is a CLEAR. Other books then run at one beat in
-  two until a queue frees, and those cycles are counted in ``CNT_STALL_CLEAR_WAIT`` although no
-  CLEAR waits. The specification lowers ready only while a CLEAR waits.
-- A CLEAR beyond the epoch budget can wait up to two passes of the order-table sweeper, about
-  400,000 cycles at full size, with its snapshot events in the park queue.
+- A CLEAR beyond the epoch budget can wait up to two pass boundaries of the sweepers, about 20,000
+  cycles at full size in the random rebuild test, with its snapshot events in the park queue. A
+  fifth CLEAR that finds every queue held by such a wait keeps the input stopped as long.
 - A late far pull can hold a side's view for many events (26 in ``case_deep_side_far``), so those
   events publish one update between them.
 - The far store refuses a new level once the 16 candidate slots of its key are taken, which in the
