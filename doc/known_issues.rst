@@ -17,26 +17,9 @@ Tests
   with one rescan), and the deletes keep removing the levels it finds, so its list never fills
   early. Publishing every view would need far levels to reach the cache at one per slot, where a
   pull merges in one engine slot. The same case passes in the no-far build (``case_deep_side``).
-- test ``rc_random_s71``: the side stage's bound assertion ``a_view_full`` fires. A view runs short
-  of window levels that lie past the cache tail while books recenter and other books trade on far
-  levels, because the refill row is predicted and not chained by levels (see Weaknesses).
-- test ``rc_random_tob_s75``: as ``rc_random_s71``.
-- test ``rc_random_pnr_s74``: book 2 publishes four bid levels where five are due, at the make pnr
-  size, with no far pull asked for the side (as ``rc_random_s72``).
-- test ``rc_random_s72``: book 18 publishes four bid levels while it holds six. Its cache ends in
-  far levels above the window, so the refill append is refused, and the window level past the tail
-  keeps the side from asking for a pull or holding the view.
-- test ``case_far_pull_unknown_id``: a DELETE of an order that is not live arrives while a late far
-  pull holds the bid view, and the held update carries that DELETE's ``seq``. The event reaches no
-  order, so it belongs to neither side, and the update should carry the last DELETE of the bid
-  side. The same happens with the beat's side bit set to ask.
-- test ``rc_random_pnr_s73``: the side stage's bound assertion ``a_view_full`` fires, as in
-  ``rc_random_s71``, at the make pnr size. Before the pull backlog was added, a held bid update of
-  book 12 carried the ``seq`` of a DELETE of an unknown order (as ``case_far_pull_unknown_id``).
-- test ``case_far_pull_many_sides``: books 4 to 7 stop publishing after the third of their eight
-  back-to-back deletes, once their views need a far level past the cache, right behind the same
-  deletes on books 0 to 3. Their final views never arrive, as in ``far_full`` and
-  ``rc_evict_race`` before the pull backlog. With 400 idle cycles between the books the case passes.
+- test ``rc_random_pnr_s74``: the side stage's assertion ``a_cache_best`` fires at cycle 50,155,
+  because the number of window levels ahead of the cache tail and the number of cached window
+  levels differ after a slot, at the make pnr size under recentering with far traffic.
 
 Targets
 -------
