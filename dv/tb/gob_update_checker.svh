@@ -182,7 +182,12 @@ class gob_update_checker;
   function void prune_history(int unsigned key, longint index);
     if (!model.history.exists(key)) return;
     while (model.history[key].size() > 0 && model.history[key][0].index < index) begin
+`ifdef VERILATOR
+      // Slice instead, because version 5.052 emits a read-only lookup for this pop_front
+      model.history[key] = model.history[key][1:$];
+`else
       void'(model.history[key].pop_front());
+`endif
     end
   endfunction
 
