@@ -29,7 +29,7 @@ OPTS_nofar      := -GFAR_LEVELS=0
 OPTS_tob        := -GTOPN_LEVELS=1
 OPTS_pnr        := -DGOB_SIZE_PNR
 
-.PHONY: all lint test elab synth formal clean help $(addprefix lint-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
+.PHONY: all lint test elab coverage synth formal clean help $(addprefix lint-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
 
 all: lint test elab
 
@@ -37,6 +37,7 @@ help:
 	@echo "make lint   Verilator -Wall and slang on every shipped build"
 	@echo "make test   unit and top-level tests in the simulator"
 	@echo "make elab   synthesis lint of the whole design"
+	@echo "make coverage  line and branch coverage of the RTL in Verilator (outside CI)"
 	@echo "make synth  synthesis and timing of every shipped build for ASAP7 (outside CI)"
 	@echo "make formal SymbiYosys proofs at the formal size (outside CI)"
 
@@ -56,6 +57,13 @@ test:
 	@mkdir -p $(BUILD_DIR)
 	@cat $(wildcard $(TEST_LISTS)) >$(BUILD_DIR)/tests.list
 	@bash tools/run_tests.sh $(BUILD_DIR)/tests.list doc/known_issues.rst
+
+# Coverage runs every test list unless COVER_LISTS names others, such as a subset
+COVER_LISTS ?= $(TEST_LISTS)
+
+coverage:
+	@mkdir -p $(BUILD_DIR)
+	@JOBS=$${JOBS:-2} bash dv/run_coverage.sh $(wildcard $(COVER_LISTS))
 
 elab:
 	@echo "elab: synthesis lint of gob_top"
