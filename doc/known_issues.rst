@@ -86,8 +86,14 @@ Weaknesses
 Features not yet built
 ----------------------
 
-- Line and branch coverage, the mutant runs, make pnr, the equivalence check of a routed netlist and
-  the gate-level test. The testbench builds in Verilator for coverage, but no coverage run is made.
+- The mutant runs, make pnr, the equivalence check of a routed netlist and the gate-level test.
+- Coverage: ``make coverage`` was run on 118 of the 169 tests that are not known to fail, those of
+  the default size set, and measured 96.3% of the RTL's lines and 96.2% of its branches. It misses
+  the target all the same, because 28 of those tests fail in Verilator (26 on a Verilator fault in
+  the hazard checker's ``a_req_held``, one crash and the ``csr`` unit test's watchdog), the 51 tests
+  of the other size sets were not run, and the test plan's cover points have no covergroups. The
+  CSR unit (85.2% of lines, 83.5% of branches) and the far store (93.9%, 91.5%) are the least
+  covered.
 - The proofs were run on the units before their last merge and not again on the merged design. The
   level sum proof is bounded (depths 19 and 14) and joined to the level update proof by an argument
   that is not machine-checked, the conflation proof is bounded at depths 9 and 23, and the park

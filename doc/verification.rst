@@ -291,6 +291,25 @@ test's seed. The unit tests are listed in ``dv/unit/units.list`` in the same
 way. ``make test`` runs both lists and ends with the number of tests passed
 and failed.
 
+``make coverage`` measures the line and branch coverage of the RTL in
+Verilator, outside CI. It builds each combination of file list, top module
+and defines in the two lists once, with line, branch and user coverage, and
+runs every test that the known-issues list does not mark as failing, with
+its seed and plusargs. ``rinit`` becomes a random two-state start of the
+whole model (``+verilator+rand+reset+2``), testbench included. A test that
+fails, or whose build fails, fails the run and is listed. The data of the
+passing tests is merged, the RTL outside the checkers is annotated in
+``$(BUILD_DIR)/coverage/annotated``, and the run prints the line and branch
+coverage of each unit and in total, and last whether 90% of each is met.
+``COVER_LISTS`` names other list files, for a subset.
+
+A line counts as covered when every coverage point on it was hit, as in the
+annotation, and each arm of an if, case or conditional operator counts as
+one branch. Verilator places points only in procedural code and on those
+arms, and only in the builds that were run, so a continuous assignment
+without a condition and the code of a size set that was not run are not
+counted.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 76
@@ -789,8 +808,8 @@ result misses them.
      - Longest slide or jump, other books' slots per cycle, replay time
    * - Coverage
      - 90% of lines and branches, and every cover point below
-     - Coverage run
-     - Not run yet
+     - ``make coverage``
+     - Lines and branches per unit and in total
 
 Cover points
 ------------
@@ -958,7 +977,8 @@ Results
 The whole suite (``make test``: unit tests and top-level tests, assertions
 on) was run on the merged RTL of this release. The runner counted 161
 passing tests and 21 failing ones, each of which has its line and reason in
-the known-issues list. Coverage has not been run.
+the known-issues list. Coverage was measured on a subset of the suite, as
+described in `Coverage results`_.
 
 The measurement tests printed these figures, each beside its target.
 
@@ -993,3 +1013,84 @@ The measurement tests printed these figures, each beside its target.
    * - Last parked event published after the release (``rc_*``)
      - Reported only
      - 34 to 36 cycles
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+``make coverage`` was run with ``COVER_LISTS`` set to a subset of 118 of the
+169 tests that are not known to fail: every test of the default size set on
+the default, no-far and top-of-book tops, and every unit test of the default
+size. It left out the 51 tests at the make pnr, formal and ASAP7 sizes and
+the unit tests of the no-far and top-of-book variants. Of the 118, 90 passed
+and 28 failed in Verilator, although they pass in the simulator. Only the
+passing tests are counted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Unit
+     - Lines
+     - Branches
+   * - common
+     - 100% (31 of 31)
+     - 100% (12 of 12)
+   * - conflate
+     - 100% (212 of 212)
+     - 100% (68 of 68)
+   * - csr
+     - 85.2% (465 of 546)
+     - 83.5% (137 of 164)
+   * - far
+     - 93.9% (582 of 620)
+     - 91.5% (150 of 164)
+   * - hazard
+     - 99.7% (346 of 347)
+     - 98.7% (77 of 78)
+   * - ingress
+     - 99.2% (117 of 118)
+     - 100% (38 of 38)
+   * - level
+     - 98.9% (92 of 93)
+     - 97.2% (35 of 36)
+   * - ordtab
+     - 98.2% (714 of 727)
+     - 98.6% (146 of 148)
+   * - recenter
+     - 98.7% (676 of 685)
+     - 99.0% (311 of 314)
+   * - side
+     - 98.7% (740 of 750)
+     - 98.9% (259 of 262)
+   * - snap
+     - 98.6% (138 of 140)
+     - 100% (46 of 46)
+   * - Total
+     - 96.3% (4,113 of 4,269)
+     - 96.2% (1,279 of 1,330)
+
+The totals pass 90%, but the run does not meet the coverage target, because
+28 of its tests fail, 51 tests were not run, and the test plan's cover
+points have no covergroups yet. Of the checkers' cover statements, 14 of 16
+were hit. The CSR unit misses most: register reads that only the failing
+``csr`` unit test makes (``VERSION``, ``SCRATCH``, the interrupt registers,
+the recentering maxima, ``BOOK_CAUSES`` and an unmapped address), and the
+walk of the per-book counters after a counter clear through ``CTRL``. The
+far store's engine port misses its replay of refused operations. No line or
+branch is excluded yet, although several misses are default arms of case
+statements that decode every value, which need an exclusion with its reason.
+
+The failures come from three causes in Verilator 5.052:
+
+* In 24 top-level tests and the ``hazard_default`` and ``hazard_seed4`` unit
+  tests, the hazard checker's ``a_req_held`` fails as soon as an engine's
+  request waits a cycle for its grant. The property applies ``$stable`` to a
+  signal declared in each iteration of a generate loop. In a reduced case,
+  ``$past`` of that signal in the second iteration returned the first
+  iteration's value. A copy of the signal registered in each iteration
+  avoids the fault.
+* ``rc_slide_up_far100`` crashes in ``free`` when the testbench's measure
+  task resumes after a register read, which is a fault of Verilator's
+  coroutines for timed class tasks.
+* The ``csr`` unit test stops at its 200,000-cycle watchdog while a register
+  read waits for the end of the init walk. The cause has not been found.
