@@ -97,7 +97,11 @@ module gob_ram_tiled #(
     assign main_hit   = re && (rtile == TR_W'(unsigned'(trow)));
     assign second_hit = BANKED && gnt2_int && (rtile2 == TR_W'(unsigned'(trow)));
     assign tile_ren   = main_hit || second_hit;
-    assign tile_raddr = main_hit ? TILE_AW'(raddr) : TILE_AW'(raddr2);
+
+    // Take the read address straight to the tiles unless a second port shares them, because a
+    // gate here would drive every column of the row and sit on the unit's address path
+    assign tile_raddr = (BANKED && !main_hit) ? TILE_AW'(raddr2) : TILE_AW'(raddr);
+
     assign tile_wen   = we && (wtile == TR_W'(unsigned'(trow)));
 
     for (genvar col = 0; col < COLS; col++) begin : g_col
