@@ -18,6 +18,8 @@ bind gob_conflate gob_conflate_chk #(
   .push              (push),
   .pop               (pop),
   .pop_sides         (pop_sides),
+  .head_valid        (fifo_head_valid),
+  .head_flags        (dirty_sides[pop_book]),
   .fifo_empty        (fifo_empty),
   .fetch_valid       (fetch_valid),
   .queue_count       (queue_count),

@@ -23,6 +23,8 @@ module gob_conflate_chk
   input logic                        push,
   input logic                        pop,
   input logic [1:0]                  pop_sides,
+  input logic                        head_valid,
+  input logic [1:0]                  head_flags,
   input logic                        fifo_empty,
   input logic [2:1]                  fetch_valid,
   input logic [QUEUE_CNT_W-1:0]      queue_count,
@@ -172,6 +174,10 @@ module gob_conflate_chk
   // Every popped book has a dirty side
   a_pop_sides: assert property (@(posedge clk) disable iff (!rst_n)
     pop |-> pop_sides != 2'b00);
+
+  // The registered sides of the head book follow its dirty flags
+  a_head_sides: assert property (@(posedge clk) disable iff (!rst_n)
+    head_valid |-> pop_sides == head_flags);
 
   // Queue and FIFO bounds
   a_queue_bound: assert property (@(posedge clk) disable iff (!rst_n)

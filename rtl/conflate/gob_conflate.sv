@@ -73,6 +73,9 @@ module gob_conflate
   // Dirty-book FIFO and pops
   logic                          fifo_head_valid;
   logic [BOOK_W-1:0]             pop_book;
+  logic                          fifo_next_valid;
+  logic [BOOK_W-1:0]             next_book;
+  logic [1:0]                    next_sides;
   logic [1:0]                    pop_sides;
   logic                          fifo_empty;
   logic                          pop;
@@ -204,6 +207,8 @@ module gob_conflate
     .pop        (pop),
     .head_valid (fifo_head_valid),
     .head_data  (pop_book),
+    .next_valid (fifo_next_valid),
+    .next_data  (next_book),
     .empty      (fifo_empty)
   );
 
@@ -212,8 +217,29 @@ module gob_conflate
                       + (fetch_valid[1] ? 4'(side_count(fetch_sides[1])) : 4'd0)
                       + (fetch_valid[2] ? 4'(side_count(fetch_sides[2])) : 4'd0);
   assign pop          = fifo_head_valid && (credits_used + 4'd2 <= 4'(QUEUE_DEPTH));
-  assign pop_sides    = dirty_sides[pop_book];
   assign store_read   = pop ? pop_sides : 2'b00;
+
+  // Register the dirty sides of the next head book with the head, as the flags will stand then,
+  // to keep the book lookup off the pop path
+  always_comb begin
+    if (go_queued && (view.book == next_book)) begin
+      next_sides = sides_held | fresh_sides;
+    end else if (fifo_head_valid && !pop) begin
+      next_sides = pop_sides;
+    end else if (pop && (pop_book == next_book)) begin
+      next_sides = 2'b00;
+    end else begin
+      next_sides = dirty_sides[next_book];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pop_sides <= 2'b00;
+    end else if (fifo_next_valid) begin
+      pop_sides <= next_sides;
+    end
+  end
 
   // Publish stores; the second read port is not built, so its outputs stay open
   for (genvar side = 0; side < 2; side++) begin : g_store

@@ -14,6 +14,8 @@ module gob_conflate_fifo #(
   input  logic               pop,
   output logic               head_valid,
   output logic [WIDTH-1:0]   head_data,
+  output logic               next_valid,
+  output logic [WIDTH-1:0]   next_data,
 
   output logic               empty
 );
@@ -31,9 +33,9 @@ module gob_conflate_fifo #(
   logic [2:1]         read_pending;
   logic [WIDTH-1:0]   read_data;
   logic [WIDTH-1:0]   head_entry [HEAD_DEPTH];
-  logic [HEAD_W-1:0]  head_read_ptr;
-  logic [HEAD_W-1:0]  head_write_ptr;
+  logic [WIDTH-1:0]   head_entry_next [HEAD_DEPTH];
   logic [HEAD_W-1:0]  head_count;
+  logic [HEAD_W-1:0]  head_kept;
   logic [2:0]         head_claimed;
 
   // Claim a head entry for every read in flight
@@ -65,13 +67,11 @@ module gob_conflate_fifo #(
   // Pointers and counts
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      write_ptr      <= '0;
-      read_ptr       <= '0;
-      stored         <= '0;
-      read_pending   <= '0;
-      head_read_ptr  <= '0;
-      head_write_ptr <= '0;
-      head_count     <= '0;
+      write_ptr    <= '0;
+      read_ptr     <= '0;
+      stored       <= '0;
+      read_pending <= '0;
+      head_count   <= '0;
     end else begin
       if (push) begin
         write_ptr <= (write_ptr == AW'(DEPTH - 1)) ? '0 : write_ptr + 1'b1;
@@ -84,34 +84,38 @@ module gob_conflate_fifo #(
       read_pending[1] <= read_issue;
       read_pending[2] <= read_pending[1];
 
-      if (read_pending[2]) begin
-        head_write_ptr <= (head_write_ptr == HEAD_W'(HEAD_DEPTH - 1)) ? '0 : head_write_ptr + 1'b1;
-      end
-      if (pop) begin
-        head_read_ptr <= (head_read_ptr == HEAD_W'(HEAD_DEPTH - 1)) ? '0 : head_read_ptr + 1'b1;
-      end
-      head_count <= head_count + HEAD_W'(read_pending[2]) - HEAD_W'(pop);
+      head_count <= head_kept + HEAD_W'(read_pending[2]);
     end
   end
 
-  // Capture read data at the head
+  // Shift the head entries on a pop and append read data behind those kept, so the head is a
+  // register and no pointer selects it
+  assign head_kept = head_count - HEAD_W'(pop);
+
+  always_comb begin
+    for (int unsigned index = 0; index < HEAD_DEPTH; index++) begin
+      head_entry_next[index] = head_entry[index];
+      if (pop && index + 1 < HEAD_DEPTH) begin
+        head_entry_next[index] = head_entry[index+1];
+      end
+      if (read_pending[2] && head_kept == HEAD_W'(index)) begin
+        head_entry_next[index] = read_data;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (read_pending[2]) begin
-      head_entry[head_write_ptr] <= read_data;
+    for (int unsigned index = 0; index < HEAD_DEPTH; index++) begin
+      head_entry[index] <= head_entry_next[index];
     end
   end
 
   assign head_valid = (head_count != '0);
+  assign head_data  = head_entry[0];
   assign empty      = (stored == '0) && (read_pending == '0) && (head_count == '0);
 
-  // Select the head by compare, so no pointer value reads past the last entry
-  always_comb begin
-    head_data = head_entry[0];
-    for (int unsigned index = 1; index < HEAD_DEPTH; index++) begin
-      if (head_read_ptr == HEAD_W'(index)) begin
-        head_data = head_entry[index];
-      end
-    end
-  end
+  // Head of the next cycle, for lookups that must be registered with it
+  assign next_valid = (head_kept != '0) || read_pending[2];
+  assign next_data  = head_entry_next[0];
 
 endmodule
