@@ -63,8 +63,11 @@ module gob_csr_count
   localparam logic [SLOTS-1:0] PRESENT = (ONES >> (SLOTS - CNT_GLOBAL_LAST - 1))
                                        | ((ONES >> (SLOTS - EXC_REASONS)) << (CNT_EXC_BASE + 1));
 
-  logic [COUNTER_W-1:0] count          [SLOTS];
+  logic [   HALF_W-1:0] count_lo       [SLOTS];
+  logic [   HALF_W-1:0] count_hi       [SLOTS];
+  logic                 carry_q        [SLOTS];
   logic [          1:0] inc            [SLOTS];
+  logic [   HALF_W-1:0] read_hi;
 
   logic                 new_s2;
   logic                 trig_wait;
@@ -168,20 +171,35 @@ module gob_csr_count
   assign slide_max = slide_max_q;
   assign jump_max  = jump_max_q;
 
-  // Count where a register exists
+  // Count where a register exists. The carry out of the low half is registered and added to the
+  // high half a cycle later, so the pipeline decode and a 64-bit carry never share a cycle. A
+  // read adds a pending carry back in, so it sees the exact count.
   for (genvar index = 0; index < SLOTS; index++) begin : g_count
     if (PRESENT[index]) begin : g_on
+      logic [HALF_W:0] low_sum;
+
+      assign low_sum = {1'b0, count_lo[index]} + (HALF_W + 1)'(inc[index]);
+
       always_ff @(posedge clk) begin
         if (!rst_n || clear) begin
-          count[index] <= '0;
+          count_lo[index] <= '0;
+          count_hi[index] <= '0;
+          carry_q[index]  <= 1'b0;
         end else begin
-          count[index] <= count[index] + COUNTER_W'(inc[index]);
+          count_lo[index] <= low_sum[HALF_W-1:0];
+          carry_q[index]  <= low_sum[HALF_W];
+          count_hi[index] <= count_hi[index] + HALF_W'(carry_q[index]);
         end
       end
     end else begin : g_off
-      assign count[index] = '0;
+      assign count_lo[index] = '0;
+      assign count_hi[index] = '0;
+      assign carry_q[index]  = 1'b0;
     end
   end
+
+  // Form the high half of the selected counter
+  assign read_hi = count_hi[rd_index] + HALF_W'(carry_q[rd_index]);
 
   // Latch the upper half on a LO read
   always_ff @(posedge clk) begin
@@ -192,7 +210,7 @@ module gob_csr_count
     end else if (rd_latch) begin
       shadow_ok_q    <= 1'b1;
       shadow_index_q <= rd_index;
-      shadow_q       <= count[rd_index][COUNTER_W-1:HALF_W];
+      shadow_q       <= read_hi;
     end
   end
 
@@ -201,11 +219,11 @@ module gob_csr_count
 
   always_comb begin
     if (!rd_hi) begin
-      rd_data = count[rd_index][HALF_W-1:0];
+      rd_data = count_lo[rd_index];
     end else if (shadow_ok_q && (shadow_index_q == rd_index)) begin
       rd_data = shadow_q;
     end else begin
-      rd_data = count[rd_index][COUNTER_W-1:HALF_W];
+      rd_data = read_hi;
     end
   end
 
