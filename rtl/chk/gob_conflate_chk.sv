@@ -175,6 +175,10 @@ module gob_conflate_chk
   a_pop_sides: assert property (@(posedge clk) disable iff (!rst_n)
     pop |-> pop_sides != 2'b00);
 
+  // A direct update never meets a fetched beat, whose flag selects the queue data
+  a_direct_no_fetch: assert property (@(posedge clk) disable iff (!rst_n)
+    go_direct |-> fetch_valid == '0);
+
   // The registered sides of the head book follow its dirty flags
   a_head_sides: assert property (@(posedge clk) disable iff (!rst_n)
     head_valid |-> pop_sides == head_flags);

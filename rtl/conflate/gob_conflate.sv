@@ -311,23 +311,13 @@ module gob_conflate
     end
   end
 
-  // Select queue writes, the bid side first when both are sent
+  // Select queue writes, the bid side first when both are sent. A direct update never meets a
+  // fetch at S2, so the registered fetch flag picks the beat data and the late direct decision,
+  // which waits on m_axis_tready, only enables the writes.
   always_comb begin
-    first_write  = 1'b0;
-    second_write = 1'b0;
-    first_beat   = '0;
-    second_beat  = '0;
-    if (go_direct) begin
-      first_write       = 1'b1;
-      second_write      = (fresh_sides == 2'b11);
-      first_beat.direct = 1'b1;
-      first_beat.book   = view.book;
-      first_beat.side   = !fresh_sides[0];
-      first_beat.word   = write_word[!fresh_sides[0]];
-      second_beat       = first_beat;
-      second_beat.side  = 1'b1;
-      second_beat.word  = write_word[1];
-    end else if (fetch_valid[2]) begin
+    first_beat  = '0;
+    second_beat = '0;
+    if (fetch_valid[2]) begin
       first_write       = 1'b1;
       second_write      = (fetch_sides[2] == 2'b11);
       first_beat.book   = fetch_book[2];
@@ -336,6 +326,16 @@ module gob_conflate
       second_beat       = first_beat;
       second_beat.side  = 1'b1;
       second_beat.word  = fetch_out[1];
+    end else begin
+      first_write       = go_direct;
+      second_write      = go_direct && (fresh_sides == 2'b11);
+      first_beat.direct = 1'b1;
+      first_beat.book   = view.book;
+      first_beat.side   = !fresh_sides[0];
+      first_beat.word   = write_word[!fresh_sides[0]];
+      second_beat       = first_beat;
+      second_beat.side  = 1'b1;
+      second_beat.word  = write_word[1];
     end
   end
 

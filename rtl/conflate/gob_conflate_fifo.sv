@@ -29,6 +29,8 @@ module gob_conflate_fifo #(
   logic [AW-1:0]      write_ptr;
   logic [AW-1:0]      read_ptr;
   logic [LEVEL_W-1:0] stored;
+  logic [LEVEL_W-1:0] stored_up;
+  logic [LEVEL_W-1:0] stored_down;
   logic               read_issue;
   logic [2:1]         read_pending;
   logic [WIDTH-1:0]   read_data;
@@ -64,6 +66,10 @@ module gob_conflate_fifo #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // Form both next levels ahead, so a late push only selects one
+  assign stored_up   = stored + 1'b1;
+  assign stored_down = stored - 1'b1;
+
   // Pointers and counts
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -79,7 +85,11 @@ module gob_conflate_fifo #(
       if (read_issue) begin
         read_ptr <= (read_ptr == AW'(DEPTH - 1)) ? '0 : read_ptr + 1'b1;
       end
-      stored <= stored + LEVEL_W'(push) - LEVEL_W'(read_issue);
+      if (push && !read_issue) begin
+        stored <= stored_up;
+      end else if (read_issue && !push) begin
+        stored <= stored_down;
+      end
 
       read_pending[1] <= read_issue;
       read_pending[2] <= read_pending[1];
