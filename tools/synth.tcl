@@ -12,6 +12,7 @@ set threads  4
 set effort   medium
 set paths    10
 set mem_bits 4096
+set pin_trees 4
 set files    {}
 for {set index 0} {$index < [llength $argv]} {incr index} {
   set key [lindex $argv $index]
@@ -39,6 +40,7 @@ for {set index 0} {$index < [llength $argv]} {incr index} {
     -effort   { set effort $value }
     -paths    { set paths $value }
     -mem_bits { set mem_bits $value }
+    -pin_trees { set pin_trees $value }
     -file     { lappend files $value }
     default   { error "synth.tcl: unknown word $key" }
   }
@@ -47,7 +49,7 @@ foreach needed {list sdc platform} {
   if {[set $needed] eq ""} {
     error "synth.tcl: -$needed is required; the words are -top NAME -list FILE.f -sdc FILE.sdc\
       -platform DIR -out DIR, and any of -DNAME -GNAME=VALUE -file FILE -threads N -effort N\
-      -paths N -mem_bits N"
+      -paths N -mem_bits N -pin_trees N"
   }
 }
 file mkdir $out
@@ -157,6 +159,11 @@ set_memory_limit $mem_bits
 set_design_rules -same_polarity
 set_thread_count $threads
 
+# Buffer every net into this many register or macro data pins in the netlist, as layout will, so
+# the ideal-clock paths carry the buffer trees and not one gate driving a row of tiles; 0 leaves
+# them to layout
+set_layout_estimate -figures [list pin_trees $pin_trees]
+
 # Constrain and build
 puts "synth: linking and reading constraints"
 read_sdc $sdc
@@ -172,6 +179,39 @@ report_checks -path_count $paths > [file join $out timing.txt]
 report_checks -path_count 200 -format end > [file join $out endpoints.txt]
 report_estimate -path_count 4 > [file join $out estimate.txt]
 report_memories > [file join $out memories.txt]
+
+# Count the macros of each RAM, with its tile rows and columns and any duplicate array
+set ram_names {}
+foreach cell [get_cells -filter {is_macro == true} *] {
+  set name [get_full_name $cell]
+  set at [string first ".g_macro." $name]
+  set ram [expr {$at < 0 ? $name : [string range $name 0 [expr {$at - 1}]]}]
+  if {![info exists ram_count($ram)]} {
+    lappend ram_names $ram
+    set ram_count($ram) 0
+    set ram_copies($ram) 0
+    set ram_rows($ram) {}
+    set ram_cols($ram) {}
+  }
+  incr ram_count($ram)
+  if {[string match *u_tile2 $name]} {
+    incr ram_copies($ram)
+  }
+  if {[regexp {g_row\[([0-9]+)\]} $name -> row] && $row ni $ram_rows($ram)} {
+    lappend ram_rows($ram) $row
+  }
+  if {[regexp {g_col2?\[([0-9]+)\]} $name -> col] && $col ni $ram_cols($ram)} {
+    lappend ram_cols($ram) $col
+  }
+}
+set handle [open [file join $out rams.txt] w]
+puts $handle [format "%-64s %7s %5s %5s %7s" ram macros rows cols copies]
+foreach ram [lsort $ram_names] {
+  puts $handle [format "%-64s %7d %5d %5d %7d" $ram $ram_count($ram) \
+    [expr {max(1, [llength $ram_rows($ram)])}] [expr {max(1, [llength $ram_cols($ram)])}] \
+    $ram_copies($ram)]
+}
+close $handle
 
 # Report the worst path into each instance of the top and into the outputs
 set all_cells [get_cells *]
