@@ -63,6 +63,15 @@ module gob_csr_excq
   logic                          head_bank_s2_q;
   gob_excq_entry_t               head;
 
+  logic                          pend_we_q      [BANKS];
+  logic            [BANK_AW-1:0] pend_row_q     [BANKS];
+  gob_excq_entry_t               pend_data_q    [BANKS];
+  logic                          head_hit;
+  logic                          fwd_s1_q;
+  logic                          fwd_s2_q;
+  gob_excq_entry_t               fwd_data_s1_q;
+  gob_excq_entry_t               fwd_data_s2_q;
+
   // Build entries from the slots
   always_comb begin
     entry_s6                   = '0;
@@ -120,6 +129,42 @@ module gob_csr_excq
     end
   end
 
+  // Hold each bank write for a cycle, so the late exception decode reaches only these registers
+  // and not the write enables of every entry
+  always_ff @(posedge clk) begin
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      if (!rst_n) begin
+        pend_we_q[bank] <= 1'b0;
+      end else begin
+        pend_we_q[bank] <= bank_we[bank];
+      end
+      pend_row_q[bank]  <= bank_waddr[bank];
+      pend_data_q[bank] <= bank_wdata[bank];
+    end
+  end
+
+  // Forward a held write to a head read of its row, which the bank does not show yet
+  assign head_hit = pend_we_q[rd_ptr_q[0]] && (pend_row_q[rd_ptr_q[0]] == rd_ptr_q[BANK_AW:1]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fwd_s1_q <= 1'b0;
+      fwd_s2_q <= 1'b0;
+    end else begin
+      if (head_re) begin
+        fwd_s1_q <= head_hit;
+      end
+      fwd_s2_q <= fwd_s1_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_re) begin
+      fwd_data_s1_q <= pend_data_q[rd_ptr_q[0]];
+    end
+    fwd_data_s2_q <= fwd_data_s1_q;
+  end
+
   // Entry banks
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     localparam logic BANK_SEL = 1'(unsigned'(bank));
@@ -139,9 +184,9 @@ module gob_csr_excq
         .raddr2('0),
         .gnt2  (unused_gnt2[bank]),
         .rdata2(unused_rdata2[bank]),
-        .we    (bank_we[bank]),
-        .waddr (bank_waddr[bank]),
-        .wdata (bank_wdata[bank]),
+        .we    (pend_we_q[bank]),
+        .waddr (pend_row_q[bank]),
+        .wdata (pend_data_q[bank]),
         .wmask (1'b1)
     );
   end
@@ -159,7 +204,7 @@ module gob_csr_excq
     end
   end
 
-  assign head          = gob_excq_entry_t'(bank_rdata[head_bank_s2_q]);
+  assign head          = fwd_s2_q ? fwd_data_s2_q : gob_excq_entry_t'(bank_rdata[head_bank_s2_q]);
   assign head_reason   = head.reason;
   assign head_locate   = head.locate;
   assign head_book     = head.book;
