@@ -74,7 +74,12 @@ module gob_conflate
   logic                          fifo_head_valid;
   logic [BOOK_W-1:0]             pop_book;
   logic                          fifo_next_valid;
-  logic [BOOK_W-1:0]             next_book;
+  logic                          fifo_next_second;
+  logic [BOOK_W-1:0]             second_book;
+  logic [BOOK_W-1:0]             arrive_book;
+  logic [1:0]                    new_sides;
+  logic [1:0]                    second_sides;
+  logic [1:0]                    arrive_sides;
   logic [1:0]                    next_sides;
   logic [1:0]                    pop_sides;
   logic                          fifo_empty;
@@ -207,8 +212,10 @@ module gob_conflate
     .pop        (pop),
     .head_valid (fifo_head_valid),
     .head_data  (pop_book),
-    .next_valid (fifo_next_valid),
-    .next_data  (next_book),
+    .next_valid  (fifo_next_valid),
+    .next_second (fifo_next_second),
+    .second_data (second_book),
+    .arrive_data (arrive_book),
     .empty      (fifo_empty)
   );
 
@@ -219,17 +226,33 @@ module gob_conflate
   assign pop          = fifo_head_valid && (credits_used + 4'd2 <= 4'(QUEUE_DEPTH));
   assign store_read   = pop ? pop_sides : 2'b00;
 
-  // Register the dirty sides of the next head book with the head, as the flags will stand then,
-  // to keep the book lookup off the pop path
+  // Register the dirty sides of the next head book with the head, as the flags will stand then.
+  // Both books that can become the head are looked up from registers, and the pop only picks
+  // one, to keep the book lookup off the pop path.
+  function automatic logic [1:0] sides_then(input logic [BOOK_W-1:0] next,
+                                            input logic [1:0] flags);
+    if (go_queued && (view.book == next)) begin
+      return new_sides;
+    end else if (pop && (pop_book == next)) begin
+      return 2'b00;
+    end
+    return flags;
+  endfunction
+
+  assign new_sides = sides_held | fresh_sides;
+
   always_comb begin
-    if (go_queued && (view.book == next_book)) begin
-      next_sides = sides_held | fresh_sides;
-    end else if (fifo_head_valid && !pop) begin
-      next_sides = pop_sides;
-    end else if (pop && (pop_book == next_book)) begin
-      next_sides = 2'b00;
+    second_sides = sides_then(second_book, dirty_sides[second_book]);
+    arrive_sides = sides_then(arrive_book, dirty_sides[arrive_book]);
+  end
+
+  always_comb begin
+    if (fifo_head_valid && !pop) begin
+      next_sides = (go_queued && (view.book == pop_book)) ? new_sides : pop_sides;
+    end else if (fifo_next_second) begin
+      next_sides = second_sides;
     end else begin
-      next_sides = dirty_sides[next_book];
+      next_sides = arrive_sides;
     end
   end
 

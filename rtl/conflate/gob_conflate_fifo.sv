@@ -15,7 +15,9 @@ module gob_conflate_fifo #(
   output logic               head_valid,
   output logic [WIDTH-1:0]   head_data,
   output logic               next_valid,
-  output logic [WIDTH-1:0]   next_data,
+  output logic               next_second,
+  output logic [WIDTH-1:0]   second_data,
+  output logic [WIDTH-1:0]   arrive_data,
 
   output logic               empty
 );
@@ -124,8 +126,10 @@ module gob_conflate_fifo #(
   assign head_data  = head_entry[0];
   assign empty      = (stored == '0) && (read_pending == '0) && (head_count == '0);
 
-  // Head of the next cycle, for lookups that must be registered with it
-  assign next_valid = (head_kept != '0) || read_pending[2];
-  assign next_data  = head_entry_next[0];
+  // Name both books that can become the head, for lookups that must be registered with it
+  assign next_valid  = (head_kept != '0) || read_pending[2];
+  assign next_second = (head_kept != '0);
+  assign second_data = head_entry[1];
+  assign arrive_data = read_data;
 
 endmodule
