@@ -177,8 +177,14 @@ module gob_csr_count
   for (genvar index = 0; index < SLOTS; index++) begin : g_count
     if (PRESENT[index]) begin : g_on
       logic [HALF_W:0] low_sum;
+      logic [HALF_W:0] low_plus [4];
 
-      assign low_sum = {1'b0, count_lo[index]} + (HALF_W + 1)'(inc[index]);
+      // Form every sum ahead, so the late increment only selects one
+      for (genvar step = 0; step < 4; step++) begin : g_plus
+        assign low_plus[step] = {1'b0, count_lo[index]} + (HALF_W + 1)'(unsigned'(step));
+      end
+
+      assign low_sum = low_plus[inc[index]];
 
       always_ff @(posedge clk) begin
         if (!rst_n || clear) begin
