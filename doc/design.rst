@@ -1536,7 +1536,7 @@ rules below keep every path inside one cycle.
 Not yet built
 -------------
 
-Every unit of the plan is in ``gob_top``. Synthesis, timing and layout of
-this release have not been run, so the far store's two copies and the park
-queues have not yet been mapped to macros by the synthesis script, and no
-path of the new units has been timed in the whole design.
+Every unit of the plan is in ``gob_top``. Synthesis builds every RAM over
+4,096 bits from macros, the far store's two copies and the park queues
+included, and times the whole design. Layout has not been run, and the
+known-issues list names the paths that still miss the clock.

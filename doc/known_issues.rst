@@ -56,12 +56,13 @@ Tests
 Targets
 -------
 
-- Clock, area and layout: synthesis and timing have not been run on this release, which adds the
-  far store, recentering, park queues and rebuild. The previous release, without them, met 2,350 ps
-  only by synthesis's own layout estimate (+2.5 ps, ``make synth-default``) while its ideal-clock
-  timing before repair showed -322 ps on the side stage's S11 loop and the conflation queue. A
-  one-off synthesis of the far store alone at the make pnr size (not a make target) left -109 ps in
-  its engine port and up to -1,197 ps on unbuffered fan-out into its count RAM tiles.
+- Clock: every shipped build meets 2,350 ps only by synthesis's layout estimate, with a worst
+  slack of +4.2 ps at worst (``make synth-tob``) and +31.4 ps at best (``make synth-nofar``). The
+  ideal-clock timing before repair misses in every build, with a worst slack of -255.2 ps at best
+  (``make synth-pnr``) and -390.6 ps at worst (``make synth-nofar``). The misses are in the side
+  stage (refill-row prediction and the S11 loop), the rebuild's epoch counters, the order-table
+  stash writes, the far store's write buffer, engine port and recentering pull queue, the level
+  update and the conflation FIFO's dirty-side lookup. Layout has not been run.
 - Publication bound: a dirty side is published within 2 x NUM_BOOKS + 6 beats (1,030 at the default
   size), not the 1,024 that the plan first named.
 - The order-table fill target is met at the default size. At the formal size (16 entries) the table

@@ -95,7 +95,26 @@ The test command is `make test`. The commands behind the simulator and synthesis
 | Publication bound once the output is ready | stated | 2 x books + 6 beats (1,030) by construction, checked | `make test` (conflate unit tests) |
 
 Some of the recentering measurement lines also fail a later check of the views they publish; the
-known-issues list names them. Synthesis, timing and layout have not been run on this release, so it
-has no clock or area figures. `make formal` runs five SymbiYosys proofs at the formal size.
+known-issues list names them. `make formal` runs five SymbiYosys proofs at the formal size.
 `dv/formal/README.rst` gives each one's depth and the result of its last run, made on the units
 before their final merge; the proofs were not run again on the merged design.
+
+### Synthesis
+
+`make synth` synthesizes each shipped build for ASAP7 at 2,350 ps (425 MHz), with the slow-corner
+RVT cells and every RAM over 4,096 bits tiled from 128 x 64 register-file macros. The layout
+estimate times wires, the clock tree and port buffers, and the clock is judged by it. The
+ideal-clock figure is the worst path of the netlist before repair, with the clock ideal. Every
+build meets the clock by the estimate and misses it on the ideal-clock paths, which the
+known-issues list describes. Layout has not been run.
+
+| Build | Make target | Worst slack, layout estimate | Worst slack, ideal clock | Cells | Area (um2) | Macros |
+| --- | --- | --- | --- | --- | --- | --- |
+| Default | `make synth-default` | +11.3 ps | -381.2 ps | 771,101 | 1,145,698 | 3,752 |
+| No far store | `make synth-nofar` | +31.4 ps | -390.6 ps | 584,781 | 967,888 | 3,200 |
+| Top of book | `make synth-tob` | +4.2 ps | -363.8 ps | 754,280 | 1,143,257 | 3,752 |
+| make pnr size | `make synth-pnr` | +5.5 ps | -255.2 ps | 381,791 | 117,372 | 220 |
+
+The area includes the macros, which take 1,032,505 um2 of the default build. The no-far and
+top-of-book builds were synthesized before the last timing changes to the conflation and register
+blocks, so their figures for those two units are of the earlier logic.
