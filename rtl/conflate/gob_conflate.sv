@@ -73,6 +73,14 @@ module gob_conflate
   // Dirty-book FIFO and pops
   logic                          fifo_head_valid;
   logic [BOOK_W-1:0]             pop_book;
+  logic                          fifo_next_valid;
+  logic                          fifo_next_second;
+  logic [BOOK_W-1:0]             second_book;
+  logic [BOOK_W-1:0]             arrive_book;
+  logic [1:0]                    new_sides;
+  logic [1:0]                    second_sides;
+  logic [1:0]                    arrive_sides;
+  logic [1:0]                    next_sides;
   logic [1:0]                    pop_sides;
   logic                          fifo_empty;
   logic                          pop;
@@ -204,6 +212,10 @@ module gob_conflate
     .pop        (pop),
     .head_valid (fifo_head_valid),
     .head_data  (pop_book),
+    .next_valid  (fifo_next_valid),
+    .next_second (fifo_next_second),
+    .second_data (second_book),
+    .arrive_data (arrive_book),
     .empty      (fifo_empty)
   );
 
@@ -212,8 +224,45 @@ module gob_conflate
                       + (fetch_valid[1] ? 4'(side_count(fetch_sides[1])) : 4'd0)
                       + (fetch_valid[2] ? 4'(side_count(fetch_sides[2])) : 4'd0);
   assign pop          = fifo_head_valid && (credits_used + 4'd2 <= 4'(QUEUE_DEPTH));
-  assign pop_sides    = dirty_sides[pop_book];
   assign store_read   = pop ? pop_sides : 2'b00;
+
+  // Register the dirty sides of the next head book with the head, as the flags will stand then.
+  // Both books that can become the head are looked up from registers, and the pop only picks
+  // one, to keep the book lookup off the pop path.
+  function automatic logic [1:0] sides_then(input logic [BOOK_W-1:0] next,
+                                            input logic [1:0] flags);
+    if (go_queued && (view.book == next)) begin
+      return new_sides;
+    end else if (pop && (pop_book == next)) begin
+      return 2'b00;
+    end
+    return flags;
+  endfunction
+
+  assign new_sides = sides_held | fresh_sides;
+
+  always_comb begin
+    second_sides = sides_then(second_book, dirty_sides[second_book]);
+    arrive_sides = sides_then(arrive_book, dirty_sides[arrive_book]);
+  end
+
+  always_comb begin
+    if (fifo_head_valid && !pop) begin
+      next_sides = (go_queued && (view.book == pop_book)) ? new_sides : pop_sides;
+    end else if (fifo_next_second) begin
+      next_sides = second_sides;
+    end else begin
+      next_sides = arrive_sides;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pop_sides <= 2'b00;
+    end else if (fifo_next_valid) begin
+      pop_sides <= next_sides;
+    end
+  end
 
   // Publish stores; the second read port is not built, so its outputs stay open
   for (genvar side = 0; side < 2; side++) begin : g_store
@@ -285,23 +334,13 @@ module gob_conflate
     end
   end
 
-  // Select queue writes, the bid side first when both are sent
+  // Select queue writes, the bid side first when both are sent. A direct update never meets a
+  // fetch at S2, so the registered fetch flag picks the beat data and the late direct decision,
+  // which waits on m_axis_tready, only enables the writes.
   always_comb begin
-    first_write  = 1'b0;
-    second_write = 1'b0;
-    first_beat   = '0;
-    second_beat  = '0;
-    if (go_direct) begin
-      first_write       = 1'b1;
-      second_write      = (fresh_sides == 2'b11);
-      first_beat.direct = 1'b1;
-      first_beat.book   = view.book;
-      first_beat.side   = !fresh_sides[0];
-      first_beat.word   = write_word[!fresh_sides[0]];
-      second_beat       = first_beat;
-      second_beat.side  = 1'b1;
-      second_beat.word  = write_word[1];
-    end else if (fetch_valid[2]) begin
+    first_beat  = '0;
+    second_beat = '0;
+    if (fetch_valid[2]) begin
       first_write       = 1'b1;
       second_write      = (fetch_sides[2] == 2'b11);
       first_beat.book   = fetch_book[2];
@@ -310,6 +349,16 @@ module gob_conflate
       second_beat       = first_beat;
       second_beat.side  = 1'b1;
       second_beat.word  = fetch_out[1];
+    end else begin
+      first_write       = go_direct;
+      second_write      = go_direct && (fresh_sides == 2'b11);
+      first_beat.direct = 1'b1;
+      first_beat.book   = view.book;
+      first_beat.side   = !fresh_sides[0];
+      first_beat.word   = write_word[!fresh_sides[0]];
+      second_beat       = first_beat;
+      second_beat.side  = 1'b1;
+      second_beat.word  = write_word[1];
     end
   end
 
