@@ -1,12 +1,15 @@
 // Level sum checker binding
 
-bind gob_top gob_level_sum_chk u_level_sum_chk (
+bind gob_top gob_level_sum_chk #(
+    .FAR_LEVELS(FAR_LEVELS)
+) u_level_sum_chk (
     .clk        (clk),
     .rst_n      (rst_n),
     .init_done  (init_done),
     .slots      (pipe.s),
     .ord_valid  (ord_bus.lvl_valid),
     .ord_side   (ord_bus.side),
+    .ord_offset (ord_bus.offset),
     .ord_add    (ord_bus.lvl_add),
     .ord_qty    (ord_bus.lvl_qty),
     .ord_cnt    (ord_bus.lvl_cnt),

@@ -3,13 +3,16 @@
 module gob_level_sum_chk
   import gob_pkg::*;
   import gob_ordtab_pkg::*;
-(
+#(
+    parameter bit FAR_LEVELS = 1'b1
+) (
     input logic                 clk,
     input logic                 rst_n,
     input logic                 init_done,
     input gob_slot_t            slots      [1:STAGES],
     input logic                 ord_valid,
     input logic                 ord_side,
+    input logic [ OFFSET_W-1:0] ord_offset,
     input logic                 ord_add,
     input logic [    QTY_W-1:0] ord_qty,
     input logic                 ord_cnt,
@@ -41,6 +44,7 @@ module gob_level_sum_chk
   } order_t;
 
   localparam int unsigned KEY_W = BOOK_W + ORDER_ID_W;
+  localparam int unsigned LEVEL_KEY_W = BOOK_W + 1 + OFFSET_W;
 
   order_t           orders_live [logic [KEY_W-1:0]];
   logic             event_bad_q;
@@ -56,6 +60,9 @@ module gob_level_sum_chk
   logic [SIDES-1:0] busy;
   logic [SIDES-1:0] excluded_q;
   logic [SIDES-1:0] excluded;
+
+  sum_t             plain       [logic [LEVEL_KEY_W-1:0]];
+  logic             clamp_bad_q;
 
   function automatic sum_t step(input sum_t sum, input logic add, input logic [QTY_W-1:0] qty,
                                 input logic cnt);
@@ -95,6 +102,33 @@ module gob_level_sum_chk
         written_q[side_index(slots[11].book, slots[11].side)].num <=
             written_q[side_index(slots[11].book, slots[11].side)].num
             + NUM_W'(new_level.count) - NUM_W'(old_level.count);
+      end
+    end
+  end
+
+  // Add up each level's committed operations without clamps and check every reduce against it
+  always @(posedge clk) begin
+    logic [LEVEL_KEY_W-1:0] key;
+    sum_t                   prior;
+    if (!rst_n) begin
+      plain.delete();
+      clamp_bad_q <= 1'b0;
+    end else begin
+      clamp_bad_q <= 1'b0;
+      if (slots[6].valid && slots[6].tracked && slots[6].kind == SLOT_EVENT
+          && (slots[6].evt.etype == EV_CLEAR || slots[6].evt.etype == EV_LIVE)) begin
+        foreach (plain[k]) begin
+          if (k[LEVEL_KEY_W-1-:BOOK_W] == slots[6].book) plain.delete(k);
+        end
+      end
+      if (slots[5].valid && slots[5].tracked && ord_valid) begin
+        key   = {slots[5].book, ord_side, ord_offset};
+        prior = plain.exists(key) ? plain[key] : '0;
+        if (!ord_add && !excluded[side_index(slots[5].book, ord_side)]) begin
+          clamp_bad_q <= SUM_W'(ord_qty) > prior.qty || NUM_W'(ord_cnt) > prior.num
+                      || (NUM_W'(ord_cnt) == prior.num && SUM_W'(ord_qty) != prior.qty);
+        end
+        plain[key] = step(prior, ord_add, ord_qty, ord_cnt);
       end
     end
   end
@@ -321,6 +355,17 @@ module gob_level_sum_chk
 
   a_second_op :
   assert property (@(posedge clk) disable iff (!rst_n) !second_bad_q);
+
+  // Never take more than a level holds, nor empty its count while quantity is left
+  a_no_clamp :
+  assert property (@(posedge clk) disable iff (!rst_n) !clamp_bad_q);
+
+  // Keep every level operation inside the window where no far store is built
+  if (!FAR_LEVELS) begin : g_window
+    a_op_window :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      slots[5].valid && slots[5].tracked && ord_valid |-> ord_offset < OFFSET_W'(WIN_TICKS));
+  end
 
   // Keep each live order in the table once, with its values
   a_entries :
