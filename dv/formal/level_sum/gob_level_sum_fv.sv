@@ -36,6 +36,9 @@ module gob_level_sum_fv
   gob_level_if  level_bus ();
   gob_refill_if refill_bus ();
   gob_stat_if   stat_bus ();
+  gob_eng_if    eng_bus ();
+  gob_claim_if  claim_bus ();
+  gob_clear_if  clear_bus ();
 
   typedef struct packed {
     logic               live;
@@ -80,6 +83,17 @@ module gob_level_sum_fv
   logic [   NUM_W-1:0] replace_num;
   logic [   SUM_W-1:0] table_qty;
   logic [   NUM_W-1:0] table_num;
+
+  logic                op_s5;
+  logic                side_op_s5;
+  gob_level_t          level_q   [WIN_TICKS];
+  gob_level_t          level_old;
+  gob_level_t          level_new;
+  logic                level_clamp;
+  logic                level_saturate;
+  logic                saturated_q;
+  logic [   SUM_W-1:0] level_qty;
+  logic [   NUM_W-1:0] level_num;
 
   // Start in reset, held for two cycles
   always_ff @(posedge clk) begin
@@ -138,7 +152,18 @@ module gob_level_sum_fv
 
   assign evt_bus.valid = evt_valid_q;
   assign evt_bus.evt = evt_q;
+  assign evt_bus.beat_accept = beat_valid && tready_q;
   assign evt_bus.replace_accept = beat_valid && tready_q && beat.etype == EV_REPLACE;
+  assign evt_bus.clear_accept = 1'b0;
+  assign evt_bus.held_not_clear = beat_valid && !tready_q;
+
+  // Keep the engines and park queues idle, because no CLEAR is sent
+  assign eng_bus.req = '0;
+  assign eng_bus.cmd = '{default: '0};
+  assign claim_bus.claim_req = '0;
+  assign claim_bus.claim_book = '{default: '0};
+  assign claim_bus.release_queue = '0;
+  assign clear_bus.release_queue = '0;
 
   // Resolve the book from the locate, every book tracked, base at zero
   assign book_bus.tracked = 1'b1;
@@ -166,6 +191,9 @@ module gob_level_sum_fv
       .rst_n    (rst_n),
       .init_done(table_done),
       .evt      (evt_bus.hazard),
+      .eng      (eng_bus.hazard),
+      .claim    (claim_bus.hazard),
+      .clear    (clear_bus.hazard),
       .pipe     (pipe.hazard),
       .book     (book_bus.reader),
       .bookst   (bookst_bus.reader),
@@ -285,6 +313,7 @@ module gob_level_sum_fv
     end
   end
 
+`ifndef LEVEL_SUM_JOIN
   // Match each level operation of the watched order with its change
   a_event_op :
   assert property (@(posedge clk)
@@ -311,7 +340,8 @@ module gob_level_sum_fv
   a_entry_value :
   assert property (@(posedge clk) !rst_n || !table_done || key_wrong == '0);
 
-`ifdef LEVEL_SUM_DIRECT
+`endif
+
   // Add each level operation as the order table commits it at S5
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -329,6 +359,7 @@ module gob_level_sum_fv
     end
   end
 
+`ifdef LEVEL_SUM_DIRECT
   // Count the new order of an accepted REPLACE whose second slot is still at S5
   // The table takes the new price and quantity with the REPLACE, one cycle before its
   // REPLACE_ADD reports the level operation.
@@ -366,6 +397,70 @@ module gob_level_sum_fv
   assert property (@(posedge clk)
     !rst_n || !table_done
     || (table_qty == commit_qty_q + replace_qty && table_num == commit_num_q + replace_num));
+
+`endif
+
+`ifdef LEVEL_SUM_JOIN
+  // Apply the side's level operations one at a time, as the level update proof states them
+  assign op_s5 = pipe.s[5].valid && pipe.s[5].tracked && ord_bus.lvl_valid;
+  assign side_op_s5 = op_s5 && pipe.s[5].book == watch_book_q && ord_bus.side == watch_side_q;
+
+  always_comb begin
+    logic [QTY_W:0] qty_wide;
+    logic [CNT_W:0] count_wide;
+    level_old      = level_q[ord_bus.offset[RING_W-1:0]];
+    level_clamp    = 1'b0;
+    level_saturate = 1'b0;
+    if (ord_bus.lvl_add) begin
+      qty_wide       = (QTY_W + 1)'(level_old.qty) + (QTY_W + 1)'(ord_bus.lvl_qty);
+      count_wide     = (CNT_W + 1)'(level_old.count) + (CNT_W + 1)'(ord_bus.lvl_cnt);
+      level_saturate = qty_wide[QTY_W] || count_wide[CNT_W];
+      level_new.qty   = qty_wide[QTY_W] ? '1 : qty_wide[QTY_W-1:0];
+      level_new.count = count_wide[CNT_W] ? '1 : count_wide[CNT_W-1:0];
+    end else begin
+      level_clamp     = ord_bus.lvl_qty > level_old.qty
+                     || CNT_W'(ord_bus.lvl_cnt) > level_old.count;
+      level_new.qty   = level_clamp ? '0 : level_old.qty - ord_bus.lvl_qty;
+      level_new.count = level_clamp ? '0 : level_old.count - CNT_W'(ord_bus.lvl_cnt);
+    end
+    if (level_new.count == '0) begin
+      level_new = '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      level_q     <= '{default: '0};
+      saturated_q <= 1'b0;
+    end else if (side_op_s5) begin
+      level_q[ord_bus.offset[RING_W-1:0]] <= level_new;
+      saturated_q <= saturated_q || level_saturate;
+    end
+  end
+
+  always_comb begin
+    level_qty = '0;
+    level_num = '0;
+    for (int unsigned tick = 0; tick < WIN_TICKS; tick++) begin
+      level_qty = level_qty + SUM_W'(level_q[tick].qty);
+      level_num = level_num + NUM_W'(level_q[tick].count);
+    end
+  end
+
+  // Keep every level operation on a tracked slot inside the window
+  a_op_window :
+  assert property (@(posedge clk) !rst_n || !op_s5 || ord_bus.offset < OFFSET_W'(WIN_TICKS));
+
+  // Never take more than a level holds, nor empty its count while quantity is left
+  a_no_clamp :
+  assert property (@(posedge clk)
+    !rst_n || !side_op_s5 || ord_bus.lvl_add
+    || (!level_clamp && (level_new.count != '0 || level_old.qty == ord_bus.lvl_qty)));
+
+  // Match the levels of the side with the committed operations until a level saturates
+  a_levels :
+  assert property (@(posedge clk)
+    !rst_n || saturated_q || (level_qty == commit_qty_q && level_num == commit_num_q));
 
 `endif
 

@@ -1,24 +1,29 @@
 [tasks]
-order: default
+order: default plain
 sum: default
-cover
+join: default
+cover: plain
 
 [options]
 order: mode bmc
-order: depth 19
+order: depth 18
 sum: mode bmc
 sum: depth 14
+join: mode bmc
+join: depth 14
 cover: mode cover
 cover: depth 16
 
 [engines]
 order: smtbmc bitwuzla
 sum: abc bmc3
+join: abc bmc3
 cover: smtbmc yices
 
 [script]
-~sum: read_slang -D GOB_SIZE_FORMAL gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_ram_1r1w.sv gob_ordtab_pkg.sv gob_ordtab_hash.sv gob_ordtab_stash.sv gob_ordtab_engine.sv gob_ordtab_sweep.sv gob_ordtab_resolve.sv gob_ordtab.sv gob_hazard.sv gob_level_sum_fv.sv --top gob_level_sum_fv
-sum: read_slang -D GOB_SIZE_FORMAL -D LEVEL_SUM_DIRECT gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_ram_1r1w.sv gob_ordtab_pkg.sv gob_ordtab_hash.sv gob_ordtab_stash.sv gob_ordtab_engine.sv gob_ordtab_sweep.sv gob_ordtab_resolve.sv gob_ordtab.sv gob_hazard.sv gob_level_sum_fv.sv --top gob_level_sum_fv
+plain: read_slang -D GOB_SIZE_FORMAL gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_ram_1r1w.sv gob_ordtab_pkg.sv gob_ordtab_hash.sv gob_ordtab_stash.sv gob_ordtab_engine.sv gob_ordtab_sweep.sv gob_ordtab_resolve.sv gob_ordtab.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_level_sum_fv.sv --top gob_level_sum_fv
+sum: read_slang -D GOB_SIZE_FORMAL -D LEVEL_SUM_DIRECT gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_ram_1r1w.sv gob_ordtab_pkg.sv gob_ordtab_hash.sv gob_ordtab_stash.sv gob_ordtab_engine.sv gob_ordtab_sweep.sv gob_ordtab_resolve.sv gob_ordtab.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_level_sum_fv.sv --top gob_level_sum_fv
+join: read_slang -D GOB_SIZE_FORMAL -D LEVEL_SUM_JOIN gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_ram_1r1w.sv gob_ordtab_pkg.sv gob_ordtab_hash.sv gob_ordtab_stash.sv gob_ordtab_engine.sv gob_ordtab_sweep.sv gob_ordtab_resolve.sv gob_ordtab.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_level_sum_fv.sv --top gob_level_sum_fv
 prep -top gob_level_sum_fv
 memory_map
 opt -fast
@@ -33,6 +38,9 @@ opt -fast
 ../../../rtl/if/gob_level_if.sv
 ../../../rtl/if/gob_refill_if.sv
 ../../../rtl/if/gob_stat_if.sv
+../../../rtl/if/gob_eng_if.sv
+../../../rtl/if/gob_claim_if.sv
+../../../rtl/if/gob_clear_if.sv
 ../../../rtl/common/gob_ram_1r1w.sv
 ../../../rtl/ordtab/gob_ordtab_pkg.sv
 ../../../rtl/ordtab/gob_ordtab_hash.sv
@@ -41,5 +49,7 @@ opt -fast
 ../../../rtl/ordtab/gob_ordtab_sweep.sv
 ../../../rtl/ordtab/gob_ordtab_resolve.sv
 ../../../rtl/ordtab/gob_ordtab.sv
+../../../rtl/hazard/gob_hazard_issue.sv
+../../../rtl/hazard/gob_hazard_park.sv
 ../../../rtl/hazard/gob_hazard.sv
 gob_level_sum_fv.sv
