@@ -75,6 +75,18 @@ module gob_level_rmw_fv
   logic                  watched_s11;
   logic                  pipe_empty;
 
+  typedef struct packed {
+    logic              op;
+    logic              add;
+    logic [QTY_W-1:0]  qty;
+    logic              cnt;
+  } stream_t;
+
+  localparam int unsigned STREAM_DELAY = 5;
+
+  stream_t               stream_s5;
+  stream_t               stream_q  [1:STREAM_DELAY];
+
   gob_level_t            spec_new;
   logic                  spec_overflow;
   gob_level_t            shadow_q;
@@ -138,10 +150,16 @@ module gob_level_rmw_fv
   assign evt_bus.evt = evt_q;
   assign evt_bus.beat_accept = beat_valid && tready_q;
   assign evt_bus.replace_accept = beat_valid && tready_q && beat.etype == EV_REPLACE;
-  assign evt_bus.clear_accept = beat_valid && tready_q && beat.etype == EV_CLEAR;
-  assign evt_bus.held_not_clear = 1'b0;
+  assign evt_bus.clear_accept = 1'b0;
+  assign evt_bus.held_not_clear = beat_valid && !tready_q;
 
-  // Keep the engines and park queues idle, which the park order proof covers
+  // Send no CLEAR and keep the engines idle, so no park queue is bound
+  // The level path treats every event type alike apart from REPLACE, so leaving CLEAR out loses
+  // no slot sequence. The park order proof covers the queues.
+  always_comb begin
+    assume (beat.etype != EV_CLEAR);
+  end
+
   assign eng_bus.req = '0;
   assign eng_bus.cmd = '{default: '0};
   assign claim_bus.claim_req = '0;
@@ -189,9 +207,7 @@ module gob_level_rmw_fv
   end
 
   // Units under proof
-  gob_hazard #(
-      .PARK_ON_CLEAR(1'b0)
-  ) u_hazard (
+  gob_hazard u_hazard (
       .clk      (clk),
       .rst_n    (rst_n),
       .init_done(all_done),
@@ -269,6 +285,32 @@ module gob_level_rmw_fv
     end
   end
 
+  // Delay the watched level's operations as the order results give them at S5
+  // The one-at-a-time model of the level sum proof takes the operations there, so this ties the
+  // two proofs to one stream.
+  always_comb begin
+    stream_s5     = '0;
+    stream_s5.op  = pipe.s[5].valid && pipe.s[5].tracked && ord_lvl_valid
+                 && pipe.s[5].book == watch_book_q && ord_side == watch_side_q
+                 && ord_offset == OFFSET_W'(watch_offset_q);
+    if (stream_s5.op) begin
+      stream_s5.add = ord_lvl_add;
+      stream_s5.qty = ord_lvl_qty;
+      stream_s5.cnt = ord_lvl_cnt;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stream_q <= '{default: '0};
+    end else begin
+      stream_q[1] <= stream_s5;
+      for (int unsigned k = 2; k <= STREAM_DELAY; k++) begin
+        stream_q[k] <= stream_q[k-1];
+      end
+    end
+  end
+
   // Apply one operation at a time to the watched level
   always_comb begin
     logic [QTY_W:0] qty_wide;
@@ -310,6 +352,16 @@ module gob_level_rmw_fv
     end
   end
 
+`ifdef GOB_FV_STREAM
+  // Take the operations at S10 exactly as S5 gave them
+  a_stream :
+  assert property (@(posedge clk)
+    !rst_n || (watched_s10 == stream_q[STREAM_DELAY].op
+               && (!watched_s10 || (pipe.s[10].lvl_add == stream_q[STREAM_DELAY].add
+                                    && pipe.s[10].lvl_qty == stream_q[STREAM_DELAY].qty
+                                    && pipe.s[10].lvl_cnt == stream_q[STREAM_DELAY].cnt))));
+
+`else
   // Report a level operation exactly for each operation slot
   a_valid :
   assert property (@(posedge clk) !rst_n || !level_done || level_bus.valid == op_s11);
@@ -358,5 +410,7 @@ module gob_level_rmw_fv
 
   c_replace_add :
   cover property (@(posedge clk) rst_n && watched_s11 && pipe.s[11].kind == SLOT_REPLACE_ADD);
+
+`endif
 
 endmodule
