@@ -97,10 +97,12 @@ Features not yet built
 
 - Line and branch coverage, the mutant runs, make pnr, the equivalence check of a routed netlist and
   the gate-level test. The testbench builds in Verilator for coverage, but no coverage run is made.
-- The proofs were run on the units before their last merge and not again on the merged design. The
-  level sum proof is bounded (depths 19 and 14) and joined to the level update proof by an argument
-  that is not machine-checked, the conflation proof is bounded at depths 9 and 23, and the park
-  order proof at depth 20, which reaches one release and replay but not a second release after a
-  replayed CLEAR.
+- The level sum proof is machine-checked in four parts, but its table and join parts are bounded
+  (depths 18 and 14) and reach no stash write, kick or displacement move. The conflation proof is
+  bounded at depths 9 and 23. The park order proof is bounded at depth 20, which reaches one release
+  and replay but not a second release after a replayed CLEAR, because that takes about 37 steps.
+  The level update proof leaves out engine slots, and its prove task is undecided on the merged
+  design, because it was stopped after 50 minutes on a loaded machine with the base case through
+  step 12 of 16. Its cover task was not run on the merged design.
 - Timing of the macro tiles uses the macro's single typical-corner model beside slow-corner cells,
   and hold is not timed before layout.
