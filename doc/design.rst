@@ -483,9 +483,9 @@ busy, because its new events join the back as fast as the replays leave.
 A directory write that moves a parked book's locate to another book is
 not ordered against the queue.
 
-After reset every queue is FREE and the buffer is empty. ``gob_top`` sets
-the parameter ``PARK_ON_CLEAR`` of ``gob_hazard`` to 0 while the rebuild in
-``gob_snap`` is not built, so a CLEAR is an ordinary event there.
+After reset every queue is FREE and the buffer is empty. The parameter
+``PARK_ON_CLEAR`` of ``gob_hazard`` is 1 in every build and every proof
+harness.
 
 Order table
 -----------

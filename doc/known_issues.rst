@@ -64,6 +64,9 @@ Weaknesses
   record of written rows, and none at the first age, so such a merge can start from the row before
   the zeroing and write it back. No test reaches this order.
 
+- ``gob_hazard`` keeps a parameter ``PARK_ON_CLEAR`` that no build or harness changes any more.
+  It is to be removed once the level update proof, which no longer needs it, is decided.
+
 Features not yet built
 ----------------------
 
@@ -75,10 +78,12 @@ Features not yet built
   of the other size sets were not run, and the test plan's cover points have no covergroups. The
   CSR unit (85.2% of lines, 83.5% of branches) and the far store (93.9%, 91.5%) are the least
   covered.
-- The proofs were run on the units before their last merge and not again on the merged design. The
-  level sum proof is bounded (depths 19 and 14) and joined to the level update proof by an argument
-  that is not machine-checked, the conflation proof is bounded at depths 9 and 23, and the park
-  order proof at depth 20, which reaches one release and replay but not a second release after a
-  replayed CLEAR.
+- The level sum proof is machine-checked in four parts, but its table and join parts are bounded
+  (depths 18 and 14) and reach no stash write, kick or displacement move. The conflation proof is
+  bounded at depths 9 and 23. The park order proof is bounded at depth 20, which reaches one release
+  and replay but not a second release after a replayed CLEAR, because that takes about 37 steps.
+  The level update proof leaves out engine slots, and its prove task is undecided on the merged
+  design, because it was stopped after 50 minutes on a loaded machine with the base case through
+  step 12 of 16. Its cover task was not run on the merged design.
 - Timing of the macro tiles uses the macro's single typical-corner model beside slow-corner cells,
   and hold is not timed before layout.
