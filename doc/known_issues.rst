@@ -63,7 +63,6 @@ Weaknesses
   CLEAR's ``side_zero`` slot. The side stage keeps only one side of a ``side_zero`` slot in its
   record of written rows, and none at the first age, so such a merge can start from the row before
   the zeroing and write it back. No test reaches this order.
-
 - ``gob_hazard`` keeps a parameter ``PARK_ON_CLEAR`` that no build or harness changes any more.
   It is to be removed once the level update proof, which no longer needs it, is decided.
 
