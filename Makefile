@@ -29,7 +29,7 @@ OPTS_nofar      := -GFAR_LEVELS=0
 OPTS_tob        := -GTOPN_LEVELS=1
 OPTS_pnr        := -DGOB_SIZE_PNR
 
-.PHONY: all lint test elab coverage synth formal clean help $(addprefix lint-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
+.PHONY: all lint test elab coverage mutants synth formal clean help $(addprefix lint-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
 
 all: lint test elab
 
@@ -38,6 +38,7 @@ help:
 	@echo "make test   unit and top-level tests in the simulator"
 	@echo "make elab   synthesis lint of the whole design"
 	@echo "make coverage  line and branch coverage of the RTL in Verilator (outside CI)"
+	@echo "make mutants  the one-line RTL faults of dv/mutants/mutants.tsv against their tests (outside CI)"
 	@echo "make synth  synthesis and timing of every shipped build for ASAP7 (outside CI)"
 	@echo "make formal SymbiYosys proofs at the formal size (outside CI)"
 
@@ -64,6 +65,11 @@ COVER_LISTS ?= $(TEST_LISTS)
 coverage:
 	@mkdir -p $(BUILD_DIR)
 	@JOBS=$${JOBS:-2} bash dv/run_coverage.sh $(wildcard $(COVER_LISTS))
+
+# Each mutant runs on its own copy of the sources under the build folder
+mutants:
+	@mkdir -p $(BUILD_DIR)
+	@JOBS=$${JOBS:-2} bash dv/mutants/run_mutants.sh
 
 elab:
 	@echo "elab: synthesis lint of gob_top"
