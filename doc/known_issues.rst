@@ -66,7 +66,10 @@ Weaknesses
 Features not yet built
 ----------------------
 
-- The mutant runs, make pnr, the equivalence check of a routed netlist and the gate-level test.
+- ``make pnr``, the equivalence check of a routed netlist and the gate-level test.
+- Mutants: ``make mutants`` kills 28 of its 30 mutants and waives the other two. The equivalence
+  of ``m01`` is argued from the RTL, not proved with eqy or mcy, and no test kills ``m02``, whose
+  fault changes only where the order table places an ADD. The run is not part of CI.
 - Coverage: ``make coverage`` was run on 118 of the 169 tests that are not known to fail, those of
   the default size set, and measured 96.3% of the RTL's lines and 96.2% of its branches. It misses
   the target all the same, because 28 of those tests fail in Verilator (26 on a Verilator fault in

@@ -562,6 +562,10 @@ Cases by topic
    * - ``base_change``
      - A base moved on an empty book, with new levels on the offsets of the
        old ones
+   * - ``base_odd``
+     - Odd bases, one of them negative, under ADD, CANCEL, EXECUTE, REPLACE
+       and DELETE, and an odd base moved on an emptied side. The other
+       top-level tests use even bases.
    * - ``negative_prices``, ``nofar_window_edge``
      - Prices around zero on a negative base, and the first and last window
        offsets of the no-far build
@@ -584,6 +588,10 @@ Cases by topic
        sweeper's pass boundary while another book publishes
    * - ``snap_reset_midbuild``
      - Reset while a snapshot arrives and with the CLEAR in the pipeline
+   * - ``snap_clear_after_reset``
+     - A CLEAR soon after reset, and again after a reset under the case,
+       whose epoch must advance at once because the book is far inside the
+       epoch limit. It also runs at the make pnr size.
    * - ``far_add_above_window``, ``far_jump_midflight``,
        ``far_window_place``, ``far_row_share``, ``far_slide_park``
      - Far levels, window placement, slides and jumps, and events for a book
@@ -810,7 +818,7 @@ as below.
        ``gap_held_update``
    * - Per-book configuration and the stale command
      - ``dir_remap``, ``dir_two_locates``, ``dir_locate_change``,
-       ``base_change``, ``stale_register``
+       ``base_change``, ``base_odd``, ``stale_register``
    * - Counters
      - ``counters``, ``book_counters``, and the counter check at the end of
        every test
@@ -1167,3 +1175,114 @@ The failures come from three causes in Verilator 5.052:
   coroutines for timed class tasks.
 * The ``csr`` unit test stops at its 200,000-cycle watchdog while a register
   read waits for the end of the init walk. The cause has not been found.
+
+Mutants
+-------
+
+A mutant is a one-line fault put into a copy of the RTL to show that the
+tests notice it. The table ``dv/mutants/mutants.tsv`` holds 30 of them, one
+a row, with the file, the old text, the new text, the kind (control or
+data) and the test that kills it, named as in the test lists. The old text
+must occur exactly once in its file. A mutant that no test kills may carry
+a waiver with its reason in the last column, and at most two may.
+
+The lines were drawn once, from the RTL of commit 56896e6, with this
+command:
+
+.. code-block:: sh
+
+   bash dv/mutants/run_mutants.sh --draw
+
+It lists the candidate lines of the unit folders of ``rtl/``, which are all
+folders except ``chk``, ``if``, ``pkg`` and ``top``. Comments, declarations,
+blank lines, block structure, port connections and lines whose text occurs
+more than once in their file are left out. A candidate is a control line
+when it holds a condition (an if, a case or case label, a loop, a ``?:``
+select, or a logical or relational operator) or assigns a signal named as a
+valid, ready, enable, state, select, request, grant or flag, and a data line
+otherwise. Of the 4,065 candidates, 2,179 were control lines and 1,886 data
+lines, and ``shuf -n 15 --random-source=<(yes gairdner-obe)`` took 15 of
+each. The fault on each drawn line was then written by hand.
+
+Running mutants
+~~~~~~~~~~~~~~~
+
+``make mutants`` runs every row of the table, two at a time unless ``JOBS``
+sets another number, and ``bash dv/mutants/run_mutants.sh m04 m25`` runs
+only the rows named. It is not part of CI. For each row the runner copies
+``rtl/``, ``dv/``, ``include/`` and ``tools/`` to
+``$(BUILD_DIR)/mutants/ID/copy``, replaces the old text there and runs the
+row's test in the copy with the test runner. The repository itself is never
+changed. Each mutant ends with one of these verdicts:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Verdict
+     - When
+   * - ``KILLED``
+     - The test failed on a testbench check, a bound assertion or the
+       testbench's cycle watchdog
+   * - ``SURVIVED``
+     - The test passed
+   * - Not decided
+     - The build failed, the simulator crashed, the test reached the
+       wall-clock limit, the old text was not found exactly once, or the test
+       is a known failure
+
+The runner prints one line per mutant and then ``N killed, N survived, N not
+decided``. It exits with a non-zero status unless every mutant is killed or
+waived.
+
+Mutant results
+~~~~~~~~~~~~~~
+
+``make mutants`` was run once on this release with ``JOBS=2`` and took
+137 s. Every mutant was decided.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Kind
+     - Killed
+     - Survived
+     - Not decided
+   * - Control
+     - 13
+     - 2 (waived)
+     - 0
+   * - Data
+     - 15
+     - 0
+     - 0
+
+Eight mutants survived the test first chosen for them. Four were killed by
+another test that was already in the lists, and the table names it. Two
+show where the suite was thin, and a case was added for each:
+
+* No top-level test used an odd book base, so a base that loses its low bit
+  (``m18``) was seen only by the ``ingress`` unit test. The case
+  ``base_odd`` now kills it at the top level.
+* An epoch count that starts full after reset (``m25``) was seen only by
+  the ``snap`` unit test. The case ``snap_clear_after_reset`` checks that a
+  CLEAR far inside the epoch limit advances the epoch at once, and kills it.
+
+Both cases pass on the design. Note also that the directory range check
+(``m08``) cannot fail at the default size, because a 16-bit locate never
+reaches 65,536, so only ``ingress_pnr`` kills it.
+
+Two mutants are waived:
+
+* ``m01`` sets the reset value of the far sweeper's ``clear_dirty_q``. It is
+  equivalent, because the register is read only while ``clear_q`` is set and
+  is loaded from ``check_dirty_q`` in the first cycle after reset, before
+  ``clear_q`` can rise. This was argued from the RTL and not proved with
+  eqy or mcy.
+* ``m02`` inverts the row compare of the order table's sweep log. It changes
+  only where an ADD is placed, because a victim that the sweeper freed goes
+  back into the stash as a stale entry that lookups ignore, and free slots of
+  other rows are refused, so the ADD goes to the stash. None of the 14 tests
+  that were tried, among them the order-table unit tests and the fill tests,
+  kills it.
