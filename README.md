@@ -115,6 +115,27 @@ known-issues list describes. Layout has not been run.
 | Top of book | `make synth-tob` | +4.2 ps | -363.8 ps | 754,280 | 1,143,257 | 3,752 |
 | make pnr size | `make synth-pnr` | +5.5 ps | -255.2 ps | 381,791 | 117,372 | 220 |
 
+Each RAM over 4,096 bits became register-file macros (128 x 64 bits, 275 um2 each). In the
+default build (`make synth-default`, `rams.txt` of its report):
+
+| RAM | Geometry | Macros | Macro area (um2) |
+| --- | --- | --- | --- |
+| Level store | 2 sides x 8,192 x 768 | 1,536 | 422,689 |
+| Order table | 4 banks x 8,192 x 286 | 1,280 | 352,241 |
+| Far store, main and engine copies | 2 x 4 banks x 1,024 x 308 | 320 | 88,060 |
+| Far bucket counts | 2 x 512 x 1,792 | 224 | 61,642 |
+| Locate directory | 8,192 x 80 | 128 | 35,224 |
+| Park queues | 4 x 512 events of 256 bits | 64 | 17,612 |
+| Top-N and side rows | 2 x 512 x about 580 | 72 | 19,814 |
+| Publish store and dirty FIFO | 1,024 x about 500, 512 x 9 | 60 | 16,511 |
+| Bitmaps | 2 x 512 x 272 | 32 | 8,806 |
+| Per-book counters, configuration and directory map | 512 x 64, 512 x 32, others | 28 | 7,705 |
+| Recentering trigger queue | one entry per book side (1,024) | 8 | 2,202 |
+| Total | | 3,752 | 1,032,505 |
+
+The exception queue (2 x 4,000 bits) and the small arrays of the recentering engines stay in
+flops.
+
 The area includes the macros, which take 1,032,505 um2 of the default build. The no-far and
 top-of-book builds were synthesized before the last timing changes to the conflation and register
 blocks, so their figures for those two units are of the earlier logic.
