@@ -1156,7 +1156,12 @@ A boundary falls when the order table's sweeper and, in the far build, the
 far store's sweeper have each ended a pass that began at or after the last
 boundary. A pass that was already under way at the boundary does not
 count, because it may have read an entry before the entry's epoch became
-stale. A CLEAR beyond the budget keeps its queue bound and waits in step 2,
+stale. Each sequencer keeps the two counts of its own book in a register,
+read from the per-book counts a cycle ahead and corrected for that
+cycle's boundary and advance. The book of a sequencer is set at its bind,
+at least two cycles before step 2, so the budget check reads only these
+registers and the 512-entry select stays off the epoch write.
+A CLEAR beyond the budget keeps its queue bound and waits in step 2,
 so its snapshot events wait in the queue. The wait can span two boundaries
 when all 15 changes fell in the current interval. At full size a boundary
 falls every 8,200 to 10,000 cycles in the random rebuild test, so such a

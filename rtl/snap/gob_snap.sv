@@ -31,67 +31,77 @@ module gob_snap
     RB_RELEASE
   } gob_rebuild_e;
 
+  typedef struct packed {
+    gob_state_e state;
+    logic       stale_flag;
+  } gob_book_step_t;
+
   // Book state, in flops
-  gob_state_e   [  NUM_BOOKS-1:0]               state_q;
-  logic         [  NUM_BOOKS-1:0]               stale_flag_q;
-  logic         [  NUM_BOOKS-1:0][ EPOCH_W-1:0] epoch_q;
-  logic         [  NUM_BOOKS-1:0][CHANGE_W-1:0] changes_now_q;
-  logic         [  NUM_BOOKS-1:0][CHANGE_W-1:0] changes_prev_q;
-  gob_state_e   [  NUM_BOOKS-1:0]               state_d;
-  logic         [  NUM_BOOKS-1:0]               stale_flag_d;
+  gob_state_e     [  NUM_BOOKS-1:0]               state_q;
+  logic           [  NUM_BOOKS-1:0]               stale_flag_q;
+  logic           [  NUM_BOOKS-1:0][ EPOCH_W-1:0] epoch_q;
+  logic           [  NUM_BOOKS-1:0][CHANGE_W-1:0] changes_now_q;
+  logic           [  NUM_BOOKS-1:0][CHANGE_W-1:0] changes_prev_q;
+  gob_state_e     [  NUM_BOOKS-1:0]               state_d;
+  logic           [  NUM_BOOKS-1:0]               stale_flag_d;
+  logic           [  NUM_BOOKS-1:0]               advance_here;
+  gob_book_step_t                                 step_s11;
+  gob_book_step_t                                 step_ctl;
 
   // Slot in S12 and its book read at S11
-  gob_state_e                                   before_s12_q;
-  logic                                         flag_before_s12_q;
-  logic                                         act_s12;
-  logic                                         clear_s12;
-  logic                                         live_s12;
-  logic                                         cause_s12;
-  gob_state_e                                   after_s12;
-  logic                                         flag_after_s12;
-  logic         [     BOOK_W-1:0]               book_s12;
+  gob_state_e                                     before_s12_q;
+  logic                                           flag_before_s12_q;
+  logic                                           act_s12;
+  logic                                           clear_s12;
+  logic                                           live_s12;
+  logic                                           cause_s12;
+  gob_state_e                                     after_s12;
+  logic                                           flag_after_s12;
+  logic           [     BOOK_W-1:0]               book_s12;
 
   // Causes that do not come with a slot
-  logic                                         ctl_go;
-  logic                                         ctl_stale;
-  logic                                         rc_stale;
-  logic         [     BOOK_W-1:0]               rc_stale_book;
-  logic                                         ctl_ack_q;
-  gob_state_e                                   ctl_state_q;
-  logic         [    EPOCH_W-1:0]               ctl_epoch_q;
-  logic                                         ctl_flag_q;
+  logic                                           ctl_go;
+  logic                                           ctl_stale;
+  logic                                           rc_stale;
+  logic           [     BOOK_W-1:0]               rc_stale_book;
+  logic                                           ctl_ack_q;
+  gob_state_e                                     ctl_state_q;
+  logic           [    EPOCH_W-1:0]               ctl_epoch_q;
+  logic                                           ctl_flag_q;
 
   // Sweep passes
-  logic                                         ord_started_q;
-  logic                                         ord_done_q;
-  logic                                         far_started_q;
-  logic                                         far_done_q;
-  logic                                         far_pass;
-  logic                                         ord_done;
-  logic                                         far_done;
-  logic                                         boundary;
+  logic                                           ord_started_q;
+  logic                                           ord_done_q;
+  logic                                           far_started_q;
+  logic                                           far_done_q;
+  logic                                           far_pass;
+  logic                                           ord_done;
+  logic                                           far_done;
+  logic                                           boundary;
 
   // Rebuilds, one per park queue
-  gob_rebuild_e [PARK_QUEUES-1:0]               rebuild_q;
-  logic         [PARK_QUEUES-1:0][  BOOK_W-1:0] rebuild_book_q;
-  logic         [PARK_QUEUES-1:0][ DRAIN_W-1:0] drain_q;
-  logic         [PARK_QUEUES-1:0]               budget_ok;
-  logic         [PARK_QUEUES-1:0]               advance_want;
-  logic         [PARK_QUEUES-1:0]               advance_pick;
-  logic                                         advance;
-  logic         [     BOOK_W-1:0]               advance_book;
-  logic         [PARK_QUEUES-1:0]               release_q;
+  gob_rebuild_e   [PARK_QUEUES-1:0]               rebuild_q;
+  logic           [PARK_QUEUES-1:0][  BOOK_W-1:0] rebuild_book_q;
+  logic           [PARK_QUEUES-1:0][ DRAIN_W-1:0] drain_q;
+  logic           [PARK_QUEUES-1:0][CHANGE_W-1:0] held_now_q;
+  logic           [PARK_QUEUES-1:0][CHANGE_W-1:0] held_prev_q;
+  logic           [PARK_QUEUES-1:0]               budget_ok;
+  logic           [PARK_QUEUES-1:0]               advance_want;
+  logic           [PARK_QUEUES-1:0]               advance_pick;
+  logic                                           advance;
+  logic           [     BOOK_W-1:0]               advance_book;
+  logic           [PARK_QUEUES-1:0]               release_q;
 
   // Engine port, one rebuild at a time
-  logic                                         eng_busy_q;
-  logic         [   PARK_Q_W-1:0]               eng_owner_q;
-  logic         [ LVL_RROW_W-1:0]               eng_row_q;
-  logic         [PARK_QUEUES-1:0]               eng_want;
-  logic         [PARK_QUEUES-1:0]               eng_pick;
-  logic                                         eng_start;
-  logic                                         eng_gnt;
-  logic                                         eng_last;
-  gob_eng_cmd_t                                 eng_cmd;
+  logic                                           eng_busy_q;
+  logic           [   PARK_Q_W-1:0]               eng_owner_q;
+  logic           [ LVL_RROW_W-1:0]               eng_row_q;
+  logic           [PARK_QUEUES-1:0]               eng_want;
+  logic           [PARK_QUEUES-1:0]               eng_pick;
+  logic                                           eng_start;
+  logic                                           eng_gnt;
+  logic                                           eng_last;
+  gob_eng_cmd_t                                   eng_cmd;
 
   // Classify the slot in S12
   assign book_s12 = pipe.s[12].book;
@@ -138,25 +148,35 @@ module gob_snap
     assign rc_stale_book = '0;
   end
 
-  // Step the state of every book
+  // Step the state of one book by this cycle's slot and stale causes
   // A cause without a slot lands after the S12 slot of its cycle, so it sets the flag of a
   // rebuild that this cycle's CLEAR starts.
+  function automatic gob_book_step_t step_book(input logic [BOOK_W-1:0] index,
+                                               input gob_state_e state, input logic stale_flag);
+    gob_book_step_t step;
+    step.state = state;
+    step.stale_flag = stale_flag;
+    if (act_s12 && book_s12 == index) begin
+      step.state = after_s12;
+      step.stale_flag = flag_after_s12;
+    end
+    if ((ctl_stale && bookctl.book == index) || (rc_stale && rc_stale_book == index)) begin
+      if (step.state == ST_BUILDING) begin
+        step.stale_flag = 1'b1;
+      end else begin
+        step.state = ST_STALE;
+      end
+    end
+    return step;
+  endfunction
+
+  // Step the state of every book
   always_comb begin
     for (int unsigned index = 0; index < NUM_BOOKS; index++) begin
-      state_d[index]      = state_q[index];
-      stale_flag_d[index] = stale_flag_q[index];
-      if (act_s12 && book_s12 == BOOK_W'(index)) begin
-        state_d[index]      = after_s12;
-        stale_flag_d[index] = flag_after_s12;
-      end
-      if ((ctl_stale && bookctl.book == BOOK_W'(index))
-          || (rc_stale && rc_stale_book == BOOK_W'(index))) begin
-        if (state_d[index] == ST_BUILDING) begin
-          stale_flag_d[index] = 1'b1;
-        end else begin
-          state_d[index] = ST_STALE;
-        end
-      end
+      gob_book_step_t step;
+      step                = step_book(BOOK_W'(index), state_q[index], stale_flag_q[index]);
+      state_d[index]      = step.state;
+      stale_flag_d[index] = step.stale_flag;
     end
   end
 
@@ -171,25 +191,31 @@ module gob_snap
   end
 
   // Read the state of the book in S11 for its S12
+  // Step the registered state of that one book rather than select from every next state, to
+  // keep the wide book decode off this path.
+  assign step_s11 = step_book(
+      pipe.s[11].book, state_q[pipe.s[11].book], stale_flag_q[pipe.s[11].book]
+  );
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       before_s12_q      <= ST_LIVE;
       flag_before_s12_q <= 1'b0;
     end else begin
-      before_s12_q      <= state_d[pipe.s[11].book];
-      flag_before_s12_q <= stale_flag_d[pipe.s[11].book];
+      before_s12_q      <= step_s11.state;
+      flag_before_s12_q <= step_s11.stale_flag;
     end
   end
 
   // Look up epochs
-  assign bookst.epoch_s3        = epoch_q[book.book];
+  assign bookst.epoch_s3 = epoch_q[book.book];
   for (genvar lookup = 0; lookup < ORD_SWEEP_LOOKUPS; lookup++) begin : g_sweep_epoch
     assign bookst.sweep_epoch[lookup] = epoch_q[bookst.sweep_book[lookup]];
   end
   for (genvar lookup = 0; lookup < FAR_SWEEP_LOOKUPS; lookup++) begin : g_far_sweep_epoch
     assign bookst.far_sweep_epoch[lookup] = epoch_q[bookst.far_sweep_book[lookup]];
   end
-  assign bookst.rc_epoch        = epoch_q[bookst.rc_book];
+  assign bookst.rc_epoch = epoch_q[bookst.rc_book];
 
   // Find pass boundaries
   // A pass that was under way at the last boundary may have passed an entry before its epoch
@@ -199,9 +225,9 @@ module gob_snap
   end else begin : g_no_far_pass
     assign far_pass = 1'b0;
   end
-  assign ord_done               = ord_done_q || (bookst.sweep_pass && ord_started_q);
-  assign far_done               = !FAR_LEVELS || far_done_q || (far_pass && far_started_q);
-  assign boundary               = ord_done && far_done;
+  assign ord_done = ord_done_q || (bookst.sweep_pass && ord_started_q);
+  assign far_done = !FAR_LEVELS || far_done_q || (far_pass && far_started_q);
+  assign boundary = ord_done && far_done;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -222,10 +248,33 @@ module gob_snap
     end
   end
 
+  // Hold the counts of each rebuild's book as they will stand next cycle
+  // The book of a rebuild is fixed from its bind, two cycles before it can reach RB_EPOCH, so
+  // the book-indexed read happens a cycle ahead and the budget check sees only these flops.
+  for (genvar queue = 0; queue < PARK_QUEUES; queue++) begin : g_held
+    logic [CHANGE_W-1:0] now_count;
+    logic [CHANGE_W-1:0] prev_count;
+    logic                same_book;
+
+    assign now_count  = changes_now_q[rebuild_book_q[queue]];
+    assign prev_count = changes_prev_q[rebuild_book_q[queue]];
+    assign same_book  = advance && advance_book == rebuild_book_q[queue];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        held_now_q[queue]  <= '0;
+        held_prev_q[queue] <= '0;
+      end else begin
+        held_now_q[queue]  <= (boundary ? '0 : now_count) + CHANGE_W'(same_book);
+        held_prev_q[queue] <= boundary ? now_count : prev_count;
+      end
+    end
+  end
+
   // Check the epoch budget of each waiting rebuild
   for (genvar queue = 0; queue < PARK_QUEUES; queue++) begin : g_budget
-    assign budget_ok[queue] = ({1'b0, changes_now_q[rebuild_book_q[queue]]}
-                             + {1'b0, changes_prev_q[rebuild_book_q[queue]]}) < EPOCH_BUDGET;
+    assign budget_ok[queue] = ({1'b0, held_now_q[queue]} + {1'b0, held_prev_q[queue]})
+                            < EPOCH_BUDGET;
     assign advance_want[queue] = rebuild_q[queue] == RB_EPOCH && budget_ok[queue];
   end
 
@@ -242,6 +291,13 @@ module gob_snap
     end
   end
 
+  // Decode the advancing book once for every book's epoch and count
+  always_comb begin
+    for (int unsigned index = 0; index < NUM_BOOKS; index++) begin
+      advance_here[index] = advance && advance_book == BOOK_W'(index);
+    end
+  end
+
   // Count epoch changes over the current and previous pass
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -249,13 +305,16 @@ module gob_snap
       changes_now_q  <= '0;
       changes_prev_q <= '0;
     end else begin
-      if (boundary) begin
-        changes_prev_q <= changes_now_q;
-        changes_now_q  <= '0;
-      end
-      if (advance) begin
-        epoch_q[advance_book] <= epoch_q[advance_book] + 1'b1;
-        changes_now_q[advance_book] <= (boundary ? '0 : changes_now_q[advance_book]) + 1'b1;
+      for (int unsigned index = 0; index < NUM_BOOKS; index++) begin
+        if (boundary) begin
+          changes_prev_q[index] <= changes_now_q[index];
+        end
+        if (advance_here[index]) begin
+          epoch_q[index]       <= epoch_q[index] + 1'b1;
+          changes_now_q[index] <= (boundary ? '0 : changes_now_q[index]) + 1'b1;
+        end else if (boundary) begin
+          changes_now_q[index] <= '0;
+        end
       end
     end
   end
@@ -363,6 +422,8 @@ module gob_snap
   assign clear.release_queue = release_q;
 
   // Answer register requests
+  assign step_ctl = step_book(bookctl.book, state_q[bookctl.book], stale_flag_q[bookctl.book]);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ctl_ack_q   <= 1'b0;
@@ -372,9 +433,9 @@ module gob_snap
     end else begin
       ctl_ack_q <= ctl_go;
       if (ctl_go) begin
-        ctl_state_q <= state_d[bookctl.book];
+        ctl_state_q <= step_ctl.state;
         ctl_epoch_q <= epoch_q[bookctl.book];
-        ctl_flag_q  <= stale_flag_d[bookctl.book];
+        ctl_flag_q  <= step_ctl.stale_flag;
       end
     end
   end
