@@ -524,7 +524,16 @@ a two-cycle write history at S3, and the engine reads a bucket again after
 any write to its row. An ADD never takes, and never displaces, a slot
 written by an older slot, by the engine or by the sweeper in the last four
 cycles. An ADD is rejected as TABLE_FULL only when all eight slots and
-every unreserved stash entry are taken.
+every unreserved stash entry are taken. The claim check compares the
+older writes that are already logged while the slot is in S4, and S5
+compares only the newest write of each kind.
+
+The stash write of the S5 slot is held in a register and lands in the
+stash a cycle later. The S3 compare, the free-entry choice, the engine
+and the sweeper all see the stash with the held write merged in, which is
+exactly the content an immediate write would have left. An engine write
+or a sweeper clear of the same entry in the cycle the held write lands is
+newer, because it was decided on the merged content, and it wins.
 
 The engine rehashes a displaced entry from its book, so ``gob_ordtab``
 keeps the locate and epoch of every book (512 x 20 bits in flops), written

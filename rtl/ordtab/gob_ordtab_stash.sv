@@ -4,61 +4,99 @@ module gob_ordtab_stash
   import gob_pkg::*;
   import gob_ordtab_pkg::*;
 (
-  input  logic                   clk,
-  input  logic                   rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // S3 lookup
-  input  logic [ORDER_ID_W-1:0]  look_id,
-  input  logic [BOOK_W-1:0]      look_book,
-  input  logic [EPOCH_W-1:0]     look_epoch,
-  output logic                   look_hit,
-  output logic [STASH_W-1:0]     look_idx,
-  output gob_ord_entry_t         look_entry,
+    // S3 lookup
+    input  logic           [ORDER_ID_W-1:0] look_id,
+    input  logic           [    BOOK_W-1:0] look_book,
+    input  logic           [   EPOCH_W-1:0] look_epoch,
+    output logic                            look_hit,
+    output logic           [   STASH_W-1:0] look_idx,
+    output gob_ord_entry_t                  look_entry,
 
-  // Free entry for an ADD
-  output logic                   free_any,
-  output logic [STASH_W-1:0]     free_idx,
+    // Free entry for an ADD
+    output logic               free_any,
+    output logic [STASH_W-1:0] free_idx,
 
-  // Main pipeline write
-  input  logic                   main_we,
-  input  logic [STASH_W-1:0]     main_idx,
-  input  gob_ord_entry_t         main_entry,
+    // Main pipeline write
+    input logic                         main_we,
+    input logic           [STASH_W-1:0] main_idx,
+    input gob_ord_entry_t               main_entry,
 
-  // Engine write and reservations
-  input  logic [MOTION_SLOTS-1:0] eng_we,
-  input  logic [STASH_W-1:0]     eng_idx [MOTION_SLOTS],
-  input  gob_ord_entry_t         eng_entry [MOTION_SLOTS],
-  input  logic                   res_set,
-  input  logic [STASH_W-1:0]     res_set_idx,
-  input  logic [STASH_ENTRIES-1:0] res_clr,
+    // Engine write and reservations
+    input logic           [ MOTION_SLOTS-1:0] eng_we,
+    input logic           [      STASH_W-1:0] eng_idx    [MOTION_SLOTS],
+    input gob_ord_entry_t                     eng_entry  [MOTION_SLOTS],
+    input logic                               res_set,
+    input logic           [      STASH_W-1:0] res_set_idx,
+    input logic           [STASH_ENTRIES-1:0] res_clr,
 
-  // Sweeper clear of a stale entry that is not in motion
-  input  logic                   sweep_clr,
-  input  logic [STASH_W-1:0]     sweep_idx,
+    // Sweeper clear of a stale entry that is not in motion
+    input logic               sweep_clr,
+    input logic [STASH_W-1:0] sweep_idx,
 
-  // Contents for the engine
-  output gob_ord_entry_t         entries [STASH_ENTRIES],
-  output logic [STASH_ENTRIES-1:0] reserved,
-  output logic [STASH_W:0]       used
+    // Contents for the engine
+    output gob_ord_entry_t                     entries [STASH_ENTRIES],
+    output logic           [STASH_ENTRIES-1:0] reserved,
+    output logic           [        STASH_W:0] used
 );
 
-  gob_ord_entry_t           entry_q [STASH_ENTRIES];
-  logic [STASH_ENTRIES-1:0] valid_q;
-  logic [STASH_ENTRIES-1:0] reserved_q;
-  logic [STASH_ENTRIES-1:0] match;
-  logic [STASH_ENTRIES-1:0] free;
-  logic [STASH_W:0]         used_q;
-  logic [STASH_ENTRIES-1:0] write_sel;
-  gob_ord_entry_t           write_entry [STASH_ENTRIES];
+  gob_ord_entry_t                     entry_q      [STASH_ENTRIES];
+  logic           [STASH_ENTRIES-1:0] valid_q;
+  logic           [STASH_ENTRIES-1:0] reserved_q;
+  logic                               pend_we_q;
+  logic           [      STASH_W-1:0] pend_idx_q;
+  gob_ord_entry_t                     pend_entry_q;
+  gob_ord_entry_t                     view_entry   [STASH_ENTRIES];
+  logic           [STASH_ENTRIES-1:0] view_valid;
+  logic           [STASH_ENTRIES-1:0] match;
+  logic           [STASH_ENTRIES-1:0] free;
+  logic           [        STASH_W:0] used_q;
+  logic           [STASH_ENTRIES-1:0] eng_sel;
+  gob_ord_entry_t                     eng_write    [STASH_ENTRIES];
+  logic           [STASH_ENTRIES-1:0] pend_sel;
+  logic           [STASH_ENTRIES-1:0] sweep_sel;
+
+  // Hold the main write for a cycle
+  // The S5 decision arrives late, so the write lands a cycle after it is made. Every reader
+  // sees the held write through the view below, which matches the stored state exactly as an
+  // immediate write would have left it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pend_we_q <= 1'b0;
+    end else begin
+      pend_we_q <= main_we;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pend_idx_q   <= main_idx;
+    pend_entry_q <= main_entry;
+  end
+
+  // Merge the held write into the view
+  always_comb begin
+    for (int unsigned idx = 0; idx < STASH_ENTRIES; idx++) begin
+      pend_sel[idx] = pend_we_q && (pend_idx_q == STASH_W'(idx));
+      if (pend_sel[idx]) begin
+        view_entry[idx] = pend_entry_q;
+        view_valid[idx] = pend_entry_q.valid;
+      end else begin
+        view_entry[idx] = entry_q[idx];
+        view_valid[idx] = valid_q[idx];
+      end
+    end
+  end
 
   // Compare every entry
   always_comb begin
     for (int unsigned idx = 0; idx < STASH_ENTRIES; idx++) begin
-      match[idx] = valid_q[idx]
-                && (entry_q[idx].order_id == look_id)
-                && (entry_q[idx].book == book_field(look_book))
-                && (entry_q[idx].epoch == look_epoch);
-      free[idx]  = !valid_q[idx] && !reserved_q[idx];
+      match[idx] = view_valid[idx]
+                && (view_entry[idx].order_id == look_id)
+                && (view_entry[idx].book == book_field(look_book)) &&
+          (view_entry[idx].epoch == look_epoch);
+      free[idx] = !view_valid[idx] && !reserved_q[idx];
     end
   end
 
@@ -72,7 +110,7 @@ module gob_ordtab_stash
       if (match[idx]) begin
         look_idx = STASH_W'(idx);
       end
-      look_bits = look_bits | (match[idx] ? ORD_ENTRY_W'(entry_q[idx]) : '0);
+      look_bits = look_bits | (match[idx] ? ORD_ENTRY_W'(view_entry[idx]) : '0);
     end
     look_entry = look_bits;
   end
@@ -88,25 +126,30 @@ module gob_ordtab_stash
     end
   end
 
-  // Select the writer of each entry, the main slot and the engine never share one
+  // Select the engine writer of each entry
   always_comb begin
     for (int unsigned idx = 0; idx < STASH_ENTRIES; idx++) begin
-      write_sel[idx]   = main_we && (main_idx == STASH_W'(idx));
-      write_entry[idx] = main_entry;
+      eng_sel[idx]   = 1'b0;
+      eng_write[idx] = eng_entry[0];
       for (int unsigned f = 0; f < MOTION_SLOTS; f++) begin
         if (eng_we[f] && (eng_idx[f] == STASH_W'(idx))) begin
-          write_sel[idx]   = 1'b1;
-          write_entry[idx] = eng_entry[f];
+          eng_sel[idx]   = 1'b1;
+          eng_write[idx] = eng_entry[f];
         end
       end
+      sweep_sel[idx] = sweep_clr && (sweep_idx == STASH_W'(idx));
     end
   end
 
   // Store entry data, left out of reset because valid guards it
+  // The engine and the sweeper decide on the view, so their writes of this cycle are newer than
+  // the held main write and win over it.
   always_ff @(posedge clk) begin
     for (int unsigned idx = 0; idx < STASH_ENTRIES; idx++) begin
-      if (write_sel[idx]) begin
-        entry_q[idx] <= write_entry[idx];
+      if (eng_sel[idx]) begin
+        entry_q[idx] <= eng_write[idx];
+      end else if (pend_sel[idx]) begin
+        entry_q[idx] <= pend_entry_q;
       end
     end
   end
@@ -118,10 +161,12 @@ module gob_ordtab_stash
       reserved_q <= '0;
     end else begin
       for (int unsigned idx = 0; idx < STASH_ENTRIES; idx++) begin
-        if (write_sel[idx]) begin
-          valid_q[idx] <= write_entry[idx].valid;
-        end else if (sweep_clr && (sweep_idx == STASH_W'(idx))) begin
+        if (eng_sel[idx]) begin
+          valid_q[idx] <= eng_write[idx].valid;
+        end else if (sweep_sel[idx]) begin
           valid_q[idx] <= 1'b0;
+        end else if (pend_sel[idx]) begin
+          valid_q[idx] <= pend_entry_q.valid;
         end
 
         if (res_set && (res_set_idx == STASH_W'(idx))) begin
@@ -138,15 +183,15 @@ module gob_ordtab_stash
     if (!rst_n) begin
       used_q <= '0;
     end else begin
-      used_q <= (STASH_W + 1)'(unsigned'($countones(valid_q)));
+      used_q <= (STASH_W + 1)'(unsigned'($countones(view_valid)));
     end
   end
 
   // Show the contents to the engine
   always_comb begin
     for (int unsigned idx = 0; idx < STASH_ENTRIES; idx++) begin
-      entries[idx]       = entry_q[idx];
-      entries[idx].valid = valid_q[idx];
+      entries[idx]       = view_entry[idx];
+      entries[idx].valid = view_valid[idx];
     end
   end
 

@@ -328,10 +328,14 @@ module tb_ordtab;
         new_entry = u_dut.bank_wdata[b][way*ORD_ENTRY_W +: ORD_ENTRY_W];
         if (u_dut.bank_we[b] && u_dut.bank_wmask[b][way] && old_entry.valid
             && (new_entry != old_entry)) begin
-          for (int idx = 0; idx < STASH_ENTRIES; idx++) begin
-            if (u_dut.u_stash.write_sel[idx] && (u_dut.u_stash.write_entry[idx] == old_entry)) begin
-              count++;
-              break;
+          if (u_dut.main_stash_we && (u_dut.main_stash_entry == old_entry)) begin
+            count++;
+          end else begin
+            for (int m = 0; m < MOTION_SLOTS; m++) begin
+              if (u_dut.eng_stash_we[m] && (u_dut.eng_stash_entry[m] == old_entry)) begin
+                count++;
+                break;
+              end
             end
           end
         end
@@ -822,8 +826,8 @@ module tb_ordtab;
     end
     for (int idx = 0; idx < STASH_ENTRIES; idx++) begin
       gob_ord_entry_t entry;
-      entry = u_dut.u_stash.entry_q[idx];
-      if (u_dut.u_stash.valid_q[idx] && (entry.epoch != book_epoch[entry.book[BOOK_W-1:0]]))
+      entry = u_dut.u_stash.view_entry[idx];
+      if (u_dut.u_stash.view_valid[idx] && (entry.epoch != book_epoch[entry.book[BOOK_W-1:0]]))
       begin
         stale++;
       end
