@@ -64,19 +64,23 @@ module gob_hazard_park
   typedef logic [PTR_W-1:0] gob_park_ptr_t;
 
   // Queue state
-  gob_queue_state_e                          state_q          [PARK_QUEUES];
-  gob_queue_state_e                          state_d          [PARK_QUEUES];
-  logic             [            BOOK_W-1:0] book_q           [PARK_QUEUES];
-  logic             [            BOOK_W-1:0] book_d           [PARK_QUEUES];
-  gob_park_ptr_t                             wr_q             [PARK_QUEUES];
-  gob_park_ptr_t                             wr_d             [PARK_QUEUES];
-  gob_park_ptr_t                             rd_q             [PARK_QUEUES];
-  gob_park_ptr_t                             rd_d             [PARK_QUEUES];
-  gob_park_ptr_t                             fetch_ptr_q      [PARK_QUEUES];
-  gob_park_ptr_t                             fetch_ptr_d      [PARK_QUEUES];
+  gob_queue_state_e                          state_q           [PARK_QUEUES];
+  gob_queue_state_e                          state_d           [PARK_QUEUES];
+  logic             [            BOOK_W-1:0] book_q            [PARK_QUEUES];
+  logic             [            BOOK_W-1:0] book_d            [PARK_QUEUES];
+  gob_park_ptr_t                             wr_q              [PARK_QUEUES];
+  gob_park_ptr_t                             wr_d              [PARK_QUEUES];
+  gob_park_ptr_t                             rd_q              [PARK_QUEUES];
+  gob_park_ptr_t                             rd_d              [PARK_QUEUES];
+  gob_park_ptr_t                             fetch_ptr_q       [PARK_QUEUES];
+  gob_park_ptr_t                             fetch_ptr_d       [PARK_QUEUES];
   logic             [       PARK_QUEUES-1:0] free;
   logic             [       PARK_QUEUES-1:0] bound;
   logic             [       PARK_QUEUES-1:0] release_any;
+  logic             [       PARK_QUEUES-1:0] equal_now;
+  logic             [       PARK_QUEUES-1:0] equal_after_write;
+  logic             [       PARK_QUEUES-1:0] equal_after_read;
+  logic             [       PARK_QUEUES-1:0] empty_next;
 
   // Reservations and claims
   logic             [       PARK_QUEUES-1:0] clear_pick;
@@ -94,7 +98,7 @@ module gob_hazard_park
   logic                                      claim_block;
   logic             [            BOOK_W-1:0] claim_book_gnt;
   logic             [         CLAIMANTS-1:0] claim_request;
-  logic             [            BOOK_W-1:0] claim_book        [CLAIMANTS];
+  logic             [            BOOK_W-1:0] claim_book        [  CLAIMANTS];
   logic             [       PARK_QUEUES-1:0] claim_release;
 
   // S3 decision
@@ -110,7 +114,7 @@ module gob_hazard_park
   logic                                      rebind;
 
   // Room and quiet
-  gob_park_ptr_t                             used             [PARK_QUEUES];
+  gob_park_ptr_t                             used              [PARK_QUEUES];
   logic             [       PARK_QUEUES-1:0] room_ok;
   logic             [       PARK_QUEUES-1:0] busy;
 
@@ -127,12 +131,12 @@ module gob_hazard_park
   logic                                      candidate_any;
   logic             [          PARK_Q_W-1:0] candidate_index;
   logic             [                   1:0] fetch_valid_q;
-  logic             [          PARK_Q_W-1:0] fetch_queue_q    [          2];
+  logic             [          PARK_Q_W-1:0] fetch_queue_q     [          2];
   logic             [           FETCH_W-1:0] in_flight;
   logic             [           FETCH_W-1:0] fetched_q;
   logic             [           FETCH_W-1:0] kept;
-  gob_event_t                                fetched_evt_q    [FETCH_DEPTH];
-  logic             [          PARK_Q_W-1:0] fetched_queue_q  [FETCH_DEPTH];
+  gob_event_t                                fetched_evt_q     [FETCH_DEPTH];
+  logic             [          PARK_Q_W-1:0] fetched_queue_q   [FETCH_DEPTH];
 
   // Park RAM
   logic                                      ram_we;
@@ -333,6 +337,32 @@ module gob_hazard_park
     end
   end
 
+  // Compare the pointers for every step they can take this cycle
+  // The S3 park decision arrives late, so it only selects among compares of registered pointers.
+  always_comb begin
+    for (int unsigned q = 0; q < PARK_QUEUES; q++) begin
+      logic write_here;
+      logic read_here;
+      write_here = park_write && hit_index == PARK_Q_W'(q);
+      read_here  = commit && s3_queue == PARK_Q_W'(q);
+      case ({
+        write_here, read_here
+      })
+        2'b10:   empty_next[q] = equal_after_write[q];
+        2'b01:   empty_next[q] = equal_after_read[q];
+        default: empty_next[q] = equal_now[q];
+      endcase
+    end
+  end
+
+  always_comb begin
+    for (int unsigned q = 0; q < PARK_QUEUES; q++) begin
+      equal_now[q]         = wr_q[q] == rd_q[q];
+      equal_after_write[q] = wr_q[q] + 1'b1 == rd_q[q];
+      equal_after_read[q]  = wr_q[q] == rd_q[q] + 1'b1;
+    end
+  end
+
   // Step the queues
   always_comb begin
     for (int unsigned q = 0; q < PARK_QUEUES; q++) begin
@@ -378,7 +408,7 @@ module gob_hazard_park
       end else if (rebind && s3_queue == PARK_Q_W'(q)) begin
         state_d[q] = Q_BOUND;
         book_d[q]  = s3_book;
-      end else if (rd_d[q] == wr_d[q]) begin
+      end else if (empty_next[q]) begin
         state_d[q] = Q_FREE;
       end
     end
