@@ -19,6 +19,7 @@ bind gob_ordtab gob_ordtab_chk u_ordtab_chk (
   .eng_stash_idx  (eng_stash_idx),
   .stash_reserved (stash_reserved),
   .stash_used     (stash_used),
+  .stash_pend_sel (u_stash.pend_sel_q),
   .ram_match      (ram_match),
   .stash_hit      (stash_hit),
   .hist_match     (hist_match),

@@ -22,6 +22,7 @@ module gob_ordtab_chk
   input logic [STASH_W-1:0]       eng_stash_idx [MOTION_SLOTS],
   input logic [STASH_ENTRIES-1:0] stash_reserved,
   input logic [STASH_W:0]         stash_used,
+  input logic [STASH_ENTRIES-1:0] stash_pend_sel,
   input logic [ORD_SLOTS-1:0]     ram_match,
   input logic                     stash_hit,
   input logic [ORD_BANKS-1:0]     hist_match,
@@ -80,6 +81,13 @@ module gob_ordtab_chk
   )) <= MOTION_SLOTS);
   a_used_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(stash_used) <= STASH_ENTRIES);
+
+  // Hold at most one main stash write, for exactly one cycle
+  a_pend_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(stash_pend_sel));
+  a_pend_follows_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (stash_pend_sel != '0) == $past(main_stash_we));
 
   // Outcome of every slot
   a_outcome_known :

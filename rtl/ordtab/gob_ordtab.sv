@@ -60,6 +60,9 @@ module gob_ordtab
   logic                     stash_free_any;
   logic [STASH_W-1:0]       stash_free_idx;
   gob_ord_entry_t           stash_entries [STASH_ENTRIES];
+  gob_ord_entry_t           stash_stored [STASH_ENTRIES];
+  logic [STASH_ENTRIES-1:0] stash_pend_sel;
+  gob_ord_entry_t           stash_pend_entry;
   logic [STASH_ENTRIES-1:0] stash_reserved;
   logic [STASH_W:0]         stash_used;
 
@@ -322,6 +325,9 @@ module gob_ordtab
     .sweep_clr   (sweep_stash_clr),
     .sweep_idx   (sweep_stash_idx),
     .entries     (stash_entries),
+    .stored      (stash_stored),
+    .pend_sel    (stash_pend_sel),
+    .pend_entry  (stash_pend_entry),
     .reserved    (stash_reserved),
     .used        (stash_used)
   );
@@ -405,6 +411,9 @@ module gob_ordtab
     .rst_n          (rst_n),
     .enable         (init_done_q),
     .stash_entry    (stash_entries),
+    .stash_stored   (stash_stored),
+    .stash_pend_sel (stash_pend_sel),
+    .stash_pend_entry (stash_pend_entry),
     .stash_reserved (stash_reserved),
     .stash_we       (eng_stash_we),
     .stash_idx      (eng_stash_idx),
@@ -535,7 +544,9 @@ module gob_ordtab
     .we             (sweep_we),
     .waddr          (sweep_waddr),
     .wmask          (sweep_wmask),
-    .stash_entry    (stash_entries),
+    .stash_stored   (stash_stored),
+    .stash_pend_sel (stash_pend_sel),
+    .stash_pend_entry (stash_pend_entry),
     .stash_reserved (stash_reserved),
     .stash_clr      (sweep_stash_clr),
     .stash_idx      (sweep_stash_idx),

@@ -12,6 +12,9 @@ module gob_ordtab_engine
 
   // Stash contents and control
   input  gob_ord_entry_t           stash_entry [STASH_ENTRIES],
+  input  gob_ord_entry_t           stash_stored [STASH_ENTRIES],
+  input  logic [STASH_ENTRIES-1:0] stash_pend_sel,
+  input  gob_ord_entry_t           stash_pend_entry,
   input  logic [STASH_ENTRIES-1:0] stash_reserved,
   output logic [MOTION_SLOTS-1:0]  stash_we,
   output logic [STASH_W-1:0]       stash_idx [MOTION_SLOTS],
@@ -161,10 +164,11 @@ module gob_ordtab_engine
     end
   end
 
-  // Unpack the bucket copies
+  // Unpack the bucket copies, and read each entry in motion with the held stash write merged in
+  // after the select
   always_comb begin
     for (int unsigned m = 0; m < MOTION_SLOTS; m++) begin
-      cur_entry[m] = stash_entry[sidx_q[m]];
+      cur_entry[m] = stash_pend_sel[sidx_q[m]] ? stash_pend_entry : stash_stored[sidx_q[m]];
       for (int unsigned s = 0; s < ORD_SLOTS; s++) begin
         slot_entry[m][s] = row_now[m][s / ORD_WAYS][(s % ORD_WAYS) * ORD_ENTRY_W +: ORD_ENTRY_W];
         free_mask[m][s]  = !slot_entry[m][s].valid;

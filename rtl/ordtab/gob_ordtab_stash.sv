@@ -37,7 +37,10 @@ module gob_ordtab_stash
     input logic [STASH_W-1:0] sweep_idx,
 
     // Contents for the engine
-    output gob_ord_entry_t                     entries [STASH_ENTRIES],
+    output gob_ord_entry_t                     entries   [STASH_ENTRIES],
+    output gob_ord_entry_t                     stored    [STASH_ENTRIES],
+    output logic           [STASH_ENTRIES-1:0] pend_sel,
+    output gob_ord_entry_t                     pend_entry,
     output logic           [STASH_ENTRIES-1:0] reserved,
     output logic           [        STASH_W:0] used
 );
@@ -45,8 +48,6 @@ module gob_ordtab_stash
   gob_ord_entry_t                     entry_q      [STASH_ENTRIES];
   logic           [STASH_ENTRIES-1:0] valid_q;
   logic           [STASH_ENTRIES-1:0] reserved_q;
-  logic                               pend_we_q;
-  logic           [      STASH_W-1:0] pend_idx_q;
   gob_ord_entry_t                     pend_entry_q;
   gob_ord_entry_t                     view_entry   [STASH_ENTRIES];
   logic           [STASH_ENTRIES-1:0] view_valid;
@@ -55,31 +56,32 @@ module gob_ordtab_stash
   logic           [        STASH_W:0] used_q;
   logic           [STASH_ENTRIES-1:0] eng_sel;
   gob_ord_entry_t                     eng_write    [STASH_ENTRIES];
-  logic           [STASH_ENTRIES-1:0] pend_sel;
+  logic           [STASH_ENTRIES-1:0] pend_sel_q;
   logic           [STASH_ENTRIES-1:0] sweep_sel;
 
   // Hold the main write for a cycle
   // The S5 decision arrives late, so the write lands a cycle after it is made. Every reader
   // sees the held write through the view below, which matches the stored state exactly as an
-  // immediate write would have left it.
+  // immediate write would have left it. The entry select is held decoded, because each of its
+  // bits steers a whole entry of the view.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pend_we_q <= 1'b0;
+      pend_sel_q <= '0;
     end else begin
-      pend_we_q <= main_we;
+      for (int unsigned idx = 0; idx < STASH_ENTRIES; idx++) begin
+        pend_sel_q[idx] <= main_we && (main_idx == STASH_W'(idx));
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    pend_idx_q   <= main_idx;
     pend_entry_q <= main_entry;
   end
 
   // Merge the held write into the view
   always_comb begin
     for (int unsigned idx = 0; idx < STASH_ENTRIES; idx++) begin
-      pend_sel[idx] = pend_we_q && (pend_idx_q == STASH_W'(idx));
-      if (pend_sel[idx]) begin
+      if (pend_sel_q[idx]) begin
         view_entry[idx] = pend_entry_q;
         view_valid[idx] = pend_entry_q.valid;
       end else begin
@@ -148,7 +150,7 @@ module gob_ordtab_stash
     for (int unsigned idx = 0; idx < STASH_ENTRIES; idx++) begin
       if (eng_sel[idx]) begin
         entry_q[idx] <= eng_write[idx];
-      end else if (pend_sel[idx]) begin
+      end else if (pend_sel_q[idx]) begin
         entry_q[idx] <= pend_entry_q;
       end
     end
@@ -165,7 +167,7 @@ module gob_ordtab_stash
           valid_q[idx] <= eng_write[idx].valid;
         end else if (sweep_sel[idx]) begin
           valid_q[idx] <= 1'b0;
-        end else if (pend_sel[idx]) begin
+        end else if (pend_sel_q[idx]) begin
           valid_q[idx] <= pend_entry_q.valid;
         end
 
@@ -195,7 +197,18 @@ module gob_ordtab_stash
     end
   end
 
-  assign reserved = reserved_q;
-  assign used     = used_q;
+  // Show the stored entries and the held write apart, for readers that select one entry by a
+  // registered index and merge the held write after the select
+  always_comb begin
+    for (int unsigned idx = 0; idx < STASH_ENTRIES; idx++) begin
+      stored[idx]       = entry_q[idx];
+      stored[idx].valid = valid_q[idx];
+    end
+  end
+
+  assign pend_sel   = pend_sel_q;
+  assign pend_entry = pend_entry_q;
+  assign reserved   = reserved_q;
+  assign used       = used_q;
 
 endmodule

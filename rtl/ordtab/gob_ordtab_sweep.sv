@@ -29,7 +29,12 @@ module gob_ordtab_sweep
   output logic [ORD_WAYS-1:0]      wmask [ORD_BANKS],
 
   // Stash entries
-  input  gob_ord_entry_t           stash_entry [STASH_ENTRIES],
+  input  gob_ord_entry_t           stash_stored [STASH_ENTRIES],
+  input  logic [STASH_ENTRIES-1:0] stash_pend_sel,
+  // Only the valid, epoch and book fields of the held write are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  gob_ord_entry_t           stash_pend_entry,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic [STASH_ENTRIES-1:0] stash_reserved,
   output logic                     stash_clr,
   output logic [STASH_W-1:0]       stash_idx,
@@ -61,6 +66,8 @@ module gob_ordtab_sweep
   logic [STASH_W-1:0]       stash_idx_q;
   logic [STASH_W-1:0]       stash_seen_q;
   logic                     pass_done_q;
+  sweep_tag_t               stored_tag;
+  sweep_tag_t               pend_tag;
   sweep_tag_t               stash_tag;
 
   // One pipelined lane per bank: read, data, epoch check, clear
@@ -181,9 +188,14 @@ module gob_ordtab_sweep
   end
 
   // Check one stash entry a cycle, leaving the entries in motion to the engine
-  assign stash_tag.valid = stash_entry[stash_idx_q].valid;
-  assign stash_tag.epoch = stash_entry[stash_idx_q].epoch;
-  assign stash_tag.book  = stash_entry[stash_idx_q].book[BOOK_W-1:0];
+  // Merge the held stash write after the select, to keep its fan-out off the epoch lookup.
+  assign stored_tag.valid = stash_stored[stash_idx_q].valid;
+  assign stored_tag.epoch = stash_stored[stash_idx_q].epoch;
+  assign stored_tag.book  = stash_stored[stash_idx_q].book[BOOK_W-1:0];
+  assign pend_tag.valid   = stash_pend_entry.valid;
+  assign pend_tag.epoch   = stash_pend_entry.epoch;
+  assign pend_tag.book    = stash_pend_entry.book[BOOK_W-1:0];
+  assign stash_tag        = stash_pend_sel[stash_idx_q] ? pend_tag : stored_tag;
 
   assign sweep_book[STASH_LOOKUP] = stash_tag.book;
   assign stash_clr = enable && stash_tag.valid && !stash_reserved[stash_idx_q]
