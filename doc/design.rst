@@ -524,7 +524,16 @@ a two-cycle write history at S3, and the engine reads a bucket again after
 any write to its row. An ADD never takes, and never displaces, a slot
 written by an older slot, by the engine or by the sweeper in the last four
 cycles. An ADD is rejected as TABLE_FULL only when all eight slots and
-every unreserved stash entry are taken.
+every unreserved stash entry are taken. The claim check compares the
+older writes that are already logged while the slot is in S4, and S5
+compares only the newest write of each kind.
+
+The stash write of the S5 slot is held in a register and lands in the
+stash a cycle later. The S3 compare, the free-entry choice, the engine
+and the sweeper all see the stash with the held write merged in, which is
+exactly the content an immediate write would have left. An engine write
+or a sweeper clear of the same entry in the cycle the held write lands is
+newer, because it was decided on the merged content, and it wins.
 
 The engine rehashes a displaced entry from its book, so ``gob_ordtab``
 keeps the locate and epoch of every book (512 x 20 bits in flops), written
@@ -1156,7 +1165,12 @@ A boundary falls when the order table's sweeper and, in the far build, the
 far store's sweeper have each ended a pass that began at or after the last
 boundary. A pass that was already under way at the boundary does not
 count, because it may have read an entry before the entry's epoch became
-stale. A CLEAR beyond the budget keeps its queue bound and waits in step 2,
+stale. Each sequencer keeps the two counts of its own book in a register,
+read from the per-book counts a cycle ahead and corrected for that
+cycle's boundary and advance. The book of a sequencer is set at its bind,
+at least two cycles before step 2, so the budget check reads only these
+registers and the 512-entry select stays off the epoch write.
+A CLEAR beyond the budget keeps its queue bound and waits in step 2,
 so its snapshot events wait in the queue. The wait can span two boundaries
 when all 15 changes fell in the current interval. At full size a boundary
 falls every 8,200 to 10,000 cycles in the random rebuild test, so such a
