@@ -124,8 +124,15 @@ module gob_hazard_chk
 
   for (genvar e = 0; e < ENGINES; e++) begin : g_engine
     gob_eng_cmd_t cmd;
+    gob_eng_cmd_t cmd_q;
 
     assign cmd = eng_cmd[e];
+
+    // Keep the last command in a register of this engine, because Verilator gives $past of a
+    // signal declared in a generate loop the value of another iteration
+    always_ff @(posedge clk) begin
+      cmd_q <= cmd;
+    end
 
     a_engine_turn :
     assert property (@(posedge clk) disable iff (!rst_n) 32'(waiting_q[e]) < ENGINE_WAIT);
@@ -133,9 +140,7 @@ module gob_hazard_chk
     // Hold a request and its command until the grant
     a_req_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-      eng_req[e] && !eng_gnt[e] |=> eng_req[e] && $stable(
-        cmd
-    ));
+      eng_req[e] && !eng_gnt[e] |=> eng_req[e] && cmd == cmd_q);
   end
 
   // Keep a parked slot out of S4
