@@ -765,7 +765,10 @@ claim, so ``rsp_full`` is set only when all 16 candidate slots are taken
 or claimed.
 
 Engine and sweeper writes wait in a buffer of eight writes per bank and
-are written in cycles in which the main slot leaves the bank free. An
+are written in cycles in which the slot in S11 does not plan to write the
+bank. The buffer yields to the plan and not to the write, because
+``gob_far_if.wr`` comes late in S11 and a pop shifts the whole buffer. A
+plan that ends without a write therefore leaves its bank idle for a cycle. An
 operation that writes is granted only while every buffer has room for it
 and for the writes in flight. Because engine inserts avoid busy banks, an
 engine delete is the only write that can wait for a bank that the main

@@ -36,6 +36,7 @@ module gob_far
   logic           [ FAR_BANKS-1:0] buf_push;
   gob_far_write_t                  buf_in;
   logic           [ FAR_BANKS-1:0] buf_pop;
+  logic           [ FAR_BANKS-1:0] main_bank;
   gob_far_write_t                  buf_head       [FAR_BANKS];
   gob_far_write_t                  pending        [FAR_BANKS] [WBUF_DEPTH];
   logic           [WBUF_CNT_W-1:0] occupancy      [FAR_BANKS];
@@ -264,7 +265,16 @@ module gob_far
     );
   end
 
-  // Write each bank from the walk, the main slot, or the oldest buffered write
+  // Give each bank to the walk, the main plan, or the oldest buffered write
+  // A buffer yields to the main slot's plan and not to its write, because the write enable
+  // comes late in S11 from the side stage and a pop fans out over the whole buffer. A plan that
+  // ends without a write leaves its bank idle for that cycle.
+  always_comb begin
+    for (int unsigned bank = 0; bank < FAR_BANKS; bank++) begin
+      main_bank[bank] = plan.valid && plan.bank == FAR_BANK_W'(bank);
+    end
+  end
+
   always_comb begin
     for (int unsigned bank = 0; bank < FAR_BANKS; bank++) begin
       buf_pop[bank]    = 1'b0;
@@ -273,8 +283,8 @@ module gob_far
         bank_write[bank].valid = 32'(walk_row) < FAR_ROWS;
         bank_write[bank].row   = far_row_t'(walk_row);
         bank_write[bank].mask  = '1;
-      end else if (main_write.valid && main_write.bank == FAR_BANK_W'(bank)) begin
-        bank_write[bank].valid = 1'b1;
+      end else if (main_bank[bank]) begin
+        bank_write[bank].valid = main_write.valid;
         bank_write[bank].row   = main_write.row;
         bank_write[bank].mask  = main_write.mask;
         bank_write[bank].entry = main_write.entry;
