@@ -696,7 +696,9 @@ to date with the writes that the read could not see: the writes of the
 two cycles before, the plan of the slot in S11 and the engine writes that
 are chosen or waiting. The slot then finds its level or chooses a slot
 for it, and ``gob_far_if.value`` carries the level (zero when absent).
-This forwarding is by bank and row, not by level, so two new levels of
+The value is the AND-OR of the levels of the matching entries, because a
+key is held in one slot at most (``a_one_match`` checks it), so the level
+does not wait for the encoded slot number. This forwarding is by bank and row, not by level, so two new levels of
 one row in consecutive slots take different ways.
 
 A slot that finds no match chooses a free slot as follows. The candidate

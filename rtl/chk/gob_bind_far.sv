@@ -9,6 +9,8 @@ bind gob_far gob_far_chk u_far_chk (
     .far_full(far.full),
     .far_hit(far.hit),
     .far_value(far.value),
+    .read_s10(u_main.rd_s10),
+    .main_match(u_main.match),
     .read_s11(u_main.rd_s11),
     .main_valid(main_write.valid),
     .main_mask(main_write.mask),

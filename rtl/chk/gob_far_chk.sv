@@ -12,6 +12,8 @@ module gob_far_chk
     input logic                                      far_full,
     input logic                                      far_hit,
     input gob_level_t                                far_value,
+    input logic                                      read_s10,
+    input logic           [           FAR_SLOTS-1:0] main_match,
     input logic                                      read_s11,
     input logic                                      main_valid,
     input logic           [            FAR_WAYS-1:0] main_mask,
@@ -75,6 +77,10 @@ module gob_far_chk
 
   a_miss_is_zero :
   assert property (@(posedge clk) disable iff (!rst_n) !far_hit |-> far_value == '0);
+
+  // Hold a level in one slot at most, as the main path takes its value by an AND-OR
+  a_one_match :
+  assert property (@(posedge clk) disable iff (!rst_n) read_s10 |-> $onehot0(main_match));
 
   a_main_one_way :
   assert property (@(posedge clk) disable iff (!rst_n) main_valid |-> $onehot(main_mask));

@@ -174,13 +174,23 @@ module gob_far_main
   end
 
   // Find the level, else choose a slot for it
+  // The level is taken from its one matching slot by an AND-OR, so the level path does not wait
+  // for the slot number.
   assign {hit, hit_bank, hit_way} = far_find(match);
-  assign hit_level = hit ? view[32'(hit_bank)*FAR_WAYS+32'(hit_way)].level : '0;
+
+  always_comb begin
+    hit_level = '0;
+    for (int unsigned slot = 0; slot < FAR_SLOTS; slot++) begin
+      if (match[slot]) begin
+        hit_level = hit_level | view[slot].level;
+      end
+    end
+  end
 
   assign choice    = far_choose(free);
 
   assign far.hit   = rd_s10 && hit;
-  assign far.value = (rd_s10 && hit) ? hit_level : '0;
+  assign far.value = rd_s10 ? hit_level : '0;
   assign s10_rd    = rd_s10;
   assign s10_rows  = rows_s10;
   assign s9_rd     = rd_s9;
