@@ -782,8 +782,10 @@ Bucket counts
 
 For each book side a row holds a 7-bit count of far levels in each of the
 256 coarse buckets of 64 ticks. A main insert or delete changes its count
-from S12 through a read-modify-write pipeline that forwards its own last
-two writes. Engine changes of one bucket are merged per port and queued
+from S12 through a read-modify-write pipeline. The new count is computed
+two cycles after the read and registered before it is written, because it
+fans out to every bucket of the row, and the pipeline forwards the three
+writes that its read cannot see. Engine changes of one bucket are merged per port and queued
 when the port moves to another bucket, asks for ``FAR_NEAREST`` or goes
 idle. The queue (eight entries) is written in cycles without a main
 change, and an operation that writes is granted only while it has room,

@@ -94,6 +94,7 @@ module gob_far_count
   cnt_write_t                       hist1;
   cnt_write_t                       hist2;
   cnt_write_t                       write_c2;
+  cnt_write_t                       write_c3;
 
   logic           [COUNT_ROW_W-1:0] ram_rdata  [      SIDES];
   logic           [COUNT_ROW_W-1:0] row_c2;
@@ -251,21 +252,22 @@ module gob_far_count
     end
   end
 
-  // Bring the row up to date with the two writes since its read
+  // Bring the row up to date with the three writes since its read, the newest last
   assign row_c2 = ram_rdata[op_c2.side];
 
   always_comb begin
-    row_fwd = row_c2;
-    for (int unsigned bucket = 0; bucket < FAR_BUCKETS; bucket++) begin
-      if (hist2.valid && hist2.book == op_c2.book
-          && (hist2.zero || (hist2.side == op_c2.side && hist2.bucket == FAR_BKT_W'(bucket))))
-      begin
-        row_fwd[bucket*FAR_CNT_W+:FAR_CNT_W] = hist2.zero ? '0 : hist2.value;
-      end
-      if (hist1.valid && hist1.book == op_c2.book
-          && (hist1.zero || (hist1.side == op_c2.side && hist1.bucket == FAR_BKT_W'(bucket))))
-      begin
-        row_fwd[bucket*FAR_CNT_W+:FAR_CNT_W] = hist1.zero ? '0 : hist1.value;
+    cnt_write_t newer[3];
+    newer[0] = hist2;
+    newer[1] = hist1;
+    newer[2] = write_c3;
+    row_fwd  = row_c2;
+    for (int unsigned age = 0; age < 3; age++) begin
+      for (int unsigned bucket = 0; bucket < FAR_BUCKETS; bucket++) begin
+        if (newer[age].valid && newer[age].book == op_c2.book
+            && (newer[age].zero || (newer[age].side == op_c2.side
+                                    && newer[age].bucket == FAR_BKT_W'(bucket)))) begin
+          row_fwd[bucket*FAR_CNT_W+:FAR_CNT_W] = newer[age].zero ? '0 : newer[age].value;
+        end
       end
     end
   end
@@ -285,7 +287,8 @@ module gob_far_count
     end
   end
 
-  // Write the count in C2, both sides for a zero, every row in the walk
+  // Compute the count in C2 and write it in C3, both sides for a zero, every row in the walk
+  // The write is registered because its value fans out to every bucket of the row.
   always_comb begin
     write_c2        = '0;
     write_c2.valid  = op_c2.kind == CNT_UPDATE || op_c2.kind == CNT_ZERO;
@@ -296,32 +299,34 @@ module gob_far_count
     write_c2.value  = new_count;
   end
 
+  always_ff @(posedge clk) begin
+    write_c3 <= write_c2;
+    hist1    <= write_c3;
+    hist2    <= hist1;
+    if (!rst_n) begin
+      write_c3.valid <= 1'b0;
+      hist1.valid    <= 1'b0;
+      hist2.valid    <= 1'b0;
+    end
+  end
+
   always_comb begin
     ram_we    = '0;
-    ram_waddr = op_c2.book;
-    ram_wdata = {FAR_BUCKETS{new_count}};
+    ram_waddr = write_c3.book;
+    ram_wdata = {FAR_BUCKETS{write_c3.value}};
     ram_wmask = '0;
     if (walk) begin
       ram_we    = '1;
       ram_waddr = walk_row;
       ram_wdata = '0;
       ram_wmask = '1;
-    end else if (op_c2.kind == CNT_ZERO) begin
+    end else if (write_c3.valid && write_c3.zero) begin
       ram_we    = '1;
       ram_wdata = '0;
       ram_wmask = '1;
-    end else if (op_c2.kind == CNT_UPDATE) begin
-      ram_we[op_c2.side]      = 1'b1;
-      ram_wmask[op_c2.bucket] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    hist1 <= write_c2;
-    hist2 <= hist1;
-    if (!rst_n) begin
-      hist1.valid <= 1'b0;
-      hist2.valid <= 1'b0;
+    end else if (write_c3.valid) begin
+      ram_we[write_c3.side]      = 1'b1;
+      ram_wmask[write_c3.bucket] = 1'b1;
     end
   end
 
