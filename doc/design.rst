@@ -558,7 +558,12 @@ only the far store was read). When both were read, the side stage picks one
 with ``gob_win_if.pick_far`` at S10, from the window before the slot in
 S11, because the level row can hold a window level at the same ring
 position as a far level. That slot moves the window only when it places it
-on an empty side, and then both stores hold zero for the level. The new value goes to the level store at
+on an empty side, and then both stores hold zero for the level.
+
+The change is applied to every candidate old value at once: the level-row
+value, the far value, the three forwarded values and an empty level. The
+forwarding selects and the store choice then pick one result, so no adder
+waits for ``pick_far`` or for a forward mux. The new value goes to the level store at
 S11 when ``gob_win_if.in_far`` is low, and to the far store through
 ``gob_far_if.wr`` when it is high. ``gob_far_if.full`` is passed on as
 ``gob_level_if.far_full``.
@@ -1566,8 +1571,12 @@ rules below keep every path inside one cycle.
   the window placement and the merge of a far pull. The refill search sits
   at S6 and S7 outside the loop, and triggers, pulls and held views are
   decided at S12 from registered state.
-* The level read-modify-write in S10 is a three-way forward mux, one
-  saturating 32-bit add or subtract and one 16-bit count update.
+* The level read-modify-write in S10 applies one saturating 32-bit add or
+  subtract and one 16-bit count update to each of its six candidate old
+  values in parallel, and the forward and store selects pick the result.
+* A select that arrives late in a cycle drives only a final mux or a RAM
+  enable. The far write buffers yield to the planned far write of the slot
+  in S11, not to its late write enable.
 * RAM outputs are registered inside the wrapper, so no RAM access path
   shares a cycle with logic on either side.
 

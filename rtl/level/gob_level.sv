@@ -21,62 +21,95 @@ module gob_level
 
   typedef logic [LVL_ADDR_W-1:0] row_addr_t;
 
-  gob_level_t                   far_value;
-  logic                         far_full;
-  logic       [      SIDES-1:0] ram_re;
-  row_addr_t                    ram_raddr;
-  logic       [  LVL_ROW_W-1:0] ram_rdata        [     SIDES];
-  logic       [      SIDES-1:0] ram_re2;
-  row_addr_t                    ram_raddr2;
-  logic       [      SIDES-1:0] ram_gnt2;
-  logic       [  LVL_ROW_W-1:0] ram_rdata2       [     SIDES];
-  logic       [      SIDES-1:0] ram_we;
-  row_addr_t                    ram_waddr;
-  logic       [  LVL_ROW_W-1:0] ram_wdata;
-  logic       [LVL_PER_ROW-1:0] ram_wmask;
+  // New level of one candidate old level
+  typedef struct packed {
+    gob_level_t level;
+    logic       overflow;
+  } rmw_result_t;
 
-  row_addr_t                    walk_row;
+  // Add or reduce with saturation, and store an empty level as all zero
+  function automatic rmw_result_t rmw_apply(input gob_level_t old_level, input logic add,
+                                            input logic [QTY_W-1:0] qty, input logic cnt);
+    logic        [QTY_W:0] qty_sum;
+    logic        [QTY_W:0] qty_diff;
+    logic        [CNT_W:0] count_sum;
+    logic        [CNT_W:0] count_diff;
+    rmw_result_t           result;
+    qty_sum    = {1'b0, old_level.qty} + {1'b0, qty};
+    qty_diff   = {1'b0, old_level.qty} - {1'b0, qty};
+    count_sum  = {1'b0, old_level.count} + {{CNT_W{1'b0}}, cnt};
+    count_diff = {1'b0, old_level.count} - {{CNT_W{1'b0}}, cnt};
+    result     = '0;
+    if (add) begin
+      result.level.qty   = qty_sum[QTY_W] ? '1 : qty_sum[QTY_W-1:0];
+      result.level.count = count_sum[CNT_W] ? '1 : count_sum[CNT_W-1:0];
+      result.overflow    = qty_sum[QTY_W] || count_sum[CNT_W];
+    end else begin
+      result.level.qty   = qty_diff[QTY_W] ? '0 : qty_diff[QTY_W-1:0];
+      result.level.count = count_diff[CNT_W] ? '0 : count_diff[CNT_W-1:0];
+    end
+    if (result.level.count == '0) begin
+      result.level.qty = '0;
+    end
+    return result;
+  endfunction
 
-  logic                         slot_op_s7;
-  logic                         rd_level_s8;
-  logic                         rd_level_s9;
-  logic                         rd_level_s10;
-  logic                         rd_far_s8;
-  logic                         rd_far_s9;
-  logic                         rd_far_s10;
-  logic                         read_op;
-  logic                         eng_read;
-  logic                         eng_write;
-  logic                         eng_zero;
-  logic                         in_far;
-  logic                         level_write;
-  logic                         take_level;
-  logic                         take_far;
-  gob_level_t                   stored_level;
-  logic                         refill_shared;
-  logic       [            1:0] refill_side_q;
-  logic       [            1:0] refill_shared_q;
+  gob_level_t                    far_value;
+  logic                          far_full;
+  logic        [      SIDES-1:0] ram_re;
+  row_addr_t                     ram_raddr;
+  logic        [  LVL_ROW_W-1:0] ram_rdata        [     SIDES];
+  logic        [      SIDES-1:0] ram_re2;
+  row_addr_t                     ram_raddr2;
+  logic        [      SIDES-1:0] ram_gnt2;
+  logic        [  LVL_ROW_W-1:0] ram_rdata2       [     SIDES];
+  logic        [      SIDES-1:0] ram_we;
+  row_addr_t                     ram_waddr;
+  logic        [  LVL_ROW_W-1:0] ram_wdata;
+  logic        [LVL_PER_ROW-1:0] ram_wmask;
 
-  logic                         rmw_op;
-  logic       [  LVL_ROW_W-1:0] rmw_row;
-  gob_level_t                   rmw_ram_level;
-  gob_level_t                   rmw_old;
-  gob_level_t                   rmw_new;
-  gob_level_t                   fresh_new;
-  logic                         after_drop;
-  logic                         rmw_overflow;
-  logic       [        QTY_W:0] qty_sum;
-  logic       [        QTY_W:0] qty_diff;
-  logic       [        CNT_W:0] count_sum;
-  logic       [        CNT_W:0] count_diff;
+  row_addr_t                     walk_row;
 
-  logic                         write_op_q;
-  gob_level_t                   write_old_q;
-  gob_level_t                   write_new_q;
-  logic                         write_overflow_q;
-  gob_level_t                   written_s12_q;
-  gob_level_t                   written_s13_q;
-  gob_level_t                   written          [FWD_STAGES];
+  logic                          slot_op_s7;
+  logic                          rd_level_s8;
+  logic                          rd_level_s9;
+  logic                          rd_level_s10;
+  logic                          rd_far_s8;
+  logic                          rd_far_s9;
+  logic                          rd_far_s10;
+  logic                          read_op;
+  logic                          eng_read;
+  logic                          eng_write;
+  logic                          eng_zero;
+  logic                          in_far;
+  logic                          level_write;
+  logic                          take_level;
+  logic                          take_far;
+  gob_level_t                    stored_level;
+  logic                          refill_shared;
+  logic        [            1:0] refill_side_q;
+  logic        [            1:0] refill_shared_q;
+
+  logic                          rmw_op;
+  logic        [  LVL_ROW_W-1:0] rmw_row;
+  gob_level_t                    rmw_ram_level;
+  gob_level_t                    rmw_old;
+  rmw_result_t                   from_level;
+  rmw_result_t                   from_far;
+  rmw_result_t                   fresh;
+  rmw_result_t                   from_written     [FWD_STAGES];
+  rmw_result_t                   rmw_result;
+  logic                          take_written;
+  logic                          take_fresh;
+  logic                          after_drop;
+
+  logic                          write_op_q;
+  gob_level_t                    write_old_q;
+  gob_level_t                    write_new_q;
+  logic                          write_overflow_q;
+  gob_level_t                    written_s12_q;
+  gob_level_t                    written_s13_q;
+  gob_level_t                    written          [FWD_STAGES];
 
   // Walk every row of both sides to zero after reset
   always_ff @(posedge clk) begin
@@ -189,40 +222,41 @@ module gob_level
     end
   end
 
-  // Add or reduce with saturation
-  assign qty_sum    = {1'b0, rmw_old.qty} + {1'b0, pipe.s[10].lvl_qty};
-  assign qty_diff   = {1'b0, rmw_old.qty} - {1'b0, pipe.s[10].lvl_qty};
-  assign count_sum  = {1'b0, rmw_old.count} + {{CNT_W{1'b0}}, pipe.s[10].lvl_cnt};
-  assign count_diff = {1'b0, rmw_old.count} - {{CNT_W{1'b0}}, pipe.s[10].lvl_cnt};
-
-  always_comb begin
-    rmw_overflow = 1'b0;
-    if (pipe.s[10].lvl_add) begin
-      rmw_new.qty   = qty_sum[QTY_W] ? '1 : qty_sum[QTY_W-1:0];
-      rmw_new.count = count_sum[CNT_W] ? '1 : count_sum[CNT_W-1:0];
-      rmw_overflow  = qty_sum[QTY_W] || count_sum[CNT_W];
-    end else begin
-      rmw_new.qty   = qty_diff[QTY_W] ? '0 : qty_diff[QTY_W-1:0];
-      rmw_new.count = count_diff[CNT_W] ? '0 : count_diff[CNT_W-1:0];
-    end
-
-    // Store an empty level as all zero
-    if (rmw_new.count == '0) begin
-      rmw_new.qty = '0;
-    end
+  // Apply the change to every candidate old level at once and select the result last
+  // The store choice and the forwarding selects come from registers or early in S10, while the
+  // level row, the far value and the written values arrive late, so no adder waits for a mux.
+  // A level in neither store is new, and so is a level that the far store refuses in S11.
+  assign from_level = rmw_apply(
+      rmw_ram_level, pipe.s[10].lvl_add, pipe.s[10].lvl_qty, pipe.s[10].lvl_cnt
+  );
+  assign from_far = rmw_apply(
+      far_value, pipe.s[10].lvl_add, pipe.s[10].lvl_qty, pipe.s[10].lvl_cnt
+  );
+  assign fresh = rmw_apply('0, pipe.s[10].lvl_add, pipe.s[10].lvl_qty, pipe.s[10].lvl_cnt);
+  for (genvar k = 0; k < FWD_STAGES; k++) begin : g_from_written
+    assign from_written[k] = rmw_apply(
+        written[k], pipe.s[10].lvl_add, pipe.s[10].lvl_qty, pipe.s[10].lvl_cnt
+    );
   end
 
-  // Compute the result for a level that the far store refuses in S11. The refusal comes late in
-  // S11, so the slot behind it computes both results and the refusal picks one at the register.
-  // A refused level is new, so it is zero for every later slot.
+  assign take_written = pipe.lvl_fwd_sel != '0;
+  assign take_fresh   = !take_level && !take_far;
+
   always_comb begin
-    fresh_new = '0;
-    if (pipe.s[10].lvl_add) begin
-      fresh_new.qty   = pipe.s[10].lvl_qty;
-      fresh_new.count = {{(CNT_W - 1) {1'b0}}, pipe.s[10].lvl_cnt};
+    rmw_result = '0;
+    for (int k = 0; k < FWD_STAGES; k++) begin
+      if (pipe.lvl_fwd_sel[k]) begin
+        rmw_result = rmw_result | from_written[k];
+      end
     end
-    if (fresh_new.count == '0) begin
-      fresh_new.qty = '0;
+    if (!take_written && take_level) begin
+      rmw_result = rmw_result | from_level;
+    end
+    if (!take_written && take_far) begin
+      rmw_result = rmw_result | from_far;
+    end
+    if (!take_written && take_fresh) begin
+      rmw_result = rmw_result | fresh;
     end
   end
 
@@ -235,7 +269,7 @@ module gob_level
       write_overflow_q <= 1'b0;
     end else begin
       write_op_q       <= rmw_op;
-      write_overflow_q <= rmw_op && rmw_overflow && !after_drop;
+      write_overflow_q <= rmw_op && rmw_result.overflow && !after_drop;
     end
   end
 
@@ -244,7 +278,7 @@ module gob_level
   // before it for the walk's first write.
   always_ff @(posedge clk) begin
     write_old_q   <= after_drop ? '0 : rmw_old;
-    write_new_q   <= !(rst_n && init_done) ? '0 : after_drop ? fresh_new : rmw_new;
+    write_new_q   <= !(rst_n && init_done) ? '0 : after_drop ? fresh.level : rmw_result.level;
     written_s12_q <= far_full ? '0 : write_new_q;
     written_s13_q <= written_s12_q;
   end
