@@ -1574,6 +1574,8 @@ rules below keep every path inside one cycle.
 * The level read-modify-write in S10 applies one saturating 32-bit add or
   subtract and one 16-bit count update to each of its six candidate old
   values in parallel, and the forward and store selects pick the result.
+  The quantity add is written as four carry-select blocks of eight bits,
+  because synthesis otherwise built it as a ripple chain.
 * A select that arrives late in a cycle drives only a final mux or a RAM
   enable. The far write buffers yield to the planned far write of the slot
   in S11, not to its late write enable.

@@ -27,25 +27,46 @@ module gob_level
     logic       overflow;
   } rmw_result_t;
 
+  localparam int unsigned ADD_BLOCK = 8;
+
+  // Add with a carry in over carry-select blocks of eight bits
+  // The blocks are written out because synthesis built this add as one ripple chain.
+  function automatic logic [QTY_W:0] qty_add(input logic [QTY_W-1:0] left,
+                                             input logic [QTY_W-1:0] right, input logic carry_in);
+    logic [    QTY_W:0] sum;
+    logic               carry;
+    logic [ADD_BLOCK:0] without;
+    logic [ADD_BLOCK:0] with_carry;
+    carry = carry_in;
+    for (int unsigned block = 0; block < QTY_W / ADD_BLOCK; block++) begin
+      without = {1'b0, left[block*ADD_BLOCK+:ADD_BLOCK]} + {1'b0, right[block*ADD_BLOCK+:ADD_BLOCK]};
+      with_carry = {1'b0, left[block*ADD_BLOCK+:ADD_BLOCK]}
+                 + {1'b0, right[block*ADD_BLOCK+:ADD_BLOCK]} + {{ADD_BLOCK{1'b0}}, 1'b1};
+      sum[block*ADD_BLOCK+:ADD_BLOCK] = carry ? with_carry[ADD_BLOCK-1:0] : without[ADD_BLOCK-1:0];
+      carry = carry ? with_carry[ADD_BLOCK] : without[ADD_BLOCK];
+    end
+    sum[QTY_W] = carry;
+    return sum;
+  endfunction
+
   // Add or reduce with saturation, and store an empty level as all zero
+  // A reduce adds the complement with a carry in, so its carry out is set unless it underflows.
   function automatic rmw_result_t rmw_apply(input gob_level_t old_level, input logic add,
                                             input logic [QTY_W-1:0] qty, input logic cnt);
-    logic        [QTY_W:0] qty_sum;
-    logic        [QTY_W:0] qty_diff;
+    logic        [QTY_W:0] qty_total;
     logic        [CNT_W:0] count_sum;
     logic        [CNT_W:0] count_diff;
     rmw_result_t           result;
-    qty_sum    = {1'b0, old_level.qty} + {1'b0, qty};
-    qty_diff   = {1'b0, old_level.qty} - {1'b0, qty};
+    qty_total  = qty_add(old_level.qty, add ? qty : ~qty, !add);
     count_sum  = {1'b0, old_level.count} + {{CNT_W{1'b0}}, cnt};
     count_diff = {1'b0, old_level.count} - {{CNT_W{1'b0}}, cnt};
     result     = '0;
     if (add) begin
-      result.level.qty   = qty_sum[QTY_W] ? '1 : qty_sum[QTY_W-1:0];
+      result.level.qty   = qty_total[QTY_W] ? '1 : qty_total[QTY_W-1:0];
       result.level.count = count_sum[CNT_W] ? '1 : count_sum[CNT_W-1:0];
-      result.overflow    = qty_sum[QTY_W] || count_sum[CNT_W];
+      result.overflow    = qty_total[QTY_W] || count_sum[CNT_W];
     end else begin
-      result.level.qty   = qty_diff[QTY_W] ? '0 : qty_diff[QTY_W-1:0];
+      result.level.qty   = qty_total[QTY_W] ? qty_total[QTY_W-1:0] : '0;
       result.level.count = count_diff[CNT_W] ? '0 : count_diff[CNT_W-1:0];
     end
     if (result.level.count == '0) begin
