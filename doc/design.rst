@@ -1288,6 +1288,12 @@ moved since, the merge shortens or drops the list, and the merge slot raises
 the pull again while the view is still short. A recentering engine waits
 for backlog entries of its book as it does for queued pulls.
 
+The backlog registers its inputs from S12 (held requests, event headers and
+CLEARs) before they change its tables, because each one writes the flag of
+one of 1,024 book sides. Its outputs take the registered inputs into
+account (the empty flag, the head's header and cancel state, and the sides
+that wait), so the extra cycle is not seen outside it.
+
 For the head request the engine searches with ``FAR_NEAREST`` from the
 offset past ``pull_from`` toward the worse prices, looks up every offset of
 the bucket found in price order, and repeats with the next bucket until it
@@ -1316,7 +1322,8 @@ when the book's epoch changes, before its merge slot is requested. A merge
 slot that was requested earlier cannot be withdrawn, so it carries no levels
 and publishes nothing. A backlog entry of a cleared book is dropped when it
 reaches the head of the backlog, unless a held request of the same side
-came after the CLEAR. A pull is never stopped by a recenter, which waits
+came after the CLEAR. One that moves to the queue in the cycle its CLEAR
+passes S12 enters the queue marked cleared. A pull is never stopped by a recenter, which waits
 for it instead, so that a held view is published with the levels the pull
 found.
 

@@ -66,7 +66,7 @@ bind gob_recenter gob_recenter_chk u_recenter_chk (
 bind gob_rc_backlog gob_rc_backlog_chk u_backlog_chk (
     .clk         (clk),
     .rst_n       (rst_n),
-    .push        (push),
+    .push        (push_q),
     .accept      (accept),
     .pop         (pop),
     .head_valid  (head_valid),

@@ -23,7 +23,7 @@ module gob_rc_backlog
 
     // Oldest held request, with the header of its side's latest event
     output logic       head_valid,
-    output pull_held_t head,
+    output pull_held_t head_out,
     input  logic       pop,
     output logic       empty,
 
@@ -36,6 +36,16 @@ module gob_rc_backlog
   localparam int unsigned KEY_W = BOOK_W + 1;
   localparam int unsigned FILL_W = KEY_W + 1;
 
+  // Inputs of the last cycle
+  logic                      push_q;
+  pull_held_t                push_entry_q;
+  logic                      event_valid_q;
+  logic         [BOOK_W-1:0] event_book_q;
+  logic                      event_side_q;
+  pull_header_t              event_header_q;
+  logic                      clear_q;
+  logic         [BOOK_W-1:0] clear_book_q;
+
   logic         [  KEYS-1:0] waiting;
   logic         [  KEYS-1:0] newer;
   logic         [  KEYS-1:0] cancelled;
@@ -47,6 +57,8 @@ module gob_rc_backlog
   logic         [ KEY_W-1:0] head_key;
   logic                      accept;
   logic                      event_head;
+  logic                      head_cancelled;
+  logic                      head_cancel_now;
 
   logic         [ KEY_W-1:0] wptr;
   logic         [ KEY_W-1:0] rptr;
@@ -55,6 +67,7 @@ module gob_rc_backlog
   logic         [       1:0] reading;
   pull_held_t                fifo_rdata;
   logic                      loaded;
+  pull_held_t                head;
 
   logic                      header_asked;
   logic         [       1:0] header_reading;
@@ -62,13 +75,36 @@ module gob_rc_backlog
   logic                      header_we;
   pull_header_t              header_rdata;
 
-  assign push_key   = {push_entry.side, push_entry.book};
-  assign event_key  = {event_side, event_book};
+  // Register the held requests, event headers and CLEARs before they change the tables
+  // They come late in the cycle from S12, and each one writes a flag of 1,024 book sides. The
+  // outputs take the registered inputs into account, so the backlog acts as if it had none.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      push_q        <= 1'b0;
+      event_valid_q <= 1'b0;
+      clear_q       <= 1'b0;
+    end else begin
+      push_q        <= push;
+      event_valid_q <= event_valid;
+      clear_q       <= clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    push_entry_q   <= push_entry;
+    event_book_q   <= event_book;
+    event_side_q   <= event_side;
+    event_header_q <= event_header;
+    clear_book_q   <= clear_book;
+  end
+
+  assign push_key   = {push_entry_q.side, push_entry_q.book};
+  assign event_key  = {event_side_q, event_book_q};
   assign head_key   = {head.side, head.book};
 
   // Take a book side at most once, which bounds the backlog at its depth
-  assign accept     = push && !waiting[push_key];
-  assign event_head = event_valid && loaded && event_key == head_key;
+  assign accept     = push_q && !waiting[push_key];
+  assign event_head = event_valid_q && loaded && event_key == head_key;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -76,19 +112,19 @@ module gob_rc_backlog
       newer     <= '0;
       cancelled <= '0;
     end else begin
-      if (event_valid && waiting[event_key]) begin
+      if (event_valid_q && waiting[event_key]) begin
         newer[event_key] <= 1'b1;
       end
-      if (clear) begin
-        cancelled[{1'b0, clear_book}] <= waiting[{1'b0, clear_book}];
-        cancelled[{1'b1, clear_book}] <= waiting[{1'b1, clear_book}];
+      if (clear_q) begin
+        cancelled[{1'b0, clear_book_q}] <= waiting[{1'b0, clear_book_q}];
+        cancelled[{1'b1, clear_book_q}] <= waiting[{1'b1, clear_book_q}];
       end
       if (leave) begin
         waiting[head_key]   <= 1'b0;
         newer[head_key]     <= 1'b0;
         cancelled[head_key] <= 1'b0;
       end
-      if (push && waiting[push_key]) begin
+      if (push_q && waiting[push_key]) begin
         cancelled[push_key] <= 1'b0;
       end
       if (accept) begin
@@ -116,7 +152,7 @@ module gob_rc_backlog
       .rdata2(),
       .we    (accept),
       .waddr (wptr),
-      .wdata (push_entry),
+      .wdata (push_entry_q),
       .wmask (1'b1)
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -138,12 +174,12 @@ module gob_rc_backlog
       .rdata2(),
       .we    (header_we),
       .waddr (event_key),
-      .wdata (event_header),
+      .wdata (event_header_q),
       .wmask (1'b1)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign header_we = event_valid && waiting[event_key];
+  assign header_we = event_valid_q && waiting[event_key];
 
   // Prefetch the oldest request into the head register
   assign fifo_re   = stored != '0 && !loaded && reading == '0;
@@ -192,23 +228,46 @@ module gob_rc_backlog
     if (reading[1]) begin
       head <= fifo_rdata;
     end else if (event_head) begin
-      head.header <= event_header;
+      head.header <= event_header_q;
     end else if (header_reading[1] && !header_fresh && newer[head_key]) begin
       head.header <= header_rdata;
     end
   end
 
+  // Follow the cancel flag of the head in a register, because the discard drives every flag
+  // The register reads the flag one cycle after the head loads, and the head is ready no
+  // sooner than three cycles after that.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_cancelled <= 1'b0;
+    end else begin
+      head_cancelled <= !leave && !(push_q && push_key == head_key)
+                     && (cancelled[head_key] || (clear_q && clear_book_q == head.book));
+    end
+  end
+
   // Drop a head whose book was cleared, unless a held request of the new epoch came since
-  assign ready      = loaded && header_asked && header_reading == '0;
-  assign discard    = ready && cancelled[head_key];
-  assign leave      = pop || discard;
-  assign head_valid = ready && !cancelled[head_key];
-  assign empty      = stored == '0 && reading == '0 && !loaded;
+  assign head_cancel_now = !(push_q && push_key == head_key)
+                        && (head_cancelled || (clear_q && clear_book_q == head.book));
+  assign ready = loaded && header_asked && header_reading == '0;
+  assign discard = ready && head_cancel_now;
+  assign leave = pop || discard;
+  assign head_valid = ready && !head_cancel_now;
+  assign empty = !push_q && stored == '0 && reading == '0 && !loaded;
+
+  // Give the head with the header of last cycle's event
+  always_comb begin
+    head_out = head;
+    if (event_head) begin
+      head_out.header = event_header_q;
+    end
+  end
 
   // Tell the recentering engines which of their books wait here
   always_comb begin
     for (int unsigned e = 0; e < 2; e++) begin
-      rc_waiting[e] = waiting[{1'b0, rc_book[e]}] || waiting[{1'b1, rc_book[e]}];
+      rc_waiting[e] = waiting[{1'b0, rc_book[e]}] || waiting[{1'b1, rc_book[e]}]
+                   || (push_q && push_entry_q.book == rc_book[e]);
     end
   end
 

@@ -230,7 +230,7 @@ module gob_rc_pull
       .clear       (clear_s12),
       .clear_book  (pipe.s[12].book),
       .head_valid  (backlog_valid),
-      .head        (backlog_head),
+      .head_out    (backlog_head),
       .pop         (move),
       .empty       (backlog_empty),
       .rc_book     (rc_book),
@@ -300,7 +300,7 @@ module gob_rc_pull
       queue[tail].side <= backlog_head.side;
       queue[tail].from <= backlog_head.from;
       queue[tail].held <= 1'b1;
-      queue[tail].cleared <= 1'b0;
+      queue[tail].cleared <= clear_s12 && pipe.s[12].book == backlog_head.book;
       if (event_s12 && pipe.s[12].book == backlog_head.book
           && pipe.s[12].side == backlog_head.side) begin
         queue[tail].locate    <= pipe.s[12].evt.locate;
