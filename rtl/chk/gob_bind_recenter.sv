@@ -60,7 +60,9 @@ bind gob_recenter gob_recenter_chk u_recenter_chk (
     .st_best_valid(rc.st_best_valid),
     .st_best(rc.st_best),
     .st_tail_valid(rc.st_tail_valid),
-    .st_tail(rc.st_tail)
+    .st_tail(rc.st_tail),
+    .pull_head_kept(u_pull.count == '0 || (u_pull.active_book == u_pull.active.book
+                                           && u_pull.active_side == u_pull.active.side))
 );
 
 bind gob_rc_backlog gob_rc_backlog_chk u_backlog_chk (

@@ -88,6 +88,9 @@ module gob_rc_pull
   logic         [ PULL_QUEUE-1:0] queued;
   logic         [        Q_W-1:0] head;
   logic         [        Q_W-1:0] tail;
+  logic         [        Q_W-1:0] next_head;
+  logic         [     BOOK_W-1:0] active_book;
+  logic                           active_side;
   logic         [    Q_CNT_W-1:0] count;
   logic                           event_s12;
   logic         [ PULL_QUEUE-1:0] event_hit;
@@ -340,6 +343,22 @@ module gob_rc_pull
   end
 
   assign book = active.book;
+
+  // Keep the book side of the queue head in registers for the monitor and the far port
+  // Only a write at the tail sets the book and side of an entry, so the copy follows the head
+  // pointer and that write. The monitor compare then starts from a register and not from the
+  // queue mux.
+  assign next_head = pop ? head + 1'b1 : head;
+
+  always_ff @(posedge clk) begin
+    if ((push || move) && tail == next_head) begin
+      active_book <= push ? pull_book : backlog_head.book;
+      active_side <= push ? pull_side : backlog_head.side;
+    end else begin
+      active_book <= queue[next_head].book;
+      active_side <= queue[next_head].side;
+    end
+  end
   assign mine_s11 = pipe.s[11].valid && pipe.s[11].kind == SLOT_ENGINE &&
                     pipe.s[11].engine == ENG_FAR_PULL;
   assign merge_s11 = mine_s11 && pipe.s[11].eng.pull_merge;
@@ -348,8 +367,8 @@ module gob_rc_pull
 
   // Main far write on the active side
   assign mon_hit   = state != P_IDLE && state != P_EPOCH && mon_wr && pipe.s[11].valid &&
-                     pipe.s[11].book == active.book && pipe.s[11].side == active.side;
-  assign mon_rank = rank_of(active.side, pipe.s[11].offset);
+                     pipe.s[11].book == active_book && pipe.s[11].side == active_side;
+  assign mon_rank = rank_of(active_side, pipe.s[11].offset);
   assign mon_value = mon_full ? '0 : mon_level;
   assign mon_known = mon_rank >= first_rank && END_W'(mon_rank) < known_end;
 
@@ -361,12 +380,12 @@ module gob_rc_pull
 
   assign far.req = freq_valid;
   assign far.op = freq_op;
-  assign far.book = active.book;
-  assign far.side = active.side;
+  assign far.book = active_book;
+  assign far.side = active_side;
   assign far.epoch = epoch;
-  assign far.offset = offset_of(active.side, freq_rank);
+  assign far.offset = offset_of(active_side, freq_rank);
   assign far.level = '0;
-  assign far.toward_high = active.side == SIDE_ASK;
+  assign far.toward_high = active_side == SIDE_ASK;
 
   always_ff @(posedge clk) begin
     if (freq_load) begin
@@ -406,7 +425,7 @@ module gob_rc_pull
   end
 
   // First rank of the bucket a search found
-  assign rsp_bucket_index = (active.side == SIDE_ASK) ? far.rsp_bucket : ~far.rsp_bucket;
+  assign rsp_bucket_index = (active_side == SIDE_ASK) ? far.rsp_bucket : ~far.rsp_bucket;
   assign rsp_bucket_rank = OFFSET_W'(rsp_bucket_index) << FAR_SHIFT;
   assign bucket_first = (cursor > rsp_bucket_rank) ? cursor : rsp_bucket_rank;
   assign seek_rsp = far.rsp_valid && !rsp_tag.lookup;
