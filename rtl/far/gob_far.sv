@@ -138,6 +138,7 @@ module gob_far
       .ram_re         (eng_re),
       .ram_raddr      (eng_raddr),
       .ram_rdata      (eng_rdata),
+      .now_write      (bank_write),
       .hist1          (hist1),
       .hist2          (hist2),
       .pending        (pending),

@@ -16,7 +16,8 @@ module gob_far_eng
     output far_row_t                 ram_raddr[FAR_BANKS],
     input  logic     [FAR_ROW_W-1:0] ram_rdata[FAR_BANKS],
 
-    // Writes seen since the read, waiting, or planned by the main slot
+    // Writes of this cycle and since the read, waiting, or planned by the main slot
+    input gob_far_write_t                  now_write      [FAR_BANKS],
     input gob_far_write_t                  hist1          [FAR_BANKS],
     input gob_far_write_t                  hist2          [FAR_BANKS],
     input gob_far_write_t                  pending        [FAR_BANKS][WBUF_DEPTH],
@@ -139,6 +140,8 @@ module gob_far_eng
   logic           [         FAR_PORTS-1:0] pick;
   logic           [         FAR_BANKS-1:0] claim_row_q;
   logic           [         FAR_SLOTS-1:0] waiting_q;
+  logic           [         FAR_SLOTS-1:0] hist1_sel_q;
+  logic           [         FAR_SLOTS-1:0] hist2_sel_q;
   logic           [         FAR_BANKS-1:0] plan_row_q;
   logic           [         FAR_BANKS-1:0] s10_row_q;
   logic                                    retry;
@@ -317,6 +320,20 @@ module gob_far_eng
     end
   end
 
+  // Find in E1 the ways that the two writes before E2 cover, which are the write of E1 and
+  // the one before it
+  always_ff @(posedge clk) begin
+    for (int unsigned bank = 0; bank < FAR_BANKS; bank++) begin
+      for (int unsigned way = 0; way < FAR_WAYS; way++) begin
+        hist1_sel_q[bank*FAR_WAYS+way] <= now_write[bank].valid
+                                       && now_write[bank].row == rows_e1[bank]
+                                       && now_write[bank].mask[way];
+        hist2_sel_q[bank*FAR_WAYS+way] <= hist1[bank].valid && hist1[bank].row == rows_e1[bank]
+                                       && hist1[bank].mask[way];
+      end
+    end
+  end
+
   // Find in E1 the ways that waiting writes hold in E2, those pushed in E1 included
   // A write that leaves its buffer in E1 still counts as taken for one cycle, which only makes
   // the choice a little more careful.
@@ -352,11 +369,15 @@ module gob_far_eng
         // Every way a waiting or chosen write covers is taken whatever it holds, so the free
         // test reads the entry before those writes are laid over it.
         stored = far_way(ram_rdata[bank], way);
-        stored = far_apply(stored, hist2[bank], rows_e2[bank], way);
-        stored = far_apply(stored, hist1[bank], rows_e2[bank], way);
-        entry  = stored;
-        taken  = 1'b0;
-        taken  = waiting_q[bank*FAR_WAYS+way];
+        if (hist2_sel_q[bank*FAR_WAYS+way]) begin
+          stored = hist2[bank].entry;
+        end
+        if (hist1_sel_q[bank*FAR_WAYS+way]) begin
+          stored = hist1[bank].entry;
+        end
+        entry = stored;
+        taken = 1'b0;
+        taken = waiting_q[bank*FAR_WAYS+way];
         for (int unsigned index = 0; index < WBUF_DEPTH; index++) begin
           if (pending[bank][index].valid && pending[bank][index].row == rows_e2[bank]
               && pending[bank][index].mask[way]) begin

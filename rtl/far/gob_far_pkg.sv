@@ -120,16 +120,6 @@ package gob_far_pkg;
     return word[way*FAR_ENTRY_W+:FAR_ENTRY_W];
   endfunction
 
-  // Apply one row write to one way of a row
-  function automatic gob_far_entry_t far_apply(input gob_far_entry_t entry,
-                                               input gob_far_write_t write, input far_row_t row,
-                                               input int unsigned way);
-    if (write.valid && write.row == row && write.mask[way]) begin
-      return write.entry;
-    end
-    return entry;
-  endfunction
-
   // Whether a waiting or planned write covers one way of a row of a bank
   function automatic logic far_covers(input gob_far_claim_t claim, input int unsigned bank,
                                       input far_row_t row, input int unsigned way);
