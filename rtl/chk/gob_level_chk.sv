@@ -24,7 +24,9 @@ module gob_level_chk
     input logic                        rd_far_s10,
     input logic                        level_write,
     input logic                        eng_write,
-    input logic                        eng_read
+    input logic                        eng_read,
+    input logic                        rmw_op,
+    input logic                        change_kept
 );
 
   localparam int unsigned RROW_LSB = LVL_ADDR_W - LVL_RROW_W;
@@ -89,5 +91,9 @@ module gob_level_chk
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {init_done, read_op, refill_gnt, level_valid, overflow, far_rd, far_wr, eng_write}
   ));
+
+  // Match the change prepared in S9 with the slot in S10
+  a_change_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) rmw_op |-> change_kept);
 
 endmodule

@@ -52,12 +52,12 @@ module gob_level
   // Add or reduce with saturation, and store an empty level as all zero
   // A reduce adds the complement with a carry in, so its carry out is set unless it underflows.
   function automatic rmw_result_t rmw_apply(input gob_level_t old_level, input logic add,
-                                            input logic [QTY_W-1:0] qty, input logic cnt);
+                                            input logic [QTY_W-1:0] operand, input logic cnt);
     logic        [QTY_W:0] qty_total;
     logic        [CNT_W:0] count_sum;
     logic        [CNT_W:0] count_diff;
     rmw_result_t           result;
-    qty_total  = qty_add(old_level.qty, add ? qty : ~qty, !add);
+    qty_total  = qty_add(old_level.qty, operand, !add);
     count_sum  = {1'b0, old_level.count} + {{CNT_W{1'b0}}, cnt};
     count_diff = {1'b0, old_level.count} - {{CNT_W{1'b0}}, cnt};
     result     = '0;
@@ -120,6 +120,9 @@ module gob_level
   rmw_result_t                   fresh;
   rmw_result_t                   from_written     [FWD_STAGES];
   rmw_result_t                   rmw_result;
+  logic                          rmw_add;
+  logic        [      QTY_W-1:0] rmw_operand;
+  logic                          rmw_cnt;
   logic                          take_written;
   logic                          take_fresh;
   logic                          after_drop;
@@ -243,21 +246,24 @@ module gob_level
     end
   end
 
+  // Prepare the change of the slot in S9, the quantity complemented for a reduce
+  // The slot's fields move from S9 to S10 unchanged, and local copies keep the add select off
+  // the hazard unit's register, which would otherwise drive every candidate's operand mux.
+  always_ff @(posedge clk) begin
+    rmw_add     <= pipe.s[9].lvl_add;
+    rmw_operand <= pipe.s[9].lvl_add ? pipe.s[9].lvl_qty : ~pipe.s[9].lvl_qty;
+    rmw_cnt     <= pipe.s[9].lvl_cnt;
+  end
+
   // Apply the change to every candidate old level at once and select the result last
   // The store choice and the forwarding selects come from registers or early in S10, while the
   // level row, the far value and the written values arrive late, so no adder waits for a mux.
   // A level in neither store is new, and so is a level that the far store refuses in S11.
-  assign from_level = rmw_apply(
-      rmw_ram_level, pipe.s[10].lvl_add, pipe.s[10].lvl_qty, pipe.s[10].lvl_cnt
-  );
-  assign from_far = rmw_apply(
-      far_value, pipe.s[10].lvl_add, pipe.s[10].lvl_qty, pipe.s[10].lvl_cnt
-  );
-  assign fresh = rmw_apply('0, pipe.s[10].lvl_add, pipe.s[10].lvl_qty, pipe.s[10].lvl_cnt);
+  assign from_level = rmw_apply(rmw_ram_level, rmw_add, rmw_operand, rmw_cnt);
+  assign from_far = rmw_apply(far_value, rmw_add, rmw_operand, rmw_cnt);
+  assign fresh = rmw_apply('0, rmw_add, rmw_operand, rmw_cnt);
   for (genvar k = 0; k < FWD_STAGES; k++) begin : g_from_written
-    assign from_written[k] = rmw_apply(
-        written[k], pipe.s[10].lvl_add, pipe.s[10].lvl_qty, pipe.s[10].lvl_cnt
-    );
+    assign from_written[k] = rmw_apply(written[k], rmw_add, rmw_operand, rmw_cnt);
   end
 
   assign take_written = pipe.lvl_fwd_sel != '0;
