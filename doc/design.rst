@@ -598,7 +598,12 @@ only the far store was read). When both were read, the side stage picks one
 with ``gob_win_if.pick_far`` at S10, from the window before the slot in
 S11, because the level row can hold a window level at the same ring
 position as a far level. That slot moves the window only when it places it
-on an empty side, and then both stores hold zero for the level. The new value goes to the level store at
+on an empty side, and then both stores hold zero for the level.
+
+The change is applied to every candidate old value at once: the level-row
+value, the far value, the three forwarded values and an empty level. The
+forwarding selects and the store choice then pick one result, so no adder
+waits for ``pick_far`` or for a forward mux. The new value goes to the level store at
 S11 when ``gob_win_if.in_far`` is low, and to the far store through
 ``gob_far_if.wr`` when it is high. ``gob_far_if.full`` is passed on as
 ``gob_level_if.far_full``.
@@ -736,7 +741,9 @@ to date with the writes that the read could not see: the writes of the
 two cycles before, the plan of the slot in S11 and the engine writes that
 are chosen or waiting. The slot then finds its level or chooses a slot
 for it, and ``gob_far_if.value`` carries the level (zero when absent).
-This forwarding is by bank and row, not by level, so two new levels of
+The value is the AND-OR of the levels of the matching entries, because a
+key is held in one slot at most (``a_one_match`` checks it), so the level
+does not wait for the encoded slot number. This forwarding is by bank and row, not by level, so two new levels of
 one row in consecutive slots take different ways.
 
 A slot that finds no match chooses a free slot as follows. The candidate
@@ -805,7 +812,10 @@ claim, so ``rsp_full`` is set only when all 16 candidate slots are taken
 or claimed.
 
 Engine and sweeper writes wait in a buffer of eight writes per bank and
-are written in cycles in which the main slot leaves the bank free. An
+are written in cycles in which the slot in S11 does not plan to write the
+bank. The buffer yields to the plan and not to the write, because
+``gob_far_if.wr`` comes late in S11 and a pop shifts the whole buffer. A
+plan that ends without a write therefore leaves its bank idle for a cycle. An
 operation that writes is granted only while every buffer has room for it
 and for the writes in flight. Because engine inserts avoid busy banks, an
 engine delete is the only write that can wait for a bank that the main
@@ -817,8 +827,10 @@ Bucket counts
 
 For each book side a row holds a 7-bit count of far levels in each of the
 256 coarse buckets of 64 ticks. A main insert or delete changes its count
-from S12 through a read-modify-write pipeline that forwards its own last
-two writes. Engine changes of one bucket are merged per port and queued
+from S12 through a read-modify-write pipeline. The new count is computed
+two cycles after the read and registered before it is written, because it
+fans out to every bucket of the row, and the pipeline forwards the three
+writes that its read cannot see. Engine changes of one bucket are merged per port and queued
 when the port moves to another bucket, asks for ``FAR_NEAREST`` or goes
 idle. The queue (eight entries) is written in cycles without a main
 change, and an operation that writes is granted only while it has room,
@@ -1372,6 +1384,12 @@ moved since, the merge shortens or drops the list, and the merge slot raises
 the pull again while the view is still short. A recentering engine waits
 for backlog entries of its book as it does for queued pulls.
 
+The backlog registers its inputs from S12 (held requests, event headers and
+CLEARs) before they change its tables, because each one writes the flag of
+one of 1,024 book sides. Its outputs take the registered inputs into
+account (the empty flag, the head's header and cancel state, and the sides
+that wait), so the extra cycle is not seen outside it.
+
 For the head request the engine searches with ``FAR_NEAREST`` from the
 offset past ``pull_from`` toward the worse prices, looks up every offset of
 the bucket found in price order, and repeats with the next bucket until it
@@ -1405,7 +1423,8 @@ when the book's epoch changes, before its merge slot is requested. A merge
 slot that was requested earlier cannot be withdrawn, so it carries no levels
 and publishes nothing. A backlog entry of a cleared book is dropped when it
 reaches the head of the backlog, unless a held request of the same side
-came after the CLEAR. A pull is never stopped by a recenter, which waits
+came after the CLEAR. One that moves to the queue in the cycle its CLEAR
+passes S12 enters the queue marked cleared. A pull is never stopped by a recenter, which waits
 for it instead, so that a held view is published with the levels the pull
 found.
 
@@ -1660,8 +1679,14 @@ rules below keep every path inside one cycle.
   the window placement and the merge of a far pull. The refill search sits
   at S6 and S7 outside the loop, and triggers, pulls and held views are
   decided at S12 from registered state.
-* The level read-modify-write in S10 is a three-way forward mux, one
-  saturating 32-bit add or subtract and one 16-bit count update.
+* The level read-modify-write in S10 applies one saturating 32-bit add or
+  subtract and one 16-bit count update to each of its six candidate old
+  values in parallel, and the forward and store selects pick the result.
+  The quantity add is written as four carry-select blocks of eight bits,
+  because synthesis otherwise built it as a ripple chain.
+* A select that arrives late in a cycle drives only a final mux or a RAM
+  enable. The far write buffers yield to the planned far write of the slot
+  in S11, not to its late write enable.
 * RAM outputs are registered inside the wrapper, so no RAM access path
   shares a cycle with logic on either side.
 
