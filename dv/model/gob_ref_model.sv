@@ -54,6 +54,22 @@ package gob_ref_model_pkg;
     RECENTER_JUMP  = 2
   } gob_recenter_e;
 
+  // Stale causes, numbered as the bits of BOOK_CAUSES
+  typedef enum int {
+    CAUSE_PRICE_RANGE    = 0,
+    CAUSE_LEVEL_OVERFLOW = 1,
+    CAUSE_FAR_FULL       = 2,
+    CAUSE_COMMAND        = 3,
+    CAUSE_ENGINE         = 4,
+    CAUSE_LOCATE         = 5
+  } gob_cause_e;
+
+  // One way in which a side's window may have moved at an event
+  typedef struct {
+    int unsigned   start;
+    gob_recenter_e kind;
+  } gob_window_move_t;
+
   // Directory write outcomes
   typedef enum int {
     DIR_TAKEN   = 0,
@@ -89,10 +105,19 @@ package gob_ref_model_pkg;
     // Orders hashed under a locate that their book no longer has
     bit                      old_orders[int unsigned][longint unsigned];
 
-    // Window of each side as the recentering rules place it, and sides whose window the model
-    // no longer knows because a recentering ran on a later state than the one that needed it
-    int unsigned             win_start[int unsigned];
-    bit                      win_uncertain[int unsigned];
+    // Windows that each side may have by the recentering rules, the moves of the last event of
+    // each side, and sides whose window is lost because a recentering may have run on a later
+    // state than the one that needed it
+    int unsigned             win_start[int unsigned]                    [$];
+    gob_window_move_t        win_moves[int unsigned]                    [$];
+    bit                      win_lost[int unsigned];
+
+    // Recentering seen by the testbench: events that may have needed one, windows lost, and the
+    // slides and jumps that the counters confirmed
+    longint                  recenter_events;
+    longint                  windows_lost;
+    longint                  slides_confirmed;
+    longint                  jumps_confirmed;
 
     // Views and publications, keyed by book * 2 + side
     gob_view_t               view[int unsigned];
@@ -110,6 +135,8 @@ package gob_ref_model_pkg;
     int unsigned             book_applied[int unsigned];
     int unsigned             book_rejected[int unsigned];
     int unsigned             book_updates[int unsigned];
+    bit                [5:0] book_causes[int unsigned];
+    bit                [5:0] book_causes_stale[int unsigned];
     bit                      table_full_seq[int unsigned];
     bit                      far_full_seq[int unsigned];
     longint                  event_index;
@@ -140,7 +167,12 @@ package gob_ref_model_pkg;
       levels.delete();
       old_orders.delete();
       win_start.delete();
-      win_uncertain.delete();
+      win_moves.delete();
+      win_lost.delete();
+      recenter_events  = 0;
+      windows_lost     = 0;
+      slides_confirmed = 0;
+      jumps_confirmed  = 0;
       view.delete();
       records.delete();
       history.delete();
@@ -150,6 +182,8 @@ package gob_ref_model_pkg;
       book_applied.delete();
       book_rejected.delete();
       book_updates.delete();
+      book_causes.delete();
+      book_causes_stale.delete();
       live_orders = 0;
       level_total = 0;
       have_seq    = 0;
@@ -158,15 +192,43 @@ package gob_ref_model_pkg;
       errors      = 0;
     endfunction
 
-    // Stale causes; a BUILDING book keeps the cause for its LIVE
-    function bit stale_cause(int unsigned book);
+    // Stale causes; a BUILDING book keeps the cause for its LIVE. A cause on a STALE book marks
+    // nothing, and BOOK_CAUSES may or may not record it.
+    function bit stale_cause(int unsigned book, gob_cause_e cause);
       if (state_of(book) == ST_BUILDING) begin
         stale_flag[book] = 1;
+        book_causes[book] = causes_of(book) | (6'd1 << cause);
         return 0;
       end
-      if (state_of(book) == ST_STALE) return 0;
+      if (state_of(book) == ST_STALE) begin
+        book_causes_stale[book] = stale_causes_of(book) | (6'd1 << cause);
+        return 0;
+      end
       book_state[book] = ST_STALE;
+      book_causes[book] = causes_of(book) | (6'd1 << cause);
       return 1;
+    endfunction
+
+    // Causes that marked the book or set its rebuild's flag, and causes that met it STALE
+    function bit [5:0] causes_of(int unsigned book);
+      return book_causes.exists(book) ? book_causes[book] : '0;
+    endfunction
+
+    function bit [5:0] stale_causes_of(int unsigned book);
+      return book_causes_stale.exists(book) ? book_causes_stale[book] : '0;
+    endfunction
+
+    // Book counters, 0 for a book that saw no event
+    function int unsigned applied_of(int unsigned book);
+      return book_applied.exists(book) ? book_applied[book] : 0;
+    endfunction
+
+    function int unsigned rejected_of(int unsigned book);
+      return book_rejected.exists(book) ? book_rejected[book] : 0;
+    endfunction
+
+    function int unsigned updates_of(int unsigned book);
+      return book_updates.exists(book) ? book_updates[book] : 0;
     endfunction
 
     // Register side: one valid locate per book
@@ -177,7 +239,8 @@ package gob_ref_model_pkg;
     endfunction
 
     function gob_dir_outcome_e set_directory(int unsigned locate, int unsigned book, bit valid);
-      int unsigned previous;
+      int unsigned     previous;
+      longint unsigned stranded;
       if (directory_outcome(locate, book, valid) == DIR_REFUSED) return DIR_REFUSED;
       if (locate >= dir_locates) return DIR_TAKEN;
 
@@ -195,9 +258,9 @@ package gob_ref_model_pkg;
       directory[locate] = book;
       book_locate[book] = locate;
       if (last_locate.exists(book) && last_locate[book] != locate) begin
-        void'(stale_cause(book));
-        if (orders.exists(book)) begin
-          foreach (orders[book][id]) old_orders[book][id] = 1;
+        void'(stale_cause(book, CAUSE_LOCATE));
+        if (orders.exists(book) && orders[book].first(stranded)) begin
+          do old_orders[book][stranded] = 1; while (orders[book].next(stranded));
         end
       end
       last_locate[book] = locate;
@@ -209,7 +272,7 @@ package gob_ref_model_pkg;
     endfunction
 
     function void mark_stale(int unsigned book);
-      void'(stale_cause(book));
+      void'(stale_cause(book, CAUSE_COMMAND));
     endfunction
 
     function int unsigned base_of(int unsigned book);
@@ -369,46 +432,184 @@ package gob_ref_model_pkg;
       return start;
     endfunction
 
-    // Follow the recentering rules after an event on a side, and say which one is needed
-    function gob_recenter_e track_window(int unsigned book, bit side, bit was_empty);
+    // Windows in which the best needs no recentering, which is where every side rests once its
+    // recentering has ended. A jump may leave the window at any of them.
+    function void resting_windows(bit side, int unsigned best, ref int unsigned starts[$]);
+      int bucket_ticks;
+      int start;
+      int position;
+      starts.delete();
+      bucket_ticks = win_ticks / WIN_BUCKETS;
+      for (int back = 0; back < WIN_BUCKETS; back++) begin
+        start = int'(best / bucket_ticks) * bucket_ticks - back * bucket_ticks;
+        if (start < 0 || start > int'(range_ticks - win_ticks)) continue;
+        position = back;
+        if (position == 1 || position == 2 || (position == 0 && start == 0)
+            || (position == WIN_BUCKETS - 1 && start == int'(range_ticks - win_ticks))) begin
+          starts.push_back(start);
+        end
+      end
+    endfunction
+
+    function bit best_offset(int unsigned book, bit side, output int unsigned best);
       int unsigned key;
-      int unsigned best;
-      int unsigned bucket_ticks;
-      int unsigned position;
-      bit          found;
+      key  = book * 2 + side;
+      best = 0;
+      if (!levels.exists(key) || levels[key].num() == 0) return 0;
+      if (side == SIDE_BID) return levels[key].last(best);
+      return levels[key].first(best);
+    endfunction
+
+    function void add_start(int unsigned key, int unsigned start);
+      for (int index = 0; index < win_start[key].size(); index++) begin
+        if (win_start[key][index] == start) return;
+      end
+      win_start[key].push_back(start);
+    endfunction
+
+    // Follow the recentering rules after an event on a side, for every window the side may have,
+    // and say which recentering the event may need (a jump above a slide)
+    function gob_recenter_e track_window(int unsigned book, bit side, bit was_empty);
+      int unsigned      key;
+      int unsigned      best;
+      int unsigned      bucket_ticks;
+      int unsigned      position;
+      int unsigned      candidates[$];
+      int unsigned      resting   [$];
+      gob_window_move_t move;
+      gob_recenter_e    outcome;
 
       key = book * 2 + side;
-      if (!far_levels || side_levels(book, side) == 0) return RECENTER_NONE;
-      if (side == SIDE_BID) found = levels[key].last(best);
-      else found = levels[key].first(best);
+      if (win_moves.exists(key)) win_moves.delete(key);
+      if (!far_levels || !best_offset(book, side, best)) return RECENTER_NONE;
 
       // The first level of an empty side places the window at no cost
-      if (was_empty || !win_start.exists(key)) begin
-        win_start[key] = placed_window(side, best);
-        if (win_uncertain.exists(key)) win_uncertain.delete(key);
+      if (was_empty || !win_start.exists(key) || win_start[key].size() == 0) begin
+        win_start[key] = '{placed_window(side, best)};
+        if (win_lost.exists(key)) win_lost.delete(key);
         return RECENTER_NONE;
       end
 
+      // A lost window may need a recentering at any event
+      if (win_lost.exists(key)) return RECENTER_JUMP;
+
       // Jump when the best lies outside, slide when it sits in an outer bucket
       bucket_ticks = win_ticks / WIN_BUCKETS;
-      if (best < win_start[key] || best >= win_start[key] + win_ticks) begin
-        win_start[key] = placed_window(side, best);
-        return RECENTER_JUMP;
+      candidates   = win_start[key];
+      outcome      = RECENTER_NONE;
+      win_start[key].delete();
+      foreach (candidates[index]) begin
+        move.start = candidates[index];
+        move.kind  = RECENTER_NONE;
+        if (best < candidates[index] || best >= candidates[index] + win_ticks) begin
+          move.kind = RECENTER_JUMP;
+          resting_windows(side, best, resting);
+          foreach (resting[place]) begin
+            move.start = resting[place];
+            win_moves[key].push_back(move);
+            add_start(key, move.start);
+          end
+          outcome = RECENTER_JUMP;
+          continue;
+        end
+        position = (best - candidates[index]) / bucket_ticks;
+        if (position == WIN_BUCKETS - 1 && candidates[index] + win_ticks < range_ticks) begin
+          move.start = candidates[index] + bucket_ticks;
+          move.kind  = RECENTER_SLIDE;
+        end else if (position == 0 && candidates[index] > 0) begin
+          move.start = candidates[index] - bucket_ticks;
+          move.kind  = RECENTER_SLIDE;
+        end
+        if (move.kind == RECENTER_SLIDE && outcome == RECENTER_NONE) outcome = RECENTER_SLIDE;
+        win_moves[key].push_back(move);
+        add_start(key, move.start);
       end
-      position = (best - win_start[key]) / bucket_ticks;
-      if (position == WIN_BUCKETS - 1 && win_start[key] + win_ticks < range_ticks) begin
-        win_start[key] += bucket_ticks;
-        return RECENTER_SLIDE;
-      end
-      if (position == 0 && win_start[key] > 0) begin
-        win_start[key] -= bucket_ticks;
-        return RECENTER_SLIDE;
-      end
-      return RECENTER_NONE;
+      return outcome;
     endfunction
 
     function bit book_uncertain(int unsigned book);
-      return win_uncertain.exists(book * 2) || win_uncertain.exists(book * 2 + 1);
+      return win_lost.exists(book * 2) || win_lost.exists(book * 2 + 1);
+    endfunction
+
+    // A recentering that may have run on a later state loses both windows of its book
+    function void lose_windows(int unsigned book);
+      win_lost[book*2]   = 1;
+      win_lost[book*2+1] = 1;
+      windows_lost++;
+    endfunction
+
+    // Keep the moves of the book's last event that agree with the slides and jumps that the
+    // counters saw, and return an error text when none does
+    function string confirm_moves(int unsigned book, int unsigned slides, int unsigned jumps);
+      gob_window_move_t moves[2]  [$];
+      gob_window_move_t kept [2]  [$];
+      gob_window_move_t keep;
+      int unsigned      key;
+      int unsigned      slide_count;
+      int unsigned      jump_count;
+      string            text;
+
+      // A side that the event left alone keeps its windows
+      for (int side = 0; side < 2; side++) begin
+        key = book * 2 + side;
+        if (win_moves.exists(key) && win_moves[key].size() > 0) moves[side] = win_moves[key];
+        else begin
+          keep.start = 0;
+          keep.kind  = RECENTER_NONE;
+          moves[side].push_back(keep);
+        end
+      end
+
+      for (int bid = 0; bid < moves[0].size(); bid++) begin
+        for (int ask = 0; ask < moves[1].size(); ask++) begin
+          slide_count = (moves[0][bid].kind == RECENTER_SLIDE) + (moves[1][ask].kind == RECENTER_SLIDE);
+          jump_count  = (moves[0][bid].kind == RECENTER_JUMP) + (moves[1][ask].kind == RECENTER_JUMP);
+          if (slide_count != slides || jump_count != jumps) continue;
+          kept[0].push_back(moves[0][bid]);
+          kept[1].push_back(moves[1][ask]);
+        end
+      end
+
+      if (kept[0].size() == 0) begin
+        text = $sformatf("book %0d: the counters saw %0d slides and %0d jumps, the windows allow",
+                         book, slides, jumps);
+        for (int side = 0; side < 2; side++) begin
+          for (int index = 0; index < moves[side].size(); index++) begin
+            text = {text, $sformatf(" %s%0d:%s", (side == 0) ? "bid@" : "ask@",
+                                    moves[side][index].start, moves[side][index].kind.name())};
+          end
+        end
+        lose_windows(book);
+        return text;
+      end
+
+      // Windows of the moves that agree
+      for (int side = 0; side < 2; side++) begin
+        key = book * 2 + side;
+        if (!win_moves.exists(key) || win_moves[key].size() == 0) continue;
+        win_start[key].delete();
+        for (int index = 0; index < kept[side].size(); index++) add_start(key, kept[side][index].start);
+        win_moves.delete(key);
+      end
+      slides_confirmed += slides;
+      jumps_confirmed  += jumps;
+      return "";
+    endfunction
+
+    // Once no recentering can still run, a lost window rests where its best needs none
+    function void settle_windows();
+      int unsigned best;
+      int unsigned resting[$];
+      foreach (win_lost[key]) begin
+        if (best_offset(key / 2, key[0], best)) begin
+          resting_windows(key[0], best, resting);
+          win_start[key] = resting;
+        end else if (win_start.exists(key)) begin
+          win_start.delete(key);
+        end
+      end
+      win_lost.delete();
+      win_moves.delete();
     endfunction
 
     // Empty both sides and every order of a book
@@ -426,7 +627,8 @@ package gob_ref_model_pkg;
       if (old_orders.exists(book)) old_orders.delete(book);
       for (int side = 0; side < 2; side++) begin
         if (win_start.exists(book * 2 + side)) win_start.delete(book * 2 + side);
-        if (win_uncertain.exists(book * 2 + side)) win_uncertain.delete(book * 2 + side);
+        if (win_moves.exists(book * 2 + side)) win_moves.delete(book * 2 + side);
+        if (win_lost.exists(book * 2 + side)) win_lost.delete(book * 2 + side);
       end
     endfunction
 
@@ -513,6 +715,7 @@ package gob_ref_model_pkg;
       bit               [ 1:0] was_empty;
       gob_exc_e                exc;
       gob_recenter_e           recenter;
+      gob_cause_e              cause;
 
       result       = '{default: 0, exc: EXC_NONE};
       result.index = event_index;
@@ -562,6 +765,7 @@ package gob_ref_model_pkg;
 
       exc           = EXC_NONE;
       stale_mark    = 0;
+      cause         = CAUSE_PRICE_RANGE;
       overflow      = 0;
       dropped       = 0;
       replace_moved = 0;
@@ -660,20 +864,26 @@ package gob_ref_model_pkg;
       if (exc != EXC_NONE) begin
         result.exc = exc;
         queue_exception(exc, beat, book, result.index);
-        if (exc == EXC_PRICE_RANGE) stale_mark = 1;
+        if (exc == EXC_PRICE_RANGE) begin
+          stale_mark = 1;
+          cause      = CAUSE_PRICE_RANGE;
+        end
       end
       if (overflow) begin
         result.exc = EXC_LEVEL_OVERFLOW;
         queue_exception(EXC_LEVEL_OVERFLOW, beat, book, result.index);
         stale_mark = 1;
+        cause      = CAUSE_LEVEL_OVERFLOW;
       end
       if (dropped) begin
         result.exc = EXC_FAR_FULL;
         queue_exception(EXC_FAR_FULL, beat, book, result.index);
         stale_mark = 1;
+        cause      = CAUSE_FAR_FULL;
       end
-      if (stale_mark && stale_cause(book)) both_sides = 1;
+      if (stale_mark && stale_cause(book, cause)) both_sides = 1;
       result.state_changed = both_sides;
+      if (both_sides) count("BOTH_SIDES");
       result.building      = (state_of(book) == ST_BUILDING);
       if (beat.etype == EV_CLEAR || both_sides) touched = 2'b11;
 
@@ -684,6 +894,7 @@ package gob_ref_model_pkg;
         if (recenter != RECENTER_NONE) result.recenter = 1;
         if (recenter == RECENTER_JUMP) result.jump = 1;
       end
+      if (result.recenter) recenter_events++;
 
       // Publication, bid side first, none while BUILDING
       for (int side = 0; side < 2; side++) begin

@@ -49,8 +49,10 @@ class gob_case_runner;
       negative = 1;
       start    = 1;
     end
+    if (text.len() == start) fail($sformatf("bad number '%s'", text));
     if (text.len() > start + 1 && text[start] == "0" && (text[start+1] == "x" || text[start+1] == "X"))
     begin
+      if (text.len() == start + 2) fail($sformatf("bad number '%s'", text));
       for (int index = start + 2; index < text.len(); index++) begin
         character = text[index];
         if (character >= "0" && character <= "9") digit = character - "0";
@@ -70,6 +72,41 @@ class gob_case_runner;
       end
     end
     return negative ? -value : value;
+  endfunction
+
+  // Number that must fit its field
+  function longint field(string text, longint low, longint high, string what);
+    longint value;
+    value = number(text);
+    if (value < low || value > high) begin
+      fail($sformatf("%s %s lies outside %0d to %0d", what, text, low, high));
+    end
+    return value;
+  endfunction
+
+  function longint locate_of(string text);
+    return field(text, 0, (64'd1 << LOCATE_W) - 1, "locate");
+  endfunction
+
+  function longint book_of(string text);
+    return field(text, 0, NUM_BOOKS - 1, "book");
+  endfunction
+
+  function longint order_of(string text);
+    if (text.len() > 0 && text[0] == "-") fail($sformatf("order ID %s is negative", text));
+    return number(text);
+  endfunction
+
+  function longint price_of(string text);
+    return field(text, -(64'sd1 <<< 31), (64'sd1 <<< 32) - 1, "price");
+  endfunction
+
+  function longint qty_of(string text);
+    return field(text, 0, (64'sd1 <<< QTY_W) - 1, "quantity");
+  endfunction
+
+  function longint count_of(string text);
+    return field(text, 0, (64'sd1 <<< 32) - 1, "count");
   endfunction
 
   function void fail(string message);
@@ -117,6 +154,30 @@ class gob_case_runner;
     $display("line %0d: %s %0d as expected", line_number, what, seen);
   endtask
 
+  // Bounded count, for values that depend on timing or hashing
+  task expect_bound(string what, longint seen, string relation, longint limit);
+    if (relation == "at_least" && seen < limit) begin
+      fail($sformatf("%s is %0d, expected at least %0d", what, seen, limit));
+    end
+    if (relation == "at_most" && seen > limit) begin
+      fail($sformatf("%s is %0d, expected at most %0d", what, seen, limit));
+    end
+    $display("line %0d: %s %0d, %s %0d as expected", line_number, what, seen,
+             (relation == "at_least") ? "at least" : "at most", limit);
+  endtask
+
+  // Reject bytes that no case file holds, so a binary or mangled file cannot pass as comments
+  function void check_text(string line);
+    byte character;
+    for (int index = 0; index < line.len(); index++) begin
+      character = line[index];
+      if ((character < 8'd32 && character != 8'd9 && character != 8'd10 && character != 8'd13)
+          || character > 8'd126) begin
+        fail($sformatf("unreadable character 0x%02h in column %0d", character, index + 1));
+      end
+    end
+  endfunction
+
   function string resolve(string path);
     int    handle;
     string root;
@@ -133,8 +194,11 @@ class gob_case_runner;
   task run(string path);
     int              handle;
     string           line;
-    string           words  [$];
+    string           words    [$];
+    string           relation;
     int unsigned     queued;
+    int unsigned     used;
+    int              commands;
     longint unsigned value;
 
     file_name = path;
@@ -142,6 +206,7 @@ class gob_case_runner;
     if (handle == 0) tb_finish_fail({"cannot open case file ", path});
     updates_at_start = env.strategy.received;
     line_number      = 0;
+    commands         = 0;
     $display("case %s", path);
 
     while (!$feof(
@@ -150,100 +215,120 @@ class gob_case_runner;
       line = "";
       if ($fgets(line, handle) == 0) break;
       line_number++;
+      check_text(line);
       split(line, words);
       if (words.size() == 0) continue;
+      commands++;
 
       case (words[0])
         "dir": begin
           need(words, 3);
-          env.set_directory(number(words[1]), number(words[2]), 1);
+          env.set_directory(locate_of(words[1]), book_of(words[2]), 1);
         end
         "dir_refused": begin
           need(words, 3);
-          if (env.model.directory_outcome(number(words[1]), number(words[2]), 1) != DIR_REFUSED) begin
+          if (env.model.directory_outcome(locate_of(words[1]), book_of(words[2]), 1) != DIR_REFUSED)
+          begin
             fail("the model takes this directory write, which the case expects to be refused");
           end
-          env.set_directory(number(words[1]), number(words[2]), 1);
+          env.set_directory(locate_of(words[1]), book_of(words[2]), 1);
         end
         "drain_exceptions": begin
+          need(words, 1);
           settle();
           env.exceptions.drain();
         end
         "expect_book": begin
           need(words, 2);
           settle();
-          env.check_book_state(number(words[1]));
+          env.check_book_state(book_of(words[1]));
+        end
+        "expect_book_counters": begin
+          need(words, 2);
+          settle();
+          env.check_book_counts(book_of(words[1]));
+          $display("line %0d: counters of book %s as expected", line_number, words[1]);
         end
         "undir": begin
           need(words, 2);
-          env.set_directory(number(words[1]), 0, 0);
+          env.set_directory(locate_of(words[1]), 0, 0);
         end
         "base": begin
           need(words, 3);
-          env.set_base(number(words[1]), number(words[2]));
+          env.set_base(book_of(words[1]), price_of(words[2]));
         end
         "add": begin
           need(words, 6);
-          send(EV_ADD, number(words[1]), side_of(words[2]), number(words[3]), number(words[4]),
-               number(words[5]));
+          send(EV_ADD, locate_of(words[1]), side_of(words[2]), order_of(words[3]),
+               price_of(words[4]), qty_of(words[5]));
         end
         "cancel": begin
           need(words, 4);
-          send(EV_CANCEL, number(words[1]), 0, number(words[2]), 0, number(words[3]));
+          send(EV_CANCEL, locate_of(words[1]), 0, order_of(words[2]), 0, qty_of(words[3]));
         end
         "exec": begin
           need(words, 4);
-          send(EV_EXECUTE, number(words[1]), 0, number(words[2]), 0, number(words[3]));
+          send(EV_EXECUTE, locate_of(words[1]), 0, order_of(words[2]), 0, qty_of(words[3]));
         end
         "del": begin
           need(words, 3);
-          send(EV_DELETE, number(words[1]), 0, number(words[2]), 0, 0);
+          send(EV_DELETE, locate_of(words[1]), 0, order_of(words[2]), 0, 0);
         end
         "repl": begin
           need(words, 5);
-          send(EV_REPLACE, number(words[1]), 0, number(words[2]), number(words[3]), number(words[4]
-               ));
+          send(EV_REPLACE, locate_of(words[1]), 0, order_of(words[2]), price_of(words[3]),
+               qty_of(words[4]));
         end
         "clear": begin
           need(words, 2);
-          send(EV_CLEAR, number(words[1]), 0, 0, 0, 0);
+          send(EV_CLEAR, locate_of(words[1]), 0, 0, 0, 0);
         end
         "live": begin
           need(words, 2);
-          send(EV_LIVE, number(words[1]), 0, 0, 0, 0);
+          send(EV_LIVE, locate_of(words[1]), 0, 0, 0, 0);
         end
         "raw": begin
           need(words, 7);
-          send(number(words[1]), number(words[2]), side_of(words[3]), number(words[4]), number(
-               words[5]), number(words[6]));
+          send(field(words[1], 0, 15, "type"), locate_of(words[2]), side_of(words[3]),
+               order_of(words[4]), price_of(words[5]), qty_of(words[6]));
         end
         "gap": begin
           need(words, 2);
-          next_seq += number(words[1]);
+          next_seq += count_of(words[1]);
         end
         "idle": begin
           need(words, 2);
-          env.feed.push_idle(number(words[1]));
+          env.feed.push_idle(field(words[1], 0, 32'h7FFF_FFFF, "idle cycles"));
         end
-        "hold": env.feed.push_ready(-1);
-        "release": env.feed.push_ready(100);
+        "hold": begin
+          need(words, 1);
+          env.feed.push_ready(-1);
+        end
+        "release": begin
+          need(words, 1);
+          env.feed.push_ready(100);
+        end
         "ready": begin
           need(words, 2);
-          env.feed.push_ready(number(words[1]));
+          env.feed.push_ready(field(words[1], 0, 100, "ready percentage"));
         end
         "stale": begin
           need(words, 2);
-          env.mark_stale(number(words[1]));
+          env.mark_stale(book_of(words[1]));
         end
         "reset": begin
+          need(words, 1);
           env.feed.wait_done();
           env.reset_block(4);
         end
-        "quiesce": env.quiesce();
+        "quiesce": begin
+          need(words, 1);
+          env.quiesce();
+        end
         "expect_updates": begin
           need(words, 2);
           settle();
-          expect_value("updates", env.strategy.received - updates_at_start, number(words[1]));
+          expect_value("updates", env.strategy.received - updates_at_start, count_of(words[1]));
         end
         "expect_counter": begin
           need(words, 3);
@@ -251,17 +336,40 @@ class gob_case_runner;
           env.csr.read_counter(words[1], value);
           expect_value({"counter ", words[1]}, value, number(words[2]));
         end
+        "expect_counter_at_least", "expect_counter_at_most": begin
+          need(words, 3);
+          relation = words[0].substr(15, words[0].len() - 1);
+          settle();
+          env.csr.read_counter(words[1], value);
+          expect_bound({"counter ", words[1]}, value, relation, number(words[2]));
+        end
+        "expect_stash_used", "expect_stash_used_at_least", "expect_stash_used_at_most": begin
+          need(words, 2);
+          settle();
+          env.read_stash_used(used);
+          if (words[0] == "expect_stash_used") begin
+            expect_value("stash entries in use", used, field(words[1], 0, STASH_ENTRIES, "stash"));
+          end else begin
+            relation = words[0].substr(18, words[0].len() - 1);
+            expect_bound("stash entries in use", used, relation,
+                         field(words[1], 0, STASH_ENTRIES, "stash"));
+          end
+        end
         "expect_exc_count": begin
           need(words, 2);
           settle();
           env.csr.exception_count(queued);
-          expect_value("exceptions queued", queued + env.exceptions.popped, number(words[1]));
+          expect_value("exceptions queued", queued + env.exceptions.popped, count_of(words[1]));
         end
         default: fail($sformatf("unknown command '%s'", words[0]));
       endcase
     end
     $fclose(handle);
-    $display("case %s: %0d lines read", path, line_number);
+    if (commands == 0) begin
+      line_number = 0;
+      fail("the case file holds no command");
+    end
+    $display("case %s: %0d lines read, %0d commands", path, line_number, commands);
   endtask
 
 endclass

@@ -4,6 +4,10 @@ class gob_csr_driver;
 
   virtual gob_tb_if vif;
   bit               busy;
+  bit               counter_busy;
+
+  // The last access was lost to a reset, which answers nothing
+  bit               aborted;
   int               timeout_cycles = 20000;
 
   function new(virtual gob_tb_if vif);
@@ -23,7 +27,8 @@ class gob_csr_driver;
     vif.s_axil_araddr  <= '0;
     vif.s_axil_arprot  <= '0;
     vif.s_axil_rready  <= 0;
-    busy = 0;
+    busy         = 0;
+    counter_busy = 0;
   endfunction
 
   task lock();
@@ -93,22 +98,33 @@ class gob_csr_driver;
     vif.s_axil_rready  <= 1;
     start = vif.cycle;
 
+    aborted = 0;
+
     // Address
     do begin
       @(posedge vif.clk);
+      if (vif.rst_n !== 1'b1) aborted = 1;
       if (vif.cycle - start > timeout_cycles) begin
         tb_error($sformatf("AXI4-Lite read of 0x%04h not taken", addr));
       end
-    end while (!(vif.s_axil_arvalid && vif.s_axil_arready && vif.rst_n));
+    end while (!aborted && !(vif.s_axil_arvalid && vif.s_axil_arready && vif.rst_n));
     vif.s_axil_arvalid <= 0;
 
     // Data
-    do begin
+    while (!aborted) begin
       @(posedge vif.clk);
+      if (vif.rst_n !== 1'b1) aborted = 1;
       if (vif.cycle - start > timeout_cycles) begin
         tb_error($sformatf("AXI4-Lite read of 0x%04h got no data", addr));
       end
-    end while (!(vif.s_axil_rvalid && vif.s_axil_rready));
+      if (vif.s_axil_rvalid && vif.s_axil_rready) break;
+    end
+    if (aborted) begin
+      data = 0;
+      vif.s_axil_rready <= 0;
+      busy = 0;
+      return;
+    end
     data = vif.s_axil_rdata;
     if (vif.s_axil_rresp != 2'b00) begin
       tb_error($sformatf("AXI4-Lite read of 0x%04h answered %0d", addr, vif.s_axil_rresp));
@@ -148,8 +164,13 @@ class gob_csr_driver;
     int unsigned high;
     index = gob_counter_index(name);
     if (index < 0) tb_finish_fail({"counter not in the header: ", name});
+
+    // Keep the two halves together when several processes read counters
+    while (counter_busy) @(posedge vif.clk);
+    counter_busy = 1;
     read(gob_counter_lo(index), low);
     read(gob_counter_hi(index), high);
+    counter_busy = 0;
     value = {high, low};
   endtask
 

@@ -20,6 +20,7 @@ class gob_env;
   gob_register_op_t   register_ops[$];
   longint             init_timeout    = 20000;
   longint             quiesce_timeout = 100000;
+  int                 resets;
 
   function new(virtual gob_tb_if vif, int topn_levels, bit far_levels);
     this.vif         = vif;
@@ -31,6 +32,7 @@ class gob_env;
     strategy         = new(vif, matcher, latency);
     feed             = new(vif, model, strategy, latency);
     csr              = new(vif);
+    feed.csr         = csr;
     exceptions       = new(csr, model);
     feed.trace       = $test$plusargs("trace");
     strategy.trace   = feed.trace;
@@ -63,9 +65,33 @@ class gob_env;
     fork
       feed.run();
       strategy.run();
+      watch_late_pulls();
     join_none
     reset_block(4);
     check_build();
+  endtask
+
+  // Every late far pull that excused an update is counted in CNT_PULL_LATE by the time the update
+  // has been taken, so a read after it must show at least as many
+  task watch_late_pulls();
+    longint          needed;
+    longint          confirmed;
+    longint unsigned value;
+    int              resets_before;
+    confirmed = 0;
+    forever begin
+      @(posedge vif.clk);
+      needed = latency.late_pulls + matcher.late_since_reset;
+      if (needed < confirmed) confirmed = 0;
+      if (needed == confirmed || !far_levels || vif.rst_n !== 1'b1 || strategy.deferred) continue;
+      resets_before = resets;
+      csr.read_counter("PULL_LATE", value);
+      if (resets == resets_before && value < needed) begin
+        tb_error($sformatf("counter PULL_LATE reads %0d after %0d late far pulls were excused", value,
+                           needed));
+      end
+      confirmed = needed;
+    end
   endtask
 
   // Size registers against the size set of the package
@@ -89,6 +115,8 @@ class gob_env;
     matcher.reset();
     latency.reset();
     strategy.reset();
+    feed.reset();
+    resets++;
     exceptions.reset();
   endfunction
 
@@ -255,8 +283,11 @@ class gob_env;
           "counter UPD_SENT reads %0d, %0d updates received", value, strategy.received_since_reset
           ));
     end
+    check_output_counters();
+    check_stall_counters();
     check_recentering_counters();
     check_book_counters();
+    check_stash();
     $display("counters: %0d compared", names.size() + 1);
     foreach (names[index]) begin
       string padded;
@@ -267,62 +298,218 @@ class gob_env;
     end
   endtask
 
-  // Recentering counters, as far as the model can tell them
-  task check_recentering_counters();
-    longint unsigned value;
-    string           names[$];
-
-    // Lost engine evictions have no event, so every test keeps the far store below them
-    csr.read_counter("FAR_FULL_ENGINE", value);
-    if (value != 0) tb_error($sformatf("counter FAR_FULL_ENGINE reads %0d, expected 0", value));
-
-    // Held views number at least the late pulls that the checker matched
-    csr.read_counter("PULL_LATE", value);
-    if (far_levels && value < matcher.late_pulls) begin
-      tb_error($sformatf("counter PULL_LATE reads %0d, %0d late pulls seen", value,
-                         matcher.late_pulls));
+  function void counter_at_most(string name, longint unsigned value, longint unsigned limit,
+                                string reason);
+    if (value > limit) begin
+      tb_error($sformatf("counter %s reads %0d, at most %0d %s", name, value, limit, reason));
     end
-    $display("counters: PULL_LATE %0d, %0d late pulls seen", value, matcher.late_pulls);
+  endfunction
+
+  function void counter_equal(string name, longint unsigned value, longint unsigned expected,
+                              string reason);
+    if (value != expected) begin
+      tb_error($sformatf("counter %s reads %0d, expected %0d %s", name, value, expected, reason));
+    end
+  endfunction
+
+  // Every published view is sent or replaced by a later one, and none of them twice, which a late
+  // far pull upsets
+  task check_output_counters();
+    longint unsigned sent;
+    longint unsigned direct;
+    longint unsigned conflated;
+    longint unsigned late;
+    longint          published;
+    csr.read_counter("UPD_SENT", sent);
+    csr.read_counter("UPD_DIRECT", direct);
+    csr.read_counter("UPD_CONFLATED", conflated);
+    csr.read_counter("PULL_LATE", late);
+    published = 0;
+    foreach (model.book_updates[book]) published += model.book_updates[book];
+    counter_at_most("UPD_DIRECT", direct, sent, "with that many updates sent");
+    if (late == 0) begin
+      if (sent + conflated > published) begin
+        tb_error($sformatf("counters UPD_SENT %0d and UPD_CONFLATED %0d, model published only %0d",
+                           sent, conflated, published));
+      end
+
+      // Ready from reset on and no event of both sides, so every update took the direct path
+      if (!strategy.ready_dropped && model.counter("BOTH_SIDES") == 0) begin
+        counter_equal("UPD_DIRECT", direct, sent, "with the output always ready");
+        counter_equal("UPD_CONFLATED", conflated, 0, "with the output always ready");
+      end
+    end
+    $display("counters: %0d updates sent, %0d direct, %0d conflated, %0d published", sent, direct,
+             conflated, published);
+  endtask
+
+  // Stalls that the specification ties to causes the model knows
+  task check_stall_counters();
+    longint unsigned value;
+    longint unsigned others;
+    bit              parking;
+    string           names  [$];
+
+    // One cycle after each REPLACE, all of them when no other cause can share the cycle
+    others = 0;
+    names  = '{"STALL_ENGINE", "STALL_REPLAY", "STALL_PARK_FULL", "STALL_CLEAR_WAIT"};
+    foreach (names[index]) begin
+      csr.read_counter(names[index], value);
+      others += value;
+    end
+    csr.read_counter("STALL_REPLACE", value);
+    if (others == 0) counter_equal("STALL_REPLACE", value, model.counter("ACC_REPLACE"), "");
+    else counter_at_most("STALL_REPLACE", value, model.counter("ACC_REPLACE"), "REPLACEs");
 
     // No CLEAR, no wait for a park queue
     csr.read_counter("STALL_CLEAR_WAIT", value);
-    if (model.counter("ACC_CLEAR") == 0 && value != 0)
-      tb_error($sformatf("counter STALL_CLEAR_WAIT reads %0d with no CLEAR taken", value));
+    if (model.counter("ACC_CLEAR") == 0) counter_equal("STALL_CLEAR_WAIT", value, 0, "with no CLEAR");
+
+    // Only a CLEAR or a recentering parks a book, and only they and far pulls want engine slots
+    parking = model.counter("ACC_CLEAR") != 0 || model.recenter_events != 0;
+    if (!parking) begin
+      csr.read_counter("STALL_REPLAY", value);
+      counter_equal("STALL_REPLAY", value, 0, "with no book parked");
+      csr.read_counter("STALL_PARK_FULL", value);
+      counter_equal("STALL_PARK_FULL", value, 0, "with no book parked");
+      if (!far_levels) begin
+        csr.read_counter("STALL_ENGINE", value);
+        counter_equal("STALL_ENGINE", value, 0, "with no engine at work");
+      end
+    end
+  endtask
+
+  // Recentering counters, as far as the model can tell them
+  task check_recentering_counters();
+    longint unsigned value;
+    longint unsigned late;
+    longint unsigned slides;
+    longint unsigned jumps;
+    int unsigned     longest;
+    longint          seen;
+    string           names  [$];
+
+    // Lost engine evictions have no event, so every test keeps the far store below them
+    csr.read_counter("FAR_FULL_ENGINE", value);
+    counter_equal("FAR_FULL_ENGINE", value, 0, "below the load at which evictions lose levels");
+
+    // Every excused late far pull was counted. When every view change was checked, each held
+    // view was excused, so the count lies between the excusing updates and the views they held.
+    csr.read_counter("PULL_LATE", late);
+    seen = matcher.late_since_reset + latency.late_pulls;
+    if (late < seen) begin
+      tb_error($sformatf("counter PULL_LATE reads %0d, %0d late pulls excused", late, seen));
+    end
+    if (latency.enforce && latency.all_checked && far_levels) begin
+      if (late > 0 && seen == 0) begin
+        tb_error($sformatf("counter PULL_LATE reads %0d, and no update was held", late));
+      end
+      counter_at_most("PULL_LATE", late, latency.held_views + matcher.late_since_reset,
+                      "views held");
+    end
+    $display("counters: PULL_LATE %0d, %0d late pulls excused, %0d checked views held", late, seen,
+             latency.held_views);
+
+    // Nothing recenters unless an event may have needed it, and every count is confirmed
+    // while no window was lost
+    csr.read_counter("SLIDE_DONE", slides);
+    csr.read_counter("JUMP_DONE", jumps);
+    csr.read_counter("TRIG_WAIT", value);
+    if (model.recenter_events == 0) begin
+      counter_equal("SLIDE_DONE", slides, 0, "with no recentering needed");
+      counter_equal("JUMP_DONE", jumps, 0, "with no recentering needed");
+      counter_equal("TRIG_WAIT", value, 0, "with no recentering needed");
+    end else if (model.windows_lost == 0) begin
+      counter_equal("SLIDE_DONE", slides, model.slides_confirmed, "by the model's windows");
+      counter_equal("JUMP_DONE", jumps, model.jumps_confirmed, "by the model's windows");
+    end
+    $display("counters: %0d slides and %0d jumps, %0d events that may need one, %0d windows lost",
+             slides, jumps, model.recenter_events, model.windows_lost);
+
+    // Longest times, within the limits and 0 with none done
+    csr.read(reg_addr("RC_SLIDE_MAX"), longest);
+    longest &= reg_addr("RC_MAX_CYCLES_MASK");
+    if ((slides == 0) != (longest == 0) || longest > RC_SLIDE_LIMIT) begin
+      tb_error($sformatf("RC_SLIDE_MAX reads %0d after %0d slides, limit %0d", longest, slides,
+                         RC_SLIDE_LIMIT));
+    end
+    csr.read(reg_addr("RC_JUMP_MAX"), longest);
+    longest &= reg_addr("RC_MAX_CYCLES_MASK");
+    if ((jumps == 0) != (longest == 0) || longest > RC_JUMP_LIMIT) begin
+      tb_error($sformatf("RC_JUMP_MAX reads %0d after %0d jumps, limit %0d", longest, jumps,
+                         RC_JUMP_LIMIT));
+    end
 
     // The no-far build never recenters or pulls
     if (far_levels) return;
     names = '{"TRIG_WAIT", "PULL_LATE", "SLIDE_DONE", "JUMP_DONE"};
     foreach (names[index]) begin
       csr.read_counter(names[index], value);
-      if (value != 0)
-        tb_error($sformatf("counter %s reads %0d in the no-far build", names[index], value));
+      counter_equal(names[index], value, 0, "in the no-far build");
     end
   endtask
 
-  // Applied, rejected and published counts of every book the model saw. A late far pull sends
-  // only the latest of the views it held, so after one the published count is only bounded.
-  task check_book_counters();
+  task check_stash();
+    int unsigned used;
+    read_stash_used(used);
+    $display("counters: %0d stash entries in use, %0d orders live", used, model.live_orders);
+  endtask
+
+  // Book counters of one book against the model. A late far pull sends only the latest of the
+  // views that it held, so once any view was held the published count is only bounded.
+  task check_book_counts(int unsigned book);
     int unsigned     value;
-    int unsigned     compared;
+    int unsigned     causes;
     longint unsigned late;
-    string           names[3];
-    compared = 0;
+    longint          expected;
     csr.read_counter("PULL_LATE", late);
-    names = '{"BOOK_APPLIED", "BOOK_REJECTED", "BOOK_UPDATES"};
-    foreach (model.book_applied[book]) begin
-      int unsigned expected[3];
-      expected = '{model.book_applied[book], model.book_rejected[book], model.book_updates[book]};
-      csr.write(reg_addr("BOOK_SEL"), book);
-      foreach (names[index]) begin
-        csr.read(reg_addr(names[index]), value);
-        if (index == 2 && late != 0 ? value > expected[index] : value != expected[index]) begin
-          tb_error($sformatf("book %0d: %s reads %0d, model %0d", book, names[index], value,
-                             expected[index]));
-        end
-      end
-      compared++;
+    csr.write(reg_addr("BOOK_SEL"), book);
+    csr.read(reg_addr("BOOK_APPLIED"), value);
+    if (value != model.applied_of(book)) begin
+      tb_error($sformatf("book %0d: BOOK_APPLIED reads %0d, model %0d", book, value,
+                         model.applied_of(book)));
     end
-    $display("counters: book counters of %0d books compared", compared);
+    csr.read(reg_addr("BOOK_REJECTED"), value);
+    if (value != model.rejected_of(book)) begin
+      tb_error($sformatf("book %0d: BOOK_REJECTED reads %0d, model %0d", book, value,
+                         model.rejected_of(book)));
+    end
+    csr.read(reg_addr("BOOK_UPDATES"), value);
+    expected = model.updates_of(book);
+    if (late == 0 ? value != expected : value > expected) begin
+      tb_error($sformatf("book %0d: BOOK_UPDATES reads %0d, model %0d with %0d views held", book,
+                         value, expected, late));
+    end
+    // Every cause that marked the book must be recorded, and one that met it STALE may be
+    csr.read(reg_addr("BOOK_CAUSES"), causes);
+    if ((model.causes_of(book) & ~causes) != 0
+        || (causes & ~(model.causes_of(book) | model.stale_causes_of(book))) != 0) begin
+      tb_error($sformatf("book %0d: BOOK_CAUSES reads 0x%02h, model 0x%02h and 0x%02h on a STALE book",
+                         book, causes, model.causes_of(book), model.stale_causes_of(book)));
+    end
+  endtask
+
+  // Every book of the build, so that a count under the wrong book is seen too
+  task check_book_counters();
+    for (int unsigned book = 0; book < NUM_BOOKS; book++) check_book_counts(book);
+    $display("counters: book counters of %0d books compared, %0d with events", NUM_BOOKS,
+             model.book_applied.num());
+  endtask
+
+  // Stash entries in use, which can never pass the stash or the live orders, and must hold every
+  // live order beyond the table's entries. A CLEAR leaves the entries of the old epoch to the
+  // sweeper, so the bounds by live orders hold only without one.
+  task read_stash_used(output int unsigned used);
+    csr.read(reg_addr("STASH_USED"), used);
+    used = used & reg_addr("STASH_USED_COUNT_MASK");
+    if (used > STASH_ENTRIES) begin
+      tb_error($sformatf("STASH_USED reads %0d, the stash has %0d entries", used, STASH_ENTRIES));
+    end
+    if (model.counter("ACC_CLEAR") == 0 && (used > model.live_orders
+                                            || used + ORD_ENTRIES < model.live_orders)) begin
+      tb_error($sformatf("STASH_USED reads %0d with %0d orders live in %0d table entries", used,
+                         model.live_orders, ORD_ENTRIES));
+    end
   endtask
 
   // End of every test: publish all, then compare views, exceptions and counters
@@ -339,6 +526,7 @@ class gob_env;
     end
     unsent = matcher.unsent(first);
     if (unsent != 0) tb_error($sformatf("%0d book sides unpublished, first %s", unsent, first));
+    check_final_views();
     if (model.errors != 0) tb_error(model.last_error);
     exceptions.final_check();
     check_counters();
@@ -350,6 +538,25 @@ class gob_env;
     $display("both-sides events: %0d, bid first checked on the %0d whose book had nothing waiting",
              matcher.both_count, matcher.both_count - matcher.both_excused);
   endtask
+
+  // The last update of every book side that is not building shows the model's final view
+  function void check_final_views();
+    gob_view_t   shown;
+    int unsigned compared;
+    compared = 0;
+    for (int unsigned key = 0; key < 2 * NUM_BOOKS; key++) begin
+      if (model.state_of(key / 2) == ST_BUILDING) continue;
+      shown = matcher.last_update.exists(key) ? matcher.view_of_update(matcher.last_update[key]) :
+          '0;
+      if (shown != model.view_of(key / 2, key[0])) begin
+        tb_error($sformatf("book %0d side %0d: last update shows %s, final view %s", key / 2,
+                           key[0], model.view_text(shown), model.view_text(
+                           model.view_of(key / 2, key[0]))));
+      end
+      compared++;
+    end
+    $display("views: last update of %0d book sides equals the final view", compared);
+  endfunction
 
   // Apply the logged stream to a fresh model that drops the levels the design reported FAR_FULL
   task replay_far_full();

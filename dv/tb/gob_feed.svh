@@ -6,6 +6,7 @@ class gob_feed;
   gob_ref_model       model;
   gob_strategy        strategy;
   gob_latency_monitor latency;
+  gob_csr_driver      csr;
 
   gob_feed_item_t     items            [$];
   gob_event_t         current;
@@ -28,6 +29,13 @@ class gob_feed;
   longint             drain_since;
   longint             drain_limit;
   longint             parked_until;
+
+  // Recentering counters when no recentering could last run, and the book of the one event since
+  // then that may have needed a recentering, whose windows the counters then confirm
+  longint unsigned    slides_seen;
+  longint unsigned    jumps_seen;
+  bit                 confirm_pending;
+  int unsigned        confirm_book;
 
   // Throughput window
   longint             accepted;
@@ -120,6 +128,42 @@ class gob_feed;
         && vif.cycle > parked_until;
   endfunction
 
+  // Every recentering ended with the reset
+  function void reset();
+    slides_seen     = 0;
+    jumps_seen      = 0;
+    confirm_pending = 0;
+    parked_until    = 0;
+  endfunction
+
+  // Confirm the windows of the event that paused the feed, then let every lost window rest. No
+  // recentering runs now, so the counters moved only for that event.
+  task settle_recentering();
+    longint unsigned slides;
+    longint unsigned jumps;
+    int unsigned     slide_max;
+    int unsigned     jump_max;
+    string           problem;
+    if (model.far_levels && csr != null) begin
+      csr.read_counter("SLIDE_DONE", slides);
+      csr.read_counter("JUMP_DONE", jumps);
+      if (confirm_pending) begin
+        problem = model.confirm_moves(confirm_book, slides - slides_seen, jumps - jumps_seen);
+        if (problem != "") begin
+          csr.read(reg_addr("RC_SLIDE_MAX"), slide_max);
+          csr.read(reg_addr("RC_JUMP_MAX"), jump_max);
+          tb_error($sformatf("%s (longest slide %0d, jump %0d cycles so far)", problem,
+                             slide_max & reg_addr("RC_MAX_CYCLES_MASK"),
+                             jump_max & reg_addr("RC_MAX_CYCLES_MASK")));
+        end
+      end
+      slides_seen = slides;
+      jumps_seen  = jumps;
+    end
+    confirm_pending = 0;
+    model.settle_windows();
+  endtask
+
   function void start_window();
     accepted    = 0;
     slots       = 0;
@@ -152,18 +196,25 @@ class gob_feed;
         offering        = 0;
 
         // A recentering parks the book, so its later events have no fixed latency. With the
-        // feed paused the engine works on the state that needed it, as the model does, and
-        // otherwise the model no longer knows that side's window. The pause lasts until the
-        // book is surely released, because the output can drain long before that.
+        // feed paused the engine works on the state that needed it, as the model does, and the
+        // counters then say which of the windows the model allows it took. Otherwise the model
+        // no longer knows that book's windows until no recentering can run. Either way the
+        // output is not taken as drained before the book is surely released, because it can
+        // drain long before that.
         if (result.recenter) begin
+          if (vif.cycle + RC_TRIGGER_STAGE + RC_SLIDE_LIMIT > parked_until) begin
+            parked_until = vif.cycle + RC_TRIGGER_STAGE + RC_SLIDE_LIMIT;
+          end
+          if (result.jump && vif.cycle + RC_TRIGGER_STAGE + RC_JUMP_LIMIT > parked_until) begin
+            parked_until = vif.cycle + RC_TRIGGER_STAGE + RC_JUMP_LIMIT;
+          end
           if (latency.armed && drain_after_both) begin
             if (!result.state_changed) start_drain();
-            parked_until = vif.cycle + RC_TRIGGER_STAGE
-                + (result.jump ? RC_JUMP_LIMIT : RC_SLIDE_LIMIT);
+            confirm_pending = 1;
+            confirm_book    = result.book;
             latency.disarm(0);
           end else begin
-            model.win_uncertain[result.book*2] = 1;
-            model.win_uncertain[result.book*2+1] = 1;
+            model.lose_windows(result.book);
           end
         end
 
@@ -178,8 +229,14 @@ class gob_feed;
       // Resume once the output has drained, with the direct path guaranteed if it stays ready
       if (draining) begin
         if (output_drained()) begin
+          if (strategy.mode == READY_HIGH) begin
+            settle_recentering();
+            latency.arm(vif.cycle + 1);
+          end else if (confirm_pending) begin
+            model.lose_windows(confirm_book);
+            confirm_pending = 0;
+          end
           draining = 0;
-          if (strategy.mode == READY_HIGH) latency.arm(vif.cycle + 1);
         end else if (vif.cycle - ((parked_until > drain_since) ? parked_until : drain_since)
                      > drain_limit) begin
           tb_error($sformatf("output not drained after %0d cycles", drain_limit));

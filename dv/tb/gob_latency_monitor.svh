@@ -18,6 +18,16 @@ class gob_latency_monitor;
   longint             checked_maximum;
   longint             excused;
 
+  // Handshake of every tracked beat, for the header that a late far pull carries
+  longint             beat_cycle[longint];
+  bit                 beat_replace[longint];
+
+  // Late far pulls that excused a checked view change, and the checked views they held. Since
+  // reset, every view change was checked and no event changed a book's state.
+  longint             late_pulls;
+  longint             held_views;
+  bit                 all_checked;
+
   function new(gob_ref_model model);
     this.model = model;
     reset();
@@ -31,7 +41,12 @@ class gob_latency_monitor;
 
   function void reset();
     pending.delete();
-    armed = 0;
+    beat_cycle.delete();
+    beat_replace.delete();
+    armed       = 0;
+    late_pulls  = 0;
+    held_views  = 0;
+    all_checked = 1;
   endfunction
 
   // Start checking once the output is ready and nothing waits in the conflation queue
@@ -54,7 +69,13 @@ class gob_latency_monitor;
   function void note_beat(gob_model_result_t result, longint cycle);
     gob_latency_entry_t entry;
     int unsigned        key;
-    if (!result.tracked || result.state_changed) return;
+    if (!result.tracked) return;
+    beat_cycle[result.index]   = cycle;
+    beat_replace[result.index] = result.replace;
+    if (result.state_changed) begin
+      all_checked = 0;
+      return;
+    end
     for (int side = 0; side < 2; side++) begin
       if (result.view_changed[side]) begin
         key            = result.book * 2 + side;
@@ -62,30 +83,52 @@ class gob_latency_monitor;
         entry.cycle    = cycle;
         entry.replace  = result.replace;
         entry.direct   = armed && cycle >= armed_from && !model.book_uncertain(result.book);
+
+        // A late far pull needs a side that still holds a level
+        entry.may_hold = model.far_levels && model.view_of(result.book, side[0]).nlevels != 0;
+        if (!(enforce && entry.direct)) all_checked = 0;
         pending[key].push_back(entry);
       end
     end
   endfunction
 
-  // Check a guaranteed direct-path update, and measure the others when the output stayed ready
+  // Views held for a late far pull, or errors when no late pull can explain them
+  function bit hold_excused(int unsigned key, gob_latency_entry_t held[$], string what);
+    if (held.size() == 0) return 1;
+    if (held[0].may_hold) begin
+      held_views += held.size();
+      excused += held.size();
+      return 1;
+    end
+    foreach (held[index]) begin
+      tb_error($sformatf("book %0d side %0d: view change of cycle %0d %s", key / 2, key[0],
+                         held[index].cycle, what));
+    end
+    return 0;
+  endfunction
+
+  // Check a guaranteed direct-path update, and measure the others when the output stayed ready.
+  // A view change that is skipped or late on the direct path is excused only as a late far pull,
+  // which holds the side's views from a change that leaves the side a level until the pulled
+  // levels arrive and then sends one update, never early.
   function void note_update(int unsigned key, int position, longint cycle, longint last_low);
     gob_latency_entry_t entry;
+    gob_latency_entry_t held     [$];
     longint             latency;
     longint             expected;
+    bit                 may_hold;
 
     if (!pending.exists(key)) return;
     while (pending[key].size() > 0 && pending[key][0].position < position) begin
-      if (complete || (enforce && pending[key][0].direct)) begin
-        tb_error($sformatf(
-                 "book %0d side %0d: view change of cycle %0d never published",
-                 key / 2,
-                 key[0],
-                 pending[key][0].cycle
-                 ));
-      end
+      if (complete || (enforce && pending[key][0].direct)) held.push_back(pending[key][0]);
       void'(pending[key].pop_front());
     end
-    if (pending[key].size() == 0 || pending[key][0].position != position) return;
+
+    // An update of a state change may end a held run too
+    if (pending[key].size() == 0 || pending[key][0].position != position) begin
+      if (hold_excused(key, held, "never published") && held.size() > 0) late_pulls++;
+      return;
+    end
 
     entry    = pending[key].pop_front();
     latency  = cycle - entry.cycle;
@@ -96,7 +139,8 @@ class gob_latency_monitor;
       checked++;
       if (checked_minimum < 0 || latency < checked_minimum) checked_minimum = latency;
       if (latency > checked_maximum) checked_maximum = latency;
-      if (latency != expected) begin
+      may_hold = (held.size() > 0) ? held[0].may_hold : entry.may_hold;
+      if (latency < expected || (latency > expected && !may_hold)) begin
         tb_error($sformatf(
                  "book %0d side %0d: latency %0d, expected %0d on the direct path",
                  key / 2,
@@ -104,7 +148,15 @@ class gob_latency_monitor;
                  latency,
                  expected
                  ));
+      end else if (latency > expected || held.size() > 0) begin
+        if (latency > expected) begin
+          held_views++;
+          excused++;
+        end
+        if (hold_excused(key, held, "never published")) late_pulls++;
       end
+    end else begin
+      void'(hold_excused(key, held, "never published"));
     end
 
     if (last_low >= entry.cycle) return;
@@ -113,12 +165,24 @@ class gob_latency_monitor;
     if (latency > maximum) maximum = latency;
   endfunction
 
-  // A late far pull publishes outside the fixed latency
-  function void excuse(int unsigned key, int position);
-    if (!pending.exists(key)) return;
-    while (pending[key].size() > 0 && pending[key][0].position < position) begin
+  // A late far pull that carries the header of an event which did not publish the side. The
+  // views held before it are not sent, and the event must have been taken long enough before
+  // the update to have been applied.
+  function void excuse(int unsigned key, int position, longint event_index, longint cycle);
+    gob_latency_entry_t held[$];
+    longint             expected;
+    while (pending.exists(key) && pending[key].size() > 0 && pending[key][0].position < position)
+    begin
+      if (complete || (enforce && pending[key][0].direct)) held.push_back(pending[key][0]);
+      else excused++;
       void'(pending[key].pop_front());
-      excused++;
+    end
+    void'(hold_excused(key, held, "held by a late far pull that cannot have held it"));
+    if (!beat_cycle.exists(event_index)) return;
+    expected = beat_replace[event_index] ? 15 : 14;
+    if (cycle - beat_cycle[event_index] < expected) begin
+      tb_error($sformatf("book %0d side %0d: late far pull update %0d cycles after its event",
+                         key / 2, key[0], cycle - beat_cycle[event_index]));
     end
   endfunction
 
@@ -131,6 +195,9 @@ class gob_latency_monitor;
       tb_error("latency: no direct-path update checked");
     end
     if (excused > 0) $display("latency: %0d view changes sent late by a far pull", excused);
+    if (late_pulls > 0) begin
+      $display("latency: %0d late far pulls held %0d checked view changes", late_pulls, held_views);
+    end
     if (measured > 0) begin
       $display(
           "latency: min %0d max %0d over %0d updates with the output ready, conflation path included",

@@ -943,8 +943,10 @@ class gob_rc_tests extends gob_tests;
     int half;
     int phase;
     int ready;
+    int previous;
 
     books            = book_count;
+    previous         = 100;
     first_background = 0;
     noise            = 1;
     load_cap         = (ORD_ENTRIES / 2 < 64 * books) ? ORD_ENTRIES / 2 : 64 * books;
@@ -972,6 +974,10 @@ class gob_rc_tests extends gob_tests;
           endcase
           env.feed.push_ready(ready);
           if (ready < 0) env.feed.push_idle($urandom_range(200));
+
+          // With the latency checked, the direct path holds again once the output has drained
+          if (ready == 100 && previous != 100 && env.feed.drain_after_both) env.feed.push_drain();
+          previous = ready;
         end
         while (remaining > 0 && env.feed.items.size() < 16) begin
           env.feed.push_beat(make_rc_random());
@@ -994,6 +1000,8 @@ class gob_rc_tests extends gob_tests;
         pending.delete();
         env.reset_block(4);
         env.feed.push_ready(100);
+        if (previous != 100 && env.feed.drain_after_both) env.feed.push_drain();
+        previous = 100;
         near_orders.reset();
         program_books(books);
         start_walks();

@@ -27,6 +27,9 @@ class gob_strategy;
   bit                         counting;
   int                         sent_count[int unsigned];
 
+  // Output ready fell since reset
+  bit                         ready_dropped;
+
   // Counts
   longint                     received;
   longint                     received_since_reset;
@@ -57,6 +60,7 @@ class gob_strategy;
     previous_taken       = 0;
     expect_msg_seq       = 0;
     received_since_reset = 0;
+    ready_dropped        = 0;
   endfunction
 
   task run();
@@ -121,7 +125,8 @@ class gob_strategy;
             if (position >= 0) begin
               latency.note_update(update.book * 2 + update.side, position, vif.cycle, last_low);
             end else if (matcher.late_position >= 0) begin
-              latency.excuse(update.book * 2 + update.side, matcher.late_position);
+              latency.excuse(update.book * 2 + update.side, matcher.late_position,
+                             matcher.late_index, vif.cycle);
             end
           end
         end
@@ -138,6 +143,7 @@ class gob_strategy;
       endcase
       vif.m_axis_tready <= ready;
       if (!ready) last_low = vif.cycle + 1;
+      if (!ready && vif.rst_n === 1'b1) ready_dropped = 1;
     end
   endtask
 

@@ -96,6 +96,7 @@ package gob_tb_pkg;
     longint cycle;
     bit     replace;
     bit     direct;
+    bit     may_hold;
   } gob_latency_entry_t;
 
   // Recentering limits of the specification, and the stage at which a trigger arrives

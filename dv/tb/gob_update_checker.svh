@@ -21,9 +21,12 @@ class gob_update_checker;
   int              gap_used[int unsigned];
   int              gap_soft[int unsigned];
 
-  // Updates that a late far pull sent with the header of the side's latest event
+  // Updates that a late far pull sent with the header of the side's latest event, in all and since
+  // reset, and the event of the last one
   longint          late_pulls;
+  longint          late_since_reset;
   int              late_position;
+  longint          late_index;
   longint          offered_cycle;
 
   longint          checked;
@@ -42,6 +45,7 @@ class gob_update_checker;
     gap_found.delete();
     gap_used.delete();
     gap_soft.delete();
+    late_since_reset = 0;
   endfunction
 
   // Note a gap as the ingress finds it, three cycles after its handshake
@@ -192,7 +196,7 @@ class gob_update_checker;
     int total;
     total = model.records.exists(key) ? model.records[key].size() : 0;
     if (!model.far_levels || !model.history.exists(key)) return 0;
-    foreach (model.history[key][entry]) begin
+    for (int entry = 0; entry < model.history[key].size(); entry++) begin
       if (start > 0 && model.history[key][entry].index < model.records[key][start-1].index) continue;
       if (!record_matches(model.history[key][entry], update)) continue;
 
@@ -207,7 +211,9 @@ class gob_update_checker;
       last_event[key]  = model.history[key][entry].index;
       check_gap(key, model.history[key][entry].index, update.gap, offered_cycle);
       prune_history(key, model.history[key][entry].index);
+      late_index = model.history[key][entry].index;
       late_pulls++;
+      late_since_reset++;
       return 1;
     end
     return 0;
