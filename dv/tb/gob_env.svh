@@ -426,18 +426,19 @@ class gob_env;
     $display("counters: %0d slides and %0d jumps, %0d events that may need one, %0d windows lost",
              slides, jumps, model.recenter_events, model.windows_lost);
 
-    // Longest times, within the limits and 0 with none done
+    // Longest times, 0 with none done. With at most two engines a third trigger must wait, so
+    // the limits are checked only when no trigger waited.
     csr.read(reg_addr("RC_SLIDE_MAX"), longest);
     longest &= reg_addr("RC_MAX_CYCLES_MASK");
-    if ((slides == 0) != (longest == 0) || longest > RC_SLIDE_LIMIT) begin
-      tb_error($sformatf("RC_SLIDE_MAX reads %0d after %0d slides, limit %0d", longest, slides,
-                         RC_SLIDE_LIMIT));
+    if ((slides == 0) != (longest == 0) || (value == 0 && longest > RC_SLIDE_LIMIT)) begin
+      tb_error($sformatf("RC_SLIDE_MAX reads %0d after %0d slides, limit %0d, %0d cycles of trigger wait",
+                         longest, slides, RC_SLIDE_LIMIT, value));
     end
     csr.read(reg_addr("RC_JUMP_MAX"), longest);
     longest &= reg_addr("RC_MAX_CYCLES_MASK");
-    if ((jumps == 0) != (longest == 0) || longest > RC_JUMP_LIMIT) begin
-      tb_error($sformatf("RC_JUMP_MAX reads %0d after %0d jumps, limit %0d", longest, jumps,
-                         RC_JUMP_LIMIT));
+    if ((jumps == 0) != (longest == 0) || (value == 0 && longest > RC_JUMP_LIMIT)) begin
+      tb_error($sformatf("RC_JUMP_MAX reads %0d after %0d jumps, limit %0d, %0d cycles of trigger wait",
+                         longest, jumps, RC_JUMP_LIMIT, value));
     end
 
     // The no-far build never recenters or pulls
@@ -594,6 +595,11 @@ class gob_env;
       next_op++;
     end
     if (replay.errors != 0) tb_error({"far replay: ", replay.last_error});
+
+    // Only the model that ran with the feed saw the recentering counters
+    replay.windows_lost     = model.windows_lost;
+    replay.slides_confirmed = model.slides_confirmed;
+    replay.jumps_confirmed  = model.jumps_confirmed;
 
     // Updates, then exceptions, against the replay
     offline           = new(replay);

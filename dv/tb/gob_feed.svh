@@ -34,6 +34,7 @@ class gob_feed;
   // then that may have needed a recentering, whose windows the counters then confirm
   longint unsigned    slides_seen;
   longint unsigned    jumps_seen;
+  longint unsigned    waits_seen;
   bit                 confirm_pending;
   int unsigned        confirm_book;
 
@@ -132,6 +133,7 @@ class gob_feed;
   function void reset();
     slides_seen     = 0;
     jumps_seen      = 0;
+    waits_seen      = 0;
     confirm_pending = 0;
     parked_until    = 0;
   endfunction
@@ -141,10 +143,20 @@ class gob_feed;
   task settle_recentering();
     longint unsigned slides;
     longint unsigned jumps;
+    longint unsigned waits;
     int unsigned     slide_max;
     int unsigned     jump_max;
     string           problem;
     if (model.far_levels && csr != null) begin
+      // A trigger that waited for an engine can end past its limit, so after any wait the
+      // counters are read only once no trigger has waited for a whole jump limit
+      csr.read_counter("TRIG_WAIT", waits);
+      for (int tries = 0; waits != waits_seen && tries < 64; tries++) begin
+        waits_seen = waits;
+        repeat (RC_TRIGGER_STAGE + RC_JUMP_LIMIT) @(posedge vif.clk);
+        csr.read_counter("TRIG_WAIT", waits);
+      end
+      waits_seen = waits;
       csr.read_counter("SLIDE_DONE", slides);
       csr.read_counter("JUMP_DONE", jumps);
       if (confirm_pending) begin

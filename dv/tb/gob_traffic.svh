@@ -673,10 +673,18 @@ class gob_tests;
     env.model.book_applied = replay.book_applied;
     env.model.book_rejected = replay.book_rejected;
     env.model.book_updates = replay.book_updates;
+    env.model.book_causes = replay.book_causes;
+    env.model.book_causes_stale = replay.book_causes_stale;
+    env.model.book_state = replay.book_state;
+    env.model.view = replay.view;
+    env.model.live_orders = replay.live_orders;
+    env.model.recenter_events += replay.recenter_events;
+    env.model.windows_lost += replay.recenter_events;
     env.exceptions.reject_next = replay.exceptions.size();
     env.strategy.deferred = 0;
     env.matcher.model = replay;
     env.matcher.position = offline.position;
+    env.matcher.last_update = offline.last_update;
   endtask
 
 endclass
