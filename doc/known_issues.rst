@@ -17,6 +17,24 @@ Tests
   with one rescan), and the deletes keep removing the levels it finds, so its list never fills
   early. Publishing every view would need far levels to reach the cache at one per slot, where a
   pull merges in one engine slot. The same case passes in the no-far build (``case_deep_side``).
+- test ``case_rc_jump_rest``: a jump leaves the best in the outer bucket of its better side. After an
+  ask window placed by an ADD at 8,000, an ADD at 6,400 jumps the window, and a REPLACE of that
+  order to 6,399 is then counted as a second jump (``CNT_JUMP_DONE`` 2, ``CNT_SLIDE_DONE`` 0). The
+  specification keeps the best in the inner two buckets, so a one-tick move can at most slide the
+  window. The bid side does the same after an ADD at 6,463 above a window placed at 2,000.
+- test ``case_rc_jump_rest_pnr``: the same jump fault at the make pnr size.
+- test ``rc_random_latency_pnr_s77``: the same jump fault, seen when the best ask of book 7 moves
+  one tick lower after a jump and the counters show a jump where the windows allow a slide or
+  nothing.
+- test ``rc_random_latency_s76``: when the feed resumes after a possible slide of book 22, the
+  counters show two slides where the book's windows allow one, while recenterings have taken up to
+  3,638 cycles (slide) and 3,768 (jump). The likely cause is a recentering of another book that ran
+  past its limit without waiting for an engine (see the weakness on held far pulls below), which
+  the testbench cannot tell from a second slide of book 22.
+- test ``rc_random_pnr_s73``: the bid update of book 2 at ``seq`` 10,831, an event that marks the
+  book STALE, shows its fifth level 9 ticks below the fourth (423/1) where the model has a level 4
+  ticks below (996/1), so a level is missing from the view. The testbench's counter reads moved the
+  reset under traffic, and the earlier schedule did not reach this order.
 - test ``rc_random_pnr_s74``: the side stage's assertion ``a_cache_best`` fires at cycle 50,155,
   because the number of window levels ahead of the cache tail and the number of cached window
   levels differ after a slot, at the make pnr size under recentering with far traffic.

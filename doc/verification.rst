@@ -95,8 +95,22 @@ therefore keeps, for each side in the default build, the view after every
 event that touched the side since the side's last matched update. An
 update that matches no due publication is accepted when it matches one of
 these, which counts as a late pull. The publications up to that event are
-then taken as sent, and the latency monitor excuses their latency. The end
-of the test prints the number of late pulls.
+then taken as sent. The end of the test prints the number of late pulls.
+
+Where the latency monitor is armed, a late pull is also seen when the
+update matches a due publication but skips earlier ones or arrives after
+its fixed latency. The monitor excuses such a run of views only as the
+specification describes a late pull, as follows:
+
+* the build has the far store,
+* the first view of the run leaves its side at least one level, because a
+  pull is late only for a side that holds more levels than it shows,
+* the update that ends the run arrives no earlier than the fixed latency of
+  the event whose header it carries.
+
+Every excused run is counted, and the testbench then reads
+``CNT_PULL_LATE``, which must already count at least the runs excused so
+far, because a held view is counted before its update leaves.
 
 Testbench
 ---------
@@ -200,16 +214,33 @@ and ``+latency_check`` turns it on in any other test.
 
 An event of a book that is parked by a rebuild or a recentering is applied
 late, so the latency monitor checks it only where the specification fixes
-the latency. The model follows the window of every side by the placement,
-slide and jump rules of the specification and tells the feed when an event
-needs a recentering. Where the monitor is armed, the feed then waits until
-the output has drained, so the recentering works on the state that the
-model holds. Elsewhere the model marks the book's windows as unknown until
-the side empties again, and the monitor does not check that book's
-latency meanwhile. A LIVE publishes both sides, so it disarms the monitor
-like every both-sides event, and in the random tests the feed then waits
-until every parked event has been replayed and published. A late far pull
-is excused, as described under `Late far pulls`_.
+the latency. The model follows the windows that each side may have by the
+placement, slide and jump rules of the specification. The placement of the
+first level of a side and a slide of one bucket give one window, and a jump
+may leave the window at any start at which the best needs no recentering
+(best in bucket 1 or 2, or at an end of the range), because the
+specification does not say where a jump places it. When any of these
+windows needs a recentering after an event, the model tells the feed.
+
+Where the monitor is armed, the feed then offers nothing until the
+recentering's time limit has passed and the output has drained, so the
+recentering works on the state that the model holds. Before it arms the
+monitor again, the testbench reads ``CNT_SLIDE_DONE`` and ``CNT_JUMP_DONE``.
+No other recentering can have run since the last reading, so the change
+says which of the allowed windows the block took, and the model keeps only
+those. A change that no window allows fails the test.
+
+Elsewhere the model marks the book's windows as lost. The feed still takes
+the output as drained only once every recentering that an event may have
+started has passed its time limit. A trigger that waited for an engine can
+end later, so when ``CNT_TRIG_WAIT`` has moved since the last reading, the
+testbench also waits until it stays still for a whole jump limit. A lost
+window then rests at one of the starts at which its best needs no
+recentering, and the monitor checks every book again as soon as it is
+armed. A LIVE publishes both sides, so it disarms the monitor like every
+both-sides event, and in the random tests the feed then waits until every
+parked event has been replayed and published. A late far pull is excused as
+described under `Late far pulls`_.
 
 Gap flags
 ~~~~~~~~~
@@ -247,26 +278,54 @@ prints how many both-sides events had the order checked.
 Counter check
 ~~~~~~~~~~~~~
 
-At the end of every test the counter check compares the following:
+At the end of every test the quiescence check compares the last update of
+every book side that is not building with the model's final view, and the
+counter check compares the following, counting from the last reset:
 
 * the accept counters, ``CNT_UNTRACKED``, ``CNT_SEQ_GAP`` and every
   ``CNT_EXC(r)`` with the model's counts,
-* ``BOOK_APPLIED`` and ``BOOK_REJECTED`` of every book that the model saw
-  an event of, with the model's counts,
-* ``BOOK_UPDATES`` of the same books, exactly while ``CNT_PULL_LATE``
-  reads 0 and otherwise as at most the model's count, because a late far
-  pull sends only the latest of the views it held,
+* ``CNT_UPD_SENT`` with the updates received, and, while ``CNT_PULL_LATE``
+  reads 0, ``CNT_UPD_SENT`` plus ``CNT_UPD_CONFLATED`` as at most the views
+  that the model published, because no view is both sent and replaced (the
+  specification does not say whether a view merged into a popped update
+  counts as replaced, so the two need not be equal),
+* ``CNT_UPD_DIRECT`` as at most ``CNT_UPD_SENT``, and equal to it with
+  ``CNT_UPD_CONFLATED`` at 0 when the output was ready from the reset on
+  and no event published both sides,
+* ``CNT_STALL_REPLACE`` as at most the REPLACEs taken, and equal to them
+  when the other four stall counters read 0,
+* ``CNT_STALL_CLEAR_WAIT`` against 0 in a test without a CLEAR, and
+  ``CNT_STALL_REPLAY`` and ``CNT_STALL_PARK_FULL`` against 0 when no CLEAR
+  was taken and no event may have needed a recentering, with
+  ``CNT_STALL_ENGINE`` too in the no-far build,
+* ``CNT_SLIDE_DONE``, ``CNT_JUMP_DONE`` and ``CNT_TRIG_WAIT`` against 0
+  when no event may have needed a recentering, and the slide and jump
+  counts against those that the windows confirmed while no window was lost,
+* ``RC_SLIDE_MAX`` and ``RC_JUMP_MAX`` against 0 exactly when no slide or
+  jump was counted, and against their limits when ``CNT_TRIG_WAIT`` reads 0.
+  At most two recenterings run at once, so a third trigger waits and its
+  time can pass the limit although the specification states the limit
+  whatever the other books do,
+* ``CNT_PULL_LATE`` as at least the late pulls excused. When every view
+  change of the test was checked on the direct path and no event changed a
+  book's state, every held view was excused, so the counter is also at most
+  the views that the excused pulls held, and it reads 0 when none was
+  excused.
 * ``CNT_FAR_FULL_ENGINE`` against 0, because every test keeps the far store
   below the load at which evictions lose levels,
-* ``CNT_PULL_LATE`` against the late pulls that the update checker
-  matched, which it must reach,
-* ``CNT_STALL_CLEAR_WAIT`` against 0 in a test without a CLEAR, and
-  ``CNT_TRIG_WAIT``, ``CNT_PULL_LATE``, ``CNT_SLIDE_DONE`` and
-  ``CNT_JUMP_DONE`` against 0 in the no-far build.
+* ``CNT_TRIG_WAIT``, ``CNT_PULL_LATE``, ``CNT_SLIDE_DONE`` and
+  ``CNT_JUMP_DONE`` against 0 in the no-far build,
+* ``BOOK_APPLIED``, ``BOOK_REJECTED`` and ``BOOK_CAUSES`` of every book of
+  the build with the model's, and ``BOOK_UPDATES`` exactly while
+  ``CNT_PULL_LATE`` reads 0 and otherwise as at most the model's count,
+  because a late far pull sends only the latest of the views it held,
+* ``STASH_USED`` as at most the stash, and before the first CLEAR as at
+  most the live orders and at least those beyond ``BUILD_ORDERS``.
 
-The other stall counters, and the slide and jump counts of the default
-build, depend on timing that the model does not follow. The recentering
-tests check the slide and jump counts that they cause.
+A cause that meets a book already STALE marks nothing, and ``BOOK_CAUSES``
+is allowed to record it or not, because the specification does not say.
+The other stall counters and ``CNT_KICK`` depend on timing and hashing that
+the model does not follow.
 
 Traffic at every size
 ~~~~~~~~~~~~~~~~~~~~~
@@ -359,6 +418,12 @@ are decimal or hexadecimal with ``0x``. Events are offered back to back, one
 a cycle as ``s_axis_tready`` allows, unless a command in between waits. The
 commands are listed below.
 
+The case fails at the first line that the runner cannot take: an unknown
+command, a wrong number of arguments, a number that does not parse or does
+not fit its field (a 16-bit locate, a book of the build, a 32-bit price or
+quantity, a type code up to 15), or a character that is not printable text.
+A file that cannot be opened, or that holds no command at all, also fails.
+
 .. list-table::
    :header-rows: 1
    :widths: 36 64
@@ -408,6 +473,21 @@ commands are listed below.
    * - ``expect_counter NAME N``
      - The global counter NAME equals N, with NAME as in the register header
        without its ``GOB_CNT_`` prefix (for example ``UNTRACKED``)
+   * - ``expect_counter_at_least NAME N``,
+       ``expect_counter_at_most NAME N``
+     - The global counter NAME is at least, or at most, N. Use these for
+       counts that depend on timing, such as ``STALL_CLEAR_WAIT``.
+   * - ``expect_book_counters BOOK``
+     - ``BOOK_APPLIED``, ``BOOK_REJECTED``, ``BOOK_UPDATES`` and
+       ``BOOK_CAUSES`` of the book equal the model's, with ``BOOK_UPDATES``
+       bounded as in the end check (see `Counter check`_). With
+       ``+far_replay`` it holds only where no FAR_FULL can have occurred.
+   * - ``expect_stash_used N``, ``expect_stash_used_at_least N``,
+       ``expect_stash_used_at_most N``
+     - ``STASH_USED`` equals N, or is at least or at most N. Every read also
+       checks that the count fits the stash and, before the first CLEAR,
+       that it lies between the live orders beyond ``BUILD_ORDERS`` and the
+       live orders.
    * - ``expect_exc_count N``
      - N exceptions are queued, counting from the case start or the last reset
    * - ``expect_book BOOK``
@@ -627,6 +707,10 @@ Cases by topic
      - Eight far levels on one side of each of eight books, deleted from the
        best one side after another on back-to-back beats, so that the sides
        need far pulls at once
+   * - ``rc_jump_rest``
+     - An ADD below an ask window and one above a bid window, each followed
+       by a REPLACE that moves the best one tick further, which may slide
+       the window but never jump it again (also ``case_rc_jump_rest_pnr``)
    * - ``book_counters``
      - Every event type, each reject reason, a saturated level, five changes
        of a held side, untracked events, a rebuild with a second LIVE, events
@@ -1030,8 +1114,20 @@ runner, together with every case of the test list and every simulation
 test that the design review record names. The record's proofs and
 synthesis were not run. The new cases pass except
 ``case_far_pull_many_sides``, which has its line in the known-issues list,
-and the other results matched that list. The whole suite has not been run
-again since.
+and the other results matched that list.
+
+The stricter case runner, latency monitor and end checks were then run on
+the whole top-level test list (not the unit list). It counted 131 passing
+tests, 18 failing ones and the 2 known failures. Twelve of the failures came
+from the checks themselves (the far replay and fill tests handing over their
+model, and the recentering time limits under trigger waits). They were fixed
+in the testbench, and the far replay tests, the fill tests, the
+``rc_random_`` tests of the default build, ``rc_two_jumps_pnr``,
+``case_rc_third_trigger`` and both throughput tests were run again and pass.
+The six that still fail have their lines in the known-issues list. Because
+the new counter reads move the reset under traffic in the random tests,
+``rc_random_pnr_s74`` now passes although its line is kept. The top-level
+list has not been run again as a whole since those fixes.
 
 The measurement tests printed these figures, each beside its target.
 
