@@ -1118,13 +1118,13 @@ and the other results matched that list.
 
 The stricter case runner, latency monitor and end checks were then run on
 the whole top-level test list (not the unit list). It counted 131 passing
-tests, 18 failing ones and the 2 known failures. Twelve of the failures came
+tests, 18 failing ones and the 2 known failures. Thirteen of the failures came
 from the checks themselves (the far replay and fill tests handing over their
 model, and the recentering time limits under trigger waits). They were fixed
 in the testbench, and the far replay tests, the fill tests, the
 ``rc_random_`` tests of the default build, ``rc_two_jumps_pnr``,
 ``case_rc_third_trigger`` and both throughput tests were run again and pass.
-The six that still fail have their lines in the known-issues list. Because
+The five that still fail have their lines in the known-issues list. Because
 the new counter reads move the reset under traffic in the random tests,
 ``rc_random_pnr_s74`` now passes although its line is kept. The top-level
 list has not been run again as a whole since those fixes.
