@@ -768,11 +768,13 @@ by one bucket when the best price reaches bucket 0 or bucket 3, unless the
 window already touches that end of the range, and it jumps the window when
 the best price lies outside it, which happens when the side's window
 empties while far levels remain or when an ADD lands outside the window on
-the better side. At
-most two recenterings run at once, and a recentering parks its book. The
-time from the trigger, 12 cycles after the handshake of the event that
-needs the recentering, to the release of its book is limited as below,
-whatever the other books do. While a recentering
+the better side. A jump places the window around the best price as the
+first level of an empty side does. At most two recenterings run at once,
+and a recentering parks its book. The time from the trigger, 12 cycles
+after the handshake of the event that needs the recentering, to the
+release of its book is limited as below while no trigger waits for an
+engine (``CNT_TRIG_WAIT`` unchanged). A third trigger waits for an
+engine, and its time then includes that wait. While a recentering
 runs, the other books keep at least 0.9 slots per cycle.
 
 .. list-table::
