@@ -83,6 +83,15 @@ Weaknesses
   the zeroing and write it back. No test reaches this order.
 - ``gob_hazard`` keeps a parameter ``PARK_ON_CLEAR`` that no build or harness changes any more.
   It is to be removed once the level update proof, which no longer needs it, is decided.
+- The specification leaves some counts open, so the testbench checks them by bounds only: whether
+  a cause that meets a STALE book is recorded in ``BOOK_CAUSES``, what ``CNT_PULL_LATE`` counts
+  for a run of held views, whether held views count in ``BOOK_UPDATES``, whether a change merged
+  into a popped update counts in ``UPD_CONFLATED``, which counter takes a cycle with two stall
+  causes, and whether entries of an old epoch count in ``STASH_USED`` before the sweeper frees
+  them. An update header has no flag for an update that waited for a late far pull, so the
+  testbench excuses late runs of views from the counters rather than update by update.
+- The throughput tests run the stated mix with the window free to recenter, and perform about 250
+  slides, although the stated mix has no recentering. They measure 1.00 slots per cycle with it.
 
 Features not yet built
 ----------------------
@@ -104,6 +113,8 @@ Features not yet built
   and replay but not a second release after a replayed CLEAR, because that takes about 37 steps.
   The level update proof leaves out engine slots, and its prove task is undecided on the merged
   design, because it was stopped after 50 minutes on a loaded machine with the base case through
-  step 12 of 16. Its cover task was not run on the merged design.
+  step 12 of 16. Its cover task was not run on the merged design. The proofs were not run again
+  after the timing changes of the level store, which now prepares every candidate level value at
+  once; one run of the level update proof on those changes had not finished after 15 minutes.
 - Timing of the macro tiles uses the macro's single typical-corner model beside slow-corner cells,
   and hold is not timed before layout.
