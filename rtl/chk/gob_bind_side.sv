@@ -13,6 +13,8 @@ bind gob_topn gob_side_chk #(
     .offset       (pipe.s[11].offset),
     .in_far       (s11_in_far),
     .row          (s11_op_row),
+    .row_live     (op_live_s11),
+    .row_tail_kept(op_tail_s11),
     .tail_pos     (op_tail_pos_s11),
     .row_next     (s11_next),
     .tail_next    (s11_tail),

@@ -16,6 +16,8 @@ module gob_side_chk
     input logic          [  OFFSET_W-1:0] offset,
     input logic                           in_far,
     input gob_topn_row_t                  row,
+    input logic          [TOPN_CACHE-1:0] row_live,
+    input logic          [  OFFSET_W-1:0] row_tail_kept,
     input gob_tail_pos_t                  tail_pos,
     input gob_topn_row_t                  row_next,
     input logic          [  OFFSET_W-1:0] tail_next,
@@ -174,6 +176,10 @@ module gob_side_chk
     op && row.cache.used != '0 |-> tail_pos == pos_of(
       row_tail, row.win_bucket, side
   ));
+  a_live_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    op |-> row_live == live_of(row.cache.used)
+        && (row.cache.used == '0 || row_tail_kept == row_tail));
   a_tail_rank_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
     op && row_next.cache.used != '0

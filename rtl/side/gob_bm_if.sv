@@ -17,18 +17,23 @@ interface gob_bm_if;
   logic [      RING_W-1:0] s7_from_rank;
   logic [     S7_NEXT-1:0] s7_found          [2];
   logic [  LVL_RROW_W-1:0] s7_rrow           [2] [S7_NEXT];
-  logic [  LVL_RROW_W-1:0] s7_rank_row       [2] [S7_NEXT];
+  logic [NEXT_COUNT_W-1:0] s7_running        [2] [LVL_ROWS_PER_WIN];
 
-  // S10: newest written row by its age at S11, and the S11 level operation
+  // S10: newest written row by its age at S11, the window it is ranked in and the refill row
+  // read for the S11 slot, and the S11 level operation
   logic [   FWD_DEPTH-1:0] s10_fwd_sel;
+  logic [WIN_BUCKET_W-1:0] s10_rotation;
+  logic [  LVL_RROW_W-1:0] s10_rrow;
   logic [WIN_BUCKET_W-1:0] s11_rotation;
   logic                    s11_op;
   logic                    s11_set;
   logic                    s11_clear;
 
-  // S11: occupancy before and after the operation, in search rank order
+  // S11: occupancy before and after the operation, in search rank order, and the refill row's
+  // lanes before the operation
   logic [   WIN_TICKS-1:0] s11_pre_rank_bits;
   logic [   WIN_TICKS-1:0] s11_rank_bits;
+  logic [ LVL_PER_ROW-1:0] s11_refill_bits;
 
   // S6: both sides' rows for an engine read
   logic [   WIN_TICKS-1:0] s6_bits           [2];
@@ -51,14 +56,17 @@ interface gob_bm_if;
       output s7_from_rank,
       input s7_found,
       input s7_rrow,
-      input s7_rank_row,
+      input s7_running,
       output s10_fwd_sel,
+      output s10_rotation,
+      output s10_rrow,
       output s11_rotation,
       output s11_op,
       output s11_set,
       output s11_clear,
       input s11_pre_rank_bits,
       input s11_rank_bits,
+      input s11_refill_bits,
       input s6_bits,
       output s12_we,
       output s12_zero,
@@ -77,14 +85,17 @@ interface gob_bm_if;
       input s7_from_rank,
       output s7_found,
       output s7_rrow,
-      output s7_rank_row,
+      output s7_running,
       input s10_fwd_sel,
+      input s10_rotation,
+      input s10_rrow,
       input s11_rotation,
       input s11_op,
       input s11_set,
       input s11_clear,
       output s11_pre_rank_bits,
       output s11_rank_bits,
+      output s11_refill_bits,
       output s6_bits,
       input s12_we,
       input s12_zero,

@@ -9,12 +9,13 @@ module gob_bm_rowfind
     input  logic                  from_valid,
     input  logic [    RING_W-1:0] from_rank,
     output logic [       NTH-1:0] found,
-    output logic [LVL_RROW_W-1:0] rank_row  [NTH]
+    output logic [LVL_RROW_W-1:0] rank_row  [NTH],
+    output logic [   $clog2(NTH+1)-1:0] running_count[LVL_ROWS_PER_WIN]
 );
 
   localparam int unsigned ROWS = LVL_ROWS_PER_WIN;
   localparam int unsigned CAP = NTH;
-  localparam int unsigned CAP_W = 3;
+  localparam int unsigned CAP_W = $clog2(NTH + 1);
   localparam int unsigned PREFIX_STEPS = (ROWS > 1) ? $clog2(ROWS) : 1;
 
   logic [WIN_TICKS-1:0] eligible;
@@ -57,6 +58,8 @@ module gob_bm_rowfind
       running[row] = prefix[PREFIX_STEPS][row];
     end
   end
+
+  assign running_count = running;
 
   // Pick the first row that reaches each count
   always_comb begin

@@ -18,8 +18,8 @@ package gob_side_pkg;
   // Older slots of a side that the refill request at S7 looks through, and the levels past the
   // tail that it can then need
   localparam int unsigned OLDER = 4;
-  localparam int unsigned OLDER_W = $clog2(OLDER);
   localparam int unsigned S7_NEXT = OLDER + 1;
+  localparam int unsigned NEXT_COUNT_W = $clog2(S7_NEXT + 1);
 
   // Place of a cache tail against the window: a far tail above it (every window level follows),
   // a far tail below it (none follows), or the window rank of a tail inside it
@@ -74,6 +74,15 @@ package gob_side_pkg;
       end
     end
     return shown;
+  endfunction
+
+  // Cache entries in use, as a mask from entry 0
+  function automatic logic [TOPN_CACHE-1:0] live_of(input logic [USED_W-1:0] used);
+    logic [TOPN_CACHE-1:0] live;
+    for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
+      live[k] = USED_W'(k) < used;
+    end
+    return live;
   endfunction
 
   // Ring position of the window's first tick

@@ -140,6 +140,9 @@ module gob_topn
   logic          [       SIDES-1:0] s11_last;
   gob_topn_row_t                    op_row_s11;
   gob_tail_pos_t                    op_tail_pos_s11;
+  logic          [  TOPN_CACHE-1:0] op_live_s11;
+  logic          [    OFFSET_W-1:0] op_tail_s11;
+  logic          [  TOPN_CACHE-1:0] s11_live;
   logic          [    OFFSET_W-1:0] s10_tail;
   logic          [    BUCKET_W-1:0] s10_win;
   logic          [    BUCKET_W-1:0] s10_pick_win;
@@ -414,7 +417,7 @@ module gob_topn
         .tail_offset ((source == 0) ? s7_tail : written_tail[0][RING_W-1:0]),
         .found       (bm.s7_found[source]),
         .rrow        (bm.s7_rrow[source]),
-        .rank_row    (bm.s7_rank_row[source]),
+        .running     (bm.s7_running[source]),
         .want        (s7_want_source[source]),
         .want_rrow   (s7_want_rrow_source[source])
     );
@@ -550,16 +553,22 @@ module gob_topn
     end
   end
 
+  // Keep the row's tail and its entries in use beside it, so that the loop decodes no count
   always_ff @(posedge clk) begin
     op_row_s11 <= rows_s10[slot_side(pipe.s[10])];
+    op_live_s11 <= live_of(rows_s10[slot_side(pipe.s[10])].cache.used);
+    op_tail_s11 <= s10_tail;
     op_tail_pos_s11 <= pos_of(s10_tail, s10_win, slot_side(pipe.s[10]));
     for (int age = FWD_DEPTH - 1; age >= 1; age--) begin
       if (s11_sel_next[slot_side(pipe.s[10])][age]) begin
-        op_row_s11 <= fwd_row[age-1];
+        op_row_s11  <= fwd_row[age-1];
+        op_live_s11 <= live_of(fwd_row[age-1].cache.used);
       end
     end
     if (s11_sel_next[slot_side(pipe.s[10])][0]) begin
       op_row_s11      <= s11_next;
+      op_live_s11     <= s11_live;
+      op_tail_s11     <= s11_tail;
       op_tail_pos_s11 <= s11_tail_pos;
     end
   end
@@ -634,6 +643,8 @@ module gob_topn
       pipe.s[11].offset, pipe.s[11].side
   ) [WIN_BUCKET_W-1:0] : s11_op_row.win_bucket[WIN_BUCKET_W-1:0];
   assign bm.s10_fwd_sel = s11_sel_next[slot_side(pipe.s[10])];
+  assign bm.s10_rotation = s10_rotation;
+  assign bm.s10_rrow = rrow_s10;
   assign s11_op_row = op_row_s11;
   assign bm.s11_rotation = s11_rotation;
   assign bm.s11_op = row_s11_op;
@@ -645,6 +656,8 @@ module gob_topn
       .FAR_LEVELS(FAR_LEVELS)
   ) u_update (
       .row          (s11_op_row),
+      .row_live     (op_live_s11),
+      .row_tail     (op_tail_s11),
       .slot_base    (base_s11),
       .tail_pos     (op_tail_pos_s11),
       .op_pos       (op_pos_s11),
@@ -657,7 +670,7 @@ module gob_topn
       .old_count    (level.old_level.count),
       .new_level    (level.new_level),
       .pre_rank_bits(bm.s11_pre_rank_bits),
-      .rank_bits    (bm.s11_rank_bits),
+      .refill_bits  (bm.s11_refill_bits),
       .refill_valid (refill_s11 && (op_s11 || merge_s11)),
       .refill_rrow  (rrow_s11),
       .refill_lane  (lane_s11),
@@ -670,6 +683,7 @@ module gob_topn
       .clear_bit    (s11_clear),
       .win_next     (s11_win_next),
       .row_next     (s11_next),
+      .live_next    (s11_live),
       .tail_next    (s11_tail),
       .tail_pos_next(s11_tail_pos)
   );

@@ -16,12 +16,10 @@ module gob_topn_predict
     input  logic [      RING_W-1:0] tail_offset,
     input  logic [     S7_NEXT-1:0] found,
     input  logic [  LVL_RROW_W-1:0] rrow        [S7_NEXT],
-    input  logic [  LVL_RROW_W-1:0] rank_row    [S7_NEXT],
+    input  logic [NEXT_COUNT_W-1:0] running     [LVL_ROWS_PER_WIN],
     output logic                    want,
     output logic [  LVL_RROW_W-1:0] want_rrow
 );
-
-  localparam int unsigned NEXT_W = $clog2(S7_NEXT);
 
   logic [    RING_W-1:0] own_rank      [OLDER];
   logic [LVL_RROW_W-1:0] own_rrow      [OLDER];
@@ -32,13 +30,16 @@ module gob_topn_predict
   logic [     OLDER-1:0] hit_tail;
   logic [   S7_NEXT-1:0] hit_next      [OLDER];
   logic [LVL_RROW_W-1:0] older_rank_row[OLDER];
+  logic [NEXT_COUNT_W-1:0] older_count [OLDER];
+  logic [NEXT_COUNT_W-1:0] older_ahead [OLDER];
+  logic [NEXT_COUNT_W-1:0] own_count   [OLDER];
   logic [   S7_NEXT-1:0] before_next   [OLDER];
   logic [     OLDER-1:0] hit_own       [OLDER];
   logic [     OLDER-1:0] before_own    [OLDER];
-  logic [    NEXT_W-1:0] next_level;
+  logic [   S7_NEXT-1:0] next_level;
   logic                  tail_back;
   logic                  ahead;
-  logic [   OLDER_W-1:0] ahead_src;
+  logic [     OLDER-1:0] ahead_src;
 
   // Place the older levels and the tail as last written
   always_comb begin
@@ -53,16 +54,21 @@ module gob_topn_predict
   assign tail_rank  = rank_of_ring(tail_offset, rotation, side);
   assign tail_rrow  = tail_offset[RING_W-1:LVL_SLOT_W];
 
-  // Compare every older refill row and every new level's row with each candidate row up front.
-  // The candidates are compared as rank rows, so that the window's rotation stays off the
-  // search's path and only turns the chosen row back into a ring row.
+  // Compare every older refill row and every new level's row with each level past the tail up
+  // front. A row holds the nth level when the running level count reaches past n there and not
+  // before it, so the rows are placed in the count of the search, which stays off the search's
+  // own pick of rows.
   always_comb begin
     for (int unsigned k = 0; k < OLDER; k++) begin
       older_rank_row[k] = rank_row_of_ring_row(older_rrow[k], rotation, side);
+      older_count[k] = running[older_rank_row[k]];
+      older_ahead[k] = (older_rank_row[k] == '0) ? '0 : running[older_rank_row[k]-1'b1];
+      own_count[k] = running[own_rank_row[k]];
       hit_tail[k] = older_rrow[k] == tail_rrow;
       for (int unsigned nth = 0; nth < S7_NEXT; nth++) begin
-        hit_next[k][nth]    = older_rank_row[k] == rank_row[nth];
-        before_next[k][nth] = own_rank_row[k] < rank_row[nth];
+        hit_next[k][nth] = older_count[k] > NEXT_COUNT_W'(nth)
+                        && older_ahead[k] <= NEXT_COUNT_W'(nth);
+        before_next[k][nth] = found[nth] && own_count[k] <= NEXT_COUNT_W'(nth);
       end
       for (int unsigned other = 0; other < OLDER; other++) begin
         hit_own[k][other]    = older_rrow[k] == own_rrow[other];
@@ -71,57 +77,66 @@ module gob_topn_predict
     end
   end
 
-  // Follow the older slots along the levels past the tail. A removal that reads the row of
-  // the next level is taken to append it. A new level behind the tail but ahead of the next
-  // one becomes the next. A new level ahead of the tail of a full cache pushes the tail out,
-  // which then becomes the next level again.
+  // Follow the older slots along the levels past the tail, with the next level and the source
+  // of a level ahead of it kept one-hot. A removal that reads the row of the next level is taken
+  // to append it. A new level behind the tail but ahead of the next one becomes the next. A new
+  // level ahead of the tail of a full cache pushes the tail out, which then becomes the next
+  // level again.
   always_comb begin
     logic next_found;
     logic next_hit;
     logic next_after;
-    next_level = '0;
+    next_level = S7_NEXT'(1'b1);
     tail_back  = 1'b0;
     ahead      = 1'b0;
     ahead_src  = '0;
     for (int unsigned k = 0; k < OLDER; k++) begin
-      next_found = found[next_level];
-      next_hit = tail_back ? hit_tail[k] : ahead ? hit_own[k][ahead_src] : hit_next[k][next_level];
-      next_after = ahead ? before_own[k][ahead_src] : before_next[k][next_level];
+      next_found = |(found & next_level);
+      next_hit = tail_back ? hit_tail[k] : ahead ? |(hit_own[k] & ahead_src)
+                                                  : |(hit_next[k] & next_level);
+      next_after = ahead ? |(before_own[k] & ahead_src) : |(before_next[k] & next_level);
       if (older[k] && removal[k] && older_refill[k]) begin
         if (next_hit) begin
           if (tail_back) begin
             tail_back = 1'b0;
           end else if (ahead) begin
             ahead = 1'b0;
-          end else if (next_found && next_level < NEXT_W'(S7_NEXT - 1)) begin
-            next_level = next_level + 1'b1;
+          end else if (next_found && !next_level[S7_NEXT-1]) begin
+            next_level = next_level << 1;
           end
         end
       end else if (older[k] && adding[k] && tail_valid && own_rank[k] < tail_rank) begin
         if (used == USED_W'(TOPN_CACHE)) begin
-          if (next_level != '0) begin
-            next_level = next_level - 1'b1;
+          if (!next_level[0]) begin
+            next_level = next_level >> 1;
           end else begin
             tail_back = 1'b1;
           end
         end
       end else if (older[k] && adding[k] && !tail_back && (!next_found || next_after)) begin
         ahead     = 1'b1;
-        ahead_src = OLDER_W'(k);
+        ahead_src = OLDER'(1'b1) << k;
       end
     end
   end
 
   always_comb begin
+    want      = |(found & next_level);
+    want_rrow = '0;
+    for (int unsigned nth = 0; nth < S7_NEXT; nth++) begin
+      if (next_level[nth]) begin
+        want_rrow = rrow[nth];
+      end
+    end
+    for (int unsigned k = 0; k < OLDER; k++) begin
+      if (ahead && ahead_src[k]) begin
+        want      = 1'b1;
+        want_rrow = own_rrow[k];
+      end
+    end
     if (tail_back) begin
       want      = 1'b1;
       want_rrow = tail_rrow;
-    end else if (ahead) begin
-      want      = 1'b1;
-      want_rrow = own_rrow[ahead_src];
-    end else begin
-      want      = found[next_level];
-      want_rrow = rrow[next_level];
     end
   end
 

@@ -7,6 +7,8 @@ module gob_topn_update
     parameter bit FAR_LEVELS = 1'b1
 ) (
     input  gob_topn_row_t                   row,
+    input  logic          [ TOPN_CACHE-1:0] row_live,
+    input  logic          [   OFFSET_W-1:0] row_tail,
     input  logic          [    PRICE_W-1:0] slot_base,
     input  gob_tail_pos_t                   tail_pos,
     input  gob_tail_pos_t                   op_pos,
@@ -19,7 +21,7 @@ module gob_topn_update
     input  logic          [      CNT_W-1:0] old_count,
     input  gob_level_t                      new_level,
     input  logic          [  WIN_TICKS-1:0] pre_rank_bits,
-    input  logic          [  WIN_TICKS-1:0] rank_bits,
+    input  logic          [LVL_PER_ROW-1:0] refill_bits,
     input  logic                            refill_valid,
     input  logic          [ LVL_RROW_W-1:0] refill_rrow,
     input  gob_level_t                      refill_lane  [LVL_PER_ROW],
@@ -32,6 +34,7 @@ module gob_topn_update
     output logic                            clear_bit,
     output logic          [   BUCKET_W-1:0] win_next,
     output gob_topn_row_t                   row_next,
+    output logic          [ TOPN_CACHE-1:0] live_next,
     output logic          [   OFFSET_W-1:0] tail_next,
     output gob_tail_pos_t                   tail_pos_next
 );
@@ -65,17 +68,22 @@ module gob_topn_update
   logic                               changes;
   logic                               do_insert;
   logic                               do_remove;
-  logic                               do_update;
 
   gob_cache_entry_t                   op_entry;
-  gob_cache_entry_t                   after_op         [      CACHE];
-  logic             [     USED_W-1:0] used_op;
+  gob_cache_entry_t                   insert_entry     [      CACHE];
+  gob_cache_entry_t                   remove_entry     [      CACHE];
+  gob_cache_entry_t                   stay_entry       [      CACHE];
+  logic             [      CACHE-1:0] insert_live;
+  logic             [      CACHE-1:0] remove_live;
   logic             [    TOTAL_W-1:0] total_op;
   logic             [    TOTAL_W-1:0] far_op;
   logic             [    TOTAL_W-1:0] far_above_op;
 
   logic             [     RING_W-1:0] row_first_rank;
+  logic             [      LANES-1:0] lane_bit;
   logic             [      LANES-1:0] lane_eligible;
+  logic             [     RING_W-1:0] own_rank;
+  logic                               own_kept;
   gob_cache_entry_t                   lane_entry       [      LANES];
   logic                               gap;
   gob_cache_entry_t                   ordered_entry    [      LANES];
@@ -85,6 +93,12 @@ module gob_topn_update
   logic             [ LANE_CNT_W-1:0] appended;
   logic             [      STEPS-1:0] step_ok;
   logic             [     USED_W-1:0] step_count       [      STEPS];
+  logic             [     USED_W-1:0] step_used        [      STEPS];
+  logic             [      CACHE-1:0] step_live        [      STEPS];
+  logic             [          2:0] total_past       [      STEPS];
+  logic             [          2:0] above_past       [      STEPS];
+  logic             [          1:0] total_step;
+  logic             [          1:0] above_step;
   gob_cache_entry_t                   step_entry       [      STEPS] [CACHE];
   logic             [   OFFSET_W-1:0] last_offset;
   logic                               last_better;
@@ -95,14 +109,15 @@ module gob_topn_update
   gob_tail_pos_t                      kept_tail_pos    [      STEPS];
   logic             [   OFFSET_W-1:0] step_tail        [      STEPS];
   gob_tail_pos_t                      step_tail_pos    [      STEPS];
-  logic             [     USED_W-1:0] chosen_count;
-  gob_cache_entry_t                   chosen_entry     [      CACHE];
+  logic             [     USED_W-1:0] chosen_used;
+  logic             [      CACHE-1:0] chosen_live;
   logic             [   OFFSET_W-1:0] chosen_tail;
   gob_tail_pos_t                      chosen_tail_pos;
   gob_topn_row_t                      row_op;
 
   logic                               keep_ok;
   logic             [     USED_W-1:0] keep_count;
+  logic             [      CACHE-1:0] keep_live;
   logic             [   OFFSET_W-1:0] keep_tail;
   gob_tail_pos_t                      keep_tail_pos;
   gob_topn_row_t                      row_keep;
@@ -113,6 +128,7 @@ module gob_topn_update
   logic             [     USED_W-1:0] merge_before     [PULL_LEVELS];
   logic             [     USED_W-1:0] merge_room;
   logic             [     USED_W-1:0] merge_count;
+  logic             [      CACHE-1:0] merged_live;
   gob_cache_t                         merged;
   logic             [   OFFSET_W-1:0] merged_tail;
   gob_tail_pos_t                      merged_tail_pos;
@@ -138,7 +154,7 @@ module gob_topn_update
   always_comb begin
     for (int unsigned k = 0; k < CACHE; k++) begin
       entry_key[k] = key_of(cache.entry[k].offset, side);
-      live[k]      = USED_W'(k) < cache.used;
+      live[k]      = row_live[k];
       hit[k]       = live[k] && cache.entry[k].offset == offset;
       better[k]    = live[k] && entry_key[k] < op_key;
     end
@@ -156,16 +172,8 @@ module gob_topn_update
 
   assign in_cache   = |hit;
   assign complete   = TOTAL_W'(cache.used) == row.total;
-  assign tail_valid = cache.used != '0;
-
-  always_comb begin
-    tail_offset = '0;
-    for (int unsigned k = 0; k < CACHE; k++) begin
-      if (USED_W'(k + 1) == cache.used) begin
-        tail_offset = cache.entry[k].offset;
-      end
-    end
-  end
+  assign tail_valid = live[0];
+  assign tail_offset = tail_valid ? row_tail : '0;
 
   assign tail_key   = key_of(tail_offset, side);
 
@@ -196,40 +204,25 @@ module gob_topn_update
   assign do_insert = creates && !better[CACHE-1]
                   && (complete || (tail_valid && op_key < tail_key) || appends_next);
   assign do_remove = empties && in_cache;
-  assign do_update = changes && in_cache;
 
   assign op_entry.offset = offset;
   assign op_entry.qty = new_level.qty;
   assign op_entry.count = new_level.count;
 
-  // Apply one insert, remove or update
+  // Prepare the entries that each operation leaves in the cached part, so that the operation
+  // only selects between finished rows
   always_comb begin
     for (int unsigned k = 0; k < CACHE; k++) begin
-      after_op[k] = cache.entry[k];
-    end
-    used_op = cache.used;
-    if (do_insert) begin
-      for (int unsigned k = 0; k < CACHE; k++) begin
-        if (!better[k] && (k == 0 || better[(k+CACHE-1)%CACHE])) begin
-          after_op[k] = op_entry;
-        end else if (!better[k]) begin
-          after_op[k] = cache.entry[(k+CACHE-1)%CACHE];
-        end
+      insert_live[k] = (k == 0) || live[(k+CACHE-1)%CACHE];
+      remove_live[k] = (k + 1 < CACHE) && live[(k+1)%CACHE];
+      insert_entry[k] = cache.entry[k];
+      if (!better[k] && (k == 0 || better[(k+CACHE-1)%CACHE])) begin
+        insert_entry[k] = op_entry;
+      end else if (!better[k]) begin
+        insert_entry[k] = cache.entry[(k+CACHE-1)%CACHE];
       end
-      used_op = (cache.used == USED_W'(CACHE)) ? cache.used : cache.used + 1'b1;
-    end else if (do_remove) begin
-      for (int unsigned k = 0; k < CACHE; k++) begin
-        if (from_hit[k]) begin
-          after_op[k] = (k + 1 < CACHE) ? cache.entry[(k+1)%CACHE] : '0;
-        end
-      end
-      used_op = cache.used - 1'b1;
-    end else if (do_update) begin
-      for (int unsigned k = 0; k < CACHE; k++) begin
-        if (hit[k]) begin
-          after_op[k] = op_entry;
-        end
-      end
+      remove_entry[k] = from_hit[k] ? cache.entry[(k+1)%CACHE] : cache.entry[k];
+      stay_entry[k]   = (changes && hit[k]) ? op_entry : cache.entry[k];
     end
   end
 
@@ -259,10 +252,17 @@ module gob_topn_update
     end
   end
 
+  // Take the occupancy after the operation from the bits before it, which are ready ahead of the
+  // loop, and the slot's own bit
+  assign own_rank = op_tail_pos.rank;
+  assign own_kept = !clear_bit;
+
   // Check every lane of the refill row past the tail and patch in this slot's own level
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      lane_eligible[lane] = rank_bits[lane_rank[lane]] &&
+      lane_bit[lane] = own_lane[lane] ? (refill_bits[lane] || set_bit) && !clear_bit
+                                      : refill_bits[lane];
+      lane_eligible[lane] = lane_bit[lane] &&
           (!tail_valid || past_tail(lane_rank[lane], tail_pos));
       lane_entry[lane].offset = offset_of_ring({refill_rrow, LVL_SLOT_W'(lane)}, win_bucket);
       lane_entry[lane].qty = refill_lane[lane].qty;
@@ -278,9 +278,10 @@ module gob_topn_update
 
   // Refuse a row that does not follow the tail directly
   always_comb begin
-    gap = 1'b0;
+    gap = set_bit && own_rank < row_first_rank && (!tail_valid || past_tail(own_rank, tail_pos));
     for (int unsigned rank = 0; rank < WIN_TICKS; rank++) begin
-      if (rank_bits[rank] && RING_W'(rank) < row_first_rank && (!tail_valid || past_tail(
+      if (pre_rank_bits[rank] && (own_kept || RING_W'(rank) != own_rank)
+          && RING_W'(rank) < row_first_rank && (!tail_valid || past_tail(
               RING_W'(rank), tail_pos
           ))) begin
         gap = 1'b1;
@@ -290,9 +291,10 @@ module gob_topn_update
 
   // Note any window level past the tail, which a far level below the window may not pass
   always_comb begin
-    window_past_tail = 1'b0;
+    window_past_tail = set_bit && (!tail_valid || past_tail(own_rank, tail_pos));
     for (int unsigned rank = 0; rank < WIN_TICKS; rank++) begin
-      if (rank_bits[rank] && (!tail_valid || past_tail(RING_W'(rank), tail_pos))) begin
+      if (pre_rank_bits[rank] && (own_kept || RING_W'(rank) != own_rank)
+          && (!tail_valid || past_tail(RING_W'(rank), tail_pos))) begin
         window_past_tail = 1'b1;
       end
     end
@@ -321,18 +323,18 @@ module gob_topn_update
   assign appended = LANE_CNT_W'(unsigned'($countones(ordered_eligible)));
 
   // Find the last two cached levels without waiting for the operation
+  assign last_better = tail_valid && tail_key < op_key;
+  assign last_hit    = tail_valid && tail_offset == offset;
+
   always_comb begin
-    last_better   = 1'b0;
-    last_hit      = 1'b0;
     before_offset = '0;
-    for (int unsigned k = 0; k < CACHE; k++) begin
-      if (USED_W'(k + 1) == cache.used) begin
-        last_better = better[k];
-        last_hit    = hit[k];
+    for (int unsigned k = 0; k + 1 < CACHE; k++) begin
+      if (live[k] && !live[k+1]) begin
+        before_offset = (k == 0) ? '0 : cache.entry[(k+CACHE-1)%CACHE].offset;
       end
-      if (USED_W'(k + 2) == cache.used) begin
-        before_offset = cache.entry[k].offset;
-      end
+    end
+    if (live[CACHE-1]) begin
+      before_offset = cache.entry[CACHE-2].offset;
     end
   end
 
@@ -364,6 +366,23 @@ module gob_topn_update
     kept_tail_pos[2] = (!tail_valid || last_better) ? op_tail_pos : tail_pos;
   end
 
+  // Compare both counts of the side with each cache size before the operation is known. The
+  // column is the count's change (one less, none, one more), which selects late.
+  always_comb begin
+    for (int choice = 0; choice < int'(STEPS); choice++) begin
+      for (int change = 0; change < 3; change++) begin
+        int bound;
+        bound = int'(cache.used) + choice - change;
+        total_past[choice][change] = bound < 0 || int'(row.total) > bound;
+        above_past[choice][change] = bound < 0 || int'(row.far_above) > bound;
+      end
+    end
+  end
+
+  assign total_step = creates ? 2'd2 : empties ? 2'd0 : 2'd1;
+  assign above_step = (creates && in_far && op_pos.above) ? 2'd2
+                    : (empties && in_far && op_pos.above) ? 2'd0 : 2'd1;
+
   // Prepare the append for each cache size the operation can leave (one less, the same, one
   // more), so that only a late select waits for the operation's compares
   always_comb begin
@@ -371,8 +390,8 @@ module gob_topn_update
       int base;
       base = int'(cache.used) + choice - 1;
       step_ok[choice]    = refill_valid && !gap && base >= 0
-                      && !(above_open && int'(far_above_op) > base)
-                      && base < int'(CACHE) && int'(total_op) > base
+                      && !(above_open && above_past[choice][above_step])
+                      && base < int'(CACHE) && total_past[choice][total_step]
                       && !(choice == 2 && appends_next);
       step_count[choice] = '0;
       if (step_ok[choice]) begin
@@ -400,30 +419,12 @@ module gob_topn_update
         step_tail[choice] = kept_tail[choice];
         step_tail_pos[choice] = kept_tail_pos[choice];
       end
+      step_used[choice] = USED_W'(unsigned'(base)) + step_count[choice];
+      step_live[choice] = live_of(step_used[choice]);
     end
   end
 
-  // Pick the prepared append: one less after a removal, one more after an insert with room
-  always_comb begin
-    if (do_remove) begin
-      chosen_count = step_count[0];
-      chosen_entry = step_entry[0];
-      chosen_tail = step_tail[0];
-      chosen_tail_pos = step_tail_pos[0];
-    end else if (do_insert && cache.used != USED_W'(CACHE)) begin
-      chosen_count = step_count[2];
-      chosen_entry = step_entry[2];
-      chosen_tail = step_tail[2];
-      chosen_tail_pos = step_tail_pos[2];
-    end else begin
-      chosen_count = step_count[1];
-      chosen_entry = step_entry[1];
-      chosen_tail = step_tail[1];
-      chosen_tail_pos = step_tail_pos[1];
-    end
-  end
-
-  // Append the levels that come next, as far as the cache has room
+  // Pick the prepared rows: one less after a removal, one more after an insert with room
   always_comb begin
     row_op            = row;
     row_op.base       = op ? slot_base : row.base;
@@ -431,17 +432,39 @@ module gob_topn_update
     row_op.total      = total_op;
     row_op.far_levels = far_op;
     row_op.far_above  = far_above_op;
-    row_op.cache.used = used_op + chosen_count;
-    for (int unsigned k = 0; k < CACHE; k++) begin
-      row_op.cache.entry[k] = (USED_W'(k) < used_op) ? after_op[k] : chosen_entry[k];
+    if (do_remove) begin
+      chosen_used = step_used[0];
+      chosen_live = step_live[0];
+      chosen_tail = step_tail[0];
+      chosen_tail_pos = step_tail_pos[0];
+      for (int unsigned k = 0; k < CACHE; k++) begin
+        row_op.cache.entry[k] = remove_live[k] ? remove_entry[k] : step_entry[0][k];
+      end
+    end else if (do_insert) begin
+      chosen_used = (cache.used != USED_W'(CACHE)) ? step_used[2] : step_used[1];
+      chosen_live = (cache.used != USED_W'(CACHE)) ? step_live[2] : step_live[1];
+      chosen_tail = (cache.used != USED_W'(CACHE)) ? step_tail[2] : step_tail[1];
+      chosen_tail_pos = (cache.used != USED_W'(CACHE)) ? step_tail_pos[2] : step_tail_pos[1];
+      for (int unsigned k = 0; k < CACHE; k++) begin
+        row_op.cache.entry[k] = insert_live[k] ? insert_entry[k] : step_entry[2][k];
+      end
+    end else begin
+      chosen_used = step_used[1];
+      chosen_live = step_live[1];
+      chosen_tail = step_tail[1];
+      chosen_tail_pos = step_tail_pos[1];
+      for (int unsigned k = 0; k < CACHE; k++) begin
+        row_op.cache.entry[k] = live[k] ? stay_entry[k] : step_entry[1][k];
+      end
     end
+    row_op.cache.used = chosen_used;
   end
 
   // Prepare the row that a far level refused by the far store leaves. It is the append alone,
   // so the refusal, which comes late in S11, only selects between two finished rows.
   always_comb begin
-    keep_ok = refill_valid && !gap && !(above_open && row.far_above > TOTAL_W'(cache.used))
-           && cache.used < USED_W'(CACHE) && TOTAL_W'(cache.used) < row.total;
+    keep_ok = refill_valid && !gap && !(above_open && above_past[1][1])
+           && !live[CACHE-1] && total_past[1][1];
     keep_count = '0;
     if (keep_ok) begin
       keep_count = (int'(appended) > int'(CACHE) - int'(cache.used))
@@ -463,9 +486,11 @@ module gob_topn_update
     row_keep.base       = op ? slot_base : row.base;
     row_keep.cache.used = cache.used + keep_count;
     for (int unsigned k = 0; k < CACHE; k++) begin
-      row_keep.cache.entry[k] = (USED_W'(k) < cache.used) ? cache.entry[k] : step_entry[1][k];
+      row_keep.cache.entry[k] = live[k] ? cache.entry[k] : step_entry[1][k];
     end
   end
+
+  assign keep_live = live_of(row_keep.cache.used);
 
   // Take the pulled far levels that still follow the tail. A window level past the tail comes
   // before every far level below the window, so it stops them. A tail ahead of the offset the
@@ -509,6 +534,8 @@ module gob_topn_update
     end
   end
 
+  assign merged_live = live_of(merged.used);
+
   // Append the refill row in a pull slot instead of merging when window levels follow the tail,
   // because no far level can come before them then
   assign merge_append = keep_ok && window_past_tail;
@@ -516,20 +543,24 @@ module gob_topn_update
   // Choose between the level operation, the row of a refused level and the merge of a pull slot
   always_comb begin
     row_next      = row_op;
+    live_next     = chosen_live;
     tail_next     = chosen_tail;
     tail_pos_next = chosen_tail_pos;
     if (FAR_LEVELS && refused) begin
       row_next      = row_keep;
+      live_next     = keep_live;
       tail_next     = keep_tail;
       tail_pos_next = keep_tail_pos;
     end
     if (merge) begin
       row_next       = row;
       row_next.cache = merged;
+      live_next      = merged_live;
       tail_next      = merged_tail;
       tail_pos_next  = merged_tail_pos;
       if (merge_append) begin
         row_next      = row_keep;
+        live_next     = keep_live;
         tail_next     = keep_tail;
         tail_pos_next = keep_tail_pos;
       end
