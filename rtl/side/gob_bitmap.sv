@@ -236,7 +236,7 @@ module gob_bitmap
   // Start the S11 loop from its own register, loaded with the last result when it is newest
   assign s11_row = row_s11;
 
-  // Set or clear the level's bit
+  // Set or clear the level's bit, or zero the row with the cache
   always_comb begin
     s11_bits = s11_row;
     if (bm.s11_set) begin
@@ -244,6 +244,9 @@ module gob_bitmap
     end
     if (bm.s11_clear) begin
       s11_bits[pipe.s[11].offset[RING_W-1:0]] = 1'b0;
+    end
+    if (bm.s11_zero) begin
+      s11_bits = '0;
     end
   end
 

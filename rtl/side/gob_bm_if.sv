@@ -26,6 +26,7 @@ interface gob_bm_if;
   logic [  LVL_RROW_W-1:0] s10_rrow;
   logic [WIN_BUCKET_W-1:0] s11_rotation;
   logic                    s11_op;
+  logic                    s11_zero;
   logic                    s11_set;
   logic                    s11_clear;
 
@@ -62,6 +63,7 @@ interface gob_bm_if;
       output s10_rrow,
       output s11_rotation,
       output s11_op,
+      output s11_zero,
       output s11_set,
       output s11_clear,
       input s11_pre_rank_bits,
@@ -91,6 +93,7 @@ interface gob_bm_if;
       input s10_rrow,
       input s11_rotation,
       input s11_op,
+      input s11_zero,
       input s11_set,
       input s11_clear,
       output s11_pre_rank_bits,

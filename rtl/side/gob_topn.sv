@@ -70,6 +70,7 @@ module gob_topn
   logic          [   FWD_DEPTH-1:0] written_valid;
   logic          [      BOOK_W-1:0] written_book        [FWD_DEPTH];
   logic          [   FWD_DEPTH-1:0] written_side;
+  logic          [   FWD_DEPTH-1:0] written_zero;
   gob_topn_row_t                    written_row         [FWD_DEPTH];
   logic          [    OFFSET_W-1:0] written_tail        [FWD_DEPTH];
   logic          [    OFFSET_W-1:0] s11_tail;
@@ -157,6 +158,7 @@ module gob_topn
   logic                             s11_set;
   logic                             s11_clear;
   logic                             eng_s11;
+  logic                             zero_s11;
   logic                             row_s11_op;
   logic                             merge_s11;
   logic          [WIN_BUCKET_W-1:0] s11_rotation;
@@ -247,7 +249,7 @@ module gob_topn
       for (int age = S6_FWD - 1; age >= 2; age--) begin
         if (written_valid[age-2] && written_book[age-2] == slot_book(
                 pipe.s[5]
-            ) && written_side[age-2] == 1'(side)) begin
+            ) && (written_side[age-2] == 1'(side) || written_zero[age-2])) begin
           s6_sel_next[side] = S6_FWD'(1'b1) << age;
         end
       end
@@ -255,9 +257,9 @@ module gob_topn
               pipe.s[11]
           ) == slot_book(
               pipe.s[5]
-          ) && slot_side(
+          ) && (slot_side(
               pipe.s[11]
-          ) == 1'(side)) begin
+          ) == 1'(side) || zero_s11)) begin
         s6_sel_next[side] = S6_FWD'(2);
       end
     end
@@ -270,7 +272,7 @@ module gob_topn
       for (int age = FWD_DEPTH - 1; age >= 1; age--) begin
         if (written_valid[age-1] && written_book[age-1] == slot_book(
                 pipe.s[10]
-            ) && written_side[age-1] == 1'(side)) begin
+            ) && (written_side[age-1] == 1'(side) || written_zero[age-1])) begin
           s11_sel_next[side] = FWD_DEPTH'(1'b1) << age;
         end
       end
@@ -278,9 +280,9 @@ module gob_topn
               pipe.s[11]
           ) == slot_book(
               pipe.s[10]
-          ) && slot_side(
+          ) && (slot_side(
               pipe.s[11]
-          ) == 1'(side)) begin
+          ) == 1'(side) || zero_s11)) begin
         s11_sel_next[side] = FWD_DEPTH'(1);
       end
     end
@@ -340,11 +342,11 @@ module gob_topn
       pipe.s[11]
   ) == slot_book(
       pipe.s[6]
-  ) && slot_side(
+  ) && (slot_side(
       pipe.s[11]
   ) == slot_side(
       pipe.s[6]
-  );
+  ) || zero_s11);
   assign s6_s10_older = pipe.s[10].valid && pipe.s[10].tracked && pipe.s[10].lvl_valid
                      && pipe.s[10].kind != SLOT_ENGINE && pipe.s[10].book == pipe.s[6].book
                      && pipe.s[10].side == pipe.s[6].side;
@@ -630,6 +632,7 @@ module gob_topn
   assign eng_s11 = row_engine(pipe.s[11]);
   assign row_s11_op = op_s11 || eng_s11;
   assign merge_s11 = FAR_LEVELS && eng_s11 && pipe.s[11].eng.pull_merge;
+  assign zero_s11 = eng_s11 && pipe.s[11].eng.side_zero;
 
   always_comb begin
     for (int unsigned side = 0; side < SIDES; side++) begin
@@ -648,6 +651,7 @@ module gob_topn
   assign s11_op_row = op_row_s11;
   assign bm.s11_rotation = s11_rotation;
   assign bm.s11_op = row_s11_op;
+  assign bm.s11_zero = zero_s11;
   assign bm.s11_set = s11_set;
   assign bm.s11_clear = s11_clear;
   assign win.in_far = op_s11 && s11_in_far;
@@ -675,6 +679,7 @@ module gob_topn
       .refill_rrow  (rrow_s11),
       .refill_lane  (lane_s11),
       .merge        (merge_s11),
+      .zero         (zero_s11),
       .merge_level  (rc_merge_level),
       .merge_from   (rc_merge_from),
       .refused      (op_s11 && level.far_full),
@@ -688,14 +693,19 @@ module gob_topn
       .tail_pos_next(s11_tail_pos)
   );
 
-  // Keep the rows written ahead of the RAM; an engine's row enters the record at age 1, once
-  // S12 has written it
+  // Keep the rows written ahead of the RAM. An engine's window write enters the record at age 1,
+  // once S12 has written it. A zeroing slot writes both sides, so it stands for both, and the
+  // S11 loop zeroes its row at once.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       written_valid <= '0;
     end else begin
       written_valid <= {written_valid[FWD_DEPTH-2:0], row_s11_op};
     end
+  end
+
+  always_ff @(posedge clk) begin
+    written_zero <= {written_zero[FWD_DEPTH-2:0], zero_s11};
   end
 
   always_ff @(posedge clk) begin

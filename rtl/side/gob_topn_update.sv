@@ -26,6 +26,7 @@ module gob_topn_update
     input  logic          [ LVL_RROW_W-1:0] refill_rrow,
     input  gob_level_t                      refill_lane  [LVL_PER_ROW],
     input  logic                            merge,
+    input  logic                            zero,
     input  gob_pulled_t   [PULL_LEVELS-1:0] merge_level,
     input  logic          [   OFFSET_W-1:0] merge_from,
     input  logic                            refused,
@@ -564,6 +565,12 @@ module gob_topn_update
         tail_next     = keep_tail;
         tail_pos_next = keep_tail_pos;
       end
+    end
+    if (zero) begin
+      row_next      = '0;
+      live_next     = '0;
+      tail_next     = '0;
+      tail_pos_next = '0;
     end
   end
 

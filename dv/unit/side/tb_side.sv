@@ -1257,6 +1257,18 @@ module tb_side;
     run_queue();
   endtask
 
+  // Queue a slot that zeroes both sides of a book among the events, as a CLEAR does
+  task automatic push_zero(input int book_id, input logic side);
+    tb_slot_t entry;
+    entry = engine_slot(book_id, int'(side));
+    entry.slot.engine = ENG_SNAP;
+    entry.slot.eng.side_zero = 1'b1;
+    queue.push_back(entry);
+    for (int zero_side = 0; zero_side < 2; zero_side++) begin
+      planned[zero_side][book_id].delete();
+    end
+  endtask
+
   // Fill a side with single-order levels at a fixed spacing
   task automatic fill_side(input int book_id, input logic side, input int first, input int step,
                            input int levels);
@@ -1304,6 +1316,29 @@ module tb_side;
       end
     end
     scenario("six removals sparse");
+
+`ifndef SIDE_WITH_LEVEL
+    // A zeroing slot between slots of both sides of its book, and right ahead of each side. The
+    // level store of the other build is zeroed by the snapshot engine's own walk, so it runs here
+    // only.
+    fill_side(2, SIDE_ASK, 4, 3, 6);
+    fill_side(2, SIDE_BID, 40, -3, 6);
+    scenario("fill book 2 for a zeroing slot");
+    push_add(2, SIDE_ASK, 5, 21);
+    push_add(2, SIDE_BID, 38, 22);
+    push_zero(2, SIDE_BID);
+    push_add(2, SIDE_ASK, 8, 23);
+    push_add(2, SIDE_BID, 35, 24);
+    scenario("zeroing slot between both sides");
+    push_add(2, SIDE_ASK, 11, 25);
+    push_zero(2, SIDE_ASK);
+    push_add(2, SIDE_ASK, 14, 26);
+    push_add(2, SIDE_BID, 30, 27);
+    push_zero(2, SIDE_ASK);
+    push_add(2, SIDE_BID, 29, 28);
+    push_add(2, SIDE_ASK, 17, 29);
+    scenario("slots right behind a zeroing slot");
+`endif
 
     // Burst on one book side
     fill_side(3, SIDE_ASK, 0, 1, 40);
