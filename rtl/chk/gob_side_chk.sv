@@ -30,6 +30,10 @@ module gob_side_chk
     input logic          [           1:0] view_mask,
     input logic                           pull_wait,
     input logic                           pull_req,
+    input logic                           pull_side,
+    input logic                           pull_second_req,
+    input logic          [  OFFSET_W-1:0] pull_second_from,
+    input logic          [           1:0] hold,
     input logic                           publish_op,
     input logic                           publish_side,
     input logic          [   TOTAL_W-1:0] publish_total,
@@ -226,6 +230,17 @@ module gob_side_chk
   ) && (view_valid == (view_mask != 2'b00)));
   a_wait_with_pull :
   assert property (@(posedge clk) disable iff (!rst_n) pull_wait |-> pull_req);
+
+  // Every held view is named by a pull request of its own side in the same cycle
+  for (genvar held_side = 0; held_side < 2; held_side++) begin : g_hold_named
+    a_hold_named :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      hold[held_side] |-> (pull_req && pull_side == 1'(unsigned'(held_side)))
+                       || (pull_second_req && pull_side != 1'(unsigned'(held_side))));
+  end
+  a_second_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pull_second_req |-> pull_req && pull_wait && hold == 2'b11 && !$isunknown(pull_second_from));
 
   // The refill arrived too late to refill the cache completely
   c_cache_short :

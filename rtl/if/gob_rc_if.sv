@@ -31,6 +31,10 @@ interface gob_rc_if;
   // S12: the view of a side waits for its pull
   logic                pull_wait;
 
+  // S12: the slot holds the other side of pull_book too, which waits for a pull of its own
+  logic                pull_second_req;
+  logic [OFFSET_W-1:0] pull_second_from;
+
   // S11 of an engine slot with pull_merge: far levels past the tail, best first, the offset
   // they follow (the pull's pull_from), and the header of the side's latest event for a view
   // that waited
@@ -60,6 +64,8 @@ interface gob_rc_if;
     output pull_side,
     output pull_from,
     output pull_wait,
+    output pull_second_req,
+    output pull_second_from,
     input  merge_level,
     input  merge_from,
     input  merge_held,
@@ -87,6 +93,8 @@ interface gob_rc_if;
     input  pull_side,
     input  pull_from,
     input  pull_wait,
+    input  pull_second_req,
+    input  pull_second_from,
     output merge_level,
     output merge_from,
     output merge_held,

@@ -948,6 +948,8 @@ module gob_topn
       .pull_side     (rc.pull_side),
       .pull_from     (rc.pull_from),
       .pull_wait     (rc.pull_wait),
+      .pull_second_req (rc.pull_second_req),
+      .pull_second_from(rc.pull_second_from),
       .pull_late     (stat.pull_late),
       .hold          (hold_mask)
   );

@@ -36,6 +36,8 @@ module gob_topn_far
     output logic                            pull_side,
     output logic          [   OFFSET_W-1:0] pull_from,
     output logic                            pull_wait,
+    output logic                            pull_second_req,
+    output logic          [   OFFSET_W-1:0] pull_second_from,
     output logic                            pull_late,
     output logic          [            1:0] hold
 );
@@ -172,6 +174,11 @@ module gob_topn_far
       end
     end
   end
+
+  // Name the other side as well when the slot holds both, so that every held view has a pull
+  // of its own
+  assign pull_second_req  = hold[!pull_side] && pull_req;
+  assign pull_second_from = (hold_own && !pull_side == side) ? own_from : kept_tail[!pull_side];
 
   assign pull_wait = hold != '0;
   assign pull_late = pull_wait && !merge;

@@ -938,9 +938,20 @@ module tb_side;
       end
       owed[side][book_id] = 1'b1;
     end
+    if (rc_bus.pull_second_req === 1'b1) begin
+      int side;
+      side = 1 - int'(rc_bus.pull_side);
+      if (rc_bus.pull_wait !== 1'b1 || store[side][book_id].size() == 0
+          || (!entry.mask[side] && !owed[side][book_id])) begin
+        report($sformatf(
+               "book %0d side %0d: second view held with no far levels to wait for", book_id, side));
+      end
+      owed[side][book_id] = 1'b1;
+    end
     for (int side = 0; side < 2; side++) begin
       logic waited;
-      waited = rc_bus.pull_wait === 1'b1 && int'(rc_bus.pull_side) == side;
+      waited = (rc_bus.pull_wait === 1'b1 && int'(rc_bus.pull_side) == side)
+            || (rc_bus.pull_second_req === 1'b1 && int'(rc_bus.pull_side) != side);
       if (got[side]) begin
         checked_views++;
         if (view_bus.view[side] !== entry.view[side]) begin
@@ -1021,6 +1032,25 @@ module tb_side;
       if (rc_bus.pull_wait === 1'b1) begin
         pull[side][book_id].held = 1'b1;
       end
+    end
+    if (rc_bus.pull_second_req === 1'b1) begin
+      int side;
+      side = 1 - int'(rc_bus.pull_side);
+      if (!store[side][book_id].exists(int'(rc_bus.pull_second_from))
+          && int'(rc_bus.pull_second_from) != ((side == SIDE_ASK) ? 0 : int'(RANGE_TICKS) - 1)) begin
+        report($sformatf("book %0d side %0d: second pull from %0d is not a level", book_id, side,
+                         rc_bus.pull_second_from));
+      end
+      if (!pull[side][book_id].active) begin
+        pull[side][book_id].active = 1'b1;
+        pull[side][book_id].issued = 1'b0;
+        pull[side][book_id].from   = int'(rc_bus.pull_second_from);
+        pull[side][book_id].due    = int'(cycles) + $urandom_range(24, 1);
+        pull[side][book_id].locate    = entry.slot.evt.locate;
+        pull[side][book_id].seq       = entry.slot.evt.seq;
+        pull[side][book_id].timestamp = entry.slot.evt.timestamp;
+      end
+      pull[side][book_id].held = 1'b1;
     end
     for (int side = 0; side < 2; side++) begin
       if (pull[side][book_id].active && entry.slot.valid && entry.slot.kind != SLOT_ENGINE
@@ -1567,6 +1597,28 @@ module tb_side;
       end
     end
     scenario("pulls with concurrent slots");
+
+    // Both sides left short with far levels behind the window, then a change of book state that
+    // publishes both while their pulls are still out
+    clear_book(book_id);
+    for (int k = 1; k <= 3; k++) begin
+      push_add(book_id, SIDE_BID, center - k, 20 + k);
+      push_add(book_id, SIDE_ASK, center + k, 30 + k);
+    end
+    for (int k = 0; k < 6; k++) begin
+      push_add(book_id, SIDE_BID, center - 3 * WIN_TICKS - 2 * k, 40 + k);
+      push_add(book_id, SIDE_ASK, center + 3 * WIN_TICKS + 2 * k, 50 + k);
+    end
+    scenario("both sides with far levels behind the window");
+    for (int side = 0; side < 2; side++) begin
+      for (int k = 0; k < 4; k++) begin
+        push_remove(book_id, 1'(side), planned_level(book_id, 1'(side), 0));
+      end
+    end
+    push_slot(SLOT_EVENT, EV_ADD, book_id, SIDE_BID, 0, 1'b1, 0, 1'b0, 1'b0);
+    queue[$].state_changed = 1'b1;
+    queue[$].state = ST_STALE;
+    scenario("change of state while both views wait");
 
     // A CLEAR with both sides full, then fresh windows
     clear_book(book_id);
