@@ -130,11 +130,18 @@ module gob_bitmap
   end
 
   // S11: count the levels of the row written now up to the end of each rank row, so that the
-  // search of the next cycle waits only for the row of its tail
+  // search of the next cycle waits only for the row of its tail. The rows are counted in ring
+  // order and only the counts are put in rank order, to keep the wide reorder off this path.
   always_comb begin
+    logic [SUM_W-1:0] ring_count[ROWS];
     logic [SUM_W-1:0] sum[PREFIX_STEPS+1][ROWS];
     for (int unsigned row = 0; row < ROWS; row++) begin
-      sum[0][row] = SUM_W'(unsigned'($countones(bm.s11_rank_bits[row*LVL_PER_ROW+:LVL_PER_ROW])));
+      ring_count[row] = SUM_W'(unsigned'($countones(s11_bits[row*LVL_PER_ROW+:LVL_PER_ROW])));
+    end
+    for (int unsigned row = 0; row < ROWS; row++) begin
+      sum[0][row] = ring_count[ring_row_of_rank_row(
+          LVL_RROW_W'(row), bm.s11_rotation, slot_side(pipe.s[11])
+      )];
     end
     for (int unsigned step = 0; step < PREFIX_STEPS; step++) begin
       for (int unsigned row = 0; row < ROWS; row++) begin
