@@ -11,13 +11,11 @@ interface gob_bm_if;
   logic                    s6_from_valid;
   logic [      RING_W-1:0] s6_from_rank;
 
-  // S7: rows of the first levels past the cache tail, searched at S6 in the RAM or older row
-  // (0) and at S7 in the row written in the last cycle (1), so the select comes last
-  logic                    s7_from_valid;
-  logic [      RING_W-1:0] s7_from_rank;
-  logic [     S7_NEXT-1:0] s7_found          [2];
-  logic [  LVL_RROW_W-1:0] s7_rrow           [2] [S7_NEXT];
-  logic [NEXT_COUNT_W-1:0] s7_running        [2] [LVL_ROWS_PER_WIN];
+  // S7: rows of the first levels past the cache tail, searched at S6 in the RAM or older row,
+  // and the running level counts of that search
+  logic [     S7_NEXT-1:0] s7_found;
+  logic [  LVL_RROW_W-1:0] s7_rrow           [S7_NEXT];
+  logic [NEXT_COUNT_W-1:0] s7_running        [LVL_ROWS_PER_WIN];
 
   // S10: newest written row by its age at S11, the window it is ranked in and the refill row
   // read for the S11 slot, and the S11 level operation
@@ -53,8 +51,6 @@ interface gob_bm_if;
       output s6_rotation,
       output s6_from_valid,
       output s6_from_rank,
-      output s7_from_valid,
-      output s7_from_rank,
       input s7_found,
       input s7_rrow,
       input s7_running,
@@ -83,8 +79,6 @@ interface gob_bm_if;
       input s6_rotation,
       input s6_from_valid,
       input s6_from_rank,
-      input s7_from_valid,
-      input s7_from_rank,
       output s7_found,
       output s7_rrow,
       output s7_running,
