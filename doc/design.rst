@@ -180,8 +180,8 @@ A beat handshaken in cycle ``t`` is in stage ``n`` in cycle ``t + n``.
        rows back, refill search on the older row.
      - csr, hazard, side
    * - S7
-     - Window check and cache membership. Refill search on the row
-       written in the last cycle, refill request registered.
+     - Window check and cache membership. Refill row predicted from the S6
+       search and the older slots, refill request registered.
      - side
    * - S8
      - Level row read presented. Refill row read on the second port.
@@ -966,6 +966,13 @@ the flag is set, or when the merge changed its view, with ``merge_locate``,
 ``merge_seq`` and ``merge_timestamp`` as the header and the base kept in
 the row.
 
+A slot can hold both sides of its book, for example a change of book state
+while both caches are short of far levels. ``pull_req`` then names one side,
+and ``pull_second_req`` with ``pull_second_from`` names the other side of
+``pull_book`` in the same cycle, so that every held view has a request of
+its own. The second request is always held. The side checker asserts that
+every held side is named by one of the two requests (``a_hold_named``).
+
 The S11 loop passes the owed flag through unchanged and S12 sets or clears
 it. A slot that takes its row from the slot right ahead of it therefore
 takes the flag from that slot's S12 result, kept in a register.
@@ -995,18 +1002,21 @@ other slot, so a later slot of the book side sees their writes.
        The far count becomes the side's level count less the levels of the
        new bitmap. The cache is left as it is
    * - ``side_zero``
-     - S12
-     - Writes both sides' bitmap and top-N rows of ``cmd.book`` to empty
+     - S11, S12
+     - Empties both sides' bitmap and top-N rows of ``cmd.book``. The S11
+       loop passes on empty rows, and the record of written rows takes the
+       slot for both sides, so a slot of either side right behind it starts
+       from empty rows. The rows are written at S12
    * - ``pull_merge``
      - S8, S11
      - Reads a refill row at S8, merges the pulled levels or appends the
        refill row into the cache of ``cmd.side`` at S11, and publishes a
        held view at S12
 
-An engine write reaches the rows at S12, after the next slot's S11 loop has
-started. The slot right behind a ``side_we`` or ``side_zero`` must therefore
-not belong to the same book side, and a ``side_re`` must follow such a
-write of its book by at least nine slots. Parked books and the engines' wait
+A window write reaches the rows at S12, after the next slot's S11 loop has
+started. The slot right behind a ``side_we`` must therefore not belong to
+the same book side, and a ``side_re`` must follow a ``side_we`` or
+``side_zero`` of its book by at least nine slots. Parked books and the engines' wait
 for quiet give this to every slot except a pull merge, so the pull engine
 must not issue a merge for a book that a recentering engine is working on.
 A recentering engine must also wait until no far pull of its book is
@@ -1021,7 +1031,7 @@ Refill
 Every slot reads one refill row on the level store's second port. The refill
 search runs at S6 and S7 from registered state, and the request is a
 register at S8. The row is the next non-empty row past the rows already
-requested by older slots of the same book side, predicted from up to four
+requested by older slots of the same book side, predicted from up to five
 of those slots while they are in flight. With far levels, a slot that
 creates a window level and finds nothing else to read takes its own row,
 chosen at S8 so that the prediction's path is left as it was. Back-to-back removals at
@@ -1033,7 +1043,20 @@ stage keeps its own record of the last eight rows written and picks the
 older ones a stage early. The S11 loop starts from its own register, loaded
 with the last result when the slot ahead wrote the same side, and the places
 it needs (the cache tail, the slot's own level and the refill lanes) are
-computed at S10.
+computed at S10. Beside the row the loop keeps the cache tail and a mask of
+the entries in use, so it decodes no count. The bitmap before the operation,
+ranked at S10, gives the refill lanes, the gap check and the window levels
+past the tail, and only the slot's own bit is patched in at S11. The entries
+that an insert, a removal and an update would leave, and the compares of the
+level counts with each cache size the operation can leave, are all prepared
+before the operation is known and picked by it.
+
+The S6 search cannot see the row that the slot right ahead of it writes in
+the same cycle. The prediction therefore starts from the row before that one
+and takes the slot right ahead, then in S12 with its level operation exact,
+as one more older slot, so the whole prediction runs from registers at S7.
+It places the rows of the older slots in the running level counts of the
+search and follows the next level one-hot.
 
 The refill row is a prediction, and one row can hold fewer levels than a
 slot needs, for example after a recenter has placed window levels behind a

@@ -17,26 +17,12 @@ Tests
   with one rescan), and the deletes keep removing the levels it finds, so its list never fills
   early. Publishing every view would need far levels to reach the cache at one per slot, where a
   pull merges in one engine slot. The same case passes in the no-far build (``case_deep_side``).
-- test ``rc_random_s71``: the side stage's bound assertion ``a_view_full`` fires. A view runs short
-  of window levels that lie past the cache tail while books recenter and other books trade on far
-  levels, because the refill row is predicted and not chained by levels (see Weaknesses).
-- test ``rc_random_tob_s75``: as ``rc_random_s71``.
-- test ``rc_random_pnr_s74``: book 2 publishes four bid levels where five are due, at the make pnr
-  size, with no far pull asked for the side (as ``rc_random_s72``).
-- test ``rc_random_s72``: book 18 publishes four bid levels while it holds six. Its cache ends in
-  far levels above the window, so the refill append is refused, and the window level past the tail
-  keeps the side from asking for a pull or holding the view.
-- test ``case_far_pull_unknown_id``: a DELETE of an order that is not live arrives while a late far
-  pull holds the bid view, and the held update carries that DELETE's ``seq``. The event reaches no
-  order, so it belongs to neither side, and the update should carry the last DELETE of the bid
-  side. The same happens with the beat's side bit set to ask.
-- test ``rc_random_pnr_s73``: the side stage's bound assertion ``a_view_full`` fires, as in
-  ``rc_random_s71``, at the make pnr size. Before the pull backlog was added, a held bid update of
-  book 12 carried the ``seq`` of a DELETE of an unknown order (as ``case_far_pull_unknown_id``).
-- test ``case_far_pull_many_sides``: books 4 to 7 stop publishing after the third of their eight
-  back-to-back deletes, once their views need a far level past the cache, right behind the same
-  deletes on books 0 to 3. Their final views never arrive, as in ``far_full`` and
-  ``rc_evict_race`` before the pull backlog. With 400 idle cycles between the books the case passes.
+- test ``rc_random_pnr_s74``: the side stage's assertion ``a_cache_best`` fires on book 4's asks,
+  whose cache skips the far levels 6298, 6304 and 6305. A far pull asked for from 6305 waited about
+  490 cycles in the queue, and a request of the side from 6295 replaced its ``pull_from`` after its
+  merge slot had been granted. The merge then carried the levels past 6305 under
+  ``merge_from`` 6295, so the side stage appended them behind 6295. The pull engine must keep the
+  offset that its list follows on ``merge_from``.
 
 Targets
 -------
@@ -55,12 +41,12 @@ Targets
 Weaknesses
 ----------
 
-- The side stage predicts its refill row at S7 from the slots in flight, instead of keeping the
-  refill rows of the older slots and choosing the next row by levels, and every slot appends from
-  its own row only. The dense-book cases of five removals of the best (``case_rc_dense_drain``,
-  ``case_refill_dense_chain``) publish five levels, but one row can bring in too few levels, most
-  often after a recenter has moved far levels behind a short cache into the window. The view is
-  then held until pull slots have appended the missing rows, and those events publish late.
+- The refill row is not chosen by levels. Each slot predicts one row at S7 from the next levels
+  past the cache tail that its S6 search sees and the older slots of its side in flight, and
+  appends from that row only. Back-to-back removals of the best read successive rows, so the dense-book cases of five
+  removals (``case_rc_dense_drain``, ``case_refill_dense_chain``) publish five levels, but a slot
+  that needs levels from more than one row, most often after a recenter has moved far levels
+  behind a short cache into the window, holds its view until pull slots have appended them.
 - A CLEAR beyond the epoch budget can wait up to two pass boundaries of the sweepers, about 20,000
   cycles at full size in the random rebuild test, with its snapshot events in the park queue. A
   fifth CLEAR that finds every queue held by such a wait keeps the input stopped as long.
@@ -74,11 +60,9 @@ Weaknesses
 - When a change of book state holds a side that already waits in the pull backlog, the backlog
   keeps the header of that side's own latest event, so the merge can publish the new state under
   an older sequence number.
-- A merge slot of a far pull that was requested before a CLEAR of its book passed S12 carries no
-  levels and publishes nothing, but the issue stage can grant it fewer than nine slots after the
-  CLEAR's ``side_zero`` slot. The side stage keeps only one side of a ``side_zero`` slot in its
-  record of written rows, and none at the first age, so such a merge can start from the row before
-  the zeroing and write it back. No test reaches this order.
+- A slot that holds both sides of a book raises a second pull request (``pull_second_req``) for
+  the other side, but the pull engine does not take it yet. Until it does, that view is published
+  only by a merge that its own side asks for later.
 
 Features not yet built
 ----------------------
