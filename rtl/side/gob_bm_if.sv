@@ -14,7 +14,7 @@ interface gob_bm_if;
   // S7: rows of the first levels past the cache tail, searched at S6 in the RAM or older row,
   // and the running level counts of that search
   logic [     S7_NEXT-1:0] s7_found;
-  logic [  LVL_RROW_W-1:0] s7_rrow           [S7_NEXT];
+  logic [  LVL_RROW_W-1:0] s7_rrow           [         S7_NEXT];
   logic [NEXT_COUNT_W-1:0] s7_running        [LVL_ROWS_PER_WIN];
 
   // S10: newest written row by its age at S11, the window it is ranked in and the refill row
@@ -35,7 +35,7 @@ interface gob_bm_if;
   logic [ LVL_PER_ROW-1:0] s11_refill_bits;
 
   // S6: both sides' rows for an engine read
-  logic [   WIN_TICKS-1:0] s6_bits           [2];
+  logic [   WIN_TICKS-1:0] s6_bits           [               2];
 
   // S12: engine writes of the S12 side, its buckets before and after the slot in ring order, and
   // its occupancy after the slot in rank order

@@ -440,11 +440,11 @@ module gob_topn
   // behind the far levels of a partial cache is appended there. The choice is made at S8 to
   // keep it off the prediction's path, and the prediction of later slots sees only predicted
   // rows.
-  assign s7_own_row   = FAR_LEVELS && pipe.s[7].lvl_add && pipe.s[7].lvl_cnt && !win.rd_far;
+  assign s7_own_row = FAR_LEVELS && pipe.s[7].lvl_add && pipe.s[7].lvl_cnt && !win.rd_far;
 
   // Read the row of the first level past the tail for a pull merge, which appends it when
   // window levels follow the tail
-  assign merge_s7     = FAR_LEVELS && row_engine(pipe.s[7]) && pipe.s[7].eng.pull_merge;
+  assign merge_s7   = FAR_LEVELS && row_engine(pipe.s[7]) && pipe.s[7].eng.pull_merge;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -452,9 +452,8 @@ module gob_topn
       refill_pred_s8  <= 1'b0;
       refill_merge_s8 <= 1'b0;
     end else begin
-      refill_req_s8   <= (op_s7 && (s7_want || s7_own_row))
-                      || (merge_s7 && bm.s7_found[0]);
-      refill_pred_s8 <= op_s7 && s7_want;
+      refill_req_s8   <= (op_s7 && (s7_want || s7_own_row)) || (merge_s7 && bm.s7_found[0]);
+      refill_pred_s8  <= op_s7 && s7_want;
       refill_merge_s8 <= merge_s7;
     end
   end
@@ -927,39 +926,39 @@ module gob_topn
       .TOPN_LEVELS(TOPN_LEVELS),
       .FAR_LEVELS (FAR_LEVELS)
   ) u_far (
-      .op            (op_s12),
-      .window_write  (we_s12),
-      .merge         (merge_s12),
-      .side          (side_s12),
-      .pre_win       (pre_win_s12),
-      .pre_far       (pre_far_s12),
-      .pre_best_valid(pre_best_valid_s12),
-      .pre_best      (pre_best_s12),
-      .pre_buckets   (bm.s12_pre_buckets),
-      .win_bucket    (row_built_s12.win_bucket),
-      .total         (row_built_s12.total),
-      .far_levels    (row_built_s12.far_levels),
-      .far_above     (row_built_s12.far_above),
-      .owed          (owed_s12),
-      .cache         (row_built_s12.cache),
-      .post_buckets  (bm.s12_post_buckets),
-      .rank_bits     (bm.s12_rank_bits),
-      .tail_pos      (tail_pos_s12),
-      .shown_used    (post_s12[side_s12].used),
-      .kept_used     (kept_used_s12),
-      .kept_total    (kept_total_s12),
-      .kept_tail     (kept_tail_s12),
-      .publish       (publish_pre),
-      .trig          (rc.trig),
-      .trig_jump     (rc.trig_jump),
-      .pull_req      (rc.pull_req),
-      .pull_side     (rc.pull_side),
-      .pull_from     (rc.pull_from),
-      .pull_wait     (rc.pull_wait),
+      .op              (op_s12),
+      .window_write    (we_s12),
+      .merge           (merge_s12),
+      .side            (side_s12),
+      .pre_win         (pre_win_s12),
+      .pre_far         (pre_far_s12),
+      .pre_best_valid  (pre_best_valid_s12),
+      .pre_best        (pre_best_s12),
+      .pre_buckets     (bm.s12_pre_buckets),
+      .win_bucket      (row_built_s12.win_bucket),
+      .total           (row_built_s12.total),
+      .far_levels      (row_built_s12.far_levels),
+      .far_above       (row_built_s12.far_above),
+      .owed            (owed_s12),
+      .cache           (row_built_s12.cache),
+      .post_buckets    (bm.s12_post_buckets),
+      .rank_bits       (bm.s12_rank_bits),
+      .tail_pos        (tail_pos_s12),
+      .shown_used      (post_s12[side_s12].used),
+      .kept_used       (kept_used_s12),
+      .kept_total      (kept_total_s12),
+      .kept_tail       (kept_tail_s12),
+      .publish         (publish_pre),
+      .trig            (rc.trig),
+      .trig_jump       (rc.trig_jump),
+      .pull_req        (rc.pull_req),
+      .pull_side       (rc.pull_side),
+      .pull_from       (rc.pull_from),
+      .pull_wait       (rc.pull_wait),
       .pull_second_req (rc.pull_second_req),
       .pull_second_from(rc.pull_second_from),
-      .pull_late     (stat.pull_late),
-      .hold          (hold_mask)
+      .pull_late       (stat.pull_late),
+      .hold            (hold_mask)
   );
 
   assign rc.trig_book = book_s12;

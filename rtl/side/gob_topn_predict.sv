@@ -10,38 +10,38 @@ module gob_topn_predict
     input  logic [       STEPS-1:0] older,
     input  logic [       STEPS-1:0] removal,
     input  logic [       STEPS-1:0] adding,
-    input  logic [    OFFSET_W-1:0] own_offset  [  STEPS],
+    input  logic [    OFFSET_W-1:0] own_offset  [           STEPS],
     input  logic [       STEPS-1:0] older_refill,
-    input  logic [  LVL_RROW_W-1:0] older_rrow  [  STEPS],
+    input  logic [  LVL_RROW_W-1:0] older_rrow  [           STEPS],
     input  logic [      USED_W-1:0] used,
     input  logic [WIN_BUCKET_W-1:0] rotation,
     input  logic [      RING_W-1:0] tail_offset,
     input  logic [     S7_NEXT-1:0] found,
-    input  logic [  LVL_RROW_W-1:0] rrow        [S7_NEXT],
+    input  logic [  LVL_RROW_W-1:0] rrow        [         S7_NEXT],
     input  logic [NEXT_COUNT_W-1:0] running     [LVL_ROWS_PER_WIN],
     output logic                    want,
     output logic [  LVL_RROW_W-1:0] want_rrow
 );
 
-  logic [    RING_W-1:0] own_rank      [STEPS];
-  logic [LVL_RROW_W-1:0] own_rrow      [STEPS];
-  logic [LVL_RROW_W-1:0] own_rank_row  [STEPS];
-  logic                  tail_valid;
-  logic [    RING_W-1:0] tail_rank;
-  logic [LVL_RROW_W-1:0] tail_rrow;
-  logic [     STEPS-1:0] hit_tail;
-  logic [   S7_NEXT-1:0] hit_next      [STEPS];
-  logic [LVL_RROW_W-1:0] older_rank_row[STEPS];
-  logic [NEXT_COUNT_W-1:0] older_count [STEPS];
-  logic [NEXT_COUNT_W-1:0] older_ahead [STEPS];
-  logic [NEXT_COUNT_W-1:0] own_count   [STEPS];
-  logic [   S7_NEXT-1:0] before_next   [STEPS];
-  logic [     STEPS-1:0] hit_own       [STEPS];
-  logic [     STEPS-1:0] before_own    [STEPS];
-  logic [   S7_NEXT-1:0] next_level;
-  logic                  tail_back;
-  logic                  ahead;
-  logic [     STEPS-1:0] ahead_src;
+  logic [      RING_W-1:0] own_rank      [STEPS];
+  logic [  LVL_RROW_W-1:0] own_rrow      [STEPS];
+  logic [  LVL_RROW_W-1:0] own_rank_row  [STEPS];
+  logic                    tail_valid;
+  logic [      RING_W-1:0] tail_rank;
+  logic [  LVL_RROW_W-1:0] tail_rrow;
+  logic [       STEPS-1:0] hit_tail;
+  logic [     S7_NEXT-1:0] hit_next      [STEPS];
+  logic [  LVL_RROW_W-1:0] older_rank_row[STEPS];
+  logic [NEXT_COUNT_W-1:0] older_count   [STEPS];
+  logic [NEXT_COUNT_W-1:0] older_ahead   [STEPS];
+  logic [NEXT_COUNT_W-1:0] own_count     [STEPS];
+  logic [     S7_NEXT-1:0] before_next   [STEPS];
+  logic [       STEPS-1:0] hit_own       [STEPS];
+  logic [       STEPS-1:0] before_own    [STEPS];
+  logic [     S7_NEXT-1:0] next_level;
+  logic                    tail_back;
+  logic                    ahead;
+  logic [       STEPS-1:0] ahead_src;
 
   // Place the older levels and the tail as last written
   always_comb begin
