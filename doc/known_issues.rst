@@ -35,9 +35,12 @@ Tests
   book STALE, shows its fifth level 9 ticks below the fourth (423/1) where the model has a level 4
   ticks below (996/1), so a level is missing from the view. The testbench's counter reads moved the
   reset under traffic, and the earlier schedule did not reach this order.
-- test ``rc_random_pnr_s74``: the side stage's assertion ``a_cache_best`` fires at cycle 50,155,
-  because the number of window levels ahead of the cache tail and the number of cached window
-  levels differ after a slot, at the make pnr size under recentering with far traffic.
+- test ``rc_random_pnr_s74``: the side stage's assertion ``a_cache_best`` fires on book 4's asks,
+  whose cache skips the far levels 6298, 6304 and 6305. A far pull asked for from 6305 waited about
+  490 cycles in the queue, and a request of the side from 6295 replaced its ``pull_from`` after its
+  merge slot had been granted. The merge then carried the levels past 6305 under
+  ``merge_from`` 6295, so the side stage appended them behind 6295. The pull engine must keep the
+  offset that its list follows on ``merge_from``.
 
 Targets
 -------
@@ -57,12 +60,12 @@ Targets
 Weaknesses
 ----------
 
-- The side stage predicts its refill row at S7 from the slots in flight, instead of keeping the
-  refill rows of the older slots and choosing the next row by levels, and every slot appends from
-  its own row only. The dense-book cases of five removals of the best (``case_rc_dense_drain``,
-  ``case_refill_dense_chain``) publish five levels, but one row can bring in too few levels, most
-  often after a recenter has moved far levels behind a short cache into the window. The view is
-  then held until pull slots have appended the missing rows, and those events publish late.
+- The refill row is not chosen by levels. Each slot predicts one row at S7 from the next levels
+  past the cache tail that its S6 search sees and the older slots of its side in flight, and
+  appends from that row only. Back-to-back removals of the best read successive rows, so the dense-book cases of five
+  removals (``case_rc_dense_drain``, ``case_refill_dense_chain``) publish five levels, but a slot
+  that needs levels from more than one row, most often after a recenter has moved far levels
+  behind a short cache into the window, holds its view until pull slots have appended them.
 - A CLEAR beyond the epoch budget can wait up to two pass boundaries of the sweepers, about 20,000
   cycles at full size in the random rebuild test, with its snapshot events in the park queue. A
   fifth CLEAR that finds every queue held by such a wait keeps the input stopped as long.
@@ -76,11 +79,6 @@ Weaknesses
 - When a change of book state holds a side that already waits in the pull backlog, the backlog
   keeps the header of that side's own latest event, so the merge can publish the new state under
   an older sequence number.
-- A merge slot of a far pull that was requested before a CLEAR of its book passed S12 carries no
-  levels and publishes nothing, but the issue stage can grant it fewer than nine slots after the
-  CLEAR's ``side_zero`` slot. The side stage keeps only one side of a ``side_zero`` slot in its
-  record of written rows, and none at the first age, so such a merge can start from the row before
-  the zeroing and write it back. No test reaches this order.
 - ``gob_hazard`` keeps a parameter ``PARK_ON_CLEAR`` that no build or harness changes any more.
   It is to be removed once the level update proof, which no longer needs it, is decided.
 - The specification leaves some counts open, so the testbench checks them by bounds only: whether
@@ -92,6 +90,9 @@ Weaknesses
   testbench excuses late runs of views from the counters rather than update by update.
 - The throughput tests run the stated mix with the window free to recenter, and perform about 250
   slides, although the stated mix has no recentering. They measure 1.00 slots per cycle with it.
+- A slot that holds both sides of a book raises a second pull request (``pull_second_req``) for
+  the other side, but the pull engine does not take it yet. Until it does, that view is published
+  only by a merge that its own side asks for later.
 
 Features not yet built
 ----------------------

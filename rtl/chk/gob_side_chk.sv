@@ -16,6 +16,8 @@ module gob_side_chk
     input logic          [  OFFSET_W-1:0] offset,
     input logic                           in_far,
     input gob_topn_row_t                  row,
+    input logic          [TOPN_CACHE-1:0] row_live,
+    input logic          [  OFFSET_W-1:0] row_tail_kept,
     input gob_tail_pos_t                  tail_pos,
     input gob_topn_row_t                  row_next,
     input logic          [  OFFSET_W-1:0] tail_next,
@@ -28,11 +30,15 @@ module gob_side_chk
     input logic          [           1:0] view_mask,
     input logic                           pull_wait,
     input logic                           pull_req,
+    input logic                           pull_side,
+    input logic                           pull_second_req,
+    input logic          [  OFFSET_W-1:0] pull_second_from,
+    input logic          [           1:0] hold,
     input logic                           publish_op,
     input logic                           publish_side,
     input logic          [   TOTAL_W-1:0] publish_total,
-    input logic          [   TOTAL_W-1:0] kept_total   [2],
-    input logic          [    USED_W-1:0] shown_used   [2]
+    input logic          [   TOTAL_W-1:0] kept_total      [2],
+    input logic          [    USED_W-1:0] shown_used      [2]
 );
 
   logic [OFFSET_W-1:0] entry_key        [TOPN_CACHE];
@@ -174,6 +180,10 @@ module gob_side_chk
     op && row.cache.used != '0 |-> tail_pos == pos_of(
       row_tail, row.win_bucket, side
   ));
+  a_live_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) op |-> row_live == live_of(
+      row.cache.used
+  ) && (row.cache.used == '0 || row_tail_kept == row_tail));
   a_tail_rank_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
     op && row_next.cache.used != '0
@@ -220,6 +230,19 @@ module gob_side_chk
   ) && (view_valid == (view_mask != 2'b00)));
   a_wait_with_pull :
   assert property (@(posedge clk) disable iff (!rst_n) pull_wait |-> pull_req);
+
+  // Every held view is named by a pull request of its own side in the same cycle
+  for (genvar held_side = 0; held_side < 2; held_side++) begin : g_hold_named
+    a_hold_named :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      hold[held_side] |-> (pull_req && pull_side == 1'(unsigned'(held_side)))
+                       || (pull_second_req && pull_side != 1'(unsigned'(held_side))));
+  end
+  a_second_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pull_second_req |-> pull_req && pull_wait && hold == 2'b11 && !$isunknown(
+      pull_second_from
+  ));
 
   // The refill arrived too late to refill the cache completely
   c_cache_short :

@@ -19,7 +19,7 @@ module gob_bitmap
   logic     [      BOOK_W-1:0] walk_book;
 
   logic     [       SIDES-1:0] ram_re;
-  bm_row_t                     ram_rdata    [    SIDES];
+  bm_row_t                     ram_rdata       [           SIDES];
   logic     [       SIDES-1:0] ram_we;
   logic     [      BOOK_W-1:0] ram_waddr;
   bm_row_t                     ram_wdata;
@@ -29,7 +29,7 @@ module gob_bitmap
   bm_bits_t                    row_s9;
   bm_bits_t                    row_s10;
   bm_bits_t                    row_s11;
-  bm_bits_t                    written      [FWD_DEPTH];
+  bm_bits_t                    written         [       FWD_DEPTH];
   logic                        op_s12;
   logic     [      BOOK_W-1:0] book_s12;
   logic                        side_s12;
@@ -38,14 +38,15 @@ module gob_bitmap
   bm_bits_t                    s6_row;
   bm_bits_t                    s6_rank_bits;
   logic     [     S7_NEXT-1:0] s6_found;
-  logic     [  LVL_RROW_W-1:0] s6_rank_row  [  S7_NEXT];
+  logic     [  LVL_RROW_W-1:0] s6_rank_row     [         S7_NEXT];
+  logic     [NEXT_COUNT_W-1:0] s6_running      [LVL_ROWS_PER_WIN];
   bm_bits_t                    written_rank;
-  logic     [WIN_BUCKET_W-1:0] rotation_s7;
-  logic     [     S7_NEXT-1:0] s7_found;
-  logic     [  LVL_RROW_W-1:0] s7_rank_row  [  S7_NEXT];
 
   bm_bits_t                    s11_row;
   bm_bits_t                    s11_bits;
+  bm_bits_t                    s10_row;
+  bm_bits_t                    pre_rank_s11;
+  logic     [ LVL_PER_ROW-1:0] refill_bits_s11;
 
   // Reorder ring bits into search rank order
   function automatic logic [WIN_TICKS-1:0] rank_order(
@@ -97,45 +98,21 @@ module gob_bitmap
   gob_bm_rowfind #(
       .NTH(S7_NEXT)
   ) u_rowfind (
-      .rank_bits (s6_rank_bits),
-      .from_valid(bm.s6_from_valid),
-      .from_rank (bm.s6_from_rank),
-      .found     (s6_found),
-      .rank_row  (s6_rank_row)
+      .rank_bits    (s6_rank_bits),
+      .from_valid   (bm.s6_from_valid),
+      .from_rank    (bm.s6_from_rank),
+      .found        (s6_found),
+      .rank_row     (s6_rank_row),
+      .running_count(s6_running)
   );
 
   always_ff @(posedge clk) begin
-    bm.s7_found[0] <= s6_found;
+    bm.s7_found   <= s6_found;
+    bm.s7_running <= s6_running;
     for (int unsigned nth = 0; nth < S7_NEXT; nth++) begin
-      bm.s7_rank_row[0][nth] <= s6_rank_row[nth];
-      bm.s7_rrow[0][nth] <= ring_row_of_rank_row(
-          s6_rank_row[nth], bm.s6_rotation, slot_side(pipe.s[6])
-      );
+      bm.s7_rrow[nth] <=
+          ring_row_of_rank_row(s6_rank_row[nth], bm.s6_rotation, slot_side(pipe.s[6]));
     end
-  end
-
-  // S7: search the row written in the last cycle alike, for a slot right behind its writer
-  gob_bm_rowfind #(
-      .NTH(S7_NEXT)
-  ) u_rowfind_last (
-      .rank_bits (written_rank),
-      .from_valid(bm.s7_from_valid),
-      .from_rank (bm.s7_from_rank),
-      .found     (s7_found),
-      .rank_row  (s7_rank_row)
-  );
-
-  // Use the S7 window, which a slot right behind the writer shares with it
-  always_comb begin
-    bm.s7_found[1] = s7_found;
-    for (int unsigned nth = 0; nth < S7_NEXT; nth++) begin
-      bm.s7_rank_row[1][nth] = s7_rank_row[nth];
-      bm.s7_rrow[1][nth] = ring_row_of_rank_row(s7_rank_row[nth], rotation_s7, pipe.s[7].side);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    rotation_s7 <= bm.s6_rotation;
   end
 
   // Carry the RAM row of the slot's own side to S10, where every newer written row is taken
@@ -144,21 +121,33 @@ module gob_bitmap
     row_s8  <= row_s7;
     row_s9  <= row_s8;
     row_s10 <= row_s9;
-    row_s11 <= row_s10;
+  end
+
+  // S10: take the newest written row for the S11 slot, and rank it and pick its refill lanes
+  // ahead of the loop. A side placed by the S11 slot is empty, so the window it is ranked in
+  // does not matter.
+  always_comb begin
+    s10_row = row_s10;
     for (int age = FWD_DEPTH - 1; age >= 1; age--) begin
       if (bm.s10_fwd_sel[age]) begin
-        row_s11 <= (age == 1) ? bits_s12 : written[age-1];
+        s10_row = (age == 1) ? bits_s12 : written[age-1];
       end
     end
     if (bm.s10_fwd_sel[0]) begin
-      row_s11 <= s11_bits;
+      s10_row = s11_bits;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    row_s11         <= s10_row;
+    pre_rank_s11    <= rank_order(s10_row, bm.s10_rotation, slot_side(pipe.s[10]));
+    refill_bits_s11 <= s10_row[{bm.s10_rrow, LVL_SLOT_W'(0)}+:LVL_PER_ROW];
   end
 
   // Start the S11 loop from its own register, loaded with the last result when it is newest
   assign s11_row = row_s11;
 
-  // Set or clear the level's bit
+  // Set or clear the level's bit, or zero the row with the cache
   always_comb begin
     s11_bits = s11_row;
     if (bm.s11_set) begin
@@ -167,9 +156,13 @@ module gob_bitmap
     if (bm.s11_clear) begin
       s11_bits[pipe.s[11].offset[RING_W-1:0]] = 1'b0;
     end
+    if (bm.s11_zero) begin
+      s11_bits = '0;
+    end
   end
 
-  assign bm.s11_pre_rank_bits = rank_order(s11_row, bm.s11_rotation, slot_side(pipe.s[11]));
+  assign bm.s11_pre_rank_bits = pre_rank_s11;
+  assign bm.s11_refill_bits = refill_bits_s11;
   assign bm.s11_rank_bits = rank_order(s11_bits, bm.s11_rotation, slot_side(pipe.s[11]));
 
   // Take an engine's row at S12, and keep it in the record of written rows from age 1 on

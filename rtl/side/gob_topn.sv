@@ -70,6 +70,7 @@ module gob_topn
   logic          [   FWD_DEPTH-1:0] written_valid;
   logic          [      BOOK_W-1:0] written_book        [FWD_DEPTH];
   logic          [   FWD_DEPTH-1:0] written_side;
+  logic          [   FWD_DEPTH-1:0] written_zero;
   gob_topn_row_t                    written_row         [FWD_DEPTH];
   logic          [    OFFSET_W-1:0] written_tail        [FWD_DEPTH];
   logic          [    OFFSET_W-1:0] s11_tail;
@@ -100,23 +101,23 @@ module gob_topn
   logic                             s7_last_older;
   logic                             s7_s11_older;
   logic                             op_s7;
-  logic          [       OLDER-1:0] s7_older;
-  logic          [       OLDER-1:0] s7_removal;
-  logic          [       OLDER-1:0] s7_adding;
-  logic          [    OFFSET_W-1:0] s7_own_offset       [    OLDER];
-  logic          [       OLDER-1:0] s7_older_refill;
-  logic          [  LVL_RROW_W-1:0] s7_older_rrow       [    OLDER];
+  logic          [    S7_OLDER-1:0] s7_older;
+  logic          [    S7_OLDER-1:0] s7_removal;
+  logic          [    S7_OLDER-1:0] s7_adding;
+  logic          [    OFFSET_W-1:0] s7_own_offset       [ S7_OLDER];
+  logic          [    S7_OLDER-1:0] s7_older_refill;
+  logic          [  LVL_RROW_W-1:0] s7_older_rrow       [ S7_OLDER];
+  logic                             removal_s12;
+  logic                             adding_s12;
+  logic                             refill_s12;
+  logic          [  LVL_RROW_W-1:0] rrow_s12;
   logic                             s7_want;
   logic                             s7_own_row;
   logic          [  LVL_RROW_W-1:0] s7_want_rrow;
-  logic          [      RING_W-1:0] written_tail_rank;
-  logic          [             1:0] s7_want_source;
-  logic          [  LVL_RROW_W-1:0] s7_want_rrow_source [        2];
   logic                             refill_req_s8;
   logic                             refill_pred_s8;
   logic                             merge_s7;
   logic                             refill_merge_s8;
-  logic                             written_tail_open;
   logic          [  LVL_RROW_W-1:0] pred_rrow_s8;
   logic          [  LVL_RROW_W-1:0] own_rrow_s8;
   logic                             refill_side_s8;
@@ -140,6 +141,9 @@ module gob_topn
   logic          [       SIDES-1:0] s11_last;
   gob_topn_row_t                    op_row_s11;
   gob_tail_pos_t                    op_tail_pos_s11;
+  logic          [  TOPN_CACHE-1:0] op_live_s11;
+  logic          [    OFFSET_W-1:0] op_tail_s11;
+  logic          [  TOPN_CACHE-1:0] s11_live;
   logic          [    OFFSET_W-1:0] s10_tail;
   logic          [    BUCKET_W-1:0] s10_win;
   logic          [    BUCKET_W-1:0] s10_pick_win;
@@ -154,6 +158,7 @@ module gob_topn
   logic                             s11_set;
   logic                             s11_clear;
   logic                             eng_s11;
+  logic                             zero_s11;
   logic                             row_s11_op;
   logic                             merge_s11;
   logic          [WIN_BUCKET_W-1:0] s11_rotation;
@@ -244,7 +249,7 @@ module gob_topn
       for (int age = S6_FWD - 1; age >= 2; age--) begin
         if (written_valid[age-2] && written_book[age-2] == slot_book(
                 pipe.s[5]
-            ) && written_side[age-2] == 1'(side)) begin
+            ) && (written_side[age-2] == 1'(side) || written_zero[age-2])) begin
           s6_sel_next[side] = S6_FWD'(1'b1) << age;
         end
       end
@@ -252,9 +257,9 @@ module gob_topn
               pipe.s[11]
           ) == slot_book(
               pipe.s[5]
-          ) && slot_side(
+          ) && (slot_side(
               pipe.s[11]
-          ) == 1'(side)) begin
+          ) == 1'(side) || zero_s11)) begin
         s6_sel_next[side] = S6_FWD'(2);
       end
     end
@@ -267,7 +272,7 @@ module gob_topn
       for (int age = FWD_DEPTH - 1; age >= 1; age--) begin
         if (written_valid[age-1] && written_book[age-1] == slot_book(
                 pipe.s[10]
-            ) && written_side[age-1] == 1'(side)) begin
+            ) && (written_side[age-1] == 1'(side) || written_zero[age-1])) begin
           s11_sel_next[side] = FWD_DEPTH'(1'b1) << age;
         end
       end
@@ -275,9 +280,9 @@ module gob_topn
               pipe.s[11]
           ) == slot_book(
               pipe.s[10]
-          ) && slot_side(
+          ) && (slot_side(
               pipe.s[11]
-          ) == 1'(side)) begin
+          ) == 1'(side) || zero_s11)) begin
         s11_sel_next[side] = FWD_DEPTH'(1);
       end
     end
@@ -337,11 +342,11 @@ module gob_topn
       pipe.s[11]
   ) == slot_book(
       pipe.s[6]
-  ) && slot_side(
+  ) && (slot_side(
       pipe.s[11]
   ) == slot_side(
       pipe.s[6]
-  );
+  ) || zero_s11);
   assign s6_s10_older = pipe.s[10].valid && pipe.s[10].tracked && pipe.s[10].lvl_valid
                      && pipe.s[10].kind != SLOT_ENGINE && pipe.s[10].book == pipe.s[6].book
                      && pipe.s[10].side == pipe.s[6].side;
@@ -364,74 +369,82 @@ module gob_topn
     end
   end
 
-  // S7: classify the older slots of the side in flight, oldest first. The oldest has its level
-  // operation, the others only the sign of their count change.
+  // S7: classify the older slots of the side in flight, oldest first. The oldest is the slot
+  // right ahead that wrote the row the S6 search could not see, now in S12 with its level
+  // operation exact, and the next has its level operation, the others only the sign of their
+  // count change.
   assign op_s7 = pipe.s[7].valid && pipe.s[7].tracked && pipe.s[7].lvl_valid
               && pipe.s[7].kind != SLOT_ENGINE;
 
-  always_comb begin
-    s7_older[0]   = s7_s11_older && level.valid;
-    s7_removal[0] = level.old_level.count != '0 && level.new_level.count == '0;
-    s7_adding[0]  = level.old_level.count == '0 && level.new_level.count != '0;
-    for (int unsigned k = 1; k < OLDER; k++) begin
-      s7_older[k]   = pipe.side_older[OLDER-1-k] && pipe.s[11-k].kind != SLOT_ENGINE;
-      s7_removal[k] = !pipe.s[11-k].lvl_add && pipe.s[11-k].lvl_cnt;
-      s7_adding[k]  = pipe.s[11-k].lvl_add && pipe.s[11-k].lvl_cnt;
-    end
-    for (int unsigned k = 0; k < OLDER; k++) begin
-      s7_own_offset[k] = pipe.s[11-k].offset;
-    end
-  end
-
-  assign s7_older_refill  = {refill_pred_s8, refill_s9, refill_s10, refill_s11};
-  assign s7_older_rrow[0] = rrow_s11;
-  assign s7_older_rrow[1] = rrow_s10;
-  assign s7_older_rrow[2] = rrow_s9;
-  assign s7_older_rrow[3] = pred_rrow_s8;
-
-  // Search the row written in the last cycle from its own tail, and from the window's start past
-  // an empty cache or a tail above the window
   always_ff @(posedge clk) begin
-    written_tail_rank <= s11_tail_pos.below ? '1 : s11_tail_pos.rank;
-    written_tail_open <= s11_tail_pos.above || s11_next.cache.used == '0;
+    removal_s12 <= level.old_level.count != '0 && level.new_level.count == '0;
+    adding_s12  <= level.old_level.count == '0 && level.new_level.count != '0;
+    rrow_s12    <= rrow_s11;
   end
 
-  assign bm.s7_from_rank  = written_tail_rank;
-  assign bm.s7_from_valid = !written_tail_open;
-
-  // Predict for the older row and for the row written in the last cycle, and pick late
-  for (genvar source = 0; source < 2; source++) begin : g_predict
-    gob_topn_predict u_predict (
-        .side        (pipe.s[7].side),
-        .older       (s7_older),
-        .removal     (s7_removal),
-        .adding      (s7_adding),
-        .own_offset  (s7_own_offset),
-        .older_refill(s7_older_refill),
-        .older_rrow  (s7_older_rrow),
-        .used        ((source == 0) ? s7_used : written_row[0].cache.used),
-        .rotation    (s7_rotation),
-        .tail_offset ((source == 0) ? s7_tail : written_tail[0][RING_W-1:0]),
-        .found       (bm.s7_found[source]),
-        .rrow        (bm.s7_rrow[source]),
-        .rank_row    (bm.s7_rank_row[source]),
-        .want        (s7_want_source[source]),
-        .want_rrow   (s7_want_rrow_source[source])
-    );
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refill_s12 <= 1'b0;
+    end else begin
+      refill_s12 <= refill_s11;
+    end
   end
 
-  assign s7_want      = s7_last_older ? s7_want_source[1] : s7_want_source[0];
-  assign s7_want_rrow = s7_last_older ? s7_want_rrow_source[1] : s7_want_rrow_source[0];
+  always_comb begin
+    s7_older[0]   = s7_last_older && op_s12;
+    s7_removal[0] = removal_s12;
+    s7_adding[0]  = adding_s12;
+    s7_older[1]   = s7_s11_older && level.valid;
+    s7_removal[1] = level.old_level.count != '0 && level.new_level.count == '0;
+    s7_adding[1]  = level.old_level.count == '0 && level.new_level.count != '0;
+    for (int unsigned k = 2; k < S7_OLDER; k++) begin
+      s7_older[k]   = pipe.side_older[S7_OLDER-1-k] && pipe.s[12-k].kind != SLOT_ENGINE;
+      s7_removal[k] = !pipe.s[12-k].lvl_add && pipe.s[12-k].lvl_cnt;
+      s7_adding[k]  = pipe.s[12-k].lvl_add && pipe.s[12-k].lvl_cnt;
+    end
+    for (int unsigned k = 0; k < S7_OLDER; k++) begin
+      s7_own_offset[k] = pipe.s[12-k].offset;
+    end
+  end
+
+  assign s7_older_refill  = {refill_pred_s8, refill_s9, refill_s10, refill_s11, refill_s12};
+  assign s7_older_rrow[0] = rrow_s12;
+  assign s7_older_rrow[1] = rrow_s11;
+  assign s7_older_rrow[2] = rrow_s10;
+  assign s7_older_rrow[3] = rrow_s9;
+  assign s7_older_rrow[4] = pred_rrow_s8;
+
+  // Predict from the S6 search alone, so that the prediction starts from registers. The row that
+  // the slot right ahead wrote is taken as one more older slot.
+  gob_topn_predict #(
+      .STEPS(S7_OLDER)
+  ) u_predict (
+      .side        (pipe.s[7].side),
+      .older       (s7_older),
+      .removal     (s7_removal),
+      .adding      (s7_adding),
+      .own_offset  (s7_own_offset),
+      .older_refill(s7_older_refill),
+      .older_rrow  (s7_older_rrow),
+      .used        (s7_used),
+      .rotation    (s7_rotation),
+      .tail_offset (s7_tail),
+      .found       (bm.s7_found),
+      .rrow        (bm.s7_rrow),
+      .running     (bm.s7_running),
+      .want        (s7_want),
+      .want_rrow   (s7_want_rrow)
+  );
 
   // Read the slot's own row when nothing else follows the tail, so that a new window level
   // behind the far levels of a partial cache is appended there. The choice is made at S8 to
   // keep it off the prediction's path, and the prediction of later slots sees only predicted
   // rows.
-  assign s7_own_row   = FAR_LEVELS && pipe.s[7].lvl_add && pipe.s[7].lvl_cnt && !win.rd_far;
+  assign s7_own_row = FAR_LEVELS && pipe.s[7].lvl_add && pipe.s[7].lvl_cnt && !win.rd_far;
 
   // Read the row of the first level past the tail for a pull merge, which appends it when
   // window levels follow the tail
-  assign merge_s7     = FAR_LEVELS && row_engine(pipe.s[7]) && pipe.s[7].eng.pull_merge;
+  assign merge_s7   = FAR_LEVELS && row_engine(pipe.s[7]) && pipe.s[7].eng.pull_merge;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -439,9 +452,8 @@ module gob_topn
       refill_pred_s8  <= 1'b0;
       refill_merge_s8 <= 1'b0;
     end else begin
-      refill_req_s8   <= (op_s7 && (s7_want || s7_own_row))
-                      || (merge_s7 && bm.s7_found[s7_last_older][0]);
-      refill_pred_s8 <= op_s7 && s7_want;
+      refill_req_s8   <= (op_s7 && (s7_want || s7_own_row)) || (merge_s7 && bm.s7_found[0]);
+      refill_pred_s8  <= op_s7 && s7_want;
       refill_merge_s8 <= merge_s7;
     end
   end
@@ -464,7 +476,7 @@ module gob_topn
   always_ff @(posedge clk) begin
     refill_side_s8 <= slot_side(pipe.s[7]);
     refill_book_s8 <= slot_book(pipe.s[7]);
-    pred_rrow_s8   <= merge_s7 ? bm.s7_rrow[s7_last_older][0] : s7_want_rrow;
+    pred_rrow_s8   <= merge_s7 ? bm.s7_rrow[0] : s7_want_rrow;
     own_rrow_s8    <= pipe.s[7].offset[RING_W-1:LVL_SLOT_W];
   end
 
@@ -550,16 +562,22 @@ module gob_topn
     end
   end
 
+  // Keep the row's tail and its entries in use beside it, so that the loop decodes no count
   always_ff @(posedge clk) begin
     op_row_s11 <= rows_s10[slot_side(pipe.s[10])];
+    op_live_s11 <= live_of(rows_s10[slot_side(pipe.s[10])].cache.used);
+    op_tail_s11 <= s10_tail;
     op_tail_pos_s11 <= pos_of(s10_tail, s10_win, slot_side(pipe.s[10]));
     for (int age = FWD_DEPTH - 1; age >= 1; age--) begin
       if (s11_sel_next[slot_side(pipe.s[10])][age]) begin
-        op_row_s11 <= fwd_row[age-1];
+        op_row_s11  <= fwd_row[age-1];
+        op_live_s11 <= live_of(fwd_row[age-1].cache.used);
       end
     end
     if (s11_sel_next[slot_side(pipe.s[10])][0]) begin
       op_row_s11      <= s11_next;
+      op_live_s11     <= s11_live;
+      op_tail_s11     <= s11_tail;
       op_tail_pos_s11 <= s11_tail_pos;
     end
   end
@@ -621,6 +639,7 @@ module gob_topn
   assign eng_s11 = row_engine(pipe.s[11]);
   assign row_s11_op = op_s11 || eng_s11;
   assign merge_s11 = FAR_LEVELS && eng_s11 && pipe.s[11].eng.pull_merge;
+  assign zero_s11 = eng_s11 && pipe.s[11].eng.side_zero;
 
   always_comb begin
     for (int unsigned side = 0; side < SIDES; side++) begin
@@ -634,9 +653,12 @@ module gob_topn
       pipe.s[11].offset, pipe.s[11].side
   ) [WIN_BUCKET_W-1:0] : s11_op_row.win_bucket[WIN_BUCKET_W-1:0];
   assign bm.s10_fwd_sel = s11_sel_next[slot_side(pipe.s[10])];
+  assign bm.s10_rotation = s10_rotation;
+  assign bm.s10_rrow = rrow_s10;
   assign s11_op_row = op_row_s11;
   assign bm.s11_rotation = s11_rotation;
   assign bm.s11_op = row_s11_op;
+  assign bm.s11_zero = zero_s11;
   assign bm.s11_set = s11_set;
   assign bm.s11_clear = s11_clear;
   assign win.in_far = op_s11 && s11_in_far;
@@ -645,6 +667,8 @@ module gob_topn
       .FAR_LEVELS(FAR_LEVELS)
   ) u_update (
       .row          (s11_op_row),
+      .row_live     (op_live_s11),
+      .row_tail     (op_tail_s11),
       .slot_base    (base_s11),
       .tail_pos     (op_tail_pos_s11),
       .op_pos       (op_pos_s11),
@@ -657,11 +681,12 @@ module gob_topn
       .old_count    (level.old_level.count),
       .new_level    (level.new_level),
       .pre_rank_bits(bm.s11_pre_rank_bits),
-      .rank_bits    (bm.s11_rank_bits),
+      .refill_bits  (bm.s11_refill_bits),
       .refill_valid (refill_s11 && (op_s11 || merge_s11)),
       .refill_rrow  (rrow_s11),
       .refill_lane  (lane_s11),
       .merge        (merge_s11),
+      .zero         (zero_s11),
       .merge_level  (rc_merge_level),
       .merge_from   (rc_merge_from),
       .refused      (op_s11 && level.far_full),
@@ -670,18 +695,24 @@ module gob_topn
       .clear_bit    (s11_clear),
       .win_next     (s11_win_next),
       .row_next     (s11_next),
+      .live_next    (s11_live),
       .tail_next    (s11_tail),
       .tail_pos_next(s11_tail_pos)
   );
 
-  // Keep the rows written ahead of the RAM; an engine's row enters the record at age 1, once
-  // S12 has written it
+  // Keep the rows written ahead of the RAM. An engine's window write enters the record at age 1,
+  // once S12 has written it. A zeroing slot writes both sides, so it stands for both, and the
+  // S11 loop zeroes its row at once.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       written_valid <= '0;
     end else begin
       written_valid <= {written_valid[FWD_DEPTH-2:0], row_s11_op};
     end
+  end
+
+  always_ff @(posedge clk) begin
+    written_zero <= {written_zero[FWD_DEPTH-2:0], zero_s11};
   end
 
   always_ff @(posedge clk) begin
@@ -895,37 +926,39 @@ module gob_topn
       .TOPN_LEVELS(TOPN_LEVELS),
       .FAR_LEVELS (FAR_LEVELS)
   ) u_far (
-      .op            (op_s12),
-      .window_write  (we_s12),
-      .merge         (merge_s12),
-      .side          (side_s12),
-      .pre_win       (pre_win_s12),
-      .pre_far       (pre_far_s12),
-      .pre_best_valid(pre_best_valid_s12),
-      .pre_best      (pre_best_s12),
-      .pre_buckets   (bm.s12_pre_buckets),
-      .win_bucket    (row_built_s12.win_bucket),
-      .total         (row_built_s12.total),
-      .far_levels    (row_built_s12.far_levels),
-      .far_above     (row_built_s12.far_above),
-      .owed          (owed_s12),
-      .cache         (row_built_s12.cache),
-      .post_buckets  (bm.s12_post_buckets),
-      .rank_bits     (bm.s12_rank_bits),
-      .tail_pos      (tail_pos_s12),
-      .shown_used    (post_s12[side_s12].used),
-      .kept_used     (kept_used_s12),
-      .kept_total    (kept_total_s12),
-      .kept_tail     (kept_tail_s12),
-      .publish       (publish_pre),
-      .trig          (rc.trig),
-      .trig_jump     (rc.trig_jump),
-      .pull_req      (rc.pull_req),
-      .pull_side     (rc.pull_side),
-      .pull_from     (rc.pull_from),
-      .pull_wait     (rc.pull_wait),
-      .pull_late     (stat.pull_late),
-      .hold          (hold_mask)
+      .op              (op_s12),
+      .window_write    (we_s12),
+      .merge           (merge_s12),
+      .side            (side_s12),
+      .pre_win         (pre_win_s12),
+      .pre_far         (pre_far_s12),
+      .pre_best_valid  (pre_best_valid_s12),
+      .pre_best        (pre_best_s12),
+      .pre_buckets     (bm.s12_pre_buckets),
+      .win_bucket      (row_built_s12.win_bucket),
+      .total           (row_built_s12.total),
+      .far_levels      (row_built_s12.far_levels),
+      .far_above       (row_built_s12.far_above),
+      .owed            (owed_s12),
+      .cache           (row_built_s12.cache),
+      .post_buckets    (bm.s12_post_buckets),
+      .rank_bits       (bm.s12_rank_bits),
+      .tail_pos        (tail_pos_s12),
+      .shown_used      (post_s12[side_s12].used),
+      .kept_used       (kept_used_s12),
+      .kept_total      (kept_total_s12),
+      .kept_tail       (kept_tail_s12),
+      .publish         (publish_pre),
+      .trig            (rc.trig),
+      .trig_jump       (rc.trig_jump),
+      .pull_req        (rc.pull_req),
+      .pull_side       (rc.pull_side),
+      .pull_from       (rc.pull_from),
+      .pull_wait       (rc.pull_wait),
+      .pull_second_req (rc.pull_second_req),
+      .pull_second_from(rc.pull_second_from),
+      .pull_late       (stat.pull_late),
+      .hold            (hold_mask)
   );
 
   assign rc.trig_book = book_s12;

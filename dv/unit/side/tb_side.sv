@@ -938,9 +938,21 @@ module tb_side;
       end
       owed[side][book_id] = 1'b1;
     end
+    if (rc_bus.pull_second_req === 1'b1) begin
+      int side;
+      side = 1 - int'(rc_bus.pull_side);
+      if (rc_bus.pull_wait !== 1'b1 || store[side][book_id].size() == 0
+          || (!entry.mask[side] && !owed[side][book_id])) begin
+        report($sformatf(
+               "book %0d side %0d: second view held with no far levels to wait for", book_id, side
+               ));
+      end
+      owed[side][book_id] = 1'b1;
+    end
     for (int side = 0; side < 2; side++) begin
       logic waited;
-      waited = rc_bus.pull_wait === 1'b1 && int'(rc_bus.pull_side) == side;
+      waited = (rc_bus.pull_wait === 1'b1 && int'(rc_bus.pull_side) == side)
+            || (rc_bus.pull_second_req === 1'b1 && int'(rc_bus.pull_side) != side);
       if (got[side]) begin
         checked_views++;
         if (view_bus.view[side] !== entry.view[side]) begin
@@ -1021,6 +1033,31 @@ module tb_side;
       if (rc_bus.pull_wait === 1'b1) begin
         pull[side][book_id].held = 1'b1;
       end
+    end
+    if (rc_bus.pull_second_req === 1'b1) begin
+      int side;
+      side = 1 - int'(rc_bus.pull_side);
+      if (!store[side][book_id].exists(
+              int'(rc_bus.pull_second_from)
+          ) && int'(rc_bus.pull_second_from) !=
+              ((side == SIDE_ASK) ? 0 : int'(RANGE_TICKS) - 1)) begin
+        report($sformatf(
+               "book %0d side %0d: second pull from %0d is not a level",
+               book_id,
+               side,
+               rc_bus.pull_second_from
+               ));
+      end
+      if (!pull[side][book_id].active) begin
+        pull[side][book_id].active    = 1'b1;
+        pull[side][book_id].issued    = 1'b0;
+        pull[side][book_id].from      = int'(rc_bus.pull_second_from);
+        pull[side][book_id].due       = int'(cycles) + $urandom_range(24, 1);
+        pull[side][book_id].locate    = entry.slot.evt.locate;
+        pull[side][book_id].seq       = entry.slot.evt.seq;
+        pull[side][book_id].timestamp = entry.slot.evt.timestamp;
+      end
+      pull[side][book_id].held = 1'b1;
     end
     for (int side = 0; side < 2; side++) begin
       if (pull[side][book_id].active && entry.slot.valid && entry.slot.kind != SLOT_ENGINE
@@ -1257,6 +1294,18 @@ module tb_side;
     run_queue();
   endtask
 
+  // Queue a slot that zeroes both sides of a book among the events, as a CLEAR does
+  task automatic push_zero(input int book_id, input logic side);
+    tb_slot_t entry;
+    entry = engine_slot(book_id, int'(side));
+    entry.slot.engine = ENG_SNAP;
+    entry.slot.eng.side_zero = 1'b1;
+    queue.push_back(entry);
+    for (int zero_side = 0; zero_side < 2; zero_side++) begin
+      planned[zero_side][book_id].delete();
+    end
+  endtask
+
   // Fill a side with single-order levels at a fixed spacing
   task automatic fill_side(input int book_id, input logic side, input int first, input int step,
                            input int levels);
@@ -1304,6 +1353,29 @@ module tb_side;
       end
     end
     scenario("six removals sparse");
+
+`ifndef SIDE_WITH_LEVEL
+    // A zeroing slot between slots of both sides of its book, and right ahead of each side. The
+    // level store of the other build is zeroed by the snapshot engine's own walk, so it runs here
+    // only.
+    fill_side(2, SIDE_ASK, 4, 3, 6);
+    fill_side(2, SIDE_BID, 40, -3, 6);
+    scenario("fill book 2 for a zeroing slot");
+    push_add(2, SIDE_ASK, 5, 21);
+    push_add(2, SIDE_BID, 38, 22);
+    push_zero(2, SIDE_BID);
+    push_add(2, SIDE_ASK, 8, 23);
+    push_add(2, SIDE_BID, 35, 24);
+    scenario("zeroing slot between both sides");
+    push_add(2, SIDE_ASK, 11, 25);
+    push_zero(2, SIDE_ASK);
+    push_add(2, SIDE_ASK, 14, 26);
+    push_add(2, SIDE_BID, 30, 27);
+    push_zero(2, SIDE_ASK);
+    push_add(2, SIDE_BID, 29, 28);
+    push_add(2, SIDE_ASK, 17, 29);
+    scenario("slots right behind a zeroing slot");
+`endif
 
     // Burst on one book side
     fill_side(3, SIDE_ASK, 0, 1, 40);
@@ -1532,6 +1604,28 @@ module tb_side;
       end
     end
     scenario("pulls with concurrent slots");
+
+    // Both sides left short with far levels behind the window, then a change of book state that
+    // publishes both while their pulls are still out
+    clear_book(book_id);
+    for (int k = 1; k <= 3; k++) begin
+      push_add(book_id, SIDE_BID, center - k, 20 + k);
+      push_add(book_id, SIDE_ASK, center + k, 30 + k);
+    end
+    for (int k = 0; k < 6; k++) begin
+      push_add(book_id, SIDE_BID, center - 3 * WIN_TICKS - 2 * k, 40 + k);
+      push_add(book_id, SIDE_ASK, center + 3 * WIN_TICKS + 2 * k, 50 + k);
+    end
+    scenario("both sides with far levels behind the window");
+    for (int side = 0; side < 2; side++) begin
+      for (int k = 0; k < 4; k++) begin
+        push_remove(book_id, 1'(side), planned_level(book_id, 1'(side), 0));
+      end
+    end
+    push_slot(SLOT_EVENT, EV_ADD, book_id, SIDE_BID, 0, 1'b1, 0, 1'b0, 1'b0);
+    queue[$].state_changed = 1'b1;
+    queue[$].state = ST_STALE;
+    scenario("change of state while both views wait");
 
     // A CLEAR with both sides full, then fresh windows
     clear_book(book_id);
