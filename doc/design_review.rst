@@ -175,8 +175,9 @@ First review
      - Only the bitmap bit and one cache insert, remove or update stay in the
        one-cycle loop. The refill search and merge move to S12.
      - ``case_exec_top_six`` shows the behaviour. The loop delay is a result of
-       ``make synth-default``, which has not been run on this release (known-
-       issues list, Targets), so no current run covers it.
+       ``make synth-nofar`` and ``make synth-default``. The loop still misses
+       the clock on the ideal-clock timing on this release (known-issues list,
+       Targets).
    * - R15
      - Six back-to-back EXECUTEs on the top six levels all read the same
        refill rows and drained the cache to four levels while the window held
@@ -237,11 +238,12 @@ followed.
        are still in flight, patched by later level writes, and S12 appends
        from all of them.
      - ``case_refill_dense_chain`` and ``case_rc_dense_drain``, which pass. The
-       fix is built only in part, because the side stage predicts its refill
-       row at S7 instead of keeping the rows of the older slots (known-issues
-       list, Weaknesses). ``rc_random_s71``, ``rc_random_tob_s75`` and
-       ``rc_random_pnr_s74`` fail on the bound assertion ``a_view_full`` for
-       that reason.
+       fix is built in another form. The side stage predicts its refill row at
+       S7 instead of keeping the rows of the older slots, and a view that one
+       row leaves short is held until pull slots append the missing rows
+       (known-issues list, Weaknesses). The random recentering tests
+       ``rc_random_s71``, ``rc_random_tob_s75`` and ``rc_random_s72`` pass with
+       the bound assertion ``a_view_full`` on every published view.
    * - R19
      - A fifth CLEAR in a burst. After a feed restart five CLEARs arrive on
        consecutive beats. Four bind the park queues, and the fifth reaches S3
@@ -309,8 +311,8 @@ followed.
        flight that may remove a cached level.
      - ``case_refill_dense_chain`` (seven ADDs to level 70, then five EXECUTEs
        of the best) and ``case_rc_dense_drain``, which pass. As for R18, the
-       refill row is not chosen by levels in this release, and the
-       ``rc_random`` failures named there remain.
+       refill row is not chosen by levels in this release, and a view that
+       one row leaves short is held for pull slots instead.
    * - R25
      - A second gap is lost. Gap G1 flags every side, and book B's update U
        is formatted with the flag and held at the output. Meanwhile another
@@ -336,10 +338,8 @@ followed.
        triggers after 0 to 159 idle cycles. By the far hash of the design
        description the ADD's level shares its bank 0 row with an evicted level,
        and in 80 rounds the two evicted levels share it too. Every level is
-       then read back by a partial EXECUTE. ``rc_evict_race``, which evicts
-       full buckets under far ADDs of 29 books, fails on this release with 48
-       book sides never published with their final view, and its cause has not
-       been found.
+       then read back by a partial EXECUTE. ``rc_evict_race`` evicts full
+       buckets under far ADDs of 29 books and passes.
    * - R27
      - No pull starts past a window tail. The cache holds 1200 to 1193, all
        in the window, with far levels at 900 and 800. Deletes and executes
@@ -350,11 +350,9 @@ followed.
      - A pull starts whenever the cache holds fewer than eight levels, no
        window level lies past its tail and the side has more far levels than
        the cache holds.
-     - ``case_far_pull_window_tail``. Two tests that fail on this release show
-       related faults. In ``rc_random_s72`` the refill append is refused behind
-       far levels above the window and the view stays short. In
-       ``case_far_pull_many_sides`` the views of four sides that need far
-       levels at once are never published again.
+     - ``case_far_pull_window_tail``, with ``rc_random_s72`` (a refill append
+       behind far levels above the window) and ``case_far_pull_many_sides``
+       (four sides that need far levels at once), which pass.
    * - R28
      - A pulled level goes stale. A pull reads far level 2950 with quantity
        100, an ADD of 50 at 2950 then writes 150 to the far store only, the
@@ -369,13 +367,10 @@ Open rows
 ---------
 
 Every row names a covering test that exists and reaches its failing case.
-Five findings are not closed on this release:
+Three findings are not closed on this release:
 
-* R14 has no timing run, because synthesis has not been run on the far
-  store, recentering and rebuild.
-* R18 and R24 are fixed only in part. Their directed cases pass, but the
-  random recentering tests named under R18 fail on the view bound.
-* R26 passes its directed cases, while ``rc_evict_race`` fails for a reason
-  not yet found.
-* R27 passes its directed case, while ``case_far_pull_many_sides`` shows
-  far pulls of several sides at once that never complete.
+* R14 has its timing run, but the side stage's loop still misses the clock
+  on the ideal-clock timing.
+* R18 and R24 are fixed in another form than the one in the table. Their
+  directed cases pass, but a view that one refill row leaves short is held
+  for pull slots, so its events publish late.
