@@ -64,7 +64,13 @@ module gob_conflate
   logic                          pop_same_book;
   logic                          book_dirty;
   logic [1:0]                    sides_held;
-  logic                          queue_room;
+  logic                          direct_open;
+  logic                          room_ready;
+  logic                          room_wait;
+  logic                          go_direct_ready;
+  logic                          go_direct_wait;
+  logic                          push_ready;
+  logic                          push_wait;
   logic                          go_direct;
   logic                          go_queued;
   logic                          push;
@@ -81,6 +87,10 @@ module gob_conflate
   logic [1:0]                    second_sides;
   logic [1:0]                    arrive_sides;
   logic [1:0]                    next_sides;
+  logic [1:0]                    head_sides;
+  logic                          marked_valid;
+  logic [BOOK_W-1:0]             marked_book;
+  logic [1:0]                    marked_sides;
   logic [1:0]                    pop_sides;
   logic                          fifo_empty;
   logic                          pop;
@@ -174,12 +184,21 @@ module gob_conflate
   assign sides_held    = pop_same_book ? 2'b00 : dirty_sides[view.book];
 
   // Allow at most one beat ahead of a direct update, so its first beat leaves at S14
-  assign queue_room = (queue_count <= QUEUE_CNT_W'(1'b1))
-                   || ((queue_count == QUEUE_CNT_W'(2'd2)) && dequeue);
+  assign room_ready = (queue_count <= QUEUE_CNT_W'(2'd2));
+  assign room_wait  = (queue_count <= QUEUE_CNT_W'(1'b1))
+                   || ((queue_count == QUEUE_CNT_W'(2'd2)) && !out_valid);
 
-  assign go_direct = fresh && fifo_empty && (fetch_valid == '0) && !book_dirty && queue_room;
+  // Decide for both values of m_axis_tready, which then only selects, to keep the port off the
+  // view and FIFO logic
+  assign direct_open     = fresh && fifo_empty && (fetch_valid == '0) && !book_dirty;
+  assign go_direct_ready = direct_open && room_ready;
+  assign go_direct_wait  = direct_open && room_wait;
+  assign push_ready      = fresh && !book_dirty && !go_direct_ready;
+  assign push_wait       = fresh && !book_dirty && !go_direct_wait;
+
+  assign go_direct = m_axis_tready ? go_direct_ready : go_direct_wait;
   assign go_queued = fresh && !go_direct;
-  assign push      = go_queued && !book_dirty;
+  assign push      = m_axis_tready ? push_ready : push_wait;
   assign conflated = (merge_side != 2'b00)
                   || (go_queued && ((sides_held & fresh_sides) != 2'b00));
 
@@ -226,20 +245,18 @@ module gob_conflate
   assign pop          = fifo_head_valid && (credits_used + 4'd2 <= 4'(QUEUE_DEPTH));
   assign store_read   = pop ? pop_sides : 2'b00;
 
+  assign new_sides = sides_held | fresh_sides;
+
   // Register the dirty sides of the next head book with the head, as the flags will stand then.
   // Both books that can become the head are looked up from registers, and the pop only picks
   // one, to keep the book lookup off the pop path.
   function automatic logic [1:0] sides_then(input logic [BOOK_W-1:0] next,
                                             input logic [1:0] flags);
-    if (go_queued && (view.book == next)) begin
-      return new_sides;
-    end else if (pop && (pop_book == next)) begin
+    if (pop && (pop_book == next)) begin
       return 2'b00;
     end
     return flags;
   endfunction
-
-  assign new_sides = sides_held | fresh_sides;
 
   always_comb begin
     second_sides = sides_then(second_book, dirty_sides[second_book]);
@@ -248,7 +265,7 @@ module gob_conflate
 
   always_comb begin
     if (fifo_head_valid && !pop) begin
-      next_sides = (go_queued && (view.book == pop_book)) ? new_sides : pop_sides;
+      next_sides = pop_sides;
     end else if (fifo_next_second) begin
       next_sides = second_sides;
     end else begin
@@ -258,11 +275,28 @@ module gob_conflate
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pop_sides <= 2'b00;
+      head_sides <= 2'b00;
     end else if (fifo_next_valid) begin
-      pop_sides <= next_sides;
+      head_sides <= next_sides;
     end
   end
+
+  // Hold each marking for a cycle and apply it to the head then. The head register misses the
+  // marking of the cycle before, because that cycle ends with the view, so the held copy takes
+  // its place. A marking in the pop cycle of its book came after the pop and is held too.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      marked_valid <= 1'b0;
+      marked_book  <= '0;
+      marked_sides <= 2'b00;
+    end else begin
+      marked_valid <= go_queued;
+      marked_book  <= view.book;
+      marked_sides <= new_sides;
+    end
+  end
+
+  assign pop_sides = (marked_valid && (marked_book == pop_book)) ? marked_sides : head_sides;
 
   // Publish stores; the second read port is not built, so its outputs stay open
   for (genvar side = 0; side < 2; side++) begin : g_store

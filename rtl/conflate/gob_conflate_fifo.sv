@@ -31,8 +31,7 @@ module gob_conflate_fifo #(
   logic [AW-1:0]      write_ptr;
   logic [AW-1:0]      read_ptr;
   logic [LEVEL_W-1:0] stored;
-  logic [LEVEL_W-1:0] stored_up;
-  logic [LEVEL_W-1:0] stored_down;
+  logic [LEVEL_W-1:0] stored_then [2];
   logic               read_issue;
   logic [2:1]         read_pending;
   logic [WIDTH-1:0]   read_data;
@@ -68,9 +67,10 @@ module gob_conflate_fifo #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Form both next levels ahead, so a late push only selects one
-  assign stored_up   = stored + 1'b1;
-  assign stored_down = stored - 1'b1;
+  // Form the next level for both push values, so the late push only selects one. Under an if on
+  // the push, synthesis shared the two adders and put the push ahead of the carry chain.
+  assign stored_then[0] = read_issue ? stored - 1'b1 : stored;
+  assign stored_then[1] = read_issue ? stored : stored + 1'b1;
 
   // Pointers and counts
   always_ff @(posedge clk) begin
@@ -87,11 +87,7 @@ module gob_conflate_fifo #(
       if (read_issue) begin
         read_ptr <= (read_ptr == AW'(DEPTH - 1)) ? '0 : read_ptr + 1'b1;
       end
-      if (push && !read_issue) begin
-        stored <= stored_up;
-      end else if (read_issue && !push) begin
-        stored <= stored_down;
-      end
+      stored <= stored_then[push];
 
       read_pending[1] <= read_issue;
       read_pending[2] <= read_pending[1];
