@@ -620,6 +620,11 @@ module gob_csr_tb;
     end
     rst_n = 1'b1;
 
+    // Wait a cycle after the release before the first access. The bus tasks read ready in the
+    // time step in which they raise valid, and a ready that rises with the release in that same
+    // step is a race that Verilator resolves to low, so the transfer was never seen taken.
+    @(negedge clk);
+
     // Hold a RAM access until the walk ends
     $display("gob_csr_tb: access during the init walk");
     fork
