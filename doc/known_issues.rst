@@ -25,12 +25,14 @@ Targets
 -------
 
 - Clock: every shipped build meets 2,350 ps only by synthesis's layout estimate, with a worst
-  slack of +4.2 ps at worst (``make synth-tob``) and +31.4 ps at best (``make synth-nofar``). The
-  ideal-clock timing before repair misses in every build, with a worst slack of -255.2 ps at best
-  (``make synth-pnr``) and -390.6 ps at worst (``make synth-nofar``). The misses are in the side
-  stage (refill-row prediction and the S11 loop), the rebuild's epoch counters, the order-table
-  stash writes, the far store's write buffer, engine port and recentering pull queue, the level
-  update and the conflation FIFO's dirty-side lookup. Layout has not been run.
+  slack of +0.3 ps at worst (``make synth-nofar`` on 822941f) and +11.3 ps at best
+  (``make synth-default`` on cc697bd). The ideal-clock timing before repair misses in every build,
+  with a worst slack of -248.0 ps at best (``make synth-pnr`` on 822941f) and -398.6 ps at worst
+  (``make synth-nofar`` on 822941f). The misses are in the side stage (refill-row prediction and
+  the S11 loop), the rebuild's epoch counters, the order-table stash writes, the far store's engine
+  port and recentering pull queue, the park state update, the level update, the per-book counter
+  write of the register block and the output queue's entry selects behind ``m_axis_tready``.
+  Layout has not been run.
 - Publication bound: a dirty side is published within 2 x NUM_BOOKS + 6 beats (1,030 at the default
   size), not the 1,024 that the plan first named.
 - The order-table fill target is met at the default size. At the formal size (16 entries) the table
@@ -73,8 +75,9 @@ Features not yet built
   the target all the same, because 28 of those tests fail in Verilator (26 on a Verilator fault in
   the hazard checker's ``a_req_held``, one crash and the ``csr`` unit test's watchdog), the 51 tests
   of the other size sets were not run, and the test plan's cover points have no covergroups. The
-  CSR unit (85.2% of lines, 83.5% of branches) and the far store (93.9%, 91.5%) are the least
-  covered.
+  ``csr`` watchdog was a race in its testbench at the reset release, which is now fixed, and the
+  test passes in Verilator, but coverage has not been measured again. The CSR unit (85.2% of lines,
+  83.5% of branches) and the far store (93.9%, 91.5%) are the least covered.
 - The proofs were run on the units before their last merge and not again on the merged design. The
   level sum proof is bounded (depths 19 and 14) and joined to the level update proof by an argument
   that is not machine-checked, the conflation proof is bounded at depths 9 and 23, and the park

@@ -108,13 +108,14 @@ ideal-clock figure is the worst path of the netlist before repair, with the cloc
 build meets the clock by the estimate and misses it on the ideal-clock paths, which the
 known-issues list describes. Layout has not been run.
 
-| Build | Make target | Worst slack, layout estimate | Worst slack, ideal clock | Cells | Area (um2) | Macros |
-| --- | --- | --- | --- | --- | --- | --- |
-| Default | `make synth-default` | +11.3 ps | -381.2 ps | 771,101 | 1,145,698 | 3,752 |
-| No far store | `make synth-nofar` | +31.4 ps | -390.6 ps | 584,781 | 967,888 | 3,200 |
-| Top of book | `make synth-tob` | +4.2 ps | -363.8 ps | 754,280 | 1,143,257 | 3,752 |
-| make pnr size | `make synth-pnr` | +5.5 ps | -255.2 ps | 381,791 | 117,372 | 220 |
+| Build | Make target | Measured on | Worst slack, layout estimate | Worst slack, ideal clock | Cells | Area (um2) | Macros |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| Default | `make synth-default` | cc697bd | +11.3 ps | -381.2 ps | 771,101 | 1,145,698 | 3,752 |
+| No far store | `make synth-nofar` | 822941f | +0.3 ps | -398.6 ps | 637,980 | 974,994 | 3,208 |
+| Top of book | `make synth-tob` | 822941f | +6.8 ps | -345.1 ps | 805,105 | 1,163,675 | 3,800 |
+| make pnr size | `make synth-pnr` | 822941f | +5.5 ps | -248.0 ps | 410,252 | 122,472 | 225 |
 
-The area includes the macros, which take 1,032,505 um2 of the default build. The no-far and
-top-of-book builds were synthesized before the last timing changes to the conflation and register
-blocks, so their figures for those two units are of the earlier logic.
+Each row was measured on the commit it names, and a later run of one build replaces its row alone.
+The area includes the macros. The default row, measured on cc697bd, predates the merge of the other
+units' fixes and the conflation changes of 822941f, so its figures for those units are of the earlier
+logic.
