@@ -25,14 +25,14 @@ Targets
 -------
 
 - Clock: every shipped build meets 2,350 ps only by synthesis's layout estimate, with a worst
-  slack of +0.3 ps at worst (``make synth-nofar`` on 822941f) and +11.3 ps at best
-  (``make synth-default`` on cc697bd). The ideal-clock timing before repair misses in every build,
+  slack of +0.3 ps at worst (``make synth-nofar`` on 822941f) and +6.8 ps at best
+  (``make synth-tob`` on 822941f). The ideal-clock timing before repair misses in every build,
   with a worst slack of -248.0 ps at best (``make synth-pnr`` on 822941f) and -398.6 ps at worst
   (``make synth-nofar`` on 822941f). The misses are in the side stage (refill-row prediction and
   the S11 loop), the rebuild's epoch counters, the order-table stash writes, the far store's engine
   port and recentering pull queue, the park state update, the level update, the per-book counter
-  write of the register block and the output queue's entry selects behind ``m_axis_tready``.
-  Layout has not been run.
+  write and read data of the register block, and in the conflation unit the dirty-flag write and
+  the output queue's entry selects behind ``m_axis_tready``. Layout has not been run.
 - Publication bound: a dirty side is published within 2 x NUM_BOOKS + 6 beats (1,030 at the default
   size), not the 1,024 that the plan first named.
 - The order-table fill target is met at the default size. At the formal size (16 entries) the table

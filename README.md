@@ -110,12 +110,10 @@ known-issues list describes. Layout has not been run.
 
 | Build | Make target | Measured on | Worst slack, layout estimate | Worst slack, ideal clock | Cells | Area (um2) | Macros |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| Default | `make synth-default` | cc697bd | +11.3 ps | -381.2 ps | 771,101 | 1,145,698 | 3,752 |
+| Default | `make synth-default` | 822941f | +2.8 ps | -377.1 ps | 819,522 | 1,165,410 | 3,800 |
 | No far store | `make synth-nofar` | 822941f | +0.3 ps | -398.6 ps | 637,980 | 974,994 | 3,208 |
 | Top of book | `make synth-tob` | 822941f | +6.8 ps | -345.1 ps | 805,105 | 1,163,675 | 3,800 |
 | make pnr size | `make synth-pnr` | 822941f | +5.5 ps | -248.0 ps | 410,252 | 122,472 | 225 |
 
 Each row was measured on the commit it names, and a later run of one build replaces its row alone.
-The area includes the macros. The default row, measured on cc697bd, predates the merge of the other
-units' fixes and the conflation changes of 822941f, so its figures for those units are of the earlier
-logic.
+The area includes the macros.
