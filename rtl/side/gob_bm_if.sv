@@ -11,11 +11,13 @@ interface gob_bm_if;
   logic                    s6_from_valid;
   logic [      RING_W-1:0] s6_from_rank;
 
-  // S7: rows of the first levels past the cache tail, searched at S6 in the RAM or older row,
-  // and the running level counts of that search
-  logic [     S7_NEXT-1:0] s7_found;
-  logic [  LVL_RROW_W-1:0] s7_rrow           [         S7_NEXT];
-  logic [NEXT_COUNT_W-1:0] s7_running        [LVL_ROWS_PER_WIN];
+  // S7: rows of the first levels past the cache tail, searched at S6 in the RAM or older row
+  // (0) and at S7 in the row written in the last cycle (1), so the select comes last
+  logic                    s7_from_valid;
+  logic [      RING_W-1:0] s7_from_rank;
+  logic [     S7_NEXT-1:0] s7_found          [2];
+  logic [  LVL_RROW_W-1:0] s7_rrow           [2] [S7_NEXT];
+  logic [NEXT_COUNT_W-1:0] s7_running        [2] [LVL_ROWS_PER_WIN];
 
   // S10: newest written row by its age at S11, the window it is ranked in and the refill row
   // read for the S11 slot, and the S11 level operation
@@ -35,7 +37,7 @@ interface gob_bm_if;
   logic [ LVL_PER_ROW-1:0] s11_refill_bits;
 
   // S6: both sides' rows for an engine read
-  logic [   WIN_TICKS-1:0] s6_bits           [               2];
+  logic [   WIN_TICKS-1:0] s6_bits           [2];
 
   // S12: engine writes of the S12 side, its buckets before and after the slot in ring order, and
   // its occupancy after the slot in rank order
@@ -51,6 +53,8 @@ interface gob_bm_if;
       output s6_rotation,
       output s6_from_valid,
       output s6_from_rank,
+      output s7_from_valid,
+      output s7_from_rank,
       input s7_found,
       input s7_rrow,
       input s7_running,
@@ -79,6 +83,8 @@ interface gob_bm_if;
       input s6_rotation,
       input s6_from_valid,
       input s6_from_rank,
+      input s7_from_valid,
+      input s7_from_rank,
       output s7_found,
       output s7_rrow,
       output s7_running,

@@ -15,12 +15,10 @@ package gob_side_pkg;
   localparam int unsigned FWD_DEPTH = 8;
   localparam int unsigned S6_FWD = 4;
 
-  // Older slots of a side that the refill request at S7 looks through: the four in S8 to S11 and
-  // the one in S12, whose row the S6 search could not see. The levels past the tail that the
-  // request can then need are one more.
+  // Older slots of a side that the refill request at S7 looks through, and the levels past the
+  // tail that it can then need
   localparam int unsigned OLDER = 4;
-  localparam int unsigned S7_OLDER = OLDER + 1;
-  localparam int unsigned S7_NEXT = S7_OLDER + 1;
+  localparam int unsigned S7_NEXT = OLDER + 1;
   localparam int unsigned NEXT_COUNT_W = $clog2(S7_NEXT + 1);
 
   // Place of a cache tail against the window: a far tail above it (every window level follows),

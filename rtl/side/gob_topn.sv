@@ -101,23 +101,23 @@ module gob_topn
   logic                             s7_last_older;
   logic                             s7_s11_older;
   logic                             op_s7;
-  logic          [    S7_OLDER-1:0] s7_older;
-  logic          [    S7_OLDER-1:0] s7_removal;
-  logic          [    S7_OLDER-1:0] s7_adding;
-  logic          [    OFFSET_W-1:0] s7_own_offset       [ S7_OLDER];
-  logic          [    S7_OLDER-1:0] s7_older_refill;
-  logic          [  LVL_RROW_W-1:0] s7_older_rrow       [ S7_OLDER];
-  logic                             removal_s12;
-  logic                             adding_s12;
-  logic                             refill_s12;
-  logic          [  LVL_RROW_W-1:0] rrow_s12;
+  logic          [       OLDER-1:0] s7_older;
+  logic          [       OLDER-1:0] s7_removal;
+  logic          [       OLDER-1:0] s7_adding;
+  logic          [    OFFSET_W-1:0] s7_own_offset       [    OLDER];
+  logic          [       OLDER-1:0] s7_older_refill;
+  logic          [  LVL_RROW_W-1:0] s7_older_rrow       [    OLDER];
   logic                             s7_want;
   logic                             s7_own_row;
   logic          [  LVL_RROW_W-1:0] s7_want_rrow;
+  logic          [      RING_W-1:0] written_tail_rank;
+  logic          [             1:0] s7_want_source;
+  logic          [  LVL_RROW_W-1:0] s7_want_rrow_source [        2];
   logic                             refill_req_s8;
   logic                             refill_pred_s8;
   logic                             merge_s7;
   logic                             refill_merge_s8;
+  logic                             written_tail_open;
   logic          [  LVL_RROW_W-1:0] pred_rrow_s8;
   logic          [  LVL_RROW_W-1:0] own_rrow_s8;
   logic                             refill_side_s8;
@@ -369,82 +369,74 @@ module gob_topn
     end
   end
 
-  // S7: classify the older slots of the side in flight, oldest first. The oldest is the slot
-  // right ahead that wrote the row the S6 search could not see, now in S12 with its level
-  // operation exact, and the next has its level operation, the others only the sign of their
-  // count change.
+  // S7: classify the older slots of the side in flight, oldest first. The oldest has its level
+  // operation, the others only the sign of their count change.
   assign op_s7 = pipe.s[7].valid && pipe.s[7].tracked && pipe.s[7].lvl_valid
               && pipe.s[7].kind != SLOT_ENGINE;
 
-  always_ff @(posedge clk) begin
-    removal_s12 <= level.old_level.count != '0 && level.new_level.count == '0;
-    adding_s12  <= level.old_level.count == '0 && level.new_level.count != '0;
-    rrow_s12    <= rrow_s11;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      refill_s12 <= 1'b0;
-    end else begin
-      refill_s12 <= refill_s11;
-    end
-  end
-
   always_comb begin
-    s7_older[0]   = s7_last_older && op_s12;
-    s7_removal[0] = removal_s12;
-    s7_adding[0]  = adding_s12;
-    s7_older[1]   = s7_s11_older && level.valid;
-    s7_removal[1] = level.old_level.count != '0 && level.new_level.count == '0;
-    s7_adding[1]  = level.old_level.count == '0 && level.new_level.count != '0;
-    for (int unsigned k = 2; k < S7_OLDER; k++) begin
-      s7_older[k]   = pipe.side_older[S7_OLDER-1-k] && pipe.s[12-k].kind != SLOT_ENGINE;
-      s7_removal[k] = !pipe.s[12-k].lvl_add && pipe.s[12-k].lvl_cnt;
-      s7_adding[k]  = pipe.s[12-k].lvl_add && pipe.s[12-k].lvl_cnt;
+    s7_older[0]   = s7_s11_older && level.valid;
+    s7_removal[0] = level.old_level.count != '0 && level.new_level.count == '0;
+    s7_adding[0]  = level.old_level.count == '0 && level.new_level.count != '0;
+    for (int unsigned k = 1; k < OLDER; k++) begin
+      s7_older[k]   = pipe.side_older[OLDER-1-k] && pipe.s[11-k].kind != SLOT_ENGINE;
+      s7_removal[k] = !pipe.s[11-k].lvl_add && pipe.s[11-k].lvl_cnt;
+      s7_adding[k]  = pipe.s[11-k].lvl_add && pipe.s[11-k].lvl_cnt;
     end
-    for (int unsigned k = 0; k < S7_OLDER; k++) begin
-      s7_own_offset[k] = pipe.s[12-k].offset;
+    for (int unsigned k = 0; k < OLDER; k++) begin
+      s7_own_offset[k] = pipe.s[11-k].offset;
     end
   end
 
-  assign s7_older_refill  = {refill_pred_s8, refill_s9, refill_s10, refill_s11, refill_s12};
-  assign s7_older_rrow[0] = rrow_s12;
-  assign s7_older_rrow[1] = rrow_s11;
-  assign s7_older_rrow[2] = rrow_s10;
-  assign s7_older_rrow[3] = rrow_s9;
-  assign s7_older_rrow[4] = pred_rrow_s8;
+  assign s7_older_refill  = {refill_pred_s8, refill_s9, refill_s10, refill_s11};
+  assign s7_older_rrow[0] = rrow_s11;
+  assign s7_older_rrow[1] = rrow_s10;
+  assign s7_older_rrow[2] = rrow_s9;
+  assign s7_older_rrow[3] = pred_rrow_s8;
 
-  // Predict from the S6 search alone, so that the prediction starts from registers. The row that
-  // the slot right ahead wrote is taken as one more older slot.
-  gob_topn_predict #(
-      .STEPS(S7_OLDER)
-  ) u_predict (
-      .side        (pipe.s[7].side),
-      .older       (s7_older),
-      .removal     (s7_removal),
-      .adding      (s7_adding),
-      .own_offset  (s7_own_offset),
-      .older_refill(s7_older_refill),
-      .older_rrow  (s7_older_rrow),
-      .used        (s7_used),
-      .rotation    (s7_rotation),
-      .tail_offset (s7_tail),
-      .found       (bm.s7_found),
-      .rrow        (bm.s7_rrow),
-      .running     (bm.s7_running),
-      .want        (s7_want),
-      .want_rrow   (s7_want_rrow)
-  );
+  // Search the row written in the last cycle from its own tail, and from the window's start past
+  // an empty cache or a tail above the window
+  always_ff @(posedge clk) begin
+    written_tail_rank <= s11_tail_pos.below ? '1 : s11_tail_pos.rank;
+    written_tail_open <= s11_tail_pos.above || s11_next.cache.used == '0;
+  end
+
+  assign bm.s7_from_rank  = written_tail_rank;
+  assign bm.s7_from_valid = !written_tail_open;
+
+  // Predict for the older row and for the row written in the last cycle, and pick late
+  for (genvar source = 0; source < 2; source++) begin : g_predict
+    gob_topn_predict u_predict (
+        .side        (pipe.s[7].side),
+        .older       (s7_older),
+        .removal     (s7_removal),
+        .adding      (s7_adding),
+        .own_offset  (s7_own_offset),
+        .older_refill(s7_older_refill),
+        .older_rrow  (s7_older_rrow),
+        .used        ((source == 0) ? s7_used : written_row[0].cache.used),
+        .rotation    (s7_rotation),
+        .tail_offset ((source == 0) ? s7_tail : written_tail[0][RING_W-1:0]),
+        .found       (bm.s7_found[source]),
+        .rrow        (bm.s7_rrow[source]),
+        .running     (bm.s7_running[source]),
+        .want        (s7_want_source[source]),
+        .want_rrow   (s7_want_rrow_source[source])
+    );
+  end
+
+  assign s7_want      = s7_last_older ? s7_want_source[1] : s7_want_source[0];
+  assign s7_want_rrow = s7_last_older ? s7_want_rrow_source[1] : s7_want_rrow_source[0];
 
   // Read the slot's own row when nothing else follows the tail, so that a new window level
   // behind the far levels of a partial cache is appended there. The choice is made at S8 to
   // keep it off the prediction's path, and the prediction of later slots sees only predicted
   // rows.
-  assign s7_own_row = FAR_LEVELS && pipe.s[7].lvl_add && pipe.s[7].lvl_cnt && !win.rd_far;
+  assign s7_own_row   = FAR_LEVELS && pipe.s[7].lvl_add && pipe.s[7].lvl_cnt && !win.rd_far;
 
   // Read the row of the first level past the tail for a pull merge, which appends it when
   // window levels follow the tail
-  assign merge_s7   = FAR_LEVELS && row_engine(pipe.s[7]) && pipe.s[7].eng.pull_merge;
+  assign merge_s7     = FAR_LEVELS && row_engine(pipe.s[7]) && pipe.s[7].eng.pull_merge;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -452,8 +444,9 @@ module gob_topn
       refill_pred_s8  <= 1'b0;
       refill_merge_s8 <= 1'b0;
     end else begin
-      refill_req_s8   <= (op_s7 && (s7_want || s7_own_row)) || (merge_s7 && bm.s7_found[0]);
-      refill_pred_s8  <= op_s7 && s7_want;
+      refill_req_s8   <= (op_s7 && (s7_want || s7_own_row))
+                      || (merge_s7 && bm.s7_found[s7_last_older][0]);
+      refill_pred_s8 <= op_s7 && s7_want;
       refill_merge_s8 <= merge_s7;
     end
   end
@@ -476,7 +469,7 @@ module gob_topn
   always_ff @(posedge clk) begin
     refill_side_s8 <= slot_side(pipe.s[7]);
     refill_book_s8 <= slot_book(pipe.s[7]);
-    pred_rrow_s8   <= merge_s7 ? bm.s7_rrow[0] : s7_want_rrow;
+    pred_rrow_s8   <= merge_s7 ? bm.s7_rrow[s7_last_older][0] : s7_want_rrow;
     own_rrow_s8    <= pipe.s[7].offset[RING_W-1:LVL_SLOT_W];
   end
 
@@ -926,39 +919,39 @@ module gob_topn
       .TOPN_LEVELS(TOPN_LEVELS),
       .FAR_LEVELS (FAR_LEVELS)
   ) u_far (
-      .op              (op_s12),
-      .window_write    (we_s12),
-      .merge           (merge_s12),
-      .side            (side_s12),
-      .pre_win         (pre_win_s12),
-      .pre_far         (pre_far_s12),
-      .pre_best_valid  (pre_best_valid_s12),
-      .pre_best        (pre_best_s12),
-      .pre_buckets     (bm.s12_pre_buckets),
-      .win_bucket      (row_built_s12.win_bucket),
-      .total           (row_built_s12.total),
-      .far_levels      (row_built_s12.far_levels),
-      .far_above       (row_built_s12.far_above),
-      .owed            (owed_s12),
-      .cache           (row_built_s12.cache),
-      .post_buckets    (bm.s12_post_buckets),
-      .rank_bits       (bm.s12_rank_bits),
-      .tail_pos        (tail_pos_s12),
-      .shown_used      (post_s12[side_s12].used),
-      .kept_used       (kept_used_s12),
-      .kept_total      (kept_total_s12),
-      .kept_tail       (kept_tail_s12),
-      .publish         (publish_pre),
-      .trig            (rc.trig),
-      .trig_jump       (rc.trig_jump),
-      .pull_req        (rc.pull_req),
-      .pull_side       (rc.pull_side),
-      .pull_from       (rc.pull_from),
-      .pull_wait       (rc.pull_wait),
+      .op            (op_s12),
+      .window_write  (we_s12),
+      .merge         (merge_s12),
+      .side          (side_s12),
+      .pre_win       (pre_win_s12),
+      .pre_far       (pre_far_s12),
+      .pre_best_valid(pre_best_valid_s12),
+      .pre_best      (pre_best_s12),
+      .pre_buckets   (bm.s12_pre_buckets),
+      .win_bucket    (row_built_s12.win_bucket),
+      .total         (row_built_s12.total),
+      .far_levels    (row_built_s12.far_levels),
+      .far_above     (row_built_s12.far_above),
+      .owed          (owed_s12),
+      .cache         (row_built_s12.cache),
+      .post_buckets  (bm.s12_post_buckets),
+      .rank_bits     (bm.s12_rank_bits),
+      .tail_pos      (tail_pos_s12),
+      .shown_used    (post_s12[side_s12].used),
+      .kept_used     (kept_used_s12),
+      .kept_total    (kept_total_s12),
+      .kept_tail     (kept_tail_s12),
+      .publish       (publish_pre),
+      .trig          (rc.trig),
+      .trig_jump     (rc.trig_jump),
+      .pull_req      (rc.pull_req),
+      .pull_side     (rc.pull_side),
+      .pull_from     (rc.pull_from),
+      .pull_wait     (rc.pull_wait),
       .pull_second_req (rc.pull_second_req),
       .pull_second_from(rc.pull_second_from),
-      .pull_late       (stat.pull_late),
-      .hold            (hold_mask)
+      .pull_late     (stat.pull_late),
+      .hold          (hold_mask)
   );
 
   assign rc.trig_book = book_s12;

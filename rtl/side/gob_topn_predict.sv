@@ -3,49 +3,47 @@
 module gob_topn_predict
   import gob_pkg::*;
   import gob_side_pkg::*;
-#(
-    parameter int unsigned STEPS = OLDER
-) (
+(
     input  logic                    side,
-    input  logic [       STEPS-1:0] older,
-    input  logic [       STEPS-1:0] removal,
-    input  logic [       STEPS-1:0] adding,
-    input  logic [    OFFSET_W-1:0] own_offset  [           STEPS],
-    input  logic [       STEPS-1:0] older_refill,
-    input  logic [  LVL_RROW_W-1:0] older_rrow  [           STEPS],
+    input  logic [       OLDER-1:0] older,
+    input  logic [       OLDER-1:0] removal,
+    input  logic [       OLDER-1:0] adding,
+    input  logic [    OFFSET_W-1:0] own_offset  [  OLDER],
+    input  logic [       OLDER-1:0] older_refill,
+    input  logic [  LVL_RROW_W-1:0] older_rrow  [  OLDER],
     input  logic [      USED_W-1:0] used,
     input  logic [WIN_BUCKET_W-1:0] rotation,
     input  logic [      RING_W-1:0] tail_offset,
     input  logic [     S7_NEXT-1:0] found,
-    input  logic [  LVL_RROW_W-1:0] rrow        [         S7_NEXT],
+    input  logic [  LVL_RROW_W-1:0] rrow        [S7_NEXT],
     input  logic [NEXT_COUNT_W-1:0] running     [LVL_ROWS_PER_WIN],
     output logic                    want,
     output logic [  LVL_RROW_W-1:0] want_rrow
 );
 
-  logic [      RING_W-1:0] own_rank      [STEPS];
-  logic [  LVL_RROW_W-1:0] own_rrow      [STEPS];
-  logic [  LVL_RROW_W-1:0] own_rank_row  [STEPS];
-  logic                    tail_valid;
-  logic [      RING_W-1:0] tail_rank;
-  logic [  LVL_RROW_W-1:0] tail_rrow;
-  logic [       STEPS-1:0] hit_tail;
-  logic [     S7_NEXT-1:0] hit_next      [STEPS];
-  logic [  LVL_RROW_W-1:0] older_rank_row[STEPS];
-  logic [NEXT_COUNT_W-1:0] older_count   [STEPS];
-  logic [NEXT_COUNT_W-1:0] older_ahead   [STEPS];
-  logic [NEXT_COUNT_W-1:0] own_count     [STEPS];
-  logic [     S7_NEXT-1:0] before_next   [STEPS];
-  logic [       STEPS-1:0] hit_own       [STEPS];
-  logic [       STEPS-1:0] before_own    [STEPS];
-  logic [     S7_NEXT-1:0] next_level;
-  logic                    tail_back;
-  logic                    ahead;
-  logic [       STEPS-1:0] ahead_src;
+  logic [    RING_W-1:0] own_rank      [OLDER];
+  logic [LVL_RROW_W-1:0] own_rrow      [OLDER];
+  logic [LVL_RROW_W-1:0] own_rank_row  [OLDER];
+  logic                  tail_valid;
+  logic [    RING_W-1:0] tail_rank;
+  logic [LVL_RROW_W-1:0] tail_rrow;
+  logic [     OLDER-1:0] hit_tail;
+  logic [   S7_NEXT-1:0] hit_next      [OLDER];
+  logic [LVL_RROW_W-1:0] older_rank_row[OLDER];
+  logic [NEXT_COUNT_W-1:0] older_count [OLDER];
+  logic [NEXT_COUNT_W-1:0] older_ahead [OLDER];
+  logic [NEXT_COUNT_W-1:0] own_count   [OLDER];
+  logic [   S7_NEXT-1:0] before_next   [OLDER];
+  logic [     OLDER-1:0] hit_own       [OLDER];
+  logic [     OLDER-1:0] before_own    [OLDER];
+  logic [   S7_NEXT-1:0] next_level;
+  logic                  tail_back;
+  logic                  ahead;
+  logic [     OLDER-1:0] ahead_src;
 
   // Place the older levels and the tail as last written
   always_comb begin
-    for (int unsigned k = 0; k < STEPS; k++) begin
+    for (int unsigned k = 0; k < OLDER; k++) begin
       own_rank[k]     = rank_of_ring(own_offset[k][RING_W-1:0], rotation, side);
       own_rrow[k]     = own_offset[k][RING_W-1:LVL_SLOT_W];
       own_rank_row[k] = rank_row_of_ring_row(own_rrow[k], rotation, side);
@@ -61,7 +59,7 @@ module gob_topn_predict
   // before it, so the rows are placed in the count of the search, which stays off the search's
   // own pick of rows.
   always_comb begin
-    for (int unsigned k = 0; k < STEPS; k++) begin
+    for (int unsigned k = 0; k < OLDER; k++) begin
       older_rank_row[k] = rank_row_of_ring_row(older_rrow[k], rotation, side);
       older_count[k] = running[older_rank_row[k]];
       older_ahead[k] = (older_rank_row[k] == '0) ? '0 : running[older_rank_row[k]-1'b1];
@@ -72,7 +70,7 @@ module gob_topn_predict
                         && older_ahead[k] <= NEXT_COUNT_W'(nth);
         before_next[k][nth] = found[nth] && own_count[k] <= NEXT_COUNT_W'(nth);
       end
-      for (int unsigned other = 0; other < STEPS; other++) begin
+      for (int unsigned other = 0; other < OLDER; other++) begin
         hit_own[k][other]    = older_rrow[k] == own_rrow[other];
         before_own[k][other] = own_rank_row[k] < own_rank_row[other];
       end
@@ -92,7 +90,7 @@ module gob_topn_predict
     tail_back  = 1'b0;
     ahead      = 1'b0;
     ahead_src  = '0;
-    for (int unsigned k = 0; k < STEPS; k++) begin
+    for (int unsigned k = 0; k < OLDER; k++) begin
       next_found = |(found & next_level);
       next_hit = tail_back ? hit_tail[k] : ahead ? |(hit_own[k] & ahead_src)
                                                   : |(hit_next[k] & next_level);
@@ -117,7 +115,7 @@ module gob_topn_predict
         end
       end else if (older[k] && adding[k] && !tail_back && (!next_found || next_after)) begin
         ahead     = 1'b1;
-        ahead_src = STEPS'(1'b1) << k;
+        ahead_src = OLDER'(1'b1) << k;
       end
     end
   end
@@ -130,7 +128,7 @@ module gob_topn_predict
         want_rrow = rrow[nth];
       end
     end
-    for (int unsigned k = 0; k < STEPS; k++) begin
+    for (int unsigned k = 0; k < OLDER; k++) begin
       if (ahead && ahead_src[k]) begin
         want      = 1'b1;
         want_rrow = own_rrow[k];
