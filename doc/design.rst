@@ -181,7 +181,8 @@ A beat handshaken in cycle ``t`` is in stage ``n`` in cycle ``t + n``.
      - csr, hazard, side
    * - S7
      - Window check and cache membership. Refill row predicted from the S6
-       search and the older slots, refill request registered.
+       search, the S7 search of the row just written and the older slots,
+       refill request registered.
      - side
    * - S8
      - Level row read presented. Refill row read on the second port.
@@ -1073,11 +1074,9 @@ level counts with each cache size the operation can leave, are all prepared
 before the operation is known and picked by it.
 
 The S6 search cannot see the row that the slot right ahead of it writes in
-the same cycle. The prediction therefore starts from the row before that one
-and takes the slot right ahead, then in S12 with its level operation exact,
-as one more older slot, so the whole prediction runs from registers at S7.
-It places the rows of the older slots in the running level counts of the
-search and follows the next level one-hot.
+the same cycle, so a slot right behind the writer of its side searches that
+row again at S7. The prediction places the rows of the older slots in the
+running level counts of the search and follows the next level one-hot.
 
 The refill row is a prediction, and one row can hold fewer levels than a
 slot needs, for example after a recenter has placed window levels behind a

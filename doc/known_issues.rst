@@ -63,8 +63,9 @@ Weaknesses
 ----------
 
 - The refill row is not chosen by levels. Each slot predicts one row at S7 from the next levels
-  past the cache tail that its S6 search sees and the older slots of its side in flight, and
-  appends from that row only. Back-to-back removals of the best read successive rows, so the dense-book cases of five
+  past the cache tail that its searches see and the older slots of its side in flight, and
+  appends from that row only. Back-to-back removals of the best read successive rows, so the
+  dense-book cases of five
   removals (``case_rc_dense_drain``, ``case_refill_dense_chain``) publish five levels, but a slot
   that needs levels from more than one row, most often after a recenter has moved far levels
   behind a short cache into the window, holds its view until pull slots have appended them.

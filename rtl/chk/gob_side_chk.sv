@@ -37,8 +37,8 @@ module gob_side_chk
     input logic                           publish_op,
     input logic                           publish_side,
     input logic          [   TOTAL_W-1:0] publish_total,
-    input logic          [   TOTAL_W-1:0] kept_total   [2],
-    input logic          [    USED_W-1:0] shown_used   [2]
+    input logic          [   TOTAL_W-1:0] kept_total      [2],
+    input logic          [    USED_W-1:0] shown_used      [2]
 );
 
   logic [OFFSET_W-1:0] entry_key        [TOPN_CACHE];
@@ -181,9 +181,9 @@ module gob_side_chk
       row_tail, row.win_bucket, side
   ));
   a_live_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    op |-> row_live == live_of(row.cache.used)
-        && (row.cache.used == '0 || row_tail_kept == row_tail));
+  assert property (@(posedge clk) disable iff (!rst_n) op |-> row_live == live_of(
+      row.cache.used
+  ) && (row.cache.used == '0 || row_tail_kept == row_tail));
   a_tail_rank_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
     op && row_next.cache.used != '0
@@ -240,7 +240,9 @@ module gob_side_chk
   end
   a_second_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pull_second_req |-> pull_req && pull_wait && hold == 2'b11 && !$isunknown(pull_second_from));
+    pull_second_req |-> pull_req && pull_wait && hold == 2'b11 && !$isunknown(
+      pull_second_from
+  ));
 
   // The refill arrived too late to refill the cache completely
   c_cache_short :

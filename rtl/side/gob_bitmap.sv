@@ -22,7 +22,7 @@ module gob_bitmap
   logic     [      BOOK_W-1:0] walk_book;
 
   logic     [       SIDES-1:0] ram_re;
-  bm_row_t                     ram_rdata    [    SIDES];
+  bm_row_t                     ram_rdata       [           SIDES];
   logic     [       SIDES-1:0] ram_we;
   logic     [      BOOK_W-1:0] ram_waddr;
   bm_row_t                     ram_wdata;
@@ -32,7 +32,7 @@ module gob_bitmap
   bm_bits_t                    row_s9;
   bm_bits_t                    row_s10;
   bm_bits_t                    row_s11;
-  bm_bits_t                    written      [FWD_DEPTH];
+  bm_bits_t                    written         [       FWD_DEPTH];
   logic                        op_s12;
   logic     [      BOOK_W-1:0] book_s12;
   logic                        side_s12;
@@ -41,19 +41,19 @@ module gob_bitmap
   bm_bits_t                    s6_row;
   bm_bits_t                    s6_rank_bits;
   logic     [     S7_NEXT-1:0] s6_found;
-  logic     [  LVL_RROW_W-1:0] s6_rank_row  [  S7_NEXT];
-  logic     [NEXT_COUNT_W-1:0] s6_running   [LVL_ROWS_PER_WIN];
+  logic     [  LVL_RROW_W-1:0] s6_rank_row     [         S7_NEXT];
+  logic     [NEXT_COUNT_W-1:0] s6_running      [LVL_ROWS_PER_WIN];
   bm_bits_t                    written_rank;
-  logic     [       SUM_W-1:0] s11_sum      [ROWS];
-  logic     [       SUM_W-1:0] written_sum  [ROWS];
+  logic     [       SUM_W-1:0] s11_sum         [            ROWS];
+  logic     [       SUM_W-1:0] written_sum     [            ROWS];
   logic     [  LVL_RROW_W-1:0] tail_row;
   logic     [  LVL_SLOT_W-1:0] tail_slot;
   logic     [       SUM_W-1:0] tail_count;
   logic     [       SUM_W-1:0] tail_sum;
-  logic     [NEXT_COUNT_W-1:0] s7_running   [ROWS];
+  logic     [NEXT_COUNT_W-1:0] s7_running      [            ROWS];
   logic     [WIN_BUCKET_W-1:0] rotation_s7;
   logic     [     S7_NEXT-1:0] s7_found;
-  logic     [  LVL_RROW_W-1:0] s7_rank_row  [  S7_NEXT];
+  logic     [  LVL_RROW_W-1:0] s7_rank_row     [         S7_NEXT];
 
   bm_bits_t                    s11_row;
   bm_bits_t                    s11_bits;
@@ -111,9 +111,9 @@ module gob_bitmap
   gob_bm_rowfind #(
       .NTH(S7_NEXT)
   ) u_rowfind (
-      .rank_bits (s6_rank_bits),
-      .from_valid(bm.s6_from_valid),
-      .from_rank (bm.s6_from_rank),
+      .rank_bits    (s6_rank_bits),
+      .from_valid   (bm.s6_from_valid),
+      .from_rank    (bm.s6_from_rank),
       .found        (s6_found),
       .rank_row     (s6_rank_row),
       .running_count(s6_running)
@@ -123,9 +123,8 @@ module gob_bitmap
     bm.s7_found[0]   <= s6_found;
     bm.s7_running[0] <= s6_running;
     for (int unsigned nth = 0; nth < S7_NEXT; nth++) begin
-      bm.s7_rrow[0][nth] <= ring_row_of_rank_row(
-          s6_rank_row[nth], bm.s6_rotation, slot_side(pipe.s[6])
-      );
+      bm.s7_rrow[0][nth] <=
+          ring_row_of_rank_row(s6_rank_row[nth], bm.s6_rotation, slot_side(pipe.s[6]));
     end
   end
 
@@ -139,9 +138,8 @@ module gob_bitmap
       ring_count[row] = SUM_W'(unsigned'($countones(s11_bits[row*LVL_PER_ROW+:LVL_PER_ROW])));
     end
     for (int unsigned row = 0; row < ROWS; row++) begin
-      sum[0][row] = ring_count[ring_row_of_rank_row(
-          LVL_RROW_W'(row), bm.s11_rotation, slot_side(pipe.s[11])
-      )];
+      sum[0][row] = ring_count[
+          ring_row_of_rank_row(LVL_RROW_W'(row), bm.s11_rotation, slot_side(pipe.s[11]))];
     end
     for (int unsigned step = 0; step < PREFIX_STEPS; step++) begin
       for (int unsigned row = 0; row < ROWS; row++) begin

@@ -16,7 +16,7 @@ interface gob_bm_if;
   logic                    s7_from_valid;
   logic [      RING_W-1:0] s7_from_rank;
   logic [     S7_NEXT-1:0] s7_found          [2];
-  logic [  LVL_RROW_W-1:0] s7_rrow           [2] [S7_NEXT];
+  logic [  LVL_RROW_W-1:0] s7_rrow           [2] [         S7_NEXT];
   logic [NEXT_COUNT_W-1:0] s7_running        [2] [LVL_ROWS_PER_WIN];
 
   // S10: newest written row by its age at S11, the window it is ranked in and the refill row

@@ -5,12 +5,12 @@ module gob_bm_rowfind
 #(
     parameter int unsigned NTH = 4
 ) (
-    input  logic [ WIN_TICKS-1:0] rank_bits,
-    input  logic                  from_valid,
-    input  logic [    RING_W-1:0] from_rank,
-    output logic [       NTH-1:0] found,
-    output logic [LVL_RROW_W-1:0] rank_row  [NTH],
-    output logic [   $clog2(NTH+1)-1:0] running_count[LVL_ROWS_PER_WIN]
+    input  logic [    WIN_TICKS-1:0] rank_bits,
+    input  logic                     from_valid,
+    input  logic [       RING_W-1:0] from_rank,
+    output logic [          NTH-1:0] found,
+    output logic [   LVL_RROW_W-1:0] rank_row     [             NTH],
+    output logic [$clog2(NTH+1)-1:0] running_count[LVL_ROWS_PER_WIN]
 );
 
   localparam int unsigned ROWS = LVL_ROWS_PER_WIN;

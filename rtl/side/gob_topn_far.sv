@@ -26,9 +26,9 @@ module gob_topn_far
     input  logic          [  WIN_TICKS-1:0] rank_bits,
     input  gob_tail_pos_t                   tail_pos,
     input  logic          [     USED_W-1:0] shown_used,
-    input  logic          [     USED_W-1:0] kept_used     [2],
-    input  logic          [    TOTAL_W-1:0] kept_total    [2],
-    input  logic          [   OFFSET_W-1:0] kept_tail     [2],
+    input  logic          [     USED_W-1:0] kept_used       [2],
+    input  logic          [    TOTAL_W-1:0] kept_total      [2],
+    input  logic          [   OFFSET_W-1:0] kept_tail       [2],
     input  logic          [            1:0] publish,
     output logic                            trig,
     output logic                            trig_jump,
@@ -177,7 +177,7 @@ module gob_topn_far
 
   // Name the other side as well when the slot holds both, so that every held view has a pull
   // of its own
-  assign pull_second_req  = hold[!pull_side] && pull_req;
+  assign pull_second_req = hold[!pull_side] && pull_req;
   assign pull_second_from = (hold_own && !pull_side == side) ? own_from : kept_tail[!pull_side];
 
   assign pull_wait = hold != '0;

@@ -8,38 +8,38 @@ module gob_topn_predict
     input  logic [       OLDER-1:0] older,
     input  logic [       OLDER-1:0] removal,
     input  logic [       OLDER-1:0] adding,
-    input  logic [    OFFSET_W-1:0] own_offset  [  OLDER],
+    input  logic [    OFFSET_W-1:0] own_offset  [           OLDER],
     input  logic [       OLDER-1:0] older_refill,
-    input  logic [  LVL_RROW_W-1:0] older_rrow  [  OLDER],
+    input  logic [  LVL_RROW_W-1:0] older_rrow  [           OLDER],
     input  logic [      USED_W-1:0] used,
     input  logic [WIN_BUCKET_W-1:0] rotation,
     input  logic [      RING_W-1:0] tail_offset,
     input  logic [     S7_NEXT-1:0] found,
-    input  logic [  LVL_RROW_W-1:0] rrow        [S7_NEXT],
+    input  logic [  LVL_RROW_W-1:0] rrow        [         S7_NEXT],
     input  logic [NEXT_COUNT_W-1:0] running     [LVL_ROWS_PER_WIN],
     output logic                    want,
     output logic [  LVL_RROW_W-1:0] want_rrow
 );
 
-  logic [    RING_W-1:0] own_rank      [OLDER];
-  logic [LVL_RROW_W-1:0] own_rrow      [OLDER];
-  logic [LVL_RROW_W-1:0] own_rank_row  [OLDER];
-  logic                  tail_valid;
-  logic [    RING_W-1:0] tail_rank;
-  logic [LVL_RROW_W-1:0] tail_rrow;
-  logic [     OLDER-1:0] hit_tail;
-  logic [   S7_NEXT-1:0] hit_next      [OLDER];
-  logic [LVL_RROW_W-1:0] older_rank_row[OLDER];
-  logic [NEXT_COUNT_W-1:0] older_count [OLDER];
-  logic [NEXT_COUNT_W-1:0] older_ahead [OLDER];
-  logic [NEXT_COUNT_W-1:0] own_count   [OLDER];
-  logic [   S7_NEXT-1:0] before_next   [OLDER];
-  logic [     OLDER-1:0] hit_own       [OLDER];
-  logic [     OLDER-1:0] before_own    [OLDER];
-  logic [   S7_NEXT-1:0] next_level;
-  logic                  tail_back;
-  logic                  ahead;
-  logic [     OLDER-1:0] ahead_src;
+  logic [      RING_W-1:0] own_rank      [OLDER];
+  logic [  LVL_RROW_W-1:0] own_rrow      [OLDER];
+  logic [  LVL_RROW_W-1:0] own_rank_row  [OLDER];
+  logic                    tail_valid;
+  logic [      RING_W-1:0] tail_rank;
+  logic [  LVL_RROW_W-1:0] tail_rrow;
+  logic [       OLDER-1:0] hit_tail;
+  logic [     S7_NEXT-1:0] hit_next      [OLDER];
+  logic [  LVL_RROW_W-1:0] older_rank_row[OLDER];
+  logic [NEXT_COUNT_W-1:0] older_count   [OLDER];
+  logic [NEXT_COUNT_W-1:0] older_ahead   [OLDER];
+  logic [NEXT_COUNT_W-1:0] own_count     [OLDER];
+  logic [     S7_NEXT-1:0] before_next   [OLDER];
+  logic [       OLDER-1:0] hit_own       [OLDER];
+  logic [       OLDER-1:0] before_own    [OLDER];
+  logic [     S7_NEXT-1:0] next_level;
+  logic                    tail_back;
+  logic                    ahead;
+  logic [       OLDER-1:0] ahead_src;
 
   // Place the older levels and the tail as last written
   always_comb begin

@@ -96,10 +96,10 @@ module gob_topn_update
   logic             [     USED_W-1:0] step_count       [      STEPS];
   logic             [     USED_W-1:0] step_used        [      STEPS];
   logic             [      CACHE-1:0] step_live        [      STEPS];
-  logic             [          2:0] total_past       [      STEPS];
-  logic             [          2:0] above_past       [      STEPS];
-  logic             [          1:0] total_step;
-  logic             [          1:0] above_step;
+  logic             [            2:0] total_past       [      STEPS];
+  logic             [            2:0] above_past       [      STEPS];
+  logic             [            1:0] total_step;
+  logic             [            1:0] above_step;
   gob_cache_entry_t                   step_entry       [      STEPS] [CACHE];
   logic             [   OFFSET_W-1:0] last_offset;
   logic                               last_better;
@@ -171,12 +171,12 @@ module gob_topn_update
     end
   end
 
-  assign in_cache   = |hit;
-  assign complete   = TOTAL_W'(cache.used) == row.total;
+  assign in_cache = |hit;
+  assign complete = TOTAL_W'(cache.used) == row.total;
   assign tail_valid = live[0];
   assign tail_offset = tail_valid ? row_tail : '0;
 
-  assign tail_key   = key_of(tail_offset, side);
+  assign tail_key = key_of(tail_offset, side);
 
   // Every cached level lies on the better side of the window when the tail does, or when the
   // cache is empty. Window levels follow it only once every far level there is cached.
@@ -214,8 +214,8 @@ module gob_topn_update
   // only selects between finished rows
   always_comb begin
     for (int unsigned k = 0; k < CACHE; k++) begin
-      insert_live[k] = (k == 0) || live[(k+CACHE-1)%CACHE];
-      remove_live[k] = (k + 1 < CACHE) && live[(k+1)%CACHE];
+      insert_live[k]  = (k == 0) || live[(k+CACHE-1)%CACHE];
+      remove_live[k]  = (k + 1 < CACHE) && live[(k+1)%CACHE];
       insert_entry[k] = cache.entry[k];
       if (!better[k] && (k == 0 || better[(k+CACHE-1)%CACHE])) begin
         insert_entry[k] = op_entry;
@@ -263,8 +263,7 @@ module gob_topn_update
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       lane_bit[lane] = own_lane[lane] ? (refill_bits[lane] || set_bit) && !clear_bit
                                       : refill_bits[lane];
-      lane_eligible[lane] = lane_bit[lane] &&
-          (!tail_valid || past_tail(lane_rank[lane], tail_pos));
+      lane_eligible[lane] = lane_bit[lane] && (!tail_valid || past_tail(lane_rank[lane], tail_pos));
       lane_entry[lane].offset = offset_of_ring({refill_rrow, LVL_SLOT_W'(lane)}, win_bucket);
       lane_entry[lane].qty = refill_lane[lane].qty;
       lane_entry[lane].count = refill_lane[lane].count;
@@ -295,7 +294,9 @@ module gob_topn_update
     window_past_tail = set_bit && (!tail_valid || past_tail(own_rank, tail_pos));
     for (int unsigned rank = 0; rank < WIN_TICKS; rank++) begin
       if (pre_rank_bits[rank] && (own_kept || RING_W'(rank) != own_rank)
-          && (!tail_valid || past_tail(RING_W'(rank), tail_pos))) begin
+          && (!tail_valid || past_tail(
+              RING_W'(rank), tail_pos
+          ))) begin
         window_past_tail = 1'b1;
       end
     end
@@ -535,7 +536,7 @@ module gob_topn_update
     end
   end
 
-  assign merged_live = live_of(merged.used);
+  assign merged_live  = live_of(merged.used);
 
   // Append the refill row in a pull slot instead of merging when window levels follow the tail,
   // because no far level can come before them then

@@ -944,7 +944,8 @@ module tb_side;
       if (rc_bus.pull_wait !== 1'b1 || store[side][book_id].size() == 0
           || (!entry.mask[side] && !owed[side][book_id])) begin
         report($sformatf(
-               "book %0d side %0d: second view held with no far levels to wait for", book_id, side));
+               "book %0d side %0d: second view held with no far levels to wait for", book_id, side
+               ));
       end
       owed[side][book_id] = 1'b1;
     end
@@ -1036,16 +1037,22 @@ module tb_side;
     if (rc_bus.pull_second_req === 1'b1) begin
       int side;
       side = 1 - int'(rc_bus.pull_side);
-      if (!store[side][book_id].exists(int'(rc_bus.pull_second_from))
-          && int'(rc_bus.pull_second_from) != ((side == SIDE_ASK) ? 0 : int'(RANGE_TICKS) - 1)) begin
-        report($sformatf("book %0d side %0d: second pull from %0d is not a level", book_id, side,
-                         rc_bus.pull_second_from));
+      if (!store[side][book_id].exists(
+              int'(rc_bus.pull_second_from)
+          ) && int'(rc_bus.pull_second_from) !=
+              ((side == SIDE_ASK) ? 0 : int'(RANGE_TICKS) - 1)) begin
+        report($sformatf(
+               "book %0d side %0d: second pull from %0d is not a level",
+               book_id,
+               side,
+               rc_bus.pull_second_from
+               ));
       end
       if (!pull[side][book_id].active) begin
-        pull[side][book_id].active = 1'b1;
-        pull[side][book_id].issued = 1'b0;
-        pull[side][book_id].from   = int'(rc_bus.pull_second_from);
-        pull[side][book_id].due    = int'(cycles) + $urandom_range(24, 1);
+        pull[side][book_id].active    = 1'b1;
+        pull[side][book_id].issued    = 1'b0;
+        pull[side][book_id].from      = int'(rc_bus.pull_second_from);
+        pull[side][book_id].due       = int'(cycles) + $urandom_range(24, 1);
         pull[side][book_id].locate    = entry.slot.evt.locate;
         pull[side][book_id].seq       = entry.slot.evt.seq;
         pull[side][book_id].timestamp = entry.slot.evt.timestamp;
