@@ -7,9 +7,11 @@ module gob_rc_backlog
     input logic clk,
     input logic rst_n,
 
-    // Held request that found the pull queue full
-    input logic       push,
-    input pull_held_t push_entry,
+    // Held request that found the pull queue full, and the other side of its book with it
+    input logic                      push,
+    input pull_held_t                push_entry,
+    input logic                      push_pair,
+    input logic       [OFFSET_W-1:0] pair_from,
 
     // Event headers at S12
     input logic                      event_valid,
@@ -36,44 +38,62 @@ module gob_rc_backlog
   localparam int unsigned KEY_W = BOOK_W + 1;
   localparam int unsigned FILL_W = KEY_W + 1;
 
+  // One word per request, or per pair of held sides of one book, from one slot
+  typedef struct packed {
+    pull_held_t          entry;
+    logic                pair;
+    logic [OFFSET_W-1:0] pair_from;
+  } word_t;
+
   // Inputs of the last cycle
-  logic                      push_q;
-  pull_held_t                push_entry_q;
-  logic                      event_valid_q;
-  logic         [BOOK_W-1:0] event_book_q;
-  logic                      event_side_q;
-  pull_header_t              event_header_q;
-  logic                      clear_q;
-  logic         [BOOK_W-1:0] clear_book_q;
+  logic                        push_q;
+  pull_held_t                  push_entry_q;
+  logic                        push_pair_q;
+  logic         [OFFSET_W-1:0] pair_from_q;
+  logic                        event_valid_q;
+  logic         [  BOOK_W-1:0] event_book_q;
+  logic                        event_side_q;
+  pull_header_t                event_header_q;
+  logic                        clear_q;
+  logic         [  BOOK_W-1:0] clear_book_q;
 
-  logic         [  KEYS-1:0] waiting;
-  logic         [  KEYS-1:0] newer;
-  logic         [  KEYS-1:0] cancelled;
-  logic                      ready;
-  logic                      discard;
-  logic                      leave;
-  logic         [ KEY_W-1:0] push_key;
-  logic         [ KEY_W-1:0] event_key;
-  logic         [ KEY_W-1:0] head_key;
-  logic                      accept;
-  logic                      event_head;
-  logic                      head_cancelled;
-  logic                      head_cancel_now;
+  logic         [    KEYS-1:0] waiting;
+  logic         [    KEYS-1:0] newer;
+  logic         [    KEYS-1:0] cancelled;
+  logic                        ready;
+  logic                        discard;
+  logic                        leave;
+  logic         [   KEY_W-1:0] push_key;
+  logic         [   KEY_W-1:0] pair_key;
+  logic         [   KEY_W-1:0] event_key;
+  logic         [   KEY_W-1:0] head_key;
+  logic                        accept_first;
+  logic                        accept_pair;
+  logic                        accept;
+  word_t                       word_in;
+  logic                        push_head;
+  logic                        event_head;
+  logic                        head_cancelled;
+  logic                        head_cancel_now;
 
-  logic         [ KEY_W-1:0] wptr;
-  logic         [ KEY_W-1:0] rptr;
-  logic         [FILL_W-1:0] stored;
-  logic                      fifo_re;
-  logic         [       1:0] reading;
-  pull_held_t                fifo_rdata;
-  logic                      loaded;
-  pull_held_t                head;
+  logic         [   KEY_W-1:0] wptr;
+  logic         [   KEY_W-1:0] rptr;
+  logic         [  FILL_W-1:0] stored;
+  logic                        fifo_re;
+  logic         [         1:0] reading;
+  word_t                       fifo_rdata;
+  logic                        loaded;
+  pull_held_t                  head;
+  logic                        head_pair;
+  logic         [OFFSET_W-1:0] head_pair_from;
+  pull_header_t                head_origin;
+  logic                        turn;
 
-  logic                      header_asked;
-  logic         [       1:0] header_reading;
-  logic                      header_fresh;
-  logic                      header_we;
-  pull_header_t              header_rdata;
+  logic                        header_asked;
+  logic         [         1:0] header_reading;
+  logic                        header_fresh;
+  logic                        header_we;
+  pull_header_t                header_rdata;
 
   // Register the held requests, event headers and CLEARs before they change the tables
   // They come late in the cycle from S12, and each one writes a flag of 1,024 book sides. The
@@ -81,10 +101,12 @@ module gob_rc_backlog
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       push_q        <= 1'b0;
+      push_pair_q   <= 1'b0;
       event_valid_q <= 1'b0;
       clear_q       <= 1'b0;
     end else begin
       push_q        <= push;
+      push_pair_q   <= push && push_pair;
       event_valid_q <= event_valid;
       clear_q       <= clear;
     end
@@ -92,19 +114,36 @@ module gob_rc_backlog
 
   always_ff @(posedge clk) begin
     push_entry_q   <= push_entry;
+    pair_from_q    <= pair_from;
     event_book_q   <= event_book;
     event_side_q   <= event_side;
     event_header_q <= event_header;
     clear_book_q   <= clear_book;
   end
 
-  assign push_key   = {push_entry_q.side, push_entry_q.book};
-  assign event_key  = {event_side_q, event_book_q};
-  assign head_key   = {head.side, head.book};
+  assign push_key     = {push_entry_q.side, push_entry_q.book};
+  assign pair_key     = {!push_entry_q.side, push_entry_q.book};
+  assign event_key    = {event_side_q, event_book_q};
+  assign head_key     = {head.side, head.book};
 
   // Take a book side at most once, which bounds the backlog at its depth
-  assign accept     = push_q && !waiting[push_key];
-  assign event_head = event_valid_q && loaded && event_key == head_key;
+  assign accept_first = push_q && !waiting[push_key];
+  assign accept_pair  = push_pair_q && !waiting[pair_key];
+  assign accept       = accept_first || accept_pair;
+  assign event_head   = event_valid_q && loaded && event_key == head_key;
+  assign push_head    = (push_q && push_key == head_key) || (push_pair_q && pair_key == head_key);
+
+  // Store the pair, or the one side of it that does not wait yet
+  always_comb begin
+    word_in           = '0;
+    word_in.entry     = push_entry_q;
+    word_in.pair      = accept_first && accept_pair;
+    word_in.pair_from = pair_from_q;
+    if (!accept_first) begin
+      word_in.entry.side = !push_entry_q.side;
+      word_in.entry.from = pair_from_q;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -127,10 +166,18 @@ module gob_rc_backlog
       if (push_q && waiting[push_key]) begin
         cancelled[push_key] <= 1'b0;
       end
-      if (accept) begin
+      if (push_pair_q && waiting[pair_key]) begin
+        cancelled[pair_key] <= 1'b0;
+      end
+      if (accept_first) begin
         waiting[push_key]   <= 1'b1;
         newer[push_key]     <= 1'b0;
         cancelled[push_key] <= 1'b0;
+      end
+      if (accept_pair) begin
+        waiting[pair_key]   <= 1'b1;
+        newer[pair_key]     <= 1'b0;
+        cancelled[pair_key] <= 1'b0;
       end
     end
   end
@@ -139,7 +186,7 @@ module gob_rc_backlog
   /* verilator lint_off PINCONNECTEMPTY */
   gob_ram_1r1w #(
       .DEPTH(KEYS),
-      .WIDTH($bits(pull_held_t))
+      .WIDTH($bits(word_t))
   ) u_fifo (
       .clk   (clk),
       .rst_n (rst_n),
@@ -152,7 +199,7 @@ module gob_rc_backlog
       .rdata2(),
       .we    (accept),
       .waddr (wptr),
-      .wdata (push_entry_q),
+      .wdata (word_in),
       .wmask (1'b1)
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -208,6 +255,9 @@ module gob_rc_backlog
         loaded       <= 1'b1;
         header_asked <= 1'b0;
         header_fresh <= 1'b0;
+      end else if (turn) begin
+        header_asked <= 1'b0;
+        header_fresh <= 1'b0;
       end else if (leave) begin
         loaded       <= 1'b0;
         header_asked <= 1'b0;
@@ -222,11 +272,30 @@ module gob_rc_backlog
     end
   end
 
+  // Turn a pair that leaves into its second side, which reads its own header
+  assign turn = leave && head_pair;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_pair <= 1'b0;
+    end else if (reading[1]) begin
+      head_pair <= fifo_rdata.pair;
+    end else if (turn) begin
+      head_pair <= 1'b0;
+    end
+  end
+
   // Bring the head's header up to date. The table read misses the events of the two cycles
   // after it, so those are taken straight from S12.
   always_ff @(posedge clk) begin
     if (reading[1]) begin
-      head <= fifo_rdata;
+      head           <= fifo_rdata.entry;
+      head_pair_from <= fifo_rdata.pair_from;
+      head_origin    <= fifo_rdata.entry.header;
+    end else if (turn) begin
+      head.side   <= !head.side;
+      head.from   <= head_pair_from;
+      head.header <= head_origin;
     end else if (event_head) begin
       head.header <= event_header_q;
     end else if (header_reading[1] && !header_fresh && newer[head_key]) begin
@@ -241,14 +310,13 @@ module gob_rc_backlog
     if (!rst_n) begin
       head_cancelled <= 1'b0;
     end else begin
-      head_cancelled <= !leave && !(push_q && push_key == head_key)
+      head_cancelled <= !leave && !push_head
                      && (cancelled[head_key] || (clear_q && clear_book_q == head.book));
     end
   end
 
   // Drop a head whose book was cleared, unless a held request of the new epoch came since
-  assign head_cancel_now = !(push_q && push_key == head_key)
-                        && (head_cancelled || (clear_q && clear_book_q == head.book));
+  assign head_cancel_now = !push_head && (head_cancelled || (clear_q && clear_book_q == head.book));
   assign ready = loaded && header_asked && header_reading == '0;
   assign discard = ready && head_cancel_now;
   assign leave = pop || discard;

@@ -14,6 +14,8 @@ module gob_rc_pull
     input logic                pull_side,
     input logic [OFFSET_W-1:0] pull_from,
     input logic                pull_wait,
+    input logic                pull_second_req,
+    input logic [OFFSET_W-1:0] pull_second_from,
 
     // Main far writes at S11
     input logic       mon_wr,
@@ -99,11 +101,26 @@ module gob_rc_pull
   logic         [ PULL_QUEUE-1:0] event_hit;
   logic                           req_dup;
   logic         [ PULL_QUEUE-1:0] req_hit;
+  logic                           second_dup;
+  logic         [ PULL_QUEUE-1:0] second_hit;
+  logic                           head_hit;
+  logic         [   OFFSET_W-1:0] head_hit_from;
+  logic                           head_held_hit;
+  logic         [   OFFSET_W-1:0] scan_from;
+  logic         [   OFFSET_W-1:0] hit_rank;
+  logic         [   OFFSET_W-1:0] scan_rank;
   logic                           head_closer;
+  logic                           merge_asked;
+  logic                           merge_now;
+  logic                           renew;
+  logic                           restart;
   logic                           rescan;
   logic                           again;
   logic                           head_event;
   logic                           push;
+  logic                           push_second;
+  logic                           room_second;
+  logic         [        Q_W-1:0] second_slot;
   logic                           pop;
   logic                           move;
   logic                           clear_s12;
@@ -111,6 +128,8 @@ module gob_rc_pull
   logic                           lost;
   pull_header_t                   slot_header;
   logic                           backlog_push;
+  logic                           backlog_first;
+  logic                           backlog_second;
   pull_held_t                     backlog_entry;
   logic                           backlog_valid;
   pull_held_t                     backlog_head;
@@ -200,10 +219,20 @@ module gob_rc_pull
                      (event_both || (event_named && event_side == queue[q].side));
       req_hit[q] = pull_req && queued[q] && queue[q].book == pull_book &&
                    queue[q].side == pull_side;
+      second_hit[q] = pull_second_req && queued[q] && queue[q].book == pull_book &&
+                      queue[q].side != pull_side;
     end
-    req_dup     = req_hit != '0;
-    head_closer = req_hit[head] && rank_of(pull_side, pull_from) < rank_of(pull_side, active.from);
+    req_dup    = req_hit != '0;
+    second_dup = second_hit != '0;
   end
+
+  // Compare a new offset for the head side with the one its scan follows
+  assign head_hit = req_hit[head] || second_hit[head];
+  assign head_hit_from = req_hit[head] ? pull_from : pull_second_from;
+  assign head_held_hit = (req_hit[head] && pull_wait) || second_hit[head];
+  assign hit_rank = rank_of(active_side, head_hit_from);
+  assign scan_rank = rank_of(active_side, (state == P_EPOCH) ? active.from : scan_from);
+  assign head_closer = head_hit && hit_rank < scan_rank;
 
   // Queue a request while no held one waits in the backlog, so that a book side is in at most one
   // of the two. A held request that finds no room waits there, because its view is published
@@ -215,9 +244,16 @@ module gob_rc_pull
   assign cleared = active.cleared || (clear_s12 && pipe.s[12].book == active.book);
   assign lost = (epoch_sel && epoch_in != epoch) || cleared;
 
+  // Queue the second request of a slot behind its first, in the same cycle. It is always held,
+  // so without room it joins the backlog, paired with the first when that goes there too.
   assign push = pull_req && !req_dup && count != Q_CNT_W'(PULL_QUEUE) && backlog_empty;
+  assign room_second = push ? count < Q_CNT_W'(PULL_QUEUE - 1) : count < Q_CNT_W'(PULL_QUEUE);
+  assign push_second = pull_second_req && !second_dup && room_second && backlog_empty;
+  assign second_slot = tail + Q_W'(push);
   assign move = backlog_valid && count != Q_CNT_W'(PULL_QUEUE);
-  assign backlog_push = pull_req && pull_wait && !req_dup && !push;
+  assign backlog_first = pull_req && pull_wait && !req_dup && !push;
+  assign backlog_second = pull_second_req && !second_dup && !push_second;
+  assign backlog_push = backlog_first || backlog_second;
   assign active = queue[head];
 
   assign slot_header.locate = event_s12 ? pipe.s[12].evt.locate : last_locate;
@@ -227,8 +263,8 @@ module gob_rc_pull
   always_comb begin
     backlog_entry        = '0;
     backlog_entry.book   = pull_book;
-    backlog_entry.side   = pull_side;
-    backlog_entry.from   = pull_from;
+    backlog_entry.side   = backlog_first ? pull_side : !pull_side;
+    backlog_entry.from   = backlog_first ? pull_from : pull_second_from;
     backlog_entry.header = slot_header;
   end
 
@@ -238,6 +274,8 @@ module gob_rc_pull
       .rst_n       (rst_n),
       .push        (backlog_push),
       .push_entry  (backlog_entry),
+      .push_pair   (backlog_first && backlog_second),
+      .pair_from   (pull_second_from),
       .event_valid (event_s12 && event_named),
       .event_book  (pipe.s[12].book),
       .event_side  (event_side),
@@ -261,13 +299,16 @@ module gob_rc_pull
     end else begin
       if (push || move) begin
         queued[tail] <= 1'b1;
-        tail         <= tail + 1'b1;
       end
+      if (push_second) begin
+        queued[second_slot] <= 1'b1;
+      end
+      tail <= tail + Q_W'(push || move) + Q_W'(push_second);
       if (pop) begin
         queued[head] <= 1'b0;
         head         <= head + 1'b1;
       end
-      count <= count + Q_CNT_W'(push || move) - Q_CNT_W'(pop);
+      count <= count + Q_CNT_W'(push || move) + Q_CNT_W'(push_second) - Q_CNT_W'(pop);
     end
   end
 
@@ -289,14 +330,23 @@ module gob_rc_pull
         end
       end
 
+      if (second_hit[q]) begin
+        queue[q].from <= pull_second_from;
+      end
+
       // Take the slot's header for a side that it holds while leaving it alone, as a change of
       // book state does, because the held view already shows that change
-      if (req_hit[q] && pull_wait) begin
+      if ((req_hit[q] && pull_wait) || second_hit[q]) begin
         queue[q].held      <= 1'b1;
         queue[q].locate    <= slot_header.locate;
         queue[q].seq       <= slot_header.seq;
         queue[q].timestamp <= slot_header.timestamp;
       end
+    end
+
+    // Keep a renewed head queued. Its merge has just published what was held.
+    if (restart) begin
+      queue[head].held <= 1'b0;
     end
     if (push) begin
       queue[tail].book      <= pull_book;
@@ -307,6 +357,16 @@ module gob_rc_pull
       queue[tail].locate    <= slot_header.locate;
       queue[tail].seq       <= slot_header.seq;
       queue[tail].timestamp <= slot_header.timestamp;
+    end
+    if (push_second) begin
+      queue[second_slot].book      <= pull_book;
+      queue[second_slot].side      <= !pull_side;
+      queue[second_slot].from      <= pull_second_from;
+      queue[second_slot].held      <= 1'b1;
+      queue[second_slot].cleared   <= 1'b0;
+      queue[second_slot].locate    <= slot_header.locate;
+      queue[second_slot].seq       <= slot_header.seq;
+      queue[second_slot].timestamp <= slot_header.timestamp;
     end
 
     // Move the oldest held request in, with the header of an event in this cycle
@@ -357,15 +417,15 @@ module gob_rc_pull
   assign book = active.book;
 
   // Keep the book side of the queue head in registers for the monitor and the far port
-  // Only a write at the tail sets the book and side of an entry, so the copy follows the head
-  // pointer and that write. The monitor compare then starts from a register and not from the
-  // queue mux.
+  // The copy follows the head pointer and the write at the tail. A second write in the same cycle
+  // needs two free entries, so it never lands at the next head. The monitor compare then starts
+  // from a register and not from the queue mux.
   assign next_head = pop ? head + 1'b1 : head;
 
   always_ff @(posedge clk) begin
-    if ((push || move) && tail == next_head) begin
-      active_book <= push ? pull_book : backlog_head.book;
-      active_side <= push ? pull_side : backlog_head.side;
+    if ((push || push_second || move) && tail == next_head) begin
+      active_book <= move ? backlog_head.book : pull_book;
+      active_side <= move ? backlog_head.side : push ? pull_side : !pull_side;
     end else begin
       active_book <= queue[next_head].book;
       active_side <= queue[next_head].side;
@@ -509,9 +569,18 @@ module gob_rc_pull
   end
 
   assign complete = capped || cursor_end;
-  assign pop      = (state == P_MERGING && mine_s11 && pipe.s[11].eng.pull_merge) ||
-                    (state == P_DRAIN && !again && drained) ||
-                    (state == P_IDLE && count != '0 && cleared);
+
+  // Renew the head when a closer offset came after its merge slot was requested. That merge
+  // keeps the offset its list follows, and the head then scans again from the new one. A
+  // request of the head side in the merge's own cycle renews it whatever its offset, which keeps
+  // the offset compare off the pop path.
+  assign merge_asked = state == P_MERGE || state == P_MERGING;
+  assign merge_now = state == P_MERGING && merge_s11;
+  assign restart = merge_now && (renew || head_hit) && !cleared;
+
+  assign pop = (merge_now && !restart) ||
+               (state == P_DRAIN && !again && drained) ||
+               (state == P_IDLE && count != '0 && cleared);
 
   // Scan control
   always_ff @(posedge clk) begin
@@ -523,6 +592,7 @@ module gob_rc_pull
       cursor_end <= 1'b0;
       rescan     <= 1'b0;
       again      <= 1'b0;
+      renew      <= 1'b0;
       slot_req   <= 1'b0;
       used       <= '0;
     end else begin
@@ -571,8 +641,8 @@ module gob_rc_pull
           end
         end
         P_MERGING: begin
-          if (mine_s11 && pipe.s[11].eng.pull_merge) begin
-            state <= P_IDLE;
+          if (merge_now) begin
+            state <= restart ? P_EPOCH : P_IDLE;
           end
         end
         default: state <= P_IDLE;
@@ -583,6 +653,14 @@ module gob_rc_pull
         rescan <= 1'b1;
       end else if (state == P_EPOCH && epoch_sel) begin
         rescan <= 1'b0;
+      end
+
+      // Note a closer tail that may come too late for the merge. A scan that stops for it
+      // forgets the note, and one that ends in the same cycle keeps it for its merge.
+      if (merge_now || !(merge_asked || state == P_SEEK || state == P_LOOK)) begin
+        renew <= 1'b0;
+      end else if (head_closer) begin
+        renew <= 1'b1;
       end
 
       // Start each scan empty
@@ -625,6 +703,7 @@ module gob_rc_pull
   always_ff @(posedge clk) begin
     if (state == P_EPOCH) begin
       epoch <= epoch_in;
+      scan_from <= active.from;
       first_rank <= (rank_of(
           active.side, active.from
       ) == '0) ? '0 : rank_of(
@@ -669,12 +748,14 @@ module gob_rc_pull
     end
   end
 
-  // Take the header from the slot ahead of the merge when it belongs to the side
-  assign head_event      = event_hit[head];
-  assign merge_from      = active.from;
-  assign merge_held      = (active.held || (head_event && pull_wait)) && !cleared;
-  assign merge_locate    = head_event ? pipe.s[12].evt.locate : active.locate;
-  assign merge_seq       = head_event ? pipe.s[12].evt.seq : active.seq;
-  assign merge_timestamp = head_event ? pipe.s[12].evt.timestamp : active.timestamp;
+  // Take the header from the slot ahead of the merge when it belongs to the side or holds it
+  assign head_event = event_hit[head];
+  assign merge_from = scan_from;
+  assign merge_held = (active.held || (head_event && pull_wait) || head_held_hit) && !cleared;
+  assign merge_locate    = head_held_hit ? slot_header.locate :
+                           head_event ? pipe.s[12].evt.locate : active.locate;
+  assign merge_seq = head_held_hit ? slot_header.seq : head_event ? pipe.s[12].evt.seq : active.seq;
+  assign merge_timestamp = head_held_hit ? slot_header.timestamp :
+                           head_event ? pipe.s[12].evt.timestamp : active.timestamp;
 
 endmodule

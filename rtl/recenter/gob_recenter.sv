@@ -219,41 +219,43 @@ module gob_recenter
 
   // Pull engine
   gob_rc_pull u_pull (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .pipe           (pipe),
-      .pull_req       (rc.pull_req),
-      .pull_book      (rc.pull_book),
-      .pull_side      (rc.pull_side),
-      .pull_from      (rc.pull_from),
-      .pull_wait      (rc.pull_wait),
-      .mon_wr         (far_mon.wr),
-      .mon_level      (far_mon.new_level),
-      .mon_full       (far_mon.full),
-      .rc_book        (book),
-      .rc_wait        (pull_wait),
-      .book           (pull_book),
-      .epoch_sel      (phase == 2'd2),
-      .epoch_in       (bookst.rc_epoch),
-      .far            (far_pull),
-      .slot_req       (pull_slot_req),
-      .slot_cmd       (pull_slot_cmd),
-      .slot_gnt       (eng.gnt[ENG_FAR_PULL]),
-      .merge_level    (rc.merge_level),
-      .merge_from     (rc.merge_from),
-      .merge_held     (rc.merge_held),
-      .merge_locate   (rc.merge_locate),
-      .merge_seq      (rc.merge_seq),
-      .merge_timestamp(rc.merge_timestamp)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pipe            (pipe),
+      .pull_req        (rc.pull_req),
+      .pull_book       (rc.pull_book),
+      .pull_side       (rc.pull_side),
+      .pull_from       (rc.pull_from),
+      .pull_wait       (rc.pull_wait),
+      .pull_second_req (rc.pull_second_req),
+      .pull_second_from(rc.pull_second_from),
+      .mon_wr          (far_mon.wr),
+      .mon_level       (far_mon.new_level),
+      .mon_full        (far_mon.full),
+      .rc_book         (book),
+      .rc_wait         (pull_wait),
+      .book            (pull_book),
+      .epoch_sel       (phase == 2'd2),
+      .epoch_in        (bookst.rc_epoch),
+      .far             (far_pull),
+      .slot_req        (pull_slot_req),
+      .slot_cmd        (pull_slot_cmd),
+      .slot_gnt        (eng.gnt[ENG_FAR_PULL]),
+      .merge_level     (rc.merge_level),
+      .merge_from      (rc.merge_from),
+      .merge_held      (rc.merge_held),
+      .merge_locate    (rc.merge_locate),
+      .merge_seq       (rc.merge_seq),
+      .merge_timestamp (rc.merge_timestamp)
   );
 
   // Drive the engine slot requests; the snapshot entry belongs to its own unit
   assign eng.req[ENG_RECENTER0] = slot_req[0];
   assign eng.req[ENG_RECENTER1] = slot_req[1];
-  assign eng.req[ENG_FAR_PULL]  = pull_slot_req;
+  assign eng.req[ENG_FAR_PULL] = pull_slot_req;
   assign eng.cmd[ENG_RECENTER0] = slot_cmd[0];
   assign eng.cmd[ENG_RECENTER1] = slot_cmd[1];
-  assign eng.cmd[ENG_FAR_PULL]  = pull_slot_cmd;
+  assign eng.cmd[ENG_FAR_PULL] = pull_slot_cmd;
 
   // Row written at S11 and side state written at S12, from the engine that owns the slot
   assign lvl.wdata = (pipe.s[11].engine == ENG_RECENTER1) ? wdata[1] : wdata[0];
