@@ -11,6 +11,8 @@ module gob_rc_backlog_chk
     input logic              head_valid,
     input logic              loaded,
     input logic              head_waiting,
+    input logic              pair_waiting,
+    input logic              head_pair,
     input logic [BOOK_W+1:0] stored,
     input logic              empty
 );
@@ -24,6 +26,10 @@ module gob_rc_backlog_chk
   // Every loaded head still waits
   a_head_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) loaded |-> head_waiting);
+
+  // The second side of a loaded pair still waits
+  a_pair_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) loaded && head_pair |-> pair_waiting);
 
   // One entry per book side bounds the queue at its depth
   a_bounded :

@@ -10,11 +10,11 @@ module gob_recenter_chk
     input logic                                        clk,
     input logic                                        rst_n,
     input logic         [            1:0]              busy,
-    input logic         [     BOOK_W-1:0]              book          [       2],
+    input logic         [     BOOK_W-1:0]              book            [       2],
     input logic         [            1:0]              claim_req,
-    input logic         [     BOOK_W-1:0]              claim_book    [       2],
+    input logic         [     BOOK_W-1:0]              claim_book      [       2],
     input logic         [            1:0]              claim_gnt,
-    input logic         [   PARK_Q_W-1:0]              claim_queue   [       2],
+    input logic         [   PARK_Q_W-1:0]              claim_queue     [       2],
     input logic         [PARK_QUEUES-1:0]              release_queue,
     input logic         [            2:0]              slot_req,
     input gob_eng_cmd_t [            2:0]              slot_cmd,
@@ -34,13 +34,15 @@ module gob_recenter_chk
     input logic                                        merge_side,
     input logic                                        row_read_s10,
     input logic                                        row_rvalid,
-    input gob_slot_t                                   stage         [1:STAGES],
+    input gob_slot_t                                   stage           [1:STAGES],
     input logic                                        st_valid,
     input logic         [            1:0]              st_best_valid,
-    input logic         [   OFFSET_W-1:0]              st_best       [       2],
+    input logic         [   OFFSET_W-1:0]              st_best         [       2],
     input logic         [            1:0]              st_tail_valid,
-    input logic         [   OFFSET_W-1:0]              st_tail       [       2],
-    input logic                                        pull_head_kept
+    input logic         [   OFFSET_W-1:0]              st_tail         [       2],
+    input logic                                        pull_head_kept,
+    input logic                                        pull_merge_asked,
+    input logic         [   OFFSET_W-1:0]              pull_merge_from
 );
 
   localparam int unsigned OUT_W = TAG_W + 2;
@@ -230,5 +232,22 @@ module gob_recenter_chk
   // Keep the pull queue's copy of its head book side equal to the head entry
   a_pull_head_kept :
   assert property (@(posedge clk) disable iff (!rst_n) pull_head_kept);
+
+  // Keep the offset that the pulled list follows from the merge request to the merge
+  logic                merge_asked_last;
+  logic [OFFSET_W-1:0] merge_from_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      merge_asked_last <= 1'b0;
+    end else begin
+      merge_asked_last <= pull_merge_asked;
+    end
+    merge_from_last <= pull_merge_from;
+  end
+
+  a_merge_from_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pull_merge_asked && merge_asked_last |-> pull_merge_from == merge_from_last);
 
 endmodule
