@@ -48,6 +48,7 @@ module tb_recenter;
     gob_level_t          level;
     logic [SEQ_W-1:0]    seq;
     logic                clear;
+    logic                live;
   } input_t;
 
   logic   clk;
@@ -138,6 +139,10 @@ module tb_recenter;
   int                            max_jump;
   int                            merges;
   int                            held_merges         [int];
+  int                            side_merges         [int];
+  logic        [   OFFSET_W-1:0] merged_from;
+  int                            pull_from_of        [2][NUM_BOOKS];
+  int                            pull_from_alt       [2][NUM_BOOKS];
   gob_pulled_t [PULL_LEVELS-1:0] merged;
   logic                          merged_held;
   logic        [      SEQ_W-1:0] merged_seq;
@@ -336,7 +341,7 @@ module tb_recenter;
         issue.lvl_qty       = issue_head.level.qty;
         issue.evt.order_id  = 64'(issue_head.level.count);
         issue.evt.seq       = issue_head.seq;
-        issue.evt.etype     = issue_head.clear ? EV_CLEAR : EV_ADD;
+        issue.evt.etype     = issue_head.clear ? EV_CLEAR : issue_head.live ? EV_LIVE : EV_ADD;
         issue.evt.locate    = LOCATE_W'(issue_head.book + 100);
         issue.evt.timestamp = 64'(cycle);
       end else begin
@@ -789,7 +794,12 @@ module tb_recenter;
     gob_slot_t slot;
     slot = pipe.s[12];
     if (rst_n && slot.valid && slot.tracked && slot.kind == SLOT_EVENT) begin
-      last_seq[slot.evt.side][slot.book] <= slot.evt.seq;
+      if (slot.evt.etype == EV_LIVE || slot.evt.etype == EV_CLEAR) begin
+        last_seq[SIDE_BID][slot.book] <= slot.evt.seq;
+        last_seq[SIDE_ASK][slot.book] <= slot.evt.seq;
+      end else begin
+        last_seq[slot.evt.side][slot.book] <= slot.evt.seq;
+      end
     end
   end
 
@@ -805,15 +815,32 @@ module tb_recenter;
       merged_locate <= rc.merge_locate;
       merged_book   <= slot.eng.book;
       merged_side   <= slot.eng.side;
-      check_merge(int'(slot.eng.book), slot.eng.side, rc.merge_level);
+      merged_from   <= rc.merge_from;
+      side_merges[{slot.eng.side, slot.eng.book}]++;
+      begin
+        int start;
+        start = pull_from_of[slot.eng.side][slot.eng.book];
+        if (pull_from_alt[slot.eng.side][slot.eng.book] >= 0 &&
+            rc.merge_from == OFFSET_W'(pull_from_alt[slot.eng.side][slot.eng.book])) begin
+          start = pull_from_alt[slot.eng.side][slot.eng.book];
+        end
+        if (rc.merge_from != OFFSET_W'(start)) begin
+          $error("merge of book %0d side %0d follows offset %0d, expected %0d", slot.eng.book,
+                 slot.eng.side, rc.merge_from, start);
+          merge_errors++;
+          errors++;
+        end
+        check_merge(int'(slot.eng.book), slot.eng.side, start, rc.merge_level);
+      end
       if (rc.merge_held) begin
-        gob_slot_t ahead;
-        held_merges[{slot.eng.side, slot.eng.book}]++;
+        gob_slot_t        ahead;
         logic [SEQ_W-1:0] expect_seq;
+        held_merges[{slot.eng.side, slot.eng.book}]++;
         ahead      = pipe.s[12];
         expect_seq = last_seq[slot.eng.side][slot.eng.book];
         if (ahead.valid && ahead.tracked && ahead.kind == SLOT_EVENT && ahead.book == slot.eng.book &&
-            ahead.evt.side == slot.eng.side) begin
+            (ahead.evt.side == slot.eng.side || ahead.evt.etype == EV_LIVE ||
+             ahead.evt.etype == EV_CLEAR)) begin
           expect_seq = ahead.evt.seq;
         end
         if (rc.merge_seq != expect_seq || rc.merge_locate != LOCATE_W'(slot.eng.book + 100)) begin
@@ -826,15 +853,13 @@ module tb_recenter;
   end
 
   // Expected merge: the far levels past the pull's start, best first. A start at the best end
-  // of the range comes from an empty cache and takes the level there too.
-  int pull_from_of[2][NUM_BOOKS];
+  // of the range comes from an empty cache and takes the level there too. A side with two
+  // requests in flight may merge from either start, when the test allows both.
 
-  function automatic void check_merge(input int book, input logic side,
+  function automatic void check_merge(input int book, input logic side, input int start,
                                       input gob_pulled_t [PULL_LEVELS-1:0] levels);
     int expect_offsets[$];
-    int start;
     int shown;
-    start = pull_from_of[side][book];
     foreach (far_store[key]) begin
       if (key[BOOK_W+OFFSET_W:OFFSET_W+1] == BOOK_W'(book) && key[OFFSET_W] == side &&
           (rank(side, int'(key[OFFSET_W-1:0])) > rank(side, start) ||
@@ -1120,6 +1145,7 @@ module tb_recenter;
     rc.trig = 1'b0;
     rc.pull_req = 1'b0;
     rc.pull_wait = 1'b0;
+    rc.pull_second_req = 1'b0;
     injected.delete();
     inject_count = 0;
     repeat (4) @(posedge clk);
@@ -1454,6 +1480,7 @@ module tb_recenter;
     entry.level     = level;
     entry.seq       = SEQ_W'(cycle);
     entry.clear     = 1'b0;
+    entry.live      = 1'b0;
     injected.push_back(entry);
     inject_count = injected.size();
     inject_head  = injected[0];
@@ -1468,6 +1495,7 @@ module tb_recenter;
     entry.level     = '0;
     entry.seq       = SEQ_W'(cycle);
     entry.clear     = 1'b1;
+    entry.live      = 1'b0;
     injected.push_back(entry);
     inject_count = injected.size();
     inject_head  = injected[0];
@@ -1788,6 +1816,264 @@ module tb_recenter;
              short_merges, merge_errors);
   endtask
 
+  // Pull request of a slot at S12 that holds nothing
+  task automatic raise_pull(input int book, input logic side, input int from);
+    rc.pull_req  = 1'b1;
+    rc.pull_book = BOOK_W'(book);
+    rc.pull_side = side;
+    rc.pull_from = OFFSET_W'(from);
+    rc.pull_wait = 1'b0;
+    @(negedge clk);
+    rc.pull_req = 1'b0;
+  endtask
+
+  // Wait until the pull engine's merge slot has been granted
+  task automatic wait_granted(input string name);
+    longint start;
+    start = cycle;
+    while (int'(dut.u_pull.state) != 6) begin
+      @(negedge clk);
+      if (cycle - start > RUN_TIMEOUT) begin
+        $error("%s: no merge slot granted after %0d cycles", name, RUN_TIMEOUT);
+        errors++;
+        return;
+      end
+    end
+  endtask
+
+  // Ask side of book 4 with far levels close past a base and more beyond
+  task automatic place_late_side(input int base);
+    int offsets[$];
+    offsets = {base + 3, base + 9, base + 10};
+    for (int k = 0; k < 10; k++) begin
+      offsets.push_back(base + 23 + 7 * k);
+    end
+    place_side(4, SIDE_ASK, 20, offsets);
+  endtask
+
+  task automatic run_late_pulls();
+    int base;
+    int prior;
+    int errors_before;
+    int renewed;
+    int rescanned;
+    int expected;
+    $display("pull requests that meet a scan or a granted merge");
+    base = 46 * BUCKET_TICKS;
+
+    // Closer tail after the grant: the merge keeps its offset and the side scans again
+    place_late_side(base);
+    prior         = merges;
+    errors_before = merge_errors;
+    pull(4, SIDE_ASK, base + 10, 1'b0);
+    wait_granted("closer tail after the grant");
+    raise_pull(4, SIDE_ASK, base);
+    wait_merge(prior + 1, "closer tail after the grant");
+    pull_from_of[SIDE_ASK][4] = base;
+    wait_merge(prior + 2, "closer tail after the grant, second merge");
+    if (merge_errors == errors_before && merges == prior + 2) begin
+      $display("  closer tail after the grant: merged from %0d, then from %0d with %0d levels",
+               base + 10, merged_from, count_valid(merged));
+    end
+
+    // Farther tail after the grant: one merge, from the offset its list follows
+    place_late_side(base);
+    prior         = merges;
+    errors_before = merge_errors;
+    pull(4, SIDE_ASK, base, 1'b0);
+    wait_granted("farther tail after the grant");
+    raise_pull(4, SIDE_ASK, base + 10);
+    wait_merge(prior + 1, "farther tail after the grant");
+    repeat (300) @(negedge clk);
+    if (merges != prior + 1 || dut.u_pull.state != 0) begin
+      $error("farther tail after the grant: %0d merges, engine not idle", merges - prior);
+      errors++;
+    end else if (merge_errors == errors_before) begin
+      $display("  farther tail after the grant: one merge from %0d", merged_from);
+    end
+
+    // Closer tail at every point of a pull. The first merge may follow either offset, and one
+    // that follows the old offset must be followed by a merge from the new one.
+    renewed   = 0;
+    rescanned = 0;
+    for (int delay = 0; delay < 400; delay++) begin
+      place_late_side(base);
+      prior = merges;
+      pull(4, SIDE_ASK, base + 10, 1'b0);
+      repeat (delay) @(negedge clk);
+      if (merges != prior) begin
+        wait_merge(prior + 1, "closer tail sweep");
+        break;
+      end
+      pull_from_of[SIDE_ASK][4]  = base;
+      pull_from_alt[SIDE_ASK][4] = base + 10;
+      raise_pull(4, SIDE_ASK, base);
+      wait_merge(prior + 1, "closer tail sweep");
+      expected = 1;
+      if (merged_from == OFFSET_W'(base + 10)) begin
+        pull_from_alt[SIDE_ASK][4] = -1;
+        wait_merge(prior + 2, "closer tail sweep, second merge");
+        expected = 2;
+        renewed++;
+      end else begin
+        rescanned++;
+      end
+      pull_from_alt[SIDE_ASK][4] = -1;
+      repeat (30) @(negedge clk);
+      if (merges != prior + expected || dut.u_pull.state != 0 || dut.u_pull.count != 0) begin
+        $error("closer tail sweep at %0d cycles: %0d merges, last from %0d, engine not idle",
+               delay, merges - prior, merged_from);
+        errors++;
+      end
+    end
+    if (renewed == 0 || rescanned == 0) begin
+      $error("closer tail sweep: %0d renewed after the grant, %0d scanned again before it",
+             renewed, rescanned);
+      errors++;
+    end else begin
+      $display("  closer tail sweep: %0d renewed after the merge request, %0d scanned again",
+               renewed, rescanned);
+    end
+  endtask
+
+  // Change of book state at S12 that holds both sides of a book
+  task automatic held_pair(input int book, input logic side, input int from,
+                           input int other_from);
+    input_t           entry;
+    logic [SEQ_W-1:0] seq;
+    pull_from_of[side][book]  = from;
+    pull_from_of[!side][book] = other_from;
+    seq                       = SEQ_W'(cycle);
+    entry                     = '{default: '0};
+    entry.book                = BOOK_W'(book);
+    entry.side                = side;
+    entry.seq                 = seq;
+    entry.live                = 1'b1;
+    injected.push_back(entry);
+    inject_count = injected.size();
+    inject_head  = injected[0];
+    do begin
+      @(negedge clk);
+    end while (!(pipe.s[12].valid && pipe.s[12].kind == SLOT_EVENT && pipe.s[12].book == book
+                 && pipe.s[12].evt.seq == seq));
+    rc.pull_req         = 1'b1;
+    rc.pull_book        = BOOK_W'(book);
+    rc.pull_side        = side;
+    rc.pull_from        = OFFSET_W'(from);
+    rc.pull_wait        = 1'b1;
+    rc.pull_second_req  = 1'b1;
+    rc.pull_second_from = OFFSET_W'(other_from);
+    @(negedge clk);
+    rc.pull_req        = 1'b0;
+    rc.pull_wait       = 1'b0;
+    rc.pull_second_req = 1'b0;
+  endtask
+
+  // Both sides of a book with far levels past a base
+  task automatic place_pair(input int book, input int base);
+    place_side(book, SIDE_BID, 50, {base - 30, base - 90, base - 150, base - 400});
+    place_side(book, SIDE_ASK, 20, {base + 30, base + 90, base + 150, base + 400});
+  endtask
+
+  // Count where second requests went
+  int second_queued;
+  int second_backlog;
+  int pair_backlog;
+
+  always @(posedge clk) begin
+    if (rst_n && rc.pull_second_req) begin
+      if (dut.u_pull.push_second) begin
+        second_queued++;
+      end
+      if (dut.u_pull.backlog_second && dut.u_pull.backlog_first) begin
+        pair_backlog++;
+      end else if (dut.u_pull.backlog_second) begin
+        second_backlog++;
+      end
+    end
+  end
+
+  task automatic run_pair_pulls();
+    int base;
+    int prior;
+    int errors_before;
+    int books[$];
+    int cleared_book;
+    $display("second pull requests for the other side of a book");
+    base           = 46 * BUCKET_TICKS;
+    second_queued  = 0;
+    second_backlog = 0;
+    pair_backlog   = 0;
+
+    // Both held sides into an empty queue in one cycle
+    place_pair(2, base);
+    held_merges.delete();
+    prior         = merges;
+    errors_before = merge_errors;
+    held_pair(2, SIDE_BID, base, base);
+    wait_merge(prior + 2, "both sides held");
+    if (!held_merges.exists({SIDE_BID, BOOK_W'(2)}) || !held_merges.exists({SIDE_ASK, BOOK_W'(2)})) begin
+      $error("both sides held: %0d held merges, expected one per side", held_merges.num());
+      errors++;
+    end else if (merge_errors == errors_before) begin
+      $display("  both sides held: each side merged its held view");
+    end
+
+    // More held sides than the queue holds: the pairs split between queue and backlog, or wait
+    // in the backlog together, and a CLEAR drops a waiting pair
+    books        = {3, 4, 10, 13, 14};
+    cleared_book = 13;
+    held_merges.delete();
+    side_merges.delete();
+    place_side(1, SIDE_BID, 50, {base - 30, base - 90, base - 150, base - 400});
+    foreach (books[k]) begin
+      place_pair(books[k], base);
+    end
+    prior         = merges;
+    errors_before = merge_errors;
+    held_pull(1, SIDE_BID, base);
+    foreach (books[k]) begin
+      held_pair(books[k], (k % 2 == 0) ? SIDE_BID : SIDE_ASK, base, base);
+      if (books[k] == cleared_book) begin
+        inject_clear(cleared_book);
+      end
+    end
+    wait_merge(prior + 1 + 2 * (books.size() - 1), "held pairs past a full queue");
+    repeat (600) @(negedge clk);
+    epochs[cleared_book] = epochs[cleared_book] + 1'b1;
+    if (!held_merges.exists({SIDE_BID, BOOK_W'(1)})) begin
+      $error("held pairs past a full queue: book 1 bid never merged its held view");
+      errors++;
+    end
+    foreach (books[k]) begin
+      for (int side = 0; side < 2; side++) begin
+        if (books[k] == cleared_book) begin
+          if (side_merges.exists({1'(side), BOOK_W'(books[k])})) begin
+            $error("held pairs past a full queue: cleared book %0d side %0d merged", books[k],
+                   side);
+            errors++;
+          end
+        end else if (!held_merges.exists({1'(side), BOOK_W'(books[k])})) begin
+          $error("held pairs past a full queue: book %0d side %0d never merged its held view",
+                 books[k], side);
+          errors++;
+        end
+      end
+    end
+    if (second_queued == 0 || second_backlog == 0 || pair_backlog == 0) begin
+      $error("held pairs: second requests %0d queued, %0d backlogged alone, %0d with their first",
+             second_queued, second_backlog, pair_backlog);
+      errors++;
+    end else begin
+      $display("  held pairs: %0d held merges, second requests %0d queued, %0d backlogged alone, %0d with their first",
+               held_merges.num(), second_queued, second_backlog, pair_backlog);
+    end
+    if (dut.u_pull.state != 0 || dut.u_pull.count != 0 || !dut.u_pull.backlog_empty) begin
+      $error("held pairs: pull engine not idle at the end");
+      errors++;
+    end
+  endtask
+
   function automatic int count_valid(input gob_pulled_t [PULL_LEVELS-1:0] levels);
     int count;
     count = 0;
@@ -1976,6 +2262,8 @@ module tb_recenter;
     rc.trig       = 1'b0;
     rc.pull_req   = 1'b0;
     rc.pull_wait  = 1'b0;
+    rc.pull_second_req  = 1'b0;
+    rc.pull_second_from = '0;
     for (int book = 0; book < NUM_BOOKS; book++) begin
       epochs[book]      = EPOCH_W'($urandom());
       done_count[book]  = 0;
@@ -1986,6 +2274,7 @@ module tb_recenter;
         bits[side][book]         = '0;
         cache_empty[side][book]  = 1'b0;
         pull_from_of[side][book] = 0;
+        pull_from_alt[side][book] = -1;
       end
     end
     $display("recenter unit test: %0d books, %0d-tick window, %0d-tick buckets", NUM_BOOKS,
@@ -2002,6 +2291,8 @@ module tb_recenter;
       run_covered();
       run_far_full();
       run_pulls();
+      run_late_pulls();
+      run_pair_pulls();
       run_timing();
       run_soak(150);
       run_reset();
