@@ -960,8 +960,9 @@ eight levels and one of the following holds:
 ``pull_from`` is the cache tail, or the end of the range on the better side
 (16,383 for bids, 0 for asks) when the cache is empty. The pull engine
 presents up to eight far levels past ``pull_from``, best first, on
-``merge_level`` while its ``pull_merge`` slot is in S11, and repeats
-``pull_from`` on ``merge_from``. The merge appends the levels that follow
+``merge_level`` while its ``pull_merge`` slot is in S11, and gives on
+``merge_from`` the ``pull_from`` that its scan started from, which is the
+offset the list follows. The merge appends the levels that follow
 the current tail and lie outside the window, and a level below the window
 stops at the first window level past the tail. The whole list is dropped
 when the tail lies ahead of ``merge_from``, because an insert may have
@@ -991,8 +992,9 @@ A slot can hold both sides of its book, for example a change of book state
 while both caches are short of far levels. ``pull_req`` then names one side,
 and ``pull_second_req`` with ``pull_second_from`` names the other side of
 ``pull_book`` in the same cycle, so that every held view has a request of
-its own. The second request is always held. The side checker asserts that
-every held side is named by one of the two requests (``a_hold_named``).
+its own. The second request is always held, and the pull engine takes both
+in that cycle. The side checker asserts that every held side is named by one
+of the two requests (``a_hold_named``).
 
 The S11 loop passes the owed flag through unchanged and S12 sets or clears
 it. A slot that takes its row from the slot right ahead of it therefore
@@ -1389,20 +1391,36 @@ Far pulls
 The pull engine keeps up to four requests, one per book side. A request
 that finds the queue full is dropped, and the side stage raises it again
 on a later slot. A request whose view is held (``pull_wait``) waits in a
-backlog instead, because only its merge publishes that view. A request for
-a side that is already queued updates its ``pull_from``, and when it holds
-the view it also marks the entry held and takes the slot's header. When the
-new offset is better than the one the head request is scanning, the engine
+backlog instead, because only its merge publishes that view. The queue takes
+two requests in one cycle, so a slot's ``pull_second_req`` enters right
+behind its ``pull_req``. A second request that finds no room goes to the
+backlog, together with the first one when that goes there too.
+
+A request for a side that is already queued updates its ``pull_from``, and
+when it holds the view it also marks the entry held and takes the slot's
+header. The scan keeps the offset that it started from, and the merge gives
+that offset on ``merge_from`` whatever requests came since. When the new
+offset is better than the one the head request is scanning, the engine
 drains its answers and scans again, because the merge drops the whole list
-when the cache tail lies ahead of ``merge_from``.
+when the cache tail lies ahead of ``merge_from``. Once the merge slot has
+been requested it cannot be withdrawn, so a better offset that comes later
+leaves the request queued. The merge then goes out with the old offset, and
+the head scans again from the new one and merges a second time. A request
+of the head side in the merge slot's own S11 cycle does the same whatever
+its offset, so that no offset compare sits on the pop path. The renewed
+request is no longer marked held, because its first merge published what
+was held.
 
 The backlog is a FIFO of 2 x NUM_BOOKS words that takes each book side at
 most once, so it cannot overflow, beside a table of the same depth with the
 header of the latest event of every side that waits in it. While the backlog
 holds a request, new held requests join it and other new requests are
-dropped, so a side is never both queued and in the backlog. The oldest
-backlog entry moves to the queue whenever the queue has room, marked held.
-It keeps the ``pull_from`` of its first request. When the cache tail has
+dropped, so a side is never both queued and in the backlog. A word holds
+one side, or both sides of a book from one slot. The oldest backlog entry
+moves to the queue whenever the queue has room, marked held. A word with
+both sides then turns into its second side, which reads its own header from
+the table, and moves on the same way.
+A backlog entry keeps the ``pull_from`` of its first request. When the cache tail has
 moved since, the merge shortens or drops the list, and the merge slot raises
 the pull again while the view is still short. A recentering engine waits
 for backlog entries of its book as it does for queued pulls.
@@ -1438,10 +1456,9 @@ slot of a rejected REPLACE. A LIVE or CLEAR belongs to both sides. A
 ``pull_wait`` that comes with a request marks the side that ``pull_side``
 names as held, and one without a request marks the side of the slot's
 event. The slot just ahead of the merge counts as
-the latest event. A pull that
+the latest event, and so does one that holds the side with a request. A pull that
 a merge slot raises at S12 takes the header of that merge, because an
-engine slot has no event header. ``merge_from`` is the request's
-``pull_from``. A pull is dropped when a CLEAR of its book passes S12, or
+engine slot has no event header. A pull is dropped when a CLEAR of its book passes S12, or
 when the book's epoch changes, before its merge slot is requested. A merge
 slot that was requested earlier cannot be withdrawn, so it carries no levels
 and publishes nothing. A backlog entry of a cleared book is dropped when it

@@ -31,16 +31,12 @@ Tests
   3,638 cycles (slide) and 3,768 (jump). The likely cause is a recentering of another book that ran
   past its limit without waiting for an engine (see the weakness on held far pulls below), which
   the testbench cannot tell from a second slide of book 22.
-- test ``rc_random_pnr_s73``: the bid update of book 2 at ``seq`` 10,831, an event that marks the
-  book STALE, shows its fifth level 9 ticks below the fourth (423/1) where the model has a level 4
-  ticks below (996/1), so a level is missing from the view. The testbench's counter reads moved the
-  reset under traffic, and the earlier schedule did not reach this order.
-- test ``rc_random_pnr_s74``: the side stage's assertion ``a_cache_best`` fires on book 4's asks,
-  whose cache skips the far levels 6298, 6304 and 6305. A far pull asked for from 6305 waited about
-  490 cycles in the queue, and a request of the side from 6295 replaced its ``pull_from`` after its
-  merge slot had been granted. The merge then carried the levels past 6305 under
-  ``merge_from`` 6295, so the side stage appended them behind 6295. The pull engine must keep the
-  offset that its list follows on ``merge_from``.
+- test ``rc_random_pnr_s74``: the latency monitor reports an update of book 11's bids 4 cycles
+  after its event, but the update carries the view and header of sequence 16,274, whose beat came
+  557 cycles earlier, and both match the model. The update checker finds the right entry in the
+  side's event history, but it takes the entry's index after pruning the older entries, so the
+  index names a later event (sequence 16,691). Taking the index before the pruning makes the test
+  pass.
 
 Targets
 -------
@@ -90,9 +86,6 @@ Weaknesses
   testbench excuses late runs of views from the counters rather than update by update.
 - The throughput tests run the stated mix with the window free to recenter, and perform about 250
   slides, although the stated mix has no recentering. They measure 1.00 slots per cycle with it.
-- A slot that holds both sides of a book raises a second pull request (``pull_second_req``) for
-  the other side, but the pull engine does not take it yet. Until it does, that view is published
-  only by a merge that its own side asks for later.
 
 Features not yet built
 ----------------------
