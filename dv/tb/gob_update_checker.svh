@@ -215,8 +215,9 @@ class gob_update_checker;
       last_update[key] = update;
       last_event[key]  = model.history[key][entry].index;
       check_gap(key, model.history[key][entry].index, update.gap, offered_cycle);
-      prune_history(key, model.history[key][entry].index);
+      // Take the index before the prune, which shifts the entries
       late_index = model.history[key][entry].index;
+      prune_history(key, late_index);
       late_pulls++;
       late_since_reset++;
       return 1;
