@@ -1349,10 +1349,14 @@ a cycle, with up to eight in flight per port. The engine
 releases its queue only when the ``side_we`` slot has passed S12 and every
 far request has been answered, because a replayed slot must find an
 evicted level in the far store. Only one engine releases in a cycle, and
-the other waits one cycle. The release pulses ``slide_done`` for a move of
-one bucket and ``jump_done`` for a trigger marked as a jump or a longer
-move, with ``rc_cycles`` counted from the trigger's arrival and saturated
-at 65,535. A run that moves nothing pulses neither.
+the other waits one cycle. The release pulses ``jump_done`` when the best
+price that the engine read lay outside the old window, and ``slide_done``
+for any other move, with ``rc_cycles`` counted from the trigger's arrival
+and saturated at 65,535. A run that moves nothing pulses neither. The kind
+is taken from the state read and not from ``trig_jump``, which can be out
+of date by then. For example, the first half of a REPLACE can empty the
+window and raise a jump, while its second half adds a level in an outer
+bucket, which needs only a slide.
 
 An insert answered with ``rsp_full`` drops its level. The engine then
 pulses ``rc_stale`` with its book at least once before its release.
@@ -1564,7 +1568,7 @@ forms. Content is not reset.
      -
    * - Recenter trigger queue
      - recenter
-     - 1,024 x 35, one book side, jump flag and arrival cycle per word
+     - 1,024 x 34, one book side and arrival cycle per word
      -
    * - Held pull backlog
      - recenter

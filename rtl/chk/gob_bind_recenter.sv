@@ -45,6 +45,8 @@ bind gob_recenter gob_recenter_chk u_recenter_chk (
     .far_book({far_pull.book, far_rc1.book, far_rc0.book}),
     .far_side({far_pull.side, far_rc1.side, far_rc0.side}),
     .far_epoch({far_pull.epoch, far_rc1.epoch, far_rc0.epoch}),
+    .trig(rc.trig),
+    .trig_jump(rc.trig_jump),
     .slide_done(stat.slide_done),
     .jump_done(stat.jump_done),
     .rc_cycles(stat.rc_cycles),

@@ -26,6 +26,8 @@ module gob_recenter_chk
     input logic         [            2:0][ BOOK_W-1:0] far_book,
     input logic         [            2:0]              far_side,
     input logic         [            2:0][EPOCH_W-1:0] far_epoch,
+    input logic                                        trig,
+    input logic                                        trig_jump,
     input logic                                        slide_done,
     input logic                                        jump_done,
     input logic         [           15:0]              rc_cycles,
@@ -180,6 +182,13 @@ module gob_recenter_chk
     a_claim_released :
     assert property (@(posedge clk) disable iff (!rst_n) holding[e] |-> held_cycles[e] < CLAIM_BOUND);
   end
+
+  // Cover both trigger kinds. The engines take the kind of a move from the side they read.
+  c_slide_trigger :
+  cover property (@(posedge clk) disable iff (!rst_n) trig && !trig_jump);
+
+  c_jump_trigger :
+  cover property (@(posedge clk) disable iff (!rst_n) trig && trig_jump);
 
   c_slide_in_limit :
   cover property (@(posedge clk) disable iff (!rst_n) slide_done && rc_cycles <= 16'd400);

@@ -110,7 +110,6 @@ module gob_rc_engine
   typedef logic [LVL_ROW_W-1:0] row_t;
 
   state_e                         state;
-  logic                           jump;
   logic         [    STAMP_W-1:0] stamp;
   logic         [   PARK_Q_W-1:0] queue;
   logic         [    EPOCH_W-1:0] epoch;
@@ -132,6 +131,8 @@ module gob_rc_engine
   logic         [   OFFSET_W-1:0] best;
   bucket_t                        target;
   bucket_t                        target_next;
+  logic                           outside;
+  logic                           moved_jump;
   logic         [            3:0] moving;
   logic         [            3:0] probe_left;
   logic         [            3:0] present;
@@ -284,6 +285,7 @@ module gob_rc_engine
       best = (OFFSET_W'(far_best_bucket) << FAR_SHIFT) | OFFSET_W'(FAR_BUCKET_TICKS - 1);
     end
     target_next = target_of(side, old_bucket, best_valid, best);
+    outside     = best_valid && outside_window(old_bucket, best);
   end
 
   // Ring buckets whose window bucket changes
@@ -697,7 +699,6 @@ module gob_rc_engine
     if (state == E_IDLE && start) begin
       book  <= start_entry.book;
       side  <= start_entry.side;
-      jump  <= start_entry.jump;
       stamp <= start_entry.stamp;
     end
     if (state == E_CLAIM && claim_gnt) begin
@@ -779,10 +780,17 @@ module gob_rc_engine
     done_cycles <= (waited > STAMP_W'(16'hFFFF)) ? 16'hFFFF : waited[15:0];
   end
 
-  always_comb begin
-    bucket_t distance;
-    distance  = (target > old_bucket) ? target - old_bucket : old_bucket - target;
-    done_jump = jump || distance > bucket_t'(1);
+  // Count a move as a jump when the best lay outside the window the engine read. The trigger's
+  // own flag can be stale, because the first half of a REPLACE may empty the window and raise a
+  // jump that its second half turns into a slide.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      moved_jump <= 1'b0;
+    end else if (state == E_TARGET) begin
+      moved_jump <= outside;
+    end
   end
+
+  assign done_jump = moved_jump;
 
 endmodule

@@ -11,7 +11,6 @@ module gob_rc_trigq
     input logic              trig,
     input logic [BOOK_W-1:0] trig_book,
     input logic              trig_side,
-    input logic              trig_jump,
 
     output logic        head_valid,
     output trig_entry_t head,
@@ -53,7 +52,6 @@ module gob_rc_trigq
   always_ff @(posedge clk) begin
     in_entry.book  <= trig_book;
     in_entry.side  <= trig_side;
-    in_entry.jump  <= trig_jump;
     in_entry.stamp <= now;
   end
 

@@ -76,7 +76,6 @@ module gob_recenter
       .trig      (rc.trig && !covered),
       .trig_book (rc.trig_book),
       .trig_side (rc.trig_side),
-      .trig_jump (rc.trig_jump),
       .head_valid(head_valid),
       .head      (head),
       .head_alone(head_alone),

@@ -30,7 +30,6 @@ package gob_recenter_pkg;
   typedef struct packed {
     logic [BOOK_W-1:0]  book;
     logic               side;
-    logic               jump;
     logic [STAMP_W-1:0] stamp;
   } trig_entry_t;
 
@@ -91,6 +90,14 @@ package gob_recenter_pkg;
       return clamp_bucket(pos_t'(win_bucket) + 1);
     end
     return clamp_bucket(best_bucket - ((side == SIDE_ASK) ? pos_t'(1) : pos_t'(2)));
+  endfunction
+
+  // Best price beyond either end of the window
+  function automatic logic outside_window(input bucket_t win_bucket,
+                                          input logic [OFFSET_W-1:0] best);
+    pos_t position;
+    position = pos_t'(bucket_of(best)) - pos_t'(win_bucket);
+    return position < 0 || position > pos_t'(WIN_BUCKETS - 1);
   endfunction
 
   // Window bucket that a ring bucket holds for a window start
