@@ -1257,6 +1257,61 @@ module tb_recenter;
     recenter(10, SIDE_ASK, 1'b1, JUMP_LIMIT, "ask jump, ADD below");
   endtask
 
+  // Run one recenter and check that the counters name its move from the state it read
+  task automatic counted_move(input int book, input logic side, input logic trig_jump,
+                              input logic expect_jump, input string name);
+    int slides_before;
+    int jumps_before;
+    slides_before = slides;
+    jumps_before  = jumps;
+    recenter(book, side, trig_jump, expect_jump ? JUMP_LIMIT : SLIDE_LIMIT, name);
+    if (slides - slides_before != (expect_jump ? 0 : 1) ||
+        jumps - jumps_before != (expect_jump ? 1 : 0)) begin
+      $error("%s: counted %0d slides and %0d jumps, expected one %s", name, slides - slides_before,
+             jumps - jumps_before, expect_jump ? "jump" : "slide");
+      errors++;
+    end else begin
+      $display("  %s: counted as a %s", name, expect_jump ? "jump" : "slide");
+    end
+  endtask
+
+  // A trigger's jump flag can be out of date by the time the side is read, as when the first
+  // half of a REPLACE empties the window and its second half adds next to it
+  task automatic run_move_kinds();
+    int offsets[$];
+    $display("moves counted by the state read");
+
+    // Ask best in the bottom bucket under a jump trigger
+    offsets = {};
+    add_bucket(offsets, 40, 4);
+    add_bucket(offsets, 42, 8);
+    add_bucket(offsets, 70, 8);
+    place_side(13, SIDE_ASK, 40, offsets);
+    counted_move(13, SIDE_ASK, 1'b1, 1'b0, "ask slide under a jump trigger");
+
+    // Bid best in the top bucket under a jump trigger
+    offsets = {};
+    add_bucket(offsets, 43, 4);
+    add_bucket(offsets, 41, 8);
+    add_bucket(offsets, 12, 8);
+    place_side(13, SIDE_BID, 40, offsets);
+    counted_move(13, SIDE_BID, 1'b1, 1'b0, "bid slide under a jump trigger");
+
+    // Ask best below the window under a slide trigger
+    offsets = {};
+    add_bucket(offsets, 41, 4);
+    offsets.push_back(30 * BUCKET_TICKS + 5);
+    place_side(14, SIDE_ASK, 40, offsets);
+    counted_move(14, SIDE_ASK, 1'b0, 1'b1, "ask jump under a slide trigger");
+
+    // A jump that the range end cuts to one bucket is still a jump
+    offsets = {};
+    add_bucket(offsets, 2, 4);
+    offsets.push_back(3);
+    place_side(12, SIDE_ASK, 1, offsets);
+    counted_move(12, SIDE_ASK, 1'b1, 1'b1, "ask jump of one bucket at the range start");
+  endtask
+
   task automatic two_jumps(input int book_a, input logic side_a, input int book_b,
                            input logic side_b, input string name);
     two_moves(book_a, side_a, book_b, side_b, 1'b1, JUMP_LIMIT, name);
@@ -1996,6 +2051,7 @@ module tb_recenter;
     end else begin
       run_slides();
       run_jumps();
+      run_move_kinds();
       run_concurrent();
       run_third();
       run_both_sides();
