@@ -17,20 +17,20 @@ Tests
   with one rescan), and the deletes keep removing the levels it finds, so its list never fills
   early. Publishing every view would need far levels to reach the cache at one per slot, where a
   pull merges in one engine slot. The same case passes in the no-far build (``case_deep_side``).
-- test ``case_rc_jump_rest``: a jump leaves the best in the outer bucket of its better side. After an
-  ask window placed by an ADD at 8,000, an ADD at 6,400 jumps the window, and a REPLACE of that
-  order to 6,399 is then counted as a second jump (``CNT_JUMP_DONE`` 2, ``CNT_SLIDE_DONE`` 0). The
-  specification keeps the best in the inner two buckets, so a one-tick move can at most slide the
-  window. The bid side does the same after an ADD at 6,463 above a window placed at 2,000.
-- test ``case_rc_jump_rest_pnr``: the same jump fault at the make pnr size.
-- test ``rc_random_latency_pnr_s77``: the same jump fault, seen when the best ask of book 7 moves
-  one tick lower after a jump and the counters show a jump where the windows allow a slide or
-  nothing.
+- test ``rc_random_latency_pnr_s77``: the latency monitor reports the far pull update of book 11
+  side 0 with ``seq`` 16,323, taken at cycle 811,650, as sent 2 cycles after its event. The beat of
+  that event was taken 15 cycles before the update, which carries its header because the event
+  passed S12 just ahead of the pull's merge slot. The 2 cycles are counted from the beat with
+  ``seq`` 16,335, twelve beats later, so the monitor's event index appears to be off by 12 after
+  the reset under traffic at cycle 263,568.
 - test ``rc_random_latency_s76``: when the feed resumes after a possible slide of book 22, the
-  counters show two slides where the book's windows allow one, while recenterings have taken up to
-  3,638 cycles (slide) and 3,768 (jump). The likely cause is a recentering of another book that ran
-  past its limit without waiting for an engine (see the weakness on held far pulls below), which
-  the testbench cannot tell from a second slide of book 22.
+  counters show two slides where the book's windows allow one. The second is a bid slide of book 8
+  (bucket 94 to 93), released 534 cycles after its trigger while no trigger waited for an engine.
+  Its engine waited 414 of those cycles for a far pull of book 8, queued behind a pull of book 0
+  (see the weakness on far pulls below), and the testbench counts the late slide against book 22.
+  The longest times of 3,638 cycles (slide) and 3,768 (jump) belong to runs that waited for an
+  engine behind a burst of about 30 triggers, while engines were held by such pulls for up to 658
+  cycles, and their own runs took at most 310 cycles.
 - test ``rc_random_pnr_s73``: the bid update of book 2 at ``seq`` 10,831, an event that marks the
   book STALE, shows its fifth level 9 ticks below the fourth (423/1) where the model has a level 4
   ticks below (996/1), so a level is missing from the view. The testbench's counter reads moved the
@@ -70,9 +70,11 @@ Weaknesses
   events publish one update between them.
 - The far store refuses a new level once the 16 candidate slots of its key are taken, which in the
   fill tests first happened at 84% to 89% of the store.
-- A held far pull that finds the pull queue full waits in the backlog behind every other held
-  pull, and a recenter of its book waits for it too, so under many held views a recenter can miss
-  its time limit.
+- A recenter waits for every far pull of its book that is queued or running, and the pull engine
+  serves its queue one request at a time, each taking about 100 to 300 cycles. A slide can
+  therefore miss its limit behind a single pull of another book (534 cycles in
+  ``rc_random_latency_s76``). A held far pull that finds the pull queue full waits in the backlog
+  behind every other held pull, and a recenter of its book waits for it too.
 - When a change of book state holds a side that already waits in the pull backlog, the backlog
   keeps the header of that side's own latest event, so the merge can publish the new state under
   an older sequence number.
