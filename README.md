@@ -64,8 +64,11 @@ This list claims only what the tests in this repository show. The known-issues l
 - `make test` runs every unit and top-level test in the simulator and ends with `N passed, N failed`.
 - `make elab` reads the whole design with synthesis lint and refuses latches, combinational loops,
   undriven and multiply driven nets.
-- `make synth` synthesizes every shipped build for ASAP7 and `make formal` runs the proofs. Neither
-  is part of CI. `make pnr` is not built yet.
+- `make synth` synthesizes every shipped build for ASAP7 and `make formal` runs the proofs.
+- `make coverage` runs the tests in Verilator and reports line and branch coverage of the RTL, and
+  `make mutants` applies each of 30 deliberate one-line faults to a copy of the RTL and runs the
+  test that should catch it.
+- None of these four is part of CI. `make pnr` is not built yet.
 
 The test command is `make test`. The commands behind the simulator and synthesis steps are in
 `tools/`, with their versions in `tools/README.rst`.
