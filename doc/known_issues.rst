@@ -17,12 +17,6 @@ Tests
   with one rescan), and the deletes keep removing the levels it finds, so its list never fills
   early. Publishing every view would need far levels to reach the cache at one per slot, where a
   pull merges in one engine slot. The same case passes in the no-far build (``case_deep_side``).
-- test ``rc_random_latency_pnr_s77``: the latency monitor reports the far pull update of book 11
-  side 0 with ``seq`` 16,323, taken at cycle 811,650, as sent 2 cycles after its event. The beat of
-  that event was taken 15 cycles before the update, which carries its header because the event
-  passed S12 just ahead of the pull's merge slot. The 2 cycles are counted from the beat with
-  ``seq`` 16,335, twelve beats later, so the monitor's event index appears to be off by 12 after
-  the reset under traffic at cycle 263,568.
 - test ``rc_random_latency_s76``: when the feed resumes after a possible slide of book 22, the
   counters show two slides where the book's windows allow one. The second is a bid slide of book 8
   (bucket 94 to 93), released 534 cycles after its trigger while no trigger waited for an engine.
