@@ -91,16 +91,17 @@ The test command is `make test`. The commands behind the simulator and synthesis
 | Latency, REPLACE | at most 16, fixed | 15 | `make test` (latency) |
 | Throughput over 200,000 events of the stated mix at 75% load, random backpressure | 0.97 slots per cycle | 1.00 | `make test` (throughput) |
 | First TABLE_FULL when filling at one ADD per cycle (three seeds) | none below 85% load | 87.6%, 88.3%, 88.6% | `make test` (fill) |
-| One-bucket slide, trigger to release, half or all of the other books' slots on far levels | 400 cycles | 147 to 173 | `make test` (rc_slide_*) |
-| Window jump, trigger to release | 1,200 cycles | 358 to 413 | `make test` (rc_jump_*) |
-| Two jumps at once, longest | 1,200 cycles | 574 and 637 | `make test` (rc_two_jumps_*) |
+| One-bucket slide, trigger to release, half or all of the other books' slots on far levels | 400 cycles | 146 to 174 | `make test` (rc_slide_*) |
+| Window jump, trigger to release | 1,200 cycles | 364 to 409 | `make test` (rc_jump_*) |
+| Two jumps at once, longest | 1,200 cycles | 551 and 632 (285 at the make pnr size) | `make test` (rc_two_jumps_*) |
 | Other books' slots per cycle during a recentering | 0.9 | 0.91 to 0.95 | `make test` (rc_*) |
 | Publication bound once the output is ready | stated | 2 x books + 6 beats (1,030) by construction, checked | `make test` (conflate unit tests) |
 
-Some of the recentering measurement lines also fail a later check of the views they publish; the
-known-issues list names them. `make formal` runs five SymbiYosys proofs at the formal size.
-`dv/formal/README.rst` gives each one's depth and the result of its last run, made on the units
-before their final merge; the proofs were not run again on the merged design.
+These limits hold from the trigger while no other trigger waits for an engine. In random traffic
+with many recenterings, a slide has been seen to take 534 cycles because its engine waited for a
+far pull of its book (known-issues list). `make formal` runs five SymbiYosys proofs at the formal
+size. `dv/formal/README.rst` gives each one's depth and the result of its last run on the merged
+design, where the level update proof is undecided.
 
 ### Synthesis
 
