@@ -29,15 +29,15 @@ Tests
 Targets
 -------
 
-- Clock: every shipped build meets 2,350 ps only by synthesis's layout estimate, with a worst
-  slack of +0.3 ps at worst (``make synth-nofar`` on 822941f) and +6.8 ps at best
-  (``make synth-tob`` on 822941f). The ideal-clock timing before repair misses in every build,
-  with a worst slack of -248.0 ps at best (``make synth-pnr`` on 822941f) and -398.6 ps at worst
-  (``make synth-nofar`` on 822941f). The misses are in the side stage (refill-row prediction and
-  the S11 loop), the rebuild's epoch counters, the order-table stash writes, the far store's engine
-  port and recentering pull queue, the park state update, the level update, the per-book counter
-  write and read data of the register block, and in the conflation unit the dirty-flag write and
-  the output queue's entry selects behind ``m_axis_tready``. Layout has not been run.
+- Clock: two attempts at closing 2,350 ps were made on this release. Every shipped build meets the
+  clock only by synthesis's layout estimate, with +4.6 ps in the default build (``make
+  synth-default`` on 39f9ae8), +6.7 ps without the far store, +5.5 ps at top of book and +9.5 ps at
+  the make pnr size (each on 5041cb6). The ideal-clock timing before repair misses in every build,
+  with best figures of -364.2 ps (default), -352.2 ps (no far store), -316.8 ps (top of book) and
+  -248.0 ps (make pnr size, on 822941f). The worst paths are the side stage's S11 loop and refill
+  prediction (-364 ps), the conflation unit's dirty-flag write behind ``m_axis_tready`` (-188 ps),
+  the order-table stash write (-129 ps), the far pull engine's found list and nearest-bucket search
+  (-120 ps) and the level update (-21 ps). Layout has not been run.
 - Publication bound: a dirty side is published within 2 x NUM_BOOKS + 6 beats (1,030 at the default
   size), not the 1,024 that the plan first named.
 - The order-table fill target is met at the default size. At the formal size (16 entries) the table

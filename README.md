@@ -114,13 +114,19 @@ known-issues list describes. Layout has not been run.
 
 | Build | Make target | Measured on | Worst slack, layout estimate | Worst slack, ideal clock | Cells | Area (um2) | Macros |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| Default | `make synth-default` | 822941f | +2.8 ps | -377.1 ps | 819,522 | 1,165,410 | 3,800 |
-| No far store | `make synth-nofar` | 822941f | +0.3 ps | -398.6 ps | 637,980 | 974,994 | 3,208 |
-| Top of book | `make synth-tob` | 822941f | +6.8 ps | -345.1 ps | 805,105 | 1,163,675 | 3,800 |
-| make pnr size | `make synth-pnr` | 822941f | +5.5 ps | -248.0 ps | 410,252 | 122,472 | 225 |
+| Default | `make synth-default` | 39f9ae8 | +4.6 ps | -364.2 ps | 813,915 | 1,164,921 | 3,800 |
+| No far store | `make synth-nofar` | 5041cb6 | +6.7 ps | -352.2 ps | 620,891 | 973,916 | 3,208 |
+| Top of book | `make synth-tob` | 5041cb6 | +5.5 ps | -316.8 ps | 797,385 | 1,161,729 | 3,800 |
+| make pnr size | `make synth-pnr` | 5041cb6 | +9.5 ps | -276.5 ps | 407,742 | 122,643 | 225 |
+
+The two commits differ only in the far pull engine and the recentering engines' slide and jump
+count, which the no-far build does not contain. Each row was measured on the commit it names. The
+area includes the macros. Runs of the default build on three commits that left the order table
+unchanged gave it -61.0, -175.8 and -128.5 ps, so the figure of one unit can move by about 100 ps
+from run to run.
 
 Each RAM over 4,096 bits became register-file macros (128 x 64 bits, 275 um2 each). In the
-default build (`make synth-default`, `rams.txt` of its report):
+default build (`make synth-default` on 39f9ae8, `rams.txt` of its report):
 
 | RAM | Geometry | Macros | Macro area (um2) |
 | --- | --- | --- | --- |
@@ -129,15 +135,14 @@ default build (`make synth-default`, `rams.txt` of its report):
 | Far store, main and engine copies | 2 x 4 banks x 1,024 x 308 | 320 | 88,060 |
 | Far bucket counts | 2 x 512 x 1,792 | 224 | 61,642 |
 | Locate directory | 8,192 x 80 | 128 | 35,224 |
+| Top-N and side rows | 2 x 512 x about 600 | 80 | 22,015 |
 | Park queues | 4 x 512 events of 256 bits | 64 | 17,612 |
-| Top-N and side rows | 2 x 512 x about 580 | 72 | 19,814 |
 | Publish store and dirty FIFO | 1,024 x about 500, 512 x 9 | 60 | 16,511 |
+| Held far pull backlog and its headers | one entry per book side (1,024) | 40 | 11,008 |
 | Bitmaps | 2 x 512 x 272 | 32 | 8,806 |
 | Per-book counters, configuration and directory map | 512 x 64, 512 x 32, others | 28 | 7,705 |
 | Recentering trigger queue | one entry per book side (1,024) | 8 | 2,202 |
-| Total | | 3,752 | 1,032,505 |
+| Total | | 3,800 | 1,045,714 |
 
 The exception queue (2 x 4,000 bits) and the small arrays of the recentering engines stay in
 flops.
-
-Each row was measured on the commit it names. The area includes the macros.
