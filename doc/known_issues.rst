@@ -64,7 +64,11 @@ Weaknesses
   serves its queue one request at a time, each taking about 100 to 300 cycles. A slide can
   therefore miss its limit behind a single pull of another book (534 cycles in
   ``rc_random_latency_s76``). A held far pull that finds the pull queue full waits in the backlog
-  behind every other held pull, and a recenter of its book waits for it too.
+  behind every other held pull, and a recenter of its book waits for it too. Dropping a claimed
+  book's pulls that hold no view and running its held pulls first was tried and not kept, because
+  the waits then came from held pulls in the backlog (the longest engine wait of the same seed
+  grew from 1,413 to 3,952 cycles). Held backlog entries of a claimed book would have to move
+  ahead as well.
 - When a change of book state holds a side that already waits in the pull backlog, the backlog
   keeps the header of that side's own latest event, so the merge can publish the new state under
   an older sequence number.
