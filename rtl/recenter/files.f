@@ -1,4 +1,5 @@
 gob_recenter_pkg.sv
+gob_rc_side_fifo.sv
 gob_rc_trigq.sv
 gob_rc_backlog.sv
 gob_rc_inflight.sv

@@ -36,7 +36,6 @@ module gob_rc_backlog
 
   localparam int unsigned KEYS = 2 * NUM_BOOKS;
   localparam int unsigned KEY_W = BOOK_W + 1;
-  localparam int unsigned FILL_W = KEY_W + 1;
 
   // One word per request, or per pair of held sides of one book, from one slot
   typedef struct packed {
@@ -76,11 +75,9 @@ module gob_rc_backlog
   logic                        head_cancelled;
   logic                        head_cancel_now;
 
-  logic         [   KEY_W-1:0] wptr;
-  logic         [   KEY_W-1:0] rptr;
-  logic         [  FILL_W-1:0] stored;
-  logic                        fifo_re;
-  logic         [         1:0] reading;
+  logic         [  BOOK_W+1:0] stored;
+  logic                        fetched;
+  logic                        fifo_idle;
   word_t                       fifo_rdata;
   logic                        loaded;
   pull_held_t                  head;
@@ -183,26 +180,19 @@ module gob_rc_backlog
   end
 
   // Store held requests in arrival order
-  /* verilator lint_off PINCONNECTEMPTY */
-  gob_ram_1r1w #(
-      .DEPTH(KEYS),
+  gob_rc_side_fifo #(
       .WIDTH($bits(word_t))
   ) u_fifo (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .re    (fifo_re),
-      .raddr (rptr),
-      .rdata (fifo_rdata),
-      .re2   (1'b0),
-      .raddr2('0),
-      .gnt2  (),
-      .rdata2(),
-      .we    (accept),
-      .waddr (wptr),
-      .wdata (word_in),
-      .wmask (1'b1)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .write    (accept),
+      .wdata    (word_in),
+      .head_full(loaded),
+      .fetched  (fetched),
+      .rdata    (fifo_rdata),
+      .stored   (stored),
+      .idle     (fifo_idle)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // Keep the latest event header of every waiting side
   /* verilator lint_off PINCONNECTEMPTY */
@@ -228,30 +218,15 @@ module gob_rc_backlog
 
   assign header_we = event_valid_q && waiting[event_key];
 
-  // Prefetch the oldest request into the head register
-  assign fifo_re   = stored != '0 && !loaded && reading == '0;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      wptr           <= '0;
-      rptr           <= '0;
-      stored         <= '0;
-      reading        <= '0;
       loaded         <= 1'b0;
       header_asked   <= 1'b0;
       header_reading <= '0;
       header_fresh   <= 1'b0;
     end else begin
-      if (accept) begin
-        wptr <= wptr + 1'b1;
-      end
-      if (fifo_re) begin
-        rptr <= rptr + 1'b1;
-      end
-      stored         <= stored + FILL_W'(accept) - FILL_W'(fifo_re);
-      reading        <= {reading[0], fifo_re};
       header_reading <= {header_reading[0], loaded && !header_asked};
-      if (reading[1]) begin
+      if (fetched) begin
         loaded       <= 1'b1;
         header_asked <= 1'b0;
         header_fresh <= 1'b0;
@@ -278,7 +253,7 @@ module gob_rc_backlog
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       head_pair <= 1'b0;
-    end else if (reading[1]) begin
+    end else if (fetched) begin
       head_pair <= fifo_rdata.pair;
     end else if (turn) begin
       head_pair <= 1'b0;
@@ -288,7 +263,7 @@ module gob_rc_backlog
   // Bring the head's header up to date. The table read misses the events of the two cycles
   // after it, so those are taken straight from S12.
   always_ff @(posedge clk) begin
-    if (reading[1]) begin
+    if (fetched) begin
       head           <= fifo_rdata.entry;
       head_pair_from <= fifo_rdata.pair_from;
       head_origin    <= fifo_rdata.entry.header;
@@ -321,7 +296,7 @@ module gob_rc_backlog
   assign discard = ready && head_cancel_now;
   assign leave = pop || discard;
   assign head_valid = ready && !head_cancel_now;
-  assign empty = !push_q && stored == '0 && reading == '0 && !loaded;
+  assign empty = !push_q && fifo_idle && !loaded;
 
   // Give the head with the header of last cycle's event
   always_comb begin

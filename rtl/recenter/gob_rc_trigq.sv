@@ -21,24 +21,20 @@ module gob_rc_trigq
 
   localparam int unsigned KEYS = 2 * NUM_BOOKS;
   localparam int unsigned KEY_W = BOOK_W + 1;
-  localparam int unsigned FILL_W = KEY_W + 1;
 
-  logic                     in_valid;
-  trig_entry_t              in_entry;
-  logic        [  KEYS-1:0] pending;
-  logic        [ KEY_W-1:0] in_key;
-  logic        [ KEY_W-1:0] head_key;
-  logic                     push;
-  logic                     cycle_back;
-  logic                     write;
-  trig_entry_t              write_data;
+  logic                    in_valid;
+  trig_entry_t             in_entry;
+  logic        [ KEYS-1:0] pending;
+  logic        [KEY_W-1:0] in_key;
+  logic        [KEY_W-1:0] head_key;
+  logic                    push;
+  logic                    cycle_back;
+  logic                    write;
+  trig_entry_t             write_data;
 
-  logic        [ KEY_W-1:0] wptr;
-  logic        [ KEY_W-1:0] rptr;
-  logic        [FILL_W-1:0] stored;
-  logic                     ram_re;
-  logic        [       1:0] reading;
-  trig_entry_t              ram_rdata;
+  logic                    fetched;
+  logic                    fifo_idle;
+  trig_entry_t             fifo_rdata;
 
   // Register the trigger with its arrival stamp
   always_ff @(posedge clk) begin
@@ -62,7 +58,7 @@ module gob_rc_trigq
   assign push       = in_valid && !pending[in_key];
 
   // Move a blocked head to the back, in a cycle without a new entry
-  assign head_alone = stored == '0 && reading == '0;
+  assign head_alone = fifo_idle;
   assign cycle_back = requeue && head_valid && !push;
   assign write      = push || cycle_back;
   assign write_data = push ? in_entry : head;
@@ -80,59 +76,36 @@ module gob_rc_trigq
     end
   end
 
-  // Store entries in arrival order. A book side is stored at most once, which bounds the
-  // queue at its depth.
+  // Store entries in arrival order
   /* verilator lint_off PINCONNECTEMPTY */
-  gob_ram_1r1w #(
-      .DEPTH(KEYS),
+  gob_rc_side_fifo #(
       .WIDTH($bits(trig_entry_t))
-  ) u_ram (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .re    (ram_re),
-      .raddr (rptr),
-      .rdata (ram_rdata),
-      .re2   (1'b0),
-      .raddr2('0),
-      .gnt2  (),
-      .rdata2(),
-      .we    (write),
-      .waddr (wptr),
-      .wdata (write_data),
-      .wmask (1'b1)
+  ) u_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .write    (write),
+      .wdata    (write_data),
+      .head_full(head_valid),
+      .fetched  (fetched),
+      .rdata    (fifo_rdata),
+      .stored   (),
+      .idle     (fifo_idle)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Prefetch the next entry into the head register
-  assign ram_re = (stored != '0) && !head_valid && (reading == '0);
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      wptr       <= '0;
-      rptr       <= '0;
-      stored     <= '0;
-      reading    <= '0;
       head_valid <= 1'b0;
-    end else begin
-      if (write) begin
-        wptr <= wptr + 1'b1;
-      end
-      if (ram_re) begin
-        rptr <= rptr + 1'b1;
-      end
-      stored  <= stored + FILL_W'(write) - FILL_W'(ram_re);
-      reading <= {reading[0], ram_re};
-      if (reading[1]) begin
-        head_valid <= 1'b1;
-      end else if (pop || cycle_back) begin
-        head_valid <= 1'b0;
-      end
+    end else if (fetched) begin
+      head_valid <= 1'b1;
+    end else if (pop || cycle_back) begin
+      head_valid <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (reading[1]) begin
-      head <= ram_rdata;
+    if (fetched) begin
+      head <= fifo_rdata;
     end
   end
 
