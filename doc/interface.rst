@@ -632,9 +632,16 @@ carries. When an event publishes both sides, the bid update leaves first.
 An update held for a late far pull (see `Latency`_) is the one exception.
 It carries the view and the ``seq``, ``timestamp`` and ``locate`` of the
 latest event of its side when the pulled levels arrive, and that event
-need not have changed the view. The views of the events before it that
-were held with it are not sent. An event rejected as UNKNOWN_ID belongs
-to neither side, so it is never the latest event of a side.
+need not have changed the view. An event that publishes both sides is an
+event of each side. The update carries the book state of the moment the
+pulled levels arrive, so a stale mark made while it waits is in it. The
+views of the events before it that were held with it are not sent. An
+event rejected as UNKNOWN_ID belongs to neither side, so it is never the
+latest event of a side.
+
+A held side never holds the other side of its book. When an event that
+publishes both sides finds one side held, the update of the other side
+leaves without waiting, so it can leave before the held side's update.
 
 Latency
 ~~~~~~~
