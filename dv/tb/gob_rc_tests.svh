@@ -44,6 +44,7 @@ class gob_rc_tests extends gob_tests;
   // Run one of these tests by name
   task run(string test, int events, int book_count, output bit known);
     string kind;
+    int    ready;
     known = 1;
     if (!$value$plusargs("far_share=%d", far_share)) far_share = 50;
     if (!$value$plusargs("kind=%s", kind)) kind = "slide_up";
@@ -54,6 +55,11 @@ class gob_rc_tests extends gob_tests;
       "rc_evict_race":  run_evict_race();
       "far_full":       run_far_full();
       "park_full":      run_park_full();
+      "rc_pull_queue":  run_pull_queue(kind);
+      "throughput_inside": begin
+        if (!$value$plusargs("ready=%d", ready)) ready = 80;
+        run_throughput_inside(events, ready);
+      end
       default:          known = 0;
     endcase
   endtask
@@ -1011,6 +1017,360 @@ class gob_rc_tests extends gob_tests;
     env.feed.wait_done();
     env.exceptions.stop_background();
     check_recentered(1, 1);
+  endtask
+
+  // Window orders of each short bid side, worst first
+  longint unsigned window_ids[int unsigned][$];
+
+  // Bid side of six window levels and 12 far levels, two in each of six far buckets below the
+  // window, so that every pull of the side has to scan several buckets
+  task set_up_pull_side(int unsigned book, bit bottom);
+    longint unsigned anchor;
+    longint unsigned id;
+    int              price;
+    push_add(near_orders, book, SIDE_BID, base_of(book) + bid_anchor(), 10, anchor);
+    for (int level = 5; level >= 1; level--) begin
+      if (bottom) price = base_of(book) + bid_window() + 5 - level;
+      else price = base_of(book) + bid_anchor() - level;
+      push_add(near_orders, book, SIDE_BID, price, 5 + level, id);
+      window_ids[book].push_back(id);
+    end
+    window_ids[book].push_back(anchor);
+    for (int far_bucket = 0; far_bucket < 6; far_bucket++) begin
+      price = base_of(book) + bid_window() - 1 - FAR_BUCKET_TICKS * far_bucket;
+      push_add(far_orders, book, SIDE_BID, price - 3, 1 + $urandom_range(40), id);
+      push_add(far_orders, book, SIDE_BID, price - 40, 1 + $urandom_range(40), id);
+    end
+  endtask
+
+  // Delete the worst window levels of a short bid side
+  function void delete_window(int unsigned book, int count);
+    longint unsigned id;
+    repeat (count) begin
+      id = window_ids[book].pop_front();
+      near_orders.remove(book * 2 + SIDE_BID, id);
+      env.feed.push_beat(beat(EV_DELETE, book, 0, id, 0, 0));
+    end
+  endfunction
+
+  // A bid ADD kept in the window shadow, for a trigger
+  function void add_trigger(int unsigned book, int price);
+    longint unsigned id;
+    push_add(near_orders, book, SIDE_BID, price, 20, id);
+  endfunction
+
+  // Views held by late far pulls since the last read
+  task read_late(output longint unsigned value);
+    env.csr.read_counter("PULL_LATE", value);
+  endtask
+
+  // Slides and jumps while far pulls of other books are queued and held. Books 2 to 4 each
+  // queue one pull, and books 5 and 6 each hold their view with a pull that waits behind them.
+  // The recentered book is book 0, whose own pull is queued fourth, or book 6, whose held pull
+  // waits last, or both.
+  task run_pull_queue(string kind);
+    int unsigned     queued_books  [$];
+    int unsigned     held_books    [$];
+    int unsigned     busy_books    [$];
+    bit              busy          [int unsigned];
+    int unsigned     target;
+    int unsigned     held_target;
+    longint unsigned anchor;
+    longint unsigned slides_before;
+    longint unsigned jumps_before;
+    longint unsigned late_before;
+    longint unsigned waits_before;
+    longint unsigned slides;
+    longint unsigned jumps;
+    longint unsigned late;
+    longint unsigned waits;
+    longint unsigned slide_max;
+    longint unsigned jump_max;
+    longint          trigger_cycle [$];
+    int unsigned     trigger_seq   [$];
+    longint          begin_wait;
+    longint          start;
+    longint          stop;
+    longint          slots;
+    int unsigned     expect_slides;
+    int unsigned     expect_jumps;
+    int unsigned     limit;
+    bit              target_slides;
+    bit              target_jumps;
+    bit              held_jumps;
+    bit              bottom;
+    real             rate;
+
+    books            = (NUM_BOOKS < 64) ? NUM_BOOKS : 64;
+    first_background = 7;
+    target           = 0;
+    held_target      = 6;
+    queued_books     = '{2, 3, 4};
+    held_books       = '{5, 6};
+    program_books(books);
+    fork
+      env.exceptions.run_background(64);
+    join_none
+    fork
+      watch_ports();
+    join_none
+
+    // Which books recenter, and how
+    target_slides = (kind == "slide_up" || kind == "slide_down" || kind == "slide_jump");
+    target_jumps  = (kind == "jump_above" || kind == "two_jumps");
+    held_jumps    = (kind == "jump_held" || kind == "two_jumps" || kind == "slide_jump");
+    bottom        = (kind == "slide_down");
+    if (!target_slides && !target_jumps && !held_jumps) begin
+      tb_finish_fail({"unknown pull queue kind ", kind});
+    end
+    expect_slides = int'(target_slides);
+    expect_jumps  = int'(target_jumps) + int'(held_jumps);
+    if (target_slides || target_jumps) busy_books.push_back(target);
+    if (held_jumps) busy_books.push_back(held_target);
+    foreach (busy_books[index]) busy[busy_books[index]] = 1;
+    limit = (expect_jumps > 0) ? RC_JUMP_LIMIT : RC_SLIDE_LIMIT;
+
+    // Set up the other books, then the short sides, and let their first pulls merge
+    $display("rc: %s behind queued and held far pulls, %0d%% of the other books' slots far", kind,
+             far_share);
+    set_up_background(4, 6);
+    set_up_pull_side(target, bottom);
+    foreach (queued_books[index]) set_up_pull_side(queued_books[index], 0);
+    foreach (held_books[index]) set_up_pull_side(held_books[index], 0);
+    env.feed.wait_done();
+    env.quiesce();
+    read_recenters(slides_before, jumps_before);
+    if (slides_before != 0 || jumps_before != 0) begin
+      tb_error($sformatf(
+               "rc: set-up recentered (%0d slides, %0d jumps)", slides_before, jumps_before));
+    end
+    read_late(late_before);
+    env.csr.read_counter("TRIG_WAIT", waits_before);
+
+    // Queue one pull on each of books 2 to 4, then the target's own pull, then hold two views
+    watching = 1;
+    foreach (queued_books[index]) delete_window(queued_books[index], 1);
+    if (bottom) begin
+      // Delete the anchor, which leaves the best in bucket 0 and asks for the pull too
+      anchor = window_ids[target].pop_back();
+      near_orders.remove(target * 2 + SIDE_BID, anchor);
+      trigger_seq.push_back(seq);
+      env.feed.push_beat(beat(EV_DELETE, target, 0, anchor, 0, 0));
+    end else if (target_slides || target_jumps) begin
+      delete_window(target, 1);
+    end
+    foreach (held_books[index]) delete_window(held_books[index], 4);
+
+    // Triggers right behind them
+    if (target_slides && !bottom) begin
+      trigger_seq.push_back(seq);
+      add_trigger(target, base_of(target) + bid_window() + 3 * bucket() + bucket() / 4);
+    end
+    if (target_jumps) begin
+      trigger_seq.push_back(seq);
+      add_trigger(target, base_of(target) + bid_window() + 4 * bucket() + 1000);
+    end
+    if (held_jumps) begin
+      delete_window(held_target, 1);
+      trigger_seq.push_back(seq);
+      delete_window(held_target, 1);
+    end
+
+    // Other books at full input rate until every engine has released its book
+    feeding = 1;
+    fork
+      feed_background();
+    join_none
+    begin_wait = env.vif.cycle;
+    forever begin
+      repeat (32) @(posedge env.vif.clk);
+      read_recenters(slides, jumps);
+      if (slides - slides_before >= expect_slides && jumps - jumps_before >= expect_jumps) break;
+      if (env.vif.cycle - begin_wait > 8 * limit) begin
+        tb_error($sformatf("rc: no release %0d cycles after the triggers", 8 * limit));
+        break;
+      end
+    end
+    repeat (200) @(posedge env.vif.clk);
+    feeding = 0;
+    env.feed.wait_done();
+    env.quiesce();
+    watching = 0;
+
+    // Counts, holds and the longest trigger-to-release times
+    read_recenters(slides, jumps);
+    read_late(late);
+    env.csr.read_counter("TRIG_WAIT", waits);
+    read_figure(RC_SLIDE_MAX, slide_max);
+    read_figure(RC_JUMP_MAX, jump_max);
+    $display(
+        "rc: %0d slides and %0d jumps, longest slide %0d and jump %0d cycles (limits %0d, %0d)",
+        slides - slides_before, jumps - jumps_before, slide_max, jump_max, RC_SLIDE_LIMIT,
+        RC_JUMP_LIMIT);
+    $display("rc: %0d views held by late pulls, %0d cycles of trigger wait", late - late_before,
+             waits - waits_before);
+    if (late == late_before) $display("rc: note that no view was held, so no pull was late");
+    if (slides - slides_before != expect_slides || jumps - jumps_before != expect_jumps) begin
+      tb_error($sformatf("rc: expected %0d slides and %0d jumps", expect_slides, expect_jumps));
+    end
+    if (expect_slides > 0 && (slide_max == 0 || slide_max > RC_SLIDE_LIMIT)) begin
+      tb_error($sformatf("rc: slide took %0d cycles, limit %0d", slide_max, RC_SLIDE_LIMIT));
+    end
+    if (expect_jumps > 0 && (jump_max == 0 || jump_max > RC_JUMP_LIMIT)) begin
+      tb_error($sformatf("rc: jump took %0d cycles, limit %0d", jump_max, RC_JUMP_LIMIT));
+    end
+
+    // Other books' slots from the first trigger's arrival to the last release
+    foreach (trigger_seq[index]) trigger_cycle.push_back(taken_cycle(trigger_seq[index]));
+    foreach (trigger_cycle[index]) begin
+      if (trigger_cycle[index] < 0) begin
+        tb_error("rc: trigger beat not seen at the input");
+        return;
+      end
+    end
+    start = trigger_cycle[0] + RC_TRIGGER_STAGE;
+    stop  = trigger_cycle[trigger_cycle.size()-1] + RC_TRIGGER_STAGE
+        + ((slide_max > jump_max) ? slide_max : jump_max);
+    slots = other_slots(start, stop, busy);
+    rate = (stop > start) ? real'(slots) / real'(stop - start) : 0.0;
+    $display("rc: other books took %0d slots in %0d cycles, %0.3f per cycle (target %0.2f)", slots,
+             stop - start, rate, RC_OTHER_RATE);
+    if (rate < RC_OTHER_RATE) tb_error($sformatf("rc: other books at %0.3f slots per cycle", rate));
+
+    // Publish every level of the short sides
+    reveal(target, SIDE_BID);
+    foreach (queued_books[index]) reveal(queued_books[index], SIDE_BID);
+    foreach (held_books[index]) reveal(held_books[index], SIDE_BID);
+    env.feed.wait_done();
+    env.exceptions.stop_background();
+  endtask
+
+  // Throughput mix with every price inside its window. The bids of a book lie in one window
+  // bucket and its asks in the next, so a placed window always has its best in an inner bucket,
+  // also when a side empties and is placed again.
+  function int inside_price(int unsigned book, bit side);
+    int low;
+    low = (8000 / bucket()) * bucket() + ((side == SIDE_ASK) ? bucket() : 0);
+    return base_of(book) + low + $urandom_range(bucket() - 1);
+  endfunction
+
+  function gob_event_t make_inside_add(int unsigned book);
+    longint unsigned id;
+    bit              side;
+    int              price;
+    int unsigned     qty;
+    id    = new_id();
+    side  = $urandom_range(1);
+    price = inside_price(book, side);
+    qty   = 1 + $urandom_range(999);
+    shadow.add(book, id, side, price, qty);
+    return beat(EV_ADD, book, side, id, price, qty);
+  endfunction
+
+  function gob_event_t make_inside_replace(int unsigned book);
+    longint unsigned id;
+    int              price;
+    int unsigned     qty;
+    if (shadow.count(book) == 0) return make_inside_add(book);
+    id    = shadow.pick(book);
+    price = inside_price(book, shadow.order[book][id].side);
+    qty   = 1 + $urandom_range(999);
+    shadow.order[book][id].price = price;
+    shadow.order[book][id].qty   = qty;
+    return beat(EV_REPLACE, book, 0, id, price, qty);
+  endfunction
+
+  // Mix of the throughput target, 40/25/15/15/5 with 30% on the same book
+  function gob_event_t make_inside(int unsigned target, ref longint mix[int]);
+    int unsigned book;
+    int          draw;
+    int          full;
+    gob_event_t  result;
+    book = next_book(30);
+    draw = $urandom_range(99);
+
+    // Hold the load near the target through the share of full removals
+    full = 50 + (int'(shadow.total) - int'(target)) / 4;
+    if (full < 0) full = 0;
+    if (full > 100) full = 100;
+    if (draw < 40) result = make_inside_add(book);
+    else if (shadow.count(book) == 0) result = make_inside_add(book);
+    else if (draw < 65) result = make_delete(book);
+    else if (draw < 80) result = make_reduce(EV_CANCEL, book, full);
+    else if (draw < 95) result = make_reduce(EV_EXECUTE, book, full);
+    else result = make_inside_replace(book);
+    mix[result.etype]++;
+    return result;
+  endfunction
+
+  task run_throughput_inside(int events, int ready_percent);
+    int unsigned target;
+    int          remaining;
+    int          same;
+    int unsigned previous;
+    longint      mix       [int];
+    real         rate;
+    string       names     [int];
+
+    books = NUM_BOOKS;
+    program_books(books);
+    target = ORD_ENTRIES * 3 / 4;
+    names = '{
+        EV_ADD: "add",
+        EV_DELETE: "delete",
+        EV_CANCEL: "cancel",
+        EV_EXECUTE: "execute",
+        EV_REPLACE: "replace"
+    };
+
+    // Pre-fill the order table to 75%
+    $display("throughput_inside: pre-filling %0d orders", target);
+    while (shadow.total < target) begin
+      if (env.feed.items.size() < 16)
+        env.feed.push_beat(make_inside_add($urandom_range(books - 1)));
+      else @(posedge env.vif.clk);
+    end
+    env.feed.wait_done();
+    env.quiesce();
+    check_no_recentering();
+
+    // Measured run with random output backpressure
+    env.feed.push_ready(ready_percent);
+    env.feed.start_window();
+    remaining = events;
+    same      = 0;
+    previous  = last_book;
+    while (remaining > 0) begin
+      while (remaining > 0 && env.feed.items.size() < 16) begin
+        env.feed.push_beat(make_inside(target, mix));
+        if (last_book == previous) same++;
+        previous = last_book;
+        remaining--;
+      end
+      @(posedge env.vif.clk);
+      if (remaining % 20000 == 0 && remaining > 0) begin
+        $display("throughput_inside: %0d events left, %0d orders live", remaining, shadow.total);
+      end
+    end
+    env.feed.wait_done();
+    rate = real'(env.feed.slots) / real'(env.feed.last_accept - env.feed.first_offer + 1);
+
+    // Mix as sent, then the rate and the recentering counts
+    foreach (names[etype]) begin
+      $display("throughput_inside: %s %5.2f%%", names[etype], 100.0 * mix[etype] / events);
+    end
+    $display("throughput_inside: same book as the last event %5.2f%%, table load %0.1f%%",
+             100.0 * same / events, 100.0 * shadow.total / ORD_ENTRIES);
+    $display("throughput_inside: %0.4f slots per cycle over %0d events (target 0.97)", rate,
+             env.feed.accepted);
+    if (rate < 0.97) tb_error($sformatf("throughput_inside: %0.4f slots per cycle", rate));
+    if (env.model.recenter_events != 0) begin
+      tb_error($sformatf(
+               "throughput_inside: the model saw %0d events that need a recentering",
+               env.model.recenter_events
+               ));
+    end
+    check_no_recentering();
   endtask
 
 endclass
