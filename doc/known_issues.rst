@@ -25,6 +25,38 @@ Tests
   The longest times of 3,638 cycles (slide) and 3,768 (jump) belong to runs that waited for an
   engine behind a burst of about 30 triggers, while engines were held by such pulls for up to 658
   cycles, and their own runs took at most 310 cycles.
+- test ``rc_pull_queue_slide_up``: the slide of book 0 is released 1,375 cycles after its trigger,
+  against 400, with no trigger waiting for an engine. Its engine waits for the book's own far pull,
+  queued fourth behind pulls of books 2 to 4, each of which scans several far buckets (see the
+  weakness on far pulls below). The other books keep 0.996 slots per cycle.
+- test ``rc_pull_queue_slide_down``: as ``rc_pull_queue_slide_up``, for a slide down whose trigger
+  also asks for the pull, released after 1,451 cycles.
+- test ``rc_pull_queue_jump_above``: an ADD above the window of book 0, whose pull is queued fourth,
+  jumps in 1,450 cycles against 1,200, for the same reason.
+- test ``rc_pull_queue_jump_held``: the window of book 6 empties while its view is held by a pull
+  that waits in the backlog behind four queued pulls, and its jump is released after 1,904 cycles.
+- test ``rc_pull_queue_two_jumps``: the two jumps of ``rc_pull_queue_jump_above`` and
+  ``rc_pull_queue_jump_held`` at once, the longest released after 2,300 cycles.
+- test ``rc_pull_queue_slide_jump``: the slide of ``rc_pull_queue_slide_up`` and the jump of
+  ``rc_pull_queue_jump_held`` at once take 1,365 and 2,227 cycles.
+- test ``rc_pull_queue_slide_up_pnr``: ``rc_pull_queue_slide_up`` at the make pnr size, 1,366 cycles.
+- test ``rc_pull_queue_jump_held_pnr``: ``rc_pull_queue_jump_held`` at the make pnr size, 1,739
+  cycles.
+- test ``rc_pull_queue_slide_jump_pnr``: ``rc_pull_queue_slide_jump`` at the make pnr size, 1,360
+  and 2,066 cycles.
+- test ``case_rc2_held_price_range_other_side``: the bid view of book 4 waits in the pull backlog
+  when an ask ADD out of range (seq 99) marks the book STALE. The merged bid update carries STALE
+  with the seq of the last bid delete (98) instead of 99 (see the weakness on held state changes
+  below).
+- test ``case_rc2_held_stale_mark``: the bid view of book 4 waits for a pull when the stale command
+  marks the book. The merged update carries STALE with the header of the last bid delete (seq 98),
+  which was applied to the LIVE book, where the update must carry the state as of the event whose
+  header it carries.
+- test ``case_rc2_held_live``: a LIVE ends the rebuild of book 5 while its bid cache is short of far
+  levels. The empty ask view leaves at once and the bid view 242 cycles later, when its pull
+  merges, although both updates of one event must leave bid first.
+- test ``case_rc2_held_live_backlog``: as ``case_rc2_held_live``, with the held pull of book 4 in
+  the backlog behind four queued pulls.
 
 Targets
 -------
@@ -78,7 +110,10 @@ Weaknesses
   ticks). When a side's cache is empty but far levels remain, the engine places the window from the
   edge of the nearest far bucket, so the best can land in bucket 3 or outside the window and the
   move can be counted as the wrong kind. The engine waits for the book's pulls, so the cache
-  normally holds the true best, and no test reaches this case. The default size is not affected.
+  normally holds the true best. ``case_rc2_jump_empty_cache_pnr`` and
+  ``case_rc2_jump_empty_cache_formal`` empty a window while the pull of its far levels is in
+  flight, with the best far level at 12 places of its far bucket, and pass on this release because
+  of that wait. The default size is not affected.
 - The specification leaves some counts open, so the testbench checks them by bounds only: whether
   a cause that meets a STALE book is recorded in ``BOOK_CAUSES``, what ``CNT_PULL_LATE`` counts
   for a run of held views, whether held views count in ``BOOK_UPDATES``, whether a change merged
@@ -86,8 +121,10 @@ Weaknesses
   causes, and whether entries of an old epoch count in ``STASH_USED`` before the sweeper frees
   them. An update header has no flag for an update that waited for a late far pull, so the
   testbench excuses late runs of views from the counters rather than update by update.
-- The throughput tests run the stated mix with the window free to recenter, and perform about 250
-  slides, although the stated mix has no recentering. They measure 1.00 slots per cycle with it.
+- The throughput tests ``throughput`` and ``throughput_ready50`` run the stated mix with the window
+  free to recenter, and perform about 250 slides, although the stated mix has no recentering. They
+  measure 1.00 slots per cycle with it. ``throughput_inside`` keeps every price inside its window,
+  counts no slide or jump and also measures 1.00.
 
 Features not yet built
 ----------------------
