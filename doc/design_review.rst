@@ -64,7 +64,10 @@ First review
        bucket.
      - ``case_far_add_above_window``, ``case_far_add_best_now`` (an ADD above
        the bid window, a bid window emptied above far levels and a sparse side
-       whose fifth level is far) and ``case_far_jump_midflight``
+       whose fifth level is far) and ``case_far_jump_midflight``.
+       ``case_rc2_jump_empty_cache_pnr`` and ``case_rc2_jump_empty_cache_formal``
+       empty a window with far levels left at the make pnr and formal sizes
+       and check every view of 28 and 24 such sides.
    * - R4
      - With one-entry buckets and one entry in motion, the stash overflowed
        at about 77% load under back-to-back ADDs, and it was already 96% busy
@@ -86,7 +89,9 @@ First review
        the window, it reads both the level row and the far row, and S11 uses
        the one that the exact window selects.
      - ``case_far_window_place`` (ADD at 5000 and ADD at 4600 on the next beat,
-       on both sides and after a CLEAR)
+       on both sides and after a CLEAR). ``case_rc2_jump_empty_cache_pnr`` and
+       ``case_rc2_jump_empty_cache_formal`` follow the first ADD of a side with
+       far ADDs on the next beats at the smaller sizes.
    * - R6
      - Two new far levels in consecutive slots pick the same free entry of one
        far row, and the second overwrites the first. Unmasked far writes also
@@ -195,7 +200,13 @@ First review
        the far port. The recentering test runs two jumps at once.
      - ``rc_two_jumps_far50``, ``rc_two_jumps_far100`` and ``rc_two_jumps_pnr``
        against the 1,200-cycle limit, and ``case_rc_two_jumps``,
-       ``case_rc_third_trigger`` and ``case_rc_many_jumps`` for the views
+       ``case_rc_third_trigger`` and ``case_rc_many_jumps`` for the views.
+       ``rc_pull_queue_two_jumps``, ``rc_pull_queue_slide_jump`` and
+       ``rc_pull_queue_slide_jump_pnr`` run two recenterings at once while far
+       pulls of other books are queued and hold views. They fail on this
+       release (2,300, 2,227 and 2,066 cycles for the longest jump), because
+       an engine waits for every far pull of its book, which the priority on
+       the far port does not shorten.
    * - R17
      - The replay after a recenter alternates with new input, so other books
        get about half the slots while a busy book's queue drains.
@@ -298,7 +309,11 @@ followed.
        slot is not writing.
      - ``rc_slide_up_far100``, ``rc_slide_down_far100``,
        ``rc_jump_empty_far100``, ``rc_jump_above_far100`` and
-       ``rc_two_jumps_far100``
+       ``rc_two_jumps_far100``. The ``rc_pull_queue`` tests add far pulls of
+       five books, queued and holding views, behind other books at full rate
+       with half of their events on far levels. The other books keep at least
+       0.993 slots per cycle, but every recentering misses its limit on this
+       release while it waits for the pulls of its book.
    * - R24
      - The refill chain runs ahead. In the book of R18, twelve back-to-back
        bid slots are seven ADDs to level 70, which move the chain down to row
@@ -340,6 +355,9 @@ followed.
        and in 80 rounds the two evicted levels share it too. Every level is
        then read back by a partial EXECUTE. ``rc_evict_race`` evicts full
        buckets under far ADDs of 29 books and passes.
+       ``rc_pull_queue_jump_above`` and ``rc_pull_queue_two_jumps`` evict the
+       window of book 0 while 57 other books put half of their events on far
+       levels, and every level of the side is then deleted from the best.
    * - R27
      - No pull starts past a window tail. The cache holds 1200 to 1193, all
        in the window, with far levels at 900 and 800. Deletes and executes
@@ -352,7 +370,10 @@ followed.
        the cache holds.
      - ``case_far_pull_window_tail``, with ``rc_random_s72`` (a refill append
        behind far levels above the window) and ``case_far_pull_many_sides``
-       (four sides that need far levels at once), which pass.
+       (four sides that need far levels at once), which pass. In four rounds
+       of ``case_rc2_jump_empty_cache_pnr`` a cache of eight window levels with
+       far levels behind it is deleted best first, so that the pull has to
+       start behind a window tail, and it passes.
    * - R28
      - A pulled level goes stale. A pull reads far level 2950 with quantity
        100, an ADD of 50 at 2950 then writes 150 to the far store only, the
@@ -361,16 +382,22 @@ followed.
      - Pulled levels wait in a buffer per book side, patched by main far
        writes until the merge.
      - ``case_far_pull_add_race`` (the ADD 0 to 30 cycles after the DELETE that
-       starts the pull, then EXECUTEs on the level)
+       starts the pull, then EXECUTEs on the level). In
+       ``case_rc2_held_stale_then_event`` a CANCEL changes a far level that a
+       held pull brings in while the pull waits behind four others, and it
+       passes.
 
 Open rows
 ---------
 
 Every row names a covering test that exists and reaches its failing case.
-Three findings are not closed on this release:
+Five findings are not closed on this release:
 
 * R14 has its timing run, but the side stage's loop still misses the clock
   on the ideal-clock timing.
 * R18 and R24 are fixed in another form than the one in the table. Their
   directed cases pass, but a view that one refill row leaves short is held
   for pull slots, so its events publish late.
+* R16 and R23 hold only while no far pull of the recentered book is queued
+  or held. The ``rc_pull_queue`` tests, which queue such pulls, miss the
+  recentering limits on this release.

@@ -851,6 +851,132 @@ test also reports how long after the end of the interval each book's last
 parked event was published, beside the figures. With two jumps the shorter
 one ends first, so this time can be negative for its book.
 
+Recentering behind far pulls
+----------------------------
+
+These tests check the recentering limits and the published views while far
+pulls of several books are queued or hold views, and they run one throughput
+mix in which nothing may recenter. They were written against the recentering
+and far pull rules of the interface specification. Expected views come from
+the model, and the expected recentering counts and limits from the rules that
+the specification gives.
+
+``rc_pull_queue`` runs at the default and make pnr sizes, with ``+kind=`` as
+below. Books 0 and 2 to 6 each get a short bid side of six window levels in
+the inner buckets and 12 far levels, two in each of the six far buckets below
+the window, so that every pull of such a side scans several buckets. The first
+pulls are allowed to merge, and the other books are set up as for
+``rc_measure``. In one burst, books 2 to 4 then delete one window level each,
+which queues one pull each, book 0 deletes one so that its own pull is queued
+fourth, and books 5 and 6 delete four each, which holds their views with pulls
+that wait in the backlog. The triggers follow at once, and the other books then
+keep the input busy in every cycle, with half of their events on far levels,
+until every engine has released its book.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Kind
+     - Recentering
+   * - ``slide_up``
+     - An ADD in bucket 3 of book 0, whose own pull is queued fourth
+   * - ``slide_down``
+     - Book 0 holds its other window levels in bucket 0 and deletes its best,
+       which both triggers the slide and queues its pull fourth
+   * - ``jump_above``
+     - An ADD 1,000 ticks above the window of book 0
+   * - ``jump_held``
+     - Book 6 deletes its last two window levels while its view is held, so
+       that its window empties with far levels left
+   * - ``two_jumps``
+     - ``jump_above`` and ``jump_held`` at once
+   * - ``slide_jump``
+     - ``slide_up`` and ``jump_held`` at once
+
+The test fails when the slides and jumps counted differ from those caused,
+when ``RC_SLIDE_MAX`` passes 400 or ``RC_JUMP_MAX`` passes 1,200 cycles, or
+when the other books take fewer than 0.9 slots per cycle, counted as for
+``rc_measure`` from the first trigger's arrival to the last release. It prints
+the views held by late pulls (``CNT_PULL_LATE``) and the cycles of trigger wait
+(``CNT_TRIG_WAIT``), which must stay 0 for the limits to apply. Every level of
+the short sides is then deleted from the best.
+
+The case files whose names begin with ``rc2_`` cover the two remaining shapes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - What it does
+   * - ``rc2_jump_empty_cache_pnr``, ``rc2_jump_empty_cache_formal``
+     - At the make pnr and formal sizes, where a far bucket is wider than a
+       window bucket. A side holds one window level, its far levels are added
+       in one 64-tick far bucket on the next beats, and the window level is
+       deleted right behind them, so that the window empties while the cache
+       holds no far level. The best far level lies at ticks 0, 1, 15, 16, 17,
+       31, 32, 33, 47, 48, 62 and 63 of its far bucket, on the bid and the ask
+       side. Exactly one jump must follow, and no slide. An ADD in bucket 3 (bid)
+       or bucket 0 (ask) of the window that placement gives must then slide it
+       once, which fails if the jump left the best in another bucket. At the
+       make pnr size four more sides drain nine window levels best first
+       instead, so that the pull starts behind a window tail.
+   * - ``rc2_held_stale_then_event``
+     - The stale command while a bid view waits behind four queued pulls,
+       followed by an EXECUTE of a window level and a CANCEL of a far level
+       that the pull brings in. The merged update must carry STALE and the
+       header of the CANCEL.
+   * - ``rc2_held_stale_mark``
+     - The stale command while a bid view is held, with no later bid event.
+       The merged update must carry the state of the last bid event, which
+       was LIVE, with that event's header.
+   * - ``rc2_held_live``, ``rc2_held_live_backlog``
+     - A LIVE ends a rebuild whose bid cache is short of far levels, with the
+       pull queue free, and with it full so that the held pull waits in the
+       backlog. Both updates carry the LIVE's header, the bid update first.
+   * - ``rc2_held_live_after_hold``
+     - A book whose bid view waits in the backlog is cleared and rebuilt,
+       and its LIVE holds the bid view again.
+   * - ``rc2_held_price_range_same_side``, ``rc2_held_price_range_other_side``
+     - An ADD out of range on the bid or the ask side while the bid view
+       waits in the backlog. Both updates must carry STALE and the header of
+       the rejected ADD.
+
+``throughput_inside`` runs 200,000 events of the throughput mix (40% ADD, 25%
+DELETE, 15% CANCEL, 15% EXECUTE and 5% REPLACE, 30% of them on the book of the
+event before) over every book, with the order table held near 75% load and
+the output ready on 80% of the cycles at random. Every bid of a book lies in
+one window bucket and every ask in the next, so that wherever a side's window
+is placed its best stays in an inner bucket. The test prints the mix as sent,
+and it fails below 0.97 slots per cycle, when the model finds an event that
+needs a recentering, or when ``CNT_SLIDE_DONE`` or ``CNT_JUMP_DONE`` is not 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Result on this release
+   * - ``rc_pull_queue``, every kind and size
+     - Fails on the limits. Slides take 1,360 to 1,451 cycles and jumps 1,450
+       to 2,300, with no trigger wait, while the other books keep 0.993 to
+       0.996 slots per cycle.
+   * - ``rc2_jump_empty_cache_pnr``, ``rc2_jump_empty_cache_formal``
+     - Pass
+   * - ``rc2_held_stale_then_event``, ``rc2_held_live_after_hold``,
+       ``rc2_held_price_range_same_side``
+     - Pass, each with at least one view held
+   * - ``rc2_held_stale_mark``, ``rc2_held_price_range_other_side``
+     - Fail. The merged bid update carries STALE with the header of an
+       earlier bid event.
+   * - ``rc2_held_live``, ``rc2_held_live_backlog``
+     - Fail. The ask update leaves before the held bid update.
+   * - ``throughput_inside``
+     - Passes at 1.0000 slots per cycle, with a mix of 40.3% ADD, 24.9%
+       DELETE, 14.9% CANCEL, 14.9% EXECUTE and 5.1% REPLACE, 30.2% on the
+       same book, 75.0% load, and no slide or jump
+
 Requirements and corner cases
 -----------------------------
 
