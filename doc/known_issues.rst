@@ -44,6 +44,10 @@ Tests
   cycles.
 - test ``rc_pull_queue_slide_jump_pnr``: ``rc_pull_queue_slide_jump`` at the make pnr size, 1,360
   and 2,066 cycles.
+- test ``rc_pull_queue_slide_held``: an ADD in bucket 3 of book 6, whose view is held by a pull
+  that waits in the backlog, slides its window 1,689 cycles after the trigger.
+- test ``rc_pull_queue_slide_held_pnr``: ``rc_pull_queue_slide_held`` at the make pnr size, 1,688
+  cycles.
 - test ``case_rc2_held_price_range_other_side``: the bid view of book 4 waits in the pull backlog
   when an ask ADD out of range (seq 99) marks the book STALE. The merged bid update carries STALE
   with the seq of the last bid delete (98) instead of 99 (see the weakness on held state changes

@@ -886,6 +886,8 @@ until every engine has released its book.
        which both triggers the slide and queues its pull fourth
    * - ``jump_above``
      - An ADD 1,000 ticks above the window of book 0
+   * - ``slide_held``
+     - An ADD in bucket 3 of book 6, whose view is held
    * - ``jump_held``
      - Book 6 deletes its last two window levels while its view is held, so
        that its window empties with far levels left
@@ -959,7 +961,7 @@ needs a recentering, or when ``CNT_SLIDE_DONE`` or ``CNT_JUMP_DONE`` is not 0.
    * - Test
      - Result on this release
    * - ``rc_pull_queue``, every kind and size
-     - Fails on the limits. Slides take 1,360 to 1,451 cycles and jumps 1,450
+     - Fails on the limits. Slides take 1,360 to 1,689 cycles and jumps 1,450
        to 2,300, with no trigger wait, while the other books keep 0.993 to
        0.996 slots per cycle.
    * - ``rc2_jump_empty_cache_pnr``, ``rc2_jump_empty_cache_formal``

@@ -1098,6 +1098,7 @@ class gob_rc_tests extends gob_tests;
     bit              target_slides;
     bit              target_jumps;
     bit              held_jumps;
+    bit              held_slides;
     bit              bottom;
     real             rate;
 
@@ -1119,14 +1120,15 @@ class gob_rc_tests extends gob_tests;
     target_slides = (kind == "slide_up" || kind == "slide_down" || kind == "slide_jump");
     target_jumps  = (kind == "jump_above" || kind == "two_jumps");
     held_jumps    = (kind == "jump_held" || kind == "two_jumps" || kind == "slide_jump");
+    held_slides   = (kind == "slide_held");
     bottom        = (kind == "slide_down");
-    if (!target_slides && !target_jumps && !held_jumps) begin
+    if (!target_slides && !target_jumps && !held_jumps && !held_slides) begin
       tb_finish_fail({"unknown pull queue kind ", kind});
     end
-    expect_slides = int'(target_slides);
+    expect_slides = int'(target_slides) + int'(held_slides);
     expect_jumps  = int'(target_jumps) + int'(held_jumps);
     if (target_slides || target_jumps) busy_books.push_back(target);
-    if (held_jumps) busy_books.push_back(held_target);
+    if (held_jumps || held_slides) busy_books.push_back(held_target);
     foreach (busy_books[index]) busy[busy_books[index]] = 1;
     limit = (expect_jumps > 0) ? RC_JUMP_LIMIT : RC_SLIDE_LIMIT;
 
@@ -1169,6 +1171,10 @@ class gob_rc_tests extends gob_tests;
     if (target_jumps) begin
       trigger_seq.push_back(seq);
       add_trigger(target, base_of(target) + bid_window() + 4 * bucket() + 1000);
+    end
+    if (held_slides) begin
+      trigger_seq.push_back(seq);
+      add_trigger(held_target, base_of(held_target) + bid_window() + 3 * bucket() + bucket() / 4);
     end
     if (held_jumps) begin
       delete_window(held_target, 1);
