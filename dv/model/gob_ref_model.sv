@@ -19,6 +19,7 @@ package gob_ref_model_pkg;
     longint unsigned timestamp;
     int unsigned     locate;
     longint          index;
+    bit              far_possible;
   } gob_model_record_t;
 
   // One expected exception-queue entry
@@ -112,6 +113,11 @@ package gob_ref_model_pkg;
     gob_window_move_t        win_moves[int unsigned]                    [$];
     bit                      win_lost[int unsigned];
 
+    // Sides that may have held a far level since they were last empty, and whether any side may
+    // have held one since reset. Only such a side can wait for a late far pull.
+    bit                      far_possible[int unsigned];
+    bit                      far_seen;
+
     // Recentering seen by the testbench: events that may have needed one, windows lost, and the
     // slides and jumps that the counters confirmed
     longint                  recenter_events;
@@ -169,6 +175,8 @@ package gob_ref_model_pkg;
       win_start.delete();
       win_moves.delete();
       win_lost.delete();
+      far_possible.delete();
+      far_seen         = 0;
       recenter_events  = 0;
       windows_lost     = 0;
       slides_confirmed = 0;
@@ -527,6 +535,37 @@ package gob_ref_model_pkg;
       return outcome;
     endfunction
 
+    // Mark a side that holds a level outside one of the windows it may have, or whose window is
+    // lost, and clear the mark when the side is empty
+    function void note_far(int unsigned key);
+      int unsigned lowest;
+      int unsigned highest;
+      bit          outside;
+      if (!far_levels) return;
+      if (!levels.exists(key) || levels[key].num() == 0) begin
+        if (far_possible.exists(key)) far_possible.delete(key);
+        return;
+      end
+      void'(levels[key].first(lowest));
+      void'(levels[key].last(highest));
+      outside = win_lost.exists(key) || !win_start.exists(key) || win_start[key].size() == 0;
+      if (win_start.exists(key)) begin
+        foreach (win_start[key][index]) begin
+          if (lowest < win_start[key][index] || highest >= win_start[key][index] + win_ticks) begin
+            outside = 1;
+          end
+        end
+      end
+      if (outside) begin
+        far_possible[key] = 1;
+        far_seen          = 1;
+      end
+    endfunction
+
+    function bit side_far_possible(int unsigned book, bit side);
+      return far_possible.exists(book * 2 + side);
+    endfunction
+
     function bit book_uncertain(int unsigned book);
       return win_lost.exists(book * 2) || win_lost.exists(book * 2 + 1);
     endfunction
@@ -535,6 +574,8 @@ package gob_ref_model_pkg;
     function void lose_windows(int unsigned book);
       win_lost[book*2]   = 1;
       win_lost[book*2+1] = 1;
+      note_far(book * 2);
+      note_far(book * 2 + 1);
       windows_lost++;
     endfunction
 
@@ -893,6 +934,7 @@ package gob_ref_model_pkg;
         recenter = track_window(book, side[0], was_empty[side]);
         if (recenter != RECENTER_NONE) result.recenter = 1;
         if (recenter == RECENTER_JUMP) result.jump = 1;
+        note_far(book * 2 + side);
       end
       if (result.recenter) recenter_events++;
 
@@ -907,6 +949,7 @@ package gob_ref_model_pkg;
         record.timestamp = beat.timestamp;
         record.locate    = beat.locate;
         record.index     = result.index;
+        record.far_possible = side_far_possible(book, side[0]);
         if (result.building) continue;
         if (new_view != old_view[side] || (replace_moved && side == order.side)) begin
           result.view_changed[side] = 1;

@@ -407,6 +407,8 @@ class gob_env;
       counter_at_most("PULL_LATE", late, latency.held_views + matcher.late_since_reset,
                       "views held");
     end
+    // Without a far level since reset there is no far pull to wait for
+    if (far_levels && !model.far_seen) counter_equal("PULL_LATE", late, 0, "with no far level held");
     $display("counters: PULL_LATE %0d, %0d late pulls excused, %0d checked views held", late, seen,
              latency.held_views);
 

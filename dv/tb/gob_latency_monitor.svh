@@ -84,8 +84,9 @@ class gob_latency_monitor;
         entry.replace  = result.replace;
         entry.direct   = armed && cycle >= armed_from && !model.book_uncertain(result.book);
 
-        // A late far pull needs a side that still holds a level
-        entry.may_hold = model.far_levels && model.view_of(result.book, side[0]).nlevels != 0;
+        // A late far pull needs a side that still holds a level and may have held a far one
+        entry.may_hold = model.far_levels && model.view_of(result.book, side[0]).nlevels != 0
+            && model.side_far_possible(result.book, side[0]);
         if (!(enforce && entry.direct)) all_checked = 0;
         pending[key].push_back(entry);
       end

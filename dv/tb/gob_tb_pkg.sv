@@ -114,6 +114,8 @@ package gob_tb_pkg;
   `include "gob_env.svh"
   `include "gob_case_runner.svh"
   `include "gob_traffic.svh"
+  `include "gob_refill_tests.svh"
+  `include "gob_checker_tests.svh"
   `include "gob_rc_tests.svh"
 
 endpackage

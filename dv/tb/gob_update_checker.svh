@@ -196,14 +196,27 @@ class gob_update_checker;
   endfunction
 
   // An update held for a late far pull carries the view and header of the side's latest event,
-  // which need not have published the side
+  // which need not have published the side. Only a side that may have held a far level since
+  // its last matched update can have waited for one.
   function bit late_pull(gob_update_t update, int unsigned key, int start);
     int total;
+    bit far_run;
     total = model.records.exists(key) ? model.records[key].size() : 0;
+    far_run = 0;
     if (!model.far_levels || !model.history.exists(key)) return 0;
     for (int entry = 0; entry < model.history[key].size(); entry++) begin
       if (start > 0 && model.history[key][entry].index < model.records[key][start-1].index) continue;
+      if (model.history[key][entry].far_possible) far_run = 1;
       if (!record_matches(model.history[key][entry], update)) continue;
+      if (!far_run) begin
+        tb_error($sformatf(
+                 "book %0d side %0d: update of seq %0d held as for a late far pull, but the side has held no far level",
+                 key / 2,
+                 key[0],
+                 update.seq
+                 ));
+        return 0;
+      end
 
       // Publications up to that event are taken as sent
       late_position = start;
@@ -223,6 +236,31 @@ class gob_update_checker;
       return 1;
     end
     return 0;
+  endfunction
+
+  // Say when an unmatched update shows fewer levels than the side held at the event it carries
+  function void short_view(gob_update_t update, int unsigned key);
+    if (!model.history.exists(key) && !model.records.exists(key)) return;
+    if (model.records.exists(key)) begin
+      foreach (model.records[key][index]) begin
+        if (model.records[key][index].seq == update.seq
+            && model.records[key][index].view.nlevels > update.nlevels) begin
+          $display("  short    update shows %0d levels, the view at seq %0d has %0d", update.nlevels,
+                   update.seq, model.records[key][index].view.nlevels);
+          return;
+        end
+      end
+    end
+    if (model.history.exists(key)) begin
+      foreach (model.history[key][index]) begin
+        if (model.history[key][index].seq == update.seq
+            && model.history[key][index].view.nlevels > update.nlevels) begin
+          $display("  short    update shows %0d levels, the view at seq %0d has %0d", update.nlevels,
+                   update.seq, model.history[key][index].view.nlevels);
+          return;
+        end
+      end
+    end
   endfunction
 
   // Match one update; returns the publication position, or -1 for a late pull or no match
@@ -274,6 +312,7 @@ class gob_update_checker;
 
     expected = (total > 0) ? record_text(update.book, update.side, model.records[key][total-1]) :
         "no publication due";
+    short_view(update, key);
     $display("  received %s", update_text(update));
     $display("  latest   %s", expected);
     for (int index = start; index < total && index < start + 4; index++) begin

@@ -101,16 +101,18 @@ module tb #(
 
   // Test selection
   initial begin
-    gob_env         env;
-    gob_case_runner runner;
-    gob_tests       tests;
-    gob_rc_tests    rc_tests;
-    bit             known;
-    string          test;
-    string          case_path;
-    int             events;
-    int             books;
-    int             ready;
+    gob_env           env;
+    gob_case_runner   runner;
+    gob_tests         tests;
+    gob_rc_tests      rc_tests;
+    gob_refill_tests  refill_tests;
+    gob_checker_tests checker_tests;
+    bit               known;
+    string            test;
+    string            case_path;
+    int               events;
+    int               books;
+    int               ready;
 
     if (!$value$plusargs("test=%s", test)) test = "case";
     if ($value$plusargs("case=%s", case_path)) test = "case";
@@ -164,6 +166,14 @@ module tb #(
       "fill": begin
         tests = new(env);
         tests.run_fill();
+      end
+      "refill": begin
+        refill_tests = new(env);
+        refill_tests.run_refill(events, books);
+      end
+      "checker": begin
+        checker_tests = new();
+        checker_tests.run();
       end
       default: begin
         rc_tests = new(env);

@@ -1,0 +1,183 @@
+// Update checker against short, late and skipped views
+
+class gob_checker_tests;
+
+  gob_ref_model       model;
+  gob_update_checker  matcher;
+  gob_latency_monitor latency;
+  int unsigned        seq;
+  longint             cycle;
+  longint             beat_cycle[int unsigned];
+  int                 probes;
+  int                 failures;
+
+  // New model and checkers, with one book whose bid window is placed around offset top
+  function void fresh();
+    model           = new(TOPN_PUB, 1);
+    matcher         = new(model);
+    latency         = new(model);
+    latency.enforce = 1;
+    latency.arm(0);
+    void'(model.set_directory(100, 0, 1));
+    model.set_base(0, 10000);
+    seq   = 1;
+    cycle = 100;
+    beat_cycle.delete();
+  endfunction
+
+  function gob_model_result_t send(int etype, longint unsigned id, int offset, int unsigned qty);
+    gob_event_t        beat;
+    gob_model_result_t result;
+    beat            = '0;
+    beat.etype      = etype[3:0];
+    beat.side       = SIDE_BID;
+    beat.locate     = 100;
+    beat.order_id   = id;
+    beat.price      = 10000 + offset;
+    beat.qty        = qty;
+    beat.seq        = seq;
+    beat.timestamp  = 64'h1000 + seq;
+    beat_cycle[seq] = cycle;
+    seq++;
+    result = model.apply(beat);
+    latency.note_beat(result, cycle);
+    cycle++;
+    return result;
+  endfunction
+
+  function gob_update_t update_of(gob_model_record_t record);
+    gob_update_t update;
+    update            = '0;
+    update.side       = SIDE_BID;
+    update.state      = record.state;
+    update.nlevels    = record.view.nlevels;
+    update.best_price = record.view.best_price;
+    update.best_qty   = record.view.best_qty;
+    update.best_count = record.view.best_count;
+    update.depth      = record.view.depth;
+    update.seq        = record.seq;
+    update.timestamp  = record.timestamp;
+    update.locate     = record.locate;
+    return update;
+  endfunction
+
+  // Hand one update to the checkers as the strategy model does, delay cycles after its beat
+  function void deliver(gob_update_t update, int delay);
+    int     position;
+    longint taken;
+    taken    = beat_cycle[update.seq] + delay;
+    position = matcher.check(update, taken - 1);
+    if (position >= 0) latency.note_update(0, position, taken, -1);
+    else if (matcher.late_position >= 0) begin
+      latency.excuse(0, matcher.late_position, matcher.late_index, taken);
+    end
+  endfunction
+
+  function gob_model_record_t latest();
+    return model.records[0][model.records[0].size()-1];
+  endfunction
+
+  function gob_model_record_t latest_event();
+    return model.history[0][model.history[0].size()-1];
+  endfunction
+
+  // Ten bids from top down, each published on time, and a far bid below the window when asked
+  function void build(int top, bit with_far);
+    gob_model_result_t result;
+    for (int level = 0; level < 10; level++) begin
+      result = send(EV_ADD, 1 + level, top - level, 10 + level);
+      if (result.published[0]) deliver(update_of(latest()), 14);
+    end
+    if (with_far) void'(send(EV_ADD, 50, top - 300, 7));
+  endfunction
+
+  function void expect_errors(string what, int errors_before, bit fault);
+    int seen;
+    probes++;
+    seen = error_count - errors_before;
+    if (fault && seen == 0) begin
+      $display("checker: %s was not caught", what);
+      failures++;
+    end else if (!fault && seen != 0) begin
+      $display("checker: %s raised %0d errors", what, seen);
+      failures++;
+    end else begin
+      $display("checker: %s %s", what, fault ? "caught" : "accepted");
+    end
+  endfunction
+
+  // Each probe on a window-only side, where nothing may be late, and on a side with a far level
+  task run();
+    int                errors_before;
+    int                saved_limit;
+    int                saved_errors;
+    gob_update_t       update;
+    gob_model_record_t first;
+    string             where;
+
+    saved_limit  = max_errors;
+    saved_errors = error_count;
+    max_errors   = 1 << 30;
+
+    for (int far = 0; far < 2; far++) begin
+      where = far ? "with a far level" : "window only";
+
+      // Remove the best and publish on time
+      fresh();
+      build(1000, far);
+      errors_before = error_count;
+      void'(send(EV_EXECUTE, 1, 0, 10));
+      deliver(update_of(latest()), 14);
+      expect_errors({"view on time, ", where}, errors_before, 0);
+
+      // Show four of the five levels
+      fresh();
+      build(1000, far);
+      errors_before = error_count;
+      void'(send(EV_EXECUTE, 1, 0, 10));
+      update          = update_of(latest());
+      update.nlevels  = 4;
+      update.depth[3] = '0;
+      $display("checker: a short view follows");
+      deliver(update, 14);
+      expect_errors({"short view, ", where}, errors_before, 1);
+
+      // Publish six cycles late
+      fresh();
+      build(1000, far);
+      errors_before = error_count;
+      void'(send(EV_EXECUTE, 1, 0, 10));
+      $display("checker: a late view follows");
+      deliver(update_of(latest()), 20);
+      expect_errors({"late view, ", where}, errors_before, !far);
+
+      // Skip the first of two removals and send the second on time
+      fresh();
+      build(1000, far);
+      errors_before = error_count;
+      void'(send(EV_EXECUTE, 1, 0, 10));
+      void'(send(EV_DELETE, 2, 0, 0));
+      $display("checker: a skipped view follows");
+      deliver(update_of(latest()), 14);
+      expect_errors({"skipped view, ", where}, errors_before, !far);
+
+      // Send a removal's view late with the header of a later ADD that published nothing
+      fresh();
+      build(1000, far);
+      errors_before = error_count;
+      void'(send(EV_EXECUTE, 1, 0, 10));
+      void'(send(EV_ADD, 60, 1000 - 20, 5));
+      update = update_of(latest_event());
+      $display("checker: a held view with a later header follows");
+      deliver(update, 18);
+      expect_errors({"held view under a later header, ", where}, errors_before, !far);
+    end
+
+    max_errors  = saved_limit;
+    error_count = saved_errors;
+    $display("checker: %0d probes, %0d wrong", probes, failures);
+    if (failures != 0)
+      tb_error($sformatf("checker: %0d of %0d probes went wrong", failures, probes));
+  endtask
+
+endclass

@@ -1,0 +1,348 @@
+// Random traffic at the top of a book side
+
+class gob_refill_tests extends gob_tests;
+
+  // One lane is one book side with its own price region, offsets from the book's base
+  int unsigned     lane_book                     [$];
+  bit              lane_side                     [$];
+  int              lane_low                      [$];
+  int              lane_high                     [$];
+  int              lane_anchor                   [$];
+
+  // Orders at each level of a lane, and every lane's levels best first
+  longint unsigned lane_orders[int unsigned][int]    [$];
+  int              ranked                        [$];
+
+  // Price lattice, levels kept per lane, and the chance of a second order on a level
+  int              spacing;
+  int              level_floor;
+  int              level_ceiling;
+  int              stack_percent;
+
+  // Events sent, by kind
+  longint          removals;
+  longint          adds_ahead;
+  longint          adds_behind;
+  longint          moves;
+  longint          longest_run;
+
+  function new(gob_env env);
+    super.new(env);
+  endfunction
+
+  function int price_of(int unsigned lane, int offset);
+    return base_of(lane_book[lane]) + offset;
+  endfunction
+
+  // Offsets of the lane's lattice, best first
+  function void lattice(int unsigned lane, ref int points[$]);
+    points.delete();
+    if (lane_side[lane] == SIDE_BID) begin
+      for (int offset = lane_high[lane]; offset >= lane_low[lane]; offset -= spacing) begin
+        points.push_back(offset);
+      end
+    end else begin
+      for (int offset = lane_low[lane]; offset <= lane_high[lane]; offset += spacing) begin
+        points.push_back(offset);
+      end
+    end
+  endfunction
+
+  // Levels of the lane, best first
+  function void rank_levels(int unsigned lane);
+    int offset;
+    ranked.delete();
+    if (!lane_orders.exists(lane)) return;
+    if (lane_side[lane] == SIDE_BID) begin
+      if (lane_orders[lane].last(offset)) begin
+        do ranked.push_back(offset); while (lane_orders[lane].prev(offset));
+      end
+    end else begin
+      if (lane_orders[lane].first(offset)) begin
+        do ranked.push_back(offset); while (lane_orders[lane].next(offset));
+      end
+    end
+  endfunction
+
+  function int level_count(int unsigned lane);
+    return lane_orders.exists(lane) ? lane_orders[lane].num() : 0;
+  endfunction
+
+  // Free lattice points whose rank among the levels falls in [first, last]. A point's rank is
+  // the number of levels better than it.
+  function void free_points(int unsigned lane, int first, int last, ref int found[$]);
+    int points [$];
+    int better;
+    found.delete();
+    rank_levels(lane);
+    lattice(lane, points);
+    better = 0;
+    foreach (points[index]) begin
+      if (lane_orders[lane].exists(points[index])) begin
+        better++;
+        continue;
+      end
+      if (better > last) break;
+      if (better >= first) found.push_back(points[index]);
+    end
+  endfunction
+
+  function gob_event_t add_at(int unsigned lane, int offset);
+    longint unsigned id;
+    int unsigned     qty;
+    int              better;
+
+    // Count it by the levels ahead of it
+    rank_levels(lane);
+    better = 0;
+    foreach (ranked[index]) begin
+      if (lane_side[lane] == SIDE_BID ? ranked[index] > offset : ranked[index] < offset) better++;
+    end
+    if (better < 8) adds_ahead++;
+    else adds_behind++;
+
+    id  = new_id();
+    qty = 1 + $urandom_range(999);
+    shadow.add(lane_book[lane], id, lane_side[lane], price_of(lane, offset), qty);
+    lane_orders[lane][offset].push_back(id);
+    return beat(EV_ADD, lane_book[lane], lane_side[lane], id, price_of(lane, offset), qty);
+  endfunction
+
+  function void forget(int unsigned lane, int offset, longint unsigned id);
+    for (int index = 0; index < lane_orders[lane][offset].size(); index++) begin
+      if (lane_orders[lane][offset][index] == id) begin
+        lane_orders[lane][offset].delete(index);
+        break;
+      end
+    end
+    if (lane_orders[lane][offset].size() == 0) lane_orders[lane].delete(offset);
+  endfunction
+
+  // Move one order to another offset of its lane
+  function gob_event_t move_to(int unsigned lane, int from, longint unsigned id, int offset);
+    int unsigned qty;
+    qty = 1 + $urandom_range(999);
+    forget(lane, from, id);
+    lane_orders[lane][offset].push_back(id);
+    shadow.order[lane_book[lane]][id].price = price_of(lane, offset);
+    shadow.order[lane_book[lane]][id].qty   = qty;
+    return beat(EV_REPLACE, lane_book[lane], 0, id, price_of(lane, offset), qty);
+  endfunction
+
+  // Take one order off the best level, by any removing type or by a move behind the cache tail
+  function gob_event_t remove_best(int unsigned lane);
+    int               best;
+    int               behind[$];
+    longint unsigned  id;
+    gob_model_order_t entry;
+    int unsigned      book;
+
+    rank_levels(lane);
+    book = lane_book[lane];
+    best = ranked[0];
+    if (best == lane_anchor[lane] && lane_orders[lane][best].size() == 1) return add_ahead(lane);
+    removals++;
+    id = lane_orders[lane][best][$urandom_range(lane_orders[lane][best].size()-1)];
+    if (best == lane_anchor[lane]) begin
+      while (id == lane_orders[lane][best][0]) begin
+        id = lane_orders[lane][best][$urandom_range(lane_orders[lane][best].size()-1)];
+      end
+    end
+    entry = shadow.order[book][id];
+    case ($urandom_range(
+        7
+    ))
+      0, 1: begin
+        forget(lane, best, id);
+        shadow.remove(book, id);
+        return beat(EV_DELETE, book, 0, id, 0, 0);
+      end
+      2, 3: begin
+        forget(lane, best, id);
+        shadow.remove(book, id);
+        return beat(EV_EXECUTE, book, 0, id, 0, entry.qty);
+      end
+      4: begin
+        forget(lane, best, id);
+        shadow.remove(book, id);
+        return beat(EV_CANCEL, book, 0, id, 0, entry.qty);
+      end
+      default: begin
+        free_points(lane, 8, 15, behind);
+        if (behind.size() == 0) begin
+          forget(lane, best, id);
+          shadow.remove(book, id);
+          return beat(EV_DELETE, book, 0, id, 0, 0);
+        end
+        return move_to(lane, best, id, behind[$urandom_range(behind.size()-1)]);
+      end
+    endcase
+  endfunction
+
+  // New level or second order ahead of the cache tail, among the best eight
+  function gob_event_t add_ahead(int unsigned lane);
+    int points[$];
+    rank_levels(lane);
+    if ($urandom_range(99) < stack_percent && ranked.size() > 0) begin
+      return add_at(lane, ranked[$urandom_range((ranked.size()<8)?ranked.size()-1 : 7)]);
+    end
+    free_points(lane, 0, 7, points);
+    if (points.size() == 0) free_points(lane, 0, 1000, points);
+    if (points.size() == 0) return add_at(lane, ranked[0]);
+
+    // Favour a new best, which pushes a level out of the cache
+    if ($urandom_range(2) == 0 && ranked.size() > 0 && points[0] != ranked[0]) begin
+      free_points(lane, 0, 0, points);
+      if (points.size() == 0) free_points(lane, 0, 7, points);
+      return add_at(lane, points[points.size()-1]);
+    end
+    return add_at(lane, points[$urandom_range(points.size()-1)]);
+  endfunction
+
+  // New level just behind the cache tail
+  function gob_event_t add_behind(int unsigned lane);
+    int points[$];
+    free_points(lane, 8, 15, points);
+    if (points.size() == 0) return add_ahead(lane);
+    return add_at(lane, points[$urandom_range(points.size()-1)]);
+  endfunction
+
+  // Move an order between the cache and the levels behind its tail
+  function gob_event_t move_across(int unsigned lane);
+    int              points[$];
+    int              from;
+    longint unsigned id;
+    rank_levels(lane);
+    if (ranked.size() < 2) return add_ahead(lane);
+    if ($urandom_range(1) == 0) begin
+      from = ranked[$urandom_range((ranked.size()<8)?ranked.size()-1 : 7)];
+      free_points(lane, 8, 15, points);
+    end else begin
+      from = ranked[(ranked.size()>8)?8+$urandom_range(ranked.size()-9) : ranked.size()-1];
+      free_points(lane, 0, 7, points);
+    end
+    id = lane_orders[lane][from][$urandom_range(lane_orders[lane][from].size()-1)];
+    if (points.size() == 0 || (from == lane_anchor[lane] && id == lane_orders[lane][from][0])) begin
+      return add_behind(lane);
+    end
+    moves++;
+    return move_to(lane, from, id, points[$urandom_range(points.size()-1)]);
+  endfunction
+
+  // Place the window so that the whole region lies in it and nothing recenters, then fill
+  task setup_lane(int unsigned lane);
+    int points[$];
+    lattice(lane, points);
+
+    // The best lattice point places the window at the start of the range
+    env.feed.push_beat(add_at(lane, points[0]));
+    env.feed.push_beat(add_at(lane, points[points.size()-1]));
+    lane_anchor[lane] = points[points.size()-1];
+    points.shuffle();
+    foreach (points[index]) begin
+      if (level_count(lane) >= level_ceiling) break;
+      if (lane_orders[lane].exists(points[index])) continue;
+      env.feed.push_beat(add_at(lane, points[index]));
+    end
+  endtask
+
+  // Lanes: one side of each book, bids on even books, or both sides of each book
+  function void make_lanes(int book_count, int sides);
+    int region;
+    int split;
+    region = 3 * BUCKET_TICKS;
+    split  = region / 2;
+    for (int unsigned book = 0; book < book_count; book++) begin
+      for (int side = 0; side < sides; side++) begin
+        lane_book.push_back(book);
+        if (sides == 1) begin
+          lane_side.push_back(book % 2);
+          lane_low.push_back(0);
+          lane_high.push_back(region - 1);
+        end else begin
+          lane_side.push_back(side);
+          lane_low.push_back((side == SIDE_BID) ? 0 : split);
+          lane_high.push_back((side == SIDE_BID) ? split - 1 : region - 1);
+        end
+        lane_anchor.push_back(0);
+      end
+    end
+  endfunction
+
+  // Bursts of back-to-back removals of the best and adds near it, with the output ready
+  task run_refill(int events, int book_count);
+    int         sides;
+    int         remaining;
+    int         run;
+    int         kind;
+    int         lane;
+    bit         alternate;
+    int         points    [$];
+    int         report;
+    gob_event_t next;
+
+    if (!$value$plusargs("spacing=%d", spacing)) spacing = 1;
+    if (!$value$plusargs("sides=%d", sides)) sides = 1;
+    if (!$value$plusargs("stack=%d", stack_percent)) stack_percent = 15;
+    books = book_count;
+    noise = 0;
+    make_lanes(books, sides);
+    level_ceiling = 0;
+    lattice(0, points);
+    level_ceiling = (points.size() < 40) ? points.size() : 40;
+    level_floor   = level_ceiling / 3;
+    $display("refill: %0d lanes over %0d books, spacing %0d, %0d to %0d levels per lane",
+             lane_book.size(), books, spacing, level_floor, level_ceiling);
+
+    program_books(books);
+    env.latency.enforce       = 1;
+    env.feed.drain_after_both = 1;
+    foreach (lane_book[index]) setup_lane(index);
+    env.feed.wait_done();
+
+    remaining = events;
+    report    = events - 2000;
+    lane      = 0;
+    while (remaining > 0) begin
+      // Pick a burst: removals of the best with adds among them, adds near the best, or moves
+      run       = 1 + $urandom_range(7);
+      kind      = $urandom_range(9);
+      alternate = lane_book.size() > 1 && $urandom_range(3) == 0;
+      lane      = $urandom_range(lane_book.size() - 1);
+      if (run > longest_run) longest_run = run;
+      for (int step = 0; step < run && remaining > 0; step++) begin
+        if (alternate) lane = (lane + 1) % lane_book.size();
+        if (level_count(lane) <= level_floor) next = add_ahead(lane);
+        else if (level_count(lane) >= level_ceiling && kind >= 5) next = remove_best(lane);
+        else if (kind < 5) begin
+          // Removals, with an add ahead of or behind the tail now and then
+          case ($urandom_range(
+              5
+          ))
+            0:       next = add_ahead(lane);
+            1:       next = add_behind(lane);
+            default: next = remove_best(lane);
+          endcase
+        end else if (kind < 8) begin
+          next = ($urandom_range(3) == 0) ? add_behind(lane) : add_ahead(lane);
+        end else begin
+          next = move_across(lane);
+        end
+        env.feed.push_beat(next);
+        remaining--;
+      end
+
+      // Keep the feed full so that beats leave back to back
+      while (env.feed.items.size() > 24) @(posedge env.vif.clk);
+      if (remaining <= report) begin
+        $display("refill: %0d beats left, %0d updates", remaining, env.strategy.received);
+        report -= 2000;
+      end
+    end
+    env.feed.wait_done();
+    $display(
+        "refill: %0d removals of the best, %0d adds ahead of the tail, %0d behind it, %0d moves, runs up to %0d",
+        removals, adds_ahead, adds_behind, moves, longest_run);
+  endtask
+
+endclass
