@@ -26,6 +26,18 @@ Tests
   engine behind a burst of about 30 triggers, while engines were held by such pulls for up to 658
   cycles, and their own runs took at most 310 cycles.
 
+- test ``case_refill_add_burst_drain``: a sparse bid side (one level per level row) is filled by
+  seven back-to-back ADDs ahead of the cache tail, two of them second orders on cached levels, and
+  six removals of the best follow right behind them. The view after the fifth removal (best 111,
+  then 95, 79, 63 and 47) is never sent, and the view after the sixth leaves 36 cycles after its
+  beat, held as for a late far pull although the side has never held a far level. With the refill
+  by levels of the specification, level 47 would be in the cache by then.
+- test ``case_refill_add_burst_drain_nofar``: the same case in the no-far build, where the side
+  checker's ``a_refill_full`` fails during the removals.
+- test ``refill_sparse16_s203``: the random refill test on sides with one level every 16 ticks
+  holds a bid view for 52 cycles after a burst of ADDs ahead of the cache tail followed by removals
+  of the best, the case that ``case_refill_add_burst_drain`` reduces it to.
+
 Targets
 -------
 

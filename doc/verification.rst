@@ -97,12 +97,21 @@ update that matches no due publication is accepted when it matches one of
 these, which counts as a late pull. The publications up to that event are
 then taken as sent. The end of the test prints the number of late pulls.
 
+Only a side that holds a far level can wait for a far pull. The model
+therefore marks a side once it holds a level outside one of the windows that
+the side may have (see `Direct-path latency`_), or once its windows are lost,
+and clears the mark when the side empties. An update under the header of an
+event that did not publish is accepted only when the side was marked at one
+of the events since its last matched update. In the no-far build, and in a
+test whose prices stay inside their windows, no view can therefore be held.
+
 Where the latency monitor is armed, a late pull is also seen when the
 update matches a due publication but skips earlier ones or arrives after
 its fixed latency. The monitor excuses such a run of views only as the
 specification describes a late pull, as follows:
 
 * the build has the far store,
+* the side was marked at the first view of the run,
 * the first view of the run leaves its side at least one level, because a
   pull is late only for a side that holds more levels than it shows,
 * the update that ends the run arrives no earlier than the fixed latency of
@@ -310,7 +319,8 @@ counter check compares the following, counting from the last reset:
   change of the test was checked on the direct path and no event changed a
   book's state, every held view was excused, so the counter is also at most
   the views that the excused pulls held, and it reads 0 when none was
-  excused.
+  excused. It must read 0 when no side was marked as holding a far level
+  since the reset (see `Late far pulls`_).
 * ``CNT_FAR_FULL_ENGINE`` against 0, because every test keeps the far store
   below the load at which evictions lose levels,
 * ``CNT_TRIG_WAIT``, ``CNT_PULL_LATE``, ``CNT_SLIDE_DONE`` and
@@ -420,6 +430,16 @@ counted.
      - ADDs at one per cycle until the first TABLE_FULL or 95% load, at the
        default, make pnr and formal sizes. It prints the load at the first
        reject and the fill curve.
+   * - ``refill_dense_s201`` to ``refill_nofar_pnr_s211``
+     - 20,000 events at the top of one or two book sides, back to back with
+       the output ready and the latency check on (see `Refill tests`_), in
+       the default, no-far, top-of-book and make pnr builds
+   * - ``checker_probes``
+     - Feeds the update checker and the latency monitor, without the block,
+       a short view, a late view, a skipped view and a held view under a
+       later header, on a window-only side and on a side with a far level.
+       Each of them must fail on the window-only side, and only the short
+       view on the other.
 
 The case runner finds a case file by the path given, or else under the
 repository root named by the ``GOB_ROOT`` environment variable. The watchdog
@@ -428,6 +448,42 @@ limit, and ``+trace`` prints every beat and update. ``+rebuild=N`` adds
 rebuilds to the random test, with a CLEAR on N beats in a thousand, and
 ``+far_replay`` checks a test against the replay with the design's FAR_FULL
 drops (see `Far-full drops`_).
+
+Refill tests
+~~~~~~~~~~~~
+
+The refill tests (``+test=refill``) aim their traffic at the best levels of
+a few book sides, so that the refill of the top-N cache is exercised far
+more often than in the random mix. Each book side in use has a region of
+three buckets at the bottom of its range (offsets 0 to 191 at the default
+size), or half of it when both sides of a book are used (bids below 96, asks
+from 96). The first ADD of a side places its window at the book's base, and
+a level at the worst end of the region is never removed, so every level lies
+in its window and nothing recenters. No side is then marked as holding a far
+level, and every view change must leave on the direct path at its fixed
+latency.
+
+Levels lie on a lattice of ``+spacing=`` ticks (1 for a dense side, 16 or 17
+for one level per level row), and each side keeps between a third of its
+lattice and 40 levels. The events come in bursts of one to eight beats on one
+side, or alternating between sides, of three kinds:
+
+* removals of the best by DELETE, EXECUTE, CANCEL or a REPLACE to behind the
+  cache tail, with an ADD ahead of or behind the tail among them,
+* ADDs near the best, most of them new levels among the best eight, some
+  just behind the tail, and some second orders on a cached level,
+* REPLACEs that move an order from the best eight to behind the tail or
+  back.
+
+``+books=`` and ``+sides=`` (1 or 2) choose the sides, with the bid side on
+even books and the ask side on odd books when ``+sides=1``. The end of the
+test prints how many removals, adds ahead of and behind the tail and moves it
+sent.
+
+The refill cases (``refill_`` under `Cases by topic`_) keep to the same
+regions and run with ``+latency_check``, each also in the no-far build under
+a test name that ends in ``_nofar``, as does ``rc_dense_drain``
+(``case_rc_dense_drain_nofar``).
 
 Directed cases
 --------------
@@ -635,6 +691,32 @@ Cases by topic
    * - ``refill_dense_chain``
      - Five back-to-back removals of the best in a book with a level at
        every tick, also after seven ADDs that move the refill chain
+   * - ``refill_dense_ask``
+     - The same on the ask side: asks at every tick from 112 to 191, five
+       back-to-back EXECUTEs of the best, and the same after seven ADDs to
+       level 185, twelve ask slots in a row, then both books drained from the
+       best
+   * - ``refill_sparse_rows``
+     - Sides with one level every 16 and every 17 ticks, so that no two
+       levels share a level row, with five and eight back-to-back removals
+       of the best, thirty-two removals over four sides in turn, and new
+       levels between the lattice points
+   * - ``refill_removal_runs``
+     - Runs of one to eight removals of the best on a dense and a sparse
+       side, each with a second order at the fourth level, a new best, a
+       second order at the tenth level and a new level behind the tail among
+       the removals, first with a pause after each run and then back to back
+   * - ``refill_replace_behind``
+     - REPLACEs that move the best, the second, the fifth and the eighth level
+       behind the cache tail, the ninth to the best, and an ask best behind
+       the tail and back eight times in a row
+   * - ``refill_two_sides``
+     - Removals of the best alternating between the bid and ask sides of one
+       book, and between the bid sides of a dense and a sparse book
+   * - ``refill_add_burst_drain``
+     - A sparse side filled by seven back-to-back ADDs ahead of the cache tail,
+       two of them second orders on cached levels, with six removals of the
+       best right behind them
    * - ``stale_register``
      - A stale mark by register, which publishes nothing by itself
    * - ``counters``
@@ -890,6 +972,9 @@ as below.
    * - Latency of at most 16 cycles, fixed
      - ``latency``, ``latency_tob``, ``latency_pnr``, and the latency
        monitor in every random test
+   * - Views of sides drained from the best show
+       ``min(TOPN_LEVELS, n)`` levels on time
+     - ``refill_`` cases and tests, ``rc_dense_drain``, ``exec_top_six``
    * - No ADD rejected below 85% load, with the fill curve reported
      - ``fill_s41`` to ``fill_s43``, ``fill_pnr_s44``, ``fill_formal_s45``
    * - One-bucket slide within 400 cycles, jump within 1,200, other books at
