@@ -97,13 +97,16 @@ update that matches no due publication is accepted when it matches one of
 these, which counts as a late pull. The publications up to that event are
 then taken as sent. The end of the test prints the number of late pulls.
 
-Only a side that holds a far level can wait for a far pull. The model
+Only a side that has held a far level can wait for a far pull. The model
 therefore marks a side once it holds a level outside one of the windows that
 the side may have (see `Direct-path latency`_), or once its windows are lost,
-and clears the mark when the side empties. An update under the header of an
-event that did not publish is accepted only when the side was marked at one
-of the events since its last matched update. In the no-far build, and in a
-test whose prices stay inside their windows, no view can therefore be held.
+and keeps the mark until the next reset. It keeps it when the side empties,
+because a pull asked for before can still be merged afterwards and publish
+the side again under the header of its latest event. An update under the
+header of an event that did not publish is accepted only when the side was
+marked at one of the events since its last matched update. In the no-far
+build, and in a test whose prices stay inside their windows, no view can
+therefore be held.
 
 Where the latency monitor is armed, a late pull is also seen when the
 update matches a due publication but skips earlier ones or arrives after
@@ -713,6 +716,12 @@ Cases by topic
    * - ``refill_two_sides``
      - Removals of the best alternating between the bid and ask sides of one
        book, and between the bid sides of a dense and a sparse book
+   * - ``refill_cached_removals``
+     - Five back-to-back removals of the second level and of the eighth,
+       removals of the best each followed by a partial EXECUTE of the new
+       best, removals of the best, fifth and third levels among partial
+       CANCELs, and REPLACEs at the same price between removals, on a dense
+       bid side and a sparse ask side
    * - ``refill_add_burst_drain``
      - A sparse side filled by seven back-to-back ADDs ahead of the cache tail,
        two of them second orders on cached levels, with six removals of the

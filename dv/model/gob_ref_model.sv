@@ -113,8 +113,8 @@ package gob_ref_model_pkg;
     gob_window_move_t        win_moves[int unsigned]                    [$];
     bit                      win_lost[int unsigned];
 
-    // Sides that may have held a far level since they were last empty, and whether any side may
-    // have held one since reset. Only such a side can wait for a late far pull.
+    // Sides that may have held a far level since reset, and whether any side may have. Only such
+    // a side can wait for a late far pull.
     bit                      far_possible[int unsigned];
     bit                      far_seen;
 
@@ -536,16 +536,13 @@ package gob_ref_model_pkg;
     endfunction
 
     // Mark a side that holds a level outside one of the windows it may have, or whose window is
-    // lost, and clear the mark when the side is empty
+    // lost. The mark stays when the side empties, because a pull asked for before can still be
+    // merged and publish the side again.
     function void note_far(int unsigned key);
       int unsigned lowest;
       int unsigned highest;
       bit          outside;
-      if (!far_levels) return;
-      if (!levels.exists(key) || levels[key].num() == 0) begin
-        if (far_possible.exists(key)) far_possible.delete(key);
-        return;
-      end
+      if (!far_levels || !levels.exists(key) || levels[key].num() == 0) return;
       void'(levels[key].first(lowest));
       void'(levels[key].last(highest));
       outside = win_lost.exists(key) || !win_start.exists(key) || win_start[key].size() == 0;
@@ -574,9 +571,16 @@ package gob_ref_model_pkg;
     function void lose_windows(int unsigned book);
       win_lost[book*2]   = 1;
       win_lost[book*2+1] = 1;
-      note_far(book * 2);
-      note_far(book * 2 + 1);
       windows_lost++;
+
+      // The windows are lost from the last event on, which the latest records already carry
+      for (int side = 0; side < 2; side++) begin
+        note_far(book * 2 + side);
+        if (!side_far_possible(book, side[0]) || !history.exists(book * 2 + side)) continue;
+        if (history[book*2+side].size() > 0) begin
+          history[book*2+side][history[book*2+side].size()-1].far_possible = 1;
+        end
+      end
     endfunction
 
     // Keep the moves of the book's last event that agree with the slides and jumps that the

@@ -196,8 +196,8 @@ class gob_update_checker;
   endfunction
 
   // An update held for a late far pull carries the view and header of the side's latest event,
-  // which need not have published the side. Only a side that may have held a far level since
-  // its last matched update can have waited for one.
+  // which need not have published the side. Only a side marked as having held a far level at an
+  // event since its last matched update can have waited for one.
   function bit late_pull(gob_update_t update, int unsigned key, int start);
     int total;
     bit far_run;
