@@ -37,6 +37,11 @@ Tests
 - test ``refill_sparse16_s203``: the random refill test on sides with one level every 16 ticks
   holds a bid view for 52 cycles after a burst of ADDs ahead of the cache tail followed by removals
   of the best, the case that ``case_refill_add_burst_drain`` reduces it to.
+- test ``refill_sparse16_s212``: another seed of the same traffic, where an ask view of a side with
+  one level every 16 ticks leaves one cycle late with no far level held. It was not reduced, and
+  may be the same fault.
+- test ``refill_nofar_sparse17_s215``: the random refill test on sides with one level every 17
+  ticks in the no-far build, where the side checker's ``a_refill_full`` fails. It was not reduced.
 
 Targets
 -------

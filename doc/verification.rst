@@ -433,7 +433,7 @@ counted.
      - ADDs at one per cycle until the first TABLE_FULL or 95% load, at the
        default, make pnr and formal sizes. It prints the load at the first
        reject and the fill curve.
-   * - ``refill_dense_s201`` to ``refill_nofar_pnr_s211``
+   * - ``refill_`` tests with seeds 201 to 212 and 215
      - 20,000 events at the top of one or two book sides, back to back with
        the output ready and the latency check on (see `Refill tests`_), in
        the default, no-far, top-of-book and make pnr builds
