@@ -37,9 +37,16 @@ Tests
 - test ``refill_sparse16_s203``: the random refill test on sides with one level every 16 ticks
   holds a bid view for 52 cycles after a burst of ADDs ahead of the cache tail followed by removals
   of the best, the case that ``case_refill_add_burst_drain`` reduces it to.
-- test ``refill_sparse16_s212``: another seed of the same traffic, where an ask view of a side with
-  one level every 16 ticks leaves one cycle late with no far level held. It was not reduced, and
-  may be the same fault.
+- test ``refill_sparse16_s212``: an ask side with one level every 16 ticks is held for 39 cycles
+  with no far level held, after a run of REPLACEs across the cache tail followed by removals of the
+  best. ``case_refill_replace_then_drain`` is the reduced case.
+- test ``case_refill_replace_then_drain``: eleven asks 16 ticks apart, five back-to-back REPLACEs
+  that move the best behind the tail and back to a new best and move three more levels across the
+  tail, then six DELETEs of the best and two ADDs right behind them. The views after the fourth,
+  fifth and sixth DELETE and after the first ADD are never sent, and the view after the second ADD
+  leaves 33 cycles after its beat, although the side has never held a far level.
+- test ``case_refill_replace_then_drain_nofar``: the same case in the no-far build, where the side
+  checker's ``a_refill_full`` fails.
 - test ``refill_nofar_sparse17_s215``: the random refill test on sides with one level every 17
   ticks in the no-far build, where the side checker's ``a_refill_full`` fails. It was not reduced.
 

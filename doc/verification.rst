@@ -722,6 +722,9 @@ Cases by topic
        best, removals of the best, fifth and third levels among partial
        CANCELs, and REPLACEs at the same price between removals, on a dense
        bid side and a sparse ask side
+   * - ``refill_replace_then_drain``
+     - A sparse ask side with five back-to-back REPLACEs across the cache tail,
+       then six removals of the best and two ADDs right behind them
    * - ``refill_add_burst_drain``
      - A sparse side filled by seven back-to-back ADDs ahead of the cache tail,
        two of them second orders on cached levels, with six removals of the
