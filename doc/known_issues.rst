@@ -48,7 +48,18 @@ Tests
 - test ``case_refill_replace_then_drain_nofar``: the same case in the no-far build, where the side
   checker's ``a_refill_full`` fails.
 - test ``refill_nofar_sparse17_s215``: the random refill test on sides with one level every 17
-  ticks in the no-far build, where the side checker's ``a_refill_full`` fails. It was not reduced.
+  ticks in the no-far build, where the side checker's ``a_refill_full`` fails after a REPLACE of a
+  deep order to a new best, its CANCEL, a REPLACE of the best to behind the tail and removals of
+  the best. ``case_refill_sparse_seven_removals`` is the reduced case.
+- test ``case_refill_sparse_seven_removals``: eleven bids 17 ticks apart from 174 down. Back to
+  back, a REPLACE moves the order at 38 to a new best at 191 and a CANCEL removes it, a REPLACE
+  moves the best (174) to 38, and five DELETEs and EXECUTEs remove 157, 140, 123, 106 and 89, and
+  four ADDs follow. The view after the removal of 123 (106, 89, 72, 55 and the moved order at 38)
+  and the five views after it are never sent, and the view of the last ADD leaves 31 cycles after
+  its beat, with no far level held. Level 38 is written by the second half of the REPLACE after
+  the slots ahead of the removals have read their refill rows.
+- test ``case_refill_sparse_seven_removals_nofar``: the same case in the no-far build, where the
+  side checker's ``a_refill_full`` fails.
 
 Targets
 -------

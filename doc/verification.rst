@@ -725,6 +725,11 @@ Cases by topic
    * - ``refill_replace_then_drain``
      - A sparse ask side with five back-to-back REPLACEs across the cache tail,
        then six removals of the best and two ADDs right behind them
+   * - ``refill_sparse_seven_removals``
+     - A bid side with one level every 17 ticks, where a REPLACE moves a deep
+       order to a new best and a CANCEL removes it, a REPLACE moves the best
+       behind the tail, and five removals of the best follow, all back to
+       back, so that the fifth view needs the level that the REPLACE wrote
    * - ``refill_add_burst_drain``
      - A sparse side filled by seven back-to-back ADDs ahead of the cache tail,
        two of them second orders on cached levels, with six removals of the
