@@ -467,8 +467,9 @@ level, and every view change must leave on the direct path at its fixed
 latency.
 
 Levels lie on a lattice of ``+spacing=`` ticks (1 for a dense side, 16 or 17
-for one level per level row), and each side keeps between a third of its
-lattice and 40 levels. The events come in bursts of one to eight beats on one
+for one level per level row). A side holds at most 40 levels, or its whole
+lattice when that is smaller, and is refilled by ADDs when it falls to a
+third of that. The events come in bursts of one to eight beats on one
 side, or alternating between sides, of three kinds:
 
 * removals of the best by DELETE, EXECUTE, CANCEL or a REPLACE to behind the
@@ -483,10 +484,11 @@ even books and the ask side on odd books when ``+sides=1``. The end of the
 test prints how many removals, adds ahead of and behind the tail and moves it
 sent.
 
-The refill cases (``refill_`` under `Cases by topic`_) keep to the same
-regions and run with ``+latency_check``, each also in the no-far build under
-a test name that ends in ``_nofar``, as does ``rc_dense_drain``
-(``case_rc_dense_drain_nofar``).
+The ``refill_`` cases under `Cases by topic`_, other than
+``refill_dense_chain``, keep their prices between offsets 0 and 191 in the
+same way and run with ``+latency_check``, each also in the no-far build
+under a test name that ends in ``_nofar``. ``rc_dense_drain`` runs in the
+no-far build too (``case_rc_dense_drain_nofar``).
 
 Directed cases
 --------------
