@@ -287,7 +287,6 @@ class gob_refill_tests extends gob_tests;
     books = book_count;
     noise = 0;
     make_lanes(books, sides);
-    level_ceiling = 0;
     lattice(0, points);
     level_ceiling = (points.size() < 40) ? points.size() : 40;
     level_floor   = level_ceiling / 3;
@@ -302,7 +301,6 @@ class gob_refill_tests extends gob_tests;
 
     remaining = events;
     report    = events - 2000;
-    lane      = 0;
     while (remaining > 0) begin
       // Pick a burst: removals of the best with adds among them, adds near the best, or moves
       run       = 1 + $urandom_range(7);
