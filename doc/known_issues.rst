@@ -62,6 +62,41 @@ Tests
 - test ``case_rc2_held_live_backlog``: as ``case_rc2_held_live``, with the held pull of book 4 in
   the backlog behind four queued pulls.
 
+- test ``case_refill_add_burst_drain``: a sparse bid side (one level per level row) is filled by
+  seven back-to-back ADDs ahead of the cache tail, two of them second orders on cached levels, and
+  six removals of the best follow right behind them. The view after the fifth removal (best 111,
+  then 95, 79, 63 and 47) is never sent, and the view after the sixth leaves 36 cycles after its
+  beat, held as for a late far pull although the side has never held a far level. With the refill
+  by levels of the specification, level 47 would be in the cache by then.
+- test ``case_refill_add_burst_drain_nofar``: the same case in the no-far build, where the side
+  checker's ``a_refill_full`` fails during the removals.
+- test ``refill_sparse16_s203``: the random refill test on sides with one level every 16 ticks
+  holds a bid view for 52 cycles after a burst of ADDs ahead of the cache tail followed by removals
+  of the best, the case that ``case_refill_add_burst_drain`` reduces it to.
+- test ``refill_sparse16_s212``: an ask side with one level every 16 ticks is held for 39 cycles
+  with no far level held, after a run of REPLACEs across the cache tail followed by removals of the
+  best. ``case_refill_replace_then_drain`` is the reduced case.
+- test ``case_refill_replace_then_drain``: eleven asks 16 ticks apart, five back-to-back REPLACEs
+  that move the best behind the tail and back to a new best and move three more levels across the
+  tail, then six DELETEs of the best and two ADDs right behind them. The views after the fourth,
+  fifth and sixth DELETE and after the first ADD are never sent, and the view after the second ADD
+  leaves 33 cycles after its beat, although the side has never held a far level.
+- test ``case_refill_replace_then_drain_nofar``: the same case in the no-far build, where the side
+  checker's ``a_refill_full`` fails.
+- test ``refill_nofar_sparse17_s215``: the random refill test on sides with one level every 17
+  ticks in the no-far build, where the side checker's ``a_refill_full`` fails after a REPLACE of a
+  deep order to a new best, its CANCEL, a REPLACE of the best to behind the tail and removals of
+  the best. ``case_refill_sparse_seven_removals`` is the reduced case.
+- test ``case_refill_sparse_seven_removals``: eleven bids 17 ticks apart from 174 down. Back to
+  back, a REPLACE moves the order at 38 to a new best at 191 and a CANCEL removes it, a REPLACE
+  moves the best (174) to 38, and five DELETEs and EXECUTEs remove 157, 140, 123, 106 and 89, and
+  four ADDs follow. The view after the removal of 123 (106, 89, 72, 55 and the moved order at 38)
+  and the five views after it are never sent, and the view of the last ADD leaves 31 cycles after
+  its beat, with no far level held. Level 38 is written by the second half of the REPLACE after
+  the slots ahead of the removals have read their refill rows.
+- test ``case_refill_sparse_seven_removals_nofar``: the same case in the no-far build, where the
+  side checker's ``a_refill_full`` fails.
+
 Targets
 -------
 
