@@ -639,6 +639,10 @@ views of the events before it that were held with it are not sent. An
 event rejected as UNKNOWN_ID belongs to neither side, so it is never the
 latest event of a side.
 
+Every update of a side carries a later event of that side than the
+side's previous update, held or not, so the view of one event is never
+sent twice.
+
 A held side never holds the other side of its book. When an event that
 publishes both sides finds one side held, the update of the other side
 leaves without waiting, so it can leave before the held side's update.
