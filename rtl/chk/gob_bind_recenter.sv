@@ -4,6 +4,7 @@ bind gob_recenter gob_recenter_chk u_recenter_chk (
     .clk(clk),
     .rst_n(rst_n),
     .busy(busy),
+    .unread(unread),
     .book(book),
     .claim_req(claim.claim_req),
     .claim_book(claim.claim_book),
@@ -81,5 +82,8 @@ bind gob_rc_backlog gob_rc_backlog_chk u_backlog_chk (
     .pair_waiting(waiting[{!head.side, head.book}]),
     .head_pair   (head_pair),
     .stored      (stored),
-    .empty       (empty)
+    .empty       (empty),
+    .event_valid (event_valid_q),
+    .event_book  (event_book_q),
+    .push_book   (push_entry_q.book)
 );

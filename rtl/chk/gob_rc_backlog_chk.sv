@@ -14,7 +14,10 @@ module gob_rc_backlog_chk
     input logic              pair_waiting,
     input logic              head_pair,
     input logic [BOOK_W+1:0] stored,
-    input logic              empty
+    input logic              empty,
+    input logic              event_valid,
+    input logic [BOOK_W-1:0] event_book,
+    input logic [BOOK_W-1:0] push_book
 );
 
   localparam int unsigned KEYS = 2 * NUM_BOOKS;
@@ -37,6 +40,10 @@ module gob_rc_backlog_chk
 
   a_accept_pushed :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> push);
+
+  // An event and a held request in one cycle come from one slot, so one header row serves both
+  a_header_one_book :
+  assert property (@(posedge clk) disable iff (!rst_n) event_valid && push |-> event_book == push_book);
 
   a_empty_idle :
   assert property (@(posedge clk) disable iff (!rst_n) empty |-> !head_valid && stored == '0);

@@ -10,6 +10,7 @@ module gob_recenter_chk
     input logic                                        clk,
     input logic                                        rst_n,
     input logic         [            1:0]              busy,
+    input logic         [            1:0]              unread,
     input logic         [     BOOK_W-1:0]              book            [       2],
     input logic         [            1:0]              claim_req,
     input logic         [     BOOK_W-1:0]              claim_book      [       2],
@@ -200,6 +201,21 @@ module gob_recenter_chk
 
   c_two_engines :
   cover property (@(posedge clk) disable iff (!rst_n) busy == 2'b11);
+
+  // No pull merge of a book between its engine's side read and its release, because the engine
+  // moves far levels that the pulled list would miss
+  for (genvar e = 0; e < 2; e++) begin : g_merge_apart
+    a_merge_not_requested :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      busy[e] && !unread[e] && slot_req[2] |-> slot_cmd[2].book != book[e]);
+
+    for (genvar k = 1; k <= 12; k++) begin : g_stage
+      a_merge_not_in_flight :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        busy[e] && !unread[e] && stage[k].valid && stage[k].kind == SLOT_ENGINE &&
+          stage[k].engine == ENG_FAR_PULL && stage[k].eng.pull_merge |-> stage[k].eng.book != book[e]);
+    end
+  end
 
   // Level row of an engine read present at S10
   a_row_read :

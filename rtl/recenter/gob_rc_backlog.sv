@@ -13,8 +13,9 @@ module gob_rc_backlog
     input logic                      push_pair,
     input logic       [OFFSET_W-1:0] pair_from,
 
-    // Event headers at S12
+    // Event headers at S12, of one side or of both
     input logic                      event_valid,
+    input logic                      event_both,
     input logic         [BOOK_W-1:0] event_book,
     input logic                      event_side,
     input pull_header_t              event_header,
@@ -27,15 +28,12 @@ module gob_rc_backlog
     output logic       head_valid,
     output pull_held_t head_out,
     input  logic       pop,
-    output logic       empty,
-
-    // Book sides that wait here
-    input  logic [BOOK_W-1:0] rc_book   [2],
-    output logic [       1:0] rc_waiting
+    output logic       empty
 );
 
   localparam int unsigned KEYS = 2 * NUM_BOOKS;
   localparam int unsigned KEY_W = BOOK_W + 1;
+  localparam int unsigned HEADER_W = $bits(pull_header_t);
 
   // One word per request, or per pair of held sides of one book, from one slot
   typedef struct packed {
@@ -50,6 +48,7 @@ module gob_rc_backlog
   logic                        push_pair_q;
   logic         [OFFSET_W-1:0] pair_from_q;
   logic                        event_valid_q;
+  logic                        event_both_q;
   logic         [  BOOK_W-1:0] event_book_q;
   logic                        event_side_q;
   pull_header_t                event_header_q;
@@ -64,7 +63,6 @@ module gob_rc_backlog
   logic                        leave;
   logic         [   KEY_W-1:0] push_key;
   logic         [   KEY_W-1:0] pair_key;
-  logic         [   KEY_W-1:0] event_key;
   logic         [   KEY_W-1:0] head_key;
   logic                        accept_first;
   logic                        accept_pair;
@@ -74,6 +72,12 @@ module gob_rc_backlog
   logic                        event_head;
   logic                        head_cancelled;
   logic                        head_cancel_now;
+  logic         [         1:0] event_lanes;
+  logic         [         1:0] push_lanes;
+  logic         [         1:0] header_mask;
+  logic         [  BOOK_W-1:0] header_book;
+  pull_header_t                header_in;
+  logic                        header_head;
 
   logic         [  BOOK_W+1:0] stored;
   logic                        fetched;
@@ -90,6 +94,7 @@ module gob_rc_backlog
   logic         [         1:0] header_reading;
   logic                        header_fresh;
   logic                        header_we;
+  logic         [ 2*HEADER_W-1:0] header_row;
   pull_header_t                header_rdata;
 
   // Register the held requests, event headers and CLEARs before they change the tables
@@ -112,6 +117,7 @@ module gob_rc_backlog
   always_ff @(posedge clk) begin
     push_entry_q   <= push_entry;
     pair_from_q    <= pair_from;
+    event_both_q   <= event_both;
     event_book_q   <= event_book;
     event_side_q   <= event_side;
     event_header_q <= event_header;
@@ -120,14 +126,14 @@ module gob_rc_backlog
 
   assign push_key     = {push_entry_q.side, push_entry_q.book};
   assign pair_key     = {!push_entry_q.side, push_entry_q.book};
-  assign event_key    = {event_side_q, event_book_q};
   assign head_key     = {head.side, head.book};
 
   // Take a book side at most once, which bounds the backlog at its depth
   assign accept_first = push_q && !waiting[push_key];
   assign accept_pair  = push_pair_q && !waiting[pair_key];
   assign accept       = accept_first || accept_pair;
-  assign event_head   = event_valid_q && loaded && event_key == head_key;
+  assign event_head   = event_valid_q && loaded && event_book_q == head.book &&
+                        (event_both_q || event_side_q == head.side);
   assign push_head    = (push_q && push_key == head_key) || (push_pair_q && pair_key == head_key);
 
   // Store the pair, or the one side of it that does not wait yet
@@ -148,8 +154,10 @@ module gob_rc_backlog
       newer     <= '0;
       cancelled <= '0;
     end else begin
-      if (event_valid_q && waiting[event_key]) begin
-        newer[event_key] <= 1'b1;
+      for (int unsigned side = 0; side < 2; side++) begin
+        if (header_mask[side]) begin
+          newer[{1'(side), header_book}] <= 1'b1;
+        end
       end
       if (clear_q) begin
         cancelled[{1'b0, clear_book_q}] <= waiting[{1'b0, clear_book_q}];
@@ -194,29 +202,48 @@ module gob_rc_backlog
       .idle     (fifo_idle)
   );
 
-  // Keep the latest event header of every waiting side
+  // Keep the header of the latest event of every waiting side. A held request for a side that
+  // already waits brings one too, because a change of book state holds a side that the event
+  // does not name. Event and request come from one slot, so one write of the book's row serves
+  // both.
+  assign header_book = event_valid_q ? event_book_q : push_entry_q.book;
+  assign header_in   = event_valid_q ? event_header_q : push_entry_q.header;
+
+  always_comb begin
+    for (int unsigned side = 0; side < 2; side++) begin
+      event_lanes[side] = event_valid_q && (event_both_q || event_side_q == 1'(side));
+      push_lanes[side]  = (push_q && push_entry_q.side == 1'(side)) ||
+                          (push_pair_q && push_entry_q.side != 1'(side));
+      header_mask[side] = waiting[{1'(side), header_book}] && (event_lanes[side] || push_lanes[side]);
+    end
+  end
+
+  assign header_we = header_mask != '0;
+  assign header_head = event_head || push_head;
+
   /* verilator lint_off PINCONNECTEMPTY */
   gob_ram_1r1w #(
-      .DEPTH(KEYS),
-      .WIDTH($bits(pull_header_t))
+      .DEPTH(NUM_BOOKS),
+      .WIDTH(2 * HEADER_W),
+      .LANES(2)
   ) u_header (
       .clk   (clk),
       .rst_n (rst_n),
       .re    (loaded && !header_asked),
-      .raddr (head_key),
-      .rdata (header_rdata),
+      .raddr (head.book),
+      .rdata (header_row),
       .re2   (1'b0),
       .raddr2('0),
       .gnt2  (),
       .rdata2(),
       .we    (header_we),
-      .waddr (event_key),
-      .wdata (event_header_q),
-      .wmask (1'b1)
+      .waddr (header_book),
+      .wdata ({header_in, header_in}),
+      .wmask (header_mask)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign header_we = event_valid_q && waiting[event_key];
+  assign header_rdata = head.side ? header_row[HEADER_W+:HEADER_W] : header_row[HEADER_W-1:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -240,7 +267,7 @@ module gob_rc_backlog
         if (loaded) begin
           header_asked <= 1'b1;
         end
-        if (event_head) begin
+        if (header_head) begin
           header_fresh <= 1'b1;
         end
       end
@@ -271,8 +298,8 @@ module gob_rc_backlog
       head.side   <= !head.side;
       head.from   <= head_pair_from;
       head.header <= head_origin;
-    end else if (event_head) begin
-      head.header <= event_header_q;
+    end else if (header_head) begin
+      head.header <= header_in;
     end else if (header_reading[1] && !header_fresh && newer[head_key]) begin
       head.header <= header_rdata;
     end
@@ -298,19 +325,11 @@ module gob_rc_backlog
   assign head_valid = ready && !head_cancel_now;
   assign empty = !push_q && fifo_idle && !loaded;
 
-  // Give the head with the header of last cycle's event
+  // Give the head with the header of last cycle's event or held request
   always_comb begin
     head_out = head;
-    if (event_head) begin
-      head_out.header = event_header_q;
-    end
-  end
-
-  // Tell the recentering engines which of their books wait here
-  always_comb begin
-    for (int unsigned e = 0; e < 2; e++) begin
-      rc_waiting[e] = waiting[{1'b0, rc_book[e]}] || waiting[{1'b1, rc_book[e]}]
-                   || (push_q && push_entry_q.book == rc_book[e]);
+    if (header_head) begin
+      head_out.header = header_in;
     end
   end
 

@@ -22,7 +22,8 @@ module gob_rc_pull
     input gob_level_t mon_level,
     input logic       mon_full,
 
-    // Pulls that the recentering engines wait for
+    // Books of the recentering engines, and the merges they wait for
+    input  logic [       1:0] rc_busy,
     input  logic [BOOK_W-1:0] rc_book[2],
     output logic [       1:0] rc_wait,
 
@@ -134,7 +135,14 @@ module gob_rc_pull
   logic                           backlog_valid;
   pull_held_t                     backlog_head;
   logic                           backlog_empty;
-  logic         [            1:0] backlog_rc;
+  logic                           move_first;
+  logic                           move_second;
+  logic                           move_held;
+  logic                           head_claimed;
+  logic                           head_touched;
+  logic                           rotate;
+  logic                           aside;
+  logic                           merge_pending;
   entry_t                         active;
   logic         [   LOCATE_W-1:0] last_locate;
   logic         [      SEQ_W-1:0] last_seq;
@@ -251,10 +259,18 @@ module gob_rc_pull
   assign push_second = pull_second_req && !second_dup && room_second && backlog_empty;
   assign second_slot = tail + Q_W'(push);
   assign move = backlog_valid && count != Q_CNT_W'(PULL_QUEUE);
-  assign backlog_first = pull_req && pull_wait && !req_dup && !push;
-  assign backlog_second = pull_second_req && !second_dup && !push_second;
+  assign backlog_first = pull_req && pull_wait && !req_dup && !push && !move_first;
+  assign backlog_second = pull_second_req && !second_dup && !push_second && !move_second;
   assign backlog_push = backlog_first || backlog_second;
   assign active = queue[head];
+
+  // Let a request for the side that moves in from the backlog in this cycle update the moved
+  // entry, because the backlog no longer holds that side and the queue does not yet show it
+  assign move_first  = move && pull_req && backlog_head.book == pull_book &&
+                       backlog_head.side == pull_side;
+  assign move_second = move && pull_second_req && backlog_head.book == pull_book &&
+                       backlog_head.side != pull_side;
+  assign move_held   = (move_first && pull_wait) || move_second;
 
   assign slot_header.locate = event_s12 ? pipe.s[12].evt.locate : last_locate;
   assign slot_header.seq = event_s12 ? pipe.s[12].evt.seq : last_seq;
@@ -276,7 +292,8 @@ module gob_rc_pull
       .push_entry  (backlog_entry),
       .push_pair   (backlog_first && backlog_second),
       .pair_from   (pull_second_from),
-      .event_valid (event_s12 && event_named),
+      .event_valid (event_s12 && (event_named || event_both)),
+      .event_both  (event_both),
       .event_book  (pipe.s[12].book),
       .event_side  (event_side),
       .event_header({pipe.s[12].evt.locate, pipe.s[12].evt.seq, pipe.s[12].evt.timestamp}),
@@ -285,9 +302,7 @@ module gob_rc_pull
       .head_valid  (backlog_valid),
       .head_out    (backlog_head),
       .pop         (move),
-      .empty       (backlog_empty),
-      .rc_book     (rc_book),
-      .rc_waiting  (backlog_rc)
+      .empty       (backlog_empty)
   );
 
   always_ff @(posedge clk) begin
@@ -303,10 +318,13 @@ module gob_rc_pull
       if (push_second) begin
         queued[second_slot] <= 1'b1;
       end
-      tail <= tail + Q_W'(push || move) + Q_W'(push_second);
-      if (pop) begin
+      tail <= tail + Q_W'(push || move) + Q_W'(push_second) + Q_W'(rotate);
+      if (pop || rotate) begin
         queued[head] <= 1'b0;
         head         <= head + 1'b1;
+      end
+      if (rotate) begin
+        queued[tail] <= 1'b1;
       end
       count <= count + Q_CNT_W'(push || move) + Q_CNT_W'(push_second) - Q_CNT_W'(pop);
     end
@@ -373,10 +391,15 @@ module gob_rc_pull
     if (move) begin
       queue[tail].book <= backlog_head.book;
       queue[tail].side <= backlog_head.side;
-      queue[tail].from <= backlog_head.from;
+      queue[tail].from <= move_first ? pull_from : move_second ? pull_second_from :
+                                                                 backlog_head.from;
       queue[tail].held <= 1'b1;
-      queue[tail].cleared <= clear_s12 && pipe.s[12].book == backlog_head.book;
-      if (event_s12 && pipe.s[12].book == backlog_head.book
+      queue[tail].cleared <= clear_s12 && pipe.s[12].book == backlog_head.book && !move_held;
+      if (move_held) begin
+        queue[tail].locate    <= slot_header.locate;
+        queue[tail].seq       <= slot_header.seq;
+        queue[tail].timestamp <= slot_header.timestamp;
+      end else if (event_s12 && pipe.s[12].book == backlog_head.book
           && (event_both || (event_named && event_side == backlog_head.side))) begin
         queue[tail].locate    <= pipe.s[12].evt.locate;
         queue[tail].seq       <= pipe.s[12].evt.seq;
@@ -386,6 +409,11 @@ module gob_rc_pull
         queue[tail].seq       <= backlog_head.header.seq;
         queue[tail].timestamp <= backlog_head.header.timestamp;
       end
+    end
+
+    // Move a head whose book is claimed to the back, as it stands
+    if (rotate) begin
+      queue[tail] <= active;
     end
   end
 
@@ -399,20 +427,34 @@ module gob_rc_pull
     end
   end
 
-  // Hold back a recenter of a book with a pull queued or running. Its merge may have to
-  // publish a held view, and levels the recenter moves into the window would be missing from it.
-  // The merge slot counts until S12, where it may raise the next pull of its side.
+  // Set aside the pulls of a book that a recentering engine holds. A scan of the book stops
+  // before its merge slot is requested, because the engine's far writes would not reach its list,
+  // and the entry runs again from the start once the book is released. A recenter waits only for
+  // a merge slot already requested, which cannot be withdrawn, until it has passed S12.
   always_comb begin
+    head_claimed = 1'b0;
     for (int unsigned e = 0; e < 2; e++) begin
-      rc_wait[e] = (merge_s11 && pipe.s[11].eng.book == rc_book[e]) ||
-                   (merge_s12 && pipe.s[12].eng.book == rc_book[e]) || backlog_rc[e];
-      for (int unsigned q = 0; q < PULL_QUEUE; q++) begin
-        if (queued[q] && queue[q].book == rc_book[e]) begin
-          rc_wait[e] = 1'b1;
-        end
+      if (rc_busy[e] && rc_book[e] == active_book) begin
+        head_claimed = 1'b1;
       end
     end
   end
+
+  assign merge_pending = (state == P_MERGE && slot_req) || state == P_MERGING;
+
+  always_comb begin
+    for (int unsigned e = 0; e < 2; e++) begin
+      rc_wait[e] = (merge_s11 && pipe.s[11].eng.book == rc_book[e]) ||
+                   (merge_s12 && pipe.s[12].eng.book == rc_book[e]) ||
+                   (merge_pending && active_book == rc_book[e]);
+    end
+  end
+
+  // Rotate the queue past a claimed head in a cycle in which nothing else writes the queue or
+  // the head entry
+  assign head_touched = event_hit[head] || req_hit[head] || second_hit[head];
+  assign rotate = state == P_IDLE && count > Q_CNT_W'(1'b1) && head_claimed && !cleared &&
+                  !(push || push_second || move) && !head_touched;
 
   assign book = active.book;
 
@@ -420,7 +462,7 @@ module gob_rc_pull
   // The copy follows the head pointer and the write at the tail. A second write in the same cycle
   // needs two free entries, so it never lands at the next head. The monitor compare then starts
   // from a register and not from the queue mux.
-  assign next_head = pop ? head + 1'b1 : head;
+  assign next_head = (pop || rotate) ? head + 1'b1 : head;
 
   always_ff @(posedge clk) begin
     if ((push || push_second || move) && tail == next_head) begin
@@ -579,7 +621,7 @@ module gob_rc_pull
   assign restart = merge_now && (renew || head_hit) && !cleared;
 
   assign pop = (merge_now && !restart) ||
-               (state == P_DRAIN && !again && drained) ||
+               (state == P_DRAIN && !again && !aside && drained) ||
                (state == P_IDLE && count != '0 && cleared);
 
   // Scan control
@@ -593,12 +635,13 @@ module gob_rc_pull
       rescan     <= 1'b0;
       again      <= 1'b0;
       renew      <= 1'b0;
+      aside      <= 1'b0;
       slot_req   <= 1'b0;
       used       <= '0;
     end else begin
       case (state)
         P_IDLE: begin
-          if (count != '0 && !cleared) begin
+          if (count != '0 && !cleared && !head_claimed) begin
             state <= P_EPOCH;
           end
         end
@@ -606,6 +649,8 @@ module gob_rc_pull
           if (cleared) begin
             state <= P_DRAIN;
             again <= 1'b0;
+          end else if (head_claimed) begin
+            state <= P_IDLE;
           end else if (epoch_sel) begin
             state <= P_SEEK;
           end
@@ -616,6 +661,10 @@ module gob_rc_pull
           if (lost) begin
             state <= P_DRAIN;
             again <= 1'b0;
+          end else if (head_claimed) begin
+            state <= P_DRAIN;
+            again <= 1'b0;
+            aside <= 1'b1;
           end else if (rescan) begin
             state <= P_DRAIN;
             again <= 1'b1;
@@ -630,10 +679,13 @@ module gob_rc_pull
         P_DRAIN: begin
           if (drained) begin
             state <= again ? P_EPOCH : P_IDLE;
+            aside <= 1'b0;
           end
         end
         P_MERGE: begin
-          if (!slot_req) begin
+          if (!slot_req && head_claimed) begin
+            state <= P_IDLE;
+          end else if (!slot_req) begin
             slot_req <= 1'b1;
           end else if (slot_gnt) begin
             slot_req <= 1'b0;
