@@ -29,7 +29,7 @@ module gob_rc_engine
     output logic [   PARK_Q_W-1:0] release_queue,
     input  logic                   release_ok,
 
-    // Pull of the book queued or running
+    // Merge slot of the book requested or in flight
     input logic pull_wait,
 
     // Epoch lookup, valid when selected
@@ -71,12 +71,15 @@ module gob_rc_engine
   localparam int unsigned ROWS = LVL_ROWS_PER_WIN;
   localparam int unsigned PEND_W = LVL_SLOT_W + 1;
   localparam int unsigned WRITE_GAP = 9;
+  localparam bit FINE_BEST = FAR_BUCKET_TICKS > BUCKET_TICKS;
+  localparam int unsigned SEEK_W = FAR_SHIFT + 1;
 
   typedef enum logic [3:0] {
     E_IDLE,
     E_CLAIM,
     E_QUIET,
     E_READ,
+    E_SEEK,
     E_TARGET,
     E_PROBE,
     E_PLAN,
@@ -95,6 +98,7 @@ module gob_rc_engine
 
   typedef enum logic [2:0] {
     TAG_BEST,
+    TAG_SEEK,
     TAG_PROBE,
     TAG_TAKE,
     TAG_INSERT
@@ -127,6 +131,12 @@ module gob_rc_engine
   logic         [   OFFSET_W-1:0] cache_best;
   logic                           far_best_found;
   logic         [            7:0] far_best_bucket;
+  logic         [   OFFSET_W-1:0] far_edge;
+  logic                           far_seek;
+  logic         [     SEEK_W-1:0] seek_sent;
+  logic         [     SEEK_W-1:0] seek_seen;
+  logic                           seek_hit;
+  logic         [   OFFSET_W-1:0] seek_best;
   logic                           best_valid;
   logic         [   OFFSET_W-1:0] best;
   bucket_t                        target;
@@ -182,6 +192,7 @@ module gob_rc_engine
   far_req_t                       freq_next;
   tag_t                           freq_tag_next;
   logic                           take_best;
+  logic                           take_seek;
   logic                           take_probe;
   logic         [            1:0] probe_ring;
   logic                           take_level;
@@ -261,7 +272,7 @@ module gob_rc_engine
   assign mine_s12 = pipe.s[12].valid && pipe.s[12].kind == SLOT_ENGINE && pipe.s[12].engine == ENGINE;
 
   // Hold the side read back while a side write of the book is fewer than WRITE_GAP slots ahead,
-  // because the read at S4 would miss that write, and while a pull of the book is not done
+  // because the read at S4 would miss that write, and while a merge of the book is on its way
   always_comb begin
     side_written = 1'b0;
     for (int unsigned k = 1; k <= WRITE_GAP; k++) begin
@@ -273,16 +284,23 @@ module gob_rc_engine
     read_ok = !side_written && !pull_wait;
   end
 
-  // Best price from the cache, else the nearest far bucket on the better side. A window with
-  // levels and an empty cache is left where it is, because its best level is not known.
+  // Best price from the cache, else the best far level. A window with levels and an empty cache
+  // is left where it is, because its best level is not known.
+  // Where a far bucket spans several window buckets, the engine looks up the offsets of the
+  // nearest far bucket from its better edge until one holds a level. Otherwise the edge itself
+  // lies in the bucket of the best level, which is all the placement needs.
+  assign far_edge = (side == SIDE_ASK) ? OFFSET_W'(far_best_bucket) << FAR_SHIFT :
+                    (OFFSET_W'(far_best_bucket) << FAR_SHIFT) | OFFSET_W'(FAR_BUCKET_TICKS - 1);
+  assign far_seek = FINE_BEST && !cache_best_valid && far_best_found && old_bits == '0;
+
   always_comb begin
     best_valid = cache_best_valid || (far_best_found && old_bits == '0);
     if (cache_best_valid) begin
       best = cache_best;
-    end else if (side == SIDE_ASK) begin
-      best = OFFSET_W'(far_best_bucket) << FAR_SHIFT;
+    end else if (FINE_BEST) begin
+      best = seek_best;
     end else begin
-      best = (OFFSET_W'(far_best_bucket) << FAR_SHIFT) | OFFSET_W'(FAR_BUCKET_TICKS - 1);
+      best = far_edge;
     end
     target_next = target_of(side, old_bucket, best_valid, best);
     outside     = best_valid && outside_window(old_bucket, best);
@@ -350,6 +368,7 @@ module gob_rc_engine
       end
     end
     take_best             = state == E_READ && !best_sent;
+    take_seek             = state == E_SEEK && !seek_hit && !seek_sent[SEEK_W-1];
     take_probe            = state == E_PROBE && probe_left != '0 && moving[probe_ring];
     take_level           = looking;
     take_insert           = evicting;
@@ -361,6 +380,11 @@ module gob_rc_engine
       freq_next.offset      = (side == SIDE_ASK) ? '0 : '1;
       freq_next.toward_high = (side == SIDE_ASK);
       freq_tag_next.kind    = TAG_BEST;
+    end else if (take_seek) begin
+      freq_next.op       = FAR_LOOKUP;
+      freq_next.offset   = (side == SIDE_ASK) ? far_edge + OFFSET_W'(seek_sent) :
+                                                far_edge - OFFSET_W'(seek_sent);
+      freq_tag_next.kind = TAG_SEEK;
     end else if (take_probe) begin
       freq_next.op       = FAR_NEAREST;
       freq_next.offset   = OFFSET_W'(held_bucket(target, probe_ring)) << BUCKET_SHIFT;
@@ -381,7 +405,7 @@ module gob_rc_engine
   end
 
   assign freq_load = (!freq_valid || far.gnt) && room && epoch_valid &&
-                     (take_best || take_probe || take_level || take_insert);
+                     (take_best || take_seek || take_probe || take_level || take_insert);
 
   assign far.req = freq_valid;
   assign far.op = freq.op;
@@ -516,6 +540,9 @@ module gob_rc_engine
       pipe_rd        <= '0;
       stale_pending  <= 1'b0;
       far_best_found <= 1'b0;
+      seek_sent      <= '0;
+      seek_seen      <= '0;
+      seek_hit       <= 1'b0;
       for (int unsigned j = 0; j < JOBS; j++) begin
         job_state[j] <= J_FREE;
         job_evict[j] <= '0;
@@ -559,6 +586,11 @@ module gob_rc_engine
         end
         E_READ: begin
           if (st_seen && best_seen) begin
+            state <= far_seek ? E_SEEK : E_TARGET;
+          end
+        end
+        E_SEEK: begin
+          if ((seek_hit || seek_sent[SEEK_W-1]) && drained) begin
             state <= E_TARGET;
           end
         end
@@ -604,6 +636,21 @@ module gob_rc_engine
       end
       if (freq_load && take_best) begin
         best_sent <= 1'b1;
+      end
+
+      // Best far level of the nearest far bucket, the first lookup that hits
+      if (state == E_READ) begin
+        seek_sent <= '0;
+        seek_seen <= '0;
+        seek_hit  <= 1'b0;
+      end else begin
+        if (freq_load && take_seek) begin
+          seek_sent <= seek_sent + 1'b1;
+        end
+        if (far.rsp_valid && rsp_tag.kind == TAG_SEEK && !seek_hit) begin
+          seek_seen <= seek_seen + 1'b1;
+          seek_hit  <= far.rsp_hit;
+        end
       end
       if (state == E_PROBE && probe_left != '0 && !moving[probe_ring]) begin
         probe_left[probe_ring] <= 1'b0;
@@ -715,6 +762,12 @@ module gob_rc_engine
     end
     if (far.rsp_valid && rsp_tag.kind == TAG_BEST) begin
       far_best_bucket <= far.rsp_bucket;
+    end
+    if (state == E_READ) begin
+      seek_best <= far_edge;
+    end else if (far.rsp_valid && rsp_tag.kind == TAG_SEEK && !seek_hit && far.rsp_hit) begin
+      seek_best <= (side == SIDE_ASK) ? far_edge + OFFSET_W'(seek_seen) :
+                                        far_edge - OFFSET_W'(seek_seen);
     end
     if (state == E_TARGET) begin
       target <= target_next;
