@@ -800,6 +800,15 @@ module tb_recenter;
       end else begin
         last_seq[slot.evt.side][slot.book] <= slot.evt.seq;
       end
+
+      // A slot that holds a side with a request is that side's latest event, as a change of
+      // book state is for the side it does not name
+      if (rc.pull_req && rc.pull_wait && rc.pull_book == slot.book) begin
+        last_seq[rc.pull_side][slot.book] <= slot.evt.seq;
+      end
+      if (rc.pull_second_req && rc.pull_book == slot.book) begin
+        last_seq[!rc.pull_side][slot.book] <= slot.evt.seq;
+      end
     end
   end
 
@@ -840,7 +849,9 @@ module tb_recenter;
         expect_seq = last_seq[slot.eng.side][slot.eng.book];
         if (ahead.valid && ahead.tracked && ahead.kind == SLOT_EVENT && ahead.book == slot.eng.book &&
             (ahead.evt.side == slot.eng.side || ahead.evt.etype == EV_LIVE ||
-             ahead.evt.etype == EV_CLEAR)) begin
+             ahead.evt.etype == EV_CLEAR ||
+             (rc.pull_req && rc.pull_wait && rc.pull_side == slot.eng.side) ||
+             (rc.pull_second_req && rc.pull_side != slot.eng.side))) begin
           expect_seq = ahead.evt.seq;
         end
         if (rc.merge_seq != expect_seq || rc.merge_locate != LOCATE_W'(slot.eng.book + 100)) begin
@@ -997,7 +1008,6 @@ module tb_recenter;
       if (best < 0) begin
         return start;
       end
-      best = (best / FAR_BUCKET_TICKS) * FAR_BUCKET_TICKS + ((side == SIDE_ASK) ? 0 : FAR_BUCKET_TICKS - 1);
     end
     position = best / BUCKET_TICKS - start;
     if (position == 1 || position == 2) begin
@@ -1778,7 +1788,7 @@ module tb_recenter;
       $display("  pull beside jumps: %0d levels merged", count_valid(merged));
     end
 
-    // A recenter of a book waits for the pull of its book to merge
+    // A pull queued for a book goes after the book's recenter
     offsets = {};
     add_bucket(offsets, 50, 1);
     add_bucket(offsets, 53, 4);
@@ -1789,9 +1799,9 @@ module tb_recenter;
     errors_before = merge_errors;
     pull(8, SIDE_BID, 50 * BUCKET_TICKS, 1'b0);
     recenter(8, SIDE_BID, 1'b0, SLIDE_LIMIT, "slide during a pull");
-    wait_merge(prior + 1, "pull ahead of a recenter");
+    wait_merge(prior + 1, "pull behind a recenter");
     if (merge_errors == errors_before) begin
-      $display("  pull ahead of a recenter: %0d levels merged", count_valid(merged));
+      $display("  pull behind a recenter: %0d levels merged", count_valid(merged));
     end
 
     // A pull whose book gets a new epoch is dropped
@@ -2138,6 +2148,146 @@ module tb_recenter;
     return count;
   endfunction
 
+  // Change of book state at S12 on one side of a book that holds the other side too
+  task automatic held_change(input int book, input logic side, input int from,
+                             input int other_from);
+    logic [SEQ_W-1:0] seq;
+    pull_from_of[side][book]  = from;
+    pull_from_of[!side][book] = other_from;
+    seq                       = SEQ_W'(cycle);
+    inject(book, side, from, 1'b0, '0);
+    do begin
+      @(negedge clk);
+    end while (!(pipe.s[12].valid && pipe.s[12].kind == SLOT_EVENT && pipe.s[12].book == book
+                 && pipe.s[12].evt.seq == seq));
+    rc.pull_req         = 1'b1;
+    rc.pull_book        = BOOK_W'(book);
+    rc.pull_side        = side;
+    rc.pull_from        = OFFSET_W'(from);
+    rc.pull_wait        = 1'b1;
+    rc.pull_second_req  = 1'b1;
+    rc.pull_second_from = OFFSET_W'(other_from);
+    @(negedge clk);
+    rc.pull_req        = 1'b0;
+    rc.pull_wait       = 1'b0;
+    rc.pull_second_req = 1'b0;
+  endtask
+
+  // Slow pull: one far level in each of eight far buckets below a base, so the scan looks up
+  // every offset of eight far buckets
+  task automatic place_slow_side(input int book, input int base);
+    int offsets[$];
+    offsets = {};
+    for (int k = 0; k < 8; k++) begin
+      offsets.push_back(base - 30 - k * FAR_BUCKET_TICKS);
+    end
+    place_side(book, SIDE_BID, 50, offsets);
+  endtask
+
+  // Pulls of a recentered book, queued, in the backlog and held, neither delay its release nor
+  // are lost, and a held side that is held again by a change of book state carries that event
+  task automatic run_claimed_pulls();
+    int offsets[$];
+    int base;
+    int prior;
+    int merges_before[int];
+    int slow_books[$];
+    $display("pulls of books under recentering");
+    base = 46 * BUCKET_TICKS;
+    held_merges.delete();
+    side_merges.delete();
+
+    // A slide of book 8 with its pulls queued behind slow pulls and waiting in the backlog
+    slow_books = {1, 2, 3};
+    foreach (slow_books[k]) begin
+      place_slow_side(slow_books[k], base);
+    end
+    offsets = {};
+    add_bucket(offsets, 50, 1);
+    add_bucket(offsets, 53, 4);
+    add_bucket(offsets, 44, 3);
+    add_bucket(offsets, 40, 5);
+    place_side(8, SIDE_BID, 50, offsets);
+    place_side(8, SIDE_ASK, 20, {base + 30, base + 90, base + 150, base + 400});
+    prior = merges;
+    held_pull(1, SIDE_BID, base);
+    held_pull(8, SIDE_BID, 50 * BUCKET_TICKS);
+    held_pull(2, SIDE_BID, base);
+    held_pull(3, SIDE_BID, base);
+    held_pull(8, SIDE_ASK, base);
+    if (dut.u_pull.backlog_empty) begin
+      $error("pulls under recentering: the held ask pull of book 8 is not in the backlog");
+      errors++;
+    end
+    recenter(8, SIDE_BID, 1'b0, SLIDE_LIMIT, "slide with pulls of its book waiting");
+    if (side_merges.exists({SIDE_BID, BOOK_W'(8)}) || side_merges.exists({SIDE_ASK, BOOK_W'(8)})) begin
+      $error("slide with pulls of its book waiting: a pull of book 8 merged before the release");
+      errors++;
+    end
+    wait_merge(prior + 5, "pulls behind a slide");
+    foreach (slow_books[k]) begin
+      if (!held_merges.exists({SIDE_BID, BOOK_W'(slow_books[k])})) begin
+        $error("pulls behind a slide: book %0d bid never merged its held view", slow_books[k]);
+        errors++;
+      end
+    end
+    if (!held_merges.exists({SIDE_BID, BOOK_W'(8)}) ||
+        !held_merges.exists({SIDE_ASK, BOOK_W'(8)})) begin
+      $error("pulls behind a slide: a held view of book 8 was never merged");
+      errors++;
+    end else begin
+      $display("  pulls behind a slide: both held views of book 8 merged after its release");
+    end
+
+    // Two jumps at once, each book with a held pull behind slow pulls
+    place_heavy_jumps(11, 12);
+    foreach (slow_books[k]) begin
+      place_slow_side(slow_books[k], base);
+    end
+    held_merges.delete();
+    prior = merges;
+    held_pull(1, SIDE_BID, base);
+    held_pull(2, SIDE_BID, base);
+    held_pull(11, SIDE_ASK, 0);
+    held_pull(3, SIDE_BID, base);
+    held_pull(12, SIDE_BID, 40 * BUCKET_TICKS);
+    two_jumps(11, SIDE_ASK, 12, SIDE_BID, "two jumps with pulls of their books waiting");
+    wait_merge(prior + 5, "pulls behind two jumps");
+    if (!held_merges.exists({SIDE_ASK, BOOK_W'(11)}) ||
+        !held_merges.exists({SIDE_BID, BOOK_W'(12)})) begin
+      $error("pulls behind two jumps: a held view of a jumped book was never merged");
+      errors++;
+    end
+
+    // A held side in the backlog held again by a change of book state on the other side
+    foreach (slow_books[k]) begin
+      place_slow_side(slow_books[k], base);
+    end
+    place_slow_side(4, base);
+    place_pair(10, base);
+    held_merges.delete();
+    prior = merges;
+    held_pull(1, SIDE_BID, base);
+    held_pull(2, SIDE_BID, base);
+    held_pull(3, SIDE_BID, base);
+    held_pull(4, SIDE_BID, base);
+    held_pull(10, SIDE_BID, base);
+    repeat (20) @(negedge clk);
+    held_change(10, SIDE_ASK, base, base);
+    wait_merge(prior + 6, "backlog side held by a change of state");
+    if (!held_merges.exists({SIDE_BID, BOOK_W'(10)}) ||
+        !held_merges.exists({SIDE_ASK, BOOK_W'(10)})) begin
+      $error("backlog side held by a change of state: book 10 did not merge both held views");
+      errors++;
+    end else begin
+      $display("  backlog side held by a change of state: both sides of book 10 merged");
+    end
+    if (dut.u_pull.state != 0 || dut.u_pull.count != 0 || !dut.u_pull.backlog_empty) begin
+      $error("pulls under recentering: pull engine not idle at the end");
+      errors++;
+    end
+  endtask
+
   task automatic run_reset();
     int offsets[$];
     $display("reset in mid-recenter");
@@ -2349,6 +2499,7 @@ module tb_recenter;
       run_pulls();
       run_late_pulls();
       run_pair_pulls();
+      run_claimed_pulls();
       run_timing();
       run_soak(150);
       run_reset();
