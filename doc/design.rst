@@ -1043,11 +1043,12 @@ the same book side, and a ``side_re`` must follow a ``side_we`` or
 ``side_zero`` of its book by at least nine slots. Parked books and the engines' wait
 for quiet give this to every slot except a pull merge, so the pull engine
 must not issue a merge for a book that a recentering engine is working on.
-A recentering engine must also wait until no far pull of its book is
-outstanding, because a recenter can move levels that a pull buffer holds
-into the window, where main writes no longer patch the buffer. For the same
-reason the pull buffer must take in order a far level created past
-``pull_from`` after its read, or end its list before that level.
+A pull must also not scan a book while a recentering engine holds it,
+because the engine's far writes do not patch the pull buffer. The pull
+engine therefore sets such a pull aside and scans it again after the
+release (see `Far pulls`_). For the same reason the pull buffer must take in
+order a far level created past ``pull_from`` after its read, or end its list
+before that level.
 
 Refill
 ~~~~~~
@@ -1313,16 +1314,27 @@ Engine flow
 An engine claims its book and waits for the queue to be quiet and for the
 book's epoch. It takes ``quiet`` from the second cycle after the grant, so
 that a slot which passed S3 in the grant cycle is counted even where
-``quiet`` is a register. It also waits while a pull of the book is queued
-or running, until its merge slot has passed S12, and while a ``side_we``,
-``side_zero`` or ``pull_merge`` slot of the book is fewer than nine slots
-ahead in the pipeline, because the side stage reads at S4 and writes at
-S12. It then requests one ``side_re`` slot and at the
-same time asks ``FAR_NEAREST`` for the best far bucket of the side, searching down from the top of the range for a bid
-and up from offset 0 for an ask. The best price is ``st_best`` when the
-cache is not empty, and otherwise the edge of the nearest far bucket on
-the better side. With ``p`` the window bucket (0 to 3, in price order)
-that holds the best price, the new window start is chosen as follows.
+``quiet`` is a register. It also waits while a merge slot of a pull of the
+book has been requested and has not yet passed S12, and while a
+``side_we``, ``side_zero`` or ``pull_merge`` slot of the book is fewer than
+nine slots ahead in the pipeline, because the side stage reads at S4 and
+writes at S12. Pulls of the book that are queued, scanning or in the
+backlog do not hold it up, because the pull engine sets them aside (see
+`Far pulls`_). It then requests one ``side_re`` slot and at the same time
+asks ``FAR_NEAREST`` for the best far bucket of the side, searching down
+from the top of the range for a bid and up from offset 0 for an ask.
+
+The best price is ``st_best`` when the cache is not empty, and otherwise
+the best far level. At the default size a far bucket is one window bucket,
+so the edge of the nearest far bucket on the better side lies in the same
+window bucket as the best far level and is used in its place. Where a far
+bucket spans several window buckets (the layout and formal sizes), the
+engine looks up the offsets of the nearest far bucket from its better edge
+with one ``FAR_LOOKUP`` each, up to eight in flight, and takes the first
+one that holds a level. This costs at most 64 far operations, and it places
+a jump from an empty cache exactly as the first ADD of an empty side would.
+With ``p`` the window bucket (0 to 3, in price order) that holds the best
+price, the new window start is chosen as follows.
 
 .. list-table::
    :header-rows: 1
@@ -1415,18 +1427,25 @@ request is no longer marked held, because its first merge published what
 was held.
 
 The backlog is a FIFO of 2 x NUM_BOOKS words that takes each book side at
-most once, so it cannot overflow, beside a table of the same depth with the
-header of the latest event of every side that waits in it. While the backlog
-holds a request, new held requests join it and other new requests are
-dropped, so a side is never both queued and in the backlog. A word holds
+most once, so it cannot overflow, beside a table of NUM_BOOKS rows with the
+header of the latest event of each side that waits in it, one lane per
+side. An event writes the lane of its side, and a LIVE or CLEAR writes
+both. A held request for a side that already waits writes its slot's header
+to that side's lane too, because a change of book state holds a side that
+its event does not name and whose update must carry that event. The event
+and the request of one slot share a book, so one masked write serves both.
+While the backlog holds a request, new held requests join it and other new
+requests are dropped, so a side is never both queued and in the backlog. A word holds
 one side, or both sides of a book from one slot. The oldest backlog entry
 moves to the queue whenever the queue has room, marked held. A word with
 both sides then turns into its second side, which reads its own header from
 the table, and moves on the same way.
 A backlog entry keeps the ``pull_from`` of its first request. When the cache tail has
 moved since, the merge shortens or drops the list, and the merge slot raises
-the pull again while the view is still short. A recentering engine waits
-for backlog entries of its book as it does for queued pulls.
+the pull again while the view is still short. A request for the side that
+moves from the backlog to the queue in the same cycle updates the moved
+entry, as it would update a queued one, because neither the backlog nor the
+queue shows that side in that cycle.
 
 The backlog registers its inputs from S12 (held requests, event headers and
 CLEARs) before they change its tables, because each one writes the flag of
@@ -1467,9 +1486,22 @@ slot that was requested earlier cannot be withdrawn, so it carries no levels
 and publishes nothing. A backlog entry of a cleared book is dropped when it
 reaches the head of the backlog, unless a held request of the same side
 came after the CLEAR. One that moves to the queue in the cycle its CLEAR
-passes S12 enters the queue marked cleared. A pull is never stopped by a recenter, which waits
-for it instead, so that a held view is published with the levels the pull
-found.
+passes S12 enters the queue marked cleared.
+
+A pull of a book that a recentering engine holds, from the engine's start to
+its release, is set aside, so a recenter never waits for a pull that has not
+reached its merge. A scan of such a book stops before its merge slot is
+requested, and its answers are drained and dropped, because its reads
+change nothing. The entry stays queued with its ``pull_from``, held flag and
+header, and a claimed head moves to the back of the queue in a cycle in
+which nothing else writes the queue or the head, so the pulls of other books
+go on. Once the book is released the entry scans again from the start, from
+the side's state after the recenter, which has not changed the cache. A
+merge slot that is already requested cannot be withdrawn, so the engine
+waits for it to pass S12. Backlog entries of a claimed book move to the
+queue as any other, where they are set aside in the same way. While both engines hold books, up to four queue
+entries can be set aside, and pulls of other books then wait in the backlog
+until a release.
 
 Boundary assumptions
 ~~~~~~~~~~~~~~~~~~~~
@@ -1518,11 +1550,11 @@ and the layout size.
      - Layout
      - Limit
    * - Slide up, a full bucket leaves
-     - 141
-     - 90
+     - 149
+     - 95
      - 400
    * - Slide down, a full bucket enters
-     - 153
+     - 137
      - 89
      - 400
    * - Two slides down at once
@@ -1531,13 +1563,23 @@ and the layout size.
      - 400
    * - Two jumps at once, one pulling three full buckets into an empty
        window and one evicting a full window
-     - 458 and 604
-     - 186 and 232
+     - 410 and 572
+     - 202 and 235
      - 1,200
    * - Two jumps at once, each pulling three full buckets into an empty
        window
-     - 473 and 456
-     - 189 and 172
+     - 457 and 472
+     - 202 and 185
+     - 1,200
+   * - Slide, input idle, with pulls of its book queued and in the backlog
+       behind three slow pulls of other books
+     - 129
+     - 75
+     - 400
+   * - Two jumps at once, input idle, each with a held pull of its book
+       behind three slow pulls of other books
+     - 428 and 592
+     - 159 and 222
      - 1,200
    * - One jump evicting a full window and pulling three full buckets
        (``recenter_largest``)

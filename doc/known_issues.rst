@@ -17,14 +17,6 @@ Tests
   with one rescan), and the deletes keep removing the levels it finds, so its list never fills
   early. Publishing every view would need far levels to reach the cache at one per slot, where a
   pull merges in one engine slot. The same case passes in the no-far build (``case_deep_side``).
-- test ``rc_random_latency_s76``: when the feed resumes after a possible slide of book 22, the
-  counters show two slides where the book's windows allow one. The second is a bid slide of book 8
-  (bucket 94 to 93), released 534 cycles after its trigger while no trigger waited for an engine.
-  Its engine waited 414 of those cycles for a far pull of book 8, queued behind a pull of book 0
-  (see the weakness on far pulls below), and the testbench counts the late slide against book 22.
-  The longest times of 3,638 cycles (slide) and 3,768 (jump) belong to runs that waited for an
-  engine behind a burst of about 30 triggers, while engines were held by such pulls for up to 658
-  cycles, and their own runs took at most 310 cycles.
 
 Targets
 -------
@@ -60,25 +52,13 @@ Weaknesses
   events publish one update between them.
 - The far store refuses a new level once the 16 candidate slots of its key are taken, which in the
   fill tests first happened at 84% to 89% of the store.
-- A recenter waits for every far pull of its book that is queued or running, and the pull engine
-  serves its queue one request at a time, each taking about 100 to 300 cycles. A slide can
-  therefore miss its limit behind a single pull of another book (534 cycles in
-  ``rc_random_latency_s76``). A held far pull that finds the pull queue full waits in the backlog
-  behind every other held pull, and a recenter of its book waits for it too. Dropping a claimed
-  book's pulls that hold no view and running its held pulls first was tried and not kept, because
-  the waits then came from held pulls in the backlog (the longest engine wait of the same seed
-  grew from 1,413 to 3,952 cycles). Held backlog entries of a claimed book would have to move
-  ahead as well.
-- When a change of book state holds a side that already waits in the pull backlog, the backlog
-  keeps the header of that side's own latest event, so the merge can publish the new state under
-  an older sequence number.
+- The pull engine serves its queue one request at a time, each taking about 100 to 300 cycles,
+  and sets aside the pulls of books that a recentering engine holds. While both engines hold
+  books, up to four set-aside entries can fill the pull queue, and held views of other books then
+  wait in the backlog until a release. Such a view can therefore be held for up to one
+  recentering longer.
 - ``gob_hazard`` keeps a parameter ``PARK_ON_CLEAR`` that no build or harness changes any more.
   It is to be removed once the level update proof, which no longer needs it, is decided.
-- At the make pnr and formal sizes a far bucket (64 ticks) is wider than a window bucket (16 and 4
-  ticks). When a side's cache is empty but far levels remain, the engine places the window from the
-  edge of the nearest far bucket, so the best can land in bucket 3 or outside the window and the
-  move can be counted as the wrong kind. The engine waits for the book's pulls, so the cache
-  normally holds the true best, and no test reaches this case. The default size is not affected.
 - The specification leaves some counts open, so the testbench checks them by bounds only: whether
   a cause that meets a STALE book is recorded in ``BOOK_CAUSES``, what ``CNT_PULL_LATE`` counts
   for a run of held views, whether held views count in ``BOOK_UPDATES``, whether a change merged
