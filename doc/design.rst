@@ -1488,9 +1488,10 @@ reaches the head of the backlog, unless a held request of the same side
 came after the CLEAR. One that moves to the queue in the cycle its CLEAR
 passes S12 enters the queue marked cleared.
 
-A pull of a book that a recentering engine holds, from the engine's start to
-its release, is set aside, so a recenter never waits for a pull that has not
-reached its merge. A scan of such a book stops before its merge slot is
+A pull of a book that a recentering engine holds, from the grant of its
+claim to its release, is set aside, so a recenter never waits for a pull
+that has not reached its merge. While the engine waits for its claim, pulls
+of the book go on as usual. A scan of such a book stops before its merge slot is
 requested, and its answers are drained and dropped, because its reads
 change nothing. The entry stays queued with its ``pull_from``, held flag and
 header, and a claimed head moves to the back of the queue in a cycle in

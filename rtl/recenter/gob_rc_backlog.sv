@@ -43,59 +43,59 @@ module gob_rc_backlog
   } word_t;
 
   // Inputs of the last cycle
-  logic                        push_q;
-  pull_held_t                  push_entry_q;
-  logic                        push_pair_q;
-  logic         [OFFSET_W-1:0] pair_from_q;
-  logic                        event_valid_q;
-  logic                        event_both_q;
-  logic         [  BOOK_W-1:0] event_book_q;
-  logic                        event_side_q;
-  pull_header_t                event_header_q;
-  logic                        clear_q;
-  logic         [  BOOK_W-1:0] clear_book_q;
+  logic                          push_q;
+  pull_held_t                    push_entry_q;
+  logic                          push_pair_q;
+  logic         [  OFFSET_W-1:0] pair_from_q;
+  logic                          event_valid_q;
+  logic                          event_both_q;
+  logic         [    BOOK_W-1:0] event_book_q;
+  logic                          event_side_q;
+  pull_header_t                  event_header_q;
+  logic                          clear_q;
+  logic         [    BOOK_W-1:0] clear_book_q;
 
-  logic         [    KEYS-1:0] waiting;
-  logic         [    KEYS-1:0] newer;
-  logic         [    KEYS-1:0] cancelled;
-  logic                        ready;
-  logic                        discard;
-  logic                        leave;
-  logic         [   KEY_W-1:0] push_key;
-  logic         [   KEY_W-1:0] pair_key;
-  logic         [   KEY_W-1:0] head_key;
-  logic                        accept_first;
-  logic                        accept_pair;
-  logic                        accept;
-  word_t                       word_in;
-  logic                        push_head;
-  logic                        event_head;
-  logic                        head_cancelled;
-  logic                        head_cancel_now;
-  logic         [         1:0] event_lanes;
-  logic         [         1:0] push_lanes;
-  logic         [         1:0] header_mask;
-  logic         [  BOOK_W-1:0] header_book;
-  pull_header_t                header_in;
-  logic                        header_head;
+  logic         [      KEYS-1:0] waiting;
+  logic         [      KEYS-1:0] newer;
+  logic         [      KEYS-1:0] cancelled;
+  logic                          ready;
+  logic                          discard;
+  logic                          leave;
+  logic         [     KEY_W-1:0] push_key;
+  logic         [     KEY_W-1:0] pair_key;
+  logic         [     KEY_W-1:0] head_key;
+  logic                          accept_first;
+  logic                          accept_pair;
+  logic                          accept;
+  word_t                         word_in;
+  logic                          push_head;
+  logic                          event_head;
+  logic                          head_cancelled;
+  logic                          head_cancel_now;
+  logic         [           1:0] event_lanes;
+  logic         [           1:0] push_lanes;
+  logic         [           1:0] header_mask;
+  logic         [    BOOK_W-1:0] header_book;
+  pull_header_t                  header_in;
+  logic                          header_head;
 
-  logic         [  BOOK_W+1:0] stored;
-  logic                        fetched;
-  logic                        fifo_idle;
-  word_t                       fifo_rdata;
-  logic                        loaded;
-  pull_held_t                  head;
-  logic                        head_pair;
-  logic         [OFFSET_W-1:0] head_pair_from;
-  pull_header_t                head_origin;
-  logic                        turn;
+  logic         [    BOOK_W+1:0] stored;
+  logic                          fetched;
+  logic                          fifo_idle;
+  word_t                         fifo_rdata;
+  logic                          loaded;
+  pull_held_t                    head;
+  logic                          head_pair;
+  logic         [  OFFSET_W-1:0] head_pair_from;
+  pull_header_t                  head_origin;
+  logic                          turn;
 
-  logic                        header_asked;
-  logic         [         1:0] header_reading;
-  logic                        header_fresh;
-  logic                        header_we;
-  logic         [ 2*HEADER_W-1:0] header_row;
-  pull_header_t                header_rdata;
+  logic                          header_asked;
+  logic         [           1:0] header_reading;
+  logic                          header_fresh;
+  logic                          header_we;
+  logic         [2*HEADER_W-1:0] header_row;
+  pull_header_t                  header_rdata;
 
   // Register the held requests, event headers and CLEARs before they change the tables
   // They come late in the cycle from S12, and each one writes a flag of 1,024 book sides. The
@@ -124,17 +124,17 @@ module gob_rc_backlog
     clear_book_q   <= clear_book;
   end
 
-  assign push_key     = {push_entry_q.side, push_entry_q.book};
-  assign pair_key     = {!push_entry_q.side, push_entry_q.book};
-  assign head_key     = {head.side, head.book};
+  assign push_key = {push_entry_q.side, push_entry_q.book};
+  assign pair_key = {!push_entry_q.side, push_entry_q.book};
+  assign head_key = {head.side, head.book};
 
   // Take a book side at most once, which bounds the backlog at its depth
   assign accept_first = push_q && !waiting[push_key];
-  assign accept_pair  = push_pair_q && !waiting[pair_key];
-  assign accept       = accept_first || accept_pair;
+  assign accept_pair = push_pair_q && !waiting[pair_key];
+  assign accept = accept_first || accept_pair;
   assign event_head   = event_valid_q && loaded && event_book_q == head.book &&
                         (event_both_q || event_side_q == head.side);
-  assign push_head    = (push_q && push_key == head_key) || (push_pair_q && pair_key == head_key);
+  assign push_head = (push_q && push_key == head_key) || (push_pair_q && pair_key == head_key);
 
   // Store the pair, or the one side of it that does not wait yet
   always_comb begin
@@ -218,7 +218,7 @@ module gob_rc_backlog
     end
   end
 
-  assign header_we = header_mask != '0;
+  assign header_we   = header_mask != '0;
   assign header_head = event_head || push_head;
 
   /* verilator lint_off PINCONNECTEMPTY */

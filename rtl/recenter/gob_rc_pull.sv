@@ -22,9 +22,9 @@ module gob_rc_pull
     input gob_level_t mon_level,
     input logic       mon_full,
 
-    // Books of the recentering engines, and the merges they wait for
-    input  logic [       1:0] rc_busy,
-    input  logic [BOOK_W-1:0] rc_book[2],
+    // Books claimed by the recentering engines, and the merges they wait for
+    input  logic [       1:0] rc_claimed,
+    input  logic [BOOK_W-1:0] rc_book   [2],
     output logic [       1:0] rc_wait,
 
     // Epoch lookup, valid when selected
@@ -270,7 +270,7 @@ module gob_rc_pull
                        backlog_head.side == pull_side;
   assign move_second = move && pull_second_req && backlog_head.book == pull_book &&
                        backlog_head.side != pull_side;
-  assign move_held   = (move_first && pull_wait) || move_second;
+  assign move_held = (move_first && pull_wait) || move_second;
 
   assign slot_header.locate = event_s12 ? pipe.s[12].evt.locate : last_locate;
   assign slot_header.seq = event_s12 ? pipe.s[12].evt.seq : last_seq;
@@ -427,14 +427,14 @@ module gob_rc_pull
     end
   end
 
-  // Set aside the pulls of a book that a recentering engine holds. A scan of the book stops
+  // Set aside the pulls of a book that a recentering engine has claimed. A scan of the book stops
   // before its merge slot is requested, because the engine's far writes would not reach its list,
   // and the entry runs again from the start once the book is released. A recenter waits only for
   // a merge slot already requested, which cannot be withdrawn, until it has passed S12.
   always_comb begin
     head_claimed = 1'b0;
     for (int unsigned e = 0; e < 2; e++) begin
-      if (rc_busy[e] && rc_book[e] == active_book) begin
+      if (rc_claimed[e] && rc_book[e] == active_book) begin
         head_claimed = 1'b1;
       end
     end

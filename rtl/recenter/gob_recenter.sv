@@ -231,7 +231,7 @@ module gob_recenter
       .mon_wr          (far_mon.wr),
       .mon_level       (far_mon.new_level),
       .mon_full        (far_mon.full),
-      .rc_busy         (busy),
+      .rc_claimed      (busy & ~claim.claim_req),
       .rc_book         (book),
       .rc_wait         (pull_wait),
       .book            (pull_book),
