@@ -1102,7 +1102,8 @@ model in the cycle of the merge.
      - Up and down on both sides, a best already inner, a window at the top
        of the range
    * - Jumps
-     - An empty window with and without a cached best, an ADD above the
+     - An empty window with and without a cached best (at the layout size
+       with the best far level inside its far bucket), an ADD above the
        bid window and below the ask window, two jumps at once
    * - Queue
      - Three books triggered with repeats while one queue is free, and both
@@ -1115,6 +1116,12 @@ model in the cycle of the merge.
      - Levels past a window tail, main writes that change, add and remove
        levels during the pull (including a level written from 100 to 150),
        a held view, and 100 pulls with random main writes
+   * - Pulls under recentering
+     - A slide and two jumps at once while pulls of their books are
+       queued, held and in the backlog behind slow pulls of other books,
+       each against its limit, with every held view merged after the
+       release, and a backlog side held again by a change of book state on
+       the other side, whose merge must carry that event's header
    * - Random
      - 150 rounds of up to four books at once, random windows and levels,
        repeated triggers, busy or idle input and one to four free queues
