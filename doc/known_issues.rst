@@ -17,41 +17,6 @@ Tests
   with one rescan), and the deletes keep removing the levels it finds, so its list never fills
   early. Publishing every view would need far levels to reach the cache at one per slot, where a
   pull merges in one engine slot. The same case passes in the no-far build (``case_deep_side``).
-- test ``rc_random_latency_s76``: when the feed resumes after a possible slide of book 22, the
-  counters show two slides where the book's windows allow one. The second is a bid slide of book 8
-  (bucket 94 to 93), released 534 cycles after its trigger while no trigger waited for an engine.
-  Its engine waited 414 of those cycles for a far pull of book 8, queued behind a pull of book 0
-  (see the weakness on far pulls below), and the testbench counts the late slide against book 22.
-  The longest times of 3,638 cycles (slide) and 3,768 (jump) belong to runs that waited for an
-  engine behind a burst of about 30 triggers, while engines were held by such pulls for up to 658
-  cycles, and their own runs took at most 310 cycles.
-- test ``rc_pull_queue_slide_up``: the slide of book 0 is released 1,375 cycles after its trigger,
-  against 400, with no trigger waiting for an engine. Its engine waits for the book's own far pull,
-  queued fourth behind pulls of books 2 to 4, each of which scans several far buckets (see the
-  weakness on far pulls below). The other books keep 0.996 slots per cycle.
-- test ``rc_pull_queue_slide_down``: as ``rc_pull_queue_slide_up``, for a slide down whose trigger
-  also asks for the pull, released after 1,451 cycles.
-- test ``rc_pull_queue_jump_above``: an ADD above the window of book 0, whose pull is queued fourth,
-  jumps in 1,450 cycles against 1,200, for the same reason.
-- test ``rc_pull_queue_jump_held``: the window of book 6 empties while its view is held by a pull
-  that waits in the backlog behind four queued pulls, and its jump is released after 1,904 cycles.
-- test ``rc_pull_queue_two_jumps``: the two jumps of ``rc_pull_queue_jump_above`` and
-  ``rc_pull_queue_jump_held`` at once, the longest released after 2,300 cycles.
-- test ``rc_pull_queue_slide_jump``: the slide of ``rc_pull_queue_slide_up`` and the jump of
-  ``rc_pull_queue_jump_held`` at once take 1,365 and 2,227 cycles.
-- test ``rc_pull_queue_slide_up_pnr``: ``rc_pull_queue_slide_up`` at the make pnr size, 1,366 cycles.
-- test ``rc_pull_queue_jump_held_pnr``: ``rc_pull_queue_jump_held`` at the make pnr size, 1,739
-  cycles.
-- test ``rc_pull_queue_slide_jump_pnr``: ``rc_pull_queue_slide_jump`` at the make pnr size, 1,360
-  and 2,066 cycles.
-- test ``rc_pull_queue_slide_held``: an ADD in bucket 3 of book 6, whose view is held by a pull
-  that waits in the backlog, slides its window 1,689 cycles after the trigger.
-- test ``rc_pull_queue_slide_held_pnr``: ``rc_pull_queue_slide_held`` at the make pnr size, 1,688
-  cycles.
-- test ``case_rc2_held_price_range_other_side``: the bid view of book 4 waits in the pull backlog
-  when an ask ADD out of range (seq 99) marks the book STALE. The merged bid update carries STALE
-  with the seq of the last bid delete (98) instead of 99 (see the weakness on held state changes
-  below).
 - test ``case_rc2_held_stale_mark``: the bid view of book 4 waits for a pull when the stale command
   marks the book. The merged update carries STALE with the header of the last bid delete (seq 98),
   which was applied to the LIVE book, where the update must carry the state as of the event whose
@@ -131,28 +96,13 @@ Weaknesses
   events publish one update between them.
 - The far store refuses a new level once the 16 candidate slots of its key are taken, which in the
   fill tests first happened at 84% to 89% of the store.
-- A recenter waits for every far pull of its book that is queued or running, and the pull engine
-  serves its queue one request at a time, each taking about 100 to 300 cycles. A slide can
-  therefore miss its limit behind a single pull of another book (534 cycles in
-  ``rc_random_latency_s76``). A held far pull that finds the pull queue full waits in the backlog
-  behind every other held pull, and a recenter of its book waits for it too. Dropping a claimed
-  book's pulls that hold no view and running its held pulls first was tried and not kept, because
-  the waits then came from held pulls in the backlog (the longest engine wait of the same seed
-  grew from 1,413 to 3,952 cycles). Held backlog entries of a claimed book would have to move
-  ahead as well.
-- When a change of book state holds a side that already waits in the pull backlog, the backlog
-  keeps the header of that side's own latest event, so the merge can publish the new state under
-  an older sequence number.
+- The pull engine serves its queue one request at a time, each taking about 100 to 300 cycles,
+  and sets aside the pulls of books that a recentering engine holds. While both engines hold
+  books, up to four set-aside entries can fill the pull queue, and held views of other books then
+  wait in the backlog until a release. Such a view can therefore be held for up to one
+  recentering longer.
 - ``gob_hazard`` keeps a parameter ``PARK_ON_CLEAR`` that no build or harness changes any more.
   It is to be removed once the level update proof, which no longer needs it, is decided.
-- At the make pnr and formal sizes a far bucket (64 ticks) is wider than a window bucket (16 and 4
-  ticks). When a side's cache is empty but far levels remain, the engine places the window from the
-  edge of the nearest far bucket, so the best can land in bucket 3 or outside the window and the
-  move can be counted as the wrong kind. The engine waits for the book's pulls, so the cache
-  normally holds the true best. ``case_rc2_jump_empty_cache_pnr`` and
-  ``case_rc2_jump_empty_cache_formal`` empty a window while the pull of its far levels is in
-  flight, with the best far level at 12 places of its far bucket, and pass on this release because
-  of that wait. The default size is not affected.
 - The specification leaves some counts open, so the testbench checks them by bounds only: whether
   a cause that meets a STALE book is recorded in ``BOOK_CAUSES``, what ``CNT_PULL_LATE`` counts
   for a run of held views, whether held views count in ``BOOK_UPDATES``, whether a change merged
