@@ -25,40 +25,14 @@ Tests
   The longest times of 3,638 cycles (slide) and 3,768 (jump) belong to runs that waited for an
   engine behind a burst of about 30 triggers, while engines were held by such pulls for up to 658
   cycles, and their own runs took at most 310 cycles.
-- test ``rc_pull_queue_slide_up``: the slide of book 0 is released 1,375 cycles after its trigger,
-  against 400, with no trigger waiting for an engine. Its engine waits for the book's own far pull,
-  queued fourth behind pulls of books 2 to 4, each of which scans several far buckets (see the
-  weakness on far pulls below). The other books keep 0.996 slots per cycle.
-- test ``rc_pull_queue_slide_down``: as ``rc_pull_queue_slide_up``, for a slide down whose trigger
-  also asks for the pull, released after 1,451 cycles.
-- test ``rc_pull_queue_jump_above``: an ADD above the window of book 0, whose pull is queued fourth,
-  jumps in 1,450 cycles against 1,200, for the same reason.
-- test ``rc_pull_queue_jump_held``: the window of book 6 empties while its view is held by a pull
-  that waits in the backlog behind four queued pulls, and its jump is released after 1,904 cycles.
-- test ``rc_pull_queue_two_jumps``: the two jumps of ``rc_pull_queue_jump_above`` and
-  ``rc_pull_queue_jump_held`` at once, the longest released after 2,300 cycles.
-- test ``rc_pull_queue_slide_jump``: the slide of ``rc_pull_queue_slide_up`` and the jump of
-  ``rc_pull_queue_jump_held`` at once take 1,365 and 2,227 cycles.
-- test ``rc_pull_queue_slide_up_pnr``: ``rc_pull_queue_slide_up`` at the make pnr size, 1,366 cycles.
-- test ``rc_pull_queue_jump_held_pnr``: ``rc_pull_queue_jump_held`` at the make pnr size, 1,739
-  cycles.
-- test ``rc_pull_queue_slide_jump_pnr``: ``rc_pull_queue_slide_jump`` at the make pnr size, 1,360
-  and 2,066 cycles.
-- test ``rc_pull_queue_slide_held``: an ADD in bucket 3 of book 6, whose view is held by a pull
-  that waits in the backlog, slides its window 1,689 cycles after the trigger.
-- test ``rc_pull_queue_slide_held_pnr``: ``rc_pull_queue_slide_held`` at the make pnr size, 1,688
-  cycles.
-- test ``case_rc2_held_price_range_other_side``: the bid view of book 4 waits in the pull backlog
-  when an ask ADD out of range (seq 99) marks the book STALE. The merged bid update carries STALE
-  with the seq of the last bid delete (98) instead of 99 (see the weakness on held state changes
-  below).
 - test ``case_rc2_held_stale_mark``: the bid view of book 4 waits for a pull when the stale command
   marks the book. The merged update carries STALE with the header of the last bid delete (seq 98),
-  which was applied to the LIVE book, where the update must carry the state as of the event whose
-  header it carries.
+  as the specification requires, but the update checker matches a held update only with the state
+  of the event whose header it carries, which was LIVE, so it finds no due view.
 - test ``case_rc2_held_live``: a LIVE ends the rebuild of book 5 while its bid cache is short of far
-  levels. The empty ask view leaves at once and the bid view 242 cycles later, when its pull
-  merges, although both updates of one event must leave bid first.
+  levels. The empty ask view leaves at once and the bid view, with the header of the LIVE, when its
+  pull merges. The specification allows this order, but the update checker still requires the bid
+  update of a both-sides event first unless an earlier update of the book was waiting.
 - test ``case_rc2_held_live_backlog``: as ``case_rc2_held_live``, with the held pull of book 4 in
   the backlog behind four queued pulls.
 
