@@ -56,6 +56,7 @@ class gob_rc_tests extends gob_tests;
       "far_full":       run_far_full();
       "park_full":      run_park_full();
       "rc_pull_queue":  run_pull_queue(kind);
+      "rc_drain_jump":  run_drain_jump(events, book_count);
       "throughput_inside": begin
         if (!$value$plusargs("ready=%d", ready)) ready = 80;
         run_throughput_inside(events, ready);
@@ -1377,6 +1378,564 @@ class gob_rc_tests extends gob_tests;
                ));
     end
     check_no_recentering();
+  endtask
+
+  // Windows drained to their far levels while far pulls of other books are queued. Each side
+  // holds one order per level, and the test follows every window by the placement rules of the
+  // specification, so that it knows exactly how many slides and jumps the block must count.
+  // A book that recenters gets no event until its release is due, and at most two recenterings
+  // are planned at once. A third would wait for an engine without parking its book, and the
+  // events sent meanwhile would change the state that the engine reads.
+  typedef struct {
+    int unsigned book;
+    int unsigned seq;
+    longint      limit;
+    longint      taken;
+  } gob_drain_run_t;
+
+  gob_drain_run_t  drain_runs                    [$];
+  int unsigned     drain_last_seq;
+  gob_shadow       drain_orders;
+  int              drain_start[int unsigned];
+  bit              drain_probe[int unsigned];
+  bit              drain_used[int unsigned][int];
+  longint          drain_pushed;
+  longint unsigned drain_slides;
+  longint unsigned drain_jumps;
+  longint unsigned drain_fresh;
+  int unsigned     drain_window_cap;
+  int unsigned     drain_far_cap;
+  int unsigned     drain_order_cap;
+  int              drain_margin;
+
+  function int drain_offset(int unsigned key, longint unsigned id);
+    return drain_orders.order[key][id].price - int'(base_of(key / 2));
+  endfunction
+
+  function int drain_price(int unsigned key, int offset);
+    return int'(base_of(key / 2)) + offset;
+  endfunction
+
+  // Window start that placement gives for a best offset, clamped to the range
+  function int drain_placed(bit side, int best);
+    int start;
+    start = (best / bucket()) * bucket() - ((side == SIDE_BID) ? 2 : 1) * bucket();
+    if (start < 0) start = 0;
+    if (start > int'(RANGE_TICKS - WIN_TICKS)) start = RANGE_TICKS - WIN_TICKS;
+    return start;
+  endfunction
+
+  function bit drain_inside(int unsigned key, int offset);
+    return offset >= drain_start[key] && offset < drain_start[key] + int'(WIN_TICKS);
+  endfunction
+
+  function bit drain_worse(int unsigned key, longint unsigned first, longint unsigned second);
+    if (key[0] == SIDE_BID) return drain_offset(key, first) < drain_offset(key, second);
+    return drain_offset(key, first) > drain_offset(key, second);
+  endfunction
+
+  // Orders of a side inside or outside its window, worst first
+  function void drain_split(int unsigned key, bit in_window, ref longint unsigned chosen[$]);
+    longint unsigned id;
+    longint unsigned held;
+    int              place;
+    chosen.delete();
+    for (int index = 0; index < drain_orders.count(key); index++) begin
+      id = drain_orders.ids[key][index];
+      if (drain_inside(key, drain_offset(key, id)) != in_window) continue;
+      chosen.push_back(id);
+
+      // Sort as it goes, lower bids and higher asks first
+      place = chosen.size() - 1;
+      while (place > 0 && drain_worse(
+          key, chosen[place], chosen[place-1]
+      )) begin
+        held            = chosen[place-1];
+        chosen[place-1] = chosen[place];
+        chosen[place]   = held;
+        place--;
+      end
+    end
+  endfunction
+
+  function int drain_best(int unsigned key);
+    int best;
+    int offset;
+    best = -1;
+    for (int index = 0; index < drain_orders.count(key); index++) begin
+      offset = drain_offset(key, drain_orders.ids[key][index]);
+      if (best < 0 || ((key[0] == SIDE_BID) ? offset > best : offset < best)) best = offset;
+    end
+    return best;
+  endfunction
+
+  function bit drain_free(int unsigned key, int low, int high, output int offset);
+    offset = 0;
+    if (low < 0) low = 0;
+    if (high > int'(RANGE_TICKS) - 1) high = RANGE_TICKS - 1;
+    if (high < low) return 0;
+    for (int tries = 0; tries < 8; tries++) begin
+      offset = low + int'($urandom_range(high - low));
+      if (!(drain_used.exists(key) && drain_used[key].exists(offset))) return 1;
+    end
+    return 0;
+  endfunction
+
+  function void drain_push(gob_event_t made);
+    env.feed.push_beat(made);
+    drain_last_seq = made.seq;
+    drain_pushed++;
+  endfunction
+
+  function void drain_add(int unsigned key, int offset);
+    longint unsigned id;
+    int unsigned     qty;
+    id  = new_id();
+    qty = 1 + $urandom_range(99);
+    drain_orders.add(key, id, key[0], drain_price(key, offset), qty);
+    drain_used[key][offset] = 1;
+    drain_push(beat(EV_ADD, key / 2, key[0], id, drain_price(key, offset), qty));
+  endfunction
+
+  function void drain_delete(int unsigned key, longint unsigned id);
+    drain_used[key].delete(drain_offset(key, id));
+    drain_orders.remove(key, id);
+    drain_push(beat(EV_DELETE, key / 2, 0, id, 0, 0));
+  endfunction
+
+  function bit drain_room();
+    return drain_orders.total < drain_order_cap;
+  endfunction
+
+  // Note a planned recentering, triggered by the beat just queued
+  function void drain_block(int unsigned key, bit jump);
+    gob_drain_run_t run;
+    run.book  = key / 2;
+    run.seq   = drain_last_seq;
+    run.limit = RC_TRIGGER_STAGE + (jump ? RC_JUMP_LIMIT : RC_SLIDE_LIMIT) + 32;
+    run.taken = -1;
+    drain_runs.push_back(run);
+  endfunction
+
+  // Drop the recentering runs whose release is due
+  function void drain_prune();
+    for (int index = drain_runs.size() - 1; index >= 0; index--) begin
+      if (drain_runs[index].taken >= 0
+          && env.vif.cycle > drain_runs[index].taken + drain_runs[index].limit) begin
+        drain_runs.delete(index);
+      end
+    end
+  endfunction
+
+  function bit drain_free_book(int unsigned book);
+    foreach (drain_runs[index]) if (drain_runs[index].book == book) return 0;
+    return 1;
+  endfunction
+
+  function bit drain_may_recenter();
+    return drain_runs.size() < 2;
+  endfunction
+
+  // Cycle at which each planned trigger is taken
+  task drain_watch();
+    gob_event_t seen;
+    forever begin
+      @(posedge env.vif.clk);
+      if (env.vif.rst_n && env.vif.s_axis_tvalid && env.vif.s_axis_tready) begin
+        seen = env.vif.s_axis_tdata;
+        foreach (drain_runs[index]) begin
+          if (drain_runs[index].taken < 0 && drain_runs[index].seq == seen.seq) begin
+            drain_runs[index].taken = env.vif.cycle;
+          end
+        end
+      end
+    end
+  endtask
+
+  // First level of an empty side, which places its window
+  function void drain_first(int unsigned key);
+    int offset;
+    offset = 4000 + int'($urandom_range(8000));
+    drain_add(key, offset);
+    drain_start[key] = drain_placed(key[0], offset);
+  endfunction
+
+  // Window level that leaves the best in bucket 2 (bid) or 1 (ask) or below it
+  function bit drain_add_window(int unsigned key);
+    longint unsigned near_ids[$];
+    int              offset;
+    drain_split(key, 1, near_ids);
+    if (near_ids.size() >= drain_window_cap || !drain_room()) return 0;
+    if (key[0] == SIDE_BID) begin
+      if (!drain_free(key, drain_start[key], drain_start[key] + 3 * bucket() - 1, offset)) return 0;
+    end else begin
+      if (!drain_free(key, drain_start[key] + bucket(), drain_start[key] + WIN_TICKS - 1, offset))
+        return 0;
+    end
+    drain_add(key, offset);
+    return 1;
+  endfunction
+
+  // Far level within three far buckets on the worse side of the window
+  function bit drain_add_far(int unsigned key);
+    longint unsigned far_ids[$];
+    int              offset;
+    drain_split(key, 0, far_ids);
+    if (far_ids.size() >= drain_far_cap || !drain_room()) return 0;
+    if (key[0] == SIDE_BID) begin
+      if (!drain_free(key, drain_start[key] - 3 * FAR_BUCKET_TICKS, drain_start[key] - 1, offset))
+        return 0;
+      if (offset < drain_margin) return 0;
+    end else begin
+      if (!drain_free(
+              key,
+              drain_start[key] + WIN_TICKS,
+              drain_start[key] + WIN_TICKS + 3 * FAR_BUCKET_TICKS - 1,
+              offset
+          ))
+        return 0;
+      if (offset > int'(RANGE_TICKS) - 1 - drain_margin) return 0;
+    end
+    drain_add(key, offset);
+    return 1;
+  endfunction
+
+  // Partial CANCEL or EXECUTE of any level
+  function bit drain_reduce(int unsigned key);
+    longint unsigned id;
+    int unsigned     left;
+    int unsigned     qty;
+    if (drain_orders.count(key) == 0) return 0;
+    id   = drain_orders.pick(key);
+    left = drain_orders.order[key][id].qty;
+    if (left < 2) return 0;
+    qty = 1 + $urandom_range(left - 2);
+    drain_orders.order[key][id].qty = left - qty;
+    drain_push(beat($urandom_range(1) ? EV_CANCEL : EV_EXECUTE, key / 2, 0, id, 0, qty));
+    return 1;
+  endfunction
+
+  // DELETE of a far level or of a window level behind the best
+  function bit drain_delete_other(int unsigned key, bit window_only);
+    longint unsigned near_ids[$];
+    longint unsigned far_ids [$];
+    drain_split(key, 0, far_ids);
+    if (!window_only && far_ids.size() > 0 && $urandom_range(1)) begin
+      drain_delete(key, far_ids[$urandom_range(far_ids.size()-1)]);
+      return 1;
+    end
+    drain_split(key, 1, near_ids);
+    if (near_ids.size() < 2) return 0;
+    drain_delete(key, near_ids[$urandom_range(near_ids.size()-2)]);
+    return 1;
+  endfunction
+
+  // Delete every level of a side, far levels first, so that nothing recenters
+  function void drain_wipe(int unsigned key);
+    longint unsigned near_ids[$];
+    longint unsigned far_ids [$];
+    drain_split(key, 0, far_ids);
+    drain_split(key, 1, near_ids);
+    foreach (far_ids[index]) drain_delete(key, far_ids[index]);
+    foreach (near_ids[index]) drain_delete(key, near_ids[index]);
+    drain_start.delete(key);
+    if (drain_probe.exists(key)) drain_probe.delete(key);
+  endfunction
+
+  // Queue far pulls on up to three other books, each of whose sides has more levels than its
+  // cache can hold, or a new far level where the store is small
+  function void drain_pressure(int unsigned book);
+    int unsigned key;
+    int          done;
+    done = 0;
+    for (int tries = 0; tries < 12 && done < 3; tries++) begin
+      key = $urandom_range(2 * books - 1);
+      if (key / 2 == book || !drain_start.exists(key) || !drain_free_book(key / 2)) continue;
+      if (drain_orders.count(key) > 8 && drain_delete_other(key, 1)) done++;
+      else if (drain_add_far(key)) done++;
+    end
+  endfunction
+
+  // Empty a window that has far levels behind it. Half of the drains first swap the side's far
+  // levels for new ones, whose pulls then queue behind those of the other books, so that the
+  // engine finds the cache short or empty.
+  function bit drain_window(int unsigned key);
+    longint unsigned near_ids[$];
+    longint unsigned far_ids [$];
+    bit              fresh;
+    int              added;
+    drain_split(key, 1, near_ids);
+    drain_split(key, 0, far_ids);
+    if (near_ids.size() == 0) return 0;
+    fresh = (far_ids.size() == 0) || $urandom_range(1);
+    drain_pressure(key / 2);
+    if (fresh) begin
+      foreach (far_ids[index]) drain_delete(key, far_ids[index]);
+      added = 0;
+      repeat (1 + $urandom_range(drain_far_cap - 1)) added += drain_add_far(key);
+      if (added > 0) drain_fresh++;
+    end
+    foreach (near_ids[index]) drain_delete(key, near_ids[index]);
+
+    // Expect a jump to the best far level when far levels are left
+    if (drain_orders.count(key) == 0) begin
+      drain_start.delete(key);
+    end else begin
+      drain_start[key] = drain_placed(key[0], drain_best(key));
+      drain_jumps++;
+      drain_probe[key] = 1;
+      drain_block(key, 1);
+    end
+    return 1;
+  endfunction
+
+  // ADD on the better side of the window, which jumps to it
+  function bit drain_jump_better(int unsigned key);
+    int offset;
+    if (!drain_room()) return 0;
+    if (key[0] == SIDE_BID) begin
+      offset = drain_start[key] + WIN_TICKS + $urandom_range(2 * FAR_BUCKET_TICKS);
+      if (offset > int'(RANGE_TICKS) - 1 - drain_margin) return 0;
+    end else begin
+      offset = drain_start[key] - 1 - int'($urandom_range(2 * FAR_BUCKET_TICKS));
+      if (offset < drain_margin) return 0;
+    end
+    drain_add(key, offset);
+    drain_start[key] = drain_placed(key[0], offset);
+    drain_jumps++;
+    drain_probe[key] = 1;
+    drain_block(key, 1);
+    return 1;
+  endfunction
+
+  // ADD one bucket past the best toward the better side. The window that placement gives slides
+  // once, while one with the best a bucket further in would not.
+  function void drain_probe_side(int unsigned key);
+    int offset;
+    bit made;
+    drain_probe.delete(key);
+    if (key[0] == SIDE_BID) begin
+      made = drain_start[key] + int'(WIN_TICKS) < int'(RANGE_TICKS) && drain_free(
+          key, drain_start[key] + 3 * bucket(), drain_start[key] + 4 * bucket() - 1, offset);
+    end else begin
+      made = drain_start[key] > 0 &&
+          drain_free(key, drain_start[key], drain_start[key] + bucket() - 1, offset);
+    end
+    if (!made) return;
+    drain_add(key, offset);
+    drain_start[key] += (key[0] == SIDE_BID) ? bucket() : -bucket();
+    drain_slides++;
+    drain_block(key, 0);
+  endfunction
+
+  // One step of the traffic on a side whose book is free
+  function void drain_step();
+    int unsigned key;
+    int          draw;
+    bit          done;
+    int          bid_low;
+    int          ask_high;
+
+    drain_prune();
+    key  = 0;
+    done = 0;
+    for (int tries = 0; tries < 16 && !done; tries++) begin
+      key = $urandom_range(2 * books - 1);
+      done = drain_free_book(key / 2) &&
+          (drain_start.exists(key) || drain_orders.total + 1 < drain_order_cap);
+    end
+    if (!done) return;
+
+    // Probe a side that has just jumped, once its book has taken the jump
+    if (drain_probe.exists(key) && drain_may_recenter()) begin
+      drain_probe_side(key);
+      return;
+    end
+    if (!drain_start.exists(key)) begin
+      if (drain_orders.total + 1 < drain_order_cap) drain_first(key);
+      return;
+    end
+
+    // Start again on a side that has come close to an end of the range
+    bid_low  = drain_margin + 3 * FAR_BUCKET_TICKS + WIN_TICKS;
+    ask_high = int'(RANGE_TICKS) - drain_margin - 3 * FAR_BUCKET_TICKS - 2 * WIN_TICKS;
+    if ((key[0] == SIDE_BID && drain_start[key] < bid_low)
+        || (key[0] == SIDE_ASK && drain_start[key] > ask_high)) begin
+      if ($urandom_range(1) == 0 || !drain_may_recenter() || !drain_jump_better(key)) begin
+        drain_wipe(key);
+      end
+      return;
+    end
+
+    // Favour removals near the order cap, so that the sides keep turning over
+    draw = $urandom_range(199);
+    if (drain_orders.total + 2 > drain_order_cap) draw = 90 + draw / 2;
+    if (draw < 50) done = drain_add_window(key);
+    else if (draw < 90) done = drain_add_far(key);
+    else if (draw < 130) done = drain_reduce(key);
+    else if (draw < 165) done = drain_delete_other(key, 0);
+    else if (draw < 189) done = drain_may_recenter() && drain_window(key);
+    else if (draw < 195) done = drain_may_recenter() && drain_jump_better(key);
+    else begin
+      drain_wipe(key);
+      done = 1;
+    end
+    if (!done) done = drain_reduce(key);
+    if (!done) done = drain_delete_other(key, 0);
+  endfunction
+
+  // Wait until no recentering can run, then compare the counts with the planned ones
+  task drain_check(string when);
+    longint unsigned slides;
+    longint unsigned jumps;
+    longint unsigned late;
+    env.feed.wait_done();
+    env.strategy.set_ready(100);
+    env.quiesce();
+    repeat (RC_TRIGGER_STAGE + 2 * RC_JUMP_LIMIT) @(posedge env.vif.clk);
+    env.quiesce();
+    read_recenters(slides, jumps);
+    read_late(late);
+    $display(
+        "rc_drain_jump: %s, %0d slides and %0d jumps, planned %0d and %0d, %0d drains with new far levels, %0d views held",
+        when, slides, jumps, drain_slides, drain_jumps, drain_fresh, late);
+    if (slides != drain_slides || jumps != drain_jumps) begin
+      tb_error($sformatf(
+               "rc_drain_jump: %s, counted %0d slides and %0d jumps, placement gives %0d and %0d",
+               when,
+               slides,
+               jumps,
+               drain_slides,
+               drain_jumps
+               ));
+    end
+  endtask
+
+  function void drain_forget();
+    drain_orders.reset();
+    drain_start.delete();
+    drain_probe.delete();
+    drain_runs.delete();
+    drain_used.delete();
+    drain_pushed = 0;
+    drain_slides = 0;
+    drain_jumps  = 0;
+    drain_fresh  = 0;
+  endfunction
+
+  task run_drain_jump(int events, int book_count);
+    int remaining;
+    int half;
+    int phase;
+    int ready;
+    int previous;
+    int burst;
+    int reported;
+    longint sent;
+    bit mid_reset;
+    int unsigned far_entries;
+
+    books            = book_count;
+    first_background = 0;
+    noise            = 1;
+    previous         = 100;
+    mid_reset        = $test$plusargs("mid_reset");
+    drain_orders     = new();
+    drain_margin     = 1000;
+    far_entries      = FAR_BANKS * FAR_ROWS * FAR_WAYS;
+
+    // Keep few levels where the far store is small, so that it refuses no far level
+    if (far_entries < 16 * 16) begin
+      drain_window_cap = 2;
+      drain_far_cap    = 2;
+      drain_order_cap  = (ORD_ENTRIES / 2 < 15) ? ORD_ENTRIES / 2 - 1 : 15;
+    end else begin
+      drain_window_cap = 10;
+      drain_far_cap    = 10;
+      drain_order_cap  = ORD_ENTRIES / 2;
+      if (drain_order_cap > far_entries / 3) drain_order_cap = far_entries / 3;
+      if (drain_order_cap > 24 * books) drain_order_cap = 24 * books;
+    end
+    program_books(books);
+    drain_forget();
+    fork
+      env.exceptions.run_background(64);
+      drain_watch();
+    join_none
+    $display("rc_drain_jump: %0d books, at most %0d orders, %0d window and %0d far levels a side%s",
+             books, drain_order_cap, drain_window_cap, drain_far_cap,
+             mid_reset ? ", reset under traffic" : "");
+
+    for (int part = 0; part < 2; part++) begin
+      half      = events / 2;
+      remaining = half;
+      reported  = half;
+      phase     = 0;
+      while (remaining > 0) begin
+        // Change the output ready every 1,500 beats, mostly to high so that the latency is checked
+        if ((half - remaining) / 1500 != phase) begin
+          phase = (half - remaining) / 1500;
+          case ($urandom_range(
+              5
+          ))
+            1: ready = 70;
+            2: ready = 30;
+            3: ready = -1;
+            default: ready = 100;
+          endcase
+          env.feed.push_ready(ready);
+          if (ready < 0) env.feed.push_idle($urandom_range(200));
+          if (ready == 100 && previous != 100 && env.feed.drain_after_both) env.feed.push_drain();
+          previous = ready;
+        end
+        // Wait a cycle when every side that could take a step has its book recentering
+        while (remaining > 0 && env.feed.items.size() < 16) begin
+          sent = drain_pushed;
+          drain_step();
+          if (drain_pushed == sent) break;
+          remaining -= drain_pushed - sent;
+        end
+        @(posedge env.vif.clk);
+        if (reported - remaining >= 1000) begin
+          reported = remaining;
+          $display(
+              "rc_drain_jump: part %0d, %0d beats left, %0d orders, %0d slides and %0d jumps planned",
+              part, remaining, drain_orders.total, drain_slides, drain_jumps);
+        end
+      end
+      drain_check($sformatf("part %0d", part));
+      previous = 100;
+      if (part == 1) continue;
+      if (!mid_reset) begin
+        if (env.feed.drain_after_both) env.feed.push_drain();
+        continue;
+      end
+
+      // Reset while a burst of the same traffic is still going in
+      burst = 40 + $urandom_range(200);
+      for (int step = 0; step < burst; step++) begin
+        while (env.feed.items.size() >= 16) @(posedge env.vif.clk);
+        drain_step();
+      end
+      repeat ($urandom_range(200)) @(posedge env.vif.clk);
+      env.exceptions.stop_background();
+      $display("rc_drain_jump: reset under traffic at cycle %0d, %0d beats not yet offered",
+               env.vif.cycle, env.feed.items.size());
+      env.feed.flush();
+      env.reset_block(4);
+      env.feed.push_ready(100);
+      drain_forget();
+      program_books(books);
+      env.exceptions.pause = 0;
+    end
+    env.exceptions.stop_background();
+
+    // Publish every level that is left
+    for (int unsigned key = 0; key < 2 * books; key++) begin
+      if (drain_start.exists(key)) drain_wipe(key);
+      while (env.feed.items.size() >= 16) @(posedge env.vif.clk);
+    end
+    env.feed.wait_done();
   endtask
 
 endclass
