@@ -67,7 +67,11 @@ First review
        whose fifth level is far) and ``case_far_jump_midflight``.
        ``case_rc2_jump_empty_cache_pnr`` and ``case_rc2_jump_empty_cache_formal``
        empty a window with far levels left at the make pnr and formal sizes
-       and check every view of 28 and 24 such sides.
+       and check every view of 28 and 24 such sides. ``rc_drain_jump_pnr_s131``,
+       ``rc_drain_jump_reset_pnr_s133`` and ``rc_drain_jump_formal_s132`` do so
+       at random behind queued far pulls of other books, and
+       ``case_rc3_jump_behind_pulls_pnr`` for two sides at once behind four
+       queued pulls. They pass.
    * - R4
      - With one-entry buckets and one entry in motion, the stash overflowed
        at about 77% load under back-to-back ADDs, and it was already 96% busy
@@ -203,10 +207,8 @@ First review
        ``case_rc_third_trigger`` and ``case_rc_many_jumps`` for the views.
        ``rc_pull_queue_two_jumps``, ``rc_pull_queue_slide_jump`` and
        ``rc_pull_queue_slide_jump_pnr`` run two recenterings at once while far
-       pulls of other books are queued and hold views. They fail on this
-       release (2,300, 2,227 and 2,066 cycles for the longest jump), because
-       an engine waits for every far pull of its book, which the priority on
-       the far port does not shorten.
+       pulls of other books are queued and hold views. They pass on this
+       release, with 359, 299 and 148 cycles for the longest jump.
    * - R17
      - The replay after a recenter alternates with new input, so other books
        get about half the slots while a busy book's queue drains.
@@ -311,9 +313,8 @@ followed.
        ``rc_jump_empty_far100``, ``rc_jump_above_far100`` and
        ``rc_two_jumps_far100``. The ``rc_pull_queue`` tests add far pulls of
        five books, queued and holding views, behind other books at full rate
-       with half of their events on far levels. The other books keep at least
-       0.993 slots per cycle, but every recentering misses its limit on this
-       release while it waits for the pulls of its book.
+       with half of their events on far levels. They pass on this release,
+       and the other books keep at least 0.967 slots per cycle.
    * - R24
      - The refill chain runs ahead. In the book of R18, twelve back-to-back
        bid slots are seven ADDs to level 70, which move the chain down to row
@@ -391,13 +392,10 @@ Open rows
 ---------
 
 Every row names a covering test that exists and reaches its failing case.
-Five findings are not closed on this release:
+Three findings are not closed on this release:
 
 * R14 has its timing run, but the side stage's loop still misses the clock
   on the ideal-clock timing.
 * R18 and R24 are fixed in another form than the one in the table. Their
   directed cases pass, but a view that one refill row leaves short is held
   for pull slots, so its events publish late.
-* R16 and R23 hold only while no far pull of the recentered book is queued
-  or held. The ``rc_pull_queue`` tests, which queue such pulls, miss the
-  recentering limits on this release.

@@ -92,6 +92,11 @@ Weaknesses
   ``case_rc2_jump_empty_cache_formal`` empty a window while the pull of its far levels is in
   flight, with the best far level at 12 places of its far bucket, and pass on this release because
   of that wait. The default size is not affected.
+- After a jump the model accepts a window with the best in bucket 1 or 2, where placement puts the
+  best bid in bucket 2 and the best ask in bucket 1, so the counter check of the random tests does
+  not see a jump placed one bucket off. ``rc_drain_jump``, ``case_rc2_jump_empty_cache_pnr``,
+  ``case_rc2_jump_empty_cache_formal`` and ``case_rc3_jump_behind_pulls_pnr`` check placement
+  themselves, with an ADD one bucket past the new best that must slide the window once.
 - The specification leaves some counts open, so the testbench checks them by bounds only: whether
   a cause that meets a STALE book is recorded in ``BOOK_CAUSES``, what ``CNT_PULL_LATE`` counts
   for a run of held views, whether held views count in ``BOOK_UPDATES``, whether a change merged

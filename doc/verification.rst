@@ -854,12 +854,20 @@ one ends first, so this time can be negative for its book.
 Recentering behind far pulls
 ----------------------------
 
-These tests check the recentering limits and the published views while far
-pulls of several books are queued or hold views, and they run one throughput
-mix in which nothing may recenter. They were written against the recentering
-and far pull rules of the interface specification. Expected views come from
-the model, and the expected recentering counts and limits from the rules that
-the specification gives.
+These tests check the recentering limits, the placement of a jump and the
+published views while far pulls of several books are queued or hold views,
+and they run one throughput mix in which nothing may recenter. They were
+written against the recentering and far pull rules of the interface
+specification. Expected views come from the model, and the expected
+recentering counts and limits from the rules that the specification gives.
+
+The model accepts a window after a jump with the best in bucket 1 or 2,
+although placement puts the best bid in bucket 2 and the best ask in bucket
+1. The tests below therefore check placement themselves. After each jump they
+add a level one bucket past the new best toward the better side, which must
+slide the window exactly once, and they compare ``CNT_SLIDE_DONE`` and
+``CNT_JUMP_DONE`` with their own counts. A window placed with the best one
+bucket further in would not slide.
 
 ``rc_pull_queue`` runs at the default and make pnr sizes, with ``+kind=`` as
 below. Books 0 and 2 to 6 each get a short bid side of six window levels in
@@ -904,7 +912,62 @@ the views held by late pulls (``CNT_PULL_LATE``) and the cycles of trigger wait
 (``CNT_TRIG_WAIT``), which must stay 0 for the limits to apply. Every level of
 the short sides is then deleted from the best.
 
-The case files whose names begin with ``rc2_`` cover the two remaining shapes.
+``rc_drain_jump`` runs random traffic at the make pnr and formal sizes in
+which windows empty while far levels remain. Every side holds one order per
+level, and the test follows each window by the placement rules. Its events
+keep the best bid in bucket 2 and the best ask in bucket 1, except for three
+kinds of planned recentering:
+
+* A drain deletes every window level of a side, worst first, so that the
+  side jumps to its best far level. Right before it, up to three other books
+  delete a window level behind their best, which queues a far pull on a side
+  that holds more levels than its cache, or add a far level where the sides
+  are small. Half of the drains first replace the side's far levels with new
+  ones, whose pulls queue behind those, so that the engine finds the cache
+  short or empty.
+* An ADD beyond the better end of a window jumps to it. Sides that come
+  within about 1,200 ticks of an end of the range do this or are emptied,
+  far levels first.
+* After every jump, the level one bucket past the best described above
+  slides the window once.
+
+The other events add window levels that leave the best in its bucket and
+far levels within three far buckets on the worse side of the window, cancel
+or execute part of an order, and delete far levels or window levels behind
+the best. A book
+that recenters gets no event until its release is due (the trigger plus the
+limit), and at most two recenterings are planned at once, because a third
+would wait for an engine without parking its book. The output is ready,
+ready at random (70% or 30%) or held, in turns of 1,500 beats, and the
+latency check is on. Each half of the run ends by waiting for every engine,
+and it fails when ``CNT_SLIDE_DONE`` or ``CNT_JUMP_DONE`` differs from the
+planned count. With ``+mid_reset`` the block is reset during a burst of the
+same traffic after the first half, and the second half starts again from
+empty books. Every level left is then deleted, and the end-of-test checks
+follow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 20 20 22
+
+   * - Size
+     - Books
+     - Orders at most
+     - Levels per side
+     - Reason for the limit
+   * - make pnr
+     - 16
+     - 341
+     - 10 window, 10 far
+     - A third of the far store, so that no far level is refused
+   * - Formal
+     - 4
+     - 7, or 8 with the ADD after a jump
+     - 2 window, 2 far
+     - Half of the order table, as in the other formal-size tests
+
+The case files whose names begin with ``rc2_`` and ``rc3_`` cover the
+remaining shapes.
 
 .. list-table::
    :header-rows: 1
@@ -924,6 +987,15 @@ The case files whose names begin with ``rc2_`` cover the two remaining shapes.
        once, which fails if the jump left the best in another bucket. At the
        make pnr size four more sides drain nine window levels best first
        instead, so that the pull starts behind a window tail.
+   * - ``rc3_jump_behind_pulls_pnr``
+     - At the make pnr size, books 1 to 4 each queue one far pull, and books
+       0 (bid) and 5 (ask), which hold nine window levels and no far level,
+       get two far levels each and then delete every window level worst
+       first. Both jump
+       from a cache that holds no far level while the four pulls wait, with
+       the best far level at tick 14 and 52 of its far bucket. Exactly two
+       jumps and then, on one ADD each one bucket past the best, two slides
+       must be counted.
    * - ``rc2_held_stale_then_event``
      - The stale command while a bid view waits behind four queued pulls,
        followed by an EXECUTE of a window level and a CANCEL of a far level
@@ -931,12 +1003,14 @@ The case files whose names begin with ``rc2_`` cover the two remaining shapes.
        header of the CANCEL.
    * - ``rc2_held_stale_mark``
      - The stale command while a bid view is held, with no later bid event.
-       The merged update must carry the state of the last bid event, which
-       was LIVE, with that event's header.
+       The merged update must carry the header of the last bid event and
+       STALE, which is the state of the book when the pulled levels arrive.
    * - ``rc2_held_live``, ``rc2_held_live_backlog``
      - A LIVE ends a rebuild whose bid cache is short of far levels, with the
        pull queue free, and with it full so that the held pull waits in the
-       backlog. Both updates carry the LIVE's header, the bid update first.
+       backlog. Both updates carry the header of the LIVE. The ask update
+       leaves without waiting and the bid update when the pulled levels
+       arrive.
    * - ``rc2_held_live_after_hold``
      - A book whose bid view waits in the backlog is cleared and rebuilt,
        and its LIVE holds the bid view again.
@@ -944,6 +1018,11 @@ The case files whose names begin with ``rc2_`` cover the two remaining shapes.
      - An ADD out of range on the bid or the ask side while the bid view
        waits in the backlog. Both updates must carry STALE and the header of
        the rejected ADD.
+
+The expectations of ``rc2_held_stale_mark``, ``rc2_held_live`` and
+``rc2_held_live_backlog`` changed when the specification settled the state
+that a held update carries and that a held side never holds the other side
+of its book. Their events are the same as before.
 
 ``throughput_inside`` runs 200,000 events of the throughput mix (40% ADD, 25%
 DELETE, 15% CANCEL, 15% EXECUTE and 5% REPLACE, 30% of them on the book of the
@@ -961,19 +1040,33 @@ needs a recentering, or when ``CNT_SLIDE_DONE`` or ``CNT_JUMP_DONE`` is not 0.
    * - Test
      - Result on this release
    * - ``rc_pull_queue``, every kind and size
-     - Fails on the limits. Slides take 1,360 to 1,689 cycles and jumps 1,450
-       to 2,300, with no trigger wait, while the other books keep 0.993 to
-       0.996 slots per cycle.
-   * - ``rc2_jump_empty_cache_pnr``, ``rc2_jump_empty_cache_formal``
+     - Passes. Slides take 76 to 149 cycles and jumps 135 to 359, with no
+       trigger wait, while the other books keep 0.967 to 0.987 slots per
+       cycle.
+   * - ``rc_drain_jump_pnr_s131``
+     - Passes, with 133 slides and 154 jumps over 16,304 events and 186
+       views held by late pulls
+   * - ``rc_drain_jump_reset_pnr_s133``
+     - Passes, with 145 slides and 157 jumps before the reset and 214 and
+       229 after it
+   * - ``rc_drain_jump_formal_s132``
+     - Passes, with 947 slides and 948 jumps over 20,006 events. No view
+       is held (``CNT_PULL_LATE`` 0), as in ``rc2_jump_empty_cache_formal``,
+       so the jumps at this size are not known to have read an empty cache.
+   * - ``rc3_jump_behind_pulls_pnr``, ``rc2_jump_empty_cache_pnr``,
+       ``rc2_jump_empty_cache_formal``
      - Pass
    * - ``rc2_held_stale_then_event``, ``rc2_held_live_after_hold``,
-       ``rc2_held_price_range_same_side``
+       ``rc2_held_price_range_same_side``, ``rc2_held_price_range_other_side``
      - Pass, each with at least one view held
-   * - ``rc2_held_stale_mark``, ``rc2_held_price_range_other_side``
-     - Fail. The merged bid update carries STALE with the header of an
-       earlier bid event.
+   * - ``rc2_held_stale_mark``
+     - Fails. The merged bid update carries STALE with the header of the
+       last bid delete, as specified, but the update checker still expects
+       the state of that delete.
    * - ``rc2_held_live``, ``rc2_held_live_backlog``
-     - Fail. The ask update leaves before the held bid update.
+     - Fail. The ask update leaves before the held bid update, as
+       specified, but the update checker still requires the bid update
+       first.
    * - ``throughput_inside``
      - Passes at 1.0000 slots per cycle, with a mix of 40.3% ADD, 24.9%
        DELETE, 14.9% CANCEL, 14.9% EXECUTE and 5.1% REPLACE, 30.2% on the
