@@ -67,9 +67,10 @@ First review
        whose fifth level is far) and ``case_far_jump_midflight``.
        ``case_rc2_jump_empty_cache_pnr`` and ``case_rc2_jump_empty_cache_formal``
        empty a window with far levels left at the make pnr and formal sizes
-       and check every view of 28 and 24 such sides. ``rc_drain_jump_pnr_s131``,
-       ``rc_drain_jump_reset_pnr_s133`` and ``rc_drain_jump_formal_s132`` do so
-       at random behind queued far pulls of other books, and
+       and check every view of 28 and 24 such sides.
+       ``rc_drain_jump_pnr_s131``, ``rc_drain_jump_reset_pnr_s133``,
+       ``rc_drain_jump_formal_s132`` and ``rc_drain_jump_s134`` do so at
+       random behind queued far pulls of other books, and
        ``case_rc3_jump_behind_pulls_pnr`` for two sides at once behind four
        queued pulls. They pass.
    * - R4

@@ -912,8 +912,8 @@ the views held by late pulls (``CNT_PULL_LATE``) and the cycles of trigger wait
 (``CNT_TRIG_WAIT``), which must stay 0 for the limits to apply. Every level of
 the short sides is then deleted from the best.
 
-``rc_drain_jump`` runs random traffic at the make pnr and formal sizes in
-which windows empty while far levels remain. Every side holds one order per
+``rc_drain_jump`` runs random traffic at the make pnr, formal and default
+sizes in which windows empty while far levels remain. Every side holds one order per
 level, and the test follows each window by the placement rules. Its events
 keep the best bid in bucket 2 and the best ask in bucket 1, except for three
 kinds of planned recentering:
@@ -955,6 +955,11 @@ follow.
      - Orders at most
      - Levels per side
      - Reason for the limit
+   * - Default (``+books=32``)
+     - 32
+     - 768
+     - 10 window, 10 far
+     - 24 orders a book
    * - make pnr
      - 16
      - 341
@@ -1049,6 +1054,9 @@ needs a recentering, or when ``CNT_SLIDE_DONE`` or ``CNT_JUMP_DONE`` is not 0.
    * - ``rc_drain_jump_reset_pnr_s133``
      - Passes, with 145 slides and 157 jumps before the reset and 214 and
        229 after it
+   * - ``rc_drain_jump_s134``
+     - Passes, with 315 slides and 344 jumps over 16,542 events and 325
+       views held by late pulls
    * - ``rc_drain_jump_formal_s132``
      - Passes, with 947 slides and 948 jumps over 20,006 events. No view
        is held (``CNT_PULL_LATE`` 0), as in ``rc2_jump_empty_cache_formal``,
