@@ -19,11 +19,12 @@ Tests
   pull merges in one engine slot. The same case passes in the no-far build (``case_deep_side``).
 - test ``case_rc2_held_stale_mark``: the bid view of book 4 waits for a pull when the stale command
   marks the book. The merged update carries STALE with the header of the last bid delete (seq 98),
-  which was applied to the LIVE book, where the update must carry the state as of the event whose
-  header it carries.
+  as the specification requires, but the update checker matches a held update only with the state
+  of the event whose header it carries, which was LIVE, so it finds no due view.
 - test ``case_rc2_held_live``: a LIVE ends the rebuild of book 5 while its bid cache is short of far
-  levels. The empty ask view leaves at once and the bid view 242 cycles later, when its pull
-  merges, although both updates of one event must leave bid first.
+  levels. The empty ask view leaves at once and the bid view, with the header of the LIVE, when its
+  pull merges. The specification allows this order, but the update checker still requires the bid
+  update of a both-sides event first unless an earlier update of the book was waiting.
 - test ``case_rc2_held_live_backlog``: as ``case_rc2_held_live``, with the held pull of book 4 in
   the backlog behind four queued pulls.
 
@@ -103,6 +104,11 @@ Weaknesses
   recentering longer.
 - ``gob_hazard`` keeps a parameter ``PARK_ON_CLEAR`` that no build or harness changes any more.
   It is to be removed once the level update proof, which no longer needs it, is decided.
+- After a jump the model accepts a window with the best in bucket 1 or 2, where placement puts the
+  best bid in bucket 2 and the best ask in bucket 1, so the counter check of the random tests does
+  not see a jump placed one bucket off. ``rc_drain_jump``, ``case_rc2_jump_empty_cache_pnr``,
+  ``case_rc2_jump_empty_cache_formal`` and ``case_rc3_jump_behind_pulls_pnr`` check placement
+  themselves, with an ADD one bucket past the new best that must slide the window once.
 - The specification leaves some counts open, so the testbench checks them by bounds only: whether
   a cause that meets a STALE book is recorded in ``BOOK_CAUSES``, what ``CNT_PULL_LATE`` counts
   for a run of held views, whether held views count in ``BOOK_UPDATES``, whether a change merged
