@@ -8,21 +8,25 @@ build=${BUILD_DIR:-build}
 [[ $build == /* ]] || build=$root/$build
 out=$build/mutants
 jobs=${JOBS:-2}
-limit=${TEST_TIMEOUT:-1200}
+limit=${TEST_TIMEOUT:-600}
 seed=${MUTANT_SEED:-gairdner-obe}
 units="common conflate csr far hazard ingress level ordtab recenter side snap"
+mutant_count=30
+control_count=15
 
-# List candidate lines as FILE:LINE:KIND:TEXT
+# List candidate lines as FILE:LINE:KIND:TEXT, from every unit file or from the files named
 # A line is a candidate when it holds logic and its trimmed text occurs once in its file. It is
 # control when it holds a condition (if, case, a case label, a loop, a ?: select, or a logical or
 # relational operator) or assigns a signal named as a valid, ready, enable, state, select,
 # request, grant or flag, and data otherwise.
 candidates() {
-  local files=()
+  local files=("$@")
   local unit
-  for unit in $units; do
-    files+=(rtl/"$unit"/*.sv)
-  done
+  if [ ${#files[@]} -eq 0 ]; then
+    for unit in $units; do
+      files+=(rtl/"$unit"/*.sv)
+    done
+  fi
   (cd "$root" && LC_ALL=C awk '
     BEGIN {
       E = "([^A-Za-z_0-9]|$)"
@@ -98,96 +102,281 @@ draw() {
   done
 }
 
-# Read the table: ID FILE OLD NEW KIND TEST [WAIVER]
+# Read the table: ID FILE OLD NEW KIND TEST DRAWN [WAIVER]
 rows() {
   grep -vE '^\s*(#|$)' "$table" | grep -v '^id	'
 }
 
-# Find a test line by name in the two lists
-test_line() {
-  grep -hE "^$1[[:space:]]" "$root/dv/tests/tests.list" "$root/dv/unit/units.list" | head -1
+# Count the places where a text occurs in a file
+count_text() {
+  OLD=$2 awk 'BEGIN { o = ENVIRON["OLD"] }
+    { s = $0; while ((i = index(s, o)) > 0) { n++; s = substr(s, i + length(o)) } }
+    END { print n + 0 }' "$1" 2>/dev/null || echo 0
 }
 
-# Apply one mutant to a copy and run its test there
-run_one() {
-  local id=$1 file=$2 old=$3 new=$4 test=$5
-  local dir="$out/$id"
-  echo "start $id: $test on $file"
+# Find a test line by name in the two lists
+test_line() {
+  grep -hE "^$1[[:space:]]" "$root/dv/tests/tests.list" "$root/dv/unit/units.list"
+}
+
+# Write a fault into a line, by the first rule that changes it
+# Control lines get a flipped compare, logic operator, condition or bit, data lines a flipped
+# bit, fill or arithmetic operator. Either kind falls back to a negated select condition and
+# then to an inverted right-hand side.
+fault_for() {
+  local kind=$1 raw=$2 index new
+  local control_from=(" == " " != " " && " " || " "if (!" "if (" " < " " > " "1'b1" "1'b0")
+  local control_to=(" != " " == " " || " " && " "if (" "if (!" " <= " " >= " "1'b0" "1'b1")
+  local data_from=("1'b1" "1'b0" " + " " - " " ^ " " | " " & " "'0;" "'1;")
+  local data_to=("1'b0" "1'b1" " - " " + " " | " " & " " | " "'1;" "'0;")
+  local -n from=${kind}_from to=${kind}_to
+  for index in "${!from[@]}"; do
+    new=${raw/"${from[$index]}"/"${to[$index]}"}
+    if [ "$new" != "$raw" ]; then
+      echo "$new"
+      return 0
+    fi
+  done
+  if [[ $raw =~ ^(.*[^=!<>](<=|=)[[:space:]]*)([^?=]*[^?[:space:]])[[:space:]]*\?(.*)$ ]]; then
+    echo "${BASH_REMATCH[1]}!(${BASH_REMATCH[3]}) ?${BASH_REMATCH[4]}"
+    return 0
+  fi
+  if [[ $raw =~ ^(.*[^=!<>](<=|=))[[:space:]]*([^;]+)\;(.*)$ ]]; then
+    if [ "$kind" = control ]; then
+      echo "${BASH_REMATCH[1]} !(${BASH_REMATCH[3]});${BASH_REMATCH[4]}"
+    else
+      echo "${BASH_REMATCH[1]} ~(${BASH_REMATCH[3]});${BASH_REMATCH[4]}"
+    fi
+    return 0
+  fi
+  return 1
+}
+
+# Replace mutants whose old text no longer occurs exactly once
+# A mutant whose text only changed its spacing keeps its line. Any other is drawn again among
+# the candidates of its file and kind, or of its unit folder once the file is gone, leaving out
+# lines that hold another mutant. The candidates are shuffled with the draw's random source and
+# the first line that a fault rule can change, and whose text occurs once, is taken.
+redraw() {
+  local write=0 head id file old new kind test drawn waiver path squeezed hits line raw
+  local list picked place unit_files taken_here=()
+  if [ "${1:-}" = --write ]; then
+    write=1
+    shift
+  fi
+  head=$(git -C "$root" rev-parse --short HEAD)
+  if [ -n "$(git -C "$root" status --porcelain -- rtl)" ]; then
+    echo "ERROR: rtl/ has changes that are not committed, so no commit names the lines drawn"
+    return 1
+  fi
+  for id in "$@"; do
+    IFS=$'\t' read -r _ file old new kind test drawn waiver < <(rows | grep -P "^$id\t")
+    if [ -z "${file:-}" ]; then
+      echo "ERROR $id: not in the table"
+      return 1
+    fi
+    path=$root/$file
+    if [ -f "$path" ] && [ "$(count_text "$path" "$old")" = 1 ]; then
+      echo "$id: the old text is still in $file, nothing to do"
+      continue
+    fi
+
+    # Keep the line if only its spacing changed
+    picked=""
+    if [ -f "$path" ]; then
+      squeezed=$(tr -s ' \t' ' ' <<<"$old" | sed 's/^ //; s/ $//')
+      hits=$(tr -s ' \t' ' ' <"$path" | grep -cF -- "$squeezed")
+      if [ "$hits" = 1 ]; then
+        line=$(tr -s ' \t' ' ' <"$path" | grep -nF -- "$squeezed" | cut -d: -f1)
+        raw=$(sed -n "${line}p" "$path")
+        new=$(sed 's/^[ \t]*//' <<<"$raw" | tr -s ' \t' ' ' | SQ=$squeezed NQ=$(tr -s ' \t' ' ' <<<"$new" | sed 's/^ //; s/ $//') \
+          awk '{ i = index($0, ENVIRON["SQ"]); print substr($0, 1, i - 1) ENVIRON["NQ"] substr($0, i + length(ENVIRON["SQ"])) }')
+        new="$(sed 's/[^ \t].*//' <<<"$raw")$new"
+        old=$raw
+        picked="respaced"
+      fi
+    fi
+
+    # Draw a line again in the same file, or in the same unit folder
+    if [ -z "$picked" ]; then
+      for place in file unit; do
+        if [ $place = file ]; then
+          [ -f "$path" ] || continue
+          list=$(candidates "$file")
+        else
+          mapfile -t unit_files < <(cd "$root" && ls "$(dirname "$file")"/*.sv)
+          list=$(candidates "${unit_files[@]}")
+        fi
+        while IFS= read -r line; do
+          raw=${line#*:*:*:}
+          local target=${line%%:*}
+          rows | cut -f2,3 | while IFS=$'\t' read -r other_file other_old; do
+            [ "$other_file" = "$target" ] && [[ $raw == *"$other_old"* ]] && echo taken
+          done | grep -q taken && continue
+          printf '%s\n' "${taken_here[@]}" | grep -qxF -- "$target:$raw" && continue
+          [ "$(count_text "$root/$target" "$raw")" = 1 ] || continue
+          new=$(fault_for "$kind" "$raw") || continue
+          old=$raw
+          file=$target
+          picked="drawn"
+          break
+        done < <(grep "^[^:]*:[0-9]*:$kind:" <<<"$list" | shuf --random-source=<(yes "$seed"))
+        [ -n "$picked" ] && break
+      done
+    fi
+    if [ -z "$picked" ]; then
+      echo "ERROR $id: no $kind line left to draw in $(dirname "$file")"
+      return 1
+    fi
+
+    taken_here+=("$file:$old")
+
+    # Print the new row, and write it into the table when asked
+    if [ "$picked" = drawn ]; then
+      test=-
+      waiver=""
+    fi
+    printf '%s: %s on %s, test %s\n' "$id" "$picked" "$head" "$test"
+    printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$old" "$new" "$kind" "$test" "$head" "$waiver"
+    if [ $write = 1 ]; then
+      ROW=$(printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s' "$id" "$file" "$old" "$new" "$kind" "$test" "$head" "$waiver") \
+        ID=$id awk -F'\t' '$1 == ENVIRON["ID"] { print ENVIRON["ROW"]; next } { print }' "$table" >"$table.new" \
+        && mv "$table.new" "$table"
+    fi
+  done
+}
+
+# Apply one mutant to a copy and check that it changed exactly one place
+apply_mutant() {
+  local dir=$1 file=$2 old=$3 new=$4
   rm -rf "$dir"
   mkdir -p "$dir/copy" "$dir/build"
-
-  # Copy the sources, the register header and the test runner
   cp -r "$root/rtl" "$root/dv" "$root/include" "$root/tools" "$dir/copy/"
   local target="$dir/copy/$file"
-
-  # Replace the old text, which must occur exactly once
+  if [ ! -f "$target" ]; then
+    echo "no file $file"
+    return 1
+  fi
   local count
-  count=$(OLD=$old awk 'BEGIN { o = ENVIRON["OLD"] } { s = $0; while ((i = index(s, o)) > 0) { n++; s = substr(s, i + length(o)) } } END { print n + 0 }' "$target" 2>/dev/null)
-  if [ ! -f "$target" ] || [ "$count" != 1 ]; then
-    echo "ERROR $id: old text found ${count:-0} times in $file" | tee "$dir/result"
-    return
+  count=$(count_text "$target" "$old")
+  if [ "$count" != 1 ]; then
+    echo "old text found $count times in $file"
+    return 1
   fi
   OLD=$old NEW=$new awk 'BEGIN { o = ENVIRON["OLD"]; r = ENVIRON["NEW"] }
     { i = index($0, o); if (i > 0) $0 = substr($0, 1, i - 1) r substr($0, i + length(o)); print }' \
     "$target" >"$target.new" && mv "$target.new" "$target"
   if cmp -s "$root/$file" "$target"; then
-    echo "ERROR $id: the mutant leaves $file unchanged" | tee "$dir/result"
-    return
+    echo "the mutant leaves $file unchanged"
+    return 1
   fi
+}
 
-  # Run the named test in the copy
-  local line
+# Run one test line in a tree and print its verdict
+# Only a check, an assertion or the cycle watchdog kills. A wall-clock time-out, a build error,
+# a crash or a run that ends without a verdict is an error.
+run_test() {
+  local tree=$1 dir=$2 test=$3 line result rc=0 verdict
   line=$(test_line "$test")
-  if [ -z "$line" ]; then
-    echo "ERROR $id: no test named $test" | tee "$dir/result"
+  if [ "$(grep -c . <<<"$line")" != 1 ]; then
+    echo "ERROR (test $test is named $(grep -c . <<<"$line") times in the test lists)"
     return
   fi
   if grep -qE "^- test \`\`$test\`\`" "$root/doc/known_issues.rst"; then
-    echo "ERROR $id: $test is a known failure and cannot show a kill" | tee "$dir/result"
+    echo "ERROR ($test is a known failure and cannot show a kill)"
     return
   fi
   echo "$line" >"$dir/test.list"
-  (cd "$dir/copy" && BUILD_DIR="$dir/build" JOBS=1 TEST_TIMEOUT=$limit \
+  (cd "$tree" && BUILD_DIR="$dir/build" JOBS=1 TEST_TIMEOUT=$limit \
     bash tools/run_tests.sh "$dir/test.list" /dev/null) >"$dir/runner.log" 2>&1
-  local log="$dir/build/tests/$test/log"
-  local result
   result=$(cat "$dir/build/tests/$test/result" 2>/dev/null || echo "FAIL $test: no result")
-
-  # Sort the outcome: only a check, an assertion or the cycle watchdog kills
-  # A build error never reaches the first time stamp, and a crash ends on a signal.
-  local rc=0 reason
   [[ $result =~ exit\ ([0-9]+) ]] && rc=${BASH_REMATCH[1]}
   if [[ $result == PASS* ]]; then
-    echo "SURVIVED $id ($test passed)" >"$dir/result"
+    echo "PASS ($test passed)"
   elif [[ $result == *"wall-clock limit"* ]]; then
-    echo "UNDECIDED $id (time-out: $test hit the wall-clock limit of ${limit}s)" >"$dir/result"
-  elif [ "$rc" -ge 128 ] || grep -qiE 'segmentation fault|core dumped|internal error|panic' "$log"; then
-    echo "UNDECIDED $id (simulator crash, exit $rc)" >"$dir/result"
-  elif grep -qE '^[^ ]+:[0-9]+: error:' "$log" && ! grep -q 'Time:' "$log"; then
-    reason=$(grep -m1 -E '^[^ ]+:[0-9]+: error:' "$log" | sed 's/.*: error: //' | cut -c1-100)
-    echo "UNDECIDED $id (build error: $reason)" >"$dir/result"
-  elif grep -q 'ProcAssertFail' "$log"; then
-    reason=$(grep -m1 -A1 'ProcAssertFail' "$log" | sed -n 's/.*Scope: //p' | head -1)
-    echo "KILLED $id (assertion ${reason##*.})" >"$dir/result"
-  elif grep -qiE '^(FAIL |FATAL: .*FAIL).*watchdog' "$log"; then
-    echo "KILLED $id (cycle watchdog)" >"$dir/result"
-  elif grep -qE '^(FAIL |FATAL: .*FAIL|ERROR: .*/dv/)' "$log"; then
-    reason=$(grep -m1 -E '^(FAIL |ERROR: .*/dv/)' "$log" | sed 's/^ERROR: [^ ]*: //' | cut -c1-100)
-    echo "KILLED $id (check: $reason)" >"$dir/result"
+    echo "ERROR (time-out: $test hit the wall-clock limit of ${limit}s)"
   else
-    echo "UNDECIDED $id ($test ended without a verdict, exit $rc)" >"$dir/result"
+    verdict=$(bash "$root/tools/sim_verdict.sh" "$dir/build/tests/$test/log" "$rc")
+    case "$verdict" in
+      assertion* | watchdog* | check*) echo "FAIL ($verdict)" ;;
+      *) echo "ERROR ($test: $verdict)" ;;
+    esac
   fi
-  cat "$dir/result"
 }
-export -f run_one test_line
+
+# Prove a mutant equivalent with eqy, from a config whose @GOLD@ and @GATE@ name the two trees
+run_proof() {
+  local dir=$1 config=$2
+  if ! command -v eqy >/dev/null; then
+    echo "ERROR (eqy is not installed)"
+    return
+  fi
+  sed -e "s#@GOLD@#$root#g" -e "s#@GATE@#$dir/copy#g" "$root/dv/mutants/$config" >"$dir/proof.eqy"
+  (cd "$dir" && eqy -f -j 1 -d proof proof.eqy) >"$dir/proof.log" 2>&1
+  local rc=$?
+  if [ $rc -eq 0 ] && [ -f "$dir/proof/PASS" ]; then
+    echo "EQUIVALENT (eqy proved $config)"
+  elif [ -f "$dir/proof/FAIL" ]; then
+    echo "SURVIVED (eqy found $config not equivalent)"
+  else
+    echo "ERROR (eqy ended with exit $rc on $config)"
+  fi
+}
+
+# Run the test of a mutant, or its proof, in a copy
+run_one() {
+  local id=$1 file=$2 old=$3 new=$4 test=$5 dir=$6
+  local start=$SECONDS verdict why
+  echo "start $id: $test on $file"
+  if why=$(apply_mutant "$dir" "$file" "$old" "$new"); then
+    case "$test" in
+      eqy:*) verdict=$(run_proof "$dir" "${test#eqy:}") ;;
+      -) verdict="ERROR (no test chosen)" ;;
+      *)
+        verdict=$(run_test "$dir/copy" "$dir" "$test")
+        verdict=${verdict/#PASS/SURVIVED}
+        verdict=${verdict/#FAIL/KILLED}
+        ;;
+    esac
+  else
+    verdict="ERROR ($why)"
+  fi
+  echo "${verdict%% *} $id $((SECONDS - start)) ${verdict#* }" | tee "$dir/result"
+}
+
+# Run a test on the sources as they are, which it must pass
+run_base() {
+  local test=$1 dir=$out/base/$1 start=$SECONDS verdict
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  verdict=$(run_test "$root" "$dir" "$test")
+  echo "${verdict%% *} base-$test $((SECONDS - start)) ${verdict#* }" | tee "$dir/result"
+}
+
+# Run a job line: base TEST, or ID FILE OLD NEW TEST DIR
+run_job() {
+  if [ "$1" = base ]; then
+    run_base "$2"
+  else
+    run_one "$@"
+  fi
+}
+export -f run_job run_one run_base run_test run_proof apply_mutant count_text test_line
 export out root limit
+
+# Feed job lines to the pool, NUL separated, six fields each
+run_pool() {
+  xargs -0 -n 6 -P "$jobs" bash -c 'run_job "$@"' _
+}
 
 case "${1:-}" in
   --help | -h)
-    echo "usage: run_mutants.sh [--draw | --list | ID...]"
-    echo "  --draw  list the candidate lines and draw 15 control and 15 data lines from them"
-    echo "  --list  print the mutants and their tests without running them"
-    echo "  ID...   run only these mutants, or every one when none is named"
+    echo "usage: run_mutants.sh [--draw | --list | --redraw [--write] ID... | --try ID TEST... | ID...]"
+    echo "  --draw    list the candidate lines and draw 15 control and 15 data lines from them"
+    echo "  --list    print the mutants and their tests without running them"
+    echo "  --redraw  replace mutants whose old text is gone, and with --write update the table"
+    echo "  --try     run one mutant against each test named and show the fastest kill"
+    echo "  ID...     run only these mutants, or every one when none is named"
     exit 0
     ;;
   --draw)
@@ -195,38 +384,88 @@ case "${1:-}" in
     exit 0
     ;;
   --list)
-    rows | cut -f1,2,5,6
+    rows | cut -f1,2,5,6,7
+    exit 0
+    ;;
+  --redraw)
+    shift
+    redraw "$@"
+    exit $?
+    ;;
+  --try)
+    shift
+    id=$1
+    shift
+    IFS=$'\t' read -r _ file old new _ _ < <(rows | grep -P "^$id\t")
+    mkdir -p "$out/try/$id"
+    echo "trying $id on $# tests, $jobs at a time"
+    for test in "$@"; do
+      printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$old" "$new" "$test" "$out/try/$id/$test"
+    done | run_pool | grep --line-buffered -v "^start"
+    echo "results of $id:"
+    for test in "$@"; do
+      echo "  $test: $(cat "$out/try/$id/$test/result" 2>/dev/null || echo "ERROR $id 0 (no result)")"
+    done
+    fastest=$(for test in "$@"; do
+      echo "$test $(cat "$out/try/$id/$test/result" 2>/dev/null)"
+    done | awk '$2 == "KILLED"' | sort -k4,4n -s | head -1)
+    echo "fastest kill of $id: ${fastest:-none}"
     exit 0
     ;;
 esac
 
-# Choose the mutants to run
-mkdir -p "$out"
+# Check the table before running it
+ids=$(rows | cut -f1)
+if [ -n "$(sort <<<"$ids" | uniq -d)" ]; then
+  echo "FAIL mutants: the table repeats $(sort <<<"$ids" | uniq -d | tr '\n' ' ')"
+  exit 1
+fi
 if [ $# -gt 0 ]; then
   pattern=$(printf '%s\n' "$@" | sed 's/.*/^&\t/')
   selected=$(rows | grep -f <(echo "$pattern"))
 else
   selected=$(rows)
+  total=$(grep -c . <<<"$selected")
+  control=$(cut -f5 <<<"$selected" | grep -c '^control$')
+  if [ "$total" != $mutant_count ] || [ "$control" != $control_count ]; then
+    echo "FAIL mutants: the table holds $total mutants with $control control, not $mutant_count with $control_count"
+    exit 1
+  fi
 fi
-echo "mutants: $(grep -c . <<<"$selected") to run, $jobs at a time, results in $out"
+mkdir -p "$out"
+tests=$(cut -f6 <<<"$selected" | grep -v -e '^eqy:' -e '^-$' | sort -u)
+echo "mutants: $(grep -c . <<<"$selected") to run after $(grep -c . <<<"$tests") clean runs of their tests," \
+  "$jobs at a time, results in $out"
 
-# Run each mutant on its own copy
+# Run each test on the clean sources and each mutant on its own copy, in one pool
 start=$SECONDS
-while IFS=$'\t' read -r id file old new _kind test _waiver; do
-  printf '%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$old" "$new" "$test"
-done <<<"$selected" | xargs -0 -n 5 -P "$jobs" bash -c 'run_one "$@"' _
+{
+  for test in $tests; do
+    printf 'base\0%s\0\0\0\0\0' "$test"
+  done
+  while IFS=$'\t' read -r id file old new _kind test _drawn _waiver; do
+    printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$old" "$new" "$test" "$out/$id"
+  done <<<"$selected"
+} | run_pool | grep --line-buffered -v "^start"
+took=$((SECONDS - start))
 
-# Tally, with waivers taken from the table
+# Tally, with the clean runs and the waivers of the table
 killed=0
+equivalent=0
 survived=0
-undecided=0
 waived=0
+errors=0
 echo "mutant results:"
-while IFS=$'\t' read -r id file _old _new kind test waiver; do
-  result=$(cat "$out/$id/result" 2>/dev/null || echo "UNDECIDED $id (no result)")
+while IFS=$'\t' read -r id file _old _new kind test _drawn waiver; do
+  result=$(cat "$out/$id/result" 2>/dev/null || echo "ERROR $id 0 (no result)")
+  base=$(cat "$out/base/$test/result" 2>/dev/null || echo "PASS")
+  if [[ $result == KILLED* ]] && [[ $base != PASS* ]]; then
+    result="ERROR $id 0 (the test fails without the mutant: ${base#* * * })"
+  fi
   echo "  $kind $file: $result"
   case "$result" in
     KILLED*) killed=$((killed + 1)) ;;
+    EQUIVALENT*) equivalent=$((equivalent + 1)) ;;
     SURVIVED*)
       survived=$((survived + 1))
       if [ -n "${waiver:-}" ]; then
@@ -234,9 +473,13 @@ while IFS=$'\t' read -r id file _old _new kind test waiver; do
         echo "    waived: $waiver"
       fi
       ;;
-    *) undecided=$((undecided + 1)) ;;
+    *) errors=$((errors + 1)) ;;
   esac
 done <<<"$selected"
-echo "run time: $((SECONDS - start)) s"
-echo "$killed killed, $survived survived, $undecided not decided"
-[ $undecided -eq 0 ] && [ $survived -eq $waived ] && [ $waived -le 2 ]
+for test in $tests; do
+  base=$(cat "$out/base/$test/result" 2>/dev/null || echo "ERROR base-$test 0 (no result)")
+  [[ $base == PASS* ]] || echo "  clean run: $base"
+done
+echo "run time: $took s with $jobs jobs"
+echo "summary: $killed killed, $equivalent equivalent, $survived survived ($waived waived), $errors errors"
+[ $errors -eq 0 ] && [ $survived -eq $waived ] && [ $waived -le 2 ]
