@@ -438,13 +438,17 @@ echo "mutants: $(grep -c . <<<"$selected") to run after $(grep -c . <<<"$tests")
   "$jobs at a time, results in $out"
 
 # Run each test on the clean sources and each mutant on its own copy, in one pool
+# The proofs take longest, so they start first, then the clean runs and the mutants' tests.
 start=$SECONDS
 {
+  while IFS=$'\t' read -r id file old new _kind test _drawn _waiver; do
+    [[ $test == eqy:* ]] && printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$old" "$new" "$test" "$out/$id"
+  done <<<"$selected"
   for test in $tests; do
     printf 'base\0%s\0\0\0\0\0' "$test"
   done
   while IFS=$'\t' read -r id file old new _kind test _drawn _waiver; do
-    printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$old" "$new" "$test" "$out/$id"
+    [[ $test == eqy:* ]] || printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$old" "$new" "$test" "$out/$id"
   done <<<"$selected"
 } | run_pool | grep --line-buffered -v "^start"
 took=$((SECONDS - start))
