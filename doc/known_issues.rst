@@ -88,14 +88,19 @@ Weaknesses
   testbench excuses late runs of views from the counters rather than update by update.
 - The throughput tests run the stated mix with the window free to recenter, and perform about 250
   slides, although the stated mix has no recentering. They measure 1.00 slots per cycle with it.
+- No test checks where the order table places an ADD. An inverted row compare in the resolve's
+  ``sweep_touches``, which refuses free slots of other rows and lets a victim that the sweeper has
+  just freed back into the stash as a stale entry, passes all seven order-table unit tests and
+  ``case_stash_overflow_formal``.
 
 Features not yet built
 ----------------------
 
 - ``make pnr``, the equivalence check of a routed netlist and the gate-level test.
-- Mutants: ``make mutants`` kills 28 of its 30 mutants and waives the other two. The equivalence
-  of ``m01`` is argued from the RTL, not proved with eqy or mcy, and no test kills ``m02``, whose
-  fault changes only where the order table places an ADD. The run is not part of CI.
+- Mutants: on commit 3487597, ``make mutants`` kills 27 of its 30 mutants, proves ``m01`` and
+  ``m24`` equivalent with eqy and waives ``m30``, whose equivalence in the whole design is argued
+  from the RTL and not proved. The run is not part of CI yet. With two jobs it took 280 s on a
+  loaded machine, and it cannot take less than the ``m24`` proof, about 140 s.
 - Coverage: ``make coverage`` was run on 118 of the 169 tests that are not known to fail, those of
   the default size set, and measured 96.3% of the RTL's lines and 96.2% of its branches. It misses
   the target all the same, because 28 of those tests fail in Verilator (26 on a Verilator fault in

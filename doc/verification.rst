@@ -1277,10 +1277,33 @@ Mutants
 
 A mutant is a one-line fault put into a copy of the RTL to show that the
 tests notice it. The table ``dv/mutants/mutants.tsv`` holds 30 of them, one
-a row, with the file, the old text, the new text, the kind (control or
-data) and the test that kills it, named as in the test lists. The old text
-must occur exactly once in its file. A mutant that no test kills may carry
-a waiver with its reason in the last column, and at most two may.
+a row, and says that every row is a deliberate test bug. Its columns are
+separated by tabs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Column
+     - Contents
+   * - ``id``
+     - ``m01`` to ``m30``
+   * - ``file``
+     - The RTL file, from the top of the repository
+   * - ``old``, ``new``
+     - The text that is replaced and its replacement, with their leading
+       spaces. The old text must occur exactly once in its file.
+   * - ``kind``
+     - ``control`` or ``data``, 15 of each
+   * - ``test``
+     - The fastest test found that kills the mutant, named as in the test
+       lists, or ``eqy:CONFIG`` for a mutant that the eqy configuration
+       ``dv/mutants/CONFIG`` proves equivalent
+   * - ``drawn``
+     - The commit whose RTL the line was drawn from
+   * - ``waiver``
+     - The reason why a surviving mutant is accepted. At most two may carry
+       one.
 
 The lines were drawn once, from the RTL of commit 56896e6, with this
 command:
@@ -1303,13 +1326,20 @@ each. The fault on each drawn line was then written by hand.
 Running mutants
 ~~~~~~~~~~~~~~~
 
-``make mutants`` runs every row of the table, two at a time unless ``JOBS``
-sets another number, and ``bash dv/mutants/run_mutants.sh m04 m25`` runs
-only the rows named. It is not part of CI. For each row the runner copies
-``rtl/``, ``dv/``, ``include/`` and ``tools/`` to
-``$(BUILD_DIR)/mutants/ID/copy``, replaces the old text there and runs the
-row's test in the copy with the test runner. The repository itself is never
-changed. Each mutant ends with one of these verdicts:
+``make mutants`` runs every row of the table, two jobs at a time unless
+``JOBS`` sets another number, and ``bash dv/mutants/run_mutants.sh m04 m25``
+runs only the rows named. A full run first checks that the table holds 30
+rows, 15 of them control. Each test named in the selected rows then runs
+once on the sources as they are, and each mutant runs in its own copy of
+``rtl/``, ``dv/``, ``include/`` and ``tools/`` under
+``$(BUILD_DIR)/mutants/ID/copy``, where the old text is replaced. All of
+these jobs share one pool, with the proofs started first because they take
+longest. The repository itself is never changed.
+
+For a row whose test is ``eqy:CONFIG``, the runner writes the repository in
+place of ``@GOLD@`` and the mutant's copy in place of ``@GATE@`` in the
+configuration and runs eqy on it. Each mutant ends with one of these
+verdicts:
 
 .. list-table::
    :header-rows: 1
@@ -1319,66 +1349,349 @@ changed. Each mutant ends with one of these verdicts:
      - When
    * - ``KILLED``
      - The test failed on a testbench check, a bound assertion or the
-       testbench's cycle watchdog
+       testbench's cycle watchdog, and it passes on the sources as they are
+   * - ``EQUIVALENT``
+     - eqy proved every partition equivalent
    * - ``SURVIVED``
-     - The test passed
-   * - Not decided
-     - The build failed, the simulator crashed, the test reached the
-       wall-clock limit, the old text was not found exactly once, or the test
-       is a known failure
+     - The test passed, or eqy found the mutant not equivalent
+   * - ``ERROR``
+     - The old text was not found exactly once, the mutant left its file
+       unchanged, the test is not named exactly once in the test lists, is
+       ``-`` or is a known failure, the build failed, the simulator crashed,
+       the test reached the wall-clock limit (``TEST_TIMEOUT``, 600 s by
+       default), the log holds no verdict, eqy could not run or gave no
+       answer, or the test also fails without the mutant
 
-The runner prints one line per mutant and then ``N killed, N survived, N not
-decided``. It exits with a non-zero status unless every mutant is killed or
-waived.
+The runner prints a line for each job as it ends, then one for each mutant
+with its verdict and run time in seconds, the total run time and a summary
+such as ``summary: 27 killed, 2 equivalent, 1 survived (1 waived), 0
+errors``. It exits with a non-zero status if any mutant is an error or
+survives without a waiver, or if more than two are waived.
+
+Drawing a line again
+~~~~~~~~~~~~~~~~~~~~
+
+A change to the RTL can remove or rewrite a drawn line. When the old text of
+a row no longer occurs exactly once in its file, draw the row again with
+this command on a commit with no uncommitted changes under ``rtl/``:
+
+.. code-block:: sh
+
+   bash dv/mutants/run_mutants.sh --redraw --write m04
+
+Without ``--write`` it only prints the new row. It follows these rules, so
+the same commit always gives the same row:
+
+#. If the old text changed only its spacing, so that with runs of blanks
+   squeezed to one it occurs on exactly one line of the file, the mutant
+   keeps that line, its fault, its test and its waiver.
+#. Otherwise the candidate lines of the row's kind are listed as for the
+   first draw, from the same file, or from every file of the same unit
+   folder if the file has gone or has no line left. Lines that hold the old
+   text of another row are left out.
+#. The candidates are shuffled with the random source of the first draw,
+   ``shuf --random-source=<(yes gairdner-obe)``, and the first line is taken
+   whose text occurs once in its file and which a fault rule changes.
+#. The fault is the first of the rules below that changes the line, applied
+   to its first match. The test column becomes ``-`` and the waiver is
+   dropped, and the drawn column gets the commit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Kind
+     - Fault rules, in order
+   * - Control
+     - ``==`` to ``!=``, ``!=`` to ``==``, ``&&`` to ``||``, ``||`` to
+       ``&&``, ``if (!`` to ``if (``, ``if (`` to ``if (!``, ``<`` to
+       ``<=``, ``>`` to ``>=``, ``1'b1`` to ``1'b0``, ``1'b0`` to ``1'b1``,
+       then the condition of a ``?:`` select negated, then the right-hand
+       side negated with ``!``
+   * - Data
+     - ``1'b1`` to ``1'b0``, ``1'b0`` to ``1'b1``, ``+`` to ``-``, ``-`` to
+       ``+``, ``^`` to ``|``, ``|`` to ``&``, ``&`` to ``|``, a fill
+       ``'0;`` to ``'1;`` and back, then the condition of a ``?:`` select
+       negated, then the right-hand side inverted with ``~``
+
+The binary operators match only with a blank on each side. Then choose the
+test with ``--try``, which runs the mutant against every test named and
+reports the verdict and run time of each and the fastest kill:
+
+.. code-block:: sh
+
+   bash dv/mutants/run_mutants.sh --try m04 side_pnr side_formal side_level
+
+Put the fastest killing test into the table. If no test kills the mutant,
+write a test for it from the specification, prove it equivalent with an eqy
+configuration, or give it a waiver with its reason.
+
+Rows ``m02``, ``m24`` and ``m30`` were drawn again from commit d5644ca. The
+compare of ``m02`` had moved into a function, and the lines of ``m24`` and
+``m30`` had lost the alignment that made their text unique in the file.
+
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+Two mutants are proved equivalent by eqy, each on its unit at the default
+size. The gold design is the unit as it is and the gate design is the
+mutant's copy. Partitions are proved by induction of depth 2 and, where that
+gives no answer, by PDR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 28 60
+
+   * - Mutant
+     - Configuration
+     - Why it is equivalent
+   * - ``m01``
+     - ``m01_far_sweep.eqy``
+     - It sets the reset value of the far sweeper's ``clear_dirty_q``, which
+       is read only while ``clear_q`` is set. ``clear_q`` resets in the same
+       cycles, and the first cycle after reset loads ``clear_dirty_q``
+       before ``clear_q`` can rise. The configuration leaves these two
+       registers and the stall terms unmatched, so they stay in the
+       partitions that read them.
+   * - ``m24``
+     - ``m24_ordtab_resolve.eqy``
+     - It sets the reset value of the order resolve's ``rows_q``, which is
+       read only through a free slot in ``free_q`` or a valid victim in
+       ``victim_entry_q``, and both reset to none in the same cycles. The
+       proof runs on ``gob_ordtab_resolve_eqy.sv``, a wrapper with flat
+       ports, and takes the module as one partition.
+
+To show that the first configuration can fail, a mutant that sets the reset
+value of the sweeper's ``clear_q`` was run with it, and eqy found that
+mutant not equivalent.
 
 Mutant results
 ~~~~~~~~~~~~~~
 
-``make mutants`` was run once on this release with ``JOBS=2`` and took
-137 s. Every mutant was decided.
+``make mutants`` was run on commit 3487597 with ``JOBS=2``. It took 280 s
+while other work held the machine's load average at 22 to 28, and decided
+every mutant: 27 killed, 2 proved equivalent and 1 waived. The clean runs of
+the 18 tests took 112 s in all, the tests of the other 28 mutants 69 s and
+the ``m01`` proof 65 s, while the ``m24`` proof took 280 s and set the run
+time. The
+same table, started in order of the rows, took 256 s on commit b24a212,
+when the ``m24`` proof took 136 s. With eight jobs, a run is estimated to
+take about as long as the ``m24`` proof, 140 s on a quiet machine, because
+the other jobs add up to about 250 s and seven jobs finish them sooner.
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 25 25 25
+   :widths: 9 9 30 28 14 10
 
-   * - Kind
+   * - Mutant
+     - Kind
+     - File
+     - Test
+     - Verdict
+     - Time (s)
+   * - ``m01``
+     - Control
+     - ``far/gob_far_sweep.sv``
+     - eqy ``m01_far_sweep.eqy``
+     - Equivalent
+     - 65
+   * - ``m02``
+     - Control
+     - ``ordtab/gob_ordtab_resolve.sv``
+     - ``ordtab_formal``
      - Killed
-     - Survived
-     - Not decided
-   * - Control
-     - 13
-     - 2 (waived)
+     - 1
+   * - ``m03``
+     - Control
+     - ``csr/gob_csr_dir.sv``
+     - ``random_s11``
+     - Killed
+     - 6
+   * - ``m04``
+     - Control
+     - ``side/gob_topn.sv``
+     - ``side_level``
+     - Killed
+     - 4
+   * - ``m05``
+     - Control
+     - ``snap/gob_snap.sv``
+     - ``snap_pnr``
+     - Killed
+     - 1
+   * - ``m06``
+     - Control
+     - ``ordtab/gob_ordtab_engine.sv``
+     - ``ordtab_formal``
+     - Killed
+     - 1
+   * - ``m07``
+     - Control
+     - ``far/gob_far_eng.sv``
+     - ``far_pnr``
+     - Killed
+     - 2
+   * - ``m08``
+     - Control
+     - ``ingress/gob_ingress.sv``
+     - ``ingress_pnr``
+     - Killed
+     - 1
+   * - ``m09``
+     - Control
+     - ``ordtab/gob_ordtab_sweep.sv``
+     - ``ordtab_fill_pnr_s6``
+     - Killed
+     - 2
+   * - ``m10``
+     - Control
+     - ``hazard/gob_hazard_issue.sv``
+     - ``hazard_pnr``
+     - Killed
+     - 3
+   * - ``m11``
+     - Control
+     - ``ordtab/gob_ordtab_engine.sv``
+     - ``ordtab_formal``
+     - Killed
+     - 1
+   * - ``m12``
+     - Control
+     - ``far/gob_far_wbuf.sv``
+     - ``far_formal``
+     - Killed
+     - 4
+   * - ``m13``
+     - Control
+     - ``recenter/gob_rc_engine.sv``
+     - ``case_far_jump_midflight``
+     - Killed
+     - 7
+   * - ``m14``
+     - Control
+     - ``ingress/gob_ingress.sv``
+     - ``ingress``
+     - Killed
+     - 1
+   * - ``m15``
+     - Control
+     - ``ordtab/gob_ordtab_engine.sv``
+     - ``ordtab_formal``
+     - Killed
+     - 3
+   * - ``m16``
+     - Data
+     - ``hazard/gob_hazard_issue.sv``
+     - ``hazard_pnr``
+     - Killed
+     - 1
+   * - ``m17``
+     - Data
+     - ``recenter/gob_rc_engine.sv``
+     - ``recenter_pnr``
+     - Killed
+     - 4
+   * - ``m18``
+     - Data
+     - ``ingress/gob_ingress.sv``
+     - ``ingress_nofar``
+     - Killed
      - 0
-   * - Data
-     - 15
+   * - ``m19``
+     - Data
+     - ``far/gob_far_eng.sv``
+     - ``far_pnr``
+     - Killed
+     - 1
+   * - ``m20``
+     - Data
+     - ``csr/gob_csr_excq.sv``
+     - ``csr_pnr``
+     - Killed
+     - 1
+   * - ``m21``
+     - Data
+     - ``recenter/gob_rc_pull.sv``
+     - ``case_far_slide_park``
+     - Killed
+     - 9
+   * - ``m22``
+     - Data
+     - ``side/gob_bitmap.sv``
+     - ``side_formal``
+     - Killed
+     - 3
+   * - ``m23``
+     - Data
+     - ``far/gob_far_eng.sv``
+     - ``far_pnr``
+     - Killed
+     - 2
+   * - ``m24``
+     - Data
+     - ``ordtab/gob_ordtab_resolve.sv``
+     - eqy ``m24_ordtab_resolve.eqy``
+     - Equivalent
+     - 280
+   * - ``m25``
+     - Data
+     - ``snap/gob_snap.sv``
+     - ``snap_pnr``
+     - Killed
+     - 1
+   * - ``m26``
+     - Data
+     - ``ordtab/gob_ordtab_engine.sv``
+     - ``ordtab_pnr_s1``
+     - Killed
+     - 3
+   * - ``m27``
+     - Data
+     - ``ordtab/gob_ordtab_stash.sv``
+     - ``ordtab_pnr_s1``
+     - Killed
+     - 1
+   * - ``m28``
+     - Data
+     - ``ordtab/gob_ordtab_engine.sv``
+     - ``ordtab_formal``
+     - Killed
      - 0
-     - 0
+   * - ``m29``
+     - Data
+     - ``hazard/gob_hazard_park.sv``
+     - ``hazard_formal``
+     - Killed
+     - 4
+   * - ``m30``
+     - Data
+     - ``ordtab/gob_ordtab_resolve.sv``
+     - ``ordtab_formal``
+     - Waived
+     - 2
 
-Eight mutants survived the test first chosen for them. Four were killed by
-another test that was already in the lists, and the table names it. Two
-show where the suite was thin, and a case was added for each:
+The time of a killed mutant runs from its copy to the first failure of its
+test. The test of each row was chosen as the fastest kill among the unit
+tests of its unit and the top-level cases that earlier runs had used, tried
+with ``--try``. Earlier cases were added for two mutants, ``base_odd`` for
+``m18`` and ``snap_clear_after_reset`` for ``m25``, which now also die in
+the faster ``ingress_nofar`` and ``snap_pnr`` unit tests. Note also that the
+directory range check (``m08``) cannot fail at the default size, because a
+16-bit locate never reaches 65,536, so only a reduced size such as
+``ingress_pnr`` kills it.
 
-* No top-level test used an odd book base, so a base that loses its low bit
-  (``m18``) was seen only by the ``ingress`` unit test. The case
-  ``base_odd`` now kills it at the top level.
-* An epoch count that starts full after reset (``m25``) was seen only by
-  the ``snap`` unit test. The case ``snap_clear_after_reset`` checks that a
-  CLEAR far inside the epoch limit advances the epoch at once, and kills it.
+One mutant is waived. ``m30`` inverts the order location that the second
+slot of a REPLACE passes on to S6. The pipeline reads the location in S6
+only when S5 holds the second slot of a REPLACE, and S6 then holds the first
+slot, whose location is unchanged, so the fault is equivalent in the whole
+design. This is argued from the RTL and not proved, because the resolve unit
+shows the change at its own outputs and eqy cannot prove it there. None of
+the 12 tests that were tried, the order-table unit tests and the six REPLACE
+cases among them, kills it.
 
-Both cases pass on the design. Note also that the directory range check
-(``m08``) cannot fail at the default size, because a 16-bit locate never
-reaches 65,536, so only ``ingress_pnr`` kills it.
-
-Two mutants are waived:
-
-* ``m01`` sets the reset value of the far sweeper's ``clear_dirty_q``. It is
-  equivalent, because the register is read only while ``clear_q`` is set and
-  is loaded from ``check_dirty_q`` in the first cycle after reset, before
-  ``clear_q`` can rise. This was argued from the RTL and not proved with
-  eqy or mcy.
-* ``m02`` inverts the row compare of the order table's sweep log. It changes
-  only where an ADD is placed, because a victim that the sweeper freed goes
-  back into the stash as a stale entry that lookups ignore, and free slots of
-  other rows are refused, so the ADD goes to the stash. None of the 14 tests
-  that were tried, among them the order-table unit tests and the fill tests,
-  kills it.
+Before ``m02`` was drawn again, it inverted the row compare of the order
+table's sweep log. The same fault in today's RTL, the row compare in the
+resolve's ``sweep_touches`` function, still passes all seven order-table
+unit tests and ``case_stash_overflow_formal``. It changes
+only where an ADD is placed and lets a stale victim back into the stash,
+and no test checks either.
