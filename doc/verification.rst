@@ -1365,8 +1365,9 @@ verdicts:
 The runner prints a line for each job as it ends, then one for each mutant
 with its verdict and run time in seconds, the total run time and a summary
 such as ``summary: 27 killed, 2 equivalent, 1 survived (1 waived), 0
-errors``. It exits with a non-zero status if any mutant is an error or
-survives without a waiver, or if more than two are waived.
+errors``, where a clean run that does not pass also counts as an error. It
+exits with a non-zero status if there is any error, if a mutant survives
+without a waiver, or if more than two are waived.
 
 Drawing a line again
 ~~~~~~~~~~~~~~~~~~~~

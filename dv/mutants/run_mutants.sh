@@ -482,7 +482,10 @@ while IFS=$'\t' read -r id file _old _new kind test _drawn waiver; do
 done <<<"$selected"
 for test in $tests; do
   base=$(cat "$out/base/$test/result" 2>/dev/null || echo "ERROR base-$test 0 (no result)")
-  [[ $base == PASS* ]] || echo "  clean run: $base"
+  if [[ $base != PASS* ]]; then
+    echo "  clean run: $base"
+    errors=$((errors + 1))
+  fi
 done
 echo "run time: $took s with $jobs jobs"
 echo "summary: $killed killed, $equivalent equivalent, $survived survived ($waived waived), $errors errors"
