@@ -1353,7 +1353,8 @@ verdicts:
    * - ``EQUIVALENT``
      - eqy proved every partition equivalent
    * - ``SURVIVED``
-     - The test passed, or eqy found the mutant not equivalent
+     - The test passed, or eqy found a partition not equivalent or could not
+       prove it
    * - ``ERROR``
      - The old text was not found exactly once, the mutant left its file
        unchanged, the test is not named exactly once in the test lists, is

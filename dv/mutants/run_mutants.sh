@@ -317,7 +317,7 @@ run_proof() {
   if [ $rc -eq 0 ] && [ -f "$dir/proof/PASS" ]; then
     echo "EQUIVALENT (eqy proved $config)"
   elif [ -f "$dir/proof/FAIL" ]; then
-    echo "SURVIVED (eqy found $config not equivalent)"
+    echo "SURVIVED (eqy did not prove $config)"
   else
     echo "ERROR (eqy ended with exit $rc on $config)"
   fi
