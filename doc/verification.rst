@@ -1463,9 +1463,12 @@ gives no answer, by PDR.
        proof runs on ``gob_ordtab_resolve_eqy.sv``, a wrapper with flat
        ports, and takes the module as one partition.
 
-To show that the first configuration can fail, a mutant that sets the reset
-value of the sweeper's ``clear_q`` was run with it, and eqy found that
-mutant not equivalent.
+To show that the configurations can fail, three mutants that are not
+equivalent were run with them, and eqy found a partition of each not
+equivalent: the reset value of the sweeper's ``clear_q`` set to one with
+``m01_far_sweep.eqy``, and with ``m24_ordtab_resolve.eqy`` the reset value
+of ``free_q`` set to all ones and the bad-type check ``etype > EV_LIVE``
+turned into ``etype >= EV_LIVE``.
 
 Mutant results
 ~~~~~~~~~~~~~~

@@ -22,7 +22,7 @@ gold-nomatch u_resolve.victim_ok
 gold-nomatch u_resolve.add_loc
 gold-nomatch u_resolve.wr_loc
 
-# Settle the plain partitions by induction, and the ones with the changed rows by PDR
+# Prove by induction, and by PDR where induction gives no answer
 [strategy induction]
 use sat
 depth 2
