@@ -100,7 +100,8 @@ Features not yet built
 - Mutants: on commit 3487597, ``make mutants`` kills 27 of its 30 mutants, proves ``m01`` and
   ``m24`` equivalent with eqy and waives ``m30``, whose equivalence in the whole design is argued
   from the RTL and not proved. The run is not part of CI yet. With two jobs it took 280 s on a
-  loaded machine, and it cannot take less than the ``m24`` proof, about 140 s.
+  loaded machine, and it cannot take less than the ``m24`` proof, 136 s to 165 s on a less loaded
+  one.
 - Coverage: ``make coverage`` was run on 118 of the 169 tests that are not known to fail, those of
   the default size set, and measured 96.3% of the RTL's lines and 96.2% of its branches. It misses
   the target all the same, because 28 of those tests fail in Verilator (26 on a Verilator fault in

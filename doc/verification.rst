@@ -1478,11 +1478,13 @@ while other work held the machine's load average at 22 to 28, and decided
 every mutant: 27 killed, 2 proved equivalent and 1 waived. The clean runs of
 the 18 tests took 112 s in all, the tests of the other 28 mutants 69 s and
 the ``m01`` proof 65 s, while the ``m24`` proof took 280 s and set the run
-time. The
-same table, started in order of the rows, took 256 s on commit b24a212,
-when the ``m24`` proof took 136 s. With eight jobs, a run is estimated to
-take about as long as the ``m24`` proof, 140 s on a quiet machine, because
-the other jobs add up to about 250 s and seven jobs finish them sooner.
+time. A second run on commit 9cef18d, under the same load, took 283 s and
+gave the same verdicts. An earlier run on commit b24a212, which started the
+jobs in the order of the rows, took 256 s, and its ``m24`` proof 136 s.
+
+With eight jobs, a run is estimated to take about as long as the ``m24``
+proof, 136 s to 165 s on a less loaded machine, because the other jobs add
+up to about 250 s and seven jobs finish them sooner.
 
 .. list-table::
    :header-rows: 1
