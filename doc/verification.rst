@@ -1693,12 +1693,12 @@ only when S5 holds the second slot of a REPLACE, and S6 then holds the first
 slot, whose location is unchanged, so the fault is equivalent in the whole
 design. This is argued from the RTL and not proved, because the resolve unit
 shows the change at its own outputs and eqy cannot prove it there. None of
-the 12 tests that were tried, the order-table unit tests and the six REPLACE
-cases among them, kills it.
+the 12 tests that were tried, five order-table unit tests and the six
+REPLACE cases among them, kills it.
 
 Before ``m02`` was drawn again, it inverted the row compare of the order
-table's sweep log. The same fault in today's RTL, the row compare in the
-resolve's ``sweep_touches`` function, still passes all seven order-table
-unit tests and ``case_stash_overflow_formal``. It changes
-only where an ADD is placed and lets a stale victim back into the stash,
-and no test checks either.
+table's sweep log. The same fault in the current RTL, the row compare in
+the resolve's ``sweep_touches`` function, still passes all seven
+order-table unit tests and ``case_stash_overflow_formal``. It changes only
+where an ADD is placed and lets a stale victim back into the stash, and no
+test checks either.
