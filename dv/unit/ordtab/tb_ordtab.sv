@@ -88,6 +88,24 @@ module tb_ordtab;
   event        scan_request;
   int unsigned stale_in_bank [ORD_BANKS];
 
+  // Placement of ADDs and moves, checked against the banks as the testbench reads them. A slot
+  // written in the last RECENT_CYCLES cycles may be neither taken nor displaced by an ADD.
+  localparam int unsigned RECENT_CYCLES = 4;
+  logic [ORD_ROW_AW-1:0] add_rows [ORD_BANKS];
+  gob_ord_entry_t        add_old [ORD_BANKS][ORD_WAYS];
+  gob_ord_entry_t        write_lane [ORD_BANKS];
+  logic [ORD_ROW_AW-1:0] write_rows [ORD_BANKS];
+  longint                write_cycle [ORD_BANKS][ORD_ROWS][ORD_WAYS];
+  longint                place_cycle;
+  int unsigned           adds_free;
+  int unsigned           adds_kicked;
+  int unsigned           adds_stashed;
+  int unsigned           full_checked;
+  int unsigned           place_errors;
+  int unsigned           find_scans;
+  event                  find_request;
+  gob_ord_entry_t        live_in_bank [ORD_BANKS][$];
+
   // Each book has its own locate, drawn at random below the untracked ones
   logic [LOCATE_W-1:0] book_locate [NUM_BOOKS];
   int unsigned         locate_book [int unsigned];
@@ -359,6 +377,290 @@ module tb_ordtab;
       kicks_seen += kicks_last_cycle;
     end
   end
+
+  // Candidate rows of the slot in S5 and of each bank write. The specification does not give
+  // the order-table hash, so the candidate rows come from the hash module itself.
+  for (genvar b = 0; b < ORD_BANKS; b++) begin : g_place
+    gob_ordtab_hash #(
+      .BANK(b)
+    ) u_add_hash (
+      .locate   (stage_q[5].evt.locate),
+      .order_id (stage_q[5].evt.order_id),
+      .row      (add_rows[b])
+    );
+
+    gob_ordtab_hash #(
+      .BANK(b)
+    ) u_write_hash (
+      .locate   (book_locate[write_lane[b].book[BOOK_W-1:0]]),
+      .order_id (write_lane[b].order_id),
+      .row      (write_rows[b])
+    );
+
+    always_comb begin
+      write_lane[b] = '0;
+      for (int way = 0; way < ORD_WAYS; way++) begin
+        add_old[b][way] = u_dut.g_bank[b].u_ram.g_flops.mem[add_rows[b]]
+                          [way*ORD_ENTRY_W +: ORD_ENTRY_W];
+        if (u_dut.bank_wmask[b][way]) begin
+          write_lane[b] = u_dut.bank_wdata[b][way*ORD_ENTRY_W +: ORD_ENTRY_W];
+        end
+      end
+    end
+
+    // Collect the live entries of one bank
+    always @(find_request) begin
+      live_in_bank[b].delete();
+      for (int row = 0; row < ORD_ROWS; row++) begin
+        for (int way = 0; way < ORD_WAYS; way++) begin
+          gob_ord_entry_t entry;
+          entry = u_dut.g_bank[b].u_ram.g_flops.mem[row][way*ORD_ENTRY_W +: ORD_ENTRY_W];
+          if (entry_live(entry)) begin
+            live_in_bank[b].push_back(entry);
+          end
+        end
+      end
+    end
+  end
+
+  function automatic bit entry_live(gob_ord_entry_t entry);
+    return entry.valid && (entry.epoch == book_epoch[entry.book[BOOK_W-1:0]]);
+  endfunction
+
+  function automatic bit same_key(gob_ord_entry_t a, gob_ord_entry_t b);
+    return (a.book == b.book) && (a.order_id == b.order_id);
+  endfunction
+
+  function automatic bit moved_to_stash(gob_ord_entry_t entry);
+    if (u_dut.main_stash_we && (u_dut.main_stash_entry == entry)) begin
+      return 1;
+    end
+    for (int m = 0; m < MOTION_SLOTS; m++) begin
+      if (u_dut.eng_stash_we[m] && (u_dut.eng_stash_entry[m] == entry)) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  task automatic place_fail(string what, gob_slot_t s);
+    place_errors++;
+    fail($sformatf("placement: %s", what), s);
+  endtask
+
+  // Check where the ADD in S5 goes. An entry of another book is taken whatever its epoch,
+  // and one of the ADD's own book counts as free when its epoch is old.
+  task automatic check_add();
+    gob_slot_t      s;
+    gob_ord_entry_t added;
+    bit             free_slot [ORD_BANKS][ORD_WAYS];
+    bit             recent [ORD_BANKS][ORD_WAYS];
+    int             claimable;
+    int             placed_bank;
+    int             placed_way;
+    bit             kicked;
+    s         = stage_q[5];
+    kicked    = 0;
+    claimable = -1;
+    if (!(s.valid && s.tracked && (s.kind == SLOT_EVENT) && (s.evt.etype == EV_ADD)
+          && ((ord_bus.exc == EXC_NONE) || (ord_bus.exc == EXC_TABLE_FULL)))) begin
+      if (u_dut.main_stash_we && !(s.valid && s.tracked && (s.kind == SLOT_EVENT)
+          && (u_dut.main_stash_entry.book == 9'(s.book))
+          && (u_dut.main_stash_entry.order_id == s.evt.order_id))) begin
+        place_fail("stash write of an entry that is not the slot's own", s);
+      end
+      return;
+    end
+
+    // Find the free slots that nothing wrote in the last cycles
+    for (int b = 0; b < ORD_BANKS; b++) begin
+      for (int way = 0; way < ORD_WAYS; way++) begin
+        gob_ord_entry_t entry;
+        entry = add_old[b][way];
+        free_slot[b][way] = !entry.valid
+                         || ((entry.book == 9'(s.book)) && (entry.epoch != s.epoch));
+        recent[b][way] = write_cycle[b][add_rows[b]][way] >= place_cycle - RECENT_CYCLES;
+        if (free_slot[b][way] && !recent[b][way] && (claimable < 0)) begin
+          claimable = b * ORD_WAYS + way;
+        end
+      end
+    end
+
+    if (ord_bus.exc == EXC_TABLE_FULL) begin
+      full_checked++;
+      if (claimable >= 0) begin
+        place_fail($sformatf("TABLE_FULL while bank %0d row %0d way %0d is free",
+                             claimable / ORD_WAYS, add_rows[claimable/ORD_WAYS],
+                             claimable % ORD_WAYS), s);
+      end
+      return;
+    end
+
+    // Find where the new entry is written
+    added          = '0;
+    added.valid    = 1'b1;
+    added.epoch    = s.epoch;
+    added.book     = 9'(s.book);
+    added.side     = s.evt.side;
+    added.price    = s.evt.price;
+    added.qty      = s.evt.qty;
+    added.order_id = s.evt.order_id;
+    placed_bank    = -1;
+    placed_way     = -1;
+    for (int b = 0; b < ORD_BANKS; b++) begin
+      for (int way = 0; way < ORD_WAYS; way++) begin
+        if (u_dut.bank_we[b] && u_dut.bank_wmask[b][way]
+            && (u_dut.bank_wdata[b][way*ORD_ENTRY_W +: ORD_ENTRY_W] == added)) begin
+          placed_bank = b;
+          placed_way  = way;
+        end
+      end
+    end
+
+    if (placed_bank >= 0) begin
+      gob_ord_entry_t displaced;
+      displaced = add_old[placed_bank][placed_way];
+      if (u_dut.bank_waddr[placed_bank] != add_rows[placed_bank]) begin
+        place_fail($sformatf("ADD written to row %0d of bank %0d, its candidate row is %0d",
+                             u_dut.bank_waddr[placed_bank], placed_bank,
+                             add_rows[placed_bank]), s);
+      end else if (recent[placed_bank][placed_way]) begin
+        place_fail($sformatf("ADD took bank %0d row %0d way %0d, written %0d cycles before",
+                             placed_bank, add_rows[placed_bank], placed_way,
+                             place_cycle - write_cycle[placed_bank][add_rows[placed_bank]]
+                             [placed_way]), s);
+      end else if (free_slot[placed_bank][placed_way]) begin
+        adds_free++;
+      end else begin
+        adds_kicked++;
+        kicked = 1;
+        if (claimable >= 0) begin
+          place_fail($sformatf("ADD displaced an entry while bank %0d way %0d is free",
+                               claimable / ORD_WAYS, claimable % ORD_WAYS), s);
+        end
+        if (!(u_dut.main_stash_we && (u_dut.main_stash_entry == displaced))) begin
+          place_fail($sformatf("stash got %s, not the displaced entry (book %0d id %h)",
+                               u_dut.main_stash_we ? "another entry" : "nothing",
+                               displaced.book, displaced.order_id), s);
+        end
+      end
+    end else if (u_dut.main_stash_we && (u_dut.main_stash_entry == added)) begin
+      adds_stashed++;
+      if (claimable >= 0) begin
+        place_fail($sformatf("ADD went to the stash while bank %0d row %0d way %0d is free",
+                             claimable / ORD_WAYS, add_rows[claimable/ORD_WAYS],
+                             claimable % ORD_WAYS), s);
+      end
+    end else begin
+      place_fail("accepted ADD written nowhere", s);
+    end
+
+    if (u_dut.main_stash_we && !kicked && (u_dut.main_stash_entry != added)) begin
+      place_fail("stash write of an entry that the ADD did not displace", s);
+    end
+  endtask
+
+  // Every valid entry a bank write places must sit in its candidate row, and a live entry may
+  // leave its slot only for the stash
+  task automatic check_bank_writes();
+    for (int b = 0; b < ORD_BANKS; b++) begin
+      if (u_dut.bank_we[b]) begin
+        if (write_lane[b].valid && (u_dut.bank_waddr[b] != write_rows[b])) begin
+          place_fail($sformatf("book %0d id %h written to row %0d of bank %0d, not row %0d",
+                               write_lane[b].book, write_lane[b].order_id,
+                               u_dut.bank_waddr[b], b, write_rows[b]), stage_q[5]);
+        end
+        for (int way = 0; way < ORD_WAYS; way++) begin
+          gob_ord_entry_t old_entry;
+          gob_ord_entry_t new_entry;
+          old_entry = bank_old[b][way];
+          new_entry = u_dut.bank_wdata[b][way*ORD_ENTRY_W +: ORD_ENTRY_W];
+          if (u_dut.bank_wmask[b][way] && entry_live(old_entry)
+              && !same_key(old_entry, new_entry) && !moved_to_stash(old_entry)) begin
+            place_fail($sformatf("live entry book %0d id %h overwritten in bank %0d row %0d",
+                                 old_entry.book, old_entry.order_id, b, u_dut.bank_waddr[b]),
+                       stage_q[5]);
+          end
+        end
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      place_cycle = 0;
+      foreach (write_cycle[b, row, way]) begin
+        write_cycle[b][row][way] = -longint'(RECENT_CYCLES) - 1;
+      end
+    end else begin
+      place_cycle++;
+      if (init_done) begin
+        check_add();
+        check_bank_writes();
+      end
+      for (int b = 0; b < ORD_BANKS; b++) begin
+        for (int way = 0; way < ORD_WAYS; way++) begin
+          if (u_dut.bank_we[b] && u_dut.bank_wmask[b][way]) begin
+            write_cycle[b][u_dut.bank_waddr[b]][way] = place_cycle;
+          end
+        end
+      end
+    end
+  end
+
+  // Every live order must be held exactly once in the banks or the stash, and a lookup of each
+  // must find it
+  task automatic check_findable(string label);
+    int unsigned    copies [ref_key_t];
+    gob_ord_entry_t found [$];
+    int unsigned    missing;
+    int unsigned    extra;
+    ref_key_t       keys [$];
+    drain();
+    for (int idx = 0; idx < STASH_ENTRIES; idx++) begin
+      if (u_dut.u_stash.view_valid[idx] && entry_live(u_dut.u_stash.view_entry[idx])) begin
+        found.push_back(u_dut.u_stash.view_entry[idx]);
+      end
+    end
+    -> find_request;
+    @(negedge clk);
+    foreach (live_in_bank[b]) begin
+      found = {found, live_in_bank[b]};
+    end
+    find_scans++;
+    missing = 0;
+    extra   = 0;
+    foreach (found[k]) begin
+      ref_key_t key;
+      key = model.key_of(int'(found[k].book), found[k].order_id);
+      copies[key] = copies.exists(key) ? copies[key] + 1 : 1;
+      if (!model.orders.exists(key) || (model.orders[key].qty != found[k].qty)
+          || (model.orders[key].side != found[k].side)
+          || (model.orders[key].price != int'(found[k].price))) begin
+        extra++;
+      end
+    end
+    foreach (model.keys[k]) begin
+      if (!copies.exists(model.keys[k]) || (copies[model.keys[k]] != 1)) begin
+        missing++;
+      end
+    end
+    $display("[%0d] find %s: %0d live orders, %0d held, %0d missing or doubled, %0d unknown",
+             cycle, label, model.live_count(), found.size(), missing, extra);
+    if ((missing != 0) || (extra != 0)) begin
+      errors++;
+      place_errors++;
+      $error("find %s: %0d orders missing or doubled, %0d entries unknown to the model", label,
+             missing, extra);
+    end
+
+    // Look up every live order with a zero cancel, which leaves it as it is
+    keys = model.keys;
+    foreach (keys[k]) begin
+      op(EV_CANCEL, key_book(keys[k]), key_id(keys[k]), 0);
+    end
+    drain();
+  endtask
 
   // Sweep passes, the longest one that the sweeper ran through, and engine drops
   always @(posedge clk) begin
@@ -677,6 +979,7 @@ module tb_ordtab;
                name, first_full_load, 100.0 * first_full_load / ORD_ENTRIES,
                full_rejects - rejects_at_start);
     end
+    check_findable(name);
   endtask
 
   // Near full load, hit new orders while they sit in the stash or in motion
@@ -713,7 +1016,7 @@ module tb_ordtab;
         end
       end
     end
-    drain();
+    check_findable("stash hammer");
   endtask
 
   // Delete every live order, then the stash must drain
@@ -796,6 +1099,7 @@ module tb_ordtab;
     random_mix(3000, 80);
     wait_passes(2);
     scan_stale("after two sweep passes");
+    check_findable("after sweep");
     empty_table();
     track_full_load = 1;
     fill("after sweep", 100, ID_RANDOM);
@@ -928,6 +1232,12 @@ module tb_ordtab;
     pass_start      = 0;
     pass_held       = 1'b1;
     engine_drops    = 0;
+    adds_free       = 0;
+    adds_kicked     = 0;
+    adds_stashed    = 0;
+    full_checked    = 0;
+    place_errors    = 0;
+    find_scans      = 0;
     foreach (book_next_id[b]) begin
       book_next_id[b] = 1;
     end
@@ -997,6 +1307,10 @@ module tb_ordtab;
              kicks, kick_mismatches);
     $display("tb_ordtab: %0d sweep passes, %0d stale entries dropped by the engine", sweep_passes,
              engine_drops);
+    $display("tb_ordtab: ADDs placed %0d in a free slot, %0d by a kick, %0d in the stash",
+             adds_free, adds_kicked, adds_stashed);
+    $display("tb_ordtab: %0d TABLE_FULL checked, %0d find scans, %0d placement failures",
+             full_checked, find_scans, place_errors);
     $display("tb_ordtab: longest sweep pass %0d cycles, limit %0d", longest_pass, PASS_LIMIT);
     if ((ORD_ENTRIES >= 1024) && (longest_pass == 0 || longest_pass > PASS_LIMIT)) begin
       errors++;
