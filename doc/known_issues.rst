@@ -120,20 +120,22 @@ Weaknesses
   free to recenter, and perform about 250 slides, although the stated mix has no recentering. They
   measure 1.00 slots per cycle with it. ``throughput_inside`` keeps every price inside its window,
   counts no slide or jump and also measures 1.00.
-- No test checks where the order table places an ADD. An inverted row compare in the resolve's
-  ``sweep_touches``, which refuses free slots of other rows and lets a victim that the sweeper has
-  just freed back into the stash as a stale entry, passes all seven order-table unit tests and
-  ``case_stash_overflow_formal``.
+- The order-table testbench checks where each ADD is placed, but it takes the candidate rows from
+  the order-table hash module, because the specification does not give that hash. A hash fault
+  that keeps lookups and writes in step therefore shows only as a lower fill load. An inverted row
+  compare in the resolve's ``sweep_touches`` is caught by the placement checks of
+  ``ordtab_pnr_s1``, ``ordtab_pnr_s2`` and ``ordtab_full``, in their sweep test, while
+  ``ordtab_formal`` and the three fill-only lines still pass with it.
 
 Features not yet built
 ----------------------
 
 - ``make pnr``, the equivalence check of a routed netlist and the gate-level test.
-- Mutants: on commit 3487597, ``make mutants`` kills 27 of its 30 mutants, proves ``m01`` and
-  ``m24`` equivalent with eqy and waives ``m30``, whose equivalence in the whole design is argued
-  from the RTL and not proved. The run is not part of CI yet. With two jobs it took 280 s on a
-  loaded machine, and it cannot take less than the ``m24`` proof, 136 s to 165 s on a less loaded
-  one.
+- Mutants: on commit 3487597, ``make mutants`` killed 27 of its 30 mutants, proved ``m01`` and
+  ``m24`` equivalent with eqy and waived ``m30``. ``m30`` has since been proved equivalent with
+  eqy, and the table has no waiver left, but the whole run has not been repeated. The run is not
+  part of CI yet. With two jobs it took 280 s on a loaded machine, and it cannot take less than
+  the ``m24`` proof, 136 s to 165 s on a less loaded one.
 - Coverage: ``make coverage`` was run on 118 of the 169 tests that are not known to fail, those of
   the default size set, and measured 96.3% of the RTL's lines and 96.2% of its branches. It misses
   the target all the same, because 28 of those tests fail in Verilator (26 on a Verilator fault in

@@ -1468,6 +1468,90 @@ model in the cycle of the merge.
 The unit list runs it at the default and the layout size, and runs the
 largest jumps (``+largest``) as tests of their own.
 
+Order table unit testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_ordtab`` drives ``gob_ordtab`` alone. Its harness issues one slot a
+cycle from a short queue, and the second slot of a REPLACE in the cycle
+after its first. It resolves the book at S3 from a random locate per book,
+captures the order outcome at S5 and computes the order forwarding selects
+from the keys of S4 to S8. Each book's epoch is kept in the testbench and
+changes only while none of the book's slots is in flight. The model
+``ordtab_ref_pkg`` keeps the live orders in an associative array and gives
+the exception and level operation of every slot, which are checked at S6.
+A TABLE_FULL is taken as the design's answer, and the model then drops the
+ADD and records the load.
+
+The testbench also checks where the table puts entries, from the banks and
+the stash as it reads them. An entry is free to an ADD when it is not valid
+or belongs to the ADD's book with an old epoch. An entry of another book is
+taken whatever its epoch. A slot is claimable when it is free and no writer
+(main slot, engine or sweeper) wrote it in the four cycles before the ADD's
+write. The candidate rows come from the order-table hash module, because
+the specification does not give that hash.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - ADD placement
+     - An accepted ADD takes a claimable candidate slot when one exists.
+       Otherwise it displaces the entry of a candidate slot that nothing
+       wrote in the last four cycles, or it goes to the stash itself. A
+       TABLE_FULL is allowed only when no candidate slot is claimable
+   * - Displaced entry
+     - The stash receives exactly the entry that the displaced slot holds
+       in the cycle of the write, so an entry that the sweeper has just
+       cleared never comes back. The main slot writes the stash only with
+       its own order or with that entry
+   * - Bank writes
+     - Every valid entry written by the main slot or the engine lies in its
+       candidate row of that bank. Only a write of its own order may change
+       or clear a live entry, unless the same cycle writes the entry into
+       the stash, so neither the sweeper nor a move loses one
+   * - Findable
+     - After each fill, the stash hammer and the sweep test, every live
+       order of the model is held exactly once in the banks or the stash
+       with its side, price and quantity, and a cancel of zero of each is
+       answered with QTY_MISMATCH, not UNKNOWN_ID
+   * - Kicks
+     - ``stat.kick`` equals the kicks seen on the bank and stash writes of
+       the cycle before
+   * - Sweeper
+     - No stale entry is left after two passes, the longest pass stays
+       within its limit, and the engine drops stale entries
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Part
+     - Cases
+   * - Directed
+     - One order back to back and at every forwarding distance,
+       duplicates, unknown IDs, bad quantities and prices, bad types, CLEAR
+       and LIVE, untracked locates, one ID in several books
+   * - Random mix
+     - Adds, cancels, executes, deletes and replaces at a target load, with
+       30% of the events on the previous order
+   * - Fills
+     - Burst, sequential IDs, 40% ADDs, and half the IDs shared between
+       books, each to 95% load with the fill curve printed, and order ID 1
+       added in every book of an empty table
+   * - Stash hammer
+     - New orders hit while they sit in the stash or in motion, near full
+       load
+   * - Reset
+     - A reset under traffic, then the directed cases again
+   * - Epochs
+     - Stale entries after a book moves on, every book moved on with the
+       table nearly full and the sweeper held, then released, and sixteen
+       epoch changes of one book with its old orders looked up again
+
+The ``ordtab_fill_`` lines run only the fills (``+fill_only=1``).
+
 Results
 -------
 
@@ -1775,9 +1859,10 @@ compare of ``m02`` had moved into a function, and the lines of ``m24`` and
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
 
-Two mutants are proved equivalent by eqy, each on its unit at the default
-size. The gold design is the unit as it is and the gate design is the
-mutant's copy. Partitions are proved by induction of depth 2 and, where that
+Three mutants are proved equivalent by eqy at the default size, ``m01``
+and ``m24`` on their unit and ``m30`` on the order resolve with the
+pipeline register that carries its outcome to S6. The gold design is the
+unit as it is and the gate design is the mutant's copy. Partitions are proved by induction of depth 2 and, where that
 gives no answer, by PDR.
 
 .. list-table::
@@ -1802,6 +1887,16 @@ gives no answer, by PDR.
        ``victim_entry_q``, and both reset to none in the same cycles. The
        proof runs on ``gob_ordtab_resolve_eqy.sv``, a wrapper with flat
        ports, and takes the module as one partition.
+   * - ``m30``
+     - ``m30_ordtab_resolve.eqy``
+     - It inverts the order location that the second slot of a REPLACE
+       passes on to S6. No unit reads a slot's location except the order
+       resolve, which passes the location in S6 on to the second slot, so
+       the location only goes round its own loop. The proof runs on
+       ``gob_ordtab_resolve_s6_eqy.sv``, which adds the S6 register as the
+       pipeline has it and leaves the location off its ports, and takes
+       the module as one partition. That no other unit reads the location
+       is read from the RTL and is not part of the proof.
 
 To show that the configurations can fail, three mutants that are not
 equivalent were run with them, and eqy found a partition of each not
@@ -2013,9 +2108,14 @@ up to about 250 s and seven jobs finish them sooner.
    * - ``m30``
      - Data
      - ``ordtab/gob_ordtab_resolve.sv``
-     - ``ordtab_formal``
-     - Waived
-     - 2
+     - eqy ``m30_ordtab_resolve.eqy``
+     - Equivalent
+     - 172
+
+The ``m30`` row gives its proof, which was added after that run.
+``bash dv/mutants/run_mutants.sh m02 m30`` was run on commit cd90ae2 with
+one job on a loaded machine. It proved ``m30`` in 172 s and killed ``m02``
+in ``ordtab_formal``, and the whole table has not been run again since.
 
 The time of a killed mutant runs from its copy to the first failure of its
 test. The test of each row was chosen as the fastest kill among the unit
@@ -2027,18 +2127,14 @@ directory range check (``m08``) cannot fail at the default size, because a
 16-bit locate never reaches 65,536, so only a reduced size such as
 ``ingress_pnr`` kills it.
 
-One mutant is waived. ``m30`` inverts the order location that the second
-slot of a REPLACE passes on to S6. The pipeline reads the location in S6
-only when S5 holds the second slot of a REPLACE, and S6 then holds the first
-slot, whose location is unchanged, so the fault is equivalent in the whole
-design. This is argued from the RTL and not proved, because the resolve unit
-shows the change at its own outputs and eqy cannot prove it there. None of
-the 12 tests that were tried, five order-table unit tests and the six
-REPLACE cases among them, kills it.
+No mutant is waived.
 
 Before ``m02`` was drawn again, it inverted the row compare of the order
 table's sweep log. The same fault in the current RTL, the row compare in
-the resolve's ``sweep_touches`` function, still passes all seven
-order-table unit tests and ``case_stash_overflow_formal``. It changes only
-where an ADD is placed and lets a stale victim back into the stash, and no
-test checks either.
+the resolve's ``sweep_touches`` function, refuses free slots of other rows
+and lets a victim that the sweeper has just freed back into the stash. The
+placement checks of the order-table testbench catch it in ``ordtab_pnr_s1``
+(first at cycle 97,887, in the sweep test), ``ordtab_pnr_s2`` and
+``ordtab_full``. ``ordtab_formal`` and the three fill-only lines pass with
+it. The redrawn ``m02`` keeps ``ordtab_formal``, which kills it in about a
+second.
