@@ -1898,12 +1898,14 @@ gives no answer, by PDR.
        the module as one partition. That no other unit reads the location
        is read from the RTL and is not part of the proof.
 
-To show that the configurations can fail, three mutants that are not
+To show that the configurations can fail, four mutants that are not
 equivalent were run with them, and eqy found a partition of each not
 equivalent: the reset value of the sweeper's ``clear_q`` set to one with
-``m01_far_sweep.eqy``, and with ``m24_ordtab_resolve.eqy`` the reset value
+``m01_far_sweep.eqy``, with ``m24_ordtab_resolve.eqy`` the reset value
 of ``free_q`` set to all ones and the bad-type check ``etype > EV_LIVE``
-turned into ``etype >= EV_LIVE``.
+turned into ``etype >= EV_LIVE``, and with ``m30_ordtab_resolve.eqy`` the
+side that the second slot of a REPLACE takes from S6 inverted. The last
+took 527 s on a loaded machine, and PDR found a trace of two steps.
 
 Mutant results
 ~~~~~~~~~~~~~~
