@@ -1511,6 +1511,9 @@ the specification does not give that hash.
        candidate row of that bank. Only a write of its own order may change
        or clear a live entry, unless the same cycle writes the entry into
        the stash, so neither the sweeper nor a move loses one
+   * - Engine moves
+     - No engine write places or displaces an entry whose low 16 order ID
+       bits match those of an event slot in S2 to S5
    * - Findable
      - After each fill, the stash hammer and the sweep test, every live
        order of the model is held exactly once in the banks or the stash

@@ -103,6 +103,7 @@ module tb_ordtab;
   int unsigned           full_checked;
   int unsigned           place_errors;
   int unsigned           find_scans;
+  int unsigned           engine_moves;
   event                  find_request;
   gob_ord_entry_t        live_in_bank [ORD_BANKS][$];
 
@@ -586,6 +587,35 @@ module tb_ordtab;
     end
   endtask
 
+  // The engine never moves an entry, or displaces one, whose low order ID bits match an event
+  // slot in S2 to S5
+  task automatic check_engine_moves();
+    for (int b = 0; b < ORD_BANKS; b++) begin
+      if (u_dut.bank_we[b] && u_dut.eng_we[b]
+          && !(u_dut.main_ram_we && (u_dut.main_bank == ORD_BANK_W'(b)))) begin
+        gob_ord_entry_t displaced;
+        displaced = bank_old[b][0];
+        for (int way = 0; way < ORD_WAYS; way++) begin
+          if (u_dut.bank_wmask[b][way]) begin
+            displaced = bank_old[b][way];
+          end
+        end
+        engine_moves++;
+        for (int n = 2; n <= 5; n++) begin
+          gob_slot_t s;
+          s = stage_q[n];
+          if (s.valid && (s.kind == SLOT_EVENT)
+              && ((s.evt.order_id[15:0] == write_lane[b].order_id[15:0])
+                  || (displaced.valid && (s.evt.order_id[15:0] == displaced.order_id[15:0]))))
+          begin
+            place_fail($sformatf("engine moved book %0d id %h in bank %0d with a slot in S%0d",
+                                 write_lane[b].book, write_lane[b].order_id, b, n), s);
+          end
+        end
+      end
+    end
+  endtask
+
   always @(posedge clk) begin
     if (!rst_n) begin
       place_cycle = 0;
@@ -597,6 +627,7 @@ module tb_ordtab;
       if (init_done) begin
         check_add();
         check_bank_writes();
+        check_engine_moves();
       end
       for (int b = 0; b < ORD_BANKS; b++) begin
         for (int way = 0; way < ORD_WAYS; way++) begin
@@ -1238,6 +1269,7 @@ module tb_ordtab;
     full_checked    = 0;
     place_errors    = 0;
     find_scans      = 0;
+    engine_moves    = 0;
     foreach (book_next_id[b]) begin
       book_next_id[b] = 1;
     end
@@ -1309,6 +1341,7 @@ module tb_ordtab;
              engine_drops);
     $display("tb_ordtab: ADDs placed %0d in a free slot, %0d by a kick, %0d in the stash",
              adds_free, adds_kicked, adds_stashed);
+    $display("tb_ordtab: %0d engine writes checked against the slots in flight", engine_moves);
     $display("tb_ordtab: %0d TABLE_FULL checked, %0d find scans, %0d placement failures",
              full_checked, find_scans, place_errors);
     $display("tb_ordtab: longest sweep pass %0d cycles, limit %0d", longest_pass, PASS_LIMIT);
