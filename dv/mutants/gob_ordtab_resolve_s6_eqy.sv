@@ -7,7 +7,7 @@ module gob_ordtab_resolve_s6_eqy
     input logic clk,
     input logic rst_n,
 
-    // Slot pipeline
+    // Slot pipeline, with S6 taken from the register inside
     input gob_slot_t       stage      [1:STAGES],
     input logic      [3:0] ord_fwd_sel,
     input logic      [2:0] lvl_fwd_sel,
@@ -52,15 +52,15 @@ module gob_ordtab_resolve_s6_eqy
     output logic                            intent_kick,
 
     // Order outcome
-    output gob_exc_e                    exc,
-    output logic                        ord_hit,
-    output logic                        repl_ok,
-    output logic                        lvl_valid,
-    output logic                        side,
-    output logic         [OFFSET_W-1:0] lvl_offset,
-    output logic                        lvl_add,
-    output logic         [   QTY_W-1:0] lvl_qty,
-    output logic                        lvl_cnt
+    output gob_exc_e                exc,
+    output logic                    ord_hit,
+    output logic                    repl_ok,
+    output logic                    lvl_valid,
+    output logic                    side,
+    output logic     [OFFSET_W-1:0] lvl_offset,
+    output logic                    lvl_add,
+    output logic     [   QTY_W-1:0] lvl_qty,
+    output logic                    lvl_cnt
 );
 
   gob_pipe_if pipe ();
@@ -93,6 +93,7 @@ module gob_ordtab_resolve_s6_eqy
       pipe.s[k] = (k == 6) ? stage6_q : stage[k];
     end
   end
+
   assign pipe.ord_fwd_sel  = ord_fwd_sel;
   assign pipe.lvl_fwd_sel  = lvl_fwd_sel;
   assign pipe.side_older   = side_older;
