@@ -4,6 +4,8 @@ gob_bm_rowfind.sv
 gob_bitmap.sv
 gob_topn_update.sv
 gob_topn_predict.sv
+gob_topn_held.sv
+gob_topn_fill.sv
 gob_topn_view.sv
 gob_topn_far.sv
 gob_topn.sv

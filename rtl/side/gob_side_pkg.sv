@@ -21,6 +21,9 @@ package gob_side_pkg;
   localparam int unsigned S7_NEXT = OLDER + 1;
   localparam int unsigned NEXT_COUNT_W = $clog2(S7_NEXT + 1);
 
+  // Refill rows of the older slots kept beside the slot's own
+  localparam int unsigned HELD_ROWS = OLDER;
+
   // Place of a cache tail against the window: a far tail above it (every window level follows),
   // a far tail below it (none follows), or the window rank of a tail inside it
   typedef struct packed {

@@ -35,173 +35,183 @@ module gob_topn
     gob_level_t          value;
   } level_note_t;
 
-  logic          [      BOOK_W-1:0] walk_book;
+  logic             [      BOOK_W-1:0] walk_book;
 
   // Recentering inputs
-  gob_pulled_t   [ PULL_LEVELS-1:0] rc_merge_level;
-  logic          [    OFFSET_W-1:0] rc_merge_from;
-  logic                             rc_merge_held;
-  logic          [    LOCATE_W-1:0] rc_merge_locate;
-  logic          [       SEQ_W-1:0] rc_merge_seq;
-  logic          [        TS_W-1:0] rc_merge_timestamp;
-  logic          [   WIN_POS_W-1:0] rc_wr_win_bucket;
-  logic          [   WIN_TICKS-1:0] rc_wr_bitmap;
+  gob_pulled_t      [ PULL_LEVELS-1:0] rc_merge_level;
+  logic             [    OFFSET_W-1:0] rc_merge_from;
+  logic                                rc_merge_held;
+  logic             [    LOCATE_W-1:0] rc_merge_locate;
+  logic             [       SEQ_W-1:0] rc_merge_seq;
+  logic             [        TS_W-1:0] rc_merge_timestamp;
+  logic             [   WIN_POS_W-1:0] rc_wr_win_bucket;
+  logic             [   WIN_TICKS-1:0] rc_wr_bitmap;
 
-  logic          [       SIDES-1:0] ram_re;
-  logic          [  TOPN_ROW_W-1:0] ram_rdata           [    SIDES];
-  logic          [       SIDES-1:0] ram_we;
-  logic          [      BOOK_W-1:0] ram_waddr;
-  logic          [  TOPN_ROW_W-1:0] ram_wdata;
+  logic             [       SIDES-1:0] ram_re;
+  logic             [  TOPN_ROW_W-1:0] ram_rdata           [     SIDES];
+  logic             [       SIDES-1:0] ram_we;
+  logic             [      BOOK_W-1:0] ram_waddr;
+  logic             [  TOPN_ROW_W-1:0] ram_wdata;
 
-  logic          [     PRICE_W-1:0] base_s6;
-  logic          [     PRICE_W-1:0] base_s7;
-  logic          [     PRICE_W-1:0] base_s8;
-  logic          [     PRICE_W-1:0] base_s9;
-  logic          [     PRICE_W-1:0] base_s10;
-  logic          [     PRICE_W-1:0] base_s11;
-  logic          [     PRICE_W-1:0] base_s12;
+  logic             [     PRICE_W-1:0] base_s6;
+  logic             [     PRICE_W-1:0] base_s7;
+  logic             [     PRICE_W-1:0] base_s8;
+  logic             [     PRICE_W-1:0] base_s9;
+  logic             [     PRICE_W-1:0] base_s10;
+  logic             [     PRICE_W-1:0] base_s11;
+  logic             [     PRICE_W-1:0] base_s12;
 
-  gob_topn_row_t                    rows_s7             [    SIDES];
-  gob_topn_row_t                    rows_s8             [    SIDES];
-  gob_topn_row_t                    rows_s9             [    SIDES];
-  gob_topn_row_t                    rows_s10            [    SIDES];
-  gob_topn_row_t                    rows_s11            [    SIDES];
+  gob_topn_row_t                       rows_s7             [     SIDES];
+  gob_topn_row_t                       rows_s8             [     SIDES];
+  gob_topn_row_t                       rows_s9             [     SIDES];
+  gob_topn_row_t                       rows_s10            [     SIDES];
+  gob_topn_row_t                       rows_s11            [     SIDES];
 
-  logic          [   FWD_DEPTH-1:0] written_valid;
-  logic          [      BOOK_W-1:0] written_book        [FWD_DEPTH];
-  logic          [   FWD_DEPTH-1:0] written_side;
-  logic          [   FWD_DEPTH-1:0] written_zero;
-  gob_topn_row_t                    written_row         [FWD_DEPTH];
-  logic          [    OFFSET_W-1:0] written_tail        [FWD_DEPTH];
-  logic          [    OFFSET_W-1:0] s11_tail;
-  gob_tail_pos_t                    s11_tail_pos;
-  logic          [    BUCKET_W-1:0] s11_win_next;
-  logic                             s11_in_far;
+  logic             [   FWD_DEPTH-1:0] written_valid;
+  logic             [      BOOK_W-1:0] written_book        [ FWD_DEPTH];
+  logic             [   FWD_DEPTH-1:0] written_side;
+  logic             [   FWD_DEPTH-1:0] written_zero;
+  gob_topn_row_t                       written_row         [ FWD_DEPTH];
+  logic             [    OFFSET_W-1:0] written_tail        [ FWD_DEPTH];
+  logic             [    OFFSET_W-1:0] s11_tail;
+  gob_tail_pos_t                       s11_tail_pos;
+  logic             [    BUCKET_W-1:0] s11_win_next;
+  logic                                s11_in_far;
 
-  logic          [      S6_FWD-1:0] s6_sel_next         [    SIDES];
-  logic          [      S6_FWD-1:0] s6_sel              [    SIDES];
-  logic          [   FWD_DEPTH-1:0] s11_sel_next        [    SIDES];
-  gob_topn_row_t                    ram_row             [    SIDES];
-  logic          [      USED_W-1:0] s6_used;
-  logic          [    OFFSET_W-1:0] s6_tail;
-  logic          [    BUCKET_W-1:0] s6_win;
-  logic          [     TOTAL_W-1:0] s6_total;
-  gob_tail_pos_t                    s6_tail_pos;
-  logic          [WIN_BUCKET_W-1:0] s6_rotation;
-  logic                             s6_last_older;
-  logic                             s6_s10_older;
-  logic          [      USED_W-1:0] s7_used;
-  logic          [WIN_BUCKET_W-1:0] s7_rotation;
-  logic          [      RING_W-1:0] s7_tail;
-  logic          [    BUCKET_W-1:0] s7_win;
-  logic          [     TOTAL_W-1:0] s7_total;
-  logic          [    BUCKET_W-1:0] s7_known_win;
-  logic          [     TOTAL_W-1:0] s7_known_total;
-  logic                             s7_may_place;
-  logic                             s7_last_older;
-  logic                             s7_s11_older;
-  logic                             op_s7;
-  logic          [       OLDER-1:0] s7_older;
-  logic          [       OLDER-1:0] s7_removal;
-  logic          [       OLDER-1:0] s7_adding;
-  logic          [    OFFSET_W-1:0] s7_own_offset       [    OLDER];
-  logic          [       OLDER-1:0] s7_older_refill;
-  logic          [  LVL_RROW_W-1:0] s7_older_rrow       [    OLDER];
-  logic                             s7_want;
-  logic                             s7_own_row;
-  logic          [  LVL_RROW_W-1:0] s7_want_rrow;
-  logic          [      RING_W-1:0] written_tail_rank;
-  logic          [             1:0] s7_want_source;
-  logic          [  LVL_RROW_W-1:0] s7_want_rrow_source [        2];
-  logic                             refill_req_s8;
-  logic                             refill_pred_s8;
-  logic                             merge_s7;
-  logic                             refill_merge_s8;
-  logic                             written_tail_open;
-  logic          [  LVL_RROW_W-1:0] pred_rrow_s8;
-  logic          [  LVL_RROW_W-1:0] own_rrow_s8;
-  logic                             refill_side_s8;
-  logic          [      BOOK_W-1:0] refill_book_s8;
-  logic          [  LVL_RROW_W-1:0] refill_rrow_s8;
-  logic                             refill_s9;
-  logic                             refill_s10;
-  logic                             refill_s11;
-  logic          [  LVL_RROW_W-1:0] rrow_s9;
-  logic          [  LVL_RROW_W-1:0] rrow_s10;
-  logic          [  LVL_RROW_W-1:0] rrow_s11;
-  logic          [      BOOK_W-1:0] book_s10;
-  logic                             side_s10;
-  gob_level_t                       lane_s10            [    LANES];
-  gob_level_t                       lane_s11            [    LANES];
-  level_note_t                      note                [  PATCHES];
-  level_note_t                      note_s12;
-  level_note_t                      note_s13;
+  logic             [      S6_FWD-1:0] s6_sel_next         [     SIDES];
+  logic             [      S6_FWD-1:0] s6_sel              [     SIDES];
+  logic             [   FWD_DEPTH-1:0] s11_sel_next        [     SIDES];
+  gob_topn_row_t                       ram_row             [     SIDES];
+  logic             [      USED_W-1:0] s6_used;
+  logic             [    OFFSET_W-1:0] s6_tail;
+  logic             [    BUCKET_W-1:0] s6_win;
+  logic             [     TOTAL_W-1:0] s6_total;
+  gob_tail_pos_t                       s6_tail_pos;
+  logic             [WIN_BUCKET_W-1:0] s6_rotation;
+  logic                                s6_last_older;
+  logic                                s6_s10_older;
+  logic             [      USED_W-1:0] s7_used;
+  logic             [WIN_BUCKET_W-1:0] s7_rotation;
+  logic             [      RING_W-1:0] s7_tail;
+  logic             [    BUCKET_W-1:0] s7_win;
+  logic             [     TOTAL_W-1:0] s7_total;
+  logic             [    BUCKET_W-1:0] s7_known_win;
+  logic             [     TOTAL_W-1:0] s7_known_total;
+  logic                                s7_may_place;
+  logic                                s7_last_older;
+  logic                                s7_s11_older;
+  logic                                op_s7;
+  logic             [       OLDER-1:0] s7_older;
+  logic             [       OLDER-1:0] s7_removal;
+  logic             [       OLDER-1:0] s7_adding;
+  logic             [    OFFSET_W-1:0] s7_own_offset       [     OLDER];
+  logic             [       OLDER-1:0] s7_older_refill;
+  logic             [  LVL_RROW_W-1:0] s7_older_rrow       [     OLDER];
+  logic                                s7_want;
+  logic                                s7_own_row;
+  logic             [  LVL_RROW_W-1:0] s7_want_rrow;
+  logic             [      RING_W-1:0] written_tail_rank;
+  logic             [             1:0] s7_want_source;
+  logic             [  LVL_RROW_W-1:0] s7_want_rrow_source [         2];
+  logic                                refill_req_s8;
+  logic                                refill_pred_s8;
+  logic                                merge_s7;
+  logic                                refill_merge_s8;
+  logic                                written_tail_open;
+  logic             [  LVL_RROW_W-1:0] pred_rrow_s8;
+  logic             [  LVL_RROW_W-1:0] own_rrow_s8;
+  logic                                refill_side_s8;
+  logic             [      BOOK_W-1:0] refill_book_s8;
+  logic             [  LVL_RROW_W-1:0] refill_rrow_s8;
+  logic                                refill_s9;
+  logic                                refill_s10;
+  logic                                refill_s11;
+  logic             [  LVL_RROW_W-1:0] rrow_s9;
+  logic             [  LVL_RROW_W-1:0] rrow_s10;
+  logic             [  LVL_RROW_W-1:0] rrow_s11;
+  logic             [      BOOK_W-1:0] book_s10;
+  logic                                side_s10;
+  gob_level_t                          lane_s10            [     LANES];
+  gob_level_t                          lane_s11            [     LANES];
+  level_note_t                         note                [   PATCHES];
+  level_note_t                         note_s12;
+  level_note_t                         note_s13;
 
-  logic                             op_s11;
-  logic          [       SIDES-1:0] s11_last;
-  gob_topn_row_t                    op_row_s11;
-  gob_tail_pos_t                    op_tail_pos_s11;
-  logic          [  TOPN_CACHE-1:0] op_live_s11;
-  logic          [    OFFSET_W-1:0] op_tail_s11;
-  logic          [  TOPN_CACHE-1:0] s11_live;
-  logic          [    OFFSET_W-1:0] s10_tail;
-  logic          [    BUCKET_W-1:0] s10_win;
-  logic          [    BUCKET_W-1:0] s10_pick_win;
-  logic          [WIN_BUCKET_W-1:0] s10_rotation;
-  gob_tail_pos_t                    op_pos_s11;
-  gob_tail_pos_t                    op_place_pos_s11;
-  logic          [      RING_W-1:0] lane_rank_s11       [    LANES];
-  logic          [       LANES-1:0] own_lane_s11;
-  gob_topn_row_t                    s11_op_row;
-  gob_topn_row_t                    s11_row             [    SIDES];
-  gob_topn_row_t                    s11_next;
-  logic                             s11_set;
-  logic                             s11_clear;
-  logic                             eng_s11;
-  logic                             zero_s11;
-  logic                             row_s11_op;
-  logic                             merge_s11;
-  logic          [WIN_BUCKET_W-1:0] s11_rotation;
+  logic                                op_s11;
+  logic             [       SIDES-1:0] s11_last;
+  gob_topn_row_t                       op_row_s11;
+  gob_tail_pos_t                       op_tail_pos_s11;
+  logic             [  TOPN_CACHE-1:0] op_live_s11;
+  logic             [    OFFSET_W-1:0] op_tail_s11;
+  logic             [  TOPN_CACHE-1:0] s11_live;
+  logic             [    OFFSET_W-1:0] s10_tail;
+  logic             [    BUCKET_W-1:0] s10_win;
+  logic             [    BUCKET_W-1:0] s10_pick_win;
+  logic             [WIN_BUCKET_W-1:0] s10_rotation;
+  gob_tail_pos_t                       op_pos_s11;
+  gob_tail_pos_t                       op_place_pos_s11;
+  logic             [      RING_W-1:0] lane_rank_s11       [     LANES];
+  logic             [       LANES-1:0] own_lane_s11;
+  gob_topn_row_t                       s11_op_row;
+  gob_topn_row_t                       s11_row             [     SIDES];
+  gob_topn_row_t                       s11_next;
+  logic                                s11_set;
+  logic                                s11_clear;
+  logic                                eng_s11;
+  logic                                zero_s11;
+  logic                                row_s11_op;
+  logic                                merge_s11;
+  logic             [WIN_BUCKET_W-1:0] s11_rotation;
 
-  logic                             op_s12;
-  logic                             row_s12;
-  logic                             we_s12;
-  logic                             zero_s12;
-  logic                             merge_s12;
-  logic                             held_s12;
-  logic          [    LOCATE_W-1:0] merge_locate_s12;
-  logic          [       SEQ_W-1:0] merge_seq_s12;
-  logic          [        TS_W-1:0] merge_timestamp_s12;
-  logic          [      BOOK_W-1:0] book_s12;
-  logic                             side_s12;
-  logic          [    BUCKET_W-1:0] pre_win_s12;
-  logic          [     TOTAL_W-1:0] pre_far_s12;
-  logic                             pre_best_valid_s12;
-  logic          [    OFFSET_W-1:0] pre_best_s12;
-  gob_topn_row_t                    row_built_s12;
-  gob_topn_row_t                    row_out_s12;
-  logic                             own_last_s12;
-  logic                             owed_last;
-  logic                             owed_s12;
-  logic                             owed_next;
-  gob_tail_pos_t                    tail_pos_s12;
-  gob_topn_row_t                    fwd_row             [FWD_DEPTH];
-  logic          [     TOTAL_W-1:0] window_levels_s12;
-  logic          [     TOTAL_W-1:0] kept_total_s12      [    SIDES];
-  logic          [    OFFSET_W-1:0] kept_tail_s12       [    SIDES];
-  gob_shown_t                       pre_s12;
-  gob_shown_t                       kept_s12            [    SIDES];
-  gob_shown_t                       post_s12            [    SIDES];
-  logic                             changed;
-  logic          [             1:0] change_mask;
-  logic          [             1:0] publish_pre;
-  logic          [             1:0] publish_mask;
-  logic          [             1:0] hold_mask;
-  logic          [      USED_W-1:0] kept_used_s12       [    SIDES];
-  logic          [             1:0] replace_mask;
-  logic                             slot_s12;
-  logic                             replace_first;
-  logic                             replace_second;
+  logic                                op_s12;
+  logic                                row_s12;
+  logic                                we_s12;
+  logic                                zero_s12;
+  logic                                merge_s12;
+  logic                                held_s12;
+  logic             [    LOCATE_W-1:0] merge_locate_s12;
+  logic             [       SEQ_W-1:0] merge_seq_s12;
+  logic             [        TS_W-1:0] merge_timestamp_s12;
+  logic             [      BOOK_W-1:0] book_s12;
+  logic                                side_s12;
+  logic             [    BUCKET_W-1:0] pre_win_s12;
+  logic             [     TOTAL_W-1:0] pre_far_s12;
+  logic                                pre_best_valid_s12;
+  logic             [    OFFSET_W-1:0] pre_best_s12;
+  gob_topn_row_t                       row_built_s12;
+  logic                                find_s11;
+  logic                                flush_s11;
+  gob_cache_entry_t                    held_next_entry     [TOPN_CACHE];
+  logic             [      RING_W-1:0] held_next_rank      [TOPN_CACHE];
+  logic             [      USED_W-1:0] held_next_count;
+  logic                                fill_s12;
+  gob_topn_row_t                       row_filled_s12;
+  gob_tail_pos_t                       tail_pos_filled_s12;
+  logic             [    OFFSET_W-1:0] tail_filled_s12;
+  logic             [    OFFSET_W-1:0] fwd_tail            [ FWD_DEPTH];
+  gob_topn_row_t                       row_out_s12;
+  logic                                own_last_s12;
+  logic                                owed_last;
+  logic                                owed_s12;
+  logic                                owed_next;
+  gob_tail_pos_t                       tail_pos_s12;
+  gob_topn_row_t                       fwd_row             [ FWD_DEPTH];
+  logic             [     TOTAL_W-1:0] window_levels_s12;
+  logic             [     TOTAL_W-1:0] kept_total_s12      [     SIDES];
+  logic             [    OFFSET_W-1:0] kept_tail_s12       [     SIDES];
+  gob_shown_t                          pre_s12;
+  gob_shown_t                          kept_s12            [     SIDES];
+  gob_shown_t                          post_s12            [     SIDES];
+  logic                                changed;
+  logic             [             1:0] change_mask;
+  logic             [             1:0] publish_pre;
+  logic             [             1:0] publish_mask;
+  logic             [             1:0] hold_mask;
+  logic             [      USED_W-1:0] kept_used_s12       [     SIDES];
+  logic             [             1:0] replace_mask;
+  logic                                slot_s12;
+  logic                                replace_first;
+  logic                                replace_second;
 
   // Walk both sides to zero after reset
   always_ff @(posedge clk) begin
@@ -322,7 +332,7 @@ module gob_topn
         s6_used  = fwd_row[age-1].cache.used;
         s6_win   = fwd_row[age-1].win_bucket;
         s6_total = fwd_row[age-1].total;
-        s6_tail  = written_tail[age-1];
+        s6_tail  = fwd_tail[age-1];
       end
     end
   end
@@ -522,7 +532,7 @@ module gob_topn
     end
     for (int age = FWD_DEPTH - 1; age >= 1; age--) begin
       if (s11_sel_next[slot_side(pipe.s[10])][age]) begin
-        s10_tail = written_tail[age-1];
+        s10_tail = fwd_tail[age-1];
         s10_win  = fwd_row[age-1].win_bucket;
       end
     end
@@ -693,6 +703,38 @@ module gob_topn
       .tail_pos_next(s11_tail_pos)
   );
 
+  // Keep the refill rows of the last slots, and find the levels past the tail that they show.
+  // This runs beside the S11 loop from its registered inputs, and S12 appends the result.
+  assign find_s11 = (op_s11 || merge_s11) && !zero_s11 && !(FAR_LEVELS && s11_op_row.total == '0);
+  assign flush_s11 = pipe.s[11].valid && pipe.s[11].kind == SLOT_ENGINE
+                  && !pipe.s[11].eng.pull_merge;
+
+  gob_topn_held u_held (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .refill_valid (refill_s11 && (op_s11 || merge_s11)),
+      .book         (slot_book(pipe.s[11])),
+      .side         (slot_side(pipe.s[11])),
+      .refill_rrow  (rrow_s11),
+      .refill_lane  (lane_s11),
+      .write_valid  (note[2].valid),
+      .write_offset (pipe.s[11].offset),
+      .write_value  (level.new_level),
+      .flush        (flush_s11),
+      .flush_book   (slot_book(pipe.s[11])),
+      .find         (find_s11),
+      .win_bucket   (s11_op_row.win_bucket),
+      .tail_valid   (op_live_s11[0]),
+      .tail_pos     (op_tail_pos_s11),
+      .pre_rank_bits(bm.s11_pre_rank_bits),
+      .own_rank     (op_pos_s11.rank),
+      .own_set      (s11_set),
+      .own_clear    (s11_clear),
+      .next_entry   (held_next_entry),
+      .next_rank    (held_next_rank),
+      .next_count   (held_next_count)
+  );
+
   // Keep the rows written ahead of the RAM. An engine's window write enters the record at age 1,
   // once S12 has written it. A zeroing slot writes both sides, so it stands for both, and the
   // S11 loop zeroes its row at once.
@@ -716,7 +758,7 @@ module gob_topn
     written_book[1] <= written_book[0];
     written_side[1] <= written_side[0];
     written_row[1]  <= row_out_s12;
-    written_tail[1] <= written_tail[0];
+    written_tail[1] <= tail_filled_s12;
     for (int unsigned age = 2; age < FWD_DEPTH; age++) begin
       written_book[age] <= written_book[age-1];
       written_side[age] <= written_side[age-1];
@@ -727,9 +769,11 @@ module gob_topn
 
   // Rows written ahead of the RAM, the newest as S12 writes it
   always_comb begin
-    fwd_row[0] = row_out_s12;
+    fwd_row[0]  = row_out_s12;
+    fwd_tail[0] = tail_filled_s12;
     for (int unsigned age = 1; age < FWD_DEPTH; age++) begin
-      fwd_row[age] = written_row[age];
+      fwd_row[age]  = written_row[age];
+      fwd_tail[age] = written_tail[age];
     end
   end
 
@@ -808,6 +852,22 @@ module gob_topn
     end
   end
 
+  // Fill the cache behind its tail from the levels that the held rows show next
+  assign fill_s12 = (op_s12 || merge_s12) && !we_s12 && !zero_s12;
+
+  gob_topn_fill u_fill (
+      .enable         (fill_s12),
+      .row            (row_built_s12),
+      .tail           (written_tail[0]),
+      .tail_pos       (tail_pos_s12),
+      .next_entry     (held_next_entry),
+      .next_rank      (held_next_rank),
+      .next_count     (held_next_count),
+      .row_filled     (row_filled_s12),
+      .tail_filled    (tail_filled_s12),
+      .tail_pos_filled(tail_pos_filled_s12)
+  );
+
   // Keep a held view owed until its side is published. The S11 loop passes the bit through, so
   // a slot right behind the last writer of its side takes the bit that S12 gave that writer.
   always_ff @(posedge clk) begin
@@ -836,7 +896,7 @@ module gob_topn
   end
 
   always_comb begin
-    row_out_s12      = row_built_s12;
+    row_out_s12      = row_filled_s12;
     row_out_s12.owed = owed_next;
   end
 
@@ -848,7 +908,7 @@ module gob_topn
   always_comb begin
     for (int unsigned side = 0; side < SIDES; side++) begin
       post_s12[side] = ((op_s12 || merge_s12) && side_s12 == 1'(side)) ?
-          shown_of(row_built_s12.cache, USED_W'(TOPN_LEVELS)) : kept_s12[side];
+          shown_of(row_filled_s12.cache, USED_W'(TOPN_LEVELS)) : kept_s12[side];
     end
   end
 
@@ -933,10 +993,10 @@ module gob_topn
       .far_levels      (row_built_s12.far_levels),
       .far_above       (row_built_s12.far_above),
       .owed            (owed_s12),
-      .cache           (row_built_s12.cache),
+      .cache           (row_filled_s12.cache),
       .post_buckets    (bm.s12_post_buckets),
       .rank_bits       (bm.s12_rank_bits),
-      .tail_pos        (tail_pos_s12),
+      .tail_pos        (tail_pos_filled_s12),
       .shown_used      (post_s12[side_s12].used),
       .kept_used       (kept_used_s12),
       .kept_total      (kept_total_s12),
