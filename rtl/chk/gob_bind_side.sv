@@ -35,5 +35,12 @@ bind gob_topn gob_side_chk #(
     .publish_side    (side_s12),
     .publish_total   (row_built_s12.total),
     .kept_total      (kept_total_s12),
-    .shown_used      ('{post_s12[0].used, post_s12[1].used})
+    .shown_used      ('{post_s12[0].used, post_s12[1].used}),
+    .fill_op         (fill_s12),
+    .fill_level_op   (op_s12),
+    .fill_side       (side_s12),
+    .fill_before_used(row_built_s12.cache.used),
+    .fill_row        (row_filled_s12),
+    .fill_tail_pos   (tail_pos_filled_s12),
+    .fill_rank_bits  (bm.s12_rank_bits)
 );

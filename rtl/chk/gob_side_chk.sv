@@ -38,10 +38,19 @@ module gob_side_chk
     input logic                           publish_side,
     input logic          [   TOTAL_W-1:0] publish_total,
     input logic          [   TOTAL_W-1:0] kept_total      [2],
-    input logic          [    USED_W-1:0] shown_used      [2]
+    input logic          [    USED_W-1:0] shown_used      [2],
+    input logic                           fill_op,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                           fill_level_op,
+    input logic                           fill_side,
+    input logic          [    USED_W-1:0] fill_before_used,
+    input gob_topn_row_t                  fill_row,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input gob_tail_pos_t                  fill_tail_pos,
+    input logic          [ WIN_TICKS-1:0] fill_rank_bits
 );
 
-  logic [OFFSET_W-1:0] entry_key        [TOPN_CACHE];
+  logic [OFFSET_W-1:0] entry_key          [TOPN_CACHE];
   logic                sorted;
   logic                marked;
   logic [ TOTAL_W-1:0] occupied;
@@ -51,9 +60,16 @@ module gob_side_chk
   logic                window_past_tail;
   logic                far_short;
   logic [OFFSET_W-1:0] row_tail;
-  logic [ TOTAL_W-1:0] side_total       [         2];
-  logic [ TOTAL_W-1:0] side_needed      [         2];
+  logic [ TOTAL_W-1:0] side_total         [         2];
+  logic [ TOTAL_W-1:0] side_needed        [         2];
   logic [         1:0] side_short;
+  logic                fill_sorted;
+  logic                fill_marked;
+  logic [ TOTAL_W-1:0] fill_window_cached;
+  logic [ TOTAL_W-1:0] fill_window_ahead;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ TOTAL_W-1:0] fill_needed;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Keys and window ranks of the cached levels after the slot
   always_comb begin
@@ -103,6 +119,41 @@ module gob_side_chk
                                                             : row_next.total;
     far_short = row_next.far_levels != '0
              && (!window_past_tail || (row_next.cache.used != '0 && tail_pos_next.above));
+  end
+
+  // The same for the cache after the S12 fill
+  always_comb begin
+    fill_sorted        = 1'b1;
+    fill_marked        = 1'b1;
+    fill_window_cached = '0;
+    fill_window_ahead  = '0;
+    for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
+      if (USED_W'(k) < fill_row.cache.used) begin
+        if (in_window(fill_row.cache.entry[k].offset, fill_row.win_bucket)) begin
+          fill_window_cached = fill_window_cached + 1'b1;
+          fill_marked = fill_marked && fill_rank_bits[rank_of_ring(
+            fill_row.cache.entry[k].offset[RING_W-1:0],
+            fill_row.win_bucket[WIN_BUCKET_W-1:0],
+            fill_side
+          )];
+        end
+        if (k > 0 && key_of(
+                fill_row.cache.entry[k].offset, fill_side
+            ) <= key_of(
+                fill_row.cache.entry[k-1].offset, fill_side
+            )) begin
+          fill_sorted = 1'b0;
+        end
+      end
+    end
+    for (int unsigned rank = 0; rank < WIN_TICKS; rank++) begin
+      if (fill_rank_bits[rank] && fill_row.cache.used != '0 && !past_tail(
+              RING_W'(rank), fill_tail_pos
+          )) begin
+        fill_window_ahead = fill_window_ahead + 1'b1;
+      end
+    end
+    fill_needed = (fill_row.total > TOTAL_W'(TOPN_LEVELS)) ? TOTAL_W'(TOPN_LEVELS) : fill_row.total;
   end
 
   // End the walk once and keep slots out of it
@@ -214,8 +265,20 @@ module gob_side_chk
   end else begin : g_short_none
     a_refill_full :
     assert property (@(posedge clk) disable iff (!rst_n)
-      op |-> TOTAL_W'(row_next.cache.used) >= shown_needed);
+      fill_level_op |-> TOTAL_W'(fill_row.cache.used) >= fill_needed);
   end
+
+  // The fill appends the next levels of the side in order and keeps the tail known
+  a_fill_best :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_op |-> fill_sorted && fill_marked && fill_window_ahead == fill_window_cached
+             && TOTAL_W'(fill_row.cache.used) <= fill_row.total);
+  a_fill_tail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_op && fill_row.cache.used != '0
+    |-> fill_tail_pos == pos_of(
+      fill_row.cache.entry[fill_row.cache.used-1'b1].offset, fill_row.win_bucket, fill_side
+  ));
 
   // The level store serves every refill row in the cycle it is asked for
   a_refill_granted :
@@ -252,6 +315,9 @@ module gob_side_chk
   c_view_short :
   cover property (@(posedge clk) disable iff (!rst_n)
     op && TOTAL_W'(row_next.cache.used) < shown_needed);
+  c_fill_appends :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    fill_op && fill_row.cache.used > fill_before_used);
   c_far_short :
   cover property (@(posedge clk) disable iff (!rst_n) op && far_short);
 
