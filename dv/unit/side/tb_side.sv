@@ -163,6 +163,7 @@ module tb_side;
   int unsigned                 holds;
   int unsigned                 far_slots;
   int unsigned                 state_reads;
+  int                          hold_free_book;
 
   // Clock and watchdog
   initial begin
@@ -218,6 +219,16 @@ module tb_side;
   function automatic logic in_window_of(input int side, input int book_id, input int offset);
     return offset >= window[side][book_id] * int'(BUCKET_TICKS)
         && offset < window[side][book_id] * int'(BUCKET_TICKS) + int'(WIN_TICKS);
+  endfunction
+
+  // Every level of a side inside its window
+  function automatic logic all_in_window(input int side, input int book_id);
+    foreach (store[side][book_id][offset]) begin
+      if (!in_window_of(side, book_id, offset)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
   endfunction
 
   // Offset held at a ring position of a side's window
@@ -930,6 +941,10 @@ module tb_side;
       int side;
       side = int'(rc_bus.pull_side);
       holds++;
+      if (book_id == hold_free_book && all_in_window(side, book_id)) begin
+        report($sformatf(
+               "book %0d side %0d: view held with every level in the window", book_id, side));
+      end
       if (rc_bus.pull_req !== 1'b1 || int'(rc_bus.pull_book) != book_id
           || store[side][book_id].size() == 0
           || (!entry.mask[side] && !owed[side][book_id] && !(merge && entry.held))) begin
@@ -1479,6 +1494,104 @@ module tb_side;
       end
       scenario("seven adds deep, then five removals of the best");
     end
+
+    // Sparse sides whose next levels sit in different refill rows, drained at the top back to
+    // back and refilled behind the tail. Every level stays in the window, so no view may wait.
+    sparse_refill_scenarios((NUM_BOOKS > 13) ? 13 : 2);
+  endtask
+
+  // Remove every level of a book. At the formal size other scenarios' books alias onto it, so
+  // the plan is taken from the retired levels first.
+  task automatic drain_book(input int book_id);
+    run_queue();
+    for (int side = 0; side < 2; side++) begin
+      planned[side][book_id] = store[side][book_id];
+      while (planned_levels(
+          book_id, 1'(side)
+      ) != 0) begin
+        push_remove(book_id, 1'(side), planned_level(book_id, 1'(side), 0));
+      end
+    end
+    scenario("drain book");
+  endtask
+
+  // Fill both sides at a spacing from the ends of a window at the book's base, the best bid in
+  // bucket 2 and the best ask in bucket 1 so that a placed window is the same
+  task automatic fill_sparse(input int book_id, input int spacing);
+    int best_bid;
+    best_bid = 3 * int'(BUCKET_TICKS) - 1;
+    fill_side(book_id, SIDE_BID, best_bid, -spacing, best_bid / spacing + 1);
+    fill_side(book_id, SIDE_ASK, int'(BUCKET_TICKS), spacing,
+              (int'(WIN_TICKS) - int'(BUCKET_TICKS) - 1) / spacing + 1);
+    scenario($sformatf("fill sparse every %0d ticks", spacing));
+  endtask
+
+  // New level behind the cache tail of a side, in a free tick between its 7th (or last) and 12th
+  // levels
+  function automatic int behind_tail(input int book_id, input logic side);
+    int near;
+    int deep;
+    int offset;
+    near = planned_level(
+        book_id, side, (planned_levels(book_id, side) > 7) ? 6 : planned_levels(book_id, side) - 1);
+    deep = planned_level(book_id, side, 11);
+    if (near < 0) begin
+      return -1;
+    end
+    if (deep < 0) begin
+      deep = (side == SIDE_ASK) ? int'(WIN_TICKS) - 1 : 0;
+    end
+    for (int attempt = 0; attempt < 8; attempt++) begin
+      offset = (side == SIDE_ASK) ? $urandom_range(deep, near) : $urandom_range(near, deep);
+      if (!planned[side][book_id].exists(offset)) begin
+        return offset;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic sparse_refill_scenarios(input int book_id);
+    int spacings[$];
+    if (WIN_TICKS >= 256) begin
+      spacings = '{LVL_PER_ROW + 1, LVL_PER_ROW};
+    end else begin
+      spacings = '{LVL_PER_ROW / 4 + 1};
+    end
+    foreach (spacings[index]) begin
+      hold_free_book = -1;
+      drain_book(book_id);
+      fill_sparse(book_id, spacings[index]);
+      hold_free_book = book_id;
+      for (int side = 0; side < 2; side++) begin
+        for (int k = 0; k < 5; k++) begin
+          push_remove(book_id, 1'(side), planned_level(book_id, 1'(side), 0));
+        end
+      end
+      scenario("five sparse removals of the best");
+      for (int run = 0; run < 100; run++) begin
+        logic side;
+        int   offset;
+        side = 1'($urandom_range(1));
+        repeat ($urandom_range(
+            6, 2
+        )) begin
+          if ($urandom_range(2) != 0 && planned_levels(book_id, side) > 6) begin
+            push_remove(book_id, side, planned_level(book_id, side, 0));
+          end else begin
+            offset = behind_tail(book_id, side);
+            if (offset < 0 && planned_levels(book_id, side) != 0) begin
+              offset = planned_level(book_id, side, 0) +
+                  ((side == SIDE_ASK) ? -spacings[index] : spacings[index]);
+            end
+            if (offset >= 0 && offset < int'(WIN_TICKS)) begin
+              push_add(book_id, side, offset, $urandom_range(90, 1));
+            end
+          end
+        end
+      end
+      scenario("sparse removals mixed with adds behind the tail");
+    end
+    hold_free_book = -1;
   endtask
 
   // Far levels, window placement, recentering and pulls
@@ -1646,6 +1759,7 @@ module tb_side;
     holds                 = 0;
     far_slots             = 0;
     state_reads           = 0;
+    hold_free_book        = -1;
     refill_row_d1         = '0;
     refill_row_d2         = '0;
     replace_pending_valid = 1'b0;
