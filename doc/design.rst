@@ -196,10 +196,11 @@ A beat handshaken in cycle ``t`` is in stage ``n`` in cycle ``t + n``.
      - level
    * - S11
      - Level written. Side loop with the bitmap bit, one cache insert,
-       remove or update, and the append of the patched refill levels.
+       remove or update, and the append of the slot's own refill row. Beside
+       it, the next levels past the tail found in the held refill rows.
      - level, side
    * - S12
-     - Change detection. Bitmap and top-N rows written back. Recenter
+     - Cache filled from the held refill rows. Change detection. Bitmap and top-N rows written back. Recenter
        triggers and far pulls raised. Views out on ``gob_view_if``. State marks applied. LEVEL_OVERFLOW queued. Dirty bit, FIFO or direct
        path. Publish store written.
      - side, snap, csr, conflate
@@ -1054,9 +1055,13 @@ Refill
 
 Every slot reads one refill row on the level store's second port. The refill
 search runs at S6 and S7 from registered state, and the request is a
-register at S8. The row is the next non-empty row past the rows already
-requested by older slots of the same book side, predicted from up to five
-of those slots while they are in flight. With far levels, a slot that
+register at S8. The row is chosen by levels. It holds the (n+1)-th occupied
+level past the cache tail that the search sees, where n counts the older
+slots of the same book side in flight that remove a cached level and read
+the row of the level they need. A new level of an older slot behind the tail
+and ahead of that level takes its place, and an insert ahead of the tail of a
+full cache moves it back by one. Slots that remove no cached level do not
+move the chain. With far levels, a slot that
 creates a window level and finds nothing else to read takes its own row,
 chosen at S8 so that the prediction's path is left as it was. Back-to-back removals at
 the top therefore read successive rows. The row is patched at S10 with the
@@ -1080,17 +1085,60 @@ the same cycle, so a slot right behind the writer of its side searches that
 row again at S7. The prediction places the rows of the older slots in the
 running level counts of the search and follows the next level one-hot.
 
-The refill row is a prediction, and one row can hold fewer levels than a
-slot needs, for example after a recenter has placed window levels behind a
-short cache. Such a view is held and filled by pull slots, as described
-under `Recentering and far pulls`_. The side testbench runs the dense-book
-cases of five removals of the best, with and without seven earlier ADDs deep
-in the book, and they publish five levels every time without a hold. The
-side checker asserts that every published view shows
-``min(TOPN_LEVELS, levels of the side)`` levels (``a_view_full``), and that a
-slot that leaves its view short raises ``pull_req`` (``a_short_pulls``). In
-the no-far build no view is held, and every level operation must leave the
-cache full enough to publish (``a_refill_full``).
+Held refill rows
+^^^^^^^^^^^^^^^^
+
+The side stage keeps the refill rows read by the last four slots, each
+tagged with its book, side and ring row. The slot in S11 patches every
+held row with its own window level write, as the refill row itself is
+patched at S10, so a held row always shows the current levels of its ticks.
+A slot therefore sees its own refill row and the rows of those of the four
+slots ahead of it that belong to its book side. Any other engine slot
+than a pull merge drops the held rows of its book, because it can move the
+window or rewrite level rows.
+
+Beside the S11 loop, and only from the registers that the loop starts from,
+the side stage finds the next levels of the side in these rows. It takes the
+bitmap before the operation with the slot's own bit patched in, marks the
+ranks past the tail that the loop starts from, and stops at the first
+occupied level-store row past the tail that no held row covers, because a
+level it cannot see lies there. The levels before that row are placed in rank
+order, up to eight, and registered for S12 with their ranks. The search is
+left out for a zeroing slot and for a slot that places the window of an empty
+side.
+
+At S12 the slot appends the found levels that follow the tail left by its
+own loop, until the cache holds eight. Levels at or ahead of that tail, which
+the loop has already taken from the slot's own row, are skipped. The fill
+applies behind a window tail, and behind a cache that is empty or ends above
+the window only while every far level above the window is cached. Nothing is
+appended behind a tail below the window. The filled row is what S12 writes
+back, publishes and passes to the pull logic, and the slots two or more
+behind take it from the record of written rows.
+
+The slot right behind starts its loop from the row before the fill, because
+the fill ends too late in the cycle for the loop. Its own fill finds the same
+levels again, because it holds the same rows except the oldest, and its own.
+In a long run of
+slots on one side the loop result alone can therefore run short while the
+published views stay full, as long as the missing levels lie in the held
+rows.
+
+The refill row is still a prediction, and the held rows cover only what the
+slot and the four slots ahead of it read. A slot that needs levels from other
+rows, most often after a recenter has placed window levels behind a short
+cache, holds its view until pull slots have appended them, as described under
+`Recentering and far pulls`_. The side testbench runs the dense-book cases
+of five removals of the best, with and without seven earlier ADDs deep in the
+book, and sparse sides with one level every 16 or 17 ticks, drained at the
+top and refilled behind the tail. None of these holds a view. The side
+checker asserts that every published view shows
+``min(TOPN_LEVELS, levels of the side)`` levels (``a_view_full``), that a
+slot that leaves its view short raises ``pull_req`` (``a_short_pulls``), and
+that the filled cache holds the next levels of the side in order
+(``a_fill_best``). In the no-far build no view is held, and every level
+operation must leave the filled cache full enough to publish
+(``a_refill_full``).
 
 Level store rows are addressed ring row first (``{ring row, book}``), so
 two rows of one book side always sit in different sub-banks and the second
@@ -1718,8 +1766,10 @@ rules below keep every path inside one cycle.
 * Hash functions end in XOR folds of the order ID and locate. There is no multiplier
   and no divide anywhere.
 * The only loop on per book-side state is the S11 side loop, which holds
-  one bitmap bit, one cache insert, remove or update, the refill append,
-  the window placement and the merge of a far pull. The refill search sits
+  one bitmap bit, one cache insert, remove or update, the append of the
+  slot's own refill row, the window placement and the merge of a far pull.
+  The search of the held refill rows runs beside it from its registered
+  inputs, and the fill from them sits at S12. The refill search sits
   at S6 and S7 outside the loop, and triggers, pulls and held views are
   decided at S12 from registered state.
 * The level read-modify-write in S10 applies one saturating 32-bit add or

@@ -46,13 +46,14 @@ Targets
 Weaknesses
 ----------
 
-- The refill row is not chosen by levels. Each slot predicts one row at S7 from the next levels
-  past the cache tail that its searches see and the older slots of its side in flight, and
-  appends from that row only. Back-to-back removals of the best read successive rows, so the
-  dense-book cases of five
-  removals (``case_rc_dense_drain``, ``case_refill_dense_chain``) publish five levels, but a slot
-  that needs levels from more than one row, most often after a recenter has moved far levels
-  behind a short cache into the window, holds its view until pull slots have appended them.
+- Each slot reads one refill row and fills its cache at S12 from that row and from the refill
+  rows of the four slots ahead of it that belong to its book side. Back-to-back removals of the best in dense and sparse books
+  publish five levels (``case_rc_dense_drain``, ``case_refill_dense_chain`` and the side
+  testbench), but a slot that needs levels from a row that none of those slots read, most often
+  after a recenter has moved far levels behind a short cache into the window, holds its view
+  until pull slots have appended them. The slot right behind a writer of its side starts its
+  loop from the row before the fill, so in a long run on one side the cached levels beyond the
+  published five can stay short.
 - A CLEAR beyond the epoch budget can wait up to two pass boundaries of the sweepers, about 20,000
   cycles at full size in the random rebuild test, with its snapshot events in the park queue. A
   fifth CLEAR that finds every queue held by such a wait keeps the input stopped as long.
