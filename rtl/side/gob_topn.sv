@@ -718,7 +718,7 @@ module gob_topn
       .refill_rrow  (rrow_s11),
       .refill_lane  (lane_s11),
       .write_valid  (note[2].valid),
-      .write_offset (pipe.s[11].offset),
+      .write_ring   (pipe.s[11].offset[RING_W-1:0]),
       .write_value  (level.new_level),
       .flush        (flush_s11),
       .flush_book   (slot_book(pipe.s[11])),

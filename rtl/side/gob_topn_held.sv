@@ -12,9 +12,7 @@ module gob_topn_held
     input  logic             [LVL_RROW_W-1:0] refill_rrow,
     input  gob_level_t                        refill_lane  [LVL_PER_ROW],
     input  logic                              write_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic             [  OFFSET_W-1:0] write_offset,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic             [    RING_W-1:0] write_ring,
     input  gob_level_t                        write_value,
     input  logic                              flush,
     input  logic             [    BOOK_W-1:0] flush_book,
@@ -67,10 +65,11 @@ module gob_topn_held
 
   // Patch a row with the level that the S11 slot writes
   function automatic gob_level_t patched(
-      input gob_level_t lane, input logic [BOOK_W-1:0] row_book, input logic row_side,
-      input logic [LVL_RROW_W-1:0] row_rrow, input logic [LVL_SLOT_W-1:0] lane_index,
-      input logic valid, input logic [RING_W-1:0] ring, input gob_level_t value);
-    if (valid && row_book == book && row_side == side && ring == {row_rrow, lane_index}) begin
+      input gob_level_t lane, input held_tag_t tag, input logic [LVL_SLOT_W-1:0] lane_index,
+      input logic valid, input logic [BOOK_W-1:0] write_book, input logic write_side,
+      input logic [RING_W-1:0] ring, input gob_level_t value);
+    if (valid && tag.valid && tag.book == write_book && tag.side == write_side
+        && ring == {tag.rrow, lane_index}) begin
       return value;
     end
     return lane;
@@ -94,12 +93,12 @@ module gob_topn_held
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         cand_lane[row][lane] = patched(
           cand_lane[row][lane],
-          cand_tag[row].book,
-          cand_tag[row].side,
-          cand_tag[row].rrow,
+          cand_tag[row],
           LVL_SLOT_W'(lane),
           write_valid,
-          write_offset[RING_W-1:0],
+          book,
+          side,
+          write_ring,
           write_value
         );
       end
