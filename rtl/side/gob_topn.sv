@@ -312,7 +312,9 @@ module gob_topn
     end
   end
 
-  // S6: take the newest written row of the slot's side
+  // S6: take the newest written row of the slot's side. The row in S12 is taken before its fill,
+  // which would otherwise lead the S6 search, so the search may start from a shorter cache.
+  // The S11 loop of the slot still starts from the filled row.
   for (genvar side = 0; side < SIDES; side++) begin : g_ram_row
     assign ram_row[side] = ram_rdata[side];
   end
@@ -327,13 +329,19 @@ module gob_topn
         s6_tail = ram_row[slot_side(pipe.s[6])].cache.entry[k].offset;
       end
     end
-    for (int age = S6_FWD - 1; age >= 1; age--) begin
+    for (int age = S6_FWD - 1; age >= 2; age--) begin
       if (s6_sel[slot_side(pipe.s[6])][age]) begin
         s6_used  = fwd_row[age-1].cache.used;
         s6_win   = fwd_row[age-1].win_bucket;
         s6_total = fwd_row[age-1].total;
         s6_tail  = fwd_tail[age-1];
       end
+    end
+    if (s6_sel[slot_side(pipe.s[6])][1]) begin
+      s6_used  = row_built_s12.cache.used;
+      s6_win   = row_built_s12.win_bucket;
+      s6_total = row_built_s12.total;
+      s6_tail  = written_tail[0];
     end
   end
 
