@@ -1122,7 +1122,10 @@ levels again, because it holds the same rows except the oldest, and its own.
 In a long run of
 slots on one side the loop result alone can therefore run short while the
 published views stay full, as long as the missing levels lie in the held
-rows.
+rows. The S6 search of the slot six behind also takes the S12 row before the
+fill, as the S7 search of the row just written does, so that the fill stays
+off the search path. Its prediction can then start from a shorter cache than
+the one its loop will see.
 
 The refill row is still a prediction, and the held rows cover only what the
 slot and the four slots ahead of it read. A slot that needs levels from other
