@@ -1495,6 +1495,18 @@ module tb_side;
       scenario("seven adds deep, then five removals of the best");
     end
 
+    // A long run of removals of the best on one dense side, every slot right behind the last
+    if (WIN_TICKS >= 256) begin
+      fill_side(11, SIDE_ASK, 64, 1, 120);
+      scenario("fill book 11 dense");
+      hold_free_book = 11;
+      for (int k = 0; k < 100; k++) begin
+        push_remove(11, SIDE_ASK, planned_level(11, SIDE_ASK, 0));
+      end
+      scenario("a hundred removals of the best");
+      hold_free_book = -1;
+    end
+
     // Sparse sides whose next levels sit in different refill rows, drained at the top back to
     // back and refilled behind the tail. Every level stays in the window, so no view may wait.
     sparse_refill_scenarios((NUM_BOOKS > 13) ? 13 : 2);
@@ -1568,6 +1580,13 @@ module tb_side;
         end
       end
       scenario("five sparse removals of the best");
+      while (planned_levels(
+          book_id, SIDE_BID
+      ) > 1) begin
+        push_remove(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 0));
+      end
+      scenario("sparse bids removed from the best back to back");
+      fill_sparse(book_id, spacings[index]);
       for (int run = 0; run < 100; run++) begin
         logic side;
         int   offset;
