@@ -228,11 +228,11 @@ An event of a book that is parked by a rebuild or a recentering is applied
 late, so the latency monitor checks it only where the specification fixes
 the latency. The model follows the windows that each side may have by the
 placement, slide and jump rules of the specification. The placement of the
-first level of a side and a slide of one bucket give one window, and a jump
-may leave the window at any start at which the best needs no recentering
-(best in bucket 1 or 2, or at an end of the range), because the
-specification does not say where a jump places it. When any of these
-windows needs a recentering after an event, the model tells the feed.
+first level of a side, a slide of one bucket and a jump each give one
+window, because a jump places the window as the first level of an empty
+side does (the best bid in bucket 2 and the best ask in bucket 1, clamped
+to the range). When any of these windows needs a recentering after an
+event, the model tells the feed.
 
 Where the monitor is armed, the feed then offers nothing until the
 recentering's time limit has passed and the output has drained, so the

@@ -441,7 +441,7 @@ package gob_ref_model_pkg;
     endfunction
 
     // Windows in which the best needs no recentering, which is where every side rests once its
-    // recentering has ended. A jump may leave the window at any of them.
+    // recentering has ended
     function void resting_windows(bit side, int unsigned best, ref int unsigned starts[$]);
       int bucket_ticks;
       int start;
@@ -483,7 +483,6 @@ package gob_ref_model_pkg;
       int unsigned      bucket_ticks;
       int unsigned      position;
       int unsigned      candidates[$];
-      int unsigned      resting   [$];
       gob_window_move_t move;
       gob_recenter_e    outcome;
 
@@ -501,7 +500,8 @@ package gob_ref_model_pkg;
       // A lost window may need a recentering at any event
       if (win_lost.exists(key)) return RECENTER_JUMP;
 
-      // Jump when the best lies outside, slide when it sits in an outer bucket
+      // Jump when the best lies outside, slide when it sits in an outer bucket. A jump places
+      // the window as the first level of an empty side does.
       bucket_ticks = win_ticks / WIN_BUCKETS;
       candidates   = win_start[key];
       outcome      = RECENTER_NONE;
@@ -510,13 +510,10 @@ package gob_ref_model_pkg;
         move.start = candidates[index];
         move.kind  = RECENTER_NONE;
         if (best < candidates[index] || best >= candidates[index] + win_ticks) begin
-          move.kind = RECENTER_JUMP;
-          resting_windows(side, best, resting);
-          foreach (resting[place]) begin
-            move.start = resting[place];
-            win_moves[key].push_back(move);
-            add_start(key, move.start);
-          end
+          move.kind  = RECENTER_JUMP;
+          move.start = placed_window(side, best);
+          win_moves[key].push_back(move);
+          add_start(key, move.start);
           outcome = RECENTER_JUMP;
           continue;
         end
