@@ -97,6 +97,21 @@ update that matches no due publication is accepted when it matches one of
 these, which counts as a late pull. The publications up to that event are
 then taken as sent. The end of the test prints the number of late pulls.
 
+Every update of a side must carry a later event of that side than the
+side's previous update since reset, whether either of them was held or
+not, so the view of one event is never accepted twice. The checker orders
+events by the order in which their beats were taken, which is the order of
+``seq`` modulo 2**32 wherever no gap lies between them, and it fails an
+update whose event is the same as, or earlier than, that of the side's
+previous update. This holds in every test.
+
+A held update carries the book state of the moment its pulled levels
+arrive. A stale command or a locate change publishes nothing, so when one
+of them marks a LIVE book, the model adds a second entry for the latest
+event of each side, with the view and header of that event and the new
+state. A held update may match either entry, and an update that is not
+held must still carry the state of its own event.
+
 Only a side that has held a far level can wait for a far pull. The model
 therefore marks a side once it holds a level outside one of the windows that
 the side may have (see `Direct-path latency`_), or once its windows are lost,
@@ -284,8 +299,11 @@ ask update. The testbench checks this only when the book had no earlier
 view still waiting 12 cycles after the event (13 for a REPLACE). When one
 was waiting, the rules for a change that meets a popped update or an update
 being formatted can send the merged ask update first and the bid side
-again after it, and the order is then not checked. The end of each test
-prints how many both-sides events had the order checked.
+again after it, and the order is then not checked. A held side never holds
+the other side of its book, so the order is not checked either when the bid
+side was marked as having held a far level at the event (see `Late far
+pulls`_). The end of each test prints how many both-sides events had the
+order checked.
 
 Counter check
 ~~~~~~~~~~~~~
@@ -442,7 +460,12 @@ counted.
        a short view, a late view, a skipped view and a held view under a
        later header, on a window-only side and on a side with a far level.
        Each of them must fail on the window-only side, and only the short
-       view on the other.
+       view on the other. Three more probes must fail on both sides: one
+       view sent on time and again later, a held view sent twice, and a
+       held update of an event older than the side's previous update. Two
+       more must fail only on the window-only side: a held view that
+       carries the state of a stale command made after its event, and the
+       ask update of a both-sides event sent before its bid update.
 
 The case runner finds a case file by the path given, or else under the
 repository root named by the ``GOB_ROOT`` environment variable. The watchdog

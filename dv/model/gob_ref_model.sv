@@ -266,7 +266,7 @@ package gob_ref_model_pkg;
       directory[locate] = book;
       book_locate[book] = locate;
       if (last_locate.exists(book) && last_locate[book] != locate) begin
-        void'(stale_cause(book, CAUSE_LOCATE));
+        if (stale_cause(book, CAUSE_LOCATE)) note_held_state(book);
         if (orders.exists(book) && orders[book].first(stranded)) begin
           do old_orders[book][stranded] = 1; while (orders[book].next(stranded));
         end
@@ -280,7 +280,23 @@ package gob_ref_model_pkg;
     endfunction
 
     function void mark_stale(int unsigned book);
-      void'(stale_cause(book, CAUSE_COMMAND));
+      if (stale_cause(book, CAUSE_COMMAND)) note_held_state(book);
+    endfunction
+
+    // A held update carries the book state of the moment its pulled levels arrive, so a mark
+    // with no event gives the latest event of each side a second entry with the new state
+    function void note_held_state(int unsigned book);
+      gob_model_record_t entry;
+      int unsigned       key;
+      if (!far_levels) return;
+      for (int side = 0; side < 2; side++) begin
+        key = book * 2 + side;
+        if (!history.exists(key) || history[key].size() == 0) continue;
+        entry              = history[key][history[key].size()-1];
+        entry.state        = state_of(book);
+        entry.far_possible = side_far_possible(book, side[0]);
+        history[key].push_back(entry);
+      end
     endfunction
 
     function int unsigned base_of(int unsigned book);

@@ -73,6 +73,20 @@ class gob_checker_tests;
     end
   endfunction
 
+  // As deliver, for either side
+  function void deliver_side(gob_update_t update, int delay);
+    int          position;
+    int unsigned key;
+    longint      taken;
+    key      = update.book * 2 + update.side;
+    taken    = beat_cycle[update.seq] + delay;
+    position = matcher.check(update, taken - 1);
+    if (position >= 0) latency.note_update(key, position, taken, -1);
+    else if (matcher.late_position >= 0) begin
+      latency.excuse(key, matcher.late_position, matcher.late_index, taken);
+    end
+  endfunction
+
   function gob_model_record_t latest();
     return model.records[0][model.records[0].size()-1];
   endfunction
@@ -171,6 +185,66 @@ class gob_checker_tests;
       $display("checker: a held view with a later header follows");
       deliver(update, 18);
       expect_errors({"held view under a later header, ", where}, errors_before, !far);
+
+      // Send one view on time and again six cycles later
+      fresh();
+      build(1000, far);
+      errors_before = error_count;
+      void'(send(EV_EXECUTE, 1, 0, 10));
+      update = update_of(latest());
+      deliver(update, 14);
+      $display("checker: the same view sent twice follows");
+      deliver(update, 20);
+      expect_errors({"view sent twice, ", where}, errors_before, 1);
+
+      // Send a held view under a later header twice
+      fresh();
+      build(1000, far);
+      errors_before = error_count;
+      void'(send(EV_EXECUTE, 1, 0, 10));
+      void'(send(EV_ADD, 60, 1000 - 20, 5));
+      update = update_of(latest_event());
+      deliver(update, 18);
+      $display("checker: a held view sent twice follows");
+      deliver(update, 21);
+      expect_errors({"held view sent twice, ", where}, errors_before, 1);
+
+      // Send a view on time, then a held update of an older event of the side
+      fresh();
+      build(1000, far);
+      errors_before = error_count;
+      void'(send(EV_EXECUTE, 1, 0, 10));
+      void'(send(EV_ADD, 60, 1000 - 20, 5));
+      first = latest_event();
+      void'(send(EV_DELETE, 2, 0, 0));
+      deliver(update_of(latest()), 14);
+      $display("checker: a held update of an earlier event follows");
+      deliver(update_of(first), 20);
+      expect_errors({"held update of an earlier event, ", where}, errors_before, 1);
+
+      // Send a held view with the state of a stale mark made after its event
+      fresh();
+      build(1000, far);
+      errors_before = error_count;
+      void'(send(EV_EXECUTE, 1, 0, 10));
+      model.mark_stale(0);
+      update       = update_of(latest_event());
+      update.state = ST_STALE;
+      $display("checker: a held view with the state of a later mark follows");
+      deliver(update, 20);
+      expect_errors({"held view with a later mark, ", where}, errors_before, !far);
+
+      // Send the ask update of a both-sides event before its bid update
+      fresh();
+      build(1000, far);
+      errors_before = error_count;
+      void'(send(EV_ADD, 70, 20000, 5));
+      update      = update_of(model.records[1][model.records[1].size()-1]);
+      update.side = SIDE_ASK;
+      $display("checker: an ask update ahead of its bid update follows");
+      deliver_side(update, 14);
+      deliver_side(update_of(latest()), 16);
+      expect_errors({"ask update first, ", where}, errors_before, !far);
     end
 
     max_errors  = saved_limit;

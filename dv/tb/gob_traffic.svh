@@ -685,6 +685,8 @@ class gob_tests;
     env.matcher.model = replay;
     env.matcher.position = offline.position;
     env.matcher.last_update = offline.last_update;
+    env.matcher.sent_index = offline.sent_index;
+    env.matcher.sent_seq = offline.sent_seq;
   endtask
 
 endclass

@@ -9,6 +9,11 @@ class gob_update_checker;
   gob_update_t     last_update[int unsigned];
   longint          last_event[int unsigned];
 
+  // Event and seq of the last update of each side since reset, held or not
+  longint          sent_index[int unsigned];
+  int unsigned     sent_seq[int unsigned];
+  longint          sent_cycle[int unsigned];
+
   // Both-sides events whose book still had an update waiting at the conflation stage
   gob_both_check_t both_due                  [$];
   bit              both_waiting[longint];
@@ -40,6 +45,9 @@ class gob_update_checker;
     position.delete();
     last_update.delete();
     last_event.delete();
+    sent_index.delete();
+    sent_seq.delete();
+    sent_cycle.delete();
     both_due.delete();
     both_waiting.delete();
     gap_found.delete();
@@ -182,6 +190,30 @@ class gob_update_checker;
     end
   endfunction
 
+  // Every update of a side carries a later event of that side than its previous update
+  function bit repeated(int unsigned key, longint index, gob_update_t update);
+    if (!sent_index.exists(key) || index > sent_index[key]) return 0;
+    tb_error($sformatf(
+             "book %0d side %0d: update of seq %0d offered at cycle %0d carries event %0d, not later than event %0d (seq %0d) of the side's previous update, offered at cycle %0d",
+             key / 2,
+             key[0],
+             update.seq,
+             offered_cycle,
+             index,
+             sent_index[key],
+             sent_seq[key],
+             sent_cycle[key]
+             ));
+    $display("  received %s", update_text(update));
+    return 1;
+  endfunction
+
+  function void note_sent(int unsigned key, longint index, gob_update_t update);
+    sent_index[key] = index;
+    sent_seq[key]   = update.seq;
+    sent_cycle[key] = offered_cycle;
+  endfunction
+
   // Drop the side's latest-event entries older than an event already matched
   function void prune_history(int unsigned key, longint index);
     if (!model.history.exists(key)) return;
@@ -200,14 +232,22 @@ class gob_update_checker;
   // event since its last matched update can have waited for one.
   function bit late_pull(gob_update_t update, int unsigned key, int start);
     int total;
+    int repeat_entry;
     bit far_run;
     total = model.records.exists(key) ? model.records[key].size() : 0;
     far_run = 0;
+    repeat_entry = -1;
     if (!model.far_levels || !model.history.exists(key)) return 0;
     for (int entry = 0; entry < model.history[key].size(); entry++) begin
       if (start > 0 && model.history[key][entry].index < model.records[key][start-1].index) continue;
       if (model.history[key][entry].far_possible) far_run = 1;
       if (!record_matches(model.history[key][entry], update)) continue;
+
+      // Look further for a later event with the same header, then fail the repeat
+      if (sent_index.exists(key) && model.history[key][entry].index <= sent_index[key]) begin
+        if (repeat_entry < 0) repeat_entry = entry;
+        continue;
+      end
       if (!far_run) begin
         tb_error($sformatf(
                  "book %0d side %0d: update of seq %0d held as for a late far pull, but the side has held no far level",
@@ -227,6 +267,7 @@ class gob_update_checker;
       position[key]    = late_position;
       last_update[key] = update;
       last_event[key]  = model.history[key][entry].index;
+      note_sent(key, model.history[key][entry].index, update);
       check_gap(key, model.history[key][entry].index, update.gap, offered_cycle);
       // Take the index before the prune, which shifts the entries
       late_index = model.history[key][entry].index;
@@ -235,6 +276,7 @@ class gob_update_checker;
       late_since_reset++;
       return 1;
     end
+    if (repeat_entry >= 0) return repeated(key, model.history[key][repeat_entry].index, update);
     return 0;
   endfunction
 
@@ -286,18 +328,21 @@ class gob_update_checker;
     // Conflation may skip publications, never reorder them
     for (int index = start; index < total; index++) begin
       if (record_matches(model.records[key][index], update)) begin
+        void'(repeated(key, model.records[key][index].index, update));
+        note_sent(key, model.records[key][index].index, update);
         position[key]    = index + 1;
         last_update[key] = update;
         check_gap(key, model.records[key][index].index, update.gap, offered);
         prune_history(key, model.records[key][index].index);
 
         // Both sides of one event leave bid first, unless the book was already waiting, where a
-        // change merged into a popped update or one being formatted can send the ask side first
+        // change merged into a popped update or one being formatted can send the ask side first.
+        // A bid side that may have been held for a far pull does not hold the ask side either.
         if (update.side == SIDE_BID && last_event.exists(
                 key + 1
             ) && last_event[key+1] == model.records[key][index].index && !both_waiting.exists(
                 model.records[key][index].index
-            )) begin
+            ) && !model.records[key][index].far_possible) begin
           tb_error($sformatf(
                    "book %0d: ask update of event %0d left before its bid update",
                    update.book,
