@@ -507,6 +507,66 @@ even books and the ask side on odd books when ``+sides=1``. The end of the
 test prints how many removals, adds ahead of and behind the tail and moves it
 sent.
 
+``+shape=add_drain`` and ``+shape=replace_drain`` replace the mixed bursts
+with pairs of bursts on one side. The first burst fills the top of the side
+with two to eight ADDs ahead of the cache tail (``add_drain``) or REPLACEs
+across the tail (``replace_drain``), and three to eight removals of the best
+follow it back to back. After a drain that follows REPLACEs, one or two ADDs
+ahead of the tail come right behind it half of the time. These are the
+shapes of ``refill_add_burst_drain`` and ``refill_replace_then_drain``. The
+tests below run them and the sparse lattices at more seeds, with
+``+latency_check``. At the make pnr size a region holds only 48 ticks, so
+lattices of 3 and 5 ticks stand in for the one level per row of the other
+sizes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 20 35
+
+   * - Tests
+     - Build and size
+     - Traffic
+   * - ``refill_sparse16_s221``, ``refill_sparse16_s222``
+     - Default
+     - Mixed, spacing 16
+   * - ``refill_sparse17_s223``, ``refill_sparse17_s224``
+     - Default
+     - Mixed, spacing 17
+   * - ``refill_add_drain_sparse16_s225``, ``refill_add_drain_sparse17_s226``
+     - Default
+     - ``add_drain``, spacing 16 and 17
+   * - ``refill_replace_drain_sparse16_s227``,
+       ``refill_replace_drain_sparse17_s228``
+     - Default
+     - ``replace_drain``, spacing 16 and 17
+   * - ``refill_add_drain_s229``, ``refill_replace_drain_s230``
+     - Default
+     - Dense, both sides for ``add_drain``
+   * - ``refill_nofar_sparse16_s231``, ``refill_nofar_sparse17_s232``
+     - No-far
+     - Mixed, spacing 16 and 17
+   * - ``refill_nofar_add_drain_sparse16_s233``
+     - No-far
+     - ``add_drain``, spacing 16
+   * - ``refill_nofar_replace_drain_sparse17_s234``,
+       ``refill_nofar_replace_drain_sparse16_s235``
+     - No-far
+     - ``replace_drain``, spacing 17 and 16
+   * - ``refill_pnr_sparse3_s236``
+     - Default, make pnr size
+     - Mixed, spacing 3
+   * - ``refill_pnr_add_drain_sparse3_s237``
+     - Default, make pnr size
+     - ``add_drain``, spacing 3
+   * - ``refill_pnr_replace_drain_sparse3_s238``,
+       ``refill_pnr_replace_drain_sparse5_s239``
+     - Default, make pnr size
+     - ``replace_drain``, spacing 3 and 5
+   * - ``refill_nofar_pnr_add_drain_sparse3_s240``,
+       ``refill_nofar_pnr_replace_drain_sparse3_s241``
+     - No-far, make pnr size
+     - ``add_drain`` and ``replace_drain``, spacing 3
+
 The ``refill_`` cases under `Cases by topic`_, other than
 ``refill_dense_chain``, keep their prices between offsets 0 and 191 in the
 same way and run with ``+latency_check``, each also in the no-far build

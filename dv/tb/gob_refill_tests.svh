@@ -269,6 +269,37 @@ class gob_refill_tests extends gob_tests;
     end
   endfunction
 
+  // Removal of the best, or an add while the lane is at its floor
+  function gob_event_t drain_step(int unsigned lane);
+    if (level_count(lane) <= level_floor) return add_ahead(lane);
+    return remove_best(lane);
+  endfunction
+
+  // One burst that fills the top of a lane, by adds or by moves across the tail, and a run of
+  // removals of the best right behind it on the same lane
+  function void shaped_burst(int unsigned lane, bit by_moves, ref gob_event_t burst[$]);
+    int fill;
+    int drain;
+    burst.delete();
+    fill  = 2 + $urandom_range(6);
+    drain = 3 + $urandom_range(5);
+    if (fill > longest_run) longest_run = fill;
+    if (drain > longest_run) longest_run = drain;
+
+    // Fill ahead of the cache tail
+    for (int step = 0; step < fill; step++) begin
+      if (level_count(lane) >= level_ceiling) burst.push_back(remove_best(lane));
+      else if (by_moves) burst.push_back(move_across(lane));
+      else burst.push_back(add_ahead(lane));
+    end
+
+    // Drain from the best, with adds right behind a drain after moves now and then
+    for (int step = 0; step < drain; step++) burst.push_back(drain_step(lane));
+    if (by_moves && $urandom_range(1) == 0) begin
+      repeat (1 + $urandom_range(1)) burst.push_back(add_ahead(lane));
+    end
+  endfunction
+
   // Bursts of back-to-back removals of the best and adds near it, with the output ready
   task run_refill(int events, int book_count);
     int         sides;
@@ -280,8 +311,15 @@ class gob_refill_tests extends gob_tests;
     int         points    [$];
     int         report;
     gob_event_t next;
+    gob_event_t burst     [$];
+    string      shape;
 
     if (!$value$plusargs("spacing=%d", spacing)) spacing = 1;
+    if (!$value$plusargs("shape=%s", shape)) shape = "mixed";
+    if (shape != "mixed" && shape != "add_drain" && shape != "replace_drain") begin
+      tb_error($sformatf("refill: unknown shape %s", shape));
+      shape = "mixed";
+    end
     if (!$value$plusargs("sides=%d", sides)) sides = 1;
     if (!$value$plusargs("stack=%d", stack_percent)) stack_percent = 15;
     books = book_count;
@@ -290,8 +328,8 @@ class gob_refill_tests extends gob_tests;
     lattice(0, points);
     level_ceiling = (points.size() < 40) ? points.size() : 40;
     level_floor   = level_ceiling / 3;
-    $display("refill: %0d lanes over %0d books, spacing %0d, %0d to %0d levels per lane",
-             lane_book.size(), books, spacing, level_floor, level_ceiling);
+    $display("refill: %0d lanes over %0d books, spacing %0d, %0d to %0d levels per lane, %s bursts",
+             lane_book.size(), books, spacing, level_floor, level_ceiling, shape);
 
     program_books(books);
     env.latency.enforce       = 1;
@@ -302,6 +340,20 @@ class gob_refill_tests extends gob_tests;
     remaining = events;
     report    = events - 2000;
     while (remaining > 0) begin
+      // Fill a lane and drain it at once, when a shape is asked for
+      if (shape != "mixed") begin
+        lane = $urandom_range(lane_book.size() - 1);
+        shaped_burst(lane, shape == "replace_drain", burst);
+        foreach (burst[index]) env.feed.push_beat(burst[index]);
+        remaining -= burst.size();
+        while (env.feed.items.size() > 24) @(posedge env.vif.clk);
+        if (remaining <= report) begin
+          $display("refill: %0d beats left, %0d updates", remaining, env.strategy.received);
+          report -= 2000;
+        end
+        continue;
+      end
+
       // Pick a burst: removals of the best with adds among them, adds near the best, or moves
       run       = 1 + $urandom_range(7);
       kind      = $urandom_range(9);
