@@ -193,6 +193,8 @@ class gob_update_checker;
   // Every update of a side carries a later event of that side than its previous update
   function bit repeated(int unsigned key, longint index, gob_update_t update);
     if (!sent_index.exists(key) || index > sent_index[key]) return 0;
+    $display("  received %s", update_text(update));
+    if (last_update.exists(key)) $display("  previous %s", update_text(last_update[key]));
     tb_error($sformatf(
              "book %0d side %0d: update of seq %0d offered at cycle %0d carries event %0d, not later than event %0d (seq %0d) of the side's previous update, offered at cycle %0d",
              key / 2,
@@ -204,7 +206,6 @@ class gob_update_checker;
              sent_seq[key],
              sent_cycle[key]
              ));
-    $display("  received %s", update_text(update));
     return 1;
   endfunction
 
