@@ -819,6 +819,16 @@ Cases by topic
      - A sparse side filled by seven back-to-back ADDs ahead of the cache tail,
        two of them second orders on cached levels, with six removals of the
        best right behind them
+   * - ``va_far_pull_after_empty``
+     - Five window bids and twelve far bids deleted back to back, every other
+       one first, so that the side empties while a far pull of it is in
+       flight. The empty view must leave once. It also runs at the make pnr
+       size (``case_va_far_pull_after_empty_pnr``).
+   * - ``va_jump_other_side``
+     - An ask ADD far below the ask window jumps that window while the bid
+       side, which held a far level before it emptied, has one level. No bid
+       update may follow without a bid event, also with the output ready
+       half of the time.
    * - ``stale_register``
      - A stale mark by register, which publishes nothing by itself
    * - ``counters``
