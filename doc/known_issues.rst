@@ -17,7 +17,10 @@ Tests
   with one rescan), and the deletes keep removing the levels it finds, so its list never fills
   early. Publishing every view would need far levels to reach the cache at one per slot, where a
   pull merges in one engine slot. The same case passes in the no-far build (``case_deep_side``).
-- test ``rc_random_latency_s76``: when the feed resumes after a possible slide of book 22, the
+- test ``rc_random_latency_s76``: the ask update of book 12 that carries seq 14157 is sent twice,
+  at cycles 436378 and 436944, where every update of a side must carry a later event than the
+  previous one. Before that rule was checked, the test failed as follows. When the feed resumes
+  after a possible slide of book 22, the
   counters show two slides where the book's windows allow one. The second is a bid slide of book 8
   (bucket 94 to 93), released 534 cycles after its trigger while no trigger waited for an engine.
   Its engine waited 414 of those cycles for a far pull of book 8, queued behind a pull of book 0
@@ -71,11 +74,8 @@ Tests
 - test ``case_refill_add_burst_drain_nofar``: the same case in the no-far build, where the side
   checker's ``a_refill_full`` fails during the removals.
 - test ``refill_sparse16_s203``: the random refill test on sides with one level every 16 ticks
-  holds a bid view for 52 cycles after a burst of ADDs ahead of the cache tail followed by removals
-  of the best, the case that ``case_refill_add_burst_drain`` reduces it to.
-- test ``refill_sparse16_s212``: an ask side with one level every 16 ticks is held for 39 cycles
-  with no far level held, after a run of REPLACEs across the cache tail followed by removals of the
-  best. ``case_refill_replace_then_drain`` is the reduced case.
+  sends a bid view 22 cycles after its beat, after a burst of ADDs ahead of the cache tail
+  followed by removals of the best, the case that ``case_refill_add_burst_drain`` reduces it to.
 - test ``case_refill_replace_then_drain``: eleven asks 16 ticks apart, five back-to-back REPLACEs
   that move the best behind the tail and back to a new best and move three more levels across the
   tail, then six DELETEs of the best and two ADDs right behind them. The views after the fourth,
@@ -96,6 +96,43 @@ Tests
   the slots ahead of the removals have read their refill rows.
 - test ``case_refill_sparse_seven_removals_nofar``: the same case in the no-far build, where the
   side checker's ``a_refill_full`` fails.
+- test ``rc_random_s71``: the bid update of book 9 that carries seq 6359 (a CANCEL) is sent at
+  cycle 17539 and again at 17548, although every update of a side must carry a later event than
+  the previous one. The ADD of seq 6370 on that side was taken at 17540, so the second update had
+  to carry its view or a later one.
+- test ``rc_random_pnr_s73``: the ask update of book 7 that carries seq 3808 is sent at cycle
+  6343 and again at 6561.
+- test ``rc_random_tob_s75``: the bid update of book 25 that carries seq 9587 is sent at cycle
+  21805 and again at 22132.
+- test ``rc_random_latency_pnr_s77``: book 1's bid side, empty since seq 4110, gets one ADD (seq
+  4192, cycle 119054), whose update leaves at 119078. An ADD of book 1's ask side 1,933 ticks
+  below its best ask follows at 119072, which needs a jump, and the same bid update is sent again
+  at 119097 with no bid event in between.
+- test ``case_va_far_pull_after_empty``: five window bids and twelve far bids are deleted back to
+  back, every other one first. The empty view of the last DELETE (seq 34) leaves on time and
+  again 20 cycles later, where every update of a side must carry a later event than the previous
+  one. The side still held far levels when the deletes began. The same rule fails in the
+  ``rc_random`` tests, and a replay of book 1's events of ``rc_random_latency_pnr_s77`` alone
+  repeats an empty bid view after back-to-back DELETEs in the same way.
+- test ``case_va_far_pull_after_empty_pnr``: the same case at the make pnr size, with the same
+  repeated empty view 20 cycles apart.
+- test ``refill_replace_drain_sparse16_s227``: REPLACE runs across the cache tail of a side with
+  one level every 16 ticks, each followed by removals of the best, make a bid view leave 21 cycles
+  after its beat, with no far level held.
+- test ``refill_replace_drain_sparse17_s228``: the same traffic with one level every 17 ticks. No
+  update of book 0's bid side leaves in cycles 9183 to 9200, while the views of seq 584 to 600
+  (ADDs ahead of the tail and removals of the best) fall due, and the view of seq 601 then leaves
+  15 cycles after its beat.
+- test ``refill_add_drain_s229``: on a dense bid side whose levels span several level-store rows,
+  bursts of ADDs ahead of the tail and removals of the best are followed by no update of book 0's
+  bid side in cycles 28440 to 28487, while its views fall due, and the view of seq 19291 then
+  leaves 15 cycles after its beat, with no far level held.
+- test ``refill_nofar_sparse16_s231``: the side checker's ``a_view_full`` and ``a_refill_full``
+  fail on mixed refill traffic with one level every 16 ticks in the no-far build.
+- test ``refill_nofar_replace_drain_sparse17_s234``: ``a_view_full`` and ``a_refill_full`` fail
+  after REPLACE runs and removals of the best with one level every 17 ticks in the no-far build.
+- test ``refill_nofar_replace_drain_sparse16_s235``: as ``refill_nofar_replace_drain_sparse17_s234``,
+  with one level every 16 ticks.
 
 Targets
 -------
