@@ -100,8 +100,12 @@ Tests
   cycle 17539 and again at 17548, although every update of a side must carry a later event than
   the previous one. The ADD of seq 6370 on that side was taken at 17540, so the second update had
   to carry its view or a later one.
+- test ``rc_random_s72``: the ask update of book 33 that carries seq 8899 is sent at cycle 21808
+  and again at 22137.
 - test ``rc_random_pnr_s73``: the ask update of book 7 that carries seq 3808 is sent at cycle
   6343 and again at 6561.
+- test ``rc_random_pnr_s74``: the bid update of book 9 that carries seq 3331 is sent at cycle
+  5531 and again at 5549.
 - test ``rc_random_tob_s75``: the bid update of book 25 that carries seq 9587 is sent at cycle
   21805 and again at 22132.
 - test ``rc_random_latency_pnr_s77``: book 1's bid side, empty since seq 4110, gets one ADD (seq
