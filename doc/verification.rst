@@ -97,6 +97,21 @@ update that matches no due publication is accepted when it matches one of
 these, which counts as a late pull. The publications up to that event are
 then taken as sent. The end of the test prints the number of late pulls.
 
+Every update of a side must carry a later event of that side than the
+side's previous update since reset, whether either of them was held or
+not, so the view of one event is never accepted twice. The checker orders
+events by the order in which their beats were taken, which is the order of
+``seq`` modulo 2**32 wherever no gap lies between them, and it fails an
+update whose event is the same as, or earlier than, that of the side's
+previous update. This holds in every test.
+
+A held update carries the book state of the moment its pulled levels
+arrive. A stale command or a locate change publishes nothing, so when one
+of them marks a LIVE book, the model adds a second entry for the latest
+event of each side, with the view and header of that event and the new
+state. A held update may match either entry, and an update that is not
+held must still carry the state of its own event.
+
 Only a side that has held a far level can wait for a far pull. The model
 therefore marks a side once it holds a level outside one of the windows that
 the side may have (see `Direct-path latency`_), or once its windows are lost,
@@ -228,11 +243,11 @@ An event of a book that is parked by a rebuild or a recentering is applied
 late, so the latency monitor checks it only where the specification fixes
 the latency. The model follows the windows that each side may have by the
 placement, slide and jump rules of the specification. The placement of the
-first level of a side and a slide of one bucket give one window, and a jump
-may leave the window at any start at which the best needs no recentering
-(best in bucket 1 or 2, or at an end of the range), because the
-specification does not say where a jump places it. When any of these
-windows needs a recentering after an event, the model tells the feed.
+first level of a side, a slide of one bucket and a jump each give one
+window, because a jump places the window as the first level of an empty
+side does (the best bid in bucket 2 and the best ask in bucket 1, clamped
+to the range). When any of these windows needs a recentering after an
+event, the model tells the feed.
 
 Where the monitor is armed, the feed then offers nothing until the
 recentering's time limit has passed and the output has drained, so the
@@ -284,8 +299,11 @@ ask update. The testbench checks this only when the book had no earlier
 view still waiting 12 cycles after the event (13 for a REPLACE). When one
 was waiting, the rules for a change that meets a popped update or an update
 being formatted can send the merged ask update first and the bid side
-again after it, and the order is then not checked. The end of each test
-prints how many both-sides events had the order checked.
+again after it, and the order is then not checked. A held side never holds
+the other side of its book, so the order is not checked either when the bid
+side was marked as having held a far level at the event (see `Late far
+pulls`_). The end of each test prints how many both-sides events had the
+order checked.
 
 Counter check
 ~~~~~~~~~~~~~
@@ -442,7 +460,12 @@ counted.
        a short view, a late view, a skipped view and a held view under a
        later header, on a window-only side and on a side with a far level.
        Each of them must fail on the window-only side, and only the short
-       view on the other.
+       view on the other. Three more probes must fail on both sides: one
+       view sent on time and again later, a held view sent twice, and a
+       held update of an event older than the side's previous update. Two
+       more must fail only on the window-only side: a held view that
+       carries the state of a stale command made after its event, and the
+       ask update of a both-sides event sent before its bid update.
 
 The case runner finds a case file by the path given, or else under the
 repository root named by the ``GOB_ROOT`` environment variable. The watchdog
@@ -483,6 +506,66 @@ side, or alternating between sides, of three kinds:
 even books and the ask side on odd books when ``+sides=1``. The end of the
 test prints how many removals, adds ahead of and behind the tail and moves it
 sent.
+
+``+shape=add_drain`` and ``+shape=replace_drain`` replace the mixed bursts
+with pairs of bursts on one side. The first burst fills the top of the side
+with two to eight ADDs ahead of the cache tail (``add_drain``) or REPLACEs
+across the tail (``replace_drain``), and three to eight removals of the best
+follow it back to back. After a drain that follows REPLACEs, one or two ADDs
+ahead of the tail come right behind it half of the time. These are the
+shapes of ``refill_add_burst_drain`` and ``refill_replace_then_drain``. The
+tests below run them and the sparse lattices at more seeds, with
+``+latency_check``. At the make pnr size a region holds only 48 ticks, so
+lattices of 3 and 5 ticks stand in for the one level per row of the other
+sizes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 20 35
+
+   * - Tests
+     - Build and size
+     - Traffic
+   * - ``refill_sparse16_s221``, ``refill_sparse16_s222``
+     - Default
+     - Mixed, spacing 16
+   * - ``refill_sparse17_s223``, ``refill_sparse17_s224``
+     - Default
+     - Mixed, spacing 17
+   * - ``refill_add_drain_sparse16_s225``, ``refill_add_drain_sparse17_s226``
+     - Default
+     - ``add_drain``, spacing 16 and 17
+   * - ``refill_replace_drain_sparse16_s227``,
+       ``refill_replace_drain_sparse17_s228``
+     - Default
+     - ``replace_drain``, spacing 16 and 17
+   * - ``refill_add_drain_s229``, ``refill_replace_drain_s230``
+     - Default
+     - Dense, both sides for ``add_drain``
+   * - ``refill_nofar_sparse16_s231``, ``refill_nofar_sparse17_s232``
+     - No-far
+     - Mixed, spacing 16 and 17
+   * - ``refill_nofar_add_drain_sparse16_s233``
+     - No-far
+     - ``add_drain``, spacing 16
+   * - ``refill_nofar_replace_drain_sparse17_s234``,
+       ``refill_nofar_replace_drain_sparse16_s235``
+     - No-far
+     - ``replace_drain``, spacing 17 and 16
+   * - ``refill_pnr_sparse3_s236``
+     - Default, make pnr size
+     - Mixed, spacing 3
+   * - ``refill_pnr_add_drain_sparse3_s237``
+     - Default, make pnr size
+     - ``add_drain``, spacing 3
+   * - ``refill_pnr_replace_drain_sparse3_s238``,
+       ``refill_pnr_replace_drain_sparse5_s239``
+     - Default, make pnr size
+     - ``replace_drain``, spacing 3 and 5
+   * - ``refill_nofar_pnr_add_drain_sparse3_s240``,
+       ``refill_nofar_pnr_replace_drain_sparse3_s241``
+     - No-far, make pnr size
+     - ``add_drain`` and ``replace_drain``, spacing 3
 
 The ``refill_`` cases under `Cases by topic`_, other than
 ``refill_dense_chain``, keep their prices between offsets 0 and 191 in the
@@ -736,6 +819,16 @@ Cases by topic
      - A sparse side filled by seven back-to-back ADDs ahead of the cache tail,
        two of them second orders on cached levels, with six removals of the
        best right behind them
+   * - ``va_far_pull_after_empty``
+     - Five window bids and twelve far bids deleted back to back, every other
+       one first, so that the side empties while a far pull of it is in
+       flight. The empty view must leave once. It also runs at the make pnr
+       size (``case_va_far_pull_after_empty_pnr``).
+   * - ``va_jump_other_side``
+     - An ask ADD far below the ask window jumps that window while the bid
+       side, which held a far level before it emptied, has one level. No bid
+       update may follow without a bid event, also with the output ready
+       half of the time.
    * - ``stale_register``
      - A stale mark by register, which publishes nothing by itself
    * - ``counters``

@@ -266,7 +266,7 @@ package gob_ref_model_pkg;
       directory[locate] = book;
       book_locate[book] = locate;
       if (last_locate.exists(book) && last_locate[book] != locate) begin
-        void'(stale_cause(book, CAUSE_LOCATE));
+        if (stale_cause(book, CAUSE_LOCATE)) note_held_state(book);
         if (orders.exists(book) && orders[book].first(stranded)) begin
           do old_orders[book][stranded] = 1; while (orders[book].next(stranded));
         end
@@ -280,7 +280,23 @@ package gob_ref_model_pkg;
     endfunction
 
     function void mark_stale(int unsigned book);
-      void'(stale_cause(book, CAUSE_COMMAND));
+      if (stale_cause(book, CAUSE_COMMAND)) note_held_state(book);
+    endfunction
+
+    // A held update carries the book state of the moment its pulled levels arrive, so a mark
+    // with no event gives the latest event of each side a second entry with the new state
+    function void note_held_state(int unsigned book);
+      gob_model_record_t entry;
+      int unsigned       key;
+      if (!far_levels) return;
+      for (int side = 0; side < 2; side++) begin
+        key = book * 2 + side;
+        if (!history.exists(key) || history[key].size() == 0) continue;
+        entry              = history[key][history[key].size()-1];
+        entry.state        = state_of(book);
+        entry.far_possible = side_far_possible(book, side[0]);
+        history[key].push_back(entry);
+      end
     endfunction
 
     function int unsigned base_of(int unsigned book);
@@ -441,7 +457,7 @@ package gob_ref_model_pkg;
     endfunction
 
     // Windows in which the best needs no recentering, which is where every side rests once its
-    // recentering has ended. A jump may leave the window at any of them.
+    // recentering has ended
     function void resting_windows(bit side, int unsigned best, ref int unsigned starts[$]);
       int bucket_ticks;
       int start;
@@ -483,7 +499,6 @@ package gob_ref_model_pkg;
       int unsigned      bucket_ticks;
       int unsigned      position;
       int unsigned      candidates[$];
-      int unsigned      resting   [$];
       gob_window_move_t move;
       gob_recenter_e    outcome;
 
@@ -501,7 +516,8 @@ package gob_ref_model_pkg;
       // A lost window may need a recentering at any event
       if (win_lost.exists(key)) return RECENTER_JUMP;
 
-      // Jump when the best lies outside, slide when it sits in an outer bucket
+      // Jump when the best lies outside, slide when it sits in an outer bucket. A jump places
+      // the window as the first level of an empty side does.
       bucket_ticks = win_ticks / WIN_BUCKETS;
       candidates   = win_start[key];
       outcome      = RECENTER_NONE;
@@ -510,13 +526,10 @@ package gob_ref_model_pkg;
         move.start = candidates[index];
         move.kind  = RECENTER_NONE;
         if (best < candidates[index] || best >= candidates[index] + win_ticks) begin
-          move.kind = RECENTER_JUMP;
-          resting_windows(side, best, resting);
-          foreach (resting[place]) begin
-            move.start = resting[place];
-            win_moves[key].push_back(move);
-            add_start(key, move.start);
-          end
+          move.kind  = RECENTER_JUMP;
+          move.start = placed_window(side, best);
+          win_moves[key].push_back(move);
+          add_start(key, move.start);
           outcome = RECENTER_JUMP;
           continue;
         end
