@@ -4,29 +4,33 @@ module gob_topn_held
   import gob_pkg::*;
   import gob_side_pkg::*;
 (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              refill_valid,
-    input  logic             [    BOOK_W-1:0] book,
-    input  logic                              side,
-    input  logic             [LVL_RROW_W-1:0] refill_rrow,
-    input  gob_level_t                        refill_lane  [LVL_PER_ROW],
-    input  logic                              write_valid,
-    input  logic             [    RING_W-1:0] write_ring,
-    input  gob_level_t                        write_value,
-    input  logic                              flush,
-    input  logic             [    BOOK_W-1:0] flush_book,
-    input  logic                              find,
-    input  logic             [  BUCKET_W-1:0] win_bucket,
-    input  logic                              tail_valid,
-    input  gob_tail_pos_t                     tail_pos,
-    input  logic             [ WIN_TICKS-1:0] pre_rank_bits,
-    input  logic             [    RING_W-1:0] own_rank,
-    input  logic                              own_set,
-    input  logic                              own_clear,
-    output gob_cache_entry_t                  next_entry   [ TOPN_CACHE],
-    output logic             [    RING_W-1:0] next_rank    [ TOPN_CACHE],
-    output logic             [    USED_W-1:0] next_count
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                refill_valid,
+    input  logic             [      BOOK_W-1:0] book,
+    input  logic                                side,
+    input  logic             [  LVL_RROW_W-1:0] refill_rrow,
+    input  gob_level_t                          refill_lane  [LVL_PER_ROW],
+    input  logic                                write_valid,
+    input  logic             [      RING_W-1:0] write_ring,
+    input  gob_level_t                          write_value,
+    input  logic                                flush,
+    input  logic             [      BOOK_W-1:0] flush_book,
+    input  logic             [      BOOK_W-1:0] next_book,
+    input  logic                                next_side,
+    input  logic             [  LVL_RROW_W-1:0] next_rrow,
+    input  logic             [WIN_BUCKET_W-1:0] next_rotation,
+    input  logic                                find,
+    input  logic             [    BUCKET_W-1:0] win_bucket,
+    input  logic                                tail_valid,
+    input  gob_tail_pos_t                       tail_pos,
+    input  logic             [   WIN_TICKS-1:0] pre_rank_bits,
+    input  logic             [      RING_W-1:0] own_rank,
+    input  logic                                own_set,
+    input  logic                                own_clear,
+    output gob_cache_entry_t                    next_entry   [ TOPN_CACHE],
+    output logic             [      RING_W-1:0] next_rank    [ TOPN_CACHE],
+    output logic             [      USED_W-1:0] next_count
 );
 
   localparam int unsigned LANES = LVL_PER_ROW;
@@ -43,25 +47,31 @@ module gob_topn_held
   } held_tag_t;
 
   logic             [ HELD_ROWS-1:0] held_valid;
-  held_tag_t                         held_tag     [ HELD_ROWS];
-  gob_level_t                        held_lane    [ HELD_ROWS] [LANES];
-  held_tag_t                         cand_tag     [CANDIDATES];
-  gob_level_t                        cand_lane    [CANDIDATES] [LANES];
+  held_tag_t                         held_tag      [ HELD_ROWS];
+  gob_level_t                        held_lane     [ HELD_ROWS] [LANES];
+  held_tag_t                         cand_tag      [CANDIDATES];
+  gob_level_t                        cand_lane     [CANDIDATES] [LANES];
   logic             [CANDIDATES-1:0] usable;
-  logic             [LVL_RROW_W-1:0] cand_rank_row[CANDIDATES];
+  logic             [LVL_RROW_W-1:0] next_cand_rrow[CANDIDATES];
+  logic             [CANDIDATES-1:0] next_match;
+  logic             [CANDIDATES-1:0] next_same     [CANDIDATES];
+  logic             [LVL_RROW_W-1:0] next_rank_row [CANDIDATES];
+  logic             [CANDIDATES-1:0] cand_match;
+  logic             [CANDIDATES-1:0] cand_same     [CANDIDATES];
+  logic             [LVL_RROW_W-1:0] cand_rank_row [CANDIDATES];
   logic             [ WIN_TICKS-1:0] rank_bits;
   logic             [      ROWS-1:0] occupied_row;
   logic             [      ROWS-1:0] covered_row;
-  logic             [     LANES-1:0] past_row     [      ROWS];
+  logic             [     LANES-1:0] past_row      [      ROWS];
   logic             [CANDIDATES-1:0] blocked;
-  logic             [     LANES-1:0] eligible     [CANDIDATES];
-  gob_cache_entry_t                  ordered_entry[CANDIDATES] [LANES];
-  logic             [     POS_W-1:0] row_count    [CANDIDATES];
-  logic             [     POS_W-1:0] row_base     [CANDIDATES];
-  logic             [     POS_W-1:0] lane_pos     [CANDIDATES] [LANES];
+  logic             [     LANES-1:0] eligible      [CANDIDATES];
+  gob_cache_entry_t                  ordered_entry [CANDIDATES] [LANES];
+  logic             [     POS_W-1:0] row_count     [CANDIDATES];
+  logic             [     POS_W-1:0] row_base      [CANDIDATES];
+  logic             [     POS_W-1:0] lane_pos      [CANDIDATES] [LANES];
   logic             [     POS_W-1:0] found_total;
-  gob_cache_entry_t                  found_entry  [TOPN_CACHE];
-  logic             [    RING_W-1:0] found_rank   [TOPN_CACHE];
+  gob_cache_entry_t                  found_entry   [TOPN_CACHE];
+  logic             [    RING_W-1:0] found_rank    [TOPN_CACHE];
 
   // Patch a row with the level that the S11 slot writes
   function automatic gob_level_t patched(
@@ -125,19 +135,38 @@ module gob_topn_held
     end
   end
 
+  // Compare the tags a cycle ahead, for the slot now in S10 and the rows it will hold at S11,
+  // so that the search starts from registered matches
+  always_comb begin
+    next_cand_rrow[0] = next_rrow;
+    next_match[0]     = 1'b1;
+    for (int unsigned row = 1; row < CANDIDATES; row++) begin
+      next_cand_rrow[row] = cand_tag[row-1].rrow;
+      next_match[row]     = cand_tag[row-1].book == next_book && cand_tag[row-1].side == next_side;
+    end
+    for (int unsigned row = 0; row < CANDIDATES; row++) begin
+      next_rank_row[row] = rank_row_of_ring_row(next_cand_rrow[row], next_rotation, next_side);
+      for (int unsigned newer = 0; newer < CANDIDATES; newer++) begin
+        next_same[row][newer] = newer < row && next_cand_rrow[newer] == next_cand_rrow[row];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cand_match    <= next_match;
+    cand_same     <= next_same;
+    cand_rank_row <= next_rank_row;
+  end
+
   // Keep the rows of the slot's book side, each row once
   always_comb begin
     for (int unsigned row = 0; row < CANDIDATES; row++) begin
-      usable[row] = find && cand_tag[row].valid && cand_tag[row].book == book
-                 && cand_tag[row].side == side;
+      usable[row] = find && cand_tag[row].valid && cand_match[row];
       for (int unsigned newer = 0; newer < row; newer++) begin
-        if (cand_tag[newer].valid && cand_tag[newer].book == book && cand_tag[newer].side == side
-            && cand_tag[newer].rrow == cand_tag[row].rrow) begin
+        if (cand_tag[newer].valid && cand_match[newer] && cand_same[row][newer]) begin
           usable[row] = 1'b0;
         end
       end
-      cand_rank_row[row] =
-          rank_row_of_ring_row(cand_tag[row].rrow, win_bucket[WIN_BUCKET_W-1:0], side);
     end
   end
 
