@@ -179,8 +179,6 @@ module gob_topn
   logic                                pre_best_valid_s12;
   logic             [    OFFSET_W-1:0] pre_best_s12;
   gob_topn_row_t                       row_built_s12;
-  logic                                find_s11;
-  logic                                flush_s11;
   gob_cache_entry_t                    held_next_entry     [TOPN_CACHE];
   logic             [      RING_W-1:0] held_next_rank      [TOPN_CACHE];
   logic             [      USED_W-1:0] held_next_count;
@@ -712,36 +710,27 @@ module gob_topn
   );
 
   // Keep the refill rows of the last slots, and find the levels past the tail that they show.
-  // This runs beside the S11 loop from its registered inputs, and S12 appends the result.
-  assign find_s11 = (op_s11 || merge_s11) && !zero_s11 && !(FAR_LEVELS && s11_op_row.total == '0);
-  assign flush_s11 = pipe.s[11].valid && pipe.s[11].kind == SLOT_ENGINE
-                  && !pipe.s[11].eng.pull_merge;
-
-  gob_topn_held u_held (
+  // This runs beside the S11 loop from registered inputs, and S12 appends the result.
+  gob_topn_held #(
+      .FAR_LEVELS(FAR_LEVELS)
+  ) u_held (
       .clk          (clk),
       .rst_n        (rst_n),
-      .refill_valid (refill_s11 && (op_s11 || merge_s11)),
-      .book         (slot_book(pipe.s[11])),
-      .side         (slot_side(pipe.s[11])),
-      .refill_rrow  (rrow_s11),
-      .refill_lane  (lane_s11),
-      .write_valid  (note[2].valid),
-      .write_ring   (pipe.s[11].offset[RING_W-1:0]),
-      .write_value  (level.new_level),
-      .flush        (flush_s11),
-      .flush_book   (slot_book(pipe.s[11])),
-      .next_book    (slot_book(pipe.s[10])),
-      .next_side    (slot_side(pipe.s[10])),
+      .next_slot    (pipe.s[10]),
       .next_rrow    (rrow_s10),
       .next_rotation(s10_rotation),
-      .find         (find_s11),
+      .refill_valid (refill_s11),
+      .refill_rrow  (rrow_s11),
+      .refill_lane  (lane_s11),
+      .level_valid  (level.valid),
+      .old_count    (level.old_level.count),
+      .new_level    (level.new_level),
       .win_bucket   (s11_op_row.win_bucket),
+      .total        (s11_op_row.total),
       .tail_valid   (op_live_s11[0]),
       .tail_pos     (op_tail_pos_s11),
       .pre_rank_bits(bm.s11_pre_rank_bits),
       .own_rank     (op_pos_s11.rank),
-      .own_set      (s11_set),
-      .own_clear    (s11_clear),
       .next_entry   (held_next_entry),
       .next_rank    (held_next_rank),
       .next_count   (held_next_count)

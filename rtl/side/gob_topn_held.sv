@@ -3,31 +3,28 @@
 module gob_topn_held
   import gob_pkg::*;
   import gob_side_pkg::*;
-(
+#(
+    parameter bit FAR_LEVELS = 1'b1
+) (
     input  logic                                clk,
     input  logic                                rst_n,
-    input  logic                                refill_valid,
-    input  logic             [      BOOK_W-1:0] book,
-    input  logic                                side,
-    input  logic             [  LVL_RROW_W-1:0] refill_rrow,
-    input  gob_level_t                          refill_lane  [LVL_PER_ROW],
-    input  logic                                write_valid,
-    input  logic             [      RING_W-1:0] write_ring,
-    input  gob_level_t                          write_value,
-    input  logic                                flush,
-    input  logic             [      BOOK_W-1:0] flush_book,
-    input  logic             [      BOOK_W-1:0] next_book,
-    input  logic                                next_side,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  gob_slot_t                           next_slot,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic             [  LVL_RROW_W-1:0] next_rrow,
     input  logic             [WIN_BUCKET_W-1:0] next_rotation,
-    input  logic                                find,
+    input  logic                                refill_valid,
+    input  logic             [  LVL_RROW_W-1:0] refill_rrow,
+    input  gob_level_t                          refill_lane  [LVL_PER_ROW],
+    input  logic                                level_valid,
+    input  logic             [       CNT_W-1:0] old_count,
+    input  gob_level_t                          new_level,
     input  logic             [    BUCKET_W-1:0] win_bucket,
+    input  logic             [     TOTAL_W-1:0] total,
     input  logic                                tail_valid,
     input  gob_tail_pos_t                       tail_pos,
     input  logic             [   WIN_TICKS-1:0] pre_rank_bits,
     input  logic             [      RING_W-1:0] own_rank,
-    input  logic                                own_set,
-    input  logic                                own_clear,
     output gob_cache_entry_t                    next_entry   [ TOPN_CACHE],
     output logic             [      RING_W-1:0] next_rank    [ TOPN_CACHE],
     output logic             [      USED_W-1:0] next_count
@@ -46,24 +43,50 @@ module gob_topn_held
     logic [LVL_RROW_W-1:0] rrow;
   } held_tag_t;
 
+  // Level write of the last S11 slot, applied to the held rows a cycle late
+  typedef struct packed {
+    logic              valid;
+    logic [BOOK_W-1:0] book;
+    logic              side;
+    logic [RING_W-1:0] ring;
+    gob_level_t        value;
+  } held_write_t;
+
+  logic             [    BOOK_W-1:0] book;
+  logic                              side;
+  logic             [  OFFSET_W-1:0] slot_offset;
+  logic                              slot_op;
+  logic                              slot_merge;
+  logic                              slot_zero;
+  logic                              slot_flush;
+  logic                              op;
+  logic                              in_far;
+  logic                              own_set;
+  logic                              own_clear;
+  logic                              find;
+  held_write_t                       last_write;
+
   logic             [ HELD_ROWS-1:0] held_valid;
   held_tag_t                         held_tag      [ HELD_ROWS];
   gob_level_t                        held_lane     [ HELD_ROWS] [LANES];
   held_tag_t                         cand_tag      [CANDIDATES];
   gob_level_t                        cand_lane     [CANDIDATES] [LANES];
-  logic             [CANDIDATES-1:0] usable;
   logic             [LVL_RROW_W-1:0] next_cand_rrow[CANDIDATES];
   logic             [CANDIDATES-1:0] next_match;
   logic             [CANDIDATES-1:0] next_same     [CANDIDATES];
   logic             [LVL_RROW_W-1:0] next_rank_row [CANDIDATES];
+  logic             [     LANES-1:0] next_own      [CANDIDATES];
   logic             [CANDIDATES-1:0] cand_match;
   logic             [CANDIDATES-1:0] cand_same     [CANDIDATES];
   logic             [LVL_RROW_W-1:0] cand_rank_row [CANDIDATES];
-  logic             [ WIN_TICKS-1:0] rank_bits;
+  logic             [     LANES-1:0] cand_own      [CANDIDATES];
+  logic             [CANDIDATES-1:0] usable;
+  logic                              own_past;
   logic             [      ROWS-1:0] occupied_row;
   logic             [      ROWS-1:0] covered_row;
   logic             [     LANES-1:0] past_row      [      ROWS];
   logic             [CANDIDATES-1:0] blocked;
+  logic             [     LANES-1:0] lane_bit      [CANDIDATES];
   logic             [     LANES-1:0] eligible      [CANDIDATES];
   gob_cache_entry_t                  ordered_entry [CANDIDATES] [LANES];
   logic             [     POS_W-1:0] row_count     [CANDIDATES];
@@ -71,24 +94,63 @@ module gob_topn_held
   logic             [     POS_W-1:0] lane_pos      [CANDIDATES] [LANES];
   logic             [     POS_W-1:0] found_total;
   gob_cache_entry_t                  found_entry   [TOPN_CACHE];
+  logic             [TOPN_CACHE-1:0] found_own;
   logic             [    RING_W-1:0] found_rank    [TOPN_CACHE];
 
-  // Patch a row with the level that the S11 slot writes
-  function automatic gob_level_t patched(
-      input gob_level_t lane, input held_tag_t tag, input logic [LVL_SLOT_W-1:0] lane_index,
-      input logic valid, input logic [BOOK_W-1:0] write_book, input logic write_side,
-      input logic [RING_W-1:0] ring, input gob_level_t value);
-    if (valid && tag.valid && tag.book == write_book && tag.side == write_side
-        && ring == {tag.rrow, lane_index}) begin
-      return value;
+  // Register the S10 slot's own copy of what the search needs at S11. The loop's nets already
+  // carry a large load, so the search takes none of them.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_op    <= 1'b0;
+      slot_merge <= 1'b0;
+      slot_zero  <= 1'b0;
+      slot_flush <= 1'b0;
+    end else begin
+      slot_op <= next_slot.valid && next_slot.tracked && next_slot.lvl_valid
+              && next_slot.kind != SLOT_ENGINE;
+      slot_merge <= FAR_LEVELS && row_engine(next_slot) && next_slot.eng.pull_merge;
+      slot_zero <= row_engine(next_slot) && next_slot.eng.side_zero;
+      slot_flush <= next_slot.valid && next_slot.kind == SLOT_ENGINE && !next_slot.eng.pull_merge;
     end
-    return lane;
-  endfunction
+  end
 
-  // Take the S11 slot's own row and the rows held for it, newest first, all patched with the
-  // slot's own level write
+  always_ff @(posedge clk) begin
+    book <= slot_book(next_slot);
+    side <= slot_side(next_slot);
+    slot_offset <= next_slot.offset;
+  end
+
+  // Classify the slot's own level operation as the loop does
+  assign op        = slot_op && level_valid;
+  assign in_far    = FAR_LEVELS && total != '0 && !in_window(slot_offset, win_bucket);
+  assign own_set   = op && old_count == '0 && new_level.count != '0 && !in_far;
+  assign own_clear = op && old_count != '0 && new_level.count == '0 && !in_far;
+  assign find      = (op || slot_merge) && !slot_zero && !(FAR_LEVELS && total == '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_write.valid <= 1'b0;
+    end else begin
+      last_write.valid <= op && !in_far;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    last_write.book  <= book;
+    last_write.side  <= side;
+    last_write.ring  <= slot_offset[RING_W-1:0];
+    last_write.value <= new_level;
+  end
+
+  // Take the slot's own refill row and the rows held for it, newest first. The held rows get
+  // the last slot's write here, and the slot's own write is patched into the found levels.
   always_comb begin
-    cand_tag[0] = '{valid: refill_valid, book: book, side: side, rrow: refill_rrow};
+    cand_tag[0] = '{
+        valid: refill_valid && (op || slot_merge),
+        book: book,
+        side: side,
+        rrow: refill_rrow
+    };
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       cand_lane[0][lane] = refill_lane[lane];
     end
@@ -97,31 +159,22 @@ module gob_topn_held
       cand_tag[row+1].valid = held_valid[row];
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         cand_lane[row+1][lane] = held_lane[row][lane];
-      end
-    end
-    for (int unsigned row = 0; row < CANDIDATES; row++) begin
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        cand_lane[row][lane] = patched(
-          cand_lane[row][lane],
-          cand_tag[row],
-          LVL_SLOT_W'(lane),
-          write_valid,
-          book,
-          side,
-          write_ring,
-          write_value
-        );
+        if (last_write.valid && last_write.book == held_tag[row].book
+            && last_write.side == held_tag[row].side
+            && last_write.ring == {held_tag[row].rrow, LVL_SLOT_W'(lane)}) begin
+          cand_lane[row+1][lane] = last_write.value;
+        end
       end
     end
   end
 
-  // Shift the rows along, patched, and drop the rows of a book that an engine slot changes
+  // Shift the rows along, and drop the rows of a book that an engine slot changes
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held_valid <= '0;
     end else begin
       for (int unsigned row = 0; row < HELD_ROWS; row++) begin
-        held_valid[row] <= cand_tag[row].valid && !(flush && cand_tag[row].book == flush_book);
+        held_valid[row] <= cand_tag[row].valid && !(slot_flush && cand_tag[row].book == book);
       end
     end
   end
@@ -135,19 +188,25 @@ module gob_topn_held
     end
   end
 
-  // Compare the tags a cycle ahead, for the slot now in S10 and the rows it will hold at S11,
-  // so that the search starts from registered matches
+  // Compare the tags a cycle ahead, for the slot now in S10 and the rows it will hold at S11
   always_comb begin
     next_cand_rrow[0] = next_rrow;
     next_match[0]     = 1'b1;
     for (int unsigned row = 1; row < CANDIDATES; row++) begin
       next_cand_rrow[row] = cand_tag[row-1].rrow;
-      next_match[row]     = cand_tag[row-1].book == next_book && cand_tag[row-1].side == next_side;
+      next_match[row] = cand_tag[row-1].book == slot_book(next_slot) &&
+          cand_tag[row-1].side == slot_side(next_slot);
     end
     for (int unsigned row = 0; row < CANDIDATES; row++) begin
-      next_rank_row[row] = rank_row_of_ring_row(next_cand_rrow[row], next_rotation, next_side);
+      next_rank_row[row] =
+          rank_row_of_ring_row(next_cand_rrow[row], next_rotation, slot_side(next_slot));
       for (int unsigned newer = 0; newer < CANDIDATES; newer++) begin
         next_same[row][newer] = newer < row && next_cand_rrow[newer] == next_cand_rrow[row];
+      end
+      for (int unsigned slot_no = 0; slot_no < LANES; slot_no++) begin
+        next_own[row][slot_no] = next_slot.offset[RING_W-1:LVL_SLOT_W] == next_cand_rrow[row]
+            && next_slot.offset[LVL_SLOT_W-1:0] == ((slot_side(next_slot) == SIDE_ASK) ?
+            LVL_SLOT_W'(slot_no) : LVL_SLOT_W'(LANES - 1 - slot_no));
       end
     end
   end
@@ -156,6 +215,7 @@ module gob_topn_held
     cand_match    <= next_match;
     cand_same     <= next_same;
     cand_rank_row <= next_rank_row;
+    cand_own      <= next_own;
   end
 
   // Keep the rows of the slot's book side, each row once
@@ -170,25 +230,18 @@ module gob_topn_held
     end
   end
 
-  // Take the occupancy after the slot's own operation
-  always_comb begin
-    rank_bits = pre_rank_bits;
-    if (own_set) begin
-      rank_bits[own_rank] = 1'b1;
-    end
-    if (own_clear) begin
-      rank_bits[own_rank] = 1'b0;
-    end
-  end
+  // Mark the ranks past the tail, row by row. A new level of the slot marks its row occupied;
+  // a removed one is left marked, which can only stop the search early.
+  assign own_past = !tail_valid || past_tail(own_rank, tail_pos);
 
-  // Mark the ranks past the tail, row by row
   always_comb begin
     for (int unsigned row = 0; row < ROWS; row++) begin
       for (int unsigned slot_no = 0; slot_no < LANES; slot_no++) begin
         past_row[row][slot_no] = !tail_valid || past_tail(RING_W'(row * LANES + slot_no), tail_pos);
       end
-      occupied_row[row] = |(rank_bits[row*LANES+:LANES] & past_row[row]);
-      covered_row[row]  = 1'b0;
+      occupied_row[row] = |(pre_rank_bits[row*LANES+:LANES] & past_row[row])
+                       || (own_set && own_past && own_rank[RING_W-1:LVL_SLOT_W] == LVL_RROW_W'(row));
+      covered_row[row] = 1'b0;
       for (int unsigned cand = 0; cand < CANDIDATES; cand++) begin
         if (usable[cand] && cand_rank_row[cand] == LVL_RROW_W'(row)) begin
           covered_row[row] = 1'b1;
@@ -210,7 +263,7 @@ module gob_topn_held
     end
   end
 
-  // Put each row's lanes in rank order, bids from the top lane, and mark the levels past the tail
+  // Put each row's lanes in rank order, bids from the top lane, with the slot's own bit
   always_comb begin
     for (int unsigned cand = 0; cand < CANDIDATES; cand++) begin
       for (int unsigned slot_no = 0; slot_no < LANES; slot_no++) begin
@@ -220,8 +273,11 @@ module gob_topn_held
             offset_of_ring({cand_tag[cand].rrow, lane}, win_bucket);
         ordered_entry[cand][slot_no].qty = cand_lane[cand][lane].qty;
         ordered_entry[cand][slot_no].count = cand_lane[cand][lane].count;
-        eligible[cand][slot_no] = usable[cand] && !blocked[cand]
-                               && rank_bits[{cand_rank_row[cand], LVL_SLOT_W'(slot_no)}]
+        lane_bit[cand][slot_no] = pre_rank_bits[{cand_rank_row[cand], LVL_SLOT_W'(slot_no)}];
+        if (cand_own[cand][slot_no]) begin
+          lane_bit[cand][slot_no] = own_set || (lane_bit[cand][slot_no] && !own_clear);
+        end
+        eligible[cand][slot_no] = usable[cand] && !blocked[cand] && lane_bit[cand][slot_no]
                                && past_row[cand_rank_row[cand]][slot_no];
       end
     end
@@ -248,18 +304,24 @@ module gob_topn_held
     end
   end
 
-  // Gather the first levels in order
+  // Gather the first levels in order, the slot's own level with the value it writes
   always_comb begin
     for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
       found_entry[k] = '0;
       found_rank[k]  = '0;
+      found_own[k]   = 1'b0;
       for (int unsigned cand = 0; cand < CANDIDATES; cand++) begin
         for (int unsigned slot_no = 0; slot_no < LANES; slot_no++) begin
           if (eligible[cand][slot_no] && lane_pos[cand][slot_no] == POS_W'(k)) begin
             found_entry[k] = found_entry[k] | ordered_entry[cand][slot_no];
             found_rank[k]  = found_rank[k] | {cand_rank_row[cand], LVL_SLOT_W'(slot_no)};
+            found_own[k]   = found_own[k] | cand_own[cand][slot_no];
           end
         end
+      end
+      if (found_own[k] && op && !in_far) begin
+        found_entry[k].qty   = new_level.qty;
+        found_entry[k].count = new_level.count;
       end
     end
   end
