@@ -1089,9 +1089,11 @@ Held refill rows
 ^^^^^^^^^^^^^^^^
 
 The side stage keeps the refill rows read by the last four slots, each
-tagged with its book, side and ring row. The slot in S11 patches every
-held row with its own window level write, as the refill row itself is
-patched at S10, so a held row always shows the current levels of its ticks.
+tagged with its book, side and ring row. Every window level write reaches
+the held rows in the cycle after its S11, and the search of the slot in S11
+patches its own write into the levels it finds, so the held rows show the
+current levels of their ticks, as the refill row does after its patch at
+S10.
 A slot therefore sees its own refill row and the rows of those of the four
 slots ahead of it that belong to its book side. Any other engine slot
 than a pull merge drops the held rows of its book, because it can move the
@@ -1772,7 +1774,9 @@ rules below keep every path inside one cycle.
   one bitmap bit, one cache insert, remove or update, the append of the
   slot's own refill row, the window placement and the merge of a far pull.
   The search of the held refill rows runs beside it from its registered
-  inputs, and the fill from them sits at S12. The refill search sits
+  inputs, and the fill from them sits at S12. The search registers its own
+  copy of the slot's book side, offset and kind a cycle ahead, so that it
+  adds no load to the loop's nets. The refill search sits
   at S6 and S7 outside the loop, and triggers, pulls and held views are
   decided at S12 from registered state.
 * The level read-modify-write in S10 applies one saturating 32-bit add or
