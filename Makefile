@@ -37,7 +37,7 @@ help:
 	@echo "make lint   Verilator -Wall and slang on every shipped build"
 	@echo "make test   unit and top-level tests in the simulator"
 	@echo "make elab   synthesis lint of the whole design"
-	@echo "make coverage  line and branch coverage of the RTL in Verilator (outside CI)"
+	@echo "make coverage  line, branch and cover point coverage of the RTL in Verilator"
 	@echo "make mutants  the one-line RTL faults of dv/mutants/mutants.tsv against their tests (outside CI)"
 	@echo "make synth  synthesis and timing of every shipped build for ASAP7 (outside CI)"
 	@echo "make formal SymbiYosys proofs at the formal size (outside CI)"
@@ -59,7 +59,8 @@ test:
 	@cat $(wildcard $(TEST_LISTS)) >$(BUILD_DIR)/tests.list
 	@bash tools/run_tests.sh $(BUILD_DIR)/tests.list doc/known_issues.rst
 
-# Coverage runs every test list unless COVER_LISTS names others, such as a subset
+# Coverage runs every test list unless COVER_LISTS names others, such as a subset. It fails
+# when a test fails, when lines or branches stay below 90% or when a cover point is missed.
 COVER_LISTS ?= $(TEST_LISTS)
 
 coverage:

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Line and branch coverage run in Verilator
+# Line, branch and cover point coverage in Verilator
 set -u
 
 known=${KNOWN:-doc/known_issues.rst}
@@ -10,13 +10,28 @@ goal=${COVER_GOAL:-90}
 root=$(pwd)
 lists=("$@")
 [ ${#lists[@]} -eq 0 ] && lists=(dv/unit/units.list dv/tests/tests.list)
-rm -rf "$out/data" "$out/tests" "$out/annotated"
+rm -rf "$out/data" "$out/tests" "$out/annotated" "$out/units"
 mkdir -p "$out/builds" "$out/tests" "$out/data"
 out=$(cd "$out" && pwd)
 start=$SECONDS
 
+# Say whether a file list reads the top level, following nested lists
+reads_top() {
+  local flist=$1 dir line
+  dir=$(dirname "$flist")
+  while read -r line; do
+    case "$line" in
+      -F* | -f*)
+        reads_top "$dir/$(echo "${line#-[Ff]}" | tr -d ' ')" && return 0
+        ;;
+      *top/gob_top.sv) return 0 ;;
+    esac
+  done <"$flist"
+  return 1
+}
+
 # Split each test line into its build and its run, leaving out the known failures
-: >"$out/runs.txt"
+: >"$out/runs.new"
 : >"$out/skipped.txt"
 grep -hvE '^\s*(#|$)' "${lists[@]}" | while read -r name flist top seed rest; do
   if grep -q "^- test \`\`$name\`\`:" "$known"; then
@@ -33,13 +48,37 @@ grep -hvE '^\s*(#|$)' "${lists[@]}" | while read -r name flist top seed rest; do
   done
   key=$(echo "$top $(basename "$(dirname "$flist")") $(basename "$flist" .f)$defines" |
     sed -E 's#[^A-Za-z0-9]+#_#g')
+  # Bind the cover points into every build of the top level
+  reads_top "$flist" && build="$build -F dv/cover/files.f"
   echo "$key $flist $top$build" >>"$out/builds.new"
-  echo "$name $key $seed$run" >>"$out/runs.txt"
+  echo "$name $key $seed$run" >>"$out/runs.new"
 done
-sort -u "$out/builds.new" >"$out/builds.txt"
+
+# Build first the configurations that most tests share
+sort "$out/builds.new" | uniq -c | sort -s -k1,1nr | sed -E 's/^ *[0-9]+ //' >"$out/builds.txt"
 rm -f "$out/builds.new"
+
+# Start the longest tests first, by the times of the last run
+touch "$out/times.txt"
+awk 'FILENAME == ARGV[1] { took[$1] = $2; next } { print (($1 in took) ? took[$1] : 0), $0 }' \
+  "$out/times.txt" "$out/runs.new" | sort -s -k1,1nr | cut -d' ' -f2- >"$out/runs.txt"
+rm -f "$out/runs.new"
 echo "coverage: $(wc -l <"$out/runs.txt") tests in $(wc -l <"$out/builds.txt") builds," \
   "$(wc -l <"$out/skipped.txt") known failures left out"
+
+# List the sources of a build from Verilator's dependency file and its C files
+sources() {
+  local dir=$1 word
+  shift
+  if ! ls "$dir"/*__ver.d >/dev/null 2>&1; then
+    echo "$dir/no_dependency_file"
+    return
+  fi
+  sed -e 's/^[^:]*://' -e 's/\\$//' "$dir"/*__ver.d | tr ' ' '\n' | grep -v '^$'
+  for word in "$@"; do
+    case "$word" in *.c) echo "$word" ;; esac
+  done
+}
 
 # Build one configuration with line, branch and user coverage
 build_one() {
@@ -47,13 +86,14 @@ build_one() {
   shift 3
   local dir="$out/builds/$key" begin=$SECONDS args=() word
 
-  # Keep a build whose binary is newer than every source
-  if [ -x "$dir/V$key" ] && [ -z "$(find rtl dv include -newer "$dir/V$key" -type f \
-    \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.c' -o -name '*.h' \) | head -1)" ]; then
+  # Keep a build whose binary is newer than every source that Verilator read and every C file
+  if [ -x "$dir/V$key" ] && [ -z "$(sources "$dir" "$@" | while read -r word; do
+    [ ! -e "$word" ] || [ "$word" -nt "$dir/V$key" ] && echo "$word"; done | head -1)" ]; then
     echo "kept $key"
+    touch "$dir.done"
     return
   fi
-  rm -f "$dir/V$key" "$out/builds/$key.log"
+  rm -rf "$dir" "$dir.done" "$out/builds/$key.log"
   mkdir -p "$dir"
 
   # Compile DPI-C files as C, because Verilator would compile them as C++ and mangle their names
@@ -78,6 +118,7 @@ build_one() {
   else
     echo "FAIL build $key: $(grep -m1 -E '%Error|error:' "$out/builds/$key.log" | cut -c1-200)"
   fi
+  touch "$dir.done"
 }
 
 # Run one test, with its seed and a random start state where the list asks for one
@@ -92,6 +133,9 @@ run_one() {
       *) args+=("$word") ;;
     esac
   done
+  while [ ! -e "$out/builds/$key.done" ]; do
+    sleep 5
+  done
   if [ ! -x "$binary" ]; then
     echo "FAIL $name: build $key failed" | tee "$dir/result"
     return
@@ -100,6 +144,7 @@ run_one() {
   (cd "$dir" && timeout "$limit" "$binary" "+verilator+seed+$seed" \
     "+verilator+coverage+file+$out/data/$name.dat" "${args[@]}") >"$dir/log" 2>&1
   local rc=$?
+  echo "$((SECONDS - begin))" >"$dir/took"
   if [ $rc -eq 0 ] && grep -q "^PASS" "$dir/log"; then
     echo "PASS $name ($((SECONDS - begin))s)" >"$dir/result"
   elif [ $rc -eq 124 ]; then
@@ -110,15 +155,22 @@ run_one() {
   fi
   cat "$dir/result"
 }
-export -f build_one run_one
-export out limit
-xargs -P "$jobs" -L 1 bash -c 'build_one "$@"' _ <"$out/builds.txt"
-export root
-xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <"$out/runs.txt"
+# Queue every build ahead of every test, so that a test waits only for a build under way
+export -f sources build_one run_one
+export out limit root
+rm -f "$out"/builds/*.done
+{
+  sed 's/^/build_one /' "$out/builds.txt"
+  sed 's/^/run_one /' "$out/runs.txt"
+} | xargs -P "$jobs" -L 1 bash -c '"$@"' _
 
-# Tally the tests
+# Tally the tests and keep their times for the next run
 failed=0
 passed=0
+while read -r name _; do
+  [ -f "$out/tests/$name/took" ] && echo "$name $(cat "$out/tests/$name/took")"
+done <"$out/runs.txt" >"$out/times.new"
+mv "$out/times.new" "$out/times.txt"
 while read -r name _; do
   case "$(cat "$out/tests/$name/result" 2>/dev/null)" in
     PASS*) passed=$((passed + 1)) ;;
@@ -129,105 +181,31 @@ while read -r name _; do
   esac
 done <"$out/runs.txt"
 
-# Merge the data and annotate the RTL
+# Merge the data, sum it per unit and annotate the RTL
 echo "coverage: merging $(ls "$out/data" | wc -l) data files"
-verilator_coverage --write "$out/all.dat" "$out/data"/*.dat
-python3 - "$out" "$goal" <<'EOF'
-import os, re, sys
-from collections import defaultdict
-
-out, goal = sys.argv[1], float(sys.argv[2])
-
-# Fold every build's copy of a point into one, keyed by its source and not by its instance or
-# the parameter set that Verilator appends to the module's name
-points = defaultdict(int)
-for line in open(os.path.join(out, "all.dat")):
-    match = re.match(r"C '(.*)' (\d+)$", line.rstrip("\n"))
-    if not match:
-        continue
-    fields = dict(f.split("\x02", 1) for f in match.group(1).split("\x01") if "\x02" in f)
-    fields["f"] = os.path.normpath(fields["f"])
-    fields.pop("h", None)
-    fields["page"] = fields["page"].split("__")[0]
-    key = "".join(f"\x01{k}\x02{v}" for k, v in fields.items())
-    points[key] += int(match.group(2))
-
-# Keep the RTL, leaving out the checkers
-def parse(key):
-    return dict(f.split("\x02", 1) for f in key.split("\x01") if "\x02" in f)
-
-rtl = {}
-user = [0, 0]
-for key, count in points.items():
-    fields = parse(key)
-    if fields["t"] == "user":
-        user[0] += count > 0
-        user[1] += 1
-    if fields["f"].startswith("rtl/") and not fields["f"].startswith("rtl/chk/") \
-            and fields["t"] in ("line", "branch"):
-        rtl[key] = count
-with open(os.path.join(out, "rtl.dat"), "w") as data:
-    data.write("# SystemC::Coverage-3\n")
-    for key, count in sorted(rtl.items()):
-        data.write(f"C '{key}' {count}\n")
-
-# Count a line as covered when every point on it is, as the annotation does, and each branch
-# arm as a point
-lines = defaultdict(lambda: defaultdict(lambda: True))
-branches = defaultdict(lambda: [0, 0])
-for key, count in rtl.items():
-    fields = parse(key)
-    name = fields["f"]
-    numbers = {int(fields["l"])}
-    for part in filter(None, fields.get("S", "").split(",")):
-        first, _, last = part.partition("-")
-        numbers.update(range(int(first), int(last or first) + 1))
-    for number in numbers:
-        lines[name][number] &= count > 0
-    if fields["t"] == "branch":
-        branches[name][0] += count > 0
-        branches[name][1] += 1
-
-def figure(hit, total):
-    return f"{100.0 * hit / total:5.1f}% ({hit}/{total})" if total else "    -"
-
-per_file = {}
-for name in sorted(set(lines) | set(branches)):
-    per_file[name] = (sum(lines[name].values()), len(lines[name]), *branches[name])
-units = defaultdict(lambda: [0, 0, 0, 0])
-for name, counts in per_file.items():
-    unit = name.split("/")[1]
-    units[unit] = [a + b for a, b in zip(units[unit], counts)]
-total = [sum(counts[i] for counts in units.values()) for i in range(4)]
-
-print(f"{'unit':12} {'lines':>22} {'branches':>22}")
-for unit, counts in sorted(units.items()):
-    print(f"{unit:12} {figure(*counts[:2]):>22} {figure(*counts[2:]):>22}")
-print(f"{'total':12} {figure(*total[:2]):>22} {figure(*total[2:]):>22}")
-print("least covered files, by lines:")
-for name, counts in sorted(per_file.items(), key=lambda item: item[1][0] / max(item[1][1], 1))[:8]:
-    print(f"  {name:40} lines {figure(*counts[:2])}, branches {figure(*counts[2:])}")
-print(f"cover statements of the checkers: {user[0]} of {user[1]} hit")
-
-line_pct = 100.0 * total[0] / max(total[1], 1)
-branch_pct = 100.0 * total[2] / max(total[3], 1)
-met = line_pct >= goal and branch_pct >= goal
-verdict = (f"coverage: lines {line_pct:.1f}%, branches {branch_pct:.1f}%, "
-           f"{goal:.0f}% of lines and branches {'met' if met else 'not met'}")
-open(os.path.join(out, "verdict"), "w").write(verdict + "\n")
-open(os.path.join(out, "met"), "w").write("1" if met else "0")
-EOF
-verilator_coverage --annotate "$out/annotated" --annotate-min 1 "$out/rtl.dat" >"$out/annotate.log" 2>&1 \
-  && echo "coverage: annotated RTL in $out/annotated" \
-  || echo "FAIL coverage: annotation, see $out/annotate.log"
+rm -f "$out/all.dat" "$out/met" "$out/verdict"
+if ls "$out/data"/*.dat >/dev/null 2>&1; then
+  verilator_coverage --write "$out/all.dat" "$out/data"/*.dat
+  python3 dv/cover/coverage_summary.py "$out" "$goal" dv/cover/exclusions.tsv
+  verilator_coverage --annotate "$out/annotated" --annotate-min 1 "$out/rtl.dat" \
+    >"$out/annotate.log" 2>&1 &&
+    echo "coverage: annotated RTL in $out/annotated" ||
+    echo "FAIL coverage: annotation, see $out/annotate.log"
+  python3 dv/cover/cover_points.py "$out/all.dat" doc/verification.rst >"$out/cover_points.txt"
+  points=$?
+  cat "$out/cover_points.txt"
+else
+  points=1
+fi
 
 echo "coverage run took $((SECONDS - start))s"
 echo "$passed passed, $failed failed"
 if [ -s "$out/verdict" ]; then
   verdict=$(cat "$out/verdict")
+  [ $points -ne 0 ] && verdict="$verdict, and cover points missed"
   [ $failed -ne 0 ] && verdict="$verdict, from a run in which $failed tests failed"
   echo "$verdict"
 else
-  echo "coverage: no figures, so 90% of lines and branches not met"
+  echo "coverage: no figures, so the coverage target is not met"
 fi
-[ $failed -eq 0 ] && [ "$(cat "$out/met" 2>/dev/null)" = 1 ]
+[ $failed -eq 0 ] && [ $points -eq 0 ] && [ "$(cat "$out/met" 2>/dev/null)" = 1 ]
