@@ -110,9 +110,12 @@ build_one() {
   # Waive FUNCTIMECTL because the unit testbenches call a fail task, which holds no timing
   # control, from functions. Waive IMPURE because the far unit testbench's tasks with ref
   # arguments write module variables, which Verilator then leaves to the call order.
-  verilator --binary --timing --assert --coverage-line --coverage-user \
+  # Keep the processor time of the build for the run's estimate
+  local TIMEFORMAT="%U %S"
+  { time verilator --binary --timing --assert --coverage-line --coverage-user \
     -Wno-fatal -Wno-lint -Wno-style -Wno-FUNCTIMECTL -Wno-IMPURE -j 1 \
-    -F "$flist" --top-module "$top" "${args[@]}" -Mdir "$dir" -o "V$key" >>"$out/builds/$key.log" 2>&1
+    -F "$flist" --top-module "$top" "${args[@]}" -Mdir "$dir" -o "V$key" \
+    >>"$out/builds/$key.log" 2>&1; } 2>"$out/builds/$key.cpu"
   if [ -x "$dir/V$key" ]; then
     echo "built $key ($((SECONDS - begin))s)"
   else
@@ -140,10 +143,11 @@ run_one() {
     echo "FAIL $name: build $key failed" | tee "$dir/result"
     return
   fi
-  local begin=$SECONDS
-  (cd "$dir" && timeout "$limit" "$binary" "+verilator+seed+$seed" \
-    "+verilator+coverage+file+$out/data/$name.dat" "${args[@]}") >"$dir/log" 2>&1
-  local rc=$?
+  local begin=$SECONDS rc TIMEFORMAT="%U %S"
+  { time (cd "$dir" && timeout "$limit" "$binary" "+verilator+seed+$seed" \
+    "+verilator+coverage+file+$out/data/$name.dat" "${args[@]}") >"$dir/log" 2>&1; } \
+    2>"$dir/cpu"
+  rc=$?
   echo "$((SECONDS - begin))" >"$dir/took"
   if [ $rc -eq 0 ] && grep -q "^PASS" "$dir/log"; then
     echo "PASS $name ($((SECONDS - begin))s)" >"$dir/result"
@@ -155,14 +159,23 @@ run_one() {
   fi
   cat "$dir/result"
 }
-# Queue every build ahead of every test, so that a test waits only for a build under way
+# Queue the tests of each build behind the build after it, so that tests start early and
+# seldom wait for a build under way
 export -f sources build_one run_one
 export out limit root
 rm -f "$out"/builds/*.done
-{
-  sed 's/^/build_one /' "$out/builds.txt"
-  sed 's/^/run_one /' "$out/runs.txt"
-} | xargs -P "$jobs" -L 1 bash -c '"$@"' _
+awk 'FILENAME == ARGV[1] { build[++builds] = $0; next }
+     { tests[$2] = tests[$2] "run_one " $0 "\n" }
+     END {
+       for (index_ = 1; index_ <= builds + 1; index_++) {
+         if (index_ <= builds) print "build_one " build[index_]
+         if (index_ > 1) {
+           split(build[index_ - 1], words, " ")
+           printf "%s", tests[words[1]]
+         }
+       }
+     }' "$out/builds.txt" "$out/runs.txt" >"$out/queue.txt"
+xargs -P "$jobs" -L 1 bash -c '"$@"' _ <"$out/queue.txt"
 
 # Tally the tests and keep their times for the next run
 failed=0
@@ -180,6 +193,12 @@ while read -r name _; do
       ;;
   esac
 done <"$out/runs.txt"
+
+# Estimate the run on more jobs from the processor time of its builds and tests
+cat "$out"/builds/*.cpu "$out"/tests/*/cpu 2>/dev/null | awk -v wall=$((SECONDS - start)) '
+  { cpu += $1 + $2 }
+  END { printf "coverage: %.0f s of processor time in %d s, about %.0f s on 8 idle cores\n",
+               cpu, wall, cpu / 8 }'
 
 # Merge the data, sum it per unit and annotate the RTL
 echo "coverage: merging $(ls "$out/data" | wc -l) data files"
