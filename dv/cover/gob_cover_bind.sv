@@ -70,5 +70,7 @@ bind gob_far gob_cover_far u_cover_far (
   .clk        (clk),
   .rst_n      (rst_n),
   .main_write (main_write),
+  .main_read  (s10_rd),
+  .main_rows  (s10_rows),
   .eng_write  (claim)
 );

@@ -8,6 +8,8 @@ module gob_cover_far
   input logic           rst_n,
 
   input gob_far_claim_t main_write,
+  input logic           main_read,
+  input far_row_t       main_rows [FAR_BANKS],
   input gob_far_claim_t eng_write
 );
 
@@ -19,9 +21,12 @@ module gob_cover_far
   logic [FAR_WAYS-1:0]   run_ways;
   int unsigned           run_length;
 
-  gob_far_claim_t        main_last;
+  logic                  read_q;
+  far_row_t              read_rows_q [FAR_BANKS];
+  logic                  insert_valid;
+  far_row_t              insert_rows [FAR_BANKS];
+  int unsigned           insert_age;
   gob_far_claim_t        eng_last;
-  int unsigned           main_age;
   int unsigned           eng_age;
 
   covergroup cp27_far_row_four with function sample (logic hit);
@@ -60,29 +65,35 @@ module gob_cover_far
     end
   end
 
-  // Pair engine inserts with main inserts of the same row
+  // Pair engine inserts with main inserts that read the same row
+  // A main slot reads its candidate rows at S10 and writes at S11, so the rows read one cycle
+  // before a main write of a valid entry are the rows of that insert.
   always @(posedge clk) begin
     if (!rst_n) begin
-      main_last <= '0;
-      eng_last  <= '0;
-      main_age  <= 0;
-      eng_age   <= 0;
+      read_q       <= 1'b0;
+      insert_valid <= 1'b0;
+      insert_age   <= 0;
+      eng_last     <= '0;
+      eng_age      <= 0;
     end else begin
-      main_age <= main_age + 1;
-      eng_age  <= eng_age + 1;
-      if (main_write.valid && main_write.entry.valid) begin
-        main_last <= main_write;
-        main_age  <= 0;
-        if (eng_last.valid && eng_age < NEAR_CYCLES && eng_last.bank == main_write.bank
-            && eng_last.row == main_write.row) begin
+      read_q      <= main_read;
+      read_rows_q <= main_rows;
+      insert_age  <= insert_age + 1;
+      eng_age     <= eng_age + 1;
+      if (read_q && main_write.valid && main_write.entry.valid) begin
+        insert_valid <= 1'b1;
+        insert_rows  <= read_rows_q;
+        insert_age   <= 0;
+        if (eng_last.valid && eng_age < NEAR_CYCLES
+            && read_rows_q[eng_last.bank] == eng_last.row) begin
           cp28.sample(1'b1);
         end
       end
       if (eng_write.valid && eng_write.entry.valid) begin
         eng_last <= eng_write;
         eng_age  <= 0;
-        if (main_last.valid && main_age < NEAR_CYCLES && main_last.bank == eng_write.bank
-            && main_last.row == eng_write.row) begin
+        if (insert_valid && insert_age < NEAR_CYCLES
+            && insert_rows[eng_write.bank] == eng_write.row) begin
           cp28.sample(1'b1);
         end
       end
