@@ -144,8 +144,8 @@ run_one() {
     return
   fi
   local begin=$SECONDS rc TIMEFORMAT="%U %S"
-  { time (cd "$dir" && timeout "$limit" "$binary" "+verilator+seed+$seed" \
-    "+verilator+coverage+file+$out/data/$name.dat" "${args[@]}") >"$dir/log" 2>&1; } \
+  { time { (cd "$dir" && timeout "$limit" "$binary" "+verilator+seed+$seed" \
+    "+verilator+coverage+file+$out/data/$name.dat" "${args[@]}") >"$dir/log" 2>&1; }; } \
     2>"$dir/cpu"
   rc=$?
   echo "$((SECONDS - begin))" >"$dir/took"
@@ -194,11 +194,14 @@ while read -r name _; do
   esac
 done <"$out/runs.txt"
 
-# Estimate the run on more jobs from the processor time of its builds and tests
-cat "$out"/builds/*.cpu "$out"/tests/*/cpu 2>/dev/null | awk -v wall=$((SECONDS - start)) '
+# Estimate a run from scratch on more cores, counting a kept build at its last build time
+while read -r key _; do
+  cat "$out/builds/$key.cpu" 2>/dev/null
+done <"$out/builds.txt" | awk '{ cpu += $1 + $2 } END { printf "%.0f\n", cpu }' >"$out/build_cpu"
+cat "$out"/tests/*/cpu 2>/dev/null | awk -v builds="$(cat "$out/build_cpu")" '
   { cpu += $1 + $2 }
-  END { printf "coverage: %.0f s of processor time in %d s, about %.0f s on 8 idle cores\n",
-               cpu, wall, cpu / 8 }'
+  END { printf "coverage: builds %.0f s and tests %.0f s of processor time, about %.0f s on 8 cores\n",
+               builds, cpu, (builds + cpu) / 8 }'
 
 # Merge the data, sum it per unit and annotate the RTL
 echo "coverage: merging $(ls "$out/data" | wc -l) data files"
