@@ -42,6 +42,18 @@ Targets
   size), not the 1,024 that the plan first named.
 - The order-table fill target is met at the default size. At the formal size (16 entries) the table
   can reject an ADD below 85% load under mixed traffic, so the formal-size tests keep the load at 50%.
+- Coverage: ``make coverage`` was run on d5644ca with the cover points of this release, with
+  ``JOBS=2`` on a loaded machine, and was stopped before it finished. 179 of its 211 tests ran in
+  22 of its 52 builds and measured 99.1% of the RTL's lines and 98.3% of its branches, with the
+  exclusions listed in the verification guide, and 29 of the 30 cover points were hit. The target
+  is not met, because the other 32 tests were not run, CP28 was not hit in the run, and the 11
+  recentering measurements (``rc_slide_``, ``rc_jump_`` and ``rc_two_jumps_`` tests) crash in
+  Verilator 5.052, which mishandles a conditional string argument of a timed task. The
+  testbench avoids the fault by assigning the string to a variable first. CP28 was first sampled
+  as an engine write and a main write of one far row within 4 cycles, which the engine's choice
+  of bank avoids, and it now pairs an engine insert with a main insert that read its row. The
+  whole run needs about half an hour on 8 cores, which is too long for CI beside the other
+  targets.
 
 Weaknesses
 ----------
@@ -96,15 +108,6 @@ Features not yet built
 - Mutants: ``make mutants`` kills 28 of its 30 mutants and waives the other two. The equivalence
   of ``m01`` is argued from the RTL, not proved with eqy or mcy, and no test kills ``m02``, whose
   fault changes only where the order table places an ADD. The run is not part of CI.
-- Coverage: ``make coverage`` was run on 118 of the 169 tests that are not known to fail, those of
-  the default size set, and measured 96.3% of the RTL's lines and 96.2% of its branches. It misses
-  the target all the same, because 28 of those tests fail in Verilator (26 on a Verilator fault in
-  the hazard checker's ``a_req_held``, one crash and the ``csr`` unit test's watchdog), the 51 tests
-  of the other size sets were not run, and the test plan's cover points have no covergroups. The
-  checker now compares with a register of its own, which Verilator handles, and the ``csr``
-  watchdog was a race in its testbench at the reset release, which is now fixed, but coverage has
-  not been measured again. The CSR unit (85.2% of lines, 83.5% of branches) and the far store
-  (93.9%, 91.5%) are the least covered.
 - The level sum proof is machine-checked in four parts, but its table and join parts are bounded
   (depths 18 and 14) and reach no stash write, kick or displacement move. The conflation proof is
   bounded at depths 9 and 23. The park order proof is bounded at depth 20, which reaches one release

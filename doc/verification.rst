@@ -350,24 +350,8 @@ test's seed. The unit tests are listed in ``dv/unit/units.list`` in the same
 way. ``make test`` runs both lists and ends with the number of tests passed
 and failed.
 
-``make coverage`` measures the line and branch coverage of the RTL in
-Verilator, outside CI. It builds each combination of file list, top module
-and defines in the two lists once, with line, branch and user coverage, and
-runs every test that the known-issues list does not mark as failing, with
-its seed and plusargs. ``rinit`` becomes a random two-state start of the
-whole model (``+verilator+rand+reset+2``), testbench included. A test that
-fails, or whose build fails, fails the run and is listed. The data of the
-passing tests is merged, the RTL outside the checkers is annotated in
-``$(BUILD_DIR)/coverage/annotated``, and the run prints the line and branch
-coverage of each unit and in total, and last whether 90% of each is met.
-``COVER_LISTS`` names other list files, for a subset.
-
-A line counts as covered when every coverage point on it was hit, as in the
-annotation, and each arm of an if, case or conditional operator counts as
-one branch. Verilator places points only in procedural code and on those
-arms, and only in the builds that were run, so a continuous assignment
-without a condition and the code of a size set that was not run are not
-counted.
+``make coverage`` runs the same two lists in Verilator and measures line,
+branch and cover point coverage (see `Coverage`_).
 
 .. list-table::
    :header-rows: 1
@@ -959,110 +943,282 @@ Cover points
 ------------
 
 The cover points below are the events that the test plan must see at least
-once. Each names the case that is written to hit it. The covergroups that
-count them in the testbench are not yet written, so their counts are not yet
-reported.
+once. Each names the case that is written to hit it, and the samples are
+those of the coverage run described in `Coverage results`_, summed over every
+test and build.
+
+The covergroups are in ``dv/cover/`` and are bound into ``gob_top``,
+``gob_csr_excq``, ``gob_csr_dir``, ``gob_conflate`` and ``gob_far``. They
+sample only ports and interface signals, such as the slots of
+``gob_pipe_if``, the views, the level results, the stall pulses and the
+register accesses, and a slot counts only while it is valid, tracked and
+not parked. A cover point is hit when every one of its bins is. Where an
+event needs a rule, it is sampled as follows:
+
+* A removal empties the best (CP1, CP4) when its level's new count is 0 at
+  S11 and its offset is the best of the side's last published view. CP1
+  also needs the next slot to add to that level. CP4 counts consecutive
+  slots that each empty the best of one side, and runs of 8 or more share
+  one bin.
+* CP2 compares the slot in S4 with the slots 1 to 8 stages ahead by book and
+  order ID, for ADD to REPLACE events. CP3 reads ``pipe.lvl_fwd_sel`` in
+  S10.
+* CP5 compares both halves of a REPLACE with the best of the last published
+  view. The new price must lie on the other side of the best from the old
+  one, or the old price is the best and the new one is not. CP6 needs both
+  halves on one level with one quantity, at the best.
+* CP17 has two bins: an update with the gap flag of a book other than the
+  one whose beat revealed the last gap, and a gap found at S3 while an
+  update with the flag waits for ``m_axis_tready``.
+* CP19 needs a directory write of a locate that has had an event, followed
+  by another event of that locate.
+* CP21 has two bins: a reset that starts with a valid slot in any stage,
+  and one that starts while ``m_axis_tvalid`` waits for ``m_axis_tready``.
+* CP22 counts the books in the dirty-book FIFO from its pushes and pops, and
+  needs all ``NUM_BOOKS`` books in it at once.
+* CP24 samples, at a LIVE that leaves a BUILDING book STALE, each cause seen
+  since the CLEAR: PRICE_RANGE, LEVEL_OVERFLOW, FAR_FULL and the stale
+  command, each a bin. A locate change and an evicted level that was lost
+  are not bins, because no case ends a rebuild with them.
+* CP25 samples a CLEAR of a book that has had at least 15 CLEARs since the
+  last pass of the order-table sweeper but one. This follows the epoch
+  budget of the specification from the ports, with the sweeper's pass pulses
+  standing in for the pass boundaries.
+* CP27 needs main-path writes of the far store on four or more
+  back-to-back cycles to one bank and row, which between them write all four
+  ways. CP28 needs an engine insert into a row that a main-path insert read
+  among its candidate rows at S10, within 4 cycles of each other.
+* CP29 samples FAR_FULL at S12 on a book that is BUILDING after the slot.
+  CP30 samples a cycle of ``stall_clear_wait`` in which the recentering
+  engines hold two park queues, counted from their granted claims and
+  releases.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 52 40
+   :widths: 8 46 34 12
 
    * - Id
      - Event
      - Case written to hit it
+     - Samples
    * - CP1
      - The best level of a side empties and the next slot adds to it, per side
      - ``del_refill_best_bid``, ``del_refill_best_ask``
+     - 908
    * - CP2
      - Two slots on one order at every distance from 1 to 8 slots
      - ``forward_distance``
+     - 46,469
    * - CP3
      - Two slots on one level at a distance of 1, 2 and 3 slots
      - ``forward_distance``, ``burst_one_level``
+     - 41,300
    * - CP4
      - Back-to-back removals at the top of a side, runs of 1 to 8
      - ``exec_top_six``, ``deep_side``
+     - 50,102
    * - CP5
      - A REPLACE that crosses the best, per side
      - ``repl_cross_best_bid``, ``repl_cross_best_ask``
+     - 23,619
    * - CP6
      - A REPLACE whose halves change the view and end where they began
      - ``repl_same_price``
+     - 1
    * - CP7
      - A rejected REPLACE, per reason
      - ``repl_rejected``
+     - 6,784
    * - CP8
      - Every exception reason
      - ``exc_`` cases, TABLE_FULL in ``fill``, FAR_FULL in ``exc_far_full``
+     - 32,071
    * - CP9
      - An exception queue that is full and drops an entry
      - ``excq_overflow``
+     - 13,531
    * - CP10
      - A reject and a LEVEL_OVERFLOW queued in one cycle
      - ``exc_same_cycle``
+     - 4
    * - CP11
      - A level with a positive count and quantity 0 after a saturation
      - ``exc_level_overflow``
+     - 7
    * - CP12
      - An event that publishes both sides
      - ``exc_price_range``, ``exc_level_overflow``
+     - 2,532
    * - CP13
      - Every ``nlevels`` value from 0 to 5, per side
      - ``del_refill_best_bid``, ``exec_top_six``
+     - 404,344
    * - CP14
      - An update on the direct path and one on the conflation path
      - ``output_capacity``, ``hold_output``
+     - 354,467
    * - CP15
      - A pop of a book in the same cycle as a change of that book
      - ``pop_meets_change``
+     - 652
    * - CP16
      - The output held for 10,000 cycles with dirty books
      - ``hold_output``
+     - 4
    * - CP17
      - A gap flag carried by an update of another book than the one whose
        beat revealed the gap, and a second gap found while a flagged update
        waits
      - ``gap_every_side``, ``gap_held_update``
+     - 41,233
    * - CP18
      - An untracked event, by an invalid entry
      - ``untracked_locate``
+     - 1,212
    * - CP19
      - A directory write between two events of its locate
      - ``dir_remap``
+     - 12
    * - CP20
      - A stale mark by register
      - ``stale_register``
+     - 9
    * - CP21
      - A reset with slots in flight and with the output held
      - ``reset_mid_traffic``
+     - 22
    * - CP22
      - Every book dirty at once, with the dirty-book queue full
      - ``hold_all_books``
+     - 9,838
    * - CP23
      - A CLEAR that waits for a free park queue
      - ``snap_clear_burst``
+     - 13,661
    * - CP24
      - A LIVE that ends a rebuild in STALE, per stale cause
      - ``snap_stale_flag``
+     - 154
    * - CP25
      - A CLEAR beyond the epoch limit
      - ``snap_epoch_limit``
+     - 2
    * - CP26
      - A directory write refused for a second locate
      - ``dir_two_locates``, ``dir_remap``
+     - 3
    * - CP27
      - Four levels in one far row, changed on back-to-back beats
      - ``far_row_four``
+     - 11
    * - CP28
      - An engine insert and a main far insert on one far row within a few
        cycles
      - ``rc_evict_main_insert``
+     - 0 (missed)
    * - CP29
      - A FAR_FULL during a rebuild
      - ``snap_far_full_building``
+     - 1
    * - CP30
      - A CLEAR that waits while recentering engines hold two park queues
      - ``rc_clear_other_book``
+     - 2
+
+Coverage
+--------
+
+``make coverage`` builds each combination of file list, top module and
+defines in the two test lists once in Verilator, with line, branch and user
+coverage, and runs every test that the known-issues list does not mark as
+failing, in every size set, with its seed and plusargs. ``rinit`` becomes a
+random two-state start of the whole model (``+verilator+rand+reset+2``),
+testbench included. Every build of the top level also reads
+``dv/cover/files.f``, which binds the covergroups of the cover points into
+the design. ``JOBS`` sets the number of parallel jobs (2 unless set) and
+``COVER_LISTS`` names other list files, for a subset.
+
+A build is kept from the previous run while no source that Verilator read
+and no C file of the build is newer than its binary. The tests of each
+build are queued behind the next build, so that tests run while later
+builds compile, and the longest tests start first, by the times of the
+previous run.
+
+A test that fails in Verilator, or whose build fails, fails the run and is
+listed, because Verilator must run the same testbench as the simulator. The
+data of every test is merged into ``$(BUILD_DIR)/coverage/all.dat``, the
+RTL points that no exclusion removes are written to ``rtl.dat`` and, for each
+unit, to ``units/UNIT.dat``, and the RTL is annotated in ``annotated/``. The
+run prints the line and branch coverage of each unit and in total, each
+exclusion with the number of points that it removed, and one line per cover
+point. It exits with a non-zero status unless every test passed, lines and
+branches each reach 90%, and every cover point is hit.
+
+A line counts as covered when every coverage point on it was hit, as in the
+annotation, and each arm of an if, case or conditional operator counts as
+one branch. Verilator places points only in procedural code and on those
+arms, and only in the builds that were run, so a continuous assignment
+without a condition and the code of a size set that was not run are not
+counted.
+
+Exclusions
+~~~~~~~~~~
+
+The file ``dv/cover/exclusions.tsv`` lists every exclusion, one a line,
+with a file pattern, the text of the source line on which the point starts
+(or ``*`` for the whole file) and the reason. Matching the text rather than
+a line number keeps an exclusion on its line when the code around it
+changes, and the run reports an exclusion that no longer matches any
+point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - File
+     - Line text
+     - Reason
+   * - ``rtl/chk/*``
+     - Every line
+     - The checkers hold the bound assertions and cover statements, which are simulation-only and are not taped out.
+   * - ``rtl/csr/gob_csr.sv``
+     - ``default: state_q <= CSR_IDLE;``
+     - The six states of the register state machine are all decoded, so only an encoding that reset never leaves reaches this arm.
+   * - ``rtl/csr/gob_csr_dir.sv``
+     - ``default:     state_q <= D_IDLE;``
+     - The eleven states of the directory write sequence are all decoded, so only an encoding that reset never leaves reaches this arm.
+   * - ``rtl/ingress/gob_ingress_access.sv``
+     - ``default:  state_q <= ACC_IDLE;``
+     - The five states of the register access are all decoded, so only an encoding that reset never leaves reaches this arm.
+   * - ``rtl/recenter/gob_rc_engine.sv``
+     - ``default: state <= E_IDLE;``
+     - The nine engine states are all decoded, so only an encoding that reset never leaves reaches this arm.
+   * - ``rtl/recenter/gob_rc_engine.sv``
+     - ``default: ;``
+     - The six job states are all decoded, so only an encoding that reset never leaves reaches this arm.
+   * - ``rtl/recenter/gob_rc_pull.sv``
+     - ``default: state <= P_IDLE;``
+     - The seven pull states are all decoded, so only an encoding that reset never leaves reaches this arm.
+   * - ``rtl/snap/gob_snap.sv``
+     - ``default: rebuild_q[queue] <= RB_IDLE;``
+     - The six rebuild states are all decoded, so only an encoding that reset never leaves reaches this arm.
+   * - ``rtl/far/gob_far_eng.sv``
+     - ``default:     ready[port] = 1'b0;``
+     - The case decodes all four far operations of the two-bit code, so this arm cannot be taken.
+   * - ``rtl/far/gob_far_eng.sv``
+     - ``default:     replay_ready = 1'b0;``
+     - The case decodes all four far operations of the two-bit code, so this arm cannot be taken.
+
+Cover point report
+~~~~~~~~~~~~~~~~~~
+
+``dv/cover/cover_points.py`` reads the merged data and takes the cover
+point ids from the table under `Cover points`_. A cover point is hit when
+every bin of its covergroup, crosses included, has at least one sample, and
+a cover point without a covergroup counts as missed. Verilator records each
+bin as a coverage point, but its ``get_coverage()`` returns 0 and it ignores
+``binsof``, so the covergroups use plain bins and crosses only, and the
+script counts the bins itself.
 
 Unit testbenches
 ----------------
@@ -1134,7 +1290,7 @@ Results
 The whole suite (``make test``: unit tests and top-level tests, assertions
 on) was run on the merged RTL of this release. The runner counted 161
 passing tests and 21 failing ones, each of which has its line and reason in
-the known-issues list. Coverage was measured on a subset of the suite, as
+the known-issues list. Coverage was measured on most of the suite, as
 described in `Coverage results`_.
 
 The directed cases added since were run on their own with the test
@@ -1194,12 +1350,27 @@ The measurement tests printed these figures, each beside its target.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-``make coverage`` was run with ``COVER_LISTS`` set to a subset of 118 of the
-169 tests that are not known to fail: every test of the default size set on
-the default, no-far and top-of-book tops, and every unit test of the default
-size. It left out the 51 tests at the make pnr, formal and ASAP7 sizes and
-the unit tests of the no-far and top-of-book variants. Of the 118, 90 passed
-and 28 failed in Verilator, although they pass in the simulator. Only the
+``make coverage`` was run with ``JOBS=2`` on the RTL and testbench of commit
+d5644ca, with the cover points and exclusions of this release. The machine
+ran other work at the same time, at a load of 20 to 40 on its 8 cores, and
+the run was stopped after 55 minutes, when 14 of its 52 builds had been
+built. The eight unit tests of the CSR, hazard and ingress units, whose
+builds were ready or small, and the side unit's two formal-size tests were
+then run on their own in the same way. In all, 179 of the 211 tests ran in 22 builds,
+and the figures below come from their data, merged with the run's own
+scripts.
+
+The 32 tests that were not run are the unit tests of the RAM wrappers, the
+snapshot unit, the far store, the far level path and the order table at the
+formal size, the conflation unit at the make pnr and formal sizes, the side
+unit at the default and make pnr sizes, the recenter unit at the make pnr
+size, the formal twins and level sum harness, and the top-level tests
+``random_tob_pnr_s64``, ``random_formal_s63``, ``random_far_tob_pnr_s64``
+and ``case_level_sum_formal``. Their builds were not reached, so a full run
+is still needed before the figures stand for the whole suite.
+
+Of the 179 tests, 168 passed and 11 failed in Verilator, although they pass
+in the simulator. A test that crashes writes no coverage data, so only the
 passing tests are counted.
 
 .. list-table::
@@ -1210,67 +1381,145 @@ passing tests are counted.
      - Lines
      - Branches
    * - common
-     - 100% (31 of 31)
-     - 100% (12 of 12)
+     - 96.8% (30 of 31)
+     - 91.7% (11 of 12)
    * - conflate
-     - 100% (212 of 212)
-     - 100% (68 of 68)
+     - 99.2% (237 of 239)
+     - 98.7% (75 of 76)
    * - csr
-     - 85.2% (465 of 546)
-     - 83.5% (137 of 164)
+     - 99.8% (568 of 569)
+     - 99.4% (173 of 174)
    * - far
-     - 93.9% (582 of 620)
-     - 91.5% (150 of 164)
+     - 97.2% (634 of 652)
+     - 94.1% (143 of 152)
    * - hazard
-     - 99.7% (346 of 347)
-     - 98.7% (77 of 78)
+     - 100% (382 of 382)
+     - 100% (84 of 84)
    * - ingress
-     - 99.2% (117 of 118)
+     - 100% (117 of 117)
      - 100% (38 of 38)
    * - level
-     - 98.9% (92 of 93)
-     - 97.2% (35 of 36)
+     - 98.5% (128 of 130)
+     - 96.4% (54 of 56)
    * - ordtab
-     - 98.2% (714 of 727)
-     - 98.6% (146 of 148)
+     - 99.6% (774 of 777)
+     - 99.4% (163 of 164)
    * - recenter
-     - 98.7% (676 of 685)
-     - 99.0% (311 of 314)
+     - 98.5% (841 of 854)
+     - 98.2% (381 of 388)
    * - side
-     - 98.7% (740 of 750)
-     - 98.9% (259 of 262)
+     - 99.5% (847 of 851)
+     - 99.1% (317 of 320)
    * - snap
-     - 98.6% (138 of 140)
-     - 100% (46 of 46)
+     - 100% (158 of 158)
+     - 100% (50 of 50)
    * - Total
-     - 96.3% (4,113 of 4,269)
-     - 96.2% (1,279 of 1,330)
+     - 99.1% (4,716 of 4,760)
+     - 98.3% (1,489 of 1,514)
 
-The totals pass 90%, but the run does not meet the coverage target, because
-28 of its tests fail, 51 tests were not run, and the test plan's cover
-points have no covergroups yet. Of the checkers' cover statements, 14 of 16
-were hit. The CSR unit misses most: register reads that only the failing
-``csr`` unit test makes (``VERSION``, ``SCRATCH``, the interrupt registers,
-the recentering maxima, ``BOOK_CAUSES`` and an unmapped address), and the
-walk of the per-book counters after a counter clear through ``CTRL``. The
-far store's engine port misses its replay of refused operations. No line or
-branch is excluded yet, although several misses are default arms of case
-statements that decode every value, which need an exclusion with its reason.
+Lines and branches reach 90% in total and in every unit. Of the 30 cover
+points, 29 were hit. CP28 had no hit, because it was first sampled as an
+engine write and a main write of one far row within 4 cycles, which the
+engine's choice of bank avoids. It now pairs an engine insert with a main
+insert that read the engine's row among its candidates. The new covergroup
+was checked in a copy of the tree, where ``case_rc_evict_main_insert`` hit
+it 3 times, but it has not been measured in the whole run. All 23 cover
+statements of the checkers were hit.
 
-The failures come from three causes in Verilator 5.052:
+The misses left are mostly in the far store, its sweeper and the far pull
+engine (``gob_far_sweep``, ``gob_far_eng``, ``gob_rc_pull``), whose own unit
+tests were among those not run. ``rtl/common`` holds the tiled form of the
+RAM wrapper, which only the ASAP7 CSR test reached, because the tiled RAM
+unit test was not run.
 
-* In 24 top-level tests and the ``hazard_default`` and ``hazard_seed4`` unit
-  tests, the hazard checker's ``a_req_held`` fails as soon as an engine's
-  request waits a cycle for its grant. The property applies ``$stable`` to a
-  signal declared in each iteration of a generate loop. In a reduced case,
-  ``$past`` of that signal in the second iteration returned the first
-  iteration's value. A copy of the signal registered in each iteration
-  avoids the fault.
-* ``rc_slide_up_far100`` crashes in ``free`` when the testbench's measure
-  task resumes after a register read, which is a fault of Verilator's
-  coroutines for timed class tasks.
-* The ``csr`` unit test stops at its 200,000-cycle watchdog while a register
-  read waits for the end of the init walk. The cause has not been found.
+The 11 failures are the recentering measurements (``rc_slide_``,
+``rc_jump_`` and ``rc_two_jumps_`` tests), which end in ``free()`` with a
+corrupted heap after their last register reads. This is a fault of
+Verilator 5.052. When a conditional expression of two string parameters is
+passed to a task that waits, the calling task frees an invalid pointer as it
+resumes. The case below crashes in the same way, and it runs when the
+string is first assigned to a variable, as ``show(name)`` after ``name =
+jump ? JUMP_MAX : SLIDE_MAX``.
+
+.. code-block:: systemverilog
+
+   module t;
+     logic clk = 0;
+     always #5 clk = ~clk;
+     localparam string SLIDE_MAX = "RC_SLIDE_MAX";
+     localparam string JUMP_MAX = "RC_JUMP_MAX";
+
+     class tests;
+       task show(string name);
+         @(posedge t.clk);
+         $display("%s", name);
+       endtask
+       task run(bit jump);
+         for (int i = 0; i < 4; i++) begin
+           show(jump ? JUMP_MAX : SLIDE_MAX);
+           jump = !jump;
+         end
+       endtask
+     endclass
+
+     initial begin
+       tests run = new();
+       run.run(1'b0);
+       $finish;
+     end
+   endmodule
+
+The testbench's measure task passes such an expression to its register
+read, so it needs the same rewrite before these tests can count. With the
+rewrite in a copy of the testbench, ``rc_slide_up_far100``,
+``rc_jump_above_far100`` and ``rc_two_jumps_far50`` passed in Verilator.
+
+Run time
+~~~~~~~~
+
+The builds take most of the time. Each of the 52 builds compiles the
+design and its testbench with coverage, which took 4 to 8 minutes on the
+loaded machine (``tb_tb_tb`` 439 s), and the side unit at the formal size
+took 18 minutes. The 179 tests took 1,224 s of processor time in all, of
+which the two throughput tests took about 140 s each. A build of
+``tb_tb_tb`` used 268 s of processor time in 306 s. From these figures the
+whole run needs about 4 hours of processor time on this machine, which is
+about half an hour on 8 cores and two hours with ``JOBS=2``. The run script
+now prints its own estimate from the processor time of every build and test.
+
+That does not fit in CI beside lint, test, elab, formal and mutants in half
+an hour. Fewer seeds or events of the random tests would save little,
+because the tests take less than a tenth of the time. A split should
+therefore drop builds and keep every size set at the top level:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 14 20 20
+
+   * - Tests
+     - Builds
+     - 8 cores
+     - 2 cores
+   * - Both lists (the whole run)
+     - 52
+     - 32 min
+     - 126 min
+   * - Top-level list, every size set and build
+     - 10
+     - 11 min
+     - 43 min
+   * - Top-level list and the unit tests at the default size
+     - 23
+     - 16 min
+     - 62 min
+
+The proposed split runs the whole top-level list in CI
+(``COVER_LISTS=dv/tests/tests.list``), which keeps the default, make pnr and
+formal sizes and the no-far and top-of-book builds, and leaves the unit list
+to the whole ``make coverage`` before a release. The unit size sets are
+then covered in CI only through the top-level tests at those sizes. The
+times are estimates from this loaded run, and builds not reached are counted
+at the average of those that were.
 
 Mutants
 -------
