@@ -43,17 +43,17 @@ Targets
 - The order-table fill target is met at the default size. At the formal size (16 entries) the table
   can reject an ADD below 85% load under mixed traffic, so the formal-size tests keep the load at 50%.
 - Coverage: ``make coverage`` was run on d5644ca with the cover points of this release, with
-  ``JOBS=2`` on a loaded machine, and was stopped before it finished. 179 of its 211 tests ran in
-  22 of its 52 builds and measured 99.1% of the RTL's lines and 98.3% of its branches, with the
+  ``JOBS=2`` on a loaded machine, and was stopped before it finished. 195 of its 211 tests ran in
+  38 of its 52 builds and measured 99.4% of the RTL's lines and 99.0% of its branches, with the
   exclusions listed in the verification guide, and 29 of the 30 cover points were hit. The target
-  is not met, because the other 32 tests were not run, CP28 was not hit in the run, and the 11
+  is not met, because the other 16 tests were not run, CP28 was not hit in the run, and the 11
   recentering measurements (``rc_slide_``, ``rc_jump_`` and ``rc_two_jumps_`` tests) crash in
   Verilator 5.052, which mishandles a conditional string argument of a timed task. The
   testbench avoids the fault by assigning the string to a variable first. CP28 was first sampled
   as an engine write and a main write of one far row within 4 cycles, which the engine's choice
   of bank avoids, and it now pairs an engine insert with a main insert that read its row. The
-  whole run needs about half an hour on 8 cores, which is too long for CI beside the other
-  targets.
+  whole run needs 25 to 40 minutes on 8 cores, which is too long for CI beside the other
+  targets, so the verification guide proposes running only the top-level list in CI.
 
 Weaknesses
 ----------

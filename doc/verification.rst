@@ -1354,22 +1354,20 @@ Coverage results
 d5644ca, with the cover points and exclusions of this release. The machine
 ran other work at the same time, at a load of 20 to 40 on its 8 cores, and
 the run was stopped after 55 minutes, when 14 of its 52 builds had been
-built. The eight unit tests of the CSR, hazard and ingress units, whose
-builds were ready or small, and the side unit's two formal-size tests were
-then run on their own in the same way. In all, 179 of the 211 tests ran in 22 builds,
-and the figures below come from their data, merged with the run's own
-scripts.
+built. The unit tests whose builds were ready or small were then run on
+their own in the same way, in three more runs that built 19 builds in
+25 minutes. In all, 195 of the 211 tests ran in 38 builds, and the figures
+below come from their data, merged with the run's own scripts.
 
-The 32 tests that were not run are the unit tests of the RAM wrappers, the
-snapshot unit, the far store, the far level path and the order table at the
-formal size, the conflation unit at the make pnr and formal sizes, the side
-unit at the default and make pnr sizes, the recenter unit at the make pnr
-size, the formal twins and level sum harness, and the top-level tests
-``random_tob_pnr_s64``, ``random_formal_s63``, ``random_far_tob_pnr_s64``
-and ``case_level_sum_formal``. Their builds were not reached, so a full run
-is still needed before the figures stand for the whole suite.
+The 16 tests that were not run are the seven side unit tests other than
+those at the formal size, ``recenter_pnr`` and ``recenter_largest_pnr``,
+the three formal-twin and level-sum tests of the unit list, and the
+top-level tests ``random_tob_pnr_s64``, ``random_formal_s63``,
+``random_far_tob_pnr_s64`` and ``case_level_sum_formal``. Their builds were
+not reached, so a full run is still needed before the figures stand for the
+whole suite.
 
-Of the 179 tests, 168 passed and 11 failed in Verilator, although they pass
+Of the 195 tests, 184 passed and 11 failed in Verilator, although they pass
 in the simulator. A test that crashes writes no coverage data, so only the
 passing tests are counted.
 
@@ -1381,8 +1379,8 @@ passing tests are counted.
      - Lines
      - Branches
    * - common
-     - 96.8% (30 of 31)
-     - 91.7% (11 of 12)
+     - 100% (31 of 31)
+     - 100% (12 of 12)
    * - conflate
      - 99.2% (237 of 239)
      - 98.7% (75 of 76)
@@ -1390,8 +1388,8 @@ passing tests are counted.
      - 99.8% (568 of 569)
      - 99.4% (173 of 174)
    * - far
-     - 97.2% (634 of 652)
-     - 94.1% (143 of 152)
+     - 98.9% (645 of 652)
+     - 98.7% (150 of 152)
    * - hazard
      - 100% (382 of 382)
      - 100% (84 of 84)
@@ -1399,8 +1397,8 @@ passing tests are counted.
      - 100% (117 of 117)
      - 100% (38 of 38)
    * - level
-     - 98.5% (128 of 130)
-     - 96.4% (54 of 56)
+     - 100% (130 of 130)
+     - 100% (56 of 56)
    * - ordtab
      - 99.6% (774 of 777)
      - 99.4% (163 of 164)
@@ -1414,8 +1412,8 @@ passing tests are counted.
      - 100% (158 of 158)
      - 100% (50 of 50)
    * - Total
-     - 99.1% (4,716 of 4,760)
-     - 98.3% (1,489 of 1,514)
+     - 99.4% (4,730 of 4,760)
+     - 99.0% (1,499 of 1,514)
 
 Lines and branches reach 90% in total and in every unit. Of the 30 cover
 points, 29 were hit. CP28 had no hit, because it was first sampled as an
@@ -1426,11 +1424,10 @@ was checked in a copy of the tree, where ``case_rc_evict_main_insert`` hit
 it 3 times, but it has not been measured in the whole run. All 23 cover
 statements of the checkers were hit.
 
-The misses left are mostly in the far store, its sweeper and the far pull
-engine (``gob_far_sweep``, ``gob_far_eng``, ``gob_rc_pull``), whose own unit
-tests were among those not run. ``rtl/common`` holds the tiled form of the
-RAM wrapper, which only the ASAP7 CSR test reached, because the tiled RAM
-unit test was not run.
+The largest misses left are the far sweeper's stall path, taken when a
+sweep write finds its bank's buffer full (``gob_far_sweep``), and in the far
+pull engine a second pull request and the update of a held backlog entry's
+header by a later event (``gob_rc_pull``). No test reaches them.
 
 The 11 failures are the recentering measurements (``rc_slide_``,
 ``rc_jump_`` and ``rc_two_jumps_`` tests), which end in ``free()`` with a
@@ -1480,11 +1477,13 @@ Run time
 The builds take most of the time. Each of the 52 builds compiles the
 design and its testbench with coverage, which took 4 to 8 minutes on the
 loaded machine (``tb_tb_tb`` 439 s), and the side unit at the formal size
-took 18 minutes. The 179 tests took 1,224 s of processor time in all, of
+took 18 minutes. The 195 tests took about 1,250 s of processor time in all, of
 which the two throughput tests took about 140 s each. A build of
 ``tb_tb_tb`` used 268 s of processor time in 306 s. From these figures the
-whole run needs about 4 hours of processor time on this machine, which is
-about half an hour on 8 cores and two hours with ``JOBS=2``. The run script
+whole run needs 3 to 5 hours of processor time on this machine, depending on
+how long the 14 builds not reached take (six of them are side unit builds,
+the largest). That is 25 to 40 minutes on 8 cores and 1.5 to 2.5 hours with
+``JOBS=2``. The run script
 now prints its own estimate from the processor time of every build and test.
 
 That does not fit in CI beside lint, test, elab, formal and mutants in half
@@ -1502,24 +1501,26 @@ therefore drop builds and keep every size set at the top level:
      - 2 cores
    * - Both lists (the whole run)
      - 52
-     - 32 min
-     - 126 min
+     - 25 to 40 min
+     - 95 to 160 min
    * - Top-level list, every size set and build
      - 10
      - 11 min
      - 43 min
    * - Top-level list and the unit tests at the default size
      - 23
-     - 16 min
-     - 62 min
+     - 14 min
+     - 55 min
 
 The proposed split runs the whole top-level list in CI
 (``COVER_LISTS=dv/tests/tests.list``), which keeps the default, make pnr and
 formal sizes and the no-far and top-of-book builds, and leaves the unit list
 to the whole ``make coverage`` before a release. The unit size sets are
 then covered in CI only through the top-level tests at those sizes. The
-times are estimates from this loaded run, and builds not reached are counted
-at the average of those that were.
+137 top-level tests of this run alone reach 97.1% of the lines and 96.4% of
+the branches and hit the same 29 cover points. The
+times are estimates from this loaded run, with each build counted at 0.87
+of its time on the clock, as measured for ``tb_tb_tb``.
 
 Mutants
 -------
