@@ -356,6 +356,7 @@ class gob_rc_tests extends gob_tests;
     longint unsigned slides;
     longint unsigned jumps;
     longint unsigned longest;
+    string           longest_name;
     longint          first_trigger;
     longint          last_trigger;
     longint          start;
@@ -476,7 +477,8 @@ class gob_rc_tests extends gob_tests;
 
     // Recentering counts and the longest trigger-to-release time
     read_recenters(slides, jumps);
-    read_figure(jump ? RC_JUMP_MAX : RC_SLIDE_MAX, longest);
+    longest_name = jump ? RC_JUMP_MAX : RC_SLIDE_MAX;
+    read_figure(longest_name, longest);
     $display("rc: %0d slides and %0d jumps, longest %s %0d cycles (target %0d)",
              slides - slides_before, jumps - jumps_before, jump ? "jump" : "slide", longest, limit);
     if (slides - slides_before != expect_slides || jumps - jumps_before != expect_jumps) begin
