@@ -484,9 +484,7 @@ busy, because its new events join the back as fast as the replays leave.
 A directory write that moves a parked book's locate to another book is
 not ordered against the queue.
 
-After reset every queue is FREE and the buffer is empty. The parameter
-``PARK_ON_CLEAR`` of ``gob_hazard`` is 1 in every build and every proof
-harness.
+After reset every queue is FREE and the buffer is empty.
 
 Order table
 -----------

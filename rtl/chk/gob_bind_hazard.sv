@@ -38,32 +38,30 @@ bind gob_hazard gob_hazard_chk u_hazard_chk (
     .clear_hold_go   (u_issue.hold_go)
 );
 
-bind gob_hazard_park gob_hazard_park_chk #(
-    .PARK_ON_CLEAR(PARK_ON_CLEAR)
-) u_hazard_park_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .clear_accept(clear_accept),
+bind gob_hazard_park gob_hazard_park_chk u_hazard_park_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .clear_accept (clear_accept),
     .clear_hold_go(clear_hold_go),
-    .clear_pick  (clear_pick),
-    .free        (free),
-    .bound       (bound),
-    .book        (book_q),
-    .wr          (wr_q),
-    .rd          (rd_q),
-    .used        (used),
-    .s3_event    (s3_event),
-    .s3_replay   (s3_replay),
-    .s3_queue    (s3_queue),
-    .s3_evt      (s3_evt),
-    .s3_tracked  (s3_tracked),
-    .s3_book     (s3_book),
-    .s3_park     (s3_park),
-    .park_write  (park_write),
-    .hit_index   (hit_index),
-    .commit      (commit),
-    .claim_req   (claim_request),
-    .claim_gnt   (claim_gnt),
-    .release_any (release_any),
-    .quiet       (claim.quiet)
+    .clear_pick   (clear_pick),
+    .free         (free),
+    .bound        (bound),
+    .book         (book_q),
+    .wr           (wr_q),
+    .rd           (rd_q),
+    .used         (used),
+    .s3_event     (s3_event),
+    .s3_replay    (s3_replay),
+    .s3_queue     (s3_queue),
+    .s3_evt       (s3_evt),
+    .s3_tracked   (s3_tracked),
+    .s3_book      (s3_book),
+    .s3_park      (s3_park),
+    .park_write   (park_write),
+    .hit_index    (hit_index),
+    .commit       (commit),
+    .claim_req    (claim_request),
+    .claim_gnt    (claim_gnt),
+    .release_any  (release_any),
+    .quiet        (claim.quiet)
 );

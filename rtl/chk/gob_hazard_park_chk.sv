@@ -2,9 +2,7 @@
 
 module gob_hazard_park_chk
   import gob_pkg::*;
-#(
-    parameter bit PARK_ON_CLEAR = 1'b1
-) (
+(
     input logic clk,
     input logic rst_n,
 
@@ -13,10 +11,10 @@ module gob_hazard_park_chk
     input logic [PARK_QUEUES-1:0] clear_pick,
     input logic [PARK_QUEUES-1:0] free,
     input logic [PARK_QUEUES-1:0] bound,
-    input logic [     BOOK_W-1:0] book        [PARK_QUEUES],
-    input logic [      PARK_AW:0] wr          [PARK_QUEUES],
-    input logic [      PARK_AW:0] rd          [PARK_QUEUES],
-    input logic [      PARK_AW:0] used        [PARK_QUEUES],
+    input logic [     BOOK_W-1:0] book         [PARK_QUEUES],
+    input logic [      PARK_AW:0] wr           [PARK_QUEUES],
+    input logic [      PARK_AW:0] rd           [PARK_QUEUES],
+    input logic [      PARK_AW:0] used         [PARK_QUEUES],
 
     input logic                      s3_event,
     input logic                      s3_replay,
@@ -64,7 +62,7 @@ module gob_hazard_park_chk
   // Reserve a queue for a CLEAR taken while one is free, and for a waiting CLEAR when it goes
   a_clear_queue :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !PARK_ON_CLEAR || !((clear_accept && (|free)) || clear_hold_go) || (|(clear_pick & free)));
+    !((clear_accept && (|free)) || clear_hold_go) || (|(clear_pick & free)));
 
   a_clear_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) !(clear_accept && clear_hold_go));

@@ -3,8 +3,7 @@
 module gob_hazard
   import gob_pkg::*;
 #(
-    parameter bit PARK_ON_CLEAR = 1'b1,
-    parameter bit FAR_LEVELS    = 1'b1
+    parameter bit FAR_LEVELS = 1'b1
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -115,8 +114,7 @@ module gob_hazard
 
   // Park and replay
   gob_hazard_park #(
-      .PARK_ON_CLEAR(PARK_ON_CLEAR),
-      .FAR_LEVELS   (FAR_LEVELS)
+      .FAR_LEVELS(FAR_LEVELS)
   ) u_park (
       .clk              (clk),
       .rst_n            (rst_n),

@@ -3,8 +3,7 @@
 module gob_hazard_park
   import gob_pkg::*;
 #(
-    parameter bit PARK_ON_CLEAR = 1'b1,
-    parameter bit FAR_LEVELS    = 1'b1
+    parameter bit FAR_LEVELS = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -178,18 +177,18 @@ module gob_hazard_park
 
   always_comb begin
     clear_pick = '0;
-    if (PARK_ON_CLEAR && (clear_accept || clear_hold_go) && clear_found) begin
+    if ((clear_accept || clear_hold_go) && clear_found) begin
       clear_pick[clear_pick_index] = 1'b1;
     end
   end
 
-  assign clear_free_any   = !PARK_ON_CLEAR || clear_found;
+  assign clear_free_any   = clear_found;
   assign clear_free_queue = clear_pick_index;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       clear_queue_q <= '0;
-    end else if (PARK_ON_CLEAR && clear_accept) begin
+    end else if (clear_accept) begin
       clear_queue_q <= clear_pick_index;
     end
   end
@@ -212,7 +211,7 @@ module gob_hazard_park
     caught     = s3_event && s3_replay && state_q[s3_queue] == Q_BOUND;
     park_write = s3_event && !caught && hit_any && !(s3_replay && hit_index == s3_queue);
     commit     = s3_event && s3_replay && !caught;
-    s3_clear   = PARK_ON_CLEAR && s3_event && s3_evt.etype == EV_CLEAR;
+    s3_clear   = s3_event && s3_evt.etype == EV_CLEAR;
     new_bind   = s3_clear && !s3_replay && s3_tracked && !park_write;
     new_return = s3_clear && !s3_replay && !new_bind;
     rebind     = s3_clear && s3_replay && s3_tracked && !caught && !park_write;
