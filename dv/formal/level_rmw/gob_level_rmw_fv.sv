@@ -73,7 +73,10 @@ module gob_level_rmw_fv
   logic                  op_s11;
   logic                  watched_s10;
   logic                  watched_s11;
+  logic [     STAGES:6]  watched;
   logic                  pipe_empty;
+  gob_level_t            read_s9;
+  logic [ LVL_ROW_W-1:0] read_row_s9;
 
   typedef struct packed {
     logic              op;
@@ -269,12 +272,17 @@ module gob_level_rmw_fv
   // Classify the slots at S10 and S11
   assign op_s10 = pipe.s[10].valid && pipe.s[10].tracked && pipe.s[10].lvl_valid;
   assign op_s11 = pipe.s[11].valid && pipe.s[11].tracked && pipe.s[11].lvl_valid;
-  assign watched_s10 = op_s10 && pipe.s[10].book == watch_book_q
-                    && pipe.s[10].side == watch_side_q
-                    && pipe.s[10].offset == OFFSET_W'(watch_offset_q);
-  assign watched_s11 = op_s11 && pipe.s[11].book == watch_book_q
-                    && pipe.s[11].side == watch_side_q
-                    && pipe.s[11].offset == OFFSET_W'(watch_offset_q);
+
+  always_comb begin
+    for (int unsigned k = 6; k <= STAGES; k++) begin
+      watched[k] = pipe.s[k].valid && pipe.s[k].tracked && pipe.s[k].lvl_valid
+                && pipe.s[k].book == watch_book_q && pipe.s[k].side == watch_side_q
+                && pipe.s[k].offset == OFFSET_W'(watch_offset_q);
+    end
+  end
+
+  assign watched_s10 = watched[10];
+  assign watched_s11 = watched[11];
 
   always_comb begin
     pipe_empty = !tready_q && !evt_valid_q;
@@ -361,6 +369,16 @@ module gob_level_rmw_fv
                                     && pipe.s[10].lvl_qty == stream_q[STREAM_DELAY].qty
                                     && pipe.s[10].lvl_cnt == stream_q[STREAM_DELAY].cnt))));
 
+  // Strengthen the induction with the same match at S6 to S9
+  for (genvar k = 1; k < STREAM_DELAY; k++) begin : g_stream_inv
+    a_stream_stage :
+    assert property (@(posedge clk)
+      !rst_n || (watched[5+k] == stream_q[k].op
+                 && (!watched[5+k] || (pipe.s[5+k].lvl_add == stream_q[k].add
+                                       && pipe.s[5+k].lvl_qty == stream_q[k].qty
+                                       && pipe.s[5+k].lvl_cnt == stream_q[k].cnt))));
+  end
+
 `else
   // Report a level operation exactly for each operation slot
   a_valid :
@@ -394,6 +412,74 @@ module gob_level_rmw_fv
   a_walk_idle :
   assert property (@(posedge clk)
     !rst_n || level_done || (pipe_empty && shadow_q == '0 && committed_q == '0));
+
+  // Strengthen the induction with the state of the read-modify-write in flight
+  // Each of these holds one cycle after any reset. As assertions they let the induction close
+  // at a depth of a few cycles instead of the whole pipeline.
+  always_comb begin
+    read_row_s9 = watch_side_q ? u_level.g_store[1].u_ram.g_flops.rd_stage
+                               : u_level.g_store[0].u_ram.g_flops.rd_stage;
+    read_s9 = '0;
+    for (int unsigned lane = 0; lane < LVL_PER_ROW; lane++) begin
+      if (watch_lane == LVL_SLOT_W'(lane)) begin
+        read_s9 = read_row_s9[lane*LEVEL_W+:LEVEL_W];
+      end
+    end
+  end
+
+  for (genvar k = 2; k <= STAGES; k++) begin : g_slot_inv
+    a_no_engine :
+    assert property (@(posedge clk)
+      !rst_n || !(pipe.s[k].valid && pipe.s[k].kind == SLOT_ENGINE));
+
+    if (k >= 6) begin : g_window
+      a_in_window :
+      assert property (@(posedge clk)
+        !rst_n || !(pipe.s[k].valid && pipe.s[k].lvl_valid)
+        || pipe.s[k].offset < OFFSET_W'(WIN_TICKS));
+    end
+  end
+
+  a_park_idle :
+  assert property (@(posedge clk)
+    !rst_n || (&u_hazard.u_park.free && !u_hazard.u_issue.hold_q && !u_hazard.u_issue.wait_new_q
+               && u_hazard.u_park.fetched_q == '0 && u_hazard.u_park.fetch_valid_q == '0));
+
+  a_write_op :
+  assert property (@(posedge clk) !rst_n || u_level.write_op_q == op_s11);
+
+  a_operand :
+  assert property (@(posedge clk)
+    !rst_n || !op_s10 || (u_level.rmw_add == pipe.s[10].lvl_add
+                          && u_level.rmw_cnt == pipe.s[10].lvl_cnt
+                          && u_level.rmw_operand == (pipe.s[10].lvl_add ? pipe.s[10].lvl_qty
+                                                                        : ~pipe.s[10].lvl_qty)));
+
+  a_select :
+  assert property (@(posedge clk)
+    !rst_n || !watched[10]
+    || pipe.lvl_fwd_sel == {watched[13] && !watched[12] && !watched[11],
+                            watched[12] && !watched[11], watched[11]});
+
+  a_read_s9 :
+  assert property (@(posedge clk)
+    !rst_n || !watched[9] || watched[11] || watched[12] || read_s9 == shadow_q);
+
+  a_read_s10 :
+  assert property (@(posedge clk)
+    !rst_n || !watched[10] || watched[11] || watched[12] || watched[13]
+    || u_level.rmw_ram_level == shadow_q);
+
+  a_written_s12 :
+  assert property (@(posedge clk)
+    !rst_n || !watched[12] || watched[11] || u_level.written_s12_q == shadow_q);
+
+  a_written_s13 :
+  assert property (@(posedge clk)
+    !rst_n || !watched[13] || watched[12] || watched[11] || u_level.written_s13_q == shadow_q);
+
+  a_old_s10 :
+  assert property (@(posedge clk) !rst_n || !watched[10] || u_level.rmw_old == shadow_q);
 
   // Reach every forwarding distance, an overflow and a REPLACE_ADD
   c_forward_s11 :

@@ -5,9 +5,9 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 16
+prove: depth 4
 stream: mode prove
-stream: depth 16
+stream: depth 4
 cover: mode cover
 cover: depth 36
 
