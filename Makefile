@@ -40,7 +40,7 @@ help:
 	@echo "make coverage  line and branch coverage of the RTL in Verilator (outside CI)"
 	@echo "make mutants  the one-line RTL faults of dv/mutants/mutants.tsv against their tests (outside CI)"
 	@echo "make synth  synthesis and timing of every shipped build for ASAP7 (outside CI)"
-	@echo "make formal SymbiYosys proofs at the formal size (outside CI)"
+	@echo "make formal  SymbiYosys proofs at the formal size, each task within its time budget"
 
 lint: $(addprefix lint-,$(BUILDS))
 
@@ -89,14 +89,7 @@ $(addprefix synth-,$(BUILDS)): synth-%:
 FORMAL_PROOFS := $(wildcard dv/formal/*/*.sby)
 
 formal:
-	@mkdir -p $(BUILD_DIR)/formal
-	@failed=0; for sby in $(FORMAL_PROOFS); do \
-	  name=$$(basename $$sby .sby); \
-	  echo "formal: $$name"; \
-	  if (cd $$(dirname $$sby) && sby -f --prefix $(abspath $(BUILD_DIR))/formal/$$name $$name.sby \
-	      >$(abspath $(BUILD_DIR))/formal/$$name.log 2>&1); \
-	  then echo "PASS formal-$$name"; else echo "FAIL formal-$$name"; failed=1; fi; \
-	done; exit $$failed
+	@bash dv/formal/run_formal.sh $(FORMAL_PROOFS)
 
 clean:
 	rm -rf $(BUILD_DIR)

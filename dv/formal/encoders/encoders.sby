@@ -7,6 +7,8 @@ prove: mode prove
 prove: depth 2
 cover: mode cover
 cover: depth 2
+prove: timeout 300
+cover: timeout 300
 
 [engines]
 smtbmc yices

@@ -13,6 +13,10 @@ join: mode bmc
 join: depth 14
 cover: mode cover
 cover: depth 16
+order: timeout 3000
+sum: timeout 1500
+join: timeout 2700
+cover: timeout 900
 
 [engines]
 order: smtbmc bitwuzla

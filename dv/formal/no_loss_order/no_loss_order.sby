@@ -10,6 +10,9 @@ bound: mode bmc
 bound: depth 23
 cover: mode cover
 cover: depth 20
+order: timeout 600
+bound: timeout 600
+cover: timeout 1800
 
 [engines]
 order: abc bmc3

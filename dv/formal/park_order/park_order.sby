@@ -7,6 +7,8 @@ order: mode bmc
 order: depth 20
 cover: mode cover
 cover: depth 24
+order: timeout 2400
+cover: timeout 900
 
 [engines]
 order: smtbmc yices
