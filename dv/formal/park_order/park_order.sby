@@ -4,10 +4,10 @@ cover
 
 [options]
 order: mode bmc
-order: depth 20
+order: depth 18
 cover: mode cover
 cover: depth 24
-order: timeout 2400
+order: timeout 3000
 cover: timeout 900
 
 [engines]
