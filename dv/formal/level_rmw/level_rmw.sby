@@ -10,6 +10,7 @@ stream: mode prove
 stream: depth 4
 cover: mode cover
 cover: depth 36
+cover: skip 30
 prove: timeout 600
 stream: timeout 600
 cover: timeout 3600
