@@ -72,8 +72,6 @@ Weaknesses
 - When a change of book state holds a side that already waits in the pull backlog, the backlog
   keeps the header of that side's own latest event, so the merge can publish the new state under
   an older sequence number.
-- ``gob_hazard`` keeps a parameter ``PARK_ON_CLEAR`` that no build or harness changes any more.
-  It is to be removed once the level update proof, which no longer needs it, is decided.
 - At the make pnr and formal sizes a far bucket (64 ticks) is wider than a window bucket (16 and 4
   ticks). When a side's cache is empty but far levels remain, the engine places the window from the
   edge of the nearest far bucket, so the best can land in bucket 3 or outside the window and the
@@ -107,12 +105,16 @@ Features not yet built
   (93.9%, 91.5%) are the least covered.
 - The level sum proof is machine-checked in four parts, but its table and join parts are bounded
   (depths 18 and 14) and reach no stash write, kick or displacement move. The conflation proof is
-  bounded at depths 9 and 23. The park order proof is bounded at depth 20, which reaches one release
-  and replay but not a second release after a replayed CLEAR, because that takes about 37 steps.
-  The level update proof leaves out engine slots, and its prove task is undecided on the merged
-  design, because it was stopped after 50 minutes on a loaded machine with the base case through
-  step 12 of 16. Its cover task was not run on the merged design. The proofs were not run again
-  after the timing changes of the level store, which now prepares every candidate level value at
-  once; one run of the level update proof on those changes had not finished after 15 minutes.
+  bounded at depths 9 and 23. The park order proof is bounded at depth 18, which reaches one
+  release, its replay and a replay caught by its rebound queue, but not a second release after a
+  replayed CLEAR, which takes about 37 steps. Its depth was 20 on an earlier hazard unit, but on
+  the current one step 19 alone had not finished after an hour. The level update proof leaves out
+  engine slots.
+- ``make formal`` does not fit the half hour of CI on a shared machine. Its default tasks take 32
+  minutes of CPU time, 22 of them in the level sum proof and 8 in the park order proof, and about
+  55 minutes of wall time at a load of 25 to 33 on 8 cores, one proof after another.
+- The cover task of the level update proof reached none of its covers, so the proof is not shown
+  to be non-vacuous on this release. Its search at step 30, the first step at which a cover
+  can be reached, was stopped after 55 minutes of wall time (30 minutes of CPU time).
 - Timing of the macro tiles uses the macro's single typical-corner model beside slow-corner cells,
   and hold is not timed before layout.

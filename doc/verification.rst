@@ -1382,3 +1382,48 @@ Two mutants are waived:
   other rows are refused, so the ADD goes to the stash. None of the 14 tests
   that were tried, among them the order-table unit tests and the fill tests,
   kills it.
+
+Formal proofs
+-------------
+
+Five SymbiYosys proofs at the formal size check what simulation misses most
+easily: the level update against a one-at-a-time model, the best bid and ask
+search, the level sums against the order table, the conflation unit's order,
+loss and publication bound, and the replay order of the park queues. Each
+property of these claims is also written as concurrent SVA in a checker that
+runs in ``make test``. Only the invariants that help the level update
+induction close have no such twin. The guide *Formal proofs*, beside the
+proofs, gives every property, its depth, its time budget and its run time.
+
+``make formal`` runs the default tasks of every proof, each within its
+budget. It was run in two parts on the RTL of commit ad0881d, with these
+results:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 43 35
+
+   * - Proof
+     - Kind
+     - Result
+   * - ``level_rmw``
+     - Full, k-induction at k=4
+     - Pass
+   * - ``encoders``
+     - Full, every input free
+     - Pass
+   * - ``no_loss_order``
+     - Bounded at depths 9 and 23
+     - Pass
+   * - ``level_sum``
+     - Bounded at depths 18 and 14
+     - Pass
+   * - ``park_order``
+     - Bounded at depth 18
+     - Pass
+
+The cover tasks, which show that the properties are not vacuous, were run
+on their own. Every cover of the encoders, conflation, level sum and park
+order proofs was reached. The cover task of the level update proof was
+stopped before it reached any of its covers, so that proof is not yet
+shown to be non-vacuous.
