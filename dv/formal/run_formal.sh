@@ -6,7 +6,6 @@ out=$(realpath -m "${BUILD_DIR:-build}")/formal
 slack=${FORMAL_SLACK:-120}
 jobs=${FORMAL_JOBS:-1}
 root=$(pwd)
-export TMPDIR=${TMPDIR:-/tmp}
 mkdir -p "$out"
 
 # Print the time budget of one task of a proof file
