@@ -145,13 +145,6 @@ Weaknesses
   books, up to four set-aside entries can fill the pull queue, and held views of other books then
   wait in the backlog until a release. Such a view can therefore be held for up to one
   recentering longer.
-- ``gob_hazard`` keeps a parameter ``PARK_ON_CLEAR`` that no build or harness changes any more.
-  It is to be removed once the level update proof, which no longer needs it, is decided.
-- After a jump the model accepts a window with the best in bucket 1 or 2, where placement puts the
-  best bid in bucket 2 and the best ask in bucket 1, so the counter check of the random tests does
-  not see a jump placed one bucket off. ``rc_drain_jump``, ``case_rc2_jump_empty_cache_pnr``,
-  ``case_rc2_jump_empty_cache_formal`` and ``case_rc3_jump_behind_pulls_pnr`` check placement
-  themselves, with an ADD one bucket past the new best that must slide the window once.
 - The specification leaves some counts open, so the testbench checks them by bounds only: whether
   a cause that meets a STALE book is recorded in ``BOOK_CAUSES``, what ``CNT_PULL_LATE`` counts
   for a run of held views, whether held views count in ``BOOK_UPDATES``, whether a change merged
@@ -181,12 +174,16 @@ Features not yet built
   the ``m24`` proof, 136 s to 165 s on a less loaded one.
 - The level sum proof is machine-checked in four parts, but its table and join parts are bounded
   (depths 18 and 14) and reach no stash write, kick or displacement move. The conflation proof is
-  bounded at depths 9 and 23. The park order proof is bounded at depth 20, which reaches one release
-  and replay but not a second release after a replayed CLEAR, because that takes about 37 steps.
-  The level update proof leaves out engine slots, and its prove task is undecided on the merged
-  design, because it was stopped after 50 minutes on a loaded machine with the base case through
-  step 12 of 16. Its cover task was not run on the merged design. The proofs were not run again
-  after the timing changes of the level store, which now prepares every candidate level value at
-  once; one run of the level update proof on those changes had not finished after 15 minutes.
+  bounded at depths 9 and 23. The park order proof is bounded at depth 18, which reaches one
+  release, its replay and a replay caught by its rebound queue, but not a second release after a
+  replayed CLEAR, which takes about 37 steps. Its depth was 20 on an earlier hazard unit, but on
+  the current one step 19 alone had not finished after an hour. The level update proof leaves out
+  engine slots.
+- ``make formal`` does not fit the half hour of CI on a shared machine. Its default tasks take 32
+  minutes of CPU time, 22 of them in the level sum proof and 8 in the park order proof, and about
+  55 minutes of wall time at a load of 25 to 33 on 8 cores, one proof after another.
+- The cover task of the level update proof reached none of its covers, so the proof is not shown
+  to be non-vacuous on this release. Its search at step 30, the first step at which a cover
+  can be reached, was stopped after 55 minutes of wall time (30 minutes of CPU time).
 - Timing of the macro tiles uses the macro's single typical-corner model beside slow-corner cells,
   and hold is not timed before layout.

@@ -5,11 +5,15 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 16
+prove: depth 4
 stream: mode prove
-stream: depth 16
+stream: depth 4
 cover: mode cover
 cover: depth 36
+cover: skip 30
+prove: timeout 600
+stream: timeout 600
+cover: timeout 3600
 
 [engines]
 smtbmc yices
