@@ -38,7 +38,7 @@ First review
      - Unit tests ``hazard_default``, ``hazard_pnr`` and ``hazard_formal`` (a
        claim with the ADD in S2 and its CANCEL behind it, and a replayed CLEAR
        that binds its queue again) and the park order proof, which is bounded
-       at depth 20 and does not reach a second release after a replayed CLEAR.
+       at depth 18 and does not reach a second release after a replayed CLEAR.
        At the top level, ``case_far_slide_park`` sends an ADD and a CANCEL of
        one order right behind a slide trigger.
    * - R2
