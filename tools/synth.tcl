@@ -14,6 +14,7 @@ set paths    10
 set mem_bits 4096
 set pin_trees 4
 set files    {}
+set stages   ""
 for {set index 0} {$index < [llength $argv]} {incr index} {
   set key [lindex $argv $index]
   switch -glob -- $key {
@@ -42,6 +43,7 @@ for {set index 0} {$index < [llength $argv]} {incr index} {
     -mem_bits { set mem_bits $value }
     -pin_trees { set pin_trees $value }
     -file     { lappend files $value }
+    -stages   { set stages $value }
     default   { error "synth.tcl: unknown word $key" }
   }
 }
@@ -49,7 +51,7 @@ foreach needed {list sdc platform} {
   if {[set $needed] eq ""} {
     error "synth.tcl: -$needed is required; the words are -top NAME -list FILE.f -sdc FILE.sdc\
       -platform DIR -out DIR, and any of -DNAME -GNAME=VALUE -file FILE -threads N -effort N\
-      -paths N -mem_bits N -pin_trees N"
+      -paths N -mem_bits N -pin_trees N -stages DIR"
   }
 }
 file mkdir $out
@@ -167,8 +169,13 @@ set_layout_estimate -figures [list pin_trees $pin_trees]
 # Constrain and build
 puts "synth: linking and reading constraints"
 read_sdc $sdc
+# Keep the inner stages for the equivalence check where asked
+set synth_args [list -effort $effort]
+if {$stages ne ""} {
+  lappend synth_args -stages $stages
+}
 puts "synth: building at effort $effort"
-synthesize -effort $effort
+synthesize {*}$synth_args
 
 # Write the netlist and the reports
 puts "synth: writing netlist and reports to $out"
