@@ -5,6 +5,7 @@ export BUILD_DIR
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/layout.mk
 
 RTL_LIST  := rtl/gob.f
 CHK_LIST  := rtl/gob_chk.f
@@ -29,7 +30,7 @@ OPTS_nofar      := -GFAR_LEVELS=0
 OPTS_tob        := -GTOPN_LEVELS=1
 OPTS_pnr        := -DGOB_SIZE_PNR
 
-.PHONY: all lint test elab coverage mutants synth formal clean help $(addprefix lint-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
+.PHONY: all lint test elab coverage mutants synth pnr gate formal clean help $(addprefix lint-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
 
 all: lint test elab
 
@@ -40,6 +41,7 @@ help:
 	@echo "make coverage  line and branch coverage of the RTL in Verilator (outside CI)"
 	@echo "make mutants  the one-line RTL faults of dv/mutants/mutants.tsv against their tests (outside CI)"
 	@echo "make synth  synthesis and timing of every shipped build for ASAP7 (outside CI)"
+	@echo "make pnr    layout, sign-off timing, equivalence and gate-level run at the make pnr size (outside CI)"
 	@echo "make formal SymbiYosys proofs at the formal size (outside CI)"
 
 lint: $(addprefix lint-,$(BUILDS))
@@ -85,6 +87,24 @@ $(addprefix synth-,$(BUILDS)): synth-%:
 	@$(call SYNTH_CMD,$(BUILD_DIR)/synth/$*,$(OPTS_$*)) >$(BUILD_DIR)/synth/$*/log 2>&1 \
 	  || { tail -20 $(BUILD_DIR)/synth/$*/log; echo "FAIL synth-$*"; exit 1; }
 	@cat $(BUILD_DIR)/synth/$*/summary.txt
+
+# Each unit is synthesized alone, laid out, timed at both corners and proved equal to its RTL;
+# the whole netlist of the make pnr size then runs one top-level test from unknown values
+PNR_NETLIST_ALL := $(BUILD_DIR)/synth/pnr/gob_top.v
+
+pnr:
+	@mkdir -p $(BUILD_DIR)/pnr
+	@status=0; \
+	bash pnr/run_pnr.sh || status=1; \
+	$(MAKE) --no-print-directory gate || status=1; \
+	exit $$status
+
+$(PNR_NETLIST_ALL):
+	@$(MAKE) --no-print-directory synth-pnr
+
+gate: $(PNR_NETLIST_ALL)
+	@mkdir -p $(BUILD_DIR)/gate
+	@GATE_NETLIST=$(PNR_NETLIST_ALL) bash dv/gate/run_gate.sh
 
 FORMAL_PROOFS := $(wildcard dv/formal/*/*.sby)
 

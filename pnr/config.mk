@@ -1,0 +1,50 @@
+# Layout settings of each unit at the make pnr size
+
+export PLATFORM    = asap7
+export DESIGN_NAME ?= gob_top
+
+# The netlist comes from synthesis, so the flow only copies it
+export SYNTH_NETLIST_FILES ?= $(PNR_NETLIST)
+export SDC_FILE            = $(PNR_HOME)/constraints.sdc
+
+# Register-file macros of the RAM wrapper, at both corners
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow corner for repair, both corners for the sign-off figures
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Pins on every track of two layers each way
+export IO_PLACER_H     = M4 M6
+export IO_PLACER_V     = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Square core sized by the cell area of synthesis (PNR_AREA, um2) at PNR_UTILIZATION, and widened
+# where the port bits (PNR_PINS) need more edge than that.
+# A unit that reads the slot pipeline has over 5,000 input bits, so most small units are sized by
+# their pins. PNR_PINS_PER_UM is what the edge is planned to hold, about half the tracks of the
+# four pin layers.
+PNR_AREA        ?= 1000
+PNR_PINS        ?= 0
+PNR_UTILIZATION ?= 0.35
+PNR_PINS_PER_UM ?= 20
+PNR_MARGIN      ?= 2
+PNR_CORE_SIDE := $(shell awk -v area=$(PNR_AREA) -v pins=$(PNR_PINS) \
+  -v use=$(PNR_UTILIZATION) -v density=$(PNR_PINS_PER_UM) \
+  'BEGIN { side = sqrt(area / use); edge = pins / (4 * density); \
+           if (edge > side) side = edge; printf "%d", side + 1 }')
+PNR_CORE_TOP := $(shell echo $$(( $(PNR_CORE_SIDE) + $(PNR_MARGIN) )))
+PNR_DIE_SIDE := $(shell echo $$(( $(PNR_CORE_SIDE) + 2 * $(PNR_MARGIN) )))
+export DIE_AREA  = 0 0 $(PNR_DIE_SIDE) $(PNR_DIE_SIDE)
+export CORE_AREA = $(PNR_MARGIN) $(PNR_MARGIN) $(PNR_CORE_TOP) $(PNR_CORE_TOP)
+export PLACE_DENSITY    ?= 0.60
+export MACRO_PLACE_HALO = 2 2
+
+# Repair
+export HOLD_SLACK_MARGIN  = 20
+export SETUP_SLACK_MARGIN = 0
+export TNS_END_PERCENT    = 100

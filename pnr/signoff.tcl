@@ -1,0 +1,84 @@
+# Sign-off figures of a routed unit
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+set_propagated_clock [all_clocks]
+
+# Time with the extracted wires where the flow wrote them
+set spef [file join $::env(RESULTS_DIR) 6_final.spef]
+if {[file exists $spef]} {
+  read_spef $spef
+} else {
+  puts "signoff: no extracted parasitics, estimating from the placement"
+  estimate_parasitics -placement
+}
+
+# Count signal nets with two or more pins and those without a wire
+set block [ord::get_db_block]
+set signal_nets 0
+set unrouted_nets 0
+set unrouted_names {}
+foreach net [$block getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins < 2} {
+    continue
+  }
+  incr signal_nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted_nets
+    if {[llength $unrouted_names] < 20} {
+      lappend unrouted_names [$net getName]
+    }
+  }
+}
+
+# Count the violations that the detailed router left
+set drc_violations -1
+set drc_report [file join $::env(REPORTS_DIR) 5_route_drc.rpt]
+set route_log [file join $::env(LOG_DIR) 5_2_route.json]
+if {[file exists $route_log]} {
+  set handle [open $route_log r]
+  set text [read $handle]
+  close $handle
+  if {[regexp {"detailedroute__route__drc_errors"\s*:\s*([0-9]+)} $text -> count]} {
+    set drc_violations $count
+  }
+}
+if {$drc_violations < 0 && [file exists $drc_report]} {
+  set handle [open $drc_report r]
+  set drc_violations [regexp -all -line {^\s*violation type:} [read $handle]]
+  close $handle
+}
+
+# Take the worst setup and hold slack at each corner
+set lines {}
+lappend lines "signal_nets $signal_nets"
+lappend lines "unrouted_nets $unrouted_nets"
+lappend lines "drc_violations $drc_violations"
+foreach corner $::env(CORNERS) {
+  foreach {check min_max} {setup max hold min} {
+    set slack [worst_slack -corner $corner -$min_max]
+    lappend lines [format "%s_%s %.1f" $check $corner $slack]
+  }
+}
+foreach name $unrouted_names {
+  lappend lines "unrouted $name"
+}
+
+# Write the figures and the worst paths
+set handle [open $::env(PNR_SIGNOFF) w]
+puts $handle [join $lines "\n"]
+close $handle
+puts [join $lines "\n"]
+
+set handle [open $::env(PNR_PATHS) w]
+close $handle
+foreach corner $::env(CORNERS) {
+  foreach min_max {max min} {
+    report_checks -corner $corner -path_delay $min_max -group_path_count 5 \
+      -fields {slew capacitance fanout} -format full_clock_expanded >> $::env(PNR_PATHS)
+  }
+}
