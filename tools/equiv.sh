@@ -86,6 +86,7 @@ JOB
 echo "equiv: $unit: proving, wall budget ${budget} s"
 (cd "$folder" && eqcheck --config job.yaml >run.log 2>&1)
 status=$?
+echo "$status" >"$folder/status"
 tail -5 "$folder/run.log"
 case $status in
   0) echo "equiv: $unit: equivalent" ;;
