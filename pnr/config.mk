@@ -41,10 +41,12 @@ PNR_CORE_TOP := $(shell echo $$(( $(PNR_CORE_SIDE) + $(PNR_MARGIN) )))
 PNR_DIE_SIDE := $(shell echo $$(( $(PNR_CORE_SIDE) + 2 * $(PNR_MARGIN) )))
 export DIE_AREA  = 0 0 $(PNR_DIE_SIDE) $(PNR_DIE_SIDE)
 export CORE_AREA = $(PNR_MARGIN) $(PNR_MARGIN) $(PNR_CORE_TOP) $(PNR_CORE_TOP)
-export PLACE_DENSITY    ?= 0.60
-export MACRO_PLACE_HALO = 2 2
+export PLACE_DENSITY       ?= 0.60
+export MACRO_PLACE_HALO    = 2 2
+export MACRO_PLACEMENT_TCL = $(PNR_HOME)/macros.tcl
 
 # Repair
-export HOLD_SLACK_MARGIN  = 20
+export POST_CTS_TCL       = $(PNR_HOME)/hold.tcl
+export HOLD_SLACK_MARGIN  = 10
 export SETUP_SLACK_MARGIN = 0
 export TNS_END_PERCENT    = 100

@@ -79,7 +79,11 @@ for unit in $units; do
   if has_step signoff; then
     echo "pnr: $unit: sign-off figures"
     rm -f "$dir/signoff.txt"
-    if [ -f "$results/6_final.odb" ]; then
+    routed=""
+    for stage in 6_final 6_1_fill 5_route; do
+      [ -f "$results/$stage.odb" ] && routed=$stage && break
+    done
+    if [ -n "$routed" ]; then
       PNR_SIGNOFF="$dir/signoff.txt" PNR_PATHS="$dir/paths.txt" \
         flow "$unit" RUN_SCRIPT="$root/pnr/signoff.tcl" run >"$dir/signoff.log" 2>&1
     fi
@@ -102,18 +106,21 @@ for unit in $units; do
       # shellcheck disable=SC2086
       EQUIV_STAGES="$dir/synth/stages" $PNR_EQUIV_CMD "$unit" "$results/6_final.v" \
         "$dir/equiv" $defines
-      status=$?
-      case $status in
-        0) equiv=pass ;;
-        1) equiv=differ ;;
-        2) equiv=open ;;
-        *) equiv=error ;;
-      esac
     else
+      rm -rf "$dir/equiv"
       equiv=no_netlist
     fi
   fi
-  [ -f "$dir/equiv/run.log" ] && [ "$equiv" = none ] && equiv=kept
+
+  # Read the verdict of this run or of the last one
+  if [ -f "$dir/equiv/status" ]; then
+    case $(cat "$dir/equiv/status") in
+      0) equiv=pass ;;
+      1) equiv=differ ;;
+      2) equiv=open ;;
+      *) equiv=error ;;
+    esac
+  fi
 
   # Judge the unit
   verdict=PASS

@@ -1,12 +1,26 @@
 # Sign-off figures of a routed unit
 
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
+
+# Take the last layout that the flow wrote
+set stage ""
+foreach {odb sdc} {6_final.odb 6_final.sdc 6_1_fill.odb 6_1_fill.sdc 5_route.odb 5_route.sdc} {
+  if {[file exists [file join $::env(RESULTS_DIR) $odb]]
+      && [file exists [file join $::env(RESULTS_DIR) $sdc]]} {
+    set stage $odb
+    break
+  }
+}
+if {$stage eq ""} {
+  error "signoff: no routed layout"
+}
+puts "signoff: reading $stage"
+load_design $odb $sdc
 set_propagated_clock [all_clocks]
 
 # Time with the extracted wires where the flow wrote them
 set spef [file join $::env(RESULTS_DIR) 6_final.spef]
-if {[file exists $spef]} {
+if {$stage eq "6_final.odb" && [file exists $spef]} {
   read_spef $spef
 } else {
   puts "signoff: no extracted parasitics, estimating from the placement"
@@ -55,6 +69,7 @@ if {$drc_violations < 0 && [file exists $drc_report]} {
 
 # Take the worst setup and hold slack at each corner
 set lines {}
+lappend lines "layout $stage"
 lappend lines "signal_nets $signal_nets"
 lappend lines "unrouted_nets $unrouted_nets"
 lappend lines "drc_violations $drc_violations"
