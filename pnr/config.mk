@@ -50,3 +50,6 @@ export POST_CTS_TCL       = $(PNR_HOME)/hold.tcl
 export HOLD_SLACK_MARGIN  = 10
 export SETUP_SLACK_MARGIN = 0
 export TNS_END_PERCENT    = 100
+
+# Stop the detailed router after 30 passes, so a layout that will not close ends in minutes
+export DETAILED_ROUTE_END_ITERATION = 30

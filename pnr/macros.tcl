@@ -44,9 +44,11 @@ foreach entry $macros {
     error "macros: the core is too small for [llength $macros] macros"
   }
 
-  # Snap x to the sites and y to 2.16 um, where both the rows (0.27 um) and the M4 tracks
-  # (48 nm) repeat, because a macro between M4 tracks left every pin off the grid
-  set x [expr {floor($x / 0.054) * 0.054}]
+  # Snap y to 2.16 um, where both the rows (0.27 um) and the M4 tracks (48 nm) repeat,
+  # because a macro between M4 tracks left every pin off the grid. Snap x to 0.27 um plus a
+  # multiple of 0.432 um, a site edge 18 nm right of an M5 track, because the columns that
+  # the router left clean in a first layout of the far store were the ones at that offset.
+  set x [expr {floor(($x - 0.27) / 0.432) * 0.432 + 0.27}]
   set y [expr {ceil($y_next / 2.16 - 1e-6) * 2.16}]
   place_macro -macro_name [lindex $entry 0] -location [list $x $y] -orientation R0 -exact
   set y_next [expr {$y + $height + $gap}]
