@@ -57,6 +57,14 @@ module gob_gate_tb;
     bus.irq
   };
 
+  // Record the outputs before any clock edge, to show the run starts from unknown values
+  logic [CONTROL_W-1:0] control_at_start;
+
+  initial begin
+    #1 control_at_start = control;
+    $display("control outputs before the first clock edge: %b", control_at_start);
+  end
+
   // Clock and cycle count, with the reset held from the start
   initial begin
     clk       = 1'b0;
