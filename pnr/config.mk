@@ -23,20 +23,28 @@ export IO_PLACER_H     = M4 M6
 export IO_PLACER_V     = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# Square core sized by the cell area of synthesis (PNR_AREA, um2) at PNR_UTILIZATION, and widened
-# where the port bits (PNR_PINS) need more edge than that.
+# Square core sized by the cell area of synthesis (PNR_AREA, um2) at PNR_UTILIZATION, widened
+# where the port bits (PNR_PINS) need more edge than that, and widened again until the columns of
+# PNR_MACROS macros take no more than 80% of its width.
 # A unit that reads the slot pipeline has over 5,000 input bits, so most small units are sized by
 # their pins. PNR_PINS_PER_UM is what the edge is planned to hold, about half the tracks of the
-# four pin layers.
+# four pin layers. A macro column is 20.36 um wide (8.36 um and its channel) and holds one macro
+# every 35.76 um of height.
 PNR_AREA        ?= 1000
 PNR_PINS        ?= 0
+PNR_MACROS      ?= 0
 PNR_UTILIZATION ?= 0.35
 PNR_PINS_PER_UM ?= 20
 PNR_MARGIN      ?= 2
-PNR_CORE_SIDE := $(shell awk -v area=$(PNR_AREA) -v pins=$(PNR_PINS) \
+PNR_CORE_SIDE := $(shell awk -v area=$(PNR_AREA) -v pins=$(PNR_PINS) -v macros=$(PNR_MACROS) \
   -v use=$(PNR_UTILIZATION) -v density=$(PNR_PINS_PER_UM) \
-  'BEGIN { side = sqrt(area / use); edge = pins / (4 * density); \
-           if (edge > side) side = edge; printf "%d", side + 1 }')
+  'BEGIN { side = int(sqrt(area / use)) + 1; edge = pins / (4 * density); \
+           if (edge > side) side = int(edge) + 1; \
+           while (macros > 0) { per_column = int((side - 4) / 35.76); \
+             if (per_column > 0) { columns = int((macros + per_column - 1) / per_column); \
+               if (columns * 20.36 <= 0.8 * side) break } \
+             side++ } \
+           printf "%d", side }')
 PNR_CORE_TOP := $(shell echo $$(( $(PNR_CORE_SIDE) + $(PNR_MARGIN) )))
 PNR_DIE_SIDE := $(shell echo $$(( $(PNR_CORE_SIDE) + 2 * $(PNR_MARGIN) )))
 export DIE_AREA  = 0 0 $(PNR_DIE_SIDE) $(PNR_DIE_SIDE)

@@ -34,7 +34,8 @@ flow() {
   $PNR_FLOW_CMD DESIGN_CONFIG="$root/pnr/config.mk" PNR_HOME="$root/pnr" \
     WORK_HOME="$work/$unit/flow" DESIGN_NAME="$unit" PNR_NETLIST="$synth/$unit.v" \
     PNR_AREA="$(awk '/^area /{print $2}' "$synth/summary.txt")" \
-    PNR_PINS="$(port_bits "$synth/$unit.v")" "$@"
+    PNR_PINS="$(port_bits "$synth/$unit.v")" \
+    PNR_MACROS="$(awk '/^macros /{print $2}' "$synth/summary.txt")" "$@"
 }
 
 failed=0
