@@ -28,21 +28,28 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # PNR_MACROS macros take no more than 80% of its width.
 # A unit that reads the slot pipeline has over 5,000 input bits, so most small units are sized by
 # their pins. PNR_PINS_PER_UM is what the edge is planned to hold, about half the tracks of the
-# four pin layers. A macro column is 20.36 um wide (8.36 um and its channel) and holds one macro
-# every 35.76 um of height.
+# four pin layers. A macro column is 8.36 um wide plus its channel (PNR_MACRO_CHANNEL) and holds
+# one macro every 35.76 um of height.
 PNR_AREA        ?= 1000
 PNR_PINS        ?= 0
 PNR_MACROS      ?= 0
 PNR_UTILIZATION ?= 0.35
 PNR_PINS_PER_UM ?= 20
 PNR_MARGIN      ?= 2
+
+# The level store's 48 macros carry about 9,600 pins to few cells, and with 12 um channels the
+# wires between its columns could not be routed, so its channels are wider
+export PNR_MACRO_CHANNEL = 12
+ifeq ($(DESIGN_NAME),gob_level)
+  export PNR_MACRO_CHANNEL = 24
+endif
 PNR_CORE_SIDE := $(shell awk -v area=$(PNR_AREA) -v pins=$(PNR_PINS) -v macros=$(PNR_MACROS) \
-  -v use=$(PNR_UTILIZATION) -v density=$(PNR_PINS_PER_UM) \
+  -v use=$(PNR_UTILIZATION) -v density=$(PNR_PINS_PER_UM) -v column=$(PNR_MACRO_CHANNEL) \
   'BEGIN { side = int(sqrt(area / use)) + 1; edge = pins / (4 * density); \
            if (edge > side) side = int(edge) + 1; \
            while (macros > 0) { per_column = int((side - 4) / 35.76); \
              if (per_column > 0) { columns = int((macros + per_column - 1) / per_column); \
-               if (columns * 20.36 <= 0.8 * side) break } \
+               if (columns * (8.36 + column) <= 0.8 * side) break } \
              side++ } \
            printf "%d", side }')
 PNR_CORE_TOP := $(shell echo $$(( $(PNR_CORE_SIDE) + $(PNR_MARGIN) )))

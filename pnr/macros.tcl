@@ -12,6 +12,9 @@ set core_low   [expr {[$core yMin] / double($dbu)}]
 set core_right [expr {[$core xMax] / double($dbu)}]
 set core_top   [expr {[$core yMax] / double($dbu)}]
 set channel    12.0
+if {[info exists ::env(PNR_MACRO_CHANNEL)]} {
+  set channel $::env(PNR_MACRO_CHANNEL)
+}
 set gap        2.16
 set edge       2.0
 
