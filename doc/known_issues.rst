@@ -37,7 +37,12 @@ Targets
   -248.0 ps (make pnr size, on 822941f). The worst paths are the side stage's S11 loop and refill
   prediction (-364 ps), the conflation unit's dirty-flag write behind ``m_axis_tready`` (-188 ps),
   the order-table stash write (-129 ps), the far pull engine's found list and nearest-bucket search
-  (-120 ps) and the level update (-21 ps). Layout has not been run.
+  (-120 ps) and the level update (-21 ps). After layout at the make pnr size, each unit laid out
+  alone meets the clock at both corners (worst setup slack +34.2 ps, far store).
+- Layout: at the make pnr size the level store (``gob_level``) does not finish routing. The router
+  leaves 500 violations (242 shorts), most on M6 over its 48 macro columns, where the wires that
+  cross the columns meet the power straps, and the final extraction refuses the layout. The other
+  nine units route with no violation. A single ``make pnr`` of all units has not been run.
 - Publication bound: a dirty side is published within 2 x NUM_BOOKS + 6 beats (1,030 at the default
   size), not the 1,024 that the plan first named.
 - The order-table fill target is met at the default size. At the formal size (16 entries) the table
