@@ -35,6 +35,9 @@ interface gob_rc_if;
   logic                pull_second_req;
   logic [OFFSET_W-1:0] pull_second_from;
 
+  // S12: sides of pull_book that the slot publishes without holding them
+  logic [1:0]          pull_published;
+
   // S11 of an engine slot with pull_merge: far levels past the tail, best first, the offset
   // they follow (the pull's pull_from), and the header of the side's latest event for a view
   // that waited
@@ -66,6 +69,7 @@ interface gob_rc_if;
     output pull_wait,
     output pull_second_req,
     output pull_second_from,
+    output pull_published,
     input  merge_level,
     input  merge_from,
     input  merge_held,
@@ -95,6 +99,7 @@ interface gob_rc_if;
     input  pull_wait,
     input  pull_second_req,
     input  pull_second_from,
+    input  pull_published,
     output merge_level,
     output merge_from,
     output merge_held,

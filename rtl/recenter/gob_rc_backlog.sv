@@ -24,6 +24,10 @@ module gob_rc_backlog
     input logic              clear,
     input logic [BOOK_W-1:0] clear_book,
 
+    // Sides of a book that a slot at S12 publishes itself, which cancels their held requests
+    input logic [       1:0] shown,
+    input logic [BOOK_W-1:0] shown_book,
+
     // Oldest held request, with the header of its side's latest event
     output logic       head_valid,
     output pull_held_t head_out,
@@ -54,6 +58,9 @@ module gob_rc_backlog
   pull_header_t                  event_header_q;
   logic                          clear_q;
   logic         [    BOOK_W-1:0] clear_book_q;
+  logic         [           1:0] shown_q;
+  logic         [    BOOK_W-1:0] shown_book_q;
+  logic                          head_shown;
 
   logic         [      KEYS-1:0] waiting;
   logic         [      KEYS-1:0] newer;
@@ -106,11 +113,13 @@ module gob_rc_backlog
       push_pair_q   <= 1'b0;
       event_valid_q <= 1'b0;
       clear_q       <= 1'b0;
+      shown_q       <= '0;
     end else begin
       push_q        <= push;
       push_pair_q   <= push && push_pair;
       event_valid_q <= event_valid;
       clear_q       <= clear;
+      shown_q       <= shown;
     end
   end
 
@@ -122,6 +131,7 @@ module gob_rc_backlog
     event_side_q   <= event_side;
     event_header_q <= event_header;
     clear_book_q   <= clear_book;
+    shown_book_q   <= shown_book;
   end
 
   assign push_key = {push_entry_q.side, push_entry_q.book};
@@ -162,6 +172,11 @@ module gob_rc_backlog
       if (clear_q) begin
         cancelled[{1'b0, clear_book_q}] <= waiting[{1'b0, clear_book_q}];
         cancelled[{1'b1, clear_book_q}] <= waiting[{1'b1, clear_book_q}];
+      end
+      for (int unsigned side = 0; side < 2; side++) begin
+        if (shown_q[side] && waiting[{1'(side), shown_book_q}]) begin
+          cancelled[{1'(side), shown_book_q}] <= 1'b1;
+        end
       end
       if (leave) begin
         waiting[head_key]   <= 1'b0;
@@ -313,12 +328,15 @@ module gob_rc_backlog
       head_cancelled <= 1'b0;
     end else begin
       head_cancelled <= !leave && !push_head
-                     && (cancelled[head_key] || (clear_q && clear_book_q == head.book));
+                     && (cancelled[head_key] || (clear_q && clear_book_q == head.book) || head_shown);
     end
   end
 
-  // Drop a head whose book was cleared, unless a held request of the new epoch came since
-  assign head_cancel_now = !push_head && (head_cancelled || (clear_q && clear_book_q == head.book));
+  // Drop a head whose book was cleared or whose side was published since, unless a held request
+  // came after that
+  assign head_shown = shown_q[head.side] && shown_book_q == head.book;
+  assign head_cancel_now = !push_head
+                        && (head_cancelled || (clear_q && clear_book_q == head.book) || head_shown);
   assign ready = loaded && header_asked && header_reading == '0;
   assign discard = ready && head_cancel_now;
   assign leave = pop || discard;

@@ -16,6 +16,7 @@ module gob_rc_pull
     input logic                pull_wait,
     input logic                pull_second_req,
     input logic [OFFSET_W-1:0] pull_second_from,
+    input logic [         1:0] pull_published,
 
     // Main far writes at S11
     input logic       mon_wr,
@@ -104,6 +105,8 @@ module gob_rc_pull
   logic         [ PULL_QUEUE-1:0] req_hit;
   logic                           second_dup;
   logic         [ PULL_QUEUE-1:0] second_hit;
+  logic         [ PULL_QUEUE-1:0] published_hit;
+  logic                           move_published;
   logic                           head_hit;
   logic         [   OFFSET_W-1:0] head_hit_from;
   logic                           head_held_hit;
@@ -229,6 +232,7 @@ module gob_rc_pull
                    queue[q].side == pull_side;
       second_hit[q] = pull_second_req && queued[q] && queue[q].book == pull_book &&
                       queue[q].side != pull_side;
+      published_hit[q] = queued[q] && queue[q].book == pull_book && pull_published[queue[q].side];
     end
     req_dup    = req_hit != '0;
     second_dup = second_hit != '0;
@@ -271,6 +275,7 @@ module gob_rc_pull
   assign move_second = move && pull_second_req && backlog_head.book == pull_book &&
                        backlog_head.side != pull_side;
   assign move_held = (move_first && pull_wait) || move_second;
+  assign move_published = pull_book == backlog_head.book && pull_published[backlog_head.side];
 
   assign slot_header.locate = event_s12 ? pipe.s[12].evt.locate : last_locate;
   assign slot_header.seq = event_s12 ? pipe.s[12].evt.seq : last_seq;
@@ -299,6 +304,8 @@ module gob_rc_pull
       .event_header({pipe.s[12].evt.locate, pipe.s[12].evt.seq, pipe.s[12].evt.timestamp}),
       .clear       (clear_s12),
       .clear_book  (pipe.s[12].book),
+      .shown       (pull_published),
+      .shown_book  (pull_book),
       .head_valid  (backlog_valid),
       .head_out    (backlog_head),
       .pop         (move),
@@ -360,6 +367,12 @@ module gob_rc_pull
         queue[q].seq       <= slot_header.seq;
         queue[q].timestamp <= slot_header.timestamp;
       end
+
+      // Forget the hold of a side that a slot has just published itself. Its merge then
+      // publishes nothing unless a later slot holds the side again.
+      if (published_hit[q]) begin
+        queue[q].held <= 1'b0;
+      end
     end
 
     // Keep a renewed head queued. Its merge has just published what was held.
@@ -393,7 +406,7 @@ module gob_rc_pull
       queue[tail].side <= backlog_head.side;
       queue[tail].from <= move_first ? pull_from : move_second ? pull_second_from :
                                                                  backlog_head.from;
-      queue[tail].held <= 1'b1;
+      queue[tail].held <= move_held || !move_published;
       queue[tail].cleared <= clear_s12 && pipe.s[12].book == backlog_head.book && !move_held;
       if (move_held) begin
         queue[tail].locate    <= slot_header.locate;
@@ -452,7 +465,7 @@ module gob_rc_pull
 
   // Rotate the queue past a claimed head in a cycle in which nothing else writes the queue or
   // the head entry
-  assign head_touched = event_hit[head] || req_hit[head] || second_hit[head];
+  assign head_touched = event_hit[head] || req_hit[head] || second_hit[head] || published_hit[head];
   assign rotate = state == P_IDLE && count > Q_CNT_W'(1'b1) && head_claimed && !cleared &&
                   !(push || push_second || move) && !head_touched;
 
@@ -803,7 +816,8 @@ module gob_rc_pull
   // Take the header from the slot ahead of the merge when it belongs to the side or holds it
   assign head_event = event_hit[head];
   assign merge_from = scan_from;
-  assign merge_held = (active.held || (head_event && pull_wait) || head_held_hit) && !cleared;
+  assign merge_held = (((active.held || (head_event && pull_wait)) && !published_hit[head]) ||
+                       head_held_hit) && !cleared;
   assign merge_locate    = head_held_hit ? slot_header.locate :
                            head_event ? pipe.s[12].evt.locate : active.locate;
   assign merge_seq = head_held_hit ? slot_header.seq : head_event ? pipe.s[12].evt.seq : active.seq;

@@ -228,6 +228,7 @@ module gob_recenter
       .pull_wait       (rc.pull_wait),
       .pull_second_req (rc.pull_second_req),
       .pull_second_from(rc.pull_second_from),
+      .pull_published  (rc.pull_published),
       .mon_wr          (far_mon.wr),
       .mon_level       (far_mon.new_level),
       .mon_full        (far_mon.full),

@@ -963,7 +963,7 @@ module gob_topn
     if (slot_s12 && !replace_first) begin
       publish_pre = change_mask | (replace_second ? replace_mask : 2'b00);
     end
-    if (merge_s12 && (held_s12 || changed || owed_s12)) begin
+    if (merge_s12 && (held_s12 || owed_s12)) begin
       publish_pre[side_s12] = 1'b1;
     end
     if (bookst.quiet_s12) begin
@@ -1019,6 +1019,7 @@ module gob_topn
   assign rc.trig_side = side_s12;
   assign rc.pull_book = book_s12;
   assign publish_mask = publish_pre & ~hold_mask;
+  assign rc.pull_published = publish_mask;
 
   // Fill both views
   for (genvar side = 0; side < SIDES; side++) begin : g_view
