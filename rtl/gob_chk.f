@@ -12,6 +12,7 @@ chk/gob_far_chk.sv
 chk/gob_far_sweep_chk.sv
 chk/gob_recenter_chk.sv
 chk/gob_rc_backlog_chk.sv
+chk/gob_publish_chk.sv
 chk/gob_bind_ram.sv
 chk/gob_bind_ingress.sv
 chk/gob_bind_csr.sv
@@ -24,3 +25,4 @@ chk/gob_bind_conflate.sv
 chk/gob_bind_far.sv
 chk/gob_bind_far_sweep.sv
 chk/gob_bind_recenter.sv
+chk/gob_bind_publish.sv
