@@ -985,10 +985,24 @@ the same way when its view is short. A held view sets the owed flag in the
 row, and a published view clears it. While the flag is set, every level
 operation of the side asks for the pull again, and one that would publish
 the side holds it too. The merge therefore sends the side once, and a
-request that found the pull queue full is repeated. The merge slot publishes the side when ``merge_held`` is set, when
-the flag is set, or when the merge changed its view, with ``merge_locate``,
-``merge_seq`` and ``merge_timestamp`` as the header and the base kept in
-the row.
+request that found the pull queue full is repeated. The merge slot
+publishes the side only when ``merge_held`` or the flag is set, with
+``merge_locate``, ``merge_seq`` and ``merge_timestamp`` as the header and
+the base kept in the row. A merge that changes the view of a side that owes
+nothing publishes nothing, because the view of the side's latest event has
+been sent already.
+
+At S12 the side stage gives the pull engine ``pull_published``, the sides
+of ``pull_book`` that the slot publishes without holding them. A held
+view can be published this way before its merge, for example when the
+last deletes empty the side or when a later event of a side held by a
+change of book state finds its view full. The pull engine then clears the
+held flag of the side's queued request, and the backlog drops a request
+of that side, as it drops one of a cleared book, so the merge does not
+send that view a second time. The publication checker asserts that a
+merge publishes a side only after an event of that side has passed S12
+since the side's previous update (``a_merge_later_event``), and that a
+merge that changes a view owes it (``a_merge_change_owed``).
 
 A slot can hold both sides of its book, for example a change of book state
 while both caches are short of far levels. ``pull_req`` then names one side,
@@ -1530,7 +1544,9 @@ event rejected as UNKNOWN_ID or BAD_TYPE, which names no side, and the second
 slot of a rejected REPLACE. A LIVE or CLEAR belongs to both sides. A
 ``pull_wait`` that comes with a request marks the side that ``pull_side``
 names as held, and one without a request marks the side of the slot's
-event. The slot just ahead of the merge counts as
+event, unless the slot publishes that side itself. A side in
+``pull_published`` clears the held flag. The slot just ahead of the merge
+counts as
 the latest event, and so does one that holds the side with a request. A pull that
 a merge slot raises at S12 takes the header of that merge, because an
 engine slot has no event header. A pull is dropped when a CLEAR of its book passes S12, or
@@ -1538,8 +1554,9 @@ when the book's epoch changes, before its merge slot is requested. A merge
 slot that was requested earlier cannot be withdrawn, so it carries no levels
 and publishes nothing. A backlog entry of a cleared book is dropped when it
 reaches the head of the backlog, unless a held request of the same side
-came after the CLEAR. One that moves to the queue in the cycle its CLEAR
-passes S12 enters the queue marked cleared.
+came after the CLEAR, and so is one whose side a slot has published since.
+One that moves to the queue in the cycle its CLEAR passes S12 enters the
+queue marked cleared.
 
 A pull of a book that a recentering engine holds, from the grant of its
 claim to its release, is set aside, so a recenter never waits for a pull
