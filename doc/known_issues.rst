@@ -17,9 +17,6 @@ Tests
   with one rescan), and the deletes keep removing the levels it finds, so its list never fills
   early. Publishing every view would need far levels to reach the cache at one per slot, where a
   pull merges in one engine slot. The same case passes in the no-far build (``case_deep_side``).
-- test ``rc_random_latency_s76``: the ask update of book 12 that carries seq 14157 is sent twice,
-  at cycles 436378 and 436944, where every update of a side must carry a later event than the
-  previous one.
 - test ``case_refill_add_burst_drain``: a sparse bid side (one level per level row) is filled by
   seven back-to-back ADDs ahead of the cache tail, two of them second orders on cached levels, and
   six removals of the best follow right behind them. The view after the fifth removal (best 111,
@@ -51,30 +48,6 @@ Tests
   the slots ahead of the removals have read their refill rows.
 - test ``case_refill_sparse_seven_removals_nofar``: the same case in the no-far build, where the
   side checker's ``a_refill_full`` fails.
-- test ``rc_random_s71``: the bid update of book 9 that carries seq 6359 (a CANCEL) is sent at
-  cycle 17539 and again at 17548, although every update of a side must carry a later event than
-  the previous one. The ADD of seq 6370 on that side was taken at 17540, so the second update had
-  to carry its view or a later one.
-- test ``rc_random_s72``: the ask update of book 33 that carries seq 8899 is sent at cycle 21808
-  and again at 22137.
-- test ``rc_random_pnr_s73``: the ask update of book 7 that carries seq 3808 is sent at cycle
-  6343 and again at 6561.
-- test ``rc_random_pnr_s74``: the bid update of book 9 that carries seq 3331 is sent at cycle
-  5531 and again at 5549.
-- test ``rc_random_tob_s75``: the bid update of book 25 that carries seq 9587 is sent at cycle
-  21805 and again at 22132.
-- test ``rc_random_latency_pnr_s77``: book 1's bid side, empty since seq 4110, gets one ADD (seq
-  4192, cycle 119054), whose update leaves at 119078. An ADD of book 1's ask side 1,933 ticks
-  below its best ask follows at 119072, which needs a jump, and the same bid update is sent again
-  at 119097 with no bid event in between.
-- test ``case_va_far_pull_after_empty``: five window bids and twelve far bids are deleted back to
-  back, every other one first. The empty view of the last DELETE (seq 34) leaves on time and
-  again 20 cycles later, where every update of a side must carry a later event than the previous
-  one. The side still held far levels when the deletes began. The same rule fails in the
-  ``rc_random`` tests, and a replay of book 1's events of ``rc_random_latency_pnr_s77`` alone
-  repeats an empty bid view after back-to-back DELETEs in the same way.
-- test ``case_va_far_pull_after_empty_pnr``: the same case at the make pnr size, with the same
-  repeated empty view 20 cycles apart.
 - test ``refill_replace_drain_sparse16_s227``: REPLACE runs across the cache tail of a side with
   one level every 16 ticks, each followed by removals of the best, make a bid view leave 21 cycles
   after its beat, with no far level held.
