@@ -108,6 +108,7 @@ module gob_far_count
   logic           [COUNT_ROW_W-1:0] row_c3;
   logic           [FAR_BUCKETS-1:0] nonzero_c3;
   logic           [     GROUPS-1:0] summary;
+  logic           [     GROUPS-1:0] summary_c3;
 
   logic           [      SIDES-1:0] ram_re;
   logic           [      SIDES-1:0] ram_we;
@@ -347,44 +348,64 @@ module gob_far_count
     end
   end
 
+  // Mark the groups of 16 in C2, where the row has time left
+  always_comb begin
+    for (int unsigned index = 0; index < GROUPS; index++) begin
+      summary[index] = |nonzero[index*16+:16];
+    end
+  end
+
   always_ff @(posedge clk) begin
     high_c3    <= op_c2.high;
     row_c3     <= row_fwd;
     nonzero_c3 <= nonzero;
+    summary_c3 <= summary;
   end
 
-  // Two-level search: the group of 16 buckets, then the bucket in it
+  // Two-level search, the group of 16 buckets and then the bucket in it. Both directions are
+  // searched at once and the direction picks only the result, because a direction bit that
+  // steers every step of the encoders is the slowest start of the far response.
   always_comb begin
-    logic [ 3:0] group;
-    logic [ 3:0] lane;
-    logic [15:0] members;
-    logic        taken;
-    for (int unsigned index = 0; index < GROUPS; index++) begin
-      summary[index] = |nonzero_c3[index*16+:16];
-    end
+    logic [ 3:0] group_low;
+    logic [ 3:0] group_high;
+    logic [ 3:0] lane_low;
+    logic [ 3:0] lane_high;
+    logic [15:0] members_low;
+    logic [15:0] members_high;
 
-    group = '0;
-    taken = 1'b0;
+    // Find the lowest and the highest group in use
+    group_low  = '0;
+    group_high = '0;
+    for (int unsigned index = GROUPS; index > 0; index--) begin
+      if (summary_c3[index-1]) begin
+        group_low = 4'(index - 1);
+      end
+    end
     for (int unsigned index = 0; index < GROUPS; index++) begin
-      if (summary[index] && !(high_c3 && taken)) begin
-        group = 4'(index);
-        taken = 1'b1;
+      if (summary_c3[index]) begin
+        group_high = 4'(index);
       end
     end
 
-    members = nonzero_c3[32'(group)*16+:16];
-    lane    = '0;
-    taken   = 1'b0;
+    // Find the lowest bucket of the low group and the highest of the high group
+    members_low  = nonzero_c3[32'(group_low)*16+:16];
+    members_high = nonzero_c3[32'(group_high)*16+:16];
+    lane_low     = '0;
+    lane_high    = '0;
+    for (int unsigned index = 16; index > 0; index--) begin
+      if (members_low[index-1]) begin
+        lane_low = 4'(index - 1);
+      end
+    end
     for (int unsigned index = 0; index < 16; index++) begin
-      if (members[index] && !(high_c3 && taken)) begin
-        lane  = 4'(index);
-        taken = 1'b1;
+      if (members_high[index]) begin
+        lane_high = 4'(index);
       end
     end
 
-    near_found  = near_c3 && |summary;
-    near_result = {group, lane};
-    near_count  = row_c3[{group, lane}*FAR_CNT_W+:FAR_CNT_W];
+    near_found  = near_c3 && |summary_c3;
+    near_result = high_c3 ? {group_low, lane_low} : {group_high, lane_high};
+    near_count  = row_c3[near_result*FAR_CNT_W+:FAR_CNT_W];
   end
 
   // One count row per book and one store per side, second read ports left open
