@@ -165,6 +165,7 @@ module gob_rc_pull
   logic                           dirty_hit;
   logic                           dirty_now;
   logic         [   OFFSET_W-1:0] dirty_low;
+  logic                           dirty_skipped;
   logic                           seek_retry;
   logic                           seek_rsp;
   logic                           look_rsp;
@@ -249,7 +250,7 @@ module gob_rc_pull
   // already requested cannot be withdrawn, so it carries no levels and publishes nothing.
   assign clear_s12 = pipe.s[12].valid && pipe.s[12].tracked && !pipe.s[12].parked &&
                      pipe.s[12].kind == SLOT_EVENT && pipe.s[12].evt.etype == EV_CLEAR;
-  assign cleared = active.cleared || (clear_s12 && pipe.s[12].book == active.book);
+  assign cleared = active.cleared || (clear_s12 && pipe.s[12].book == active_book);
   assign lost = (epoch_sel && epoch_in != epoch) || cleared;
 
   // Queue the second request of a slot behind its first, in the same cycle. It is always held,
@@ -458,7 +459,8 @@ module gob_rc_pull
 
   assign book = active.book;
 
-  // Keep the book side of the queue head in registers for the monitor and the far port
+  // Keep the book side of the queue head in registers for the monitor, the far port and the
+  // merge slot
   // The copy follows the head pointer and the write at the tail. A second write in the same cycle
   // needs two free entries, so it never lands at the next head. The monitor compare then starts
   // from a register and not from the queue mux.
@@ -539,17 +541,26 @@ module gob_rc_pull
   end
 
   // First rank of the bucket a search found
+  // A rank lies below the first rank of a bucket when its own bucket index is lower, so only
+  // 8-bit bucket compares follow the response.
   assign rsp_bucket_index = (active_side == SIDE_ASK) ? far.rsp_bucket : ~far.rsp_bucket;
   assign rsp_bucket_rank = OFFSET_W'(rsp_bucket_index) << FAR_SHIFT;
-  assign bucket_first = (cursor > rsp_bucket_rank) ? cursor : rsp_bucket_rank;
+  assign bucket_first = (cursor[OFFSET_W-1:FAR_SHIFT] >= rsp_bucket_index) ? cursor :
+                                                                              rsp_bucket_rank;
   assign seek_rsp = far.rsp_valid && !rsp_tag.lookup;
   assign look_rsp = far.rsp_valid && rsp_tag.lookup;
 
   // A search is repeated when a main write made a level in the buckets it skipped
+  // Compare each dirty rank with the cursor and with the bucket found apart, to keep the
+  // selects of the lower rank and of the later start off the response path. A main write
+  // counts as dirty only at or past the cursor, so it meets the bucket alone.
   assign dirty_hit = mon_hit && seek_out && mon_value != '0 && mon_rank >= cursor;
   assign dirty_now = seek_dirty || dirty_hit;
   assign dirty_low = (seek_dirty && !(dirty_hit && mon_rank < dirty_rank)) ? dirty_rank : mon_rank;
-  assign seek_retry = dirty_now && (!far.rsp_found || dirty_low < bucket_first);
+  assign dirty_skipped = (seek_dirty && (dirty_rank < cursor ||
+                                         dirty_rank[OFFSET_W-1:FAR_SHIFT] < rsp_bucket_index)) ||
+                         (dirty_hit && mon_rank[OFFSET_W-1:FAR_SHIFT] < rsp_bucket_index);
+  assign seek_retry = dirty_now && (!far.rsp_found || dirty_skipped);
 
   // Levels found: a main write inside the known range patches them, then a lookup appends
   always_comb begin
@@ -790,12 +801,12 @@ module gob_rc_pull
   // Merge slot and its levels
   always_comb begin
     slot_cmd            = '0;
-    slot_cmd.book       = active.book;
-    slot_cmd.side       = active.side;
+    slot_cmd.book       = active_book;
+    slot_cmd.side       = active_side;
     slot_cmd.pull_merge = 1'b1;
     for (int unsigned k = 0; k < PULL_LEVELS; k++) begin
       merge_level[k].valid  = USED_W'(k) < used && !cleared;
-      merge_level[k].offset = offset_of(active.side, found[k].rank);
+      merge_level[k].offset = offset_of(active_side, found[k].rank);
       merge_level[k].value  = found[k].value;
     end
   end
