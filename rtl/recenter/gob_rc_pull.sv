@@ -91,7 +91,14 @@ module gob_rc_pull
   logic         [ PULL_QUEUE-1:0] queued;
   logic         [        Q_W-1:0] head;
   logic         [        Q_W-1:0] tail;
-  logic         [        Q_W-1:0] next_head;
+  logic         [        Q_W-1:0] step_head;
+  logic                           queue_write;
+  logic         [     BOOK_W-1:0] written_book;
+  logic                           written_side;
+  logic         [     BOOK_W-1:0] stay_book;
+  logic                           stay_side;
+  logic         [     BOOK_W-1:0] step_book;
+  logic                           step_side;
   logic         [     BOOK_W-1:0] active_book;
   logic                           active_side;
   logic         [    Q_CNT_W-1:0] count;
@@ -108,6 +115,7 @@ module gob_rc_pull
   logic         [   OFFSET_W-1:0] head_hit_from;
   logic                           head_held_hit;
   logic         [   OFFSET_W-1:0] scan_from;
+  logic                           scan_side;
   logic         [   OFFSET_W-1:0] hit_rank;
   logic         [   OFFSET_W-1:0] scan_rank;
   logic                           head_closer;
@@ -455,26 +463,40 @@ module gob_rc_pull
   // the head entry
   assign head_touched = event_hit[head] || req_hit[head] || second_hit[head];
   assign rotate = state == P_IDLE && count > Q_CNT_W'(1'b1) && head_claimed && !cleared &&
-                  !(push || push_second || move) && !head_touched;
+                  !queue_write && !head_touched;
 
   assign book = active.book;
 
-  // Keep the book side of the queue head in registers for the monitor, the far port and the
-  // merge slot
+  // Keep the book side of the queue head in registers for the monitor and the far port, so that
+  // neither starts from the queue mux
   // The copy follows the head pointer and the write at the tail. A second write in the same cycle
-  // needs two free entries, so it never lands at the next head. The monitor compare then starts
-  // from a register and not from the queue mux.
-  assign next_head = (pop || rotate) ? head + 1'b1 : head;
+  // needs two free entries, so it never lands at the next head. Both possible heads are prepared
+  // and the advance picks one last, because a rotation waits for the requests of the cycle.
+  assign step_head = head + 1'b1;
+  assign queue_write = push || push_second || move;
+  assign written_book = move ? backlog_head.book : pull_book;
+  assign written_side = move ? backlog_head.side : push ? pull_side : !pull_side;
 
-  always_ff @(posedge clk) begin
-    if ((push || push_second || move) && tail == next_head) begin
-      active_book <= move ? backlog_head.book : pull_book;
-      active_side <= move ? backlog_head.side : push ? pull_side : !pull_side;
-    end else begin
-      active_book <= queue[next_head].book;
-      active_side <= queue[next_head].side;
+  always_comb begin
+    stay_book = active.book;
+    stay_side = active.side;
+    step_book = queue[step_head].book;
+    step_side = queue[step_head].side;
+    if (queue_write && tail == head) begin
+      stay_book = written_book;
+      stay_side = written_side;
+    end
+    if (queue_write && tail == step_head) begin
+      step_book = written_book;
+      step_side = written_side;
     end
   end
+
+  always_ff @(posedge clk) begin
+    active_book <= (pop || rotate) ? step_book : stay_book;
+    active_side <= (pop || rotate) ? step_side : stay_side;
+  end
+
   assign mine_s11 = pipe.s[11].valid && pipe.s[11].kind == SLOT_ENGINE &&
                     pipe.s[11].engine == ENG_FAR_PULL;
   assign merge_s11 = mine_s11 && pipe.s[11].eng.pull_merge;
@@ -767,6 +789,7 @@ module gob_rc_pull
     if (state == P_EPOCH) begin
       epoch <= epoch_in;
       scan_from <= active.from;
+      scan_side <= active.side;
       first_rank <= (rank_of(
           active.side, active.from
       ) == '0) ? '0 : rank_of(
@@ -799,14 +822,16 @@ module gob_rc_pull
   end
 
   // Merge slot and its levels
+  // The side comes from its own copy, taken with the scan start, to keep the offsets off the
+  // head copy that the monitor and the response compares use.
   always_comb begin
     slot_cmd            = '0;
     slot_cmd.book       = active_book;
-    slot_cmd.side       = active_side;
+    slot_cmd.side       = scan_side;
     slot_cmd.pull_merge = 1'b1;
     for (int unsigned k = 0; k < PULL_LEVELS; k++) begin
       merge_level[k].valid  = USED_W'(k) < used && !cleared;
-      merge_level[k].offset = offset_of(active_side, found[k].rank);
+      merge_level[k].offset = offset_of(scan_side, found[k].rank);
       merge_level[k].value  = found[k].value;
     end
   end
