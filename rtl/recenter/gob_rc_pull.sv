@@ -184,6 +184,9 @@ module gob_rc_pull
   level_t       [PULL_LEVELS-1:0] list;
   logic         [     USED_W-1:0] list_used;
   logic         [      END_W-1:0] list_end;
+  logic         [      END_W-1:0] shift_end;
+  logic         [      END_W-1:0] mon_end;
+  logic         [      END_W-1:0] last_end;
 
   // Far requests and responses
   logic                           freq_valid;
@@ -584,6 +587,13 @@ module gob_rc_pull
                          (dirty_hit && mon_rank[OFFSET_W-1:FAR_SHIFT] < rsp_bucket_index);
   assign seek_retry = dirty_now && (!far.rsp_found || dirty_skipped);
 
+  // Ends of a full list after an insert, one for each rank that can become its last
+  // The increments are made before the insert position is known, because an incrementer behind
+  // the shift of the list was the longest path of the monitor.
+  assign shift_end = END_W'(found[PULL_LEVELS-2].rank) + 1'b1;
+  assign mon_end = END_W'(mon_rank) + 1'b1;
+  assign last_end = END_W'(found[PULL_LEVELS-1].rank) + 1'b1;
+
   // Levels found: a main write inside the known range patches them, then a lookup appends
   always_comb begin
     logic       [USED_W-1:0] position;
@@ -621,7 +631,8 @@ module gob_rc_pull
         list[position].rank  = mon_rank;
         list[position].value = mon_value;
         if (used == USED_W'(PULL_LEVELS)) begin
-          list_end = END_W'(list[PULL_LEVELS-1].rank) + 1'b1;
+          list_end = (position < USED_W'(PULL_LEVELS - 1)) ? shift_end :
+                     (position == USED_W'(PULL_LEVELS - 1)) ? mon_end : last_end;
         end else begin
           list_used = used + 1'b1;
         end
