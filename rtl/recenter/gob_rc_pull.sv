@@ -92,7 +92,14 @@ module gob_rc_pull
   logic         [ PULL_QUEUE-1:0] queued;
   logic         [        Q_W-1:0] head;
   logic         [        Q_W-1:0] tail;
-  logic         [        Q_W-1:0] next_head;
+  logic         [        Q_W-1:0] step_head;
+  logic                           queue_write;
+  logic         [     BOOK_W-1:0] written_book;
+  logic                           written_side;
+  logic         [     BOOK_W-1:0] stay_book;
+  logic                           stay_side;
+  logic         [     BOOK_W-1:0] step_book;
+  logic                           step_side;
   logic         [     BOOK_W-1:0] active_book;
   logic                           active_side;
   logic         [    Q_CNT_W-1:0] count;
@@ -111,6 +118,7 @@ module gob_rc_pull
   logic         [   OFFSET_W-1:0] head_hit_from;
   logic                           head_held_hit;
   logic         [   OFFSET_W-1:0] scan_from;
+  logic                           scan_side;
   logic         [   OFFSET_W-1:0] hit_rank;
   logic         [   OFFSET_W-1:0] scan_rank;
   logic                           head_closer;
@@ -168,6 +176,7 @@ module gob_rc_pull
   logic                           dirty_hit;
   logic                           dirty_now;
   logic         [   OFFSET_W-1:0] dirty_low;
+  logic                           dirty_skipped;
   logic                           seek_retry;
   logic                           seek_rsp;
   logic                           look_rsp;
@@ -178,6 +187,9 @@ module gob_rc_pull
   level_t       [PULL_LEVELS-1:0] list;
   logic         [     USED_W-1:0] list_used;
   logic         [      END_W-1:0] list_end;
+  logic         [      END_W-1:0] shift_end;
+  logic         [      END_W-1:0] mon_end;
+  logic         [      END_W-1:0] last_end;
 
   // Far requests and responses
   logic                           freq_valid;
@@ -253,7 +265,7 @@ module gob_rc_pull
   // already requested cannot be withdrawn, so it carries no levels and publishes nothing.
   assign clear_s12 = pipe.s[12].valid && pipe.s[12].tracked && !pipe.s[12].parked &&
                      pipe.s[12].kind == SLOT_EVENT && pipe.s[12].evt.etype == EV_CLEAR;
-  assign cleared = active.cleared || (clear_s12 && pipe.s[12].book == active.book);
+  assign cleared = active.cleared || (clear_s12 && pipe.s[12].book == active_book);
   assign lost = (epoch_sel && epoch_in != epoch) || cleared;
 
   // Queue the second request of a slot behind its first, in the same cycle. It is always held,
@@ -467,25 +479,40 @@ module gob_rc_pull
   // the head entry
   assign head_touched = event_hit[head] || req_hit[head] || second_hit[head] || published_hit[head];
   assign rotate = state == P_IDLE && count > Q_CNT_W'(1'b1) && head_claimed && !cleared &&
-                  !(push || push_second || move) && !head_touched;
+                  !queue_write && !head_touched;
 
   assign book = active.book;
 
-  // Keep the book side of the queue head in registers for the monitor and the far port
+  // Keep the book side of the queue head in registers for the monitor and the far port, so that
+  // neither starts from the queue mux
   // The copy follows the head pointer and the write at the tail. A second write in the same cycle
-  // needs two free entries, so it never lands at the next head. The monitor compare then starts
-  // from a register and not from the queue mux.
-  assign next_head = (pop || rotate) ? head + 1'b1 : head;
+  // needs two free entries, so it never lands at the next head. Both possible heads are prepared
+  // and the advance picks one last, because a rotation waits for the requests of the cycle.
+  assign step_head = head + 1'b1;
+  assign queue_write = push || push_second || move;
+  assign written_book = move ? backlog_head.book : pull_book;
+  assign written_side = move ? backlog_head.side : push ? pull_side : !pull_side;
 
-  always_ff @(posedge clk) begin
-    if ((push || push_second || move) && tail == next_head) begin
-      active_book <= move ? backlog_head.book : pull_book;
-      active_side <= move ? backlog_head.side : push ? pull_side : !pull_side;
-    end else begin
-      active_book <= queue[next_head].book;
-      active_side <= queue[next_head].side;
+  always_comb begin
+    stay_book = active.book;
+    stay_side = active.side;
+    step_book = queue[step_head].book;
+    step_side = queue[step_head].side;
+    if (queue_write && tail == head) begin
+      stay_book = written_book;
+      stay_side = written_side;
+    end
+    if (queue_write && tail == step_head) begin
+      step_book = written_book;
+      step_side = written_side;
     end
   end
+
+  always_ff @(posedge clk) begin
+    active_book <= (pop || rotate) ? step_book : stay_book;
+    active_side <= (pop || rotate) ? step_side : stay_side;
+  end
+
   assign mine_s11 = pipe.s[11].valid && pipe.s[11].kind == SLOT_ENGINE &&
                     pipe.s[11].engine == ENG_FAR_PULL;
   assign merge_s11 = mine_s11 && pipe.s[11].eng.pull_merge;
@@ -552,17 +579,33 @@ module gob_rc_pull
   end
 
   // First rank of the bucket a search found
+  // A rank lies below the first rank of a bucket when its own bucket index is lower, so only
+  // 8-bit bucket compares follow the response.
   assign rsp_bucket_index = (active_side == SIDE_ASK) ? far.rsp_bucket : ~far.rsp_bucket;
   assign rsp_bucket_rank = OFFSET_W'(rsp_bucket_index) << FAR_SHIFT;
-  assign bucket_first = (cursor > rsp_bucket_rank) ? cursor : rsp_bucket_rank;
+  assign bucket_first = (cursor[OFFSET_W-1:FAR_SHIFT] >= rsp_bucket_index) ? cursor :
+                                                                              rsp_bucket_rank;
   assign seek_rsp = far.rsp_valid && !rsp_tag.lookup;
   assign look_rsp = far.rsp_valid && rsp_tag.lookup;
 
   // A search is repeated when a main write made a level in the buckets it skipped
+  // Compare each dirty rank with the cursor and with the bucket found apart, to keep the
+  // selects of the lower rank and of the later start off the response path. A main write
+  // counts as dirty only at or past the cursor, so it meets the bucket alone.
   assign dirty_hit = mon_hit && seek_out && mon_value != '0 && mon_rank >= cursor;
   assign dirty_now = seek_dirty || dirty_hit;
   assign dirty_low = (seek_dirty && !(dirty_hit && mon_rank < dirty_rank)) ? dirty_rank : mon_rank;
-  assign seek_retry = dirty_now && (!far.rsp_found || dirty_low < bucket_first);
+  assign dirty_skipped = (seek_dirty && (dirty_rank < cursor ||
+                                         dirty_rank[OFFSET_W-1:FAR_SHIFT] < rsp_bucket_index)) ||
+                         (dirty_hit && mon_rank[OFFSET_W-1:FAR_SHIFT] < rsp_bucket_index);
+  assign seek_retry = dirty_now && (!far.rsp_found || dirty_skipped);
+
+  // Ends of a full list after an insert, one for each rank that can become its last
+  // The increments are made before the insert position is known, because an incrementer behind
+  // the shift of the list was the longest path of the monitor.
+  assign shift_end = END_W'(found[PULL_LEVELS-2].rank) + 1'b1;
+  assign mon_end = END_W'(mon_rank) + 1'b1;
+  assign last_end = END_W'(found[PULL_LEVELS-1].rank) + 1'b1;
 
   // Levels found: a main write inside the known range patches them, then a lookup appends
   always_comb begin
@@ -601,7 +644,8 @@ module gob_rc_pull
         list[position].rank  = mon_rank;
         list[position].value = mon_value;
         if (used == USED_W'(PULL_LEVELS)) begin
-          list_end = END_W'(list[PULL_LEVELS-1].rank) + 1'b1;
+          list_end = (position < USED_W'(PULL_LEVELS - 1)) ? shift_end :
+                     (position == USED_W'(PULL_LEVELS - 1)) ? mon_end : last_end;
         end else begin
           list_used = used + 1'b1;
         end
@@ -769,6 +813,7 @@ module gob_rc_pull
     if (state == P_EPOCH) begin
       epoch <= epoch_in;
       scan_from <= active.from;
+      scan_side <= active.side;
       first_rank <= (rank_of(
           active.side, active.from
       ) == '0) ? '0 : rank_of(
@@ -801,14 +846,16 @@ module gob_rc_pull
   end
 
   // Merge slot and its levels
+  // The side comes from its own copy, taken with the scan start, to keep the offsets off the
+  // head copy that the monitor and the response compares use.
   always_comb begin
     slot_cmd            = '0;
-    slot_cmd.book       = active.book;
-    slot_cmd.side       = active.side;
+    slot_cmd.book       = active_book;
+    slot_cmd.side       = scan_side;
     slot_cmd.pull_merge = 1'b1;
     for (int unsigned k = 0; k < PULL_LEVELS; k++) begin
       merge_level[k].valid  = USED_W'(k) < used && !cleared;
-      merge_level[k].offset = offset_of(active.side, found[k].rank);
+      merge_level[k].offset = offset_of(scan_side, found[k].rank);
       merge_level[k].value  = found[k].value;
     end
   end
