@@ -68,6 +68,9 @@ module tb_recenter;
   gob_bookst_if bookst ();
   gob_stat_if stat ();
 
+  // Publish no side outside a merge, because the side model here never sends a held view itself
+  assign rc.pull_published = 2'b00;
+
   // Keep the snapshot engine quiet
   assign eng.req[ENG_SNAP] = 1'b0;
   assign eng.cmd[ENG_SNAP] = '0;
