@@ -84,6 +84,8 @@ module gob_topn
   gob_topn_row_t                       ram_row             [     SIDES];
   logic             [      USED_W-1:0] s6_used;
   logic             [    OFFSET_W-1:0] s6_tail;
+  gob_cache_t                          s6_cache;
+  gob_cache_t                          s7_cache;
   logic             [    BUCKET_W-1:0] s6_win;
   logic             [     TOTAL_W-1:0] s6_total;
   gob_tail_pos_t                       s6_tail_pos;
@@ -319,6 +321,7 @@ module gob_topn
 
   always_comb begin
     s6_used  = ram_row[slot_side(pipe.s[6])].cache.used;
+    s6_cache = ram_row[slot_side(pipe.s[6])].cache;
     s6_win   = ram_row[slot_side(pipe.s[6])].win_bucket;
     s6_total = ram_row[slot_side(pipe.s[6])].total;
     s6_tail  = '0;
@@ -330,6 +333,7 @@ module gob_topn
     for (int age = S6_FWD - 1; age >= 2; age--) begin
       if (s6_sel[slot_side(pipe.s[6])][age]) begin
         s6_used  = fwd_row[age-1].cache.used;
+        s6_cache = fwd_row[age-1].cache;
         s6_win   = fwd_row[age-1].win_bucket;
         s6_total = fwd_row[age-1].total;
         s6_tail  = fwd_tail[age-1];
@@ -337,6 +341,7 @@ module gob_topn
     end
     if (s6_sel[slot_side(pipe.s[6])][1]) begin
       s6_used  = row_built_s12.cache.used;
+      s6_cache = row_built_s12.cache;
       s6_win   = row_built_s12.win_bucket;
       s6_total = row_built_s12.total;
       s6_tail  = written_tail[0];
@@ -369,6 +374,7 @@ module gob_topn
 
   always_ff @(posedge clk) begin
     s7_used     <= s6_used;
+    s7_cache    <= s6_cache;
     s7_rotation <= s6_rotation;
     s7_tail     <= s6_tail[RING_W-1:0];
     s7_win      <= s6_win;
@@ -431,6 +437,7 @@ module gob_topn
         .older_refill(s7_older_refill),
         .older_rrow  (s7_older_rrow),
         .used        ((source == 0) ? s7_used : written_row[0].cache.used),
+        .cache       ((source == 0) ? s7_cache : written_row[0].cache),
         .rotation    (s7_rotation),
         .tail_offset ((source == 0) ? s7_tail : written_tail[0][RING_W-1:0]),
         .found       (bm.s7_found[source]),

@@ -12,6 +12,9 @@ module gob_topn_predict
     input  logic [       OLDER-1:0] older_refill,
     input  logic [  LVL_RROW_W-1:0] older_rrow  [           OLDER],
     input  logic [      USED_W-1:0] used,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  gob_cache_t              cache,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic [WIN_BUCKET_W-1:0] rotation,
     input  logic [      RING_W-1:0] tail_offset,
     input  logic [     S7_NEXT-1:0] found,
@@ -27,7 +30,6 @@ module gob_topn_predict
   logic                    tail_valid;
   logic [      RING_W-1:0] tail_rank;
   logic [  LVL_RROW_W-1:0] tail_rrow;
-  logic [       OLDER-1:0] hit_tail;
   logic [     S7_NEXT-1:0] hit_next      [OLDER];
   logic [  LVL_RROW_W-1:0] older_rank_row[OLDER];
   logic [NEXT_COUNT_W-1:0] older_count   [OLDER];
@@ -37,7 +39,9 @@ module gob_topn_predict
   logic [       OLDER-1:0] hit_own       [OLDER];
   logic [       OLDER-1:0] before_own    [OLDER];
   logic [     S7_NEXT-1:0] next_level;
-  logic                    tail_back;
+  logic [  LVL_RROW_W-1:0] back_rrow     [OLDER];
+  logic [       OLDER-1:0] hit_back      [OLDER];
+  logic [       OLDER:0]   pushed;
   logic                    ahead;
   logic [       OLDER-1:0] ahead_src;
 
@@ -54,6 +58,19 @@ module gob_topn_predict
   assign tail_rank  = rank_of_ring(tail_offset, rotation, side);
   assign tail_rrow  = tail_offset[RING_W-1:LVL_SLOT_W];
 
+  // Take the rows of the last cached levels, tail first. A new level ahead of the tail of a full
+  // cache pushes them out one by one, and they are then the next levels again.
+  always_comb begin
+    for (int unsigned back = 0; back < OLDER; back++) begin
+      back_rrow[back] = tail_rrow;
+      for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
+        if (USED_W'(k + back + 1) == used) begin
+          back_rrow[back] = cache.entry[k].offset[RING_W-1:LVL_SLOT_W];
+        end
+      end
+    end
+  end
+
   // Compare every older refill row and every new level's row with each level past the tail up
   // front. A row holds the nth level when the running level count reaches past n there and not
   // before it, so the rows are placed in the count of the search, which stays off the search's
@@ -64,7 +81,9 @@ module gob_topn_predict
       older_count[k] = running[older_rank_row[k]];
       older_ahead[k] = (older_rank_row[k] == '0) ? '0 : running[older_rank_row[k]-1'b1];
       own_count[k] = running[own_rank_row[k]];
-      hit_tail[k] = older_rrow[k] == tail_rrow;
+      for (int unsigned back = 0; back < OLDER; back++) begin
+        hit_back[k][back] = older_rrow[k] == back_rrow[back];
+      end
       for (int unsigned nth = 0; nth < S7_NEXT; nth++) begin
         hit_next[k][nth] = older_count[k] > NEXT_COUNT_W'(nth)
                         && older_ahead[k] <= NEXT_COUNT_W'(nth);
@@ -77,28 +96,31 @@ module gob_topn_predict
     end
   end
 
-  // Follow the older slots along the levels past the tail, with the next level and the source
-  // of a level ahead of it kept one-hot. A removal that reads the row of the next level is taken
-  // to append it. A new level behind the tail but ahead of the next one becomes the next. A new
-  // level ahead of the tail of a full cache pushes the tail out, which then becomes the next
-  // level again.
+  // Follow the older slots along the levels past the tail, with the next level, the count of
+  // cached levels pushed out and the source of a new level ahead of the next kept one-hot. The
+  // pushed-out levels come first, the last one pushed out leading. A removal that reads the row
+  // of the next level is taken to append it. A new level behind the tail but ahead of the next
+  // one becomes the next. A new level ahead of the tail of a full cache takes back the last
+  // level appended or pushes one more cached level out.
   always_comb begin
     logic next_found;
     logic next_hit;
     logic next_after;
+    logic back_hit;
     next_level = S7_NEXT'(1'b1);
-    tail_back  = 1'b0;
+    pushed     = (OLDER + 1)'(1'b1);
     ahead      = 1'b0;
     ahead_src  = '0;
     for (int unsigned k = 0; k < OLDER; k++) begin
       next_found = |(found & next_level);
-      next_hit = tail_back ? hit_tail[k] : ahead ? |(hit_own[k] & ahead_src)
-                                                  : |(hit_next[k] & next_level);
+      back_hit   = |(hit_back[k] & pushed[OLDER:1]);
+      next_hit = !pushed[0] ? back_hit : ahead ? |(hit_own[k] & ahead_src)
+                                                 : |(hit_next[k] & next_level);
       next_after = ahead ? |(before_own[k] & ahead_src) : |(before_next[k] & next_level);
       if (older[k] && removal[k] && older_refill[k]) begin
         if (next_hit) begin
-          if (tail_back) begin
-            tail_back = 1'b0;
+          if (!pushed[0]) begin
+            pushed = pushed >> 1;
           end else if (ahead) begin
             ahead = 1'b0;
           end else if (next_found && !next_level[S7_NEXT-1]) begin
@@ -109,11 +131,11 @@ module gob_topn_predict
         if (used == USED_W'(TOPN_CACHE)) begin
           if (!next_level[0]) begin
             next_level = next_level >> 1;
-          end else begin
-            tail_back = 1'b1;
+          end else if (!pushed[OLDER]) begin
+            pushed = pushed << 1;
           end
         end
-      end else if (older[k] && adding[k] && !tail_back && (!next_found || next_after)) begin
+      end else if (older[k] && adding[k] && pushed[0] && (!next_found || next_after)) begin
         ahead     = 1'b1;
         ahead_src = OLDER'(1'b1) << k;
       end
@@ -134,9 +156,11 @@ module gob_topn_predict
         want_rrow = own_rrow[k];
       end
     end
-    if (tail_back) begin
-      want      = 1'b1;
-      want_rrow = tail_rrow;
+    for (int unsigned back = 0; back < OLDER; back++) begin
+      if (pushed[back+1]) begin
+        want      = 1'b1;
+        want_rrow = back_rrow[back];
+      end
     end
   end
 
