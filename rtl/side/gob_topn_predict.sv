@@ -4,24 +4,24 @@ module gob_topn_predict
   import gob_pkg::*;
   import gob_side_pkg::*;
 (
-    input  logic                    side,
-    input  logic [       OLDER-1:0] older,
-    input  logic [       OLDER-1:0] removal,
-    input  logic [       OLDER-1:0] adding,
-    input  logic [    OFFSET_W-1:0] own_offset  [           OLDER],
-    input  logic [       OLDER-1:0] older_refill,
-    input  logic [  LVL_RROW_W-1:0] older_rrow  [           OLDER],
-    input  logic [      USED_W-1:0] used,
+    input  logic                          side,
+    input  logic       [       OLDER-1:0] older,
+    input  logic       [       OLDER-1:0] removal,
+    input  logic       [       OLDER-1:0] adding,
+    input  logic       [    OFFSET_W-1:0] own_offset  [           OLDER],
+    input  logic       [       OLDER-1:0] older_refill,
+    input  logic       [  LVL_RROW_W-1:0] older_rrow  [           OLDER],
+    input  logic       [      USED_W-1:0] used,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  gob_cache_t              cache,
+    input  gob_cache_t                    cache,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic [WIN_BUCKET_W-1:0] rotation,
-    input  logic [      RING_W-1:0] tail_offset,
-    input  logic [     S7_NEXT-1:0] found,
-    input  logic [  LVL_RROW_W-1:0] rrow        [         S7_NEXT],
-    input  logic [NEXT_COUNT_W-1:0] running     [LVL_ROWS_PER_WIN],
-    output logic                    want,
-    output logic [  LVL_RROW_W-1:0] want_rrow
+    input  logic       [WIN_BUCKET_W-1:0] rotation,
+    input  logic       [      RING_W-1:0] tail_offset,
+    input  logic       [     S7_NEXT-1:0] found,
+    input  logic       [  LVL_RROW_W-1:0] rrow        [         S7_NEXT],
+    input  logic       [NEXT_COUNT_W-1:0] running     [LVL_ROWS_PER_WIN],
+    output logic                          want,
+    output logic       [  LVL_RROW_W-1:0] want_rrow
 );
 
   logic [      RING_W-1:0] own_rank      [OLDER];
@@ -35,13 +35,17 @@ module gob_topn_predict
   logic [NEXT_COUNT_W-1:0] older_count   [OLDER];
   logic [NEXT_COUNT_W-1:0] older_ahead   [OLDER];
   logic [NEXT_COUNT_W-1:0] own_count     [OLDER];
+  logic [NEXT_COUNT_W-1:0] own_ahead     [OLDER];
+  logic [     S7_NEXT-1:0] own_next      [OLDER];
+  logic [       OLDER-1:0] uncached;
+  logic [     S7_NEXT-1:0] floor_level;
   logic [     S7_NEXT-1:0] before_next   [OLDER];
   logic [       OLDER-1:0] hit_own       [OLDER];
   logic [       OLDER-1:0] before_own    [OLDER];
   logic [     S7_NEXT-1:0] next_level;
   logic [  LVL_RROW_W-1:0] back_rrow     [OLDER];
   logic [       OLDER-1:0] hit_back      [OLDER];
-  logic [       OLDER:0]   pushed;
+  logic [         OLDER:0] pushed;
   logic                    ahead;
   logic [       OLDER-1:0] ahead_src;
 
@@ -81,6 +85,8 @@ module gob_topn_predict
       older_count[k] = running[older_rank_row[k]];
       older_ahead[k] = (older_rank_row[k] == '0) ? '0 : running[older_rank_row[k]-1'b1];
       own_count[k] = running[own_rank_row[k]];
+      own_ahead[k] = (own_rank_row[k] == '0) ? '0 : running[own_rank_row[k]-1'b1];
+      uncached[k] = tail_valid && own_rank[k] > tail_rank;
       for (int unsigned back = 0; back < OLDER; back++) begin
         hit_back[k][back] = older_rrow[k] == back_rrow[back];
       end
@@ -88,6 +94,7 @@ module gob_topn_predict
         hit_next[k][nth] = older_count[k] > NEXT_COUNT_W'(nth)
                         && older_ahead[k] <= NEXT_COUNT_W'(nth);
         before_next[k][nth] = found[nth] && own_count[k] <= NEXT_COUNT_W'(nth);
+        own_next[k][nth] = own_count[k] > NEXT_COUNT_W'(nth) && own_ahead[k] <= NEXT_COUNT_W'(nth);
       end
       for (int unsigned other = 0; other < OLDER; other++) begin
         hit_own[k][other]    = older_rrow[k] == own_rrow[other];
@@ -101,23 +108,33 @@ module gob_topn_predict
   // pushed-out levels come first, the last one pushed out leading. A removal that reads the row
   // of the next level is taken to append it. A new level behind the tail but ahead of the next
   // one becomes the next. A new level ahead of the tail of a full cache takes back the last
-  // level appended or pushes one more cached level out.
+  // level appended or pushes one more cached level out. The removal of an uncached level in the
+  // row of the next one moves past it, and a later push cannot take it back.
   always_comb begin
     logic next_found;
     logic next_hit;
     logic next_after;
     logic back_hit;
-    next_level = S7_NEXT'(1'b1);
-    pushed     = (OLDER + 1)'(1'b1);
-    ahead      = 1'b0;
-    ahead_src  = '0;
+    next_level  = S7_NEXT'(1'b1);
+    floor_level = S7_NEXT'(1'b1);
+    pushed      = (OLDER + 1)'(1'b1);
+    ahead       = 1'b0;
+    ahead_src   = '0;
     for (int unsigned k = 0; k < OLDER; k++) begin
       next_found = |(found & next_level);
-      back_hit   = |(hit_back[k] & pushed[OLDER:1]);
+      back_hit = |(hit_back[k] & pushed[OLDER:1]);
       next_hit = !pushed[0] ? back_hit : ahead ? |(hit_own[k] & ahead_src)
                                                  : |(hit_next[k] & next_level);
       next_after = ahead ? |(before_own[k] & ahead_src) : |(before_next[k] & next_level);
-      if (older[k] && removal[k] && older_refill[k]) begin
+      if (older[k] && removal[k] && uncached[k]) begin
+        if (pushed[0] && !ahead && next_found && |(own_next[k] & next_level)
+            && !next_level[S7_NEXT-1]) begin
+          if (next_level == floor_level) begin
+            floor_level = floor_level << 1;
+          end
+          next_level = next_level << 1;
+        end
+      end else if (older[k] && removal[k] && older_refill[k]) begin
         if (next_hit) begin
           if (!pushed[0]) begin
             pushed = pushed >> 1;
@@ -129,7 +146,7 @@ module gob_topn_predict
         end
       end else if (older[k] && adding[k] && tail_valid && own_rank[k] < tail_rank) begin
         if (used == USED_W'(TOPN_CACHE)) begin
-          if (!next_level[0]) begin
+          if (next_level != floor_level) begin
             next_level = next_level >> 1;
           end else if (!pushed[OLDER]) begin
             pushed = pushed << 1;

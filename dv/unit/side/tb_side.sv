@@ -1510,6 +1510,81 @@ module tb_side;
     // Sparse sides whose next levels sit in different refill rows, drained at the top back to
     // back and refilled behind the tail. Every level stays in the window, so no view may wait.
     sparse_refill_scenarios((NUM_BOOKS > 13) ? 13 : 2);
+
+    // Bursts that push cached levels out just ahead of removals of the best
+    if (WIN_TICKS >= 256 && NUM_BOOKS > 14) begin
+      burst_drain_scenarios(14);
+    end
+  endtask
+
+  // Sparse sides with one level per refill row. New levels or REPLACE halves ahead of the tail
+  // push cached levels out, and removals of the best right behind them need those levels back,
+  // or a level written after the older slots read their rows. No view may wait.
+  task automatic burst_drain_scenarios(input int book_id);
+    int bids[$];
+    hold_free_book = -1;
+    drain_book(book_id);
+
+    // Seven bids, then five new levels and two second orders, then six removals
+    bids = '{175, 95, 79, 63, 47, 31, 15};
+    foreach (bids[index]) begin
+      push_add(book_id, SIDE_BID, bids[index], 10);
+    end
+    scenario("fill seven sparse bids");
+    hold_free_book = book_id;
+    bids = '{191, 79, 63, 111, 127, 143, 159};
+    foreach (bids[index]) begin
+      push_add(book_id, SIDE_BID, bids[index], 5);
+    end
+    bids = '{191, 175, 159};
+    foreach (bids[index]) begin
+      push_remove(book_id, SIDE_BID, bids[index]);
+    end
+    push_add(book_id, SIDE_BID, 95, 5);
+    bids = '{143, 127, 111};
+    foreach (bids[index]) begin
+      push_remove(book_id, SIDE_BID, bids[index]);
+    end
+    scenario("adds ahead of the tail, then removals of the best");
+    hold_free_book = -1;
+    drain_book(book_id);
+
+    // Asks every 16 ticks from 16, two orders at 96, then REPLACEs across the tail and removals
+    fill_side(book_id, SIDE_ASK, 16, 16, 9);
+    push_add(book_id, SIDE_ASK, 96, 10);
+    push_add(book_id, SIDE_ASK, 176, 10);
+    scenario("fill sparse asks");
+    hold_free_book = book_id;
+    push_replace(book_id, SIDE_ASK, 16, 160, 10);
+    push_replace(book_id, SIDE_ASK, 160, 0, 10);
+    push_replace(book_id, SIDE_ASK, 144, 16, 10);
+    push_replace(book_id, SIDE_ASK, 64, 144, 10);
+    push_replace(book_id, SIDE_ASK, 80, 160, 10);
+    for (int k = 0; k < 6; k++) begin
+      push_remove(book_id, SIDE_ASK, planned_level(book_id, SIDE_ASK, 0));
+    end
+    push_add(book_id, SIDE_ASK, 48, 10);
+    push_add(book_id, SIDE_ASK, 32, 10);
+    scenario("REPLACEs across the tail, then removals of the best");
+    hold_free_book = -1;
+    drain_book(book_id);
+
+    // Bids every 17 ticks from 174, a level written behind the tail among the removals
+    fill_side(book_id, SIDE_BID, 174, -17, 11);
+    scenario("fill bids every 17 ticks");
+    hold_free_book = book_id;
+    push_replace(book_id, SIDE_BID, 38, 191, 20);
+    push_remove(book_id, SIDE_BID, 191);
+    push_replace(book_id, SIDE_BID, 174, 38, 30);
+    for (int k = 0; k < 5; k++) begin
+      push_remove(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 0));
+    end
+    bids = '{106, 123, 140, 157};
+    foreach (bids[index]) begin
+      push_add(book_id, SIDE_BID, bids[index], 10);
+    end
+    scenario("a level written behind the tail among removals of the best");
+    hold_free_book = -1;
   endtask
 
   // Remove every level of a book. At the formal size other scenarios' books alias onto it, so
