@@ -152,7 +152,7 @@ module gob_topn_predict
             pushed = pushed << 1;
           end
         end
-      end else if (older[k] && adding[k] && pushed[0] && (!next_found || next_after)) begin
+      end else if (older[k] && adding[k] && (!next_found || next_after)) begin
         ahead     = 1'b1;
         ahead_src = OLDER'(1'b1) << k;
       end
