@@ -47,6 +47,7 @@ module gob_topn_predict
   logic [       OLDER-1:0] hit_back      [OLDER];
   logic [         OLDER:0] pushed;
   logic                    ahead;
+  logic [       OLDER-1:0] pending;
   logic [       OLDER-1:0] ahead_src;
 
   // Place the older levels and the tail as last written
@@ -111,21 +112,25 @@ module gob_topn_predict
   // level appended or pushes one more cached level out. The removal of an uncached level in the
   // row of the next one moves past it, and a later push cannot take it back.
   always_comb begin
-    logic next_found;
-    logic next_hit;
-    logic next_after;
-    logic back_hit;
+    logic             next_found;
+    logic             next_hit;
+    logic             next_after;
+    logic             back_hit;
+    logic             advanced;
+    logic [OLDER-1:0] caught;
     next_level  = S7_NEXT'(1'b1);
     floor_level = S7_NEXT'(1'b1);
     pushed      = (OLDER + 1)'(1'b1);
     ahead       = 1'b0;
     ahead_src   = '0;
+    pending     = '0;
     for (int unsigned k = 0; k < OLDER; k++) begin
       next_found = |(found & next_level);
       back_hit = |(hit_back[k] & pushed[OLDER:1]);
       next_hit = !pushed[0] ? back_hit : ahead ? |(hit_own[k] & ahead_src)
                                                  : |(hit_next[k] & next_level);
       next_after = ahead ? |(before_own[k] & ahead_src) : |(before_next[k] & next_level);
+      advanced = 1'b0;
       if (older[k] && removal[k] && uncached[k]) begin
         if (pushed[0] && !ahead && next_found && |(own_next[k] & next_level)
             && !next_level[S7_NEXT-1]) begin
@@ -133,6 +138,7 @@ module gob_topn_predict
             floor_level = floor_level << 1;
           end
           next_level = next_level << 1;
+          advanced   = 1'b1;
         end
       end else if (older[k] && removal[k] && older_refill[k]) begin
         if (next_hit) begin
@@ -142,6 +148,7 @@ module gob_topn_predict
             ahead = 1'b0;
           end else if (next_found && !next_level[S7_NEXT-1]) begin
             next_level = next_level << 1;
+            advanced   = 1'b1;
           end
         end
       end else if (older[k] && adding[k] && tail_valid && own_rank[k] < tail_rank) begin
@@ -155,6 +162,19 @@ module gob_topn_predict
       end else if (older[k] && adding[k] && (!next_found || next_after)) begin
         ahead     = 1'b1;
         ahead_src = OLDER'(1'b1) << k;
+      end else if (older[k] && adding[k]) begin
+        pending[k] = 1'b1;
+      end
+
+      // Let a new level that lies before the level just reached become the next one
+      for (int unsigned other = 0; other < OLDER; other++) begin
+        caught[other] = pending[other]
+                     && (!(|(found & next_level)) || |(before_next[other] & next_level));
+      end
+      if (advanced && !ahead && caught != '0) begin
+        ahead     = 1'b1;
+        ahead_src = caught & (~caught + 1'b1);
+        pending   = pending & ~ahead_src;
       end
     end
   end
