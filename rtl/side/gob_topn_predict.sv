@@ -104,13 +104,10 @@ module gob_topn_predict
     end
   end
 
-  // Follow the older slots along the levels past the tail, with the next level, the count of
-  // cached levels pushed out and the source of a new level ahead of the next kept one-hot. The
-  // pushed-out levels come first, the last one pushed out leading. A removal that reads the row
-  // of the next level is taken to append it. A new level behind the tail but ahead of the next
-  // one becomes the next. A new level ahead of the tail of a full cache takes back the last
-  // level appended or pushes one more cached level out. The removal of an uncached level in the
-  // row of the next one moves past it, and a later push cannot take it back.
+  // Follow the older slots along the levels past the tail. Cached levels pushed out by new
+  // levels ahead of a full cache's tail come back first, last one out leading, then the levels
+  // past the tail with the new ones among them. A removal is taken to append the next level only
+  // when it reads that level's row, and a removed uncached level is never taken back.
   always_comb begin
     logic             next_found;
     logic             next_hit;
