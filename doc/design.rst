@@ -1060,9 +1060,17 @@ register at S8. The row is chosen by levels. It holds the (n+1)-th occupied
 level past the cache tail that the search sees, where n counts the older
 slots of the same book side in flight that remove a cached level and read
 the row of the level they need. A new level of an older slot behind the tail
-and ahead of that level takes its place, and an insert ahead of the tail of a
-full cache moves it back by one. Slots that remove no cached level do not
-move the chain. With far levels, a slot that
+and ahead of that level takes its place, and one that lies further back
+takes the place of the level that follows it once the chain has reached the
+level ahead of it. An insert ahead of the tail of a full cache moves it back
+by one, to the last level appended by an older removal or, when there is
+none, to the cached tail that the insert pushes out. Up to four cached
+levels can be pushed out in this way, and their rows are taken from the last
+four cache entries of the row that the search starts from, so removals right
+behind a burst of new levels read the rows of the levels pushed out, last
+one first. An older slot that removes the uncached level in the row of the
+next one moves the chain past it, and a later insert does not move it back
+there. Other slots do not move the chain. With far levels, a slot that
 creates a window level and finds nothing else to read takes its own row,
 chosen at S8 so that the prediction's path is left as it was. Back-to-back removals at
 the top therefore read successive rows. The row is patched at S10 with the
@@ -1136,8 +1144,10 @@ rows, most often after a recenter has placed window levels behind a short
 cache, holds its view until pull slots have appended them, as described under
 `Recentering and far pulls`_. The side testbench runs the dense-book cases
 of five removals of the best, with and without seven earlier ADDs deep in the
-book, and sparse sides with one level every 16 or 17 ticks, drained at the
-top and refilled behind the tail. None of these holds a view. The side
+book, sparse sides with one level every 16 or 17 ticks, drained at the
+top and refilled behind the tail, and sparse sides on which new levels or
+REPLACE halves ahead of the tail push cached levels out right before
+removals of the best. None of these holds a view. The side
 checker asserts that every published view shows
 ``min(TOPN_LEVELS, levels of the side)`` levels (``a_view_full``), that a
 slot that leaves its view short raises ``pull_req`` (``a_short_pulls``), and

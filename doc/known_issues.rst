@@ -20,37 +20,12 @@ Tests
 - test ``rc_random_latency_s76``: the ask update of book 12 that carries seq 14157 is sent twice,
   at cycles 436378 and 436944, where every update of a side must carry a later event than the
   previous one.
-- test ``case_refill_add_burst_drain``: a sparse bid side (one level per level row) is filled by
-  seven back-to-back ADDs ahead of the cache tail, two of them second orders on cached levels, and
-  six removals of the best follow right behind them. The view after the fifth removal (best 111,
-  then 95, 79, 63 and 47) is never sent, and the view after the sixth leaves 36 cycles after its
-  beat, held as for a late far pull although the side has never held a far level. With the refill
-  by levels of the specification, level 47 would be in the cache by then.
-- test ``case_refill_add_burst_drain_nofar``: the same case in the no-far build, where the side
-  checker's ``a_refill_full`` fails during the removals.
-- test ``refill_sparse16_s203``: the random refill test on sides with one level every 16 ticks
-  sends a bid view 22 cycles after its beat, after a burst of ADDs ahead of the cache tail
-  followed by removals of the best, the case that ``case_refill_add_burst_drain`` reduces it to.
-- test ``case_refill_replace_then_drain``: eleven asks 16 ticks apart, five back-to-back REPLACEs
-  that move the best behind the tail and back to a new best and move three more levels across the
-  tail, then six DELETEs of the best and two ADDs right behind them. The views after the fourth,
-  fifth and sixth DELETE and after the first ADD are never sent, and the view after the second ADD
-  leaves 33 cycles after its beat, although the side has never held a far level.
-- test ``case_refill_replace_then_drain_nofar``: the same case in the no-far build, where the side
-  checker's ``a_refill_full`` fails.
-- test ``refill_nofar_sparse17_s215``: the random refill test on sides with one level every 17
-  ticks in the no-far build, where the side checker's ``a_refill_full`` fails after a REPLACE of a
-  deep order to a new best, its CANCEL, a REPLACE of the best to behind the tail and removals of
-  the best. ``case_refill_sparse_seven_removals`` is the reduced case.
-- test ``case_refill_sparse_seven_removals``: eleven bids 17 ticks apart from 174 down. Back to
-  back, a REPLACE moves the order at 38 to a new best at 191 and a CANCEL removes it, a REPLACE
-  moves the best (174) to 38, and five DELETEs and EXECUTEs remove 157, 140, 123, 106 and 89, and
-  four ADDs follow. The view after the removal of 123 (106, 89, 72, 55 and the moved order at 38)
-  and the five views after it are never sent, and the view of the last ADD leaves 31 cycles after
-  its beat, with no far level held. Level 38 is written by the second half of the REPLACE after
-  the slots ahead of the removals have read their refill rows.
-- test ``case_refill_sparse_seven_removals_nofar``: the same case in the no-far build, where the
-  side checker's ``a_refill_full`` fails.
+- test ``case_refill_add_burst_drain``: every view is sent on time, but the last check of the
+  case expects 34 updates where 33 are due. In the third burst the second order at 5031 lands on
+  the sixth level, behind the level at 5191 added just before it, so it changes no view, and the
+  reference model finds no view change that was not sent. The count of the case is to be corrected.
+- test ``case_refill_add_burst_drain_nofar``: the same case and the same count in the no-far
+  build.
 - test ``rc_random_s71``: the bid update of book 9 that carries seq 6359 (a CANCEL) is sent at
   cycle 17539 and again at 17548, although every update of a side must carry a later event than
   the previous one. The ADD of seq 6370 on that side was taken at 17540, so the second update had
@@ -75,23 +50,6 @@ Tests
   repeats an empty bid view after back-to-back DELETEs in the same way.
 - test ``case_va_far_pull_after_empty_pnr``: the same case at the make pnr size, with the same
   repeated empty view 20 cycles apart.
-- test ``refill_replace_drain_sparse16_s227``: REPLACE runs across the cache tail of a side with
-  one level every 16 ticks, each followed by removals of the best, make a bid view leave 21 cycles
-  after its beat, with no far level held.
-- test ``refill_replace_drain_sparse17_s228``: the same traffic with one level every 17 ticks. No
-  update of book 0's bid side leaves in cycles 9183 to 9200, while the views of seq 584 to 600
-  (ADDs ahead of the tail and removals of the best) fall due, and the view of seq 601 then leaves
-  15 cycles after its beat.
-- test ``refill_add_drain_s229``: on a dense bid side whose levels span several level-store rows,
-  bursts of ADDs ahead of the tail and removals of the best are followed by no update of book 0's
-  bid side in cycles 28440 to 28487, while its views fall due, and the view of seq 19291 then
-  leaves 15 cycles after its beat, with no far level held.
-- test ``refill_nofar_sparse16_s231``: the side checker's ``a_view_full`` and ``a_refill_full``
-  fail on mixed refill traffic with one level every 16 ticks in the no-far build.
-- test ``refill_nofar_replace_drain_sparse17_s234``: ``a_view_full`` and ``a_refill_full`` fail
-  after REPLACE runs and removals of the best with one level every 17 ticks in the no-far build.
-- test ``refill_nofar_replace_drain_sparse16_s235``: as ``refill_nofar_replace_drain_sparse17_s234``,
-  with one level every 16 ticks.
 
 Targets
 -------
@@ -113,14 +71,18 @@ Targets
 Weaknesses
 ----------
 
-- Each slot reads one refill row and fills its cache at S12 from that row and from the refill
-  rows of the four slots ahead of it that belong to its book side. Back-to-back removals of the best in dense and sparse books
-  publish five levels (``case_rc_dense_drain``, ``case_refill_dense_chain`` and the side
-  testbench), but a slot that needs levels from a row that none of those slots read, most often
-  after a recenter has moved far levels behind a short cache into the window, holds its view
-  until pull slots have appended them. The slot right behind a writer of its side starts its
-  loop from the row before the fill, so in a long run on one side the cached levels beyond the
-  published five can stay short.
+- Each slot reads one refill row, chosen by levels, and fills its cache at S12 from that row and
+  from the refill rows of the four slots ahead of it that belong to its book side. Back-to-back
+  removals of the best in dense and sparse books publish five levels, also right behind bursts of
+  new levels or REPLACE halves ahead of the cache tail (``case_rc_dense_drain``,
+  ``case_refill_dense_chain``, the ``case_refill`` cases, the ``refill`` random tests and the side
+  testbench). The prediction follows up to four cached levels pushed out and one new level at a
+  time behind the tail, so a longer mix of new levels and removals in flight can still make a
+  slot read a row that leaves a gap. A slot that needs levels from a row that none of those slots
+  read, most often after a recenter has moved far levels behind a short cache into the window,
+  holds its view until pull slots have appended them. The slot right behind a writer of its side
+  starts its loop from the row before the fill, so in a long run on one side the cached levels
+  beyond the published five can stay short.
 - A CLEAR beyond the epoch budget can wait up to two pass boundaries of the sweepers, about 20,000
   cycles at full size in the random rebuild test, with its snapshot events in the park queue. A
   fifth CLEAR that finds every queue held by such a wait keeps the input stopped as long.
