@@ -47,7 +47,10 @@ This list claims only what the tests in this repository show. The known-issues l
   and moved by two recentering engines (one-bucket slides and jumps) in engine slots, while the
   events of the book wait in one of four park queues and are replayed in order.
 - A top-N cache of eight levels per side, five published, holding the best levels wherever they
-  live, refilled from the level store and from the far store.
+  live. Each slot reads the refill row that its prediction of the levels past the cache tail
+  names, keeps the refill rows of the four slots ahead of it patched by later level writes, and
+  fills the cache from all of them at S12. Far levels reach the cache through far pulls, which a
+  recentering of their book sets aside until its release.
 - CLEAR and LIVE rebuilds with per-book epochs: a CLEAR empties the book in engine slots and sets
   it BUILDING, and LIVE publishes the built book, or marks it STALE if a snapshot order was lost.
 - Conflated top-five updates on a 512-bit AXI4-Stream, one update per cycle, with output
@@ -64,11 +67,19 @@ This list claims only what the tests in this repository show. The known-issues l
 - `make test` runs every unit and top-level test in the simulator and ends with `N passed, N failed`.
 - `make elab` reads the whole design with synthesis lint and refuses latches, combinational loops,
   undriven and multiply driven nets.
-- `make synth` synthesizes every shipped build for ASAP7 and `make formal` runs the proofs.
-- `make coverage` runs the tests in Verilator and reports line and branch coverage of the RTL, and
-  `make mutants` applies each of 30 deliberate one-line faults to a copy of the RTL and runs the
-  test that should catch it.
-- None of these four is part of CI. `make pnr` is not built yet.
+- `make synth` synthesizes every shipped build for ASAP7.
+- `make formal` runs five SymbiYosys proofs at the formal size, each task within a time budget
+  after which it fails (`dv/formal/README.rst`).
+- `make coverage` runs both test lists in Verilator with the test plan's cover points bound in,
+  and fails unless every test passes, lines and branches reach 90% and every cover point is hit
+  (verification guide, section Coverage results).
+- `make mutants` applies each of 30 deliberate one-line faults to a copy of the RTL and runs the
+  fastest test that kills it, or an equivalence proof for a fault that is equivalent.
+- `make pnr` synthesizes each unit at the make pnr size alone, lays it out with the open flow at
+  2,350 ps, times setup and hold at the slow and fast corners, proves each routed netlist equal
+  to its RTL, and runs one top-level test on the synthesized netlist from unknown values
+  (`pnr/README.rst`).
+- None of these five is part of CI, which runs `make lint`, `make test` and `make elab`.
 
 The test command is `make test`. The commands behind the simulator and synthesis steps are in
 `tools/`, with their versions in `tools/README.rst`.
