@@ -17,12 +17,6 @@ Tests
   with one rescan), and the deletes keep removing the levels it finds, so its list never fills
   early. Publishing every view would need far levels to reach the cache at one per slot, where a
   pull merges in one engine slot. The same case passes in the no-far build (``case_deep_side``).
-- test ``case_refill_add_burst_drain``: every view is sent on time, but the last check of the
-  case expects 34 updates where 33 are due. In the third burst the second order at 5031 lands on
-  the sixth level, behind the level at 5191 added just before it, so it changes no view, and the
-  reference model finds no view change that was not sent. The count of the case is to be corrected.
-- test ``case_refill_add_burst_drain_nofar``: the same case and the same count in the no-far
-  build.
 
 Targets
 -------
