@@ -100,7 +100,6 @@ Weaknesses
 Features not yet built
 ----------------------
 
-- ``make pnr``, the equivalence check of a routed netlist and the gate-level test.
 - Mutants: on commit 3487597, ``make mutants`` killed 27 of its 30 mutants, proved ``m01`` and
   ``m24`` equivalent with eqy and waived ``m30``. ``m30`` has since been proved equivalent with
   eqy, and the table has no waiver left, but the whole run has not been repeated. The run is not
