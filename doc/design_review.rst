@@ -251,13 +251,15 @@ followed.
      - A slot keeps the refill rows of the older slots of its book side that
        are still in flight, patched by later level writes, and S12 appends
        from all of them.
-     - ``case_refill_dense_chain`` and ``case_rc_dense_drain``, which pass. The
-       fix is built in another form. The side stage predicts its refill row at
-       S7 instead of keeping the rows of the older slots, and a view that one
-       row leaves short is held until pull slots append the missing rows
-       (known-issues list, Weaknesses). The random recentering tests
-       ``rc_random_s71``, ``rc_random_tob_s75`` and ``rc_random_s72`` pass with
-       the bound assertion ``a_view_full`` on every published view.
+     - ``case_refill_dense_chain``, ``case_rc_dense_drain``,
+       ``case_refill_dense_ask``, ``case_refill_sparse_rows`` and the side
+       testbench's cases of five removals of the best, which pass. The side
+       stage keeps the refill rows of the four slots ahead of a slot and
+       fills the cache from them at S12. The bound assertion ``a_view_full``
+       checks every published view in the side testbench and the formal-size
+       tests. A slot that needs a row that none of those slots read, most
+       often after a recenter, still holds its view for pull slots
+       (known-issues list, Weaknesses).
    * - R19
      - A fifth CLEAR in a burst. After a feed restart five CLEARs arrive on
        consecutive beats. Four bind the park queues, and the fifth reaches S3
@@ -327,9 +329,12 @@ followed.
        level past the cache tail, where n is the number of older slots in
        flight that may remove a cached level.
      - ``case_refill_dense_chain`` (seven ADDs to level 70, then five EXECUTEs
-       of the best) and ``case_rc_dense_drain``, which pass. As for R18, the
-       refill row is not chosen by levels in this release, and a view that
-       one row leaves short is held for pull slots instead.
+       of the best), ``case_rc_dense_drain``, ``case_refill_add_burst_drain``,
+       ``case_refill_replace_then_drain``,
+       ``case_refill_sparse_seven_removals`` and the ``refill`` random tests
+       with ``+shape=add_drain`` and ``+shape=replace_drain``, which pass. The
+       S7 prediction follows up to four cached levels pushed out and one new
+       level behind the tail at a time (known-issues list, Weaknesses).
    * - R25
      - A second gap is lost. Gap G1 flags every side, and book B's update U
        is formatted with the flag and held at the output. Meanwhile another
@@ -397,6 +402,7 @@ Three findings are not closed on this release:
 
 * R14 has its timing run, but the side stage's loop still misses the clock
   on the ideal-clock timing.
-* R18 and R24 are fixed in another form than the one in the table. Their
-  directed cases pass, but a view that one refill row leaves short is held
-  for pull slots, so its events publish late.
+* R18 and R24 are fixed as the table says, within the limits of the S7
+  prediction. Their directed cases pass, but a slot that needs a refill row
+  that no slot ahead of it read is held for pull slots, so its events
+  publish late.
