@@ -101,18 +101,36 @@ The test command is `make test`. The commands behind the simulator and synthesis
 | Latency, handshake to update beat, single-slot event | at most 16, fixed | 14 | `make test` (latency) |
 | Latency, REPLACE | at most 16, fixed | 15 | `make test` (latency) |
 | Throughput over 200,000 events of the stated mix at 75% load, random backpressure | 0.97 slots per cycle | 1.00 | `make test` (throughput) |
-| First TABLE_FULL when filling at one ADD per cycle (three seeds) | none below 85% load | 87.6%, 88.3%, 88.6% | `make test` (fill) |
+| The same with every price inside its window, no recentering | 0.97 slots per cycle | 1.00 | `make test` (throughput_inside) |
+| First TABLE_FULL when filling at one ADD per cycle (three seeds) | none below 85% load | 88.2%, 88.6%, 88.9% | `make test` (fill) |
 | One-bucket slide, trigger to release, half or all of the other books' slots on far levels | 400 cycles | 146 to 174 | `make test` (rc_slide_*) |
 | Window jump, trigger to release | 1,200 cycles | 364 to 409 | `make test` (rc_jump_*) |
-| Two jumps at once, longest | 1,200 cycles | 551 and 632 (285 at the make pnr size) | `make test` (rc_two_jumps_*) |
-| Other books' slots per cycle during a recentering | 0.9 | 0.91 to 0.95 | `make test` (rc_*) |
+| Two jumps at once, longest | 1,200 cycles | 521 and 600 (199 at the make pnr size) | `make test` (rc_two_jumps_*) |
+| Slide or jump behind queued and held far pulls of other books | 400 and 1,200 cycles | slides 76 to 149, jumps 135 to 359 | `make test` (rc_pull_queue_*) |
+| Other books' slots per cycle during a recentering | 0.9 | 0.90 to 0.99 | `make test` (rc_*) |
 | Publication bound once the output is ready | stated | 2 x books + 6 beats (1,030) by construction, checked | `make test` (conflate unit tests) |
 
-These limits hold from the trigger while no other trigger waits for an engine. In random traffic
-with many recenterings, a slide has been seen to take 534 cycles because its engine waited for a
-far pull of its book (known-issues list). `make formal` runs five SymbiYosys proofs at the formal
-size. `dv/formal/README.rst` gives each one's depth and the result of its last run on the merged
-design, where the level update proof is undecided.
+These limits hold from the trigger while no other trigger waits for an engine. A recentering
+never waits for a far pull of its book that has not reached its merge, so queued and held pulls
+of other books do not delay it. `make formal` runs five SymbiYosys proofs at the formal size. The
+level update and encoder proofs are full proofs, and the conflation, level sum and park order
+proofs are bounded (`dv/formal/README.rst` gives the depths). `make mutants` kills 27 of its 30
+mutants and proves the other 3 equivalent, with none waived.
+
+### Layout
+
+`make pnr` lays out each unit alone at the make pnr size (`pnr/README.rst`), because the whole
+block synthesizes to about 404,000 cells there.
+
+| Figure | Target | Measured | Measured by |
+| --- | --- | --- | --- |
+| Units routed with no router violation | all 10 | 9 of 10, the level store ends with 500 violations | `make pnr` |
+| Worst setup and hold slack at WC and BC, routed units | no negative slack | setup +34.2 ps (far store), hold +3.4 ps (hazard, BC) | `make pnr` |
+| Equivalence of each routed unit with its RTL | every unit | 10 of 10 | `make pnr` |
+| Gate-level test of the synthesized netlist from unknown values | passes, control outputs known | passes, known from the second reset edge | `make gate` |
+
+These layouts were made on the RTL of an earlier commit of this release, before the changes to
+the side stage and the far pulls, and the level store's failure is in the known-issues list.
 
 ### Synthesis
 
@@ -121,17 +139,18 @@ RVT cells and every RAM over 4,096 bits tiled from 128 x 64 register-file macros
 estimate times wires, the clock tree and port buffers, and the clock is judged by it. The
 ideal-clock figure is the worst path of the netlist before repair, with the clock ideal. Every
 build meets the clock by the estimate and misses it on the ideal-clock paths, which the
-known-issues list describes. Layout has not been run.
+known-issues list describes.
 
 | Build | Make target | Measured on | Worst slack, layout estimate | Worst slack, ideal clock | Cells | Area (um2) | Macros |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | Default | `make synth-default` | 39f9ae8 | +4.6 ps | -364.2 ps | 813,915 | 1,164,921 | 3,800 |
 | No far store | `make synth-nofar` | 5041cb6 | +6.7 ps | -352.2 ps | 620,891 | 973,916 | 3,208 |
 | Top of book | `make synth-tob` | 5041cb6 | +5.5 ps | -316.8 ps | 797,385 | 1,161,729 | 3,800 |
-| make pnr size | `make synth-pnr` | 5041cb6 | +9.5 ps | -276.5 ps | 407,742 | 122,643 | 225 |
+| make pnr size | `make synth-pnr` | 713d437 | +1.6 ps | -264.5 ps | 452,158 | 128,125 | 225 |
 
-The two commits differ only in the far pull engine and the recentering engines' slide and jump
-count, which the no-far build does not contain. Each row was measured on the commit it names. The
+Each row was measured on the commit it names. The default, no-far and top-of-book builds were
+not synthesized again after the side stage's held refill rows and the far pull changes of this
+release, which add about 44,000 cells at the make pnr size. The
 area includes the macros. Runs of the default build on three commits that left the order table
 unchanged gave it -61.0, -175.8 and -128.5 ps, so the figure of one unit can move by about 100 ps
 from run to run.
