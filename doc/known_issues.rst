@@ -29,8 +29,12 @@ Targets
   -248.0 ps (make pnr size, on 822941f). The worst paths are the side stage's S11 loop and refill
   prediction (-364 ps), the conflation unit's dirty-flag write behind ``m_axis_tready`` (-188 ps),
   the order-table stash write (-129 ps), the far pull engine's found list and nearest-bucket search
-  (-120 ps) and the level update (-21 ps). After layout at the make pnr size, each unit laid out
-  alone meets the clock at both corners (worst setup slack +34.2 ps, far store).
+  (-120 ps) and the level update (-21 ps). After the side stage's held refill rows and the far
+  pull changes of this release, ``make synth-pnr`` on 713d437 gives +1.6 ps by the estimate and
+  -264.5 ps ideal-clock, worst in the S11 loop's update of the cache tail, and the other builds
+  were not synthesized again. After layout at the make pnr size, each unit laid out alone meets
+  the clock at both corners (worst setup slack +34.2 ps, far store), on RTL from before those
+  changes.
 - Layout: at the make pnr size the level store (``gob_level``) does not finish routing. The router
   leaves 500 violations (242 shorts), most on M6 over its 48 macro columns, where the wires that
   cross the columns meet the power straps, and the final extraction refuses the layout. The other
