@@ -2402,9 +2402,9 @@ up to about 250 s and seven jobs finish them sooner.
    * - ``m21``
      - Data
      - ``recenter/gob_rc_pull.sv``
-     - ``case_far_slide_park``
+     - ``recenter_default``
      - Killed
-     - 9
+     - 12
    * - ``m22``
      - Data
      - ``side/gob_bitmap.sv``
@@ -2463,7 +2463,15 @@ up to about 250 s and seven jobs finish them sooner.
 The ``m30`` row gives its proof, which was added after that run.
 ``bash dv/mutants/run_mutants.sh m02 m30`` was run on commit cd90ae2 with
 one job on a loaded machine. It proved ``m30`` in 172 s and killed ``m02``
-in ``ordtab_formal``, and the whole table has not been run again since.
+in ``ordtab_formal``.
+
+The whole table was run again on commit 0d134b1 with ``JOBS=6`` on an idle
+machine and took 113 s. ``m21`` then survived ``case_far_slide_park``,
+because a recentering now sets aside the far pulls of its book, and that
+case no longer meets the changed queue entry. ``--try`` found
+``recenter_default`` the fastest of seven tests that kill it (12 s), and its
+row names that test. The run after that change is given in the
+known-issues list's mutant line.
 
 The time of a killed mutant runs from its copy to the first failure of its
 test. The test of each row was chosen as the fastest kill among the unit
