@@ -104,11 +104,9 @@ Weaknesses
 Features not yet built
 ----------------------
 
-- Mutants: on commit 3487597, ``make mutants`` killed 27 of its 30 mutants, proved ``m01`` and
-  ``m24`` equivalent with eqy and waived ``m30``. ``m30`` has since been proved equivalent with
-  eqy, and the table has no waiver left, but the whole run has not been repeated. The run is not
-  part of CI yet. With two jobs it took 280 s on a loaded machine, and it cannot take less than
-  the ``m24`` proof, 136 s to 165 s on a less loaded one.
+- Mutants: ``make mutants`` on commit fc8d104, with seven jobs on an idle machine, killed 27 of
+  its 30 mutants and proved ``m01``, ``m24`` and ``m30`` equivalent with eqy, with none waived, in
+  112 s. The run is not part of CI, because the block is not yet feature complete.
 - The level sum proof is machine-checked in four parts, but its table and join parts are bounded
   (depths 18 and 14) and reach no stash write, kick or displacement move. The conflation proof is
   bounded at depths 9 and 23. The park order proof is bounded at depth 18, which reaches one
