@@ -3,30 +3,26 @@
 module gob_cover_conflate
   import gob_pkg::*;
 (
-  input logic              clk,
-  input logic              rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input logic              view_valid,
-  input logic [BOOK_W-1:0] view_book,
+    input logic              view_valid,
+    input logic [BOOK_W-1:0] view_book,
 
-  input logic              push,
-  input logic              pop,
-  input logic              head_valid,
-  input logic [BOOK_W-1:0] head_book
+    input logic              push,
+    input logic              pop,
+    input logic              head_valid,
+    input logic [BOOK_W-1:0] head_book
 );
 
   int unsigned queued;
 
   covergroup cp15_pop_meets_change with function sample (logic hit);
-    hit_cp: coverpoint hit {
-      bins same_book = {1'b1};
-    }
+    hit_cp: coverpoint hit {bins same_book = {1'b1};}
   endgroup
 
   covergroup cp22_every_book_dirty with function sample (logic hit);
-    hit_cp: coverpoint hit {
-      bins queue_full = {1'b1};
-    }
+    hit_cp: coverpoint hit {bins queue_full = {1'b1};}
   endgroup
 
   cp15_pop_meets_change cp15 = new();

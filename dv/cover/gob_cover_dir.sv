@@ -1,19 +1,17 @@
 // Cover points of the directory window
 
 module gob_cover_dir (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input logic req,
-  input logic we,
-  input logic ack,
-  input logic refused
+    input logic req,
+    input logic we,
+    input logic ack,
+    input logic refused
 );
 
   covergroup cp26_dir_refused with function sample (logic hit);
-    hit_cp: coverpoint hit {
-      bins second_locate = {1'b1};
-    }
+    hit_cp: coverpoint hit {bins second_locate = {1'b1};}
   endgroup
 
   cp26_dir_refused cp26 = new();

@@ -3,15 +3,15 @@
 module gob_cover_excq
   import gob_pkg::*;
 (
-  input logic       clk,
-  input logic       rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input logic       exc_s6,
-  input gob_exc_e   reason_s6,
-  input logic [3:0] etype_s6,
-  input logic       late_s12,
-  input gob_exc_e   late_reason,
-  input logic [1:0] drop
+    input logic           exc_s6,
+    input gob_exc_e       reason_s6,
+    input logic     [3:0] etype_s6,
+    input logic           late_s12,
+    input gob_exc_e       late_reason,
+    input logic     [1:0] drop
 );
 
   covergroup cp07_replace_rejected with function sample (gob_exc_e reason);
@@ -36,21 +36,17 @@ module gob_cover_excq
   endgroup
 
   covergroup cp09_queue_drop with function sample (logic [1:0] dropped);
-    dropped_cp: coverpoint dropped {
-      bins dropped_entry = {[1:3]};
-    }
+    dropped_cp: coverpoint dropped {bins dropped_entry = {[1 : 3]};}
   endgroup
 
   covergroup cp10_two_in_one_cycle with function sample (logic hit);
-    hit_cp: coverpoint hit {
-      bins reject_and_overflow = {1'b1};
-    }
+    hit_cp: coverpoint hit {bins reject_and_overflow = {1'b1};}
   endgroup
 
-  cp07_replace_rejected  cp07 = new();
-  cp08_exception_reason  cp08 = new();
-  cp09_queue_drop        cp09 = new();
-  cp10_two_in_one_cycle  cp10 = new();
+  cp07_replace_rejected cp07 = new();
+  cp08_exception_reason cp08 = new();
+  cp09_queue_drop       cp09 = new();
+  cp10_two_in_one_cycle cp10 = new();
 
   // Sample each queued entry and each drop
   always @(posedge clk) begin

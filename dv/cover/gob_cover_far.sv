@@ -4,41 +4,37 @@ module gob_cover_far
   import gob_pkg::*;
   import gob_far_pkg::*;
 (
-  input logic           clk,
-  input logic           rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input gob_far_claim_t main_write,
-  input logic           main_read,
-  input far_row_t       main_rows [FAR_BANKS],
-  input gob_far_claim_t eng_write
+    input gob_far_claim_t main_write,
+    input logic           main_read,
+    input far_row_t       main_rows [FAR_BANKS],
+    input gob_far_claim_t eng_write
 );
 
   localparam int unsigned NEAR_CYCLES = 4;
 
-  logic                  run_valid;
-  logic [FAR_BANK_W-1:0] run_bank;
-  far_row_t              run_row;
-  logic [FAR_WAYS-1:0]   run_ways;
-  int unsigned           run_length;
+  logic                            run_valid;
+  logic           [FAR_BANK_W-1:0] run_bank;
+  far_row_t                        run_row;
+  logic           [  FAR_WAYS-1:0] run_ways;
+  int unsigned                     run_length;
 
-  logic                  read_q;
-  far_row_t              read_rows_q [FAR_BANKS];
-  logic                  insert_valid;
-  far_row_t              insert_rows [FAR_BANKS];
-  int unsigned           insert_age;
-  gob_far_claim_t        eng_last;
-  int unsigned           eng_age;
+  logic                            read_q;
+  far_row_t                        read_rows_q  [FAR_BANKS];
+  logic                            insert_valid;
+  far_row_t                        insert_rows  [FAR_BANKS];
+  int unsigned                     insert_age;
+  gob_far_claim_t                  eng_last;
+  int unsigned                     eng_age;
 
   covergroup cp27_far_row_four with function sample (logic hit);
-    hit_cp: coverpoint hit {
-      bins four_levels = {1'b1};
-    }
+    hit_cp: coverpoint hit {bins four_levels = {1'b1};}
   endgroup
 
   covergroup cp28_engine_meets_main with function sample (logic hit);
-    hit_cp: coverpoint hit {
-      bins one_row = {1'b1};
-    }
+    hit_cp: coverpoint hit {bins one_row = {1'b1};}
   endgroup
 
   cp27_far_row_four      cp27 = new();

@@ -3,55 +3,55 @@
 module gob_cover_top
   import gob_pkg::*;
 (
-  input logic                clk,
-  input logic                rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input logic                m_axis_tvalid,
-  input logic                m_axis_tready,
-  input logic [511:0]        m_axis_tdata,
+    input logic         m_axis_tvalid,
+    input logic         m_axis_tready,
+    input logic [511:0] m_axis_tdata,
 
-  input gob_slot_t           slot [1:STAGES],
-  input logic [2:0]          lvl_fwd_sel,
+    input gob_slot_t       slot       [1:STAGES],
+    input logic      [2:0] lvl_fwd_sel,
 
-  input logic                book_tracked,
-  input logic                book_gap,
-  input logic [PRICE_W-1:0]  book_base,
+    input logic               book_tracked,
+    input logic               book_gap,
+    input logic [PRICE_W-1:0] book_base,
 
-  input logic                level_valid,
-  input gob_level_t          level_new,
+    input logic       level_valid,
+    input gob_level_t level_new,
 
-  input logic                view_valid,
-  input logic [1:0]          view_side_mask,
-  input logic [BOOK_W-1:0]   view_book,
-  input gob_view_t           view_side [2],
+    input logic                   view_valid,
+    input logic      [       1:0] view_side_mask,
+    input logic      [BOOK_W-1:0] view_book,
+    input gob_view_t              view_side     [2],
 
-  input gob_state_e          state_s12,
+    input gob_state_e state_s12,
 
-  input logic                upd_sent,
-  input logic                upd_direct,
-  input logic                stall_clear_wait,
+    input logic upd_sent,
+    input logic upd_direct,
+    input logic stall_clear_wait,
 
-  input logic                dir_req,
-  input logic                dir_we,
-  input logic                dir_ack,
-  input logic [LOCATE_W-1:0] dir_locate,
+    input logic                dir_req,
+    input logic                dir_we,
+    input logic                dir_ack,
+    input logic [LOCATE_W-1:0] dir_locate,
 
-  input logic                ctl_req,
-  input logic                ctl_mark_stale,
-  input logic                ctl_ack,
-  input logic [BOOK_W-1:0]   ctl_book,
+    input logic              ctl_req,
+    input logic              ctl_mark_stale,
+    input logic              ctl_ack,
+    input logic [BOOK_W-1:0] ctl_book,
 
-  input logic [1:0]          claim_gnt,
-  input logic [PARK_Q_W-1:0] claim_queue [2],
-  input logic [PARK_QUEUES-1:0] claim_release,
+    input logic [            1:0] claim_gnt,
+    input logic [   PARK_Q_W-1:0] claim_queue  [2],
+    input logic [PARK_QUEUES-1:0] claim_release,
 
-  input logic                sweep_pass
+    input logic sweep_pass
 );
 
-  localparam int unsigned SIDE_KEYS   = 2 * NUM_BOOKS;
+  localparam int unsigned SIDE_KEYS = 2 * NUM_BOOKS;
   localparam int unsigned HOLD_CYCLES = 10000;
   localparam int unsigned EPOCH_LIMIT = 15;
-  localparam int unsigned LONG_RUN    = 8;
+  localparam int unsigned LONG_RUN = 8;
 
   typedef enum int unsigned {
     CAUSE_PRICE_RANGE,
@@ -61,35 +61,35 @@ module gob_cover_top
     CAUSES
   } cause_e;
 
-  gob_update_t         beat;
-  logic                applied [1:STAGES];
-  logic                removal [1:STAGES];
+  gob_update_t                   beat;
+  logic                          applied              [ 1:STAGES];
+  logic                          removal              [ 1:STAGES];
 
   // Last published best of each book side, as an offset from the book's base
-  logic                best_known  [SIDE_KEYS];
-  logic [PRICE_W-1:0]  best_offset [SIDE_KEYS];
-  logic [PRICE_W-1:0]  base_of     [NUM_BOOKS];
+  logic                          best_known           [SIDE_KEYS];
+  logic        [    PRICE_W-1:0] best_offset          [SIDE_KEYS];
+  logic        [    PRICE_W-1:0] base_of              [NUM_BOOKS];
 
-  logic                top_removal;
-  logic [31:0]         run_length;
-  logic [BOOK_W-1:0]   run_book;
-  logic                run_side;
-  logic                level_emptied_s12;
+  logic                          top_removal;
+  logic        [           31:0] run_length;
+  logic        [     BOOK_W-1:0] run_book;
+  logic                          run_side;
+  logic                          level_emptied_s12;
 
-  logic [31:0]         held_cycles;
-  logic [BOOK_W-1:0]   last_gap_book;
-  logic                rst_q;
-  logic                in_flight_q;
-  logic                output_held_q;
+  logic        [           31:0] held_cycles;
+  logic        [     BOOK_W-1:0] last_gap_book;
+  logic                          rst_q;
+  logic                          in_flight_q;
+  logic                          output_held_q;
 
-  bit                  seen_locate  [int unsigned];
-  bit                  armed_locate [int unsigned];
+  bit                            seen_locate       [int unsigned];
+  bit                            armed_locate      [int unsigned];
 
-  logic [PARK_QUEUES-1:0] queue_claimed;
-  gob_state_e          state_of     [NUM_BOOKS];
-  logic [CAUSES-1:0]   causes_of    [NUM_BOOKS];
-  logic [7:0]          clears_now   [NUM_BOOKS];
-  logic [7:0]          clears_prev  [NUM_BOOKS];
+  logic        [PARK_QUEUES-1:0] queue_claimed;
+  gob_state_e                    state_of             [NUM_BOOKS];
+  logic        [     CAUSES-1:0] causes_of            [NUM_BOOKS];
+  logic        [            7:0] clears_now           [NUM_BOOKS];
+  logic        [            7:0] clears_prev          [NUM_BOOKS];
 
   // Name the side key of a book side
   function automatic int unsigned side_key(input logic [BOOK_W-1:0] book, input logic side);
@@ -108,116 +108,75 @@ module gob_cover_top
   assign beat = gob_update_t'(m_axis_tdata);
 
   covergroup cp01_best_refill with function sample (logic side);
-    side_cp: coverpoint side {
-      bins bid = {SIDE_BID};
-      bins ask = {SIDE_ASK};
-    }
+    side_cp: coverpoint side {bins bid = {SIDE_BID}; bins ask = {SIDE_ASK};}
   endgroup
 
   covergroup cp02_order_distance with function sample (int unsigned distance);
-    distance_cp: coverpoint distance {
-      bins slots[] = {[1:8]};
-    }
+    distance_cp: coverpoint distance {bins slots[] = {[1 : 8]};}
   endgroup
 
   covergroup cp03_level_distance with function sample (int unsigned distance);
-    distance_cp: coverpoint distance {
-      bins slots[] = {[1:3]};
-    }
+    distance_cp: coverpoint distance {bins slots[] = {[1 : 3]};}
   endgroup
 
   covergroup cp04_top_removals with function sample (int unsigned length);
     length_cp: coverpoint length {
-      bins runs[] = {[1:LONG_RUN-1]};
-      bins long_run = {[LONG_RUN:$]};
+      bins runs[] = {[1 : LONG_RUN - 1]}; bins long_run = {[LONG_RUN : $]};
     }
   endgroup
 
   covergroup cp05_replace_cross with function sample (logic side);
-    side_cp: coverpoint side {
-      bins bid = {SIDE_BID};
-      bins ask = {SIDE_ASK};
-    }
+    side_cp: coverpoint side {bins bid = {SIDE_BID}; bins ask = {SIDE_ASK};}
   endgroup
 
   covergroup cp06_replace_round_trip with function sample (logic side);
-    side_cp: coverpoint side {
-      bins any_side = {SIDE_BID, SIDE_ASK};
-    }
+    side_cp: coverpoint side {bins any_side = {SIDE_BID, SIDE_ASK};}
   endgroup
 
   covergroup cp11_zero_qty_level with function sample (logic hit);
-    hit_cp: coverpoint hit {
-      bins seen = {1'b1};
-    }
+    hit_cp: coverpoint hit {bins seen = {1'b1};}
   endgroup
 
   covergroup cp12_both_sides with function sample (logic [1:0] side_mask);
-    mask_cp: coverpoint side_mask {
-      bins both = {2'b11};
-    }
+    mask_cp: coverpoint side_mask {bins both = {2'b11};}
   endgroup
 
   covergroup cp13_levels_shown with function sample (logic side, logic [NLEV_W-1:0] nlevels);
-    side_cp: coverpoint side {
-      bins bid = {SIDE_BID};
-      bins ask = {SIDE_ASK};
-    }
-    nlevels_cp: coverpoint nlevels {
-      bins shown[] = {[0:TOPN_PUB]};
-    }
+    side_cp: coverpoint side {bins bid = {SIDE_BID}; bins ask = {SIDE_ASK};}
+    nlevels_cp: coverpoint nlevels {bins shown[] = {[0 : TOPN_PUB]};}
     side_x_nlevels: cross side_cp, nlevels_cp;
   endgroup
 
   covergroup cp14_update_path with function sample (logic direct);
-    path_cp: coverpoint direct {
-      bins conflated = {1'b0};
-      bins direct_path = {1'b1};
-    }
+    path_cp: coverpoint direct {bins conflated = {1'b0}; bins direct_path = {1'b1};}
   endgroup
 
   covergroup cp16_output_held with function sample (logic hit);
-    hit_cp: coverpoint hit {
-      bins held = {1'b1};
-    }
+    hit_cp: coverpoint hit {bins held = {1'b1};}
   endgroup
 
   covergroup cp17_gap_flags with function sample (int unsigned kind);
-    kind_cp: coverpoint kind {
-      bins other_book = {0};
-      bins second_gap = {1};
-    }
+    kind_cp: coverpoint kind {bins other_book = {0}; bins second_gap = {1};}
   endgroup
 
   covergroup cp18_untracked with function sample (logic hit);
-    hit_cp: coverpoint hit {
-      bins invalid_entry = {1'b1};
-    }
+    hit_cp: coverpoint hit {bins invalid_entry = {1'b1};}
   endgroup
 
   covergroup cp19_dir_write_between with function sample (logic hit);
-    hit_cp: coverpoint hit {
-      bins seen = {1'b1};
-    }
+    hit_cp: coverpoint hit {bins seen = {1'b1};}
   endgroup
 
   covergroup cp20_stale_command with function sample (logic hit);
-    hit_cp: coverpoint hit {
-      bins seen = {1'b1};
-    }
+    hit_cp: coverpoint hit {bins seen = {1'b1};}
   endgroup
 
   covergroup cp21_reset_under_traffic with function sample (int unsigned kind);
-    kind_cp: coverpoint kind {
-      bins slots_in_flight = {0};
-      bins output_held = {1};
-    }
+    kind_cp: coverpoint kind {bins slots_in_flight = {0}; bins output_held = {1};}
   endgroup
 
   covergroup cp23_clear_waits with function sample (logic hit);
-    hit_cp: coverpoint hit {
-      bins seen = {1'b1};
-    }
+    hit_cp: coverpoint hit {bins seen = {1'b1};}
   endgroup
 
   covergroup cp24_live_to_stale with function sample (int unsigned cause);
@@ -230,44 +189,38 @@ module gob_cover_top
   endgroup
 
   covergroup cp25_epoch_limit with function sample (logic hit);
-    hit_cp: coverpoint hit {
-      bins seen = {1'b1};
-    }
+    hit_cp: coverpoint hit {bins seen = {1'b1};}
   endgroup
 
   covergroup cp29_far_full_building with function sample (logic hit);
-    hit_cp: coverpoint hit {
-      bins seen = {1'b1};
-    }
+    hit_cp: coverpoint hit {bins seen = {1'b1};}
   endgroup
 
   covergroup cp30_clear_waits_engines with function sample (int unsigned claimed);
-    claimed_cp: coverpoint claimed {
-      bins two_queues = {2};
-    }
+    claimed_cp: coverpoint claimed {bins two_queues = {2};}
   endgroup
 
-  cp01_best_refill          cp01 = new();
-  cp02_order_distance       cp02 = new();
-  cp03_level_distance       cp03 = new();
-  cp04_top_removals         cp04 = new();
-  cp05_replace_cross        cp05 = new();
-  cp06_replace_round_trip   cp06 = new();
-  cp11_zero_qty_level       cp11 = new();
-  cp12_both_sides           cp12 = new();
-  cp13_levels_shown         cp13 = new();
-  cp14_update_path          cp14 = new();
-  cp16_output_held          cp16 = new();
-  cp17_gap_flags            cp17 = new();
-  cp18_untracked            cp18 = new();
-  cp19_dir_write_between    cp19 = new();
-  cp20_stale_command        cp20 = new();
-  cp21_reset_under_traffic  cp21 = new();
-  cp23_clear_waits          cp23 = new();
-  cp24_live_to_stale        cp24 = new();
-  cp25_epoch_limit          cp25 = new();
-  cp29_far_full_building    cp29 = new();
-  cp30_clear_waits_engines  cp30 = new();
+  cp01_best_refill         cp01 = new();
+  cp02_order_distance      cp02 = new();
+  cp03_level_distance      cp03 = new();
+  cp04_top_removals        cp04 = new();
+  cp05_replace_cross       cp05 = new();
+  cp06_replace_round_trip  cp06 = new();
+  cp11_zero_qty_level      cp11 = new();
+  cp12_both_sides          cp12 = new();
+  cp13_levels_shown        cp13 = new();
+  cp14_update_path         cp14 = new();
+  cp16_output_held         cp16 = new();
+  cp17_gap_flags           cp17 = new();
+  cp18_untracked           cp18 = new();
+  cp19_dir_write_between   cp19 = new();
+  cp20_stale_command       cp20 = new();
+  cp21_reset_under_traffic cp21 = new();
+  cp23_clear_waits         cp23 = new();
+  cp24_live_to_stale       cp24 = new();
+  cp25_epoch_limit         cp25 = new();
+  cp29_far_full_building   cp29 = new();
+  cp30_clear_waits_engines cp30 = new();
 
   // Track bases and published bests
   always @(posedge clk) begin
@@ -282,9 +235,10 @@ module gob_cover_top
       if (view_valid) begin
         for (int unsigned side = 0; side < 2; side++) begin
           if (view_side_mask[side]) begin
-            best_known[side_key(view_book, 1'(side))]  <= view_side[side].nlevels != '0;
-            best_offset[side_key(view_book, 1'(side))] <= view_side[side].best_price
-                                                        - base_of[view_book];
+            best_known[side_key(view_book, 1'(side))] <= view_side[side].nlevels != '0;
+            best_offset[side_key(
+                view_book, 1'(side)
+            )] <= view_side[side].best_price - base_of[view_book];
           end
         end
       end
@@ -349,10 +303,11 @@ module gob_cover_top
   end
 
   // The views written so far hold the best before the slot in s[12]
-  assign top_removal = removal[12] && level_emptied_s12
-                    && best_known[side_key(slot[12].book, slot[12].side)]
-                    && best_offset[side_key(slot[12].book, slot[12].side)]
-                       == PRICE_W'(slot[12].offset);
+  assign top_removal = removal[12] && level_emptied_s12 && best_known[side_key(
+      slot[12].book, slot[12].side
+  )] && best_offset[side_key(
+      slot[12].book, slot[12].side
+  )] == PRICE_W'(slot[12].offset);
 
   // Compare both halves of a REPLACE with the best before it (CP5, CP6)
   always @(posedge clk) begin
@@ -361,10 +316,16 @@ module gob_cover_top
         && slot[13].lvl_valid && slot[12].lvl_valid) begin
       if (best_known[side_key(slot[13].book, slot[13].side)]) begin
         automatic logic [PRICE_W-1:0] best = best_offset[side_key(slot[13].book, slot[13].side)];
-        automatic int signed old_sign = $signed(PRICE_W'(slot[13].offset) - best) < 0 ? -1
-                                      : (PRICE_W'(slot[13].offset) == best ? 0 : 1);
-        automatic int signed new_sign = $signed(PRICE_W'(slot[12].offset) - best) < 0 ? -1
-                                      : (PRICE_W'(slot[12].offset) == best ? 0 : 1);
+        automatic
+        int signed
+        old_sign = $signed(
+            PRICE_W'(slot[13].offset) - best
+        ) < 0 ? -1 : (PRICE_W'(slot[13].offset) == best ? 0 : 1);
+        automatic
+        int signed
+        new_sign = $signed(
+            PRICE_W'(slot[12].offset) - best
+        ) < 0 ? -1 : (PRICE_W'(slot[12].offset) == best ? 0 : 1);
         if (old_sign != new_sign && new_sign != 0) begin
           cp05.sample(slot[13].side);
         end

@@ -7,10 +7,10 @@ module gob_gate_tb;
 
   localparam int unsigned CONTROL_W = 8;
 
-  logic                 clk;
-  logic [CONTROL_W-1:0] control;
-  longint               reset_edges;
-  longint               known_since;
+  logic                   clk;
+  logic   [CONTROL_W-1:0] control;
+  longint                 reset_edges;
+  longint                 known_since;
 
   gob_tb_if bus (.clk(clk));
 
@@ -87,14 +87,22 @@ module gob_gate_tb;
       if (bus.rst_n === 1'b0) reset_edges++;
       if (reset_edges >= 2) begin
         if ($isunknown(control)) begin
-          tb_finish_fail($sformatf("control outputs unknown at cycle %0d: tready %b tvalid %b awready %b wready %b bvalid %b arready %b rvalid %b irq %b",
-                                   bus.cycle, control[7], control[6], control[5], control[4],
-                                   control[3], control[2], control[1], control[0]));
+          tb_finish_fail($sformatf(
+                         "control outputs unknown at cycle %0d: tready %b tvalid %b awready %b wready %b bvalid %b arready %b rvalid %b irq %b",
+                         bus.cycle,
+                         control[7],
+                         control[6],
+                         control[5],
+                         control[4],
+                         control[3],
+                         control[2],
+                         control[1],
+                         control[0]
+                         ));
         end
         if (known_since < 0) begin
           known_since = bus.cycle;
-          $display("control outputs known from cycle %0d, reset edge %0d", bus.cycle,
-                   reset_edges);
+          $display("control outputs known from cycle %0d, reset edge %0d", bus.cycle, reset_edges);
         end
       end
     end
@@ -129,8 +137,8 @@ module gob_gate_tb;
     if (!$value$plusargs("case=%s", case_path)) tb_finish_fail("no +case=FILE given");
     test_name = {case_path, " (gate level)"};
     env = new(bus, TOPN_PUB, 1'b1);
-    $display("test %s: %0d books, window %0d, %0d order entries", test_name, NUM_BOOKS,
-             WIN_TICKS, ORD_ENTRIES);
+    $display("test %s: %0d books, window %0d, %0d order entries", test_name, NUM_BOOKS, WIN_TICKS,
+             ORD_ENTRIES);
     env.start();
     if (known_since < 0) tb_finish_fail("reset ended with no control output checked");
 

@@ -109,8 +109,8 @@ package gob_ref_model_pkg;
     // Windows that each side may have by the recentering rules, the moves of the last event of
     // each side, and sides whose window is lost because a recentering may have run on a later
     // state than the one that needed it
-    int unsigned             win_start[int unsigned]                    [$];
-    gob_window_move_t        win_moves[int unsigned]                    [$];
+    int unsigned             win_start[int unsigned]                        [$];
+    gob_window_move_t        win_moves[int unsigned]                        [$];
     bit                      win_lost[int unsigned];
 
     // Sides that may have held a far level since reset, and whether any side may have. Only such
@@ -127,16 +127,16 @@ package gob_ref_model_pkg;
 
     // Views and publications, keyed by book * 2 + side
     gob_view_t               view[int unsigned];
-    gob_model_record_t       records[int unsigned]                      [$];
-    gob_model_record_t       history[int unsigned]                      [$];
+    gob_model_record_t       records[int unsigned]                          [$];
+    gob_model_record_t       history[int unsigned]                          [$];
 
     // Sequence check, and the beats that revealed a gap
     bit                      have_seq;
     int unsigned             expect_seq;
-    longint                  gap_beats                              [$];
+    longint                  gap_beats                                  [$];
 
     // Exceptions and counters, and the design's hash-dependent decisions
-    gob_model_exc_t          exceptions                             [$];
+    gob_model_exc_t          exceptions                                 [$];
     longint                  counters[string];
     int unsigned             book_applied[int unsigned];
     int unsigned             book_rejected[int unsigned];
@@ -204,7 +204,7 @@ package gob_ref_model_pkg;
     // nothing, and BOOK_CAUSES may or may not record it.
     function bit stale_cause(int unsigned book, gob_cause_e cause);
       if (state_of(book) == ST_BUILDING) begin
-        stale_flag[book] = 1;
+        stale_flag[book]  = 1;
         book_causes[book] = causes_of(book) | (6'd1 << cause);
         return 0;
       end
@@ -212,7 +212,7 @@ package gob_ref_model_pkg;
         book_causes_stale[book] = stale_causes_of(book) | (6'd1 << cause);
         return 0;
       end
-      book_state[book] = ST_STALE;
+      book_state[book]  = ST_STALE;
       book_causes[book] = causes_of(book) | (6'd1 << cause);
       return 1;
     endfunction
@@ -498,7 +498,7 @@ package gob_ref_model_pkg;
       int unsigned      best;
       int unsigned      bucket_ticks;
       int unsigned      position;
-      int unsigned      candidates[$];
+      int unsigned      candidates   [$];
       gob_window_move_t move;
       gob_recenter_e    outcome;
 
@@ -599,8 +599,8 @@ package gob_ref_model_pkg;
     // Keep the moves of the book's last event that agree with the slides and jumps that the
     // counters saw, and return an error text when none does
     function string confirm_moves(int unsigned book, int unsigned slides, int unsigned jumps);
-      gob_window_move_t moves[2]  [$];
-      gob_window_move_t kept [2]  [$];
+      gob_window_move_t moves       [2][$];
+      gob_window_move_t kept        [2][$];
       gob_window_move_t keep;
       int unsigned      key;
       int unsigned      slide_count;
@@ -629,12 +629,23 @@ package gob_ref_model_pkg;
       end
 
       if (kept[0].size() == 0) begin
-        text = $sformatf("book %0d: the counters saw %0d slides and %0d jumps, the windows allow",
-                         book, slides, jumps);
+        text = $sformatf(
+            "book %0d: the counters saw %0d slides and %0d jumps, the windows allow",
+            book,
+            slides,
+            jumps
+        );
         for (int side = 0; side < 2; side++) begin
           for (int index = 0; index < moves[side].size(); index++) begin
-            text = {text, $sformatf(" %s%0d:%s", (side == 0) ? "bid@" : "ask@",
-                                    moves[side][index].start, moves[side][index].kind.name())};
+            text = {
+              text,
+              $sformatf(
+                  " %s%0d:%s",
+                  (side == 0) ? "bid@" : "ask@",
+                  moves[side][index].start,
+                  moves[side][index].kind.name()
+              )
+            };
           end
         end
         lose_windows(book);
@@ -646,11 +657,12 @@ package gob_ref_model_pkg;
         key = book * 2 + side;
         if (!win_moves.exists(key) || win_moves[key].size() == 0) continue;
         win_start[key].delete();
-        for (int index = 0; index < kept[side].size(); index++) add_start(key, kept[side][index].start);
+        for (int index = 0; index < kept[side].size(); index++)
+        add_start(key, kept[side][index].start);
         win_moves.delete(key);
       end
       slides_confirmed += slides;
-      jumps_confirmed  += jumps;
+      jumps_confirmed += jumps;
       return "";
     endfunction
 
@@ -769,8 +781,8 @@ package gob_ref_model_pkg;
       bit                      replace_moved;
       bit                      in_range;
       bit                      both_sides;
-      bit               [ 1:0] touched;
-      bit               [ 1:0] was_empty;
+      bit                [1:0] touched;
+      bit                [1:0] was_empty;
       gob_exc_e                exc;
       gob_recenter_e           recenter;
       gob_cause_e              cause;
@@ -801,18 +813,22 @@ package gob_ref_model_pkg;
       result.tracked = 1;
       result.book    = book;
 
-      old_state   = state_of(book);
-      old_view[0] = compute_view(book, SIDE_BID);
-      old_view[1] = compute_view(book, SIDE_ASK);
-      was_empty   = {side_levels(book, SIDE_ASK) == 0, side_levels(book, SIDE_BID) == 0};
-      order_id    = beat.order_id;
-      live        = order_live(book, order_id);
+      old_state      = state_of(book);
+      old_view[0]    = compute_view(book, SIDE_BID);
+      old_view[1]    = compute_view(book, SIDE_ASK);
+      was_empty      = {side_levels(book, SIDE_ASK) == 0, side_levels(book, SIDE_BID) == 0};
+      order_id       = beat.order_id;
+      live           = order_live(book, order_id);
       if (live) order = orders[book][order_id];
       else order = '{default: 0};
 
       // The specification leaves events on stranded orders undefined
       if (beat.etype inside {EV_ADD, EV_CANCEL, EV_EXECUTE, EV_DELETE, EV_REPLACE}
-          && old_orders.exists(book) && old_orders[book].exists(order_id)) begin
+          && old_orders.exists(
+              book
+          ) && old_orders[book].exists(
+              order_id
+          )) begin
         note_error($sformatf(
                    "seq %0d reaches order %0d of book %0d added under its old locate",
                    beat.seq,
@@ -942,7 +958,7 @@ package gob_ref_model_pkg;
       if (stale_mark && stale_cause(book, cause)) both_sides = 1;
       result.state_changed = both_sides;
       if (both_sides) count("BOTH_SIDES");
-      result.building      = (state_of(book) == ST_BUILDING);
+      result.building = (state_of(book) == ST_BUILDING);
       if (beat.etype == EV_CLEAR || both_sides) touched = 2'b11;
 
       // Recentering that the event needs
@@ -957,15 +973,15 @@ package gob_ref_model_pkg;
 
       // Publication, bid side first, none while BUILDING
       for (int side = 0; side < 2; side++) begin
-        key = book * 2 + side;
-        new_view = compute_view(book, side[0]);
-        view[key] = new_view;
-        record.view      = new_view;
-        record.state     = state_of(book);
-        record.seq       = beat.seq;
-        record.timestamp = beat.timestamp;
-        record.locate    = beat.locate;
-        record.index     = result.index;
+        key                 = book * 2 + side;
+        new_view            = compute_view(book, side[0]);
+        view[key]           = new_view;
+        record.view         = new_view;
+        record.state        = state_of(book);
+        record.seq          = beat.seq;
+        record.timestamp    = beat.timestamp;
+        record.locate       = beat.locate;
+        record.index        = result.index;
         record.far_possible = side_far_possible(book, side[0]);
         if (result.building) continue;
         if (new_view != old_view[side] || (replace_moved && side == order.side)) begin

@@ -1,18 +1,18 @@
 // Simulation model of the 128x64 register-file macro
 
 module fakeregfile_128x64 (
-  input  logic        rclk,
-  input  logic        wclk,
-  input  logic        ren_in,
-  input  logic [6:0]  raddr_in,
-  output logic [63:0] rdata_out,
-  input  logic        wen_in,
-  input  logic [6:0]  waddr_in,
-  input  logic [63:0] wdata_in,
-  input  logic [63:0] wmask_in
+    input  logic        rclk,
+    input  logic        wclk,
+    input  logic        ren_in,
+    input  logic [ 6:0] raddr_in,
+    output logic [63:0] rdata_out,
+    input  logic        wen_in,
+    input  logic [ 6:0] waddr_in,
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in
 );
 
-  logic [63:0] mem [128];
+  logic [63:0] mem[128];
 
   // Read registered at the clock; a write in the same edge is not seen
   always_ff @(posedge rclk) begin

@@ -227,8 +227,9 @@ class gob_case_runner;
         end
         "dir_refused": begin
           need(words, 3);
-          if (env.model.directory_outcome(locate_of(words[1]), book_of(words[2]), 1) != DIR_REFUSED)
-          begin
+          if (env.model.directory_outcome(
+                  locate_of(words[1]), book_of(words[2]), 1
+              ) != DIR_REFUSED) begin
             fail("the model takes this directory write, which the case expects to be refused");
           end
           env.set_directory(locate_of(words[1]), book_of(words[2]), 1);
@@ -259,8 +260,8 @@ class gob_case_runner;
         end
         "add": begin
           need(words, 6);
-          send(EV_ADD, locate_of(words[1]), side_of(words[2]), order_of(words[3]),
-               price_of(words[4]), qty_of(words[5]));
+          send(EV_ADD, locate_of(words[1]), side_of(words[2]), order_of(words[3]), price_of(words[4]
+               ), qty_of(words[5]));
         end
         "cancel": begin
           need(words, 4);
@@ -276,8 +277,8 @@ class gob_case_runner;
         end
         "repl": begin
           need(words, 5);
-          send(EV_REPLACE, locate_of(words[1]), 0, order_of(words[2]), price_of(words[3]),
-               qty_of(words[4]));
+          send(EV_REPLACE, locate_of(words[1]), 0, order_of(words[2]), price_of(words[3]), qty_of(
+               words[4]));
         end
         "clear": begin
           need(words, 2);
@@ -289,8 +290,8 @@ class gob_case_runner;
         end
         "raw": begin
           need(words, 7);
-          send(field(words[1], 0, 15, "type"), locate_of(words[2]), side_of(words[3]),
-               order_of(words[4]), price_of(words[5]), qty_of(words[6]));
+          send(field(words[1], 0, 15, "type"), locate_of(words[2]), side_of(words[3]), order_of(
+               words[4]), price_of(words[5]), qty_of(words[6]));
         end
         "gap": begin
           need(words, 2);
@@ -351,8 +352,8 @@ class gob_case_runner;
             expect_value("stash entries in use", used, field(words[1], 0, STASH_ENTRIES, "stash"));
           end else begin
             relation = words[0].substr(18, words[0].len() - 1);
-            expect_bound("stash entries in use", used, relation,
-                         field(words[1], 0, STASH_ENTRIES, "stash"));
+            expect_bound("stash entries in use", used, relation, field(
+                         words[1], 0, STASH_ENTRIES, "stash"));
           end
         end
         "expect_exc_count": begin

@@ -96,7 +96,7 @@ class gob_csr_driver;
     vif.s_axil_arvalid <= 1;
     vif.s_axil_araddr  <= addr[AXIL_AW-1:0];
     vif.s_axil_rready  <= 1;
-    start = vif.cycle;
+    start   = vif.cycle;
 
     aborted = 0;
 
@@ -136,7 +136,7 @@ class gob_csr_driver;
   // Directory entry of one locate
   task set_directory(int unsigned locate, int unsigned book, bit valid, output bit refused);
     int unsigned entry;
-    logic [1:0]  response;
+    logic [1:0] response;
     entry = (book << reg_addr("DIR_ENTRY_BOOK_SHIFT")) & reg_addr("DIR_ENTRY_BOOK_MASK");
     if (valid) entry = entry | reg_addr("DIR_ENTRY_VALID_MASK");
     write(reg_addr("DIR_SEL"), locate);

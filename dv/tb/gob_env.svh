@@ -17,9 +17,9 @@ class gob_env;
   // Far-full replay: updates and exceptions are checked at the end against a model that is given
   // the design's FAR_FULL drops, with register writes kept in stream order
   bit                 far_replay;
-  gob_register_op_t   register_ops[$];
-  longint             init_timeout    = 20000;
-  longint             quiesce_timeout = 100000;
+  gob_register_op_t   register_ops   [$];
+  longint             init_timeout        = 20000;
+  longint             quiesce_timeout     = 100000;
   int                 resets;
 
   function new(virtual gob_tb_if vif, int topn_levels, bit far_levels);
@@ -38,8 +38,8 @@ class gob_env;
     strategy.trace   = feed.trace;
     far_replay       = $test$plusargs("far_replay");
     if (far_replay) begin
-      feed.logging               = 1;
-      strategy.deferred          = 1;
+      feed.logging                = 1;
+      strategy.deferred           = 1;
       exceptions.collect_far_full = 1;
     end
   endfunction
@@ -87,8 +87,9 @@ class gob_env;
       resets_before = resets;
       csr.read_counter("PULL_LATE", value);
       if (resets == resets_before && value < needed) begin
-        tb_error($sformatf("counter PULL_LATE reads %0d after %0d late far pulls were excused", value,
-                           needed));
+        tb_error($sformatf(
+                 "counter PULL_LATE reads %0d after %0d late far pulls were excused", value, needed
+                 ));
       end
       confirmed = needed;
     end
@@ -230,16 +231,23 @@ class gob_env;
                book,
                state,
                epoch,
-               model.state_of(book),
-               model.epoch_of(book)
+               model.state_of(
+                   book
+               ),
+               model.epoch_of(
+                   book
+               )
                ));
     end
     $display("book %0d: state %0d epoch %0d as expected", book, state, epoch);
 
     // Stale flag of a rebuild, 0 outside BUILDING
     stale = (value & reg_addr("BOOK_STATE_REBUILD_STALE_MASK")) != 0;
-    if (stale != (model.state_of(book) == ST_BUILDING && model.stale_flag.exists(book)
-                  && model.stale_flag[book])) begin
+    if (stale != (model.state_of(
+            book
+        ) == ST_BUILDING && model.stale_flag.exists(
+            book
+        ) && model.stale_flag[book])) begin
       tb_error($sformatf("book %0d reads REBUILD_STALE %0d against the model", book, stale));
     end
   endtask
@@ -329,8 +337,12 @@ class gob_env;
     counter_at_most("UPD_DIRECT", direct, sent, "with that many updates sent");
     if (late == 0) begin
       if (sent + conflated > published) begin
-        tb_error($sformatf("counters UPD_SENT %0d and UPD_CONFLATED %0d, model published only %0d",
-                           sent, conflated, published));
+        tb_error($sformatf(
+                 "counters UPD_SENT %0d and UPD_CONFLATED %0d, model published only %0d",
+                 sent,
+                 conflated,
+                 published
+                 ));
       end
 
       // Ready from reset on and no event of both sides, so every update took the direct path
@@ -348,7 +360,7 @@ class gob_env;
     longint unsigned value;
     longint unsigned others;
     bit              parking;
-    string           names  [$];
+    string           names   [$];
 
     // One cycle after each REPLACE, all of them when no other cause can share the cycle
     others = 0;
@@ -363,7 +375,8 @@ class gob_env;
 
     // No CLEAR, no wait for a park queue
     csr.read_counter("STALL_CLEAR_WAIT", value);
-    if (model.counter("ACC_CLEAR") == 0) counter_equal("STALL_CLEAR_WAIT", value, 0, "with no CLEAR");
+    if (model.counter("ACC_CLEAR") == 0)
+      counter_equal("STALL_CLEAR_WAIT", value, 0, "with no CLEAR");
 
     // Only a CLEAR or a recentering parks a book, and only they and far pulls want engine slots
     parking = model.counter("ACC_CLEAR") != 0 || model.recenter_events != 0;
@@ -387,7 +400,7 @@ class gob_env;
     longint unsigned jumps;
     int unsigned     longest;
     longint          seen;
-    string           names  [$];
+    string           names   [$];
 
     // Lost engine evictions have no event, so every test keeps the far store below them
     csr.read_counter("FAR_FULL_ENGINE", value);
@@ -408,7 +421,8 @@ class gob_env;
                       "views held");
     end
     // Without a far level since reset there is no far pull to wait for
-    if (far_levels && !model.far_seen) counter_equal("PULL_LATE", late, 0, "with no far level held");
+    if (far_levels && !model.far_seen)
+      counter_equal("PULL_LATE", late, 0, "with no far level held");
     $display("counters: PULL_LATE %0d, %0d late pulls excused, %0d checked views held", late, seen,
              latency.held_views);
 
@@ -433,14 +447,24 @@ class gob_env;
     csr.read(reg_addr("RC_SLIDE_MAX"), longest);
     longest &= reg_addr("RC_MAX_CYCLES_MASK");
     if ((slides == 0) != (longest == 0) || (value == 0 && longest > RC_SLIDE_LIMIT)) begin
-      tb_error($sformatf("RC_SLIDE_MAX reads %0d after %0d slides, limit %0d, %0d cycles of trigger wait",
-                         longest, slides, RC_SLIDE_LIMIT, value));
+      tb_error($sformatf(
+               "RC_SLIDE_MAX reads %0d after %0d slides, limit %0d, %0d cycles of trigger wait",
+               longest,
+               slides,
+               RC_SLIDE_LIMIT,
+               value
+               ));
     end
     csr.read(reg_addr("RC_JUMP_MAX"), longest);
     longest &= reg_addr("RC_MAX_CYCLES_MASK");
     if ((jumps == 0) != (longest == 0) || (value == 0 && longest > RC_JUMP_LIMIT)) begin
-      tb_error($sformatf("RC_JUMP_MAX reads %0d after %0d jumps, limit %0d, %0d cycles of trigger wait",
-                         longest, jumps, RC_JUMP_LIMIT, value));
+      tb_error($sformatf(
+               "RC_JUMP_MAX reads %0d after %0d jumps, limit %0d, %0d cycles of trigger wait",
+               longest,
+               jumps,
+               RC_JUMP_LIMIT,
+               value
+               ));
     end
 
     // The no-far build never recenters or pulls
@@ -469,26 +493,46 @@ class gob_env;
     csr.write(reg_addr("BOOK_SEL"), book);
     csr.read(reg_addr("BOOK_APPLIED"), value);
     if (value != model.applied_of(book)) begin
-      tb_error($sformatf("book %0d: BOOK_APPLIED reads %0d, model %0d", book, value,
-                         model.applied_of(book)));
+      tb_error($sformatf(
+               "book %0d: BOOK_APPLIED reads %0d, model %0d", book, value, model.applied_of(book)));
     end
     csr.read(reg_addr("BOOK_REJECTED"), value);
     if (value != model.rejected_of(book)) begin
-      tb_error($sformatf("book %0d: BOOK_REJECTED reads %0d, model %0d", book, value,
-                         model.rejected_of(book)));
+      tb_error($sformatf(
+               "book %0d: BOOK_REJECTED reads %0d, model %0d", book, value, model.rejected_of(book)
+               ));
     end
     csr.read(reg_addr("BOOK_UPDATES"), value);
     expected = model.updates_of(book);
     if (late == 0 ? value != expected : value > expected) begin
-      tb_error($sformatf("book %0d: BOOK_UPDATES reads %0d, model %0d with %0d views held", book,
-                         value, expected, late));
+      tb_error($sformatf(
+               "book %0d: BOOK_UPDATES reads %0d, model %0d with %0d views held",
+               book,
+               value,
+               expected,
+               late
+               ));
     end
     // Every cause that marked the book must be recorded, and one that met it STALE may be
     csr.read(reg_addr("BOOK_CAUSES"), causes);
-    if ((model.causes_of(book) & ~causes) != 0
-        || (causes & ~(model.causes_of(book) | model.stale_causes_of(book))) != 0) begin
-      tb_error($sformatf("book %0d: BOOK_CAUSES reads 0x%02h, model 0x%02h and 0x%02h on a STALE book",
-                         book, causes, model.causes_of(book), model.stale_causes_of(book)));
+    if ((model.causes_of(
+            book
+        ) & ~causes) != 0 || (causes & ~(model.causes_of(
+            book
+        ) | model.stale_causes_of(
+            book
+        ))) != 0) begin
+      tb_error($sformatf(
+               "book %0d: BOOK_CAUSES reads 0x%02h, model 0x%02h and 0x%02h on a STALE book",
+               book,
+               causes,
+               model.causes_of(
+                   book
+               ),
+               model.stale_causes_of(
+                   book
+               )
+               ));
     end
   endtask
 
@@ -508,10 +552,15 @@ class gob_env;
     if (used > STASH_ENTRIES) begin
       tb_error($sformatf("STASH_USED reads %0d, the stash has %0d entries", used, STASH_ENTRIES));
     end
-    if (model.counter("ACC_CLEAR") == 0 && (used > model.live_orders
-                                            || used + ORD_ENTRIES < model.live_orders)) begin
-      tb_error($sformatf("STASH_USED reads %0d with %0d orders live in %0d table entries", used,
-                         model.live_orders, ORD_ENTRIES));
+    if (model.counter(
+            "ACC_CLEAR"
+        ) == 0 && (used > model.live_orders || used + ORD_ENTRIES < model.live_orders)) begin
+      tb_error($sformatf(
+               "STASH_USED reads %0d with %0d orders live in %0d table entries",
+               used,
+               model.live_orders,
+               ORD_ENTRIES
+               ));
     end
   endtask
 
@@ -536,7 +585,8 @@ class gob_env;
     latency.report();
     $display("updates: %0d received, %0d checked", strategy.received, matcher.checked);
     if (matcher.late_pulls > 0) begin
-      $display("updates: %0d sent late by a far pull with the side's latest event", matcher.late_pulls);
+      $display("updates: %0d sent late by a far pull with the side's latest event",
+               matcher.late_pulls);
     end
     $display("both-sides events: %0d, bid first checked on the %0d whose book had nothing waiting",
              matcher.both_count, matcher.both_count - matcher.both_excused);
@@ -552,9 +602,17 @@ class gob_env;
       shown = matcher.last_update.exists(key) ? matcher.view_of_update(matcher.last_update[key]) :
           '0;
       if (shown != model.view_of(key / 2, key[0])) begin
-        tb_error($sformatf("book %0d side %0d: last update shows %s, final view %s", key / 2,
-                           key[0], model.view_text(shown), model.view_text(
-                           model.view_of(key / 2, key[0]))));
+        tb_error($sformatf(
+                 "book %0d side %0d: last update shows %s, final view %s",
+                 key / 2,
+                 key[0],
+                 model.view_text(
+                     shown
+                 ),
+                 model.view_text(
+                     model.view_of(key / 2, key[0])
+                 )
+                 ));
       end
       compared++;
     end
@@ -565,7 +623,7 @@ class gob_env;
   task replay_far_full();
     gob_ref_model      replay;
     gob_update_checker offline;
-    gob_model_exc_t    held   [$];
+    gob_model_exc_t    held     [$];
     int                next_op;
     int                far_full;
 
@@ -604,8 +662,8 @@ class gob_env;
     replay.jumps_confirmed  = model.jumps_confirmed;
 
     // Updates, then exceptions, against the replay
-    offline           = new(replay);
-    offline.gap_found = matcher.gap_found;
+    offline                 = new(replay);
+    offline.gap_found       = matcher.gap_found;
     foreach (strategy.stored[index]) void'(offline.check(strategy.stored[index].update));
     $display("far replay: %0d updates checked", offline.checked);
     model                       = replay;

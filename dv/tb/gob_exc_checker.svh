@@ -55,8 +55,8 @@ class gob_exc_checker;
       return;
     end
     if (seen.reason == EXC_FAR_FULL && !far_replayed) begin
-      tb_error($sformatf("FAR_FULL at seq %0d, which only a test run with +far_replay can check",
-                         seen.seq));
+      tb_error($sformatf(
+               "FAR_FULL at seq %0d, which only a test run with +far_replay can check", seen.seq));
       return;
     end
 
@@ -86,9 +86,12 @@ class gob_exc_checker;
   function void advance(bit overflow);
     int index;
     index = overflow ? overflow_next : reject_next;
-    while (index < model.exceptions.size()
-           && (late_reason(model.exceptions[index].reason) != overflow || matched.exists(index)))
-      index++;
+    while (index < model.exceptions.size() && (late_reason(
+        model.exceptions[index].reason
+    ) != overflow || matched.exists(
+        index
+    )))
+    index++;
     if (overflow) overflow_next = index;
     else reject_next = index;
   endfunction

@@ -164,9 +164,16 @@ class gob_feed;
         if (problem != "") begin
           csr.read(reg_addr("RC_SLIDE_MAX"), slide_max);
           csr.read(reg_addr("RC_JUMP_MAX"), jump_max);
-          tb_error($sformatf("%s (longest slide %0d, jump %0d cycles so far)", problem,
-                             slide_max & reg_addr("RC_MAX_CYCLES_MASK"),
-                             jump_max & reg_addr("RC_MAX_CYCLES_MASK")));
+          tb_error($sformatf(
+                   "%s (longest slide %0d, jump %0d cycles so far)",
+                   problem,
+                   slide_max & reg_addr(
+                       "RC_MAX_CYCLES_MASK"
+                   ),
+                   jump_max & reg_addr(
+                       "RC_MAX_CYCLES_MASK"
+                   )
+                   ));
         end
       end
       slides_seen = slides;

@@ -3,7 +3,7 @@
 class gob_latency_monitor;
 
   gob_ref_model       model;
-  gob_latency_entry_t pending[int unsigned][$];
+  gob_latency_entry_t pending[int unsigned] [$];
   longint             minimum;
   longint             maximum;
   longint             measured;
@@ -78,15 +78,15 @@ class gob_latency_monitor;
     end
     for (int side = 0; side < 2; side++) begin
       if (result.view_changed[side]) begin
-        key            = result.book * 2 + side;
+        key = result.book * 2 + side;
         entry.position = model.records[key].size() - 1;
-        entry.cycle    = cycle;
-        entry.replace  = result.replace;
-        entry.direct   = armed && cycle >= armed_from && !model.book_uncertain(result.book);
+        entry.cycle = cycle;
+        entry.replace = result.replace;
+        entry.direct = armed && cycle >= armed_from && !model.book_uncertain(result.book);
 
         // A late far pull needs a side that still holds a level and may have held a far one
-        entry.may_hold = model.far_levels && model.view_of(result.book, side[0]).nlevels != 0
-            && model.side_far_possible(result.book, side[0]);
+        entry.may_hold = model.far_levels && model.view_of(result.book, side[0]).nlevels != 0 &&
+            model.side_far_possible(result.book, side[0]);
         if (!(enforce && entry.direct)) all_checked = 0;
         pending[key].push_back(entry);
       end
@@ -102,8 +102,10 @@ class gob_latency_monitor;
       return 1;
     end
     foreach (held[index]) begin
-      tb_error($sformatf("book %0d side %0d: view change of cycle %0d %s", key / 2, key[0],
-                         held[index].cycle, what));
+      tb_error(
+          $sformatf(
+          "book %0d side %0d: view change of cycle %0d %s", key / 2, key[0], held[index].cycle, what
+          ));
     end
     return 0;
   endfunction
@@ -170,10 +172,11 @@ class gob_latency_monitor;
   // views held before it are not sent, and the event must have been taken long enough before
   // the update to have been applied.
   function void excuse(int unsigned key, int position, longint event_index, longint cycle);
-    gob_latency_entry_t held[$];
+    gob_latency_entry_t held     [$];
     longint             expected;
-    while (pending.exists(key) && pending[key].size() > 0 && pending[key][0].position < position)
-    begin
+    while (pending.exists(
+        key
+    ) && pending[key].size() > 0 && pending[key][0].position < position) begin
       if (complete || (enforce && pending[key][0].direct)) held.push_back(pending[key][0]);
       else excused++;
       void'(pending[key].pop_front());
@@ -182,8 +185,12 @@ class gob_latency_monitor;
     if (!beat_cycle.exists(event_index)) return;
     expected = beat_replace[event_index] ? 15 : 14;
     if (cycle - beat_cycle[event_index] < expected) begin
-      tb_error($sformatf("book %0d side %0d: late far pull update %0d cycles after its event",
-                         key / 2, key[0], cycle - beat_cycle[event_index]));
+      tb_error($sformatf(
+               "book %0d side %0d: late far pull update %0d cycles after its event",
+               key / 2,
+               key[0],
+               cycle - beat_cycle[event_index]
+               ));
     end
   endfunction
 

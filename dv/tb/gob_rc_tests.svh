@@ -239,9 +239,11 @@ class gob_rc_tests extends gob_tests;
 
     // ADD, or DELETE when the side or the order table is at its cap. The table is held at half
     // load, because the model cannot predict a TABLE_FULL.
-    if (pool.count(key) == 0
-        || (draw < 45 && pool.count(key) < pool_cap && env.model.live_orders < ORD_ENTRIES / 2))
-    begin
+    if (pool.count(
+            key
+        ) == 0 || (draw < 45 && pool.count(
+            key
+        ) < pool_cap && env.model.live_orders < ORD_ENTRIES / 2)) begin
       id    = new_id();
       price = far ? far_price(book, side) : near_price(book, side);
       qty   = 1 + $urandom_range(99);

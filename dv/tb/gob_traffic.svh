@@ -117,7 +117,8 @@ class gob_tests;
     for (int unsigned book = 0; book < count; book++) begin
       bit refused;
       env.csr.set_directory(locate_of(book), book, 1, refused);
-      if (refused) tb_error($sformatf("directory refused locate %0d for book %0d", locate_of(book), book));
+      if (refused)
+        tb_error($sformatf("directory refused locate %0d for book %0d", locate_of(book), book));
       void'(env.model.set_directory(locate_of(book), book, 1));
       env.csr.set_base(book, base_of(book));
       env.model.set_base(book, base_of(book));
@@ -244,8 +245,8 @@ class gob_tests;
         end
       end
       6:
-      result = beat(EV_ADD, book, 0, new_id(), base_of(book) + env.model.range_ticks + $urandom_range(
-                    99), 5);
+      result = beat(EV_ADD, book, 0, new_id(),
+                    base_of(book) + env.model.range_ticks + $urandom_range(99), 5);
       7: result = beat(8 + $urandom_range(7), book, 0, new_id(), 0, 1);
       8: begin
         result = beat(EV_ADD, book, 0, new_id(), price_for(book, 0), 5);

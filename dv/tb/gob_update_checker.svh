@@ -240,7 +240,8 @@ class gob_update_checker;
     repeat_entry = -1;
     if (!model.far_levels || !model.history.exists(key)) return 0;
     for (int entry = 0; entry < model.history[key].size(); entry++) begin
-      if (start > 0 && model.history[key][entry].index < model.records[key][start-1].index) continue;
+      if (start > 0 && model.history[key][entry].index < model.records[key][start-1].index)
+        continue;
       if (model.history[key][entry].far_possible) far_run = 1;
       if (!record_matches(model.history[key][entry], update)) continue;
 
@@ -288,8 +289,8 @@ class gob_update_checker;
       foreach (model.records[key][index]) begin
         if (model.records[key][index].seq == update.seq
             && model.records[key][index].view.nlevels > update.nlevels) begin
-          $display("  short    update shows %0d levels, the view at seq %0d has %0d", update.nlevels,
-                   update.seq, model.records[key][index].view.nlevels);
+          $display("  short    update shows %0d levels, the view at seq %0d has %0d",
+                   update.nlevels, update.seq, model.records[key][index].view.nlevels);
           return;
         end
       end
@@ -298,8 +299,8 @@ class gob_update_checker;
       foreach (model.history[key][index]) begin
         if (model.history[key][index].seq == update.seq
             && model.history[key][index].view.nlevels > update.nlevels) begin
-          $display("  short    update shows %0d levels, the view at seq %0d has %0d", update.nlevels,
-                   update.seq, model.history[key][index].view.nlevels);
+          $display("  short    update shows %0d levels, the view at seq %0d has %0d",
+                   update.nlevels, update.seq, model.history[key][index].view.nlevels);
           return;
         end
       end

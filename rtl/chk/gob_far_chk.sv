@@ -35,7 +35,7 @@ module gob_far_chk
     input logic           [           FAR_PORTS-1:0] gnt,
     input logic           [           FAR_PORTS-1:0] rsp_valid,
     input logic           [           FAR_PORTS-1:0] rsp_found,
-    input logic           [FAR_PORTS*FAR_CNT_W-1:0] rsp_count,
+    input logic           [ FAR_PORTS*FAR_CNT_W-1:0] rsp_count,
     input logic           [ FAR_PORTS*FAR_REQ_W-1:0] request,
     input logic                                      count_update,
     input logic                                      count_negative,

@@ -4,46 +4,46 @@ module gob_ordtab_chk
   import gob_pkg::*;
   import gob_ordtab_pkg::*;
 (
-  input logic                     clk,
-  input logic                     rst_n,
-  input logic                     init_done,
-  input logic                     walking,
-  input logic                     issue_valid,
-  input logic                     s5_valid,
-  input logic [3:0]               s5_etype,
-  input gob_exc_e                 exc,
-  input logic                     lvl_valid,
-  input logic                     main_ram_we,
-  input logic [ORD_BANK_W-1:0]    main_bank,
-  input logic                     main_stash_we,
-  input logic [STASH_W-1:0]       main_stash_idx,
-  input logic [ORD_BANKS-1:0]     eng_we,
-  input logic [MOTION_SLOTS-1:0]  eng_stash_we,
-  input logic [STASH_W-1:0]       eng_stash_idx [MOTION_SLOTS],
-  input logic [STASH_ENTRIES-1:0] stash_reserved,
-  input logic [STASH_W:0]         stash_used,
-  input logic [STASH_ENTRIES-1:0] stash_pend_sel,
-  input logic [ORD_SLOTS-1:0]     ram_match,
-  input logic                     stash_hit,
-  input logic [ORD_BANKS-1:0]     hist_match,
-  input logic [ORD_BANKS-1:0]     sweep_we,
-  input logic                     sweep_enable,
-  input logic                     sweep_stash_clr,
-  input logic [ORD_BANKS-1:0]     sweep_row_done,
-  input logic [ORD_ROW_AW-1:0]    sweep_row_checked [ORD_BANKS],
-  input logic [STASH_W-1:0]       sweep_stash_idx,
-  input logic                     sweep_pass,
-  input logic                     main_kick,
-  input logic [MOTION_SLOTS-1:0]  eng_kick,
-  input logic [KICK_COUNT_W-1:0]  stat_kick,
-  input logic [MOTION_SLOTS-1:0]  eng_drop
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         init_done,
+    input logic                         walking,
+    input logic                         issue_valid,
+    input logic                         s5_valid,
+    input logic     [              3:0] s5_etype,
+    input gob_exc_e                     exc,
+    input logic                         lvl_valid,
+    input logic                         main_ram_we,
+    input logic     [   ORD_BANK_W-1:0] main_bank,
+    input logic                         main_stash_we,
+    input logic     [      STASH_W-1:0] main_stash_idx,
+    input logic     [    ORD_BANKS-1:0] eng_we,
+    input logic     [ MOTION_SLOTS-1:0] eng_stash_we,
+    input logic     [      STASH_W-1:0] eng_stash_idx    [MOTION_SLOTS],
+    input logic     [STASH_ENTRIES-1:0] stash_reserved,
+    input logic     [        STASH_W:0] stash_used,
+    input logic     [STASH_ENTRIES-1:0] stash_pend_sel,
+    input logic     [    ORD_SLOTS-1:0] ram_match,
+    input logic                         stash_hit,
+    input logic     [    ORD_BANKS-1:0] hist_match,
+    input logic     [    ORD_BANKS-1:0] sweep_we,
+    input logic                         sweep_enable,
+    input logic                         sweep_stash_clr,
+    input logic     [    ORD_BANKS-1:0] sweep_row_done,
+    input logic     [   ORD_ROW_AW-1:0] sweep_row_checked[   ORD_BANKS],
+    input logic     [      STASH_W-1:0] sweep_stash_idx,
+    input logic                         sweep_pass,
+    input logic                         main_kick,
+    input logic     [ MOTION_SLOTS-1:0] eng_kick,
+    input logic     [ KICK_COUNT_W-1:0] stat_kick,
+    input logic     [ MOTION_SLOTS-1:0] eng_drop
 );
 
-  logic [ORD_ROW_AW-1:0] visit_next [ORD_BANKS];
-  logic [ORD_BANKS-1:0]  visit_all;
-  logic [STASH_W-1:0]    stash_next;
-  int unsigned           stash_seen;
-  int unsigned           kicks_now;
+  logic        [ORD_ROW_AW-1:0] visit_next [ORD_BANKS];
+  logic        [ ORD_BANKS-1:0] visit_all;
+  logic        [   STASH_W-1:0] stash_next;
+  int unsigned                  stash_seen;
+  int unsigned                  kicks_now;
 
   assign kicks_now = unsigned'($countones({main_kick, eng_kick}));
 
@@ -77,7 +77,7 @@ module gob_ordtab_chk
   // Stash bounds
   a_reserved_bound :
   assert property (@(posedge clk) disable iff (!rst_n) unsigned'($countones(
-    stash_reserved
+      stash_reserved
   )) <= MOTION_SLOTS);
   a_used_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(stash_used) <= STASH_ENTRIES);
@@ -86,8 +86,9 @@ module gob_ordtab_chk
   a_pend_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(stash_pend_sel));
   a_pend_follows_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (stash_pend_sel != '0) == $past(main_stash_we));
+  assert property (@(posedge clk) disable iff (!rst_n) (stash_pend_sel != '0) == $past(
+      main_stash_we
+  ));
 
   // Outcome of every slot
   a_outcome_known :
@@ -109,8 +110,11 @@ module gob_ordtab_chk
   a_kicks_fit :
   assert property (@(posedge clk) disable iff (!rst_n) kicks_now <= CYCLE_KICKS);
   a_kick_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $past(rst_n) |-> (32'(stat_kick) == $past(kicks_now)));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> (32'(stat_kick) == $past(
+      kicks_now
+  )));
 
   // Each bank's rows are checked in order, the stash one entry a cycle, and the pass pulse
   // comes only after every row of every bank and a whole round of the stash since the last one
@@ -146,8 +150,7 @@ module gob_ordtab_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       sweep_row_done[b] |-> (sweep_row_checked[b] == visit_next[b]));
     a_sweep_lane_waits :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      visit_all[b] |-> !sweep_row_done[b]);
+    assert property (@(posedge clk) disable iff (!rst_n) visit_all[b] |-> !sweep_row_done[b]);
   end
 
   a_sweep_stash_in_order :
@@ -162,7 +165,7 @@ module gob_ordtab_chk
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ram_match));
   a_moved_entry_alone :
   assert property (@(posedge clk) disable iff (!rst_n) (|hist_match) |-> ($onehot(
-    hist_match
+      hist_match
   ) && (ram_match == '0) && !stash_hit));
 
   // Cover a full stash, entries found in two ways and two engine writes

@@ -1,39 +1,39 @@
 // RAM tiled from 128x64 register-file macros
 
 module gob_ram_tiled #(
-  parameter int unsigned DEPTH    = 256,
-  parameter int unsigned WIDTH    = 32,
-  parameter int unsigned LANES    = 1,
-  parameter bit          READ2    = 1'b0,
-  parameter int unsigned SUBBANKS = 1,
-  localparam int unsigned AW      = (DEPTH > 1) ? unsigned'($clog2(DEPTH)) : 1,
-  localparam int unsigned LANE_W  = WIDTH / LANES
+    parameter  int unsigned DEPTH    = 256,
+    parameter  int unsigned WIDTH    = 32,
+    parameter  int unsigned LANES    = 1,
+    parameter  bit          READ2    = 1'b0,
+    parameter  int unsigned SUBBANKS = 1,
+    localparam int unsigned AW       = (DEPTH > 1) ? unsigned'($clog2(DEPTH)) : 1,
+    localparam int unsigned LANE_W   = WIDTH / LANES
 ) (
-  input  logic             clk,
-  input  logic             rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic             re,
-  input  logic [AW-1:0]    raddr,
-  output logic [WIDTH-1:0] rdata,
+    input  logic             re,
+    input  logic [   AW-1:0] raddr,
+    output logic [WIDTH-1:0] rdata,
 
-  input  logic             re2,
-  input  logic [AW-1:0]    raddr2,
-  output logic             gnt2,
-  output logic [WIDTH-1:0] rdata2,
+    input  logic             re2,
+    input  logic [   AW-1:0] raddr2,
+    output logic             gnt2,
+    output logic [WIDTH-1:0] rdata2,
 
-  input  logic             we,
-  input  logic [AW-1:0]    waddr,
-  input  logic [WIDTH-1:0] wdata,
-  input  logic [LANES-1:0] wmask
+    input logic             we,
+    input logic [   AW-1:0] waddr,
+    input logic [WIDTH-1:0] wdata,
+    input logic [LANES-1:0] wmask
 );
 
   localparam int unsigned TILE_DEPTH = 128;
-  localparam int unsigned TILE_AW    = 7;
+  localparam int unsigned TILE_AW = 7;
   localparam int unsigned TILE_WIDTH = 64;
-  localparam int unsigned COLS       = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
-  localparam int unsigned TILE_ROWS  = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
-  localparam int unsigned TR_W       = (TILE_ROWS > 1) ? $clog2(TILE_ROWS) : 1;
-  localparam int unsigned PAD_W      = COLS * TILE_WIDTH;
+  localparam int unsigned COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+  localparam int unsigned TILE_ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+  localparam int unsigned TR_W = (TILE_ROWS > 1) ? $clog2(TILE_ROWS) : 1;
+  localparam int unsigned PAD_W = COLS * TILE_WIDTH;
 
   // Banked second port: a sub-bank spans whole tile rows, so the two reads use different tiles
   localparam bit BANKED = READ2 && (SUBBANKS > 1) && (DEPTH / SUBBANKS >= TILE_DEPTH);
@@ -41,16 +41,15 @@ module gob_ram_tiled #(
 
   logic [PAD_W-1:0] wdata_pad;
   logic [PAD_W-1:0] wbits_pad;
-  logic [TR_W-1:0]  rtile;
-  logic [TR_W-1:0]  rtile2;
-  logic [TR_W-1:0]  wtile;
-  logic [TR_W-1:0]  rtile_q;
-  logic [TR_W-1:0]  rtile2_q;
+  logic [ TR_W-1:0] rtile;
+  logic [ TR_W-1:0] rtile2;
+  logic [ TR_W-1:0] wtile;
+  logic [ TR_W-1:0] rtile_q;
+  logic [ TR_W-1:0] rtile2_q;
   logic             gnt2_int;
 
-  assign gnt2_int = gob_pkg::ram_read2_grant(READ2, SUBBANKS, AW, re, 32'(raddr), re2,
-                                             32'(raddr2));
-  assign gnt2     = gnt2_int;
+  assign gnt2_int = gob_pkg::ram_read2_grant(READ2, SUBBANKS, AW, re, 32'(raddr), re2, 32'(raddr2));
+  assign gnt2 = gnt2_int;
 
   // Tile selects
   if (TILE_ROWS > 1) begin : g_tile_sel
@@ -69,7 +68,7 @@ module gob_ram_tiled #(
     wbits_pad = '0;
     wdata_pad[WIDTH-1:0] = wdata;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      wbits_pad[lane*LANE_W +: LANE_W] = {LANE_W{wmask[lane]}};
+      wbits_pad[lane*LANE_W+:LANE_W] = {LANE_W{wmask[lane]}};
     end
   end
 
@@ -84,15 +83,15 @@ module gob_ram_tiled #(
     end
   end
 
-  logic [PAD_W-1:0] tile_out  [TILE_ROWS];
-  logic [PAD_W-1:0] tile_out2 [TILE_ROWS];
+  logic [PAD_W-1:0] tile_out [TILE_ROWS];
+  logic [PAD_W-1:0] tile_out2[TILE_ROWS];
 
   for (genvar trow = 0; trow < TILE_ROWS; trow++) begin : g_row
-    logic             main_hit;
-    logic             second_hit;
-    logic             tile_ren;
+    logic               main_hit;
+    logic               second_hit;
+    logic               tile_ren;
     logic [TILE_AW-1:0] tile_raddr;
-    logic             tile_wen;
+    logic               tile_wen;
 
     assign main_hit   = re && (rtile == TR_W'(unsigned'(trow)));
     assign second_hit = BANKED && gnt2_int && (rtile2 == TR_W'(unsigned'(trow)));
@@ -106,15 +105,15 @@ module gob_ram_tiled #(
 
     for (genvar col = 0; col < COLS; col++) begin : g_col
       fakeregfile_128x64 u_tile (
-        .rclk      (clk),
-        .wclk      (clk),
-        .ren_in    (tile_ren),
-        .raddr_in  (tile_raddr),
-        .rdata_out (tile_out[trow][col*TILE_WIDTH +: TILE_WIDTH]),
-        .wen_in    (tile_wen),
-        .waddr_in  (TILE_AW'(waddr)),
-        .wdata_in  (wdata_pad[col*TILE_WIDTH +: TILE_WIDTH]),
-        .wmask_in  (wbits_pad[col*TILE_WIDTH +: TILE_WIDTH])
+          .rclk     (clk),
+          .wclk     (clk),
+          .ren_in   (tile_ren),
+          .raddr_in (tile_raddr),
+          .rdata_out(tile_out[trow][col*TILE_WIDTH+:TILE_WIDTH]),
+          .wen_in   (tile_wen),
+          .waddr_in (TILE_AW'(waddr)),
+          .wdata_in (wdata_pad[col*TILE_WIDTH+:TILE_WIDTH]),
+          .wmask_in (wbits_pad[col*TILE_WIDTH+:TILE_WIDTH])
       );
     end
 
@@ -122,15 +121,15 @@ module gob_ram_tiled #(
     if (DUPLICATE) begin : g_dup
       for (genvar col = 0; col < COLS; col++) begin : g_col2
         fakeregfile_128x64 u_tile2 (
-          .rclk      (clk),
-          .wclk      (clk),
-          .ren_in    (gnt2_int && (rtile2 == TR_W'(unsigned'(trow)))),
-          .raddr_in  (TILE_AW'(raddr2)),
-          .rdata_out (tile_out2[trow][col*TILE_WIDTH +: TILE_WIDTH]),
-          .wen_in    (tile_wen),
-          .waddr_in  (TILE_AW'(waddr)),
-          .wdata_in  (wdata_pad[col*TILE_WIDTH +: TILE_WIDTH]),
-          .wmask_in  (wbits_pad[col*TILE_WIDTH +: TILE_WIDTH])
+            .rclk     (clk),
+            .wclk     (clk),
+            .ren_in   (gnt2_int && (rtile2 == TR_W'(unsigned'(trow)))),
+            .raddr_in (TILE_AW'(raddr2)),
+            .rdata_out(tile_out2[trow][col*TILE_WIDTH+:TILE_WIDTH]),
+            .wen_in   (tile_wen),
+            .waddr_in (TILE_AW'(waddr)),
+            .wdata_in (wdata_pad[col*TILE_WIDTH+:TILE_WIDTH]),
+            .wmask_in (wbits_pad[col*TILE_WIDTH+:TILE_WIDTH])
         );
       end
     end else begin : g_shared

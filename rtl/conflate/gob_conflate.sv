@@ -3,23 +3,23 @@
 module gob_conflate
   import gob_pkg::*;
 (
-  input  logic         clk,
-  input  logic         rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  gob_book_if.reader   book,
-  gob_view_if.conflate view,
-  gob_stat_if.conflate stat,
+    gob_book_if.reader   book,
+    gob_view_if.conflate view,
+    gob_stat_if.conflate stat,
 
-  output logic         m_axis_tvalid,
-  input  logic         m_axis_tready,
-  output logic [511:0] m_axis_tdata,
-  output logic         m_axis_tlast,
+    output logic         m_axis_tvalid,
+    input  logic         m_axis_tready,
+    output logic [511:0] m_axis_tdata,
+    output logic         m_axis_tlast,
 
-  output logic         init_done
+    output logic init_done
 );
 
-  localparam int unsigned QUEUE_DEPTH  = 5;
-  localparam int unsigned QUEUE_CNT_W  = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned QUEUE_DEPTH = 5;
+  localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned FETCH_STAGES = 3;
 
   // Publish store word, one store per side
@@ -48,92 +48,92 @@ module gob_conflate
   endfunction
 
   // Per-book flags, and a pending gap per book side
-  logic [NUM_BOOKS-1:0]          dirty;
-  logic [NUM_BOOKS-1:0][1:0]     dirty_sides;
-  logic [NUM_BOOKS-1:0][1:0]     gap_pending;
+  logic          [   NUM_BOOKS-1:0]                  dirty;
+  logic          [   NUM_BOOKS-1:0][            1:0] dirty_sides;
+  logic          [   NUM_BOOKS-1:0][            1:0] gap_pending;
 
   // View change at S12
-  logic [1:0]                    store_write;
-  publish_word_t                 write_word [2];
-  logic [1:0][QUEUE_DEPTH-1:0]   queue_patch_side;
-  logic [1:0]                    queue_hit;
-  logic [FETCH_STAGES-1:0][1:0]  fetch_hit;
-  logic [1:0]                    merge_side;
-  logic [1:0]                    fresh_sides;
-  logic                          fresh;
-  logic                          pop_same_book;
-  logic                          book_dirty;
-  logic [1:0]                    sides_held;
-  logic                          direct_open;
-  logic                          room_ready;
-  logic                          room_wait;
-  logic                          go_direct_ready;
-  logic                          go_direct_wait;
-  logic                          push_ready;
-  logic                          push_wait;
-  logic                          go_direct;
-  logic                          go_queued;
-  logic                          push;
-  logic                          conflated;
+  logic          [             1:0]                  store_write;
+  publish_word_t                                     write_word       [          2];
+  logic          [             1:0][QUEUE_DEPTH-1:0] queue_patch_side;
+  logic          [             1:0]                  queue_hit;
+  logic          [FETCH_STAGES-1:0][            1:0] fetch_hit;
+  logic          [             1:0]                  merge_side;
+  logic          [             1:0]                  fresh_sides;
+  logic                                              fresh;
+  logic                                              pop_same_book;
+  logic                                              book_dirty;
+  logic          [             1:0]                  sides_held;
+  logic                                              direct_open;
+  logic                                              room_ready;
+  logic                                              room_wait;
+  logic                                              go_direct_ready;
+  logic                                              go_direct_wait;
+  logic                                              push_ready;
+  logic                                              push_wait;
+  logic                                              go_direct;
+  logic                                              go_queued;
+  logic                                              push;
+  logic                                              conflated;
 
   // Dirty-book FIFO and pops
-  logic                          fifo_head_valid;
-  logic [BOOK_W-1:0]             pop_book;
-  logic                          fifo_next_valid;
-  logic                          fifo_next_second;
-  logic [BOOK_W-1:0]             second_book;
-  logic [BOOK_W-1:0]             arrive_book;
-  logic [1:0]                    new_sides;
-  logic [1:0]                    second_sides;
-  logic [1:0]                    arrive_sides;
-  logic [1:0]                    next_sides;
-  logic [1:0]                    head_sides;
-  logic                          marked_valid;
-  logic [BOOK_W-1:0]             marked_book;
-  logic [1:0]                    marked_sides;
-  logic [1:0]                    pop_sides;
-  logic                          fifo_empty;
-  logic                          pop;
-  logic [3:0]                    credits_used;
-  logic [1:0]                    store_read;
-  logic [PUBLISH_W-1:0]          store_rdata [2];
+  logic                                              fifo_head_valid;
+  logic          [      BOOK_W-1:0]                  pop_book;
+  logic                                              fifo_next_valid;
+  logic                                              fifo_next_second;
+  logic          [      BOOK_W-1:0]                  second_book;
+  logic          [      BOOK_W-1:0]                  arrive_book;
+  logic          [             1:0]                  new_sides;
+  logic          [             1:0]                  second_sides;
+  logic          [             1:0]                  arrive_sides;
+  logic          [             1:0]                  next_sides;
+  logic          [             1:0]                  head_sides;
+  logic                                              marked_valid;
+  logic          [      BOOK_W-1:0]                  marked_book;
+  logic          [             1:0]                  marked_sides;
+  logic          [             1:0]                  pop_sides;
+  logic                                              fifo_empty;
+  logic                                              pop;
+  logic          [             3:0]                  credits_used;
+  logic          [             1:0]                  store_read;
+  logic          [   PUBLISH_W-1:0]                  store_rdata      [          2];
 
   // Publish store reads in flight, with newer views taken on the way
-  logic [2:1]                    fetch_valid;
-  logic [2:1][BOOK_W-1:0]        fetch_book;
-  logic [2:1][1:0]               fetch_sides;
-  logic [2:1][1:0]               fetch_merged;
-  publish_word_t [2:1][1:0]      fetch_word;
-  publish_word_t                 fetch_out [2];
+  logic          [             2:1]                  fetch_valid;
+  logic          [             2:1][     BOOK_W-1:0] fetch_book;
+  logic          [             2:1][            1:0] fetch_sides;
+  logic          [             2:1][            1:0] fetch_merged;
+  publish_word_t [             2:1][            1:0] fetch_word;
+  publish_word_t                                     fetch_out        [          2];
 
   // Output queue, format and beat register
-  logic                          first_write;
-  out_beat_t                     first_beat;
-  logic                          second_write;
-  out_beat_t                     second_beat;
-  logic                          dequeue;
-  logic [BEAT_W-1:0]             queue_head;
-  out_beat_t                     head_beat;
-  logic [QUEUE_CNT_W-1:0]        queue_count;
-  logic [QUEUE_DEPTH-1:0]        queue_held;
-  logic [BEAT_W-1:0]             queue_entries [QUEUE_DEPTH];
-  out_beat_t                     queue_beat [QUEUE_DEPTH];
-  logic [QUEUE_DEPTH-1:0]        queue_patch;
-  logic [BEAT_W-1:0]             queue_patch_data [QUEUE_DEPTH];
-  gob_update_t                   formatted;
-  logic [31:0]                   msg_base;
-  logic                          dequeued;
-  logic [31:0]                   msg_count;
-  logic                          out_valid;
-  logic                          out_direct;
-  logic [BOOK_W-1:0]             out_book;
-  logic                          out_side;
-  logic                          out_gap;
-  logic                          out_taken;
-  logic                          gap_set;
-  logic                          gap_moved;
-  logic                          gap_clear;
-  logic                          format_cleared;
+  logic                                              first_write;
+  out_beat_t                                         first_beat;
+  logic                                              second_write;
+  out_beat_t                                         second_beat;
+  logic                                              dequeue;
+  logic          [      BEAT_W-1:0]                  queue_head;
+  out_beat_t                                         head_beat;
+  logic          [ QUEUE_CNT_W-1:0]                  queue_count;
+  logic          [ QUEUE_DEPTH-1:0]                  queue_held;
+  logic          [      BEAT_W-1:0]                  queue_entries    [QUEUE_DEPTH];
+  out_beat_t                                         queue_beat       [QUEUE_DEPTH];
+  logic          [ QUEUE_DEPTH-1:0]                  queue_patch;
+  logic          [      BEAT_W-1:0]                  queue_patch_data [QUEUE_DEPTH];
+  gob_update_t                                       formatted;
+  logic          [            31:0]                  msg_base;
+  logic                                              dequeued;
+  logic          [            31:0]                  msg_count;
+  logic                                              out_valid;
+  logic                                              out_direct;
+  logic          [      BOOK_W-1:0]                  out_book;
+  logic                                              out_side;
+  logic                                              out_gap;
+  logic                                              out_taken;
+  logic                                              gap_set;
+  logic                                              gap_moved;
+  logic                                              gap_clear;
+  logic                                              format_cleared;
 
   // Build the publish store words
   for (genvar side = 0; side < 2; side++) begin : g_word
@@ -163,7 +163,7 @@ module gob_conflate
 
   // Find the changed sides among queued beats and publish store reads in flight
   for (genvar side = 0; side < 2; side++) begin : g_hit
-    assign queue_hit[side]    = queue_patch_side[side] != '0;
+    assign queue_hit[side] = queue_patch_side[side] != '0;
     assign fetch_hit[0][side] = store_write[side] && pop && pop_book == view.book
                              && pop_sides[side];
     assign fetch_hit[1][side] = store_write[side] && fetch_valid[1]
@@ -174,14 +174,14 @@ module gob_conflate
 
   // Merge a change into the beat of its side that is still on its way out. A two-side change
   // whose ask beat is queued and whose bid is not sends the ask first.
-  assign merge_side  = queue_hit | fetch_hit[0] | fetch_hit[1] | fetch_hit[2];
+  assign merge_side = queue_hit | fetch_hit[0] | fetch_hit[1] | fetch_hit[2];
   assign fresh_sides = store_write & ~merge_side;
-  assign fresh       = fresh_sides != 2'b00;
+  assign fresh = fresh_sides != 2'b00;
 
   // Classify fresh sides. A change in its book's pop cycle counts as after the pop.
   assign pop_same_book = pop && (pop_book == view.book);
-  assign book_dirty    = dirty[view.book] && !pop_same_book;
-  assign sides_held    = pop_same_book ? 2'b00 : dirty_sides[view.book];
+  assign book_dirty = dirty[view.book] && !pop_same_book;
+  assign sides_held = pop_same_book ? 2'b00 : dirty_sides[view.book];
 
   // Allow at most one beat ahead of a direct update, so its first beat leaves at S14
   assign room_ready = (queue_count <= QUEUE_CNT_W'(2'd2));
@@ -190,17 +190,16 @@ module gob_conflate
 
   // Decide for both values of m_axis_tready, which then only selects, to keep the port off the
   // view and FIFO logic
-  assign direct_open     = fresh && fifo_empty && (fetch_valid == '0) && !book_dirty;
+  assign direct_open = fresh && fifo_empty && (fetch_valid == '0) && !book_dirty;
   assign go_direct_ready = direct_open && room_ready;
-  assign go_direct_wait  = direct_open && room_wait;
-  assign push_ready      = fresh && !book_dirty && !go_direct_ready;
-  assign push_wait       = fresh && !book_dirty && !go_direct_wait;
+  assign go_direct_wait = direct_open && room_wait;
+  assign push_ready = fresh && !book_dirty && !go_direct_ready;
+  assign push_wait = fresh && !book_dirty && !go_direct_wait;
 
   assign go_direct = m_axis_tready ? go_direct_ready : go_direct_wait;
   assign go_queued = fresh && !go_direct;
-  assign push      = m_axis_tready ? push_ready : push_wait;
-  assign conflated = (merge_side != 2'b00)
-                  || (go_queued && ((sides_held & fresh_sides) != 2'b00));
+  assign push = m_axis_tready ? push_ready : push_wait;
+  assign conflated = (merge_side != 2'b00) || (go_queued && ((sides_held & fresh_sides) != 2'b00));
 
   // Mark dirty
   always_ff @(posedge clk) begin
@@ -221,37 +220,38 @@ module gob_conflate
 
   // Queue dirty books
   gob_conflate_fifo #(
-    .DEPTH (NUM_BOOKS),
-    .WIDTH (BOOK_W)
+      .DEPTH(NUM_BOOKS),
+      .WIDTH(BOOK_W)
   ) u_fifo (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .push       (push),
-    .push_data  (view.book),
-    .pop        (pop),
-    .head_valid (fifo_head_valid),
-    .head_data  (pop_book),
-    .next_valid  (fifo_next_valid),
-    .next_second (fifo_next_second),
-    .second_data (second_book),
-    .arrive_data (arrive_book),
-    .empty      (fifo_empty)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (push),
+      .push_data  (view.book),
+      .pop        (pop),
+      .head_valid (fifo_head_valid),
+      .head_data  (pop_book),
+      .next_valid (fifo_next_valid),
+      .next_second(fifo_next_second),
+      .second_data(second_book),
+      .arrive_data(arrive_book),
+      .empty      (fifo_empty)
   );
 
   // Pop when the output queue has room for two beats past those already claimed
-  assign credits_used = 4'(queue_count)
-                      + (fetch_valid[1] ? 4'(side_count(fetch_sides[1])) : 4'd0)
-                      + (fetch_valid[2] ? 4'(side_count(fetch_sides[2])) : 4'd0);
-  assign pop          = fifo_head_valid && (credits_used + 4'd2 <= 4'(QUEUE_DEPTH));
-  assign store_read   = pop ? pop_sides : 2'b00;
+  assign credits_used = 4'(queue_count) + (fetch_valid[1] ? 4'(side_count(
+      fetch_sides[1]
+  )) : 4'd0) + (fetch_valid[2] ? 4'(side_count(
+      fetch_sides[2]
+  )) : 4'd0);
+  assign pop = fifo_head_valid && (credits_used + 4'd2 <= 4'(QUEUE_DEPTH));
+  assign store_read = pop ? pop_sides : 2'b00;
 
   assign new_sides = sides_held | fresh_sides;
 
   // Register the dirty sides of the next head book with the head, as the flags will stand then.
   // Both books that can become the head are looked up from registers, and the pop only picks
   // one, to keep the book lookup off the pop path.
-  function automatic logic [1:0] sides_then(input logic [BOOK_W-1:0] next,
-                                            input logic [1:0] flags);
+  function automatic logic [1:0] sides_then(input logic [BOOK_W-1:0] next, input logic [1:0] flags);
     if (pop && (pop_book == next)) begin
       return 2'b00;
     end
@@ -302,22 +302,22 @@ module gob_conflate
   for (genvar side = 0; side < 2; side++) begin : g_store
     /* verilator lint_off PINCONNECTEMPTY */
     gob_ram_1r1w #(
-      .DEPTH (NUM_BOOKS),
-      .WIDTH (PUBLISH_W)
+        .DEPTH(NUM_BOOKS),
+        .WIDTH(PUBLISH_W)
     ) u_store (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .re     (store_read[side]),
-      .raddr  (pop_book),
-      .rdata  (store_rdata[side]),
-      .re2    (1'b0),
-      .raddr2 ('0),
-      .gnt2   (),
-      .rdata2 (),
-      .we     (store_write[side]),
-      .waddr  (view.book),
-      .wdata  (write_word[side]),
-      .wmask  (1'b1)
+        .clk   (clk),
+        .rst_n (rst_n),
+        .re    (store_read[side]),
+        .raddr (pop_book),
+        .rdata (store_rdata[side]),
+        .re2   (1'b0),
+        .raddr2('0),
+        .gnt2  (),
+        .rdata2(),
+        .we    (store_write[side]),
+        .waddr (view.book),
+        .wdata (write_word[side]),
+        .wmask (1'b1)
     );
     /* verilator lint_on PINCONNECTEMPTY */
   end
@@ -375,14 +375,14 @@ module gob_conflate
     first_beat  = '0;
     second_beat = '0;
     if (fetch_valid[2]) begin
-      first_write       = 1'b1;
-      second_write      = (fetch_sides[2] == 2'b11);
-      first_beat.book   = fetch_book[2];
-      first_beat.side   = !fetch_sides[2][0];
-      first_beat.word   = fetch_out[!fetch_sides[2][0]];
-      second_beat       = first_beat;
-      second_beat.side  = 1'b1;
-      second_beat.word  = fetch_out[1];
+      first_write      = 1'b1;
+      second_write     = (fetch_sides[2] == 2'b11);
+      first_beat.book  = fetch_book[2];
+      first_beat.side  = !fetch_sides[2][0];
+      first_beat.word  = fetch_out[!fetch_sides[2][0]];
+      second_beat      = first_beat;
+      second_beat.side = 1'b1;
+      second_beat.word = fetch_out[1];
     end else begin
       first_write       = go_direct;
       second_write      = go_direct && (fresh_sides == 2'b11);
@@ -397,22 +397,22 @@ module gob_conflate
   end
 
   gob_conflate_beatq #(
-    .DEPTH (QUEUE_DEPTH),
-    .WIDTH (BEAT_W)
+      .DEPTH(QUEUE_DEPTH),
+      .WIDTH(BEAT_W)
   ) u_queue (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .write_first  (first_write),
-    .data_first   (first_beat),
-    .write_second (second_write),
-    .data_second  (second_beat),
-    .read         (dequeue),
-    .head         (queue_head),
-    .count        (queue_count),
-    .held         (queue_held),
-    .entries      (queue_entries),
-    .patch        (queue_patch),
-    .patch_data   (queue_patch_data)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .write_first (first_write),
+      .data_first  (first_beat),
+      .write_second(second_write),
+      .data_second (second_beat),
+      .read        (dequeue),
+      .head        (queue_head),
+      .count       (queue_count),
+      .held        (queue_held),
+      .entries     (queue_entries),
+      .patch       (queue_patch),
+      .patch_data  (queue_patch_data)
   );
 
   for (genvar index = 0; index < QUEUE_DEPTH; index++) begin : g_queue_beat
@@ -425,7 +425,7 @@ module gob_conflate
   assign format_cleared = gap_clear && out_book == head_beat.book && out_side == head_beat.side;
 
   assign head_beat = out_beat_t'(queue_head);
-  assign dequeue   = (queue_count != '0) && (!out_valid || m_axis_tready);
+  assign dequeue = (queue_count != '0) && (!out_valid || m_axis_tready);
 
   always_comb begin
     formatted                  = '0;

@@ -1,30 +1,30 @@
 // Output beat queue
 
 module gob_conflate_beatq #(
-  parameter int unsigned DEPTH   = 5,
-  parameter int unsigned WIDTH   = 64,
-  localparam int unsigned PTR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-  localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+    parameter  int unsigned DEPTH   = 5,
+    parameter  int unsigned WIDTH   = 64,
+    localparam int unsigned PTR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
-  input  logic               clk,
-  input  logic               rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic               write_first,
-  input  logic [WIDTH-1:0]   data_first,
-  input  logic               write_second,
-  input  logic [WIDTH-1:0]   data_second,
+    input logic             write_first,
+    input logic [WIDTH-1:0] data_first,
+    input logic             write_second,
+    input logic [WIDTH-1:0] data_second,
 
-  input  logic               read,
-  output logic [WIDTH-1:0]   head,
-  output logic [COUNT_W-1:0] count,
+    input  logic               read,
+    output logic [  WIDTH-1:0] head,
+    output logic [COUNT_W-1:0] count,
 
-  output logic [DEPTH-1:0]   held,
-  output logic [WIDTH-1:0]   entries [DEPTH],
-  input  logic [DEPTH-1:0]   patch,
-  input  logic [WIDTH-1:0]   patch_data [DEPTH]
+    output logic [DEPTH-1:0] held,
+    output logic [WIDTH-1:0] entries[DEPTH],
+    input logic [DEPTH-1:0] patch,
+    input logic [WIDTH-1:0] patch_data[DEPTH]
 );
 
-  logic [WIDTH-1:0] entry [DEPTH];
+  logic [WIDTH-1:0] entry[DEPTH];
   logic [PTR_W-1:0] write_ptr;
   logic [PTR_W-1:0] write_ptr_next;
   logic [PTR_W-1:0] read_ptr;

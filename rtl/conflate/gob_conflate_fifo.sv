@@ -1,45 +1,45 @@
 // Dirty-book FIFO
 
 module gob_conflate_fifo #(
-  parameter int unsigned DEPTH   = 512,
-  parameter int unsigned WIDTH   = 9,
-  localparam int unsigned AW      = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH = 512,
+    parameter  int unsigned WIDTH = 9,
+    localparam int unsigned AW    = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic               clk,
-  input  logic               rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic               push,
-  input  logic [WIDTH-1:0]   push_data,
+    input logic             push,
+    input logic [WIDTH-1:0] push_data,
 
-  input  logic               pop,
-  output logic               head_valid,
-  output logic [WIDTH-1:0]   head_data,
-  output logic               next_valid,
-  output logic               next_second,
-  output logic [WIDTH-1:0]   second_data,
-  output logic [WIDTH-1:0]   arrive_data,
+    input  logic             pop,
+    output logic             head_valid,
+    output logic [WIDTH-1:0] head_data,
+    output logic             next_valid,
+    output logic             next_second,
+    output logic [WIDTH-1:0] second_data,
+    output logic [WIDTH-1:0] arrive_data,
 
-  output logic               empty
+    output logic empty
 );
 
   localparam int unsigned LEVEL_W = $clog2(DEPTH + 1);
 
   // Head entries cover the two-cycle read, so one pop a cycle is sustained
   localparam int unsigned HEAD_DEPTH = 3;
-  localparam int unsigned HEAD_W     = 2;
+  localparam int unsigned HEAD_W = 2;
 
-  logic [AW-1:0]      write_ptr;
-  logic [AW-1:0]      read_ptr;
+  logic [     AW-1:0] write_ptr;
+  logic [     AW-1:0] read_ptr;
   logic [LEVEL_W-1:0] stored;
-  logic [LEVEL_W-1:0] stored_then [2];
+  logic [LEVEL_W-1:0] stored_then    [         2];
   logic               read_issue;
-  logic [2:1]         read_pending;
-  logic [WIDTH-1:0]   read_data;
-  logic [WIDTH-1:0]   head_entry [HEAD_DEPTH];
-  logic [WIDTH-1:0]   head_entry_next [HEAD_DEPTH];
-  logic [HEAD_W-1:0]  head_count;
-  logic [HEAD_W-1:0]  head_kept;
-  logic [2:0]         head_claimed;
+  logic [        2:1] read_pending;
+  logic [  WIDTH-1:0] read_data;
+  logic [  WIDTH-1:0] head_entry     [HEAD_DEPTH];
+  logic [  WIDTH-1:0] head_entry_next[HEAD_DEPTH];
+  logic [ HEAD_W-1:0] head_count;
+  logic [ HEAD_W-1:0] head_kept;
+  logic [        2:0] head_claimed;
 
   // Claim a head entry for every read in flight
   assign head_claimed = 3'(head_count) + 3'(read_pending[1]) + 3'(read_pending[2]) - 3'(pop);
@@ -48,22 +48,22 @@ module gob_conflate_fifo #(
   // Entry store; the second read port is not built, so its outputs stay open
   /* verilator lint_off PINCONNECTEMPTY */
   gob_ram_1r1w #(
-    .DEPTH (DEPTH),
-    .WIDTH (WIDTH)
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
   ) u_ram (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .re     (read_issue),
-    .raddr  (read_ptr),
-    .rdata  (read_data),
-    .re2    (1'b0),
-    .raddr2 ('0),
-    .gnt2   (),
-    .rdata2 (),
-    .we     (push),
-    .waddr  (write_ptr),
-    .wdata  (push_data),
-    .wmask  (1'b1)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .re    (read_issue),
+      .raddr (read_ptr),
+      .rdata (read_data),
+      .re2   (1'b0),
+      .raddr2('0),
+      .gnt2  (),
+      .rdata2(),
+      .we    (push),
+      .waddr (write_ptr),
+      .wdata (push_data),
+      .wmask (1'b1)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -118,9 +118,9 @@ module gob_conflate_fifo #(
     end
   end
 
-  assign head_valid = (head_count != '0);
-  assign head_data  = head_entry[0];
-  assign empty      = (stored == '0) && (read_pending == '0) && (head_count == '0);
+  assign head_valid  = (head_count != '0);
+  assign head_data   = head_entry[0];
+  assign empty       = (stored == '0) && (read_pending == '0) && (head_count == '0);
 
   // Name both books that can become the head, for lookups that must be registered with it
   assign next_valid  = (head_kept != '0) || read_pending[2];

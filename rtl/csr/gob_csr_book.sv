@@ -49,59 +49,59 @@ module gob_csr_book
   localparam int unsigned ROW_W = $bits(gob_book_row_t);
 
   // Generation and walks
-  logic                                           gen_q;
-  logic                                           rc_stale;
-  logic         [     BOOK_W-1:0]                 rc_stale_book;
-  logic                                           init_q;
-  logic                                           walk_q;
-  logic          [    BOOK_W-1:0]                 walk_row_q;
+  logic                       gen_q;
+  logic                       rc_stale;
+  logic          [BOOK_W-1:0] rc_stale_book;
+  logic                       init_q;
+  logic                       walk_q;
+  logic          [BOOK_W-1:0] walk_row_q;
 
   // Read-modify-write from S10 to S12
-  logic                                           slot_s10;
-  logic          [    BOOK_W-1:0]                 book_s10;
-  logic                                           op_s10;
-  logic                                           walk_take;
-  logic          [    BOOK_W-1:0]                 addr_s10;
-  logic                                           op_s11_q;
-  logic                                           slot_s11_q;
-  logic          [    BOOK_W-1:0]                 addr_s11_q;
-  logic                                           op_s12_q;
-  logic                                           slot_s12_q;
-  logic          [    BOOK_W-1:0]                 addr_s12_q;
-  logic          [     ROW_W-1:0]                 ram_rdata;
-  gob_book_row_t                                  base_s12;
-  gob_book_row_t                                  row_s12;
-  gob_book_row_t                                  new_s12;
-  logic                                           event_s12;
-  logic          [           1:0]                 published_s12;
+  logic                       slot_s10;
+  logic          [BOOK_W-1:0] book_s10;
+  logic                       op_s10;
+  logic                       walk_take;
+  logic          [BOOK_W-1:0] addr_s10;
+  logic                       op_s11_q;
+  logic                       slot_s11_q;
+  logic          [BOOK_W-1:0] addr_s11_q;
+  logic                       op_s12_q;
+  logic                       slot_s12_q;
+  logic          [BOOK_W-1:0] addr_s12_q;
+  logic          [ ROW_W-1:0] ram_rdata;
+  gob_book_row_t              base_s12;
+  gob_book_row_t              row_s12;
+  gob_book_row_t              new_s12;
+  logic                       event_s12;
+  logic          [       1:0] published_s12;
 
   // Rows written in the last two cycles
-  logic                                           wb1_q;
-  logic          [    BOOK_W-1:0]                 wb1_addr_q;
-  gob_book_row_t                                  wb1_row_q;
-  logic                                           wb2_q;
-  logic          [    BOOK_W-1:0]                 wb2_addr_q;
-  gob_book_row_t                                  wb2_row_q;
+  logic                       wb1_q;
+  logic          [BOOK_W-1:0] wb1_addr_q;
+  gob_book_row_t              wb1_row_q;
+  logic                       wb2_q;
+  logic          [BOOK_W-1:0] wb2_addr_q;
+  gob_book_row_t              wb2_row_q;
 
   // Register reads on the second port
-  logic                                           rd_wait_q;
-  logic                                           rd_gnt;
-  logic                                           rd_shared;
-  logic                                           rd_take;
-  logic                                           rd_main1_q;
-  logic                                           rd_main2_q;
-  logic                                           rd1_q;
-  logic                                           rd2_q;
-  logic          [    BOOK_W-1:0]                 rd1_book_q;
-  logic          [    BOOK_W-1:0]                 rd2_book_q;
-  logic          [     ROW_W-1:0]                 ram_rdata2;
-  gob_book_row_t                                  rd_base;
-  logic                                           rd_current;
+  logic                       rd_wait_q;
+  logic                       rd_gnt;
+  logic                       rd_shared;
+  logic                       rd_take;
+  logic                       rd_main1_q;
+  logic                       rd_main2_q;
+  logic                       rd1_q;
+  logic                       rd2_q;
+  logic          [BOOK_W-1:0] rd1_book_q;
+  logic          [BOOK_W-1:0] rd2_book_q;
+  logic          [ ROW_W-1:0] ram_rdata2;
+  gob_book_row_t              rd_base;
+  logic                       rd_current;
 
   // RAM ports
-  logic                                           ram_we;
-  logic          [    BOOK_W-1:0]                 ram_waddr;
-  gob_book_row_t                                  ram_wdata;
+  logic                       ram_we;
+  logic          [BOOK_W-1:0] ram_waddr;
+  gob_book_row_t              ram_wdata;
 
   // Take engine drops where the recentering engines are built
   if (FAR_LEVELS) begin : g_rc_stale
@@ -113,9 +113,9 @@ module gob_csr_book
   end
 
   // Stale causes, in flops
-  logic          [ NUM_BOOKS-1:0][CAUSE_BITS-1:0] causes_q;
-  logic                                           act_s12;
-  logic          [CAUSE_BITS-1:0]                 slot_causes;
+  logic [ NUM_BOOKS-1:0][CAUSE_BITS-1:0] causes_q;
+  logic                                  act_s12;
+  logic [CAUSE_BITS-1:0]                 slot_causes;
 
   // Pick the book of a slot that can count: an event, or a far pull that publishes
   assign slot_s10 = pipe.s[10].valid

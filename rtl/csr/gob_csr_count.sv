@@ -63,28 +63,28 @@ module gob_csr_count
   localparam logic [SLOTS-1:0] PRESENT = (ONES >> (SLOTS - CNT_GLOBAL_LAST - 1))
                                        | ((ONES >> (SLOTS - EXC_REASONS)) << (CNT_EXC_BASE + 1));
 
-  logic [   HALF_W-1:0] count_lo       [SLOTS];
-  logic [   HALF_W-1:0] count_hi       [SLOTS];
-  logic                 carry_q        [SLOTS];
-  logic [          1:0] inc            [SLOTS];
-  logic [   HALF_W-1:0] read_hi;
+  logic [ HALF_W-1:0] count_lo       [SLOTS];
+  logic [ HALF_W-1:0] count_hi       [SLOTS];
+  logic               carry_q        [SLOTS];
+  logic [        1:0] inc            [SLOTS];
+  logic [ HALF_W-1:0] read_hi;
 
-  logic                 new_s2;
-  logic                 trig_wait;
-  logic                 slide_done;
-  logic                 jump_done;
-  logic [         15:0] rc_cycles;
-  logic                 new_s4;
-  logic [  INDEX_W-1:0] acc_index;
-  logic [  INDEX_W-1:0] exc_index;
+  logic               new_s2;
+  logic               trig_wait;
+  logic               slide_done;
+  logic               jump_done;
+  logic [       15:0] rc_cycles;
+  logic               new_s4;
+  logic [INDEX_W-1:0] acc_index;
+  logic [INDEX_W-1:0] exc_index;
 
-  logic [   HALF_W-1:0] shadow_q;
-  logic [  INDEX_W-1:0] shadow_index_q;
-  logic                 shadow_ok_q;
+  logic [ HALF_W-1:0] shadow_q;
+  logic [INDEX_W-1:0] shadow_index_q;
+  logic               shadow_ok_q;
 
-  logic [    WAITS-1:0] wait_inc;
-  logic [         15:0] slide_max_q;
-  logic [         15:0] jump_max_q;
+  logic [  WAITS-1:0] wait_inc;
+  logic [       15:0] slide_max_q;
+  logic [       15:0] jump_max_q;
 
   // New input beats, one slot after issue
   assign new_s2 = pipe.s[2].valid && (pipe.s[2].kind == SLOT_EVENT) && !pipe.s[2].replay;
@@ -177,7 +177,7 @@ module gob_csr_count
   for (genvar index = 0; index < SLOTS; index++) begin : g_count
     if (PRESENT[index]) begin : g_on
       logic [HALF_W:0] low_sum;
-      logic [HALF_W:0] low_plus [4];
+      logic [HALF_W:0] low_plus[4];
 
       // Form every sum ahead, so the late increment only selects one
       for (genvar step = 0; step < 4; step++) begin : g_plus

@@ -23,8 +23,8 @@ module gob_hazard_issue
     input logic                      park_room,
 
     // A CLEAR that found no free queue waits here, and goes when one is free
-    output logic                     clear_hold_go,
-    output logic                     clear_held,
+    output logic clear_hold_go,
+    output logic clear_held,
 
     // Prefetched replay entries
     input  logic       [         2:0] replay_count,
@@ -54,44 +54,44 @@ module gob_hazard_issue
     PLAN_REPLAY
   } gob_plan_e;
 
-  gob_plan_e                 plan_now_q;
-  gob_plan_e                 plan_next_q;
-  gob_plan_e                 plan;
-  logic      [RESERVE_W-1:0] reserve_q;
-  logic                      input_owed_q;
-  logic                      engine_wants;
-  logic                      replay_taken;
-  logic                      next_replace;
-  logic                      add_due;
-  logic                      replay_ok;
-  logic                      replay_ready;
-  logic                      replay_second;
+  gob_plan_e                    plan_now_q;
+  gob_plan_e                    plan_next_q;
+  gob_plan_e                    plan;
+  logic         [RESERVE_W-1:0] reserve_q;
+  logic                         input_owed_q;
+  logic                         engine_wants;
+  logic                         replay_taken;
+  logic                         next_replace;
+  logic                         add_due;
+  logic                         replay_ok;
+  logic                         replay_ready;
+  logic                         replay_second;
 
-  logic                      wait_new_q;
-  logic                      hold_q;
-  gob_event_t                hold_evt_q;
-  logic                      held;
-  gob_event_t                held_evt;
-  logic                      clear_wait;
-  logic                      slot_open;
-  logic                      hold_go;
-  logic                      beat_go;
+  logic                         wait_new_q;
+  logic                         hold_q;
+  gob_event_t                   hold_evt_q;
+  logic                         held;
+  gob_event_t                   held_evt;
+  logic                         clear_wait;
+  logic                         slot_open;
+  logic                         hold_go;
+  logic                         beat_go;
 
-  logic                      add_req;
-  logic                      replay_req;
-  logic                      engine_req;
-  logic      [ ENGINE_W-1:0] engine_turn_q;
-  logic      [ ENGINE_W-1:0] engine_pick;
-  logic                      engine_found;
-  logic      [  ENGINES-1:0] gnt;
-  logic      [  ENGINES-1:0] engine_request;
-  gob_eng_cmd_t              engine_cmd;
+  logic                         add_req;
+  logic                         replay_req;
+  logic                         engine_req;
+  logic         [ ENGINE_W-1:0] engine_turn_q;
+  logic         [ ENGINE_W-1:0] engine_pick;
+  logic                         engine_found;
+  logic         [  ENGINES-1:0] gnt;
+  logic         [  ENGINES-1:0] engine_request;
+  gob_eng_cmd_t                 engine_cmd;
 
-  logic                      stall_replace_q;
-  logic                      stall_engine_q;
-  logic                      stall_replay_q;
-  logic                      stall_park_full_q;
-  logic                      stall_clear_wait_q;
+  logic                         stall_replace_q;
+  logic                         stall_engine_q;
+  logic                         stall_replay_q;
+  logic                         stall_park_full_q;
+  logic                         stall_clear_wait_q;
 
   // Take requests of the engines this build has
   if (FAR_LEVELS) begin : g_far_engines

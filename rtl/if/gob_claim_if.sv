@@ -17,21 +17,21 @@ interface gob_claim_if;
   // Owner's release of a bound queue, one pulse
   logic [PARK_QUEUES-1:0] release_queue;
 
-  modport hazard (
-    input  claim_req,
-    input  claim_book,
-    output claim_gnt,
-    output claim_queue,
-    output quiet,
-    input  release_queue
+  modport hazard(
+      input claim_req,
+      input claim_book,
+      output claim_gnt,
+      output claim_queue,
+      output quiet,
+      input release_queue
   );
 
-  modport engine (
-    output claim_req,
-    output claim_book,
-    input  claim_gnt,
-    input  claim_queue,
-    input  quiet,
-    output release_queue
+  modport engine(
+      output claim_req,
+      output claim_book,
+      input claim_gnt,
+      input claim_queue,
+      input quiet,
+      output release_queue
   );
 endinterface

@@ -9,13 +9,7 @@ interface gob_clear_if;
   // Release of the queue that the CLEAR in s[k].park_queue bound, one pulse
   logic [PARK_QUEUES-1:0] release_queue;
 
-  modport hazard (
-    output quiet,
-    input  release_queue
-  );
+  modport hazard(output quiet, input release_queue);
 
-  modport snap (
-    input  quiet,
-    output release_queue
-  );
+  modport snap(input quiet, output release_queue);
 endinterface

@@ -8,15 +8,7 @@ interface gob_eng_if;
   gob_eng_cmd_t               cmd [ENGINES];
   logic         [ENGINES-1:0] gnt;
 
-  modport hazard (
-    input  req,
-    input  cmd,
-    output gnt
-  );
+  modport hazard(input req, input cmd, output gnt);
 
-  modport engine (
-    output req,
-    output cmd,
-    input  gnt
-  );
+  modport engine(output req, output cmd, input gnt);
 endinterface

@@ -18,23 +18,23 @@ interface gob_evt_if;
   // Issue plan: the slot two cycles ahead is free for a new beat
   logic       accept_next;
 
-  modport ingress (
-    output valid,
-    output evt,
-    output beat_accept,
-    output replace_accept,
-    output clear_accept,
-    output held_not_clear,
-    input  accept_next
+  modport ingress(
+      output valid,
+      output evt,
+      output beat_accept,
+      output replace_accept,
+      output clear_accept,
+      output held_not_clear,
+      input accept_next
   );
 
-  modport hazard (
-    input  valid,
-    input  evt,
-    input  beat_accept,
-    input  replace_accept,
-    input  clear_accept,
-    input  held_not_clear,
-    output accept_next
+  modport hazard(
+      input valid,
+      input evt,
+      input beat_accept,
+      input replace_accept,
+      input clear_accept,
+      input held_not_clear,
+      output accept_next
   );
 endinterface

@@ -17,27 +17,9 @@ interface gob_far_if;
   // S11: no free slot for a new level, which is dropped
   logic       full;
 
-  modport level (
-    output rd,
-    input  hit,
-    input  value,
-    output wr,
-    output new_level,
-    input  full
-  );
+  modport level(output rd, input hit, input value, output wr, output new_level, input full);
 
-  modport far (
-    input  rd,
-    output hit,
-    output value,
-    input  wr,
-    input  new_level,
-    output full
-  );
+  modport far(input rd, output hit, output value, input wr, input new_level, output full);
 
-  modport monitor (
-    input  wr,
-    input  new_level,
-    input  full
-  );
+  modport monitor(input wr, input new_level, input full);
 endinterface

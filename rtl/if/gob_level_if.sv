@@ -10,19 +10,7 @@ interface gob_level_if;
   logic       overflow;
   logic       far_full;
 
-  modport level (
-    output valid,
-    output old_level,
-    output new_level,
-    output overflow,
-    output far_full
-  );
+  modport level(output valid, output old_level, output new_level, output overflow, output far_full);
 
-  modport reader (
-    input  valid,
-    input  old_level,
-    input  new_level,
-    input  overflow,
-    input  far_full
-  );
+  modport reader(input valid, input old_level, input new_level, input overflow, input far_full);
 endinterface

@@ -10,15 +10,7 @@ interface gob_lvleng_if;
   // S11 of an engine slot with lvl_we and no lvl_zero: the row to write
   logic [LVL_ROW_W-1:0] wdata;
 
-  modport level (
-    output rvalid,
-    output rdata,
-    input  wdata
-  );
+  modport level(output rvalid, output rdata, input wdata);
 
-  modport engine (
-    input  rvalid,
-    input  rdata,
-    output wdata
-  );
+  modport engine(input rvalid, input rdata, output wdata);
 endinterface

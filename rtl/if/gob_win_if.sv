@@ -12,17 +12,7 @@ interface gob_win_if;
   // S11: the level of the slot in s[11] lives in the far store, from the exact window
   logic in_far;
 
-  modport side (
-    output rd_level,
-    output rd_far,
-    output pick_far,
-    output in_far
-  );
+  modport side(output rd_level, output rd_far, output pick_far, output in_far);
 
-  modport reader (
-    input  rd_level,
-    input  rd_far,
-    input  pick_far,
-    input  in_far
-  );
+  modport reader(input rd_level, input rd_far, input pick_far, input in_far);
 endinterface

@@ -4,144 +4,144 @@ module gob_ordtab_engine
   import gob_pkg::*;
   import gob_ordtab_pkg::*;
 #(
-  parameter int unsigned FLIGHT = 4
+    parameter int unsigned FLIGHT = 4
 ) (
-  input  logic                     clk,
-  input  logic                     rst_n,
-  input  logic                     enable,
+    input logic clk,
+    input logic rst_n,
+    input logic enable,
 
-  // Stash contents and control
-  input  gob_ord_entry_t           stash_entry [STASH_ENTRIES],
-  input  gob_ord_entry_t           stash_stored [STASH_ENTRIES],
-  input  logic [STASH_ENTRIES-1:0] stash_pend_sel,
-  input  gob_ord_entry_t           stash_pend_entry,
-  input  logic [STASH_ENTRIES-1:0] stash_reserved,
-  output logic [MOTION_SLOTS-1:0]  stash_we,
-  output logic [STASH_W-1:0]       stash_idx [MOTION_SLOTS],
-  output gob_ord_entry_t           stash_wentry [MOTION_SLOTS],
-  output logic                     res_set,
-  output logic [STASH_W-1:0]       res_set_idx,
-  output logic [STASH_ENTRIES-1:0] res_clr,
+    // Stash contents and control
+    input  gob_ord_entry_t                     stash_entry     [STASH_ENTRIES],
+    input  gob_ord_entry_t                     stash_stored    [STASH_ENTRIES],
+    input  logic           [STASH_ENTRIES-1:0] stash_pend_sel,
+    input  gob_ord_entry_t                     stash_pend_entry,
+    input  logic           [STASH_ENTRIES-1:0] stash_reserved,
+    output logic           [ MOTION_SLOTS-1:0] stash_we,
+    output logic           [      STASH_W-1:0] stash_idx       [ MOTION_SLOTS],
+    output gob_ord_entry_t                     stash_wentry    [ MOTION_SLOTS],
+    output logic                               res_set,
+    output logic           [      STASH_W-1:0] res_set_idx,
+    output logic           [STASH_ENTRIES-1:0] res_clr,
 
-  // Second read ports
-  output logic [ORD_BANKS-1:0]     re2,
-  output logic [ORD_ROW_AW-1:0]    raddr2 [ORD_BANKS],
-  input  logic [ORD_BANKS-1:0]     gnt2,
-  input  logic [ROW_W-1:0]         rdata2 [ORD_BANKS],
+    // Second read ports
+    output logic [ ORD_BANKS-1:0] re2,
+    output logic [ORD_ROW_AW-1:0] raddr2[ORD_BANKS],
+    input  logic [ ORD_BANKS-1:0] gnt2,
+    input  logic [     ROW_W-1:0] rdata2[ORD_BANKS],
 
-  // Locate and epoch of every book, for the rehash and the stale check
-  input  gob_book_key_t            book_key [NUM_BOOKS],
+    // Locate and epoch of every book, for the rehash and the stale check
+    input gob_book_key_t book_key[NUM_BOOKS],
 
-  // Main pipeline write in this cycle, before its accept is known
-  input  logic                     main_valid,
-  input  logic [ORD_BANK_W-1:0]    main_bank,
-  input  logic [ORD_ROW_AW-1:0]    main_row,
-  input  logic                     main_kick,
+    // Main pipeline write in this cycle, before its accept is known
+    input logic                  main_valid,
+    input logic [ORD_BANK_W-1:0] main_bank,
+    input logic [ORD_ROW_AW-1:0] main_row,
+    input logic                  main_kick,
 
-  // Sweeper clear in this cycle
-  input  logic [ORD_BANKS-1:0]     sweep_valid,
-  input  logic [ORD_ROW_AW-1:0]    sweep_row [ORD_BANKS],
+    // Sweeper clear in this cycle
+    input logic [ ORD_BANKS-1:0] sweep_valid,
+    input logic [ORD_ROW_AW-1:0] sweep_row  [ORD_BANKS],
 
-  // Order IDs of the slots in S2 to S5, and in S1 to S4 for the next cycle
-  input  logic [FLIGHT-1:0]        flight_valid,
-  input  logic [ORDER_ID_W-1:0]    flight_id [FLIGHT],
-  input  logic [FLIGHT-1:0]        next_flight_valid,
-  input  logic [ORDER_ID_W-1:0]    next_flight_id [FLIGHT],
+    // Order IDs of the slots in S2 to S5, and in S1 to S4 for the next cycle
+    input logic [    FLIGHT-1:0] flight_valid,
+    input logic [ORDER_ID_W-1:0] flight_id        [FLIGHT],
+    input logic [    FLIGHT-1:0] next_flight_valid,
+    input logic [ORDER_ID_W-1:0] next_flight_id   [FLIGHT],
 
-  // Table writes of moves and kicks, one per bank
-  output logic [ORD_BANKS-1:0]     eng_we,
-  output logic [ORD_ROW_AW-1:0]    eng_row   [ORD_BANKS],
-  output logic [ORD_BANKS-1:0]     eng_way,
-  output gob_ord_entry_t           eng_entry [ORD_BANKS],
-  output logic [MOTION_SLOTS-1:0]  kick
+    // Table writes of moves and kicks, one per bank
+    output logic           [   ORD_BANKS-1:0] eng_we,
+    output logic           [  ORD_ROW_AW-1:0] eng_row  [ORD_BANKS],
+    output logic           [   ORD_BANKS-1:0] eng_way,
+    output gob_ord_entry_t                    eng_entry[ORD_BANKS],
+    output logic           [MOTION_SLOTS-1:0] kick
 );
 
   // Motion slot state
-  logic [MOTION_SLOTS-1:0]   busy_q;
-  logic [STASH_W-1:0]        sidx_q       [MOTION_SLOTS];
-  logic [KICK_W-1:0]         kicks_q      [MOTION_SLOTS];
-  logic [MOTION_SLOTS-1:0]   prev_valid_q;
-  logic [ORD_SLOT_W-1:0]     prev_slot_q  [MOTION_SLOTS];
-  logic [ORD_ROW_AW-1:0]     rows_q       [MOTION_SLOTS][ORD_BANKS];
-  logic [ORD_BANKS-1:0]      have_q       [MOTION_SLOTS];
-  logic [ORD_BANKS-1:0]      pend_q       [MOTION_SLOTS];
-  logic [ORD_BANKS-1:0]      pend_dirty_q [MOTION_SLOTS];
-  logic [ROW_W-1:0]          copy_q       [MOTION_SLOTS][ORD_BANKS];
-  logic [MOTION_SLOTS-1:0]   stale_q;
+  logic           [ MOTION_SLOTS-1:0] busy_q;
+  logic           [      STASH_W-1:0] sidx_q            [MOTION_SLOTS];
+  logic           [       KICK_W-1:0] kicks_q           [MOTION_SLOTS];
+  logic           [ MOTION_SLOTS-1:0] prev_valid_q;
+  logic           [   ORD_SLOT_W-1:0] prev_slot_q       [MOTION_SLOTS];
+  logic           [   ORD_ROW_AW-1:0] rows_q            [MOTION_SLOTS] [ORD_BANKS];
+  logic           [    ORD_BANKS-1:0] have_q            [MOTION_SLOTS];
+  logic           [    ORD_BANKS-1:0] pend_q            [MOTION_SLOTS];
+  logic           [    ORD_BANKS-1:0] pend_dirty_q      [MOTION_SLOTS];
+  logic           [        ROW_W-1:0] copy_q            [MOTION_SLOTS] [ORD_BANKS];
+  logic           [ MOTION_SLOTS-1:0] stale_q;
 
   // Read return tags, two stages per bank
-  logic [MOTION_SLOTS-1:0]   tag1_q       [ORD_BANKS];
-  logic [MOTION_SLOTS-1:0]   tag2_q       [ORD_BANKS];
+  logic           [ MOTION_SLOTS-1:0] tag1_q            [   ORD_BANKS];
+  logic           [ MOTION_SLOTS-1:0] tag2_q            [   ORD_BANKS];
 
   // Arbitration state
-  logic [15:0]               lfsr_q;
-  logic [MOTION_W-1:0]       rr_q;
-  logic [STASH_W-1:0]        start_ptr_q;
+  logic           [             15:0] lfsr_q;
+  logic           [     MOTION_W-1:0] rr_q;
+  logic           [      STASH_W-1:0] start_ptr_q;
 
   // Bucket data as seen this cycle, returning reads included
-  logic [ORD_BANKS-1:0]      arrive      [MOTION_SLOTS];
-  logic [ORD_BANKS-1:0]      have_now    [MOTION_SLOTS];
-  logic [ROW_W-1:0]          row_now     [MOTION_SLOTS][ORD_BANKS];
+  logic           [    ORD_BANKS-1:0] arrive            [MOTION_SLOTS];
+  logic           [    ORD_BANKS-1:0] have_now          [MOTION_SLOTS];
+  logic           [        ROW_W-1:0] row_now           [MOTION_SLOTS] [ORD_BANKS];
 
   // Per-slot decision
-  gob_ord_entry_t            cur_entry   [MOTION_SLOTS];
-  gob_ord_entry_t            slot_entry  [MOTION_SLOTS][ORD_SLOTS];
-  logic [ORD_SLOTS-1:0]      free_mask   [MOTION_SLOTS];
-  logic [MOTION_SLOTS-1:0]   any_free;
-  logic [ORD_SLOT_W-1:0]     target      [MOTION_SLOTS];
-  logic [ORD_BANK_W-1:0]     target_bank [MOTION_SLOTS];
-  gob_ord_entry_t            victim      [MOTION_SLOTS];
-  logic [MOTION_SLOTS-1:0]   ready;
-  logic [MOTION_SLOTS-1:0]   abort;
-  logic [MOTION_SLOTS-1:0]   give_up;
-  logic [MOTION_SLOTS-1:0]   blocked;
-  logic [MOTION_SLOTS-1:0]   drop;
-  logic [STASH_ENTRIES-1:0]  stash_in_flight;
-  logic [STASH_ENTRIES-1:0]  stash_in_flight_q;
-  logic [ORD_SLOTS-1:0]      slot_in_flight [MOTION_SLOTS];
-  logic [MOTION_SLOTS-1:0]   request;
+  gob_ord_entry_t                     cur_entry         [MOTION_SLOTS];
+  gob_ord_entry_t                     slot_entry        [MOTION_SLOTS] [ORD_SLOTS];
+  logic           [    ORD_SLOTS-1:0] free_mask         [MOTION_SLOTS];
+  logic           [ MOTION_SLOTS-1:0] any_free;
+  logic           [   ORD_SLOT_W-1:0] target            [MOTION_SLOTS];
+  logic           [   ORD_BANK_W-1:0] target_bank       [MOTION_SLOTS];
+  gob_ord_entry_t                     victim            [MOTION_SLOTS];
+  logic           [ MOTION_SLOTS-1:0] ready;
+  logic           [ MOTION_SLOTS-1:0] abort;
+  logic           [ MOTION_SLOTS-1:0] give_up;
+  logic           [ MOTION_SLOTS-1:0] blocked;
+  logic           [ MOTION_SLOTS-1:0] drop;
+  logic           [STASH_ENTRIES-1:0] stash_in_flight;
+  logic           [STASH_ENTRIES-1:0] stash_in_flight_q;
+  logic           [    ORD_SLOTS-1:0] slot_in_flight    [MOTION_SLOTS];
+  logic           [ MOTION_SLOTS-1:0] request;
 
   // Granted writes
-  logic [ORD_BANKS-1:0]      grant_any;
-  logic [ORD_BANKS-1:0]      grant_ok;
-  logic [MOTION_W-1:0]       grant_slot  [ORD_BANKS];
-  logic [MOTION_SLOTS-1:0]   fire;
-  logic [MOTION_SLOTS-1:0]   fire_kick;
-  logic [MOTION_SLOTS-1:0]   moved;
+  logic           [    ORD_BANKS-1:0] grant_any;
+  logic           [    ORD_BANKS-1:0] grant_ok;
+  logic           [     MOTION_W-1:0] grant_slot        [   ORD_BANKS];
+  logic           [ MOTION_SLOTS-1:0] fire;
+  logic           [ MOTION_SLOTS-1:0] fire_kick;
+  logic           [ MOTION_SLOTS-1:0] moved;
 
   // Start of a new motion
-  logic [STASH_ENTRIES-1:0]  start_cand;
-  logic                      start;
-  logic [STASH_W-1:0]        start_idx;
-  logic [MOTION_W-1:0]       start_slot;
-  logic [ORD_ROW_AW-1:0]     start_rows  [ORD_BANKS];
-  logic                      cand_valid;
-  logic [STASH_W-1:0]        cand_idx;
-  logic                      pick_valid_q;
-  logic [STASH_W-1:0]        pick_idx_q;
-  logic [ORD_ROW_AW-1:0]     cand_rows   [ORD_BANKS];
-  logic                      cand_valid_q;
-  logic [STASH_W-1:0]        cand_idx_q;
-  logic [ORD_ROW_AW-1:0]     cand_rows_q [ORD_BANKS];
-  logic [ORD_ROW_AW-1:0]     kick_rows   [MOTION_SLOTS][ORD_BANKS];
-  gob_book_key_t             cand_key;
-  gob_book_key_t             victim_key  [MOTION_SLOTS];
-  logic                      cand_stale;
-  logic                      cand_stale_q;
-  logic [MOTION_SLOTS-1:0]   victim_stale;
+  logic           [STASH_ENTRIES-1:0] start_cand;
+  logic                               start;
+  logic           [      STASH_W-1:0] start_idx;
+  logic           [     MOTION_W-1:0] start_slot;
+  logic           [   ORD_ROW_AW-1:0] start_rows        [   ORD_BANKS];
+  logic                               cand_valid;
+  logic           [      STASH_W-1:0] cand_idx;
+  logic                               pick_valid_q;
+  logic           [      STASH_W-1:0] pick_idx_q;
+  logic           [   ORD_ROW_AW-1:0] cand_rows         [   ORD_BANKS];
+  logic                               cand_valid_q;
+  logic           [      STASH_W-1:0] cand_idx_q;
+  logic           [   ORD_ROW_AW-1:0] cand_rows_q       [   ORD_BANKS];
+  logic           [   ORD_ROW_AW-1:0] kick_rows         [MOTION_SLOTS] [ORD_BANKS];
+  gob_book_key_t                      cand_key;
+  gob_book_key_t                      victim_key        [MOTION_SLOTS];
+  logic                               cand_stale;
+  logic                               cand_stale_q;
+  logic           [ MOTION_SLOTS-1:0] victim_stale;
 
   // Read issue
-  logic [ORD_BANKS-1:0]      read_any;
-  logic [ORD_BANKS-1:0]      read_start;
-  logic [MOTION_W-1:0]       read_slot   [ORD_BANKS];
-  logic [ORD_BANKS-1:0]      start_hit;
-  logic [ORD_BANKS-1:0]      held_hit    [MOTION_SLOTS];
+  logic           [    ORD_BANKS-1:0] read_any;
+  logic           [    ORD_BANKS-1:0] read_start;
+  logic           [     MOTION_W-1:0] read_slot         [   ORD_BANKS];
+  logic           [    ORD_BANKS-1:0] start_hit;
+  logic           [    ORD_BANKS-1:0] held_hit          [MOTION_SLOTS];
 
   // Writes in this cycle that make a held bucket copy stale
   always_comb begin
     for (int unsigned b = 0; b < ORD_BANKS; b++) begin
       logic main_here;
-      main_here    = main_valid && (main_bank == ORD_BANK_W'(b));
+      main_here = main_valid && (main_bank == ORD_BANK_W'(b));
       start_hit[b] = (main_here && (main_row == start_rows[b]))
                   || (eng_we[b] && (eng_row[b] == start_rows[b]))
                   || (sweep_valid[b] && (sweep_row[b] == start_rows[b]));
@@ -170,7 +170,7 @@ module gob_ordtab_engine
     for (int unsigned m = 0; m < MOTION_SLOTS; m++) begin
       cur_entry[m] = stash_pend_sel[sidx_q[m]] ? stash_pend_entry : stash_stored[sidx_q[m]];
       for (int unsigned s = 0; s < ORD_SLOTS; s++) begin
-        slot_entry[m][s] = row_now[m][s / ORD_WAYS][(s % ORD_WAYS) * ORD_ENTRY_W +: ORD_ENTRY_W];
+        slot_entry[m][s] = row_now[m][s/ORD_WAYS][(s%ORD_WAYS)*ORD_ENTRY_W+:ORD_ENTRY_W];
         free_mask[m][s]  = !slot_entry[m][s].valid;
       end
     end
@@ -241,19 +241,19 @@ module gob_ordtab_engine
     for (int unsigned m = 0; m < MOTION_SLOTS; m++) begin
       logic key_hit;
       logic busy_bank;
-      ready[m]   = busy_q[m] && (&have_now[m]);
-      abort[m]   = ready[m] && !cur_entry[m].valid;
+      ready[m] = busy_q[m] && (&have_now[m]);
+      abort[m] = ready[m] && !cur_entry[m].valid;
 
       // Drop an entry whose book has moved to a new epoch instead of placing it. It waits for
       // its reads like any decision, so no read returns to a slot that has started again.
-      drop[m]    = ready[m] && cur_entry[m].valid && stale_q[m];
+      drop[m] = ready[m] && cur_entry[m].valid && stale_q[m];
       give_up[m] = ready[m] && cur_entry[m].valid && !stale_q[m] && !any_free[m]
                 && (kicks_q[m] == KICK_W'(MAX_KICKS));
 
-      key_hit    = stash_in_flight_q[sidx_q[m]] || (!any_free[m] && slot_in_flight[m][target[m]]);
+      key_hit = stash_in_flight_q[sidx_q[m]] || (!any_free[m] && slot_in_flight[m][target[m]]);
       blocked[m] = key_hit;
 
-      busy_bank  = main_valid && (main_bank == target_bank[m]);
+      busy_bank = main_valid && (main_bank == target_bank[m]);
       request[m] = ready[m] && cur_entry[m].valid && !stale_q[m] && !give_up[m] && !blocked[m]
                 && !busy_bank;
     end
@@ -345,7 +345,7 @@ module gob_ordtab_engine
       start_cand[idx] = stash_entry[idx].valid && !stash_reserved[idx]
                      && !(pick_valid_q && (pick_idx_q == STASH_W'(idx)))
                      && !(cand_valid_q && (cand_idx_q == STASH_W'(idx)));
-      upper[idx]      = start_cand[idx] && (STASH_W'(idx) >= start_ptr_q);
+      upper[idx] = start_cand[idx] && (STASH_W'(idx) >= start_ptr_q);
     end
 
     // First candidate at or after the pointer, else the first of all
@@ -422,20 +422,20 @@ module gob_ordtab_engine
   // Hash the key of the next start and of each kick
   for (genvar b = 0; b < ORD_BANKS; b++) begin : g_hash
     gob_ordtab_hash #(
-      .BANK(b)
+        .BANK(b)
     ) u_start_hash (
-      .locate   (cand_key.locate),
-      .order_id (stash_entry[pick_idx_q].order_id),
-      .row      (cand_rows[b])
+        .locate  (cand_key.locate),
+        .order_id(stash_entry[pick_idx_q].order_id),
+        .row     (cand_rows[b])
     );
 
     for (genvar m = 0; m < MOTION_SLOTS; m++) begin : g_kick
       gob_ordtab_hash #(
-        .BANK(b)
+          .BANK(b)
       ) u_kick_hash (
-        .locate   (victim_key[m].locate),
-        .order_id (victim[m].order_id),
-        .row      (kick_rows[m][b])
+          .locate  (victim_key[m].locate),
+          .order_id(victim[m].order_id),
+          .row     (kick_rows[m][b])
       );
     end
   end

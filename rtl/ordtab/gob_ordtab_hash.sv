@@ -3,21 +3,21 @@
 module gob_ordtab_hash
   import gob_pkg::*;
 #(
-  parameter int unsigned BANK = 0
+    parameter int unsigned BANK = 0
 ) (
-  input  logic [LOCATE_W-1:0]   locate,
-  input  logic [ORDER_ID_W-1:0] order_id,
-  output logic [ORD_ROW_AW-1:0] row
+    input  logic [  LOCATE_W-1:0] locate,
+    input  logic [ORDER_ID_W-1:0] order_id,
+    output logic [ORD_ROW_AW-1:0] row
 );
 
   localparam int unsigned ROUNDS = 2;
 
   // Salts and spread rotations, one set per round, rotated across the banks
   localparam logic [ORDER_ID_W-1:0] SALT[ORD_BANKS] = '{
-    64'h9E37_79B9_7F4A_7C15,
-    64'hC2B2_AE3D_27D4_EB4F,
-    64'h1656_67B1_9E37_79F9,
-    64'h85EB_CA77_C2B2_AE63
+      64'h9E37_79B9_7F4A_7C15,
+      64'hC2B2_AE3D_27D4_EB4F,
+      64'h1656_67B1_9E37_79F9,
+      64'h85EB_CA77_C2B2_AE63
   };
   localparam int unsigned ROT_A[ORD_BANKS] = '{7, 13, 19, 29};
   localparam int unsigned ROT_B[ORD_BANKS] = '{23, 41, 53, 37};
@@ -42,9 +42,9 @@ module gob_ordtab_hash
         state = state ^ rotl(ORDER_ID_W'(locate), LOCATE_AT[BANK]);
       end
       state = state ^ (~rotl(state, 1) & rotl(state, 2));
-      state = state ^ rotl(state, ROT_A[(BANK + round) % ORD_BANKS])
-                    ^ rotl(state, ROT_B[(BANK + round) % ORD_BANKS]);
-      state = state ^ SALT[(BANK + round + 1) % ORD_BANKS];
+      state = state ^ rotl(state, ROT_A[(BANK+round)%ORD_BANKS]) ^
+          rotl(state, ROT_B[(BANK+round)%ORD_BANKS]);
+      state = state ^ SALT[(BANK+round+1)%ORD_BANKS];
     end
 
     row = '0;

@@ -4,115 +4,115 @@ package gob_pkg;
 
   // Size set
 `ifdef GOB_SIZE_FORMAL
-  localparam int unsigned NUM_BOOKS     = 4;
-  localparam int unsigned WIN_TICKS     = 16;
-  localparam int unsigned ORD_ROWS      = 2;
+  localparam int unsigned NUM_BOOKS = 4;
+  localparam int unsigned WIN_TICKS = 16;
+  localparam int unsigned ORD_ROWS = 2;
   localparam int unsigned STASH_ENTRIES = 4;
-  localparam int unsigned DIR_LOCATES   = 64;
-  localparam int unsigned FAR_ROWS      = 4;
-  localparam int unsigned PARK_DEPTH    = 8;
+  localparam int unsigned DIR_LOCATES = 64;
+  localparam int unsigned FAR_ROWS = 4;
+  localparam int unsigned PARK_DEPTH = 8;
 `elsif GOB_SIZE_PNR
-  localparam int unsigned NUM_BOOKS     = 16;
-  localparam int unsigned WIN_TICKS     = 64;
-  localparam int unsigned ORD_ROWS      = 128;
+  localparam int unsigned NUM_BOOKS = 16;
+  localparam int unsigned WIN_TICKS = 64;
+  localparam int unsigned ORD_ROWS = 128;
   localparam int unsigned STASH_ENTRIES = 32;
-  localparam int unsigned DIR_LOCATES   = 256;
-  localparam int unsigned FAR_ROWS      = 64;
-  localparam int unsigned PARK_DEPTH    = 32;
+  localparam int unsigned DIR_LOCATES = 256;
+  localparam int unsigned FAR_ROWS = 64;
+  localparam int unsigned PARK_DEPTH = 32;
 `else
-  localparam int unsigned NUM_BOOKS     = 512;
-  localparam int unsigned WIN_TICKS     = 256;
-  localparam int unsigned ORD_ROWS      = 8192;
+  localparam int unsigned NUM_BOOKS = 512;
+  localparam int unsigned WIN_TICKS = 256;
+  localparam int unsigned ORD_ROWS = 8192;
   localparam int unsigned STASH_ENTRIES = 32;
-  localparam int unsigned DIR_LOCATES   = 65536;
-  localparam int unsigned FAR_ROWS      = 1024;
-  localparam int unsigned PARK_DEPTH    = 512;
+  localparam int unsigned DIR_LOCATES = 65536;
+  localparam int unsigned FAR_ROWS = 1024;
+  localparam int unsigned PARK_DEPTH = 512;
 `endif
 
   // Books and prices
-  localparam int unsigned BOOK_W       = (NUM_BOOKS > 1) ? $clog2(NUM_BOOKS) : 1;
-  localparam int unsigned LOCATE_W     = 16;
-  localparam int unsigned PRICE_W      = 32;
-  localparam int unsigned QTY_W        = 32;
-  localparam int unsigned CNT_W        = 16;
-  localparam int unsigned SEQ_W        = 32;
-  localparam int unsigned TS_W         = 64;
-  localparam int unsigned ORDER_ID_W   = 64;
-  localparam int unsigned RANGE_TICKS  = 16384;
-  localparam int unsigned OFFSET_W     = 14;
+  localparam int unsigned BOOK_W = (NUM_BOOKS > 1) ? $clog2(NUM_BOOKS) : 1;
+  localparam int unsigned LOCATE_W = 16;
+  localparam int unsigned PRICE_W = 32;
+  localparam int unsigned QTY_W = 32;
+  localparam int unsigned CNT_W = 16;
+  localparam int unsigned SEQ_W = 32;
+  localparam int unsigned TS_W = 64;
+  localparam int unsigned ORDER_ID_W = 64;
+  localparam int unsigned RANGE_TICKS = 16384;
+  localparam int unsigned OFFSET_W = 14;
 
   // Window, buckets and level rows
-  localparam int unsigned RING_W           = $clog2(WIN_TICKS);
-  localparam int unsigned WIN_BUCKETS      = 4;
-  localparam int unsigned BUCKET_TICKS     = WIN_TICKS / WIN_BUCKETS;
-  localparam int unsigned BUCKET_BITS      = $clog2(BUCKET_TICKS);
-  localparam int unsigned WIN_POS_W        = OFFSET_W - BUCKET_BITS;
-  localparam int unsigned LVL_PER_ROW      = (BUCKET_TICKS < 16) ? BUCKET_TICKS : 16;
-  localparam int unsigned LVL_SLOT_W       = $clog2(LVL_PER_ROW);
+  localparam int unsigned RING_W = $clog2(WIN_TICKS);
+  localparam int unsigned WIN_BUCKETS = 4;
+  localparam int unsigned BUCKET_TICKS = WIN_TICKS / WIN_BUCKETS;
+  localparam int unsigned BUCKET_BITS = $clog2(BUCKET_TICKS);
+  localparam int unsigned WIN_POS_W = OFFSET_W - BUCKET_BITS;
+  localparam int unsigned LVL_PER_ROW = (BUCKET_TICKS < 16) ? BUCKET_TICKS : 16;
+  localparam int unsigned LVL_SLOT_W = $clog2(LVL_PER_ROW);
   localparam int unsigned LVL_ROWS_PER_WIN = WIN_TICKS / LVL_PER_ROW;
-  localparam int unsigned LVL_RROW_W       = $clog2(LVL_ROWS_PER_WIN);
-  localparam int unsigned LVL_ROWS         = NUM_BOOKS * LVL_ROWS_PER_WIN;
-  localparam int unsigned LVL_ADDR_W       = $clog2(LVL_ROWS);
-  localparam int unsigned LEVEL_W          = QTY_W + CNT_W;
-  localparam int unsigned LVL_ROW_W        = LVL_PER_ROW * LEVEL_W;
+  localparam int unsigned LVL_RROW_W = $clog2(LVL_ROWS_PER_WIN);
+  localparam int unsigned LVL_ROWS = NUM_BOOKS * LVL_ROWS_PER_WIN;
+  localparam int unsigned LVL_ADDR_W = $clog2(LVL_ROWS);
+  localparam int unsigned LEVEL_W = QTY_W + CNT_W;
+  localparam int unsigned LVL_ROW_W = LVL_PER_ROW * LEVEL_W;
 
   // Occupancy bitmap
   localparam int unsigned BM_WORD_W = 16;
-  localparam int unsigned BM_WORDS  = (WIN_TICKS + BM_WORD_W - 1) / BM_WORD_W;
-  localparam int unsigned BM_ROW_W  = BM_WORDS * BM_WORD_W + BM_WORDS;
+  localparam int unsigned BM_WORDS = (WIN_TICKS + BM_WORD_W - 1) / BM_WORD_W;
+  localparam int unsigned BM_ROW_W = BM_WORDS * BM_WORD_W + BM_WORDS;
 
   // Top-N cache
   localparam int unsigned TOPN_CACHE = 8;
-  localparam int unsigned TOPN_PUB   = 5;
-  localparam int unsigned NLEV_W     = 3;
+  localparam int unsigned TOPN_PUB = 5;
+  localparam int unsigned NLEV_W = 3;
 
   // Order table
-  localparam int unsigned ORD_BANKS     = 4;
-  localparam int unsigned ORD_WAYS      = 2;
-  localparam int unsigned ORD_BANK_W    = 2;
-  localparam int unsigned ORD_ROW_AW    = (ORD_ROWS > 1) ? $clog2(ORD_ROWS) : 1;
-  localparam int unsigned ORD_ENTRIES   = ORD_BANKS * ORD_ROWS * ORD_WAYS;
-  localparam int unsigned STASH_W       = $clog2(STASH_ENTRIES);
-  localparam int unsigned EPOCH_W       = 4;
-  localparam int unsigned MOTION_SLOTS  = 4;
-  localparam int unsigned MAX_KICKS     = 8;
+  localparam int unsigned ORD_BANKS = 4;
+  localparam int unsigned ORD_WAYS = 2;
+  localparam int unsigned ORD_BANK_W = 2;
+  localparam int unsigned ORD_ROW_AW = (ORD_ROWS > 1) ? $clog2(ORD_ROWS) : 1;
+  localparam int unsigned ORD_ENTRIES = ORD_BANKS * ORD_ROWS * ORD_WAYS;
+  localparam int unsigned STASH_W = $clog2(STASH_ENTRIES);
+  localparam int unsigned EPOCH_W = 4;
+  localparam int unsigned MOTION_SLOTS = 4;
+  localparam int unsigned MAX_KICKS = 8;
 
   // Epoch lookups of the order-table sweeper, one per bank entry and one for the stash
   localparam int unsigned ORD_SWEEP_LOOKUPS = ORD_BANKS * ORD_WAYS + 1;
 
   // Directory
-  localparam int unsigned DIR_PER_ROW   = 8;
-  localparam int unsigned DIR_ROWS      = DIR_LOCATES / DIR_PER_ROW;
-  localparam int unsigned DIR_ROW_AW    = $clog2(DIR_ROWS);
-  localparam int unsigned DIR_ENTRY_W   = 10;
-  localparam int unsigned DIR_ROW_W     = DIR_PER_ROW * DIR_ENTRY_W;
+  localparam int unsigned DIR_PER_ROW = 8;
+  localparam int unsigned DIR_ROWS = DIR_LOCATES / DIR_PER_ROW;
+  localparam int unsigned DIR_ROW_AW = $clog2(DIR_ROWS);
+  localparam int unsigned DIR_ENTRY_W = 10;
+  localparam int unsigned DIR_ROW_W = DIR_PER_ROW * DIR_ENTRY_W;
 
   // Far store
-  localparam int unsigned FAR_BANKS      = 4;
-  localparam int unsigned FAR_WAYS       = 4;
+  localparam int unsigned FAR_BANKS = 4;
+  localparam int unsigned FAR_WAYS = 4;
 
   // Epoch lookups of the far-store sweeper, one per way of a row
   localparam int unsigned FAR_SWEEP_LOOKUPS = FAR_WAYS;
-  localparam int unsigned FAR_ROW_AW     = $clog2(FAR_ROWS);
+  localparam int unsigned FAR_ROW_AW = $clog2(FAR_ROWS);
   localparam int unsigned FAR_BUCKET_TICKS = 64;
-  localparam int unsigned FAR_BUCKETS    = RANGE_TICKS / FAR_BUCKET_TICKS;
-  localparam int unsigned FAR_CNT_W      = 7;
+  localparam int unsigned FAR_BUCKETS = RANGE_TICKS / FAR_BUCKET_TICKS;
+  localparam int unsigned FAR_CNT_W = 7;
 
   // Park queues and exceptions
-  localparam int unsigned PARK_QUEUES   = 4;
-  localparam int unsigned PARK_Q_W      = 2;
-  localparam int unsigned PARK_AW       = $clog2(PARK_DEPTH);
-  localparam int unsigned EXCQ_DEPTH    = 64;
+  localparam int unsigned PARK_QUEUES = 4;
+  localparam int unsigned PARK_Q_W = 2;
+  localparam int unsigned PARK_AW = $clog2(PARK_DEPTH);
+  localparam int unsigned EXCQ_DEPTH = 64;
 
   // Pipeline depth, issue at S1 and update beat at S14
-  localparam int unsigned STAGES        = 14;
+  localparam int unsigned STAGES = 14;
 
   // Clock and AXI4-Lite
   localparam int unsigned AXIL_AW = 16;
   localparam int unsigned AXIL_DW = 32;
 
   // Identification
-  localparam logic [31:0] GOB_ID      = 32'h474F_4245;
+  localparam logic [31:0] GOB_ID = 32'h474F_4245;
   localparam logic [31:0] GOB_VERSION = 32'h0001_0000;
 
   // Event types
@@ -172,20 +172,20 @@ package gob_pkg;
   } gob_upd_depth_t;
 
   typedef struct packed {
-    logic [23:0]              reserved;
-    gob_upd_depth_t [3:0]     depth;
-    logic [CNT_W-1:0]         best_count;
-    logic [QTY_W-1:0]         best_qty;
-    logic [PRICE_W-1:0]       best_price;
-    logic [TS_W-1:0]          timestamp;
-    logic [SEQ_W-1:0]         seq;
-    logic [31:0]              msg_seq;
-    logic [NLEV_W-1:0]        nlevels;
-    logic                     gap;
-    logic [1:0]               state;
-    logic                     side;
-    logic [8:0]               book;
-    logic [LOCATE_W-1:0]      locate;
+    logic [23:0]          reserved;
+    gob_upd_depth_t [3:0] depth;
+    logic [CNT_W-1:0]     best_count;
+    logic [QTY_W-1:0]     best_qty;
+    logic [PRICE_W-1:0]   best_price;
+    logic [TS_W-1:0]      timestamp;
+    logic [SEQ_W-1:0]     seq;
+    logic [31:0]          msg_seq;
+    logic [NLEV_W-1:0]    nlevels;
+    logic                 gap;
+    logic [1:0]           state;
+    logic                 side;
+    logic [8:0]           book;
+    logic [LOCATE_W-1:0]  locate;
   } gob_update_t;
 
   // Published view of one book side
@@ -281,44 +281,43 @@ package gob_pkg;
   // One pipeline slot, each field group filled at the stage named
   typedef struct packed {
     // S1 issue
-    logic                  valid;
-    gob_slot_kind_e        kind;
-    logic                  replay;
-    logic [PARK_Q_W-1:0]   park_queue;
-    gob_engine_e           engine;
-    gob_eng_cmd_t          eng;
-    gob_event_t            evt;
+    logic                valid;
+    gob_slot_kind_e      kind;
+    logic                replay;
+    logic [PARK_Q_W-1:0] park_queue;
+    gob_engine_e         engine;
+    gob_eng_cmd_t        eng;
+    gob_event_t          evt;
     // S3 book
-    logic                  tracked;
-    logic [BOOK_W-1:0]     book;
-    logic                  gap;
-    logic [EPOCH_W-1:0]    epoch;
-    logic                  parked;
+    logic                tracked;
+    logic [BOOK_W-1:0]   book;
+    logic                gap;
+    logic [EPOCH_W-1:0]  epoch;
+    logic                parked;
     // S4 and S5 order resolve
-    gob_exc_e              exc;
-    logic                  ord_hit;
-    gob_ord_loc_t          ord_loc;
-    logic                  repl_ok;
+    gob_exc_e            exc;
+    logic                ord_hit;
+    gob_ord_loc_t        ord_loc;
+    logic                repl_ok;
     // S5 level operation
-    logic                  lvl_valid;
-    logic                  side;
-    logic [OFFSET_W-1:0]   offset;
-    logic                  lvl_add;
-    logic [QTY_W-1:0]      lvl_qty;
-    logic                  lvl_cnt;
+    logic                lvl_valid;
+    logic                side;
+    logic [OFFSET_W-1:0] offset;
+    logic                lvl_add;
+    logic [QTY_W-1:0]    lvl_qty;
+    logic                lvl_cnt;
     // S11 level result
-    logic                  lvl_overflow;
-    logic                  lvl_far;
-    logic                  far_full;
+    logic                lvl_overflow;
+    logic                lvl_far;
+    logic                far_full;
   } gob_slot_t;
 
   // Grant of the RAM wrapper's second read port, shared by its behavioural and tiled forms. A
   // built port is granted while the main read is idle or, with sub-banks, reads another
   // sub-bank (the top address bits).
-  function automatic logic ram_read2_grant(input bit read2, input int unsigned subbanks,
-                                           input int unsigned addr_w, input logic re,
-                                           input logic [31:0] raddr, input logic re2,
-                                           input logic [31:0] raddr2);
+  function automatic logic ram_read2_grant(
+      input bit read2, input int unsigned subbanks, input int unsigned addr_w, input logic re,
+      input logic [31:0] raddr, input logic re2, input logic [31:0] raddr2);
     int unsigned shift;
     if (!read2) begin
       return 1'b0;
@@ -332,8 +331,8 @@ package gob_pkg;
 
   // Directory entry
   typedef struct packed {
-    logic              valid;
-    logic [8:0]        book;
+    logic       valid;
+    logic [8:0] book;
   } gob_dir_entry_t;
 
 endpackage

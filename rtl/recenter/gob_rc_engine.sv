@@ -47,13 +47,13 @@ module gob_rc_engine
     output logic [LVL_ROW_W-1:0] lvl_wdata,
 
     // Side state
-    input  logic                st_valid,
-    input  bucket_t             st_win_bucket[2],
-    input  logic [BM_ROW_W-1:0] st_bitmap    [2],
-    input  logic [         1:0] st_best_valid,
-    input  logic [OFFSET_W-1:0] st_best      [2],
-    output bucket_t             wr_win_bucket,
-    output logic [BM_ROW_W-1:0] wr_bitmap,
+    input  logic                   st_valid,
+    input  bucket_t                st_win_bucket[2],
+    input  logic    [BM_ROW_W-1:0] st_bitmap    [2],
+    input  logic    [         1:0] st_best_valid,
+    input  logic    [OFFSET_W-1:0] st_best      [2],
+    output bucket_t                wr_win_bucket,
+    output logic    [BM_ROW_W-1:0] wr_bitmap,
 
     // Far store
     gob_fareng_if.engine far,
@@ -315,11 +315,11 @@ module gob_rc_engine
 
   // Job summaries
   always_comb begin
-    all_free   = 1'b1;
-    looking    = 1'b0;
-    look_job   = '0;
-    evicting   = 1'b0;
-    evict_job  = '0;
+    all_free  = 1'b1;
+    looking   = 1'b0;
+    look_job  = '0;
+    evicting  = 1'b0;
+    evict_job = '0;
     for (int unsigned j = 0; j < JOBS; j++) begin
       job_free[j] = (job_state[j] == J_FREE);
       if (!job_free[j]) begin
@@ -334,7 +334,7 @@ module gob_rc_engine
         evict_job = JOB_W'(j);
       end
     end
-    evict_lane  = first_lane(job_evict[evict_job]);
+    evict_lane = first_lane(job_evict[evict_job]);
   end
 
   // Rows that change: a bucket that leaves with levels, or one that enters with far levels
@@ -370,7 +370,7 @@ module gob_rc_engine
     take_best             = state == E_READ && !best_sent;
     take_seek             = state == E_SEEK && !seek_hit && !seek_sent[SEEK_W-1];
     take_probe            = state == E_PROBE && probe_left != '0 && moving[probe_ring];
-    take_level           = looking;
+    take_level            = looking;
     take_insert           = evicting;
     freq_next             = '0;
     freq_tag_next         = '0;
@@ -381,7 +381,7 @@ module gob_rc_engine
       freq_next.toward_high = (side == SIDE_ASK);
       freq_tag_next.kind    = TAG_BEST;
     end else if (take_seek) begin
-      freq_next.op       = FAR_LOOKUP;
+      freq_next.op = FAR_LOOKUP;
       freq_next.offset   = (side == SIDE_ASK) ? far_edge + OFFSET_W'(seek_sent) :
                                                 far_edge - OFFSET_W'(seek_sent);
       freq_tag_next.kind = TAG_SEEK;
@@ -614,8 +614,7 @@ module gob_rc_engine
         // Release only when every insert is answered, because a replayed slot must find each
         // evicted level in the far store
         E_WORK: begin
-          if (work == '0 && all_free && final_done && drained &&
-              !slot_req && !stale_pending) begin
+          if (work == '0 && all_free && final_done && drained && !slot_req && !stale_pending) begin
             state <= E_RELEASE;
           end
         end

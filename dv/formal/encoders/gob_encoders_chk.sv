@@ -12,7 +12,7 @@ module gob_encoders_chk
     input logic                  from_valid,
     input logic [    RING_W-1:0] from_rank,
     input logic [       NTH-1:0] found,
-    input logic [LVL_RROW_W-1:0] rank_row   [NTH]
+    input logic [LVL_RROW_W-1:0] rank_row  [NTH]
 );
 
   logic                  known;

@@ -21,11 +21,11 @@ module gob_encoders_fv
     logic [NTH-1:0][LVL_RROW_W-1:0] rrow;
   } search_t;
 
-  logic [ WIN_TICKS-1:0] rank_bits;
-  logic [       NTH-1:0] found;
-  logic [LVL_RROW_W-1:0] rank_row [NTH];
-  logic [LVL_RROW_W-1:0] rrow     [NTH];
-  search_t               spec;
+  logic    [ WIN_TICKS-1:0] rank_bits;
+  logic    [       NTH-1:0] found;
+  logic    [LVL_RROW_W-1:0] rank_row  [NTH];
+  logic    [LVL_RROW_W-1:0] rrow      [NTH];
+  search_t                  spec;
 
   // Walk the window in price order from the best level and note the rows of the first levels
   // past the start. Position 0 is the window's lowest tick.

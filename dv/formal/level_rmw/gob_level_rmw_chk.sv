@@ -17,14 +17,14 @@ module gob_level_rmw_chk
 
   localparam int unsigned KEY_W = 1 + BOOK_W + OFFSET_W;
 
-  gob_level_t             shadow           [logic [KEY_W-1:0]];
-  logic                   op_s6;
-  logic                   op_s10;
-  logic                   op_s11;
-  logic                   zero_s11;
-  gob_level_t             expect_old_q;
-  gob_level_t             expect_new_q;
-  logic                   expect_overflow_q;
+  gob_level_t shadow            [logic [KEY_W-1:0]];
+  logic       op_s6;
+  logic       op_s10;
+  logic       op_s11;
+  logic       zero_s11;
+  gob_level_t expect_old_q;
+  gob_level_t expect_new_q;
+  logic       expect_overflow_q;
 
   assign op_s6 = slot_s6.valid && slot_s6.tracked && slot_s6.lvl_valid;
   assign op_s10 = slot_s10.valid && slot_s10.tracked && slot_s10.lvl_valid;
@@ -39,11 +39,11 @@ module gob_level_rmw_chk
 
   // Apply each level operation in slot order to a store that starts empty after reset
   always @(posedge clk) begin
-    logic [KEY_W-1:0] key;
-    gob_level_t       prior;
-    gob_level_t       next;
-    logic [QTY_W:0]   qty_wide;
-    logic [CNT_W:0]   count_wide;
+    logic       [KEY_W-1:0] key;
+    gob_level_t             prior;
+    gob_level_t             next;
+    logic       [  QTY_W:0] qty_wide;
+    logic       [  CNT_W:0] count_wide;
     if (!rst_n) begin
       shadow.delete();
       expect_overflow_q <= 1'b0;
@@ -68,7 +68,7 @@ module gob_level_rmw_chk
           next.qty   = qty_wide[QTY_W] ? '1 : qty_wide[QTY_W-1:0];
           next.count = count_wide[CNT_W] ? '1 : count_wide[CNT_W-1:0];
         end else begin
-          next.qty   = (prior.qty > slot_s10.lvl_qty) ? prior.qty - slot_s10.lvl_qty : '0;
+          next.qty = (prior.qty > slot_s10.lvl_qty) ? prior.qty - slot_s10.lvl_qty : '0;
           next.count = (prior.count > CNT_W'(slot_s10.lvl_cnt))
                      ? prior.count - CNT_W'(slot_s10.lvl_cnt) : '0;
         end
@@ -85,12 +85,19 @@ module gob_level_rmw_chk
   // Take the operations at S10 as the order table gave them, captured at S6
   a_stream :
   assert property (@(posedge clk) disable iff (!rst_n)
-    op_s6 |-> ##4 op_s10 && slot_s10.book == $past(slot_s6.book, 4)
-                  && slot_s10.side == $past(slot_s6.side, 4)
-                  && slot_s10.offset == $past(slot_s6.offset, 4)
-                  && slot_s10.lvl_add == $past(slot_s6.lvl_add, 4)
-                  && slot_s10.lvl_qty == $past(slot_s6.lvl_qty, 4)
-                  && slot_s10.lvl_cnt == $past(slot_s6.lvl_cnt, 4));
+    op_s6 |-> ##4 op_s10 && slot_s10.book == $past(
+      slot_s6.book, 4
+  ) && slot_s10.side == $past(
+      slot_s6.side, 4
+  ) && slot_s10.offset == $past(
+      slot_s6.offset, 4
+  ) && slot_s10.lvl_add == $past(
+      slot_s6.lvl_add, 4
+  ) && slot_s10.lvl_qty == $past(
+      slot_s6.lvl_qty, 4
+  ) && slot_s10.lvl_cnt == $past(
+      slot_s6.lvl_cnt, 4
+  ));
 
   a_stream_source :
   assert property (@(posedge clk) disable iff (!rst_n) op_s10 |-> $past(op_s6, 4));

@@ -18,16 +18,16 @@ module gob_level_rmw_fv
     input logic [EPOCH_W-1:0] book_epoch,
 
     // Order results at S5
-    input gob_exc_e                ord_exc,
-    input logic                    ord_hit,
-    input gob_ord_loc_t            ord_loc,
-    input logic                    ord_repl_ok,
-    input logic                    ord_lvl_valid,
-    input logic                    ord_side,
-    input logic     [OFFSET_W-1:0] ord_offset,
-    input logic                    ord_lvl_add,
-    input logic     [   QTY_W-1:0] ord_lvl_qty,
-    input logic                    ord_lvl_cnt,
+    input gob_exc_e                    ord_exc,
+    input logic                        ord_hit,
+    input gob_ord_loc_t                ord_loc,
+    input logic                        ord_repl_ok,
+    input logic                        ord_lvl_valid,
+    input logic                        ord_side,
+    input logic         [OFFSET_W-1:0] ord_offset,
+    input logic                        ord_lvl_add,
+    input logic         [   QTY_W-1:0] ord_lvl_qty,
+    input logic                        ord_lvl_cnt,
 
     // Refill reads on the second port
     input logic                  refill_req,
@@ -41,66 +41,66 @@ module gob_level_rmw_fv
     input logic [RING_W-1:0] watch_offset
 );
 
-  gob_evt_if    evt_bus ();
-  gob_pipe_if   pipe ();
-  gob_book_if   book_bus ();
+  gob_evt_if evt_bus ();
+  gob_pipe_if pipe ();
+  gob_book_if book_bus ();
   gob_bookst_if bookst_bus ();
-  gob_ord_if    ord_bus ();
-  gob_level_if  level_bus ();
+  gob_ord_if ord_bus ();
+  gob_level_if level_bus ();
   gob_refill_if refill_bus ();
-  gob_stat_if   stat_bus ();
-  gob_eng_if    eng_bus ();
-  gob_claim_if  claim_bus ();
-  gob_clear_if  clear_bus ();
+  gob_stat_if stat_bus ();
+  gob_eng_if eng_bus ();
+  gob_claim_if claim_bus ();
+  gob_clear_if clear_bus ();
 
-  logic                  first_q = 1'b1;
-  logic                  tready_q;
-  logic                  evt_valid_q;
-  gob_event_t            evt_q;
-  logic                  others_q;
-  logic                  level_done;
-  logic                  all_done;
+  logic                        first_q = 1'b1;
+  logic                        tready_q;
+  logic                        evt_valid_q;
+  gob_event_t                  evt_q;
+  logic                        others_q;
+  logic                        level_done;
+  logic                        all_done;
 
-  logic [    BOOK_W-1:0] watch_book_q;
-  logic                  watch_side_q;
-  logic [    RING_W-1:0] watch_offset_q;
-  logic [LVL_ADDR_W-1:0] watch_row;
-  logic [LVL_SLOT_W-1:0] watch_lane;
-  logic [ LVL_ROW_W-1:0] stored_row;
-  gob_level_t            stored;
+  logic       [    BOOK_W-1:0] watch_book_q;
+  logic                        watch_side_q;
+  logic       [    RING_W-1:0] watch_offset_q;
+  logic       [LVL_ADDR_W-1:0] watch_row;
+  logic       [LVL_SLOT_W-1:0] watch_lane;
+  logic       [ LVL_ROW_W-1:0] stored_row;
+  gob_level_t                  stored;
 
-  logic                  op_s10;
-  logic                  op_s11;
-  logic                  watched_s10;
-  logic                  watched_s11;
-  logic [     STAGES:6]  watched;
-  logic                  pipe_empty;
-  gob_level_t            read_s9;
-  logic [ LVL_ROW_W-1:0] read_row_s9;
+  logic                        op_s10;
+  logic                        op_s11;
+  logic                        watched_s10;
+  logic                        watched_s11;
+  logic       [      STAGES:6] watched;
+  logic                        pipe_empty;
+  gob_level_t                  read_s9;
+  logic       [ LVL_ROW_W-1:0] read_row_s9;
 
   typedef struct packed {
-    logic              op;
-    logic              add;
-    logic [QTY_W-1:0]  qty;
-    logic              cnt;
+    logic             op;
+    logic             add;
+    logic [QTY_W-1:0] qty;
+    logic             cnt;
   } stream_t;
 
   localparam int unsigned STREAM_DELAY = 5;
 
-  stream_t               stream_s5;
-  stream_t               stream_q  [1:STREAM_DELAY];
+  stream_t          stream_s5;
+  stream_t          stream_q           [1:STREAM_DELAY];
 
-  gob_level_t            spec_new;
-  logic                  spec_overflow;
-  gob_level_t            shadow_q;
-  gob_level_t            prior_q;
-  logic                  overflow_q;
-  gob_level_t            committed_q;
+  gob_level_t       spec_new;
+  logic             spec_overflow;
+  gob_level_t       shadow_q;
+  gob_level_t       prior_q;
+  logic             overflow_q;
+  gob_level_t       committed_q;
 
   // Start in reset, held for two cycles
   // A one-cycle reset lets the level store write a stale result word into row 0 at the start of
   // the walk, so the proof assumes the two-cycle reset that the testbench always gives.
-  logic [1:0]            rst_hist_q = 2'b11;
+  logic       [1:0] rst_hist_q = 2'b11;
 
   always_ff @(posedge clk) begin
     first_q    <= 1'b0;
@@ -200,7 +200,7 @@ module gob_level_rmw_fv
     assume (!ord_lvl_valid || ord_offset < OFFSET_W'(WIN_TICKS));
   end
 
-  assign refill_bus.req = refill_req;
+  assign refill_bus.req  = refill_req;
   assign refill_bus.side = refill_side;
   assign refill_bus.book = refill_book;
   assign refill_bus.rrow = refill_rrow;
@@ -227,8 +227,8 @@ module gob_level_rmw_fv
   );
 
   // Window-only build: every level in the level store
-  gob_win_if    win_bus ();
-  gob_far_if    far_bus ();
+  gob_win_if win_bus ();
+  gob_far_if far_bus ();
   gob_lvleng_if lvleng_bus ();
 
   assign win_bus.rd_level = 1'b1;
@@ -255,7 +255,7 @@ module gob_level_rmw_fv
   );
 
   // Find the watched level in the store
-  assign watch_row  = {watch_offset_q[RING_W-1:LVL_SLOT_W], watch_book_q};
+  assign watch_row = {watch_offset_q[RING_W-1:LVL_SLOT_W], watch_book_q};
   assign watch_lane = watch_offset_q[LVL_SLOT_W-1:0];
   assign stored_row = watch_side_q ? u_level.g_store[1].u_ram.g_flops.mem[watch_row]
                                    : u_level.g_store[0].u_ram.g_flops.mem[watch_row];
@@ -297,7 +297,7 @@ module gob_level_rmw_fv
   // The one-at-a-time model of the level sum proof takes the operations there, so this ties the
   // two proofs to one stream.
   always_comb begin
-    stream_s5     = '0;
+    stream_s5 = '0;
     stream_s5.op  = pipe.s[5].valid && pipe.s[5].tracked && ord_lvl_valid
                  && pipe.s[5].book == watch_book_q && ord_side == watch_side_q
                  && ord_offset == OFFSET_W'(watch_offset_q);
@@ -325,15 +325,15 @@ module gob_level_rmw_fv
     logic [CNT_W:0] count_wide;
     spec_overflow = 1'b0;
     if (pipe.s[10].lvl_add) begin
-      qty_wide      = (QTY_W + 1)'(shadow_q.qty) + (QTY_W + 1)'(pipe.s[10].lvl_qty);
-      count_wide    = (CNT_W + 1)'(shadow_q.count) + (CNT_W + 1)'(pipe.s[10].lvl_cnt);
+      qty_wide = (QTY_W + 1)'(shadow_q.qty) + (QTY_W + 1)'(pipe.s[10].lvl_qty);
+      count_wide = (CNT_W + 1)'(shadow_q.count) + (CNT_W + 1)'(pipe.s[10].lvl_cnt);
       spec_overflow = qty_wide > (QTY_W + 1)'({QTY_W{1'b1}})
                    || count_wide > (CNT_W + 1)'({CNT_W{1'b1}});
-      spec_new.qty   = (qty_wide > (QTY_W + 1)'({QTY_W{1'b1}})) ? {QTY_W{1'b1}} : qty_wide[QTY_W-1:0];
+      spec_new.qty = (qty_wide > (QTY_W + 1)'({QTY_W{1'b1}})) ? {QTY_W{1'b1}} : qty_wide[QTY_W-1:0];
       spec_new.count = (count_wide > (CNT_W + 1)'({CNT_W{1'b1}})) ? {CNT_W{1'b1}}
                                                                   : count_wide[CNT_W-1:0];
     end else begin
-      spec_new.qty   = (shadow_q.qty > pipe.s[10].lvl_qty) ? shadow_q.qty - pipe.s[10].lvl_qty : '0;
+      spec_new.qty = (shadow_q.qty > pipe.s[10].lvl_qty) ? shadow_q.qty - pipe.s[10].lvl_qty : '0;
       spec_new.count = (shadow_q.count > CNT_W'(pipe.s[10].lvl_cnt))
                      ? shadow_q.count - CNT_W'(pipe.s[10].lvl_cnt) : '0;
     end
@@ -429,8 +429,7 @@ module gob_level_rmw_fv
 
   for (genvar k = 2; k <= STAGES; k++) begin : g_slot_inv
     a_no_engine :
-    assert property (@(posedge clk)
-      !rst_n || !(pipe.s[k].valid && pipe.s[k].kind == SLOT_ENGINE));
+    assert property (@(posedge clk) !rst_n || !(pipe.s[k].valid && pipe.s[k].kind == SLOT_ENGINE));
 
     if (k >= 6) begin : g_window
       a_in_window :

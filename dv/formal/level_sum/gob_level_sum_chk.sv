@@ -6,26 +6,26 @@ module gob_level_sum_chk
 #(
     parameter bit FAR_LEVELS = 1'b1
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 init_done,
-    input gob_slot_t            slots      [1:STAGES],
-    input logic                 ord_valid,
-    input logic                 ord_side,
-    input logic [ OFFSET_W-1:0] ord_offset,
-    input logic                 ord_add,
-    input logic [    QTY_W-1:0] ord_qty,
-    input logic                 ord_cnt,
-    input logic                 level_valid,
-    input gob_level_t           old_level,
-    input gob_level_t           new_level,
-    input logic [    ROW_W-1:0] bank0      [ORD_ROWS],
-    input logic [    ROW_W-1:0] bank1      [ORD_ROWS],
-    input logic [    ROW_W-1:0] bank2      [ORD_ROWS],
-    input logic [    ROW_W-1:0] bank3      [ORD_ROWS],
-    input gob_ord_entry_t       stash      [STASH_ENTRIES],
-    input logic [LVL_ROW_W-1:0] bid_store  [LVL_ROWS],
-    input logic [LVL_ROW_W-1:0] ask_store  [LVL_ROWS]
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           init_done,
+    input gob_slot_t                      slots      [     1:STAGES],
+    input logic                           ord_valid,
+    input logic                           ord_side,
+    input logic           [ OFFSET_W-1:0] ord_offset,
+    input logic                           ord_add,
+    input logic           [    QTY_W-1:0] ord_qty,
+    input logic                           ord_cnt,
+    input logic                           level_valid,
+    input gob_level_t                     old_level,
+    input gob_level_t                     new_level,
+    input logic           [    ROW_W-1:0] bank0      [     ORD_ROWS],
+    input logic           [    ROW_W-1:0] bank1      [     ORD_ROWS],
+    input logic           [    ROW_W-1:0] bank2      [     ORD_ROWS],
+    input logic           [    ROW_W-1:0] bank3      [     ORD_ROWS],
+    input gob_ord_entry_t                 stash      [STASH_ENTRIES],
+    input logic           [LVL_ROW_W-1:0] bid_store  [     LVL_ROWS],
+    input logic           [LVL_ROW_W-1:0] ask_store  [     LVL_ROWS]
 );
 
   localparam int unsigned SIDES = 2 * NUM_BOOKS;
@@ -46,23 +46,23 @@ module gob_level_sum_chk
   localparam int unsigned KEY_W = BOOK_W + ORDER_ID_W;
   localparam int unsigned LEVEL_KEY_W = BOOK_W + 1 + OFFSET_W;
 
-  order_t           orders_live [logic [KEY_W-1:0]];
-  logic             event_bad_q;
-  logic             second_bad_q;
-  logic             table_bad_q;
+  order_t             orders_live  [logic   [      KEY_W-1:0]];
+  logic               event_bad_q;
+  logic               second_bad_q;
+  logic               table_bad_q;
 
-  sum_t             commit_q  [SIDES];
-  sum_t             written_q [SIDES];
-  sum_t             pending   [SIDES];
-  sum_t             replaced  [SIDES];
-  sum_t             orders    [SIDES];
-  sum_t             stored    [SIDES];
-  logic [SIDES-1:0] busy;
-  logic [SIDES-1:0] excluded_q;
-  logic [SIDES-1:0] excluded;
+  sum_t               commit_q     [SIDES];
+  sum_t               written_q    [SIDES];
+  sum_t               pending      [SIDES];
+  sum_t               replaced     [SIDES];
+  sum_t               orders       [SIDES];
+  sum_t               stored       [SIDES];
+  logic   [SIDES-1:0] busy;
+  logic   [SIDES-1:0] excluded_q;
+  logic   [SIDES-1:0] excluded;
 
-  sum_t             plain       [logic [LEVEL_KEY_W-1:0]];
-  logic             clamp_bad_q;
+  sum_t               plain        [logic   [LEVEL_KEY_W-1:0]];
+  logic               clamp_bad_q;
 
   function automatic sum_t step(input sum_t sum, input logic add, input logic [QTY_W-1:0] qty,
                                 input logic cnt);
@@ -96,12 +96,16 @@ module gob_level_sum_chk
             step(commit_q[side_index(slots[5].book, ord_side)], ord_add, ord_qty, ord_cnt);
       end
       if (level_valid) begin
-        written_q[side_index(slots[11].book, slots[11].side)].qty <=
-            written_q[side_index(slots[11].book, slots[11].side)].qty
-            + SUM_W'(new_level.qty) - SUM_W'(old_level.qty);
-        written_q[side_index(slots[11].book, slots[11].side)].num <=
-            written_q[side_index(slots[11].book, slots[11].side)].num
-            + NUM_W'(new_level.count) - NUM_W'(old_level.count);
+        written_q[side_index(
+            slots[11].book, slots[11].side
+        )].qty <= written_q[side_index(
+            slots[11].book, slots[11].side
+        )].qty + SUM_W'(new_level.qty) - SUM_W'(old_level.qty);
+        written_q[side_index(
+            slots[11].book, slots[11].side
+        )].num <= written_q[side_index(
+            slots[11].book, slots[11].side
+        )].num + NUM_W'(new_level.count) - NUM_W'(old_level.count);
       end
     end
   end
@@ -169,9 +173,16 @@ module gob_level_sum_chk
     busy = '0;
     for (int unsigned k = 6; k <= 11; k++) begin
       if (slots[k].valid && slots[k].tracked && slots[k].lvl_valid) begin
-        pending[side_index(slots[k].book, slots[k].side)] =
-            step(pending[side_index(slots[k].book, slots[k].side)], slots[k].lvl_add,
-                 slots[k].lvl_qty, slots[k].lvl_cnt);
+        pending[side_index(
+          slots[k].book, slots[k].side
+        )] = step(
+          pending[side_index(
+            slots[k].book, slots[k].side
+          )],
+          slots[k].lvl_add,
+          slots[k].lvl_qty,
+          slots[k].lvl_cnt
+        );
         busy[side_index(slots[k].book, slots[k].side)] = 1'b1;
       end
     end
@@ -223,11 +234,11 @@ module gob_level_sum_chk
     end
     for (int unsigned r = 0; r < LVL_ROWS; r++) begin
       for (int unsigned lane = 0; lane < LVL_PER_ROW; lane++) begin
-        stored[side_index(BOOK_W'(r % NUM_BOOKS), SIDE_BID)] =
-            add_level(stored[side_index(BOOK_W'(r % NUM_BOOKS), SIDE_BID)],
+        stored[side_index(BOOK_W'(r%NUM_BOOKS), SIDE_BID)] =
+            add_level(stored[side_index(BOOK_W'(r%NUM_BOOKS), SIDE_BID)],
                       bid_store[r][lane*LEVEL_W+:LEVEL_W]);
-        stored[side_index(BOOK_W'(r % NUM_BOOKS), SIDE_ASK)] =
-            add_level(stored[side_index(BOOK_W'(r % NUM_BOOKS), SIDE_ASK)],
+        stored[side_index(BOOK_W'(r%NUM_BOOKS), SIDE_ASK)] =
+            add_level(stored[side_index(BOOK_W'(r%NUM_BOOKS), SIDE_ASK)],
                       ask_store[r][lane*LEVEL_W+:LEVEL_W]);
       end
     end
@@ -235,14 +246,14 @@ module gob_level_sum_chk
 
   // Hold every live order as its events leave S5 and compare the table with them
   always @(posedge clk) begin
-    logic [KEY_W-1:0] key;
-    logic [KEY_W-1:0] seen [$];
-    gob_ord_entry_t   entry;
-    logic [ROW_W-1:0] row;
-    order_t           held;
-    int unsigned      found;
-    int unsigned      live;
-    logic             ok;
+    logic           [KEY_W-1:0] key;
+    logic           [KEY_W-1:0] seen  [$];
+    gob_ord_entry_t             entry;
+    logic           [ROW_W-1:0] row;
+    order_t                     held;
+    int unsigned                found;
+    int unsigned                live;
+    logic                       ok;
     if (!rst_n) begin
       orders_live.delete();
       event_bad_q  <= 1'b0;
@@ -256,17 +267,18 @@ module gob_level_sum_chk
       for (int unsigned place = 0; place < ORD_ENTRIES + STASH_ENTRIES; place++) begin
         if (place < ORD_ENTRIES) begin
           case (place / (ORD_ROWS * ORD_WAYS))
-            0: row = bank0[(place / ORD_WAYS) % ORD_ROWS];
-            1: row = bank1[(place / ORD_WAYS) % ORD_ROWS];
-            2: row = bank2[(place / ORD_WAYS) % ORD_ROWS];
-            default: row = bank3[(place / ORD_WAYS) % ORD_ROWS];
+            0: row = bank0[(place/ORD_WAYS)%ORD_ROWS];
+            1: row = bank1[(place/ORD_WAYS)%ORD_ROWS];
+            2: row = bank2[(place/ORD_WAYS)%ORD_ROWS];
+            default: row = bank3[(place/ORD_WAYS)%ORD_ROWS];
           endcase
           entry = row[(place%ORD_WAYS)*ORD_ENTRY_W+:ORD_ENTRY_W];
         end else begin
           entry = stash[place-ORD_ENTRIES];
         end
-        if (entry.valid && entry.book < 9'(NUM_BOOKS)
-            && !excluded[side_index(BOOK_W'(entry.book), SIDE_BID)]) begin
+        if (entry.valid && entry.book < 9'(NUM_BOOKS) && !excluded[side_index(
+                BOOK_W'(entry.book), SIDE_BID
+            )]) begin
           key = {BOOK_W'(entry.book), entry.order_id};
           foreach (seen[k]) begin
             if (seen[k] == key) ok = 1'b0;
@@ -287,18 +299,21 @@ module gob_level_sum_chk
       foreach (orders_live[k]) begin
         if (!excluded[side_index(k[KEY_W-1-:BOOK_W], SIDE_BID)]) live++;
       end
-      table_bad_q <= init_done && (!ok || found != live);
+      table_bad_q  <= init_done && (!ok || found != live);
 
       // Check the REPLACE_ADD against the order its REPLACE left
       second_bad_q <= 1'b0;
       if (slots[5].valid && slots[5].tracked && slots[5].kind == SLOT_REPLACE_ADD
-          && !excluded[side_index(slots[5].book, SIDE_BID)]) begin
+          && !excluded[side_index(
+              slots[5].book, SIDE_BID
+          )]) begin
         key = {slots[5].book, slots[5].evt.order_id};
         if (slots[6].valid && slots[6].tracked && slots[6].kind == SLOT_EVENT
             && slots[6].evt.etype == EV_REPLACE && slots[6].repl_ok) begin
           held = orders_live.exists(key) ? orders_live[key] : '0;
-          second_bad_q <= !ord_valid || !orders_live.exists(key) || ord_side != held.side
-                       || !ord_add || ord_qty != held.qty || !ord_cnt;
+          second_bad_q <= !ord_valid || !orders_live.exists(
+              key
+          ) || ord_side != held.side || !ord_add || ord_qty != held.qty || !ord_cnt;
         end else begin
           second_bad_q <= ord_valid;
         end
@@ -311,17 +326,20 @@ module gob_level_sum_chk
         held = orders_live.exists(key) ? orders_live[key] : '0;
         case (slots[5].evt.etype)
           EV_ADD: begin
-            event_bad_q <= orders_live.exists(key) || ord_side != slots[5].evt.side || !ord_add
-                        || ord_qty != slots[5].evt.qty || !ord_cnt;
-            held.side  = slots[5].evt.side;
+            event_bad_q <= orders_live.exists(
+                key
+            ) || ord_side != slots[5].evt.side || !ord_add || ord_qty != slots[5].evt.qty ||
+                !ord_cnt;
+            held.side = slots[5].evt.side;
             held.price = slots[5].evt.price;
-            held.qty   = slots[5].evt.qty;
+            held.qty = slots[5].evt.qty;
             orders_live[key] = held;
           end
           EV_CANCEL, EV_EXECUTE: begin
-            event_bad_q <= !orders_live.exists(key) || ord_side != held.side || ord_add
-                        || ord_qty != slots[5].evt.qty || slots[5].evt.qty > held.qty
-                        || ord_cnt != (slots[5].evt.qty == held.qty);
+            event_bad_q <= !orders_live.exists(
+                key
+            ) || ord_side != held.side || ord_add || ord_qty != slots[5].evt.qty ||
+                slots[5].evt.qty > held.qty || ord_cnt != (slots[5].evt.qty == held.qty);
             held.qty = held.qty - slots[5].evt.qty;
             if (held.qty == '0) begin
               orders_live.delete(key);
@@ -330,15 +348,17 @@ module gob_level_sum_chk
             end
           end
           EV_DELETE: begin
-            event_bad_q <= !orders_live.exists(key) || ord_side != held.side || ord_add
-                        || ord_qty != held.qty || !ord_cnt;
+            event_bad_q <= !orders_live.exists(
+                key
+            ) || ord_side != held.side || ord_add || ord_qty != held.qty || !ord_cnt;
             orders_live.delete(key);
           end
           default: begin
-            event_bad_q <= !orders_live.exists(key) || ord_side != held.side || ord_add
-                        || ord_qty != held.qty || !ord_cnt;
+            event_bad_q <= !orders_live.exists(
+                key
+            ) || ord_side != held.side || ord_add || ord_qty != held.qty || !ord_cnt;
             held.price = slots[5].evt.price;
-            held.qty   = slots[5].evt.qty;
+            held.qty = slots[5].evt.qty;
             orders_live[key] = held;
           end
         endcase

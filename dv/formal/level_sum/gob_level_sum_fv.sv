@@ -10,13 +10,13 @@ module gob_level_sum_fv
     input logic rst_n,
 
     // Event input, built into a beat below
-    input logic                   beat_valid,
-    input logic [            3:0] beat_etype,
-    input logic                   beat_side,
-    input logic [     BOOK_W-1:0] beat_book,
-    input logic [       ID_W-1:0] beat_id,
-    input logic [     RING_W-1:0] beat_tick,
-    input logic [      QTY_W-1:0] beat_qty,
+    input logic              beat_valid,
+    input logic [       3:0] beat_etype,
+    input logic              beat_side,
+    input logic [BOOK_W-1:0] beat_book,
+    input logic [  ID_W-1:0] beat_id,
+    input logic [RING_W-1:0] beat_tick,
+    input logic [ QTY_W-1:0] beat_qty,
 
     // Order and book side under watch, held for the whole trace
     input logic [BOOK_W-1:0] watch_book,
@@ -28,17 +28,17 @@ module gob_level_sum_fv
   localparam int unsigned NUM_W = CNT_W + 5;
   localparam int unsigned PLACES = ORD_ENTRIES + STASH_ENTRIES;
 
-  gob_evt_if    evt_bus ();
-  gob_pipe_if   pipe ();
-  gob_book_if   book_bus ();
+  gob_evt_if evt_bus ();
+  gob_pipe_if pipe ();
+  gob_book_if book_bus ();
   gob_bookst_if bookst_bus ();
-  gob_ord_if    ord_bus ();
-  gob_level_if  level_bus ();
+  gob_ord_if ord_bus ();
+  gob_level_if level_bus ();
   gob_refill_if refill_bus ();
-  gob_stat_if   stat_bus ();
-  gob_eng_if    eng_bus ();
-  gob_claim_if  claim_bus ();
-  gob_clear_if  clear_bus ();
+  gob_stat_if stat_bus ();
+  gob_eng_if eng_bus ();
+  gob_claim_if claim_bus ();
+  gob_clear_if clear_bus ();
 
   typedef struct packed {
     logic               live;
@@ -47,53 +47,53 @@ module gob_level_sum_fv
     logic [QTY_W-1:0]   qty;
   } order_t;
 
-  logic                first_q = 1'b1;
-  logic [         1:0] rst_hist_q = 2'b11;
-  logic                tready_q;
-  logic                evt_valid_q;
-  gob_event_t          beat;
-  gob_event_t          evt_q;
-  logic                table_done;
+  logic                          first_q = 1'b1;
+  logic           [         1:0] rst_hist_q = 2'b11;
+  logic                          tready_q;
+  logic                          evt_valid_q;
+  gob_event_t                    beat;
+  gob_event_t                    evt_q;
+  logic                          table_done;
 
-  logic [  BOOK_W-1:0] watch_book_q;
-  logic [    ID_W-1:0] watch_id_q;
-  logic                watch_side_q;
+  logic           [  BOOK_W-1:0] watch_book_q;
+  logic           [    ID_W-1:0] watch_id_q;
+  logic                          watch_side_q;
 
-  logic                key_s5;
-  logic                key_s6;
-  logic                event_s5;
-  logic                second_s5;
-  logic                replaced_s6;
-  order_t              order_q;
-  logic                expect_ok;
-  logic                expect_side;
-  logic [OFFSET_W-1:0] expect_offset;
-  logic                expect_add;
-  logic [   QTY_W-1:0] expect_qty;
-  logic                expect_cnt;
+  logic                          key_s5;
+  logic                          key_s6;
+  logic                          event_s5;
+  logic                          second_s5;
+  logic                          replaced_s6;
+  order_t                        order_q;
+  logic                          expect_ok;
+  logic                          expect_side;
+  logic           [OFFSET_W-1:0] expect_offset;
+  logic                          expect_add;
+  logic           [   QTY_W-1:0] expect_qty;
+  logic                          expect_cnt;
 
-  logic [   ROW_W-1:0] bank_row  [ORD_BANKS][ORD_ROWS];
-  gob_ord_entry_t      entries   [PLACES];
-  logic [  PLACES-1:0] key_match;
-  logic [  PLACES-1:0] key_wrong;
+  logic           [   ROW_W-1:0] bank_row           [ORD_BANKS] [ORD_ROWS];
+  gob_ord_entry_t                entries            [   PLACES];
+  logic           [  PLACES-1:0] key_match;
+  logic           [  PLACES-1:0] key_wrong;
 
-  logic [   SUM_W-1:0] commit_qty_q;
-  logic [   NUM_W-1:0] commit_num_q;
-  logic [   SUM_W-1:0] replace_qty;
-  logic [   NUM_W-1:0] replace_num;
-  logic [   SUM_W-1:0] table_qty;
-  logic [   NUM_W-1:0] table_num;
+  logic           [   SUM_W-1:0] commit_qty_q;
+  logic           [   NUM_W-1:0] commit_num_q;
+  logic           [   SUM_W-1:0] replace_qty;
+  logic           [   NUM_W-1:0] replace_num;
+  logic           [   SUM_W-1:0] table_qty;
+  logic           [   NUM_W-1:0] table_num;
 
-  logic                op_s5;
-  logic                side_op_s5;
-  gob_level_t          level_q   [WIN_TICKS];
-  gob_level_t          level_old;
-  gob_level_t          level_new;
-  logic                level_clamp;
-  logic                level_saturate;
-  logic                saturated_q;
-  logic [   SUM_W-1:0] level_qty;
-  logic [   NUM_W-1:0] level_num;
+  logic                          op_s5;
+  logic                          side_op_s5;
+  gob_level_t                    level_q            [WIN_TICKS];
+  gob_level_t                    level_old;
+  gob_level_t                    level_new;
+  logic                          level_clamp;
+  logic                          level_saturate;
+  logic                          saturated_q;
+  logic           [   SUM_W-1:0] level_qty;
+  logic           [   NUM_W-1:0] level_num;
 
   // Start in reset, held for two cycles
   always_ff @(posedge clk) begin
@@ -304,9 +304,8 @@ module gob_level_sum_fv
 
   always_comb begin
     for (int unsigned e = 0; e < PLACES; e++) begin
-      key_match[e] = entries[e].valid && entries[e].epoch == '0
-                  && entries[e].book == book_field(watch_book_q)
-                  && entries[e].order_id == ORDER_ID_W'(watch_id_q);
+      key_match[e] = entries[e].valid && entries[e].epoch == '0 && entries[e].book ==
+          book_field(watch_book_q) && entries[e].order_id == ORDER_ID_W'(watch_id_q);
       key_wrong[e] = key_match[e]
                   && (entries[e].side != order_q.side || entries[e].price != order_q.price
                       || entries[e].qty != order_q.qty);
@@ -377,8 +376,7 @@ module gob_level_sum_fv
   // Sum the live orders of the watched side, bank entries and stash
   function automatic logic live_here(input gob_ord_entry_t entry, input logic [BOOK_W-1:0] book,
                                      input logic side);
-    return entry.valid && entry.epoch == '0 && entry.book == book_field(book)
-        && entry.side == side;
+    return entry.valid && entry.epoch == '0 && entry.book == book_field(book) && entry.side == side;
   endfunction
 
   always_comb begin
@@ -412,15 +410,14 @@ module gob_level_sum_fv
     level_clamp    = 1'b0;
     level_saturate = 1'b0;
     if (ord_bus.lvl_add) begin
-      qty_wide       = (QTY_W + 1)'(level_old.qty) + (QTY_W + 1)'(ord_bus.lvl_qty);
-      count_wide     = (CNT_W + 1)'(level_old.count) + (CNT_W + 1)'(ord_bus.lvl_cnt);
-      level_saturate = qty_wide[QTY_W] || count_wide[CNT_W];
+      qty_wide        = (QTY_W + 1)'(level_old.qty) + (QTY_W + 1)'(ord_bus.lvl_qty);
+      count_wide      = (CNT_W + 1)'(level_old.count) + (CNT_W + 1)'(ord_bus.lvl_cnt);
+      level_saturate  = qty_wide[QTY_W] || count_wide[CNT_W];
       level_new.qty   = qty_wide[QTY_W] ? '1 : qty_wide[QTY_W-1:0];
       level_new.count = count_wide[CNT_W] ? '1 : count_wide[CNT_W-1:0];
     end else begin
-      level_clamp     = ord_bus.lvl_qty > level_old.qty
-                     || CNT_W'(ord_bus.lvl_cnt) > level_old.count;
-      level_new.qty   = level_clamp ? '0 : level_old.qty - ord_bus.lvl_qty;
+      level_clamp = ord_bus.lvl_qty > level_old.qty || CNT_W'(ord_bus.lvl_cnt) > level_old.count;
+      level_new.qty = level_clamp ? '0 : level_old.qty - ord_bus.lvl_qty;
       level_new.count = level_clamp ? '0 : level_old.count - CNT_W'(ord_bus.lvl_cnt);
     end
     if (level_new.count == '0) begin

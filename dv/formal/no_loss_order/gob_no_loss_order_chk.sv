@@ -18,21 +18,21 @@ module gob_no_loss_order_chk
 
   localparam int unsigned KEY_W = BOOK_W + 1;
 
-  gob_update_t      beat;
-  logic             beat_taken;
-  logic [KEY_W-1:0] beat_key;
+  gob_update_t             beat;
+  logic                    beat_taken;
+  logic        [KEY_W-1:0] beat_key;
 
   // Unpublished changes of each book side by index from 1, with the seq each carried
-  logic [SEQ_W-1:0] history   [logic [KEY_W-1:0]][int unsigned];
-  int unsigned      writes    [logic [KEY_W-1:0]];
-  int unsigned      published [logic [KEY_W-1:0]];
-  int unsigned      target    [logic [KEY_W-1:0]];
-  int unsigned      waited    [logic [KEY_W-1:0]];
+  logic        [SEQ_W-1:0] history        [logic [KEY_W-1:0]] [int unsigned];
+  int unsigned             writes         [logic [KEY_W-1:0]];
+  int unsigned             published      [logic [KEY_W-1:0]];
+  int unsigned             target         [logic [KEY_W-1:0]];
+  int unsigned             waited         [logic [KEY_W-1:0]];
 
-  logic             out_of_order_q;
-  logic             late_q;
-  logic             held_valid_q;
-  logic [511:0]     held_data_q;
+  logic                    out_of_order_q;
+  logic                    late_q;
+  logic                    held_valid_q;
+  logic        [    511:0] held_data_q;
 
   assign beat       = gob_update_t'(m_axis_tdata);
   assign beat_taken = m_axis_tvalid && m_axis_tready;
@@ -43,8 +43,8 @@ module gob_no_loss_order_chk
   // Time the oldest unpublished change of each side in ready cycles until it or a later change
   // is out, then take the newest change.
   always @(posedge clk) begin
-    logic [KEY_W-1:0] key;
-    int unsigned      found;
+    logic        [KEY_W-1:0] key;
+    int unsigned             found;
     out_of_order_q <= 1'b0;
     late_q         <= 1'b0;
     if (!rst_n) begin

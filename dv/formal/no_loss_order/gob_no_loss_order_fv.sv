@@ -9,16 +9,16 @@ module gob_no_loss_order_fv
     input logic rst_n,
 
     // View changes at S12
-    input logic                view_valid,
-    input logic [         1:0] view_side_mask,
-    input logic [  BOOK_W-1:0] view_book,
-    input logic [LOCATE_W-1:0] view_locate,
-    input gob_state_e          view_state,
-    input logic [   SEQ_W-1:0] view_seq,
-    input logic [    TS_W-1:0] view_timestamp,
-    input gob_view_t           view_bid,
-    input gob_view_t           view_ask,
-    input gob_slot_t           slot_s12,
+    input logic                      view_valid,
+    input logic       [         1:0] view_side_mask,
+    input logic       [  BOOK_W-1:0] view_book,
+    input logic       [LOCATE_W-1:0] view_locate,
+    input gob_state_e                view_state,
+    input logic       [   SEQ_W-1:0] view_seq,
+    input logic       [    TS_W-1:0] view_timestamp,
+    input gob_view_t                 view_bid,
+    input gob_view_t                 view_ask,
+    input gob_slot_t                 slot_s12,
 
     // Output backpressure
     input logic m_axis_tready,
@@ -31,24 +31,24 @@ module gob_no_loss_order_fv
   gob_view_if view_bus ();
   gob_stat_if stat_bus ();
 
-  logic                    first_q = 1'b1;
-  logic                    init_done;
-  logic                    m_axis_tvalid;
-  logic [           511:0] m_axis_tdata;
-  logic                    m_axis_tlast;
-  gob_update_t             beat;
+  logic                                first_q = 1'b1;
+  logic                                init_done;
+  logic                                m_axis_tvalid;
+  logic        [     511:0]            m_axis_tdata;
+  logic                                m_axis_tlast;
+  gob_update_t                         beat;
 
-  logic [    BOOK_W-1:0]   watch_book_q;
-  logic                    watch_write;
-  logic                    watch_beat;
-  logic [     SEQ_W-1:0]   version_q;
-  logic [1:0][SEQ_W-1:0]   latest_q;
-  logic [1:0][SEQ_W-1:0]   published_q;
-  logic [1:0]              armed_q;
-  logic [1:0][SEQ_W-1:0]   target_q;
-  logic [1:0][     7:0]    waited_q;
-  logic                    held_valid_q;
-  logic [           511:0] held_data_q;
+  logic        [BOOK_W-1:0]            watch_book_q;
+  logic                                watch_write;
+  logic                                watch_beat;
+  logic        [ SEQ_W-1:0]            version_q;
+  logic        [       1:0][SEQ_W-1:0] latest_q;
+  logic        [       1:0][SEQ_W-1:0] published_q;
+  logic        [       1:0]            armed_q;
+  logic        [       1:0][SEQ_W-1:0] target_q;
+  logic        [       1:0][      7:0] waited_q;
+  logic                                held_valid_q;
+  logic        [     511:0]            held_data_q;
 
   // Start in reset
   always_ff @(posedge clk) begin

@@ -3,12 +3,12 @@
 module tb_conflate;
   import gob_pkg::*;
 
-  localparam int unsigned SIDES         = 2 * NUM_BOOKS;
-  localparam int unsigned HOLD_CYCLES   = 10000;
-  localparam int unsigned WATCHDOG      = 400000;
+  localparam int unsigned SIDES = 2 * NUM_BOOKS;
+  localparam int unsigned HOLD_CYCLES = 10000;
+  localparam int unsigned WATCHDOG = 400000;
 
   // Older views that may still leave after a hold, only the beat already on the output
-  localparam int unsigned EARLY_BEATS   = 1;
+  localparam int unsigned EARLY_BEATS = 1;
 
   // Every dirty side, plus those older views
   localparam int unsigned PUBLISH_BOUND = 2 * NUM_BOOKS + 6;
@@ -35,36 +35,36 @@ module tb_conflate;
   gob_stat_if stat_bus ();
 
   gob_conflate u_dut (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .book          (book_bus.reader),
-    .view          (view_bus.conflate),
-    .stat          (stat_bus.conflate),
-    .m_axis_tvalid (m_axis_tvalid),
-    .m_axis_tready (m_axis_tready),
-    .m_axis_tdata  (m_axis_tdata),
-    .m_axis_tlast  (m_axis_tlast),
-    .init_done     (init_done)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .book         (book_bus.reader),
+      .view         (view_bus.conflate),
+      .stat         (stat_bus.conflate),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tlast (m_axis_tlast),
+      .init_done    (init_done)
   );
 
   // Reference model state
-  expect_t     written [bit [32:0]];
-  int unsigned latest_seq [SIDES];
-  int unsigned last_sent [SIDES];
-  int unsigned write_cycle [bit [32:0]];
-  int unsigned pending_seq [SIDES][$];
-  int unsigned pending_sent [SIDES][$];
-  int unsigned beats_after [SIDES];
+  expect_t                 written        [bit     [32:0]];
+  int unsigned             latest_seq     [SIDES];
+  int unsigned             last_sent      [SIDES];
+  int unsigned             write_cycle    [bit     [32:0]];
+  int unsigned             pending_seq    [SIDES]          [$];
+  int unsigned             pending_sent   [SIDES]          [$];
+  int unsigned             beats_after    [SIDES];
 
   // Gap model: a flag per side at the start of this cycle and of the one before, and the
   // number of gaps before each of those cycles
-  bit [SIDES-1:0] gap_flags;
-  bit [SIDES-1:0] gap_flags_prev;
-  int unsigned    gaps_seen;
-  int unsigned    gaps_seen_prev;
-  int unsigned    out_gap_count;
-  int unsigned    gap_errors;
-  int unsigned    last_gap_cycle;
+  bit          [SIDES-1:0] gap_flags;
+  bit          [SIDES-1:0] gap_flags_prev;
+  int unsigned             gaps_seen;
+  int unsigned             gaps_seen_prev;
+  int unsigned             out_gap_count;
+  int unsigned             gap_errors;
+  int unsigned             last_gap_cycle;
 
   // Beats taken, for the directed gap cases
   typedef struct {
@@ -73,7 +73,7 @@ module tb_conflate;
     bit          gap;
     int unsigned cycle;
   } taken_t;
-  taken_t         taken_log [$];
+  taken_t      taken_log        [$];
   int unsigned next_seq;
   int unsigned cycle;
   int unsigned beats;
@@ -114,7 +114,7 @@ module tb_conflate;
   function automatic gob_view_t random_view();
     logic [VIEW_W-1:0] bits;
     for (int unsigned chunk = 0; chunk < VIEW_W; chunk += 32) begin
-      bits[chunk +: 32] = $urandom;
+      bits[chunk+:32] = $urandom;
     end
     return gob_view_t'(bits);
   endfunction
@@ -136,7 +136,7 @@ module tb_conflate;
     book_bus.price_ok  = 1'b0;
     book_bus.base      = '0;
     m_axis_tready      = 1'b1;
-    rst_n            = 1'b0;
+    rst_n              = 1'b0;
     written.delete();
     write_cycle.delete();
     for (int unsigned key = 0; key < SIDES; key++) begin
@@ -146,11 +146,11 @@ module tb_conflate;
       pending_seq[key].delete();
       pending_sent[key].delete();
     end
-    gap_flags        = '0;
-    gap_flags_prev   = '0;
-    gaps_seen        = 0;
-    gaps_seen_prev   = 0;
-    out_gap_count    = 0;
+    gap_flags      = '0;
+    gap_flags_prev = '0;
+    gaps_seen      = 0;
+    gaps_seen_prev = 0;
+    out_gap_count  = 0;
     taken_log.delete();
     beats            = 0;
     direct_pulses    = 0;
@@ -209,15 +209,15 @@ module tb_conflate;
         if (view_bus.side_mask[side]) begin
           expect_t entry;
           int unsigned key;
-          key                = side_key(view_bus.book, side);
-          entry.book         = view_bus.book;
-          entry.locate       = view_bus.locate;
-          entry.state        = view_bus.state;
-          entry.timestamp    = view_bus.timestamp;
-          entry.view         = view_bus.view[side];
+          key                                   = side_key(view_bus.book, side);
+          entry.book                            = view_bus.book;
+          entry.locate                          = view_bus.locate;
+          entry.state                           = view_bus.state;
+          entry.timestamp                       = view_bus.timestamp;
+          entry.view                            = view_bus.view[side];
           written[{view_bus.seq, 1'(side)}]     = entry;
           write_cycle[{view_bus.seq, 1'(side)}] = cycle;
-          latest_seq[key] = view_bus.seq;
+          latest_seq[key]                       = view_bus.seq;
           pending_seq[key].push_back(view_bus.seq);
           pending_sent[key].push_back(beats);
         end
@@ -242,18 +242,24 @@ module tb_conflate;
       // A new beat was formatted in the cycle before, and carries its side's flag as it stood
       // then, with the gap count of that cycle
       if (new_beat) begin
-        key      = side_key(beat.book, beat.side);
-        want_gap = gap_flags_prev[key];
+        key           = side_key(beat.book, beat.side);
+        want_gap      = gap_flags_prev[key];
         out_gap_count = gaps_seen_prev;
         if (beat.gap != want_gap) begin
           gap_errors++;
-          fail($sformatf("book %0d side %0d gap %0d, expected %0d", beat.book, beat.side,
-                         beat.gap, want_gap));
+          fail($sformatf(
+               "book %0d side %0d gap %0d, expected %0d", beat.book, beat.side, beat.gap, want_gap
+               ));
         end
         if (check_latency && written.exists({beat.seq, beat.side})) begin
           if (cycle - write_cycle[{beat.seq, beat.side}] > latency_limit) begin
-            fail($sformatf("book %0d side %0d seq %0d took %0d cycles from S12", beat.book,
-                           beat.side, beat.seq, cycle - write_cycle[{beat.seq, beat.side}]));
+            fail($sformatf(
+                 "book %0d side %0d seq %0d took %0d cycles from S12",
+                 beat.book,
+                 beat.side,
+                 beat.seq,
+                 cycle - write_cycle[{beat.seq, beat.side}]
+                 ));
           end
         end
       end
@@ -266,8 +272,9 @@ module tb_conflate;
       if (m_axis_tvalid && m_axis_tready) begin
         key = side_key(beat.book, beat.side);
         if (!written.exists({beat.seq, beat.side})) begin
-          fail($sformatf("beat of book %0d side %0d seq %0d was never written", beat.book,
-                         beat.side, beat.seq));
+          fail($sformatf(
+               "beat of book %0d side %0d seq %0d was never written", beat.book, beat.side, beat.seq
+               ));
         end else begin
           entry = written[{beat.seq, beat.side}];
           if (entry.book != beat.book[BOOK_W-1:0] || entry.locate != beat.locate
@@ -275,13 +282,22 @@ module tb_conflate;
               || entry.view.nlevels != beat.nlevels || entry.view.best_price != beat.best_price
               || entry.view.best_qty != beat.best_qty
               || entry.view.best_count != beat.best_count || entry.view.depth != beat.depth) begin
-            fail($sformatf("beat of book %0d side %0d seq %0d differs from its view", beat.book,
-                           beat.side, beat.seq));
+            fail($sformatf(
+                 "beat of book %0d side %0d seq %0d differs from its view",
+                 beat.book,
+                 beat.side,
+                 beat.seq
+                 ));
           end
         end
         if (beat.seq <= last_sent[key]) begin
-          fail($sformatf("book %0d side %0d sent seq %0d after %0d", beat.book, beat.side,
-                         beat.seq, last_sent[key]));
+          fail($sformatf(
+               "book %0d side %0d sent seq %0d after %0d",
+               beat.book,
+               beat.side,
+               beat.seq,
+               last_sent[key]
+               ));
         end
         if (beat.msg_seq != beats) begin
           fail($sformatf("msg_seq %0d, expected %0d", beat.msg_seq, beats));
@@ -301,9 +317,14 @@ module tb_conflate;
             worst_delay = beats + 1 - pending_sent[key][0];
           end
           if (beats + 1 - pending_sent[key][0] > PUBLISH_BOUND) begin
-            fail($sformatf("book %0d side %0d seq %0d published after %0d beats, bound %0d",
-                           beat.book, beat.side, pending_seq[key][0],
-                           beats + 1 - pending_sent[key][0], PUBLISH_BOUND));
+            fail($sformatf(
+                 "book %0d side %0d seq %0d published after %0d beats, bound %0d",
+                 beat.book,
+                 beat.side,
+                 pending_seq[key][0],
+                 beats + 1 - pending_sent[key][0],
+                 PUBLISH_BOUND
+                 ));
           end
           void'(pending_seq[key].pop_front());
           void'(pending_sent[key].pop_front());
@@ -336,8 +357,8 @@ module tb_conflate;
   // Counter pulses
   always @(posedge clk) begin
     if (rst_n) begin
-      sent_pulses      += 32'(stat_bus.upd_sent);
-      direct_pulses    += 32'(stat_bus.upd_direct);
+      sent_pulses += 32'(stat_bus.upd_sent);
+      direct_pulses += 32'(stat_bus.upd_direct);
       conflated_pulses += 32'(stat_bus.upd_conflated);
     end
   end
@@ -370,8 +391,14 @@ module tb_conflate;
     end
     for (int unsigned key = 0; key < SIDES; key++) begin
       if (last_sent[key] != latest_seq[key]) begin
-        fail($sformatf("%s: book %0d side %0d last sent seq %0d, latest %0d", label, key / 2,
-                       key % 2, last_sent[key], latest_seq[key]));
+        fail($sformatf(
+             "%s: book %0d side %0d last sent seq %0d, latest %0d",
+             label,
+             key / 2,
+             key % 2,
+             last_sent[key],
+             latest_seq[key]
+             ));
       end
       if (pending_seq[key].size() != 0) begin
         fail($sformatf("%s: book %0d side %0d has unsent writes", label, key / 2, key % 2));
@@ -394,8 +421,8 @@ module tb_conflate;
     for (int unsigned step = 0; step < HOLD_CYCLES; step++) begin
       logic [1:0] mask;
       mask = ($urandom_range(9) == 0) ? 2'b11 : ($urandom_range(1) ? 2'b10 : 2'b01);
-      drive($urandom_range(3) != 0, $urandom_range(NUM_BOOKS - 1), mask,
-            $urandom_range(15) == 0, 1'b1);
+      drive($urandom_range(3) != 0, $urandom_range(NUM_BOOKS - 1), mask, $urandom_range(15) == 0,
+            1'b1);
       @(negedge clk);
       if (step % 2500 == 0) begin
         $display("hold: cycle %0d of the hold, %0d beats so far", step, beats);
@@ -421,8 +448,8 @@ module tb_conflate;
       end
     end
     if (extra > EARLY_BEATS) begin
-      fail($sformatf("hold: %0d sides sent more than once beyond the %0d early beats", extra,
-                     EARLY_BEATS));
+      fail($sformatf(
+           "hold: %0d sides sent more than once beyond the %0d early beats", extra, EARLY_BEATS));
     end
     $display("hold: %0d dirty sides, %0d beats, %0d early beats", changed, beats, extra);
   endtask
@@ -471,29 +498,36 @@ module tb_conflate;
       // Before the pop the change conflates, and from the pop until A's beat is formatted it
       // replaces the view on its way out. A change from the format cycle on goes out again.
       a_beats = beats_after[side_key(watch_book, 0)];
-      $display("pop_change run %0d: change at pop %0d, format at pop %0d, %0d beats of A",
-               run, int'(change_cycle) - int'(pop_cycle), int'(format_cycle) - int'(pop_cycle),
-               a_beats);
+      $display("pop_change run %0d: change at pop %0d, format at pop %0d, %0d beats of A", run,
+               int'(change_cycle) - int'(pop_cycle), int'(format_cycle) - int'(pop_cycle), a_beats);
       if (!pop_seen || !format_seen) begin
         fail("book A was never popped or formatted");
       end else if (change_cycle < format_cycle) begin
         if (conflated_pulses != 1 || a_beats != 1) begin
-          fail($sformatf("change %0d cycles from the pop: %0d conflated, %0d beats of A",
-                         int'(change_cycle) - int'(pop_cycle), conflated_pulses, a_beats));
+          fail($sformatf(
+               "change %0d cycles from the pop: %0d conflated, %0d beats of A",
+               int'(change_cycle) - int'(pop_cycle),
+               conflated_pulses,
+               a_beats
+               ));
         end
         replaced++;
       end else begin
         if (conflated_pulses != 0 || a_beats != 2) begin
-          fail($sformatf("change %0d cycles from the pop: %0d conflated, %0d beats of A",
-                         int'(change_cycle) - int'(pop_cycle), conflated_pulses, a_beats));
+          fail($sformatf(
+               "change %0d cycles from the pop: %0d conflated, %0d beats of A",
+               int'(change_cycle) - int'(pop_cycle),
+               conflated_pulses,
+               a_beats
+               ));
         end
       end
       if (pop_seen && change_cycle == pop_cycle) begin
         met++;
       end
       if (last_sent[side_key(watch_book, 0)] != seq_second) begin
-        fail($sformatf("book A ended on seq %0d, not %0d", last_sent[side_key(watch_book, 0)],
-                       seq_second));
+        fail($sformatf(
+             "book A ended on seq %0d, not %0d", last_sent[side_key(watch_book, 0)], seq_second));
       end
     end
     if (met == 0) begin
@@ -510,8 +544,8 @@ module tb_conflate;
     check_latency = 1'b1;
     latency_limit = 2;
     for (int unsigned step = 0; step < 3000; step++) begin
-      drive(1'b1, $urandom_range(NUM_BOOKS - 1), $urandom_range(1) ? 2'b10 : 2'b01,
-            $urandom_range(7) == 0, 1'b1);
+      drive(1'b1, $urandom_range(NUM_BOOKS - 1), $urandom_range(1) ? 2'b10 : 2'b01, $urandom_range(7
+            ) == 0, 1'b1);
       @(negedge clk);
       if (step > 4 && !m_axis_tvalid) begin
         fail("output idle under one change a cycle");
@@ -529,8 +563,7 @@ module tb_conflate;
       if (step % 8 == 7) begin
         idle_cycle();
       end else begin
-        drive(1'b1, $urandom_range(NUM_BOOKS - 1), (step % 8 == 0) ? 2'b11 : 2'b01, 1'b0,
-              1'b1);
+        drive(1'b1, $urandom_range(NUM_BOOKS - 1), (step % 8 == 0) ? 2'b11 : 2'b01, 1'b0, 1'b1);
         @(negedge clk);
       end
     end
@@ -549,9 +582,11 @@ module tb_conflate;
     duty = 100;
     for (int unsigned step = 0; step < 60000; step++) begin
       int unsigned book;
-      logic [1:0]  mask;
+      logic [1:0] mask;
       if (step % 3000 == 0) begin
-        case ($urandom_range(4))
+        case ($urandom_range(
+            4
+        ))
           0: duty = 100;
           1: duty = 90;
           2: duty = 50;
@@ -572,8 +607,7 @@ module tb_conflate;
 
       book = ($urandom_range(1) == 0) ? $urandom_range(7) : $urandom_range(NUM_BOOKS - 1);
       mask = ($urandom_range(9) == 0) ? 2'b11 : ($urandom_range(1) ? 2'b10 : 2'b01);
-      drive($urandom_range(9) < 7, book, mask, $urandom_range(15) == 0,
-            $urandom_range(9) != 0);
+      drive($urandom_range(9) < 7, book, mask, $urandom_range(15) == 0, $urandom_range(9) != 0);
       @(negedge clk);
     end
     drive(1'b0, 0, 2'b00, 1'b0, 1'b0);
@@ -585,7 +619,7 @@ module tb_conflate;
 
   // Hold over more dirty books than the FIFO head holds, then count the beats exactly
   task automatic test_many_books();
-    int unsigned sizes [5];
+    int unsigned sizes[5];
     sizes = '{4, 40, 41, 48, NUM_BOOKS - 1};
     $display("many_books: one side of many books under a hold");
     foreach (sizes[run]) begin
@@ -612,8 +646,8 @@ module tb_conflate;
       quiesce($sformatf("many_books %0d", books));
       expected = books + 1;
       if (beats != expected) begin
-        fail($sformatf("many_books: %0d books changed, %0d beats, expected %0d", books + 1,
-                       beats, expected));
+        fail($sformatf(
+             "many_books: %0d books changed, %0d beats, expected %0d", books + 1, beats, expected));
       end
     end
 
@@ -728,8 +762,11 @@ module tb_conflate;
     repeat (4) idle_cycle();
     quiesce("gap same cycle");
     if (!last_gap(book, 1'b0, when) || when != last_gap_cycle) begin
-      fail($sformatf("gap: the flagged update was taken at cycle %0d, the gap came at %0d", when,
-                     last_gap_cycle));
+      fail($sformatf(
+           "gap: the flagged update was taken at cycle %0d, the gap came at %0d",
+           when,
+           last_gap_cycle
+           ));
     end
     publish_bid(book);
     expect_gap("update after a set met a clear", book, 1'b1);

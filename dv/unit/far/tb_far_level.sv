@@ -348,8 +348,8 @@ module tb_far_level;
     int offset;
     allow_full = 1'b1;
     while (refusals == 0 && added < limit) begin
-      book = added % BOOKS_USED;
-      side = (added / BOOKS_USED) % 2;
+      book   = added % BOOKS_USED;
+      side   = (added / BOOKS_USED) % 2;
       offset = WIN_TICKS + added / (2 * BOOKS_USED);
       step(level_slot(book, side, offset, 1'b1, $urandom_range(1, 900)));
       added++;
@@ -361,8 +361,8 @@ module tb_far_level;
       return;
     end
     first_refusals = refusals;
-    book   = int'(refused_key >> 15);
-    side   = refused_key[14];
+    book = int'(refused_key >> 15);
+    side = refused_key[14];
     offset = int'(refused_key[13:0]);
     step(level_slot(book, side, offset, 1'b1, 10));
     step(level_slot(book, side, offset, 1'b1, 20));

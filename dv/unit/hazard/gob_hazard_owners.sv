@@ -52,8 +52,8 @@ module gob_hazard_owners
   // Build a random engine command
   function automatic gob_eng_cmd_t random_cmd();
     gob_eng_cmd_t cmd;
-    cmd      = gob_eng_cmd_t'({$urandom, $urandom});
-    cmd.book = claim_books[$urandom_range(3)];
+    cmd          = gob_eng_cmd_t'({$urandom, $urandom});
+    cmd.book     = claim_books[$urandom_range(3)];
     // Keep the level rows out of it, because the level store acts on these and the testbench
     // models its rows for the main slots only
     cmd.lvl_re   = 1'b0;

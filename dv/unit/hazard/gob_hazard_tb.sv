@@ -549,8 +549,8 @@ module gob_hazard_tb;
       if (dut.evt !== held_clear) begin
         fail($sformatf("slot %p issued while CLEAR %p waits", dut.evt, held_clear));
       end else if (hold_pick < 0 || int'(dut.park_queue) != hold_pick) begin
-        fail($sformatf("waiting CLEAR issued with queue %0d, lowest free %0d", dut.park_queue,
-                       hold_pick));
+        fail($sformatf(
+             "waiting CLEAR issued with queue %0d, lowest free %0d", dut.park_queue, hold_pick));
       end
       clear_held = 1'b0;
       clears_waited++;
@@ -800,7 +800,7 @@ module gob_hazard_tb;
       init_cycles = LVL_ROWS;
 
       // Check every stage, taking an engine, replay, waiting CLEAR or idle slot into the model
-      hold_pick = -1;
+      hold_pick   = -1;
       if (predicted) begin
         check_slot(1, pipe.s[1], model[1]);
         if (model[1].kind == SLOT_EVENT) last_replay = 1'b0;

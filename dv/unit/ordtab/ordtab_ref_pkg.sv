@@ -6,22 +6,22 @@ package ordtab_ref_pkg;
   typedef bit [72:0] ref_key_t;
 
   typedef struct {
-    bit              side;
-    int              price;
-    int unsigned     qty;
+    bit          side;
+    int          price;
+    int unsigned qty;
   } ref_order_t;
 
   // Expected outcome of one slot
   typedef struct {
-    gob_exc_e        exc;
-    bit              lvl_valid;
-    bit              side;
+    gob_exc_e          exc;
+    bit                lvl_valid;
+    bit                side;
     bit [OFFSET_W-1:0] offset;
-    bit              lvl_add;
-    int unsigned     lvl_qty;
-    bit              lvl_cnt;
-    bit              repl_ok;
-    bit              full_ok;
+    bit                lvl_add;
+    int unsigned       lvl_qty;
+    bit                lvl_cnt;
+    bit                repl_ok;
+    bit                full_ok;
   } ref_result_t;
 
   class ordtab_ref;
@@ -61,7 +61,7 @@ package ordtab_ref_pkg;
     endfunction
 
     function void insert(ref_key_t key, ref_order_t order);
-      orders[key] = order;
+      orders[key]  = order;
       key_pos[key] = keys.size();
       keys.push_back(key);
     endfunction
@@ -69,8 +69,8 @@ package ordtab_ref_pkg;
     function void remove(ref_key_t key);
       int       pos;
       ref_key_t last;
-      pos  = key_pos[key];
-      last = keys[keys.size() - 1];
+      pos = key_pos[key];
+      last = keys[keys.size()-1];
       keys[pos] = last;
       key_pos[last] = pos;
       void'(keys.pop_back());
@@ -88,13 +88,13 @@ package ordtab_ref_pkg;
 
     // Apply one slot of an order event
     function ref_result_t apply(bit replace_add, int unsigned book, gob_event_t evt, int base);
-      ref_result_t       res;
-      ref_key_t          key;
-      bit                live;
-      bit [OFFSET_W-1:0] new_offset;
-      bit [OFFSET_W-1:0] old_offset;
-      bit                price_ok;
-      ref_order_t        order;
+      ref_result_t                res;
+      ref_key_t                   key;
+      bit                         live;
+      bit          [OFFSET_W-1:0] new_offset;
+      bit          [OFFSET_W-1:0] old_offset;
+      bit                         price_ok;
+      ref_order_t                 order;
 
       res      = '{exc: EXC_NONE, default: 0};
       key      = key_of(book, evt.order_id);
@@ -164,14 +164,14 @@ package ordtab_ref_pkg;
           else if (evt.qty == 0) res.exc = EXC_QTY_MISMATCH;
           else if (!price_ok) res.exc = EXC_PRICE_RANGE;
           else begin
-            res.lvl_valid  = 1;
-            res.side       = order.side;
-            res.offset     = old_offset;
-            res.lvl_qty    = order.qty;
-            res.lvl_cnt    = 1;
-            res.repl_ok    = 1;
-            last_repl_ok   = 1;
-            last_repl_side = order.side;
+            res.lvl_valid     = 1;
+            res.side          = order.side;
+            res.offset        = old_offset;
+            res.lvl_qty       = order.qty;
+            res.lvl_cnt       = 1;
+            res.repl_ok       = 1;
+            last_repl_ok      = 1;
+            last_repl_side    = order.side;
             orders[key].price = int'(evt.price);
             orders[key].qty   = evt.qty;
           end

@@ -17,9 +17,9 @@ module tb_ordtab;
   localparam int unsigned PASS_LIMIT = 6 * ORD_ROWS + 4 * STASH_ENTRIES + 256;
 
   // ID choice of a fill
-  localparam int unsigned ID_RANDOM     = 0;
+  localparam int unsigned ID_RANDOM = 0;
   localparam int unsigned ID_SEQUENTIAL = 1;
-  localparam int unsigned ID_SHARED     = 2;
+  localparam int unsigned ID_SHARED = 2;
 
   // Books that share order ID 1 in the shared-ID case
   localparam int unsigned SHARED_BOOKS = 41;
@@ -40,76 +40,76 @@ module tb_ordtab;
   gob_stat_if stat_bus ();
 
   gob_ordtab u_dut (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .pipe      (pipe.unit),
-    .book      (book_bus.reader),
-    .bookst    (bookst_bus.ordtab),
-    .ord       (ord_bus.ordtab),
-    .stat      (stat_bus.ordtab),
-    .init_done (init_done)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .pipe     (pipe.unit),
+      .book     (book_bus.reader),
+      .bookst   (bookst_bus.ordtab),
+      .ord      (ord_bus.ordtab),
+      .stat     (stat_bus.ordtab),
+      .init_done(init_done)
   );
 
-  ordtab_ref model;
+  ordtab_ref                     model;
 
-  gob_slot_t   issue_q;
-  gob_slot_t   stage_q [2:STAGES];
-  stim_t       stim_q [$];
-  bit          repl_pending;
-  gob_event_t  repl_evt;
-  int unsigned cycle;
-  int unsigned errors;
-  int unsigned slots_checked;
-  int unsigned full_rejects;
-  int unsigned kicks;
-  int          first_full_load;
-  int          lowest_full_load;
-  int unsigned max_stash;
-  int unsigned seq_next;
-  bit          track_full_load;
-  logic [EPOCH_W-1:0] book_epoch [NUM_BOOKS];
-  longint unsigned id_next;
+  gob_slot_t                     issue_q;
+  gob_slot_t                     stage_q          [ 2:STAGES];
+  stim_t                         stim_q           [        $];
+  bit                            repl_pending;
+  gob_event_t                    repl_evt;
+  int unsigned                   cycle;
+  int unsigned                   errors;
+  int unsigned                   slots_checked;
+  int unsigned                   full_rejects;
+  int unsigned                   kicks;
+  int                            first_full_load;
+  int                            lowest_full_load;
+  int unsigned                   max_stash;
+  int unsigned                   seq_next;
+  bit                            track_full_load;
+  logic            [EPOCH_W-1:0] book_epoch       [NUM_BOOKS];
+  longint unsigned               id_next;
 
   // Next per-book order ID of the shared-ID fill, so that every ID is live in many books
-  longint unsigned book_next_id [NUM_BOOKS];
+  longint unsigned               book_next_id     [NUM_BOOKS];
 
   // Kicks seen on the table and stash writes, the kicks the counter showed, sweep passes and
   // stale entries dropped by the engine
-  int unsigned kicks_seen;
-  int unsigned kicks_last_cycle;
-  int unsigned kick_mismatches;
-  int unsigned sweep_passes;
-  int unsigned engine_drops;
-  int unsigned pass_start;
-  bit          pass_held;
-  int unsigned longest_pass;
+  int unsigned                   kicks_seen;
+  int unsigned                   kicks_last_cycle;
+  int unsigned                   kick_mismatches;
+  int unsigned                   sweep_passes;
+  int unsigned                   engine_drops;
+  int unsigned                   pass_start;
+  bit                            pass_held;
+  int unsigned                   longest_pass;
 
   // Stale entries found by a scan of the banks and the stash
-  event        scan_request;
-  int unsigned stale_in_bank [ORD_BANKS];
+  event                          scan_request;
+  int unsigned                   stale_in_bank    [ORD_BANKS];
 
   // Placement of ADDs and moves, checked against the banks as the testbench reads them. A slot
   // written in the last RECENT_CYCLES cycles may be neither taken nor displaced by an ADD.
   localparam int unsigned RECENT_CYCLES = 4;
-  logic [ORD_ROW_AW-1:0] add_rows [ORD_BANKS];
-  gob_ord_entry_t        add_old [ORD_BANKS][ORD_WAYS];
-  gob_ord_entry_t        write_lane [ORD_BANKS];
-  logic [ORD_ROW_AW-1:0] write_rows [ORD_BANKS];
-  longint                write_cycle [ORD_BANKS][ORD_ROWS][ORD_WAYS];
-  longint                place_cycle;
-  int unsigned           adds_free;
-  int unsigned           adds_kicked;
-  int unsigned           adds_stashed;
-  int unsigned           full_checked;
-  int unsigned           place_errors;
-  int unsigned           find_scans;
-  int unsigned           engine_moves;
-  event                  find_request;
-  gob_ord_entry_t        live_in_bank [ORD_BANKS][$];
+  logic           [ORD_ROW_AW-1:0] add_rows     [ORD_BANKS];
+  gob_ord_entry_t                  add_old      [ORD_BANKS]    [ORD_WAYS];
+  gob_ord_entry_t                  write_lane   [ORD_BANKS];
+  logic           [ORD_ROW_AW-1:0] write_rows   [ORD_BANKS];
+  longint                          write_cycle  [ORD_BANKS]    [ORD_ROWS] [ORD_WAYS];
+  longint                          place_cycle;
+  int unsigned                     adds_free;
+  int unsigned                     adds_kicked;
+  int unsigned                     adds_stashed;
+  int unsigned                     full_checked;
+  int unsigned                     place_errors;
+  int unsigned                     find_scans;
+  int unsigned                     engine_moves;
+  event                            find_request;
+  gob_ord_entry_t                  live_in_bank [ORD_BANKS]    [       $];
 
   // Each book has its own locate, drawn at random below the untracked ones
-  logic [LOCATE_W-1:0] book_locate [NUM_BOOKS];
-  int unsigned         locate_book [int unsigned];
+  logic           [  LOCATE_W-1:0] book_locate  [NUM_BOOKS];
+  int unsigned                     locate_book  [int unsigned];
 
   // Clock
   initial begin
@@ -132,7 +132,9 @@ module tb_ordtab;
       int unsigned locate;
       do begin
         locate = $urandom_range(UNTRACKED_BASE - 1);
-      end while (locate_book.exists(locate));
+      end while (locate_book.exists(
+          locate
+      ));
       book_locate[book]   = LOCATE_W'(locate);
       locate_book[locate] = book;
     end
@@ -174,7 +176,7 @@ module tb_ordtab;
     book_bus.offset   = offset;
   end
 
-  assign bookst_bus.epoch_s3          = book_epoch[book_bus.book];
+  assign bookst_bus.epoch_s3 = book_epoch[book_bus.book];
   for (genvar lookup = 0; lookup < ORD_SWEEP_LOOKUPS; lookup++) begin : g_sweep_epoch
     assign bookst_bus.sweep_epoch[lookup] = book_epoch[bookst_bus.sweep_book[lookup]];
   end
@@ -190,9 +192,9 @@ module tb_ordtab;
       gob_slot_t next;
       next = '0;
       if (repl_pending) begin
-        next.valid   = 1'b1;
-        next.kind    = SLOT_REPLACE_ADD;
-        next.evt     = repl_evt;
+        next.valid = 1'b1;
+        next.kind  = SLOT_REPLACE_ADD;
+        next.evt   = repl_evt;
         repl_pending <= 1'b0;
       end else if (init_done && (stim_q.size() > 0)) begin
         stim_t stim;
@@ -220,10 +222,10 @@ module tb_ordtab;
     end else begin
       gob_slot_t s4;
       gob_slot_t s6;
-      s4         = stage_q[3];
-      s4.tracked = book_bus.tracked;
-      s4.book    = book_bus.book;
-      s4.epoch   = bookst_bus.epoch_s3;
+      s4           = stage_q[3];
+      s4.tracked   = book_bus.tracked;
+      s4.book      = book_bus.book;
+      s4.epoch     = bookst_bus.epoch_s3;
       s6           = stage_q[5];
       s6.exc       = ord_bus.exc;
       s6.ord_hit   = ord_bus.ord_hit;
@@ -311,7 +313,7 @@ module tb_ordtab;
 
   // Count kicks independently: a write that replaces a valid bank entry while that same entry
   // is written into the stash in the same cycle
-  gob_ord_entry_t bank_old [ORD_BANKS][ORD_WAYS];
+  gob_ord_entry_t bank_old[ORD_BANKS][ORD_WAYS];
 
   for (genvar b = 0; b < ORD_BANKS; b++) begin : g_peek
     always_comb begin
@@ -327,7 +329,7 @@ module tb_ordtab;
       for (int row = 0; row < ORD_ROWS; row++) begin
         for (int way = 0; way < ORD_WAYS; way++) begin
           gob_ord_entry_t entry;
-          entry = u_dut.g_bank[b].u_ram.g_flops.mem[row][way*ORD_ENTRY_W +: ORD_ENTRY_W];
+          entry = u_dut.g_bank[b].u_ram.g_flops.mem[row][way*ORD_ENTRY_W+:ORD_ENTRY_W];
           if (entry.valid && (entry.epoch != book_epoch[entry.book[BOOK_W-1:0]])) begin
             stale_in_bank[b]++;
           end
@@ -344,7 +346,7 @@ module tb_ordtab;
         gob_ord_entry_t old_entry;
         gob_ord_entry_t new_entry;
         old_entry = bank_old[b][way];
-        new_entry = u_dut.bank_wdata[b][way*ORD_ENTRY_W +: ORD_ENTRY_W];
+        new_entry = u_dut.bank_wdata[b][way*ORD_ENTRY_W+:ORD_ENTRY_W];
         if (u_dut.bank_we[b] && u_dut.bank_wmask[b][way] && old_entry.valid
             && (new_entry != old_entry)) begin
           if (u_dut.main_stash_we && (u_dut.main_stash_entry == old_entry)) begin
@@ -383,19 +385,19 @@ module tb_ordtab;
   // the order-table hash, so the candidate rows come from the hash module itself.
   for (genvar b = 0; b < ORD_BANKS; b++) begin : g_place
     gob_ordtab_hash #(
-      .BANK(b)
+        .BANK(b)
     ) u_add_hash (
-      .locate   (stage_q[5].evt.locate),
-      .order_id (stage_q[5].evt.order_id),
-      .row      (add_rows[b])
+        .locate  (stage_q[5].evt.locate),
+        .order_id(stage_q[5].evt.order_id),
+        .row     (add_rows[b])
     );
 
     gob_ordtab_hash #(
-      .BANK(b)
+        .BANK(b)
     ) u_write_hash (
-      .locate   (book_locate[write_lane[b].book[BOOK_W-1:0]]),
-      .order_id (write_lane[b].order_id),
-      .row      (write_rows[b])
+        .locate  (book_locate[write_lane[b].book[BOOK_W-1:0]]),
+        .order_id(write_lane[b].order_id),
+        .row     (write_rows[b])
     );
 
     always_comb begin
@@ -404,7 +406,7 @@ module tb_ordtab;
         add_old[b][way] = u_dut.g_bank[b].u_ram.g_flops.mem[add_rows[b]]
                           [way*ORD_ENTRY_W +: ORD_ENTRY_W];
         if (u_dut.bank_wmask[b][way]) begin
-          write_lane[b] = u_dut.bank_wdata[b][way*ORD_ENTRY_W +: ORD_ENTRY_W];
+          write_lane[b] = u_dut.bank_wdata[b][way*ORD_ENTRY_W+:ORD_ENTRY_W];
         end
       end
     end
@@ -415,7 +417,7 @@ module tb_ordtab;
       for (int row = 0; row < ORD_ROWS; row++) begin
         for (int way = 0; way < ORD_WAYS; way++) begin
           gob_ord_entry_t entry;
-          entry = u_dut.g_bank[b].u_ram.g_flops.mem[row][way*ORD_ENTRY_W +: ORD_ENTRY_W];
+          entry = u_dut.g_bank[b].u_ram.g_flops.mem[row][way*ORD_ENTRY_W+:ORD_ENTRY_W];
           if (entry_live(entry)) begin
             live_in_bank[b].push_back(entry);
           end
@@ -454,8 +456,8 @@ module tb_ordtab;
   task automatic check_add();
     gob_slot_t      s;
     gob_ord_entry_t added;
-    bit             free_slot [ORD_BANKS][ORD_WAYS];
-    bit             recent [ORD_BANKS][ORD_WAYS];
+    bit             free_slot   [ORD_BANKS][ORD_WAYS];
+    bit             recent      [ORD_BANKS][ORD_WAYS];
     int             claimable;
     int             placed_bank;
     int             placed_way;
@@ -490,9 +492,12 @@ module tb_ordtab;
     if (ord_bus.exc == EXC_TABLE_FULL) begin
       full_checked++;
       if (claimable >= 0) begin
-        place_fail($sformatf("TABLE_FULL while bank %0d row %0d way %0d is free",
-                             claimable / ORD_WAYS, add_rows[claimable/ORD_WAYS],
-                             claimable % ORD_WAYS), s);
+        place_fail($sformatf(
+                   "TABLE_FULL while bank %0d row %0d way %0d is free",
+                   claimable / ORD_WAYS,
+                   add_rows[claimable/ORD_WAYS],
+                   claimable % ORD_WAYS
+                   ), s);
       end
       return;
     end
@@ -522,35 +527,50 @@ module tb_ordtab;
       gob_ord_entry_t displaced;
       displaced = add_old[placed_bank][placed_way];
       if (u_dut.bank_waddr[placed_bank] != add_rows[placed_bank]) begin
-        place_fail($sformatf("ADD written to row %0d of bank %0d, its candidate row is %0d",
-                             u_dut.bank_waddr[placed_bank], placed_bank,
-                             add_rows[placed_bank]), s);
+        place_fail($sformatf(
+                   "ADD written to row %0d of bank %0d, its candidate row is %0d",
+                   u_dut.bank_waddr[placed_bank],
+                   placed_bank,
+                   add_rows[placed_bank]
+                   ), s);
       end else if (recent[placed_bank][placed_way]) begin
-        place_fail($sformatf("ADD took bank %0d row %0d way %0d, written %0d cycles before",
-                             placed_bank, add_rows[placed_bank], placed_way,
-                             place_cycle - write_cycle[placed_bank][add_rows[placed_bank]]
-                             [placed_way]), s);
+        place_fail($sformatf(
+                   "ADD took bank %0d row %0d way %0d, written %0d cycles before",
+                   placed_bank,
+                   add_rows[placed_bank],
+                   placed_way,
+                   place_cycle - write_cycle[placed_bank][add_rows[placed_bank]][placed_way]
+                   ), s);
       end else if (free_slot[placed_bank][placed_way]) begin
         adds_free++;
       end else begin
         adds_kicked++;
         kicked = 1;
         if (claimable >= 0) begin
-          place_fail($sformatf("ADD displaced an entry while bank %0d way %0d is free",
-                               claimable / ORD_WAYS, claimable % ORD_WAYS), s);
+          place_fail($sformatf(
+                     "ADD displaced an entry while bank %0d way %0d is free",
+                     claimable / ORD_WAYS,
+                     claimable % ORD_WAYS
+                     ), s);
         end
         if (!(u_dut.main_stash_we && (u_dut.main_stash_entry == displaced))) begin
-          place_fail($sformatf("stash got %s, not the displaced entry (book %0d id %h)",
-                               u_dut.main_stash_we ? "another entry" : "nothing",
-                               displaced.book, displaced.order_id), s);
+          place_fail($sformatf(
+                     "stash got %s, not the displaced entry (book %0d id %h)",
+                     u_dut.main_stash_we ? "another entry" : "nothing",
+                     displaced.book,
+                     displaced.order_id
+                     ), s);
         end
       end
     end else if (u_dut.main_stash_we && (u_dut.main_stash_entry == added)) begin
       adds_stashed++;
       if (claimable >= 0) begin
-        place_fail($sformatf("ADD went to the stash while bank %0d row %0d way %0d is free",
-                             claimable / ORD_WAYS, add_rows[claimable/ORD_WAYS],
-                             claimable % ORD_WAYS), s);
+        place_fail($sformatf(
+                   "ADD went to the stash while bank %0d row %0d way %0d is free",
+                   claimable / ORD_WAYS,
+                   add_rows[claimable/ORD_WAYS],
+                   claimable % ORD_WAYS
+                   ), s);
       end
     end else begin
       place_fail("accepted ADD written nowhere", s);
@@ -567,20 +587,34 @@ module tb_ordtab;
     for (int b = 0; b < ORD_BANKS; b++) begin
       if (u_dut.bank_we[b]) begin
         if (write_lane[b].valid && (u_dut.bank_waddr[b] != write_rows[b])) begin
-          place_fail($sformatf("book %0d id %h written to row %0d of bank %0d, not row %0d",
-                               write_lane[b].book, write_lane[b].order_id,
-                               u_dut.bank_waddr[b], b, write_rows[b]), stage_q[5]);
+          place_fail($sformatf(
+                     "book %0d id %h written to row %0d of bank %0d, not row %0d",
+                     write_lane[b].book,
+                     write_lane[b].order_id,
+                     u_dut.bank_waddr[b],
+                     b,
+                     write_rows[b]
+                     ), stage_q[5]);
         end
         for (int way = 0; way < ORD_WAYS; way++) begin
           gob_ord_entry_t old_entry;
           gob_ord_entry_t new_entry;
           old_entry = bank_old[b][way];
-          new_entry = u_dut.bank_wdata[b][way*ORD_ENTRY_W +: ORD_ENTRY_W];
-          if (u_dut.bank_wmask[b][way] && entry_live(old_entry)
-              && !same_key(old_entry, new_entry) && !moved_to_stash(old_entry)) begin
-            place_fail($sformatf("live entry book %0d id %h overwritten in bank %0d row %0d",
-                                 old_entry.book, old_entry.order_id, b, u_dut.bank_waddr[b]),
-                       stage_q[5]);
+          new_entry = u_dut.bank_wdata[b][way*ORD_ENTRY_W+:ORD_ENTRY_W];
+          if (u_dut.bank_wmask[b][way] && entry_live(
+                  old_entry
+              ) && !same_key(
+                  old_entry, new_entry
+              ) && !moved_to_stash(
+                  old_entry
+              )) begin
+            place_fail($sformatf(
+                       "live entry book %0d id %h overwritten in bank %0d row %0d",
+                       old_entry.book,
+                       old_entry.order_id,
+                       b,
+                       u_dut.bank_waddr[b]
+                       ), stage_q[5]);
           end
         end
       end
@@ -608,8 +642,13 @@ module tb_ordtab;
               && ((s.evt.order_id[15:0] == write_lane[b].order_id[15:0])
                   || (displaced.valid && (s.evt.order_id[15:0] == displaced.order_id[15:0]))))
           begin
-            place_fail($sformatf("engine moved book %0d id %h in bank %0d with a slot in S%0d",
-                                 write_lane[b].book, write_lane[b].order_id, b, n), s);
+            place_fail($sformatf(
+                       "engine moved book %0d id %h in bank %0d with a slot in S%0d",
+                       write_lane[b].book,
+                       write_lane[b].order_id,
+                       b,
+                       n
+                       ), s);
           end
         end
       end
@@ -642,18 +681,18 @@ module tb_ordtab;
   // Every live order must be held exactly once in the banks or the stash, and a lookup of each
   // must find it
   task automatic check_findable(string label);
-    int unsigned    copies [ref_key_t];
-    gob_ord_entry_t found [$];
+    int unsigned    copies  [ref_key_t];
+    gob_ord_entry_t found   [        $];
     int unsigned    missing;
     int unsigned    extra;
-    ref_key_t       keys [$];
+    ref_key_t       keys    [        $];
     drain();
     for (int idx = 0; idx < STASH_ENTRIES; idx++) begin
       if (u_dut.u_stash.view_valid[idx] && entry_live(u_dut.u_stash.view_entry[idx])) begin
         found.push_back(u_dut.u_stash.view_entry[idx]);
       end
     end
-    -> find_request;
+    ->find_request;
     @(negedge clk);
     foreach (live_in_bank[b]) begin
       found = {found, live_in_bank[b]};
@@ -665,9 +704,10 @@ module tb_ordtab;
       ref_key_t key;
       key = model.key_of(int'(found[k].book), found[k].order_id);
       copies[key] = copies.exists(key) ? copies[key] + 1 : 1;
-      if (!model.orders.exists(key) || (model.orders[key].qty != found[k].qty)
-          || (model.orders[key].side != found[k].side)
-          || (model.orders[key].price != int'(found[k].price))) begin
+      if (!model.orders.exists(
+              key
+          ) || (model.orders[key].qty != found[k].qty) || (model.orders[key].side != found[k].side)
+              || (model.orders[key].price != int'(found[k].price))) begin
         extra++;
       end
     end
@@ -957,10 +997,10 @@ module tb_ordtab;
     first_full_load  = -1;
     stalled          = 0;
     last_rejects     = full_rejects;
-    $display("[%0d] fill %s: ADD rate %0d%%, %s IDs, %0d entries", cycle, name, add_pct,
-             (id_mode == ID_SEQUENTIAL) ? "sequential"
-                                        : ((id_mode == ID_SHARED) ? "shared" : "random"),
-             ORD_ENTRIES);
+    $display(
+        "[%0d] fill %s: ADD rate %0d%%, %s IDs, %0d entries", cycle, name, add_pct,
+        (id_mode == ID_SEQUENTIAL) ? "sequential" : ((id_mode == ID_SHARED) ? "shared" : "random"),
+        ORD_ENTRIES);
     $display("  load%%  orders  stash  rejects  kicks");
     while ((model.live_count() < int'(stop)) && (stalled < 4 * ORD_ENTRIES)) begin
       ref_key_t key;
@@ -1153,7 +1193,7 @@ module tb_ordtab;
   task automatic scan_stale(string label);
     int unsigned stale;
     drain();
-    -> scan_request;
+    ->scan_request;
     @(negedge clk);
     stale = 0;
     foreach (stale_in_bank[b]) begin
@@ -1178,7 +1218,7 @@ module tb_ordtab;
   // With a full sweep pass after the eighth, none of those orders may be found again.
   task automatic epoch_wrap_test();
     int unsigned     book;
-    longint unsigned old_ids [$];
+    longint unsigned old_ids[$];
     book = 1 % NUM_BOOKS;
     $display("[%0d] epoch wrap: book %0d at epoch %0d", cycle, book, book_epoch[book]);
     random_mix(2000, 50);
@@ -1273,15 +1313,15 @@ module tb_ordtab;
     foreach (book_next_id[b]) begin
       book_next_id[b] = 1;
     end
-    max_stash       = 0;
-    first_full_load = -1;
+    max_stash        = 0;
+    first_full_load  = -1;
     lowest_full_load = -1;
-    track_full_load = 1;
+    track_full_load  = 1;
     foreach (book_epoch[b]) begin
       book_epoch[b] = '0;
     end
-    seq_next        = 0;
-    id_next         = 64'h0000_0100_0000_0000;
+    seq_next = 0;
+    id_next  = 64'h0000_0100_0000_0000;
     draw_locates();
     $display("tb_ordtab: seed %0d, %0d books, %0d entries, stash %0d", seed, NUM_BOOKS,
              ORD_ENTRIES, STASH_ENTRIES);

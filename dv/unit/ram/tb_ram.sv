@@ -4,12 +4,12 @@ module tb_ram;
 
   localparam int unsigned WATCHDOG = 200000;
 
-  logic        clk;
-  logic        rst_n;
-  logic        start;
-  logic [3:0]  done;
-  int unsigned errors [4];
-  int unsigned cycle;
+  logic              clk;
+  logic              rst_n;
+  logic              start;
+  logic        [3:0] done;
+  int unsigned       errors[4];
+  int unsigned       cycle;
 
   initial begin
     clk = 1'b0;
@@ -25,66 +25,66 @@ module tb_ram;
 
   // One port, no mask
   tb_ram_case #(
-    .NAME   ("plain"),
-    .DEPTH  (64),
-    .WIDTH  (32),
-    .LANES  (1),
-    .READ2  (1'b0)
+      .NAME ("plain"),
+      .DEPTH(64),
+      .WIDTH(32),
+      .LANES(1),
+      .READ2(1'b0)
   ) u_plain (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .start  (start),
-    .done   (done[0]),
-    .errors (errors[0])
+      .clk   (clk),
+      .rst_n (rst_n),
+      .start (start),
+      .done  (done[0]),
+      .errors(errors[0])
   );
 
   // Banked second port, four lanes
   tb_ram_case #(
-    .NAME     ("banked"),
-    .DEPTH    (64),
-    .WIDTH    (48),
-    .LANES    (4),
-    .READ2    (1'b1),
-    .SUBBANKS (4)
+      .NAME    ("banked"),
+      .DEPTH   (64),
+      .WIDTH   (48),
+      .LANES   (4),
+      .READ2   (1'b1),
+      .SUBBANKS(4)
   ) u_banked (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .start  (start),
-    .done   (done[1]),
-    .errors (errors[1])
+      .clk   (clk),
+      .rst_n (rst_n),
+      .start (start),
+      .done  (done[1]),
+      .errors(errors[1])
   );
 
   // Unbanked second port, two lanes
   tb_ram_case #(
-    .NAME     ("unbanked"),
-    .DEPTH    (40),
-    .WIDTH    (16),
-    .LANES    (2),
-    .READ2    (1'b1),
-    .SUBBANKS (1)
+      .NAME    ("unbanked"),
+      .DEPTH   (40),
+      .WIDTH   (16),
+      .LANES   (2),
+      .READ2   (1'b1),
+      .SUBBANKS(1)
   ) u_unbanked (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .start  (start),
-    .done   (done[2]),
-    .errors (errors[2])
+      .clk   (clk),
+      .rst_n (rst_n),
+      .start (start),
+      .done  (done[2]),
+      .errors(errors[2])
   );
 
   // Over 4,096 bits, so the macro build tiles it
   tb_ram_case #(
-    .NAME     ("large"),
-    .DEPTH    (256),
-    .WIDTH    (96),
-    .LANES    (4),
-    .READ2    (1'b1),
-    .SUBBANKS (2),
-    .CYCLES   (10000)
+      .NAME    ("large"),
+      .DEPTH   (256),
+      .WIDTH   (96),
+      .LANES   (4),
+      .READ2   (1'b1),
+      .SUBBANKS(2),
+      .CYCLES  (10000)
   ) u_large (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .start  (start),
-    .done   (done[3]),
-    .errors (errors[3])
+      .clk   (clk),
+      .rst_n (rst_n),
+      .start (start),
+      .done  (done[3]),
+      .errors(errors[3])
   );
 
   initial begin

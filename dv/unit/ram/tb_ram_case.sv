@@ -1,70 +1,70 @@
 // RAM wrapper case against a model
 
 module tb_ram_case #(
-  parameter string       NAME     = "ram",
-  parameter int unsigned DEPTH    = 64,
-  parameter int unsigned WIDTH    = 32,
-  parameter int unsigned LANES    = 1,
-  parameter bit          READ2    = 1'b0,
-  parameter int unsigned SUBBANKS = 1,
-  parameter int unsigned CYCLES   = 20000
+    parameter string       NAME     = "ram",
+    parameter int unsigned DEPTH    = 64,
+    parameter int unsigned WIDTH    = 32,
+    parameter int unsigned LANES    = 1,
+    parameter bit          READ2    = 1'b0,
+    parameter int unsigned SUBBANKS = 1,
+    parameter int unsigned CYCLES   = 20000
 ) (
-  input  logic        clk,
-  input  logic        rst_n,
-  input  logic        start,
-  output logic        done,
-  output int unsigned errors
+    input  logic        clk,
+    input  logic        rst_n,
+    input  logic        start,
+    output logic        done,
+    output int unsigned errors
 );
 
-  localparam int unsigned AW     = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned LANE_W = WIDTH / LANES;
-  localparam int unsigned SB_W   = (SUBBANKS > 1) ? $clog2(SUBBANKS) : 1;
+  localparam int unsigned SB_W = (SUBBANKS > 1) ? $clog2(SUBBANKS) : 1;
 
   logic             re;
-  logic [AW-1:0]    raddr;
+  logic [   AW-1:0] raddr;
   logic [WIDTH-1:0] rdata;
   logic             re2;
-  logic [AW-1:0]    raddr2;
+  logic [   AW-1:0] raddr2;
   logic             gnt2;
   logic [WIDTH-1:0] rdata2;
   logic             we;
-  logic [AW-1:0]    waddr;
+  logic [   AW-1:0] waddr;
   logic [WIDTH-1:0] wdata;
   logic [LANES-1:0] wmask;
 
   gob_ram_1r1w #(
-    .DEPTH    (DEPTH),
-    .WIDTH    (WIDTH),
-    .LANES    (LANES),
-    .READ2    (READ2),
-    .SUBBANKS (SUBBANKS)
+      .DEPTH   (DEPTH),
+      .WIDTH   (WIDTH),
+      .LANES   (LANES),
+      .READ2   (READ2),
+      .SUBBANKS(SUBBANKS)
   ) u_dut (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .re     (re),
-    .raddr  (raddr),
-    .rdata  (rdata),
-    .re2    (re2),
-    .raddr2 (raddr2),
-    .gnt2   (gnt2),
-    .rdata2 (rdata2),
-    .we     (we),
-    .waddr  (waddr),
-    .wdata  (wdata),
-    .wmask  (wmask)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .re    (re),
+      .raddr (raddr),
+      .rdata (rdata),
+      .re2   (re2),
+      .raddr2(raddr2),
+      .gnt2  (gnt2),
+      .rdata2(rdata2),
+      .we    (we),
+      .waddr (waddr),
+      .wdata (wdata),
+      .wmask (wmask)
   );
 
   // Model and the expected read data two cycles out
-  logic [WIDTH-1:0] model [DEPTH];
-  logic [WIDTH-1:0] expect_main [2];
-  bit               expect_main_valid [2];
-  logic [WIDTH-1:0] expect_second [2];
-  bit               expect_second_valid [2];
-  int unsigned      reads;
-  int unsigned      old_word_reads;
-  int unsigned      granted_with_main;
-  int unsigned      refused;
-  int unsigned      masked_writes;
+  logic        [WIDTH-1:0] model              [DEPTH];
+  logic        [WIDTH-1:0] expect_main        [    2];
+  bit                      expect_main_valid  [    2];
+  logic        [WIDTH-1:0] expect_second      [    2];
+  bit                      expect_second_valid[    2];
+  int unsigned             reads;
+  int unsigned             old_word_reads;
+  int unsigned             granted_with_main;
+  int unsigned             refused;
+  int unsigned             masked_writes;
 
   task automatic fail(input string message);
     errors++;
@@ -81,7 +81,7 @@ module tb_ram_case #(
   function automatic logic [WIDTH-1:0] random_word();
     logic [WIDTH-1:0] word;
     for (int unsigned chunk = 0; chunk < WIDTH; chunk += 32) begin
-      word[chunk +: 32] = $urandom;
+      word[chunk+:32] = $urandom;
     end
     return word;
   endfunction
@@ -113,11 +113,12 @@ module tb_ram_case #(
       end else if (SUBBANKS <= 1) begin
         want_gnt2 = re2 && !re;
       end else begin
-        want_gnt2 = re2 && (!re || raddr[AW-1 -: SB_W] != raddr2[AW-1 -: SB_W]);
+        want_gnt2 = re2 && (!re || raddr[AW-1-:SB_W] != raddr2[AW-1-:SB_W]);
       end
       if (gnt2 !== want_gnt2) begin
-        fail($sformatf("gnt2 %b, expected %b (re %b raddr %0d raddr2 %0d)", gnt2, want_gnt2, re,
-                       raddr, raddr2));
+        fail($sformatf(
+             "gnt2 %b, expected %b (re %b raddr %0d raddr2 %0d)", gnt2, want_gnt2, re, raddr, raddr2
+             ));
       end
       if (re2 && !want_gnt2) begin
         refused++;
@@ -144,7 +145,7 @@ module tb_ram_case #(
       if (we) begin
         for (int unsigned lane = 0; lane < LANES; lane++) begin
           if (wmask[lane]) begin
-            model[waddr][lane*LANE_W +: LANE_W] = wdata[lane*LANE_W +: LANE_W];
+            model[waddr][lane*LANE_W+:LANE_W] = wdata[lane*LANE_W+:LANE_W];
           end
         end
         if (wmask != '1) begin
@@ -224,8 +225,8 @@ module tb_ram_case #(
     if (READ2 && SUBBANKS > 1 && granted_with_main == 0) begin
       fail("the second port was never granted beside the main read");
     end
-    $display("%s: %0d reads, %0d in a write cycle, %0d masked writes", NAME, reads,
-             old_word_reads, masked_writes);
+    $display("%s: %0d reads, %0d in a write cycle, %0d masked writes", NAME, reads, old_word_reads,
+             masked_writes);
     $display("%s: second port %0d refused, %0d granted beside the main read", NAME, refused,
              granted_with_main);
     done = 1'b1;

@@ -2,78 +2,78 @@
 
 module gob_ram_tiled_tb;
 
-  localparam int unsigned DEPTH    = 512;
-  localparam int unsigned WIDTH    = 100;
-  localparam int unsigned LANES    = 4;
+  localparam int unsigned DEPTH = 512;
+  localparam int unsigned WIDTH = 100;
+  localparam int unsigned LANES = 4;
   localparam int unsigned SUBBANKS = 4;
-  localparam int unsigned AW       = $clog2(DEPTH);
-  localparam int unsigned CYCLES   = 20000;
+  localparam int unsigned AW = $clog2(DEPTH);
+  localparam int unsigned CYCLES = 20000;
 
   logic             clk = 1'b0;
   logic             rst_n;
   logic             re;
-  logic [AW-1:0]    raddr;
+  logic [   AW-1:0] raddr;
   logic             re2;
-  logic [AW-1:0]    raddr2;
+  logic [   AW-1:0] raddr2;
   logic             we;
-  logic [AW-1:0]    waddr;
+  logic [   AW-1:0] waddr;
   logic [WIDTH-1:0] wdata;
   logic [LANES-1:0] wmask;
 
   logic [WIDTH-1:0] ref_rdata;
   logic [WIDTH-1:0] ref_rdata2;
   logic             ref_gnt2;
-  logic [WIDTH-1:0] dut_rdata [2];
+  logic [WIDTH-1:0] dut_rdata  [2];
   logic [WIDTH-1:0] dut_rdata2 [2];
-  logic             dut_gnt2 [2];
+  logic             dut_gnt2   [2];
 
   always #1 clk = ~clk;
 
   // Reference: behavioural model
   gob_ram_1r1w #(
-    .DEPTH    (DEPTH),
-    .WIDTH    (WIDTH),
-    .LANES    (LANES),
-    .READ2    (1'b1),
-    .SUBBANKS (SUBBANKS)
+      .DEPTH   (DEPTH),
+      .WIDTH   (WIDTH),
+      .LANES   (LANES),
+      .READ2   (1'b1),
+      .SUBBANKS(SUBBANKS)
   ) u_ref (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .re     (re),
-    .raddr  (raddr),
-    .rdata  (ref_rdata),
-    .re2    (re2),
-    .raddr2 (raddr2),
-    .gnt2   (ref_gnt2),
-    .rdata2 (ref_rdata2),
-    .we     (we),
-    .waddr  (waddr),
-    .wdata  (wdata),
-    .wmask  (wmask)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .re    (re),
+      .raddr (raddr),
+      .rdata (ref_rdata),
+      .re2   (re2),
+      .raddr2(raddr2),
+      .gnt2  (ref_gnt2),
+      .rdata2(ref_rdata2),
+      .we    (we),
+      .waddr (waddr),
+      .wdata (wdata),
+      .wmask (wmask)
   );
 
   // Tiled forms: banked second port, and a duplicate array
   for (genvar form = 0; form < 2; form++) begin : g_form
     gob_ram_tiled #(
-      .DEPTH    (DEPTH),
-      .WIDTH    (WIDTH),
-      .LANES    (LANES),
-      .READ2    (1'b1),
-      .SUBBANKS (form == 0 ? SUBBANKS : 1)
+        .DEPTH   (DEPTH),
+        .WIDTH   (WIDTH),
+        .LANES   (LANES),
+        .READ2   (1'b1),
+        .SUBBANKS(form == 0 ? SUBBANKS : 1)
     ) u_dut (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .re     (re),
-      .raddr  (raddr),
-      .rdata  (dut_rdata[form]),
-      .re2    (re2),
-      .raddr2 (raddr2),
-      .gnt2   (dut_gnt2[form]),
-      .rdata2 (dut_rdata2[form]),
-      .we     (we),
-      .waddr  (waddr),
-      .wdata  (wdata),
-      .wmask  (wmask)
+        .clk   (clk),
+        .rst_n (rst_n),
+        .re    (re),
+        .raddr (raddr),
+        .rdata (dut_rdata[form]),
+        .re2   (re2),
+        .raddr2(raddr2),
+        .gnt2  (dut_gnt2[form]),
+        .rdata2(dut_rdata2[form]),
+        .we    (we),
+        .waddr (waddr),
+        .wdata (wdata),
+        .wmask (wmask)
     );
   end
 
@@ -141,8 +141,8 @@ module gob_ram_tiled_tb;
       end
       if (read_hist[1] && (ref_rdata != dut_rdata[0] || ref_rdata != dut_rdata[1])) begin
         errors++;
-        $error("read differs: reference %h banked %h duplicate %h",
-               ref_rdata, dut_rdata[0], dut_rdata[1]);
+        $error("read differs: reference %h banked %h duplicate %h", ref_rdata, dut_rdata[0],
+               dut_rdata[1]);
       end
       if (read2_hist[1] && (ref_rdata2 != dut_rdata2[0])) begin
         errors++;

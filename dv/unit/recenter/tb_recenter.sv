@@ -28,15 +28,15 @@ module tb_recenter;
 
   // Far request granted and not yet executed
   typedef struct {
-    int                  port;
-    longint              granted;
-    gob_far_op_e         op;
-    int                  book;
-    logic                side;
-    logic [EPOCH_W-1:0]  epoch;
-    int                  offset;
-    gob_level_t          level;
-    logic                toward_high;
+    int                 port;
+    longint             granted;
+    gob_far_op_e        op;
+    int                 book;
+    logic               side;
+    logic [EPOCH_W-1:0] epoch;
+    int                 offset;
+    gob_level_t         level;
+    logic               toward_high;
   } far_req_t;
 
   // Main far write riding on an input slot
@@ -126,7 +126,7 @@ module tb_recenter;
 
   // Far port stand-in
   far_rsp_t                      far_rsp        [          3] [        $];
-  far_req_t                      far_later      [$];
+  far_req_t                      far_later      [          $];
   logic                          far_turn;
   logic        [            2:0] far_gnt;
 
@@ -141,11 +141,11 @@ module tb_recenter;
   int                            max_slide;
   int                            max_jump;
   int                            merges;
-  int                            held_merges         [int];
-  int                            side_merges         [int];
+  int                            held_merges    [int];
+  int                            side_merges    [int];
   logic        [   OFFSET_W-1:0] merged_from;
-  int                            pull_from_of        [2][NUM_BOOKS];
-  int                            pull_from_alt       [2][NUM_BOOKS];
+  int                            pull_from_of   [          2] [NUM_BOOKS];
+  int                            pull_from_alt  [          2] [NUM_BOOKS];
   gob_pulled_t [PULL_LEVELS-1:0] merged;
   logic                          merged_held;
   logic        [      SEQ_W-1:0] merged_seq;
@@ -241,10 +241,10 @@ module tb_recenter;
   endfunction
 
   // Execute one far request a cycle after its grant, after that cycle's main write
-  function automatic far_rsp_t far_execute(
-      input gob_far_op_e op, input int book, input logic side, input logic [EPOCH_W-1:0] epoch,
-      input int offset, input gob_level_t level, input logic toward_high, input logic from_pull,
-      input longint granted);
+  function automatic far_rsp_t far_execute(input gob_far_op_e op, input int book, input logic side,
+                                           input logic [EPOCH_W-1:0] epoch, input int offset,
+                                           input gob_level_t level, input logic toward_high,
+                                           input logic from_pull, input longint granted);
     far_rsp_t rsp;
     key_t     key;
     rsp     = '{default: '0};
@@ -669,15 +669,13 @@ module tb_recenter;
 
       // Hold each granted request for its execution
       if (far_gnt[0]) begin
-        far_later.push_back('{0, cycle, far_rc0.op, int'(far_rc0.book), far_rc0.side,
-                               far_rc0.epoch, int'(far_rc0.offset), far_rc0.level,
-                               far_rc0.toward_high});
+        far_later.push_back('{0, cycle, far_rc0.op, int'(far_rc0.book), far_rc0.side, far_rc0.epoch,
+                            int'(far_rc0.offset), far_rc0.level, far_rc0.toward_high});
         far_turn <= 1'b1;
       end
       if (far_gnt[1]) begin
-        far_later.push_back('{1, cycle, far_rc1.op, int'(far_rc1.book), far_rc1.side,
-                               far_rc1.epoch, int'(far_rc1.offset), far_rc1.level,
-                               far_rc1.toward_high});
+        far_later.push_back('{1, cycle, far_rc1.op, int'(far_rc1.book), far_rc1.side, far_rc1.epoch,
+                            int'(far_rc1.offset), far_rc1.level, far_rc1.toward_high});
         far_turn <= 1'b0;
       end
       if (far_gnt[2]) begin
@@ -686,8 +684,8 @@ module tb_recenter;
           errors++;
         end
         far_later.push_back('{2, cycle, far_pull.op, int'(far_pull.book), far_pull.side,
-                               far_pull.epoch, int'(far_pull.offset), far_pull.level,
-                               far_pull.toward_high});
+                            far_pull.epoch, int'(far_pull.offset), far_pull.level,
+                            far_pull.toward_high});
       end
 
       // Present the next responses
@@ -845,8 +843,8 @@ module tb_recenter;
         check_merge(int'(slot.eng.book), slot.eng.side, start, rc.merge_level);
       end
       if (rc.merge_held) begin
-        gob_slot_t        ahead;
-        logic [SEQ_W-1:0] expect_seq;
+        gob_slot_t             ahead;
+        logic      [SEQ_W-1:0] expect_seq;
         held_merges[{slot.eng.side, slot.eng.book}]++;
         ahead      = pipe.s[12];
         expect_seq = last_seq[slot.eng.side][slot.eng.book];
@@ -875,9 +873,13 @@ module tb_recenter;
     int expect_offsets[$];
     int shown;
     foreach (far_store[key]) begin
-      if (key[BOOK_W+OFFSET_W:OFFSET_W+1] == BOOK_W'(book) && key[OFFSET_W] == side &&
-          (rank(side, int'(key[OFFSET_W-1:0])) > rank(side, start) ||
-           rank(side, start) == 0)) begin
+      if (key[BOOK_W+OFFSET_W:OFFSET_W+1] == BOOK_W'(book) && key[OFFSET_W] == side && (rank(
+              side, int'(key[OFFSET_W-1:0])
+          ) > rank(
+              side, start
+          ) || rank(
+              side, start
+          ) == 0)) begin
         expect_offsets.push_back(int'(key[OFFSET_W-1:0]));
       end
     end
@@ -1591,8 +1593,8 @@ module tb_recenter;
     inject(book, side, from, 1'b0, '0);
     do begin
       @(negedge clk);
-    end while (!(pipe.s[12].valid && pipe.s[12].kind == SLOT_EVENT && pipe.s[12].book == book
-                 && pipe.s[12].evt.seq == seq));
+    end while (!(pipe.s[12].valid && pipe.s[12].kind == SLOT_EVENT && pipe.s[12].book == book &&
+                 pipe.s[12].evt.seq == seq));
     rc.pull_req  = 1'b1;
     rc.pull_book = BOOK_W'(book);
     rc.pull_side = side;
@@ -1749,8 +1751,8 @@ module tb_recenter;
     pull(5, SIDE_BID, RANGE_TICKS - 1, 1'b0);
     wait_merge(prior + 2, "empty bid cache pull");
     if (merge_errors == errors_before) begin
-      $display("  empty cache pulls: %0d bid levels merged, the best end included",
-               count_valid(merged));
+      $display("  empty cache pulls: %0d bid levels merged, the best end included", count_valid(
+               merged));
     end
 
     // A pull that runs to the end of the range
@@ -2005,10 +2007,9 @@ module tb_recenter;
   endtask
 
   // Change of book state at S12 that holds both sides of a book
-  task automatic held_pair(input int book, input logic side, input int from,
-                           input int other_from);
-    input_t           entry;
-    logic [SEQ_W-1:0] seq;
+  task automatic held_pair(input int book, input logic side, input int from, input int other_from);
+    input_t             entry;
+    logic   [SEQ_W-1:0] seq;
     pull_from_of[side][book]  = from;
     pull_from_of[!side][book] = other_from;
     seq                       = SEQ_W'(cycle);
@@ -2022,8 +2023,8 @@ module tb_recenter;
     inject_head  = injected[0];
     do begin
       @(negedge clk);
-    end while (!(pipe.s[12].valid && pipe.s[12].kind == SLOT_EVENT && pipe.s[12].book == book
-                 && pipe.s[12].evt.seq == seq));
+    end while (!(pipe.s[12].valid && pipe.s[12].kind == SLOT_EVENT && pipe.s[12].book == book &&
+                 pipe.s[12].evt.seq == seq));
     rc.pull_req         = 1'b1;
     rc.pull_book        = BOOK_W'(book);
     rc.pull_side        = side;
@@ -2080,7 +2081,11 @@ module tb_recenter;
     errors_before = merge_errors;
     held_pair(2, SIDE_BID, base, base);
     wait_merge(prior + 2, "both sides held");
-    if (!held_merges.exists({SIDE_BID, BOOK_W'(2)}) || !held_merges.exists({SIDE_ASK, BOOK_W'(2)})) begin
+    if (!held_merges.exists(
+            {SIDE_BID, BOOK_W'(2)}
+        ) || !held_merges.exists(
+            {SIDE_ASK, BOOK_W'(2)}
+        )) begin
       $error("both sides held: %0d held merges, expected one per side", held_merges.num());
       errors++;
     end else if (merge_errors == errors_before) begin
@@ -2133,8 +2138,9 @@ module tb_recenter;
              second_queued, second_backlog, pair_backlog);
       errors++;
     end else begin
-      $display("  held pairs: %0d held merges, second requests %0d queued, %0d backlogged alone, %0d with their first",
-               held_merges.num(), second_queued, second_backlog, pair_backlog);
+      $display(
+          "  held pairs: %0d held merges, second requests %0d queued, %0d backlogged alone, %0d with their first",
+          held_merges.num(), second_queued, second_backlog, pair_backlog);
     end
     if (dut.u_pull.state != 0 || dut.u_pull.count != 0 || !dut.u_pull.backlog_empty) begin
       $error("held pairs: pull engine not idle at the end");
@@ -2161,8 +2167,8 @@ module tb_recenter;
     inject(book, side, from, 1'b0, '0);
     do begin
       @(negedge clk);
-    end while (!(pipe.s[12].valid && pipe.s[12].kind == SLOT_EVENT && pipe.s[12].book == book
-                 && pipe.s[12].evt.seq == seq));
+    end while (!(pipe.s[12].valid && pipe.s[12].kind == SLOT_EVENT && pipe.s[12].book == book &&
+                 pipe.s[12].evt.seq == seq));
     rc.pull_req         = 1'b1;
     rc.pull_book        = BOOK_W'(book);
     rc.pull_side        = side;
@@ -2223,7 +2229,11 @@ module tb_recenter;
       errors++;
     end
     recenter(8, SIDE_BID, 1'b0, SLIDE_LIMIT, "slide with pulls of its book waiting");
-    if (side_merges.exists({SIDE_BID, BOOK_W'(8)}) || side_merges.exists({SIDE_ASK, BOOK_W'(8)})) begin
+    if (side_merges.exists(
+            {SIDE_BID, BOOK_W'(8)}
+        ) || side_merges.exists(
+            {SIDE_ASK, BOOK_W'(8)}
+        )) begin
       $error("slide with pulls of its book waiting: a pull of book 8 merged before the release");
       errors++;
     end
@@ -2234,8 +2244,11 @@ module tb_recenter;
         errors++;
       end
     end
-    if (!held_merges.exists({SIDE_BID, BOOK_W'(8)}) ||
-        !held_merges.exists({SIDE_ASK, BOOK_W'(8)})) begin
+    if (!held_merges.exists(
+            {SIDE_BID, BOOK_W'(8)}
+        ) || !held_merges.exists(
+            {SIDE_ASK, BOOK_W'(8)}
+        )) begin
       $error("pulls behind a slide: a held view of book 8 was never merged");
       errors++;
     end else begin
@@ -2256,8 +2269,11 @@ module tb_recenter;
     held_pull(12, SIDE_BID, 40 * BUCKET_TICKS);
     two_jumps(11, SIDE_ASK, 12, SIDE_BID, "two jumps with pulls of their books waiting");
     wait_merge(prior + 5, "pulls behind two jumps");
-    if (!held_merges.exists({SIDE_ASK, BOOK_W'(11)}) ||
-        !held_merges.exists({SIDE_BID, BOOK_W'(12)})) begin
+    if (!held_merges.exists(
+            {SIDE_ASK, BOOK_W'(11)}
+        ) || !held_merges.exists(
+            {SIDE_BID, BOOK_W'(12)}
+        )) begin
       $error("pulls behind two jumps: a held view of a jumped book was never merged");
       errors++;
     end
@@ -2278,8 +2294,11 @@ module tb_recenter;
     repeat (20) @(negedge clk);
     held_change(10, SIDE_ASK, base, base);
     wait_merge(prior + 6, "backlog side held by a change of state");
-    if (!held_merges.exists({SIDE_BID, BOOK_W'(10)}) ||
-        !held_merges.exists({SIDE_ASK, BOOK_W'(10)})) begin
+    if (!held_merges.exists(
+            {SIDE_BID, BOOK_W'(10)}
+        ) || !held_merges.exists(
+            {SIDE_ASK, BOOK_W'(10)}
+        )) begin
       $error("backlog side held by a change of state: book 10 did not merge both held views");
       errors++;
     end else begin
@@ -2455,21 +2474,21 @@ module tb_recenter;
   end
 
   initial begin
-    errors        = 0;
-    far_capacity  = 1 << 30;
-    input_busy    = 1'b0;
-    input_rate    = 30;
-    queues_free   = QUEUES_FREE;
-    slides        = 0;
-    jumps         = 0;
-    trig_waits    = 0;
-    merges        = 0;
-    merge_errors  = 0;
-    stale_lookups = 0;
-    quiet_checks  = 1'b0;
-    rc.trig       = 1'b0;
-    rc.pull_req   = 1'b0;
-    rc.pull_wait  = 1'b0;
+    errors              = 0;
+    far_capacity        = 1 << 30;
+    input_busy          = 1'b0;
+    input_rate          = 30;
+    queues_free         = QUEUES_FREE;
+    slides              = 0;
+    jumps               = 0;
+    trig_waits          = 0;
+    merges              = 0;
+    merge_errors        = 0;
+    stale_lookups       = 0;
+    quiet_checks        = 1'b0;
+    rc.trig             = 1'b0;
+    rc.pull_req         = 1'b0;
+    rc.pull_wait        = 1'b0;
     rc.pull_second_req  = 1'b0;
     rc.pull_second_from = '0;
     for (int book = 0; book < NUM_BOOKS; book++) begin
@@ -2478,10 +2497,10 @@ module tb_recenter;
       stale_count[book] = 0;
       last_cycles[book] = 0;
       for (int side = 0; side < 2; side++) begin
-        win[side][book]          = '0;
-        bits[side][book]         = '0;
-        cache_empty[side][book]  = 1'b0;
-        pull_from_of[side][book] = 0;
+        win[side][book]           = '0;
+        bits[side][book]          = '0;
+        cache_empty[side][book]   = 1'b0;
+        pull_from_of[side][book]  = 0;
         pull_from_alt[side][book] = -1;
       end
     end

@@ -449,7 +449,7 @@ module gob_snap_tb #(
     observe_grant();
 
     // Lookups and pulses
-    book.book             = BOOK_W'($urandom_range(0, NUM_BOOKS - 1));
+    book.book = BOOK_W'($urandom_range(0, NUM_BOOKS - 1));
     for (int lookup = 0; lookup < ORD_SWEEP_LOOKUPS; lookup++) begin
       bookst.sweep_book[lookup] = BOOK_W'($urandom_range(0, NUM_BOOKS - 1));
     end
