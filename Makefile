@@ -30,7 +30,7 @@ OPTS_nofar      := -GFAR_LEVELS=0
 OPTS_tob        := -GTOPN_LEVELS=1
 OPTS_pnr        := -DGOB_SIZE_PNR
 
-.PHONY: all lint test elab coverage mutants synth pnr gate formal clean help $(addprefix lint-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
+.PHONY: all lint lint-format test elab coverage mutants synth pnr gate formal clean help $(addprefix lint-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
 
 all: lint test elab
 
@@ -44,7 +44,18 @@ help:
 	@echo "make pnr    layout, sign-off timing, equivalence and gate-level run at the make pnr size (outside CI)"
 	@echo "make formal  SymbiYosys proofs at the formal size, each task within its time budget"
 
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) lint-format
+
+# Every RTL, checker and testbench file must be formatted with the flags of verible.flags
+FORMAT_FILES = $(shell git ls-files '*.sv' '*.svh' 2>/dev/null || find rtl dv -name '*.sv' -o -name '*.svh')
+
+lint-format:
+	@echo "lint: Verible format of $(words $(FORMAT_FILES)) files"
+	@bad=0; for f in $(FORMAT_FILES); do \
+	  verible-verilog-format --flagfile=verible.flags --verify "$$f" >/dev/null 2>&1 \
+	    || { echo "not formatted: $$f"; bad=1; }; \
+	done; \
+	[ $$bad -eq 0 ] && echo "PASS lint-format" || { echo "FAIL lint-format"; exit 1; }
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	@echo "lint: build $* (Verilator)"
