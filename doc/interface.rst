@@ -673,12 +673,21 @@ Two cases have no fixed latency although the output is ready:
 * An event of a book that is parked (see `Park queues`_) is applied when
   it is replayed, so its update leaves later by the time it spent in the
   queue.
-* When the cached best levels of a side would publish fewer than
-  ``TOPN_LEVELS`` levels while the side holds more, and the block is still
-  fetching the next of them (a late far pull), the update waits for them.
-  The updates of later events of that side wait with it until the levels
+* When the view of a side would show fewer than ``TOPN_LEVELS`` levels
+  while the side holds more, and the best level missing from it lies
+  outside the side's window, the block may still be fetching that level
+  from the far store (a late far pull). The update then waits for it. The
+  updates of later events of that side wait with it until the levels
   arrive. Such an update is counted, and it carries the header of the
   side's latest event, as given under `Publication`_.
+
+A level inside the window never makes an update wait. Whenever the best
+level missing from a short view lies inside the side's window, the update
+leaves at its fixed latency with a full view, whatever events of the side
+are in flight around it and also right after a recentering of its book.
+The window here is the one that the side holds when the event is applied,
+as given under `Recentering`_. In the no-far build, and on a side whose
+levels have all stayed inside its windows, no update ever waits.
 
 No other case makes an update of a book that is not parked miss its fixed
 latency.
