@@ -30,7 +30,7 @@ OPTS_nofar      := -GFAR_LEVELS=0
 OPTS_tob        := -GTOPN_LEVELS=1
 OPTS_pnr        := -DGOB_SIZE_PNR
 
-.PHONY: all lint lint-format test elab coverage mutants synth pnr gate formal clean help $(addprefix lint-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
+.PHONY: all lint lint-format test elab coverage mutants mutants-draw mutants-redraw synth pnr gate formal clean help $(addprefix lint-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
 
 all: lint test elab
 
@@ -39,7 +39,7 @@ help:
 	@echo "make test   unit and top-level tests in the simulator"
 	@echo "make elab   synthesis lint of the whole design"
 	@echo "make coverage  line, branch and cover point coverage of the RTL in Verilator"
-	@echo "make mutants  the one-line RTL faults of dv/mutants/mutants.tsv against their tests (outside CI)"
+	@echo "make mutants  the one-line RTL faults of dv/mutants/mutants.tsv against their tests or proofs"
 	@echo "make synth  synthesis and timing of every shipped build for ASAP7 (outside CI)"
 	@echo "make pnr    layout, sign-off timing, equivalence and gate-level run at the make pnr size (outside CI)"
 	@echo "make formal  SymbiYosys proofs at the formal size, each task within its time budget"
@@ -80,10 +80,16 @@ coverage:
 	@mkdir -p $(BUILD_DIR)
 	@JOBS=$${JOBS:-2} bash dv/run_coverage.sh $(wildcard $(COVER_LISTS))
 
-# Each mutant runs on its own copy of the sources under the build folder
+# Each row of the mutant table runs in its own copy of the sources, after a clean run of its test
 mutants:
-	@mkdir -p $(BUILD_DIR)
-	@JOBS=$${JOBS:-2} bash dv/mutants/run_mutants.sh
+	@rm -rf $(BUILD_DIR)/mutants
+	@mkdir -p $(BUILD_DIR)/mutants
+	@$(MAKE) --no-print-directory -k -f dv/mutants/mutants.mk -j$${JOBS:-2} rows; \
+	  $(MAKE) --no-print-directory -f dv/mutants/mutants.mk tally
+
+mutants-draw mutants-redraw: mutants-%:
+	@mkdir -p $(BUILD_DIR)/mutants
+	@$(MAKE) --no-print-directory -f dv/mutants/mutants.mk $*
 
 elab:
 	@echo "elab: synthesis lint of gob_top"
