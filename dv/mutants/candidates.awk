@@ -1,9 +1,4 @@
 # Mutant candidate lines
-#
-# Print FILE:LINE:KIND:TEXT for each line that holds logic and whose trimmed text occurs once in
-# its file. KIND is control for a condition (if, case, a case label, a loop, a ?: select, or a
-# logical or relational operator) or an assignment to a valid, ready, enable, state, select,
-# request, grant or flag signal, and data otherwise.
 
 BEGIN {
   E = "([^A-Za-z_0-9]|$)"
@@ -51,6 +46,8 @@ FNR == 1 { in_block = 0 }
   }
 
   # Sort into control and data
+  # A line is control when it holds a condition, a select or a logical or relational operator, or
+  # assigns a signal named as a valid, ready, enable, state, select, request, grant or flag.
   kind = "data"
   if (line ~ cond || line ~ /\?/) kind = "control"
   else if (lhs == "" && line ~ /^[A-Za-z_0-9'.{}, \[\]:-]+[ \t]*:[^:=]/ && line !~ /^[A-Za-z_0-9]+::/) kind = "control"
@@ -64,6 +61,7 @@ FNR == 1 { in_block = 0 }
   c_raw[n] = $0
 }
 
+# Print FILE:LINE:KIND:TEXT for the lines whose trimmed text occurs once in their file
 END {
   for (i = 1; i <= n; i++)
     if (seen[c_file[i] SUBSEP c_text[i]] == 1)

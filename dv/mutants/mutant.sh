@@ -7,7 +7,7 @@ root=$(pwd)
 out=${BUILD_DIR:-build}/mutants
 [[ $out == /* ]] || out=$root/$out
 
-# Copy the sources and run one test line there, printing pass, kill REASON or error REASON
+# Run one test line in a copy, printing pass, kill REASON or error REASON
 # Only a check, an assertion or the cycle watchdog kills. A build error, a crash, a log with no
 # verdict and the wall-clock limit are errors.
 run_test() {
