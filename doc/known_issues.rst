@@ -100,13 +100,14 @@ Weaknesses
   compare in the resolve's ``sweep_touches`` is caught by the placement checks of
   ``ordtab_pnr_s1``, ``ordtab_pnr_s2`` and ``ordtab_full``, in their sweep test, while
   ``ordtab_formal`` and the three fill-only lines still pass with it.
+- The 30 mutant lines were drawn from all units at once, so the share of each unit follows the
+  draw and not its size. The order table has 10 rows against a share of 4.4 by lines, the side
+  stage 2 against 5.7 and the recentering engines 3 against 5.0, and ``conflate``, ``level`` and
+  ``common`` have none. The table is kept as drawn.
 
 Features not yet built
 ----------------------
 
-- Mutants: ``make mutants`` on commit fc8d104, with seven jobs on an idle machine, killed 27 of
-  its 30 mutants and proved ``m01``, ``m24`` and ``m30`` equivalent with eqy, with none waived, in
-  112 s. The run is not part of CI, because the block is not yet feature complete.
 - The level sum proof is machine-checked in four parts, but its table and join parts are bounded
   (depths 18 and 14) and reach no stash write, kick or displacement move. The conflation proof is
   bounded at depths 9 and 23. The park order proof is bounded at depth 18, which reaches one

@@ -2059,57 +2059,176 @@ separated by tabs.
    * - ``id``
      - ``m01`` to ``m30``
    * - ``file``
-     - The RTL file, from the top of the repository
+     - The RTL file, from the top of the repository. Its folder under
+       ``rtl/`` names the unit of the row.
    * - ``old``, ``new``
      - The text that is replaced and its replacement, with their leading
-       spaces. The old text must occur exactly once in its file.
+       spaces. The old text must occur exactly once in its file, and the
+       file must stay formatted with the new text.
    * - ``kind``
      - ``control`` or ``data``, 15 of each
    * - ``test``
-     - The fastest test found that kills the mutant, named as in the test
-       lists, or ``eqy:CONFIG`` for a mutant that the eqy configuration
-       ``dv/mutants/CONFIG`` proves equivalent
+     - The test line that kills the mutant, named as in the test lists, or
+       ``eqy:CONFIG`` for a mutant that the eqy configuration
+       ``dv/mutants/CONFIG`` proves equivalent. It is the fastest killing
+       test found, and a test of the row's own unit wherever one kills it.
    * - ``drawn``
      - The commit whose RTL the line was drawn from
    * - ``waiver``
-     - The reason why a surviving mutant is accepted. At most two may carry
-       one.
+     - The reason why a surviving mutant is accepted. At most two rows may
+       carry one.
 
-The lines were drawn once, from the RTL of commit 56896e6, with this
-command:
+Drawing the lines
+~~~~~~~~~~~~~~~~~
+
+The 30 lines were drawn once, from the RTL of commit 56896e6. This command
+draws them again and prints the same 30 lines:
 
 .. code-block:: sh
 
-   bash dv/mutants/run_mutants.sh --draw
+   make mutants-draw
 
-It lists the candidate lines of the unit folders of ``rtl/``, which are all
-folders except ``chk``, ``if``, ``pkg`` and ``top``. Comments, declarations,
-blank lines, block structure, port connections and lines whose text occurs
-more than once in their file are left out. A candidate is a control line
-when it holds a condition (an if, a case or case label, a loop, a ``?:``
-select, or a logical or relational operator) or assigns a signal named as a
-valid, ready, enable, state, select, request, grant or flag, and a data line
-otherwise. Of the 4,065 candidates, 2,179 were control lines and 1,886 data
-lines, and ``shuf -n 15 --random-source=<(yes gairdner-obe)`` took 15 of
-each. The fault on each drawn line was then written by hand.
+It extracts ``rtl/`` of the commit that ``DRAW_FROM`` names (56896e6 unless
+set) into the build folder and lists the candidate lines of the unit
+folders with ``dv/mutants/candidates.awk``. The unit folders are all folders
+of ``rtl/`` except ``chk``, ``if``, ``pkg`` and ``top``. Comments,
+declarations, blank lines, block structure, port connections and lines
+whose text occurs more than once in their file are left out. A candidate is
+a control line when it holds a condition (an if, a case or case label, a
+loop, a ``?:`` select, or a logical or relational operator) or assigns a
+signal named as a valid, ready, enable, state, select, request, grant or
+flag, and a data line otherwise. Of the 4,065 candidates, 2,179 were control
+lines and 1,886 data lines, and ``shuf -n 15 --random-source=<(yes
+gairdner-obe)`` took 15 of each. The fault on each drawn line was then
+written by hand.
+
+Rows ``m02``, ``m24`` and ``m30`` were drawn again from commit d5644ca. The
+compare of ``m02`` had moved into a function, and the lines of ``m24`` and
+``m30`` had lost the alignment that made their text unique in the file.
+
+After the tree was formatted with Verible, the old text of every row was
+checked to occur exactly once in its file, and every row was applied to a
+copy whose changed file was checked with ``verible-verilog-format
+--verify``. All 30 rows passed both checks as they stood, so no old or new
+text was changed. ``make mutants`` repeats both checks on every run.
+
+The share of each unit is the number of its rows. The draw took its lines
+from all units at once, so each unit could expect a share in proportion
+to its candidate lines, which roughly follow its size.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 16 16 18 18
+
+   * - Unit
+     - RTL lines at 56896e6
+     - RTL lines now
+     - Candidates
+     - Share by lines
+     - Rows (control)
+   * - ``common``
+     - 250
+     - 252
+     - 49
+     - 0.5
+     - 0
+   * - ``conflate``
+     - 669
+     - 766
+     - 202
+     - 1.5
+     - 0
+   * - ``csr``
+     - 1,662
+     - 1,731
+     - 481
+     - 3.7
+     - 2 (1)
+   * - ``far``
+     - 2,027
+     - 2,085
+     - 609
+     - 4.5
+     - 5 (3)
+   * - ``hazard``
+     - 1,030
+     - 1,057
+     - 345
+     - 2.3
+     - 3 (1)
+   * - ``ingress``
+     - 442
+     - 442
+     - 114
+     - 1.0
+     - 3 (2)
+   * - ``level``
+     - 332
+     - 393
+     - 114
+     - 0.7
+     - 0
+   * - ``ordtab``
+     - 1,991
+     - 2,112
+     - 571
+     - 4.4
+     - 10 (5)
+   * - ``recenter``
+     - 2,276
+     - 2,746
+     - 666
+     - 5.0
+     - 3 (1)
+   * - ``side``
+     - 2,592
+     - 3,343
+     - 767
+     - 5.7
+     - 2 (1)
+   * - ``snap``
+     - 387
+     - 448
+     - 147
+     - 0.9
+     - 2 (1)
+   * - All
+     - 13,658
+     - 15,375
+     - 4,065
+     - 30
+     - 30 (15)
+
+The share by lines is 30 times the unit's part of the RTL lines at
+56896e6. The draw left the shares uneven. The order table has 10 rows
+against 4.4, the side stage 2 against 5.7 and the recentering engines 3
+against 5.0, and ``conflate``, ``level`` and ``common`` drew no line. The
+table is kept as drawn, because a line is drawn again only when it has gone
+from the RTL.
 
 Running mutants
 ~~~~~~~~~~~~~~~
 
-``make mutants`` runs every row of the table, two jobs at a time unless
-``JOBS`` sets another number, and ``bash dv/mutants/run_mutants.sh m04 m25``
-runs only the rows named. A full run first checks that the table holds 30
-rows, 15 of them control. Each test named in the selected rows then runs
-once on the sources as they are, and each mutant runs in its own copy of
-``rtl/``, ``dv/``, ``include/`` and ``tools/`` under
-``$(BUILD_DIR)/mutants/ID/copy``, where the old text is replaced. All of
-these jobs share one pool, with the proofs started first because they take
-longest. The repository itself is never changed.
+``make mutants`` runs the rows of the units in ``MUTANT_UNITS``, which are
+all units of the table except those in ``MUTANT_PENDING``. ``JOBS`` sets
+the number of jobs (2 unless set). ``MUTANT_UNITS=far`` runs one unit's
+rows, ``MUTANT_ROWS="m04 m25"`` runs only the rows named, and
+``MUTANT_TABLE=FILE`` runs another table of the same form. Make runs the
+rules of ``dv/mutants/mutants.mk``, with one target for each row and one
+for each distinct test, so that each test runs once on an unmutated copy
+of the sources before the rows that name it. Proof rows start first,
+because they take longest. Every job works in its own copy of ``rtl/``,
+``dv/``, ``include/`` and ``tools/`` under ``$(BUILD_DIR)/mutants``, and the
+repository itself is never changed.
 
-For a row whose test is ``eqy:CONFIG``, the runner writes the repository in
-place of ``@GOLD@`` and the mutant's copy in place of ``@GATE@`` in the
-configuration and runs eqy on it. Each mutant ends with one of these
-verdicts:
+For each row, ``dv/mutants/mutant.sh`` replaces the old text in the copy,
+checks that it occurred exactly once, that the file changed and that it is
+still formatted. For a test row it then checks that the clean run of the
+test passed, runs the test line in the copy with the test runner, and reads
+a failed log with the verdict script, both in ``tools/``. For a proof row
+it writes the repository in place of ``@GOLD@`` and the copy in place of
+``@GATE@`` in the configuration and runs eqy on it. Each row ends with one
+of these verdicts:
 
 .. list-table::
    :header-rows: 1
@@ -2119,88 +2238,78 @@ verdicts:
      - When
    * - ``KILLED``
      - The test failed on a testbench check, a bound assertion or the
-       testbench's cycle watchdog, and it passes on the sources as they are
+       testbench's cycle watchdog
    * - ``EQUIVALENT``
      - eqy proved every partition equivalent
+   * - ``WAIVED``
+     - The test passed, and the row carries a waiver
    * - ``SURVIVED``
-     - The test passed, or eqy found a partition not equivalent or could not
-       prove it
+     - The test passed and the row carries no waiver, or eqy found a
+       partition not equivalent
    * - ``ERROR``
-     - The old text was not found exactly once, the mutant left its file
-       unchanged, the test is not named exactly once in the test lists, is
-       ``-`` or is a known failure, the build failed, the simulator crashed,
-       the test reached the wall-clock limit (``TEST_TIMEOUT``, 600 s by
-       default), the log holds no verdict, eqy could not run or gave no
-       answer, or the test also fails without the mutant
+     - The old text did not occur exactly once (a line that has gone
+       shows as ``the old text occurs 0 times in FILE``), the new text left
+       the file unchanged or unformatted, the test is not named exactly
+       once in the test lists, the clean run of the test did not pass, the
+       build failed, the simulator crashed, the log holds no verdict, the
+       test reached ``MUTANT_TEST_TIMEOUT`` (600 s unless set), or eqy gave
+       no verdict within ``MUTANT_PROOF_TIMEOUT`` (1,200 s unless set)
 
-The runner prints a line for each job as it ends, then one for each mutant
-with its verdict and run time in seconds, the total run time and a summary
-such as ``summary: 27 killed, 2 equivalent, 1 survived (1 waived), 0
-errors``, where a clean run that does not pass also counts as an error. It
-exits with a non-zero status if there is any error, if a mutant survives
-without a waiver, or if more than two are waived.
+A build error or a wall-clock time-out is never a kill. Each job prints a
+line as it ends, ``BASE TEST pass (N s)`` for a clean run and ``VERDICT ID
+TIME DETAIL`` for a row (for example ``KILLED m05 1s snap_pnr: assertion
+a_eng_zero_only``). The run then prints a line of counts for each unit and
+ends with a summary such as ``mutants: 27 killed, 3 equivalent, 0 waived,
+0 survived, 0 errors``. It exits with a non-zero status if a row survived
+without a waiver, if any row ended in an error or left no result, or if
+the table carries more than two waivers.
+
+Mutants in CI
+~~~~~~~~~~~~~
+
+CI runs ``make mutants`` after lint, test and elab, with one job per core,
+and fails if it exits with a non-zero status or prints no summary. A unit's
+rows join CI as soon as its own tests pass. Until then the unit is named in
+``MUTANT_PENDING`` in ``dv/mutants/mutants.mk``, its rows are left out, and
+the run prints it as a unit still to come. On this release the unit tests
+of every unit that has a row pass, and so do the tests that the rows name,
+so ``MUTANT_PENDING`` is empty and CI runs all 30 rows. ``conflate``,
+``level`` and ``common`` have no rows to come, because the draw gave them
+none.
 
 Drawing a line again
 ~~~~~~~~~~~~~~~~~~~~
 
-A change to the RTL can remove or rewrite a drawn line. When the old text of
-a row no longer occurs exactly once in its file, draw the row again with
-this command on a commit with no uncommitted changes under ``rtl/``:
+A change to the RTL can remove a drawn line. If the line still exists with
+other spacing or in another file of the same unit, update the row's file
+and old text to it and keep its fault and test. Otherwise draw the row
+again from the committed RTL of its unit, on a commit that holds the RTL
+change:
 
 .. code-block:: sh
 
-   bash dv/mutants/run_mutants.sh --redraw --write m04
+   make mutants-redraw ROW=m04
 
-Without ``--write`` it only prints the new row. It follows these rules, so
-the same commit always gives the same row:
+It extracts ``rtl/UNIT`` of ``HEAD`` for the unit of the row, lists the
+candidate lines of that unit with ``candidates.awk``, keeps those of the
+row's kind, leaves out lines that hold the old text of another row, and
+takes one with ``shuf -n 1 --random-source=<(yes gairdner-obe-m04)``. The
+same commit and row therefore always give the same line. It prints the line
+with its file, line number and the commit. Then update the row:
 
-#. If the old text changed only its spacing, so that with runs of blanks
-   squeezed to one it occurs on exactly one line of the file, the mutant
-   keeps that line, its fault, its test and its waiver.
-#. Otherwise the candidate lines of the row's kind are listed as for the
-   first draw, from the same file, or from every file of the same unit
-   folder if the file has gone or has no line left. Lines that hold the old
-   text of another row are left out.
-#. The candidates are shuffled with the random source of the first draw,
-   ``shuf --random-source=<(yes gairdner-obe)``, and the first line is taken
-   whose text occurs once in its file and which a fault rule changes.
-#. The fault is the first of the rules below that changes the line, applied
-   to its first match. The test column becomes ``-`` and the waiver is
-   dropped, and the drawn column gets the commit.
+#. Write the fault on the drawn line by hand, as for the first draw, so
+   that the file stays formatted.
+#. Put the file, old text and new text into the row, keep its kind, and
+   put the commit into the drawn column.
+#. Find the fastest test that kills it, a test of the unit's own where one
+   does. To compare tests, write the row once for each test into a scratch
+   table, with ids such as ``m041`` and ``m042``, and run it with
+   ``make mutants MUTANT_TABLE=FILE``.
+#. If no test kills it, write a test for it from the specification or prove
+   it equivalent with an eqy configuration. Only a row that neither can
+   settle may carry a waiver with its reason, and at most two rows may.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 15 85
-
-   * - Kind
-     - Fault rules, in order
-   * - Control
-     - ``==`` to ``!=``, ``!=`` to ``==``, ``&&`` to ``||``, ``||`` to
-       ``&&``, ``if (!`` to ``if (``, ``if (`` to ``if (!``, ``<`` to
-       ``<=``, ``>`` to ``>=``, ``1'b1`` to ``1'b0``, ``1'b0`` to ``1'b1``,
-       then the condition of a ``?:`` select negated, then the right-hand
-       side negated with ``!``
-   * - Data
-     - ``1'b1`` to ``1'b0``, ``1'b0`` to ``1'b1``, ``+`` to ``-``, ``-`` to
-       ``+``, ``^`` to ``|``, ``|`` to ``&``, ``&`` to ``|``, a fill
-       ``'0;`` to ``'1;`` and back, then the condition of a ``?:`` select
-       negated, then the right-hand side inverted with ``~``
-
-The binary operators match only with a blank on each side. Then choose the
-test with ``--try``, which runs the mutant against every test named and
-reports the verdict and run time of each and the fastest kill:
-
-.. code-block:: sh
-
-   bash dv/mutants/run_mutants.sh --try m04 side_pnr side_formal side_level
-
-Put the fastest killing test into the table. If no test kills the mutant,
-write a test for it from the specification, prove it equivalent with an eqy
-configuration, or give it a waiver with its reason.
-
-Rows ``m02``, ``m24`` and ``m30`` were drawn again from commit d5644ca. The
-compare of ``m02`` had moved into a function, and the lines of ``m24`` and
-``m30`` had lost the alignment that made their text unique in the file.
+Never draw a row again because its mutant survives.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
@@ -2256,22 +2365,23 @@ took 527 s on a loaded machine, and PDR found a trace of two steps.
 Mutant results
 ~~~~~~~~~~~~~~
 
-``make mutants`` was run on commit 3487597 with ``JOBS=2``. It took 280 s
-while other work held the machine's load average at 22 to 28, and decided
-every mutant: 27 killed, 2 proved equivalent and 1 waived. The clean runs of
-the 18 tests took 112 s in all, the tests of the other 28 mutants 69 s and
-the ``m01`` proof 65 s, while the ``m24`` proof took 280 s and set the run
-time. A second run on commit 9cef18d, under the same load, took 283 s and
-gave the same verdicts. An earlier run on commit b24a212, which started the
-jobs in the order of the rows, took 256 s, and its ``m24`` proof 136 s.
+``make mutants`` was run on commit e3c9a9f with ``JOBS=3``, while other
+work held the load average of the machine's 8 cores at about 28. It decided
+every row: 27 killed, 3 proved equivalent, none waived, none survived and
+no errors. The run used 340 s of processor time (316 s user and 24 s
+system) in 345 s of wall time. The 17 clean runs took 65 s and the 27
+killed rows 95 s in all, and the proofs took 70 s (``m01``), 245 s
+(``m30``) and 320 s (``m24``). The ``m24`` proof starts first and sets the
+wall time, so with one job per core a run takes about as long as that
+proof. An earlier run on commit b24a212 gave it 136 s.
 
-With eight jobs, a run is estimated to take about as long as the ``m24``
-proof, 136 s to 165 s on a less loaded machine, because the other jobs add
-up to about 250 s and seven jobs finish them sooner.
+The time of a row runs from its copy to the end of its test or proof, and
+the clean run of its test comes before it. ``Killed`` names the assertion,
+the testbench check or the watchdog that failed first.
 
 .. list-table::
    :header-rows: 1
-   :widths: 9 9 30 28 14 10
+   :widths: 9 9 28 24 20 10
 
    * - Mutant
      - Kind
@@ -2284,204 +2394,196 @@ up to about 250 s and seven jobs finish them sooner.
      - ``far/gob_far_sweep.sv``
      - eqy ``m01_far_sweep.eqy``
      - Equivalent
-     - 65
+     - 70
    * - ``m02``
      - Control
      - ``ordtab/gob_ordtab_resolve.sv``
      - ``ordtab_formal``
-     - Killed
-     - 1
+     - Killed, exception check
+     - 0
    * - ``m03``
      - Control
      - ``csr/gob_csr_dir.sv``
-     - ``random_s11``
-     - Killed
-     - 6
+     - ``random_pnr_s62``
+     - Killed, directory check
+     - 5
    * - ``m04``
      - Control
      - ``side/gob_topn.sv``
      - ``side_level``
-     - Killed
-     - 4
+     - Killed, ``a_view_full``
+     - 7
    * - ``m05``
      - Control
      - ``snap/gob_snap.sv``
      - ``snap_pnr``
-     - Killed
+     - Killed, ``a_eng_zero_only``
      - 1
    * - ``m06``
      - Control
      - ``ordtab/gob_ordtab_engine.sv``
      - ``ordtab_formal``
-     - Killed
-     - 1
+     - Killed, placement check
+     - 0
    * - ``m07``
      - Control
      - ``far/gob_far_eng.sv``
      - ``far_pnr``
-     - Killed
-     - 2
+     - Killed, nearest bucket check
+     - 4
    * - ``m08``
      - Control
      - ``ingress/gob_ingress.sv``
      - ``ingress_pnr``
-     - Killed
+     - Killed, S3 tracked check
      - 1
    * - ``m09``
      - Control
      - ``ordtab/gob_ordtab_sweep.sv``
      - ``ordtab_fill_pnr_s6``
-     - Killed
+     - Killed, ``a_ctrl_known``
      - 2
    * - ``m10``
      - Control
      - ``hazard/gob_hazard_issue.sv``
      - ``hazard_pnr``
-     - Killed
-     - 3
+     - Killed, watchdog
+     - 5
    * - ``m11``
      - Control
      - ``ordtab/gob_ordtab_engine.sv``
      - ``ordtab_formal``
-     - Killed
+     - Killed, placement check
      - 1
    * - ``m12``
      - Control
      - ``far/gob_far_wbuf.sv``
      - ``far_formal``
-     - Killed
-     - 4
+     - Killed, ``a_waddr``
+     - 5
    * - ``m13``
      - Control
      - ``recenter/gob_rc_engine.sv``
-     - ``case_far_jump_midflight``
-     - Killed
-     - 7
+     - ``recenter_largest_pnr``
+     - Killed, ``a_claim_released``
+     - 3
    * - ``m14``
      - Control
      - ``ingress/gob_ingress.sv``
      - ``ingress``
-     - Killed
+     - Killed, ``a_ctrl_known``
      - 1
    * - ``m15``
      - Control
      - ``ordtab/gob_ordtab_engine.sv``
      - ``ordtab_formal``
-     - Killed
+     - Killed, placement check
      - 3
    * - ``m16``
      - Data
      - ``hazard/gob_hazard_issue.sv``
      - ``hazard_pnr``
-     - Killed
+     - Killed, ``a_gnt_cmd``
      - 1
    * - ``m17``
      - Data
      - ``recenter/gob_rc_engine.sv``
-     - ``recenter_pnr``
-     - Killed
-     - 4
+     - ``recenter_largest_pnr``
+     - Killed, ``a_slot_row_pairs``
+     - 1
    * - ``m18``
      - Data
      - ``ingress/gob_ingress.sv``
      - ``ingress_nofar``
-     - Killed
-     - 0
+     - Killed, S5 base check
+     - 1
    * - ``m19``
      - Data
      - ``far/gob_far_eng.sv``
      - ``far_pnr``
-     - Killed
+     - Killed, ``a_quiet_in_init``
      - 1
    * - ``m20``
      - Data
      - ``csr/gob_csr_excq.sv``
      - ``csr_pnr``
-     - Killed
+     - Killed, counter check
      - 1
    * - ``m21``
      - Data
      - ``recenter/gob_rc_pull.sv``
      - ``recenter_default``
-     - Killed
-     - 12
+     - Killed, pull merge check
+     - 29
    * - ``m22``
      - Data
      - ``side/gob_bitmap.sv``
      - ``side_formal``
-     - Killed
+     - Killed, ``a_cache_sorted``
      - 3
    * - ``m23``
      - Data
      - ``far/gob_far_eng.sv``
      - ``far_pnr``
-     - Killed
+     - Killed, nearest bucket check
      - 2
    * - ``m24``
      - Data
      - ``ordtab/gob_ordtab_resolve.sv``
      - eqy ``m24_ordtab_resolve.eqy``
      - Equivalent
-     - 280
+     - 320
    * - ``m25``
      - Data
      - ``snap/gob_snap.sv``
      - ``snap_pnr``
-     - Killed
-     - 1
+     - Killed, epoch check
+     - 2
    * - ``m26``
      - Data
      - ``ordtab/gob_ordtab_engine.sv``
      - ``ordtab_pnr_s1``
-     - Killed
-     - 3
+     - Killed, sweep pass check
+     - 5
    * - ``m27``
      - Data
      - ``ordtab/gob_ordtab_stash.sv``
      - ``ordtab_pnr_s1``
-     - Killed
-     - 1
+     - Killed, placement check
+     - 2
    * - ``m28``
      - Data
      - ``ordtab/gob_ordtab_engine.sv``
      - ``ordtab_formal``
-     - Killed
-     - 0
+     - Killed, placement check
+     - 2
    * - ``m29``
      - Data
      - ``hazard/gob_hazard_park.sv``
      - ``hazard_formal``
-     - Killed
-     - 4
+     - Killed, ``a_claim_gnt``
+     - 7
    * - ``m30``
      - Data
      - ``ordtab/gob_ordtab_resolve.sv``
      - eqy ``m30_ordtab_resolve.eqy``
      - Equivalent
-     - 172
+     - 245
 
-The ``m30`` row gives its proof, which was added after that run.
-``bash dv/mutants/run_mutants.sh m02 m30`` was run on commit cd90ae2 with
-one job on a loaded machine. It proved ``m30`` in 172 s and killed ``m02``
-in ``ordtab_formal``.
-
-The whole table was run again on commit 0d134b1 with ``JOBS=6`` on an idle
-machine and took 113 s. ``m21`` then survived ``case_far_slide_park``,
-because a recentering now sets aside the far pulls of its book, and that
-case no longer meets the changed queue entry. ``--try`` found
-``recenter_default`` the fastest of seven tests that kill it (12 s), and its
-row names that test. The run after that change is given in the
-known-issues list's mutant line.
-
-The time of a killed mutant runs from its copy to the first failure of its
-test. The test of each row was chosen as the fastest kill among the unit
-tests of its unit and the top-level cases that earlier runs had used, tried
-with ``--try``. Earlier cases were added for two mutants, ``base_odd`` for
-``m18`` and ``snap_clear_after_reset`` for ``m25``, which now also die in
-the faster ``ingress_nofar`` and ``snap_pnr`` unit tests. Note also that the
-directory range check (``m08``) cannot fail at the default size, because a
-16-bit locate never reaches 65,536, so only a reduced size such as
-``ingress_pnr`` kills it.
+Each test was chosen as the fastest kill among the tests of the row's unit
+and the top-level tests that earlier runs had used. Three rows were moved
+to faster tests on this release. ``m13`` and ``m17`` now die in the
+recentering unit test ``recenter_largest_pnr``, which takes about a second
+clean, where ``m13`` ran the top-level case ``far_jump_midflight``. No CSR
+unit test kills ``m03``, whose directory table is zeroed only by the init
+walk, so only a test that starts from a random state can notice it. It
+moved from ``random_s11`` to ``random_pnr_s62``, which kills it in about
+5 s and takes half the processor time of ``random_s11`` clean (12 s against
+26 s). The CSR unit test fails its own checks when it starts from a random
+state, so it cannot take that role. Note also that the directory range
+check (``m08``) cannot fail at the default size, because a 16-bit locate
+never reaches 65,536, so only a reduced size such as ``ingress_pnr`` kills
+it.
 
 No mutant is waived.
 
@@ -2489,11 +2591,9 @@ Before ``m02`` was drawn again, it inverted the row compare of the order
 table's sweep log. The same fault in the current RTL, the row compare in
 the resolve's ``sweep_touches`` function, refuses free slots of other rows
 and lets a victim that the sweeper has just freed back into the stash. The
-placement checks of the order-table testbench catch it in ``ordtab_pnr_s1``
-(first at cycle 97,887, in the sweep test), ``ordtab_pnr_s2`` and
-``ordtab_full``. ``ordtab_formal`` and the three fill-only lines pass with
-it. The redrawn ``m02`` keeps ``ordtab_formal``, which kills it in about a
-second.
+placement checks of the order-table testbench catch it in ``ordtab_pnr_s1``,
+``ordtab_pnr_s2`` and ``ordtab_full``, in their sweep test, while
+``ordtab_formal`` and the three fill-only lines pass with it.
 
 Formal proofs
 -------------
