@@ -62,6 +62,6 @@ redraw:
 	cd $(OUT)/redraw && LC_ALL=C awk -f $(CURDIR)/dv/mutants/candidates.awk $$(LC_ALL=C ls rtl/$$unit/*.sv) \
 	  | grep "^[^:]*:[0-9]*:$$kind:" \
 	  | awk -F'\t' -v row=$(ROW) 'NR == FNR { if ($$1 ~ /^m[0-9]+$$/ && $$1 != row) taken[++n] = $$3; next } \
-	      { for (i = 1; i <= n; i++) if (index($$0, taken[i])) next; print }' $(CURDIR)/$(TABLE) - \
+	      { for (i = 1; i <= n; i++) if (index($$0, taken[i])) next; print }' $(abspath $(TABLE)) - \
 	  | shuf -n 1 --random-source=<(yes $(DRAW_SEED)-$(ROW)) \
 	  | sed "s/^/$(ROW) $$kind line of $$unit at $$(git -C $(CURDIR) rev-parse --short HEAD): /"
