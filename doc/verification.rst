@@ -2373,7 +2373,9 @@ system) in 345 s of wall time. The 17 clean runs took 65 s and the 27
 killed rows 95 s in all, and the proofs took 70 s (``m01``), 245 s
 (``m30``) and 320 s (``m24``). The ``m24`` proof starts first and sets the
 wall time, so with one job per core a run takes about as long as that
-proof. An earlier run on commit b24a212 gave it 136 s.
+proof. An earlier run on commit b24a212 gave it 136 s. A second run on
+commit fcebd95, under the same load and with the same runner, gave the same
+verdicts in 329 s of processor time and 369 s of wall time.
 
 The time of a row runs from its copy to the end of its test or proof, and
 the clean run of its test comes before it. ``Killed`` names the assertion,
