@@ -43,6 +43,11 @@ interface gob_rc_if;
   // that waited
   gob_pulled_t [PULL_LEVELS-1:0] merge_level;
   logic        [   OFFSET_W-1:0] merge_from;
+
+  // S11 of an engine slot with side_we: merge_level holds the levels of the new window past
+  // the cache tail (merge_from), best first, and fewer than PULL_LEVELS only when no further
+  // window level exists. The side appends as many as its cache has room for.
+  logic                          merge_fill;
   logic                          merge_held;
   logic        [   LOCATE_W-1:0] merge_locate;
   logic        [      SEQ_W-1:0] merge_seq;
@@ -72,6 +77,7 @@ interface gob_rc_if;
       output pull_published,
       input merge_level,
       input merge_from,
+      input merge_fill,
       input merge_held,
       input merge_locate,
       input merge_seq,
@@ -102,6 +108,7 @@ interface gob_rc_if;
       input pull_published,
       output merge_level,
       output merge_from,
+      output merge_fill,
       output merge_held,
       output merge_locate,
       output merge_seq,

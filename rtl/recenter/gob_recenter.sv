@@ -250,6 +250,9 @@ module gob_recenter
       .merge_timestamp (rc.merge_timestamp)
   );
 
+  // Fill no cache at a release yet
+  assign rc.merge_fill = 1'b0;
+
   // Drive the engine slot requests; the snapshot entry belongs to its own unit
   assign eng.req[ENG_RECENTER0] = slot_req[0];
   assign eng.req[ENG_RECENTER1] = slot_req[1];
