@@ -52,6 +52,9 @@ bind gob_recenter gob_recenter_chk u_recenter_chk (
     .jump_done(stat.jump_done),
     .rc_cycles(stat.rc_cycles),
     .merge_s11    (pipe.s[11].valid && pipe.s[11].kind == gob_pkg::SLOT_ENGINE && pipe.s[11].eng.pull_merge),
+    .merge_fill(rc.merge_fill),
+    .merge_from(rc.merge_from),
+    .fill_window((pipe.s[11].engine == gob_pkg::ENG_RECENTER1) ? wr_win_bucket[1] : wr_win_bucket[0]),
     .merge_level(rc.merge_level),
     .merge_side(pipe.s[11].eng.side),
     .row_read_s10(pipe.s[10].valid && pipe.s[10].kind == gob_pkg::SLOT_ENGINE &&

@@ -25,6 +25,8 @@ module gob_level_chk
     input logic                        level_write,
     input logic                        eng_write,
     input logic                        eng_read,
+    input logic                        eng_fill,
+    input logic                        fill_gnt,
     input logic                        rmw_op,
     input logic                        change_kept
 );
@@ -85,6 +87,17 @@ module gob_level_chk
 
   a_engine_read_alone :
   assert property (@(posedge clk) disable iff (!rst_n) eng_read |-> !read_op);
+
+  // Grant every fill read, which never meets a refill or the engine's own row
+  a_fill_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_fill |-> !refill_req);
+
+  a_fill_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_fill |-> fill_gnt);
+
+  a_fill_other_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    eng_fill && eng_read |-> read_addr[LVL_ADDR_W-1:RROW_LSB] != refill_addr[LVL_ADDR_W-1:RROW_LSB]);
 
   // Keep controls known
   a_controls_known :

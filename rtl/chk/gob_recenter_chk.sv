@@ -33,6 +33,9 @@ module gob_recenter_chk
     input logic                                        jump_done,
     input logic         [           15:0]              rc_cycles,
     input logic                                        merge_s11,
+    input logic                                        merge_fill,
+    input logic         [   OFFSET_W-1:0]              merge_from,
+    input bucket_t                                     fill_window,
     input gob_pulled_t  [PULL_LEVELS-1:0]              merge_level,
     input logic                                        merge_side,
     input logic                                        row_read_s10,
@@ -253,6 +256,91 @@ module gob_recenter_chk
         merge_side, merge_level[k].offset
     ));
   end
+
+  // Release fill. From an engine's side read to its side write no slot changes the cache of its
+  // book, so the tail that the read gave still ends the cache when the list is merged.
+  logic [         1:0] reading;
+  logic [         1:0] kept_valid;
+  logic [OFFSET_W-1:0] kept_tail   [2];
+  logic                fill_engine;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reading <= '0;
+    end else begin
+      for (int unsigned e = 0; e < 2; e++) begin
+        if (stage[6].valid && stage[6].kind == SLOT_ENGINE && stage[6].eng.side_re &&
+            stage[6].engine == gob_engine_e'(e) && st_valid) begin
+          reading[e]    <= 1'b1;
+          kept_valid[e] <= st_tail_valid[stage[6].eng.side];
+          kept_tail[e]  <= st_tail[stage[6].eng.side];
+        end else if ((stage[12].valid && stage[12].kind == SLOT_ENGINE && stage[12].eng.side_we &&
+                      stage[12].engine == gob_engine_e'(e)) ||
+                     (holding[e] && release_queue[held_queue[e]])) begin
+          reading[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign fill_engine = stage[11].engine == ENG_RECENTER1;
+
+  for (genvar e = 0; e < 2; e++) begin : g_fill_cache
+    a_fill_cache_kept_main :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      reading[e] && stage[11].valid && stage[11].tracked && !stage[11].parked &&
+        stage[11].kind != SLOT_ENGINE |-> stage[11].book != book[e]);
+
+    a_fill_cache_kept_engine :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      reading[e] && stage[11].valid && stage[11].kind == SLOT_ENGINE &&
+        stage[11].engine != gob_engine_e'(e) &&
+        (stage[11].eng.side_we || stage[11].eng.side_zero || stage[11].eng.pull_merge)
+        |-> stage[11].eng.book != book[e]);
+  end
+
+  a_fill_in_side_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    merge_fill |-> stage[11].valid && stage[11].kind == SLOT_ENGINE && stage[11].eng.side_we &&
+      (stage[11].engine == ENG_RECENTER0 || stage[11].engine == ENG_RECENTER1));
+
+  a_fill_from_tail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    merge_fill |-> reading[fill_engine] && merge_from == (kept_valid[fill_engine] ?
+      kept_tail[fill_engine] : (stage[11].eng.side == SIDE_ASK) ? '0 : OFFSET_W'(RANGE_TICKS - 1)));
+
+  for (genvar k = 0; k < PULL_LEVELS; k++) begin : g_fill
+    a_fill_in_window :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      merge_fill && merge_level[k].valid |-> !outside_window(
+        fill_window, merge_level[k].offset
+    ));
+
+    a_fill_past_tail :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      merge_fill && merge_level[k].valid && kept_valid[fill_engine] |-> rank_of(
+        stage[11].eng.side, merge_level[k].offset
+    ) > rank_of(
+        stage[11].eng.side, merge_from
+    ));
+
+    if (k > 0) begin : g_order
+      a_fill_prefix :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        merge_fill && merge_level[k].valid |-> merge_level[k-1].valid && rank_of(
+          stage[11].eng.side, merge_level[k-1].offset
+      ) < rank_of(
+          stage[11].eng.side, merge_level[k].offset
+      ));
+    end
+  end
+
+  c_fill_listed :
+  cover property (@(posedge clk) disable iff (!rst_n) merge_fill && merge_level[0].valid);
+
+  c_fill_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    merge_fill && merge_level[PULL_LEVELS-1].valid);
 
   // Keep the pull queue's copy of its head book side equal to the head entry
   a_pull_head_kept :

@@ -102,6 +102,7 @@ module gob_level
   logic                          eng_read;
   logic                          eng_write;
   logic                          eng_zero;
+  logic                          eng_fill;
   logic                          in_far;
   logic                          level_write;
   logic                          take_level;
@@ -185,15 +186,24 @@ module gob_level
                       && pipe.s[10].eng.lvl_re;
   assign lvleng.rdata = ram_rdata[pipe.s[10].eng.side];
 
-  // Present the refill read on the second port
+  // Present the refill read on the second port, or the fill read of an engine slot
   // A refill of the very row that the main read presents takes the main read's data, because
-  // the wrapper refuses the second port whenever both reads hit one sub-bank.
-  assign ram_raddr2 = {refill.rrow, refill.book};
+  // the wrapper refuses the second port whenever both reads hit one sub-bank. Engine slots carry
+  // no refill, and a fill read names a row that the move leaves in place, so it never meets the
+  // engine's own row read.
+  assign eng_fill = pipe.s[8].valid && pipe.s[8].kind == SLOT_ENGINE && pipe.s[8].eng.fill_re;
+  assign ram_raddr2 = eng_fill ? {pipe.s[8].eng.fill_row, pipe.s[8].eng.book}
+                               : {refill.rrow, refill.book};
   assign refill_shared = refill.req && ram_re[refill.side] && ram_raddr == ram_raddr2;
-  assign ram_re2 = {
+  assign ram_re2 = eng_fill ? {pipe.s[8].eng.side, !pipe.s[8].eng.side} : {
     refill.req && !refill_shared && refill.side, refill.req && !refill_shared && !refill.side
   };
   assign refill.gnt = refill.req && (refill_shared || ram_gnt2[refill.side]);
+
+  // Hand the engine its fill row in S10
+  assign lvleng.fill_valid = pipe.s[10].valid && pipe.s[10].kind == SLOT_ENGINE
+                          && pipe.s[10].eng.fill_re;
+  assign lvleng.fill_data = ram_rdata2[pipe.s[10].eng.side];
 
   // Follow the refill to its data in S10
   always_ff @(posedge clk) begin

@@ -268,6 +268,8 @@ package gob_pkg;
     logic                  side_we;
     logic                  side_zero;
     logic                  pull_merge;
+    logic                  fill_re;
+    logic [LVL_RROW_W-1:0] fill_row;
   } gob_eng_cmd_t;
 
   // Far store operations of the engines

@@ -45,6 +45,8 @@ module gob_rc_engine
     input  logic                 lvl_rvalid,
     input  logic [LVL_ROW_W-1:0] lvl_rdata,
     output logic [LVL_ROW_W-1:0] lvl_wdata,
+    input  logic                 lvl_fill_valid,
+    input  logic [LVL_ROW_W-1:0] lvl_fill_data,
 
     // Side state
     input  logic                   st_valid,
@@ -52,8 +54,14 @@ module gob_rc_engine
     input  logic    [BM_ROW_W-1:0] st_bitmap    [2],
     input  logic    [         1:0] st_best_valid,
     input  logic    [OFFSET_W-1:0] st_best      [2],
+    input  logic    [         1:0] st_tail_valid,
+    input  logic    [OFFSET_W-1:0] st_tail      [2],
     output bucket_t                wr_win_bucket,
     output logic    [BM_ROW_W-1:0] wr_bitmap,
+
+    // Levels past the cache tail for the side_we slot
+    output gob_pulled_t [PULL_LEVELS-1:0] fill_level,
+    output logic        [   OFFSET_W-1:0] fill_from,
 
     // Far store
     gob_fareng_if.engine far,
@@ -73,6 +81,8 @@ module gob_rc_engine
   localparam int unsigned WRITE_GAP = 9;
   localparam bit FINE_BEST = FAR_BUCKET_TICKS > BUCKET_TICKS;
   localparam int unsigned SEEK_W = FAR_SHIFT + 1;
+  localparam int unsigned NEED_W = $clog2(ROWS + 1);
+  localparam int unsigned CARRY_W = NEED_W + 1;
 
   typedef enum logic [3:0] {
     E_IDLE,
@@ -129,6 +139,8 @@ module gob_rc_engine
   logic         [  WIN_TICKS-1:0] old_bits;
   logic                           cache_best_valid;
   logic         [   OFFSET_W-1:0] cache_best;
+  logic                           cache_tail_valid;
+  logic         [   OFFSET_W-1:0] cache_tail;
   logic                           far_best_found;
   logic         [            7:0] far_best_bucket;
   logic         [   OFFSET_W-1:0] far_edge;
@@ -214,6 +226,15 @@ module gob_rc_engine
   logic                           skip_slot;
   logic                           side_written;
   logic                           read_ok;
+
+  // Release fill
+  logic                           fill_walked;
+  logic         [       ROWS-1:0] fill_need;
+  logic         [ LVL_RROW_W-1:0] fill_row;
+  logic         [     NEED_W-1:0] fill_count;
+  logic         [    CARRY_W-1:0] carriers;
+  logic                           fill_extra;
+  logic                           final_ready;
 
   // Ring bucket of a ring row
   /* verilator lint_off UNUSEDSIGNAL */
@@ -450,6 +471,22 @@ module gob_rc_engine
       job_data[slot_ptr]
   ) == '0 && !job_final[slot_ptr];
 
+  // Rows that can still carry a fill read: the planned rows and the jobs not yet in a slot
+  always_comb begin
+    carriers = CARRY_W'(unsigned'($countones(work)));
+    for (int unsigned j = 0; j < JOBS; j++) begin
+      if (job_state[j] == J_TAKE || job_state[j] == J_WAIT || job_state[j] == J_READY) begin
+        carriers = carriers + 1'b1;
+      end
+    end
+  end
+
+  // Send a slot with a fill read alone when the rows left cannot carry the reads left, the slot
+  // with side_we included, because that slot must find the whole list in place
+  assign fill_extra  = fill_need != '0 && {1'b0, fill_count} + CARRY_W'(!bare_final) > carriers;
+
+  assign final_ready = fill_walked && fill_need == '0;
+
   always_comb begin
     slot_next      = '0;
     slot_next.book = book;
@@ -459,17 +496,29 @@ module gob_rc_engine
       if (state == E_READ && !side_re_sent && epoch_valid) begin
         slot_next.side_re = 1'b1;
         slot_load         = 1'b1;
-      end else if (state == E_WORK && bare_final && !bare_sent) begin
-        slot_next.side_we = 1'b1;
-        slot_load         = 1'b1;
-      end else if (state == E_WORK && job_state[slot_ptr] == J_READY && !skip_slot) begin
-        slot_next.lvl_re  = job_read[slot_ptr];
-        slot_next.rrow    = job_row[slot_ptr];
-        slot_next.lvl_we  = 1'b1;
-        slot_next.wrow    = job_row[slot_ptr];
-        slot_next.side_we = job_final[slot_ptr];
-        slot_load         = 1'b1;
+      end else if (state == E_WORK && fill_walked) begin
+        if (bare_final && !bare_sent && final_ready) begin
+          slot_next.side_we = 1'b1;
+          slot_load         = 1'b1;
+        end else if (job_state[slot_ptr] == J_READY && !skip_slot &&
+                     (!job_final[slot_ptr] || final_ready)) begin
+          slot_next.lvl_re  = job_read[slot_ptr];
+          slot_next.rrow    = job_row[slot_ptr];
+          slot_next.lvl_we  = 1'b1;
+          slot_next.wrow    = job_row[slot_ptr];
+          slot_next.side_we = job_final[slot_ptr];
+          slot_load         = 1'b1;
+        end else if (fill_extra) begin
+          slot_next.fill_re = 1'b1;
+          slot_load         = 1'b1;
+        end
       end
+    end
+
+    // Let every row slot carry the next fill read
+    slot_next.fill_row = fill_row;
+    if (slot_next.lvl_we) begin
+      slot_next.fill_re = fill_need != '0;
     end
   end
 
@@ -758,6 +807,8 @@ module gob_rc_engine
       old_bits         <= st_bitmap[side][WIN_TICKS-1:0];
       cache_best_valid <= st_best_valid[side];
       cache_best       <= st_best[side];
+      cache_tail_valid <= st_tail_valid[side];
+      cache_tail       <= st_tail[side];
     end
     if (far.rsp_valid && rsp_tag.kind == TAG_BEST) begin
       far_best_bucket <= far.rsp_bucket;
@@ -818,6 +869,34 @@ module gob_rc_engine
       end
     end
   end
+
+  // Build the levels past the cache tail for the side_we slot. Rows that stay are final at the
+  // claim and are read on the second level port, entering rows come from the far takes.
+  gob_rc_fill u_fill (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .plan       (state == E_PLAN),
+      .side       (side),
+      .old_bucket (old_bucket),
+      .target     (target),
+      .moving     (moving),
+      .old_bits   (old_bits),
+      .tail_valid (cache_tail_valid),
+      .tail       (cache_tail),
+      .take_valid (far.rsp_valid && rsp_tag.kind == TAG_TAKE && far.rsp_hit),
+      .take_offset(lane_offset(target, job_row[rsp_tag.job], rsp_tag.lane)),
+      .take_level (far.rsp_level),
+      .walked     (fill_walked),
+      .need       (fill_need),
+      .need_row   (fill_row),
+      .need_count (fill_count),
+      .read_sent  (slot_load && slot_next.fill_re),
+      .row_valid  (mine_s10 && pipe.s[10].eng.fill_re && lvl_fill_valid),
+      .row_index  (pipe.s[10].eng.fill_row),
+      .row_data   (lvl_fill_data),
+      .fill_level (fill_level),
+      .fill_from  (fill_from)
+  );
 
   // Release the queue, and report the move
   assign release_req   = state == E_RELEASE;

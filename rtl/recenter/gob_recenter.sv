@@ -21,39 +21,45 @@ module gob_recenter
 
   localparam int unsigned RC = 2;
 
-  logic         [  STAMP_W-1:0] now;
-  logic                         head_valid;
-  trig_entry_t                  head;
-  logic                         pop;
-  logic                         requeue;
-  logic                         covered;
-  logic         [       RC-1:0] unread;
-  logic         [       RC-1:0] engine_side;
-  logic                         head_alone;
-  logic         [       RC-1:0] start;
-  logic         [       RC-1:0] idle;
-  logic         [       RC-1:0] busy;
-  logic         [   BOOK_W-1:0] book          [RC];
-  logic         [       RC-1:0] release_req;
-  logic         [ PARK_Q_W-1:0] free_queue    [RC];
-  logic         [       RC-1:0] release_ok;
-  logic         [       RC-1:0] slot_req;
-  gob_eng_cmd_t                 slot_cmd      [RC];
-  logic         [LVL_ROW_W-1:0] wdata         [RC];
-  bucket_t                      wr_win_bucket [RC];
-  logic         [ BM_ROW_W-1:0] wr_bitmap     [RC];
-  logic         [       RC-1:0] stale_pending;
-  logic         [       RC-1:0] stale_ack;
-  logic         [       RC-1:0] done_jump;
-  logic         [         15:0] done_cycles   [RC];
-  logic         [       RC-1:0] done_moved;
-  logic         [       RC-1:0] released;
+  logic         [    STAMP_W-1:0] now;
+  logic                           head_valid;
+  trig_entry_t                    head;
+  logic                           pop;
+  logic                           requeue;
+  logic                           covered;
+  logic         [         RC-1:0] unread;
+  logic         [         RC-1:0] engine_side;
+  logic                           head_alone;
+  logic         [         RC-1:0] start;
+  logic         [         RC-1:0] idle;
+  logic         [         RC-1:0] busy;
+  logic         [     BOOK_W-1:0] book            [RC];
+  logic         [         RC-1:0] release_req;
+  logic         [   PARK_Q_W-1:0] free_queue      [RC];
+  logic         [         RC-1:0] release_ok;
+  logic         [         RC-1:0] slot_req;
+  gob_eng_cmd_t                   slot_cmd        [RC];
+  logic         [  LVL_ROW_W-1:0] wdata           [RC];
+  bucket_t                        wr_win_bucket   [RC];
+  logic         [   BM_ROW_W-1:0] wr_bitmap       [RC];
+  gob_pulled_t  [PULL_LEVELS-1:0] fill_level      [RC];
+  logic         [   OFFSET_W-1:0] fill_from       [RC];
+  logic                           fill_s11;
+  logic                           fill_engine;
+  gob_pulled_t  [PULL_LEVELS-1:0] pull_level;
+  logic         [   OFFSET_W-1:0] pull_merge_from;
+  logic         [         RC-1:0] stale_pending;
+  logic         [         RC-1:0] stale_ack;
+  logic         [         RC-1:0] done_jump;
+  logic         [           15:0] done_cycles     [RC];
+  logic         [         RC-1:0] done_moved;
+  logic         [         RC-1:0] released;
 
-  logic         [          1:0] phase;
-  logic         [   BOOK_W-1:0] pull_book;
-  logic         [       RC-1:0] pull_wait;
-  logic                         pull_slot_req;
-  gob_eng_cmd_t                 pull_slot_cmd;
+  logic         [            1:0] phase;
+  logic         [     BOOK_W-1:0] pull_book;
+  logic         [         RC-1:0] pull_wait;
+  logic                           pull_slot_req;
+  gob_eng_cmd_t                   pull_slot_cmd;
 
   // Cycle count for trigger stamps, and the epoch lookup taken in turn
   always_ff @(posedge clk) begin
@@ -125,91 +131,103 @@ module gob_recenter
   gob_rc_engine #(
       .ENGINE(ENG_RECENTER0)
   ) u_engine0 (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .now          (now),
-      .pipe         (pipe),
-      .start        (start[0]),
-      .start_entry  (head),
-      .idle         (idle[0]),
-      .busy         (busy[0]),
-      .book         (book[0]),
-      .side         (engine_side[0]),
-      .unread       (unread[0]),
-      .claim_req    (claim.claim_req[0]),
-      .claim_gnt    (claim.claim_gnt[0]),
-      .claim_queue  (claim.claim_queue[0]),
-      .quiet        (claim.quiet),
-      .release_req  (release_req[0]),
-      .release_queue(free_queue[0]),
-      .release_ok   (release_ok[0]),
-      .pull_wait    (pull_wait[0]),
-      .epoch_sel    (phase == 2'd0),
-      .epoch_in     (bookst.rc_epoch),
-      .slot_req     (slot_req[0]),
-      .slot_cmd     (slot_cmd[0]),
-      .slot_gnt     (eng.gnt[ENG_RECENTER0]),
-      .lvl_rvalid   (lvl.rvalid),
-      .lvl_rdata    (lvl.rdata),
-      .lvl_wdata    (wdata[0]),
-      .st_valid     (rc.st_valid),
-      .st_win_bucket(rc.st_win_bucket),
-      .st_bitmap    (rc.st_bitmap),
-      .st_best_valid(rc.st_best_valid),
-      .st_best      (rc.st_best),
-      .wr_win_bucket(wr_win_bucket[0]),
-      .wr_bitmap    (wr_bitmap[0]),
-      .far          (far_rc0),
-      .stale_pending(stale_pending[0]),
-      .stale_ack    (stale_ack[0]),
-      .done_jump    (done_jump[0]),
-      .done_cycles  (done_cycles[0]),
-      .done_moved   (done_moved[0])
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .now           (now),
+      .pipe          (pipe),
+      .start         (start[0]),
+      .start_entry   (head),
+      .idle          (idle[0]),
+      .busy          (busy[0]),
+      .book          (book[0]),
+      .side          (engine_side[0]),
+      .unread        (unread[0]),
+      .claim_req     (claim.claim_req[0]),
+      .claim_gnt     (claim.claim_gnt[0]),
+      .claim_queue   (claim.claim_queue[0]),
+      .quiet         (claim.quiet),
+      .release_req   (release_req[0]),
+      .release_queue (free_queue[0]),
+      .release_ok    (release_ok[0]),
+      .pull_wait     (pull_wait[0]),
+      .epoch_sel     (phase == 2'd0),
+      .epoch_in      (bookst.rc_epoch),
+      .slot_req      (slot_req[0]),
+      .slot_cmd      (slot_cmd[0]),
+      .slot_gnt      (eng.gnt[ENG_RECENTER0]),
+      .lvl_rvalid    (lvl.rvalid),
+      .lvl_rdata     (lvl.rdata),
+      .lvl_wdata     (wdata[0]),
+      .lvl_fill_valid(lvl.fill_valid),
+      .lvl_fill_data (lvl.fill_data),
+      .st_valid      (rc.st_valid),
+      .st_win_bucket (rc.st_win_bucket),
+      .st_bitmap     (rc.st_bitmap),
+      .st_best_valid (rc.st_best_valid),
+      .st_best       (rc.st_best),
+      .wr_win_bucket (wr_win_bucket[0]),
+      .st_tail_valid (rc.st_tail_valid),
+      .st_tail       (rc.st_tail),
+      .wr_bitmap     (wr_bitmap[0]),
+      .fill_level    (fill_level[0]),
+      .fill_from     (fill_from[0]),
+      .far           (far_rc0),
+      .stale_pending (stale_pending[0]),
+      .stale_ack     (stale_ack[0]),
+      .done_jump     (done_jump[0]),
+      .done_cycles   (done_cycles[0]),
+      .done_moved    (done_moved[0])
   );
 
   gob_rc_engine #(
       .ENGINE(ENG_RECENTER1)
   ) u_engine1 (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .now          (now),
-      .pipe         (pipe),
-      .start        (start[1]),
-      .start_entry  (head),
-      .idle         (idle[1]),
-      .busy         (busy[1]),
-      .book         (book[1]),
-      .side         (engine_side[1]),
-      .unread       (unread[1]),
-      .claim_req    (claim.claim_req[1]),
-      .claim_gnt    (claim.claim_gnt[1]),
-      .claim_queue  (claim.claim_queue[1]),
-      .quiet        (claim.quiet),
-      .release_req  (release_req[1]),
-      .release_queue(free_queue[1]),
-      .release_ok   (release_ok[1]),
-      .pull_wait    (pull_wait[1]),
-      .epoch_sel    (phase == 2'd1),
-      .epoch_in     (bookst.rc_epoch),
-      .slot_req     (slot_req[1]),
-      .slot_cmd     (slot_cmd[1]),
-      .slot_gnt     (eng.gnt[ENG_RECENTER1]),
-      .lvl_rvalid   (lvl.rvalid),
-      .lvl_rdata    (lvl.rdata),
-      .lvl_wdata    (wdata[1]),
-      .st_valid     (rc.st_valid),
-      .st_win_bucket(rc.st_win_bucket),
-      .st_bitmap    (rc.st_bitmap),
-      .st_best_valid(rc.st_best_valid),
-      .st_best      (rc.st_best),
-      .wr_win_bucket(wr_win_bucket[1]),
-      .wr_bitmap    (wr_bitmap[1]),
-      .far          (far_rc1),
-      .stale_pending(stale_pending[1]),
-      .stale_ack    (stale_ack[1]),
-      .done_jump    (done_jump[1]),
-      .done_cycles  (done_cycles[1]),
-      .done_moved   (done_moved[1])
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .now           (now),
+      .pipe          (pipe),
+      .start         (start[1]),
+      .start_entry   (head),
+      .idle          (idle[1]),
+      .busy          (busy[1]),
+      .book          (book[1]),
+      .side          (engine_side[1]),
+      .unread        (unread[1]),
+      .claim_req     (claim.claim_req[1]),
+      .claim_gnt     (claim.claim_gnt[1]),
+      .claim_queue   (claim.claim_queue[1]),
+      .quiet         (claim.quiet),
+      .release_req   (release_req[1]),
+      .release_queue (free_queue[1]),
+      .release_ok    (release_ok[1]),
+      .pull_wait     (pull_wait[1]),
+      .epoch_sel     (phase == 2'd1),
+      .epoch_in      (bookst.rc_epoch),
+      .slot_req      (slot_req[1]),
+      .slot_cmd      (slot_cmd[1]),
+      .slot_gnt      (eng.gnt[ENG_RECENTER1]),
+      .lvl_rvalid    (lvl.rvalid),
+      .lvl_rdata     (lvl.rdata),
+      .lvl_wdata     (wdata[1]),
+      .lvl_fill_valid(lvl.fill_valid),
+      .lvl_fill_data (lvl.fill_data),
+      .st_valid      (rc.st_valid),
+      .st_win_bucket (rc.st_win_bucket),
+      .st_bitmap     (rc.st_bitmap),
+      .st_best_valid (rc.st_best_valid),
+      .st_best       (rc.st_best),
+      .wr_win_bucket (wr_win_bucket[1]),
+      .st_tail_valid (rc.st_tail_valid),
+      .st_tail       (rc.st_tail),
+      .wr_bitmap     (wr_bitmap[1]),
+      .fill_level    (fill_level[1]),
+      .fill_from     (fill_from[1]),
+      .far           (far_rc1),
+      .stale_pending (stale_pending[1]),
+      .stale_ack     (stale_ack[1]),
+      .done_jump     (done_jump[1]),
+      .done_cycles   (done_cycles[1]),
+      .done_moved    (done_moved[1])
   );
 
   for (genvar e = 0; e < RC; e++) begin : g_claim_book
@@ -242,16 +260,22 @@ module gob_recenter
       .slot_req        (pull_slot_req),
       .slot_cmd        (pull_slot_cmd),
       .slot_gnt        (eng.gnt[ENG_FAR_PULL]),
-      .merge_level     (rc.merge_level),
-      .merge_from      (rc.merge_from),
+      .merge_level     (pull_level),
+      .merge_from      (pull_merge_from),
       .merge_held      (rc.merge_held),
       .merge_locate    (rc.merge_locate),
       .merge_seq       (rc.merge_seq),
       .merge_timestamp (rc.merge_timestamp)
   );
 
-  // Fill no cache at a release yet
-  assign rc.merge_fill = 1'b0;
+  // Give the side stage the fill list of the engine whose side_we slot is in S11, and the pulled
+  // levels otherwise
+  assign fill_s11 = pipe.s[11].valid && pipe.s[11].kind == SLOT_ENGINE && pipe.s[11].eng.side_we &&
+      (pipe.s[11].engine == ENG_RECENTER0 || pipe.s[11].engine == ENG_RECENTER1);
+  assign fill_engine = pipe.s[11].engine == ENG_RECENTER1;
+  assign rc.merge_fill = fill_s11;
+  assign rc.merge_level = !fill_s11 ? pull_level : fill_engine ? fill_level[1] : fill_level[0];
+  assign rc.merge_from = !fill_s11 ? pull_merge_from : fill_engine ? fill_from[1] : fill_from[0];
 
   // Drive the engine slot requests; the snapshot entry belongs to its own unit
   assign eng.req[ENG_RECENTER0] = slot_req[0];

@@ -14,6 +14,7 @@ module tb_recenter;
   typedef logic [BOOK_W+OFFSET_W:0] key_t;
   typedef logic [BOOK_W+LVL_RROW_W:0] row_key_t;
   typedef logic [BOOK_W+8:0] count_key_t;
+  typedef int int_queue_t[$];
 
   // Far response waiting for its cycle
   typedef struct {
@@ -100,6 +101,7 @@ module tb_recenter;
   bucket_t                       win            [          2] [NUM_BOOKS];
   logic        [  WIN_TICKS-1:0] bits           [          2] [NUM_BOOKS];
   logic                          cache_empty    [          2] [NUM_BOOKS];
+  int                            cache_size     [          2] [NUM_BOOKS];
   logic        [    EPOCH_W-1:0] epochs         [  NUM_BOOKS];
   key_t                          dropped        [          $];
 
@@ -430,6 +432,30 @@ module tb_recenter;
   assign lvl.rdata  = row_s10;
   assign lvl.rvalid = pipe.s[10].valid && pipe.s[10].kind == SLOT_ENGINE && pipe.s[10].eng.lvl_re;
 
+  // Fill rows on the second port: read at S8, row at S10
+  logic [LVL_ROW_W-1:0] fill_s9;
+  logic [LVL_ROW_W-1:0] fill_s10;
+
+  always @(posedge clk) begin
+    gob_slot_t slot;
+    slot = pipe.s[8];
+    if (slot.valid && slot.kind == SLOT_ENGINE && slot.eng.fill_re) begin
+      row_key_t key;
+      key = {slot.eng.book, slot.eng.side, slot.eng.fill_row};
+      if (slot.eng.lvl_re && slot.eng.rrow == slot.eng.fill_row) begin
+        $error("fill read of book %0d row %0d, which the slot also moves", slot.eng.book,
+               slot.eng.fill_row);
+        errors++;
+      end
+      fill_s9 <= level_rows.exists(key) ? level_rows[key] : '0;
+    end
+    fill_s10 <= fill_s9;
+  end
+
+  assign lvl.fill_data = fill_s10;
+  assign lvl.fill_valid = pipe.s[10].valid && pipe.s[10].kind == SLOT_ENGINE &&
+      pipe.s[10].eng.fill_re;
+
   always @(posedge clk) begin
     gob_slot_t slot;
     slot = pipe.s[11];
@@ -534,8 +560,14 @@ module tb_recenter;
         rc.st_bitmap[side]     <= bitmap_row(bits[side][slot.eng.book]);
         rc.st_best_valid[side] <= best >= 0 && !cache_empty[side][slot.eng.book];
         rc.st_best[side]       <= OFFSET_W'((best < 0) ? 0 : best);
-        rc.st_tail_valid[side] <= 1'b0;
-        rc.st_tail[side]       <= '0;
+        begin
+          int levels[$];
+          levels = side_levels(int'(slot.eng.book), 1'(side));
+          rc.st_tail_valid[side] <= levels.size() != 0 && !cache_empty[side][slot.eng.book];
+          rc.st_tail[side] <= (levels.size() == 0) ? '0 :
+              OFFSET_W'(levels[(cache_size[side][slot.eng.book] < levels.size()) ?
+                               cache_size[side][slot.eng.book] - 1 : levels.size() - 1]);
+        end
       end
     end
   end
@@ -554,6 +586,123 @@ module tb_recenter;
       end
     end
   end
+
+  // Offsets of a side's levels, best first
+  function automatic void sort_levels(ref int levels[$], input logic side);
+    levels.sort() with (rank(side, item));
+  endfunction
+
+  function automatic int_queue_t side_levels(input int book, input logic side);
+    int levels[$];
+    foreach (truth[key]) begin
+      if (key[BOOK_W+OFFSET_W:OFFSET_W+1] == BOOK_W'(book) && key[OFFSET_W] == side) begin
+        levels.push_back(int'(key[OFFSET_W-1:0]));
+      end
+    end
+    sort_levels(levels, side);
+    return levels;
+  endfunction
+
+  // Release fill: the side_we slot lists the levels of the new window past the cache tail, best
+  // first, up to PULL_LEVELS. The list is taken at S11 and checked with the window written at S12.
+  int                            fills;
+  int                            fill_errors;
+  int                            fill_levels;
+  int                            fill_slots;
+  logic                          fill_seen;
+  gob_pulled_t [PULL_LEVELS-1:0] fill_list;
+  logic        [   OFFSET_W-1:0] fill_from;
+  logic                          fill_tail_valid[2][NUM_BOOKS];
+  logic        [   OFFSET_W-1:0] fill_tail      [2][NUM_BOOKS];
+
+  always @(posedge clk) begin
+    gob_slot_t slot;
+    slot = pipe.s[6];
+    if (rst_n && slot.valid && slot.kind == SLOT_ENGINE && slot.eng.side_re && rc.st_valid) begin
+      fill_tail_valid[slot.eng.side][slot.eng.book] <= rc.st_tail_valid[slot.eng.side];
+      fill_tail[slot.eng.side][slot.eng.book]       <= rc.st_tail[slot.eng.side];
+    end
+  end
+
+  always @(posedge clk) begin
+    gob_slot_t slot;
+    slot = pipe.s[11];
+    fill_seen <= 1'b0;
+    if (rst_n && slot.valid && slot.kind == SLOT_ENGINE && slot.eng.side_we) begin
+      if (!rc.merge_fill) begin
+        $error("side write of book %0d side %0d without its fill list", slot.eng.book,
+               slot.eng.side);
+        errors++;
+      end
+      fill_seen <= 1'b1;
+      fill_list <= rc.merge_level;
+      fill_from <= rc.merge_from;
+    end else if (rst_n && rc.merge_fill) begin
+      $error("fill list outside a side write");
+      errors++;
+    end
+    if (rst_n && slot.valid && slot.kind == SLOT_ENGINE && slot.eng.fill_re && !slot.eng.lvl_we &&
+        !slot.eng.side_we) begin
+      fill_slots++;
+    end
+  end
+
+  always @(posedge clk) begin
+    gob_slot_t slot;
+    slot = pipe.s[12];
+    if (rst_n && fill_seen) begin
+      check_fill(int'(slot.eng.book), slot.eng.side, int'(rc.wr_win_bucket));
+    end
+  end
+
+  task automatic check_fill(input int book, input logic side, input int start);
+    int levels[$];
+    int expect_offsets[$];
+    int from;
+    int bad;
+    bad = 0;
+    levels = side_levels(book, side);
+    from = fill_tail_valid[side][book] ? int'(fill_tail[side][book]) :
+        (side == SIDE_ASK) ? 0 : RANGE_TICKS - 1;
+    foreach (levels[k]) begin
+      if (in_window(
+              start, levels[k]
+          ) && (!fill_tail_valid[side][book] || rank(
+              side, levels[k]
+          ) > rank(
+              side, from
+          ))) begin
+        expect_offsets.push_back(levels[k]);
+      end
+    end
+    if (int'(fill_from) != from) begin
+      $error("fill of book %0d side %0d follows offset %0d, expected %0d", book, side, fill_from,
+             from);
+      bad++;
+    end
+    for (int k = 0; k < PULL_LEVELS; k++) begin
+      if (k < expect_offsets.size()) begin
+        if (!fill_list[k].valid || int'(fill_list[k].offset) != expect_offsets[k] ||
+            fill_list[k].value != truth[key_of(
+                book, side, expect_offsets[k]
+            )]) begin
+          $error(
+              "fill of book %0d side %0d level %0d: got valid %0d offset %0d qty %0d, expected offset %0d qty %0d",
+              book, side, k, fill_list[k].valid, fill_list[k].offset, fill_list[k].value.qty,
+              expect_offsets[k], truth[key_of(book, side, expect_offsets[k])].qty);
+          bad++;
+        end
+      end else if (fill_list[k].valid) begin
+        $error("fill of book %0d side %0d lists level %0d at offset %0d past the window's levels",
+               book, side, k, fill_list[k].offset);
+        bad++;
+      end
+    end
+    fills++;
+    fill_levels += (expect_offsets.size() < PULL_LEVELS) ? expect_offsets.size() : PULL_LEVELS;
+    fill_errors += bad;
+    errors += bad;
+  endtask
 
   // Book claims: grant after a few cycles to a free queue, then quiet after the drain
   always @(posedge clk) begin
@@ -950,6 +1099,7 @@ module tb_recenter;
     end
     win[side][book]         = bucket_t'(start);
     cache_empty[side][book] = 1'b0;
+    cache_size[side][book]  = $urandom_range(PULL_LEVELS, 1);
     foreach (offsets[k]) begin
       gob_level_t level;
       level = random_level();
@@ -2328,6 +2478,67 @@ module tb_recenter;
     recenter(9, SIDE_BID, 1'b0, SLIDE_LIMIT, "slide after reset");
   endtask
 
+  // Bid best in the top bucket of a window with one level per row and an empty bottom bucket,
+  // and a cache of one level, so the slide moves no row and the fill reads eight rows
+  task automatic place_sparse_slide(input int book);
+    int offsets[$];
+    offsets = {};
+    for (int bucket = 41; bucket < 44; bucket++) add_bucket(offsets, bucket, LVL_PER_ROW);
+    offsets.push_back(44 * BUCKET_TICKS - 1);
+    place_side(book, SIDE_BID, 40, offsets);
+    cache_size[SIDE_BID][book] = 1;
+  endtask
+
+  task automatic run_fills();
+    int offsets[$];
+    int slots_before;
+    $display("release fills");
+
+    // A slide that moves no row reads the rows past the tail in slots of their own
+    slots_before = fill_slots;
+    place_sparse_slide(3);
+    recenter(3, SIDE_BID, 1'b0, SLIDE_LIMIT, "sparse slide");
+    $display("  sparse slide: %0d slots with a fill read alone", fill_slots - slots_before);
+    if (fill_slots == slots_before) begin
+      $error("sparse slide: no slot with a fill read alone");
+      errors++;
+    end
+
+    // Entering far levels follow the levels that stay, and a tail among the far levels lists
+    // only what follows it
+    offsets = {};
+    add_bucket(offsets, 40, 9);
+    add_bucket(offsets, 39, 3);
+    add_bucket(offsets, 36, 1);
+    place_side(4, SIDE_BID, 40, offsets);
+    cache_size[SIDE_BID][4] = 4;
+    recenter(4, SIDE_BID, 1'b0, SLIDE_LIMIT, "fill across the entering bucket");
+    offsets = {};
+    add_bucket(offsets, 40, 40);
+    add_bucket(offsets, 39, 5);
+    place_side(4, SIDE_BID, 40, offsets);
+    cache_size[SIDE_BID][4] = 5;
+    recenter(4, SIDE_BID, 1'b0, SLIDE_LIMIT, "fill behind a far tail");
+
+    // An ask jump toward better prices lists the entering levels first
+    offsets = {};
+    add_bucket(offsets, 40, 7);
+    add_bucket(offsets, 41, 5);
+    offsets.push_back(38 * BUCKET_TICKS + 20);
+    offsets.push_back(38 * BUCKET_TICKS + 40);
+    place_side(5, SIDE_ASK, 40, offsets);
+    cache_size[SIDE_ASK][5] = 1;
+    recenter(5, SIDE_ASK, 1'b1, JUMP_LIMIT, "fill of a jump toward the best");
+
+    // A tail on the worse side of the new window lists nothing
+    offsets = {};
+    add_bucket(offsets, 43, 8);
+    add_bucket(offsets, 40, 2);
+    place_side(6, SIDE_BID, 40, offsets);
+    cache_size[SIDE_BID][6] = PULL_LEVELS;
+    recenter(6, SIDE_BID, 1'b0, SLIDE_LIMIT, "fill behind a tail that left the window");
+  endtask
+
   // Slide and jump times with busy input and both engines at work
   task automatic run_timing();
     int offsets[$];
@@ -2360,6 +2571,14 @@ module tb_recenter;
       place_side(5 + k, SIDE_BID, 40, offsets);
     end
     two_moves(5, SIDE_BID, 6, SIDE_BID, 1'b0, SLIDE_LIMIT, "busy concurrent slides");
+
+    // Sparse slides that move no row: every fill read needs a slot of its own
+    for (int k = 0; k < 2; k++) begin
+      place_sparse_slide(5 + k);
+    end
+    recenter(5, SIDE_BID, 1'b0, SLIDE_LIMIT, "busy sparse slide");
+    place_sparse_slide(5);
+    two_moves(5, SIDE_BID, 6, SIDE_BID, 1'b0, SLIDE_LIMIT, "busy sparse slides at once");
 
     // Two jumps at once
     place_heavy_jumps(3, 4);
@@ -2475,6 +2694,10 @@ module tb_recenter;
 
   initial begin
     errors              = 0;
+    fills               = 0;
+    fill_errors         = 0;
+    fill_levels         = 0;
+    fill_slots          = 0;
     far_capacity        = 1 << 30;
     input_busy          = 1'b0;
     input_rate          = 30;
@@ -2500,6 +2723,7 @@ module tb_recenter;
         win[side][book]           = '0;
         bits[side][book]          = '0;
         cache_empty[side][book]   = 1'b0;
+        cache_size[side][book]    = PULL_LEVELS;
         pull_from_of[side][book]  = 0;
         pull_from_alt[side][book] = -1;
       end
@@ -2518,6 +2742,7 @@ module tb_recenter;
       run_both_sides();
       run_covered();
       run_far_full();
+      run_fills();
       run_pulls();
       run_late_pulls();
       run_pair_pulls();
@@ -2527,6 +2752,13 @@ module tb_recenter;
       run_reset();
     end
     $display("%0d slides and %0d jumps counted", slides, jumps);
+    $display(
+        "%0d release fills checked with %0d levels listed, %0d errors, %0d slots with a fill read alone",
+        fills, fill_levels, fill_errors, fill_slots);
+    if (fills == 0) begin
+      $error("no release fill was checked");
+      errors++;
+    end
     if (errors == 0) begin
       $display("PASS tb_recenter");
     end else begin
