@@ -223,7 +223,9 @@ module gob_rc_pull
     return rank_of(side, rank);
   endfunction
 
-  // Queue requests, one entry per book side
+  // Queue requests, one entry per book side. A request never joins an entry of a cleared book,
+  // which is on its way out, because it comes from a slot after the CLEAR and would be dropped
+  // with the entry. It takes an entry of its own.
   assign event_s12 = pipe.s[12].valid && pipe.s[12].tracked &&
                      (pipe.s[12].kind == SLOT_EVENT || pipe.s[12].kind == SLOT_REPLACE_ADD);
 
@@ -240,10 +242,10 @@ module gob_rc_pull
     for (int unsigned q = 0; q < PULL_QUEUE; q++) begin
       event_hit[q] = queued[q] && event_s12 && pipe.s[12].book == queue[q].book &&
                      (event_both || (event_named && event_side == queue[q].side));
-      req_hit[q] = pull_req && queued[q] && queue[q].book == pull_book &&
+      req_hit[q] = pull_req && queued[q] && !queue[q].cleared && queue[q].book == pull_book &&
                    queue[q].side == pull_side;
-      second_hit[q] = pull_second_req && queued[q] && queue[q].book == pull_book &&
-                      queue[q].side != pull_side;
+      second_hit[q] = pull_second_req && queued[q] && !queue[q].cleared &&
+                      queue[q].book == pull_book && queue[q].side != pull_side;
       published_hit[q] = queued[q] && queue[q].book == pull_book && pull_published[queue[q].side];
     end
     req_dup    = req_hit != '0;

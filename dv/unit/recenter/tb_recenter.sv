@@ -2460,6 +2460,163 @@ module tb_recenter;
     end
   endtask
 
+  // Scans stopped by a claim while their list held levels
+  int aside_filled;
+
+  always @(posedge clk) begin
+    if (rst_n && (int'(dut.u_pull.state) == 2 || int'(dut.u_pull.state) == 3) &&
+        dut.u_pull.head_claimed && dut.u_pull.used != 0) begin
+      aside_filled++;
+    end
+  end
+
+  // Wait until the pull engine's list holds a number of levels
+  task automatic wait_listed(input int levels, input string name);
+    longint start;
+    start = cycle;
+    while (!(dut.u_pull.used >= levels &&
+             (int'(dut.u_pull.state) == 2 || int'(dut.u_pull.state) == 3))) begin
+      @(negedge clk);
+      if (cycle - start > RUN_TIMEOUT) begin
+        $error("%s: the pull listed no %0d levels after %0d cycles", name, levels, RUN_TIMEOUT);
+        errors++;
+        return;
+      end
+    end
+  endtask
+
+  // Pulls pending when their book is parked are dropped with their lists, and a merge brings back
+  // no level from before the move or the CLEAR
+  task automatic run_dropped_pulls();
+    int offsets       [$];
+    int pulled;
+    int prior;
+    int errors_before;
+    int aside_before;
+    int slow_books    [$];
+    int base;
+    $display("pulls pending when their book is parked");
+    base = 46 * BUCKET_TICKS;
+
+    // A slide claimed while the pull of its side holds the far levels that the slide brings in.
+    // A replayed DELETE then empties the first of them with a window write, which the list would
+    // never see.
+    offsets = {};
+    add_bucket(offsets, 50, 8);
+    add_bucket(offsets, 49, 4);
+    add_bucket(offsets, 45, 16);
+    place_side(9, SIDE_BID, 50, offsets);
+    pulled        = 50 * BUCKET_TICKS - 4;
+    prior         = merges;
+    errors_before = merge_errors;
+    aside_before  = aside_filled;
+    pull(9, SIDE_BID, 50 * BUCKET_TICKS, 1'b0);
+    wait_listed(2, "slide over a listed pull");
+    recenter(9, SIDE_BID, 1'b0, SLIDE_LIMIT, "slide over a listed pull");
+    if (merges != prior) begin
+      $error("slide over a listed pull: %0d merges before the release", merges - prior);
+      errors++;
+    end
+    truth.delete(key_of(9, SIDE_BID, pulled));
+    row_put(9, SIDE_BID, pulled, '0);
+    inject(9, SIDE_BID, pulled, 1'b0, '0);
+    wait_merge(prior + 1, "slide over a listed pull");
+    for (int k = 0; k < PULL_LEVELS; k++) begin
+      if (merged[k].valid && int'(merged[k].offset) >= 49 * BUCKET_TICKS) begin
+        $error("slide over a listed pull: the merge brings back level %0d from before the slide",
+               merged[k].offset);
+        errors++;
+      end
+    end
+    if (aside_filled == aside_before) begin
+      $error("slide over a listed pull: the claim did not meet a list with levels");
+      errors++;
+    end else if (merge_errors == errors_before) begin
+      $display(
+          "  slide over a listed pull: list dropped at the claim, %0d levels merged after the release",
+          count_valid(merged));
+    end
+
+    // A CLEAR while the pull of its book holds levels. Nothing merges before the rebuild's own
+    // pull, which merges only levels placed after the CLEAR.
+    offsets = {};
+    add_bucket(offsets, 50, 8);
+    add_bucket(offsets, 45, 4);
+    place_side(9, SIDE_BID, 50, offsets);
+    prior = merges;
+    held_pull(9, SIDE_BID, 50 * BUCKET_TICKS);
+    wait_listed(2, "CLEAR over a listed pull");
+    inject_clear(9);
+    repeat (100) @(negedge clk);
+    epochs[9] = epochs[9] + 1'b1;
+    if (merges != prior || dut.u_pull.count != 0) begin
+      $error("CLEAR over a listed pull: %0d merges, %0d requests left", merges - prior,
+             dut.u_pull.count);
+      errors++;
+    end
+    offsets = {};
+    add_bucket(offsets, 50, 16);
+    add_bucket(offsets, 44, 8);
+    place_side(9, SIDE_BID, 50, offsets);
+    held_merges.delete();
+    errors_before = merge_errors;
+    held_pull(9, SIDE_BID, 50 * BUCKET_TICKS);
+    wait_merge(prior + 1, "pull after a CLEAR");
+    if (!held_merges.exists({SIDE_BID, BOOK_W'(9)})) begin
+      $error("pull after a CLEAR: the held view of book 9 was not merged");
+      errors++;
+    end else if (merge_errors == errors_before) begin
+      $display("  CLEAR over a listed pull: dropped, then %0d levels of the rebuild merged",
+               count_valid(merged));
+    end
+
+    // A CLEAR of a book whose pull waits behind slow pulls of other books, and a held pull of the
+    // rebuild raised before the old entry has left the queue
+    slow_books = {1, 2};
+    foreach (slow_books[k]) begin
+      place_slow_side(slow_books[k], base);
+    end
+    offsets = {};
+    add_bucket(offsets, 50, 8);
+    add_bucket(offsets, 45, 4);
+    place_side(9, SIDE_BID, 50, offsets);
+    held_merges.delete();
+    side_merges.delete();
+    prior = merges;
+    held_pull(1, SIDE_BID, base);
+    held_pull(2, SIDE_BID, base);
+    held_pull(9, SIDE_BID, 50 * BUCKET_TICKS);
+    inject_clear(9);
+    repeat (40) @(negedge clk);
+    epochs[9] = epochs[9] + 1'b1;
+    offsets   = {};
+    add_bucket(offsets, 50, 16);
+    add_bucket(offsets, 43, 8);
+    place_side(9, SIDE_BID, 50, offsets);
+    if (dut.u_pull.count < 3) begin
+      $error("CLEAR behind slow pulls: the cleared entry left the queue too early for the test");
+      errors++;
+    end
+    held_pull(9, SIDE_BID, 50 * BUCKET_TICKS);
+    wait_merge(prior + 3, "CLEAR behind slow pulls");
+    repeat (300) @(negedge clk);
+    if (!held_merges.exists(
+            {SIDE_BID, BOOK_W'(9)}
+        ) || side_merges[{SIDE_BID, BOOK_W'(9)}] != 1) begin
+      $error("CLEAR behind slow pulls: book 9 merged %0d times, held view merged %0d",
+             side_merges.exists({SIDE_BID, BOOK_W'(9)}) ? side_merges[{SIDE_BID, BOOK_W'(9)}] : 0,
+             held_merges.exists({SIDE_BID, BOOK_W'(9)}));
+      errors++;
+    end else begin
+      $display(
+          "  CLEAR behind slow pulls: the rebuild's held pull merged once, after the old entry left");
+    end
+    if (dut.u_pull.state != 0 || dut.u_pull.count != 0 || !dut.u_pull.backlog_empty) begin
+      $error("pulls of parked books: pull engine not idle at the end");
+      errors++;
+    end
+  endtask
+
   task automatic run_reset();
     int offsets[$];
     $display("reset in mid-recenter");
@@ -2698,6 +2855,7 @@ module tb_recenter;
     fill_errors         = 0;
     fill_levels         = 0;
     fill_slots          = 0;
+    aside_filled        = 0;
     far_capacity        = 1 << 30;
     input_busy          = 1'b0;
     input_rate          = 30;
@@ -2747,6 +2905,7 @@ module tb_recenter;
       run_late_pulls();
       run_pair_pulls();
       run_claimed_pulls();
+      run_dropped_pulls();
       run_timing();
       run_soak(150);
       run_reset();
