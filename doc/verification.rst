@@ -1619,7 +1619,7 @@ point.
    * - ``rtl/recenter/gob_rc_engine.sv``
      - ``default: state <= E_IDLE;``
      - The nine engine states are all decoded, so only an encoding that reset never leaves reaches this arm.
-   * - ``rtl/recenter/gob_rc_engine.sv``
+   * - ``rtl/recenter/gob_rc_rows.sv``
      - ``default: ;``
      - The six job states are all decoded, so only an encoding that reset never leaves reaches this arm.
    * - ``rtl/recenter/gob_rc_pull.sv``
@@ -2401,7 +2401,7 @@ up to about 250 s and seven jobs finish them sooner.
      - 1
    * - ``m21``
      - Data
-     - ``recenter/gob_rc_pull.sv``
+     - ``recenter/gob_rc_pull_queue.sv``
      - ``recenter_default``
      - Killed
      - 12

@@ -67,10 +67,10 @@ bind gob_recenter gob_recenter_chk u_recenter_chk (
     .st_best(rc.st_best),
     .st_tail_valid(rc.st_tail_valid),
     .st_tail(rc.st_tail),
-    .pull_head_kept(u_pull.count == '0 || (u_pull.active_book == u_pull.active.book
-                                           && u_pull.active_side == u_pull.active.side
+    .pull_head_kept(u_pull.count == '0 || (u_pull.active_book == u_pull.head_book
+                                           && u_pull.active_side == u_pull.head_side
                                            && (!u_pull.merge_asked
-                                               || u_pull.scan_side == u_pull.active.side))),
+                                               || u_pull.scan_side == u_pull.head_side))),
     .pull_merge_asked(u_pull.merge_asked),
     .pull_merge_from(u_pull.merge_from)
 );

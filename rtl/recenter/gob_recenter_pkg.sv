@@ -48,6 +48,18 @@ package gob_recenter_pkg;
     pull_header_t              header;
   } pull_held_t;
 
+  // Pull request queue entry
+  typedef struct packed {
+    logic [BOOK_W-1:0]         book;
+    logic                      side;
+    logic [OFFSET_W-1:0] from;
+    logic                      held;
+    logic                      cleared;
+    logic [LOCATE_W-1:0]       locate;
+    logic [SEQ_W-1:0]          seq;
+    logic [TS_W-1:0]           timestamp;
+  } pull_entry_t;
+
   // Far request of one engine
   typedef struct packed {
     gob_far_op_e         op;

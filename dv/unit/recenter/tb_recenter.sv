@@ -2140,7 +2140,7 @@ module tb_recenter;
       end
       pull_from_alt[SIDE_ASK][4] = -1;
       repeat (30) @(negedge clk);
-      if (merges != prior + expected || dut.u_pull.state != 0 || dut.u_pull.count != 0) begin
+      if (merges != prior + expected || dut.u_pull.state != 0 || dut.u_pull.u_queue.count != 0) begin
         $error("closer tail sweep at %0d cycles: %0d merges, last from %0d, engine not idle",
                delay, merges - prior, merged_from);
         errors++;
@@ -2201,12 +2201,12 @@ module tb_recenter;
 
   always @(posedge clk) begin
     if (rst_n && rc.pull_second_req) begin
-      if (dut.u_pull.push_second) begin
+      if (dut.u_pull.u_queue.push_second) begin
         second_queued++;
       end
-      if (dut.u_pull.backlog_second && dut.u_pull.backlog_first) begin
+      if (dut.u_pull.u_queue.backlog_second && dut.u_pull.u_queue.backlog_first) begin
         pair_backlog++;
-      end else if (dut.u_pull.backlog_second) begin
+      end else if (dut.u_pull.u_queue.backlog_second) begin
         second_backlog++;
       end
     end
@@ -2292,7 +2292,7 @@ module tb_recenter;
           "  held pairs: %0d held merges, second requests %0d queued, %0d backlogged alone, %0d with their first",
           held_merges.num(), second_queued, second_backlog, pair_backlog);
     end
-    if (dut.u_pull.state != 0 || dut.u_pull.count != 0 || !dut.u_pull.backlog_empty) begin
+    if (dut.u_pull.state != 0 || dut.u_pull.u_queue.count != 0 || !dut.u_pull.u_queue.backlog_empty) begin
       $error("held pairs: pull engine not idle at the end");
       errors++;
     end
@@ -2374,7 +2374,7 @@ module tb_recenter;
     held_pull(2, SIDE_BID, base);
     held_pull(3, SIDE_BID, base);
     held_pull(8, SIDE_ASK, base);
-    if (dut.u_pull.backlog_empty) begin
+    if (dut.u_pull.u_queue.backlog_empty) begin
       $error("pulls under recentering: the held ask pull of book 8 is not in the backlog");
       errors++;
     end
@@ -2454,7 +2454,7 @@ module tb_recenter;
     end else begin
       $display("  backlog side held by a change of state: both sides of book 10 merged");
     end
-    if (dut.u_pull.state != 0 || dut.u_pull.count != 0 || !dut.u_pull.backlog_empty) begin
+    if (dut.u_pull.state != 0 || dut.u_pull.u_queue.count != 0 || !dut.u_pull.u_queue.backlog_empty) begin
       $error("pulls under recentering: pull engine not idle at the end");
       errors++;
     end
@@ -2465,7 +2465,7 @@ module tb_recenter;
 
   always @(posedge clk) begin
     if (rst_n && (int'(dut.u_pull.state) == 2 || int'(dut.u_pull.state) == 3) &&
-        dut.u_pull.head_claimed && dut.u_pull.used != 0) begin
+        dut.u_pull.u_queue.head_claimed && dut.u_pull.used != 0) begin
       aside_filled++;
     end
   end
@@ -2549,9 +2549,9 @@ module tb_recenter;
     inject_clear(9);
     repeat (100) @(negedge clk);
     epochs[9] = epochs[9] + 1'b1;
-    if (merges != prior || dut.u_pull.count != 0) begin
+    if (merges != prior || dut.u_pull.u_queue.count != 0) begin
       $error("CLEAR over a listed pull: %0d merges, %0d requests left", merges - prior,
-             dut.u_pull.count);
+             dut.u_pull.u_queue.count);
       errors++;
     end
     offsets = {};
@@ -2593,7 +2593,7 @@ module tb_recenter;
     add_bucket(offsets, 50, 16);
     add_bucket(offsets, 43, 8);
     place_side(9, SIDE_BID, 50, offsets);
-    if (dut.u_pull.count < 3) begin
+    if (dut.u_pull.u_queue.count < 3) begin
       $error("CLEAR behind slow pulls: the cleared entry left the queue too early for the test");
       errors++;
     end
@@ -2611,7 +2611,7 @@ module tb_recenter;
       $display(
           "  CLEAR behind slow pulls: the rebuild's held pull merged once, after the old entry left");
     end
-    if (dut.u_pull.state != 0 || dut.u_pull.count != 0 || !dut.u_pull.backlog_empty) begin
+    if (dut.u_pull.state != 0 || dut.u_pull.u_queue.count != 0 || !dut.u_pull.u_queue.backlog_empty) begin
       $error("pulls of parked books: pull engine not idle at the end");
       errors++;
     end

@@ -1,0 +1,392 @@
+// Far pull request queue
+
+module gob_rc_pull_queue
+  import gob_pkg::*;
+  import gob_recenter_pkg::*;
+#(
+    localparam int unsigned Q_W     = $clog2(PULL_QUEUE),
+    localparam int unsigned Q_CNT_W = Q_W + 1
+) (
+    input logic            clk,
+    input logic            rst_n,
+          gob_pipe_if.unit pipe,
+
+    // Requests and held views from the side stage at S12
+    input logic                pull_req,
+    input logic [  BOOK_W-1:0] pull_book,
+    input logic                pull_side,
+    input logic [OFFSET_W-1:0] pull_from,
+    input logic                pull_wait,
+    input logic                pull_second_req,
+    input logic [OFFSET_W-1:0] pull_second_from,
+    input logic [         1:0] pull_published,
+
+    // Books claimed by the recentering engines
+    input logic [       1:0] rc_claimed,
+    input logic [BOOK_W-1:0] rc_book   [2],
+
+    // Scan of the head: done with it, renewed by its merge, idle, and the merge slot in S11
+    input logic pop,
+    input logic restart,
+    input logic idle,
+    input logic merge_s11,
+
+    // Head entry and the requests that meet it
+    output logic [  BOOK_W-1:0] head_book,
+    output logic                head_side,
+    output logic [OFFSET_W-1:0] head_from,
+    output logic [  BOOK_W-1:0] active_book,
+    output logic                active_side,
+    output logic [ Q_CNT_W-1:0] count,
+    output logic                cleared,
+    output logic                head_claimed,
+    output logic                head_hit,
+    output logic [OFFSET_W-1:0] head_hit_from,
+
+    // Header of the merge
+    output logic                merge_held,
+    output logic [LOCATE_W-1:0] merge_locate,
+    output logic [   SEQ_W-1:0] merge_seq,
+    output logic [    TS_W-1:0] merge_timestamp
+);
+
+  pull_entry_t                   queue          [PULL_QUEUE];
+  pull_entry_t                   active;
+  logic         [PULL_QUEUE-1:0] queued;
+  logic         [       Q_W-1:0] head;
+  logic         [       Q_W-1:0] tail;
+  logic         [       Q_W-1:0] step_head;
+  logic                          queue_write;
+  logic         [    BOOK_W-1:0] written_book;
+  logic                          written_side;
+  logic         [    BOOK_W-1:0] stay_book;
+  logic                          stay_side;
+  logic         [    BOOK_W-1:0] step_book;
+  logic                          step_side;
+  logic                          event_s12;
+  logic                          event_both;
+  logic                          event_side;
+  logic                          event_named;
+  logic         [PULL_QUEUE-1:0] event_hit;
+  logic                          req_dup;
+  logic         [PULL_QUEUE-1:0] req_hit;
+  logic                          second_dup;
+  logic         [PULL_QUEUE-1:0] second_hit;
+  logic         [PULL_QUEUE-1:0] published_hit;
+  logic                          move_published;
+  logic                          head_held_hit;
+  logic                          head_event;
+  logic                          push;
+  logic                          push_second;
+  logic                          backlog_first;
+  logic                          backlog_second;
+  logic                          backlog_empty;
+  logic                          room_second;
+  logic         [       Q_W-1:0] second_slot;
+  logic                          move;
+  logic                          clear_s12;
+  pull_header_t                  slot_header;
+  logic                          backlog_push;
+  pull_held_t                    backlog_entry;
+  logic                          backlog_valid;
+  pull_held_t                    backlog_head;
+  logic                          move_first;
+  logic                          move_second;
+  logic                          move_held;
+  logic                          head_touched;
+  logic                          rotate;
+  logic         [  LOCATE_W-1:0] last_locate;
+  logic         [     SEQ_W-1:0] last_seq;
+  logic         [      TS_W-1:0] last_timestamp;
+
+  // Queue requests, one entry per book side. A request never joins an entry of a cleared book,
+  // which is on its way out, because it comes from a slot after the CLEAR and would be dropped
+  // with the entry. It takes an entry of its own.
+  assign event_s12 = pipe.s[12].valid && pipe.s[12].tracked &&
+                     (pipe.s[12].kind == SLOT_EVENT || pipe.s[12].kind == SLOT_REPLACE_ADD);
+
+  // Take the header of an event on the side of its ADD or of the order it names, or of an event
+  // that publishes both sides. An event with an unknown order or type names no side, and the
+  // second slot of a rejected REPLACE repeats its first.
+  assign event_both = pipe.s[12].evt.etype == EV_LIVE || pipe.s[12].evt.etype == EV_CLEAR;
+  assign event_side = (pipe.s[12].kind == SLOT_EVENT && pipe.s[12].evt.etype == EV_ADD) ?
+                      pipe.s[12].evt.side : pipe.s[12].side;
+  assign event_named = (pipe.s[12].kind == SLOT_REPLACE_ADD) ? pipe.s[12].lvl_valid :
+                       pipe.s[12].exc != EXC_UNKNOWN_ID && pipe.s[12].exc != EXC_BAD_TYPE;
+
+  always_comb begin
+    for (int unsigned q = 0; q < PULL_QUEUE; q++) begin
+      event_hit[q] = queued[q] && event_s12 && pipe.s[12].book == queue[q].book &&
+                     (event_both || (event_named && event_side == queue[q].side));
+      req_hit[q] = pull_req && queued[q] && !queue[q].cleared && queue[q].book == pull_book &&
+                   queue[q].side == pull_side;
+      second_hit[q] = pull_second_req && queued[q] && !queue[q].cleared &&
+                      queue[q].book == pull_book && queue[q].side != pull_side;
+      published_hit[q] = queued[q] && queue[q].book == pull_book && pull_published[queue[q].side];
+    end
+    req_dup    = req_hit != '0;
+    second_dup = second_hit != '0;
+  end
+
+  // Requests of the head side, which the scan compares with the offset it follows
+  assign head_hit = req_hit[head] || second_hit[head];
+  assign head_hit_from = req_hit[head] ? pull_from : pull_second_from;
+  assign head_held_hit = (req_hit[head] && pull_wait) || second_hit[head];
+
+  // Queue a request while no held one waits in the backlog, so that a book side is in at most one
+  // of the two. A held request that finds no room waits there, because its view is published
+  // only by the merge. Other requests are raised again by later slots.
+  // Drop the requests of a book whose CLEAR passes S12, before its epoch changes. A merge slot
+  // already requested cannot be withdrawn, so it carries no levels and publishes nothing.
+  assign clear_s12 = pipe.s[12].valid && pipe.s[12].tracked && !pipe.s[12].parked &&
+                     pipe.s[12].kind == SLOT_EVENT && pipe.s[12].evt.etype == EV_CLEAR;
+  assign cleared = active.cleared || (clear_s12 && pipe.s[12].book == active_book);
+
+  // Queue the second request of a slot behind its first, in the same cycle. It is always held,
+  // so without room it joins the backlog, paired with the first when that goes there too.
+  assign push = pull_req && !req_dup && count != Q_CNT_W'(PULL_QUEUE) && backlog_empty;
+  assign room_second = push ? count < Q_CNT_W'(PULL_QUEUE - 1) : count < Q_CNT_W'(PULL_QUEUE);
+  assign push_second = pull_second_req && !second_dup && room_second && backlog_empty;
+  assign second_slot = tail + Q_W'(push);
+  assign move = backlog_valid && count != Q_CNT_W'(PULL_QUEUE);
+  assign backlog_first = pull_req && pull_wait && !req_dup && !push && !move_first;
+  assign backlog_second = pull_second_req && !second_dup && !push_second && !move_second;
+  assign backlog_push = backlog_first || backlog_second;
+  assign active = queue[head];
+  assign head_book = active.book;
+  assign head_side = active.side;
+  assign head_from = active.from;
+
+  // Let a request for the side that moves in from the backlog in this cycle update the moved
+  // entry, because the backlog no longer holds that side and the queue does not yet show it
+  assign move_first  = move && pull_req && backlog_head.book == pull_book &&
+                       backlog_head.side == pull_side;
+  assign move_second = move && pull_second_req && backlog_head.book == pull_book &&
+                       backlog_head.side != pull_side;
+  assign move_held = (move_first && pull_wait) || move_second;
+  assign move_published = pull_book == backlog_head.book && pull_published[backlog_head.side];
+
+  assign slot_header.locate = event_s12 ? pipe.s[12].evt.locate : last_locate;
+  assign slot_header.seq = event_s12 ? pipe.s[12].evt.seq : last_seq;
+  assign slot_header.timestamp = event_s12 ? pipe.s[12].evt.timestamp : last_timestamp;
+
+  always_comb begin
+    backlog_entry        = '0;
+    backlog_entry.book   = pull_book;
+    backlog_entry.side   = backlog_first ? pull_side : !pull_side;
+    backlog_entry.from   = backlog_first ? pull_from : pull_second_from;
+    backlog_entry.header = slot_header;
+  end
+
+  // Held requests that found the queue full
+  gob_rc_backlog u_backlog (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push        (backlog_push),
+      .push_entry  (backlog_entry),
+      .push_pair   (backlog_first && backlog_second),
+      .pair_from   (pull_second_from),
+      .event_valid (event_s12 && (event_named || event_both)),
+      .event_both  (event_both),
+      .event_book  (pipe.s[12].book),
+      .event_side  (event_side),
+      .event_header({pipe.s[12].evt.locate, pipe.s[12].evt.seq, pipe.s[12].evt.timestamp}),
+      .clear       (clear_s12),
+      .clear_book  (pipe.s[12].book),
+      .shown       (pull_published),
+      .shown_book  (pull_book),
+      .head_valid  (backlog_valid),
+      .head_out    (backlog_head),
+      .pop         (move),
+      .empty       (backlog_empty)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queued <= '0;
+      head   <= '0;
+      tail   <= '0;
+      count  <= '0;
+    end else begin
+      if (push || move) begin
+        queued[tail] <= 1'b1;
+      end
+      if (push_second) begin
+        queued[second_slot] <= 1'b1;
+      end
+      tail <= tail + Q_W'(push || move) + Q_W'(push_second) + Q_W'(rotate);
+      if (pop || rotate) begin
+        queued[head] <= 1'b0;
+        head         <= head + 1'b1;
+      end
+      if (rotate) begin
+        queued[tail] <= 1'b1;
+      end
+      count <= count + Q_CNT_W'(push || move) + Q_CNT_W'(push_second) - Q_CNT_W'(pop);
+    end
+  end
+
+  // Keep the header of each queued side's latest event, and whether its view was held
+  always_ff @(posedge clk) begin
+    for (int unsigned q = 0; q < PULL_QUEUE; q++) begin
+      if (req_hit[q]) begin
+        queue[q].from <= pull_from;
+      end
+      if (queued[q] && clear_s12 && pipe.s[12].book == queue[q].book) begin
+        queue[q].cleared <= 1'b1;
+      end
+      if (event_hit[q]) begin
+        queue[q].locate    <= pipe.s[12].evt.locate;
+        queue[q].seq       <= pipe.s[12].evt.seq;
+        queue[q].timestamp <= pipe.s[12].evt.timestamp;
+        if (pull_wait) begin
+          queue[q].held <= 1'b1;
+        end
+      end
+
+      if (second_hit[q]) begin
+        queue[q].from <= pull_second_from;
+      end
+
+      // Take the slot's header for a side that it holds while leaving it alone, as a change of
+      // book state does, because the held view already shows that change
+      if ((req_hit[q] && pull_wait) || second_hit[q]) begin
+        queue[q].held      <= 1'b1;
+        queue[q].locate    <= slot_header.locate;
+        queue[q].seq       <= slot_header.seq;
+        queue[q].timestamp <= slot_header.timestamp;
+      end
+
+      // Forget the hold of a side that a slot has just published itself. Its merge then
+      // publishes nothing unless a later slot holds the side again.
+      if (published_hit[q]) begin
+        queue[q].held <= 1'b0;
+      end
+    end
+
+    // Keep a renewed head queued. Its merge has just published what was held.
+    if (restart) begin
+      queue[head].held <= 1'b0;
+    end
+    if (push) begin
+      queue[tail].book      <= pull_book;
+      queue[tail].side      <= pull_side;
+      queue[tail].from      <= pull_from;
+      queue[tail].held      <= pull_wait;
+      queue[tail].cleared   <= 1'b0;
+      queue[tail].locate    <= slot_header.locate;
+      queue[tail].seq       <= slot_header.seq;
+      queue[tail].timestamp <= slot_header.timestamp;
+    end
+    if (push_second) begin
+      queue[second_slot].book      <= pull_book;
+      queue[second_slot].side      <= !pull_side;
+      queue[second_slot].from      <= pull_second_from;
+      queue[second_slot].held      <= 1'b1;
+      queue[second_slot].cleared   <= 1'b0;
+      queue[second_slot].locate    <= slot_header.locate;
+      queue[second_slot].seq       <= slot_header.seq;
+      queue[second_slot].timestamp <= slot_header.timestamp;
+    end
+
+    // Move the oldest held request in, with the header of an event in this cycle
+    if (move) begin
+      queue[tail].book <= backlog_head.book;
+      queue[tail].side <= backlog_head.side;
+      queue[tail].from <= move_first ? pull_from : move_second ? pull_second_from :
+                                                                 backlog_head.from;
+      queue[tail].held <= move_held || !move_published;
+      queue[tail].cleared <= clear_s12 && pipe.s[12].book == backlog_head.book && !move_held;
+      if (move_held) begin
+        queue[tail].locate    <= slot_header.locate;
+        queue[tail].seq       <= slot_header.seq;
+        queue[tail].timestamp <= slot_header.timestamp;
+      end else if (event_s12 && pipe.s[12].book == backlog_head.book
+          && (event_both || (event_named && event_side == backlog_head.side))) begin
+        queue[tail].locate    <= pipe.s[12].evt.locate;
+        queue[tail].seq       <= pipe.s[12].evt.seq;
+        queue[tail].timestamp <= pipe.s[12].evt.timestamp;
+      end else begin
+        queue[tail].locate    <= backlog_head.header.locate;
+        queue[tail].seq       <= backlog_head.header.seq;
+        queue[tail].timestamp <= backlog_head.header.timestamp;
+      end
+    end
+
+    // Move a head whose book is claimed to the back, as it stands
+    if (rotate) begin
+      queue[tail] <= active;
+    end
+  end
+
+  // Keep the header of the last merge for a pull that its slot raises at S12, because an
+  // engine slot carries no event header of its own
+  always_ff @(posedge clk) begin
+    if (merge_s11) begin
+      last_locate    <= merge_locate;
+      last_seq       <= merge_seq;
+      last_timestamp <= merge_timestamp;
+    end
+  end
+
+  // Set aside the pulls of a book that a recentering engine has claimed. A scan of the book stops
+  // before its merge slot is requested, because the engine's far writes would not reach its list,
+  // and the entry runs again from the start once the book is released. A recenter waits only for
+  // a merge slot already requested, which cannot be withdrawn, until it has passed S12.
+  always_comb begin
+    head_claimed = 1'b0;
+    for (int unsigned e = 0; e < 2; e++) begin
+      if (rc_claimed[e] && rc_book[e] == active_book) begin
+        head_claimed = 1'b1;
+      end
+    end
+  end
+
+  // Rotate the queue past a claimed head in a cycle in which nothing else writes the queue or
+  // the head entry
+  assign head_touched = event_hit[head] || req_hit[head] || second_hit[head] || published_hit[head];
+  assign rotate = idle && count > Q_CNT_W'(1'b1) && head_claimed && !cleared &&
+                  !queue_write && !head_touched;
+
+
+  // Keep the book side of the queue head in registers for the monitor and the far port, so that
+  // neither starts from the queue mux
+  // The copy follows the head pointer and the write at the tail. A second write in the same cycle
+  // needs two free entries, so it never lands at the next head. Both possible heads are prepared
+  // and the advance picks one last, because a rotation waits for the requests of the cycle.
+  assign step_head = head + 1'b1;
+  assign queue_write = push || push_second || move;
+  assign written_book = move ? backlog_head.book : pull_book;
+  assign written_side = move ? backlog_head.side : push ? pull_side : !pull_side;
+
+  always_comb begin
+    stay_book = active.book;
+    stay_side = active.side;
+    step_book = queue[step_head].book;
+    step_side = queue[step_head].side;
+    if (queue_write && tail == head) begin
+      stay_book = written_book;
+      stay_side = written_side;
+    end
+    if (queue_write && tail == step_head) begin
+      step_book = written_book;
+      step_side = written_side;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    active_book <= (pop || rotate) ? step_book : stay_book;
+    active_side <= (pop || rotate) ? step_side : stay_side;
+  end
+
+  // Take the header from the slot ahead of the merge when it belongs to the side or holds it
+  assign head_event = event_hit[head];
+  assign merge_held = (((active.held || (head_event && pull_wait)) && !published_hit[head]) ||
+                       head_held_hit) && !cleared;
+  assign merge_locate    = head_held_hit ? slot_header.locate :
+                           head_event ? pipe.s[12].evt.locate : active.locate;
+  assign merge_seq = head_held_hit ? slot_header.seq : head_event ? pipe.s[12].evt.seq : active.seq;
+  assign merge_timestamp = head_held_hit ? slot_header.timestamp :
+                           head_event ? pipe.s[12].evt.timestamp : active.timestamp;
+
+endmodule
