@@ -68,7 +68,7 @@ module gob_rc_fill
   logic                     take_past;
   logic   [     LIST_W-1:0] take_place;
 
-  // Ring bits of the old window in the new window's price order, for each rotation
+  // Order the old window's ring bits by price in the new window
   always_comb begin
     ordered = '0;
     for (int unsigned turn = 0; turn < WIN_BUCKETS; turn++) begin
@@ -84,7 +84,7 @@ module gob_rc_fill
     end
   end
 
-  // Buckets that stay, in price order
+  // Mark the buckets that stay
   always_comb begin
     for (int unsigned bucket = 0; bucket < WIN_BUCKETS; bucket++) begin
       logic [1:0] ring;
@@ -93,7 +93,7 @@ module gob_rc_fill
     end
   end
 
-  // Positions past the cache tail. An empty cache takes the whole window.
+  // Mark the positions past the cache tail. An empty cache takes the whole window.
   assign window_rank = (side == SIDE_ASK) ? OFFSET_W'(target) << BUCKET_SHIFT :
       OFFSET_W'(RANGE_TICKS - WIN_TICKS) - (OFFSET_W'(target) << BUCKET_SHIFT);
   assign tail_position = pos_t'(rank_of(side, tail)) - pos_t'(window_rank);
@@ -165,7 +165,7 @@ module gob_rc_fill
     end
   end
 
-  // Next row to read, lowest first
+  // Pick the next row to read, lowest first
   always_comb begin
     need_row = '0;
     for (int unsigned row = ROWS; row > 0; row--) begin

@@ -241,7 +241,7 @@ module gob_rc_rows
     end
   end
 
-  // Job steps
+  // Plan the rows and step the jobs
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       work      <= '0;
