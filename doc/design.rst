@@ -1332,8 +1332,37 @@ Recentering
 ``gob_recenter`` keeps each book side's window around its best price. It
 holds a trigger queue, two recentering engines (``ENG_RECENTER0`` and
 ``ENG_RECENTER1``) and the far pull engine (``ENG_FAR_PULL``). Each engine
-works through engine slots and its own far store port. An engine never
-changes a top-N cache, so a recenter never changes a published view.
+works through engine slots and its own far store port. A recentering engine
+changes a top-N cache only through the release fill, which appends the window
+levels that follow the cache tail, so a recenter never changes the levels that
+a view already shows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Work
+   * - ``gob_rc_trigq``
+     - Trigger queue
+   * - ``gob_rc_engine``
+     - Control of one recentering engine, its slots and its far requests
+   * - ``gob_rc_plan``
+     - Side read, best price, new window start and the probes of entering
+       buckets
+   * - ``gob_rc_rows``
+     - Row jobs: far takes, row writes, inserts of leaving levels and the new
+       bitmap
+   * - ``gob_rc_fill``
+     - The release fill list
+   * - ``gob_rc_pull``
+     - Far pull scan, pull buffer and merge slot
+   * - ``gob_rc_pull_queue``
+     - Pull requests, event headers and the set-aside of claimed books
+   * - ``gob_rc_backlog``
+     - Held pull requests that found the queue full
+   * - ``gob_rc_inflight``
+     - Far requests in flight, in grant order
 
 .. list-table::
    :header-rows: 1
@@ -1354,7 +1383,8 @@ changes a top-N cache, so a recenter never changes a published view.
    * - ``gob_claim_if`` (engine)
      - Book claims, quiet and queue releases
    * - ``gob_lvleng_if`` (engine)
-     - Level rows read by ``lvl_re`` slots and written by ``lvl_we`` slots
+     - Level rows read by ``lvl_re`` slots and written by ``lvl_we`` slots,
+       and rows read on the second port by ``fill_re`` slots
    * - ``gob_fareng_if`` (engine), three ports
      - ``far_rc0``, ``far_rc1`` and ``far_pull``
    * - ``gob_far_if`` (monitor)
@@ -1397,7 +1427,9 @@ writes at S12. Pulls of the book that are queued, scanning or in the
 backlog do not hold it up, because the pull engine sets them aside (see
 `Far pulls`_). It then requests one ``side_re`` slot and at the same time
 asks ``FAR_NEAREST`` for the best far bucket of the side, searching down
-from the top of the range for a bid and up from offset 0 for an ask.
+from the top of the range for a bid and up from offset 0 for an ask. The
+side read also gives the cache tail (``st_tail`` with ``st_tail_valid``),
+which the release fill follows.
 
 The best price is ``st_best`` when the cache is not empty, and otherwise
 the best far level. At the default size a far bucket is one window bucket,
@@ -1453,7 +1485,8 @@ start and the bitmap, in which the buckets that stay keep their bits and
 each changed row gets the bits of its pulled levels. When no row changes,
 the engine sends a slot with ``side_we`` alone. ``wr_bitmap`` carries the
 ring bits in its low ``WIN_TICKS`` bits and the word summary above them,
-as ``st_bitmap`` does.
+as ``st_bitmap`` does. The ``side_we`` slot also carries the release fill
+list, and it leaves only after every fill read has been sent.
 
 Far requests leave in the order planning searches, takes and inserts, one
 a cycle, with up to eight in flight per port. The engine
@@ -1475,6 +1508,48 @@ pulses ``rc_stale`` with its book at least once before its release.
 The engines and the pull engine share the ``rc_book`` lookup in turn, one
 cycle each, so an engine waits at most three cycles for its epoch.
 
+Release fill
+~~~~~~~~~~~~
+
+Before the release, the ``side_we`` slot of the moved side lists the levels
+of the new window that follow the cache tail. While that slot is in S11,
+``merge_fill`` is high, ``merge_level`` holds up to PULL_LEVELS levels, best
+first, and ``merge_from`` holds the tail that the side read gave, or 16,383
+for a bid and 0 for an ask when the cache was empty. The list is shorter
+than PULL_LEVELS only when no further window level exists, and it is empty
+when the tail lies on the worse side of the new window. The side stage
+appends as many levels as its cache has room for, and it posts a far pull
+from S12 when far levels remain beyond, as it does for any short cache. The
+other side of the book keeps its window and its cache, so it gets no list.
+
+The book is parked from the claim, so the rows of the buckets that stay are
+final then. At the plan the engine walks the old bitmap of those buckets in
+price order from the tail, one level a cycle, and keeps the first
+PULL_LEVELS positions. Their rows are read on the level store's second
+port, which serves refills of main slots and is idle in recentering engine
+slots. Each row slot carries one read in ``fill_re`` and ``fill_row``, and
+the row comes back on ``gob_lvleng_if.fill_data`` at S10 of that slot. A
+fill read never names a row that the move writes, so it never meets the
+slot's own row read and is always granted. The levels of the entering
+buckets come from the answers of the far takes, which the engine keeps in
+price order. The buckets that stay and those that enter each lie together
+at one end of the new window. The list is therefore the levels that stay
+followed by the entering ones when the window moved toward the worse
+prices, and the other way round when it moved toward the better ones. It is
+joined into a register before the ``side_we`` slot leaves.
+
+When the rows left to move cannot carry the reads left, the engine adds a
+slot with a fill read alone. This happens in sparse windows and in moves
+that change few rows, for example a slide whose leaving bucket is empty,
+and it costs at most PULL_LEVELS slots for one move. A move of a dense book
+needs none, because its row slots carry the reads.
+
+The recentering checker asserts that a fill lists only levels past
+``merge_from`` inside the new window, in price order, that ``merge_from`` is
+the tail of the engine's side read, and that no main slot, merge or other
+engine's side write of the book reaches S11 between that read and the
+``side_we`` slot. The level checker asserts that every fill read is granted.
+
 Far pulls
 ~~~~~~~~~
 
@@ -1488,8 +1563,11 @@ backlog, together with the first one when that goes there too.
 
 A request for a side that is already queued updates its ``pull_from``, and
 when it holds the view it also marks the entry held and takes the slot's
-header. The scan keeps the offset that it started from, and the merge gives
-that offset on ``merge_from`` whatever requests came since. When the new
+header. An entry whose book has been cleared takes no request, because it
+only waits to leave the queue. A request after the CLEAR takes an entry of
+its own, so that a held view of the rebuild is merged. The scan keeps the
+offset that it started from, and the merge gives that offset on
+``merge_from`` whatever requests came since. When the new
 offset is better than the one the head request is scanning, the engine
 drains its answers and scans again, because the merge drops the whole list
 when the cache tail lies ahead of ``merge_from``. Once the merge slot has
@@ -1582,6 +1660,14 @@ queue as any other, where they are set aside in the same way. While both engines
 entries can be set aside, and pulls of other books then wait in the backlog
 until a release.
 
+A pull of a book that is pending when the book is parked, for a recentering
+or a CLEAR, is therefore dropped with its buffer, and no merge brings back a
+level from before the move or the CLEAR. After a recentering the set-aside
+entry scans again from its latest ``pull_from``, which the pull that the
+release fill posts renews, and the side stage drops a merge that no longer
+follows its tail. After a CLEAR the entry merges nothing, and the rebuild
+posts its own pulls.
+
 Boundary assumptions
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -1604,10 +1690,17 @@ The unit relies on the points below, which its unit testbench models.
        is done when it is answered
    * - ``gob_side``
      - ``st_bitmap`` carries the ring bits in its low ``WIN_TICKS`` bits,
-       ``st_best`` is the side's best level wherever it lives, the side's
-       far count after a ``side_we`` is its level count less the ring bits
-       of ``wr_bitmap``, and ``pull_req`` is raised on every slot where the
-       pull is needed
+       ``st_best`` is the side's best level wherever it lives, ``st_tail``
+       is the last cached level, the side's far count after a ``side_we`` is
+       its level count less the ring bits of ``wr_bitmap``, and ``pull_req``
+       is raised on every slot where the pull is needed. The cache of a book
+       that an engine holds does not change between the engine's
+       ``side_re`` and its ``side_we``, because the book is parked and its
+       merges are set aside
+   * - ``gob_level``
+     - A ``fill_re`` slot reads row ``{fill_row, book}`` of ``eng.side`` on
+       the second port at S8 and returns it at S10, and no refill uses that
+       port in the slot
    * - ``gob_snap``
      - ``rc_epoch`` answers ``rc_book`` in the same cycle
 
@@ -1618,7 +1711,9 @@ Recentering figures
 whose models grant one slot in 16 to the engines under busy input and
 serve one far request a cycle for all three ports, recentering first. The
 figures below are cycles from the trigger to the release at the default
-and the layout size.
+and the layout size, release fill included. The models draw claim and
+quiet delays of up to 26 cycles at random, so the figures move a little
+from run to run.
 
 .. list-table::
    :header-rows: 1
@@ -1629,36 +1724,45 @@ and the layout size.
      - Layout
      - Limit
    * - Slide up, a full bucket leaves
-     - 149
-     - 95
+     - 152
+     - 122
      - 400
    * - Slide down, a full bucket enters
      - 137
-     - 89
+     - 105
      - 400
    * - Two slides down at once
-     - 220 and 203
-     - 108 and 91
+     - 188 and 203
+     - 92 and 107
+     - 400
+   * - Slide that moves no row, with one level in every row past a cache of
+       one level, so that its fill reads come in slots of their own
+     - 204
+     - 108
+     - 400
+   * - Two such slides at once
+     - 332 and 347
+     - 172 and 187
      - 400
    * - Two jumps at once, one pulling three full buckets into an empty
        window and one evicting a full window
-     - 410 and 572
-     - 202 and 235
+     - 428 and 590
+     - 172 and 240
      - 1,200
    * - Two jumps at once, each pulling three full buckets into an empty
        window
-     - 457 and 472
-     - 202 and 185
+     - 473 and 456
+     - 199 and 182
      - 1,200
    * - Slide, input idle, with pulls of its book queued and in the backlog
        behind three slow pulls of other books
-     - 129
-     - 75
+     - 136
+     - 76
      - 400
    * - Two jumps at once, input idle, each with a held pull of its book
        behind three slow pulls of other books
-     - 428 and 592
-     - 159 and 222
+     - 446 and 604
+     - 152 and 220
      - 1,200
    * - One jump evicting a full window and pulling three full buckets
        (``recenter_largest``)
@@ -1666,13 +1770,17 @@ and the layout size.
      - 184
      - 1,200
    * - Two such jumps at once (``recenter_largest``)
-     - 941 and 955
-     - 318 and 302
+     - 956 and 940
+     - 289 and 302
      - 1,200
 
 Every case meets its limit. Each entering level costs one far request and
 each leaving level one, on the engine copy that serves both engines and the
-pull engine.
+pull engine. The fill reads ride on the row slots of every case but the
+slides that move no row, which add eight slots at the default size and
+three at the layout size. The top-level measurements (``rc_slide_``, ``rc_jump_``
+and ``rc_two_jumps_`` tests) gave the same durations and the same share of
+slots for other books with the fill as without it.
 
 RAMs
 ----

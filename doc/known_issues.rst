@@ -78,6 +78,14 @@ Weaknesses
   events publish one update between them.
 - The far store refuses a new level once the 16 candidate slots of its key are taken, which in the
   fill tests first happened at 84% to 89% of the store.
+- The release fill reads the rows of the buckets that stay in the move's own row slots. A move
+  whose row slots cannot carry those reads adds a slot for each read left, up to eight, which
+  happens in sparse windows and in slides whose leaving bucket is empty. Two such slides at once
+  with busy input took 332 and 347 cycles in the recenter unit testbench, against the limit of
+  400. A slot with fill reads alone could also read a row on the main port and halve the added
+  slots. That change was left out, because with it ``rc_random_tob_s75`` fails the side stage's
+  ``a_merge_later_event``: a pull merge publishes a side again that an ADD of the other side had
+  already published with both sides, since that ADD leaves the side's owed bit set.
 - The pull engine serves its queue one request at a time, each taking about 100 to 300 cycles,
   and sets aside the pulls of books that a recentering engine holds. While both engines hold
   books, up to four set-aside entries can fill the pull queue, and held views of other books then
