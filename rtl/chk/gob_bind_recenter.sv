@@ -52,6 +52,9 @@ bind gob_recenter gob_recenter_chk u_recenter_chk (
     .jump_done(stat.jump_done),
     .rc_cycles(stat.rc_cycles),
     .merge_s11    (pipe.s[11].valid && pipe.s[11].kind == gob_pkg::SLOT_ENGINE && pipe.s[11].eng.pull_merge),
+    .merge_fill(rc.merge_fill),
+    .merge_from(rc.merge_from),
+    .fill_window((pipe.s[11].engine == gob_pkg::ENG_RECENTER1) ? wr_win_bucket[1] : wr_win_bucket[0]),
     .merge_level(rc.merge_level),
     .merge_side(pipe.s[11].eng.side),
     .row_read_s10(pipe.s[10].valid && pipe.s[10].kind == gob_pkg::SLOT_ENGINE &&
@@ -64,10 +67,10 @@ bind gob_recenter gob_recenter_chk u_recenter_chk (
     .st_best(rc.st_best),
     .st_tail_valid(rc.st_tail_valid),
     .st_tail(rc.st_tail),
-    .pull_head_kept(u_pull.count == '0 || (u_pull.active_book == u_pull.active.book
-                                           && u_pull.active_side == u_pull.active.side
+    .pull_head_kept(u_pull.count == '0 || (u_pull.active_book == u_pull.head_book
+                                           && u_pull.active_side == u_pull.head_side
                                            && (!u_pull.merge_asked
-                                               || u_pull.scan_side == u_pull.active.side))),
+                                               || u_pull.scan_side == u_pull.head_side))),
     .pull_merge_asked(u_pull.merge_asked),
     .pull_merge_from(u_pull.merge_from)
 );
