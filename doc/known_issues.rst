@@ -17,6 +17,19 @@ Tests
   with one rescan), and the deletes keep removing the levels it finds, so its list never fills
   early. Publishing every view would need far levels to reach the cache at one per slot, where a
   pull merges in one engine slot. The same case passes in the no-far build (``case_deep_side``).
+- test ``rc_fill_slide_replay``: a slide down moves the far levels behind a short bid cache into
+  the window, and the eight deletes parked behind the claim are replayed at the release, each
+  leaving a view inside the new window. The design holds their views together with the view that
+  was waiting for a far pull before the slide, and sends one update under the header of the last
+  of them 53 cycles after the release, where each replayed view must have its own update. The
+  release fill is not in this release's RTL. The views sent after the output has drained all
+  leave at 14 cycles.
+- test ``rc_fill_slide_replay_pnr``: the same at the make pnr size, where the one update leaves 69
+  cycles after the release.
+- test ``rc_two_slides_fill_pnr``: at the make pnr size the two slides take at most 114 cycles,
+  and the other books get 99 of the 115 slots from the first trigger's arrival to the last
+  release, 0.861 per cycle against the 0.9 of the specification. The eight parked cancels of the
+  two slid books take input slots inside that short interval.
 
 Targets
 -------

@@ -6,6 +6,15 @@ localparam string RC_JUMP_COUNT = "JUMP_DONE";
 localparam string RC_SLIDE_MAX = "RC_SLIDE_MAX";
 localparam string RC_JUMP_MAX = "RC_JUMP_MAX";
 
+// Fixed latency of a single-slot event. The fill tests also bound the gap between two replayed
+// updates and the longest input stall, far below the time a held view waits for a far pull, and
+// park a book every RC_PULL_STEP cycles over the RC_PULL_SPAN cycles before its pull merges.
+localparam int RC_FIXED_LATENCY = 14;
+localparam int RC_REPLAY_GAP = 8;
+localparam int RC_STALL_LONGEST = 16;
+localparam int RC_PULL_STEP = 4;
+localparam int RC_PULL_SPAN = 80;
+
 // One accepted beat, for slot counts over an interval
 typedef struct {
   longint      cycle;
@@ -15,24 +24,46 @@ typedef struct {
   int unsigned seq;
 } gob_rc_beat_t;
 
+// One update taken, in arrival order
+typedef struct {
+  longint      cycle;
+  int unsigned book;
+  bit          side;
+  int unsigned seq;
+} gob_rc_update_t;
+
+// An event whose update is checked against the window rule. A quiet entry starts a new run of a
+// book side after the output has drained.
+typedef struct {
+  int unsigned book;
+  bit          side;
+  int unsigned seq;
+  bit          parked;
+  bit          in_window;
+  bit          quiet;
+} gob_rc_watch_t;
+
 class gob_rc_tests extends gob_tests;
 
   // Orders by book * 2 + side, window and far levels apart
-  gob_shadow    near_orders;
-  gob_shadow    far_orders;
-  int unsigned  first_background;
-  int           far_share;
-  int unsigned  pool_cap;
+  gob_shadow      near_orders;
+  gob_shadow      far_orders;
+  int unsigned    first_background;
+  int             far_share;
+  int unsigned    pool_cap;
 
   // Beats and updates seen at the ports
-  bit           watching;
-  gob_rc_beat_t taken                                    [$];
-  longint       update_cycle[int unsigned][int unsigned];
+  bit             watching;
+  gob_rc_beat_t   taken                                    [$];
+  longint         update_cycle[int unsigned][int unsigned];
+  gob_rc_update_t updates_seen                             [$];
+  longint         stall_run;
+  longint         stall_longest;
 
   // Random walk of each side's prices
-  int           center[int unsigned];
-  int           drift[int unsigned];
-  gob_event_t   pending                                  [$];
+  int             center[int unsigned];
+  int             drift[int unsigned];
+  gob_event_t     pending                                  [$];
 
   function new(gob_env env);
     super.new(env);
@@ -57,6 +88,7 @@ class gob_rc_tests extends gob_tests;
       "park_full":      run_park_full();
       "rc_pull_queue":  run_pull_queue(kind);
       "rc_drain_jump":  run_drain_jump(events, book_count);
+      "rc_fill":        run_fill(kind);
       "throughput_inside": begin
         if (!$value$plusargs("ready=%d", ready)) ready = 80;
         run_throughput_inside(events, ready);
@@ -118,13 +150,20 @@ class gob_rc_tests extends gob_tests;
     read_figure(RC_JUMP_COUNT, jumps);
   endtask
 
-  // Record every beat taken and the cycle of every update
+  // Record every beat taken, the cycle of every update and the longest input stall
   task watch_ports();
-    gob_event_t   seen;
-    gob_update_t  update;
-    gob_rc_beat_t entry;
+    gob_event_t     seen;
+    gob_update_t    update;
+    gob_rc_beat_t   entry;
+    gob_rc_update_t arrival;
     forever begin
       @(posedge env.vif.clk);
+      if (watching && env.vif.rst_n && env.vif.s_axis_tvalid && !env.vif.s_axis_tready) begin
+        stall_run++;
+        if (stall_run > stall_longest) stall_longest = stall_run;
+      end else begin
+        stall_run = 0;
+      end
       if (watching && env.vif.rst_n && env.vif.s_axis_tvalid && env.vif.s_axis_tready) begin
         seen          = env.vif.s_axis_tdata;
         entry.cycle   = env.vif.cycle;
@@ -137,6 +176,11 @@ class gob_rc_tests extends gob_tests;
       if (watching && env.vif.rst_n && env.vif.m_axis_tvalid && env.vif.m_axis_tready) begin
         update = env.vif.m_axis_tdata;
         update_cycle[update.book][update.seq] = env.vif.cycle;
+        arrival.cycle = env.vif.cycle;
+        arrival.book = update.book;
+        arrival.side = update.side;
+        arrival.seq = update.seq;
+        updates_seen.push_back(arrival);
       end
     end
   endtask
@@ -154,6 +198,17 @@ class gob_rc_tests extends gob_tests;
       if (taken[index].cycle < first || taken[index].cycle >= last) continue;
       if (taken[index].tracked && busy.exists(taken[index].book)) continue;
       total += taken[index].slots;
+    end
+    return total;
+  endfunction
+
+  // Slots of the busy books' own beats taken in [first, last)
+  function longint busy_slots(longint first, longint last, bit busy[int unsigned]);
+    longint total;
+    total = 0;
+    foreach (taken[index]) begin
+      if (taken[index].cycle < first || taken[index].cycle >= last) continue;
+      if (taken[index].tracked && busy.exists(taken[index].book)) total += taken[index].slots;
     end
     return total;
   endfunction
@@ -344,11 +399,64 @@ class gob_rc_tests extends gob_tests;
     trigger = draft(EV_ADD, book, SIDE_BID, focus, price, 20);
   endtask
 
-  // One slide or jump, or two jumps at once, with the other books busy
+  // Slide down of a bid side whose cache ends short at the claim. Bucket 0 holds one level, and
+  // the whole bucket below the window is far, so the slide moves levels behind the cache tail
+  // into the window.
+  task set_up_slide_fill(int unsigned book, output gob_event_t trigger,
+                         output longint unsigned focus);
+    longint unsigned id;
+    longint unsigned anchor;
+    push_add(near_orders, book, SIDE_BID, base_of(book) + bid_anchor(), 10, anchor);
+    push_add(near_orders, book, SIDE_BID, base_of(book) + bid_window() + bucket() - 2, 20, focus);
+    for (int tick = 1; tick <= bucket(); tick++) begin
+      push_add(far_orders, book, SIDE_BID, base_of(book) + bid_window() - tick, 1, id);
+    end
+    for (int level = 0; level < 6; level++) begin
+      push_add(far_orders, book, SIDE_BID, base_of(book) + bid_window() - bucket() - 1 - 3 * level,
+               1, id);
+    end
+    trigger = draft(EV_DELETE, book, 0, anchor, 0, 0);
+    near_orders.remove(book * 2 + SIDE_BID, anchor);
+  endtask
+
+  // Side whose window holds only its anchor, with two levels in the next far bucket on the worse
+  // side and 30 more beyond the window that a jump to them places. Deleting the anchor jumps the
+  // window to a side of two window levels with far levels left.
+  task set_up_jump_fill(int unsigned book, bit side, output gob_event_t trigger,
+                        output longint unsigned focus);
+    longint unsigned id;
+    longint unsigned anchor;
+    int              border;
+    int              start;
+    if (side == SIDE_BID) begin
+      push_add(near_orders, book, side, base_of(book) + bid_anchor(), 10, anchor);
+      border = bid_window() - 1;
+      push_add(far_orders, book, side, base_of(book) + border - 3, 20, focus);
+      push_add(far_orders, book, side, base_of(book) + border - 11, 7, id);
+      start = drain_placed(side, border - 3);
+      for (int level = 0; level < 30; level++) begin
+        push_add(far_orders, book, side, base_of(book) + start - 1 - 2 * level, 3, id);
+      end
+    end else begin
+      push_add(near_orders, book, side, base_of(book) + ask_anchor(), 10, anchor);
+      border = ask_window() + WIN_TICKS;
+      push_add(far_orders, book, side, base_of(book) + border + 3, 20, focus);
+      push_add(far_orders, book, side, base_of(book) + border + 11, 7, id);
+      start = drain_placed(side, border + 3);
+      for (int level = 0; level < 30; level++) begin
+        push_add(far_orders, book, side, base_of(book) + start + WIN_TICKS + 1 + 2 * level, 3, id);
+      end
+    end
+    trigger = draft(EV_DELETE, book, 0, anchor, 0, 0);
+    near_orders.remove(book * 2 + side, anchor);
+  endtask
+
+  // One slide or jump, or two slides or two jumps at once, with the other books busy
   task run_measure(string kind);
     gob_event_t      trigger       [$];
     longint unsigned focus         [$];
     int unsigned     busy_books    [$];
+    bit              busy_sides    [$];
     bit              busy          [int unsigned];
     int unsigned     last_parked   [int unsigned];
     gob_event_t      one;
@@ -367,6 +475,7 @@ class gob_rc_tests extends gob_tests;
     longint          begin_wait;
     longint          slots;
     longint          drained;
+    longint          own;
     int unsigned     parked_each;
     int unsigned     expect_slides;
     int unsigned     expect_jumps;
@@ -387,17 +496,18 @@ class gob_rc_tests extends gob_tests;
     // Other books first, then the busy books
     $display("rc: %s with %0d%% of the other books' slots on far levels", kind, far_share);
     set_up_background(4, 6);
-    jump = 1;
     expect_slides = 0;
-    expect_jumps = 1;
+    expect_jumps  = 1;
     case (kind)
       "slide_up": begin
         set_up_slide_up(0, one, id);
-        jump = 0;
+        expect_slides = 1;
+        expect_jumps  = 0;
       end
       "slide_down": begin
         set_up_slide_down(0, one, id);
-        jump = 0;
+        expect_slides = 1;
+        expect_jumps  = 0;
       end
       "jump_empty": set_up_jump_empty(0, SIDE_BID, one, id);
       "jump_above": set_up_jump_above(0, one, id);
@@ -406,18 +516,36 @@ class gob_rc_tests extends gob_tests;
         trigger.push_back(one);
         focus.push_back(id);
         busy_books.push_back(0);
+        busy_sides.push_back(SIDE_BID);
         set_up_jump_empty(1, SIDE_ASK, one, id);
+        expect_jumps = 2;
+      end
+      "two_slides_fill": begin
+        set_up_slide_fill(0, one, id);
+        trigger.push_back(one);
+        focus.push_back(id);
+        busy_books.push_back(0);
+        busy_sides.push_back(SIDE_BID);
+        set_up_slide_fill(1, one, id);
+        expect_slides = 2;
+        expect_jumps  = 0;
+      end
+      "two_jumps_fill": begin
+        set_up_jump_fill(0, SIDE_BID, one, id);
+        trigger.push_back(one);
+        focus.push_back(id);
+        busy_books.push_back(0);
+        busy_sides.push_back(SIDE_BID);
+        set_up_jump_fill(1, SIDE_ASK, one, id);
         expect_jumps = 2;
       end
       default: tb_finish_fail({"unknown recentering kind ", kind});
     endcase
     trigger.push_back(one);
     focus.push_back(id);
-    busy_books.push_back((kind == "two_jumps") ? 1 : 0);
-    if (!jump) begin
-      expect_slides = 1;
-      expect_jumps  = 0;
-    end
+    busy_books.push_back((trigger.size() > 1) ? 1 : 0);
+    busy_sides.push_back((kind == "two_jumps" || kind == "two_jumps_fill") ? SIDE_ASK : SIDE_BID);
+    jump  = (expect_jumps > 0);
     limit = jump ? RC_JUMP_LIMIT : RC_SLIDE_LIMIT;
     foreach (busy_books[index]) busy[busy_books[index]] = 1;
     env.feed.wait_done();
@@ -436,7 +564,7 @@ class gob_rc_tests extends gob_tests;
       trigger[index] = restamp(trigger[index]);
       env.feed.push_beat(trigger[index]);
       if (trigger[index].etype == EV_ADD) begin
-        near_orders.add(busy_books[index] * 2 + SIDE_BID, focus[index], SIDE_BID,
+        near_orders.add(busy_books[index] * 2 + busy_sides[index], focus[index], busy_sides[index],
                         trigger[index].price, trigger[index].qty);
       end
     end
@@ -504,6 +632,13 @@ class gob_rc_tests extends gob_tests;
     rate  = (stop > start) ? real'(slots) / real'(stop - start) : 0.0;
     $display("rc: other books took %0d slots in %0d cycles, %0.3f per cycle (target %0.2f)", slots,
              stop - start, rate, RC_OTHER_RATE);
+
+    // Reported only: the rate over the cycles that the busy books' own beats left
+    own = busy_slots(start, stop, busy);
+    if (stop - start > own) begin
+      $display("rc: the busy books' own beats took %0d of those slots, %0.3f per cycle of the rest",
+               own, real'(slots) / real'(stop - start - own));
+    end
     if (rate < RC_OTHER_RATE) tb_error($sformatf("rc: other books at %0.3f slots per cycle", rate));
 
     // Replay of the parked cancels, reported beside the target
@@ -520,7 +655,7 @@ class gob_rc_tests extends gob_tests;
     end
 
     // Publish every level that the recentering moved
-    foreach (busy_books[index]) reveal(busy_books[index], (index == 1) ? SIDE_ASK : SIDE_BID);
+    foreach (busy_books[index]) reveal(busy_books[index], busy_sides[index]);
     env.feed.wait_done();
   endtask
 
@@ -1940,6 +2075,662 @@ class gob_rc_tests extends gob_tests;
       while (env.feed.items.size() >= 16) @(posedge env.vif.clk);
     end
     env.feed.wait_done();
+  endtask
+
+  // Recentering with the release fill. Each kind sets up book 0 (or one book a round), sends the
+  // events that recenter it, and checks every update of the recentered side against the window
+  // rule: a view whose levels all lie inside the side's window never waits.
+  gob_rc_watch_t watched[$];
+
+  // Prices of a side's levels from the shadows, best first
+  function void side_prices(int unsigned key, ref int prices[$]);
+    int all[$];
+    for (int index = 0; index < near_orders.count(key); index++) begin
+      all.push_back(near_orders.order[key][near_orders.ids[key][index]].price);
+    end
+    for (int index = 0; index < far_orders.count(key); index++) begin
+      all.push_back(far_orders.order[key][far_orders.ids[key][index]].price);
+    end
+    if (key[0] == SIDE_BID) all.rsort();
+    else all.sort();
+    prices.delete();
+    foreach (all[index]) begin
+      if (prices.size() == 0 || prices[prices.size()-1] != all[index]) prices.push_back(all[index]);
+    end
+  endfunction
+
+  // Every level of the side's view lies inside the window that starts at the given offset
+  function bit view_inside(int unsigned book, bit side, int start);
+    int prices [$];
+    int shown;
+    int offset;
+    side_prices(book * 2 + side, prices);
+    shown = (prices.size() < env.topn_levels) ? prices.size() : env.topn_levels;
+    for (int index = 0; index < shown; index++) begin
+      offset = prices[index] - int'(base_of(book));
+      if (offset < start || offset >= start + int'(WIN_TICKS)) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Order of a side ranked by price, 0 for the best, or the worst with a negative rank
+  function longint unsigned ranked_order(int unsigned key, int rank);
+    int              prices [$];
+    int              wanted;
+    longint unsigned id;
+    side_prices(key, prices);
+    wanted = (rank >= 0) ? prices[rank] : prices[prices.size()+rank];
+    for (int index = 0; index < near_orders.count(key); index++) begin
+      id = near_orders.ids[key][index];
+      if (near_orders.order[key][id].price == wanted) return id;
+    end
+    for (int index = 0; index < far_orders.count(key); index++) begin
+      id = far_orders.ids[key][index];
+      if (far_orders.order[key][id].price == wanted) return id;
+    end
+    tb_error($sformatf("rc_fill: no order at price %0d", wanted));
+    return 0;
+  endfunction
+
+  function int unsigned side_levels(int unsigned key);
+    return near_orders.count(key) + far_orders.count(key);
+  endfunction
+
+  // DELETE of one order, watched against the window that starts at the given offset
+  function void watched_delete(int unsigned book, bit side, longint unsigned id, int start,
+                               bit parked);
+    gob_rc_watch_t entry;
+    gob_event_t    made;
+    int unsigned   key;
+    key = book * 2 + side;
+    if (near_orders.live(key, id)) near_orders.remove(key, id);
+    else far_orders.remove(key, id);
+    made            = beat(EV_DELETE, book, 0, id, 0, 0);
+    entry.book      = book;
+    entry.side      = side;
+    entry.seq       = made.seq;
+    entry.parked    = parked;
+    entry.in_window = view_inside(book, side, start);
+    entry.quiet     = 0;
+    watched.push_back(entry);
+    env.feed.push_beat(made);
+  endfunction
+
+  // Start a new run of a side, once its output has drained
+  function void watch_quiet(int unsigned book, bit side);
+    gob_rc_watch_t entry;
+    entry.book  = book;
+    entry.side  = side;
+    entry.quiet = 1;
+    watched.push_back(entry);
+  endfunction
+
+  // Delete every order of a side worst first, which never moves the best and so never recenters
+  task wipe_side(int unsigned book, bit side);
+    longint unsigned id;
+    int unsigned     key;
+    key = book * 2 + side;
+    while (side_levels(
+        key
+    ) > 0) begin
+      id = ranked_order(key, -1);
+      if (near_orders.live(key, id)) near_orders.remove(key, id);
+      else far_orders.remove(key, id);
+      while (env.feed.items.size() >= 16) @(posedge env.vif.clk);
+      env.feed.push_beat(beat(EV_DELETE, book, 0, id, 0, 0));
+    end
+  endtask
+
+  // Wait until the slides and jumps counted reach the given totals
+  task wait_recentered(longint unsigned slides_goal, longint unsigned jumps_goal, int limit);
+    longint unsigned slides;
+    longint unsigned jumps;
+    longint          began;
+    began = env.vif.cycle;
+    forever begin
+      repeat (16) @(posedge env.vif.clk);
+      read_recenters(slides, jumps);
+      if (slides >= slides_goal && jumps >= jumps_goal) break;
+      if (env.vif.cycle - began > 8 * limit) begin
+        tb_error($sformatf("rc_fill: no release %0d cycles after the trigger", 8 * limit));
+        break;
+      end
+    end
+  endtask
+
+  // Check the watched updates. A view inside the window leaves at its fixed latency, unless an
+  // earlier view of its run may have waited, and a parked one has an update of its own. The
+  // replayed updates must follow each other closely, because a held view waits for a far pull.
+  task check_watched(string label, longint released_at);
+    bit            may_wait     [int unsigned];
+    int unsigned   key;
+    longint        beat_at;
+    longint        sent;
+    longint        previous;
+    longint        first_replay;
+    longint        widest;
+    int            strict;
+    int            replayed;
+    string         problem;
+    string         how;
+    gob_rc_watch_t entry;
+    strict   = 0;
+    replayed = 0;
+    previous = -1;
+    widest   = 0;
+    foreach (watched[index]) begin
+      entry = watched[index];
+      key   = entry.book * 2 + entry.side;
+      if (entry.quiet) begin
+        may_wait[key] = 0;
+        continue;
+      end
+      if (!may_wait.exists(key)) may_wait[key] = 0;
+      if (!entry.in_window) begin
+        may_wait[key] = 1;
+        continue;
+      end
+      if (may_wait[key]) continue;
+      beat_at = taken_cycle(entry.seq);
+      sent = (update_cycle.exists(entry.book) && update_cycle[entry.book].exists(entry.seq)) ?
+          update_cycle[entry.book][entry.seq] : -1;
+      if (beat_at < 0) begin
+        tb_error($sformatf("%s: beat of seq %0d not seen at the input", label, entry.seq));
+        continue;
+      end
+      if (sent < 0) begin
+        problem = "no update of its own";
+        foreach (updates_seen[later]) begin
+          if (updates_seen[later].book == entry.book && updates_seen[later].side == entry.side
+              && updates_seen[later].cycle > beat_at) begin
+            problem = $sformatf(
+                "no update of its own, and the side's next update carries seq %0d, %0d cycles after the release",
+                updates_seen[later].seq,
+                updates_seen[later].cycle - released_at
+            );
+            break;
+          end
+        end
+      end else if (!entry.parked && sent != beat_at + RC_FIXED_LATENCY) begin
+        problem = $sformatf(
+            "its update %0d cycles after the beat, fixed latency %0d",
+            sent - beat_at,
+            RC_FIXED_LATENCY
+        );
+      end else begin
+        problem = "";
+      end
+      if (problem != "") begin
+        how = entry.parked ? "parked" : "new";
+        tb_error($sformatf(
+                 "%s: book %0d side %0d seq %0d (%s), every level of its view inside the window, has %s",
+                 label,
+                 entry.book,
+                 entry.side,
+                 entry.seq,
+                 how,
+                 problem
+                 ));
+        continue;
+      end
+      if (!entry.parked) begin
+        strict++;
+        continue;
+      end
+      if (replayed == 0) first_replay = sent;
+      else if (sent - previous > widest) widest = sent - previous;
+      previous = sent;
+      replayed++;
+    end
+    $display("%s: %0d views inside the window checked at latency %0d", label, strict,
+             RC_FIXED_LATENCY);
+    if (replayed > 0) begin
+      $display(
+          "%s: %0d parked views replayed, first update %0d cycles after the release, at most %0d cycles apart",
+          label, replayed, first_replay - released_at, widest);
+      if (widest > RC_REPLAY_GAP) begin
+        tb_error($sformatf(
+                 "%s: replayed updates %0d cycles apart, at most %0d", label, widest, RC_REPLAY_GAP
+                 ));
+      end
+    end
+    watched.delete();
+  endtask
+
+  // Counts, duration and park-queue stalls of one recentering kind
+  task check_recentering(string label, longint unsigned slides_goal, longint unsigned jumps_goal,
+                         longint unsigned stalls_before, int unsigned trigger_seq,
+                         output longint released_at);
+    longint unsigned slides;
+    longint unsigned jumps;
+    longint unsigned longest;
+    longint unsigned stalls;
+    int unsigned     limit;
+    bit              jump;
+    string           name;
+    jump  = (jumps_goal > 0);
+    limit = jump ? RC_JUMP_LIMIT : RC_SLIDE_LIMIT;
+    name  = jump ? RC_JUMP_MAX : RC_SLIDE_MAX;
+    read_recenters(slides, jumps);
+    read_figure(name, longest);
+    env.csr.read_counter("STALL_PARK_FULL", stalls);
+    released_at = taken_cycle(trigger_seq) + RC_TRIGGER_STAGE + longest;
+    $display("%s: %0d slides and %0d jumps, longest %0d cycles (limit %0d)", label, slides, jumps,
+             longest, limit);
+    $display("%s: %0d cycles stalled on a full park queue, longest input stall %0d cycles", label,
+             stalls - stalls_before, stall_longest);
+    if (slides != slides_goal || jumps != jumps_goal) begin
+      tb_error($sformatf("%s: expected %0d slides and %0d jumps", label, slides_goal, jumps_goal));
+    end
+    if (longest == 0 || longest > limit) begin
+      tb_error($sformatf("%s: took %0d cycles, limit %0d", label, longest, limit));
+    end
+    if (stalls != stalls_before) tb_error($sformatf("%s: the park queue filled", label));
+    if (stall_longest > RC_STALL_LONGEST) begin
+      tb_error(
+          $sformatf(
+          "%s: input stalled for %0d cycles, at most %0d", label, stall_longest, RC_STALL_LONGEST));
+    end
+  endtask
+
+  task run_fill(string kind);
+    books            = (NUM_BOOKS < 24) ? NUM_BOOKS : 24;
+    first_background = 2;
+    program_books(books);
+    fork
+      env.exceptions.run_background(64);
+      watch_ports();
+    join_none
+    $display("rc_fill: %s", kind);
+    case (kind)
+      "jump_short":   fill_jump_short();
+      "jump_wide":    fill_jump_wide();
+      "slide_replay": fill_slide_replay();
+      "pull_slide":   fill_pull_rounds(0);
+      "pull_clear":   fill_pull_rounds(1);
+      default:        tb_finish_fail({"unknown fill kind ", kind});
+    endcase
+    env.feed.wait_done();
+    env.exceptions.stop_background();
+  endtask
+
+  // Ask window of three levels, two levels in the next far bucket and 30 beyond the window that
+  // a jump to them places. Three EXECUTEs empty the window while events of the book keep coming
+  // behind them at a rate that cannot fill its park queue within the jump limit.
+  task fill_jump_short();
+    longint unsigned window_ids    [$];
+    longint unsigned id;
+    longint unsigned front;
+    longint unsigned stalls_before;
+    longint          released_at;
+    gob_event_t      made;
+    int unsigned     book;
+    int unsigned     key;
+    int unsigned     trigger_seq;
+    int              border;
+    int              start;
+    int              spacing;
+    int              parked;
+    book = 0;
+    key = book * 2 + SIDE_ASK;
+    border = ask_window() + WIN_TICKS;
+    set_up_background(4, 6);
+
+    // Window levels in bucket 1, then the far levels
+    for (int level = 0; level < 3; level++) begin
+      push_add(near_orders, book, SIDE_ASK, base_of(book) + ask_window() + bucket() + 1 + 2 * level,
+               10, id);
+      window_ids.push_back(id);
+    end
+    push_add(far_orders, book, SIDE_ASK, base_of(book) + border + 4, 1000, front);
+    push_add(far_orders, book, SIDE_ASK, base_of(book) + border + 12, 50, id);
+    start = drain_placed(SIDE_ASK, border + 4);
+    for (int level = 0; level < 30; level++) begin
+      push_add(far_orders, book, SIDE_ASK, base_of(book) + start + WIN_TICKS + 1 + 2 * level,
+               5 + level, id);
+    end
+    env.feed.wait_done();
+    env.quiesce();
+    check_no_recentering();
+    env.csr.read_counter("STALL_PARK_FULL", stalls_before);
+
+    // Empty the window, then keep the book busy with other books' events in between
+    watching      = 1;
+    stall_longest = 0;
+    foreach (window_ids[index]) begin
+      near_orders.remove(key, window_ids[index]);
+      made = beat(EV_EXECUTE, book, 0, window_ids[index], 0, 10);
+      trigger_seq = made.seq;
+      env.feed.push_beat(made);
+    end
+    parked  = PARK_DEPTH / 2;
+    spacing = RC_JUMP_LIMIT / parked;
+    for (int step = 0; step < parked; step++) begin
+      while (env.feed.items.size() >= 16) @(posedge env.vif.clk);
+      far_orders.order[key][front].qty--;
+      env.feed.push_beat(beat(EV_CANCEL, book, 0, front, 0, 1));
+      for (int other = 1; other < spacing; other++) env.feed.push_beat(make_background());
+    end
+    wait_recentered(0, 1, RC_JUMP_LIMIT);
+    env.feed.wait_done();
+    env.quiesce();
+    check_recentering("rc_fill jump_short", 0, 1, stalls_before, trigger_seq, released_at);
+
+    // Levels inside the new window behind the two moved ones, then deletes from the best
+    for (int level = 0; level < 6; level++) begin
+      push_add(near_orders, book, SIDE_ASK, base_of(book) + border + bucket() + 1 + level, 9, id);
+    end
+    env.feed.wait_done();
+    env.quiesce();
+    watch_quiet(book, SIDE_ASK);
+    repeat (4) watched_delete(book, SIDE_ASK, ranked_order(key, 0), start, 0);
+    env.feed.wait_done();
+    env.quiesce();
+    check_watched("rc_fill jump_short", released_at);
+    wipe_side(book, SIDE_ASK);
+    watching = 0;
+  endtask
+
+  // Bid window of its anchor alone, and 12 far levels below it that all lie inside the window
+  // that a jump to the best of them places, with six more beyond it
+  task fill_jump_wide();
+    longint unsigned anchor;
+    longint unsigned id;
+    longint unsigned stalls_before;
+    longint          released_at;
+    gob_event_t      made;
+    int unsigned     book;
+    int unsigned     key;
+    int unsigned     trigger_seq;
+    int              spacing;
+    int              start;
+    book    = 0;
+    key     = book * 2 + SIDE_BID;
+    spacing = (bucket() >= 64) ? 7 : 2;
+    push_add(near_orders, book, SIDE_BID, base_of(book) + bid_anchor(), 10, anchor);
+    for (int level = 0; level < 12; level++) begin
+      push_add(far_orders, book, SIDE_BID, base_of(book) + bid_window() - 10 - spacing * level,
+               20 + level, id);
+    end
+    start = drain_placed(SIDE_BID, bid_window() - 10);
+    for (int level = 0; level < 6; level++) begin
+      push_add(far_orders, book, SIDE_BID, base_of(book) + start - 5 - 3 * level, 5, id);
+    end
+    env.feed.wait_done();
+    env.quiesce();
+    check_no_recentering();
+    env.csr.read_counter("STALL_PARK_FULL", stalls_before);
+
+    // Empty the window, then delete the best four behind the claim, so that they are parked
+    watching      = 1;
+    stall_longest = 0;
+    near_orders.remove(key, anchor);
+    made        = beat(EV_DELETE, book, 0, anchor, 0, 0);
+    trigger_seq = made.seq;
+    env.feed.push_beat(made);
+    env.feed.push_idle(RC_TRIGGER_STAGE + 4);
+    watch_quiet(book, SIDE_BID);
+    repeat (4) watched_delete(book, SIDE_BID, ranked_order(key, 0), start, 1);
+    wait_recentered(0, 1, RC_JUMP_LIMIT);
+    env.feed.wait_done();
+    env.quiesce();
+    check_recentering("rc_fill jump_wide", 0, 1, stalls_before, trigger_seq, released_at);
+
+    // Back-to-back deletes of the best while the view stays inside the window, then of the
+    // levels beyond it, then of the rest from the best
+    watch_quiet(book, SIDE_BID);
+    while (view_inside(
+        book, SIDE_BID, start
+    ) && near_orders.count(
+        key
+    ) + far_orders.count(
+        key
+    ) > 6 + 5) begin
+      watched_delete(book, SIDE_BID, ranked_order(key, 0), start, 0);
+    end
+    env.feed.wait_done();
+    env.quiesce();
+    repeat (6) begin
+      id = ranked_order(key, -1);
+      far_orders.remove(key, id);
+      env.feed.push_beat(beat(EV_DELETE, book, 0, id, 0, 0));
+    end
+    env.feed.wait_done();
+    env.quiesce();
+    watch_quiet(book, SIDE_BID);
+    while (side_levels(key) > 0) watched_delete(book, SIDE_BID, ranked_order(key, 0), start, 0);
+    env.feed.wait_done();
+    env.quiesce();
+    check_watched("rc_fill jump_wide", released_at);
+    watching = 0;
+  endtask
+
+  // Bid window of an anchor in bucket 2 and two levels in bucket 0, with the whole bucket below
+  // it far and more far levels beyond. Deletes right before the trigger shrink the cache and post
+  // a pull, and deleting the anchor slides the window down, so that the levels behind the short
+  // cache move into it. The deletes behind the claim are replayed at the release.
+  task fill_slide_replay();
+    longint unsigned anchor;
+    longint unsigned inner;
+    longint unsigned second;
+    longint unsigned id;
+    longint unsigned stalls_before;
+    longint          released_at;
+    gob_event_t      made;
+    int unsigned     book;
+    int unsigned     key;
+    int unsigned     trigger_seq;
+    int              start;
+    book  = 0;
+    key   = book * 2 + SIDE_BID;
+    start = bid_window() - bucket();
+    push_add(near_orders, book, SIDE_BID, base_of(book) + bid_anchor(), 10, anchor);
+    push_add(near_orders, book, SIDE_BID, base_of(book) + bid_window() + bucket() - 2, 30, inner);
+    push_add(near_orders, book, SIDE_BID, base_of(book) + bid_window() + bucket() - 5, 31, second);
+    for (int tick = 1; tick <= bucket(); tick++) begin
+      push_add(far_orders, book, SIDE_BID, base_of(book) + bid_window() - tick, tick, id);
+    end
+    for (int level = 0; level < 10; level++) begin
+      push_add(far_orders, book, SIDE_BID, base_of(book) + start - 1 - 3 * level, 2, id);
+    end
+    env.feed.wait_done();
+    env.quiesce();
+    check_no_recentering();
+    env.csr.read_counter("STALL_PARK_FULL", stalls_before);
+
+    // Shrink the cache, then slide, then delete behind the level that stays best
+    watching      = 1;
+    stall_longest = 0;
+    near_orders.remove(key, second);
+    env.feed.push_beat(beat(EV_DELETE, book, 0, second, 0, 0));
+    repeat (3) begin
+      id = ranked_order(key, 2);
+      far_orders.remove(key, id);
+      env.feed.push_beat(beat(EV_DELETE, book, 0, id, 0, 0));
+    end
+    near_orders.remove(key, anchor);
+    made        = beat(EV_DELETE, book, 0, anchor, 0, 0);
+    trigger_seq = made.seq;
+    env.feed.push_beat(made);
+    env.feed.push_idle(RC_TRIGGER_STAGE + 4);
+    watch_quiet(book, SIDE_BID);
+    repeat (8) watched_delete(book, SIDE_BID, ranked_order(key, 1), start, 1);
+    wait_recentered(1, 0, RC_SLIDE_LIMIT);
+    env.feed.wait_done();
+    env.quiesce();
+    check_recentering("rc_fill slide_replay", 1, 0, stalls_before, trigger_seq, released_at);
+
+    // Back-to-back deletes behind the best while the view stays inside the window
+    watch_quiet(book, SIDE_BID);
+    while (view_inside(
+        book, SIDE_BID, start
+    ) && side_levels(
+        key
+    ) > 10 + 5) begin
+      watched_delete(book, SIDE_BID, ranked_order(key, 1), start, 0);
+    end
+    env.feed.wait_done();
+    env.quiesce();
+
+    // The levels beyond the window, worst first, then the rest behind the best, then the best
+    repeat (10) begin
+      id = ranked_order(key, -1);
+      far_orders.remove(key, id);
+      env.feed.push_beat(beat(EV_DELETE, book, 0, id, 0, 0));
+    end
+    env.feed.wait_done();
+    env.quiesce();
+    watch_quiet(book, SIDE_BID);
+    while (side_levels(key) > 1) watched_delete(book, SIDE_BID, ranked_order(key, 1), start, 0);
+    watched_delete(book, SIDE_BID, ranked_order(key, 0), start, 0);
+    env.feed.wait_done();
+    env.quiesce();
+    check_watched("rc_fill slide_replay", released_at);
+    watching = 0;
+  endtask
+
+  // One round on a bid side of eight window levels, two far levels in the bucket below the
+  // window and six beyond it. Four deletes shrink the cache to its window levels, which posts the
+  // pull of the two far levels, and after the delay the book is parked for a slide (then a parked
+  // DELETE of a pulled level) or for a CLEAR and a rebuild. Without a park the round only
+  // measures when the pull merges. Gives the cycles from the last shrinking delete to the claim
+  // and to the first update after it.
+  task pull_round(bit clear, bit park, int unsigned book, int delay, output longint claim_gap,
+                  output longint merge_gap);
+    longint unsigned window_ids    [$];
+    longint unsigned id;
+    longint unsigned first_far;
+    longint unsigned slides_before;
+    longint unsigned jumps_before;
+    longint unsigned slides;
+    longint unsigned jumps;
+    longint          shrink_at;
+    gob_event_t      made;
+    int unsigned     key;
+    int unsigned     trigger_seq;
+    int unsigned     shrink_seq;
+    int              low;
+    key = book * 2 + SIDE_BID;
+    low = bid_window();
+    read_recenters(slides_before, jumps_before);
+
+    // Window levels best first, then the far levels
+    push_add(near_orders, book, SIDE_BID, base_of(book) + bid_anchor(), 10, id);
+    window_ids.push_back(id);
+    for (int level = 0; level < 6; level++) begin
+      push_add(near_orders, book, SIDE_BID, base_of(book) + low + 2 * bucket() - 1 - level,
+               11 + level, id);
+      window_ids.push_back(id);
+    end
+    push_add(near_orders, book, SIDE_BID, base_of(book) + low + 1, 30, id);
+    push_add(far_orders, book, SIDE_BID, base_of(book) + low - 3, 40, first_far);
+    push_add(far_orders, book, SIDE_BID, base_of(book) + low - 9, 41, id);
+    for (int level = 0; level < 6; level++) begin
+      push_add(far_orders, book, SIDE_BID, base_of(book) + low - bucket() - 5 - 7 * level, 3, id);
+    end
+    env.feed.wait_done();
+    env.quiesce();
+
+    // Shrink the cache to its four window levels, which posts the pull
+    watching = 1;
+    for (int index = 6; index >= 3; index--) begin
+      near_orders.remove(key, window_ids[index]);
+      made       = beat(EV_DELETE, book, 0, window_ids[index], 0, 0);
+      shrink_seq = made.seq;
+      env.feed.push_beat(made);
+    end
+    if (delay > 0) env.feed.push_idle(delay);
+
+    // Slide down by leaving the best in bucket 0, or clear the book and build it again
+    trigger_seq = shrink_seq;
+    if (park && !clear) begin
+      for (int index = 0; index < 3; index++) begin
+        near_orders.remove(key, window_ids[index]);
+        made        = beat(EV_DELETE, book, 0, window_ids[index], 0, 0);
+        trigger_seq = made.seq;
+        env.feed.push_beat(made);
+      end
+      env.feed.push_idle(RC_TRIGGER_STAGE + 4);
+      far_orders.remove(key, first_far);
+      env.feed.push_beat(beat(EV_DELETE, book, 0, first_far, 0, 0));
+    end else if (park) begin
+      made        = beat(EV_CLEAR, book, 0, 0, 0, 0);
+      trigger_seq = made.seq;
+      env.feed.push_beat(made);
+      near_orders.clear(key);
+      far_orders.clear(key);
+      push_add(near_orders, book, SIDE_BID, base_of(book) + bid_anchor(), 12, id);
+      push_add(near_orders, book, SIDE_BID, base_of(book) + low + bucket() + 1, 13, id);
+      push_add(far_orders, book, SIDE_BID, base_of(book) + low - 9, 77, id);
+      for (int level = 0; level < 3; level++) begin
+        push_add(far_orders, book, SIDE_BID, base_of(book) + low - bucket() - 5 - 7 * level,
+                 4 + level, id);
+      end
+      env.feed.push_beat(beat(EV_LIVE, book, 0, 0, 0, 0));
+    end
+    env.feed.wait_done();
+    env.quiesce();
+    if (park && clear) env.check_book_state(book);
+
+    // First update of the side after the last shrinking delete's own update was due
+    shrink_at = taken_cycle(shrink_seq);
+    claim_gap = taken_cycle(trigger_seq) + RC_TRIGGER_STAGE - shrink_at;
+    merge_gap = -1;
+    foreach (updates_seen[index]) begin
+      if (updates_seen[index].book == book && updates_seen[index].side == SIDE_BID
+          && updates_seen[index].cycle >= shrink_at + RC_FIXED_LATENCY) begin
+        merge_gap = updates_seen[index].cycle - shrink_at;
+        break;
+      end
+    end
+
+    // Every level worst first, which never recenters
+    wipe_side(book, SIDE_BID);
+    env.feed.wait_done();
+    env.quiesce();
+    watching = 0;
+    read_recenters(slides, jumps);
+    if (slides - slides_before != (park && !clear) || jumps != jumps_before) begin
+      tb_error($sformatf(
+               "rc_fill: round on book %0d counted %0d slides and %0d jumps",
+               book,
+               slides - slides_before,
+               jumps - jumps_before
+               ));
+    end
+  endtask
+
+  // A first round measures when the pull merges. The others park the book right behind the
+  // shrinking deletes and then every RC_PULL_STEP cycles over the last RC_PULL_SPAN cycles
+  // before that merge, so that the claims fall while the pull scans and once its buffer has
+  // filled. The ports cannot show when the buffer fills.
+  task fill_pull_rounds(bit clear);
+    longint claim_gap;
+    longint merge_gap;
+    longint merge_at;
+    int     rounds;
+    int     delay;
+    int     pending;
+    string  label;
+    label = clear ? "rc_fill pull_clear" : "rc_fill pull_slide";
+    pull_round(clear, 0, 0, 0, claim_gap, merge_at);
+    $display("%s: the pull merged %0d cycles after the last shrinking delete", label, merge_at);
+    if (merge_at < RC_FIXED_LATENCY) tb_error({label, ": the pull's first update not seen"});
+    rounds  = RC_PULL_SPAN / RC_PULL_STEP + 2;
+    pending = 0;
+    for (int round = 0; round < rounds; round++) begin
+      delay = (round == 0) ? 0 : merge_at - RC_PULL_SPAN + RC_PULL_STEP * (round - 1)
+          - RC_TRIGGER_STAGE - 4;
+      if (delay < 0) delay = 0;
+      pull_round(clear, 1, (round + 1) % books, delay, claim_gap, merge_gap);
+      if (merge_gap > claim_gap) pending++;
+      $display(
+          "%s: round %0d parked the book %0d cycles after the pull was posted, first update %0d cycles after the claim",
+          label, round, claim_gap, merge_gap - claim_gap);
+    end
+    $display("%s: %0d of %0d rounds parked the book while its pull was pending", label, pending,
+             rounds);
+    if (pending == 0) tb_error({label, ": no round parked the book while its pull was pending"});
   endtask
 
 endclass
