@@ -983,10 +983,13 @@ their anchors inside the inner buckets, or on far levels on the worse side
      - One recentering of book 0 (``+kind=``): a slide up that evicts a full
        bucket, a slide down that pulls a full far bucket, a jump of an emptied
        window that pulls three buckets, a jump above a window of three full
-       buckets, or two such jumps at once on books 0 and 1. The other books
-       keep the input busy in every cycle, with ``+far_share=`` percent of
-       their events on far levels. Afterwards every level of the recentered
-       sides is deleted from the best, so that each moved level is published.
+       buckets, or two such jumps at once on books 0 and 1. The kinds
+       ``two_slides_fill`` and ``two_jumps_fill`` recenter two books at once
+       so that the release fill has work to do (see `Recentering with the
+       release fill`_). The other books keep the input busy in every cycle,
+       with ``+far_share=`` percent of their events on far levels. Afterwards
+       every level of the recentered sides is deleted from the best, so that
+       each moved level is published.
    * - ``rc_random``
      - Random traffic whose prices drift, with ADDs and REPLACEs far above and
        below the window, sides emptied and refilled up to 3,000 ticks away,
@@ -1027,7 +1030,10 @@ follow its trigger after 16 events of other books, so that they arrive once
 its park queue is bound and are parked. They are left out of the count. The
 test also reports how long after the end of the interval each book's last
 parked event was published, beside the figures. With two jumps the shorter
-one ends first, so this time can be negative for its book.
+one ends first, so this time can be negative for its book. The parked cancels
+take input slots inside the interval, so the test also prints the other books'
+rate over the slots that the recentered books' own beats leave. That figure
+is reported only, and the limit is checked on the first one.
 
 Recentering behind far pulls
 ----------------------------
@@ -1258,6 +1264,141 @@ needs a recentering, or when ``CNT_SLIDE_DONE`` or ``CNT_JUMP_DONE`` is not 0.
        DELETE, 14.9% CANCEL, 14.9% EXECUTE and 5.1% REPLACE, 30.2% on the
        same book, 75.0% load, and no slide or jump
 
+Recentering with the release fill
+---------------------------------
+
+Before a recentering releases its book, the block fills each side's cache
+with the window levels past its tail, and a far pull of the book that was
+pending when the book was parked is dropped and posted again after the
+release. The interface specification states the outcome at the ports (section
+Latency): a view waits only when the best level missing from it lies outside
+the side's window, also right after a recentering of its book. The tests
+below check that rule update by update, on top of the model's check of every
+view.
+
+Each test places its windows by the placement and slide rules of the
+specification, so it knows the window that a side holds when each of its
+events is applied. For every DELETE that it sends on the recentered side, it
+notes whether every level of the view that the model expects afterwards lies
+inside that window. Such a view cannot wait, so its update must carry the
+event's own ``seq``, and it must leave exactly 14 cycles after the handshake
+when the event is not parked. A parked event has no fixed latency, because it
+is applied when it is replayed. Its update must still be its own, and
+consecutive replayed updates must leave at most 8 cycles apart, where a view
+held for a far pull waits for tens of cycles. A view that may wait ends the
+check of its side until the output has drained, because later views of the
+side may wait with it. The tests also fail when the park queue fills
+(``CNT_STALL_PARK_FULL`` moves), when a beat waits for ``s_axis_tready`` for
+more than 16 cycles in a row, or when the slide and jump counts or the longest
+times (``RC_SLIDE_MAX``, ``RC_JUMP_MAX``) miss the specification.
+
+``rc_fill`` runs one shape a line (``+kind=``), at the default and make pnr
+sizes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Kind
+     - What it does
+   * - ``jump_short``
+     - An ask window of three levels in bucket 1, two levels in the next far
+       bucket and 30 levels past the window that a jump to them places. Three
+       EXECUTEs empty the window and jump it. Cancels of the book follow at a
+       rate of half the park queue per jump limit, with other books' events
+       between them. After the release six levels are added inside the new
+       window, and four deletes of the best follow, of which three leave a
+       view inside the window.
+   * - ``jump_wide``
+     - A bid window of its anchor alone, with 12 far levels below it that all
+       lie inside the window that a jump to the best of them places, and six
+       beyond that window. Deleting the anchor jumps the window, and four
+       deletes of the best are parked behind it. After the release the best
+       levels are deleted back to back while the view stays inside the
+       window, then the six levels beyond it, then the rest.
+   * - ``slide_replay``
+     - A bid window of an anchor in bucket 2 and two levels in bucket 0, with
+       the whole bucket below the window far and ten more levels beyond.
+       Four deletes shrink the cache and post a pull, and deleting the anchor
+       slides the window down, so that the levels behind the short cache move
+       into it. Eight deletes behind the best are parked and replayed at the
+       release. Deletes behind the best follow back to back once the output
+       has drained.
+   * - ``pull_slide``
+     - Rounds on a bid side of eight window levels, two far levels in the
+       bucket below the window and six beyond it. Four deletes shrink the
+       cache to its four window levels, which posts the pull of the two far
+       levels, and three more deletes leave the best in bucket 0, which slides
+       the window down over both. A DELETE of the first pulled level is
+       parked behind the slide. Every level is then deleted worst first, so
+       that the deleted level would show if the pull brought it back.
+   * - ``pull_clear``
+     - The same rounds with a CLEAR in place of the slide, followed by a
+       rebuild that adds a level at the second pulled level's price with a new
+       quantity and none at the first, and a LIVE
+
+A first round of ``pull_slide`` and ``pull_clear`` does not park the book. It
+measures when the pull merges, from the first update of the side after the
+last shrinking delete, because the view of that delete waits for the pulled
+levels. The other rounds park the book right behind the shrinking deletes and
+then at every 4 cycles over the last 80 cycles before that merge, so that the
+claims fall while the pull scans and once its buffer has filled. The ports
+cannot show when the buffer fills, so the test reports for each round how far
+the claim came before the first update, and fails when no round parked the
+book while its pull was pending.
+
+The case files whose names begin with ``rc4_`` hold the same shapes at the
+default size, with fixed prices. ``rc4_jump_short``, ``rc4_jump_wide`` and
+``rc4_slide_short_cache`` run with the latency check, which pauses the feed
+after each recentering, so they park nothing and leave the views after the
+release to the latency monitor. ``rc4_slide_pull_pending`` and
+``rc4_clear_pull_pending`` park the book 120 cycles after the pull is posted,
+close to its merge at this size, and run without the latency check, so that
+the DELETE of the pulled level is parked.
+
+The ``rc_random_`` and ``rc_drain_jump_`` lines with seeds 171 to 174, 176
+and 177 run the random recentering mixes on more seeds and book counts, at
+both sizes, with fewer events so that each stays short.
+
+These lines were run on commit 43342a5, which does not yet fill the cache at
+a release, with the results below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Test
+     - Result on this release
+   * - ``rc_fill_jump_short``, ``rc_fill_jump_short_pnr``
+     - Pass. The jump takes 161 and 132 cycles, the park queue never fills,
+       the longest input stall is 2 and 1 cycles, and the three views inside
+       the new window leave at 14 cycles.
+   * - ``rc_fill_jump_wide``, ``rc_fill_jump_wide_pnr``
+     - Pass. The jump takes 184 and 99 cycles, the four parked views each
+       have their own update, the first 20 cycles after the release and the
+       others 2 cycles apart, and the eight views inside the window leave at
+       14 cycles.
+   * - ``rc_fill_slide_replay``, ``rc_fill_slide_replay_pnr``
+     - Fail. The slide takes 118 and 66 cycles, but seven of the eight
+       replayed views are held with the view that waited for a far pull
+       before the slide, and the side's next update leaves 53 and 69 cycles
+       after the release. The views sent after the output has drained (54
+       and 6) leave at 14 cycles.
+   * - ``rc_fill_pull_slide``, ``rc_fill_pull_slide_pnr``
+     - Pass. The pull merges 149 and 104 cycles after it is posted, 22 and 21
+       of the 22 rounds parked the book while it was pending, and the deleted
+       level never came back.
+   * - ``rc_fill_pull_clear``, ``rc_fill_pull_clear_pnr``
+     - Pass, with the same merge times and 22 of 22 rounds parked while the
+       pull was pending
+   * - ``case_rc4_`` lines
+     - Pass
+   * - ``rc_random_s171``, ``rc_random_s172``, ``rc_random_pnr_s173``,
+       ``rc_random_pnr_s174``, ``rc_drain_jump_s176``,
+       ``rc_drain_jump_pnr_s177``
+     - Pass
+
+
 Requirements and corner cases
 -----------------------------
 
@@ -1279,7 +1420,7 @@ as below.
      - ``fill_s41`` to ``fill_s43``, ``stash_overflow``
    * - Events arrive for a book in the middle of a jump
      - ``far_jump_midflight``, ``rc_jump_busy_book``, ``rc_two_jumps``,
-       ``rc_clear_other_book``
+       ``rc_clear_other_book``, ``rc_fill_jump_short``, ``rc_fill_jump_wide``
    * - The output is held for 10,000 cycles, then every dirty book is
        published exactly once with its latest state
      - ``hold_output``, ``hold_first_change``, ``hold_four_books``,
@@ -1304,7 +1445,11 @@ as below.
      - ``fill_s41`` to ``fill_s43``, ``fill_pnr_s44``, ``fill_formal_s45``
    * - One-bucket slide within 400 cycles, jump within 1,200, other books at
        0.9 slots per cycle meanwhile
-     - ``rc_slide_``, ``rc_jump_`` and ``rc_two_jumps_`` tests
+     - ``rc_slide_``, ``rc_jump_``, ``rc_two_jumps_``, ``rc_two_slides_`` and
+       ``rc_pull_queue_`` tests
+   * - A level inside the window never makes an update wait, also right after
+       a recentering
+     - ``rc_fill_`` tests and ``rc4_`` cases
    * - Every exception and its effect
      - ``exc_`` cases, ``repl_rejected``, ``excq_overflow``, ``exc_same_cycle``
    * - Untracked locates and sequence gaps
@@ -1357,8 +1502,8 @@ result misses them.
      - Load at the first reject and the fill curve
    * - Recentering
      - Slide 400 cycles, jump 1,200, others 0.9 slots per cycle
-     - ``rc_slide_``, ``rc_jump_`` and ``rc_two_jumps_`` tests, and the unit
-       tests ``recenter_default`` and ``recenter_largest``
+     - ``rc_slide_``, ``rc_jump_``, ``rc_two_jumps_`` and ``rc_two_slides_``
+       tests, and the unit tests ``recenter_default`` and ``recenter_largest``
      - Longest slide or jump, other books' slots per cycle, replay time
    * - Coverage
      - 90% of lines and branches, and every cover point below
@@ -1833,39 +1978,71 @@ the new counter reads move the reset under traffic in the random tests,
 ``rc_random_pnr_s74`` now passes although its line is kept. The top-level
 list has not been run again as a whole since those fixes.
 
-The measurement tests printed these figures, each beside its target.
+The measurement lines below were run again on commit 43342a5 with the test
+runner, three at a time, and printed these figures, each beside its target.
+Every line passed except ``rc_two_slides_fill_pnr``, which has its line in the
+known-issues list. The fill lines were not run again, and their row keeps the
+earlier figures.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 40
+   :widths: 44 16 40
 
-   * - Figure
+   * - Figure (test lines)
      - Target
      - Result
    * - Latency (``latency``, ``latency_tob``, ``latency_pnr``)
      - 14 cycles, 15 for a REPLACE
-     - Minimum 14, maximum 15
+     - Minimum 14, maximum 15 in each
    * - Throughput (``throughput``, ``throughput_ready50``)
      - 0.97 slots per cycle
-     - 1.00
+     - 1.0000 and 1.0000
+   * - Throughput with no recentering (``throughput_inside``)
+     - 0.97 slots per cycle
+     - 1.0000, with no slide or jump
    * - Order table fill (``fill_s41`` to ``fill_s43``)
      - No TABLE_FULL below 85% load
      - First TABLE_FULL at 87.6%, 88.3% and 88.6%
-   * - One-bucket slide (``rc_slide_*``)
+   * - One-bucket slide (``rc_slide_up_far50``, ``rc_slide_up_far100``,
+       ``rc_slide_down_far50``, ``rc_slide_down_far100``)
      - 400 cycles
-     - 147 to 173
-   * - Jump (``rc_jump_*``)
+     - 146, 174, 160 and 168
+   * - Jump (``rc_jump_empty_far50``, ``rc_jump_empty_far100``,
+       ``rc_jump_above_far50``, ``rc_jump_above_far100``)
      - 1,200 cycles
-     - 358 to 413
-   * - Two jumps at once (``rc_two_jumps_*``)
+     - 308, 381, 382 and 409
+   * - Two jumps at once (``rc_two_jumps_far50``, ``rc_two_jumps_far100``,
+       ``rc_two_jumps_pnr``)
      - 1,200 cycles
-     - Longest 574 and 637, and 289 at the make pnr size
-   * - Other books during a recentering (``rc_*``)
+     - 521, 600 and 199
+   * - Two slides at once with the fill (``rc_two_slides_fill_far50``,
+       ``rc_two_slides_fill_far100``, ``rc_two_slides_fill_pnr``)
+     - 400 cycles
+     - 236, 245 and 114
+   * - Two jumps at once with the fill (``rc_two_jumps_fill_far50``,
+       ``rc_two_jumps_fill_far100``, ``rc_two_jumps_fill_pnr``)
+     - 1,200 cycles
+     - 211, 228 and 194
+   * - Slides and jumps behind queued far pulls (``rc_pull_queue_*``)
+     - 400 and 1,200 cycles
+     - Slides 76 to 149, jumps 135 to 359, no trigger wait
+   * - Other books during one recentering (``rc_slide_*``, ``rc_jump_*``)
      - 0.9 slots per cycle
-     - 0.91 to 0.95
-   * - Last parked event published after the release (``rc_*``)
+     - 0.911 to 0.946
+   * - Other books during two at once (``rc_two_jumps_*``,
+       ``rc_two_slides_fill_*``, ``rc_two_jumps_fill_*``)
+     - 0.9 slots per cycle
+     - 0.927, 0.935 and 0.900, then 0.907, 0.911 and 0.861 (missed), then
+       0.920, 0.926 and 0.908, each in the order of the lines above
+   * - Other books behind queued far pulls (``rc_pull_queue_*``)
+     - 0.9 slots per cycle
+     - 0.967 to 0.987
+   * - Last parked event published after the last release (``rc_slide_*``,
+       ``rc_jump_*``, ``rc_two_*``)
      - Reported only
-     - 34 to 36 cycles
+     - 34 to 36 cycles after one recentering. With two, 9 to 11 cycles for
+       the first book and 26 to 28 for the second, and -5 for the first at
+       the make pnr size, whose jump ends first.
 
 Coverage results
 ~~~~~~~~~~~~~~~~
