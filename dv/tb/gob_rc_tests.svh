@@ -633,7 +633,7 @@ class gob_rc_tests extends gob_tests;
     $display("rc: other books took %0d slots in %0d cycles, %0.3f per cycle (target %0.2f)", slots,
              stop - start, rate, RC_OTHER_RATE);
 
-    // Reported only: the rate over the cycles that the busy books' own beats left
+    // Report the rate over the cycles that the busy books' own beats left
     own = busy_slots(start, stop, busy);
     if (stop - start > own) begin
       $display("rc: the busy books' own beats took %0d of those slots, %0.3f per cycle of the rest",
@@ -2376,7 +2376,7 @@ class gob_rc_tests extends gob_tests;
     border = ask_window() + WIN_TICKS;
     set_up_background(4, 6);
 
-    // Window levels in bucket 1, then the far levels
+    // Add three window levels in bucket 1, then the far levels
     for (int level = 0; level < 3; level++) begin
       push_add(near_orders, book, SIDE_ASK, base_of(book) + ask_window() + bucket() + 1 + 2 * level,
                10, id);
@@ -2416,7 +2416,7 @@ class gob_rc_tests extends gob_tests;
     env.quiesce();
     check_recentering("rc_fill jump_short", 0, 1, stalls_before, trigger_seq, released_at);
 
-    // Levels inside the new window behind the two moved ones, then deletes from the best
+    // Add six levels inside the new window behind the moved two, then delete from the best
     for (int level = 0; level < 6; level++) begin
       push_add(near_orders, book, SIDE_ASK, base_of(book) + border + bucket() + 1 + level, 9, id);
     end
@@ -2476,8 +2476,8 @@ class gob_rc_tests extends gob_tests;
     env.quiesce();
     check_recentering("rc_fill jump_wide", 0, 1, stalls_before, trigger_seq, released_at);
 
-    // Back-to-back deletes of the best while the view stays inside the window, then of the
-    // levels beyond it, then of the rest from the best
+    // Delete the best back to back while the view stays inside the window, then the levels
+    // beyond it, then the rest from the best
     watch_quiet(book, SIDE_BID);
     while (view_inside(
         book, SIDE_BID, start
@@ -2560,7 +2560,7 @@ class gob_rc_tests extends gob_tests;
     env.quiesce();
     check_recentering("rc_fill slide_replay", 1, 0, stalls_before, trigger_seq, released_at);
 
-    // Back-to-back deletes behind the best while the view stays inside the window
+    // Delete behind the best back to back while the view stays inside the window
     watch_quiet(book, SIDE_BID);
     while (view_inside(
         book, SIDE_BID, start
@@ -2572,7 +2572,7 @@ class gob_rc_tests extends gob_tests;
     env.feed.wait_done();
     env.quiesce();
 
-    // The levels beyond the window, worst first, then the rest behind the best, then the best
+    // Delete the levels beyond the window worst first, then the rest behind the best, then the best
     repeat (10) begin
       id = ranked_order(key, -1);
       far_orders.remove(key, id);
@@ -2614,7 +2614,7 @@ class gob_rc_tests extends gob_tests;
     low = bid_window();
     read_recenters(slides_before, jumps_before);
 
-    // Window levels best first, then the far levels
+    // Add the window levels best first, then the far levels
     push_add(near_orders, book, SIDE_BID, base_of(book) + bid_anchor(), 10, id);
     window_ids.push_back(id);
     for (int level = 0; level < 6; level++) begin
@@ -2672,7 +2672,7 @@ class gob_rc_tests extends gob_tests;
     env.quiesce();
     if (park && clear) env.check_book_state(book);
 
-    // First update of the side after the last shrinking delete's own update was due
+    // Find the side's first update after the last shrinking delete's own update was due
     shrink_at = taken_cycle(shrink_seq);
     claim_gap = taken_cycle(trigger_seq) + RC_TRIGGER_STAGE - shrink_at;
     merge_gap = -1;
@@ -2684,7 +2684,7 @@ class gob_rc_tests extends gob_tests;
       end
     end
 
-    // Every level worst first, which never recenters
+    // Delete every level worst first, which never recenters
     wipe_side(book, SIDE_BID);
     env.feed.wait_done();
     env.quiesce();
