@@ -1279,8 +1279,8 @@ view.
 Each test places its windows by the placement and slide rules of the
 specification, so it knows the window that a side holds when each of its
 events is applied. For every DELETE that it sends on the recentered side, it
-notes whether every level of the view that the model expects afterwards lies
-inside that window. Such a view cannot wait, so its update must carry the
+notes from its own record of the orders whether every level of the view after
+the event lies inside that window. Such a view cannot wait, so its update must carry the
 event's own ``seq``, and it must leave exactly 14 cycles after the handshake
 when the event is not parked. A parked event has no fixed latency, because it
 is applied when it is replayed. Its update must still be its own, and
