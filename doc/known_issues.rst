@@ -26,6 +26,11 @@ Tests
   leave at 14 cycles.
 - test ``rc_fill_slide_replay_pnr``: the same at the make pnr size, where the one update leaves 69
   cycles after the release.
+- test ``rc_fill_slide_replay_ask``: the same on the ask side, whose best rises into bucket 3 and
+  slides the window up over the far bucket above it. The one update leaves 53 cycles after the
+  release.
+- test ``rc_fill_slide_replay_ask_pnr``: the same at the make pnr size, where the one update leaves
+  65 cycles after the release.
 - test ``rc_two_slides_fill_pnr``: at the make pnr size the two slides take at most 114 cycles,
   and the other books get 99 of the 115 slots from the first trigger's arrival to the last
   release, 0.861 per cycle against the 0.9 of the specification. The eight parked cancels of the

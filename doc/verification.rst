@@ -1324,6 +1324,10 @@ sizes.
        into it. Eight deletes behind the best are parked and replayed at the
        release. Deletes behind the best follow back to back once the output
        has drained.
+   * - ``slide_replay_ask``
+     - The same on the ask side, with the anchor in bucket 1, two levels in
+       bucket 3 and the whole bucket above the window far, so that deleting
+       the anchor slides the window up
    * - ``pull_slide``
      - Rounds on a bid side of eight window levels, two far levels in the
        bucket below the window and six beyond it. Four deletes shrink the
@@ -1378,12 +1382,14 @@ a release, with the results below.
        have their own update, the first 20 cycles after the release and the
        others 2 cycles apart, and the eight views inside the window leave at
        14 cycles.
-   * - ``rc_fill_slide_replay``, ``rc_fill_slide_replay_pnr``
-     - Fail. The slide takes 118 and 66 cycles, but seven of the eight
-       replayed views are held with the view that waited for a far pull
-       before the slide, and the side's next update leaves 53 and 69 cycles
-       after the release. The views sent after the output has drained (54
-       and 6) leave at 14 cycles.
+   * - ``rc_fill_slide_replay``, ``rc_fill_slide_replay_pnr``,
+       ``rc_fill_slide_replay_ask``, ``rc_fill_slide_replay_ask_pnr``
+     - Fail. The slide takes 118, 66, 118 and 65 cycles, but seven of the
+       eight replayed views are held with the view that waited for a far pull
+       before the slide, and the side's next update leaves 53, 69, 53 and 65
+       cycles after the release. The views sent after the output has drained
+       (54 at the default size and 6 at the make pnr size) leave at 14
+       cycles.
    * - ``rc_fill_pull_slide``, ``rc_fill_pull_slide_pnr``
      - Pass. The pull merges 149 and 104 cycles after it is posted, 22 and 21
        of the 22 rounds parked the book while it was pending, and the deleted

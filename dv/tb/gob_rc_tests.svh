@@ -2343,12 +2343,13 @@ class gob_rc_tests extends gob_tests;
     join_none
     $display("rc_fill: %s", kind);
     case (kind)
-      "jump_short":   fill_jump_short();
-      "jump_wide":    fill_jump_wide();
-      "slide_replay": fill_slide_replay();
-      "pull_slide":   fill_pull_rounds(0);
-      "pull_clear":   fill_pull_rounds(1);
-      default:        tb_finish_fail({"unknown fill kind ", kind});
+      "jump_short":       fill_jump_short();
+      "jump_wide":        fill_jump_wide();
+      "slide_replay":     fill_slide_replay(SIDE_BID);
+      "slide_replay_ask": fill_slide_replay(SIDE_ASK);
+      "pull_slide":       fill_pull_rounds(0);
+      "pull_clear":       fill_pull_rounds(1);
+      default:            tb_finish_fail({"unknown fill kind ", kind});
     endcase
     env.feed.wait_done();
     env.exceptions.stop_background();
@@ -2508,8 +2509,9 @@ class gob_rc_tests extends gob_tests;
   // Bid window of an anchor in bucket 2 and two levels in bucket 0, with the whole bucket below
   // it far and more far levels beyond. Deletes right before the trigger shrink the cache and post
   // a pull, and deleting the anchor slides the window down, so that the levels behind the short
-  // cache move into it. The deletes behind the claim are replayed at the release.
-  task fill_slide_replay();
+  // cache move into it. The deletes behind the claim are replayed at the release. The ask side
+  // mirrors this with its best rising into bucket 3.
+  task fill_slide_replay(bit side);
     longint unsigned anchor;
     longint unsigned inner;
     longint unsigned second;
@@ -2521,17 +2523,32 @@ class gob_rc_tests extends gob_tests;
     int unsigned     key;
     int unsigned     trigger_seq;
     int              start;
+    int              price;
+    string           label;
     book  = 0;
-    key   = book * 2 + SIDE_BID;
-    start = bid_window() - bucket();
-    push_add(near_orders, book, SIDE_BID, base_of(book) + bid_anchor(), 10, anchor);
-    push_add(near_orders, book, SIDE_BID, base_of(book) + bid_window() + bucket() - 2, 30, inner);
-    push_add(near_orders, book, SIDE_BID, base_of(book) + bid_window() + bucket() - 5, 31, second);
+    key   = book * 2 + side;
+    label = (side == SIDE_BID) ? "rc_fill slide_replay" : "rc_fill slide_replay_ask";
+
+    // Mirror the ask side, whose best rises into bucket 3 and slides the window up
+    if (side == SIDE_BID) begin
+      start = bid_window() - bucket();
+      push_add(near_orders, book, side, base_of(book) + bid_anchor(), 10, anchor);
+      push_add(near_orders, book, side, base_of(book) + bid_window() + bucket() - 2, 30, inner);
+      push_add(near_orders, book, side, base_of(book) + bid_window() + bucket() - 5, 31, second);
+    end else begin
+      start = ask_window() + bucket();
+      push_add(near_orders, book, side, base_of(book) + ask_anchor(), 10, anchor);
+      push_add(near_orders, book, side, base_of(book) + ask_window() + 3 * bucket() + 1, 30, inner);
+      push_add(near_orders, book, side, base_of(book) + ask_window() + 3 * bucket() + 4, 31,
+               second);
+    end
     for (int tick = 1; tick <= bucket(); tick++) begin
-      push_add(far_orders, book, SIDE_BID, base_of(book) + bid_window() - tick, tick, id);
+      price = (side == SIDE_BID) ? bid_window() - tick : ask_window() + WIN_TICKS - 1 + tick;
+      push_add(far_orders, book, side, base_of(book) + price, tick, id);
     end
     for (int level = 0; level < 10; level++) begin
-      push_add(far_orders, book, SIDE_BID, base_of(book) + start - 1 - 3 * level, 2, id);
+      price = (side == SIDE_BID) ? start - 1 - 3 * level : start + WIN_TICKS + 3 * level;
+      push_add(far_orders, book, side, base_of(book) + price, 2, id);
     end
     env.feed.wait_done();
     env.quiesce();
@@ -2553,21 +2570,21 @@ class gob_rc_tests extends gob_tests;
     trigger_seq = made.seq;
     env.feed.push_beat(made);
     env.feed.push_idle(RC_TRIGGER_STAGE + 4);
-    watch_quiet(book, SIDE_BID);
-    repeat (8) watched_delete(book, SIDE_BID, ranked_order(key, 1), start, 1);
+    watch_quiet(book, side);
+    repeat (8) watched_delete(book, side, ranked_order(key, 1), start, 1);
     wait_recentered(1, 0, RC_SLIDE_LIMIT);
     env.feed.wait_done();
     env.quiesce();
-    check_recentering("rc_fill slide_replay", 1, 0, stalls_before, trigger_seq, released_at);
+    check_recentering(label, 1, 0, stalls_before, trigger_seq, released_at);
 
     // Delete behind the best back to back while the view stays inside the window
-    watch_quiet(book, SIDE_BID);
+    watch_quiet(book, side);
     while (view_inside(
-        book, SIDE_BID, start
+        book, side, start
     ) && side_levels(
         key
     ) > 10 + 5) begin
-      watched_delete(book, SIDE_BID, ranked_order(key, 1), start, 0);
+      watched_delete(book, side, ranked_order(key, 1), start, 0);
     end
     env.feed.wait_done();
     env.quiesce();
@@ -2580,12 +2597,12 @@ class gob_rc_tests extends gob_tests;
     end
     env.feed.wait_done();
     env.quiesce();
-    watch_quiet(book, SIDE_BID);
-    while (side_levels(key) > 1) watched_delete(book, SIDE_BID, ranked_order(key, 1), start, 0);
-    watched_delete(book, SIDE_BID, ranked_order(key, 0), start, 0);
+    watch_quiet(book, side);
+    while (side_levels(key) > 1) watched_delete(book, side, ranked_order(key, 1), start, 0);
+    watched_delete(book, side, ranked_order(key, 0), start, 0);
     env.feed.wait_done();
     env.quiesce();
-    check_watched("rc_fill slide_replay", released_at);
+    check_watched(label, released_at);
     watching = 0;
   endtask
 
