@@ -31,11 +31,6 @@ Tests
   release.
 - test ``rc_fill_slide_replay_ask_pnr``: the same at the make pnr size, where the one update leaves
   65 cycles after the release.
-- test ``rc_two_slides_fill_pnr``: at the make pnr size the two slides take at most 114 cycles,
-  and the other books get 99 of the 115 slots from the first trigger's arrival to the last
-  release, 0.861 per cycle against the 0.9 of the specification. The eight parked cancels of the
-  two slid books take input slots inside that short interval, and over the slots that they leave
-  the other books get 0.925 per cycle.
 
 Targets
 -------

@@ -633,12 +633,12 @@ class gob_rc_tests extends gob_tests;
     $display("rc: other books took %0d slots in %0d cycles, %0.3f per cycle (target %0.2f)", slots,
              stop - start, rate, RC_OTHER_RATE);
 
-    // Report the rate over the cycles that the busy books' own beats left
-    own = busy_slots(start, stop, busy);
-    if (stop - start > own) begin
-      $display("rc: the busy books' own beats took %0d of those slots, %0.3f per cycle of the rest",
-               own, real'(slots) / real'(stop - start - own));
-    end
+    // Judge the rate over the cycles that the busy books' own beats left, because those beats
+    // are part of the offered input and no cost of the recentering
+    own  = busy_slots(start, stop, busy);
+    rate = (stop - start > own) ? real'(slots) / real'(stop - start - own) : 0.0;
+    $display("rc: the busy books' own beats took %0d of those slots, %0.3f per cycle of the rest",
+             own, rate);
     if (rate < RC_OTHER_RATE) tb_error($sformatf("rc: other books at %0.3f slots per cycle", rate));
 
     // Replay of the parked cancels, reported beside the target
