@@ -20,6 +20,8 @@ package gob_ref_model_pkg;
     int unsigned     locate;
     longint          index;
     bit              far_possible;
+    bit              may_wait;
+    int              window;
   } gob_model_record_t;
 
   // One expected exception-queue entry
@@ -118,6 +120,10 @@ package gob_ref_model_pkg;
     bit                      far_possible[int unsigned];
     bit                      far_seen;
 
+    // Whether any view since reset had a level outside the window that its side held at its
+    // event, which only then may wait for a late far pull
+    bit                      wait_seen;
+
     // Recentering seen by the testbench: events that may have needed one, windows lost, and the
     // slides and jumps that the counters confirmed
     longint                  recenter_events;
@@ -177,6 +183,7 @@ package gob_ref_model_pkg;
       win_lost.delete();
       far_possible.delete();
       far_seen         = 0;
+      wait_seen        = 0;
       recenter_events  = 0;
       windows_lost     = 0;
       slides_confirmed = 0;
@@ -548,6 +555,55 @@ package gob_ref_model_pkg;
       return outcome;
     endfunction
 
+    // A late far pull may hold the view of an event only when a level of that view lies outside
+    // the window that the side holds as the event is applied. The first level of an empty side
+    // places the window at the event itself, while a slide or jump that the event needs moves it
+    // only afterwards, so this is called before the move. Where the model keeps several windows,
+    // a level outside any of them counts, and a lost window keeps the old mark of the side.
+    function bit view_may_wait(int unsigned book, bit side, bit was_empty);
+      int unsigned key;
+      int unsigned best;
+      int unsigned offset;
+      int unsigned starts [$];
+      int unsigned depth;
+      bit          found;
+
+      key = book * 2 + side;
+      if (!far_levels || !best_offset(book, side, best)) return 0;
+      if (win_lost.exists(key)) return 1;
+      if (was_empty || !win_start.exists(key) || win_start[key].size() == 0) begin
+        starts = '{placed_window(side, best)};
+      end else begin
+        starts = win_start[key];
+      end
+
+      // Walk the levels of the view, best first
+      depth  = 0;
+      offset = best;
+      found  = 1;
+      while (found && depth < topn_levels) begin
+        foreach (starts[index]) begin
+          if (offset < starts[index] || offset >= starts[index] + win_ticks) return 1;
+        end
+        depth++;
+        if (side == SIDE_BID) found = levels[key].prev(offset);
+        else found = levels[key].next(offset);
+      end
+      return 0;
+    endfunction
+
+    // Start of the window that the side holds at an event, -1 when lost or when several may hold
+    function int event_window(int unsigned book, bit side, bit was_empty);
+      int unsigned key;
+      int unsigned best;
+      key = book * 2 + side;
+      if (!far_levels || !best_offset(book, side, best) || win_lost.exists(key)) return -1;
+      if (was_empty || !win_start.exists(key) || win_start[key].size() == 0) begin
+        return placed_window(side, best);
+      end
+      return (win_start[key].size() == 1) ? int'(win_start[key][0]) : -1;
+    endfunction
+
     // Mark a side that holds a level outside one of the windows it may have, or whose window is
     // lost. The mark stays when the side empties, because a pull asked for before can still be
     // merged and publish the side again.
@@ -592,6 +648,8 @@ package gob_ref_model_pkg;
         if (!side_far_possible(book, side[0]) || !history.exists(book * 2 + side)) continue;
         if (history[book*2+side].size() > 0) begin
           history[book*2+side][history[book*2+side].size()-1].far_possible = 1;
+          history[book*2+side][history[book*2+side].size()-1].may_wait = 1;
+          wait_seen = 1;
         end
       end
     endfunction
@@ -783,6 +841,8 @@ package gob_ref_model_pkg;
       bit                      both_sides;
       bit                [1:0] touched;
       bit                [1:0] was_empty;
+      bit                [1:0] may_wait;
+      int                      window        [2];
       gob_exc_e                exc;
       gob_recenter_e           recenter;
       gob_cause_e              cause;
@@ -961,6 +1021,15 @@ package gob_ref_model_pkg;
       result.building = (state_of(book) == ST_BUILDING);
       if (beat.etype == EV_CLEAR || both_sides) touched = 2'b11;
 
+      // Views that may wait, judged in the window of the event before any move it needs
+      may_wait = 0;
+      for (int side = 0; side < 2; side++) begin
+        window[side] = -1;
+        if (!touched[side]) continue;
+        may_wait[side] = view_may_wait(book, side[0], was_empty[side]);
+        window[side]   = event_window(book, side[0], was_empty[side]);
+      end
+
       // Recentering that the event needs
       for (int side = 0; side < 2; side++) begin
         if (!touched[side]) continue;
@@ -983,6 +1052,9 @@ package gob_ref_model_pkg;
         record.locate       = beat.locate;
         record.index        = result.index;
         record.far_possible = side_far_possible(book, side[0]);
+        record.may_wait     = may_wait[side];
+        record.window       = window[side];
+        if (may_wait[side]) wait_seen = 1;
         if (result.building) continue;
         if (new_view != old_view[side] || (replace_moved && side == order.side)) begin
           result.view_changed[side] = 1;

@@ -95,14 +95,24 @@ class gob_checker_tests;
     return model.history[0][model.history[0].size()-1];
   endfunction
 
-  // Ten bids from top down, each published on time, and a far bid below the window when asked
+  // Ten bids from top down, each published on time. With far levels, five window bids and six
+  // far bids below the window, so that a removal of the best brings a far level into the view.
   function void build(int top, bit with_far);
     gob_model_result_t result;
-    for (int level = 0; level < 10; level++) begin
+    for (int level = 0; level < (with_far ? 5 : 10); level++) begin
       result = send(EV_ADD, 1 + level, top - level, 10 + level);
       if (result.published[0]) deliver(update_of(latest()), 14);
     end
-    if (with_far) void'(send(EV_ADD, 50, top - 300, 7));
+    if (!with_far) return;
+    for (int level = 0; level < 6; level++) begin
+      result = send(EV_ADD, 50 + level, top - 300 - level, 7);
+      if (result.published[0]) deliver(update_of(latest()), 14);
+    end
+  endfunction
+
+  // Offset of a new bid below the view that publishes nothing, in the window or among the far bids
+  function int deep_offset(int top, bit with_far);
+    return with_far ? top - 400 : top - 20;
   endfunction
 
   function void expect_errors(string what, int errors_before, bit fault);
@@ -180,7 +190,7 @@ class gob_checker_tests;
       build(1000, far);
       errors_before = error_count;
       void'(send(EV_EXECUTE, 1, 0, 10));
-      void'(send(EV_ADD, 60, 1000 - 20, 5));
+      void'(send(EV_ADD, 60, deep_offset(1000, far), 5));
       update = update_of(latest_event());
       $display("checker: a held view with a later header follows");
       deliver(update, 18);
@@ -202,7 +212,7 @@ class gob_checker_tests;
       build(1000, far);
       errors_before = error_count;
       void'(send(EV_EXECUTE, 1, 0, 10));
-      void'(send(EV_ADD, 60, 1000 - 20, 5));
+      void'(send(EV_ADD, 60, deep_offset(1000, far), 5));
       update = update_of(latest_event());
       deliver(update, 18);
       $display("checker: a held view sent twice follows");
@@ -214,7 +224,7 @@ class gob_checker_tests;
       build(1000, far);
       errors_before = error_count;
       void'(send(EV_EXECUTE, 1, 0, 10));
-      void'(send(EV_ADD, 60, 1000 - 20, 5));
+      void'(send(EV_ADD, 60, deep_offset(1000, far), 5));
       first = latest_event();
       void'(send(EV_DELETE, 2, 0, 0));
       deliver(update_of(latest()), 14);
@@ -246,6 +256,26 @@ class gob_checker_tests;
       deliver_side(update_of(latest()), 16);
       expect_errors({"ask update first, ", where}, errors_before, !far);
     end
+
+    // A far level below a view of window levels does not excuse a late or held view
+    fresh();
+    build(1000, 0);
+    void'(send(EV_ADD, 50, 1000 - 300, 7));
+    errors_before = error_count;
+    void'(send(EV_EXECUTE, 1, 0, 10));
+    $display("checker: a late view of window levels above a far level follows");
+    deliver(update_of(latest()), 20);
+    expect_errors("late view of window levels above a far level", errors_before, 1);
+
+    fresh();
+    build(1000, 0);
+    void'(send(EV_ADD, 50, 1000 - 300, 7));
+    errors_before = error_count;
+    void'(send(EV_EXECUTE, 1, 0, 10));
+    void'(send(EV_ADD, 60, 1000 - 20, 5));
+    $display("checker: a held view of window levels above a far level follows");
+    deliver(update_of(latest_event()), 18);
+    expect_errors("held view of window levels above a far level", errors_before, 1);
 
     max_errors  = saved_limit;
     error_count = saved_errors;

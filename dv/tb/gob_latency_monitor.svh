@@ -84,12 +84,27 @@ class gob_latency_monitor;
         entry.replace = result.replace;
         entry.direct = armed && cycle >= armed_from && !model.book_uncertain(result.book);
 
-        // A late far pull needs a side that still holds a level and may have held a far one
-        entry.may_hold = model.far_levels && model.view_of(result.book, side[0]).nlevels != 0 &&
-            model.side_far_possible(result.book, side[0]);
+        // A late far pull may hold this view only if one of its levels lies outside the window
+        entry.may_hold = model.records[key][entry.position].may_wait;
         if (!(enforce && entry.direct)) all_checked = 0;
         pending[key].push_back(entry);
       end
+    end
+  endfunction
+
+  // The first view of a run and the window of its event, for the report of a wrong hold
+  function void show_run(int unsigned key, int position);
+    gob_model_record_t record;
+    if (!model.records.exists(key) || position >= model.records[key].size()) return;
+    record = model.records[key][position];
+    $display("  first view of the run, seq %0d, best at offset %0d: %s", record.seq,
+             int'(record.view.best_price) - int'(model.base_of(key / 2)), model.view_text(
+             record.view));
+    if (record.window >= 0) begin
+      $display("  window of the side at that event: offsets %0d to %0d", record.window,
+               record.window + model.win_ticks - 1);
+    end else begin
+      $display("  window of the side at that event: not known to the model");
     end
   endfunction
 
@@ -101,6 +116,7 @@ class gob_latency_monitor;
       excused += held.size();
       return 1;
     end
+    show_run(key, held[0].position);
     foreach (held[index]) begin
       tb_error(
           $sformatf(
@@ -144,6 +160,7 @@ class gob_latency_monitor;
       if (latency > checked_maximum) checked_maximum = latency;
       may_hold = (held.size() > 0) ? held[0].may_hold : entry.may_hold;
       if (latency < expected || (latency > expected && !may_hold)) begin
+        show_run(key, (held.size() > 0) ? held[0].position : entry.position);
         tb_error($sformatf(
                  "book %0d side %0d: latency %0d, expected %0d on the direct path",
                  key / 2,

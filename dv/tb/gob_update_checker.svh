@@ -229,8 +229,8 @@ class gob_update_checker;
   endfunction
 
   // An update held for a late far pull carries the view and header of the side's latest event,
-  // which need not have published the side. Only a side marked as having held a far level at an
-  // event since its last matched update can have waited for one.
+  // which need not have published the side. A side can have waited for one only if the view of
+  // an event since its last matched update had a level outside the window of that event.
   function bit late_pull(gob_update_t update, int unsigned key, int start);
     int total;
     int repeat_entry;
@@ -242,7 +242,7 @@ class gob_update_checker;
     for (int entry = 0; entry < model.history[key].size(); entry++) begin
       if (start > 0 && model.history[key][entry].index < model.records[key][start-1].index)
         continue;
-      if (model.history[key][entry].far_possible) far_run = 1;
+      if (model.history[key][entry].may_wait) far_run = 1;
       if (!record_matches(model.history[key][entry], update)) continue;
 
       // Look further for a later event with the same header, then fail the repeat
@@ -252,7 +252,7 @@ class gob_update_checker;
       end
       if (!far_run) begin
         tb_error($sformatf(
-                 "book %0d side %0d: update of seq %0d held as for a late far pull, but the side has held no far level",
+                 "book %0d side %0d: update of seq %0d held as for a late far pull, but no view since the side's last update had a level outside its window",
                  key / 2,
                  key[0],
                  update.seq
