@@ -19,12 +19,22 @@ class gob_refill_tests extends gob_tests;
   int              level_ceiling;
   int              stack_percent;
 
+  // Far levels beyond each lane's window, which no event touches
+  int              far_tail;
+
   // Events sent, by kind
   longint          removals;
   longint          adds_ahead;
   longint          adds_behind;
   longint          moves;
   longint          longest_run;
+
+  // Chain bursts: new levels that push the eighth out, new eighth and ninth levels, REPLACEs
+  // across the best and partial EXECUTEs
+  longint          pushes;
+  longint          tail_adds;
+  longint          crossings;
+  longint          partials;
 
   function new(gob_env env);
     super.new(env);
@@ -229,6 +239,176 @@ class gob_refill_tests extends gob_tests;
     return move_to(lane, from, id, points[$urandom_range(points.size()-1)]);
   endfunction
 
+  // New level whose rank among the levels falls in [first, last], or an add ahead of the tail
+  function gob_event_t add_rank(int unsigned lane, int first, int last, ref longint made);
+    int points[$];
+    free_points(lane, first, last, points);
+    if (points.size() == 0) return add_ahead(lane);
+    made++;
+    return add_at(lane, points[$urandom_range(points.size()-1)]);
+  endfunction
+
+  // A new level between the third and fourth, which pushes the eighth out of a full cache
+  function gob_event_t push_out(int unsigned lane);
+    return add_rank(lane, 3, 3, pushes);
+  endfunction
+
+  // A new eighth or ninth level, just ahead of or just past the tail of a full cache
+  function gob_event_t tail_add(int unsigned lane);
+    return add_rank(lane, 7, 8, tail_adds);
+  endfunction
+
+  // REPLACE across the best: a deeper order to a new best, or the best to behind it
+  function gob_event_t cross_best(int unsigned lane);
+    int              points[$];
+    int              from;
+    longint unsigned id;
+    rank_levels(lane);
+    if (ranked.size() < 3) return add_ahead(lane);
+    if ($urandom_range(1) == 0) begin
+      free_points(lane, 0, 0, points);
+      from = ranked[1+$urandom_range((ranked.size()<10)?ranked.size()-2 : 8)];
+    end else begin
+      free_points(lane, 1, 8, points);
+      from = ranked[0];
+    end
+    id = lane_orders[lane][from][$urandom_range(lane_orders[lane][from].size()-1)];
+    if (points.size() == 0 || (from == lane_anchor[lane] && id == lane_orders[lane][from][0])) begin
+      return remove_best(lane);
+    end
+    crossings++;
+    moves++;
+    return move_to(lane, from, id, points[$urandom_range(points.size()-1)]);
+  endfunction
+
+  // EXECUTE of part of an order on one of the eight best levels
+  function gob_event_t partial_exec(int unsigned lane);
+    int              level;
+    longint unsigned id;
+    int unsigned     book;
+    int unsigned     qty;
+    rank_levels(lane);
+    book  = lane_book[lane];
+    level = ranked[$urandom_range((ranked.size()<8)?ranked.size()-1 : 7)];
+    id    = lane_orders[lane][level][$urandom_range(lane_orders[lane][level].size()-1)];
+    qty   = shadow.order[book][id].qty;
+    if (qty < 2) return add_ahead(lane);
+    partials++;
+    qty = 1 + $urandom_range(qty - 2);
+    shadow.order[book][id].qty -= qty;
+    return beat(EV_EXECUTE, book, 0, id, 0, qty);
+  endfunction
+
+  // One event of a chain run, kept between the lane's floor and ceiling
+  function gob_event_t chain_step(int unsigned lane);
+    if (level_count(lane) <= level_floor)
+      return ($urandom_range(1) == 0) ? tail_add(lane) : add_ahead(lane);
+    if (level_count(lane) >= level_ceiling) return remove_best(lane);
+    case ($urandom_range(
+        9
+    ))
+      0, 1, 2: return remove_best(lane);
+      3:       return tail_add(lane);
+      4:       return push_out(lane);
+      5, 6:    return cross_best(lane);
+      7:       return partial_exec(lane);
+      default: return add_ahead(lane);
+    endcase
+  endfunction
+
+  // Remove every order of the level at a rank, which frees its lattice point for a new level
+  function void clear_rank(int unsigned lane, int rank, ref gob_event_t burst[$]);
+    int              level;
+    longint unsigned id;
+    rank_levels(lane);
+    if (rank >= ranked.size() || ranked[rank] == lane_anchor[lane]) return;
+    level = ranked[rank];
+    while (lane_orders[lane].exists(
+        level
+    )) begin
+      id = lane_orders[lane][level][0];
+      forget(lane, level, id);
+      shadow.remove(lane_book[lane], id);
+      burst.push_back(beat(EV_DELETE, lane_book[lane], 0, id, 0, 0));
+    end
+  endfunction
+
+  // Whether the lane has a free lattice point at this rank
+  function bit rank_free(int unsigned lane, int rank);
+    int points[$];
+    free_points(lane, rank, rank, points);
+    return points.size() > 0;
+  endfunction
+
+  // A burst of the chain shape on one lane. The first three patterns are the fixed ones that
+  // break a refill chain counted by removals alone, and the fourth mixes every kind.
+  function void chain_burst(int unsigned lane, ref gob_event_t burst[$]);
+    int run;
+    int pattern;
+    int rank;
+    bit refill;
+    burst.delete();
+
+    // Refill a lane that cannot hold a full cache and a ninth level, half of the time, so that
+    // a lane also drains further now and then. A lane with far levels behind it is refilled
+    // seven times in eight, which keeps views that reach the far levels rare.
+    if (level_count(lane) < 9 && level_ceiling >= 10) begin
+      refill = (far_tail > 0) ? $urandom_range(7) != 0 : $urandom_range(1) == 0;
+      if (refill) begin
+        repeat (2 + $urandom_range(
+            4
+        )) begin
+          if (level_count(lane) < level_ceiling) burst.push_back(add_ahead(lane));
+        end
+        return;
+      end
+    end
+
+    // A fixed pattern needs a free point at its rank, which a small lattice often lacks, so
+    // free one first with DELETEs of that level and send the pattern in a later burst
+    pattern = $urandom_range(3);
+    rank    = (pattern == 0) ? 3 : 8;
+    if (pattern < 2 && level_count(lane) >= 9 && !rank_free(lane, rank)) begin
+      clear_rank(lane, rank, burst);
+      if (burst.size() > 0) return;
+    end
+    case (pattern)
+      0: begin
+        burst.push_back(push_out(lane));
+        repeat (4) burst.push_back(drain_step(lane));
+      end
+      1: begin
+        burst.push_back(add_rank(lane, 8, 8, tail_adds));
+        repeat (4) burst.push_back(drain_step(lane));
+      end
+      2: begin
+        repeat (2) burst.push_back(drain_step(lane));
+        repeat (2) burst.push_back(tail_add(lane));
+      end
+      default: begin
+        run = 4 + $urandom_range(4);
+        repeat (run) burst.push_back(chain_step(lane));
+      end
+    endcase
+    if (burst.size() > longest_run) longest_run = burst.size();
+  endfunction
+
+  // Far levels on the worse side of a lane's window, one order each
+  task setup_far_tail(int unsigned lane);
+    longint unsigned id;
+    int              offset;
+    int              gap;
+    gap = WIN_TICKS / 8;
+    for (int level = 0; level < far_tail; level++) begin
+      if (lane_side[lane] == SIDE_BID) offset = lane_low[lane] - BUCKET_TICKS - gap - 3 * level;
+      else offset = lane_high[lane] + BUCKET_TICKS + gap + 3 * level;
+      id = new_id();
+      shadow.add(lane_book[lane], id, lane_side[lane], price_of(lane, offset), 7);
+      env.feed.push_beat(beat(
+                         EV_ADD, lane_book[lane], lane_side[lane], id, price_of(lane, offset), 7));
+    end
+  endtask
+
   // Place the window so that the whole region lies in it and nothing recenters, then fill
   task setup_lane(int unsigned lane);
     int points[$];
@@ -238,6 +418,7 @@ class gob_refill_tests extends gob_tests;
     env.feed.push_beat(add_at(lane, points[0]));
     env.feed.push_beat(add_at(lane, points[points.size()-1]));
     lane_anchor[lane] = points[points.size()-1];
+    if (far_tail > 0) setup_far_tail(lane);
     points.shuffle();
     foreach (points[index]) begin
       if (level_count(lane) >= level_ceiling) break;
@@ -255,7 +436,13 @@ class gob_refill_tests extends gob_tests;
     for (int unsigned book = 0; book < book_count; book++) begin
       for (int side = 0; side < sides; side++) begin
         lane_book.push_back(book);
-        if (sides == 1) begin
+        if (sides == 1 && far_tail > 0 && book % 2 == SIDE_BID) begin
+          // Bids at the top of the range, where the window cannot slide up and far bids fit
+          // below it
+          lane_side.push_back(SIDE_BID);
+          lane_low.push_back(env.model.range_ticks - region);
+          lane_high.push_back(env.model.range_ticks - 1);
+        end else if (sides == 1) begin
           lane_side.push_back(book % 2);
           lane_low.push_back(0);
           lane_high.push_back(region - 1);
@@ -316,20 +503,31 @@ class gob_refill_tests extends gob_tests;
 
     if (!$value$plusargs("spacing=%d", spacing)) spacing = 1;
     if (!$value$plusargs("shape=%s", shape)) shape = "mixed";
-    if (shape != "mixed" && shape != "add_drain" && shape != "replace_drain") begin
+    if (shape != "mixed" && shape != "add_drain" && shape != "replace_drain" && shape != "chain")
+    begin
       tb_error($sformatf("refill: unknown shape %s", shape));
       shape = "mixed";
     end
     if (!$value$plusargs("sides=%d", sides)) sides = 1;
     if (!$value$plusargs("stack=%d", stack_percent)) stack_percent = 15;
+    if (!$value$plusargs("far_tail=%d", far_tail)) far_tail = 0;
+    if (far_tail > 0 && (!env.far_levels || sides != 1)) begin
+      tb_error("refill: +far_tail needs the far store and +sides=1");
+      far_tail = 0;
+    end
     books = book_count;
     noise = 0;
     make_lanes(books, sides);
     lattice(0, points);
     level_ceiling = (points.size() < 40) ? points.size() : 40;
-    level_floor   = level_ceiling / 3;
+
+    // Leave chain bursts free lattice points among the best nine on a small lattice
+    if (shape == "chain" && level_ceiling > int'(points.size()) - 2)
+      level_ceiling = points.size() - 2;
+    level_floor = level_ceiling / 3;
     $display("refill: %0d lanes over %0d books, spacing %0d, %0d to %0d levels per lane, %s bursts",
              lane_book.size(), books, spacing, level_floor, level_ceiling, shape);
+    if (far_tail > 0) $display("refill: %0d far levels beyond each lane's window", far_tail);
 
     program_books(books);
     env.latency.enforce       = 1;
@@ -343,7 +541,8 @@ class gob_refill_tests extends gob_tests;
       // Fill a lane and drain it at once, when a shape is asked for
       if (shape != "mixed") begin
         lane = $urandom_range(lane_book.size() - 1);
-        shaped_burst(lane, shape == "replace_drain", burst);
+        if (shape == "chain") chain_burst(lane, burst);
+        else shaped_burst(lane, shape == "replace_drain", burst);
         foreach (burst[index]) env.feed.push_beat(burst[index]);
         remaining -= burst.size();
         while (env.feed.items.size() > 24) @(posedge env.vif.clk);
@@ -393,6 +592,11 @@ class gob_refill_tests extends gob_tests;
     $display(
         "refill: %0d removals of the best, %0d adds ahead of the tail, %0d behind it, %0d moves, runs up to %0d",
         removals, adds_ahead, adds_behind, moves, longest_run);
+    if (shape == "chain") begin
+      $display(
+          "refill: %0d adds that push the eighth out, %0d new eighth or ninth levels, %0d REPLACEs across the best, %0d partial EXECUTEs",
+          pushes, tail_adds, crossings, partials);
+    end
   endtask
 
 endclass
