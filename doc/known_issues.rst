@@ -17,6 +17,14 @@ Tests
   with one rescan), and the deletes keep removing the levels it finds, so its list never fills
   early. Publishing every view would need far levels to reach the cache at one per slot, where a
   pull merges in one engine slot. The same case passes in the no-far build (``case_deep_side``).
+- test ``rc_random_latency_pnr_s77``: at the make pnr size, book 2's ask side holds exactly five
+  levels (offsets 6030, 6034, 6042, 6048 and 6049), all inside its window of offsets 6000 to 6063
+  and none outside it, when six DELETEs of the best arrive on back-to-back beats (seq 13446 to
+  13451). The model expects each of the six views at 14 cycles. The block sends none for the first
+  five and one update for the sixth (two levels), 31 cycles after its beat, although a view may
+  wait only for a level outside the window, and here the view shows every level of the side. The
+  side held far asks earlier in the run, so the test passed while the checker excused any late
+  view of a side that had once held a far level.
 
 Targets
 -------

@@ -51,11 +51,11 @@ TABLE_FULL depends on the hash functions, which the model does not mirror.
 The model flags a TABLE_FULL below 85% load as an error and accepts one above
 it, treating the ADD as rejected.
 
-The model follows each side's window only to predict when a recentering
-parks a book (see `Direct-path latency`_), and it cannot tell for sure
-which level is a far level. Where a level is stored does not change what
-is published, so the model needs that only for FAR_FULL and for a late far
-pull, and both are handled as below.
+The model follows each side's window to predict when a recentering parks a
+book (see `Direct-path latency`_) and which views may wait for a late far
+pull. Where a level is stored does not change what is published, so the
+model needs the window only for those two and for FAR_FULL, which are
+handled as below.
 
 Far-full drops
 ~~~~~~~~~~~~~~
@@ -112,16 +112,36 @@ event of each side, with the view and header of that event and the new
 state. A held update may match either entry, and an update that is not
 held must still carry the state of its own event.
 
-Only a side that has held a far level can wait for a far pull. The model
-therefore marks a side once it holds a level outside one of the windows that
-the side may have (see `Direct-path latency`_), or once its windows are lost,
-and keeps the mark until the next reset. It keeps it when the side empties,
-because a pull asked for before can still be merged afterwards and publish
-the side again under the header of its latest event. An update under the
-header of an event that did not publish is accepted only when the side was
-marked at one of the events since its last matched update. In the no-far
-build, and in a test whose prices stay inside their windows, no view can
-therefore be held.
+A view may wait only when the best level missing from it lies outside the
+side's window, in the window that the side holds when the event is applied.
+The model does not know which levels the block has cached, so it notes for
+every event of a side whether any level of the event's view lies outside that
+window. The window is the one that the model follows by the placement, slide
+and jump rules (see `Direct-path latency`_):
+
+* The first level of an empty side places the window at its own event, so
+  that event is judged against the window it places.
+* A slide or jump moves the window only after the event that needs it, so
+  that event is judged against the window before the move and the events
+  after it against the window after it.
+* Where the model keeps several possible windows for a side, a level outside
+  any of them counts.
+
+An update under the header of an event that did not publish is accepted only
+when one of the events since the side's last matched update had a level of
+its view outside its window. In the no-far build, and on a side whose view
+levels stay inside its window, no view can therefore be held, whatever far
+levels the side holds further out.
+
+The model cannot know the window when a recentering may have run on a later
+state than the one that needed it, which makes the windows of the book lost
+(see `Direct-path latency`_). This happens when an event needs a recentering
+while the latency monitor is not armed, so that the feed does not pause.
+Until a lost window settles, every view of its side counts as one that may
+wait, and the latency monitor does not check the book. The model also marks
+a side once it holds a level outside one of the windows that it may have,
+and keeps the mark until the next reset. The mark serves only the order of
+both-sides updates (see `Both sides of one event`_) and the counter check.
 
 Where the latency monitor is armed, a late pull is also seen when the
 update matches a due publication but skips earlier ones or arrives after
@@ -129,11 +149,13 @@ its fixed latency. The monitor excuses such a run of views only as the
 specification describes a late pull, as follows:
 
 * the build has the far store,
-* the side was marked at the first view of the run,
-* the first view of the run leaves its side at least one level, because a
-  pull is late only for a side that holds more levels than it shows,
+* the view of the first event of the run has a level outside the side's
+  window at that event, as above, so that an empty view never starts a run,
 * the update that ends the run arrives no earlier than the fixed latency of
   the event whose header it carries.
+
+The later views of the run need no such level, because the specification
+lets the updates of later events of the side wait with the first.
 
 Every excused run is counted, and the testbench then reads
 ``CNT_PULL_LATE``, which must already count at least the runs excused so
@@ -435,21 +457,23 @@ branch and cover point coverage (see `Coverage`_).
      - ADDs at one per cycle until the first TABLE_FULL or 95% load, at the
        default, make pnr and formal sizes. It prints the load at the first
        reject and the fill curve.
-   * - ``refill_`` tests with seeds 201 to 212 and 215
-     - 20,000 events at the top of one or two book sides, back to back with
-       the output ready and the latency check on (see `Refill tests`_), in
-       the default, no-far, top-of-book and make pnr builds
+   * - ``refill_`` tests with seeds 201 to 267
+     - 12,000 or 20,000 events at the top of one or two book sides, back to
+       back with the output ready and the latency check on (see `Refill
+       tests`_), in the default, no-far, top-of-book and make pnr builds
    * - ``checker_probes``
      - Feeds the update checker and the latency monitor, without the block,
        a short view, a late view, a skipped view and a held view under a
-       later header, on a window-only side and on a side with a far level.
-       Each of them must fail on the window-only side, and only the short
-       view on the other. Three more probes must fail on both sides: one
-       view sent on time and again later, a held view sent twice, and a
-       held update of an event older than the side's previous update. Two
-       more must fail only on the window-only side: a held view that
-       carries the state of a stale command made after its event, and the
-       ask update of a both-sides event sent before its bid update.
+       later header, on a window-only side and on a side whose view reaches
+       a far level after a removal of the best. Each of them must fail on
+       the window-only side, and only the short view on the other. Three
+       more probes must fail on both sides: one view sent on time and again
+       later, a held view sent twice, and a held update of an event older
+       than the side's previous update. Two more must fail only on the
+       window-only side: a held view that carries the state of a stale
+       command made after its event, and the ask update of a both-sides
+       event sent before its bid update. A late view and a held view of
+       five window levels above a far level must fail as well.
 
 The case runner finds a case file by the path given, or else under the
 repository root named by the ``GOB_ROOT`` environment variable. The watchdog
@@ -469,8 +493,8 @@ three buckets at the bottom of its range (offsets 0 to 191 at the default
 size), or half of it when both sides of a book are used (bids below 96, asks
 from 96). The first ADD of a side places its window at the book's base, and
 a level at the worst end of the region is never removed, so every level lies
-in its window and nothing recenters. No side is then marked as holding a far
-level, and every view change must leave on the direct path at its fixed
+in its window and nothing recenters. No view then has a level outside its
+window, and every view change must leave on the direct path at its fixed
 latency.
 
 Levels lie on a lattice of ``+spacing=`` ticks (1 for a dense side, 16 or 17
@@ -502,6 +526,38 @@ tests below run them and the sparse lattices at more seeds, with
 ``+latency_check``. At the make pnr size a region holds only 48 ticks, so
 lattices of 3 and 5 ticks stand in for the one level per row of the other
 sizes.
+
+``+shape=chain`` sends bursts of four to eight beats on one side in one of
+four patterns, each equally likely:
+
+* an ADD of a new level between the third and fourth best, which pushes the
+  eighth out of a full cache, and four removals of the best right behind it,
+* an ADD of a new ninth level, just past the tail of a full cache, and four
+  removals of the best,
+* two removals of the best, followed by two ADDs of new eighth or ninth
+  levels,
+* a mix of removals of the best, new eighth or ninth levels, ADDs that push
+  the eighth out, REPLACEs across the best (a deeper order to a new best, or
+  the best order to a place among the next eight levels) and partial
+  EXECUTEs on the best eight.
+
+A side with fewer than nine levels, which cannot hold a full cache and a
+ninth level, gets a burst of two to six ADDs instead half of the time. The
+chain shape leaves at least two lattice points free, so on a sparse lattice
+a side holds at most ten levels. The end of the test prints how many ADDs
+pushed the eighth level out, how many made a new eighth or ninth level, and
+how many REPLACEs across the best and partial EXECUTEs were sent.
+
+``+far_tail=N`` (default build, ``+sides=1``) adds N far levels to every
+side, which no event touches. Bid sides then use the top three buckets of
+the range (offsets 16,192 to 16,383 at the default size), where the window
+cannot slide up, with the far bids three ticks apart from half a bucket
+below the window. Ask sides keep the bottom of the range, with the far asks
+as far above their window. Every view of window levels must still leave at
+its fixed latency. Only a side that has drained to four window levels or
+fewer shows a far level, and only then may its view wait for a late far
+pull. Before a chain burst, a side with far levels and six window levels or
+fewer is refilled seven times in eight, so that such views stay rare.
 
 .. list-table::
    :header-rows: 1
@@ -550,12 +606,44 @@ sizes.
        ``refill_nofar_pnr_replace_drain_sparse3_s241``
      - No-far, make pnr size
      - ``add_drain`` and ``replace_drain``, spacing 3
+   * - ``refill_chain_dense_s251``, ``refill_chain_sparse16_s252``,
+       ``refill_chain_sparse17_s253``
+     - Default
+     - ``chain``, dense and spacing 16 and 17
+   * - ``refill_chain_far_sparse16_s254``, ``refill_chain_far_sparse17_s255``,
+       ``refill_chain_far_dense_s256``
+     - Default
+     - ``chain`` with six far levels per side, spacing 16, 17 and dense
+   * - ``refill_chain_nofar_dense_s257``, ``refill_chain_nofar_sparse16_s258``,
+       ``refill_chain_nofar_sparse17_s259``
+     - No-far
+     - ``chain``, dense on both sides of each book, spacing 16 and 17
+   * - ``refill_chain_tob_dense_s260``, ``refill_chain_tob_sparse16_s261``
+     - Top of book
+     - ``chain``, dense on both sides of each book, spacing 16
+   * - ``refill_chain_pnr_sparse3_s262``, ``refill_chain_pnr_far_sparse3_s263``,
+       ``refill_chain_pnr_dense_s264``
+     - Default, make pnr size
+     - ``chain``, spacing 3 without and with four far levels per side, dense
+   * - ``refill_chain_nofar_pnr_sparse3_s265``
+     - No-far, make pnr size
+     - ``chain``, spacing 3
+   * - ``refill_chain_one_side_s266``, ``refill_chain_one_side_sparse17_s267``
+     - Default
+     - ``chain`` on a single side, so that every beat goes to it, dense and
+       spacing 17
 
-The ``refill_`` cases under `Cases by topic`_, other than
-``refill_dense_chain``, keep their prices between offsets 0 and 191 in the
-same way and run with ``+latency_check``, each also in the no-far build
-under a test name that ends in ``_nofar``. ``rc_dense_drain`` runs in the
-no-far build too (``case_rc_dense_drain_nofar``).
+The ``refill_`` cases under `Cases by topic`_ run with ``+latency_check``.
+Those that hold no far level keep their prices between offsets 0 and 191 in
+the same way, and each also runs in the no-far build under a test name that
+ends in ``_nofar``. The cases whose names end in ``_far_tail``, and
+``refill_after_slide``, run only in the default build. Their books
+have a base of -1,024, so that each window lies 1,024 ticks above the base
+and far levels fit beyond it, while the prices keep the level rows of the
+other cases. ``case_refill_dense_chain`` runs without the latency check, so
+the same case also runs with it (``case_refill_dense_chain_latency``), in
+the no-far build and on the top-of-book build. ``rc_dense_drain`` runs in the no-far
+build too (``case_rc_dense_drain_nofar``).
 
 Directed cases
 --------------
@@ -803,6 +891,47 @@ Cases by topic
      - A sparse side filled by seven back-to-back ADDs ahead of the cache tail,
        two of them second orders on cached levels, with six removals of the
        best right behind them
+   * - ``refill_pushed_tail``
+     - A bid and an ask side with a full cache and more levels behind it,
+       the eighth and ninth in different level rows. An ADD between the third
+       and fourth levels pushes the eighth out, and four back-to-back DELETEs
+       of the best then need it in the view, followed by four more.
+   * - ``refill_past_tail``
+     - The same sides with a new ninth level made just past the tail of the
+       full cache, in a row of its own, and four back-to-back DELETEs of the
+       best that need it as the fifth level, then four more
+   * - ``refill_two_behind``
+     - Two DELETEs of the best followed on the next beats by two ADDs of new
+       levels behind the cache tail, and three more DELETEs that need both,
+       twice on each side
+   * - ``refill_replace_cross``
+     - Sides with one level in each level row, eight cached and four behind
+       the tail. Eight REPLACEs on consecutive slots move a deeper order to a
+       new best or the best order behind the tail, and four DELETEs of the
+       best follow at once.
+   * - ``refill_new_levels_run``
+     - Three ADDs on consecutive slots create new levels between the eighth
+       and ninth of a full cache, each in a level row of its own, and five
+       DELETEs of the best then need two of them. On the ask side each ADD is
+       followed by a DELETE.
+   * - ``refill_pushed_tail_far_tail``, ``refill_past_tail_far_tail``,
+       ``refill_two_behind_far_tail``, ``refill_replace_cross_far_tail``,
+       ``refill_new_levels_run_far_tail``
+     - The five cases above on books whose window lies 1,024 ticks above the
+       base, with three far levels beyond each window that never reach the
+       view, so that every update must still leave at its fixed latency
+   * - ``refill_after_slide``
+     - A bid and an ask side with five window levels and far levels in the
+       bucket just beyond the window. Two DELETEs of the best slide the
+       window one bucket, and DELETEs of the best on back-to-back beats then
+       need the levels that the slide moved into the window, whose views
+       must leave at their fixed latency.
+   * - ``refill_dense_far_tail``
+     - Bids at every tick from 143 down to 64 above three far bids. Five
+       back-to-back EXECUTEs empty the best, and in a second book seven ADDs
+       to level 70 go first, twelve bid slots in a row. The first book is
+       then deleted from the best until its window empties, where the views
+       that show a far bid may wait.
    * - ``va_far_pull_after_empty``
      - Five window bids and twelve far bids deleted back to back, every other
        one first, so that the side empties while a far pull of it is in
@@ -1832,6 +1961,19 @@ The five that still fail have their lines in the known-issues list. Because
 the new counter reads move the reset under traffic in the random tests,
 ``rc_random_pnr_s74`` now passes although its line is kept. The top-level
 list has not been run again as a whole since those fixes.
+
+The exact excuse for late far pulls (see `Late far pulls`_), the chain and
+far-tail refill tests and the refill cases of this release were run on the
+RTL of commit 43342a5, not with the whole suite. The first list held the 93
+top-level lines whose names contain ``refill``, ``latency``, ``deep_side``,
+``exec_top``, ``del_refill``, ``held``, ``far_pull`` or ``rc_drain_jump``,
+and the 37 new refill lines. It counted 128 passing tests and the 2 known
+failures. ``case_deep_side_far`` failed before. ``rc_random_latency_pnr_s77``
+fails only under the exact excuse, because the block holds views of a side
+whose levels all lie in its window, and its case is in the known-issues
+list. A second list of 64 far, recentering, park and random lines that
+hold or pull far levels, with ``checker_probes``, passed whole. The other
+lines of the test list were not run with the exact excuse.
 
 The measurement tests printed these figures, each beside its target.
 
