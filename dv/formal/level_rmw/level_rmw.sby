@@ -10,13 +10,16 @@ stream: mode prove
 stream: depth 4
 cover: mode cover
 cover: depth 36
-cover: skip 30
+cover: skip 29
+cover: vcd off
 prove: timeout 600
 stream: timeout 600
-cover: timeout 3600
+cover: timeout 3000
 
 [engines]
-smtbmc yices
+prove: smtbmc yices
+stream: smtbmc yices
+cover: smtbmc bitwuzla
 
 [script]
 ~stream: read_slang -D GOB_SIZE_FORMAL gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_win_if.sv gob_far_if.sv gob_lvleng_if.sv gob_ram_1r1w.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_level.sv gob_level_rmw_fv.sv --top gob_level_rmw_fv

@@ -135,6 +135,18 @@ module gob_level_sum_fv
     beat.qty      = beat_qty;
   end
 
+`ifdef LEVEL_SUM_COLLIDE
+  // Draw every order from 18 keys whose candidate rows meet in banks 0 to 2
+  // At the formal size a bank has two rows, so nine ADDs of these keys fill the eight candidate
+  // slots of a key and reach the stash, and the displacement engine then meets full buckets. The
+  // keys follow from gob_ordtab_hash with the locate equal to the book.
+  localparam logic [NUM_BOOKS*32-1:0] COLLIDE_KEYS = 128'h0400_0241_0000_0000_2027_2000_2127_2400;
+
+  always_comb begin
+    assume (COLLIDE_KEYS[{beat_book, beat_id}]);
+  end
+
+`endif
   // Model the ingress handshake, tready registered from the issue plan
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -468,6 +480,16 @@ module gob_level_sum_fv
 
   c_second :
   cover property (@(posedge clk) rst_n && second_s5 && ord_bus.lvl_valid);
+
+  // Reach a stash write, a kick and a move of the displacement engine
+  c_stash_write :
+  cover property (@(posedge clk) rst_n && u_ordtab.main_stash_we);
+
+  c_kick :
+  cover property (@(posedge clk) rst_n && (u_ordtab.main_kick || u_ordtab.eng_kick != '0));
+
+  c_move :
+  cover property (@(posedge clk) rst_n && u_ordtab.eng_we != '0 && u_ordtab.eng_kick == '0);
 
   c_reduced :
   cover property (@(posedge clk)

@@ -1,21 +1,26 @@
 [tasks]
-order: default
+order: default bmc
+order_ci: bmc
 cover
 
 [options]
 order: mode bmc
-order: depth 18
+order: depth 20
+order_ci: mode bmc
+order_ci: depth 16
 cover: mode cover
 cover: depth 24
-order: timeout 3000
+order: timeout 3600
+order_ci: timeout 1200
 cover: timeout 900
 
 [engines]
-order: smtbmc yices
+order: abc bmc3
+order_ci: smtbmc yices
 cover: smtbmc yices
 
 [script]
-order: read_slang -D GOB_SIZE_FORMAL gob_pkg.sv gob_evt_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_stat_if.sv gob_ram_1r1w.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_park_order_fv.sv --top gob_park_order_fv
+bmc: read_slang -D GOB_SIZE_FORMAL gob_pkg.sv gob_evt_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_stat_if.sv gob_ram_1r1w.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_park_order_fv.sv --top gob_park_order_fv
 cover: read_slang -D GOB_SIZE_FORMAL -D GOB_FV_COVER gob_pkg.sv gob_evt_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_stat_if.sv gob_ram_1r1w.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_park_order_fv.sv --top gob_park_order_fv
 prep -top gob_park_order_fv
 flatten
