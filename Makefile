@@ -42,7 +42,7 @@ help:
 	@echo "make mutants  the one-line RTL faults of dv/mutants/mutants.tsv against their tests (outside CI)"
 	@echo "make synth  synthesis and timing of every shipped build for ASAP7 (outside CI)"
 	@echo "make pnr    layout, sign-off timing, equivalence and gate-level run at the make pnr size (outside CI)"
-	@echo "make formal  SymbiYosys proofs at the formal size, each task within its time budget"
+	@echo "make formal  SymbiYosys proofs at the formal size (FORMAL_SET=ci for the CI set)"
 
 lint: $(addprefix lint-,$(BUILDS)) lint-format
 
@@ -118,10 +118,18 @@ gate: $(PNR_NETLIST_ALL)
 	@mkdir -p $(BUILD_DIR)/gate
 	@GATE_NETLIST=$(PNR_NETLIST_ALL) bash dv/gate/run_gate.sh
 
-FORMAL_PROOFS := $(wildcard dv/formal/*/*.sby)
+# Proof tasks of the chosen set, longest first, run in parallel up to the machine's cores
+FORMAL_SET ?= full
+FORMAL_JOBS ?= $(shell nproc)
+FORMAL_TASKS := $(shell awk -v set=$(FORMAL_SET) '!/^\#/ && NF > 2 { for (i = 3; i <= NF; i++) if ($$i == set) print $$1 "." $$2 }' dv/formal/tasks.list)
 
 formal:
-	@bash dv/formal/run_formal.sh $(FORMAL_PROOFS)
+	@test -n "$(FORMAL_TASKS)" || { echo "FAIL formal: no task in set $(FORMAL_SET)"; exit 1; }
+	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal.,$(FORMAL_TASKS))
+	@bash dv/formal/run_formal.sh summary $(FORMAL_TASKS) || { echo "FAIL formal, set $(FORMAL_SET)"; exit 1; }
+
+formal.%:
+	@bash dv/formal/run_formal.sh run $*
 
 clean:
 	rm -rf $(BUILD_DIR)
