@@ -7,6 +7,7 @@ prove: mode prove
 prove: depth 2
 cover: mode cover
 cover: depth 2
+cover: vcd off
 prove: timeout 300
 cover: timeout 300
 

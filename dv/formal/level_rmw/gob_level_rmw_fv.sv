@@ -195,6 +195,16 @@ module gob_level_rmw_fv
   assign ord_bus.lvl_qty = ord_lvl_qty;
   assign ord_bus.lvl_cnt = ord_lvl_cnt;
 
+`ifdef GOB_FV_COVER
+  // Put every operation on one level for the covers
+  // The covers then search far fewer traces, and any trace they find is also a trace of the
+  // proof's environment.
+  always_comb begin
+    assume (watch_book == '0 && !watch_side && watch_offset == '0);
+    assume (book_book == '0 && !ord_side && ord_offset == '0);
+  end
+
+`endif
   // Keep every level operation inside the window
   always_comb begin
     assume (!ord_lvl_valid || ord_offset < OFFSET_W'(WIN_TICKS));

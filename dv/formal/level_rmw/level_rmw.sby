@@ -1,7 +1,7 @@
 [tasks]
 prove: default
 stream: default
-cover
+cover: cover_read
 
 [options]
 prove: mode prove
@@ -22,9 +22,12 @@ stream: smtbmc yices
 cover: smtbmc bitwuzla
 
 [script]
-~stream: read_slang -D GOB_SIZE_FORMAL gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_win_if.sv gob_far_if.sv gob_lvleng_if.sv gob_ram_1r1w.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_level.sv gob_level_rmw_fv.sv --top gob_level_rmw_fv
+prove: read_slang -D GOB_SIZE_FORMAL gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_win_if.sv gob_far_if.sv gob_lvleng_if.sv gob_ram_1r1w.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_level.sv gob_level_rmw_fv.sv --top gob_level_rmw_fv
+cover_read: read_slang -D GOB_SIZE_FORMAL -D GOB_FV_COVER gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_win_if.sv gob_far_if.sv gob_lvleng_if.sv gob_ram_1r1w.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_level.sv gob_level_rmw_fv.sv --top gob_level_rmw_fv
 stream: read_slang -D GOB_SIZE_FORMAL -D GOB_FV_STREAM gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_win_if.sv gob_far_if.sv gob_lvleng_if.sv gob_ram_1r1w.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_level.sv gob_level_rmw_fv.sv --top gob_level_rmw_fv
 prep -top gob_level_rmw_fv
+cover_read: memory_map
+cover_read: opt -fast
 
 [files]
 ../../../rtl/pkg/gob_pkg.sv

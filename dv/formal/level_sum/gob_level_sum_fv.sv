@@ -132,14 +132,19 @@ module gob_level_sum_fv
     beat.locate   = LOCATE_W'(beat_book);
     beat.order_id = ORDER_ID_W'(beat_id);
     beat.price    = PRICE_W'(beat_tick);
-    beat.qty      = beat_qty;
+`ifdef LEVEL_SUM_COLLIDE
+    beat.qty = QTY_W'(beat_qty[3:0]);
+`else
+    beat.qty = beat_qty;
+`endif
   end
 
 `ifdef LEVEL_SUM_COLLIDE
   // Draw every order from 18 keys whose candidate rows meet in banks 0 to 2
   // At the formal size a bank has two rows, so nine ADDs of these keys fill the eight candidate
   // slots of a key and reach the stash, and the displacement engine then meets full buckets. The
-  // keys follow from gob_ordtab_hash with the locate equal to the book.
+  // keys follow from gob_ordtab_hash with the locate equal to the book. Quantities are kept
+  // below 16 as well, which leaves the sums narrow enough for the search to reach the engine.
   localparam logic [NUM_BOOKS*32-1:0] COLLIDE_KEYS = 128'h0400_0241_0000_0000_2027_2000_2127_2400;
 
   always_comb begin
@@ -481,12 +486,15 @@ module gob_level_sum_fv
   c_second :
   cover property (@(posedge clk) rst_n && second_s5 && ord_bus.lvl_valid);
 
-  // Reach a stash write, a kick and a move of the displacement engine
+  // Reach a stash write, a kick by an ADD, and a kick and a move of the displacement engine
   c_stash_write :
   cover property (@(posedge clk) rst_n && u_ordtab.main_stash_we);
 
   c_kick :
-  cover property (@(posedge clk) rst_n && (u_ordtab.main_kick || u_ordtab.eng_kick != '0));
+  cover property (@(posedge clk) rst_n && u_ordtab.main_kick);
+
+  c_engine_kick :
+  cover property (@(posedge clk) rst_n && u_ordtab.eng_kick != '0);
 
   c_move :
   cover property (@(posedge clk) rst_n && u_ordtab.eng_we != '0 && u_ordtab.eng_kick == '0);

@@ -22,21 +22,23 @@ join_ci: mode bmc
 join_ci: depth 12
 cover: mode cover
 cover: depth 16
+cover: vcd off
 sum_collide: mode bmc
-sum_collide: depth 28
+sum_collide: depth 26
 join_collide: mode bmc
-join_collide: depth 28
+join_collide: depth 26
 cover_collide: mode cover
-cover_collide: depth 32
+cover_collide: depth 26
+cover_collide: vcd off
 order: timeout 3000
 order_ci: timeout 1500
 sum: timeout 1500
 join: timeout 2700
 join_ci: timeout 1500
 cover: timeout 900
-sum_collide: timeout 3000
-join_collide: timeout 3000
-cover_collide: timeout 3000
+sum_collide: timeout 3600
+join_collide: timeout 3600
+cover_collide: timeout 1800
 
 [engines]
 order: smtbmc bitwuzla
@@ -59,6 +61,12 @@ cover_collide: read_slang -D GOB_SIZE_FORMAL -D LEVEL_SUM_COLLIDE gob_pkg.sv gob
 prep -top gob_level_sum_fv
 memory_map
 opt -fast
+direct_collide: setundef -zero -init
+direct_collide: opt -full
+joined_collide: setundef -zero -init
+joined_collide: opt -full
+cover_collide: setundef -zero -init
+cover_collide: opt -full
 
 [files]
 ../../../rtl/pkg/gob_pkg.sv

@@ -10,6 +10,7 @@ bound: mode bmc
 bound: depth 23
 cover: mode cover
 cover: depth 20
+cover: vcd off
 order: timeout 600
 bound: timeout 600
 cover: timeout 1800

@@ -7,16 +7,17 @@ cover
 order: mode bmc
 order: depth 20
 order_ci: mode bmc
-order_ci: depth 16
+order_ci: depth 18
 cover: mode cover
 cover: depth 24
+cover: vcd off
 order: timeout 3600
-order_ci: timeout 1200
+order_ci: timeout 1800
 cover: timeout 900
 
 [engines]
 order: abc bmc3
-order_ci: smtbmc yices
+order_ci: abc bmc3
 cover: smtbmc yices
 
 [script]
