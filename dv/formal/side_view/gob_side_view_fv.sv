@@ -1,0 +1,316 @@
+// Held view proof harness
+
+module gob_side_view_fv
+  import gob_pkg::*;
+  import gob_side_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Event input and the other units' walks
+    input logic       beat_valid,
+    input gob_event_t beat,
+    input logic       others_done,
+
+    // Book results at S3
+    input logic [EPOCH_W-1:0] book_epoch,
+
+    // Order results at S5
+    input gob_exc_e                    ord_exc,
+    input logic                        ord_hit,
+    input gob_ord_loc_t                ord_loc,
+    input logic                        ord_repl_ok,
+    input logic                        ord_lvl_valid,
+    input logic                        ord_side,
+    input logic         [OFFSET_W-1:0] ord_offset,
+    input logic                        ord_lvl_add,
+    input logic         [   QTY_W-1:0] ord_lvl_qty,
+    input logic                        ord_lvl_cnt
+);
+
+  localparam int unsigned SIDES = 2;
+  localparam int unsigned LEVEL_RANGE = 2 * WIN_TICKS;
+  localparam int unsigned RANGE_W = $clog2(LEVEL_RANGE);
+  localparam int unsigned COUNT_W = $clog2(LEVEL_RANGE + 1);
+
+  gob_evt_if evt_bus ();
+  gob_pipe_if pipe ();
+  gob_book_if book_bus ();
+  gob_bookst_if bookst_bus ();
+  gob_ord_if ord_bus ();
+  gob_level_if level_bus ();
+  gob_refill_if refill_bus ();
+  gob_stat_if stat_bus ();
+  gob_eng_if eng_bus ();
+  gob_claim_if claim_bus ();
+  gob_clear_if clear_bus ();
+  gob_view_if view_bus ();
+  gob_win_if win_bus ();
+  gob_rc_if rc_bus ();
+
+  logic                       first_q = 1'b1;
+  logic                       tready_q;
+  logic                       evt_valid_q;
+  gob_event_t                 evt_q;
+  logic                       others_q;
+  logic                       side_done;
+  logic                       all_done;
+
+  gob_level_t                 level_q            [SIDES] [LEVEL_RANGE];
+  logic                       op_s11;
+  gob_level_t                 old_s11;
+  gob_level_t                 new_s11;
+  logic                       take_s11;
+  logic       [LVL_ROW_W-1:0] refill_row;
+  logic       [LVL_ROW_W-1:0] refill_q           [    2];
+  logic       [  COUNT_W-1:0] occupied           [SIDES];
+  logic       [  COUNT_W-1:0] needed             [SIDES];
+  logic       [    SIDES-1:0] held_short;
+
+  // Start in reset, held for two cycles, as the level update proof does
+  logic       [          1:0] rst_hist_q = 2'b11;
+
+  always_ff @(posedge clk) begin
+    first_q    <= 1'b0;
+    rst_hist_q <= {rst_hist_q[0], rst_n};
+  end
+
+  always_comb begin
+    assume (!first_q || !rst_n);
+  end
+
+  always_comb begin
+    assume (!rst_n || rst_hist_q != 2'b10);
+  end
+
+  // Model the ingress handshake as gob_ingress gives it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tready_q    <= 1'b0;
+      evt_valid_q <= 1'b0;
+      others_q    <= 1'b0;
+    end else begin
+      tready_q    <= all_done && evt_bus.accept_next;
+      evt_valid_q <= beat_valid && tready_q;
+      others_q    <= others_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    evt_q <= beat;
+  end
+
+  always_comb begin
+    assume (!others_q || !rst_n || others_done);
+  end
+
+  assign all_done = side_done && others_done;
+  assign evt_bus.valid = evt_valid_q;
+  assign evt_bus.evt = evt_q;
+  assign evt_bus.beat_accept = beat_valid && tready_q;
+  assign evt_bus.replace_accept = beat_valid && tready_q && beat.etype == EV_REPLACE;
+  assign evt_bus.clear_accept = 1'b0;
+  assign evt_bus.held_not_clear = beat_valid && !tready_q;
+
+  // Send no CLEAR or LIVE and keep the engines idle
+  // Without engine slots no window moves and no far pull merges, so every view that the side
+  // stage holds stays held until a later event of its side.
+  always_comb begin
+    assume (beat.etype != EV_CLEAR && beat.etype != EV_LIVE);
+  end
+
+  assign eng_bus.req = '0;
+  assign eng_bus.cmd = '{default: '0};
+  assign claim_bus.claim_req = '0;
+  assign claim_bus.claim_book = '{default: '0};
+  assign claim_bus.release_queue = '0;
+  assign clear_bus.release_queue = '0;
+
+  // Map every event to book 0, tracked, with the base at zero
+  // One book keeps the level model small. Books share no side state, so other books would only
+  // interleave slots.
+  assign book_bus.tracked = 1'b1;
+  assign book_bus.book = '0;
+  assign book_bus.gap = 1'b0;
+  assign book_bus.offset = '0;
+  assign book_bus.price_ok = 1'b0;
+  assign book_bus.base = '0;
+
+  assign bookst_bus.epoch_s3 = book_epoch;
+  assign bookst_bus.state_s12 = ST_LIVE;
+  assign bookst_bus.state_changed_s12 = 1'b0;
+  assign bookst_bus.quiet_s12 = 1'b0;
+  assign bookst_bus.sweep_epoch = '0;
+  assign bookst_bus.sweep_book = '0;
+
+  // Drive the order results from free inputs, on the lowest two windows of offsets
+  // Quantities below 16 are enough here, because the side stage acts on whether a level is
+  // occupied and the value only passes through.
+  assign ord_bus.exc = ord_exc;
+  assign ord_bus.ord_hit = ord_hit;
+  assign ord_bus.ord_loc = ord_loc;
+  assign ord_bus.repl_ok = ord_repl_ok;
+  assign ord_bus.lvl_valid = ord_lvl_valid;
+  assign ord_bus.side = ord_side;
+  assign ord_bus.offset = ord_offset;
+  assign ord_bus.lvl_add = ord_lvl_add;
+  assign ord_bus.lvl_qty = QTY_W'(ord_lvl_qty[3:0]);
+  assign ord_bus.lvl_cnt = ord_lvl_cnt;
+
+  always_comb begin
+    assume (!ord_lvl_valid || ord_offset < OFFSET_W'(LEVEL_RANGE));
+  end
+
+  // Keep every level inside its side's window, so that any missing level is a window level
+  // The side stage places the window with the first ADD of an empty side, and an operation that
+  // it finds outside the window is refused here at S10 and S11, where it is known.
+  always_comb begin
+    assume (!(pipe.s[10].valid && pipe.s[10].tracked && pipe.s[10].lvl_valid && win_bus.pick_far));
+    assume (!(op_s11 && win_bus.in_far));
+  end
+
+  // Level store model, one operation at a time in slot order
+  // The level update proof shows that the pipelined store gives this result. Each operation is
+  // assumed to be one that the order table can give: no reduce takes more than its level holds,
+  // a count empties only with its quantity, and no level overflows.
+  assign op_s11 = pipe.s[11].valid && pipe.s[11].tracked && pipe.s[11].lvl_valid;
+
+  always_comb begin
+    old_s11 = level_q[pipe.s[11].side][pipe.s[11].offset[RANGE_W-1:0]];
+    new_s11 = old_s11;
+    if (pipe.s[11].lvl_add) begin
+      new_s11.qty   = old_s11.qty + pipe.s[11].lvl_qty;
+      new_s11.count = old_s11.count + CNT_W'(pipe.s[11].lvl_cnt);
+    end else begin
+      new_s11.qty   = old_s11.qty - pipe.s[11].lvl_qty;
+      new_s11.count = old_s11.count - CNT_W'(pipe.s[11].lvl_cnt);
+    end
+    if (new_s11.count == '0) begin
+      new_s11 = '0;
+    end
+  end
+
+  always_comb begin
+    if (op_s11 && pipe.s[11].lvl_add) begin
+      assume ({1'b0, old_s11.qty} + {1'b0, pipe.s[11].lvl_qty} <= {1'b0, {QTY_W{1'b1}}});
+      assume (old_s11.count != '1);
+      assume (pipe.s[11].lvl_qty != '0 || old_s11.count != '0 || !pipe.s[11].lvl_cnt);
+      assume (pipe.s[11].lvl_cnt || old_s11.count != '0);
+    end
+    if (op_s11 && !pipe.s[11].lvl_add) begin
+      assume (pipe.s[11].lvl_qty <= old_s11.qty && CNT_W'(pipe.s[11].lvl_cnt) <= old_s11.count);
+      assume ((old_s11.count == CNT_W'(pipe.s[11].lvl_cnt)) == (old_s11.qty == pipe.s[11].lvl_qty));
+    end
+  end
+
+  assign take_s11 = rst_n && op_s11 && pipe.s[11].book == '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      level_q <= '{default: '{default: '0}};
+    end else if (take_s11) begin
+      level_q[pipe.s[11].side][pipe.s[11].offset[RANGE_W-1:0]] <= new_s11;
+    end
+  end
+
+  assign level_bus.valid = op_s11 && side_done;
+  assign level_bus.old_level = old_s11;
+  assign level_bus.new_level = new_s11;
+  assign level_bus.overflow = 1'b0;
+  assign level_bus.far_full = 1'b0;
+
+  // Serve refill rows from the model two cycles after the request
+  // A ring position holds the level of whichever of its two offsets lies in the window, and the
+  // other one is empty. A read sees the writes presented before it, as the level store does.
+  always_comb begin
+    for (int unsigned lane = 0; lane < LVL_PER_ROW; lane++) begin
+      refill_row[lane*LEVEL_W+:LEVEL_W] =
+          level_q[refill_bus.side][RANGE_W'(refill_bus.rrow) * LVL_PER_ROW + lane]
+          | level_q[refill_bus.side][RANGE_W'(refill_bus.rrow) * LVL_PER_ROW + lane + WIN_TICKS];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    refill_q[0] <= refill_row;
+    refill_q[1] <= refill_q[0];
+  end
+
+  assign refill_bus.gnt = refill_bus.req;
+  assign refill_bus.data = refill_q[1];
+
+  // Engines idle: no window write and no pull merge
+  assign rc_bus.wr_win_bucket = '0;
+  assign rc_bus.wr_bitmap = '0;
+  assign rc_bus.merge_level = '0;
+  assign rc_bus.merge_from = '0;
+  assign rc_bus.merge_held = 1'b0;
+  assign rc_bus.merge_locate = '0;
+  assign rc_bus.merge_seq = '0;
+  assign rc_bus.merge_timestamp = '0;
+
+  // Units under proof
+  gob_hazard u_hazard (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .init_done(all_done),
+      .evt      (evt_bus.hazard),
+      .eng      (eng_bus.hazard),
+      .claim    (claim_bus.hazard),
+      .clear    (clear_bus.hazard),
+      .pipe     (pipe.hazard),
+      .book     (book_bus.reader),
+      .bookst   (bookst_bus.reader),
+      .ord      (ord_bus.reader),
+      .level    (level_bus.reader),
+      .stat     (stat_bus.hazard)
+  );
+
+  gob_side #(
+      .TOPN_LEVELS(TOPN_PUB),
+      .FAR_LEVELS (1'b1)
+  ) u_side (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .pipe     (pipe.unit),
+      .book     (book_bus.reader),
+      .level    (level_bus.reader),
+      .refill   (refill_bus.topn),
+      .bookst   (bookst_bus.reader),
+      .view     (view_bus.topn),
+      .win      (win_bus.side),
+      .rc       (rc_bus.side),
+      .stat     (stat_bus.side),
+      .init_done(side_done)
+  );
+
+  // Count the levels of each side and the depth that a full view shows
+  always_comb begin
+    for (int unsigned side = 0; side < SIDES; side++) begin
+      occupied[side] = '0;
+      for (int unsigned tick = 0; tick < LEVEL_RANGE; tick++) begin
+        occupied[side] = occupied[side] + COUNT_W'(level_q[side][tick].count != '0);
+      end
+      needed[side] = (occupied[side] > COUNT_W'(TOPN_PUB)) ? COUNT_W'(TOPN_PUB) : occupied[side];
+    end
+  end
+
+  // Find the held views that leave out a level
+  always_comb begin
+    for (int unsigned side = 0; side < SIDES; side++) begin
+      held_short[side] = u_side.u_topn.hold_mask[side]
+                      && COUNT_W'(u_side.u_topn.post_s12[side].used) < needed[side];
+    end
+  end
+
+  // Hold a view only for a far level, which this harness never has
+  a_held_far :
+  assert property (@(posedge clk) !rst_n || !side_done || held_short == '0);
+
+  // Reach a held view, a short cache and a view of five levels
+  c_held :
+  cover property (@(posedge clk) rst_n && u_side.u_topn.hold_mask != '0);
+
+  c_five :
+  cover property (@(posedge clk) rst_n && view_bus.valid && u_side.u_topn.post_s12[0].used == USED_W'(TOPN_PUB));
+
+endmodule
