@@ -144,7 +144,7 @@ module gob_level_sum_fv
   // At the formal size a bank has two rows, so nine ADDs of these keys fill the eight candidate
   // slots of a key and reach the stash, and the displacement engine then meets full buckets. The
   // keys follow from gob_ordtab_hash with the locate equal to the book. Quantities are kept
-  // below 16 as well, which leaves the sums narrow enough for the search to reach the engine.
+  // below 16 as well, which keeps the sums narrow.
   localparam logic [NUM_BOOKS*32-1:0] COLLIDE_KEYS = 128'h0400_0241_0000_0000_2027_2000_2127_2400;
 
   always_comb begin

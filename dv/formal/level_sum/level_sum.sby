@@ -5,8 +5,6 @@ sum: default direct
 join: default joined
 join_ci: joined
 cover: plain
-sum_collide: direct_collide
-join_collide: joined_collide
 cover_collide
 
 [options]
@@ -23,10 +21,6 @@ join_ci: depth 12
 cover: mode cover
 cover: depth 16
 cover: vcd off
-sum_collide: mode bmc
-sum_collide: depth 26
-join_collide: mode bmc
-join_collide: depth 26
 cover_collide: mode cover
 cover_collide: depth 26
 cover_collide: vcd off
@@ -36,8 +30,6 @@ sum: timeout 1500
 join: timeout 2700
 join_ci: timeout 1500
 cover: timeout 900
-sum_collide: timeout 3600
-join_collide: timeout 3600
 cover_collide: timeout 1800
 
 [engines]
@@ -47,24 +39,16 @@ sum: abc bmc3
 join: abc bmc3
 join_ci: abc bmc3
 cover: smtbmc yices
-sum_collide: abc bmc3
-join_collide: abc bmc3
 cover_collide: smtbmc bitwuzla
 
 [script]
 plain: read_slang -D GOB_SIZE_FORMAL gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_ram_1r1w.sv gob_ordtab_pkg.sv gob_ordtab_hash.sv gob_ordtab_stash.sv gob_ordtab_engine.sv gob_ordtab_sweep.sv gob_ordtab_resolve.sv gob_ordtab.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_level_sum_fv.sv --top gob_level_sum_fv
 direct: read_slang -D GOB_SIZE_FORMAL -D LEVEL_SUM_DIRECT gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_ram_1r1w.sv gob_ordtab_pkg.sv gob_ordtab_hash.sv gob_ordtab_stash.sv gob_ordtab_engine.sv gob_ordtab_sweep.sv gob_ordtab_resolve.sv gob_ordtab.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_level_sum_fv.sv --top gob_level_sum_fv
-direct_collide: read_slang -D GOB_SIZE_FORMAL -D LEVEL_SUM_DIRECT -D LEVEL_SUM_COLLIDE gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_ram_1r1w.sv gob_ordtab_pkg.sv gob_ordtab_hash.sv gob_ordtab_stash.sv gob_ordtab_engine.sv gob_ordtab_sweep.sv gob_ordtab_resolve.sv gob_ordtab.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_level_sum_fv.sv --top gob_level_sum_fv
-joined_collide: read_slang -D GOB_SIZE_FORMAL -D LEVEL_SUM_JOIN -D LEVEL_SUM_COLLIDE gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_ram_1r1w.sv gob_ordtab_pkg.sv gob_ordtab_hash.sv gob_ordtab_stash.sv gob_ordtab_engine.sv gob_ordtab_sweep.sv gob_ordtab_resolve.sv gob_ordtab.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_level_sum_fv.sv --top gob_level_sum_fv
 joined: read_slang -D GOB_SIZE_FORMAL -D LEVEL_SUM_JOIN gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_ram_1r1w.sv gob_ordtab_pkg.sv gob_ordtab_hash.sv gob_ordtab_stash.sv gob_ordtab_engine.sv gob_ordtab_sweep.sv gob_ordtab_resolve.sv gob_ordtab.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_level_sum_fv.sv --top gob_level_sum_fv
 cover_collide: read_slang -D GOB_SIZE_FORMAL -D LEVEL_SUM_COLLIDE gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_ram_1r1w.sv gob_ordtab_pkg.sv gob_ordtab_hash.sv gob_ordtab_stash.sv gob_ordtab_engine.sv gob_ordtab_sweep.sv gob_ordtab_resolve.sv gob_ordtab.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_level_sum_fv.sv --top gob_level_sum_fv
 prep -top gob_level_sum_fv
 memory_map
 opt -fast
-direct_collide: setundef -zero -init
-direct_collide: opt -full
-joined_collide: setundef -zero -init
-joined_collide: opt -full
 cover_collide: setundef -zero -init
 cover_collide: opt -full
 

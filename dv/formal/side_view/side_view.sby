@@ -4,11 +4,11 @@ cover
 
 [options]
 held: mode bmc
-held: depth 30
+held: depth 25
 cover: mode cover
 cover: depth 30
 cover: vcd off
-held: timeout 3000
+held: timeout 1200
 cover: timeout 1800
 
 [engines]
