@@ -486,6 +486,12 @@ module gob_level_sum_fv
   c_second :
   cover property (@(posedge clk) rst_n && second_s5 && ord_bus.lvl_valid);
 
+  c_reduced :
+  cover property (@(posedge clk)
+    rst_n && event_s5 && ord_bus.lvl_valid && !ord_bus.lvl_add && ord_bus.lvl_cnt
+    && pipe.s[5].evt.etype == EV_EXECUTE);
+
+`ifdef LEVEL_SUM_COLLIDE
   // Reach a stash write, a kick by an ADD, and a kick and a move of the displacement engine
   c_stash_write :
   cover property (@(posedge clk) rst_n && u_ordtab.main_stash_we);
@@ -499,9 +505,5 @@ module gob_level_sum_fv
   c_move :
   cover property (@(posedge clk) rst_n && u_ordtab.eng_we != '0 && u_ordtab.eng_kick == '0);
 
-  c_reduced :
-  cover property (@(posedge clk)
-    rst_n && event_s5 && ord_bus.lvl_valid && !ord_bus.lvl_add && ord_bus.lvl_cnt
-    && pipe.s[5].evt.etype == EV_EXECUTE);
-
+`endif
 endmodule

@@ -49,8 +49,6 @@ cover_collide: read_slang -D GOB_SIZE_FORMAL -D LEVEL_SUM_COLLIDE gob_pkg.sv gob
 prep -top gob_level_sum_fv
 memory_map
 opt -fast
-cover_collide: setundef -zero -init
-cover_collide: opt -full
 
 [files]
 ../../../rtl/pkg/gob_pkg.sv
