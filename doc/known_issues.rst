@@ -108,17 +108,18 @@ Features not yet built
   its 30 mutants and proved ``m01``, ``m24`` and ``m30`` equivalent with eqy, with none waived, in
   112 s. The run is not part of CI, because the block is not yet feature complete.
 - The level sum proof is machine-checked in four parts, but its table and join parts are bounded
-  (depths 18 and 14) and reach no stash write, kick or displacement move. The conflation proof is
-  bounded at depths 9 and 23. The park order proof is bounded at depth 18, which reaches one
-  release, its replay and a replay caught by its rebound queue, but not a second release after a
-  replayed CLEAR, which takes about 37 steps. Its depth was 20 on an earlier hazard unit, but on
-  the current one step 19 alone had not finished after an hour. The level update proof leaves out
-  engine slots.
-- ``make formal`` does not fit the half hour of CI on a shared machine. Its default tasks take 32
-  minutes of CPU time, 22 of them in the level sum proof and 8 in the park order proof, and about
-  55 minutes of wall time at a load of 25 to 33 on 8 cores, one proof after another.
-- The cover task of the level update proof reached none of its covers, so the proof is not shown
-  to be non-vacuous on this release. Its search at step 30, the first step at which a cover
-  can be reached, was stopped after 55 minutes of wall time (30 minutes of CPU time).
+  (depths 18 and 14 in ``make formal``, 16 and 12 in the CI set) and reach no stash write, kick or
+  displacement move. A cover on colliding keys reaches the first stash write and kick at step 19
+  and the engine's first move at step 24, but the sum and join checks on those keys finished only
+  steps 15 and 14 and were stopped about 10 minutes later, still in the next step. The conflation proof is bounded at depths 9 and 23.
+- The park order proof is bounded at depth 20 (18 in the CI set), which reaches one release, its
+  replay and a replay caught by its rebound queue, but not a second release after a replayed
+  CLEAR, which takes about 37 steps. Each step costs two to three times the one before, abc pdr
+  stops at frame 7, and a k-induction proof would need invariants over the queue contents that
+  are not written.
+- The held view proof of the side stage is bounded at depth 25, where no view is held yet. Its
+  first published view of five levels is at step 24, and a run of its cover reached no held view
+  by step 24. It therefore says nothing yet about the window-level holds that the refill weakness
+  above describes. The level update proof leaves out engine slots.
 - Timing of the macro tiles uses the macro's single typical-corner model beside slow-corner cells,
   and hold is not timed before layout.

@@ -2498,44 +2498,57 @@ second.
 Formal proofs
 -------------
 
-Five SymbiYosys proofs at the formal size check what simulation misses most
+Six SymbiYosys proofs at the formal size check what simulation misses most
 easily: the level update against a one-at-a-time model, the best bid and ask
 search, the level sums against the order table, the conflation unit's order,
-loss and publication bound, and the replay order of the park queues. Each
-property of these claims is also written as concurrent SVA in a checker that
-runs in ``make test``. Only the invariants that help the level update
-induction close have no such twin. The guide *Formal proofs*, beside the
-proofs, gives every property, its depth, its time budget and its run time.
+loss and publication bound, the replay order of the park queues, and the
+side stage's rule that a view is held only for a far level. Each property of
+these claims is also written as concurrent SVA in a checker that runs in
+``make test``. Only the invariants that help the level update induction close
+have no such twin. The guide *Formal proofs*, beside the proofs, gives every
+property, its depth, its time budget and its run time.
 
-``make formal`` runs the default tasks of every proof, each within its
-budget. It was run in two parts on the RTL of commit ad0881d, with these
-results:
+``make formal`` runs the full set of proof tasks and ``make formal
+FORMAL_SET=ci`` the CI set, in parallel up to the machine's cores. Both print
+one PASS or FAIL line per task and the totals, and a task stopped at its
+budget or left undecided fails. The CI set holds every proof, three of them
+at a lower depth, and leaves out the slower covers and the held view proof:
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 43 35
+   :widths: 20 40 40
 
    * - Proof
-     - Kind
-     - Result
+     - Full set
+     - CI set
    * - ``level_rmw``
-     - Full, k-induction at k=4
-     - Pass
+     - Full, k-induction at k=4, and its cover (all 5 covers by step 33)
+     - The same proof, without the cover
    * - ``encoders``
-     - Full, every input free
-     - Pass
+     - Full, every input free, and its cover
+     - The same
    * - ``no_loss_order``
-     - Bounded at depths 9 and 23
-     - Pass
+     - Bounded at depths 9 and 23, and its cover
+     - The same, without the cover
    * - ``level_sum``
-     - Bounded at depths 18 and 14
-     - Pass
+     - Bounded at depths 18 (order) and 14 (table, join), its cover and the
+       colliding-key cover
+     - Bounded at depths 16 (order), 14 (table) and 12 (join), and its cover
    * - ``park_order``
-     - Bounded at depth 18
-     - Pass
+     - Bounded at depth 20, and its cover
+     - Bounded at depth 18, and its cover
+   * - ``side_view``
+     - Bounded at depth 25
+     - Not run
 
-The cover tasks, which show that the properties are not vacuous, were run
-on their own. Every cover of the encoders, conflation, level sum and park
-order proofs was reached. The cover task of the level update proof was
-stopped before it reached any of its covers, so that proof is not yet
-shown to be non-vacuous.
+The full set was run once, on commit 28a07f4 with its two level sum covers
+run again on fcfe889, and all 16 tasks passed in 30.4 minutes of CPU time.
+The CI set was run once on fcfe889, and its 12 tasks passed in 8.1 minutes
+of CPU time and 4 m 53 of wall time on a shared machine. Every cover task
+that the sets run reached all of its covers, among them the five covers of
+the level update proof (by step 33) and, on colliding order keys, a stash
+write, a kick and a move of the displacement engine (by step 24). The
+bounded proofs stop short of some behaviour, which the known-issues list
+names: the level sum table and join checks end before the first stash
+write, the park order check before a second release after a replayed
+CLEAR, and the held view check before the first held view.
