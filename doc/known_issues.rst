@@ -117,9 +117,10 @@ Features not yet built
   CLEAR, which takes about 37 steps. Each step costs two to three times the one before, abc pdr
   stops at frame 7, and a k-induction proof would need invariants over the queue contents that
   are not written.
-- The held view proof of the side stage is bounded at depth 25, where no view is held yet. Its
-  first published view of five levels is at step 24, and a run of its cover reached no held view
-  by step 24. It therefore says nothing yet about the window-level holds that the refill weakness
-  above describes. The level update proof leaves out engine slots.
+- The held view proof of the side stage is bounded at depth 25, where no view is held yet. Its first
+  published view of five levels is at step 24, and a run of its cover reached no held view by step
+  27. Depth 26 did not finish within 16 minutes of CPU time. It therefore says nothing yet about the
+  window-level holds that the refill weakness above describes. The level update proof leaves out
+  engine slots.
 - Timing of the macro tiles uses the macro's single typical-corner model beside slow-corner cells,
   and hold is not timed before layout.
