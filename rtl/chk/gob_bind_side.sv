@@ -42,5 +42,8 @@ bind gob_topn gob_side_chk #(
     .fill_before_used(row_built_s12.cache.used),
     .fill_row        (row_filled_s12),
     .fill_tail_pos   (tail_pos_filled_s12),
-    .fill_rank_bits  (bm.s12_rank_bits)
+    .fill_rank_bits  (bm.s12_rank_bits),
+    .release_s11     (FAR_LEVELS && eng_s11 && pipe.s[11].eng.side_we && rc_merge_fill),
+    .release_side    (slot_side(pipe.s[11])),
+    .release_from    (rc_merge_from)
 );

@@ -47,7 +47,10 @@ module gob_side_chk
     input gob_topn_row_t                  fill_row,
     /* verilator lint_on UNUSEDSIGNAL */
     input gob_tail_pos_t                  fill_tail_pos,
-    input logic          [ WIN_TICKS-1:0] fill_rank_bits
+    input logic          [ WIN_TICKS-1:0] fill_rank_bits,
+    input logic                           release_s11,
+    input logic                           release_side,
+    input logic          [  OFFSET_W-1:0] release_from
 );
 
   logic [OFFSET_W-1:0] entry_key          [TOPN_CACHE];
@@ -279,6 +282,12 @@ module gob_side_chk
     |-> fill_tail_pos == pos_of(
       fill_row.cache.entry[fill_row.cache.used-1'b1].offset, fill_row.win_bucket, fill_side
   ));
+
+  // A release fill lists the levels that follow the cache tail, or the better end of the range
+  a_release_from :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_s11 |-> release_from == ((row.cache.used != '0) ? row_tail_kept :
+                                     ((release_side == SIDE_ASK) ? OFFSET_W'(0) : {OFFSET_W{1'b1}})));
 
   // The level store serves every refill row in the cycle it is asked for
   a_refill_granted :

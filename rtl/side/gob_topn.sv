@@ -41,6 +41,7 @@ module gob_topn
   gob_pulled_t      [ PULL_LEVELS-1:0] rc_merge_level;
   logic             [    OFFSET_W-1:0] rc_merge_from;
   logic                                rc_merge_held;
+  logic                                rc_merge_fill;
   logic             [    LOCATE_W-1:0] rc_merge_locate;
   logic             [       SEQ_W-1:0] rc_merge_seq;
   logic             [        TS_W-1:0] rc_merge_timestamp;
@@ -170,6 +171,16 @@ module gob_topn
   logic                                we_s12;
   logic                                zero_s12;
   logic                                merge_s12;
+  logic                                release_s12;
+  gob_pulled_t      [ PULL_LEVELS-1:0] release_level_s12;
+  gob_cache_entry_t                    release_entry       [TOPN_CACHE];
+  logic             [      RING_W-1:0] release_rank        [TOPN_CACHE];
+  logic             [      USED_W-1:0] release_count;
+  gob_tail_pos_t                       release_tail_pos;
+  gob_cache_entry_t                    fill_entry          [TOPN_CACHE];
+  logic             [      RING_W-1:0] fill_rank           [TOPN_CACHE];
+  logic             [      USED_W-1:0] fill_count;
+  gob_tail_pos_t                       fill_tail_pos;
   logic                                held_s12;
   logic             [    LOCATE_W-1:0] merge_locate_s12;
   logic             [       SEQ_W-1:0] merge_seq_s12;
@@ -793,13 +804,19 @@ module gob_topn
       we_s12    <= 1'b0;
       zero_s12  <= 1'b0;
       merge_s12 <= 1'b0;
+      release_s12 <= 1'b0;
     end else begin
       op_s12    <= op_s11;
       row_s12   <= row_s11_op;
       we_s12    <= eng_s11 && pipe.s[11].eng.side_we;
       zero_s12  <= eng_s11 && pipe.s[11].eng.side_zero;
       merge_s12 <= merge_s11;
+      release_s12 <= FAR_LEVELS && eng_s11 && pipe.s[11].eng.side_we && rc_merge_fill;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    release_level_s12 <= rc_merge_level;
   end
 
   always_ff @(posedge clk) begin
@@ -828,6 +845,7 @@ module gob_topn
     assign rc_merge_level     = rc.merge_level;
     assign rc_merge_from      = rc.merge_from;
     assign rc_merge_held      = rc.merge_held;
+    assign rc_merge_fill      = rc.merge_fill;
     assign rc_merge_locate    = rc.merge_locate;
     assign rc_merge_seq       = rc.merge_seq;
     assign rc_merge_timestamp = rc.merge_timestamp;
@@ -837,6 +855,7 @@ module gob_topn
     assign rc_merge_level     = '0;
     assign rc_merge_from      = '0;
     assign rc_merge_held      = 1'b0;
+    assign rc_merge_fill      = 1'b0;
     assign rc_merge_locate    = '0;
     assign rc_merge_seq       = '0;
     assign rc_merge_timestamp = '0;
@@ -860,17 +879,59 @@ module gob_topn
     end
   end
 
-  // Fill the cache behind its tail from the levels that the held rows show next
+  // Take the release fill of a window write as the next levels past the tail, ranked in the new
+  // window. Only the leading levels that follow the tail inside the new window are taken.
+  always_comb begin
+    logic run;
+    run           = 1'b1;
+    release_count = '0;
+    for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
+      release_entry[k] = '0;
+      release_rank[k]  = '0;
+      if (k < PULL_LEVELS) begin
+        release_entry[k].offset = release_level_s12[k].offset;
+        release_entry[k].qty = release_level_s12[k].value.qty;
+        release_entry[k].count = release_level_s12[k].value.count;
+        release_rank[k] = rank_of_ring(release_level_s12[k].offset[RING_W-1:0],
+                                       rc_wr_win_bucket[WIN_BUCKET_W-1:0], side_s12);
+        run = run && release_level_s12[k].valid && release_level_s12[k].value.count != '0
+            && in_window(release_level_s12[k].offset, rc_wr_win_bucket) &&
+            (written_row[0].cache.used == '0 ||
+             key_of(release_level_s12[k].offset, side_s12) > key_of(written_tail[0], side_s12));
+        if (run) begin
+          release_count = USED_W'(k + 1);
+        end
+      end
+    end
+  end
+
+  assign release_tail_pos = pos_of(written_tail[0], rc_wr_win_bucket, side_s12);
+
+  // Fill the cache behind its tail from the levels that the held rows show next, or from the
+  // release fill of a window write
   assign fill_s12 = (op_s12 || merge_s12) && !we_s12 && !zero_s12;
 
+  always_comb begin
+    fill_entry    = held_next_entry;
+    fill_rank     = held_next_rank;
+    fill_count    = held_next_count;
+    fill_tail_pos = tail_pos_s12;
+    if (release_s12) begin
+      fill_entry    = release_entry;
+      fill_rank     = release_rank;
+      fill_count    = release_count;
+      fill_tail_pos = release_tail_pos;
+    end
+  end
+
   gob_topn_fill u_fill (
-      .enable         (fill_s12),
+      .enable         (fill_s12 || release_s12),
       .row            (row_built_s12),
       .tail           (written_tail[0]),
-      .tail_pos       (tail_pos_s12),
-      .next_entry     (held_next_entry),
-      .next_rank      (held_next_rank),
-      .next_count     (held_next_count),
+      .tail_pos       (fill_tail_pos),
+      .next_entry     (fill_entry),
+      .next_rank      (fill_rank),
+      .next_count     (fill_count),
       .row_filled     (row_filled_s12),
       .tail_filled    (tail_filled_s12),
       .tail_pos_filled(tail_pos_filled_s12)
@@ -989,6 +1050,7 @@ module gob_topn
   ) u_far (
       .op              (op_s12),
       .window_write    (we_s12),
+      .release_fill    (release_s12),
       .merge           (merge_s12),
       .side            (side_s12),
       .pre_win         (pre_win_s12),

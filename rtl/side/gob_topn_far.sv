@@ -9,6 +9,7 @@ module gob_topn_far
 ) (
     input  logic                            op,
     input  logic                            window_write,
+    input  logic                            release_fill,
     input  logic                            merge,
     input  logic                            side,
     input  logic          [   BUCKET_W-1:0] pre_win,
@@ -115,13 +116,15 @@ module gob_topn_far
   // Pull far levels past the tail when nothing in the window follows it, or when uncached far
   // levels above the window may come before the window levels. An empty cache pulls from the
   // better end of the range, where no level can be left out of the cache.
-  assign far_past_tail = !window_past_tail && far_levels > cached_far;
+  // The bitmap ranked at S12 is the one from before a window write, so a release fill takes the
+  // engine's list as reaching the last window level whenever it leaves the cache short.
+  assign far_past_tail = (release_fill || !window_past_tail) && far_levels > cached_far;
   assign above_past_tail = (cache.used == '0 || tail_pos.above) && far_above > TOTAL_W'(cache.used);
 
   // Ask for a pull also when the view is short of window levels that one refill row did not
   // bring in. The pull slot then appends the next refill row, and publishes the held view.
   assign short_own = TOTAL_W'(shown_used) < TOTAL_W'(TOPN_LEVELS) && TOTAL_W'(shown_used) < total;
-  assign pull_own = FAR_LEVELS && (op || merge) && cache.used < USED_W'(TOPN_CACHE)
+  assign pull_own = FAR_LEVELS && (op || merge || release_fill) && cache.used < USED_W'(TOPN_CACHE)
                  && (far_past_tail || above_past_tail || short_own);
 
   always_comb begin

@@ -163,6 +163,8 @@ module tb_side;
   int unsigned                 holds;
   int unsigned                 far_slots;
   int unsigned                 state_reads;
+  int unsigned                 release_fills;
+  int                          fill_from             [        2] [NUM_BOOKS];
   int                          hold_free_book;
 
   // Clock and watchdog
@@ -731,6 +733,40 @@ module tb_side;
     return levels;
   endfunction
 
+  // Levels of a window past an offset, best first, as a recentering engine's release fill
+  // presents them
+  function automatic gob_pulled_t [PULL_LEVELS-1:0] window_levels_past(
+      input int side, input int book_id, input int from, input int win);
+    gob_pulled_t [PULL_LEVELS-1:0] levels;
+    int                            count;
+    int                            offset;
+    logic                          more;
+    levels = '0;
+    count  = 0;
+    if (side == SIDE_ASK) begin
+      more = store[side][book_id].first(offset);
+    end else begin
+      more = store[side][book_id].last(offset);
+    end
+    while (more && count < int'(PULL_LEVELS)) begin
+      if (better(
+              side, from, offset
+          ) && offset >= win * int'(BUCKET_TICKS) &&
+              offset < win * int'(BUCKET_TICKS) + int'(WIN_TICKS)) begin
+        levels[count].valid  = 1'b1;
+        levels[count].offset = OFFSET_W'(offset);
+        levels[count].value  = store[side][book_id][offset];
+        count++;
+      end
+      if (side == SIDE_ASK) begin
+        more = store[side][book_id].next(offset);
+      end else begin
+        more = store[side][book_id].prev(offset);
+      end
+    end
+    return levels;
+  endfunction
+
   // Compare the level store's result and the far decision with the model
   task automatic check_level();
     tb_slot_t   entry;
@@ -797,8 +833,11 @@ module tb_side;
       int                   best;
       logic [WIN_TICKS-1:0] bits;
       book_id = int'(entry.slot.eng.book);
-      best    = best_of(store[side][book_id], side);
-      bits    = window_bits(side, book_id, window[side][book_id]);
+      fill_from[side][book_id] = rc_bus.st_tail_valid[side] ? int'(rc_bus.st_tail[side])
+                                                            : ((side == SIDE_ASK) ? 0 :
+                                                               int'(RANGE_TICKS) - 1);
+      best = best_of(store[side][book_id], side);
+      bits = window_bits(side, book_id, window[side][book_id]);
       if (int'(rc_bus.st_win_bucket[side]) != window[side][book_id]
           || rc_bus.st_bitmap[side][WIN_TICKS-1:0] !== bits
           || rc_bus.st_best_valid[side] !== (best >= 0)
@@ -1173,6 +1212,7 @@ module tb_side;
     rc_bus.merge_level           = '0;
     rc_bus.merge_from            = '0;
     rc_bus.merge_held            = 1'b0;
+    rc_bus.merge_fill            = 1'b0;
     rc_bus.merge_locate          = '0;
     rc_bus.merge_seq             = '0;
     rc_bus.merge_timestamp       = '0;
@@ -1202,6 +1242,21 @@ module tb_side;
       stage[11].state = ST_LIVE;
       pull[side][book_id].active = 1'b0;
       merges++;
+    end
+
+    // Present the release fill of a window write at S11: the levels of the new window past the
+    // cache tail that the engine read at S6
+    if (FAR_LEVELS && entry.slot.valid && entry.slot.kind == SLOT_ENGINE && entry.slot.eng.side_we)
+        begin
+      int side;
+      int book_id;
+      side = int'(entry.slot.eng.side);
+      book_id = int'(entry.slot.eng.book);
+      rc_bus.merge_fill = 1'b1;
+      rc_bus.merge_from = OFFSET_W'(fill_from[side][book_id]);
+      rc_bus.merge_level =
+          window_levels_past(side, book_id, fill_from[side][book_id], entry.new_window);
+      release_fills++;
     end
 
     // Present an engine's window write at S12
@@ -1853,6 +1908,7 @@ module tb_side;
     holds                 = 0;
     far_slots             = 0;
     state_reads           = 0;
+    release_fills         = 0;
     hold_free_book        = -1;
     refill_row_d1         = '0;
     refill_row_d2         = '0;
@@ -1912,8 +1968,9 @@ module tb_side;
     end
     scenario("after reset");
 
-    $display("far slots %0d, triggers %0d, recenters %0d, state reads %0d, merges %0d, held %0d",
-             far_slots, triggers, recenters, state_reads, merges, holds);
+    $display(
+        "far slots %0d, triggers %0d, recenters %0d, state reads %0d, release fills %0d, merges %0d, held %0d",
+        far_slots, triggers, recenters, state_reads, release_fills, merges, holds);
     if (errors == 0 && checked_views != 0 && (!FAR_LEVELS || (far_slots != 0 && merges != 0
         && recenters != 0 && state_reads != 0))) begin
       $display("PASS: %0d updates, %0d views checked, %0d cycles", published, checked_views,
