@@ -45,5 +45,7 @@ bind gob_topn gob_side_chk #(
     .fill_rank_bits  (bm.s12_rank_bits),
     .release_s11     (FAR_LEVELS && eng_s11 && pipe.s[11].eng.side_we && rc_merge_fill),
     .release_side    (slot_side(pipe.s[11])),
-    .release_from    (rc_merge_from)
+    .release_from    (rc_merge_from),
+    .kept_row        (kept_row_s12),
+    .publish_owed    (owed_s12)
 );

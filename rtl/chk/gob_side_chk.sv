@@ -50,7 +50,11 @@ module gob_side_chk
     input logic          [ WIN_TICKS-1:0] fill_rank_bits,
     input logic                           release_s11,
     input logic                           release_side,
-    input logic          [  OFFSET_W-1:0] release_from
+    input logic          [  OFFSET_W-1:0] release_from,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input gob_topn_row_t                  kept_row        [2],
+    input logic                           publish_owed
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   logic [OFFSET_W-1:0] entry_key          [TOPN_CACHE];
@@ -288,6 +292,46 @@ module gob_side_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     release_s11 |-> release_from == ((row.cache.used != '0) ? row_tail_kept :
                                      ((release_side == SIDE_ASK) ? OFFSET_W'(0) : {OFFSET_W{1'b1}})));
+
+  // Window levels come first among the levels missing from a cache unless its tail lies below
+  // the window, or uncached far levels above the window lead
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic window_missing_first(input gob_topn_row_t check_row,
+                                                input logic check_side);
+    logic          [TOTAL_W-1:0] cached_window;
+    gob_tail_pos_t               check_tail;
+    cached_window = '0;
+    check_tail    = '{above: 1'b0, below: 1'b0, rank: '0};
+    for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
+      if (USED_W'(k) < check_row.cache.used) begin
+        check_tail = pos_of(check_row.cache.entry[k].offset, check_row.win_bucket, check_side);
+        if (in_window(check_row.cache.entry[k].offset, check_row.win_bucket)) begin
+          cached_window = cached_window + 1'b1;
+        end
+      end
+    end
+    return cached_window < check_row.total - check_row.far_levels && !check_tail.below
+        && !((check_row.cache.used == '0 || check_tail.above)
+             && check_row.far_above > TOTAL_W'(check_row.cache.used));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // A view that starts to wait does so for a far level, never for a window level, and without
+  // far levels no view waits at all. A view owed from an earlier wait waits with it.
+  for (genvar held_side = 0; held_side < 2; held_side++) begin : g_held_far
+    if (FAR_LEVELS) begin : g_wait_far
+      logic own;
+      assign own = publish_op && publish_side == 1'(unsigned'(held_side));
+      a_held_far :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        hold[held_side] && !(own && publish_owed) |-> !window_missing_first(
+          own ? fill_row : kept_row[held_side], 1'(unsigned'(held_side))
+      ));
+    end else begin : g_wait_none
+      a_never_held :
+      assert property (@(posedge clk) disable iff (!rst_n) !hold[held_side]);
+    end
+  end
 
   // The level store serves every refill row in the cycle it is asked for
   a_refill_granted :

@@ -208,6 +208,9 @@ module gob_topn
   gob_tail_pos_t                       tail_pos_s12;
   gob_topn_row_t                       fwd_row             [ FWD_DEPTH];
   logic             [     TOTAL_W-1:0] window_levels_s12;
+  gob_topn_row_t                       kept_reg_s12        [     SIDES];
+  logic             [       SIDES-1:0] kept_last_s12;
+  gob_topn_row_t                       kept_row_s12        [     SIDES];
   logic             [     TOTAL_W-1:0] kept_total_s12      [     SIDES];
   logic             [    OFFSET_W-1:0] kept_tail_s12       [     SIDES];
   gob_shown_t                          pre_s12;
@@ -833,12 +836,35 @@ module gob_topn
     merge_timestamp_s12 <= rc_merge_timestamp;
   end
 
+  // Keep both sides as the slot found them. A side written by the slot right ahead is taken from
+  // that slot's filled row at S12, because the loop started from the row before the fill.
   always_ff @(posedge clk) begin
-    pre_s12 <= shown_of(s11_op_row.cache, USED_W'(TOPN_LEVELS));
-    for (int unsigned side = 0; side < SIDES; side++) begin
-      kept_s12[side] <= shown_of(s11_row[side].cache, USED_W'(TOPN_LEVELS));
+    if (!rst_n) begin
+      kept_last_s12 <= '0;
+    end else begin
+      kept_last_s12 <= s11_last;
     end
   end
+
+  always_ff @(posedge clk) begin
+    kept_reg_s12 <= s11_row;
+  end
+
+  always_comb begin
+    for (int unsigned side = 0; side < SIDES; side++) begin
+      kept_row_s12[side]   = kept_last_s12[side] ? written_row[1] : kept_reg_s12[side];
+      kept_s12[side]       = shown_of(kept_row_s12[side].cache, USED_W'(TOPN_LEVELS));
+      kept_total_s12[side] = kept_row_s12[side].total;
+      kept_tail_s12[side]  = (1'(side) == SIDE_ASK) ? '0 : '1;
+      for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
+        if (USED_W'(k + 1) == kept_row_s12[side].cache.used) begin
+          kept_tail_s12[side] = kept_row_s12[side].cache.entry[k].offset;
+        end
+      end
+    end
+  end
+
+  assign pre_s12 = kept_s12[side_s12];
 
   // Take merges and window writes where the recentering engines are built
   if (FAR_LEVELS) begin : g_rc_inputs
@@ -986,19 +1012,6 @@ module gob_topn
   assign ram_wdata = init_done ? row_out_s12 : '0;
   for (genvar side = 0; side < SIDES; side++) begin : g_write
     assign ram_we[side] = !init_done || (row_s12 && (side_s12 == 1'(unsigned'(side)) || zero_s12));
-  end
-
-  // Keep both sides' depth and tail for a slot that publishes a side it leaves alone
-  always_ff @(posedge clk) begin
-    for (int unsigned side = 0; side < SIDES; side++) begin
-      kept_total_s12[side] <= s11_row[side].total;
-      kept_tail_s12[side]  <= (1'(side) == SIDE_ASK) ? '0 : '1;
-      for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
-        if (USED_W'(k + 1) == s11_row[side].cache.used) begin
-          kept_tail_s12[side] <= s11_row[side].cache.entry[k].offset;
-        end
-      end
-    end
   end
 
   // Detect a change of the published levels

@@ -121,11 +121,11 @@ module gob_topn_far
   assign far_past_tail = (release_fill || !window_past_tail) && far_levels > cached_far;
   assign above_past_tail = (cache.used == '0 || tail_pos.above) && far_above > TOTAL_W'(cache.used);
 
-  // Ask for a pull also when the view is short of window levels that one refill row did not
-  // bring in. The pull slot then appends the next refill row, and publishes the held view.
+  // Ask for a pull only when far levels are missing. A view short of window levels is published
+  // as it is and never waits, and the side checker flags it.
   assign short_own = TOTAL_W'(shown_used) < TOTAL_W'(TOPN_LEVELS) && TOTAL_W'(shown_used) < total;
   assign pull_own = FAR_LEVELS && (op || merge || release_fill) && cache.used < USED_W'(TOPN_CACHE)
-                 && (far_past_tail || above_past_tail || short_own);
+                 && (far_past_tail || above_past_tail);
 
   always_comb begin
     own_from = (side == SIDE_ASK) ? '0 : '1;

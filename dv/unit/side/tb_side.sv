@@ -1570,6 +1570,241 @@ module tb_side;
     if (WIN_TICKS >= 256 && NUM_BOOKS > 14) begin
       burst_drain_scenarios(14);
     end
+
+    // Directed mixes behind the tail of a full cache
+    if (WIN_TICKS >= 256 && NUM_BOOKS > 15) begin
+      behind_tail_scenarios(15);
+    end
+
+    // Mixes of every kind of older slot at several level spacings
+    if (NUM_BOOKS > 15) begin
+      mix_scenarios(15, 1, 400);
+      mix_scenarios(15, 3, 400);
+      mix_scenarios(15, LVL_PER_ROW / 2 + 1, 400);
+      mix_scenarios(15, LVL_PER_ROW, 600);
+      mix_scenarios(15, LVL_PER_ROW + 1, 600);
+      mix_scenarios(15, LVL_PER_ROW + 1, 800, 1'b1);
+      mix_scenarios(15, 2, 800, 1'b1);
+    end
+  endtask
+
+  // Free tick strictly between two offsets of a side and inside its allowed span, -1 if none
+  function automatic int free_between(input int book_id, input logic side, input int one,
+                                      input int other, input int low, input int high);
+    int from;
+    int to;
+    int offset;
+    from = ((one < other) ? one : other) + 1;
+    to   = ((one < other) ? other : one) - 1;
+    if (from < low) begin
+      from = low;
+    end
+    if (to > high) begin
+      to = high;
+    end
+    if (from > to) begin
+      return -1;
+    end
+    for (int attempt = 0; attempt < 8; attempt++) begin
+      offset = $urandom_range(to, from);
+      if (!planned[side][book_id].exists(offset)) begin
+        return offset;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Back-to-back mixes of the slots that move a cache and its refill: removals of cached levels,
+  // of the cache tail and of the levels past it, new levels ahead of the tail, just past it and
+  // deep behind it, updates, partial removals, both halves of a REPLACE and slots of the other
+  // side. Every level stays inside the window, so no view may wait.
+  task automatic mix_scenarios(input int book_id, input int spacing, input int bursts,
+                               input logic focus = 1'b0);
+    int low[2];
+    int high[2];
+    int best_bid;
+    low[SIDE_BID]  = 0;
+    high[SIDE_BID] = 3 * int'(BUCKET_TICKS) - 1;
+    low[SIDE_ASK]  = int'(BUCKET_TICKS);
+    high[SIDE_ASK] = int'(WIN_TICKS) - 1;
+    hold_free_book = -1;
+    drain_book(book_id);
+    best_bid = high[SIDE_BID];
+    fill_side(book_id, SIDE_BID, best_bid, -spacing, (best_bid - low[SIDE_BID]) / spacing + 1);
+    fill_side(book_id, SIDE_ASK, low[SIDE_ASK], spacing,
+              (high[SIDE_ASK] - low[SIDE_ASK]) / spacing + 1);
+    scenario($sformatf("fill for slot mixes every %0d ticks", spacing));
+    hold_free_book = book_id;
+    for (int burst = 0; burst < bursts; burst++) begin
+      logic side;
+      side = 1'($urandom_range(1));
+
+      // Keep the side deep enough, and its best inside the inner buckets
+      while (planned_levels(
+          book_id, side
+      ) < 14) begin
+        int deep;
+        int offset;
+        deep = planned_level(book_id, side, planned_levels(book_id, side) - 1);
+        offset = free_between(book_id, side, deep, (side == SIDE_ASK) ? high[side] + 1 : -1,
+                              low[side], high[side]);
+        if (offset < 0) begin
+          offset =
+              free_between(book_id, side, low[side] - 1, high[side] + 1, low[side], high[side]);
+        end
+        if (offset < 0) begin
+          break;
+        end
+        push_add(book_id, side, offset, $urandom_range(40, 1));
+      end
+      repeat ($urandom_range(
+          7, 3
+      )) begin
+        int choice;
+        int offset;
+        choice = $urandom_range(12);
+        if (focus) begin
+          int focused[$];
+          focused = '{0, 0, 0, 2, 3, 5, 6, 6, 7, 10};
+          choice  = focused[$urandom_range(focused.size()-1)];
+        end
+        case (choice)
+          0: push_remove(book_id, side, planned_level(book_id, side, 0));
+          1: push_remove(book_id, side, planned_level(book_id, side, $urandom_range(6, 1)));
+          2: push_remove(book_id, side, planned_level(book_id, side, 7));
+          3: push_remove(book_id, side, planned_level(book_id, side, 8));
+          4: push_remove(book_id, side, planned_level(book_id, side, $urandom_range(12, 9)));
+          5, 6, 7: begin
+            int nth;
+            nth = (choice == 5) ? $urandom_range(7) : (choice == 6) ? 8 : $urandom_range(13, 9);
+            offset = free_between(
+                book_id,
+                side,
+                planned_level(
+                    book_id, side, nth - 1
+                ),
+                planned_level(
+                    book_id, side, nth
+                ),
+                low[side],
+                high[side]
+            );
+            if (nth == 0) begin
+              offset = free_between(
+                  book_id,
+                  side,
+                  planned_level(
+                      book_id, side, 0
+                  ),
+                  planned_level(
+                      book_id, side, 0
+                  ) + ((side == SIDE_ASK) ? -spacing : spacing),
+                  low[side],
+                  high[side]
+              );
+            end
+            if (offset >= 0) begin
+              push_add(book_id, side, offset, $urandom_range(40, 1));
+            end
+          end
+          8: push_add(book_id, side, planned_level(book_id, side, $urandom_range(9)), 3);
+          9: push_reduce(book_id, side, planned_level(book_id, side, $urandom_range(9)));
+          10: begin
+            offset =
+                free_between(book_id, side, low[side] - 1, high[side] + 1, low[side], high[side]);
+            if (offset >= 0) begin
+              push_replace(book_id, side, planned_level(book_id, side, $urandom_range(9)), offset,
+                           $urandom_range(40, 1));
+            end
+          end
+          11: push_reduce(book_id, !side, planned_level(book_id, !side, $urandom_range(9)));
+          default: push_remove(book_id, side, planned_level(book_id, side, $urandom_range(1)));
+        endcase
+      end
+      if (!focus && $urandom_range(3) == 0) begin
+        push_idle($urandom_range(6, 1));
+      end
+    end
+    scenario($sformatf("slot mixes every %0d ticks", spacing));
+    hold_free_book = -1;
+  endtask
+
+  // New level just past the nth level of a side, before the next one
+  task automatic push_after(input int book_id, input logic side, input int nth);
+    int offset;
+    offset = free_between(
+        book_id,
+        side,
+        planned_level(
+            book_id, side, nth
+        ),
+        planned_level(
+            book_id, side, nth + 1
+        ),
+        0,
+        int'(WIN_TICKS) - 1
+    );
+    if (offset >= 0) begin
+      push_add(book_id, side, offset, 7);
+    end
+  endtask
+
+  // Directed mixes on sparse bids, one level per refill row: several new levels behind a full
+  // cache's tail, pushes out of it and removals of its tail, each right ahead of removals of the
+  // best
+  task automatic behind_tail_scenarios(input int book_id);
+    string names[$];
+    names = '{
+        "two new levels behind the tail",
+        "three new levels behind the tail",
+        "push, new level behind, removals",
+        "tail removed among removals",
+        "new levels behind a tail being removed",
+        "replace to behind the tail"
+    };
+    foreach (names[index]) begin
+      hold_free_book = -1;
+      drain_book(book_id);
+      fill_side(book_id, SIDE_BID, 3 * int'(BUCKET_TICKS) - 1, -(LVL_PER_ROW + 1), 11);
+      scenario("fill sparse bids");
+      hold_free_book = book_id;
+      case (index)
+        0: begin
+          push_after(book_id, SIDE_BID, 7);
+          push_after(book_id, SIDE_BID, 8);
+        end
+        1: begin
+          push_after(book_id, SIDE_BID, 7);
+          push_after(book_id, SIDE_BID, 8);
+          push_after(book_id, SIDE_BID, 9);
+        end
+        2: begin
+          push_after(book_id, SIDE_BID, 2);
+          push_after(book_id, SIDE_BID, 8);
+        end
+        3: begin
+          push_remove(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 7));
+          push_remove(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 0));
+          push_remove(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 6));
+        end
+        4: begin
+          push_after(book_id, SIDE_BID, 7);
+          push_remove(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 7));
+          push_after(book_id, SIDE_BID, 7);
+        end
+        default: begin
+          push_replace(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 0), planned_level(
+                       book_id, SIDE_BID, 7) - 3, 9);
+          push_replace(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 0), planned_level(
+                       book_id, SIDE_BID, 8) - 3, 9);
+        end
+      endcase
+      for (int k = 0; k < 7; k++) begin
+        push_remove(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 0));
+      end
+      scenario(names[index]);
+    end
+    hold_free_book = -1;
   endtask
 
   // Sparse sides with one level per refill row. New levels or REPLACE halves ahead of the tail
