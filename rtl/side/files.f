@@ -8,5 +8,8 @@ gob_topn_held.sv
 gob_topn_fill.sv
 gob_topn_view.sv
 gob_topn_far.sv
+gob_topn_refill.sv
+gob_topn_loop.sv
+gob_topn_publish.sv
 gob_topn.sv
 gob_side.sv

@@ -1,0 +1,399 @@
+// Fill, change detection, far decisions and views at S12
+
+module gob_topn_publish
+  import gob_pkg::*;
+  import gob_side_pkg::*;
+#(
+    parameter int unsigned TOPN_LEVELS = TOPN_PUB,
+    parameter bit          FAR_LEVELS  = 1'b1
+) (
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+           gob_pipe_if.unit                       pipe,
+           gob_bookst_if.reader                   bookst,
+           gob_view_if.topn                       view,
+           gob_stat_if.side                       stat,
+    input  logic                                  op_s11,
+    input  logic                                  eng_s11,
+    input  logic                                  merge_s11,
+    input  logic                                  row_s11_op,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  gob_topn_row_t                         op_row_s11,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  gob_tail_pos_t                         s11_tail_pos,
+    input  logic                [            1:0] s11_last,
+    input  gob_topn_row_t                         s11_row            [         2],
+    input  gob_topn_row_t                         loop_row,
+    input  logic                [   OFFSET_W-1:0] loop_tail,
+    input  gob_topn_row_t                         ahead_row,
+    input  logic                [    PRICE_W-1:0] base_s12,
+    input  gob_pulled_t         [PULL_LEVELS-1:0] rc_merge_level,
+    input  logic                                  rc_merge_fill,
+    input  logic                                  rc_merge_held,
+    input  logic                [   LOCATE_W-1:0] rc_merge_locate,
+    input  logic                [      SEQ_W-1:0] rc_merge_seq,
+    input  logic                [       TS_W-1:0] rc_merge_timestamp,
+    input  logic                [  WIN_POS_W-1:0] rc_wr_win_bucket,
+    input  logic                [  WIN_TICKS-1:0] rc_wr_bitmap,
+    input  gob_cache_entry_t                      held_next_entry    [TOPN_CACHE],
+    input  logic                [     RING_W-1:0] held_next_rank     [TOPN_CACHE],
+    input  logic                [     USED_W-1:0] held_next_count,
+    input  logic                [WIN_BUCKETS-1:0] pre_buckets,
+    input  logic                [WIN_BUCKETS-1:0] post_buckets,
+    input  logic                [  WIN_TICKS-1:0] rank_bits,
+    output logic                                  op_s12,
+    output logic                                  row_s12,
+    output logic                                  we_s12,
+    output logic                                  zero_s12,
+    output logic                                  merge_s12,
+    output logic                [     BOOK_W-1:0] book_s12,
+    output logic                                  side_s12,
+    output gob_topn_row_t                         row_built_s12,
+    output logic                                  fill_s12,
+    output gob_topn_row_t                         row_filled_s12,
+    output gob_tail_pos_t                         tail_pos_filled_s12,
+    output logic                [   OFFSET_W-1:0] tail_filled_s12,
+    output gob_topn_row_t                         row_out_s12,
+    output logic                                  owed_s12,
+    output gob_topn_row_t                         kept_row_s12       [         2],
+    output logic                [    TOTAL_W-1:0] kept_total_s12     [         2],
+    output gob_shown_t                            post_s12           [         2],
+    output logic                [            1:0] hold_mask,
+    output logic                                  trig,
+    output logic                                  trig_jump,
+    output logic                                  pull_req,
+    output logic                                  pull_side,
+    output logic                [   OFFSET_W-1:0] pull_from,
+    output logic                                  pull_wait,
+    output logic                                  pull_second_req,
+    output logic                [   OFFSET_W-1:0] pull_second_from,
+    output logic                [            1:0] pull_published
+);
+
+  localparam int unsigned SIDES = 2;
+
+  gob_pulled_t      [PULL_LEVELS-1:0] release_level_s12;
+  gob_cache_entry_t                   release_entry       [TOPN_CACHE];
+  logic             [     RING_W-1:0] release_rank        [TOPN_CACHE];
+  logic             [     USED_W-1:0] release_count;
+  gob_tail_pos_t                      release_tail_pos;
+  gob_cache_entry_t                   fill_entry          [TOPN_CACHE];
+  logic             [     RING_W-1:0] fill_rank           [TOPN_CACHE];
+  logic             [     USED_W-1:0] fill_count;
+  gob_tail_pos_t                      fill_tail_pos;
+  logic                               held_s12;
+  logic             [   LOCATE_W-1:0] merge_locate_s12;
+  logic             [      SEQ_W-1:0] merge_seq_s12;
+  logic             [       TS_W-1:0] merge_timestamp_s12;
+  logic             [   BUCKET_W-1:0] pre_win_s12;
+  logic             [    TOTAL_W-1:0] pre_far_s12;
+  logic                               pre_best_valid_s12;
+  logic             [   OFFSET_W-1:0] pre_best_s12;
+  logic                               own_last_s12;
+  logic                               owed_last;
+  logic                               owed_next;
+  gob_tail_pos_t                      tail_pos_s12;
+  logic             [    TOTAL_W-1:0] window_levels_s12;
+  gob_topn_row_t                      kept_reg_s12        [     SIDES];
+  logic             [      SIDES-1:0] kept_last_s12;
+  logic             [   OFFSET_W-1:0] kept_tail_s12       [     SIDES];
+  gob_shown_t                         pre_s12;
+  gob_shown_t                         kept_s12            [     SIDES];
+  logic                               changed;
+  logic             [            1:0] change_mask;
+  logic             [            1:0] publish_pre;
+  logic             [            1:0] publish_mask;
+  logic             [     USED_W-1:0] kept_used_s12       [     SIDES];
+  logic             [            1:0] replace_mask;
+  logic                               slot_s12;
+  logic                               replace_first;
+  logic                               replace_second;
+  logic                               release_s12;
+
+  // Hold both sides before the slot for S12
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      op_s12    <= 1'b0;
+      row_s12   <= 1'b0;
+      we_s12    <= 1'b0;
+      zero_s12  <= 1'b0;
+      merge_s12 <= 1'b0;
+      release_s12 <= 1'b0;
+    end else begin
+      op_s12    <= op_s11;
+      row_s12   <= row_s11_op;
+      we_s12    <= eng_s11 && pipe.s[11].eng.side_we;
+      zero_s12  <= eng_s11 && pipe.s[11].eng.side_zero;
+      merge_s12 <= merge_s11;
+      release_s12 <= FAR_LEVELS && eng_s11 && pipe.s[11].eng.side_we && rc_merge_fill;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    release_level_s12 <= rc_merge_level;
+  end
+
+  always_ff @(posedge clk) begin
+    book_s12            <= slot_book(pipe.s[11]);
+    side_s12            <= slot_side(pipe.s[11]);
+    pre_win_s12         <= op_row_s11.win_bucket;
+    pre_far_s12         <= op_row_s11.far_levels;
+    pre_best_valid_s12  <= op_row_s11.cache.used != '0;
+    pre_best_s12        <= op_row_s11.cache.entry[0].offset;
+    tail_pos_s12        <= s11_tail_pos;
+    held_s12            <= rc_merge_held;
+    merge_locate_s12    <= rc_merge_locate;
+    merge_seq_s12       <= rc_merge_seq;
+    merge_timestamp_s12 <= rc_merge_timestamp;
+  end
+
+  // Keep both sides as the slot found them. A side written by the slot right ahead is taken from
+  // that slot's filled row at S12, because the loop started from the row before the fill.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kept_last_s12 <= '0;
+    end else begin
+      kept_last_s12 <= s11_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    kept_reg_s12 <= s11_row;
+  end
+
+  always_comb begin
+    for (int unsigned side = 0; side < SIDES; side++) begin
+      kept_row_s12[side]   = kept_last_s12[side] ? ahead_row : kept_reg_s12[side];
+      kept_s12[side]       = shown_of(kept_row_s12[side].cache, USED_W'(TOPN_LEVELS));
+      kept_total_s12[side] = kept_row_s12[side].total;
+      kept_tail_s12[side]  = (1'(side) == SIDE_ASK) ? '0 : '1;
+      for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
+        if (USED_W'(k + 1) == kept_row_s12[side].cache.used) begin
+          kept_tail_s12[side] = kept_row_s12[side].cache.entry[k].offset;
+        end
+      end
+    end
+  end
+
+  assign pre_s12 = kept_s12[side_s12];
+
+  // Apply an engine's window write or clear to the row. Levels that the new window leaves out
+  // are far, so the far count follows from the new bitmap.
+  assign window_levels_s12 = TOTAL_W'(unsigned'($countones(rc_wr_bitmap)));
+
+  always_comb begin
+    row_built_s12 = loop_row;
+    if (we_s12) begin
+      row_built_s12.win_bucket = rc_wr_win_bucket;
+      row_built_s12.far_levels = loop_row.total - window_levels_s12;
+      row_built_s12.far_above  = '0;
+    end
+    if (zero_s12) begin
+      row_built_s12 = '0;
+    end
+  end
+
+  // Take the release fill of a window write as the next levels past the tail, ranked in the new
+  // window. Only the leading levels that follow the tail inside the new window are taken.
+  always_comb begin
+    logic run;
+    run           = 1'b1;
+    release_count = '0;
+    for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
+      release_entry[k] = '0;
+      release_rank[k]  = '0;
+      if (k < PULL_LEVELS) begin
+        release_entry[k].offset = release_level_s12[k].offset;
+        release_entry[k].qty = release_level_s12[k].value.qty;
+        release_entry[k].count = release_level_s12[k].value.count;
+        release_rank[k] = rank_of_ring(release_level_s12[k].offset[RING_W-1:0],
+                                       rc_wr_win_bucket[WIN_BUCKET_W-1:0], side_s12);
+        run = run && release_level_s12[k].valid && release_level_s12[k].value.count != '0
+            && in_window(release_level_s12[k].offset, rc_wr_win_bucket) &&
+            (loop_row.cache.used == '0 ||
+             key_of(release_level_s12[k].offset, side_s12) > key_of(loop_tail, side_s12));
+        if (run) begin
+          release_count = USED_W'(k + 1);
+        end
+      end
+    end
+  end
+
+  assign release_tail_pos = pos_of(loop_tail, rc_wr_win_bucket, side_s12);
+
+  // Fill the cache behind its tail from the levels that the held rows show next, or from the
+  // release fill of a window write
+  assign fill_s12 = (op_s12 || merge_s12) && !we_s12 && !zero_s12;
+
+  always_comb begin
+    fill_entry    = held_next_entry;
+    fill_rank     = held_next_rank;
+    fill_count    = held_next_count;
+    fill_tail_pos = tail_pos_s12;
+    if (release_s12) begin
+      fill_entry    = release_entry;
+      fill_rank     = release_rank;
+      fill_count    = release_count;
+      fill_tail_pos = release_tail_pos;
+    end
+  end
+
+  gob_topn_fill u_fill (
+      .enable         (fill_s12 || release_s12),
+      .row            (row_built_s12),
+      .tail           (loop_tail),
+      .tail_pos       (fill_tail_pos),
+      .next_entry     (fill_entry),
+      .next_rank      (fill_rank),
+      .next_count     (fill_count),
+      .row_filled     (row_filled_s12),
+      .tail_filled    (tail_filled_s12),
+      .tail_pos_filled(tail_pos_filled_s12)
+  );
+
+  // Keep a held view owed until its side is published. The S11 loop passes the bit through, so
+  // a slot right behind the last writer of its side takes the bit that S12 gave that writer.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      own_last_s12 <= 1'b0;
+    end else begin
+      own_last_s12 <= row_s11_op && s11_last[slot_side(pipe.s[11])];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    owed_last <= owed_next;
+  end
+
+  assign owed_s12 = !zero_s12 && (own_last_s12 ? owed_last : loop_row.owed);
+
+  always_comb begin
+    owed_next = owed_s12;
+    if (op_s12 || merge_s12) begin
+      if (hold_mask[side_s12]) begin
+        owed_next = 1'b1;
+      end else if (publish_mask[side_s12]) begin
+        owed_next = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    row_out_s12      = row_filled_s12;
+    row_out_s12.owed = owed_next;
+  end
+
+  // Take the changed side from its written row and the other side as it was
+  always_comb begin
+    for (int unsigned side = 0; side < SIDES; side++) begin
+      post_s12[side] = ((op_s12 || merge_s12) && side_s12 == 1'(side)) ?
+          shown_of(row_filled_s12.cache, USED_W'(TOPN_LEVELS)) : kept_s12[side];
+    end
+  end
+
+  // Detect a change of the published levels
+  assign changed = (op_s12 || merge_s12) && pre_s12 != post_s12[side_s12];
+  always_comb begin
+    change_mask = '0;
+    change_mask[side_s12] = changed;
+    if (bookst.state_changed_s12) begin
+      change_mask = 2'b11;
+    end
+  end
+
+  // Carry the first slot of a REPLACE to its second and publish once
+  assign slot_s12 = pipe.s[12].valid && pipe.s[12].tracked && pipe.s[12].kind != SLOT_ENGINE;
+  assign replace_first  = slot_s12 && pipe.s[12].kind == SLOT_EVENT
+                       && pipe.s[12].evt.etype == EV_REPLACE;
+  assign replace_second = slot_s12 && pipe.s[12].kind == SLOT_REPLACE_ADD;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      replace_mask <= '0;
+    end else begin
+      replace_mask <= replace_first ? change_mask : 2'b00;
+    end
+  end
+
+  // Gather what the slot publishes, before the views that wait for a far pull are held
+  always_comb begin
+    publish_pre = '0;
+    if (slot_s12 && !replace_first) begin
+      publish_pre = change_mask | (replace_second ? replace_mask : 2'b00);
+    end
+    if (merge_s12 && (held_s12 || owed_s12)) begin
+      publish_pre[side_s12] = 1'b1;
+    end
+    if (bookst.quiet_s12) begin
+      publish_pre = '0;
+    end
+  end
+
+  // Recenter triggers, far pulls and held views
+  for (genvar side = 0; side < SIDES; side++) begin : g_kept_used
+    assign kept_used_s12[side] = kept_s12[side].used;
+  end
+
+  gob_topn_far #(
+      .TOPN_LEVELS(TOPN_LEVELS),
+      .FAR_LEVELS (FAR_LEVELS)
+  ) u_far (
+      .op              (op_s12),
+      .window_write    (we_s12),
+      .release_fill    (release_s12),
+      .merge           (merge_s12),
+      .side            (side_s12),
+      .pre_win         (pre_win_s12),
+      .pre_far         (pre_far_s12),
+      .pre_best_valid  (pre_best_valid_s12),
+      .pre_best        (pre_best_s12),
+      .pre_buckets     (pre_buckets),
+      .win_bucket      (row_built_s12.win_bucket),
+      .total           (row_built_s12.total),
+      .far_levels      (row_built_s12.far_levels),
+      .far_above       (row_built_s12.far_above),
+      .owed            (owed_s12),
+      .cache           (row_filled_s12.cache),
+      .post_buckets    (post_buckets),
+      .rank_bits       (rank_bits),
+      .tail_pos        (tail_pos_filled_s12),
+      .shown_used      (post_s12[side_s12].used),
+      .kept_used       (kept_used_s12),
+      .kept_total      (kept_total_s12),
+      .kept_tail       (kept_tail_s12),
+      .publish         (publish_pre),
+      .trig            (trig),
+      .trig_jump       (trig_jump),
+      .pull_req        (pull_req),
+      .pull_side       (pull_side),
+      .pull_from       (pull_from),
+      .pull_wait       (pull_wait),
+      .pull_second_req (pull_second_req),
+      .pull_second_from(pull_second_from),
+      .pull_late       (stat.pull_late),
+      .hold            (hold_mask)
+  );
+
+  assign publish_mask   = publish_pre & ~hold_mask;
+  assign pull_published = publish_mask;
+
+  // Fill both views
+  for (genvar side = 0; side < SIDES; side++) begin : g_view
+    gob_topn_view u_view (
+        .cache(post_s12[side]),
+        .side (1'(side)),
+        .base (merge_s12 ? row_built_s12.base : base_s12),
+        .view (view.view[side])
+    );
+  end
+
+  assign view.valid     = publish_mask != '0;
+  assign view.side_mask = publish_mask;
+  assign view.book      = book_s12;
+  assign view.locate    = merge_s12 ? merge_locate_s12 : pipe.s[12].evt.locate;
+  assign view.state     = bookst.state_s12;
+  assign view.seq       = merge_s12 ? merge_seq_s12 : pipe.s[12].evt.seq;
+  assign view.timestamp = merge_s12 ? merge_timestamp_s12 : pipe.s[12].evt.timestamp;
+
+
+endmodule
