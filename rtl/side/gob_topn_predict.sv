@@ -9,6 +9,8 @@ module gob_topn_predict
     input  logic       [       OLDER-1:0] removal,
     input  logic       [       OLDER-1:0] adding,
     input  logic       [    OFFSET_W-1:0] own_offset  [           OLDER],
+    input  logic       [       OLDER-1:0] far_ahead,
+    input  logic       [       OLDER-1:0] far_behind,
     input  logic       [       OLDER-1:0] older_refill,
     input  logic       [  LVL_RROW_W-1:0] older_rrow  [           OLDER],
     input  logic       [      USED_W-1:0] used,
@@ -17,6 +19,8 @@ module gob_topn_predict
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic       [WIN_BUCKET_W-1:0] rotation,
     input  logic       [      RING_W-1:0] tail_offset,
+    input  logic                          tail_above,
+    input  logic                          tail_below,
     input  logic       [     S7_NEXT-1:0] found,
     input  logic       [  LVL_RROW_W-1:0] rrow        [         S7_NEXT],
     input  logic       [NEXT_COUNT_W-1:0] running     [LVL_ROWS_PER_WIN],
@@ -38,6 +42,8 @@ module gob_topn_predict
   logic [NEXT_COUNT_W-1:0] own_ahead     [OLDER];
   logic [     S7_NEXT-1:0] own_next      [OLDER];
   logic [       OLDER-1:0] uncached;
+  logic [       OLDER-1:0] before_tail;
+  logic [       OLDER-1:0] counted;
   logic [     S7_NEXT-1:0] floor_level;
   logic [     S7_NEXT-1:0] before_next   [OLDER];
   logic [       OLDER-1:0] hit_own       [OLDER];
@@ -87,7 +93,10 @@ module gob_topn_predict
       older_ahead[k] = (older_rank_row[k] == '0) ? '0 : running[older_rank_row[k]-1'b1];
       own_count[k] = running[own_rank_row[k]];
       own_ahead[k] = (own_rank_row[k] == '0) ? '0 : running[own_rank_row[k]-1'b1];
-      uncached[k] = tail_valid && own_rank[k] > tail_rank;
+      uncached[k] = tail_valid && !far_ahead[k]
+                 && (tail_above || (!tail_below && own_rank[k] > tail_rank));
+      before_tail[k] = tail_valid && (far_ahead[k]
+                    || (!tail_above && (tail_below || own_rank[k] < tail_rank)));
       for (int unsigned back = 0; back < OLDER; back++) begin
         hit_back[k][back] = older_rrow[k] == back_rrow[back];
       end
@@ -103,6 +112,11 @@ module gob_topn_predict
       end
     end
   end
+
+  // Leave out the older slots whose level lies behind the window, because no window level
+  // follows it. A far level ahead of the window is cached, so it moves the chain as a cached
+  // level does.
+  assign counted = older & ~far_behind;
 
   // Follow the older slots along the levels past the tail. Cached levels pushed out by new
   // levels ahead of a full cache's tail come back first, last one out leading, then the levels
@@ -128,7 +142,7 @@ module gob_topn_predict
                                                  : |(hit_next[k] & next_level);
       next_after = ahead ? |(before_own[k] & ahead_src) : |(before_next[k] & next_level);
       advanced = 1'b0;
-      if (older[k] && removal[k] && uncached[k]) begin
+      if (counted[k] && removal[k] && uncached[k]) begin
         if (pushed[0] && !ahead && next_found && |(own_next[k] & next_level)
             && !next_level[S7_NEXT-1]) begin
           if (next_level == floor_level) begin
@@ -137,7 +151,7 @@ module gob_topn_predict
           next_level = next_level << 1;
           advanced   = 1'b1;
         end
-      end else if (older[k] && removal[k] && older_refill[k]) begin
+      end else if (counted[k] && removal[k] && older_refill[k]) begin
         if (next_hit) begin
           if (!pushed[0]) begin
             pushed = pushed >> 1;
@@ -148,7 +162,7 @@ module gob_topn_predict
             advanced   = 1'b1;
           end
         end
-      end else if (older[k] && adding[k] && tail_valid && own_rank[k] < tail_rank) begin
+      end else if (counted[k] && adding[k] && before_tail[k]) begin
         if (used == USED_W'(TOPN_CACHE)) begin
           if (next_level != floor_level) begin
             next_level = next_level >> 1;
@@ -156,10 +170,10 @@ module gob_topn_predict
             pushed = pushed << 1;
           end
         end
-      end else if (older[k] && adding[k] && (!next_found || next_after)) begin
+      end else if (counted[k] && adding[k] && (!next_found || next_after)) begin
         ahead     = 1'b1;
         ahead_src = OLDER'(1'b1) << k;
-      end else if (older[k] && adding[k]) begin
+      end else if (counted[k] && adding[k]) begin
         pending[k] = 1'b1;
       end
 

@@ -71,6 +71,12 @@ module gob_topn_refill
   logic          [    BUCKET_W-1:0] s7_win;
   logic          [     TOTAL_W-1:0] s7_total;
   logic          [    BUCKET_W-1:0] s7_known_win;
+  logic          [       OLDER-1:0] s7_far_ahead       [      2];
+  logic          [       OLDER-1:0] s7_far_behind      [      2];
+  logic                             s7_tail_above;
+  logic                             s7_tail_below;
+  logic                             written_tail_above;
+  logic                             written_tail_below;
   logic          [     TOTAL_W-1:0] s7_known_total;
   logic                             s7_may_place;
   logic                             s7_last_older;
@@ -166,12 +172,14 @@ module gob_topn_refill
                      && pipe.s[10].side == pipe.s[6].side;
 
   always_ff @(posedge clk) begin
-    s7_used     <= s6_used;
-    s7_cache    <= s6_cache;
-    s7_rotation <= s6_rotation;
-    s7_tail     <= s6_tail[RING_W-1:0];
-    s7_win      <= s6_win;
-    s7_total    <= s6_total;
+    s7_used       <= s6_used;
+    s7_cache      <= s6_cache;
+    s7_rotation   <= s6_rotation;
+    s7_tail       <= s6_tail[RING_W-1:0];
+    s7_tail_above <= s6_tail_pos.above;
+    s7_tail_below <= s6_tail_pos.below;
+    s7_win        <= s6_win;
+    s7_total      <= s6_total;
   end
 
   always_ff @(posedge clk) begin
@@ -212,12 +220,28 @@ module gob_topn_refill
   // Search the row written in the last cycle from its own tail, and from the window's start past
   // an empty cache or a tail above the window
   always_ff @(posedge clk) begin
-    written_tail_rank <= s11_tail_pos.below ? '1 : s11_tail_pos.rank;
-    written_tail_open <= s11_tail_pos.above || s11_used_next == '0;
+    written_tail_rank  <= s11_tail_pos.below ? '1 : s11_tail_pos.rank;
+    written_tail_above <= s11_tail_pos.above;
+    written_tail_below <= s11_tail_pos.below;
+    written_tail_open  <= s11_tail_pos.above || s11_used_next == '0;
   end
 
   assign s7_from_rank  = written_tail_rank;
   assign s7_from_valid = !written_tail_open;
+
+  // Place the older levels outside the window of each source ahead of it or behind it
+  always_comb begin
+    for (int unsigned source = 0; source < 2; source++) begin
+      for (int unsigned k = 0; k < OLDER; k++) begin
+        logic [BUCKET_W-1:0] source_win;
+        source_win = (source == 0) ? s7_win : loop_row.win_bucket;
+        s7_far_ahead[source][k] = FAR_LEVELS && !in_window(s7_own_offset[k], source_win) &&
+            better_than_window(s7_own_offset[k], source_win, pipe.s[7].side);
+        s7_far_behind[source][k] = FAR_LEVELS && !in_window(s7_own_offset[k], source_win) &&
+            !better_than_window(s7_own_offset[k], source_win, pipe.s[7].side);
+      end
+    end
+  end
 
   // Predict for the older row and for the row written in the last cycle, and pick late
   for (genvar source = 0; source < 2; source++) begin : g_predict
@@ -227,12 +251,16 @@ module gob_topn_refill
         .removal     (s7_removal),
         .adding      (s7_adding),
         .own_offset  (s7_own_offset),
+        .far_ahead   (s7_far_ahead[source]),
+        .far_behind  (s7_far_behind[source]),
         .older_refill(s7_older_refill),
         .older_rrow  (s7_older_rrow),
         .used        ((source == 0) ? s7_used : loop_row.cache.used),
         .cache       ((source == 0) ? s7_cache : loop_row.cache),
         .rotation    (s7_rotation),
         .tail_offset ((source == 0) ? s7_tail : loop_tail[RING_W-1:0]),
+        .tail_above  ((source == 0) ? s7_tail_above : written_tail_above),
+        .tail_below  ((source == 0) ? s7_tail_below : written_tail_below),
         .found       (s7_found[source]),
         .rrow        (s7_rrow[source]),
         .running     (s7_running[source]),

@@ -2024,6 +2024,40 @@ module tb_side;
     push_add(book_id, SIDE_BID, center - 5 * int'(WIN_TICKS / 16), 50);
     scenario("window level behind far levels above the window");
 
+    // Sparse window bids behind six cached far levels above the window, then removals of those
+    // far levels back to back: every level that follows them lies in the window, so no view may
+    // wait
+    clear_book(book_id);
+    for (int k = 0; k < 12; k++) begin
+      push_add(book_id, SIDE_BID, center - k * int'(LVL_PER_ROW + 1), 20 + k);
+    end
+    scenario("sparse window bids");
+    // Put the far levels at ring positions past the cache tail, where a rank taken from the
+    // offset alone would call them uncached
+    spot = placed(SIDE_BID, center) * int'(BUCKET_TICKS) + 3 * int'(WIN_TICKS);
+    for (int k = 0; k < 6; k++) begin
+      push_add(book_id, SIDE_BID, spot + 3 * k, 40 + k);
+    end
+    scenario("far levels above the window");
+    hold_free_book = book_id;
+    for (int k = 0; k < 6; k++) begin
+      push_remove(book_id, SIDE_BID, spot + 3 * k);
+    end
+    for (int k = 0; k < 4; k++) begin
+      push_remove(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 0));
+    end
+    scenario("far levels above the window removed back to back");
+    for (int k = 0; k < 8; k++) begin
+      push_add(book_id, SIDE_BID, spot + 3 * k, 40 + k);
+    end
+    scenario("far levels above the window again");
+    for (int k = 0; k < 8; k++) begin
+      push_remove(book_id, SIDE_BID, spot + 3 * k);
+      push_remove(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 8 - k));
+    end
+    scenario("far levels above the window and window levels removed in turn");
+    hold_free_book = -1;
+
     // A sparse side whose fifth level lives far away: pulls fill the cache
     clear_book(book_id);
     for (int k = 0; k < 8; k++) begin
