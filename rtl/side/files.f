@@ -6,6 +6,7 @@ gob_topn_update.sv
 gob_topn_predict.sv
 gob_topn_held.sv
 gob_topn_fill.sv
+gob_topn_carry.sv
 gob_topn_view.sv
 gob_topn_far.sv
 gob_topn_refill.sv

@@ -26,6 +26,9 @@ module gob_topn_publish
     input  gob_topn_row_t                         loop_row,
     input  logic                [   OFFSET_W-1:0] loop_tail,
     input  gob_topn_row_t                         ahead_row,
+    input  logic                [      CNT_W-1:0] level_old_count,
+    input  gob_level_t                            level_new,
+    input  logic                                  level_refused,
     input  logic                [    PRICE_W-1:0] base_s12,
     input  gob_pulled_t         [PULL_LEVELS-1:0] rc_merge_level,
     input  logic                                  rc_merge_fill,
@@ -109,6 +112,15 @@ module gob_topn_publish
   logic                               replace_first;
   logic                               replace_second;
   logic                               release_s12;
+  logic             [      CNT_W-1:0] own_old_count_s12;
+  gob_level_t                         own_new_s12;
+  logic                               own_refused_s12;
+  logic                               carry_s12;
+  gob_cache_t                         carried_cache;
+  logic             [   OFFSET_W-1:0] carried_tail;
+  gob_topn_row_t                      row_base_s12;
+  logic             [   OFFSET_W-1:0] tail_base_s12;
+  gob_tail_pos_t                      tail_pos_base_s12;
 
   // Hold both sides before the slot for S12
   always_ff @(posedge clk) begin
@@ -131,6 +143,9 @@ module gob_topn_publish
 
   always_ff @(posedge clk) begin
     release_level_s12 <= rc_merge_level;
+    own_old_count_s12 <= level_old_count;
+    own_new_s12       <= level_new;
+    own_refused_s12   <= level_refused;
   end
 
   always_ff @(posedge clk) begin
@@ -221,6 +236,34 @@ module gob_topn_publish
 
   assign release_tail_pos = pos_of(loop_tail, rc_wr_win_bucket, side_s12);
 
+  // Start a level operation right behind a writer of its side from that writer's filled cache
+  // with the operation applied, because the loop started from the row before that fill. Both
+  // caches hold the best levels of the side in order, so the longer one holds the other.
+  assign carry_s12 = op_s12 && kept_last_s12[side_s12] && carried_cache.used > loop_row.cache.used;
+
+  gob_topn_carry u_carry (
+      .ahead      (ahead_row.cache),
+      .ahead_total(ahead_row.total),
+      .side       (side_s12),
+      .offset     (pipe.s[12].offset),
+      .old_count  (own_old_count_s12),
+      .new_level  (own_new_s12),
+      .refused    (own_refused_s12),
+      .cache      (carried_cache),
+      .tail       (carried_tail)
+  );
+
+  always_comb begin
+    row_base_s12      = row_built_s12;
+    tail_base_s12     = loop_tail;
+    tail_pos_base_s12 = tail_pos_s12;
+    if (carry_s12) begin
+      row_base_s12.cache = carried_cache;
+      tail_base_s12      = carried_tail;
+      tail_pos_base_s12  = pos_of(carried_tail, loop_row.win_bucket, side_s12);
+    end
+  end
+
   // Fill the cache behind its tail from the levels that the held rows show next, or from the
   // release fill of a window write
   assign fill_s12 = (op_s12 || merge_s12) && !we_s12 && !zero_s12;
@@ -229,7 +272,7 @@ module gob_topn_publish
     fill_entry    = held_next_entry;
     fill_rank     = held_next_rank;
     fill_count    = held_next_count;
-    fill_tail_pos = tail_pos_s12;
+    fill_tail_pos = tail_pos_base_s12;
     if (release_s12) begin
       fill_entry    = release_entry;
       fill_rank     = release_rank;
@@ -240,8 +283,8 @@ module gob_topn_publish
 
   gob_topn_fill u_fill (
       .enable         (fill_s12 || release_s12),
-      .row            (row_built_s12),
-      .tail           (loop_tail),
+      .row            (row_base_s12),
+      .tail           (tail_base_s12),
       .tail_pos       (fill_tail_pos),
       .next_entry     (fill_entry),
       .next_rank      (fill_rank),

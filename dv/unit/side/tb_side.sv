@@ -1571,6 +1571,38 @@ module tb_side;
       burst_drain_scenarios(14);
     end
 
+    // Sparse levels of two orders each, drained one order at a time back to back, so that only
+    // every second removal empties its level
+    if (NUM_BOOKS > 15) begin
+      for (
+          int spacing = 1; spacing <= int'(LVL_PER_ROW) + 1; spacing += int'(LVL_PER_ROW) / 2
+      ) begin
+        hold_free_book = -1;
+        drain_book(15);
+        for (
+            int k = 0; k * spacing < (FAR_LEVELS ? 3 * int'(BUCKET_TICKS) : int'(WIN_TICKS)); k++
+        ) begin
+          int top;
+          top = FAR_LEVELS ? 3 * int'(BUCKET_TICKS) - 1 : int'(WIN_TICKS) - 1;
+          push_add(15, SIDE_BID, top - k * spacing, 10);
+          push_add(15, SIDE_BID, top - k * spacing, 5);
+          if (k % 3 == 0) begin
+            push_add(15, SIDE_BID, top - k * spacing, 4);
+          end
+        end
+        scenario($sformatf("fill bids of several orders every %0d ticks", spacing));
+        hold_free_book = 15;
+        while (planned_levels(
+            15, SIDE_BID
+        ) > 2) begin
+          push_remove(15, SIDE_BID, planned_level(15, SIDE_BID, 0));
+        end
+        scenario($sformatf(
+                 "bids of several orders every %0d ticks drained an order at a time", spacing));
+        hold_free_book = -1;
+      end
+    end
+
     // Directed mixes behind the tail of a full cache
     if (WIN_TICKS >= 256 && NUM_BOOKS > 15) begin
       behind_tail_scenarios(15);
@@ -1585,6 +1617,11 @@ module tb_side;
       mix_scenarios(15, LVL_PER_ROW + 1, 600);
       mix_scenarios(15, LVL_PER_ROW + 1, 800, 1'b1);
       mix_scenarios(15, 2, 800, 1'b1);
+      for (int round = 0; round < 6; round++) begin
+        mix_scenarios(15, LVL_PER_ROW + 1, 1500, 1'b1);
+        mix_scenarios(15, LVL_PER_ROW / 2 + 1, 1500, 1'b1);
+        mix_scenarios(15, 5, 1500, 1'b1);
+      end
     end
   endtask
 
@@ -1665,7 +1702,7 @@ module tb_side;
         choice = $urandom_range(12);
         if (focus) begin
           int focused[$];
-          focused = '{0, 0, 0, 2, 3, 5, 6, 6, 7, 10};
+          focused = '{0, 0, 0, 0, 2, 3, 3, 5, 6, 6, 7, 8, 8, 8, 10, 11};
           choice  = focused[$urandom_range(focused.size()-1)];
         end
         case (choice)

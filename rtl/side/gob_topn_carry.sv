@@ -1,0 +1,93 @@
+// Filled cache of the slot ahead with the slot's own operation
+
+module gob_topn_carry
+  import gob_pkg::*;
+  import gob_side_pkg::*;
+(
+    input  gob_cache_t                ahead,
+    input  logic       [ TOTAL_W-1:0] ahead_total,
+    input  logic                      side,
+    input  logic       [OFFSET_W-1:0] offset,
+    input  logic       [   CNT_W-1:0] old_count,
+    input  gob_level_t                new_level,
+    input  logic                      refused,
+    output gob_cache_t                cache,
+    output logic       [OFFSET_W-1:0] tail
+);
+
+  localparam int unsigned CACHE = TOPN_CACHE;
+
+  logic             [CACHE-1:0] live;
+  logic             [CACHE-1:0] hit;
+  logic             [CACHE-1:0] leading;
+  logic             [CACHE-1:0] from_hit;
+  logic                         found;
+  logic                         remove;
+  logic                         insert;
+  gob_cache_entry_t             own;
+
+  // Compare the slot's level with every cached level. The cache is in price order, so the
+  // levels ahead of the slot's level form a prefix.
+  always_comb begin
+    for (int unsigned k = 0; k < CACHE; k++) begin
+      live[k]   = USED_W'(k) < ahead.used;
+      hit[k]    = live[k] && ahead.entry[k].offset == offset;
+      leading[k] = live[k] && key_of(ahead.entry[k].offset, side) < key_of(offset, side);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < CACHE; k++) begin
+      from_hit[k] = 1'b0;
+      for (int unsigned m = 0; m <= k; m++) begin
+        from_hit[k] = from_hit[k] || hit[m];
+      end
+    end
+  end
+
+  // Remove an emptied level, and put a new one in ahead of the tail, or behind it when the cache
+  // held every level of the side
+  assign found = hit != '0;
+  assign remove = found && new_level.count == '0;
+  assign insert = !found && !refused && old_count == '0 && new_level.count != '0
+               && (leading != live || (ahead.used < USED_W'(CACHE)
+                                      && TOTAL_W'(ahead.used) == ahead_total));
+  assign own = '{offset: offset, qty: new_level.qty, count: new_level.count};
+
+  always_comb begin
+    cache = ahead;
+    if (remove) begin
+      cache.used = ahead.used - 1'b1;
+      for (int unsigned k = 0; k < CACHE; k++) begin
+        if (from_hit[k]) begin
+          cache.entry[k] = (k + 1 < CACHE) ? ahead.entry[k+1] : '0;
+        end
+      end
+    end else if (insert) begin
+      cache.used = (ahead.used < USED_W'(CACHE)) ? ahead.used + 1'b1 : ahead.used;
+      for (int unsigned k = 0; k < CACHE; k++) begin
+        if (!leading[k]) begin
+          cache.entry[k] = (k == 0 || leading[k-1]) ? own : ahead.entry[k-1];
+        end
+      end
+    end else begin
+      for (int unsigned k = 0; k < CACHE; k++) begin
+        if (hit[k]) begin
+          cache.entry[k].qty   = new_level.qty;
+          cache.entry[k].count = new_level.count;
+        end
+      end
+    end
+  end
+
+  // Keep the tail beside the cache
+  always_comb begin
+    tail = '0;
+    for (int unsigned k = 0; k < CACHE; k++) begin
+      if (USED_W'(k + 1) == cache.used) begin
+        tail = cache.entry[k].offset;
+      end
+    end
+  end
+
+endmodule
