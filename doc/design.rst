@@ -877,6 +877,30 @@ asks, its complement for bids), so far levels and window levels sort
 together. The bid side finds its highest set bit and the ask side its
 lowest.
 
+``gob_side`` holds the bitmaps (``gob_bitmap``) and the caches
+(``gob_topn``), and ``gob_topn`` is built from the modules below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Work
+   * - ``gob_topn``
+     - Top-N RAMs, the record of written rows, the forwarding selects and
+       the held refill rows
+   * - ``gob_topn_refill``
+     - Refill search setup at S6, prediction at S7 (``gob_topn_predict``),
+       request at S8 and patch at S10
+   * - ``gob_topn_loop``
+     - Preparation at S10 and the S11 loop (``gob_topn_update``)
+   * - ``gob_topn_held``
+     - Held refill rows and the next levels they show, beside the S11 loop
+   * - ``gob_topn_publish``
+     - S12 fill (``gob_topn_fill``) from the carried cache of the slot ahead
+       (``gob_topn_carry``), release fill, change detection, far decisions
+       (``gob_topn_far``) and views (``gob_topn_view``)
+
 Windows
 ~~~~~~~
 
@@ -952,10 +976,24 @@ eight levels and one of the following holds:
   than the cache holds.
 * The cache is empty or ends above the window, and the side has more far
   levels above the window than the cache holds.
-* The view would show fewer than ``TOPN_LEVELS`` levels while the side has
-  more. This happens when the levels behind the tail are window levels in
-  more than one level-store row, for example after a recenter has moved far
-  levels behind a short cache into the window.
+
+Both cases name a far level as the first level missing from the cache. A
+cache that is short of window levels asks for no pull, and its view is
+published as it is, so a window level never makes a view wait. The refill
+must therefore keep every view full of window levels (see `Refill`_).
+
+A recentering fills the caches of its book before it releases it. Its
+``side_we`` slot carries ``merge_fill`` at S11, and ``merge_level`` then
+lists the levels of the new window past the cache tail, best first, with
+``merge_from`` set to the tail, or to the better end of the range for an
+empty cache. The list is shorter than ``PULL_LEVELS`` only when no further
+window level exists. At S12 the slot appends the listed levels that follow
+the tail inside the new window, as many as the cache has room for, and
+judges the pull on the filled row as a level operation does. Because the
+S12 bitmap is the one from before the window write, a fill that leaves the
+cache short is taken to have reached the last window level, so a pull is
+posted when far levels remain beyond it. The side checker asserts that the
+list follows the cache tail (``a_release_from``).
 
 ``pull_from`` is the cache tail, or the end of the range on the better side
 (16,383 for bids, 0 for asks) when the cache is empty. The pull engine
@@ -1034,10 +1072,12 @@ other slot, so a later slot of the book side sees their writes.
        16-bit word above it, and the cache's best and tail offsets with
        their valid bits
    * - ``side_we``
-     - S12
+     - S11, S12
      - Writes the window bucket and bitmap of ``cmd.side`` from ``wr_*``.
        The far count becomes the side's level count less the levels of the
-       new bitmap. The cache is left as it is
+       new bitmap. With ``merge_fill`` high at S11 the cache is filled from
+       ``merge_level`` and a far pull may be raised, and otherwise the cache
+       is left as it is
    * - ``side_zero``
      - S11, S12
      - Empties both sides' bitmap and top-N rows of ``cmd.book``. The S11
@@ -1071,40 +1111,84 @@ search runs at S6 and S7 from registered state, and the request is a
 register at S8. The row is chosen by levels. It holds the (n+1)-th occupied
 level past the cache tail that the search sees, where n counts the older
 slots of the same book side in flight that remove a cached level and read
-the row of the level they need. A new level of an older slot behind the tail
-and ahead of that level takes its place, and one that lies further back
-takes the place of the level that follows it once the chain has reached the
-level ahead of it. An insert ahead of the tail of a full cache moves it back
-by one, to the last level appended by an older removal or, when there is
-none, to the cached tail that the insert pushes out. Up to four cached
-levels can be pushed out in this way, and their rows are taken from the last
-four cache entries of the row that the search starts from, so removals right
-behind a burst of new levels read the rows of the levels pushed out, last
-one first. An older slot that removes the uncached level in the row of the
-next one moves the chain past it, and a later insert does not move it back
-there. Other slots do not move the chain. With far levels, a slot that
-creates a window level and finds nothing else to read takes its own row,
-chosen at S8 so that the prediction's path is left as it was. Back-to-back removals at
-the top therefore read successive rows. The row is patched at S10 with the
-window level writes of the three slots ahead of it, and far writes never
-patch it. A slot removes at most one cached level, and the three levels kept
-beyond the five published absorb the one-cycle delay of the refill. The side
-stage keeps its own record of the last eight rows written and picks the
-older ones a stage early. The S11 loop starts from its own register, loaded
-with the last result when the slot ahead wrote the same side, and the places
-it needs (the cache tail, the slot's own level and the refill lanes) are
-computed at S10. Beside the row the loop keeps the cache tail and a mask of
-the entries in use, so it decodes no count. The bitmap before the operation,
-ranked at S10, gives the refill lanes, the gap check and the window levels
-past the tail, and only the slot's own bit is patched in at S11. The entries
-that an insert, a removal and an update would leave, and the compares of the
-level counts with each cache size the operation can leave, are all prepared
-before the operation is known and picked by it.
+the row of the level they need. The table below gives what each kind of
+older slot does to this chain. Back-to-back removals at the top therefore
+read successive rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 58
+
+   * - Older slot of the side
+     - Chain
+   * - Removal of a cached level (a window level or a far level above the
+       window), the tail included
+     - Moves one level on when its own refill row holds the next level
+   * - Removal of the uncached level that the chain points at
+     - Moves past it, and a later insert does not move it back there
+   * - Removal of a level further back, or of a far level below the window
+     - Stays
+   * - New level ahead of the tail of a full cache, in the window or above it
+     - Moves back by one, to the last level appended by an older removal or
+       to the cached tail that the insert pushes out. The rows of up to four
+       pushed-out levels come from the last four cache entries of the row
+       that the search starts from, last one first
+   * - New level past the tail and ahead of the next level
+     - Takes that level's place
+   * - New level further back
+     - Takes the place of the level after it once the chain has reached the
+       level ahead of it
+   * - Update, partial CANCEL or partial EXECUTE
+     - Stays, because the order count does not change
+   * - REPLACE
+     - Its first slot is a removal and its second a new level, each as above
+   * - Engine slot, slot of another book side
+     - Not counted. An engine slot other than a pull merge drops the held
+       rows of its book
+
+The prediction places an older level outside the window by its window, not
+by its ring position, which says nothing for a far level. With far levels, a
+slot that creates a window level and finds nothing else to read takes its
+own row, chosen at S8 so that the prediction's path is left as it was.
+
+The row is patched at S10 with the window level writes of the three slots
+ahead of it, and far writes never patch it. A slot removes at most one
+cached level, and the three levels kept beyond the five published absorb the
+one-cycle delay of the refill. The side stage keeps its own record of the
+last eight rows written and picks the older ones a stage early. The S11 loop
+starts from its own register, loaded with the last result when the slot
+ahead wrote the same side, and the places it needs (the cache tail, the
+slot's own level and the refill lanes) are computed at S10. Beside the row
+the loop keeps the cache tail and a mask of the entries in use, so it
+decodes no count. The bitmap before the operation, ranked at S10, gives the
+refill lanes, the gap check and the window levels past the tail, and only
+the slot's own bit is patched in at S11. The entries that an insert, a
+removal and an update would leave, and the compares of the level counts with
+each cache size the operation can leave, are all prepared before the
+operation is known and picked by it.
 
 The S6 search cannot see the row that the slot right ahead of it writes in
 the same cycle, so a slot right behind the writer of its side searches that
 row again at S7. The prediction places the rows of the older slots in the
 running level counts of the search and follows the next level one-hot.
+
+The latency rule holds by construction. A slot asks for a far pull, and
+holds a view, only when a far level is the first level missing from its
+cache, so no view waits for a window level, also right after a recentering,
+whose release fill leaves the cache holding the window levels past its tail.
+That every view is also full of window levels is not proved for every mix of
+older slots. It rests on the chain above, on the held rows and on the carry
+of the filled cache from slot to slot described below, and it is checked in
+simulation in every build and at every size. The side checker
+asserts that every published view shows ``min(TOPN_LEVELS, levels of the
+side)`` levels (``a_view_full``), that a slot that leaves its view short
+raises ``pull_req`` (``a_short_pulls``), that a view that starts to wait has
+a far level as its first missing level (``a_held_far``), that no view waits
+in the no-far build (``a_never_held``), and that the filled cache holds the
+next levels of the side in order (``a_fill_best``). In the no-far build
+every level operation must also leave the filled cache full enough to
+publish (``a_refill_full``). A slot that misses a window level therefore
+publishes a short view at its fixed latency and fails these checks.
 
 Held refill rows
 ^^^^^^^^^^^^^^^^
@@ -1140,33 +1224,39 @@ back, publishes and passes to the pull logic, and the slots two or more
 behind take it from the record of written rows.
 
 The slot right behind starts its loop from the row before the fill, because
-the fill ends too late in the cycle for the loop. Its own fill finds the same
-levels again, because it holds the same rows except the oldest, and its own.
-In a long run of
-slots on one side the loop result alone can therefore run short while the
-published views stay full, as long as the missing levels lie in the held
-rows. The S6 search of the slot six behind also takes the S12 row before the
+the fill ends too late in the cycle for the loop. The filled row of the slot
+ahead is registered by S12, so at S12 the slot applies its own level
+operation to that filled cache as well (``gob_topn_carry``) and fills from
+whichever of the two caches is longer. Both hold the best levels of the side
+in order, so the longer one holds the other, and a level that a fill has
+appended stays in the caches of the slots behind it whether or not its row is
+still held. In a long run of slots on one side the loop result alone can
+therefore run short while the filled caches stay full. The view that such a
+slot compares its own against, and the view of the other side that it
+publishes without changing it, are also taken from the filled row of the
+slot ahead. The S6 search of the slot six behind takes the S12 row before the
 fill, as the S7 search of the row just written does, so that the fill stays
 off the search path. Its prediction can then start from a shorter cache than
 the one its loop will see.
 
-The refill row is still a prediction, and the held rows cover only what the
-slot and the four slots ahead of it read. A slot that needs levels from other
-rows, most often after a recenter has placed window levels behind a short
-cache, holds its view until pull slots have appended them, as described under
-`Recentering and far pulls`_. The side testbench runs the dense-book cases
-of five removals of the best, with and without seven earlier ADDs deep in the
-book, sparse sides with one level every 16 or 17 ticks, drained at the
-top and refilled behind the tail, and sparse sides on which new levels or
-REPLACE halves ahead of the tail push cached levels out right before
-removals of the best. None of these holds a view. The side
-checker asserts that every published view shows
-``min(TOPN_LEVELS, levels of the side)`` levels (``a_view_full``), that a
-slot that leaves its view short raises ``pull_req`` (``a_short_pulls``), and
-that the filled cache holds the next levels of the side in order
-(``a_fill_best``). In the no-far build no view is held, and every level
-operation must leave the filled cache full enough to publish
-(``a_refill_full``).
+The side testbench runs the dense-book cases of five removals of the best,
+with and without seven earlier ADDs deep in the book, sparse sides with one
+level every 16 or 17 ticks, drained at the top and refilled behind the tail,
+sparse sides on which new levels or REPLACE halves ahead of the tail push
+cached levels out right before removals of the best, and directed cases of
+two and three new levels behind a full cache's tail, a push ahead of the
+tail, the tail removed among removals and REPLACEs to behind the tail. Its
+mix scenarios run back-to-back bursts of three to seven slots drawn from
+every kind in the table above, at level spacings of 1, 3, 9, 16 and 17 ticks
+and in a weighted form that favours removals of the best and new levels near
+the tail, with the other side in between. It also removes cached far levels
+above the window ahead of sparse window levels, and its recentering model
+drives the release fill of every window write. A further scenario drains
+sides whose levels hold several orders one order at a time, so that only some
+removals empty their level, and six more rounds of weighted mixes follow
+(``side_mix_nofar`` runs them at the seed on which a view showed four levels
+before the carry of the filled cache). None of these scenarios publishes a
+short view or holds a view for a window level.
 
 Level store rows are addressed ring row first (``{ring row, book}``), so
 two rows of one book side always sit in different sub-banks and the second

@@ -59,18 +59,17 @@ Targets
 Weaknesses
 ----------
 
-- Each slot reads one refill row, chosen by levels, and fills its cache at S12 from that row and
-  from the refill rows of the four slots ahead of it that belong to its book side. Back-to-back
-  removals of the best in dense and sparse books publish five levels, also right behind bursts of
-  new levels or REPLACE halves ahead of the cache tail (``case_rc_dense_drain``,
-  ``case_refill_dense_chain``, the ``case_refill`` cases, the ``refill`` random tests and the side
-  testbench). The prediction follows up to four cached levels pushed out and one new level at a
-  time behind the tail, so a longer mix of new levels and removals in flight can still make a
-  slot read a row that leaves a gap. A slot that needs levels from a row that none of those slots
-  read, most often after a recenter has moved far levels behind a short cache into the window,
-  holds its view until pull slots have appended them. The slot right behind a writer of its side
-  starts its loop from the row before the fill, so in a long run on one side the cached levels
-  beyond the published five can stay short.
+- The refill is not proved complete. Each slot reads one refill row, chosen at S7 by a
+  prediction over the up to four older slots of its side in flight, and fills its cache at S12
+  from that row and from the refill rows of the four slots ahead of it. At S7 the prediction
+  cannot know whether an older removal of one order empties an uncached level, so one row per
+  slot cannot be shown to cover every mix. No view ever waits for a window level, because a
+  view is held only when a far level is missing, but a slot that misses a window level publishes
+  a short view at its fixed latency. The side checker flags that in simulation (``a_view_full``
+  and, in the no-far build, ``a_refill_full``), and no test has shown it: the side testbench's
+  mixes of every kind of older slot at five level spacings, its directed cases behind the tail
+  of a full sparse cache, its drains of levels of several orders, and the ``case_refill``,
+  ``refill`` and ``rc_random`` tests.
 - A CLEAR beyond the epoch budget can wait up to two pass boundaries of the sweepers, about 20,000
   cycles at full size in the random rebuild test, with its snapshot events in the park queue. A
   fifth CLEAR that finds every queue held by such a wait keeps the input stopped as long.
