@@ -8,6 +8,51 @@ counting them.
 Tests
 -----
 
+- test ``case_far_pull_add_race``: fails while the recentering engines issue no release fill,
+  because a release then leaves a cache short of window levels, and its view is published short
+  (``a_view_full``)
+- test ``case_far_pull_add_race_latency``: fails while the recentering engines issue no release
+  fill, because a release then leaves a cache short of window levels, and its view is published
+  short (``a_view_full``)
+- test ``case_far_pull_window_tail``: fails while the recentering engines issue no release fill,
+  because a release then leaves a cache short of window levels, and its view is published short
+  (``a_view_full``)
+- test ``case_far_pull_window_tail_latency``: fails while the recentering engines issue no release
+  fill, because a release then leaves a cache short of window levels, and its view is published
+  short (``a_view_full``)
+- test ``case_rc2_jump_empty_cache_pnr``: fails while the recentering engines issue no release fill,
+  because a release then leaves a cache short of window levels, and its view is published short
+  (``a_view_full``)
+- test ``rc_drain_jump_pnr_s131``: fails while the recentering engines issue no release fill,
+  because a release then leaves a cache short of window levels, and its view is published short
+  (``a_view_full``)
+- test ``rc_drain_jump_reset_pnr_s133``: fails while the recentering engines issue no release fill,
+  because a release then leaves a cache short of window levels, and its view is published short
+  (``a_view_full``)
+- test ``rc_drain_jump_s134``: fails while the recentering engines issue no release fill, because a
+  release then leaves a cache short of window levels, and its view is published short
+  (``a_view_full``)
+- test ``rc_pull_queue_jump_held``: fails while the recentering engines issue no release fill,
+  because a release then leaves a cache short of window levels, and its view is published short
+  (``a_view_full``)
+- test ``rc_pull_queue_slide_jump``: fails while the recentering engines issue no release fill,
+  because a release then leaves a cache short of window levels, and its view is published short
+  (``a_view_full``)
+- test ``rc_pull_queue_two_jumps``: fails while the recentering engines issue no release fill,
+  because a release then leaves a cache short of window levels, and its view is published short
+  (``a_view_full``)
+- test ``rc_random_latency_pnr_s77``: fails while the recentering engines issue no release fill,
+  because a release then leaves a cache short of window levels, and its view is published short
+  (``a_view_full``)
+- test ``rc_random_latency_s76``: fails while the recentering engines issue no release fill, because
+  a release then leaves a cache short of window levels, and its view is published short
+  (``a_view_full``)
+- test ``rc_random_s71``: fails while the recentering engines issue no release fill, because a
+  release then leaves a cache short of window levels, and its view is published short
+  (``a_view_full``)
+- test ``rc_random_s72``: fails while the recentering engines issue no release fill, because a
+  release then leaves a cache short of window levels, and its view is published short
+  (``a_view_full``)
 - test ``case_deep_side_far``: the window-only deep-side case, run in the far build, sends 692
   updates instead of 717, which the specification allows for a late far pull, while the case counts
   every update. A slide moves book 1's bids below offset 64 to the far store, and the case then
