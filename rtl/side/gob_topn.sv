@@ -429,6 +429,7 @@ module gob_topn
       .loop_row           (written_row[0]),
       .loop_tail          (written_tail[0]),
       .ahead_row          (written_row[1]),
+      .ahead_tail         (written_tail[1]),
       .level_old_count    (level.old_level.count),
       .level_new          (level.new_level),
       .level_refused      (level.far_full),

@@ -26,6 +26,7 @@ module gob_topn_publish
     input  gob_topn_row_t                         loop_row,
     input  logic                [   OFFSET_W-1:0] loop_tail,
     input  gob_topn_row_t                         ahead_row,
+    input  logic                [   OFFSET_W-1:0] ahead_tail,
     input  logic                [      CNT_W-1:0] level_old_count,
     input  gob_level_t                            level_new,
     input  logic                                  level_refused,
@@ -98,6 +99,10 @@ module gob_topn_publish
   gob_tail_pos_t                      tail_pos_s12;
   logic             [    TOTAL_W-1:0] window_levels_s12;
   gob_topn_row_t                      kept_reg_s12        [     SIDES];
+  gob_shown_t                         ahead_shown;
+  gob_shown_t                         kept_shown_s12      [     SIDES];
+  logic             [    TOTAL_W-1:0] kept_depth_s12      [     SIDES];
+  logic             [   OFFSET_W-1:0] kept_end_s12        [     SIDES];
   logic             [      SIDES-1:0] kept_last_s12;
   logic             [   OFFSET_W-1:0] kept_tail_s12       [     SIDES];
   gob_shown_t                         pre_s12;
@@ -172,20 +177,31 @@ module gob_topn_publish
     end
   end
 
+  // Prepare the shown levels, depth and tail of both rows a cycle ahead, so that S12 only picks
   always_ff @(posedge clk) begin
     kept_reg_s12 <= s11_row;
+    ahead_shown  <= shown_of(row_out_s12.cache, USED_W'(TOPN_LEVELS));
+    for (int unsigned side = 0; side < SIDES; side++) begin
+      kept_shown_s12[side] <= shown_of(s11_row[side].cache, USED_W'(TOPN_LEVELS));
+      kept_depth_s12[side] <= s11_row[side].total;
+      kept_end_s12[side]   <= (1'(side) == SIDE_ASK) ? '0 : '1;
+      for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
+        if (USED_W'(k + 1) == s11_row[side].cache.used) begin
+          kept_end_s12[side] <= s11_row[side].cache.entry[k].offset;
+        end
+      end
+    end
   end
 
   always_comb begin
     for (int unsigned side = 0; side < SIDES; side++) begin
       kept_row_s12[side]   = kept_last_s12[side] ? ahead_row : kept_reg_s12[side];
-      kept_s12[side]       = shown_of(kept_row_s12[side].cache, USED_W'(TOPN_LEVELS));
-      kept_total_s12[side] = kept_row_s12[side].total;
-      kept_tail_s12[side]  = (1'(side) == SIDE_ASK) ? '0 : '1;
-      for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
-        if (USED_W'(k + 1) == kept_row_s12[side].cache.used) begin
-          kept_tail_s12[side] = kept_row_s12[side].cache.entry[k].offset;
-        end
+      kept_s12[side]       = kept_last_s12[side] ? ahead_shown : kept_shown_s12[side];
+      kept_total_s12[side] = kept_last_s12[side] ? ahead_row.total : kept_depth_s12[side];
+      kept_tail_s12[side]  = kept_end_s12[side];
+      if (kept_last_s12[side]) begin
+        kept_tail_s12[side] = (ahead_row.cache.used != '0) ? ahead_tail
+                            : (1'(side) == SIDE_ASK) ? OFFSET_W'(0) : {OFFSET_W{1'b1}};
       end
     end
   end
