@@ -80,6 +80,14 @@ Targets
   were not synthesized again. After layout at the make pnr size, each unit laid out alone meets
   the clock at both corners (worst setup slack +34.2 ps, far store), on RTL from before those
   changes.
+- Side stage timing: ``gob_side`` synthesized alone at the make pnr size, with the command and
+  constraints that ``make pnr`` uses for a unit, gives -1485.8 ps on the ideal clock and -1237.0
+  ps by the layout estimate on 64f3e23, against -614.7 ps and -287.7 ps for the same unit on the
+  side stage RTL that this work started from. The worst paths are the S7 refill prediction and
+  the S6 bitmap search, from slot fields at the 705 ps port budget, and the S10 pick of the row
+  that S12 fills, which now runs through the carry of the filled cache. After the change that
+  stops pulls for window levels (dfac70c) the unit gave -1083.4 ps and -775.6 ps. These are
+  single runs, and the whole design was not synthesized again.
 - Layout: at the make pnr size the level store (``gob_level``) does not finish routing. The router
   leaves 500 violations (242 shorts), most on M6 over its 48 macro columns, where the wires that
   cross the columns meet the power straps, and the final extraction refuses the layout. The other
