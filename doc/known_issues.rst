@@ -8,6 +8,51 @@ counting them.
 Tests
 -----
 
+- test ``case_far_pull_add_race``: fails while the recentering engines issue no release fill,
+  because a release then leaves a cache short of window levels, and its view is published short
+  (``a_view_full``)
+- test ``case_far_pull_add_race_latency``: fails while the recentering engines issue no release
+  fill, because a release then leaves a cache short of window levels, and its view is published
+  short (``a_view_full``)
+- test ``case_far_pull_window_tail``: fails while the recentering engines issue no release fill,
+  because a release then leaves a cache short of window levels, and its view is published short
+  (``a_view_full``)
+- test ``case_far_pull_window_tail_latency``: fails while the recentering engines issue no release
+  fill, because a release then leaves a cache short of window levels, and its view is published
+  short (``a_view_full``)
+- test ``case_rc2_jump_empty_cache_pnr``: fails while the recentering engines issue no release fill,
+  because a release then leaves a cache short of window levels, and its view is published short
+  (``a_view_full``)
+- test ``rc_drain_jump_pnr_s131``: fails while the recentering engines issue no release fill,
+  because a release then leaves a cache short of window levels, and its view is published short
+  (``a_view_full``)
+- test ``rc_drain_jump_reset_pnr_s133``: fails while the recentering engines issue no release fill,
+  because a release then leaves a cache short of window levels, and its view is published short
+  (``a_view_full``)
+- test ``rc_drain_jump_s134``: fails while the recentering engines issue no release fill, because a
+  release then leaves a cache short of window levels, and its view is published short
+  (``a_view_full``)
+- test ``rc_pull_queue_jump_held``: fails while the recentering engines issue no release fill,
+  because a release then leaves a cache short of window levels, and its view is published short
+  (``a_view_full``)
+- test ``rc_pull_queue_slide_jump``: fails while the recentering engines issue no release fill,
+  because a release then leaves a cache short of window levels, and its view is published short
+  (``a_view_full``)
+- test ``rc_pull_queue_two_jumps``: fails while the recentering engines issue no release fill,
+  because a release then leaves a cache short of window levels, and its view is published short
+  (``a_view_full``)
+- test ``rc_random_latency_pnr_s77``: fails while the recentering engines issue no release fill,
+  because a release then leaves a cache short of window levels, and its view is published short
+  (``a_view_full``)
+- test ``rc_random_latency_s76``: fails while the recentering engines issue no release fill, because
+  a release then leaves a cache short of window levels, and its view is published short
+  (``a_view_full``)
+- test ``rc_random_s71``: fails while the recentering engines issue no release fill, because a
+  release then leaves a cache short of window levels, and its view is published short
+  (``a_view_full``)
+- test ``rc_random_s72``: fails while the recentering engines issue no release fill, because a
+  release then leaves a cache short of window levels, and its view is published short
+  (``a_view_full``)
 - test ``case_deep_side_far``: the window-only deep-side case, run in the far build, sends 692
   updates instead of 717, which the specification allows for a late far pull, while the case counts
   every update. A slide moves book 1's bids below offset 64 to the far store, and the case then
@@ -57,6 +102,14 @@ Targets
   were not synthesized again. After layout at the make pnr size, each unit laid out alone meets
   the clock at both corners (worst setup slack +34.2 ps, far store), on RTL from before those
   changes.
+- Side stage timing: ``gob_side`` synthesized alone at the make pnr size, with the command and
+  constraints that ``make pnr`` uses for a unit, gives -1485.8 ps on the ideal clock and -1237.0
+  ps by the layout estimate on 64f3e23, against -614.7 ps and -287.7 ps for the same unit on the
+  side stage RTL that this work started from. The worst paths are the S7 refill prediction and
+  the S6 bitmap search, from slot fields at the 705 ps port budget, and the S10 pick of the row
+  that S12 fills, which now runs through the carry of the filled cache. After the change that
+  stops pulls for window levels (dfac70c) the unit gave -1083.4 ps and -775.6 ps. These are
+  single runs, and the whole design was not synthesized again.
 - Layout: at the make pnr size the level store (``gob_level``) does not finish routing. The router
   leaves 500 violations (242 shorts), most on M6 over its 48 macro columns, where the wires that
   cross the columns meet the power straps, and the final extraction refuses the layout. The other
@@ -81,18 +134,17 @@ Targets
 Weaknesses
 ----------
 
-- Each slot reads one refill row, chosen by levels, and fills its cache at S12 from that row and
-  from the refill rows of the four slots ahead of it that belong to its book side. Back-to-back
-  removals of the best in dense and sparse books publish five levels, also right behind bursts of
-  new levels or REPLACE halves ahead of the cache tail (``case_rc_dense_drain``,
-  ``case_refill_dense_chain``, the ``case_refill`` cases, the ``refill`` random tests and the side
-  testbench). The prediction follows up to four cached levels pushed out and one new level at a
-  time behind the tail, so a longer mix of new levels and removals in flight can still make a
-  slot read a row that leaves a gap. A slot that needs levels from a row that none of those slots
-  read, most often after a recenter has moved far levels behind a short cache into the window,
-  holds its view until pull slots have appended them. The slot right behind a writer of its side
-  starts its loop from the row before the fill, so in a long run on one side the cached levels
-  beyond the published five can stay short.
+- The refill is not proved complete. Each slot reads one refill row, chosen at S7 by a
+  prediction over the up to four older slots of its side in flight, and fills its cache at S12
+  from that row and from the refill rows of the four slots ahead of it. At S7 the prediction
+  cannot know whether an older removal of one order empties an uncached level, so one row per
+  slot cannot be shown to cover every mix. No view ever waits for a window level, because a
+  view is held only when a far level is missing, but a slot that misses a window level publishes
+  a short view at its fixed latency. The side checker flags that in simulation (``a_view_full``
+  and, in the no-far build, ``a_refill_full``), and no test has shown it: the side testbench's
+  mixes of every kind of older slot at five level spacings, its directed cases behind the tail
+  of a full sparse cache, its drains of levels of several orders, and the ``case_refill``,
+  ``refill`` and ``rc_random`` tests.
 - A CLEAR beyond the epoch budget can wait up to two pass boundaries of the sweepers, about 20,000
   cycles at full size in the random rebuild test, with its snapshot events in the park queue. A
   fifth CLEAR that finds every queue held by such a wait keeps the input stopped as long.

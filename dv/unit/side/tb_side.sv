@@ -163,6 +163,8 @@ module tb_side;
   int unsigned                 holds;
   int unsigned                 far_slots;
   int unsigned                 state_reads;
+  int unsigned                 release_fills;
+  int                          fill_from             [        2] [NUM_BOOKS];
   int                          hold_free_book;
 
   // Clock and watchdog
@@ -731,6 +733,40 @@ module tb_side;
     return levels;
   endfunction
 
+  // Levels of a window past an offset, best first, as a recentering engine's release fill
+  // presents them
+  function automatic gob_pulled_t [PULL_LEVELS-1:0] window_levels_past(
+      input int side, input int book_id, input int from, input int win);
+    gob_pulled_t [PULL_LEVELS-1:0] levels;
+    int                            count;
+    int                            offset;
+    logic                          more;
+    levels = '0;
+    count  = 0;
+    if (side == SIDE_ASK) begin
+      more = store[side][book_id].first(offset);
+    end else begin
+      more = store[side][book_id].last(offset);
+    end
+    while (more && count < int'(PULL_LEVELS)) begin
+      if (better(
+              side, from, offset
+          ) && offset >= win * int'(BUCKET_TICKS) &&
+              offset < win * int'(BUCKET_TICKS) + int'(WIN_TICKS)) begin
+        levels[count].valid  = 1'b1;
+        levels[count].offset = OFFSET_W'(offset);
+        levels[count].value  = store[side][book_id][offset];
+        count++;
+      end
+      if (side == SIDE_ASK) begin
+        more = store[side][book_id].next(offset);
+      end else begin
+        more = store[side][book_id].prev(offset);
+      end
+    end
+    return levels;
+  endfunction
+
   // Compare the level store's result and the far decision with the model
   task automatic check_level();
     tb_slot_t   entry;
@@ -797,8 +833,11 @@ module tb_side;
       int                   best;
       logic [WIN_TICKS-1:0] bits;
       book_id = int'(entry.slot.eng.book);
-      best    = best_of(store[side][book_id], side);
-      bits    = window_bits(side, book_id, window[side][book_id]);
+      fill_from[side][book_id] = rc_bus.st_tail_valid[side] ? int'(rc_bus.st_tail[side])
+                                                            : ((side == SIDE_ASK) ? 0 :
+                                                               int'(RANGE_TICKS) - 1);
+      best = best_of(store[side][book_id], side);
+      bits = window_bits(side, book_id, window[side][book_id]);
       if (int'(rc_bus.st_win_bucket[side]) != window[side][book_id]
           || rc_bus.st_bitmap[side][WIN_TICKS-1:0] !== bits
           || rc_bus.st_best_valid[side] !== (best >= 0)
@@ -1173,6 +1212,7 @@ module tb_side;
     rc_bus.merge_level           = '0;
     rc_bus.merge_from            = '0;
     rc_bus.merge_held            = 1'b0;
+    rc_bus.merge_fill            = 1'b0;
     rc_bus.merge_locate          = '0;
     rc_bus.merge_seq             = '0;
     rc_bus.merge_timestamp       = '0;
@@ -1202,6 +1242,21 @@ module tb_side;
       stage[11].state = ST_LIVE;
       pull[side][book_id].active = 1'b0;
       merges++;
+    end
+
+    // Present the release fill of a window write at S11: the levels of the new window past the
+    // cache tail that the engine read at S6
+    if (FAR_LEVELS && entry.slot.valid && entry.slot.kind == SLOT_ENGINE && entry.slot.eng.side_we)
+        begin
+      int side;
+      int book_id;
+      side = int'(entry.slot.eng.side);
+      book_id = int'(entry.slot.eng.book);
+      rc_bus.merge_fill = 1'b1;
+      rc_bus.merge_from = OFFSET_W'(fill_from[side][book_id]);
+      rc_bus.merge_level =
+          window_levels_past(side, book_id, fill_from[side][book_id], entry.new_window);
+      release_fills++;
     end
 
     // Present an engine's window write at S12
@@ -1515,6 +1570,278 @@ module tb_side;
     if (WIN_TICKS >= 256 && NUM_BOOKS > 14) begin
       burst_drain_scenarios(14);
     end
+
+    // Sparse levels of two orders each, drained one order at a time back to back, so that only
+    // every second removal empties its level
+    if (NUM_BOOKS > 15) begin
+      for (
+          int spacing = 1; spacing <= int'(LVL_PER_ROW) + 1; spacing += int'(LVL_PER_ROW) / 2
+      ) begin
+        hold_free_book = -1;
+        drain_book(15);
+        for (
+            int k = 0; k * spacing < (FAR_LEVELS ? 3 * int'(BUCKET_TICKS) : int'(WIN_TICKS)); k++
+        ) begin
+          int top;
+          top = FAR_LEVELS ? 3 * int'(BUCKET_TICKS) - 1 : int'(WIN_TICKS) - 1;
+          push_add(15, SIDE_BID, top - k * spacing, 10);
+          push_add(15, SIDE_BID, top - k * spacing, 5);
+          if (k % 3 == 0) begin
+            push_add(15, SIDE_BID, top - k * spacing, 4);
+          end
+        end
+        scenario($sformatf("fill bids of several orders every %0d ticks", spacing));
+        hold_free_book = 15;
+        while (planned_levels(
+            15, SIDE_BID
+        ) > 2) begin
+          push_remove(15, SIDE_BID, planned_level(15, SIDE_BID, 0));
+        end
+        scenario($sformatf(
+                 "bids of several orders every %0d ticks drained an order at a time", spacing));
+        hold_free_book = -1;
+      end
+    end
+
+    // Directed mixes behind the tail of a full cache
+    if (WIN_TICKS >= 256 && NUM_BOOKS > 15) begin
+      behind_tail_scenarios(15);
+    end
+
+    // Mixes of every kind of older slot at several level spacings
+    if (NUM_BOOKS > 15) begin
+      mix_scenarios(15, 1, 400);
+      mix_scenarios(15, 3, 400);
+      mix_scenarios(15, LVL_PER_ROW / 2 + 1, 400);
+      mix_scenarios(15, LVL_PER_ROW, 600);
+      mix_scenarios(15, LVL_PER_ROW + 1, 600);
+      mix_scenarios(15, LVL_PER_ROW + 1, 800, 1'b1);
+      mix_scenarios(15, 2, 800, 1'b1);
+      for (int round = 0; round < 6; round++) begin
+        mix_scenarios(15, LVL_PER_ROW + 1, 1500, 1'b1);
+        mix_scenarios(15, LVL_PER_ROW / 2 + 1, 1500, 1'b1);
+        mix_scenarios(15, 5, 1500, 1'b1);
+      end
+    end
+  endtask
+
+  // Free tick strictly between two offsets of a side and inside its allowed span, -1 if none
+  function automatic int free_between(input int book_id, input logic side, input int one,
+                                      input int other, input int low, input int high);
+    int from;
+    int to;
+    int offset;
+    from = ((one < other) ? one : other) + 1;
+    to   = ((one < other) ? other : one) - 1;
+    if (from < low) begin
+      from = low;
+    end
+    if (to > high) begin
+      to = high;
+    end
+    if (from > to) begin
+      return -1;
+    end
+    for (int attempt = 0; attempt < 8; attempt++) begin
+      offset = $urandom_range(to, from);
+      if (!planned[side][book_id].exists(offset)) begin
+        return offset;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Back-to-back mixes of the slots that move a cache and its refill: removals of cached levels,
+  // of the cache tail and of the levels past it, new levels ahead of the tail, just past it and
+  // deep behind it, updates, partial removals, both halves of a REPLACE and slots of the other
+  // side. Every level stays inside the window, so no view may wait.
+  task automatic mix_scenarios(input int book_id, input int spacing, input int bursts,
+                               input logic focus = 1'b0);
+    int low[2];
+    int high[2];
+    int best_bid;
+    low[SIDE_BID]  = 0;
+    high[SIDE_BID] = 3 * int'(BUCKET_TICKS) - 1;
+    low[SIDE_ASK]  = int'(BUCKET_TICKS);
+    high[SIDE_ASK] = int'(WIN_TICKS) - 1;
+    hold_free_book = -1;
+    drain_book(book_id);
+    best_bid = high[SIDE_BID];
+    fill_side(book_id, SIDE_BID, best_bid, -spacing, (best_bid - low[SIDE_BID]) / spacing + 1);
+    fill_side(book_id, SIDE_ASK, low[SIDE_ASK], spacing,
+              (high[SIDE_ASK] - low[SIDE_ASK]) / spacing + 1);
+    scenario($sformatf("fill for slot mixes every %0d ticks", spacing));
+    hold_free_book = book_id;
+    for (int burst = 0; burst < bursts; burst++) begin
+      logic side;
+      side = 1'($urandom_range(1));
+
+      // Keep the side deep enough, and its best inside the inner buckets
+      while (planned_levels(
+          book_id, side
+      ) < 14) begin
+        int deep;
+        int offset;
+        deep = planned_level(book_id, side, planned_levels(book_id, side) - 1);
+        offset = free_between(book_id, side, deep, (side == SIDE_ASK) ? high[side] + 1 : -1,
+                              low[side], high[side]);
+        if (offset < 0) begin
+          offset =
+              free_between(book_id, side, low[side] - 1, high[side] + 1, low[side], high[side]);
+        end
+        if (offset < 0) begin
+          break;
+        end
+        push_add(book_id, side, offset, $urandom_range(40, 1));
+      end
+      repeat ($urandom_range(
+          7, 3
+      )) begin
+        int choice;
+        int offset;
+        choice = $urandom_range(12);
+        if (focus) begin
+          int focused[$];
+          focused = '{0, 0, 0, 0, 2, 3, 3, 5, 6, 6, 7, 8, 8, 8, 10, 11};
+          choice  = focused[$urandom_range(focused.size()-1)];
+        end
+        case (choice)
+          0: push_remove(book_id, side, planned_level(book_id, side, 0));
+          1: push_remove(book_id, side, planned_level(book_id, side, $urandom_range(6, 1)));
+          2: push_remove(book_id, side, planned_level(book_id, side, 7));
+          3: push_remove(book_id, side, planned_level(book_id, side, 8));
+          4: push_remove(book_id, side, planned_level(book_id, side, $urandom_range(12, 9)));
+          5, 6, 7: begin
+            int nth;
+            nth = (choice == 5) ? $urandom_range(7) : (choice == 6) ? 8 : $urandom_range(13, 9);
+            offset = free_between(
+                book_id,
+                side,
+                planned_level(
+                    book_id, side, nth - 1
+                ),
+                planned_level(
+                    book_id, side, nth
+                ),
+                low[side],
+                high[side]
+            );
+            if (nth == 0) begin
+              offset = free_between(
+                  book_id,
+                  side,
+                  planned_level(
+                      book_id, side, 0
+                  ),
+                  planned_level(
+                      book_id, side, 0
+                  ) + ((side == SIDE_ASK) ? -spacing : spacing),
+                  low[side],
+                  high[side]
+              );
+            end
+            if (offset >= 0) begin
+              push_add(book_id, side, offset, $urandom_range(40, 1));
+            end
+          end
+          8: push_add(book_id, side, planned_level(book_id, side, $urandom_range(9)), 3);
+          9: push_reduce(book_id, side, planned_level(book_id, side, $urandom_range(9)));
+          10: begin
+            offset =
+                free_between(book_id, side, low[side] - 1, high[side] + 1, low[side], high[side]);
+            if (offset >= 0) begin
+              push_replace(book_id, side, planned_level(book_id, side, $urandom_range(9)), offset,
+                           $urandom_range(40, 1));
+            end
+          end
+          11: push_reduce(book_id, !side, planned_level(book_id, !side, $urandom_range(9)));
+          default: push_remove(book_id, side, planned_level(book_id, side, $urandom_range(1)));
+        endcase
+      end
+      if (!focus && $urandom_range(3) == 0) begin
+        push_idle($urandom_range(6, 1));
+      end
+    end
+    scenario($sformatf("slot mixes every %0d ticks", spacing));
+    hold_free_book = -1;
+  endtask
+
+  // New level just past the nth level of a side, before the next one
+  task automatic push_after(input int book_id, input logic side, input int nth);
+    int offset;
+    offset = free_between(
+        book_id,
+        side,
+        planned_level(
+            book_id, side, nth
+        ),
+        planned_level(
+            book_id, side, nth + 1
+        ),
+        0,
+        int'(WIN_TICKS) - 1
+    );
+    if (offset >= 0) begin
+      push_add(book_id, side, offset, 7);
+    end
+  endtask
+
+  // Directed mixes on sparse bids, one level per refill row: several new levels behind a full
+  // cache's tail, pushes out of it and removals of its tail, each right ahead of removals of the
+  // best
+  task automatic behind_tail_scenarios(input int book_id);
+    string names[$];
+    names = '{
+        "two new levels behind the tail",
+        "three new levels behind the tail",
+        "push, new level behind, removals",
+        "tail removed among removals",
+        "new levels behind a tail being removed",
+        "replace to behind the tail"
+    };
+    foreach (names[index]) begin
+      hold_free_book = -1;
+      drain_book(book_id);
+      fill_side(book_id, SIDE_BID, 3 * int'(BUCKET_TICKS) - 1, -(LVL_PER_ROW + 1), 11);
+      scenario("fill sparse bids");
+      hold_free_book = book_id;
+      case (index)
+        0: begin
+          push_after(book_id, SIDE_BID, 7);
+          push_after(book_id, SIDE_BID, 8);
+        end
+        1: begin
+          push_after(book_id, SIDE_BID, 7);
+          push_after(book_id, SIDE_BID, 8);
+          push_after(book_id, SIDE_BID, 9);
+        end
+        2: begin
+          push_after(book_id, SIDE_BID, 2);
+          push_after(book_id, SIDE_BID, 8);
+        end
+        3: begin
+          push_remove(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 7));
+          push_remove(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 0));
+          push_remove(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 6));
+        end
+        4: begin
+          push_after(book_id, SIDE_BID, 7);
+          push_remove(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 7));
+          push_after(book_id, SIDE_BID, 7);
+        end
+        default: begin
+          push_replace(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 0), planned_level(
+                       book_id, SIDE_BID, 7) - 3, 9);
+          push_replace(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 0), planned_level(
+                       book_id, SIDE_BID, 8) - 3, 9);
+        end
+      endcase
+      for (int k = 0; k < 7; k++) begin
+        push_remove(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 0));
+      end
+      scenario(names[index]);
+    end
+    hold_free_book = -1;
   endtask
 
   // Sparse sides with one level per refill row. New levels or REPLACE halves ahead of the tail
@@ -1734,6 +2061,40 @@ module tb_side;
     push_add(book_id, SIDE_BID, center - 5 * int'(WIN_TICKS / 16), 50);
     scenario("window level behind far levels above the window");
 
+    // Sparse window bids behind six cached far levels above the window, then removals of those
+    // far levels back to back: every level that follows them lies in the window, so no view may
+    // wait
+    clear_book(book_id);
+    for (int k = 0; k < 12; k++) begin
+      push_add(book_id, SIDE_BID, center - k * int'(LVL_PER_ROW + 1), 20 + k);
+    end
+    scenario("sparse window bids");
+    // Put the far levels at ring positions past the cache tail, where a rank taken from the
+    // offset alone would call them uncached
+    spot = placed(SIDE_BID, center) * int'(BUCKET_TICKS) + 3 * int'(WIN_TICKS);
+    for (int k = 0; k < 6; k++) begin
+      push_add(book_id, SIDE_BID, spot + 3 * k, 40 + k);
+    end
+    scenario("far levels above the window");
+    hold_free_book = book_id;
+    for (int k = 0; k < 6; k++) begin
+      push_remove(book_id, SIDE_BID, spot + 3 * k);
+    end
+    for (int k = 0; k < 4; k++) begin
+      push_remove(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 0));
+    end
+    scenario("far levels above the window removed back to back");
+    for (int k = 0; k < 8; k++) begin
+      push_add(book_id, SIDE_BID, spot + 3 * k, 40 + k);
+    end
+    scenario("far levels above the window again");
+    for (int k = 0; k < 8; k++) begin
+      push_remove(book_id, SIDE_BID, spot + 3 * k);
+      push_remove(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 8 - k));
+    end
+    scenario("far levels above the window and window levels removed in turn");
+    hold_free_book = -1;
+
     // A sparse side whose fifth level lives far away: pulls fill the cache
     clear_book(book_id);
     for (int k = 0; k < 8; k++) begin
@@ -1853,6 +2214,7 @@ module tb_side;
     holds                 = 0;
     far_slots             = 0;
     state_reads           = 0;
+    release_fills         = 0;
     hold_free_book        = -1;
     refill_row_d1         = '0;
     refill_row_d2         = '0;
@@ -1912,8 +2274,9 @@ module tb_side;
     end
     scenario("after reset");
 
-    $display("far slots %0d, triggers %0d, recenters %0d, state reads %0d, merges %0d, held %0d",
-             far_slots, triggers, recenters, state_reads, merges, holds);
+    $display(
+        "far slots %0d, triggers %0d, recenters %0d, state reads %0d, release fills %0d, merges %0d, held %0d",
+        far_slots, triggers, recenters, state_reads, release_fills, merges, holds);
     if (errors == 0 && checked_views != 0 && (!FAR_LEVELS || (far_slots != 0 && merges != 0
         && recenters != 0 && state_reads != 0))) begin
       $display("PASS: %0d updates, %0d views checked, %0d cycles", published, checked_views,
