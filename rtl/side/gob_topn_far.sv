@@ -137,9 +137,11 @@ module gob_topn_far
   end
 
   // Hold the slot's own side when its view waits for the pull, and while an earlier held view
-  // of the side is owed, so that the pull's merge publishes it once. The pull is asked for
-  // again in case the first request found the pull queue full.
-  assign owe_own  = FAR_LEVELS && op && owed && total != '0;
+  // of the side is owed and this view is still short, so that the pull's merge publishes it
+  // once. The pull is asked for again in case the first request found the pull queue full. A
+  // full view is published at once, because its levels have arrived, for example by the
+  // release fill of a recentering.
+  assign owe_own  = FAR_LEVELS && op && owed && total != '0 && short_own;
   assign ask_own  = pull_own || owe_own;
   assign hold_own = publish[side] && ((pull_own && short_own) || owe_own);
 
