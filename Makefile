@@ -72,13 +72,13 @@ test:
 	@cat $(wildcard $(TEST_LISTS)) >$(BUILD_DIR)/tests.list
 	@bash tools/run_tests.sh $(BUILD_DIR)/tests.list doc/known_issues.rst
 
-# Coverage runs every test list unless COVER_LISTS names others, such as a subset. It fails
-# when a test fails, when lines or branches stay below 90% or when a cover point is missed.
+# Coverage runs every test list unless COVER_LISTS names others, with as many jobs as the
+# machine has cores unless JOBS is set
 COVER_LISTS ?= $(TEST_LISTS)
 
 coverage:
-	@mkdir -p $(BUILD_DIR)
-	@JOBS=$${JOBS:-2} bash dv/run_coverage.sh $(wildcard $(COVER_LISTS))
+	@$(MAKE) --no-print-directory -f dv/cover/coverage.mk -j$${JOBS:-$$(nproc)} \
+	  COVER_LISTS="$(COVER_LISTS)"
 
 # Each mutant runs on its own copy of the sources under the build folder
 mutants:

@@ -1,151 +1,209 @@
 #!/usr/bin/env python3
-# Line and branch figures of the RTL from merged Verilator coverage data
+# Coverage results of a run
 
 import fnmatch
+import glob
 import os
 import re
+import subprocess
 import sys
 from collections import defaultdict
 
+KNOWN_ISSUES = "doc/known_issues.rst"
+TEST_PLAN = "doc/verification.rst"
+EXCLUSIONS = "dv/cover/exclusions.tsv"
 
-def parse(key):
-    return dict(f.split("\x02", 1) for f in key.split("\x01") if "\x02" in f)
+
+def points(path):
+    for line in open(path):
+        match = re.match(r"C '(.*)' (\d+)$", line.rstrip("\n"))
+        if match:
+            key = match.group(1)
+            yield dict(f.split("\x02", 1) for f in key.split("\x01") if "\x02" in f), int(
+                match.group(2))
 
 
-def join(fields):
-    return "".join(f"\x01{k}\x02{v}" for k, v in fields.items())
+def write_points(path, entries):
+    with open(path, "w") as data:
+        data.write("# SystemC::Coverage-3\n")
+        for key, count in sorted(entries):
+            data.write(f"C '{key}' {count}\n")
 
 
 def figure(hit, total):
-    return f"{100.0 * hit / total:5.1f}% ({hit}/{total})" if total else "    -"
+    return f"{100.0 * hit / total:5.1f}% ({hit}/{total})" if total else "-"
 
 
-def read_exclusions(path):
+def tally(out, tests):
+    known = {}
+    for line in open(KNOWN_ISSUES):
+        match = re.match(r"- test ``([^`]+)``: *(.*)", line)
+        if match:
+            known[match.group(1)] = match.group(2)
+    passed, failed, known_failing = [], 0, 0
+    for name in tests:
+        path = os.path.join(out, "tests", name)
+        result = open(f"{path}/result").read().strip() if os.path.exists(f"{path}/result") else ""
+        if result.startswith("PASS") and not os.path.exists(f"{path}/coverage.dat"):
+            result = f"FAIL {name}: passed but wrote no coverage data"
+        if result.startswith("PASS"):
+            passed.append(f"{path}/coverage.dat")
+            if name in known:
+                print(f"note: {name} passes but is listed as a known issue")
+        elif name in known:
+            known_failing += 1
+            print(f"known failing: {name} ({known[name]})")
+        else:
+            failed += 1
+            print(result or f"FAIL {name}: no result")
+    print(f"known failing tests, not counted and not merged: {known_failing}")
+    print(f"{len(passed)} passed, {failed} failed")
+    return passed, failed
+
+
+def read_exclusions():
     rules = []
-    for number, text in enumerate(open(path), 1):
+    for number, text in enumerate(open(EXCLUSIONS), 1):
         if not text.strip() or text.startswith("#"):
             continue
         parts = text.rstrip("\n").split("\t")
         if len(parts) != 3 or not parts[2].strip():
-            sys.exit(f"{path}:{number}: expected file, text and reason separated by tabs")
-        rules.append({"files": parts[0], "text": parts[1], "reason": parts[2], "used": 0})
+            sys.exit(f"{EXCLUSIONS}:{number}: expected file, line text and reason, tab-separated")
+        rules.append({"files": parts[0], "text": parts[1].strip(), "points": 0, "lines": 0})
     return rules
 
 
 def main():
-    out, goal, exclusion_file = sys.argv[1], float(sys.argv[2]), sys.argv[3]
-    rules = read_exclusions(exclusion_file)
+    out, goal = sys.argv[1], float(sys.argv[2])
+    tests = open(os.path.join(out, "tests.txt")).read().split()
+    problems = []
 
-    # Fold every build's copy of a point into one, keyed by its source and not by its instance
-    # or the parameter set that Verilator appends to the module's name
-    points = defaultdict(int)
-    for line in open(os.path.join(out, "all.dat")):
-        match = re.match(r"C '(.*)' (\d+)$", line.rstrip("\n"))
-        if not match:
-            continue
-        fields = parse(match.group(1))
+    # Count the tests and merge the data of those that passed
+    merged, failed = tally(out, tests)
+    if failed:
+        problems.append(f"{failed} tests failed")
+    if not merged:
+        print("coverage: no test passed, so there is no data")
+        print("coverage: target not met")
+        return 1
+    all_data = os.path.join(out, "all.dat")
+    subprocess.run(["verilator_coverage", "--write", all_data, *merged], check=True)
+
+    # Fold the copies of a point from every build and instance into one, keyed by its source,
+    # because Verilator keys a point by hierarchy and by the module's parameter set
+    folded = defaultdict(int)
+    for fields, count in points(all_data):
         fields["f"] = os.path.normpath(fields["f"])
         fields.pop("h", None)
         fields["page"] = fields["page"].split("__")[0]
-        points[join(fields)] += int(match.group(2))
+        folded["".join(f"\x01{k}\x02{v}" for k, v in fields.items())] += count
 
-    # Drop the excluded points, matched by file and by the text of their first line
+    # Check that each exclusion still names a line of its files
+    rules = read_exclusions()
     sources = {}
-
-    def source_line(name, number):
-        if name not in sources:
-            sources[name] = open(name).read().split("\n") if os.path.exists(name) else []
-        lines = sources[name]
-        return lines[number - 1] if 0 < number <= len(lines) else ""
+    for rule in rules:
+        for name in glob.glob(rule["files"]):
+            sources[name] = [line.strip() for line in open(name)]
+            rule["lines"] += (rule["text"] == "*" or rule["text"] in sources[name])
 
     def excluded(fields):
         for rule in rules:
-            if not fnmatch.fnmatch(fields["f"], rule["files"]):
-                continue
-            if rule["text"] == "*" or rule["text"] in source_line(fields["f"], int(fields["l"])):
-                rule["used"] += 1
-                return True
+            if fnmatch.fnmatch(fields["f"], rule["files"]):
+                number = int(fields["l"])
+                lines = sources.get(fields["f"], [])
+                if rule["text"] == "*" or 0 < number <= len(lines) and lines[number - 1] == rule[
+                        "text"]:
+                    rule["points"] += 1
+                    return True
         return False
 
-    rtl = {}
-    for key, count in points.items():
-        fields = parse(key)
-        if not fields["f"].startswith("rtl/") or fields["t"] not in ("line", "branch"):
-            continue
-        if excluded(fields):
-            continue
-        rtl[key] = count
-    with open(os.path.join(out, "rtl.dat"), "w") as data:
-        data.write("# SystemC::Coverage-3\n")
-        for key, count in sorted(rtl.items()):
-            data.write(f"C '{key}' {count}\n")
+    # Keep the line and branch points of the RTL that no exclusion removes
+    rtl = []
+    for key, count in folded.items():
+        fields = dict(f.split("\x02", 1) for f in key.split("\x01") if "\x02" in f)
+        if fields["f"].startswith("rtl/") and fields["t"] in ("line", "branch"):
+            if not excluded(fields):
+                rtl.append((key, count, fields))
+    rtl_data = os.path.join(out, "rtl.dat")
+    write_points(rtl_data, [(key, count) for key, count, _ in rtl])
+    print("exclusions:")
+    for rule in rules:
+        print(f"  {rule['files']} {rule['text']!r}: {rule['points']} points")
+        if not rule["lines"] or not rule["points"]:
+            problems.append(f"exclusion {rule['files']} {rule['text']!r} matches nothing")
 
-    # Count a line as covered when every point on it is, as the annotation does, and each branch
-    # arm as a point
-    lines = defaultdict(lambda: defaultdict(lambda: True))
-    branches = defaultdict(lambda: [0, 0])
-    by_unit = defaultdict(list)
-    for key, count in rtl.items():
-        fields = parse(key)
-        name = fields["f"]
-        by_unit[name.split("/")[1]].append((key, count))
-        numbers = {int(fields["l"])}
-        for part in filter(None, fields.get("S", "").split(",")):
-            first, _, last = part.partition("-")
-            numbers.update(range(int(first), int(last or first) + 1))
-        for number in numbers:
-            lines[name][number] &= count > 0
-        if fields["t"] == "branch":
-            branches[name][0] += count > 0
-            branches[name][1] += 1
-
-    # Keep the merged data of each unit beside the total
-    os.makedirs(os.path.join(out, "units"), exist_ok=True)
-    for unit, entries in by_unit.items():
-        with open(os.path.join(out, "units", f"{unit}.dat"), "w") as data:
-            data.write("# SystemC::Coverage-3\n")
-            for key, count in sorted(entries):
-                data.write(f"C '{key}' {count}\n")
-
-    per_file = {}
-    for name in sorted(set(lines) | set(branches)):
-        per_file[name] = (sum(lines[name].values()), len(lines[name]), *branches[name])
+    # Sum the points of each file and unit
+    files = defaultdict(lambda: [0, 0, 0, 0])
+    for _, count, fields in rtl:
+        column = 0 if fields["t"] == "line" else 2
+        files[fields["f"]][column] += count > 0
+        files[fields["f"]][column + 1] += 1
     units = defaultdict(lambda: [0, 0, 0, 0])
-    for name, counts in per_file.items():
-        unit = name.split("/")[1]
-        units[unit] = [a + b for a, b in zip(units[unit], counts)]
-    total = [sum(counts[i] for counts in units.values()) for i in range(4)]
-
+    for name, counts in files.items():
+        units[name.split("/")[1]] = [a + b for a, b in zip(units[name.split("/")[1]], counts)]
     print(f"{'unit':12} {'lines':>22} {'branches':>22}")
     for unit, counts in sorted(units.items()):
         print(f"{unit:12} {figure(*counts[:2]):>22} {figure(*counts[2:]):>22}")
-    print(f"{'total':12} {figure(*total[:2]):>22} {figure(*total[2:]):>22}")
-    print("least covered files, by lines:")
-    for name, counts in sorted(per_file.items(),
-                               key=lambda item: item[1][0] / max(item[1][1], 1))[:8]:
-        print(f"  {name:40} lines {figure(*counts[:2])}, branches {figure(*counts[2:])}")
+    print(f"files under {goal:.0f}%:")
+    for name, counts in sorted(files.items()):
+        if any(counts[i + 1] and 100.0 * counts[i] < goal * counts[i + 1] for i in (0, 2)):
+            print(f"  {name}: lines {figure(*counts[:2])}, branches {figure(*counts[2:])}")
 
-    # Report the exclusions and flag those that no longer match anything
-    print("exclusions:")
-    for rule in rules:
-        state = f"{rule['used']} points" if rule["used"] else "matches nothing"
-        print(f"  {rule['files']} {rule['text']!r}: {state}")
+    # Take the totals from Verilator's own summary of the kept points
+    summary = subprocess.run(["verilator_coverage", rtl_data], capture_output=True, text=True,
+                             check=True).stdout
+    print(summary.rstrip())
+    totals = dict(re.findall(r"^\s*(line|branch)\s*:\s*([\d.]+)%", summary, re.M))
+    if set(totals) != {"line", "branch"}:
+        problems.append("no line or branch total in the summary")
+    for kind, value in totals.items():
+        if float(value) < goal:
+            problems.append(f"{kind}s at {value}%, under {goal:.0f}%")
+    subprocess.run(["verilator_coverage", "--annotate", os.path.join(out, "annotated"),
+                    "--annotate-min", "1", rtl_data], capture_output=True, check=True)
 
-    user = [0, 0]
-    for key, count in points.items():
-        fields = parse(key)
-        if fields["t"] == "user":
-            user[0] += count > 0
-            user[1] += 1
-    print(f"cover statements of the checkers: {user[0]} of {user[1]} hit")
+    # Report each cover point of the test plan, hit when every bin of its covergroup is
+    wanted = [int(n) for n in re.findall(r"^\s+\* - CP(\d+)\s*$", open(TEST_PLAN).read(), re.M)]
+    bins = defaultdict(lambda: defaultdict(int))
+    for fields, count in points(all_data):
+        group = fields["page"].split("/", 1)[-1]
+        match = re.match(r"cp(\d+)_", group)
+        if fields.get("t") == "covergroup" and match:
+            hierarchy = fields.get("h", "").split(".")
+            label = ".".join(hierarchy[1:]) if len(hierarchy) > 1 else fields.get("bin", "")
+            bins[int(match.group(1))][(group, label)] += count
+    missed = []
+    for number in wanted:
+        counts = bins.get(number, {})
+        empty = sorted(label for (_, label), count in counts.items() if not count)
+        groups = sorted({group for group, _ in counts})
+        if not counts:
+            print(f"CP{number:<3} MISSED  no covergroup")
+        elif empty:
+            print(f"CP{number:<3} MISSED  {', '.join(groups)}, no hit: {', '.join(empty)}")
+        else:
+            print(f"CP{number:<3} hit     {', '.join(groups)}, {len(counts)} bins")
+        if not counts or empty:
+            missed.append(f"CP{number}")
+    print(f"cover points: {len(wanted) - len(missed)} of {len(wanted)} hit")
+    if missed or not wanted:
+        problems.append(f"cover points missed: {', '.join(missed) or 'none in the test plan'}")
 
-    line_pct = 100.0 * total[0] / max(total[1], 1)
-    branch_pct = 100.0 * total[2] / max(total[3], 1)
-    met = line_pct >= goal and branch_pct >= goal
-    verdict = (f"coverage: lines {line_pct:.1f}%, branches {branch_pct:.1f}%, "
-               f"{goal:.0f}% of lines and branches {'met' if met else 'not met'}")
-    open(os.path.join(out, "verdict"), "w").write(verdict + "\n")
-    open(os.path.join(out, "met"), "w").write("1" if met else "0")
+    # Processor time of the builds and tests of this run
+    cpu = {}
+    for kind in ("builds", "tests"):
+        names = open(os.path.join(out, f"{kind}.txt")).read().split()
+        paths = [os.path.join(out, kind, name, "cpu") for name in names]
+        cpu[kind] = sum(float(value) for path in paths if os.path.exists(path)
+                        for value in open(path).read().split()[:2])
+    print(f"coverage: processor time {cpu['builds']:.0f} s in builds, {cpu['tests']:.0f} s in tests")
+
+    if problems:
+        print("coverage: target not met: " + "; ".join(problems))
+        return 1
+    print(f"coverage: target met, lines {totals['line']}%, branches {totals['branch']}%, "
+          f"{len(wanted)} cover points hit")
+    return 0
 
 
-main()
+sys.exit(main())

@@ -1,0 +1,62 @@
+# Coverage builds and runs in Verilator
+
+SHELL := /bin/bash
+
+BUILD_DIR   ?= build
+COVER_OUT   := $(BUILD_DIR)/coverage
+COVER_LISTS ?= dv/unit/units.list dv/tests/tests.list
+COVER_GOAL  ?= 90
+
+# O1 gives the least processor time over a whole run: -O0 builds faster but runs the top-level
+# tests about seven times slower, and -Os or -O2 cost more to compile than the runs win back.
+COVER_OPT ?= -O1
+
+VERILATOR_COVER := --cc --exe --main --timing --assert --coverage-line --coverage-user \
+                   -Wno-fatal -Wno-lint -Wno-style -Wno-FUNCTIMECTL -Wno-IMPURE
+
+.SECONDEXPANSION:
+.PHONY: report FORCE
+.DEFAULT_GOAL := report
+
+include $(COVER_OUT)/plan.mk
+
+$(COVER_OUT)/plan.mk: $(COVER_LISTS) dv/cover/plan.sh
+	@mkdir -p $(@D)
+	@bash dv/cover/plan.sh $(COVER_LISTS) >$@.new && mv $@.new $@
+
+# Build each configuration once. Verilator leaves its output alone when no input changed, so a
+# rerun recompiles only what changed, and the C++ compile shares the jobs of this make.
+# FUNCTIMECTL is waived because the unit testbenches call a fail task, which holds no timing
+# control, from functions. IMPURE is waived because the far unit testbench's tasks with ref
+# arguments write module variables.
+# Every build compiles the same Verilator runtime with the same options, so the first build to
+# finish keeps its runtime objects and later builds start from a copy, which make then leaves.
+$(COVER_OUT)/builds/%/Vsim: FORCE
+	@echo "coverage: build $*"
+	@mkdir -p $(@D)
+	+@TIMEFORMAT="%U %S"; start=$$SECONDS; \
+	keep_runtime() { \
+	  [ -d $(COVER_OUT)/runtime ] && return 0; \
+	  mkdir -p $(COVER_OUT)/runtime.$*; cp -p $$1/verilated*.o $(COVER_OUT)/runtime.$*/; \
+	  mv -T $(COVER_OUT)/runtime.$* $(COVER_OUT)/runtime 2>/dev/null || rm -rf $(COVER_OUT)/runtime.$*; \
+	}; \
+	{ time { \
+	  $(foreach file,$($*.cfiles),cc -O2 -c -o $(@D)/$(basename $(notdir $(file))).o $(file) && ) \
+	  verilator $(VERILATOR_COVER) -F $($*.flist) --top-module $($*.top) $($*.options) \
+	    $(foreach file,$($*.cfiles),$(@D)/$(basename $(notdir $(file))).o) \
+	    --prefix Vsim -o Vsim -Mdir $(@D) && \
+	  { cp $(COVER_OUT)/runtime/verilated*.o $(@D)/ 2>/dev/null || true; } && \
+	  $(MAKE) -s -C $(@D) -f Vsim.mk Vsim OPT_FAST=$(COVER_OPT) OPT_GLOBAL=$(COVER_OPT) && \
+	  keep_runtime $(@D); \
+	} >$(@D)/build.log 2>&1; } 2>$(@D)/cpu \
+	  && echo "coverage: built $* ($$((SECONDS - start))s)" \
+	  || { rm -f $@; echo "FAIL build $*: $$(grep -m1 -E '%Error|error:' $(@D)/build.log | cut -c1-160)"; }
+
+# Run each test on the binary of its build
+$(COVER_OUT)/tests/%/result: $(COVER_OUT)/builds/$$($$*.build)/Vsim
+	@bash dv/cover/run_test.sh $* $(abspath $<) $(COVER_OUT) $($*.args)
+
+report: $(foreach test,$(TESTS),$(COVER_OUT)/tests/$(test)/result)
+	$(file >$(COVER_OUT)/tests.txt,$(TESTS))
+	$(file >$(COVER_OUT)/builds.txt,$(BUILDS))
+	@python3 dv/cover/coverage_summary.py $(COVER_OUT) $(COVER_GOAL)
