@@ -30,7 +30,7 @@ OPTS_nofar      := -GFAR_LEVELS=0
 OPTS_tob        := -GTOPN_LEVELS=1
 OPTS_pnr        := -DGOB_SIZE_PNR
 
-.PHONY: all lint lint-format test elab coverage mutants synth pnr gate formal clean help $(addprefix lint-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
+.PHONY: all lint lint-format test elab coverage coverage-ci mutants synth pnr gate formal clean help $(addprefix lint-,$(BUILDS)) $(addprefix synth-,$(BUILDS))
 
 all: lint test elab
 
@@ -38,7 +38,8 @@ help:
 	@echo "make lint   Verilator -Wall and slang on every shipped build"
 	@echo "make test   unit and top-level tests in the simulator"
 	@echo "make elab   synthesis lint of the whole design"
-	@echo "make coverage  line, branch and cover point coverage of the RTL in Verilator"
+	@echo "make coverage  line, branch and cover point coverage of the RTL in Verilator, every test"
+	@echo "make coverage-ci  the same on the top-level tests that CI runs"
 	@echo "make mutants  the one-line RTL faults of dv/mutants/mutants.tsv against their tests (outside CI)"
 	@echo "make synth  synthesis and timing of every shipped build for ASAP7 (outside CI)"
 	@echo "make pnr    layout, sign-off timing, equivalence and gate-level run at the make pnr size (outside CI)"
@@ -79,6 +80,13 @@ COVER_LISTS ?= $(TEST_LISTS)
 coverage:
 	@$(MAKE) --no-print-directory -f dv/cover/coverage.mk -j$${JOBS:-$$(nproc)} \
 	  COVER_LISTS="$(COVER_LISTS)"
+
+# CI runs the top-level tests of the default testbench at the default, make pnr and formal
+# sizes, which between them hit every cover point, to keep within its processor time
+COVER_CI_BUILDS := tb_tb_tb tb_tb_tb_GOB_SIZE_PNR tb_tb_tb_GOB_SIZE_FORMAL
+
+coverage-ci:
+	@$(MAKE) --no-print-directory coverage COVER_BUILDS="$(COVER_CI_BUILDS)"
 
 # Each mutant runs on its own copy of the sources under the build folder
 mutants:

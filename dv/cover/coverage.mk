@@ -20,6 +20,12 @@ VERILATOR_COVER := --cc --exe --main --timing --assert --coverage-line --coverag
 
 include $(COVER_OUT)/plan.mk
 
+# Keep only the builds that COVER_BUILDS names, with % as a wildcard, and their tests
+ifneq ($(COVER_BUILDS),)
+BUILDS := $(filter $(COVER_BUILDS),$(BUILDS))
+TESTS := $(foreach test,$(TESTS),$(if $(filter $(BUILDS),$($(test).build)),$(test)))
+endif
+
 $(COVER_OUT)/plan.mk: $(COVER_LISTS) dv/cover/plan.sh
 	@mkdir -p $(@D)
 	@bash dv/cover/plan.sh $(COVER_LISTS) >$@.new && mv $@.new $@
@@ -45,18 +51,19 @@ $(COVER_OUT)/builds/%/Vsim: FORCE
 	  verilator $(VERILATOR_COVER) -F $($*.flist) --top-module $($*.top) $($*.options) \
 	    $(foreach file,$($*.cfiles),$(@D)/$(basename $(notdir $(file))).o) \
 	    --prefix Vsim -o Vsim -Mdir $(@D) && \
-	  { cp $(COVER_OUT)/runtime/verilated*.o $(@D)/ 2>/dev/null || true; } && \
+	  { cp -n $(COVER_OUT)/runtime/verilated*.o $(@D)/ 2>/dev/null || true; } && \
 	  $(MAKE) -s -C $(@D) -f Vsim.mk Vsim OPT_FAST=$(COVER_OPT) OPT_GLOBAL=$(COVER_OPT) && \
 	  keep_runtime $(@D); \
 	} >$(@D)/build.log 2>&1; } 2>$(@D)/cpu \
 	  && echo "coverage: built $* ($$((SECONDS - start))s)" \
 	  || { rm -f $@; echo "FAIL build $*: $$(grep -m1 -E '%Error|error:' $(@D)/build.log | cut -c1-160)"; }
 
-# Run each test on the binary of its build
-$(COVER_OUT)/tests/%/result: $(COVER_OUT)/builds/$$($$*.build)/Vsim
+# Run each test on the binary of its build. A test that passed is kept until its binary or the
+# plan changes, and a test that failed runs again.
+$(COVER_OUT)/tests/%/passed: $(COVER_OUT)/builds/$$($$*.build)/Vsim $(COVER_OUT)/plan.mk
 	@bash dv/cover/run_test.sh $* $(abspath $<) $(COVER_OUT) $($*.args)
 
-report: $(foreach test,$(TESTS),$(COVER_OUT)/tests/$(test)/result)
+report: $(foreach test,$(TESTS),$(COVER_OUT)/tests/$(test)/passed)
 	$(file >$(COVER_OUT)/tests.txt,$(TESTS))
 	$(file >$(COVER_OUT)/builds.txt,$(BUILDS))
 	@python3 dv/cover/coverage_summary.py $(COVER_OUT) $(COVER_GOAL)

@@ -182,7 +182,12 @@ def main():
         elif empty:
             print(f"CP{number:<3} MISSED  {', '.join(groups)}, no hit: {', '.join(empty)}")
         else:
-            print(f"CP{number:<3} hit     {', '.join(groups)}, {len(counts)} bins")
+            # Count the samples on the bins of the first coverpoint, which every sample reaches
+            first = min(label.split(".")[0] for _, label in counts)
+            samples = sum(count for (_, label), count in counts.items()
+                          if label.split(".")[0] == first)
+            print(f"CP{number:<3} hit     {', '.join(groups)}, {len(counts)} bins, "
+                  f"{samples} samples")
         if not counts or empty:
             missed.append(f"CP{number}")
     print(f"cover points: {len(wanted) - len(missed)} of {len(wanted)} hit")

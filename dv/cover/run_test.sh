@@ -29,3 +29,5 @@ elif [ $rc -eq 124 ]; then
 else
   echo "FAIL $name: exit $rc, $(grep -m1 -E '^FAIL|%Error|%Fatal' "$dir/log" | cut -c1-160)"
 fi | tee "$dir/result"
+grep -q '^PASS' "$dir/result" && touch "$dir/passed"
+exit 0
