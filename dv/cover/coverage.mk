@@ -47,9 +47,10 @@ $(COVER_OUT)/builds/%/Vsim: FORCE
 	  mv -T $(COVER_OUT)/runtime.$* $(COVER_OUT)/runtime 2>/dev/null || rm -rf $(COVER_OUT)/runtime.$*; \
 	}; \
 	{ time { \
-	  $(foreach file,$($*.cfiles),cc -O2 -c -o $(@D)/$(basename $(notdir $(file))).o $(file) && ) \
+	  $(foreach file,$($*.cfiles),{ [ $(@D)/$(basename $(notdir $(file))).o -nt $(file) ] || \
+	    cc -O2 -c -o $(@D)/$(basename $(notdir $(file))).o $(file); } && ) \
 	  verilator $(VERILATOR_COVER) -F $($*.flist) --top-module $($*.top) $($*.options) \
-	    $(foreach file,$($*.cfiles),$(@D)/$(basename $(notdir $(file))).o) \
+	    $(foreach file,$($*.cfiles),$(abspath $(@D))/$(basename $(notdir $(file))).o) \
 	    --prefix Vsim -o Vsim -Mdir $(@D) && \
 	  { cp -n $(COVER_OUT)/runtime/verilated*.o $(@D)/ 2>/dev/null || true; } && \
 	  $(MAKE) -s -C $(@D) -f Vsim.mk Vsim OPT_FAST=$(COVER_OPT) OPT_GLOBAL=$(COVER_OPT) && \

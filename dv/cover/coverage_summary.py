@@ -158,7 +158,7 @@ def main():
         problems.append("no line or branch total in the summary")
     for kind, value in totals.items():
         if float(value) < goal:
-            problems.append(f"{kind}s at {value}%, under {goal:.0f}%")
+            problems.append(f"{kind} points at {value}%, under {goal:.0f}%")
     subprocess.run(["verilator_coverage", "--annotate", os.path.join(out, "annotated"),
                     "--annotate-min", "1", rtl_data], capture_output=True, check=True)
 

@@ -16,7 +16,7 @@ fi
 export GOB_ROOT=$PWD
 start=$SECONDS
 TIMEFORMAT="%U %S"
-{ time (cd "$dir" && exec timeout "${TEST_TIMEOUT:-1200}" "$binary" \
+{ time (cd "$dir" && timeout "${TEST_TIMEOUT:-1200}" "$binary" \
   +verilator+coverage+file+coverage.dat "$@" >log 2>&1); } 2>"$dir/cpu"
 rc=$?
 
