@@ -82,11 +82,14 @@ coverage:
 	  COVER_LISTS="$(COVER_LISTS)"
 
 # CI runs the top-level tests of the default testbench at the default, make pnr and formal
-# sizes, which between them hit every cover point, to keep within its processor time
+# sizes, which between them hit every cover point, to keep within its processor time. It leaves
+# out the nine long measurement tests, which take a third of that time and add no point.
 COVER_CI_BUILDS := tb_tb_tb tb_tb_tb_GOB_SIZE_PNR tb_tb_tb_GOB_SIZE_FORMAL
+COVER_CI_SKIP   := throughput% rc_random_latency% rc_drain_jump%
 
 coverage-ci:
-	@$(MAKE) --no-print-directory coverage COVER_BUILDS="$(COVER_CI_BUILDS)"
+	@$(MAKE) --no-print-directory coverage COVER_BUILDS="$(COVER_CI_BUILDS)" \
+	  COVER_SKIP="$(COVER_CI_SKIP)"
 
 # Each mutant runs on its own copy of the sources under the build folder
 mutants:

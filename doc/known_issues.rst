@@ -17,6 +17,16 @@ Tests
   with one rescan), and the deletes keep removing the levels it finds, so its list never fills
   early. Publishing every view would need far levels to reach the cache at one per slot, where a
   pull merges in one engine slot. The same case passes in the no-far build (``case_deep_side``).
+- test ``refill_sparse16_s203``: fails in Verilator under ``make coverage`` and passes in the
+  simulator. Verilator draws another random stream from the same seed, and in it one update of
+  book 0's bid side on the direct path left 16 cycles after its event, against the fixed 14
+  (``latency 16, expected 14 on the direct path``, cycle 240,875). The latency is specified as
+  fixed, so this may be a fault of the design that the simulator's stream does not reach. The
+  cause has not been found.
+- test ``rc_two_jumps_pnr``: fails in Verilator under ``make coverage`` and passes in the
+  simulator. With Verilator's random stream the other books took 183 slots in the 204 cycles of
+  the two jumps, 0.897 per cycle against the target of 0.9. The jumps took 203 cycles, against
+  1,200.
 
 Targets
 -------

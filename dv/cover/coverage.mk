@@ -7,8 +7,9 @@ COVER_OUT   := $(BUILD_DIR)/coverage
 COVER_LISTS ?= dv/unit/units.list dv/tests/tests.list
 COVER_GOAL  ?= 90
 
-# O1 gives the least processor time over a whole run: -O0 builds faster but runs the top-level
-# tests about seven times slower, and -Os or -O2 cost more to compile than the runs win back.
+# -O1 costs the least processor time over a whole run. -O0 runs the top-level tests about seven
+# times slower, and -Os adds a third to a top-level build, which its faster tests win back in the
+# CI set only.
 COVER_OPT ?= -O1
 
 VERILATOR_COVER := --cc --exe --main --timing --assert --coverage-line --coverage-user \
@@ -20,11 +21,13 @@ VERILATOR_COVER := --cc --exe --main --timing --assert --coverage-line --coverag
 
 include $(COVER_OUT)/plan.mk
 
-# Keep only the builds that COVER_BUILDS names, with % as a wildcard, and their tests
+# Keep only the builds that COVER_BUILDS names and leave out the tests that COVER_SKIP names,
+# each with % as a wildcard
 ifneq ($(COVER_BUILDS),)
 BUILDS := $(filter $(COVER_BUILDS),$(BUILDS))
 TESTS := $(foreach test,$(TESTS),$(if $(filter $(BUILDS),$($(test).build)),$(test)))
 endif
+TESTS := $(filter-out $(COVER_SKIP),$(TESTS))
 
 $(COVER_OUT)/plan.mk: $(COVER_LISTS) dv/cover/plan.sh
 	@mkdir -p $(@D)
@@ -48,7 +51,7 @@ $(COVER_OUT)/builds/%/Vsim: FORCE
 	}; \
 	{ time { \
 	  $(foreach file,$($*.cfiles),{ [ $(@D)/$(basename $(notdir $(file))).o -nt $(file) ] || \
-	    cc -O2 -c -o $(@D)/$(basename $(notdir $(file))).o $(file); } && ) \
+	    { cc -O2 -c -o $(@D)/$(basename $(notdir $(file))).o $(file) && rm -f $@; }; } && ) \
 	  verilator $(VERILATOR_COVER) -F $($*.flist) --top-module $($*.top) $($*.options) \
 	    $(foreach file,$($*.cfiles),$(abspath $(@D))/$(basename $(notdir $(file))).o) \
 	    --prefix Vsim -o Vsim -Mdir $(@D) && \
