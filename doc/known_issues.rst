@@ -53,18 +53,15 @@ Targets
   size), not the 1,024 that the plan first named.
 - The order-table fill target is met at the default size. At the formal size (16 entries) the table
   can reject an ADD below 85% load under mixed traffic, so the formal-size tests keep the load at 50%.
-- Coverage: ``make coverage`` was run on d5644ca with the cover points of this release, with
-  ``JOBS=2`` on a loaded machine, and was stopped before it finished. 195 of its 211 tests ran in
-  38 of its 52 builds and measured 99.4% of the RTL's lines and 99.0% of its branches, with the
-  exclusions listed in the verification guide, and 29 of the 30 cover points were hit. The target
-  is not met, because the other 16 tests were not run, CP28 was not hit in the run, and the 11
-  recentering measurements (``rc_slide_``, ``rc_jump_`` and ``rc_two_jumps_`` tests) crash in
-  Verilator 5.052, which mishandles a conditional string argument of a timed task. The
-  testbench avoids the fault by assigning the string to a variable first. CP28 was first sampled
-  as an engine write and a main write of one far row within 4 cycles, which the engine's choice
-  of bank avoids, and it now pairs an engine insert with a main insert that read its row. The
-  whole run needs 25 to 40 minutes on 8 cores, which is too long for CI beside the other
-  targets, so the verification guide proposes running only the top-level list in CI.
+- Coverage: the whole ``make coverage`` has not been run on this release. Its CI part (``make
+  coverage-ci``, 193 top-level tests in 3 builds, on the RTL of 43342a5) reaches 98.3% of the
+  RTL's line points and 96.6% of its branch points and hits all 30 cover points, with three known
+  failing tests not counted. The nine long measurement tests that it leaves out passed in
+  Verilator and add no point. The 59 unit tests and the 35 top-level tests of the no-far,
+  top-of-book and proof-checker builds (49 of the 52 builds) have not been run in Verilator, so
+  the whole target is not shown to be met. Five files stay below 90% in the CI part
+  (``gob_csr``, ``gob_csr_dir``, ``gob_far_eng``, ``gob_far_sweep`` and ``gob_ingress_access``),
+  which the verification guide lists with the paths not reached.
 
 Weaknesses
 ----------

@@ -1430,23 +1430,23 @@ event needs a rule, it is sampled as follows:
    * - CP1
      - The best level of a side empties and the next slot adds to it, per side
      - ``del_refill_best_bid``, ``del_refill_best_ask``
-     - 908
+     - 26,274
    * - CP2
      - Two slots on one order at every distance from 1 to 8 slots
      - ``forward_distance``
-     - 46,469
+     - 150,054
    * - CP3
      - Two slots on one level at a distance of 1, 2 and 3 slots
      - ``forward_distance``, ``burst_one_level``
-     - 41,300
+     - 172,282
    * - CP4
      - Back-to-back removals at the top of a side, runs of 1 to 8
      - ``exec_top_six``, ``deep_side``
-     - 50,102
+     - 133,982
    * - CP5
      - A REPLACE that crosses the best, per side
      - ``repl_cross_best_bid``, ``repl_cross_best_ask``
-     - 23,619
+     - 29,305
    * - CP6
      - A REPLACE whose halves change the view and end where they began
      - ``repl_same_price``
@@ -1454,39 +1454,39 @@ event needs a rule, it is sampled as follows:
    * - CP7
      - A rejected REPLACE, per reason
      - ``repl_rejected``
-     - 6,784
+     - 4,475
    * - CP8
      - Every exception reason
      - ``exc_`` cases, TABLE_FULL in ``fill``, FAR_FULL in ``exc_far_full``
-     - 32,071
+     - 21,406
    * - CP9
      - An exception queue that is full and drops an entry
      - ``excq_overflow``
-     - 13,531
+     - 7,545
    * - CP10
      - A reject and a LEVEL_OVERFLOW queued in one cycle
      - ``exc_same_cycle``
-     - 4
+     - 3
    * - CP11
      - A level with a positive count and quantity 0 after a saturation
      - ``exc_level_overflow``
-     - 7
+     - 2
    * - CP12
      - An event that publishes both sides
      - ``exc_price_range``, ``exc_level_overflow``
-     - 2,532
+     - 2,142
    * - CP13
      - Every ``nlevels`` value from 0 to 5, per side
      - ``del_refill_best_bid``, ``exec_top_six``
-     - 404,344
+     - 664,685
    * - CP14
      - An update on the direct path and one on the conflation path
      - ``output_capacity``, ``hold_output``
-     - 354,467
+     - 623,516
    * - CP15
      - A pop of a book in the same cycle as a change of that book
      - ``pop_meets_change``
-     - 652
+     - 579
    * - CP16
      - The output held for 10,000 cycles with dirty books
      - ``hold_output``
@@ -1496,11 +1496,11 @@ event needs a rule, it is sampled as follows:
        beat revealed the gap, and a second gap found while a flagged update
        waits
      - ``gap_every_side``, ``gap_held_update``
-     - 41,233
+     - 29,351
    * - CP18
      - An untracked event, by an invalid entry
      - ``untracked_locate``
-     - 1,212
+     - 866
    * - CP19
      - A directory write between two events of its locate
      - ``dir_remap``
@@ -1508,23 +1508,23 @@ event needs a rule, it is sampled as follows:
    * - CP20
      - A stale mark by register
      - ``stale_register``
-     - 9
+     - 11
    * - CP21
      - A reset with slots in flight and with the output held
      - ``reset_mid_traffic``
-     - 22
+     - 20
    * - CP22
      - Every book dirty at once, with the dirty-book queue full
      - ``hold_all_books``
-     - 9,838
+     - 1,927
    * - CP23
      - A CLEAR that waits for a free park queue
      - ``snap_clear_burst``
-     - 13,661
+     - 13,398
    * - CP24
      - A LIVE that ends a rebuild in STALE, per stale cause
      - ``snap_stale_flag``
-     - 154
+     - 121
    * - CP25
      - A CLEAR beyond the epoch limit
      - ``snap_epoch_limit``
@@ -1541,7 +1541,7 @@ event needs a rule, it is sampled as follows:
      - An engine insert and a main far insert on one far row within a few
        cycles
      - ``rc_evict_main_insert``
-     - 0 (missed)
+     - 17
    * - CP29
      - A FAR_FULL during a rebuild
      - ``snap_far_full_building``
@@ -1554,48 +1554,108 @@ event needs a rule, it is sampled as follows:
 Coverage
 --------
 
-``make coverage`` builds each combination of file list, top module and
-defines in the two test lists once in Verilator, with line, branch and user
-coverage, and runs every test that the known-issues list does not mark as
-failing, in every size set, with its seed and plusargs. ``rinit`` becomes a
-random two-state start of the whole model (``+verilator+rand+reset+2``),
-testbench included. Every build of the top level also reads
-``dv/cover/files.f``, which binds the covergroups of the cover points into
-the design. ``JOBS`` sets the number of parallel jobs (2 unless set) and
-``COVER_LISTS`` names other list files, for a subset.
+``make coverage`` measures line, branch and cover point coverage of the RTL
+in Verilator. It builds each testbench once for every combination of file
+list, top module and defines in the two test lists, and then runs every test
+on the binary of its build, with the test's seed and plusargs choosing the
+test at run time. ``rinit`` becomes a random two-state start of the whole
+model (``+verilator+rand+reset+2``), testbench included. Every build that
+reads the top level also reads ``dv/cover/files.f``, which binds the
+covergroups of the cover points into the design.
 
-A build is kept from the previous run while no source that Verilator read
-and no C file of the build is newer than its binary. The tests of each
-build are queued behind the next build, so that tests run while later
-builds compile, and the longest tests start first, by the times of the
-previous run.
+The run is a make file, ``dv/cover/coverage.mk``, so builds, their C++
+compiles and the tests share one job limit. You can set these variables:
 
-A test that fails in Verilator, or whose build fails, fails the run and is
-listed, because Verilator must run the same testbench as the simulator. The
-data of every test is merged into ``$(BUILD_DIR)/coverage/all.dat``, the
-RTL points that no exclusion removes are written to ``rtl.dat`` and, for each
-unit, to ``units/UNIT.dat``, and the RTL is annotated in ``annotated/``. The
-run prints the line and branch coverage of each unit and in total, each
-exclusion with the number of points that it removed, and one line per cover
-point. It exits with a non-zero status unless every test passed, lines and
-branches each reach 90%, and every cover point is hit.
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 56
 
-A line counts as covered when every coverage point on it was hit, as in the
-annotation, and each arm of an if, case or conditional operator counts as
-one branch. Verilator places points only in procedural code and on those
-arms, and only in the builds that were run, so a continuous assignment
-without a condition and the code of a size set that was not run are not
-counted.
+   * - Variable
+     - Default
+     - Meaning
+   * - ``JOBS``
+     - the number of cores
+     - Jobs of the whole run, C++ compiles included
+   * - ``COVER_LISTS``
+     - both test lists
+     - The list files to run
+   * - ``COVER_BUILDS``
+     - every build
+     - Build names to keep, where ``%`` matches any text, with their tests
+   * - ``COVER_SKIP``
+     - none
+     - Test names to leave out, where ``%`` matches any text
+   * - ``COVER_OPT``
+     - ``-O1``
+     - Optimisation of the C++ compile
+   * - ``TEST_TIMEOUT``
+     - 1200
+     - Wall-clock limit of one test in seconds
+   * - ``COVER_GOAL``
+     - 90
+     - Percentage that lines and branches must each reach
+
+``dv/cover/plan.sh`` turns the lists into ``plan.mk``, one build per
+combination and one run per test, and names each build from its file list,
+top module and defines (``tb_tb_tb_GOB_SIZE_PNR``, for example). Builds with
+more tests are queued first. Verilator leaves its output alone when no
+input has changed, so a second run compiles only what changed, and it runs
+again only the tests that failed or whose binary or plan changed. The
+Verilator runtime objects of the first finished build are copied into later
+builds, because every build compiles them with the same options.
+
+A test passes when its binary exits with 0 and its log has a line that
+begins with ``PASS``. A wall-clock limit, a crash, a failed build or a
+passing test without coverage data is a failure. A failing test that has a
+line in the known-issues list (section Tests) is reported with its reason
+and not counted, as in ``make test``, and its data is not merged. The data
+of every passing test is merged by ``verilator_coverage``.
+
+The run ends with ``N passed, N failed``, the exclusions, the figures of
+every unit, each file below the goal, Verilator's own summary of the RTL
+points and one line per cover point, and then ``coverage: target met`` or
+``coverage: target not met`` with the reasons. It exits with a non-zero
+status unless every test passed, lines and branches each reach the goal,
+every exclusion removed at least one point and every cover point is hit.
+These files are left in ``$(BUILD_DIR)/coverage``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File
+     - Contents
+   * - ``tests/NAME/``
+     - The log, result, processor time and coverage data of one test
+   * - ``builds/NAME/``
+     - The Verilator output, build log and processor time of one build
+   * - ``all.dat``
+     - The merged data of every passing test
+   * - ``rtl.dat``
+     - The line and branch points of the RTL that no exclusion removes,
+       folded by source
+   * - ``annotated/``
+     - The RTL annotated by ``verilator_coverage``, with ``%00`` on points
+       that were never hit
+
+Verilator places a line point on each block of statements and a branch
+point on each arm of an if, case or conditional operator, only in
+procedural code and only in the builds that were run. The figures count
+points. Verilator keys a point by instance and by the parameter set of its
+module, so the copies of one point from every build and instance are folded
+into one, which is hit when any copy was hit. The totals are then Verilator's
+own summary of ``rtl.dat``.
 
 Exclusions
 ~~~~~~~~~~
 
-The file ``dv/cover/exclusions.tsv`` lists every exclusion, one a line,
-with a file pattern, the text of the source line on which the point starts
-(or ``*`` for the whole file) and the reason. Matching the text rather than
-a line number keeps an exclusion on its line when the code around it
-changes, and the run reports an exclusion that no longer matches any
-point.
+``dv/cover/exclusions.tsv`` lists every exclusion, one a line, with a file
+pattern, the text of the source line on which the point starts (or ``*``
+for the whole file) and the reason, separated by tabs. The text is compared
+with the whole line, without its leading and trailing blanks, so an
+exclusion stays on its line when the code around it changes. The run fails
+when the text no longer names a line of its files or when an exclusion
+removes no point.
 
 .. list-table::
    :header-rows: 1
@@ -1618,7 +1678,7 @@ point.
      - The five states of the register access are all decoded, so only an encoding that reset never leaves reaches this arm.
    * - ``rtl/recenter/gob_rc_engine.sv``
      - ``default: state <= E_IDLE;``
-     - The nine engine states are all decoded, so only an encoding that reset never leaves reaches this arm.
+     - The ten engine states are all decoded, so only an encoding that reset never leaves reaches this arm.
    * - ``rtl/recenter/gob_rc_engine.sv``
      - ``default: ;``
      - The six job states are all decoded, so only an encoding that reset never leaves reaches this arm.
@@ -1638,13 +1698,29 @@ point.
 Cover point report
 ~~~~~~~~~~~~~~~~~~
 
-``dv/cover/cover_points.py`` reads the merged data and takes the cover
-point ids from the table under `Cover points`_. A cover point is hit when
-every bin of its covergroup, crosses included, has at least one sample, and
-a cover point without a covergroup counts as missed. Verilator records each
-bin as a coverage point, but its ``get_coverage()`` returns 0 and it ignores
-``binsof``, so the covergroups use plain bins and crosses only, and the
-script counts the bins itself.
+The cover point ids are taken from the table under `Cover points`_. A cover
+point is hit when every bin of its covergroup, crosses included, has at
+least one sample, and a cover point without a covergroup counts as missed.
+Verilator records each bin as a coverage point, but its ``get_coverage()``
+returns 0 and it ignores ``binsof``, so the covergroups use plain bins and
+crosses only, and the summary script counts the bins itself.
+
+Coverage in CI
+~~~~~~~~~~~~~~
+
+CI runs ``make coverage-ci``, because the whole run needs several times the
+processor time that CI can give it (see `Coverage run time`_). It keeps the
+three builds of the default top-level testbench (``tb_tb_tb``,
+``tb_tb_tb_GOB_SIZE_PNR`` and ``tb_tb_tb_GOB_SIZE_FORMAL``) and 193 of their
+202 tests. These hold a case for every cover point, the far row and far-full
+cases among them, which run only at the make pnr and formal sizes. It leaves
+out the nine long measurement tests (``throughput``, ``throughput_ready50``,
+``throughput_inside``, the two ``rc_random_latency_`` tests and the four
+``rc_drain_jump_`` tests), which take a third of the processor time of the
+three builds' tests and add no point. The targets are the same as for the
+whole run. Only ``make coverage`` runs those nine, the unit list and the
+top-level tests of the no-far, top-of-book and proof-checker builds, and it
+must be run before a release.
 
 Unit testbenches
 ----------------
@@ -1810,8 +1886,8 @@ Results
 The whole suite (``make test``: unit tests and top-level tests, assertions
 on) was run on the merged RTL of this release. The runner counted 161
 passing tests and 21 failing ones, each of which has its line and reason in
-the known-issues list. Coverage was measured on most of the suite, as
-described in `Coverage results`_.
+the known-issues list. Coverage was measured on the part of the top-level
+list that CI runs, as described in `Coverage results`_.
 
 The directed cases added since were run on their own with the test
 runner, together with every case of the test list and every simulation
@@ -1870,177 +1946,162 @@ The measurement tests printed these figures, each beside its target.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-``make coverage`` was run with ``JOBS=2`` on the RTL and testbench of commit
-d5644ca, with the cover points and exclusions of this release. The machine
-ran other work at the same time, at a load of 20 to 40 on its 8 cores, and
-the run was stopped after 55 minutes, when 14 of its 52 builds had been
-built. The unit tests whose builds were ready or small were then run on
-their own in the same way, in three more runs that built 19 builds in
-25 minutes. In all, 195 of the 211 tests ran in 38 builds, and the figures
-below come from their data, merged with the run's own scripts.
-
-The 16 tests that were not run are the seven side unit tests other than
-those at the formal size, ``recenter_pnr`` and ``recenter_largest_pnr``,
-the three formal-twin and level-sum tests of the unit list, and the
-top-level tests ``random_tob_pnr_s64``, ``random_formal_s63``,
-``random_far_tob_pnr_s64`` and ``case_level_sum_formal``. Their builds were
-not reached, so a full run is still needed before the figures stand for the
-whole suite.
-
-Of the 195 tests, 184 passed and 11 failed in Verilator, although they pass
-in the simulator. A test that crashes writes no coverage data, so only the
-passing tests are counted.
+``make coverage-ci`` was run with ``JOBS=3`` on the RTL and testbench of
+commit 43342a5, with the cover points and exclusions of this release. The
+machine ran other work at the same time, at a load of 24 to 36 on its 8
+cores. It ran the 193 tests that CI runs, of which 190 passed and 3 failed.
+The failures are ``case_deep_side_far``, which also fails in the simulator,
+and ``refill_sparse16_s203`` and ``rc_two_jumps_pnr``, which pass in the
+simulator but not with Verilator's random stream. All three have lines in
+the known-issues list, so they are reported and not counted, and their data
+is not merged. The figures below come from the 190 passing tests. The nine
+measurement tests that CI leaves out were run too, and they add no point to
+these figures.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 35 35
 
    * - Unit
-     - Lines
-     - Branches
+     - Line points
+     - Branch points
    * - common
-     - 100% (31 of 31)
-     - 100% (12 of 12)
+     - 100.0% (4 of 4)
+     - 100.0% (8 of 8)
    * - conflate
-     - 99.2% (237 of 239)
+     - 100.0% (53 of 53)
      - 98.7% (75 of 76)
    * - csr
-     - 99.8% (568 of 569)
-     - 99.4% (173 of 174)
+     - 91.6% (152 of 166)
+     - 88.5% (154 of 174)
    * - far
-     - 98.9% (645 of 652)
-     - 98.7% (150 of 152)
+     - 99.3% (146 of 147)
+     - 94.3% (149 of 158)
    * - hazard
-     - 100% (382 of 382)
-     - 100% (84 of 84)
+     - 100.0% (91 of 91)
+     - 100.0% (84 of 84)
    * - ingress
-     - 100% (117 of 117)
-     - 100% (38 of 38)
+     - 100.0% (25 of 25)
+     - 92.1% (35 of 38)
    * - level
-     - 100% (130 of 130)
-     - 100% (56 of 56)
+     - 100.0% (26 of 26)
+     - 94.6% (53 of 56)
    * - ordtab
-     - 99.6% (774 of 777)
-     - 99.4% (163 of 164)
+     - 100.0% (187 of 187)
+     - 98.8% (162 of 164)
    * - recenter
-     - 98.5% (841 of 854)
-     - 98.2% (381 of 388)
+     - 97.1% (165 of 170)
+     - 97.2% (418 of 430)
    * - side
-     - 99.5% (847 of 851)
-     - 99.1% (317 of 320)
+     - 100.0% (265 of 265)
+     - 98.6% (363 of 368)
    * - snap
-     - 100% (158 of 158)
-     - 100% (50 of 50)
+     - 100.0% (33 of 33)
+     - 100.0% (50 of 50)
    * - Total
-     - 99.4% (4,730 of 4,760)
-     - 99.0% (1,499 of 1,514)
+     - 98.3% (1,147 of 1,167)
+     - 96.6% (1,551 of 1,606)
 
-Lines and branches reach 90% in total and in every unit. Of the 30 cover
-points, 29 were hit. CP28 had no hit, because it was first sampled as an
-engine write and a main write of one far row within 4 cycles, which the
-engine's choice of bank avoids. It now pairs an engine insert with a main
-insert that read the engine's row among its candidates. The new covergroup
-was checked in a copy of the tree, where ``case_rc_evict_main_insert`` hit
-it 3 times, but it has not been measured in the whole run. All 23 cover
-statements of the checkers were hit.
+Lines and branches reach 90% in total. Every one of the 30 cover points was
+hit, CP28 among them (17 samples). The samples of each are given under `Cover
+points`_. Every exclusion removed its point, and the checkers of
+``rtl/chk/`` removed 144.
 
-The largest misses left are the far sweeper's stall path, taken when a
-sweep write finds its bank's buffer full (``gob_far_sweep``), and in the far
-pull engine a second pull request and the update of a held backlog entry's
-header by a later event (``gob_rc_pull``). No test reaches them.
-
-The 11 failures are the recentering measurements (``rc_slide_``,
-``rc_jump_`` and ``rc_two_jumps_`` tests), which end in ``free()`` with a
-corrupted heap after their last register reads. This is a fault of
-Verilator 5.052. When a conditional expression of two string parameters is
-passed to a task that waits, the calling task frees an invalid pointer as it
-resumes. The case below crashes in the same way, and it runs when the
-string is first assigned to a variable, as ``show(name)`` after ``name =
-jump ? JUMP_MAX : SLIDE_MAX``.
-
-.. code-block:: systemverilog
-
-   module t;
-     logic clk = 0;
-     always #5 clk = ~clk;
-     localparam string SLIDE_MAX = "RC_SLIDE_MAX";
-     localparam string JUMP_MAX = "RC_JUMP_MAX";
-
-     class tests;
-       task show(string name);
-         @(posedge t.clk);
-         $display("%s", name);
-       endtask
-       task run(bit jump);
-         for (int i = 0; i < 4; i++) begin
-           show(jump ? JUMP_MAX : SLIDE_MAX);
-           jump = !jump;
-         end
-       endtask
-     endclass
-
-     initial begin
-       tests run = new();
-       run.run(1'b0);
-       $finish;
-     end
-   endmodule
-
-The testbench's measure task passes such an expression to its register
-read, so it needs the same rewrite before these tests can count. With the
-rewrite in a copy of the testbench, ``rc_slide_up_far100``,
-``rc_jump_above_far100`` and ``rc_two_jumps_far50`` passed in Verilator.
-
-Run time
-~~~~~~~~
-
-The builds take most of the time. Each of the 52 builds compiles the
-design and its testbench with coverage, which took 4 to 8 minutes on the
-loaded machine (``tb_tb_tb`` 439 s), and the side unit at the formal size
-took 18 minutes. The 195 tests took about 1,250 s of processor time in all, of
-which the two throughput tests took about 140 s each. A build of
-``tb_tb_tb`` used 268 s of processor time in 306 s. From these figures the
-whole run needs 3 to 5 hours of processor time on this machine, depending on
-how long the 14 builds not reached take (six of them are side unit builds,
-the largest). That is 25 to 40 minutes on 8 cores and 1.5 to 2.5 hours with
-``JOBS=2``. The run script
-now prints its own estimate from the processor time of every build and test.
-
-That does not fit in CI beside lint, test, elab, formal and mutants in half
-an hour. Fewer seeds or events of the random tests would save little,
-because the tests take less than a tenth of the time. A split should
-therefore drop builds and keep every size set at the top level:
+Five files stay below 90% in lines or branches, because the top-level tests
+do not reach these paths. The unit tests of the csr, ingress and far units
+may reach some of them, but they are not part of this run.
 
 .. list-table::
    :header-rows: 1
-   :widths: 46 14 20 20
+   :widths: 30 14 14 42
 
-   * - Tests
-     - Builds
-     - 8 cores
-     - 2 cores
-   * - Both lists (the whole run)
-     - 52
-     - 25 to 40 min
-     - 95 to 160 min
-   * - Top-level list, every size set and build
-     - 10
-     - 11 min
-     - 43 min
-   * - Top-level list and the unit tests at the default size
-     - 23
-     - 14 min
-     - 55 min
+   * - File
+     - Lines
+     - Branches
+     - Paths not reached
+   * - ``rtl/csr/gob_csr.sv``
+     - 88.9%
+     - 77.8%
+     - Accesses to the VERSION, SCRATCH, CTRL and IRQ_STATUS registers,
+       and the SLVERR of an unmapped address
+   * - ``rtl/csr/gob_csr_dir.sv``
+     - 95.0%
+     - 86.4%
+     - A directory read, since the top-level tests only write it
+   * - ``rtl/far/gob_far_eng.sv``
+     - 100%
+     - 87.0%
+     - A far operation sent round again, with the younger operations
+       squashed behind it
+   * - ``rtl/far/gob_far_sweep.sv``
+     - 91.7%
+     - 75.0%
+     - A sweep write that finds its bank's buffer full and retries
+   * - ``rtl/ingress/gob_ingress_access.sv``
+     - 100%
+     - 70.0%
+     - A directory read of the register access that is refused the second
+       read port and counts its tries
 
-The proposed split runs the whole top-level list in CI
-(``COVER_LISTS=dv/tests/tests.list``), which keeps the default, make pnr and
-formal sizes and the no-far and top-of-book builds, and leaves the unit list
-to the whole ``make coverage`` before a release. The unit size sets are
-then covered in CI only through the top-level tests at those sizes. The
-137 top-level tests of this run alone reach 97.1% of the lines and 96.4% of
-the branches and hit the same 29 cover points. The
-times are estimates from this loaded run, with each build counted at 0.87
-of its time on the clock, as measured for ``tb_tb_tb``.
+The whole ``make coverage`` was not run on this release. Its 59 unit tests
+and the 35 top-level tests of the no-far, top-of-book and proof-checker
+builds (49 of its 52 builds) have not been run in Verilator, so their
+failures, if any, and their share of the figures are not known. The run was
+started once and stopped while its first builds compiled, to give the
+machine to the CI set.
+
+The recentering measurements (``rc_slide_``, ``rc_jump_`` and
+``rc_two_jumps_`` tests) now run in Verilator, and all but
+``rc_two_jumps_pnr`` pass. They once ended in ``free()``
+with a corrupted heap, because Verilator 5.052 frees an invalid pointer
+when a task that waits is passed a conditional expression of two string
+parameters. The testbench assigns the string to a variable before the call.
+
+Coverage run time
+~~~~~~~~~~~~~~~~~
+
+The C++ compile of the top-level testbench takes most of the time of a
+build, and it was measured at three optimisation levels on one build of
+``tb_tb_tb``, compiled with three jobs at a load of about 28. The tests were
+run on each binary. The figures are processor time in seconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Level
+     - Build (C++)
+     - ``case_exec_top_six``
+     - ``random_s12``
+   * - ``-O0``
+     - 388
+     - 64.7
+     - not run
+   * - ``-O1``
+     - 474
+     - 9.2
+     - 21.8
+   * - ``-Os``
+     - 639
+     - 6.5
+     - 18.8
+
+``-O0`` runs the tests about seven times slower. ``-Os`` takes 165 s more
+per build and saves 15% to 30% of a test. In the CI set, whose tests take
+about 1,800 s at ``-O1``, that costs about 500 s and saves at most about
+500 s, and in the whole run most builds have only a few tests, so ``-O1`` is
+the default. ``-O2`` was not measured. The build column is the C++ compile
+alone, and Verilator's own step adds about 13 s.
+
+In the run above, the 193 tests of the CI set took 1,789 s of processor
+time, the longest of them 32 s (``fill_s41``). The build of
+``tb_tb_tb_GOB_SIZE_FORMAL`` took 383 s with the runtime objects copied in,
+and the other two builds about 490 s each by the table above, so the CI set
+needs about 3,150 s (53 minutes) of processor time at that load. With 7
+jobs on 8 idle cores that is about 8 minutes of wall time, an estimate that
+has not been measured. The whole run has 14 top-level builds of about
+400 to 490 s each and 38 unit builds, and it needs several times the 60
+minutes of processor time that CI gives coverage.
 
 Mutants
 -------

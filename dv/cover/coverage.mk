@@ -7,9 +7,8 @@ COVER_OUT   := $(BUILD_DIR)/coverage
 COVER_LISTS ?= dv/unit/units.list dv/tests/tests.list
 COVER_GOAL  ?= 90
 
-# -O1 costs the least processor time over a whole run. -O0 runs the top-level tests about seven
-# times slower, and -Os adds a third to a top-level build, which its faster tests win back in the
-# CI set only.
+# -O1 costs the least processor time over a run. -O0 runs the top-level tests about seven times
+# slower, and -Os adds a third to a top-level build, which its faster tests do not win back.
 COVER_OPT ?= -O1
 
 VERILATOR_COVER := --cc --exe --main --timing --assert --coverage-line --coverage-user \

@@ -70,19 +70,46 @@ This list claims only what the tests in this repository show. The known-issues l
 - `make synth` synthesizes every shipped build for ASAP7.
 - `make formal` runs five SymbiYosys proofs at the formal size, each task within a time budget
   after which it fails (`dv/formal/README.rst`).
-- `make coverage` runs both test lists in Verilator with the test plan's cover points bound in,
-  and fails unless every test passes, lines and branches reach 90% and every cover point is hit
-  (verification guide, section Coverage results).
+- `make coverage` runs every test of both lists in Verilator, with each testbench built once per
+  size and build and the test plan's cover points bound in. It fails unless every test passes,
+  lines and branches of the RTL each reach 90%, every exclusion removes a point and every cover
+  point is hit (verification guide, section Coverage). `make coverage-ci` does the same on the
+  part of the top-level list that CI runs.
 - `make mutants` applies each of 30 deliberate one-line faults to a copy of the RTL and runs the
   fastest test that kills it, or an equivalence proof for a fault that is equivalent.
 - `make pnr` synthesizes each unit at the make pnr size alone, lays it out with the open flow at
   2,350 ps, times setup and hold at the slow and fast corners, proves each routed netlist equal
   to its RTL, and runs one top-level test on the synthesized netlist from unknown values
   (`pnr/README.rst`).
-- None of these five is part of CI, which runs `make lint`, `make test` and `make elab`.
 
 The test command is `make test`. The commands behind the simulator and synthesis steps are in
 `tools/`, with their versions in `tools/README.rst`.
+
+### Continuous integration
+
+`.ci/run` installs the system packages it needs, checks that every tool is present and runs
+`make lint`, `make elab`, `make test`, `make coverage-ci`, `make formal FORMAL_SET=ci` and
+`make mutants`. The proofs run beside the test and coverage stages, which then leave one core
+free for them. The script prints the wall and processor time of every stage and ends with
+`N passed, N failed`, counting each lint and elab line, each test, the coverage target, each
+proof task and the mutant run. Any failure, a missing tool or a missing result line makes it exit
+with a non-zero status.
+
+CI runs less than the full targets in two stages:
+
+| Stage | CI runs | Only the full target runs |
+| --- | --- | --- |
+| Coverage | `make coverage-ci`: 193 top-level tests of the default testbench at the default, make pnr and formal sizes, in 3 builds | `make coverage`: also the 9 long measurement tests of those builds, the 59 unit tests and the other 35 top-level tests (no-far, top-of-book and proof-checker builds), 296 tests in 52 builds |
+| Formal | `make formal FORMAL_SET=ci` | `make formal`, every proof at its full depth |
+
+The nine long measurement tests (`throughput*`, `rc_random_latency*` and `rc_drain_jump*`) run
+in `make test` and `make coverage` but not in `make coverage-ci`, because they add no coverage
+point. The full targets must be run once on the release commit, with their results recorded in
+the verification guide. The whole of `.ci/run` has not yet been timed on this release, so its
+wall and processor time are not given here.
+`make coverage-ci` measured 98.3% of the RTL's line points, 96.6% of its branch points and all
+30 cover points, and took about 53 minutes of processor time with `JOBS=3` at a load of 24 to 36
+on 8 cores (verification guide, section Coverage run time).
 
 ## Documents
 
@@ -108,6 +135,9 @@ The test command is `make test`. The commands behind the simulator and synthesis
 | Two jumps at once, longest | 1,200 cycles | 521 and 600 (199 at the make pnr size) | `make test` (rc_two_jumps_*) |
 | Slide or jump behind queued and held far pulls of other books | 400 and 1,200 cycles | slides 76 to 149, jumps 135 to 359 | `make test` (rc_pull_queue_*) |
 | Other books' slots per cycle during a recentering | 0.9 | 0.90 to 0.99 | `make test` (rc_*) |
+| Line points of the RTL, CI set of 193 tests | 90% | 98.3% | `make coverage-ci` |
+| Branch points of the RTL, CI set of 193 tests | 90% | 96.6% | `make coverage-ci` |
+| Cover points hit, CI set | all 30 | 30 | `make coverage-ci` |
 | Publication bound once the output is ready | stated | 2 x books + 6 beats (1,030) by construction, checked | `make test` (conflate unit tests) |
 
 These limits hold from the trigger while no other trigger waits for an engine. A recentering
