@@ -100,7 +100,7 @@ CI runs less than the full targets in two stages:
 | Stage | CI runs | Only the full target runs |
 | --- | --- | --- |
 | Coverage | `make coverage-ci`: 193 top-level tests of the default testbench at the default, make pnr and formal sizes, in 3 builds | `make coverage`: also the 9 long measurement tests of those builds, the 59 unit tests and the other 35 top-level tests (no-far, top-of-book and proof-checker builds), 296 tests in 52 builds |
-| Formal | `make formal FORMAL_SET=ci` | `make formal`, every proof at its full depth |
+| Formal | `make formal FORMAL_SET=ci`, the CI set of proof tasks | `make formal`, the full set (`dv/formal/README.rst`) |
 
 The nine long measurement tests (`throughput*`, `rc_random_latency*` and `rc_drain_jump*`) run
 in `make test` and `make coverage` but not in `make coverage-ci`, because they add no coverage
