@@ -2093,15 +2093,34 @@ about 1,800 s at ``-O1``, that costs about 500 s and saves at most about
 the default. ``-O2`` was not measured. The build column is the C++ compile
 alone, and Verilator's own step adds about 13 s.
 
-In the run above, the 193 tests of the CI set took 1,789 s of processor
-time, the longest of them 32 s (``fill_s41``). The build of
-``tb_tb_tb_GOB_SIZE_FORMAL`` took 383 s with the runtime objects copied in,
-and the other two builds about 490 s each by the table above, so the CI set
-needs about 3,150 s (53 minutes) of processor time at that load. With 7
-jobs on 8 idle cores that is about 8 minutes of wall time, an estimate that
-has not been measured. The whole run has 14 top-level builds of about
-400 to 490 s each and 38 unit builds, and it needs several times the 60
-minutes of processor time that CI gives coverage.
+``make coverage-ci`` was then run from scratch on a clean clone of commit
+8d4e72a, with an empty ``HOME`` and ``JOBS=3``, at a load of 8 to 21 on the
+8 cores. It gave the same figures and samples as above, and
+``/usr/bin/time`` measured:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Part
+     - Processor time
+     - Wall time
+   * - Three builds
+     - 1,451 s
+     - run in parallel
+   * - 193 tests, the longest 32 s (``fill_s41``)
+     - 1,841 s
+     - run in parallel
+   * - Whole run
+     - 3,305 s (55 minutes)
+     - 1,570 s (26 minutes)
+
+That is within the 60 minutes of processor time that CI gives coverage.
+With 7 jobs on 8 idle cores, as in CI, the run should take about 8 to 9
+minutes of wall time, which is an estimate from the processor time and has
+not been measured. The whole ``make coverage`` has 14 top-level builds of
+about 450 to 500 s each and 38 unit builds, so it needs several times the
+processor time of the CI part.
 
 Mutants
 -------

@@ -107,9 +107,10 @@ in `make test` and `make coverage` but not in `make coverage-ci`, because they a
 point. The full targets must be run once on the release commit, with their results recorded in
 the verification guide. The whole of `.ci/run` has not yet been timed on this release, so its
 wall and processor time are not given here.
-`make coverage-ci` measured 98.3% of the RTL's line points, 96.6% of its branch points and all
-30 cover points, and took about 53 minutes of processor time with `JOBS=3` at a load of 24 to 36
-on 8 cores (verification guide, section Coverage run time).
+On a clean clone with an empty `HOME`, `make coverage-ci` measured 98.3% of the RTL's line
+points, 96.6% of its branch points and all 30 cover points. With `JOBS=3` at a load of 8 to 21
+on 8 cores it took 3,305 s (55 minutes) of processor time and 1,570 s of wall time (verification
+guide, section Coverage run time).
 
 ## Documents
 
