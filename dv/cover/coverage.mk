@@ -28,9 +28,11 @@ TESTS := $(foreach test,$(TESTS),$(if $(filter $(BUILDS),$($(test).build)),$(tes
 endif
 TESTS := $(filter-out $(COVER_SKIP),$(TESTS))
 
-$(COVER_OUT)/plan.mk: $(COVER_LISTS) dv/cover/plan.sh
+# Write the plan on every run, since COVER_LISTS may name other lists, but replace it only when
+# it changes, because every test depends on it
+$(COVER_OUT)/plan.mk: FORCE
 	@mkdir -p $(@D)
-	@bash dv/cover/plan.sh $(COVER_LISTS) >$@.new && mv $@.new $@
+	@bash dv/cover/plan.sh $(COVER_LISTS) >$@.new && { cmp -s $@.new $@ || mv $@.new $@; }
 
 # Build each configuration once. Verilator leaves its output alone when no input changed, so a
 # rerun recompiles only what changed, and the C++ compile shares the jobs of this make.
