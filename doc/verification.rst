@@ -1602,7 +1602,9 @@ more tests are queued first. Verilator leaves its output alone when no
 input has changed, so a second run compiles only what changed, and it runs
 again only the tests that failed or whose binary or plan changed. The
 Verilator runtime objects of the first finished build are copied into later
-builds, because every build compiles them with the same options.
+builds, because every build compiles them with the same options. The C++
+compiles of the builds take the free job slots ahead of the tests, so in a
+run with many builds the tests start only when most builds are done.
 
 A test passes when its binary exits with 0 and its log has a line that
 begins with ``PASS``. A wall-clock limit, a crash, a failed build or a
@@ -2048,7 +2050,11 @@ and the 35 top-level tests of the no-far, top-of-book and proof-checker
 builds (49 of its 52 builds) have not been run in Verilator, so their
 failures, if any, and their share of the figures are not known. The run was
 started once and stopped while its first builds compiled, to give the
-machine to the CI set.
+machine to the CI set. A run of the unit list alone was then stopped, for
+lack of time, after 9 of its builds had compiled and before any of its tests
+ran. Those builds took 29 to 486 s of processor time each, the largest
+being the side unit at the formal size and the proof-checker build
+``formal_sim_tb`` (422 s).
 
 The recentering measurements (``rc_slide_``, ``rc_jump_`` and
 ``rc_two_jumps_`` tests) now run in Verilator, and all but
