@@ -257,9 +257,10 @@ followed.
        stage keeps the refill rows of the four slots ahead of a slot and
        fills the cache from them at S12. The bound assertion ``a_view_full``
        checks every published view in the side testbench and the formal-size
-       tests. A slot that needs a row that none of those slots read, most
-       often after a recenter, still holds its view for pull slots
-       (known-issues list, Weaknesses).
+       tests, and ``case_refill_dense_chain_latency`` runs the case with the
+       latency monitor armed. A slot that needs a row that none of those
+       slots read publishes a short view at its fixed latency and fails
+       ``a_view_full``. No test has shown one on this release.
    * - R19
      - A fifth CLEAR in a burst. After a feed restart five CLEARs arrive on
        consecutive beats. Four bind the park queues, and the fifth reaches S3
@@ -332,9 +333,11 @@ followed.
        of the best), ``case_rc_dense_drain``, ``case_refill_add_burst_drain``,
        ``case_refill_replace_then_drain``,
        ``case_refill_sparse_seven_removals`` and the ``refill`` random tests
-       with ``+shape=add_drain`` and ``+shape=replace_drain``, which pass. The
-       S7 prediction follows up to four cached levels pushed out and one new
-       level behind the tail at a time (known-issues list, Weaknesses).
+       with ``+shape=add_drain``, ``+shape=replace_drain`` and
+       ``+shape=chain``, which pass. ``case_refill_dense_far_tail`` repeats
+       both cases with far bids below the window. That the chain covers every
+       mix of older slots is checked in simulation, not proved
+       (known-issues list, Weaknesses).
    * - R25
      - A second gap is lost. Gap G1 flags every side, and book B's update U
        is formatted with the flag and held at the output. Meanwhile another
@@ -394,15 +397,95 @@ followed.
        held pull brings in while the pull waits behind four others, and it
        passes.
 
+Refill invariant and release fill
+--------------------------------
+
+The architecture later stated that a view waits only for a far pull, never
+for a window row, and that a recentering fills the caches of its book before
+the release. One reviewer read that revision, and the rows below are its
+findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R29
+     - A pushed-out tail is never refilled. The bid cache is full with L1 to
+       L8, and L8 and L9 sit in different rows. Slot 0 adds a level between
+       L3 and L4, which pushes L8 past the tail, and slots 1 to 4 each delete
+       the best. Counting older removals, slot 1 reads the row of L9 and
+       slots 2 to 4 rows further out, so no slot reads the row of L8. The
+       cache ends at L4 to L7 with L8 still in the window. A new level just
+       past the tail of a full cache fails the same way.
+     - high
+     - A slot that pushes the tail out of a full cache, or creates a level
+       just past it, moves the refill chain back to that level, and each
+       slot fills its cache from its own refill row, the held rows of the
+       four slots ahead and the filled cache of the slot right ahead. A view
+       short of window levels is never held. It is published at its fixed
+       latency, and the side checker flags it.
+     - ``case_refill_pushed_tail``, ``case_refill_past_tail`` and
+       ``case_refill_two_behind``, each also in the no-far build and with far
+       levels behind the window (``_nofar``, ``_far_tail``), the
+       ``refill_chain_`` random lines in every build, and the side
+       testbench's mixes of every kind of older slot, which pass. The side
+       checker asserts ``a_view_full`` and ``a_held_far`` in every build.
+   * - R30
+     - The release fill never ends. The ask window holds A1 to A3, with F1
+       and F2 in the next far bucket and 30 levels further out. After three
+       EXECUTEs a jump brings F1 and F2 into the window, and a fill that
+       waits for eight levels or for every level of the side never releases
+       the book. Its park queue fills and the input stops.
+     - critical
+     - The engine lists the levels of the new window past the cache tail, up
+       to eight, and the side appends them at the window write. A far pull
+       is posted for what lies beyond.
+     - ``rc_fill_jump_short``, ``rc_fill_jump_short_pnr`` and
+       ``case_rc4_jump_short``, and the recentering unit tests, which pass.
+   * - R31
+     - A pull goes stale across a move. A pull of F1 and F2 has filled its
+       buffer when a slide is claimed. The slide moves them into the window,
+       a replayed DELETE empties F1 with a window write, which does not patch
+       the pull buffer, and the merge brings F1 back. A pull pending at a
+       CLEAR brings back levels from before the clear.
+     - high
+     - A pull of a book that is parked for a recentering or a CLEAR is set
+       aside with its buffer and scanned again from the latest state after
+       the release. A request made after a CLEAR takes an entry of its own.
+     - ``rc_fill_pull_slide``, ``rc_fill_pull_clear`` and their ``_pnr``
+       twins, ``case_rc4_slide_pull_pending``, ``case_rc4_clear_pull_pending``
+       and the recentering unit tests of a slide and a CLEAR over a listed
+       pull, which pass.
+   * - R32
+     - The fill slots pass the budget. With the architecture's estimates two
+       slides take about 350 cycles and two jumps about 1,090, and two or
+       four more engine slots per book for the fill take them to about 414
+       and 1,218 cycles against 400 and 1,200.
+     - medium
+     - The fill reads rows that stay in the window on the level store's
+       second port during the move's own slots, and takes moved rows from
+       the data the engine writes. A sparse window whose rows cannot carry
+       the reads adds up to eight slots.
+     - ``rc_two_slides_fill_far50``, ``_far100`` and ``_pnr``, and
+       ``rc_two_jumps_fill_far50``, ``_far100`` and ``_pnr``, which pass
+       within the limits. In the recentering unit testbench two sparse
+       slides at once take 332 and 347 cycles.
+
 Open rows
 ---------
 
 Every row names a covering test that exists and reaches its failing case.
-Three findings are not closed on this release:
+Four findings are not closed on this release:
 
-* R14 has its timing run, but the side stage's loop still misses the clock
-  on the ideal-clock timing.
-* R18 and R24 are fixed as the table says, within the limits of the S7
-  prediction. Their directed cases pass, but a slot that needs a refill row
-  that no slot ahead of it read is held for pull slots, so its events
-  publish late.
+* R14 has its timing run, but the side stage's loop misses the clock on the
+  ideal-clock timing, and the refill changes of this release made the side
+  stage's paths longer (known-issues list, Targets).
+* R18, R24 and R29 are fixed as the table says, and no view waits for a
+  window level. That one refill row per slot, the held rows and the carried
+  cache hold every window level that a view needs is checked in simulation
+  by ``a_view_full`` and not proved.
