@@ -24,12 +24,13 @@ export IO_PLACER_V     = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Square core sized by the cell area of synthesis (PNR_AREA, um2) at PNR_UTILIZATION, widened
-# where the port bits (PNR_PINS) need more edge than that, and widened again until the columns of
-# PNR_MACROS macros take no more than 80% of its width.
+# where the port bits (PNR_PINS) need more edge than that, and widened again until the
+# PNR_MACROS macros fit. Columns of macros may take no more than 80% of the width, and bands of
+# macros no more than 60% of the height, to leave the cells a block of rows between them.
 # A unit that reads the slot pipeline has over 5,000 input bits, so most small units are sized by
 # their pins. PNR_PINS_PER_UM is what the edge is planned to hold, about half the tracks of the
-# four pin layers. A macro column is 8.36 um wide plus its channel (PNR_MACRO_CHANNEL) and holds
-# one macro every 35.76 um of height.
+# four pin layers. A macro is 8.36 um wide plus its channel (PNR_MACRO_CHANNEL) and 33.6 um
+# tall, and a column or band repeats every 35.76 um.
 PNR_AREA        ?= 1000
 PNR_PINS        ?= 0
 PNR_MACROS      ?= 0
@@ -37,19 +38,31 @@ PNR_UTILIZATION ?= 0.35
 PNR_PINS_PER_UM ?= 20
 PNR_MARGIN      ?= 2
 
-# The level store's 48 macros carry about 9,600 pins to few cells, and with 12 um channels the
-# wires between its columns could not be routed, so its channels are wider
-export PNR_MACRO_CHANNEL = 12
+# Macros in columns from the right edge, except in the level store.
+# Its 48 macros carry about 10,000 pins to 1,800 um2 of cells, so its core is set by the macros.
+# In columns every wire between the cells and the far columns crossed the near ones on M6,
+# where the router left 500 violations. In bands along the top and bottom edges the wires leave
+# across at most one other band, on M5 and M7.
+export PNR_MACRO_CHANNEL     = 12
+export PNR_MACRO_ARRANGEMENT = columns
 ifeq ($(DESIGN_NAME),gob_level)
-  export PNR_MACRO_CHANNEL = 24
+  export PNR_MACRO_ARRANGEMENT = bands
 endif
 PNR_CORE_SIDE := $(shell awk -v area=$(PNR_AREA) -v pins=$(PNR_PINS) -v macros=$(PNR_MACROS) \
-  -v use=$(PNR_UTILIZATION) -v density=$(PNR_PINS_PER_UM) -v column=$(PNR_MACRO_CHANNEL) \
+  -v use=$(PNR_UTILIZATION) -v density=$(PNR_PINS_PER_UM) -v channel=$(PNR_MACRO_CHANNEL) \
+  -v arrangement=$(PNR_MACRO_ARRANGEMENT) \
   'BEGIN { side = int(sqrt(area / use)) + 1; edge = pins / (4 * density); \
            if (edge > side) side = int(edge) + 1; \
-           while (macros > 0) { per_column = int((side - 4) / 35.76); \
-             if (per_column > 0) { columns = int((macros + per_column - 1) / per_column); \
-               if (columns * (8.36 + column) <= 0.8 * side) break } \
+           while (macros > 0) { \
+             if (arrangement == "bands") { \
+               per_band = int((side - 4) / (8.36 + channel)); \
+               if (per_band > 0) { bands = int((macros + per_band - 1) / per_band); \
+                 if (bands * 35.76 <= 0.6 * side) break } \
+             } else { \
+               per_column = int((side - 4) / 35.76); \
+               if (per_column > 0) { columns = int((macros + per_column - 1) / per_column); \
+                 if (columns * (8.36 + channel) <= 0.8 * side) break } \
+             } \
              side++ } \
            printf "%d", side }')
 PNR_CORE_TOP := $(shell echo $$(( $(PNR_CORE_SIDE) + $(PNR_MARGIN) )))

@@ -1,9 +1,16 @@
-# Macro columns at the right edge of the core
+# Register-file macro placement
 
-# Stack the register-file macros in columns from the right edge of the core, all in R0.
+# Every macro is placed in R0, facing open core on its left edge.
 # Their pins lie on the left edge only, each 48 nm from an M4 power stripe of the macro. A macro
 # turned or mirrored by the macro placer faced its pins into a neighbour or took hundreds of
-# router violations at them, so every macro faces open core here, with a channel on its left.
+# router violations at them, so every macro keeps its channel on the left.
+#
+# PNR_MACRO_ARRANGEMENT selects one of two floorplans. In columns (the default) the macros are
+# stacked from the right edge of the core, each column with its channel on the left. In bands
+# they are placed side by side in rows of macros along the top and bottom edges, each macro with
+# its channel on the left, and the cells fill the middle. A wire that leaves a band crosses the
+# macros on M5 and M7, where a wire that leaves a column can cross them on M6 alone, because the
+# macros block M1 to M4.
 set block      [ord::get_db_block]
 set dbu        [$block getDbUnitsPerMicron]
 set core       [$block getCoreArea]
@@ -15,9 +22,28 @@ set channel    12.0
 if {[info exists ::env(PNR_MACRO_CHANNEL)]} {
   set channel $::env(PNR_MACRO_CHANNEL)
 }
+set arrangement columns
+if {[info exists ::env(PNR_MACRO_ARRANGEMENT)]} {
+  set arrangement $::env(PNR_MACRO_ARRANGEMENT)
+}
 set gap        2.16
 set edge       2.0
 
+# Snap x to 0.27 um plus a multiple of 0.432 um, a site edge 18 nm right of an M5 track, because
+# the columns that the router left clean in a first layout of the far store were the ones at
+# that offset. Snap y to 2.16 um, where both the rows (0.27 um) and the M4 tracks (48 nm)
+# repeat, because a macro between M4 tracks left every pin off the grid.
+proc snap_x {x} {
+  return [expr {floor(($x - 0.27) / 0.432) * 0.432 + 0.27}]
+}
+proc snap_y_up {y} {
+  return [expr {ceil($y / 2.16 - 1e-6) * 2.16}]
+}
+proc snap_y_down {y} {
+  return [expr {floor($y / 2.16 + 1e-6) * 2.16}]
+}
+
+# Collect the macros by name
 set macros {}
 foreach inst [$block getInsts] {
   if {[[$inst getMaster] isBlock]} {
@@ -25,35 +51,89 @@ foreach inst [$block getInsts] {
   }
 }
 set macros [lsort -dictionary -index 0 $macros]
-puts "macros: placing [llength $macros] macros in columns"
-
-set column 0
-set x_next [expr {$core_right - $edge}]
-set y_next [expr {$core_low + $edge}]
-foreach entry $macros {
-  set inst   [lindex $entry 1]
-  set master [$inst getMaster]
-  set width  [expr {[$master getWidth] / double($dbu)}]
-  set height [expr {[$master getHeight] / double($dbu)}]
-
-  # Start a new column where this one is full
-  if {$y_next + $height > $core_top - $edge} {
-    incr column
-    set x_next [expr {$x_next - $width - $channel}]
-    set y_next [expr {$core_low + $edge}]
-  }
-  set x [expr {$x_next - $width}]
-  if {$x < $core_left + $channel} {
-    error "macros: the core is too small for [llength $macros] macros"
-  }
-
-  # Snap y to 2.16 um, where both the rows (0.27 um) and the M4 tracks (48 nm) repeat,
-  # because a macro between M4 tracks left every pin off the grid. Snap x to 0.27 um plus a
-  # multiple of 0.432 um, a site edge 18 nm right of an M5 track, because the columns that
-  # the router left clean in a first layout of the far store were the ones at that offset.
-  set x [expr {floor(($x - 0.27) / 0.432) * 0.432 + 0.27}]
-  set y [expr {ceil($y_next / 2.16 - 1e-6) * 2.16}]
-  place_macro -macro_name [lindex $entry 0] -location [list $x $y] -orientation R0 -exact
-  set y_next [expr {$y + $height + $gap}]
+puts "macros: placing [llength $macros] macros in $arrangement"
+if {[llength $macros] == 0} {
+  return
 }
-puts "macros: [expr {$column + 1}] columns"
+set master [[lindex $macros 0 1] getMaster]
+set width  [expr {[$master getWidth] / double($dbu)}]
+set height [expr {[$master getHeight] / double($dbu)}]
+foreach entry $macros {
+  set other [[lindex $entry 1] getMaster]
+  if {[$other getWidth] != [$master getWidth] || [$other getHeight] != [$master getHeight]} {
+    error "macros: [lindex $entry 0] differs in size from [$master getName]"
+  }
+}
+
+switch -- $arrangement {
+  columns {
+    # Stack the macros in columns from the right edge
+    set column 0
+    set x_next [expr {$core_right - $edge}]
+    set y_next [expr {$core_low + $edge}]
+    foreach entry $macros {
+      if {$y_next + $height > $core_top - $edge} {
+        incr column
+        set x_next [expr {$x_next - $width - $channel}]
+        set y_next [expr {$core_low + $edge}]
+      }
+      set x [expr {$x_next - $width}]
+      if {$x < $core_left + $channel} {
+        error "macros: the core is too small for [llength $macros] macros"
+      }
+      set x [snap_x $x]
+      set y [snap_y_up $y_next]
+      place_macro -macro_name [lindex $entry 0] -location [list $x $y] -orientation R0 -exact
+      set y_next [expr {$y + $height + $gap}]
+    }
+    puts "macros: [expr {$column + 1}] columns"
+  }
+  bands {
+    # Fill the bands from the top edge down, then from the bottom edge up, so that the macros of
+    # one RAM, which sort together, share one half of the core
+    set pitch    [expr {$width + $channel}]
+    set per_band [expr {int(($core_right - $core_left - 2 * $edge) / $pitch)}]
+    if {$per_band < 1} {
+      error "macros: the core is too narrow for one macro"
+    }
+    set bands [expr {([llength $macros] + $per_band - 1) / $per_band}]
+    set upper [expr {($bands + 1) / 2}]
+
+    # Find the low edge of each band, with at least the gap between bands
+    set rows {}
+    set y_next [expr {$core_top - $edge}]
+    for {set band 0} {$band < $upper} {incr band} {
+      set y [snap_y_down [expr {$y_next - $height}]]
+      lappend rows $y
+      set y_next [expr {$y - $gap}]
+    }
+    set upper_low [expr {$y_next + $gap}]
+    set y_next [expr {$core_low + $edge}]
+    for {set band $upper} {$band < $bands} {incr band} {
+      set y [snap_y_up $y_next]
+      lappend rows $y
+      set y_next [expr {$y + $height + $gap}]
+    }
+    set lower_top [expr {$y_next - $gap}]
+    if {$lower_top + $channel > $upper_low} {
+      error "macros: the bands of [llength $macros] macros leave no room for the cells"
+    }
+
+    # Place each band from the right edge
+    set index 0
+    foreach entry $macros {
+      set y [lindex $rows [expr {$index / $per_band}]]
+      set place [expr {$index % $per_band}]
+      set x [snap_x [expr {$core_right - $edge - $place * $pitch - $width}]]
+      if {$x < $core_left + $channel} {
+        error "macros: the core is too small for [llength $macros] macros"
+      }
+      place_macro -macro_name [lindex $entry 0] -location [list $x $y] -orientation R0 -exact
+      incr index
+    }
+    puts "macros: $bands bands of up to $per_band, $upper along the top edge"
+  }
+  default {
+    error "macros: unknown arrangement $arrangement"
+  }
+}
