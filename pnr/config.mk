@@ -38,14 +38,14 @@ PNR_UTILIZATION ?= 0.35
 PNR_PINS_PER_UM ?= 20
 PNR_MARGIN      ?= 2
 
-# Macros in columns from the right edge, except in the level store.
-# Its 48 macros carry about 10,000 pins to 1,800 um2 of cells, so its core is set by the macros.
-# In columns every wire between the cells and the far columns crossed the near ones on M6,
-# where the router left 500 violations. In bands along the top and bottom edges the wires leave
-# across at most one other band, on M5 and M7.
+# Macros in columns from the right edge, except in the level store and the far store, whose
+# cores are set by their macros. In columns every wire between their cells and the far columns
+# crossed the near ones on M6, where the router left 500 violations in the level store and 622
+# in the far store. In bands along the top and bottom edges the wires leave across the macros on
+# M5 and M7.
 export PNR_MACRO_CHANNEL     = 12
 export PNR_MACRO_ARRANGEMENT = columns
-ifeq ($(DESIGN_NAME),gob_level)
+ifneq ($(filter $(DESIGN_NAME),gob_level gob_far),)
   export PNR_MACRO_ARRANGEMENT = bands
 endif
 PNR_CORE_SIDE := $(shell awk -v area=$(PNR_AREA) -v pins=$(PNR_PINS) -v macros=$(PNR_MACROS) \
