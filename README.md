@@ -120,17 +120,18 @@ mutants and proves the other 3 equivalent, with none waived.
 ### Layout
 
 `make pnr` lays out each unit alone at the make pnr size (`pnr/README.rst`), because the whole
-block synthesizes to about 404,000 cells there.
+block synthesizes to about 452,000 cells there. The figures below come from one `make pnr` from
+an empty build folder on ec10d20, with `PNR_UNITS` naming the eight units whose RTL is not
+being changed in this release, and a second `make pnr` of the far store alone on fc94620, after
+its first layout failed. The side stage and the recentering unit were not laid out on
+this release's RTL, and the known-issues list names them.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Units routed with no router violation | all 10 | 9 of 10, the level store ends with 500 violations | `make pnr` |
-| Worst setup and hold slack at WC and BC, routed units | no negative slack | setup +34.2 ps (far store), hold +3.4 ps (hazard, BC) | `make pnr` |
-| Equivalence of each routed unit with its RTL | every unit | 10 of 10 | `make pnr` |
-| Gate-level test of the synthesized netlist from unknown values | passes, control outputs known | passes, known from the second reset edge | `make gate` |
-
-These layouts were made on the RTL of an earlier commit of this release, before the changes to
-the side stage and the far pulls, and the level store's failure is in the known-issues list.
+| Units with every net routed and no router violation | all 10 | 8 of the 8 run, the far store only on fc94620 | `make pnr` on ec10d20 and fc94620 |
+| Worst setup and hold slack at WC and BC | no negative slack | setup +68.7 ps (order table, WC), hold +3.4 ps (hazard unit, BC) | `make pnr` on ec10d20 and fc94620 |
+| Equivalence of each routed unit with its RTL | every unit | 8 of the 8 run | `make pnr` on ec10d20 and fc94620 |
+| Gate-level test of the synthesized netlist from unknown values | passes, control outputs known | passes, known from the second reset edge | `make gate` on ec10d20 and fc94620 |
 
 ### Synthesis
 
