@@ -30,16 +30,15 @@ Targets
   prediction (-364 ps), the conflation unit's dirty-flag write behind ``m_axis_tready`` (-188 ps),
   the order-table stash write (-129 ps), the far pull engine's found list and nearest-bucket search
   (-120 ps) and the level update (-21 ps). After the side stage's held refill rows and the far
-  pull changes of this release, ``make synth-pnr`` on 713d437 gives +1.6 ps by the estimate and
-  -264.5 ps ideal-clock, worst in the S11 loop's update of the cache tail, and the other builds
-  were not synthesized again. After layout at the make pnr size, each of the eight units laid out
-  on ec10d20 and fc94620 meets the clock at both corners (worst setup slack +68.7 ps, order
-  table).
+  pull changes of this release, ``make synth-pnr`` on 713d437 and again on fc94620 gives +1.6 ps
+  by the estimate and -264.5 ps ideal-clock, worst in the S11 loop's update of the cache tail,
+  and the other builds were not synthesized again. After layout at the make pnr size, each of the eight units laid out
+  on fc94620 meets the clock at both corners (worst setup slack +68.7 ps, order table).
 - Layout: the side stage (``gob_side``) and the recentering unit (``gob_recenter``) have not
   been laid out on the RTL of this release, so a single ``make pnr`` of all ten units has not
-  been run. The other eight units pass ``make pnr``, seven of them on ec10d20 and the far
-  store on fc94620. The level store and the far store route only with their macros in bands,
-  and in columns they kept hundreds of router violations.
+  been run. The other eight units pass ``make pnr`` on fc94620. The level store and the far
+  store route only with their macros in bands, and in columns they kept hundreds of router
+  violations.
 - Publication bound: a dirty side is published within 2 x NUM_BOOKS + 6 beats (1,030 at the default
   size), not the 1,024 that the plan first named.
 - The order-table fill target is met at the default size. At the formal size (16 entries) the table

@@ -121,17 +121,16 @@ mutants and proves the other 3 equivalent, with none waived.
 
 `make pnr` lays out each unit alone at the make pnr size (`pnr/README.rst`), because the whole
 block synthesizes to about 452,000 cells there. The figures below come from one `make pnr` from
-an empty build folder on ec10d20, with `PNR_UNITS` naming the eight units whose RTL is not
-being changed in this release, and a second `make pnr` of the far store alone on fc94620, after
-its first layout failed. The side stage and the recentering unit were not laid out on
+an empty build folder on fc94620, with `PNR_UNITS` naming the eight units whose RTL is not
+being changed in this release. The side stage and the recentering unit were not laid out on
 this release's RTL, and the known-issues list names them.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Units with every net routed and no router violation | all 10 | 8 of the 8 run, the far store only on fc94620 | `make pnr` on ec10d20 and fc94620 |
-| Worst setup and hold slack at WC and BC | no negative slack | setup +68.7 ps (order table, WC), hold +3.4 ps (hazard unit, BC) | `make pnr` on ec10d20 and fc94620 |
-| Equivalence of each routed unit with its RTL | every unit | 8 of the 8 run | `make pnr` on ec10d20 and fc94620 |
-| Gate-level test of the synthesized netlist from unknown values | passes, control outputs known | passes, known from the second reset edge | `make gate` on ec10d20 and fc94620 |
+| Units with every net routed and no router violation | all 10 | 8 of the 8 run | `make pnr` on fc94620 |
+| Worst setup and hold slack at WC and BC | no negative slack | setup +68.7 ps (order table, WC), hold +3.4 ps (hazard unit, BC) | `make pnr` on fc94620 |
+| Equivalence of each routed unit with its RTL | every unit | 8 of the 8 run | `make pnr` on fc94620 |
+| Gate-level test of the synthesized netlist from unknown values | passes, control outputs known | passes, known from the second reset edge | `make gate` on fc94620 |
 
 ### Synthesis
 
@@ -147,7 +146,7 @@ known-issues list describes.
 | Default | `make synth-default` | 39f9ae8 | +4.6 ps | -364.2 ps | 813,915 | 1,164,921 | 3,800 |
 | No far store | `make synth-nofar` | 5041cb6 | +6.7 ps | -352.2 ps | 620,891 | 973,916 | 3,208 |
 | Top of book | `make synth-tob` | 5041cb6 | +5.5 ps | -316.8 ps | 797,385 | 1,161,729 | 3,800 |
-| make pnr size | `make synth-pnr` | 713d437 | +1.6 ps | -264.5 ps | 452,158 | 128,125 | 225 |
+| make pnr size | `make synth-pnr` | fc94620 | +1.6 ps | -264.5 ps | 452,158 | 128,125 | 225 |
 
 Each row was measured on the commit it names. The default, no-far and top-of-book builds were
 not synthesized again after the side stage's held refill rows and the far pull changes of this
