@@ -1,16 +1,6 @@
 # Register-file macro placement
 
-# Every macro is placed in R0, facing open core on its left edge.
-# Their pins lie on the left edge only, each 48 nm from an M4 power stripe of the macro. A macro
-# turned or mirrored by the macro placer faced its pins into a neighbour or took hundreds of
-# router violations at them, so every macro keeps its channel on the left.
-#
-# PNR_MACRO_ARRANGEMENT selects one of two floorplans. In columns (the default) the macros are
-# stacked from the right edge of the core, each column with its channel on the left. In bands
-# they are placed side by side in rows of macros along the top and bottom edges, each macro with
-# its channel on the left, and the cells fill the middle. A wire that leaves a band crosses the
-# macros on M5 and M7, where a wire that leaves a column can cross them on M6 alone, because the
-# macros block M1 to M4.
+# Read the core and the settings
 set block      [ord::get_db_block]
 set dbu        [$block getDbUnitsPerMicron]
 set core       [$block getCoreArea]
@@ -65,6 +55,10 @@ foreach entry $macros {
   }
 }
 
+# Place every macro in R0 with its channel on its left edge.
+# Their pins lie on the left edge only, each 48 nm from an M4 power stripe of the macro. A macro
+# turned or mirrored by the macro placer faced its pins into a neighbour or took hundreds of
+# router violations at them.
 switch -- $arrangement {
   columns {
     # Stack the macros in columns from the right edge
@@ -89,8 +83,10 @@ switch -- $arrangement {
     puts "macros: [expr {$column + 1}] columns"
   }
   bands {
-    # Fill the bands from the top edge down, then from the bottom edge up, so that the macros of
-    # one RAM, which sort together, share one half of the core
+    # Fill rows of macros from the top edge down, then from the bottom edge up, so that the
+    # macros of one RAM, which sort together, share one half of the core. The macros block M1
+    # to M4, and a wire that leaves a band crosses them on M5 and M7, where one that leaves a
+    # column has M6 alone.
     set pitch    [expr {$width + $channel}]
     set per_band [expr {int(($core_right - $core_left - 2 * $edge) / $pitch)}]
     if {$per_band < 1} {
