@@ -21,10 +21,14 @@ Tests
 Targets
 -------
 
-- Clock: two attempts at closing 2,350 ps were made on this release. Every shipped build meets the
-  clock only by synthesis's layout estimate, with +4.6 ps in the default build (``make
-  synth-default`` on 39f9ae8), +6.7 ps without the far store, +5.5 ps at top of book and +9.5 ps at
-  the make pnr size (each on 5041cb6). The ideal-clock timing before repair misses in every build,
+- Clock: two attempts at closing 2,350 ps were made on this release. The default build misses
+  the clock by synthesis's layout estimate after the side stage's held refill rows and the far
+  pull changes: ``make synth-default`` on 77269d0, whose RTL is that of 43342a5, gives -49.6 ps
+  on the side stage's refill prediction (``written_tail_rank`` to ``pred_rrow_s8``) and -337.9 ps
+  ideal-clock, worst at the read address of the order table's macros. Before those changes every
+  shipped build met the clock only by the estimate, with +4.6 ps in the default build (``make
+  synth-default`` on 39f9ae8), +6.7 ps without the far store, +5.5 ps at top of book and +9.5 ps
+  at the make pnr size (each on 5041cb6). The ideal-clock timing before repair misses in every build,
   with best figures of -364.2 ps (default), -352.2 ps (no far store), -316.8 ps (top of book) and
   -248.0 ps (make pnr size, on 822941f). The worst paths are the side stage's S11 loop and refill
   prediction (-364 ps), the conflation unit's dirty-flag write behind ``m_axis_tready`` (-188 ps),
@@ -32,7 +36,7 @@ Targets
   (-120 ps) and the level update (-21 ps). After the side stage's held refill rows and the far
   pull changes of this release, ``make synth-pnr`` on 713d437 and again on fc94620 gives +1.6 ps
   by the estimate and -264.5 ps ideal-clock, worst in the S11 loop's update of the cache tail,
-  and the other builds were not synthesized again. After layout at the make pnr size, each of the eight units laid out
+  and the no-far and top-of-book builds were not synthesized again. After layout at the make pnr size, each of the eight units laid out
   on fc94620 meets the clock at both corners (worst setup slack +68.7 ps, order table).
 - Layout: the side stage (``gob_side``) and the recentering unit (``gob_recenter``) have not
   been laid out on the RTL of this release, so a single ``make pnr`` of all ten units has not

@@ -137,20 +137,24 @@ this release's RTL, and the known-issues list names them.
 `make synth` synthesizes each shipped build for ASAP7 at 2,350 ps (425 MHz), with the slow-corner
 RVT cells and every RAM over 4,096 bits tiled from 128 x 64 register-file macros. The layout
 estimate times wires, the clock tree and port buffers, and the clock is judged by it. The
-ideal-clock figure is the worst path of the netlist before repair, with the clock ideal. Every
-build meets the clock by the estimate and misses it on the ideal-clock paths, which the
-known-issues list describes.
+ideal-clock figure is the worst path of the netlist before repair, with the clock ideal. The make
+pnr size meets the clock by the estimate. The default build, synthesized again after this
+release's side stage and far pull changes, misses it by 49.6 ps on the side stage's refill
+prediction. Every build misses the clock on the ideal-clock paths, which the known-issues list
+describes.
 
 | Build | Make target | Measured on | Worst slack, layout estimate | Worst slack, ideal clock | Cells | Area (um2) | Macros |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| Default | `make synth-default` | 39f9ae8 | +4.6 ps | -364.2 ps | 813,915 | 1,164,921 | 3,800 |
+| Default | `make synth-default` | 77269d0 | -49.6 ps | -337.9 ps | 876,793 | 1,172,541 | 3,800 |
 | No far store | `make synth-nofar` | 5041cb6 | +6.7 ps | -352.2 ps | 620,891 | 973,916 | 3,208 |
 | Top of book | `make synth-tob` | 5041cb6 | +5.5 ps | -316.8 ps | 797,385 | 1,161,729 | 3,800 |
 | make pnr size | `make synth-pnr` | fc94620 | +1.6 ps | -264.5 ps | 452,158 | 128,125 | 225 |
 
-Each row was measured on the commit it names. The default, no-far and top-of-book builds were
-not synthesized again after the side stage's held refill rows and the far pull changes of this
-release, which add about 44,000 cells at the make pnr size. The
+Each row was measured on the commit it names. The no-far and top-of-book builds were not
+synthesized again after the side stage's held refill rows and the far pull changes of this
+release, which add about 44,000 cells at the make pnr size and about 63,000 in the default
+build. The default build's row is from 77269d0, whose RTL is that of 43342a5, and before those
+changes it gave +4.6 ps and -364.2 ps with 813,915 cells (39f9ae8). The
 area includes the macros. Runs of the default build on three commits that left the order table
 unchanged gave it -61.0, -175.8 and -128.5 ps, so the figure of one unit can move by about 100 ps
 from run to run.
