@@ -98,20 +98,23 @@ Tests
 Targets
 -------
 
-- Clock: two attempts at closing 2,350 ps were made on this release. Every shipped build meets the
-  clock only by synthesis's layout estimate, with +4.6 ps in the default build (``make
-  synth-default`` on 39f9ae8), +6.7 ps without the far store, +5.5 ps at top of book and +9.5 ps at
-  the make pnr size (each on 5041cb6). The ideal-clock timing before repair misses in every build,
+- Clock: two attempts at closing 2,350 ps were made on this release. The default build misses
+  the clock by synthesis's layout estimate after the side stage's held refill rows and the far
+  pull changes: ``make synth-default`` on 77269d0, whose RTL is that of 43342a5, gives -49.6 ps
+  on the side stage's refill prediction (``written_tail_rank`` to ``pred_rrow_s8``) and -337.9 ps
+  ideal-clock, worst at the read address of the order table's macros. Before those changes every
+  shipped build met the clock only by the estimate, with +4.6 ps in the default build (``make
+  synth-default`` on 39f9ae8), +6.7 ps without the far store, +5.5 ps at top of book and +9.5 ps
+  at the make pnr size (each on 5041cb6). The ideal-clock timing before repair misses in every build,
   with best figures of -364.2 ps (default), -352.2 ps (no far store), -316.8 ps (top of book) and
   -248.0 ps (make pnr size, on 822941f). The worst paths are the side stage's S11 loop and refill
   prediction (-364 ps), the conflation unit's dirty-flag write behind ``m_axis_tready`` (-188 ps),
   the order-table stash write (-129 ps), the far pull engine's found list and nearest-bucket search
   (-120 ps) and the level update (-21 ps). After the side stage's held refill rows and the far
-  pull changes of this release, ``make synth-pnr`` on 713d437 gives +1.6 ps by the estimate and
-  -264.5 ps ideal-clock, worst in the S11 loop's update of the cache tail, and the other builds
-  were not synthesized again. After layout at the make pnr size, each unit laid out alone meets
-  the clock at both corners (worst setup slack +34.2 ps, far store), on RTL from before those
-  changes.
+  pull changes of this release, ``make synth-pnr`` on 713d437 and again on fc94620 gives +1.6 ps
+  by the estimate and -264.5 ps ideal-clock, worst in the S11 loop's update of the cache tail,
+  and the no-far and top-of-book builds were not synthesized again. After layout at the make pnr size, each of the eight units laid out
+  on fc94620 meets the clock at both corners (worst setup slack +68.7 ps, order table).
 - Side stage timing: ``gob_side`` synthesized alone at the make pnr size, with the command and
   constraints that ``make pnr`` uses for a unit, gives -1485.8 ps on the ideal clock and -1237.0
   ps by the layout estimate on 64f3e23, against -614.7 ps and -287.7 ps for the same unit on the
@@ -120,10 +123,11 @@ Targets
   that S12 fills, which now runs through the carry of the filled cache. After the change that
   stops pulls for window levels (dfac70c) the unit gave -1083.4 ps and -775.6 ps. These are
   single runs, and the whole design was not synthesized again.
-- Layout: at the make pnr size the level store (``gob_level``) does not finish routing. The router
-  leaves 500 violations (242 shorts), most on M6 over its 48 macro columns, where the wires that
-  cross the columns meet the power straps, and the final extraction refuses the layout. The other
-  nine units route with no violation. A single ``make pnr`` of all units has not been run.
+- Layout: the side stage (``gob_side``) and the recentering unit (``gob_recenter``) have not
+  been laid out on the RTL of this release, so a single ``make pnr`` of all ten units has not
+  been run. The other eight units pass ``make pnr`` on fc94620. The level store and the far
+  store route only with their macros in bands, and in columns they kept hundreds of router
+  violations.
 - Publication bound: a dirty side is published within 2 x NUM_BOOKS + 6 beats (1,030 at the default
   size), not the 1,024 that the plan first named.
 - The order-table fill target is met at the default size. At the formal size (16 entries) the table

@@ -151,37 +151,41 @@ mutants and proves the other 3 equivalent, with none waived, in 340 s of process
 ### Layout
 
 `make pnr` lays out each unit alone at the make pnr size (`pnr/README.rst`), because the whole
-block synthesizes to about 404,000 cells there.
+block synthesizes to about 452,000 cells there. The figures below come from one `make pnr` from
+an empty build folder on fc94620, with `PNR_UNITS` naming the eight units whose RTL is not
+being changed in this release. The side stage and the recentering unit were not laid out on
+this release's RTL, and the known-issues list names them.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Units routed with no router violation | all 10 | 9 of 10, the level store ends with 500 violations | `make pnr` |
-| Worst setup and hold slack at WC and BC, routed units | no negative slack | setup +34.2 ps (far store), hold +3.4 ps (hazard, BC) | `make pnr` |
-| Equivalence of each routed unit with its RTL | every unit | 10 of 10 | `make pnr` |
-| Gate-level test of the synthesized netlist from unknown values | passes, control outputs known | passes, known from the second reset edge | `make gate` |
-
-These layouts were made on the RTL of an earlier commit of this release, before the changes to
-the side stage and the far pulls, and the level store's failure is in the known-issues list.
+| Units with every net routed and no router violation | all 10 | 8 of the 8 run | `make pnr` on fc94620 |
+| Worst setup and hold slack at WC and BC | no negative slack | setup +68.7 ps (order table, WC), hold +3.4 ps (hazard unit, BC) | `make pnr` on fc94620 |
+| Equivalence of each routed unit with its RTL | every unit | 8 of the 8 run | `make pnr` on fc94620 |
+| Gate-level test of the synthesized netlist from unknown values | passes, control outputs known | passes, known from the second reset edge | `make gate` on fc94620 |
 
 ### Synthesis
 
 `make synth` synthesizes each shipped build for ASAP7 at 2,350 ps (425 MHz), with the slow-corner
 RVT cells and every RAM over 4,096 bits tiled from 128 x 64 register-file macros. The layout
 estimate times wires, the clock tree and port buffers, and the clock is judged by it. The
-ideal-clock figure is the worst path of the netlist before repair, with the clock ideal. Every
-build meets the clock by the estimate and misses it on the ideal-clock paths, which the
-known-issues list describes.
+ideal-clock figure is the worst path of the netlist before repair, with the clock ideal. The make
+pnr size meets the clock by the estimate. The default build, synthesized again after this
+release's side stage and far pull changes, misses it by 49.6 ps on the side stage's refill
+prediction. Every build misses the clock on the ideal-clock paths, which the known-issues list
+describes.
 
 | Build | Make target | Measured on | Worst slack, layout estimate | Worst slack, ideal clock | Cells | Area (um2) | Macros |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| Default | `make synth-default` | 39f9ae8 | +4.6 ps | -364.2 ps | 813,915 | 1,164,921 | 3,800 |
+| Default | `make synth-default` | 77269d0 | -49.6 ps | -337.9 ps | 876,793 | 1,172,541 | 3,800 |
 | No far store | `make synth-nofar` | 5041cb6 | +6.7 ps | -352.2 ps | 620,891 | 973,916 | 3,208 |
 | Top of book | `make synth-tob` | 5041cb6 | +5.5 ps | -316.8 ps | 797,385 | 1,161,729 | 3,800 |
-| make pnr size | `make synth-pnr` | 713d437 | +1.6 ps | -264.5 ps | 452,158 | 128,125 | 225 |
+| make pnr size | `make synth-pnr` | fc94620 | +1.6 ps | -264.5 ps | 452,158 | 128,125 | 225 |
 
-Each row was measured on the commit it names. The default, no-far and top-of-book builds were
-not synthesized again after the side stage's held refill rows and the far pull changes of this
-release, which add about 44,000 cells at the make pnr size. The
+Each row was measured on the commit it names. The no-far and top-of-book builds were not
+synthesized again after the side stage's held refill rows and the far pull changes of this
+release, which add about 44,000 cells at the make pnr size and about 63,000 in the default
+build. The default build's row is from 77269d0, whose RTL is that of 43342a5, and before those
+changes it gave +4.6 ps and -364.2 ps with 813,915 cells (39f9ae8). The
 area includes the macros. Runs of the default build on three commits that left the order table
 unchanged gave it -61.0, -175.8 and -128.5 ps, so the figure of one unit can move by about 100 ps
 from run to run.
