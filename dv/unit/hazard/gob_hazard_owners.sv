@@ -59,6 +59,7 @@ module gob_hazard_owners
     cmd.lvl_re   = 1'b0;
     cmd.lvl_we   = 1'b0;
     cmd.lvl_zero = 1'b0;
+    cmd.fill_re  = 1'b0;
     return cmd;
   endfunction
 
