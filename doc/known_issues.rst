@@ -8,51 +8,6 @@ counting them.
 Tests
 -----
 
-- test ``case_far_pull_add_race``: fails while the recentering engines issue no release fill,
-  because a release then leaves a cache short of window levels, and its view is published short
-  (``a_view_full``)
-- test ``case_far_pull_add_race_latency``: fails while the recentering engines issue no release
-  fill, because a release then leaves a cache short of window levels, and its view is published
-  short (``a_view_full``)
-- test ``case_far_pull_window_tail``: fails while the recentering engines issue no release fill,
-  because a release then leaves a cache short of window levels, and its view is published short
-  (``a_view_full``)
-- test ``case_far_pull_window_tail_latency``: fails while the recentering engines issue no release
-  fill, because a release then leaves a cache short of window levels, and its view is published
-  short (``a_view_full``)
-- test ``case_rc2_jump_empty_cache_pnr``: fails while the recentering engines issue no release fill,
-  because a release then leaves a cache short of window levels, and its view is published short
-  (``a_view_full``)
-- test ``rc_drain_jump_pnr_s131``: fails while the recentering engines issue no release fill,
-  because a release then leaves a cache short of window levels, and its view is published short
-  (``a_view_full``)
-- test ``rc_drain_jump_reset_pnr_s133``: fails while the recentering engines issue no release fill,
-  because a release then leaves a cache short of window levels, and its view is published short
-  (``a_view_full``)
-- test ``rc_drain_jump_s134``: fails while the recentering engines issue no release fill, because a
-  release then leaves a cache short of window levels, and its view is published short
-  (``a_view_full``)
-- test ``rc_pull_queue_jump_held``: fails while the recentering engines issue no release fill,
-  because a release then leaves a cache short of window levels, and its view is published short
-  (``a_view_full``)
-- test ``rc_pull_queue_slide_jump``: fails while the recentering engines issue no release fill,
-  because a release then leaves a cache short of window levels, and its view is published short
-  (``a_view_full``)
-- test ``rc_pull_queue_two_jumps``: fails while the recentering engines issue no release fill,
-  because a release then leaves a cache short of window levels, and its view is published short
-  (``a_view_full``)
-- test ``rc_random_latency_pnr_s77``: fails while the recentering engines issue no release fill,
-  because a release then leaves a cache short of window levels, and its view is published short
-  (``a_view_full``)
-- test ``rc_random_latency_s76``: fails while the recentering engines issue no release fill, because
-  a release then leaves a cache short of window levels, and its view is published short
-  (``a_view_full``)
-- test ``rc_random_s71``: fails while the recentering engines issue no release fill, because a
-  release then leaves a cache short of window levels, and its view is published short
-  (``a_view_full``)
-- test ``rc_random_s72``: fails while the recentering engines issue no release fill, because a
-  release then leaves a cache short of window levels, and its view is published short
-  (``a_view_full``)
 - test ``case_deep_side_far``: the window-only deep-side case, run in the far build, sends 692
   updates instead of 717, which the specification allows for a late far pull, while the case counts
   every update. A slide moves book 1's bids below offset 64 to the far store, and the case then
@@ -62,28 +17,6 @@ Tests
   with one rescan), and the deletes keep removing the levels it finds, so its list never fills
   early. Publishing every view would need far levels to reach the cache at one per slot, where a
   pull merges in one engine slot. The same case passes in the no-far build (``case_deep_side``).
-- test ``rc_fill_slide_replay``: a slide down moves the far levels behind a short bid cache into
-  the window, and the eight deletes parked behind the claim are replayed at the release, each
-  leaving a view inside the new window. The design holds their views together with the view that
-  was waiting for a far pull before the slide, and sends one update under the header of the last
-  of them 53 cycles after the release, where each replayed view must have its own update. The
-  release fill is not in this release's RTL. The views sent after the output has drained all
-  leave at 14 cycles.
-- test ``rc_fill_slide_replay_pnr``: the same at the make pnr size, where the one update leaves 69
-  cycles after the release.
-- test ``rc_fill_slide_replay_ask``: the same on the ask side, whose best rises into bucket 3 and
-  slides the window up over the far bucket above it. The one update leaves 53 cycles after the
-  release.
-- test ``rc_fill_slide_replay_ask_pnr``: the same at the make pnr size, where the one update leaves
-  65 cycles after the release.
-- test ``rc_random_latency_pnr_s77``: at the make pnr size, book 2's ask side holds exactly five
-  levels (offsets 6030, 6034, 6042, 6048 and 6049), all inside its window of offsets 6000 to 6063
-  and none outside it, when six DELETEs of the best arrive on back-to-back beats (seq 13446 to
-  13451). The model expects each of the six views at 14 cycles. The block sends none for the first
-  five and one update for the sixth (two levels), 31 cycles after its beat, although a view may
-  wait only for a level outside the window, and here the view shows every level of the side. The
-  side held far asks earlier in the run, so the test passed while the checker excused any late
-  view of a side that had once held a far level.
 - test ``refill_sparse16_s203``: fails in Verilator under ``make coverage`` and passes in the
   simulator. Verilator draws another random stream from the same seed, and in it one update of
   book 0's bid side on the direct path left 16 cycles after its event, against the fixed 14
@@ -115,6 +48,13 @@ Targets
   by the estimate and -264.5 ps ideal-clock, worst in the S11 loop's update of the cache tail,
   and the no-far and top-of-book builds were not synthesized again. After layout at the make pnr size, each of the eight units laid out
   on fc94620 meets the clock at both corners (worst setup slack +68.7 ps, order table).
+- Clock after the refill and release fill changes: ``make synth-pnr`` on 18a89ae gives -480.7 ps
+  by the layout estimate and -799.5 ps ideal-clock, with 495,020 cells, where the same target gave
+  +1.6 ps and -264.5 ps before them (fc94620). The worst estimated path runs from the side stage's
+  S12 publish register through the pull request into the pull engine's ``renew`` register, and
+  the worst ideal-clock paths end in the order-table stash and the side stage's refill
+  prediction. These paths must be pipelined before a release, without a stall or a cycle beyond
+  the latency limit. The other builds were not synthesized on this RTL.
 - Side stage timing: ``gob_side`` synthesized alone at the make pnr size, with the command and
   constraints that ``make pnr`` uses for a unit, gives -1485.8 ps on the ideal clock and -1237.0
   ps by the layout estimate on 64f3e23, against -614.7 ps and -287.7 ps for the same unit on the
@@ -213,8 +153,7 @@ Features not yet built
   are not written.
 - The held view proof of the side stage is bounded at depth 25, where no view is held yet. Its first
   published view of five levels is at step 24, and a run of its cover reached no held view by step
-  27. Depth 26 did not finish within 16 minutes of CPU time. It therefore says nothing yet about the
-  window-level holds that the refill weakness above describes. The level update proof leaves out
-  engine slots.
+  27. Depth 26 did not finish within 16 minutes of CPU time. It therefore reaches no held view
+  yet. The level update proof leaves out engine slots.
 - Timing of the macro tiles uses the macro's single typical-corner model beside slow-corner cells,
   and hold is not timed before layout.

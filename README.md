@@ -47,10 +47,12 @@ This list claims only what the tests in this repository show. The known-issues l
   and moved by two recentering engines (one-bucket slides and jumps) in engine slots, while the
   events of the book wait in one of four park queues and are replayed in order.
 - A top-N cache of eight levels per side, five published, holding the best levels wherever they
-  live. Each slot reads the refill row that its prediction of the levels past the cache tail
-  names, keeps the refill rows of the four slots ahead of it patched by later level writes, and
-  fills the cache from all of them at S12. Far levels reach the cache through far pulls, which a
-  recentering of their book sets aside until its release.
+  live. Each slot reads one refill row chosen by the levels past the cache tail, keeps the refill
+  rows of the four slots ahead of it patched by later level writes, applies its own operation to
+  the filled cache of the slot right ahead, and fills the cache from all of them at S12. A view
+  never waits for a window level. Only a view whose first missing level is a far level waits, for
+  a far pull. A recentering fills each moved side's cache from its new window before it releases
+  the book, and a far pull of a parked book is set aside and scanned again after the release.
 - CLEAR and LIVE rebuilds with per-book epochs: a CLEAR empties the book in engine slots and sets
   it BUILDING, and LIVE publishes the built book, or marks it STALE if a snapshot order was lost.
 - Conflated top-five updates on a 512-bit AXI4-Stream, one update per cycle, with output
@@ -68,8 +70,9 @@ This list claims only what the tests in this repository show. The known-issues l
 - `make elab` reads the whole design with synthesis lint and refuses latches, combinational loops,
   undriven and multiply driven nets.
 - `make synth` synthesizes every shipped build for ASAP7.
-- `make formal` runs five SymbiYosys proofs at the formal size, each task within a time budget
-  after which it fails (`dv/formal/README.rst`).
+- `make formal` runs the tasks of six SymbiYosys proofs at the formal size in parallel, each
+  within a time budget after which it fails, and `make formal FORMAL_SET=ci` runs the shorter CI
+  set (`dv/formal/README.rst`).
 - `make coverage` runs every test of both lists in Verilator, with each testbench built once per
   size and build and the test plan's cover points bound in. It fails unless every test passes,
   lines and branches of the RTL each reach 90%, every exclusion removes a point and every cover
@@ -143,10 +146,11 @@ guide, section Coverage run time).
 
 These limits hold from the trigger while no other trigger waits for an engine. A recentering
 never waits for a far pull of its book that has not reached its merge, so queued and held pulls
-of other books do not delay it. `make formal` runs five SymbiYosys proofs at the formal size. The
-level update and encoder proofs are full proofs, and the conflation, level sum and park order
-proofs are bounded (`dv/formal/README.rst` gives the depths). `make mutants` kills 27 of its 30
-mutants and proves the other 3 equivalent, with none waived, in 340 s of processor time.
+of other books do not delay it. `make formal` runs six SymbiYosys proofs at the formal size. The
+level update and encoder proofs are full proofs, and the conflation, level sum, park order and
+held view proofs are bounded (`dv/formal/README.rst` gives the depths and the CI set's lower
+ones). `make mutants` kills 27 of its 30 mutants and proves the other 3 equivalent, with none
+waived.
 
 ### Layout
 
@@ -168,18 +172,20 @@ this release's RTL, and the known-issues list names them.
 `make synth` synthesizes each shipped build for ASAP7 at 2,350 ps (425 MHz), with the slow-corner
 RVT cells and every RAM over 4,096 bits tiled from 128 x 64 register-file macros. The layout
 estimate times wires, the clock tree and port buffers, and the clock is judged by it. The
-ideal-clock figure is the worst path of the netlist before repair, with the clock ideal. The make
-pnr size meets the clock by the estimate. The default build, synthesized again after this
-release's side stage and far pull changes, misses it by 49.6 ps on the side stage's refill
-prediction. Every build misses the clock on the ideal-clock paths, which the known-issues list
-describes.
+ideal-clock figure is the worst path of the netlist before repair, with the clock ideal. No
+build meets the clock on this release's RTL. The release fill and the refill changes of the side
+stage lengthened its paths, and the make pnr size, synthesized on 18a89ae, misses the estimate by
+480.7 ps on a path from the side stage's S12 pull request into the pull engine. Before those
+changes it gave +1.6 ps (fc94620), and the default build gave -49.6 ps on the side stage's refill
+prediction (77269d0, on the RTL of 43342a5). The no-far and top-of-book rows are older still.
+Every build misses the clock on the ideal-clock paths, which the known-issues list describes.
 
 | Build | Make target | Measured on | Worst slack, layout estimate | Worst slack, ideal clock | Cells | Area (um2) | Macros |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | Default | `make synth-default` | 77269d0 | -49.6 ps | -337.9 ps | 876,793 | 1,172,541 | 3,800 |
 | No far store | `make synth-nofar` | 5041cb6 | +6.7 ps | -352.2 ps | 620,891 | 973,916 | 3,208 |
 | Top of book | `make synth-tob` | 5041cb6 | +5.5 ps | -316.8 ps | 797,385 | 1,161,729 | 3,800 |
-| make pnr size | `make synth-pnr` | fc94620 | +1.6 ps | -264.5 ps | 452,158 | 128,125 | 225 |
+| make pnr size | `make synth-pnr` | 18a89ae | -480.7 ps | -799.5 ps | 495,020 | 134,092 | 225 |
 
 Each row was measured on the commit it names. The no-far and top-of-book builds were not
 synthesized again after the side stage's held refill rows and the far pull changes of this
