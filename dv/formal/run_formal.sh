@@ -22,7 +22,10 @@ run_task() {
   local proof=${1%%.*} task=${1#*.}
   local dir="$root/dv/formal/$proof" name="formal-$proof-$task"
   local result="$out/results/$proof.$task" log="$out/${proof}_$task.log"
-  local work="$out/${proof}_$task"
+  # Give every task a prefix of its own, because the tasks of one proof run at once and sby
+  # keeps one status database per prefix, which they would otherwise share
+  local base="$out/tasks/${proof}_$task"
+  local work="$base/${proof}_$task"
   rm -f "$result"
 
   # Refuse a task that cannot be read or has no budget
@@ -42,8 +45,9 @@ run_task() {
 
   # Run the task with a backstop past its own budget, in case a tool hangs
   echo "formal: starting $name, $mode to depth $depth, budget ${budget}s"
-  rm -rf "$work"
-  (cd "$dir" && timeout $((budget + slack)) sby -f --prefix "$out/$proof" "$proof.sby" "$task") \
+  rm -rf "$base"
+  mkdir -p "$base"
+  (cd "$dir" && timeout $((budget + slack)) sby -f --prefix "$base/$proof" "$proof.sby" "$task") \
     >"$log" 2>&1
   local rc=$?
 
