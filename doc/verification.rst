@@ -2824,7 +2824,7 @@ the testbench check or the watchdog that failed first.
      - 5
    * - ``m04``
      - Control
-     - ``side/gob_topn.sv``
+     - ``side/gob_topn_refill.sv``
      - ``side_level``
      - Killed, ``a_view_full``
      - 7

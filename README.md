@@ -135,10 +135,13 @@ guide, section Coverage run time).
 | The same with every price inside its window, no recentering | 0.97 slots per cycle | 1.00 | `make test` (throughput_inside) |
 | First TABLE_FULL when filling at one ADD per cycle (three seeds) | none below 85% load | 88.2%, 88.6%, 88.9% | `make test` (fill) |
 | One-bucket slide, trigger to release, half or all of the other books' slots on far levels | 400 cycles | 146 to 174 | `make test` (rc_slide_*) |
-| Window jump, trigger to release | 1,200 cycles | 364 to 409 | `make test` (rc_jump_*) |
+| Window jump, trigger to release | 1,200 cycles | 308 to 409 | `make test` (rc_jump_*) |
+| Two slides at once with the release fill, longest | 400 cycles | 236 and 245 (114 at the make pnr size) | `make test` (rc_two_slides_fill_*) |
+| Two jumps at once with the release fill, longest | 1,200 cycles | 211 and 228 (194 at the make pnr size) | `make test` (rc_two_jumps_fill_*) |
+| Two sparse slides at once whose fill reads add slots | 400 cycles | 332 and 347 | `make test` (recenter_default) |
 | Two jumps at once, longest | 1,200 cycles | 521 and 600 (199 at the make pnr size) | `make test` (rc_two_jumps_*) |
-| Slide or jump behind queued and held far pulls of other books | 400 and 1,200 cycles | slides 76 to 149, jumps 135 to 359 | `make test` (rc_pull_queue_*) |
-| Other books' slots per cycle during a recentering | 0.9 | 0.90 to 0.99 | `make test` (rc_*) |
+| Slide or jump behind queued and held far pulls of other books | 400 and 1,200 cycles | slides 77 to 149, jumps 135 to 359 | `make test` (rc_pull_queue_*) |
+| Other books' slots per cycle during a recentering, over the cycles that the recentered books' own beats leave | 0.9 | 0.925 to 0.987 | `make test` (rc_*) |
 | Line points of the RTL, CI set of 193 tests | 90% | 98.3% | `make coverage-ci` |
 | Branch points of the RTL, CI set of 193 tests | 90% | 96.6% | `make coverage-ci` |
 | Cover points hit, CI set | all 30 | 30 | `make coverage-ci` |
