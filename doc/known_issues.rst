@@ -17,16 +17,6 @@ Tests
   with one rescan), and the deletes keep removing the levels it finds, so its list never fills
   early. Publishing every view would need far levels to reach the cache at one per slot, where a
   pull merges in one engine slot. The same case passes in the no-far build (``case_deep_side``).
-- test ``refill_sparse16_s203``: fails in Verilator under ``make coverage`` and passes in the
-  simulator. Verilator draws another random stream from the same seed, and in it one update of
-  book 0's bid side on the direct path left 16 cycles after its event, against the fixed 14
-  (``latency 16, expected 14 on the direct path``, cycle 240,875). The latency is specified as
-  fixed, so this may be a fault of the design that the simulator's stream does not reach. The
-  cause has not been found.
-- test ``rc_two_jumps_pnr``: fails in Verilator under ``make coverage`` and passes in the
-  simulator. With Verilator's random stream the other books took 183 slots in the 204 cycles of
-  the two jumps, 0.897 per cycle against the target of 0.9. The jumps took 203 cycles, against
-  1,200.
 
 Targets
 -------
@@ -73,14 +63,14 @@ Targets
 - The order-table fill target is met at the default size. At the formal size (16 entries) the table
   can reject an ADD below 85% load under mixed traffic, so the formal-size tests keep the load at 50%.
 - Coverage: the whole ``make coverage`` has not been run on this release. Its CI part (``make
-  coverage-ci``, 193 top-level tests in 3 builds, on the RTL of 43342a5) reaches 98.3% of the
-  RTL's line points and 96.6% of its branch points and hits all 30 cover points, with three known
-  failing tests not counted. The nine long measurement tests that it leaves out passed in
-  Verilator and add no point. The 59 unit tests and the 35 top-level tests of the no-far,
-  top-of-book and proof-checker builds (49 of the 52 builds) have not been run in Verilator, so
-  the whole target is not shown to be met. Five files stay below 90% in the CI part
-  (``gob_csr``, ``gob_csr_dir``, ``gob_far_eng``, ``gob_far_sweep`` and ``gob_ingress_access``),
-  which the verification guide lists with the paths not reached.
+  coverage-ci``, 243 top-level tests in 3 builds) reached 98.5% of the RTL's line points and 97.0%
+  of its branch points and hit all 30 cover points in ``.ci/run`` on f841f02, with one known
+  failing test not counted. The nine long measurement tests that it leaves out passed in
+  Verilator on earlier RTL and add no point. The unit tests and the top-level tests of the
+  no-far, top-of-book and proof-checker builds have not been run in Verilator, so the whole
+  target is not shown to be met. Files below 90% in an earlier run of the CI part (``gob_csr``,
+  ``gob_csr_dir``, ``gob_far_eng``, ``gob_far_sweep`` and ``gob_ingress_access``) are listed in
+  the verification guide with the paths not reached.
 
 Weaknesses
 ----------
@@ -99,6 +89,9 @@ Weaknesses
 - A CLEAR beyond the epoch budget can wait up to two pass boundaries of the sweepers, about 20,000
   cycles at full size in the random rebuild test, with its snapshot events in the park queue. A
   fifth CLEAR that finds every queue held by such a wait keeps the input stopped as long.
+- On the RTL before this release's side stage changes, ``refill_sparse16_s203`` in Verilator sent
+  one update on the direct path 16 cycles after its event, against the fixed 14. The test passes
+  on this release's RTL in both simulators, and the cause was not found.
 - A late far pull can hold a side's view for many events (26 in ``case_deep_side_far``), so those
   events publish one update between them.
 - The far store refuses a new level once the 16 candidate slots of its key are taken, which in the

@@ -2449,9 +2449,12 @@ alone, and Verilator's own step adds about 13 s.
      - 1,570 s (26 minutes)
 
 That is within the 60 minutes of processor time that CI gives coverage.
-With 7 jobs on 8 idle cores, as in CI, the run should take about 8 to 9
-minutes of wall time, which is an estimate from the processor time and has
-not been measured. The whole ``make coverage`` has 14 top-level builds of
+In ``.ci/run`` on a clean clone of f841f02, with 7 jobs on 8 cores and the
+proofs beside it, the CI part ran 243 tests in 461 s of wall time and 52
+minutes of processor time (1,018 s in builds and 2,072 s in tests), and
+reached 98.5% of the line points, 97.0% of the branch points and all 30
+cover points. The whole ``.ci/run`` took 19 minutes of wall time and 125
+minutes of processor time there, and the README gives every stage. The whole ``make coverage`` has 14 top-level builds of
 about 450 to 500 s each and 38 unit builds, so it needs several times the
 processor time of the CI part.
 

@@ -102,18 +102,25 @@ CI runs less than the full targets in two stages:
 
 | Stage | CI runs | Only the full target runs |
 | --- | --- | --- |
-| Coverage | `make coverage-ci`: 193 top-level tests of the default testbench at the default, make pnr and formal sizes, in 3 builds | `make coverage`: also the 9 long measurement tests of those builds, the 59 unit tests and the other 35 top-level tests (no-far, top-of-book and proof-checker builds), 296 tests in 52 builds |
-| Formal | `make formal FORMAL_SET=ci`, the CI set of proof tasks | `make formal`, the full set (`dv/formal/README.rst`) |
+| Coverage | `make coverage-ci`: the 243 top-level tests of the default testbench at the default, make pnr and formal sizes, in 3 builds | `make coverage`: also the 9 long measurement tests of those builds, the unit tests and the other top-level tests (no-far, top-of-book and proof-checker builds) |
+| Formal | `make formal FORMAL_SET=ci`, the CI set of 12 proof tasks, some at lower depths | `make formal`, the full set of 19 tasks (`dv/formal/README.rst`) |
 
 The nine long measurement tests (`throughput*`, `rc_random_latency*` and `rc_drain_jump*`) run
 in `make test` and `make coverage` but not in `make coverage-ci`, because they add no coverage
-point. The full targets must be run once on the release commit, with their results recorded in
-the verification guide. The whole of `.ci/run` has not yet been timed on this release, so its
-wall and processor time are not given here.
-On a clean clone with an empty `HOME`, `make coverage-ci` measured 98.3% of the RTL's line
-points, 96.6% of its branch points and all 30 cover points. With `JOBS=3` at a load of 8 to 21
-on 8 cores it took 3,305 s (55 minutes) of processor time and 1,570 s of wall time (verification
-guide, section Coverage run time).
+point. The whole `make coverage` has not been run on this release (known-issues list).
+
+`bash .ci/run` on a clean clone of f841f02 with an empty `HOME`, on 8 cores with nothing else
+running, passed with `631 passed, 0 failed` in 19 minutes of wall time and 125 minutes of
+processor time:
+
+| Stage | Result | Wall | Processor |
+| --- | --- | --- | --- |
+| `make lint` | 9 of 9 | 23 s | 24 s |
+| `make elab` | pass | 1 s | 1 s |
+| `make test` | 364 passed, 1 known failing | 540 s | 68 min |
+| `make coverage-ci` | 243 passed, 98.5% of lines, 97.0% of branches, 30 of 30 cover points | 461 s | 52 min |
+| `make mutants` | 27 killed, 3 proved equivalent, none waived or surviving | 114 s | 5 min |
+| `make formal FORMAL_SET=ci` | 12 of 12 tasks, beside the test stage | 137 s | 6 min |
 
 ## Documents
 
@@ -142,8 +149,8 @@ guide, section Coverage run time).
 | Two jumps at once, longest | 1,200 cycles | 521 and 600 (199 at the make pnr size) | `make test` (rc_two_jumps_*) |
 | Slide or jump behind queued and held far pulls of other books | 400 and 1,200 cycles | slides 77 to 149, jumps 135 to 359 | `make test` (rc_pull_queue_*) |
 | Other books' slots per cycle during a recentering, over the cycles that the recentered books' own beats leave | 0.9 | 0.925 to 0.987 | `make test` (rc_*) |
-| Line points of the RTL, CI set of 193 tests | 90% | 98.3% | `make coverage-ci` |
-| Branch points of the RTL, CI set of 193 tests | 90% | 96.6% | `make coverage-ci` |
+| Line points of the RTL, CI set of 243 tests | 90% | 98.5% | `make coverage-ci` |
+| Branch points of the RTL, CI set of 243 tests | 90% | 97.0% | `make coverage-ci` |
 | Cover points hit, CI set | all 30 | 30 | `make coverage-ci` |
 | Publication bound once the output is ready | stated | 2 x books + 6 beats (1,030) by construction, checked | `make test` (conflate unit tests) |
 
