@@ -103,11 +103,13 @@ CI runs less than the full targets in two stages:
 | Stage | CI runs | Only the full target runs |
 | --- | --- | --- |
 | Coverage | `make coverage-ci`: the 243 top-level tests of the default testbench at the default, make pnr and formal sizes, in 3 builds | `make coverage`: also the 9 long measurement tests of those builds, the unit tests and the other top-level tests (no-far, top-of-book and proof-checker builds) |
-| Formal | `make formal FORMAL_SET=ci`, the CI set of 12 proof tasks, some at lower depths | `make formal`, the full set of 19 tasks (`dv/formal/README.rst`) |
+| Formal | `make formal FORMAL_SET=ci`, the CI set of 12 proof tasks, some at lower depths | `make formal`, the full set of 16 tasks (`dv/formal/README.rst`) |
 
 The nine long measurement tests (`throughput*`, `rc_random_latency*` and `rc_drain_jump*`) run
 in `make test` and `make coverage` but not in `make coverage-ci`, because they add no coverage
-point. The whole `make coverage` has not been run on this release (known-issues list).
+point. The whole `make coverage` has not been run on this release (known-issues list). The full
+`make formal` was run once on 78966b6 and passed all 16 tasks, the held view task in a second run
+of its own after its file list had been brought up to date with the split side stage.
 
 `bash .ci/run` on a clean clone of f841f02 with an empty `HOME`, on 8 cores with nothing else
 running, passed with `631 passed, 0 failed` in 19 minutes of wall time and 125 minutes of
