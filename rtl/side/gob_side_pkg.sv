@@ -79,6 +79,19 @@ package gob_side_pkg;
     return shown;
   endfunction
 
+  // Offset of the last cached level, or the given offset for an empty cache
+  function automatic logic [OFFSET_W-1:0] tail_of(input gob_cache_t cache,
+                                                  input logic [OFFSET_W-1:0] empty);
+    logic [OFFSET_W-1:0] tail;
+    tail = empty;
+    for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
+      if (USED_W'(k + 1) == cache.used) begin
+        tail = cache.entry[k].offset;
+      end
+    end
+    return tail;
+  endfunction
+
   // Cache entries in use, as a mask from entry 0
   function automatic logic [TOPN_CACHE-1:0] live_of(input logic [USED_W-1:0] used);
     logic [TOPN_CACHE-1:0] live;

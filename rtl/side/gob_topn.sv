@@ -530,12 +530,7 @@ module gob_topn
       rc.st_best_valid[side] = ram_row[side].cache.used != '0;
       rc.st_tail_valid[side] = ram_row[side].cache.used != '0;
       rc.st_best[side] = ram_row[side].cache.entry[0].offset;
-      rc.st_tail[side] = '0;
-      for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
-        if (USED_W'(k + 1) == ram_row[side].cache.used) begin
-          rc.st_tail[side] = ram_row[side].cache.entry[k].offset;
-        end
-      end
+      rc.st_tail[side] = tail_of(ram_row[side].cache, '0);
     end
   end
 

@@ -28,9 +28,10 @@ module gob_topn_carry
 
   // Compare the slot's level with every cached level. The cache is in price order, so the
   // levels ahead of the slot's level form a prefix.
+  assign live = live_of(ahead.used);
+
   always_comb begin
     for (int unsigned k = 0; k < CACHE; k++) begin
-      live[k]   = USED_W'(k) < ahead.used;
       hit[k]    = live[k] && ahead.entry[k].offset == offset;
       leading[k] = live[k] && key_of(ahead.entry[k].offset, side) < key_of(offset, side);
     end
@@ -81,13 +82,6 @@ module gob_topn_carry
   end
 
   // Keep the tail beside the cache
-  always_comb begin
-    tail = '0;
-    for (int unsigned k = 0; k < CACHE; k++) begin
-      if (USED_W'(k + 1) == cache.used) begin
-        tail = cache.entry[k].offset;
-      end
-    end
-  end
+  assign tail = tail_of(cache, '0);
 
 endmodule

@@ -127,22 +127,15 @@ module gob_topn_far
   assign pull_own = FAR_LEVELS && (op || merge || release_fill) && cache.used < USED_W'(TOPN_CACHE)
                  && (far_past_tail || above_past_tail);
 
-  always_comb begin
-    own_from = (side == SIDE_ASK) ? '0 : '1;
-    for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
-      if (USED_W'(k + 1) == cache.used) begin
-        own_from = cache.entry[k].offset;
-      end
-    end
-  end
+  assign own_from = tail_of(cache, (side == SIDE_ASK) ? '0 : '1);
 
   // Hold the slot's own side when its view waits for the pull, and while an earlier held view
   // of the side is owed and this view is still short, so that the pull's merge publishes it
   // once. The pull is asked for again in case the first request found the pull queue full. A
   // full view is published at once, because its levels have arrived, for example by the
   // release fill of a recentering.
-  assign owe_own  = FAR_LEVELS && op && owed && total != '0 && short_own;
-  assign ask_own  = pull_own || owe_own;
+  assign owe_own = FAR_LEVELS && op && owed && total != '0 && short_own;
+  assign ask_own = pull_own || owe_own;
   assign hold_own = publish[side] && ((pull_own && short_own) || owe_own);
 
   // Hold a side that the slot publishes but leaves alone, as a state change does, when its view

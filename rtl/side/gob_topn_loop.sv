@@ -59,13 +59,8 @@ module gob_topn_loop
   // Load the slot's own side with the loop result when the slot just ahead wrote it, so that
   // the loop starts from a register and not from a wide late select
   always_comb begin
-    s10_tail = '0;
+    s10_tail = tail_of(rows_s10[slot_side(pipe.s[10])].cache, '0);
     s10_win  = rows_s10[slot_side(pipe.s[10])].win_bucket;
-    for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
-      if (USED_W'(k + 1) == rows_s10[slot_side(pipe.s[10])].cache.used) begin
-        s10_tail = rows_s10[slot_side(pipe.s[10])].cache.entry[k].offset;
-      end
-    end
     for (int age = FWD_DEPTH - 1; age >= 1; age--) begin
       if (s11_sel_next[slot_side(pipe.s[10])][age]) begin
         s10_tail = fwd_tail[age-1];

@@ -184,12 +184,7 @@ module gob_topn_publish
     for (int unsigned side = 0; side < SIDES; side++) begin
       kept_shown_s12[side] <= shown_of(s11_row[side].cache, USED_W'(TOPN_LEVELS));
       kept_depth_s12[side] <= s11_row[side].total;
-      kept_end_s12[side]   <= (1'(side) == SIDE_ASK) ? '0 : '1;
-      for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
-        if (USED_W'(k + 1) == s11_row[side].cache.used) begin
-          kept_end_s12[side] <= s11_row[side].cache.entry[k].offset;
-        end
-      end
+      kept_end_s12[side]   <= tail_of(s11_row[side].cache, (1'(side) == SIDE_ASK) ? '0 : '1);
     end
   end
 

@@ -123,12 +123,7 @@ module gob_topn_refill
     s6_cache = ram_row[slot_side(pipe.s[6])].cache;
     s6_win   = ram_row[slot_side(pipe.s[6])].win_bucket;
     s6_total = ram_row[slot_side(pipe.s[6])].total;
-    s6_tail  = '0;
-    for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
-      if (USED_W'(k + 1) == ram_row[slot_side(pipe.s[6])].cache.used) begin
-        s6_tail = ram_row[slot_side(pipe.s[6])].cache.entry[k].offset;
-      end
-    end
+    s6_tail  = tail_of(ram_row[slot_side(pipe.s[6])].cache, '0);
     for (int age = S6_FWD - 1; age >= 2; age--) begin
       if (s6_sel[slot_side(pipe.s[6])][age]) begin
         s6_used  = fwd_row[age-1].cache.used;
