@@ -17,6 +17,16 @@ Tests
   with one rescan), and the deletes keep removing the levels it finds, so its list never fills
   early. Publishing every view would need far levels to reach the cache at one per slot, where a
   pull merges in one engine slot. The same case passes in the no-far build (``case_deep_side``).
+- test ``case_refill_added_orders``: the refill misses a window level. A bid side holds one
+  level every 16 ticks from offset 191 down to 15, each in a level row of its own, with levels 1
+  to 8 cached. Nine back-to-back slots follow: three ADDs of second orders at level 7, three
+  DELETEs of the best, one more ADD at level 7 and two more DELETEs. The fifth DELETE must
+  publish five levels (levels 6 to 10, with seven left), and it publishes four (levels 6 to 9),
+  so ``a_view_full`` and ``a_short_pulls`` fail. The refill prediction takes each added order for
+  a new level that pushes the tail out of the full cache, so the DELETEs behind it read the rows
+  of levels 6 to 8 and no slot reads the row of level 10 (design guide, section Completeness).
+- test ``case_refill_added_orders_nofar``: the same case in the no-far build, where
+  ``a_view_full`` and ``a_refill_full`` fail on the fifth DELETE.
 
 Targets
 -------

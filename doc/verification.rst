@@ -866,6 +866,12 @@ Cases by topic
        side, each with a second order at the fourth level, a new best, a
        second order at the tenth level and a new level behind the tail among
        the removals, first with a pause after each run and then back to back
+   * - ``refill_added_orders``
+     - A bid side with one level every 16 ticks and a full cache, where
+       three second orders at the seventh level, three DELETEs of the best,
+       a fourth order there and two more DELETEs run back to back, so that
+       the fifth DELETE needs the tenth level. It fails (see the known-issues
+       list)
    * - ``refill_replace_behind``
      - REPLACEs that move the best, the second, the fifth and the eighth level
        behind the cache tail, the ninth to the best, and an ask best behind
