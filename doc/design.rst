@@ -1176,12 +1176,12 @@ The latency rule holds by construction. A slot asks for a far pull, and
 holds a view, only when a far level is the first level missing from its
 cache, so no view waits for a window level, also right after a recentering,
 whose release fill leaves the cache holding the window levels past its tail.
-That every view is also full of window levels is not proved for every mix of
-older slots. It rests on the chain above, on the held rows and on the carry
-of the filled cache from slot to slot described below, and it is checked in
-simulation in every build and at every size. The side checker
-asserts that every published view shows ``min(TOPN_LEVELS, levels of the
-side)`` levels (``a_view_full``), that a slot that leaves its view short
+That every view is also full of window levels does not hold for every mix of
+older slots (see `Completeness`_). It rests on the chain above, on the held
+rows and on the carry of the filled cache from slot to slot described below,
+and it is checked in simulation in every build and at every size. The side
+checker asserts that every published view shows ``min(TOPN_LEVELS, levels of
+the side)`` levels (``a_view_full``), that a slot that leaves its view short
 raises ``pull_req`` (``a_short_pulls``), that a view that starts to wait has
 a far level as its first missing level (``a_held_far``), that no view waits
 in the no-far build (``a_never_held``), and that the filled cache holds the
@@ -1261,6 +1261,158 @@ short view or holds a view for a window level.
 Level store rows are addressed ring row first (``{ring row, book}``), so
 two rows of one book side always sit in different sub-banks and the second
 port is always granted.
+
+Completeness
+^^^^^^^^^^^^
+
+The refill is complete if one invariant holds at the S12 of every level
+operation: the filled cache holds ``min(8, W)`` levels, where W counts the
+cached levels and the window levels past the cache tail. Far levels above
+the window are left to the rule that the fill waits until all of them are
+cached, and far levels below the window to the far pull. With the invariant
+a view shows ``min(TOPN_LEVELS, levels of the side)`` levels unless its
+first missing level is far, which is what ``a_view_full`` checks.
+
+The argument is an induction over a run of slots of one side in flight.
+
+*Base.* A slot with no older slot of its side in S8 to S12 starts from the
+record of written rows, which holds the filled row of the last slot of the
+side. That row meets the invariant by the induction. A ``side_zero`` leaves
+an empty side, and a release fill stops only at eight levels or at the last
+window level, so a run that starts behind an engine slot starts from a row
+that meets it too.
+
+*Step.* A slot right behind another slot of its side applies its own
+operation to the filled cache of that slot (C, with tail t) through the
+carry. One operation changes C by one level at most. An update keeps C, an
+insert ahead of t keeps eight levels and makes the pushed-out level the
+first one past the tail, and a new level behind t only changes which level
+that is. So only a removal of a cached level from a full C needs a level
+from outside the cache, and it needs exactly the first level past t (the
+next level of the slot). The invariant then holds for the slot if both of
+these hold:
+
+#. The next level lies in the slot's own refill row or in a held row of one
+   of the four slots ahead.
+#. Every occupied level row between the tail that the held search starts
+   from and the next level is one of those rows, because the search stops
+   at the first occupied row that no row covers.
+
+Condition 1 is what the prediction aims at. It follows the four older slots
+from the tail of the row it searched, by the chain table above, and it hits
+the next level when it classifies each older slot as that slot's operation
+turns out and when the row it searched ends at t. The RTL gives neither. At
+S7 only the oldest of the four, in S11, is classified from its level's old
+and new count. The other three give only ``lvl_add`` and ``lvl_cnt``, so an
+order removed is taken for a level removed and an order added for a new
+level. The row searched is the loop row of the slot ahead, built before that
+slot's fill, so it can end ahead of t.
+
+Condition 2 is not given either. The held search starts from the tail of the
+loop row, and a level that the slot ahead appended from the held row of the
+oldest slot ahead is in C while its row is held no longer. Its row then
+stops the search of every later slot of the run until a loop appends the
+level from its own refill row.
+
+The cases of older slot, as the prediction sees them in S8 to S10:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Older slot of the side
+     - Taken at S7 as
+     - Result
+   * - Removal of a cached level, the tail included
+     - A removal, which moves the chain one level on when the older slot's
+       own refill row holds the next level
+     - Holds when the older slot read that row. When it read another one,
+       the chain stays, the younger slot reads a level that the older slot
+       has already appended, and one removal goes without its level
+   * - Removal of one order of several at a cached level
+     - A removal
+     - Holds. The chain moves one level too far, but the level it passes
+       lies in the older slot's refill row, which the younger slot holds
+   * - Removal of the uncached level that the chain points at
+     - A removal past the tail, which moves the chain past that level when
+       the level's own row holds the next level
+     - Holds when the level empties. When one order of several is removed,
+       the level stays and the younger slot sees it only if a held row is
+       the row of that level, which the older slot's own chain does not
+       guarantee. No test shows either outcome
+   * - Removal of a level further back, or of a far level below the window
+     - Not counted
+     - Holds, because the next level does not change
+   * - New level ahead of the tail of a full cache
+     - A push, which moves the chain back to the pushed-out level
+     - Holds for a new level. An order added to an existing cached level is
+       taken for a push too, so every younger slot that sees it in S8 to S10
+       reads a row of cached levels only. This fails, as
+       ``case_refill_added_orders`` shows
+   * - New level past the tail, ahead of the next level or further back
+     - A new level, which takes the place of the next level or of the one
+       after it
+     - Holds for a new level. For an order added to an existing uncached
+       level the argument is not made, and no test shows a failure
+   * - Update, partial CANCEL or partial EXECUTE
+     - Not counted, because the order count does not change
+     - Holds, and the classification is exact
+   * - REPLACE
+     - A removal for its first slot and an add for its second
+     - As the rows above. A REPLACE to a price that already has a cached
+       level makes its second slot an added order, as in the push row,
+       which no test covers on its own
+   * - Pull merge
+     - Not counted
+     - Not argued. A merge only adds levels, but the younger slots still aim
+       past the tail from before the merge
+   * - ``side_we`` or ``side_zero``
+     - Not counted, and the held rows of the book are dropped
+     - Holds. Both come only while the book is parked with no slot in
+       flight, so they start a new run (see *Base*)
+   * - Slot of the other side
+     - Not counted, and its held rows are skipped by their tags
+     - Holds. It takes a place among the four slots ahead, so fewer slots
+       of the side are in flight
+   * - Slot right ahead, which wrote the row this cycle
+     - The S7 search takes its loop row before the fill
+     - Fails condition 2, and the chain can start behind t
+
+``case_refill_added_orders`` is the shortest case found. A bid side has one
+level every 16 ticks, so that every level has a level row of its own, and a
+full cache (levels 1 to 8) with four levels behind it. Nine slots run back
+to back: three orders added to level 7, three DELETEs of the best, one more
+order at level 7 and two more DELETEs. The added orders point the chains of
+the DELETEs behind them at the rows of levels 6 to 8. Level 9 comes in from
+the first added order's row, but no slot reads the row of level 10. The
+third DELETE's held search also stops at the row of level 9, which it no
+longer holds. The fifth DELETE publishes four levels while seven exist.
+
+Two changes would close these gaps. Neither is made here, because the side
+stage is being pipelined on other branches.
+
+* Classify the older ADDs from the bitmap. Each slot already searches its
+  side's bitmap at S6, so it can register at S7 whether its own level was
+  occupied, with the older slots in flight on the same tick patched in
+  (gob_hazard matches them by book, side and tick already). An ADD then
+  counts as a new level only when its level was empty, and a removal of a
+  cached level counts as a level removed only when the cached count is one.
+  Where an older slot on the same tick leaves the outcome open until its
+  S10, the slot reads a second refill row, one for each outcome. The
+  classification costs one bit select from the bitmap per slot at S6,
+  beside the search, and one bit per stage from S8 to S11, and it adds a
+  select per older slot to the S7 prediction, which already misses the
+  clock by 49.6 ps in the default build. The second row costs a third
+  read of a 768-bit level row per cycle (the three rows of a side still lie
+  in three sub-banks, but every sub-bank needs a third address and data
+  path), a second S10 patch and four more held rows, so the held search
+  beside the S11 loop takes ten rows instead of five.
+* Start the held search, and the S7 prediction of the slot behind, from the
+  tail of the filled cache of the slot ahead. That tail is known only at
+  the end of the slot ahead's S12, the cycle in which the slot behind runs
+  its S11 search. The search would therefore move to S12, behind the fill,
+  on the path that already misses the clock by 480.7 ps at the make pnr
+  size, or a stage would be added, which the fixed latency does not allow.
 
 Conflation
 ----------

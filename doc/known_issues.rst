@@ -85,17 +85,20 @@ Targets
 Weaknesses
 ----------
 
-- The refill is not proved complete. Each slot reads one refill row, chosen at S7 by a
-  prediction over the up to four older slots of its side in flight, and fills its cache at S12
-  from that row and from the refill rows of the four slots ahead of it. At S7 the prediction
-  cannot know whether an older removal of one order empties an uncached level, so one row per
-  slot cannot be shown to cover every mix. No view ever waits for a window level, because a
-  view is held only when a far level is missing, but a slot that misses a window level publishes
-  a short view at its fixed latency. The side checker flags that in simulation (``a_view_full``
-  and, in the no-far build, ``a_refill_full``), and no test has shown it: the side testbench's
-  mixes of every kind of older slot at five level spacings, its directed cases behind the tail
-  of a full sparse cache, its drains of levels of several orders, and the ``case_refill``,
-  ``refill`` and ``rc_random`` tests.
+- The refill is not complete. Each slot reads one refill row, chosen at S7 by a prediction over
+  the up to four older slots of its side in flight, and fills its cache at S12 from that row and
+  from the refill rows of the four slots ahead of it. At S7 only the oldest of those slots is
+  classified from its level's counts, and the others only by the sign of their count change, so
+  an order added to a cached level is taken for a new level that pushes the tail out, and the
+  slots behind it read rows whose levels are all cached. The held search also starts from the
+  tail of the loop row, which can lie behind the tail of the filled cache, and stops at a row
+  that the slot no longer holds. ``case_refill_added_orders`` shows the first gap and meets the
+  second (see Tests). No view waits for a window level, because a view is held only when a far
+  level is missing, but such a slot publishes a short view at its fixed latency. The design
+  guide (section Completeness) gives the argument, the cases it leaves open (an order removed
+  from an uncached level that the chain points at, an order added to an uncached level, a pull
+  merge in a run) and the two changes that would close the gaps. The bounded full-view proof
+  (``make formal.side_view.full``) reaches too few slots to meet any of these cases.
 - A CLEAR beyond the epoch budget can wait up to two pass boundaries of the sweepers, about 20,000
   cycles at full size in the random rebuild test, with its snapshot events in the park queue. A
   fifth CLEAR that finds every queue held by such a wait keeps the input stopped as long.
