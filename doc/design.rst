@@ -1284,13 +1284,15 @@ that meets it too.
 
 *Step.* A slot right behind another slot of its side applies its own
 operation to the filled cache of that slot (C, with tail t) through the
-carry. One operation changes C by one level at most. An update keeps C, an
+carry. One operation changes C by one level at most. An update keeps C. An
 insert ahead of t keeps eight levels and makes the pushed-out level the
-first one past the tail, and a new level behind t only changes which level
-that is. So only a removal of a cached level from a full C needs a level
-from outside the cache, and it needs exactly the first level past t (the
-next level of the slot). The invariant then holds for the slot if both of
-these hold:
+first one past the tail. A new level behind t of a full C only changes which
+level that is. Behind a C that is not full it enters through the carry, or
+through the loop's append of a window level right behind a window tail, and
+the argument takes that path as given. So only a removal of a cached level
+from a full C needs a level from outside the cache, and it needs exactly the
+first level past t (the next level of the slot). The invariant then holds
+for the slot if both of these hold:
 
 #. The next level lies in the slot's own refill row or in a held row of one
    of the four slots ahead.
@@ -1341,7 +1343,8 @@ The cases of older slot, as the prediction sees them in S8 to S10:
        the row of that level, which the older slot's own chain does not
        guarantee. No test shows either outcome
    * - Removal of a level further back, or of a far level below the window
-     - Not counted
+     - A removal past the tail that leaves the chain where it is, or not
+       counted
      - Holds, because the next level does not change
    * - New level ahead of the tail of a full cache
      - A push, which moves the chain back to the pushed-out level

@@ -160,6 +160,8 @@ Features not yet built
 - The held view proof of the side stage is bounded at depth 25, where no view is held yet. Its first
   published view of five levels is at step 24, and a run of its cover reached no held view by step
   27. Depth 26 did not finish within 16 minutes of CPU time. It therefore reaches no held view
-  yet. The level update proof leaves out engine slots.
+  yet. Its full view task (``make formal.side_view.full``) is bounded at depth 23, which
+  checks the views of the first three slots only, while a refill gap of the kind that
+  ``case_refill_added_orders`` shows needs 13 slots of one side (depth 33). The level update proof leaves out engine slots.
 - Timing of the macro tiles uses the macro's single typical-corner model beside slow-corner cells,
   and hold is not timed before layout.

@@ -3026,11 +3026,12 @@ Six SymbiYosys proofs at the formal size check what simulation misses most
 easily: the level update against a one-at-a-time model, the best bid and ask
 search, the level sums against the order table, the conflation unit's order,
 loss and publication bound, the replay order of the park queues, and the
-side stage's rule that a view is held only for a far level. Each property of
-these claims is also written as concurrent SVA in a checker that runs in
-``make test``. Only the invariants that help the level update induction close
-have no such twin. The guide *Formal proofs*, beside the proofs, gives every
-property, its depth, its time budget and its run time.
+side stage's rules that a view is held only for a far level and that a view
+that is not held is full. Each property of these claims is also written as
+concurrent SVA in a checker that runs in ``make test``. Only the invariants
+that help the level update induction close have no such twin. The guide
+*Formal proofs*, beside the proofs, gives every property, its depth, its
+time budget and its run time.
 
 ``make formal`` runs the full set of proof tasks and ``make formal
 FORMAL_SET=ci`` the CI set, in parallel up to the machine's cores. Both print
@@ -3062,7 +3063,7 @@ at a lower depth, and leaves out the slower covers and the held view proof:
      - Bounded at depth 20, and its cover
      - Bounded at depth 18, and its cover
    * - ``side_view``
-     - Bounded at depth 25
+     - Bounded at depth 25 (held views) and 23 (full views)
      - Not run
 
 The full set was run once, on commit 28a07f4 with its two level sum covers
@@ -3075,4 +3076,9 @@ write, a kick and a move of the displacement engine (by step 24). The
 bounded proofs stop short of some behaviour, which the known-issues list
 names: the level sum table and join checks end before the first stash
 write, the park order check before a second release after a replayed
-CLEAR, and the held view check before the first held view.
+CLEAR, and the held view check before the first held view. The full view
+task of the held view proof (``make formal.side_view.full``) was added
+later and passed in a run of its own. It checks that a view that is not
+held shows ``min(TOPN_LEVELS, levels of the side)`` levels, but only for the
+first three slots, where no removal meets a full cache, so it says nothing
+about the refill gap that ``case_refill_added_orders`` shows.

@@ -302,9 +302,30 @@ module gob_side_view_fv
     end
   end
 
+`ifdef SIDE_VIEW_FULL
+  logic             slot_s12;
+  logic [SIDES-1:0] view_short;
+
+  // Find the slot views and published views that leave out a level
+  assign slot_s12 = u_side.u_topn.op_s12 || u_side.u_topn.merge_s12;
+
+  always_comb begin
+    for (int unsigned side = 0; side < SIDES; side++) begin
+      view_short[side] = COUNT_W'(u_side.u_topn.post_s12[side].used) < needed[side]
+                      && ((slot_s12 && u_side.u_topn.side_s12 == 1'(side)
+                           && !u_side.u_topn.hold_mask[side])
+                          || (view_bus.valid && view_bus.side_mask[side]));
+    end
+  end
+
+  // Show every level of a side up to the view depth unless the view is held
+  a_view_full :
+  assert property (@(posedge clk) !rst_n || !side_done || view_short == '0);
+`else
   // Hold a view only for a far level, which this harness never has
   a_held_far :
   assert property (@(posedge clk) !rst_n || !side_done || held_short == '0);
+`endif
 
   // Reach a held view, a short cache and a view of five levels
   c_held :
