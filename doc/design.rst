@@ -1273,26 +1273,25 @@ cached, and far levels below the window to the far pull. With the invariant
 a view shows ``min(TOPN_LEVELS, levels of the side)`` levels unless its
 first missing level is far, which is what ``a_view_full`` checks.
 
-The argument is an induction over a run of slots of one side in flight.
+The argument is an induction over the slots of one side in slot order.
 
-*Base.* A slot with no older slot of its side in S8 to S12 starts from the
-record of written rows, which holds the filled row of the last slot of the
-side. That row meets the invariant by the induction. A ``side_zero`` leaves
-an empty side, and a release fill stops only at eight levels or at the last
-window level, so a run that starts behind an engine slot starts from a row
-that meets it too.
+*Base.* The first slot of a side after reset, after a ``side_zero`` or after
+a release fill starts from a row that meets the invariant. The first two
+leave an empty side, and a release fill stops only at eight levels or at
+the last window level.
 
-*Step.* A slot right behind another slot of its side applies its own
-operation to the filled cache of that slot (C, with tail t) through the
-carry. One operation changes C by one level at most. An update keeps C. An
-insert ahead of t keeps eight levels and makes the pushed-out level the
-first one past the tail. A new level behind t of a full C only changes which
-level that is. Behind a C that is not full it enters through the carry, or
-through the loop's append of a window level right behind a window tail, and
-the argument takes that path as given. So only a removal of a cached level
-from a full C needs a level from outside the cache, and it needs exactly the
-first level past t (the next level of the slot). The invariant then holds
-for the slot if both of these hold:
+*Step.* Every later slot applies its own operation to the filled cache of
+the last slot of its side (C, with tail t), through the carry when that slot
+is right ahead and from the record of written rows otherwise, and C meets
+the invariant by the induction. One operation changes C by one level at
+most. An update keeps C. An insert ahead of t keeps eight levels and makes
+the pushed-out level the first one past the tail. A new level behind t of a
+full C only changes which level that is. Behind a C that is not full it
+enters through the carry, or through the loop's append of a window level
+right behind a window tail, and the argument takes that path as given. So
+only a removal of a cached level from a full C needs a level from outside
+the cache, and it needs exactly the first level past t (the next level of
+the slot). The invariant then holds for the slot if both of these hold:
 
 #. The next level lies in the slot's own refill row or in a held row of one
    of the four slots ahead.
@@ -1307,8 +1306,9 @@ turns out and when the row it searched ends at t. The RTL gives neither. At
 S7 only the oldest of the four, in S11, is classified from its level's old
 and new count. The other three give only ``lvl_add`` and ``lvl_cnt``, so an
 order removed is taken for a level removed and an order added for a new
-level. The row searched is the loop row of the slot ahead, built before that
-slot's fill, so it can end ahead of t.
+level. The row searched is the newest row written for the side, and while
+its writer is in S12 it is that writer's loop row, built before the fill,
+so it can end ahead of the tail that the filled row has.
 
 Condition 2 is not given either. The held search starts from the tail of the
 loop row, and a level that the slot ahead appended from the held row of the
@@ -1316,7 +1316,8 @@ oldest slot ahead is in C while its row is held no longer. Its row then
 stops the search of every later slot of the run until a loop appends the
 level from its own refill row.
 
-The cases of older slot, as the prediction sees them in S8 to S10:
+The table gives each kind of older slot, how the prediction takes it while
+it is in S8 to S10, and the result.
 
 .. list-table::
    :header-rows: 1
@@ -1391,8 +1392,7 @@ the first added order's row, but no slot reads the row of level 10. The
 third DELETE's held search also stops at the row of level 9, which it no
 longer holds. The fifth DELETE publishes four levels while seven exist.
 
-Two changes would close these gaps. Neither is made here, because the side
-stage is being pipelined on other branches.
+Two changes would close these gaps. Neither is built.
 
 * Classify the older ADDs from the bitmap. Each slot already searches its
   side's bitmap at S6, so it can register at S7 whether its own level was
@@ -1410,12 +1410,13 @@ stage is being pipelined on other branches.
   in three sub-banks, but every sub-bank needs a third address and data
   path), a second S10 patch and four more held rows, so the held search
   beside the S11 loop takes ten rows instead of five.
-* Start the held search, and the S7 prediction of the slot behind, from the
-  tail of the filled cache of the slot ahead. That tail is known only at
-  the end of the slot ahead's S12, the cycle in which the slot behind runs
-  its S11 search. The search would therefore move to S12, behind the fill,
-  on the path that already misses the clock by 480.7 ps at the make pnr
-  size, or a stage would be added, which the fixed latency does not allow.
+* Start the held search and the S7 search from filled rows rather than
+  from rows before the fill. A filled row is ready only at the end of its
+  writer's S12, the cycle in which the slot behind runs its S11 search and
+  the slot five behind its S7 search. Both searches would therefore move a
+  stage later, behind the fill, which lengthens the S12 and S8 paths of a
+  side stage that already misses the clock (see the known-issues list),
+  because the fixed latency leaves no stage to add.
 
 Conflation
 ----------
