@@ -85,20 +85,21 @@ Targets
 Weaknesses
 ----------
 
-- The refill is not complete. Each slot reads one refill row, chosen at S7 by a prediction over
-  the up to four older slots of its side in flight, and fills its cache at S12 from that row and
-  from the refill rows of the four slots ahead of it. At S7 only the oldest of those slots is
-  classified from its level's counts, and the others only by the sign of their count change, so
-  an order added to a cached level is taken for a new level that pushes the tail out, and the
-  slots behind it read rows whose levels are all cached. The held search also starts from the
-  tail of the loop row, which can lie behind the tail of the filled cache, and stops at a row
-  that the slot no longer holds. ``case_refill_added_orders`` shows the first gap and meets the
-  second (see Tests). No view waits for a window level, because a view is held only when a far
-  level is missing, but such a slot publishes a short view at its fixed latency. The design
-  guide (section Completeness) gives the argument, the cases it leaves open (an order removed
-  from an uncached level that the chain points at, an order added to an uncached level, a pull
-  merge in a run) and the two changes that would close the gaps. The bounded full-view proof
-  (``make formal.side_view.full``) reaches too few slots to meet any of these cases.
+- The refill is not complete. Each slot reads one refill row, chosen at S7 by a prediction over the
+  up to four older slots of its side in flight, and fills its cache at S12 from that row and from
+  the refill rows of the four slots ahead of it. At S7 only the oldest of those slots is classified
+  from its level's counts, and the others only by the sign of their count change, so an order added
+  to a cached level is taken for a new level that pushes the tail out, and the slots behind it read
+  rows whose levels are all cached. The held search also starts from the tail of the loop row, which
+  can lie behind the tail of the filled cache, and stops at a row that the slot no longer holds.
+  ``case_refill_added_orders`` shows the first gap and meets the second (see Tests), while the side
+  unit tests and the other ``case_refill`` and ``refill`` tests pass. No view waits for a window
+  level, because a view is held only when a far level is missing, but such a slot publishes a short
+  view at its fixed latency. The design guide (section Completeness) gives the argument, the cases
+  it leaves open (an order removed from an uncached level that the chain points at, an order added
+  to an uncached level, a pull merge in a run) and the two changes that would close the gaps. The
+  bounded full-view proof (``make formal.side_view.full``) reaches too few slots to meet any of
+  these cases.
 - A CLEAR beyond the epoch budget can wait up to two pass boundaries of the sweepers, about 20,000
   cycles at full size in the random rebuild test, with its snapshot events in the park queue. A
   fifth CLEAR that finds every queue held by such a wait keeps the input stopped as long.
@@ -162,6 +163,7 @@ Features not yet built
   27. Depth 26 did not finish within 16 minutes of CPU time. It therefore reaches no held view
   yet. Its full view task (``make formal.side_view.full``) is bounded at depth 23, which
   checks the views of the first three slots only, while a refill gap of the kind that
-  ``case_refill_added_orders`` shows needs 13 slots of one side (depth 33). The level update proof leaves out engine slots.
+  ``case_refill_added_orders`` shows needs 13 slots of one side (depth 33). The level update
+  proof leaves out engine slots.
 - Timing of the macro tiles uses the macro's single typical-corner model beside slow-corner cells,
   and hold is not timed before layout.
