@@ -1643,8 +1643,16 @@ engine's side write of the book reaches S11 between that read and the
 Far pulls
 ~~~~~~~~~
 
-The pull engine keeps up to four requests, one per book side. A request
-that finds the queue full is dropped, and the side stage raises it again
+The pull engine keeps up to four requests, one per book side. The side
+stage's requests, held views and published sides (``pull_req`` to
+``pull_published``) are registered where they enter the pull engine, so
+no path runs from the side stage's S12 logic into the queue or the scan.
+The queue therefore works on the slot in S13, and takes its event header
+and CLEAR from ``s[13]``, so that the request, the event and the CLEAR of
+one slot still meet in one cycle and every rule below keeps its order.
+Only the merge header also looks at S12 (see the end of this section).
+
+A request that finds the queue full is dropped, and the side stage raises it again
 on a later slot. A request whose view is held (``pull_wait``) waits in a
 backlog instead, because only its merge publishes that view. The queue takes
 two requests in one cycle, so a slot's ``pull_second_req`` enters right
@@ -1664,8 +1672,10 @@ when the cache tail lies ahead of ``merge_from``. Once the merge slot has
 been requested it cannot be withdrawn, so a better offset that comes later
 leaves the request queued. The merge then goes out with the old offset, and
 the head scans again from the new one and merges a second time. A request
-of the head side in the merge slot's own S11 cycle does the same whatever
-its offset, so that no offset compare sits on the pop path. The renewed
+of the head side that reaches the queue in the merge slot's own S11 cycle
+does the same whatever its offset, so that no offset compare sits on the
+pop path. A request from the slot right ahead of the merge reaches the
+queue after the merge has popped the head, and takes a new entry. The renewed
 request is no longer marked held, because its first merge published what
 was held.
 
@@ -1690,8 +1700,8 @@ moves from the backlog to the queue in the same cycle updates the moved
 entry, as it would update a queued one, because neither the backlog nor the
 queue shows that side in that cycle.
 
-The backlog registers its inputs from S12 (held requests, event headers and
-CLEARs) before they change its tables, because each one writes the flag of
+The backlog registers its inputs from the queue (held requests, event headers and
+CLEARs of the slot in S13) before they change its tables, because each one writes the flag of
 one of 1,024 book sides. Its outputs take the registered inputs into
 account (the empty flag, the head's header and cancel state, and the sides
 that wait), so the extra cycle is not seen outside it.
@@ -1714,7 +1724,7 @@ The merge slot is requested when every answer is in, and the buffer goes
 out on ``merge_level`` while the slot is in S11.
 
 For every queued side the engine keeps the header of the side's latest
-event at S12 and whether ``pull_wait`` was raised for it. An ADD belongs to
+event at S13 and whether ``pull_wait`` was raised for it. An ADD belongs to
 the side of its beat and any other event to the slot's ``side``, except an
 event rejected as UNKNOWN_ID or BAD_TYPE, which names no side, and the second
 slot of a rejected REPLACE. A LIVE or CLEAR belongs to both sides. A
@@ -1722,16 +1732,16 @@ slot of a rejected REPLACE. A LIVE or CLEAR belongs to both sides. A
 names as held, and one without a request marks the side of the slot's
 event, unless the slot publishes that side itself. A side in
 ``pull_published`` clears the held flag. The slot just ahead of the merge
-counts as
-the latest event, and so does one that holds the side with a request. A pull that
+counts as the latest event, and so does one that holds the side with a
+request. A pull that
 a merge slot raises at S12 takes the header of that merge, because an
-engine slot has no event header. A pull is dropped when a CLEAR of its book passes S12, or
+engine slot has no event header. A pull is dropped when a CLEAR of its book reaches S13, or
 when the book's epoch changes, before its merge slot is requested. A merge
 slot that was requested earlier cannot be withdrawn, so it carries no levels
 and publishes nothing. A backlog entry of a cleared book is dropped when it
 reaches the head of the backlog, unless a held request of the same side
 came after the CLEAR, and so is one whose side a slot has published since.
-One that moves to the queue in the cycle its CLEAR passes S12 enters the
+One that moves to the queue in the cycle its CLEAR reaches S13 enters the
 queue marked cleared.
 
 A pull of a book that a recentering engine holds, from the grant of its
@@ -1757,6 +1767,17 @@ entry scans again from its latest ``pull_from``, which the pull that the
 release fill posts renews, and the side stage drops a merge that no longer
 follows its tail. After a CLEAR the entry merges nothing, and the rebuild
 posts its own pulls.
+
+While a merge slot is in S11, the queue has taken the requests of the slots
+up to S13, so the merge header (``merge_held``, ``merge_locate``,
+``merge_seq`` and ``merge_timestamp``) takes the slot in S12 from the side
+stage directly. That slot's hold, publication and CLEAR act on the header
+as they would in the queue, and its event header is used when it belongs to
+the merge's side or holds it. The slots in S12 and S13 are compared with the
+head entry from S11, a cycle before they reach S12, because the head entry
+cannot move while its merge slot is in flight. Only ``pull_req``,
+``pull_second_req``, ``pull_side``, ``pull_wait`` and ``pull_published``
+then reach the header in the same cycle, through a few gates.
 
 Boundary assumptions
 ~~~~~~~~~~~~~~~~~~~~
@@ -2050,6 +2071,10 @@ rules below keep every path inside one cycle.
   values in parallel, and the forward and store selects pick the result.
   The quantity add is written as four carry-select blocks of eight bits,
   because synthesis otherwise built it as a ripple chain.
+* The pull engine registers the side stage's pull requests on entry and
+  queues them a cycle later, because the S12 logic that raises them fills
+  most of its cycle. Only the header of a merge slot in S11 takes the slot
+  in S12 directly, through a few gates.
 * A select that arrives late in a cycle drives only a final mux or a RAM
   enable. The far write buffers yield to the planned far write of the slot
   in S11, not to its late write enable.

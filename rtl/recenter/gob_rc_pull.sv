@@ -94,6 +94,7 @@ module gob_rc_pull
   logic                          again;
   logic                          pop;
   logic                          cleared;
+  logic                          merge_cleared;
   logic                          lost;
   logic                          head_claimed;
   logic                          aside;
@@ -198,6 +199,7 @@ module gob_rc_pull
       .active_side     (active_side),
       .count           (count),
       .cleared         (cleared),
+      .merge_cleared   (merge_cleared),
       .head_claimed    (head_claimed),
       .head_hit        (head_hit),
       .head_hit_from   (head_hit_from),
@@ -207,7 +209,7 @@ module gob_rc_pull
       .merge_timestamp (merge_timestamp)
   );
 
-  // Drop the request when its book takes a new epoch or its CLEAR passes S12
+  // Drop the request when its book takes a new epoch or its CLEAR reaches the queue
   assign lost = (epoch_sel && epoch_in != epoch) || cleared;
 
 
@@ -560,7 +562,7 @@ module gob_rc_pull
     slot_cmd.side       = scan_side;
     slot_cmd.pull_merge = 1'b1;
     for (int unsigned k = 0; k < PULL_LEVELS; k++) begin
-      merge_level[k].valid  = USED_W'(k) < used && !cleared;
+      merge_level[k].valid  = USED_W'(k) < used && !merge_cleared;
       merge_level[k].offset = offset_of(scan_side, found[k].rank);
       merge_level[k].value  = found[k].value;
     end

@@ -39,6 +39,7 @@ module gob_rc_pull_queue
     output logic                active_side,
     output logic [ Q_CNT_W-1:0] count,
     output logic                cleared,
+    output logic                merge_cleared,
     output logic                head_claimed,
     output logic                head_hit,
     output logic [OFFSET_W-1:0] head_hit_from,
@@ -50,6 +51,29 @@ module gob_rc_pull_queue
     output logic [    TS_W-1:0] merge_timestamp
 );
 
+  logic                          req_valid;
+  logic         [    BOOK_W-1:0] req_book;
+  logic                          req_side;
+  logic         [  OFFSET_W-1:0] req_from;
+  logic                          req_wait;
+  logic                          second_valid;
+  logic         [  OFFSET_W-1:0] second_from;
+  logic         [           1:0] published;
+  logic         [           1:0] ahead_book;
+  logic         [           1:0] ahead_hit;
+  logic         [           1:0] ahead_clear;
+  logic                          ahead_event;
+  logic                          next_event;
+  logic                          next_side;
+  logic                          next_named;
+  logic                          ahead_held;
+  logic                          ahead_shown;
+  logic                          ahead_take;
+  pull_header_t                  ahead_header;
+  logic                          entry_held;
+  logic                          entry_shown;
+  logic                          entry_take;
+  logic                          queue_held;
   pull_entry_t                   queue          [PULL_QUEUE];
   pull_entry_t                   active;
   logic         [PULL_QUEUE-1:0] queued;
@@ -63,7 +87,7 @@ module gob_rc_pull_queue
   logic                          stay_side;
   logic         [    BOOK_W-1:0] step_book;
   logic                          step_side;
-  logic                          event_s12;
+  logic                          event_in;
   logic                          event_both;
   logic                          event_side;
   logic                          event_named;
@@ -74,8 +98,6 @@ module gob_rc_pull_queue
   logic         [PULL_QUEUE-1:0] second_hit;
   logic         [PULL_QUEUE-1:0] published_hit;
   logic                          move_published;
-  logic                          head_held_hit;
-  logic                          head_event;
   logic                          push;
   logic                          push_second;
   logic                          backlog_first;
@@ -84,7 +106,7 @@ module gob_rc_pull_queue
   logic                          room_second;
   logic         [       Q_W-1:0] second_slot;
   logic                          move;
-  logic                          clear_s12;
+  logic                          clear_in;
   pull_header_t                  slot_header;
   logic                          backlog_push;
   pull_held_t                    backlog_entry;
@@ -99,30 +121,51 @@ module gob_rc_pull_queue
   logic         [     SEQ_W-1:0] last_seq;
   logic         [      TS_W-1:0] last_timestamp;
 
+  // Register the side stage's requests on entry, so that no path runs from its S12 logic into
+  // the queue. The queue then works on the slot in S13, and the merge header alone looks at the
+  // slot in S12, which is right ahead of a merge slot in S11.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_valid    <= 1'b0;
+      req_wait     <= 1'b0;
+      second_valid <= 1'b0;
+      published    <= '0;
+    end else begin
+      req_valid    <= pull_req;
+      req_wait     <= pull_wait;
+      second_valid <= pull_second_req;
+      published    <= pull_published;
+    end
+    req_book    <= pull_book;
+    req_side    <= pull_side;
+    req_from    <= pull_from;
+    second_from <= pull_second_from;
+  end
+
   // Queue requests, one entry per book side. A request never joins an entry of a cleared book,
   // which is on its way out, because it comes from a slot after the CLEAR and would be dropped
   // with the entry. It takes an entry of its own.
-  assign event_s12 = pipe.s[12].valid && pipe.s[12].tracked &&
-                     (pipe.s[12].kind == SLOT_EVENT || pipe.s[12].kind == SLOT_REPLACE_ADD);
+  assign event_in = pipe.s[13].valid && pipe.s[13].tracked &&
+                     (pipe.s[13].kind == SLOT_EVENT || pipe.s[13].kind == SLOT_REPLACE_ADD);
 
   // Take the header of an event on the side of its ADD or of the order it names, or of an event
   // that publishes both sides. An event with an unknown order or type names no side, and the
   // second slot of a rejected REPLACE repeats its first.
-  assign event_both = pipe.s[12].evt.etype == EV_LIVE || pipe.s[12].evt.etype == EV_CLEAR;
-  assign event_side = (pipe.s[12].kind == SLOT_EVENT && pipe.s[12].evt.etype == EV_ADD) ?
-                      pipe.s[12].evt.side : pipe.s[12].side;
-  assign event_named = (pipe.s[12].kind == SLOT_REPLACE_ADD) ? pipe.s[12].lvl_valid :
-                       pipe.s[12].exc != EXC_UNKNOWN_ID && pipe.s[12].exc != EXC_BAD_TYPE;
+  assign event_both = pipe.s[13].evt.etype == EV_LIVE || pipe.s[13].evt.etype == EV_CLEAR;
+  assign event_side = (pipe.s[13].kind == SLOT_EVENT && pipe.s[13].evt.etype == EV_ADD) ?
+                      pipe.s[13].evt.side : pipe.s[13].side;
+  assign event_named = (pipe.s[13].kind == SLOT_REPLACE_ADD) ? pipe.s[13].lvl_valid :
+                       pipe.s[13].exc != EXC_UNKNOWN_ID && pipe.s[13].exc != EXC_BAD_TYPE;
 
   always_comb begin
     for (int unsigned q = 0; q < PULL_QUEUE; q++) begin
-      event_hit[q] = queued[q] && event_s12 && pipe.s[12].book == queue[q].book &&
+      event_hit[q] = queued[q] && event_in && pipe.s[13].book == queue[q].book &&
                      (event_both || (event_named && event_side == queue[q].side));
-      req_hit[q] = pull_req && queued[q] && !queue[q].cleared && queue[q].book == pull_book &&
-                   queue[q].side == pull_side;
-      second_hit[q] = pull_second_req && queued[q] && !queue[q].cleared &&
-                      queue[q].book == pull_book && queue[q].side != pull_side;
-      published_hit[q] = queued[q] && queue[q].book == pull_book && pull_published[queue[q].side];
+      req_hit[q] = req_valid && queued[q] && !queue[q].cleared && queue[q].book == req_book &&
+                   queue[q].side == req_side;
+      second_hit[q] = second_valid && queued[q] && !queue[q].cleared &&
+                      queue[q].book == req_book && queue[q].side != req_side;
+      published_hit[q] = queued[q] && queue[q].book == req_book && published[queue[q].side];
     end
     req_dup    = req_hit != '0;
     second_dup = second_hit != '0;
@@ -130,27 +173,26 @@ module gob_rc_pull_queue
 
   // Requests of the head side, which the scan compares with the offset it follows
   assign head_hit = req_hit[head] || second_hit[head];
-  assign head_hit_from = req_hit[head] ? pull_from : pull_second_from;
-  assign head_held_hit = (req_hit[head] && pull_wait) || second_hit[head];
+  assign head_hit_from = req_hit[head] ? req_from : second_from;
 
   // Queue a request while no held one waits in the backlog, so that a book side is in at most one
   // of the two. A held request that finds no room waits there, because its view is published
   // only by the merge. Other requests are raised again by later slots.
-  // Drop the requests of a book whose CLEAR passes S12, before its epoch changes. A merge slot
-  // already requested cannot be withdrawn, so it carries no levels and publishes nothing.
-  assign clear_s12 = pipe.s[12].valid && pipe.s[12].tracked && !pipe.s[12].parked &&
-                     pipe.s[12].kind == SLOT_EVENT && pipe.s[12].evt.etype == EV_CLEAR;
-  assign cleared = active.cleared || (clear_s12 && pipe.s[12].book == active_book);
+  // Drop the requests of a book whose CLEAR reaches the queue from S13. A merge slot already
+  // requested cannot be withdrawn, so it carries no levels and publishes nothing.
+  assign clear_in = pipe.s[13].valid && pipe.s[13].tracked && !pipe.s[13].parked &&
+                     pipe.s[13].kind == SLOT_EVENT && pipe.s[13].evt.etype == EV_CLEAR;
+  assign cleared = active.cleared || (clear_in && pipe.s[13].book == active_book);
 
   // Queue the second request of a slot behind its first, in the same cycle. It is always held,
   // so without room it joins the backlog, paired with the first when that goes there too.
-  assign push = pull_req && !req_dup && count != Q_CNT_W'(PULL_QUEUE) && backlog_empty;
+  assign push = req_valid && !req_dup && count != Q_CNT_W'(PULL_QUEUE) && backlog_empty;
   assign room_second = push ? count < Q_CNT_W'(PULL_QUEUE - 1) : count < Q_CNT_W'(PULL_QUEUE);
-  assign push_second = pull_second_req && !second_dup && room_second && backlog_empty;
+  assign push_second = second_valid && !second_dup && room_second && backlog_empty;
   assign second_slot = tail + Q_W'(push);
   assign move = backlog_valid && count != Q_CNT_W'(PULL_QUEUE);
-  assign backlog_first = pull_req && pull_wait && !req_dup && !push && !move_first;
-  assign backlog_second = pull_second_req && !second_dup && !push_second && !move_second;
+  assign backlog_first = req_valid && req_wait && !req_dup && !push && !move_first;
+  assign backlog_second = second_valid && !second_dup && !push_second && !move_second;
   assign backlog_push = backlog_first || backlog_second;
   assign active = queue[head];
   assign head_book = active.book;
@@ -159,22 +201,22 @@ module gob_rc_pull_queue
 
   // Let a request for the side that moves in from the backlog in this cycle update the moved
   // entry, because the backlog no longer holds that side and the queue does not yet show it
-  assign move_first  = move && pull_req && backlog_head.book == pull_book &&
-                       backlog_head.side == pull_side;
-  assign move_second = move && pull_second_req && backlog_head.book == pull_book &&
-                       backlog_head.side != pull_side;
-  assign move_held = (move_first && pull_wait) || move_second;
-  assign move_published = pull_book == backlog_head.book && pull_published[backlog_head.side];
+  assign move_first  = move && req_valid && backlog_head.book == req_book &&
+                       backlog_head.side == req_side;
+  assign move_second = move && second_valid && backlog_head.book == req_book &&
+                       backlog_head.side != req_side;
+  assign move_held = (move_first && req_wait) || move_second;
+  assign move_published = req_book == backlog_head.book && published[backlog_head.side];
 
-  assign slot_header.locate = event_s12 ? pipe.s[12].evt.locate : last_locate;
-  assign slot_header.seq = event_s12 ? pipe.s[12].evt.seq : last_seq;
-  assign slot_header.timestamp = event_s12 ? pipe.s[12].evt.timestamp : last_timestamp;
+  assign slot_header.locate = event_in ? pipe.s[13].evt.locate : last_locate;
+  assign slot_header.seq = event_in ? pipe.s[13].evt.seq : last_seq;
+  assign slot_header.timestamp = event_in ? pipe.s[13].evt.timestamp : last_timestamp;
 
   always_comb begin
     backlog_entry        = '0;
-    backlog_entry.book   = pull_book;
-    backlog_entry.side   = backlog_first ? pull_side : !pull_side;
-    backlog_entry.from   = backlog_first ? pull_from : pull_second_from;
+    backlog_entry.book   = req_book;
+    backlog_entry.side   = backlog_first ? req_side : !req_side;
+    backlog_entry.from   = backlog_first ? req_from : second_from;
     backlog_entry.header = slot_header;
   end
 
@@ -185,16 +227,16 @@ module gob_rc_pull_queue
       .push        (backlog_push),
       .push_entry  (backlog_entry),
       .push_pair   (backlog_first && backlog_second),
-      .pair_from   (pull_second_from),
-      .event_valid (event_s12 && (event_named || event_both)),
+      .pair_from   (second_from),
+      .event_valid (event_in && (event_named || event_both)),
       .event_both  (event_both),
-      .event_book  (pipe.s[12].book),
+      .event_book  (pipe.s[13].book),
       .event_side  (event_side),
-      .event_header({pipe.s[12].evt.locate, pipe.s[12].evt.seq, pipe.s[12].evt.timestamp}),
-      .clear       (clear_s12),
-      .clear_book  (pipe.s[12].book),
-      .shown       (pull_published),
-      .shown_book  (pull_book),
+      .event_header({pipe.s[13].evt.locate, pipe.s[13].evt.seq, pipe.s[13].evt.timestamp}),
+      .clear       (clear_in),
+      .clear_book  (pipe.s[13].book),
+      .shown       (published),
+      .shown_book  (req_book),
       .head_valid  (backlog_valid),
       .head_out    (backlog_head),
       .pop         (move),
@@ -230,27 +272,27 @@ module gob_rc_pull_queue
   always_ff @(posedge clk) begin
     for (int unsigned q = 0; q < PULL_QUEUE; q++) begin
       if (req_hit[q]) begin
-        queue[q].from <= pull_from;
+        queue[q].from <= req_from;
       end
-      if (queued[q] && clear_s12 && pipe.s[12].book == queue[q].book) begin
+      if (queued[q] && clear_in && pipe.s[13].book == queue[q].book) begin
         queue[q].cleared <= 1'b1;
       end
       if (event_hit[q]) begin
-        queue[q].locate    <= pipe.s[12].evt.locate;
-        queue[q].seq       <= pipe.s[12].evt.seq;
-        queue[q].timestamp <= pipe.s[12].evt.timestamp;
-        if (pull_wait) begin
+        queue[q].locate    <= pipe.s[13].evt.locate;
+        queue[q].seq       <= pipe.s[13].evt.seq;
+        queue[q].timestamp <= pipe.s[13].evt.timestamp;
+        if (req_wait) begin
           queue[q].held <= 1'b1;
         end
       end
 
       if (second_hit[q]) begin
-        queue[q].from <= pull_second_from;
+        queue[q].from <= second_from;
       end
 
       // Take the slot's header for a side that it holds while leaving it alone, as a change of
       // book state does, because the held view already shows that change
-      if ((req_hit[q] && pull_wait) || second_hit[q]) begin
+      if ((req_hit[q] && req_wait) || second_hit[q]) begin
         queue[q].held      <= 1'b1;
         queue[q].locate    <= slot_header.locate;
         queue[q].seq       <= slot_header.seq;
@@ -269,19 +311,19 @@ module gob_rc_pull_queue
       queue[head].held <= 1'b0;
     end
     if (push) begin
-      queue[tail].book      <= pull_book;
-      queue[tail].side      <= pull_side;
-      queue[tail].from      <= pull_from;
-      queue[tail].held      <= pull_wait;
+      queue[tail].book      <= req_book;
+      queue[tail].side      <= req_side;
+      queue[tail].from      <= req_from;
+      queue[tail].held      <= req_wait;
       queue[tail].cleared   <= 1'b0;
       queue[tail].locate    <= slot_header.locate;
       queue[tail].seq       <= slot_header.seq;
       queue[tail].timestamp <= slot_header.timestamp;
     end
     if (push_second) begin
-      queue[second_slot].book      <= pull_book;
-      queue[second_slot].side      <= !pull_side;
-      queue[second_slot].from      <= pull_second_from;
+      queue[second_slot].book      <= req_book;
+      queue[second_slot].side      <= !req_side;
+      queue[second_slot].from      <= second_from;
       queue[second_slot].held      <= 1'b1;
       queue[second_slot].cleared   <= 1'b0;
       queue[second_slot].locate    <= slot_header.locate;
@@ -293,19 +335,18 @@ module gob_rc_pull_queue
     if (move) begin
       queue[tail].book <= backlog_head.book;
       queue[tail].side <= backlog_head.side;
-      queue[tail].from <= move_first ? pull_from : move_second ? pull_second_from :
-                                                                 backlog_head.from;
+      queue[tail].from <= move_first ? req_from : move_second ? second_from : backlog_head.from;
       queue[tail].held <= move_held || !move_published;
-      queue[tail].cleared <= clear_s12 && pipe.s[12].book == backlog_head.book && !move_held;
+      queue[tail].cleared <= clear_in && pipe.s[13].book == backlog_head.book && !move_held;
       if (move_held) begin
         queue[tail].locate    <= slot_header.locate;
         queue[tail].seq       <= slot_header.seq;
         queue[tail].timestamp <= slot_header.timestamp;
-      end else if (event_s12 && pipe.s[12].book == backlog_head.book
+      end else if (event_in && pipe.s[13].book == backlog_head.book
           && (event_both || (event_named && event_side == backlog_head.side))) begin
-        queue[tail].locate    <= pipe.s[12].evt.locate;
-        queue[tail].seq       <= pipe.s[12].evt.seq;
-        queue[tail].timestamp <= pipe.s[12].evt.timestamp;
+        queue[tail].locate    <= pipe.s[13].evt.locate;
+        queue[tail].seq       <= pipe.s[13].evt.seq;
+        queue[tail].timestamp <= pipe.s[13].evt.timestamp;
       end else begin
         queue[tail].locate    <= backlog_head.header.locate;
         queue[tail].seq       <= backlog_head.header.seq;
@@ -356,8 +397,8 @@ module gob_rc_pull_queue
   // and the advance picks one last, because a rotation waits for the requests of the cycle.
   assign step_head = head + 1'b1;
   assign queue_write = push || push_second || move;
-  assign written_book = move ? backlog_head.book : pull_book;
-  assign written_side = move ? backlog_head.side : push ? pull_side : !pull_side;
+  assign written_book = move ? backlog_head.book : req_book;
+  assign written_side = move ? backlog_head.side : push ? req_side : !req_side;
 
   always_comb begin
     stay_book = active.book;
@@ -379,14 +420,66 @@ module gob_rc_pull_queue
     active_side <= (pop || rotate) ? step_side : stay_side;
   end
 
-  // Take the header from the slot ahead of the merge when it belongs to the side or holds it
-  assign head_event = event_hit[head];
-  assign merge_held = (((active.held || (head_event && pull_wait)) && !published_hit[head]) ||
-                       head_held_hit) && !cleared;
-  assign merge_locate    = head_held_hit ? slot_header.locate :
-                           head_event ? pipe.s[12].evt.locate : active.locate;
-  assign merge_seq = head_held_hit ? slot_header.seq : head_event ? pipe.s[12].evt.seq : active.seq;
-  assign merge_timestamp = head_held_hit ? slot_header.timestamp :
-                           head_event ? pipe.s[12].evt.timestamp : active.timestamp;
+  assign next_event = pipe.s[11].valid && pipe.s[11].tracked &&
+                      (pipe.s[11].kind == SLOT_EVENT || pipe.s[11].kind == SLOT_REPLACE_ADD);
+  assign next_side = (pipe.s[11].kind == SLOT_EVENT && pipe.s[11].evt.etype == EV_ADD) ?
+      pipe.s[11].evt.side : pipe.s[11].side;
+  assign next_named = (pipe.s[11].kind == SLOT_REPLACE_ADD) ? pipe.s[11].lvl_valid :
+      pipe.s[11].exc != EXC_UNKNOWN_ID && pipe.s[11].exc != EXC_BAD_TYPE;
+
+  // Compare the slots ahead of a merge with the head entry from S11, a cycle before they reach
+  // S12, and keep each result a second cycle for S13. The head entry cannot move while its merge
+  // slot is in flight, and the merge header is read only in the slot's S11 cycle, so these
+  // registers keep the compares off the header outputs.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ahead_book  <= '0;
+      ahead_hit   <= '0;
+      ahead_clear <= '0;
+      ahead_event <= 1'b0;
+    end else begin
+      ahead_book[0] <= ((pipe.s[11].kind == SLOT_ENGINE) ? pipe.s[11].eng.book :
+                                                           pipe.s[11].book) == active_book;
+      ahead_hit[0] <= next_event && pipe.s[11].book == active_book &&
+          (pipe.s[11].evt.etype == EV_LIVE || pipe.s[11].evt.etype == EV_CLEAR ||
+           (next_named && next_side == active_side));
+      ahead_clear[0] <= pipe.s[11].valid && pipe.s[11].tracked && !pipe.s[11].parked &&
+          pipe.s[11].kind == SLOT_EVENT && pipe.s[11].evt.etype == EV_CLEAR &&
+          pipe.s[11].book == active_book;
+      ahead_event <= next_event;
+      ahead_book[1] <= ahead_book[0];
+      ahead_hit[1] <= ahead_hit[0];
+      ahead_clear[1] <= ahead_clear[0];
+    end
+  end
+
+  // Take the holds and publications of the slot in S13 from the entry register, and those of
+  // the slot in S12, right ahead of the merge, from the side stage
+  assign entry_held = ahead_book[1] && !active.cleared &&
+      ((req_valid && req_wait && req_side == active_side) ||
+       (second_valid && req_side != active_side));
+  assign entry_shown = ahead_book[1] && published[active_side];
+  assign ahead_held = ahead_book[0] &&
+      ((pull_req && pull_wait && pull_side == active_side) ||
+       (pull_second_req && pull_side != active_side));
+  assign ahead_shown = ahead_book[0] && pull_published[active_side];
+  assign merge_cleared = active.cleared || ahead_clear[1] || ahead_clear[0];
+
+  assign queue_held = ((active.held || (ahead_hit[1] && req_wait)) && !entry_shown) || entry_held;
+  assign merge_held = (((queue_held || (ahead_hit[0] && pull_wait)) && !ahead_shown) ||
+                       ahead_held) && !merge_cleared;
+
+  // Take the header of the newest slot that belongs to the side or holds it
+  assign entry_take = ahead_hit[1] || entry_held;
+  assign ahead_take = ahead_hit[0] || ahead_held;
+  assign ahead_header.locate = ahead_event ? pipe.s[12].evt.locate : last_locate;
+  assign ahead_header.seq = ahead_event ? pipe.s[12].evt.seq : last_seq;
+  assign ahead_header.timestamp = ahead_event ? pipe.s[12].evt.timestamp : last_timestamp;
+
+  assign merge_locate = ahead_take ? ahead_header.locate :
+                        entry_take ? slot_header.locate : active.locate;
+  assign merge_seq = ahead_take ? ahead_header.seq : entry_take ? slot_header.seq : active.seq;
+  assign merge_timestamp = ahead_take ? ahead_header.timestamp :
+                           entry_take ? slot_header.timestamp : active.timestamp;
 
 endmodule

@@ -2199,8 +2199,9 @@ module tb_recenter;
   int second_backlog;
   int pair_backlog;
 
+  // Requests reach the queue a cycle after S12
   always @(posedge clk) begin
-    if (rst_n && rc.pull_second_req) begin
+    if (rst_n && dut.u_pull.u_queue.second_valid) begin
       if (dut.u_pull.u_queue.push_second) begin
         second_queued++;
       end
@@ -2374,6 +2375,9 @@ module tb_recenter;
     held_pull(2, SIDE_BID, base);
     held_pull(3, SIDE_BID, base);
     held_pull(8, SIDE_ASK, base);
+
+    // Give the request the cycle it takes to reach the queue
+    @(negedge clk);
     if (dut.u_pull.u_queue.backlog_empty) begin
       $error("pulls under recentering: the held ask pull of book 8 is not in the backlog");
       errors++;
