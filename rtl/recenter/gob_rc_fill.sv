@@ -49,24 +49,27 @@ module gob_rc_fill
     gob_level_t          value;
   } entry_t;
 
-  logic   [  WIN_TICKS-1:0] ordered;
-  logic   [  WIN_TICKS-1:0] staying;
-  logic   [  WIN_TICKS-1:0] past;
-  logic   [  WIN_TICKS-1:0] left;
-  logic   [   OFFSET_W-1:0] window_rank;
-  pos_t                     tail_position;
-  logic   [  WIN_SHIFT-1:0] first;
-  logic                     found;
-  logic   [   OFFSET_W-1:0] first_offset;
-  logic                     stay_first;
+  logic       [  WIN_TICKS-1:0] ordered;
+  logic       [  WIN_TICKS-1:0] staying;
+  logic       [  WIN_TICKS-1:0] past;
+  logic       [  WIN_TICKS-1:0] left;
+  logic       [   OFFSET_W-1:0] window_rank;
+  pos_t                         tail_position;
+  logic       [  WIN_SHIFT-1:0] first;
+  logic                         found;
+  logic       [   OFFSET_W-1:0] first_offset;
+  logic                         stay_first;
 
   // Levels that stay, in price order, and the far levels taken, in price order
-  entry_t [PULL_LEVELS-1:0] stay;
-  logic   [     LIST_W-1:0] stay_count;
-  entry_t [PULL_LEVELS-1:0] enter;
-  logic   [     LIST_W-1:0] enter_count;
-  logic                     take_past;
-  logic   [     LIST_W-1:0] take_place;
+  entry_t     [PULL_LEVELS-1:0] stay;
+  logic       [     LIST_W-1:0] stay_count;
+  entry_t     [PULL_LEVELS-1:0] enter;
+  logic       [     LIST_W-1:0] enter_count;
+  logic                         take_past;
+  logic                         taken;
+  logic       [   OFFSET_W-1:0] taken_offset;
+  gob_level_t                   taken_level;
+  logic       [     LIST_W-1:0] take_place;
 
   // Order the old window's ring bits by price in the new window
   always_comb begin
@@ -176,9 +179,22 @@ module gob_rc_fill
     need_count = NEED_W'(unsigned'($countones(need)));
   end
 
+  // Register the far takes on entry, because they come from the response mux. A row asks for
+  // its slot only once all its takes are answered, and the side_we slot reaches S11 at least ten
+  // cycles later, so the extra cycle never delays the list.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taken <= 1'b0;
+    end else begin
+      taken <= take_valid;
+    end
+    taken_offset <= take_offset;
+    taken_level  <= take_level;
+  end
+
   // Insert each taken level past the tail in price order, keeping the best PULL_LEVELS
-  assign take_past = take_valid && take_level.count != '0 && (!tail_valid || rank_of(
-      side, take_offset
+  assign take_past = taken && taken_level.count != '0 && (!tail_valid || rank_of(
+      side, taken_offset
   ) > rank_of(
       side, tail
   ));
@@ -189,7 +205,7 @@ module gob_rc_fill
       if (LIST_W'(k) < enter_count && rank_of(
               side, enter[k].offset
           ) < rank_of(
-              side, take_offset
+              side, taken_offset
           )) begin
         take_place = take_place + 1'b1;
       end
@@ -213,7 +229,7 @@ module gob_rc_fill
           enter[k] <= enter[k-1];
         end
       end
-      enter[take_place] <= '{offset: take_offset, value: take_level};
+      enter[take_place] <= '{offset: taken_offset, value: taken_level};
     end
   end
 

@@ -46,6 +46,7 @@ module gob_recenter
   logic         [   OFFSET_W-1:0] fill_from       [RC];
   logic                           fill_s11;
   logic                           fill_engine;
+  logic                           side_engine;
   gob_pulled_t  [PULL_LEVELS-1:0] pull_level;
   logic         [   OFFSET_W-1:0] pull_merge_from;
   logic         [         RC-1:0] stale_pending;
@@ -268,11 +269,23 @@ module gob_recenter
       .merge_timestamp (rc.merge_timestamp)
   );
 
+  // Decode the engine slots of S11 and S12 from the stage before, so that the data toward the
+  // side stage and the level store leaves through one mux from registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_s11    <= 1'b0;
+      fill_engine <= 1'b0;
+      side_engine <= 1'b0;
+    end else begin
+      fill_s11 <= pipe.s[10].valid && pipe.s[10].kind == SLOT_ENGINE && pipe.s[10].eng.side_we &&
+          (pipe.s[10].engine == ENG_RECENTER0 || pipe.s[10].engine == ENG_RECENTER1);
+      fill_engine <= pipe.s[10].engine == ENG_RECENTER1;
+      side_engine <= pipe.s[11].engine == ENG_RECENTER1;
+    end
+  end
+
   // Give the side stage the fill list of the engine whose side_we slot is in S11, and the pulled
   // levels otherwise
-  assign fill_s11 = pipe.s[11].valid && pipe.s[11].kind == SLOT_ENGINE && pipe.s[11].eng.side_we &&
-      (pipe.s[11].engine == ENG_RECENTER0 || pipe.s[11].engine == ENG_RECENTER1);
-  assign fill_engine = pipe.s[11].engine == ENG_RECENTER1;
   assign rc.merge_fill = fill_s11;
   assign rc.merge_level = !fill_s11 ? pull_level : fill_engine ? fill_level[1] : fill_level[0];
   assign rc.merge_from = !fill_s11 ? pull_merge_from : fill_engine ? fill_from[1] : fill_from[0];
@@ -286,10 +299,10 @@ module gob_recenter
   assign eng.cmd[ENG_FAR_PULL] = pull_slot_cmd;
 
   // Row written at S11 and side state written at S12, from the engine that owns the slot
-  assign lvl.wdata = (pipe.s[11].engine == ENG_RECENTER1) ? wdata[1] : wdata[0];
+  assign lvl.wdata = fill_engine ? wdata[1] : wdata[0];
 
   always_comb begin
-    if (pipe.s[12].engine == ENG_RECENTER1) begin
+    if (side_engine) begin
       rc.wr_win_bucket = wr_win_bucket[1];
       rc.wr_bitmap     = wr_bitmap[1];
     end else begin
