@@ -120,6 +120,10 @@ module gob_rc_pull_queue
   logic         [  LOCATE_W-1:0] last_locate;
   logic         [     SEQ_W-1:0] last_seq;
   logic         [      TS_W-1:0] last_timestamp;
+  logic                          last_ahead;
+  pull_header_t                  last_near;
+  pull_header_t                  last_queued;
+  pull_header_t                  queue_header;
 
   // Register the side stage's requests on entry, so that no path runs from its S12 logic into
   // the queue. The queue then works on the slot in S13, and the merge header alone looks at the
@@ -361,14 +365,24 @@ module gob_rc_pull_queue
   end
 
   // Keep the header of the last merge for a pull that its slot raises at S12, because an
-  // engine slot carries no event header of its own
+  // engine slot carries no event header of its own. Both candidate headers are kept with the
+  // choice between them, so that the side stage's late hold of the slot in S12 drives one
+  // register here and not the whole header.
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_ahead <= 1'b0;
+    end else if (merge_s11) begin
+      last_ahead <= ahead_take;
+    end
     if (merge_s11) begin
-      last_locate    <= merge_locate;
-      last_seq       <= merge_seq;
-      last_timestamp <= merge_timestamp;
+      last_near   <= ahead_header;
+      last_queued <= queue_header;
     end
   end
+
+  assign last_locate    = last_ahead ? last_near.locate : last_queued.locate;
+  assign last_seq       = last_ahead ? last_near.seq : last_queued.seq;
+  assign last_timestamp = last_ahead ? last_near.timestamp : last_queued.timestamp;
 
   // Set aside the pulls of a book that a recentering engine has claimed. A scan of the book stops
   // before its merge slot is requested, because the engine's far writes would not reach its list,
@@ -476,10 +490,12 @@ module gob_rc_pull_queue
   assign ahead_header.seq = ahead_event ? pipe.s[12].evt.seq : last_seq;
   assign ahead_header.timestamp = ahead_event ? pipe.s[12].evt.timestamp : last_timestamp;
 
-  assign merge_locate = ahead_take ? ahead_header.locate :
-                        entry_take ? slot_header.locate : active.locate;
-  assign merge_seq = ahead_take ? ahead_header.seq : entry_take ? slot_header.seq : active.seq;
-  assign merge_timestamp = ahead_take ? ahead_header.timestamp :
-                           entry_take ? slot_header.timestamp : active.timestamp;
+  assign queue_header.locate = entry_take ? slot_header.locate : active.locate;
+  assign queue_header.seq = entry_take ? slot_header.seq : active.seq;
+  assign queue_header.timestamp = entry_take ? slot_header.timestamp : active.timestamp;
+
+  assign merge_locate = ahead_take ? ahead_header.locate : queue_header.locate;
+  assign merge_seq = ahead_take ? ahead_header.seq : queue_header.seq;
+  assign merge_timestamp = ahead_take ? ahead_header.timestamp : queue_header.timestamp;
 
 endmodule
