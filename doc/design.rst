@@ -1621,9 +1621,9 @@ slots. Each row slot carries one read in ``fill_re`` and ``fill_row``, and
 the row comes back on ``gob_lvleng_if.fill_data`` at S10 of that slot. A
 fill read never names a row that the move writes, so it never meets the
 slot's own row read and is always granted. The levels of the entering
-buckets come from the answers of the far takes, which the engine keeps in
-price order. The buckets that stay and those that enter each lie together
-at one end of the new window. The list is therefore the levels that stay
+buckets come from the answers of the far takes, which the engine registers
+and keeps in price order. The buckets that stay and those that enter each
+lie together at one end of the new window. The list is therefore the levels that stay
 followed by the entering ones when the window moved toward the worse
 prices, and the other way round when it moved toward the better ones. It is
 joined into a register before the ``side_we`` slot leaves.
@@ -1791,8 +1791,10 @@ The unit relies on the points below, which its unit testbench models.
    * - Neighbour
      - Behaviour relied on
    * - ``gob_hazard``
-     - An engine slot has ``valid`` set and ``kind == SLOT_ENGINE``, and
-       ``quiet`` is exact from the second cycle after a claim grant
+     - An engine slot has ``valid`` set and ``kind == SLOT_ENGINE``,
+       ``quiet`` is exact from the second cycle after a claim grant, and
+       ``s[11]`` to ``s[13]`` each hold the slot of the stage before from
+       one cycle earlier, with the same fields that the unit reads
    * - ``gob_far``
      - Answers come in order, 3 cycles after the grant or later. A read
        granted in cycle g sees main far writes up to g+1, and the pull
@@ -1822,9 +1824,10 @@ Recentering figures
 whose models grant one slot in 16 to the engines under busy input and
 serve one far request a cycle for all three ports, recentering first. The
 figures below are cycles from the trigger to the release at the default
-and the layout size, release fill included. The models draw claim and
-quiet delays of up to 26 cycles at random, so the figures move a little
-from run to run.
+and the layout size, release fill included, from the four ``recenter_``
+lines of ``make test`` on 58b9037. The models draw claim and quiet delays
+of up to 26 cycles from the test's seed, so the figures move a little
+when the RTL changes.
 
 .. list-table::
    :header-rows: 1
@@ -1835,45 +1838,45 @@ from run to run.
      - Layout
      - Limit
    * - Slide up, a full bucket leaves
-     - 152
-     - 122
+     - 151
+     - 103
      - 400
    * - Slide down, a full bucket enters
      - 137
-     - 105
+     - 89
      - 400
    * - Two slides down at once
-     - 188 and 203
-     - 92 and 107
+     - 236 and 219
+     - 124 and 107
      - 400
    * - Slide that moves no row, with one level in every row past a cache of
        one level, so that its fill reads come in slots of their own
-     - 204
-     - 108
+     - 218
+     - 138
      - 400
    * - Two such slides at once
      - 332 and 347
-     - 172 and 187
+     - 188 and 171
      - 400
    * - Two jumps at once, one pulling three full buckets into an empty
        window and one evicting a full window
      - 428 and 590
-     - 172 and 240
+     - 170 and 238
      - 1,200
    * - Two jumps at once, each pulling three full buckets into an empty
        window
-     - 473 and 456
-     - 199 and 182
+     - 457 and 472
+     - 183 and 198
      - 1,200
    * - Slide, input idle, with pulls of its book queued and in the backlog
        behind three slow pulls of other books
-     - 136
-     - 76
+     - 138
+     - 82
      - 400
    * - Two jumps at once, input idle, each with a held pull of its book
        behind three slow pulls of other books
-     - 446 and 604
-     - 152 and 220
+     - 444 and 602
+     - 173 and 223
      - 1,200
    * - One jump evicting a full window and pulling three full buckets
        (``recenter_largest``)

@@ -45,6 +45,22 @@ Targets
   the worst ideal-clock paths end in the order-table stash and the side stage's refill
   prediction. These paths must be pipelined before a release, without a stall or a cycle beyond
   the latency limit. The other builds were not synthesized on this RTL.
+- Clock after the pull request register: ``make synth-pnr`` on 58b9037 gives -536.9 ps by the layout
+  estimate and -842.1 ps ideal-clock, with 509,114 cells. The path into the pull engine's ``renew``
+  register is gone, because the pull engine registers the side stage's requests on entry. The worst
+  estimated path now runs from the side stage's S12 register ``side_s12`` into the entries of the
+  conflation unit's queue, and no path of the estimate's report starts or ends in the
+  recentering unit or the far store. Their worst ideal-clock path (-601.5 ps) starts in the side
+  stage (``written_row``), runs through its S12 logic into ``pull_req`` and ``pull_wait``, and ends
+  in the one register of the merge header that takes the slot in S12 (``last_ahead``). The same
+  target on 8fddfb8, which still took the whole kept header from that slot, gave -569.0 ps and
+  -708.4 ps into the recentering unit. The estimate of the path from ``side_s12`` thus moved by
+  about 30 ps between the two runs. Synthesized alone with the layout constraints (``make pnr
+  PNR_UNITS="gob_recenter gob_far" PNR_STEPS=synth``), ``gob_recenter`` gives +0.8 ps by the
+  estimate and -259.0 ps ideal-clock on 58b9037, and ``gob_far`` +8.6 ps and -262.0 ps with the RTL
+  of b32de91. The worst estimated path of the recentering unit alone enters at ``s[11]`` with the
+  705 ps port budget and ends in the pull buffer's found list, a path that gave +14.8 ps on b32de91
+  and up to +29.6 ps in other runs.
 - Side stage timing: ``gob_side`` synthesized alone at the make pnr size, with the command and
   constraints that ``make pnr`` uses for a unit, gives -1485.8 ps on the ideal clock and -1237.0
   ps by the layout estimate on 64f3e23, against -614.7 ps and -287.7 ps for the same unit on the
