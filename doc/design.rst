@@ -1777,9 +1777,9 @@ slots. Each row slot carries one read in ``fill_re`` and ``fill_row``, and
 the row comes back on ``gob_lvleng_if.fill_data`` at S10 of that slot. A
 fill read never names a row that the move writes, so it never meets the
 slot's own row read and is always granted. The levels of the entering
-buckets come from the answers of the far takes, which the engine keeps in
-price order. The buckets that stay and those that enter each lie together
-at one end of the new window. The list is therefore the levels that stay
+buckets come from the answers of the far takes, which the engine registers
+and keeps in price order. The buckets that stay and those that enter each
+lie together at one end of the new window. The list is therefore the levels that stay
 followed by the entering ones when the window moved toward the worse
 prices, and the other way round when it moved toward the better ones. It is
 joined into a register before the ``side_we`` slot leaves.
@@ -1799,8 +1799,16 @@ engine's side write of the book reaches S11 between that read and the
 Far pulls
 ~~~~~~~~~
 
-The pull engine keeps up to four requests, one per book side. A request
-that finds the queue full is dropped, and the side stage raises it again
+The pull engine keeps up to four requests, one per book side. The side
+stage's requests, held views and published sides (``pull_req`` to
+``pull_published``) are registered where they enter the pull engine, so
+no path runs from the side stage's S12 logic into the queue or the scan.
+The queue therefore works on the slot in S13, and takes its event header
+and CLEAR from ``s[13]``, so that the request, the event and the CLEAR of
+one slot still meet in one cycle and every rule below keeps its order.
+Only the merge header also looks at S12 (see the end of this section).
+
+A request that finds the queue full is dropped, and the side stage raises it again
 on a later slot. A request whose view is held (``pull_wait``) waits in a
 backlog instead, because only its merge publishes that view. The queue takes
 two requests in one cycle, so a slot's ``pull_second_req`` enters right
@@ -1820,8 +1828,10 @@ when the cache tail lies ahead of ``merge_from``. Once the merge slot has
 been requested it cannot be withdrawn, so a better offset that comes later
 leaves the request queued. The merge then goes out with the old offset, and
 the head scans again from the new one and merges a second time. A request
-of the head side in the merge slot's own S11 cycle does the same whatever
-its offset, so that no offset compare sits on the pop path. The renewed
+of the head side that reaches the queue in the merge slot's own S11 cycle
+does the same whatever its offset, so that no offset compare sits on the
+pop path. A request from the slot right ahead of the merge reaches the
+queue after the merge has popped the head, and takes a new entry. The renewed
 request is no longer marked held, because its first merge published what
 was held.
 
@@ -1846,8 +1856,8 @@ moves from the backlog to the queue in the same cycle updates the moved
 entry, as it would update a queued one, because neither the backlog nor the
 queue shows that side in that cycle.
 
-The backlog registers its inputs from S12 (held requests, event headers and
-CLEARs) before they change its tables, because each one writes the flag of
+The backlog registers its inputs from the queue (held requests, event headers and
+CLEARs of the slot in S13) before they change its tables, because each one writes the flag of
 one of 1,024 book sides. Its outputs take the registered inputs into
 account (the empty flag, the head's header and cancel state, and the sides
 that wait), so the extra cycle is not seen outside it.
@@ -1870,7 +1880,7 @@ The merge slot is requested when every answer is in, and the buffer goes
 out on ``merge_level`` while the slot is in S11.
 
 For every queued side the engine keeps the header of the side's latest
-event at S12 and whether ``pull_wait`` was raised for it. An ADD belongs to
+event at S13 and whether ``pull_wait`` was raised for it. An ADD belongs to
 the side of its beat and any other event to the slot's ``side``, except an
 event rejected as UNKNOWN_ID or BAD_TYPE, which names no side, and the second
 slot of a rejected REPLACE. A LIVE or CLEAR belongs to both sides. A
@@ -1878,16 +1888,16 @@ slot of a rejected REPLACE. A LIVE or CLEAR belongs to both sides. A
 names as held, and one without a request marks the side of the slot's
 event, unless the slot publishes that side itself. A side in
 ``pull_published`` clears the held flag. The slot just ahead of the merge
-counts as
-the latest event, and so does one that holds the side with a request. A pull that
+counts as the latest event, and so does one that holds the side with a
+request. A pull that
 a merge slot raises at S12 takes the header of that merge, because an
-engine slot has no event header. A pull is dropped when a CLEAR of its book passes S12, or
+engine slot has no event header. A pull is dropped when a CLEAR of its book reaches S13, or
 when the book's epoch changes, before its merge slot is requested. A merge
 slot that was requested earlier cannot be withdrawn, so it carries no levels
 and publishes nothing. A backlog entry of a cleared book is dropped when it
 reaches the head of the backlog, unless a held request of the same side
 came after the CLEAR, and so is one whose side a slot has published since.
-One that moves to the queue in the cycle its CLEAR passes S12 enters the
+One that moves to the queue in the cycle its CLEAR reaches S13 enters the
 queue marked cleared.
 
 A pull of a book that a recentering engine holds, from the grant of its
@@ -1914,6 +1924,17 @@ release fill posts renews, and the side stage drops a merge that no longer
 follows its tail. After a CLEAR the entry merges nothing, and the rebuild
 posts its own pulls.
 
+While a merge slot is in S11, the queue has taken the requests of the slots
+up to S13, so the merge header (``merge_held``, ``merge_locate``,
+``merge_seq`` and ``merge_timestamp``) takes the slot in S12 from the side
+stage directly. That slot's hold, publication and CLEAR act on the header
+as they would in the queue, and its event header is used when it belongs to
+the merge's side or holds it. The slots in S12 and S13 are compared with the
+head entry from S11, a cycle before they reach S12, because the head entry
+cannot move while its merge slot is in flight. Only ``pull_req``,
+``pull_second_req``, ``pull_side``, ``pull_wait`` and ``pull_published``
+then reach the header in the same cycle, through a few gates.
+
 Boundary assumptions
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -1926,8 +1947,10 @@ The unit relies on the points below, which its unit testbench models.
    * - Neighbour
      - Behaviour relied on
    * - ``gob_hazard``
-     - An engine slot has ``valid`` set and ``kind == SLOT_ENGINE``, and
-       ``quiet`` is exact from the second cycle after a claim grant
+     - An engine slot has ``valid`` set and ``kind == SLOT_ENGINE``,
+       ``quiet`` is exact from the second cycle after a claim grant, and
+       ``s[11]`` to ``s[13]`` each hold the slot of the stage before from
+       one cycle earlier, with the same fields that the unit reads
    * - ``gob_far``
      - Answers come in order, 3 cycles after the grant or later. A read
        granted in cycle g sees main far writes up to g+1, and the pull
@@ -1957,9 +1980,10 @@ Recentering figures
 whose models grant one slot in 16 to the engines under busy input and
 serve one far request a cycle for all three ports, recentering first. The
 figures below are cycles from the trigger to the release at the default
-and the layout size, release fill included. The models draw claim and
-quiet delays of up to 26 cycles at random, so the figures move a little
-from run to run.
+and the layout size, release fill included, from the four ``recenter_``
+lines of ``make test`` on 58b9037. The models draw claim and quiet delays
+of up to 26 cycles from the test's seed, so the figures move a little
+when the RTL changes.
 
 .. list-table::
    :header-rows: 1
@@ -1970,45 +1994,45 @@ from run to run.
      - Layout
      - Limit
    * - Slide up, a full bucket leaves
-     - 152
-     - 122
+     - 151
+     - 103
      - 400
    * - Slide down, a full bucket enters
      - 137
-     - 105
+     - 89
      - 400
    * - Two slides down at once
-     - 188 and 203
-     - 92 and 107
+     - 236 and 219
+     - 124 and 107
      - 400
    * - Slide that moves no row, with one level in every row past a cache of
        one level, so that its fill reads come in slots of their own
-     - 204
-     - 108
+     - 218
+     - 138
      - 400
    * - Two such slides at once
      - 332 and 347
-     - 172 and 187
+     - 188 and 171
      - 400
    * - Two jumps at once, one pulling three full buckets into an empty
        window and one evicting a full window
      - 428 and 590
-     - 172 and 240
+     - 170 and 238
      - 1,200
    * - Two jumps at once, each pulling three full buckets into an empty
        window
-     - 473 and 456
-     - 199 and 182
+     - 457 and 472
+     - 183 and 198
      - 1,200
    * - Slide, input idle, with pulls of its book queued and in the backlog
        behind three slow pulls of other books
-     - 136
-     - 76
+     - 138
+     - 82
      - 400
    * - Two jumps at once, input idle, each with a held pull of its book
        behind three slow pulls of other books
-     - 446 and 604
-     - 152 and 220
+     - 444 and 602
+     - 173 and 223
      - 1,200
    * - One jump evicting a full window and pulling three full buckets
        (``recenter_largest``)
@@ -2206,6 +2230,10 @@ rules below keep every path inside one cycle.
   values in parallel, and the forward and store selects pick the result.
   The quantity add is written as four carry-select blocks of eight bits,
   because synthesis otherwise built it as a ripple chain.
+* The pull engine registers the side stage's pull requests on entry and
+  queues them a cycle later, because the S12 logic that raises them fills
+  most of its cycle. Only the header of a merge slot in S11 takes the slot
+  in S12 directly, through a few gates.
 * A select that arrives late in a cycle drives only a final mux or a RAM
   enable. The far write buffers yield to the planned far write of the slot
   in S11, not to its late write enable.
