@@ -20,6 +20,8 @@ bind gob_conflate gob_conflate_chk #(
     .pop_sides        (pop_sides),
     .head_valid       (fifo_head_valid),
     .head_flags       (dirty_sides[pop_book]),
+    .head_marked      (marked_valid && marked_book == pop_book),
+    .marked_sides     (marked_sides),
     .fifo_empty       (fifo_empty),
     .fetch_valid      (fetch_valid),
     .queue_count      (queue_count),

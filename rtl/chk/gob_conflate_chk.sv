@@ -25,6 +25,8 @@ module gob_conflate_chk
     input logic [            1:0]                  pop_sides,
     input logic                                    head_valid,
     input logic [            1:0]                  head_flags,
+    input logic                                    head_marked,
+    input logic [            1:0]                  marked_sides,
     input logic                                    fifo_empty,
     input logic [            2:1]                  fetch_valid,
     input logic [QUEUE_CNT_W-1:0]                  queue_count,
@@ -198,9 +200,11 @@ module gob_conflate_chk
   a_direct_no_fetch :
   assert property (@(posedge clk) disable iff (!rst_n) go_direct |-> fetch_valid == '0);
 
-  // The registered sides of the head book follow its dirty flags
+  // The registered sides of the head book follow its dirty flags, which take the marking of
+  // the cycle before only a cycle later
   a_head_sides :
-  assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> pop_sides == head_flags);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    head_valid |-> pop_sides == (head_marked ? marked_sides : head_flags));
 
   // Queue and FIFO bounds
   a_queue_bound :

@@ -50,6 +50,7 @@ module gob_conflate
   // Per-book flags, and a pending gap per book side
   logic          [   NUM_BOOKS-1:0]                  dirty;
   logic          [   NUM_BOOKS-1:0][            1:0] dirty_sides;
+  logic                                              view_marked;
   logic          [   NUM_BOOKS-1:0][            1:0] gap_pending;
 
   // View change at S12
@@ -179,9 +180,11 @@ module gob_conflate
   assign fresh = fresh_sides != 2'b00;
 
   // Classify fresh sides. A change in its book's pop cycle counts as after the pop.
+  // The flags lag by the marking of the cycle before, which is merged here
   assign pop_same_book = pop && (pop_book == view.book);
-  assign book_dirty = dirty[view.book] && !pop_same_book;
-  assign sides_held = pop_same_book ? 2'b00 : dirty_sides[view.book];
+  assign view_marked = marked_valid && (marked_book == view.book);
+  assign book_dirty = (dirty[view.book] || view_marked) && !pop_same_book;
+  assign sides_held = pop_same_book ? 2'b00 : view_marked ? marked_sides : dirty_sides[view.book];
 
   // Allow at most one beat ahead of a direct update, so its first beat leaves at S14
   assign room_ready = (queue_count <= QUEUE_CNT_W'(2'd2));
@@ -201,19 +204,22 @@ module gob_conflate
   assign push = m_axis_tready ? push_ready : push_wait;
   assign conflated = (merge_side != 2'b00) || (go_queued && ((sides_held & fresh_sides) != 2'b00));
 
-  // Mark dirty
+  // Mark dirty from the held marking
+  // m_axis_tready settles the marking late in the cycle, so the flags take it a cycle later
+  // from the marked registers, and every reader merges the held marking. A pop in the landing
+  // cycle came after the marking and still clears the book.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       dirty       <= '0;
       dirty_sides <= '0;
     end else begin
+      if (marked_valid) begin
+        dirty[marked_book]       <= 1'b1;
+        dirty_sides[marked_book] <= marked_sides;
+      end
       if (pop) begin
         dirty[pop_book]       <= 1'b0;
         dirty_sides[pop_book] <= 2'b00;
-      end
-      if (go_queued) begin
-        dirty[view.book]       <= 1'b1;
-        dirty_sides[view.book] <= sides_held | fresh_sides;
       end
     end
   end
@@ -251,16 +257,24 @@ module gob_conflate
   // Register the dirty sides of the next head book with the head, as the flags will stand then.
   // Both books that can become the head are looked up from registers, and the pop only picks
   // one, to keep the book lookup off the pop path.
-  function automatic logic [1:0] sides_then(input logic [BOOK_W-1:0] next, input logic [1:0] flags);
-    if (pop && (pop_book == next)) begin
+  function automatic logic [1:0] sides_then(
+      input logic [BOOK_W-1:0] next, input logic [1:0] flags, input logic popped,
+      input logic [BOOK_W-1:0] popped_book, input logic held, input logic [BOOK_W-1:0] held_book,
+      input logic [1:0] held_sides);
+    if (popped && (popped_book == next)) begin
       return 2'b00;
+    end
+    if (held && (held_book == next)) begin
+      return held_sides;
     end
     return flags;
   endfunction
 
   always_comb begin
-    second_sides = sides_then(second_book, dirty_sides[second_book]);
-    arrive_sides = sides_then(arrive_book, dirty_sides[arrive_book]);
+    second_sides = sides_then(second_book, dirty_sides[second_book], pop, pop_book, marked_valid,
+                              marked_book, marked_sides);
+    arrive_sides = sides_then(arrive_book, dirty_sides[arrive_book], pop, pop_book, marked_valid,
+                              marked_book, marked_sides);
   end
 
   always_comb begin
