@@ -56,7 +56,7 @@ module gob_csr_book
   logic                       walk_q;
   logic          [BOOK_W-1:0] walk_row_q;
 
-  // Read-modify-write from S10 to S12
+  // Read-modify-write from S10 to S13
   logic                       slot_s10;
   logic          [BOOK_W-1:0] book_s10;
   logic                       op_s10;
@@ -69,19 +69,28 @@ module gob_csr_book
   logic                       slot_s12_q;
   logic          [BOOK_W-1:0] addr_s12_q;
   logic          [ ROW_W-1:0] ram_rdata;
-  gob_book_row_t              base_s12;
-  gob_book_row_t              row_s12;
-  gob_book_row_t              new_s12;
   logic                       event_s12;
   logic          [       1:0] published_s12;
+  logic                       op_s13_q;
+  logic          [BOOK_W-1:0] addr_s13_q;
+  logic          [ ROW_W-1:0] rdata_s13_q;
+  logic                       applied_s13_q;
+  logic                       rejected_s13_q;
+  logic          [       1:0] published_s13_q;
+  gob_book_row_t              base_s13;
+  gob_book_row_t              row_s13;
+  gob_book_row_t              new_s13;
 
-  // Rows written in the last two cycles
+  // Rows written in the last three cycles
   logic                       wb1_q;
   logic          [BOOK_W-1:0] wb1_addr_q;
   gob_book_row_t              wb1_row_q;
   logic                       wb2_q;
   logic          [BOOK_W-1:0] wb2_addr_q;
   gob_book_row_t              wb2_row_q;
+  logic                       wb3_q;
+  logic          [BOOK_W-1:0] wb3_addr_q;
+  gob_book_row_t              wb3_row_q;
 
   // Register reads on the second port
   logic                       rd_wait_q;
@@ -147,56 +156,78 @@ module gob_csr_book
     addr_s12_q <= addr_s11_q;
   end
 
-  // Take the newest older write of the row, and a row of an older generation as zero
-  always_comb begin
-    if (wb1_q && wb1_addr_q == addr_s12_q) begin
-      base_s12 = wb1_row_q;
-    end else if (wb2_q && wb2_addr_q == addr_s12_q) begin
-      base_s12 = wb2_row_q;
-    end else begin
-      base_s12 = gob_book_row_t'(ram_rdata);
-    end
-    row_s12 = (base_s12.gen == gen_q) ? base_s12 : '0;
-  end
-
-  // Count the slot in S12
+  // Register the counts of the slot in S12 with its row
+  // The published sides come from the side stage late in S12, so the add and the write-back
+  // wait for S13, and the row takes the writes of the three cycles before it.
   assign event_s12     = slot_s12_q && pipe.s[12].kind == SLOT_EVENT && pipe.s[12].tracked;
   assign published_s12 = view.valid ? (2'(view.side_mask[0]) + 2'(view.side_mask[1])) : 2'd0;
 
-  always_comb begin
-    new_s12     = row_s12;
-    new_s12.gen = gen_q;
-    if (event_s12 && pipe.s[12].exc == EXC_NONE) begin
-      new_s12.applied = row_s12.applied + 1'b1;
-    end
-    if (event_s12 && pipe.s[12].exc != EXC_NONE) begin
-      new_s12.rejected = row_s12.rejected + 1'b1;
-    end
-    if (slot_s12_q) begin
-      new_s12.updates = row_s12.updates + 32'(published_s12);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      op_s13_q        <= 1'b0;
+      applied_s13_q   <= 1'b0;
+      rejected_s13_q  <= 1'b0;
+      published_s13_q <= 2'd0;
+    end else begin
+      op_s13_q        <= op_s12_q;
+      applied_s13_q   <= event_s12 && pipe.s[12].exc == EXC_NONE;
+      rejected_s13_q  <= event_s12 && pipe.s[12].exc != EXC_NONE;
+      published_s13_q <= slot_s12_q ? published_s12 : 2'd0;
     end
   end
 
+  always_ff @(posedge clk) begin
+    addr_s13_q  <= addr_s12_q;
+    rdata_s13_q <= ram_rdata;
+  end
+
+  // Take the newest older write of the row, and a row of an older generation as zero
+  always_comb begin
+    if (wb1_q && wb1_addr_q == addr_s13_q) begin
+      base_s13 = wb1_row_q;
+    end else if (wb2_q && wb2_addr_q == addr_s13_q) begin
+      base_s13 = wb2_row_q;
+    end else if (wb3_q && wb3_addr_q == addr_s13_q) begin
+      base_s13 = wb3_row_q;
+    end else begin
+      base_s13 = gob_book_row_t'(rdata_s13_q);
+    end
+    row_s13 = (base_s13.gen == gen_q) ? base_s13 : '0;
+  end
+
+  // Count the slot in S13
+  always_comb begin
+    new_s13          = row_s13;
+    new_s13.gen      = gen_q;
+    new_s13.applied  = row_s13.applied + 32'(applied_s13_q);
+    new_s13.rejected = row_s13.rejected + 32'(rejected_s13_q);
+    new_s13.updates  = row_s13.updates + 32'(published_s13_q);
+  end
+
   // Write back, or zero every row after reset
-  assign ram_we    = init_q || op_s12_q;
-  assign ram_waddr = init_q ? walk_row_q : addr_s12_q;
-  assign ram_wdata = init_q ? '0 : new_s12;
+  assign ram_we    = init_q || op_s13_q;
+  assign ram_waddr = init_q ? walk_row_q : addr_s13_q;
+  assign ram_wdata = init_q ? '0 : new_s13;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wb1_q <= 1'b0;
       wb2_q <= 1'b0;
+      wb3_q <= 1'b0;
     end else begin
-      wb1_q <= op_s12_q;
+      wb1_q <= op_s13_q;
       wb2_q <= wb1_q;
+      wb3_q <= wb2_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    wb1_addr_q <= addr_s12_q;
-    wb1_row_q  <= new_s12;
+    wb1_addr_q <= addr_s13_q;
+    wb1_row_q  <= new_s13;
     wb2_addr_q <= wb1_addr_q;
     wb2_row_q  <= wb1_row_q;
+    wb3_addr_q <= wb2_addr_q;
+    wb3_row_q  <= wb2_row_q;
   end
 
   // Step the walks and the generation
