@@ -28,6 +28,8 @@ module gob_ingress
   localparam int unsigned WALK_W = $clog2(WALK_ROWS);
   localparam int unsigned DIFF_W = PRICE_W + 1;
   localparam int unsigned PRICE_TICKS = FAR_LEVELS ? RANGE_TICKS : WIN_TICKS;
+  localparam int unsigned TICKS_W = $clog2(PRICE_TICKS);
+  localparam int unsigned HIGH_W = DIFF_W - TICKS_W;
 
   typedef gob_dir_entry_t [DIR_PER_ROW-1:0] gob_dir_row_t;
 
@@ -88,8 +90,14 @@ module gob_ingress
   logic                             base_rd_s5_q;
   logic                             base_write_go;
   logic                             base_steal;
-  logic           [     DIFF_W-1:0] price_diff_s5;
   logic           [    PRICE_W-1:0] price_s5;
+  logic           [     DIFF_W-1:0] price_ext_s5;
+  logic           [     DIFF_W-1:0] base_ext_s5;
+  logic           [   OFFSET_W-1:0] offset_s5;
+  logic           [     HIGH_W-1:0] price_high_s5;
+  logic           [     HIGH_W-1:0] base_high_next;
+  logic                             low_borrow_s5;
+  logic                             in_range_s5;
 
   // Initialization walk
   logic                             walking_q;
@@ -225,8 +233,28 @@ module gob_ingress
   end
 
   // Place the price against the base in S5
-  assign price_s5      = pipe.s[5].evt.price;
-  assign price_diff_s5 = {price_s5[PRICE_W-1], price_s5} - {base_rdata[PRICE_W-1], base_rdata};
+  assign price_s5     = pipe.s[5].evt.price;
+  assign price_ext_s5 = {price_s5[PRICE_W-1], price_s5};
+  assign base_ext_s5  = {base_rdata[PRICE_W-1], base_rdata};
+  assign offset_s5    = price_s5[OFFSET_W-1:0] - base_rdata[OFFSET_W-1:0];
+
+  // Check the range without the full subtract
+  // The range is a power of two, so the price is in range exactly when the high parts of price
+  // and base are equal, or the price's is one more and the low parts borrow. Synthesis built
+  // the 33-bit subtract as one ripple chain from the base RAM, which missed the clock.
+  always_comb begin
+    for (int unsigned bit_index = 0; bit_index < HIGH_W; bit_index++) begin
+      logic [HIGH_W-1:0] below;
+      below = ~({HIGH_W{1'b1}} << bit_index);
+      base_high_next[bit_index] = base_ext_s5[TICKS_W+bit_index]
+                                ^ ((base_ext_s5[DIFF_W-1:TICKS_W] & below) == below);
+    end
+  end
+
+  assign price_high_s5 = price_ext_s5[DIFF_W-1:TICKS_W];
+  assign low_borrow_s5 = price_ext_s5[TICKS_W-1:0] < base_ext_s5[TICKS_W-1:0];
+  assign in_range_s5 = low_borrow_s5 ? (price_high_s5 == base_high_next)
+                                     : (price_high_s5 == base_ext_s5[DIFF_W-1:TICKS_W]);
 
   always_comb begin
     book.base     = '0;
@@ -234,8 +262,8 @@ module gob_ingress
     book.price_ok = 1'b0;
     if (base_rd_s5_q) begin
       book.base     = base_rdata;
-      book.offset   = price_diff_s5[OFFSET_W-1:0];
-      book.price_ok = !price_diff_s5[DIFF_W-1] && (price_diff_s5[PRICE_W-1:0] < PRICE_TICKS);
+      book.offset   = offset_s5;
+      book.price_ok = in_range_s5;
     end
   end
 
