@@ -19,15 +19,44 @@ module gob_ingress_chk
     input logic         clear_accept,
     input logic         held_not_clear,
 
-    input logic                book_tracked,
-    input logic [OFFSET_W-1:0] book_offset,
-    input logic                book_price_ok,
+    input logic                               book_tracked,
+    input logic [     BOOK_W-1:0]             book_book,
+    input logic [DIR_PER_ROW-1:0][BOOK_W-1:0] lane_book,
+    input logic [DIR_PER_ROW-1:0]             lane_pick,
+    input logic [     BOOK_W-1:0]             other_book,
+    input logic [   OFFSET_W-1:0]             book_offset,
+    input logic                               book_price_ok,
 
     input logic dir_req,
     input logic dir_ack,
     input logic base_req,
     input logic base_ack
 );
+
+  // The lanes and their pick give the resolved book
+  function automatic logic [BOOK_W-1:0] picked_book(input logic [DIR_PER_ROW-1:0][BOOK_W-1:0] books,
+                                                    input logic [DIR_PER_ROW-1:0] pick,
+                                                    input logic [BOOK_W-1:0] other);
+    logic [BOOK_W-1:0] found;
+    found = other;
+    for (int unsigned lane = 0; lane < DIR_PER_ROW; lane++) begin
+      if (pick[lane]) begin
+        found = books[lane];
+      end
+    end
+    return found;
+  endfunction
+
+  a_lane_pick_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lane_pick));
+
+  a_lane_pick_book :
+  assert property (@(posedge clk) disable iff (!rst_n) book_book == picked_book(
+      lane_book, lane_pick, other_book
+  ));
+
+  a_lane_pick_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_pick != '0 |-> book_tracked);
 
   // Refuse beats in reset and during the walk
   a_tready_reset :

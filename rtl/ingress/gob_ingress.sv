@@ -218,6 +218,16 @@ module gob_ingress
     end
   end
 
+  // Offer the book of every lane with the pick
+  always_comb begin
+    for (int unsigned lane = 0; lane < DIR_PER_ROW; lane++) begin
+      book.lane_book[lane] = dir_row_s3[lane].book[BOOK_W-1:0];
+      book.lane_pick[lane] = event_s3 && dir_rd_s3_q && dir_row_s3[lane].valid
+                          && (dir_lane_s3_q == DIR_LANE_W'(lane));
+    end
+    book.other_book = (!event_s3 && replace_add_s3) ? pipe.s[4].book : '0;
+  end
+
   // Read the book base in S3
   assign base_re    = book.tracked;
   assign base_raddr = book.book;

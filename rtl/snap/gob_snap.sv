@@ -208,7 +208,17 @@ module gob_snap
   end
 
   // Look up epochs
-  assign bookst.epoch_s3 = epoch_q[book.book];
+  // Look up the epoch of every lane's book and pick one after
+  // The lane select and the fan-out of the resolved book would otherwise sit ahead of this
+  // select, on the order table's S3 compare.
+  always_comb begin
+    logic [EPOCH_W-1:0] picked;
+    picked = '0;
+    for (int unsigned lane = 0; lane < DIR_PER_ROW; lane++) begin
+      picked = picked | (book.lane_pick[lane] ? epoch_q[book.lane_book[lane]] : '0);
+    end
+    bookst.epoch_s3 = (book.lane_pick != '0) ? picked : epoch_q[book.other_book];
+  end
   for (genvar lookup = 0; lookup < ORD_SWEEP_LOOKUPS; lookup++) begin : g_sweep_epoch
     assign bookst.sweep_epoch[lookup] = epoch_q[bookst.sweep_book[lookup]];
   end

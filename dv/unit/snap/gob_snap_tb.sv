@@ -404,6 +404,7 @@ module gob_snap_tb #(
   // One cycle: shift the slots, drive the inputs, check, then apply the cycle to the reference
   task automatic step();
     int unsigned bound;
+    int unsigned pick_lane;
     @(negedge clk);
     if (!rst_n) return;
 
@@ -448,8 +449,19 @@ module gob_snap_tb #(
     eng.gnt[ENG_SNAP] = eng.req[ENG_SNAP] && ($urandom_range(1, 100) <= grant_percent);
     observe_grant();
 
-    // Lookups and pulses
+    // Lookups and pulses, the S3 book offered through a random lane or as the other book
     book.book = BOOK_W'($urandom_range(0, NUM_BOOKS - 1));
+    for (int lane = 0; lane < DIR_PER_ROW; lane++) begin
+      book.lane_book[lane] = BOOK_W'($urandom_range(0, NUM_BOOKS - 1));
+    end
+    pick_lane       = $urandom_range(0, DIR_PER_ROW);
+    book.lane_pick  = '0;
+    book.other_book = book.book;
+    if (pick_lane < DIR_PER_ROW) begin
+      book.lane_book[pick_lane] = book.book;
+      book.lane_pick[pick_lane] = 1'b1;
+      book.other_book           = BOOK_W'($urandom_range(0, NUM_BOOKS - 1));
+    end
     for (int lookup = 0; lookup < ORD_SWEEP_LOOKUPS; lookup++) begin
       bookst.sweep_book[lookup] = BOOK_W'($urandom_range(0, NUM_BOOKS - 1));
     end
@@ -633,6 +645,9 @@ module gob_snap_tb #(
     wraps         = 0;
     for (int stage = 1; stage <= STAGES; stage++) pipe.s[stage] = '0;
     book.book             = '0;
+    book.lane_book        = '0;
+    book.lane_pick        = '0;
+    book.other_book       = '0;
     bookst.sweep_book     = '0;
     bookst.far_sweep_book = '0;
     bookst.rc_book        = '0;
