@@ -333,14 +333,24 @@ module gob_ordtab_engine
     end
   end
 
+  // Find the lowest set entry with a tree rather than a chain over the entries
+  function automatic logic [STASH_W-1:0] first_entry(input logic [STASH_ENTRIES-1:0] flags);
+    logic [STASH_W-1:0] index;
+    index = '0;
+    for (int unsigned idx = 0; idx < STASH_ENTRIES; idx++) begin
+      logic [STASH_ENTRIES-1:0] below;
+      below = ~({STASH_ENTRIES{1'b1}} << idx);
+      index = index | ((flags[idx] && ((flags & below) == '0)) ? STASH_W'(idx) : '0);
+    end
+    return index;
+  endfunction
+
   // Pick the next stash entry to put in motion two cycles ahead, then look up its book and hash
   // it, so a start reads its buckets at once from registered rows. A valid entry that is not
   // reserved keeps its key, so rows hashed from an entry that is valid and unreserved both then
   // and at the start still fit. The two entries on their way to a start are left out of the pick.
   always_comb begin
     logic [STASH_ENTRIES-1:0] upper;
-    logic                     found_upper;
-    logic                     found_any;
     for (int unsigned idx = 0; idx < STASH_ENTRIES; idx++) begin
       start_cand[idx] = stash_entry[idx].valid && !stash_reserved[idx]
                      && !(pick_valid_q && (pick_idx_q == STASH_W'(idx)))
@@ -349,18 +359,7 @@ module gob_ordtab_engine
     end
 
     // First candidate at or after the pointer, else the first of all
-    cand_idx    = '0;
-    found_upper = 1'b0;
-    found_any   = 1'b0;
-    for (int unsigned idx = 0; idx < STASH_ENTRIES; idx++) begin
-      if (upper[idx] && !found_upper) begin
-        cand_idx    = STASH_W'(idx);
-        found_upper = 1'b1;
-      end else if (start_cand[idx] && !found_any && !found_upper) begin
-        cand_idx  = STASH_W'(idx);
-        found_any = 1'b1;
-      end
-    end
+    cand_idx   = (upper != '0) ? first_entry(upper) : first_entry(start_cand);
     cand_valid = |start_cand;
   end
 
