@@ -49,6 +49,7 @@ module gob_ordtab
   logic              [    ORD_SLOTS-1:0] ram_free;
   gob_ord_loc_t                          look_loc;
   gob_ord_entry_t                        look_entry;
+  logic                                  look_any;
   gob_ord_loc_t                          look_loc_s4;
   gob_ord_entry_t                        look_entry_s4;
   logic              [    ORD_SLOTS-1:0] look_free_s4;
@@ -278,7 +279,15 @@ module gob_ordtab
       look_loc.stash_idx = stash_hit_idx;
       look_bits          = look_bits | ORD_ENTRY_W'(stash_hit_entry);
     end
-    look_entry = look_bits;
+
+    // Take the compared fields from the slot, because every hit holds exactly those, and the
+    // match selects then drive only the side, price and quantity
+    look_any            = (ram_match != '0) || (hist_match != '0) || stash_hit;
+    look_entry          = look_bits;
+    look_entry.valid    = look_any;
+    look_entry.epoch    = look_any ? bookst.epoch_s3 : '0;
+    look_entry.book     = look_any ? book_field(book.book) : '0;
+    look_entry.order_id = look_any ? pipe.s[3].evt.order_id : '0;
   end
 
   // Register the lookup and a victim candidate
