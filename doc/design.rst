@@ -1272,7 +1272,11 @@ FIFO is empty and the book is not dirty, a view change goes straight to
 the formatter (the direct path). Otherwise it writes the publish store and
 sets the dirty bit, and the book joins the FIFO unless it is already
 dirty. The formatter pops a book and sends each dirty side from the
-publish store. A change in the pop cycle counts as after the pop. A change
+publish store. A change in the pop cycle counts as after the pop. The flags
+take a marking a cycle after it is decided, from a held copy, because the
+decision waits on ``m_axis_tready``, and every reader of the flags merges
+the held marking, so it sees exactly the flags a direct write would have
+left. A change
 to a side whose beat is queued, being read from the publish store or not
 yet formatted replaces that beat's view, so the publish store's old word is
 overridden by views kept in two registered stages when a read lands during
@@ -1398,15 +1402,18 @@ so no event resolves through the new locate before the mark.
 
 ``gob_csr_book`` keeps the per-book counters (applied, rejected and
 published side views, 32 bits each) in one RAM row per book with a
-generation bit. The row of the book in ``s[10]`` is read and written back
-at S12 with the slot's counts, forwarded from the two writes before it. A
+generation bit. The row of the book in ``s[10]`` is read, registered at
+S12 with the slot's counts, and written back at S13, forwarded from the
+three writes before it. The published sides arrive late in S12, which is
+why the add waits for S13. A
 far pull's engine slot counts its published views under ``eng.book``. A
 row whose generation differs from the current one reads as zero, so
 ``CNT_CLEAR`` flips the generation and clears every book at once. A
 background walk then rewrites every row in cycles with no counted slot in
 ``s[10]``, and the next clear waits for it, because a row left with the old
 generation would otherwise read as current after a second flip. Register
-reads use the RAM's second port and the same forwarding. The stale causes
+reads use the RAM's second port and take the two writes made while their
+read was in flight. The stale causes
 sit in flops, six bits a book, because several causes of different books
 can arrive in one cycle.
 
@@ -2055,6 +2062,20 @@ rules below keep every path inside one cycle.
   in S11, not to its late write enable.
 * RAM outputs are registered inside the wrapper, so no RAM access path
   shares a cycle with logic on either side.
+* The epoch that the order table compares at S3 is looked up for the book
+  of every lane of the directory row, and the lane pick selects among the
+  results, so neither the lane select nor the fan-out of the resolved book
+  lies ahead of the 512-way epoch select. A hit takes its compared fields
+  (order ID, book, epoch) from the slot, and the match selects carry only
+  side, price and quantity.
+* The S5 price range check never subtracts the full width. The range is a
+  power of two, so a price is in range exactly when the high parts of price
+  and base are equal, or the price's is one more and the low parts borrow.
+* Logic behind ``m_axis_tready`` or behind the side stage's S12 view stays
+  narrow. The conflation unit lands a dirty marking a cycle late from its
+  held copy, and the per-book counters add the published sides at S13.
+* Priority picks over the 32 stash entries are written as trees, because a
+  loop with found flags was built as a chain.
 
 Not yet built
 -------------
