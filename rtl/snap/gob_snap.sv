@@ -192,10 +192,11 @@ module gob_snap
 
   // Read the state of the book in S11 for its S12
   // Step the registered state of that one book rather than select from every next state, to
-  // keep the wide book decode off this path.
-  assign step_s11 = step_book(
-      pipe.s[11].book, state_q[pipe.s[11].book], stale_flag_q[pipe.s[11].book]
-  );
+  // keep the wide book decode off this path. The step reads this cycle's causes outside its
+  // arguments, so it sits in an always_comb, which also wakes on those reads in simulation.
+  always_comb begin
+    step_s11 = step_book(pipe.s[11].book, state_q[pipe.s[11].book], stale_flag_q[pipe.s[11].book]);
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -208,8 +209,8 @@ module gob_snap
   end
 
   // Look up epochs
-  // Look up the epoch of every lane's book and pick one after
-  // The lane select and the fan-out of the resolved book would otherwise sit ahead of this
+  // The S3 epoch is looked up for the book of every directory lane and picked after, because
+  // the lane select and the fan-out of the resolved book would otherwise sit ahead of this
   // select, on the order table's S3 compare.
   always_comb begin
     logic [EPOCH_W-1:0] picked;
@@ -219,6 +220,7 @@ module gob_snap
     end
     bookst.epoch_s3 = (book.lane_pick != '0) ? picked : epoch_q[book.other_book];
   end
+
   for (genvar lookup = 0; lookup < ORD_SWEEP_LOOKUPS; lookup++) begin : g_sweep_epoch
     assign bookst.sweep_epoch[lookup] = epoch_q[bookst.sweep_book[lookup]];
   end
