@@ -2077,6 +2077,145 @@ rules below keep every path inside one cycle.
 * Priority picks over the 32 stash entries are written as trees, because a
   loop with found flags was built as a chain.
 
+Synthesis figures
+~~~~~~~~~~~~~~~~~
+
+Each shipped build was synthesized with ``make synth-BUILD`` on b32de91,
+and again on e4b4e06, which adds the order-table, conflation, counter,
+price-check and epoch changes above. The layout estimate times wires, the
+clock tree and port buffers, and the clock is judged by it. The
+ideal-clock figure is the worst path before repair, timed with an ideal
+clock. Every figure comes from a single run. The side stage, the far store
+and the recentering unit are the same in both commits, and their figures
+still moved by up to 216 ps, so a small change of one unit's figure is not
+significant. The RAMs gave the same macros in both runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Target
+     - Commit
+     - Layout estimate (ps)
+     - Ideal clock (ps)
+     - Cells
+     - Area (um2)
+     - Macros
+   * - Default
+     - ``make synth-default``
+     - b32de91
+     - -919.6
+     - -1,191.3
+     - 946,477
+     - 1,181,269
+     - 3,800
+   * - No far store
+     - ``make synth-nofar``
+     - b32de91
+     - -309.9
+     - -686.4
+     - 699,694
+     - 983,879
+     - 3,208
+   * - Top of book
+     - ``make synth-tob``
+     - b32de91
+     - -746.6
+     - -1,007.1
+     - 917,736
+     - 1,177,730
+     - 3,800
+   * - make pnr size
+     - ``make synth-pnr``
+     - b32de91
+     - -480.7
+     - -799.5
+     - 495,020
+     - 134,092
+     - 225
+   * - Default
+     - ``make synth-default``
+     - e4b4e06
+     - -727.4
+     - -1,018.0
+     - 934,687
+     - 1,180,393
+     - 3,800
+   * - No far store
+     - ``make synth-nofar``
+     - e4b4e06
+     - -188.9
+     - -530.2
+     - 713,845
+     - 985,514
+     - 3,208
+   * - Top of book
+     - ``make synth-tob``
+     - e4b4e06
+     - -882.9
+     - -1,120.5
+     - 914,053
+     - 1,177,930
+     - 3,800
+   * - make pnr size
+     - ``make synth-pnr``
+     - e4b4e06
+     - -465.3
+     - -747.6
+     - 498,913
+     - 134,538
+     - 225
+
+The worst ideal-clock slack into each unit outside the side stage, the
+far store and the recentering unit, by endpoint, is given below for
+b32de91 and then e4b4e06 (ps). A path that starts in another unit counts
+for the unit it ends in, which is how the side stage's late S12 view
+reaches the conflation unit and the counters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Default
+     - No far store
+     - Top of book
+     - make pnr size
+   * - ``gob_ordtab``
+     - -1,002.3 to -601.8
+     - -548.9 to -396.7
+     - -770.7 to -993.8
+     - -799.5 to -497.5
+   * - ``gob_conflate``
+     - -1,080.7 to -851.5
+     - -503.3 to -390.4
+     - -837.9 to -915.2
+     - -665.8 to -655.3
+   * - ``gob_csr``
+     - -971.6 to -723.1
+     - -478.9 to -271.9
+     - -797.3 to -807.6
+     - -643.2 to -490.7
+   * - ``gob_level``
+     - -666.2 to -633.0
+     - -65.0 to +21.4
+     - -595.3 to -808.2
+     - -314.6 to -285.4
+   * - ``gob_hazard``
+     - -182.7 to -45.4
+     - -259.6 to +59.0
+     - -244.7 to -164.0
+     - -236.1 to +159.3
+   * - ``gob_ingress``
+     - +638.1 to +684.1
+     - +503.3 to +668.6
+     - +667.0 to +636.1
+     - +460.1 to +358.0
+   * - ``gob_snap``
+     - +451.6 to +605.4
+     - +605.5 to +603.3
+     - +577.0 to +671.9
+     - +524.8 to +763.2
+
 Not yet built
 -------------
 

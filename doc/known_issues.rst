@@ -21,30 +21,30 @@ Tests
 Targets
 -------
 
-- Clock: two attempts at closing 2,350 ps were made on this release. The default build misses
-  the clock by synthesis's layout estimate after the side stage's held refill rows and the far
-  pull changes: ``make synth-default`` on 77269d0, whose RTL is that of 43342a5, gives -49.6 ps
-  on the side stage's refill prediction (``written_tail_rank`` to ``pred_rrow_s8``) and -337.9 ps
-  ideal-clock, worst at the read address of the order table's macros. Before those changes every
-  shipped build met the clock only by the estimate, with +4.6 ps in the default build (``make
-  synth-default`` on 39f9ae8), +6.7 ps without the far store, +5.5 ps at top of book and +9.5 ps
-  at the make pnr size (each on 5041cb6). The ideal-clock timing before repair misses in every build,
-  with best figures of -364.2 ps (default), -352.2 ps (no far store), -316.8 ps (top of book) and
-  -248.0 ps (make pnr size, on 822941f). The worst paths are the side stage's S11 loop and refill
-  prediction (-364 ps), the conflation unit's dirty-flag write behind ``m_axis_tready`` (-188 ps),
-  the order-table stash write (-129 ps), the far pull engine's found list and nearest-bucket search
-  (-120 ps) and the level update (-21 ps). After the side stage's held refill rows and the far
-  pull changes of this release, ``make synth-pnr`` on 713d437 and again on fc94620 gives +1.6 ps
-  by the estimate and -264.5 ps ideal-clock, worst in the S11 loop's update of the cache tail,
-  and the no-far and top-of-book builds were not synthesized again. After layout at the make pnr size, each of the eight units laid out
-  on fc94620 meets the clock at both corners (worst setup slack +68.7 ps, order table).
-- Clock after the refill and release fill changes: ``make synth-pnr`` on 18a89ae gives -480.7 ps
-  by the layout estimate and -799.5 ps ideal-clock, with 495,020 cells, where the same target gave
-  +1.6 ps and -264.5 ps before them (fc94620). The worst estimated path runs from the side stage's
-  S12 publish register through the pull request into the pull engine's ``renew`` register, and
-  the worst ideal-clock paths end in the order-table stash and the side stage's refill
-  prediction. These paths must be pipelined before a release, without a stall or a cycle beyond
-  the latency limit. The other builds were not synthesized on this RTL.
+- Clock: no shipped build meets 2,350 ps by synthesis's layout estimate, and every build misses
+  on the ideal-clock paths. The design guide (section Timing plan, Synthesis figures) gives
+  ``make synth-BUILD`` of all four builds on b32de91 and on e4b4e06. On e4b4e06 the worst
+  estimated path runs from the side stage's S12 publish register (``side_s12``) into the pull
+  engine in the default and make pnr size builds, and into the conflation unit's output queue
+  without the far store, and at top of book it lies inside the release fill of a recentering
+  engine. The estimate report lists only the four worst paths of a build, so the estimated slack
+  of the other units is not known from these runs. These paths must be pipelined before a
+  release, without a stall or a cycle beyond the latency limit. After layout at the make pnr
+  size, each of the eight units laid out on fc94620 met the clock at both corners (worst setup
+  slack +68.7 ps, order table).
+- Clock of the units outside the side stage, the far store and the recentering unit: on
+  e4b4e06 the worst ideal-clock paths into them are the following. In the order table the stash
+  write is decided through the displacement engine's grant in the same cycle (from ``sidx_q``
+  or the held write ``pend_sel_q`` to the stash ``entry_q`` and ``valid_q``), and without the far
+  store the bank macros' read address comes from the park queue state through the issue mux and
+  the hash. The conflation unit's output queue, the global counters (``count_lo``) and the
+  registered per-book counts take the side stage's S12 view late in the cycle. The level store's
+  S10 result (``write_new_q``, ``write_overflow_q``) starts at the S11 slot register or at the
+  side stage's S12 publish register. The hazard unit's bind of a CLEAR's book into a park queue
+  (``book_q``) starts at the directory lane. The same order-table logic gave -601.8 ps in the
+  default build and -993.8 ps at top of book, so a figure of one path can move by some hundreds
+  of ps between builds. The dirty-flag write behind ``m_axis_tready``, the S5 price range check and the
+  S3 epoch compare no longer appear among them.
 - Side stage timing: ``gob_side`` synthesized alone at the make pnr size, with the command and
   constraints that ``make pnr`` uses for a unit, gives -1485.8 ps on the ideal clock and -1237.0
   ps by the layout estimate on 64f3e23, against -614.7 ps and -287.7 ps for the same unit on the
