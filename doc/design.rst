@@ -1428,7 +1428,11 @@ FIFO is empty and the book is not dirty, a view change goes straight to
 the formatter (the direct path). Otherwise it writes the publish store and
 sets the dirty bit, and the book joins the FIFO unless it is already
 dirty. The formatter pops a book and sends each dirty side from the
-publish store. A change in the pop cycle counts as after the pop. A change
+publish store. A change in the pop cycle counts as after the pop. The flags
+take a marking a cycle after it is decided, from a held copy, because the
+decision waits on ``m_axis_tready``, and every reader of the flags merges
+the held marking, so it sees exactly the flags a direct write would have
+left. A change
 to a side whose beat is queued, being read from the publish store or not
 yet formatted replaces that beat's view, so the publish store's old word is
 overridden by views kept in two registered stages when a read lands during
@@ -1554,15 +1558,18 @@ so no event resolves through the new locate before the mark.
 
 ``gob_csr_book`` keeps the per-book counters (applied, rejected and
 published side views, 32 bits each) in one RAM row per book with a
-generation bit. The row of the book in ``s[10]`` is read and written back
-at S12 with the slot's counts, forwarded from the two writes before it. A
+generation bit. The row of the book in ``s[10]`` is read, registered at
+S12 with the slot's counts, and written back at S13, forwarded from the
+three writes before it. The published sides arrive late in S12, which is
+why the add waits for S13. A
 far pull's engine slot counts its published views under ``eng.book``. A
 row whose generation differs from the current one reads as zero, so
 ``CNT_CLEAR`` flips the generation and clears every book at once. A
 background walk then rewrites every row in cycles with no counted slot in
 ``s[10]``, and the next clear waits for it, because a row left with the old
 generation would otherwise read as current after a second flip. Register
-reads use the RAM's second port and the same forwarding. The stale causes
+reads use the RAM's second port and take the two writes made while their
+read was in flight. The stale causes
 sit in flops, six bits a book, because several causes of different books
 can arrive in one cycle.
 
@@ -2239,6 +2246,159 @@ rules below keep every path inside one cycle.
   in S11, not to its late write enable.
 * RAM outputs are registered inside the wrapper, so no RAM access path
   shares a cycle with logic on either side.
+* The epoch that the order table compares at S3 is looked up for the book
+  of every lane of the directory row, and the lane pick selects among the
+  results, so neither the lane select nor the fan-out of the resolved book
+  lies ahead of the 512-way epoch select. A hit takes its compared fields
+  (order ID, book, epoch) from the slot, and the match selects carry only
+  side, price and quantity.
+* The S5 price range check never subtracts the full width. The range is a
+  power of two, so a price is in range exactly when the high parts of price
+  and base are equal, or the price's is one more and the low parts borrow.
+* Logic behind ``m_axis_tready`` or behind the side stage's S12 view stays
+  narrow. The conflation unit lands a dirty marking a cycle late from its
+  held copy, and the per-book counters add the published sides at S13.
+* Priority picks over the 32 stash entries are written as trees, because a
+  loop with found flags was built as a chain.
+
+Synthesis figures
+~~~~~~~~~~~~~~~~~
+
+Each shipped build was synthesized with ``make synth-BUILD`` on b32de91,
+and again on e4b4e06, which adds the order-table, conflation, counter,
+price-check and epoch changes above. The layout estimate times wires, the
+clock tree and port buffers, and the clock is judged by it. The
+ideal-clock figure is the worst path before repair, timed with an ideal
+clock. Every figure comes from a single run. The side stage, the far store
+and the recentering unit are the same in both commits, and their figures
+still moved by up to 216 ps, so a small change of one unit's figure is not
+significant. The RAMs gave the same macros in both runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Target
+     - Commit
+     - Layout estimate (ps)
+     - Ideal clock (ps)
+     - Cells
+     - Area (um2)
+     - Macros
+   * - Default
+     - ``make synth-default``
+     - b32de91
+     - -919.6
+     - -1,191.3
+     - 946,477
+     - 1,181,269
+     - 3,800
+   * - No far store
+     - ``make synth-nofar``
+     - b32de91
+     - -309.9
+     - -686.4
+     - 699,694
+     - 983,879
+     - 3,208
+   * - Top of book
+     - ``make synth-tob``
+     - b32de91
+     - -746.6
+     - -1,007.1
+     - 917,736
+     - 1,177,730
+     - 3,800
+   * - make pnr size
+     - ``make synth-pnr``
+     - b32de91
+     - -480.7
+     - -799.5
+     - 495,020
+     - 134,092
+     - 225
+   * - Default
+     - ``make synth-default``
+     - e4b4e06
+     - -727.4
+     - -1,018.0
+     - 934,687
+     - 1,180,393
+     - 3,800
+   * - No far store
+     - ``make synth-nofar``
+     - e4b4e06
+     - -188.9
+     - -530.2
+     - 713,845
+     - 985,514
+     - 3,208
+   * - Top of book
+     - ``make synth-tob``
+     - e4b4e06
+     - -882.9
+     - -1,120.5
+     - 914,053
+     - 1,177,930
+     - 3,800
+   * - make pnr size
+     - ``make synth-pnr``
+     - e4b4e06
+     - -465.3
+     - -747.6
+     - 498,913
+     - 134,538
+     - 225
+
+The worst ideal-clock slack into each unit outside the side stage, the
+far store and the recentering unit, by endpoint, is given below for
+b32de91 and then e4b4e06 (ps). A path that starts in another unit counts
+for the unit it ends in, which is how the side stage's late S12 view
+reaches the conflation unit and the counters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Default
+     - No far store
+     - Top of book
+     - make pnr size
+   * - ``gob_ordtab``
+     - -1,002.3 to -601.8
+     - -548.9 to -396.7
+     - -770.7 to -993.8
+     - -799.5 to -497.5
+   * - ``gob_conflate``
+     - -1,080.7 to -851.5
+     - -503.3 to -390.4
+     - -837.9 to -915.2
+     - -665.8 to -655.3
+   * - ``gob_csr``
+     - -971.6 to -723.1
+     - -478.9 to -271.9
+     - -797.3 to -807.6
+     - -643.2 to -490.7
+   * - ``gob_level``
+     - -666.2 to -633.0
+     - -65.0 to +21.4
+     - -595.3 to -808.2
+     - -314.6 to -285.4
+   * - ``gob_hazard``
+     - -182.7 to -45.4
+     - -259.6 to +59.0
+     - -244.7 to -164.0
+     - -236.1 to +159.3
+   * - ``gob_ingress``
+     - +638.1 to +684.1
+     - +503.3 to +668.6
+     - +667.0 to +636.1
+     - +460.1 to +358.0
+   * - ``gob_snap``
+     - +451.6 to +605.4
+     - +605.5 to +603.3
+     - +577.0 to +671.9
+     - +524.8 to +763.2
 
 Not yet built
 -------------

@@ -1348,8 +1348,9 @@ stale, or set the stale flag of its rebuild, since reset or the last
      - ``LOCATE``
      - The book was mapped to a locate other than its last one
 
-An event is counted, and its causes recorded, 12 cycles after it is taken
-(13 for the update of a REPLACE), or that much after its replay when it
+An event is counted in the book counters 13 cycles after it is taken (14
+for the update of a REPLACE), and its causes are recorded 12 cycles after
+it is taken (13 for a REPLACE), or that much after its replay when it
 waited in a park queue. A read of a book counter waits until the walk
 has ended and returns the count of one cycle between its address
 handshake and ``s_axil_rvalid``.
@@ -1572,7 +1573,8 @@ Flush meeting a new entry
    kept and becomes the head.
 
 Counters read while counting
-   An event is counted no later than 13 cycles after it is taken, and an
+   An event is counted in the global counters no later than 13 cycles
+   after it is taken, and in the book counters no later than 14, and an
    update in the cycle after its beat is taken. A ``CNT_LO`` read returns
    the count of one cycle between its address handshake and
    ``s_axil_rvalid``, so it includes every event taken at least 13 cycles
