@@ -78,12 +78,14 @@ module gob_topn
   gob_level_t                          lane_s11            [     LANES];
 
   logic                                op_s11;
+  logic                                op_slot_s11;
   logic             [       SIDES-1:0] s11_last;
   gob_topn_row_t                       op_row_s11;
   gob_tail_pos_t                       op_tail_pos_s11;
   logic             [  TOPN_CACHE-1:0] op_live_s11;
   logic             [    OFFSET_W-1:0] op_tail_s11;
   logic             [WIN_BUCKET_W-1:0] s10_rotation;
+  logic                                s10_far;
   logic             [      RING_W-1:0] op_rank_s11;
   gob_topn_row_t                       s11_op_row;
   gob_topn_row_t                       s11_row             [     SIDES];
@@ -299,6 +301,7 @@ module gob_topn
       .rc_merge_from  (rc_merge_from),
       .pick_far       (win.pick_far),
       .s10_rotation   (s10_rotation),
+      .s10_far        (s10_far),
       .s11_rotation   (s11_rotation),
       .op_row_s11     (op_row_s11),
       .op_live_s11    (op_live_s11),
@@ -313,13 +316,25 @@ module gob_topn
       .s11_tail_pos   (s11_tail_pos)
   );
 
-  // Take the newest state of both sides at S11, for level operations and engine rows
-  assign op_s11 = pipe.s[11].valid && pipe.s[11].tracked && pipe.s[11].lvl_valid
-               && pipe.s[11].kind != SLOT_ENGINE && level.valid;
-  assign eng_s11 = row_engine(pipe.s[11]);
+  // Take the newest state of both sides at S11, for level operations and engine rows. The slot
+  // kinds are registered at S10, so that the loop does not start at the pipeline's port.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      op_slot_s11 <= 1'b0;
+      eng_s11     <= 1'b0;
+      merge_s11   <= 1'b0;
+      zero_s11    <= 1'b0;
+    end else begin
+      op_slot_s11 <= pipe.s[10].valid && pipe.s[10].tracked && pipe.s[10].lvl_valid
+                  && pipe.s[10].kind != SLOT_ENGINE;
+      eng_s11 <= row_engine(pipe.s[10]);
+      merge_s11 <= FAR_LEVELS && row_engine(pipe.s[10]) && pipe.s[10].eng.pull_merge;
+      zero_s11 <= row_engine(pipe.s[10]) && pipe.s[10].eng.side_zero;
+    end
+  end
+
+  assign op_s11 = op_slot_s11 && level.valid;
   assign row_s11_op = op_s11 || eng_s11;
-  assign merge_s11 = FAR_LEVELS && eng_s11 && pipe.s[11].eng.pull_merge;
-  assign zero_s11 = eng_s11 && pipe.s[11].eng.side_zero;
 
   always_comb begin
     for (int unsigned side = 0; side < SIDES; side++) begin
@@ -348,6 +363,7 @@ module gob_topn
       .next_slot    (pipe.s[10]),
       .next_rrow    (rrow_s10),
       .next_rotation(s10_rotation),
+      .next_far     (s10_far),
       .refill_valid (refill_s11),
       .refill_rrow  (rrow_s11),
       .refill_lane  (lane_s11),

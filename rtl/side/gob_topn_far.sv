@@ -25,6 +25,7 @@ module gob_topn_far
     input  gob_cache_t                      cache,
     input  logic          [WIN_BUCKETS-1:0] post_buckets,
     input  logic          [  WIN_TICKS-1:0] rank_bits,
+    input  logic          [   OFFSET_W-1:0] tail,
     input  gob_tail_pos_t                   tail_pos,
     input  logic          [     USED_W-1:0] shown_used,
     input  logic          [     USED_W-1:0] kept_used       [2],
@@ -127,7 +128,7 @@ module gob_topn_far
   assign pull_own = FAR_LEVELS && (op || merge || release_fill) && cache.used < USED_W'(TOPN_CACHE)
                  && (far_past_tail || above_past_tail);
 
-  assign own_from = tail_of(cache, (side == SIDE_ASK) ? '0 : '1);
+  assign own_from = (cache.used != '0) ? tail : {OFFSET_W{side != SIDE_ASK}};
 
   // Hold the slot's own side when its view waits for the pull, and while an earlier held view
   // of the side is owed and this view is still short, so that the pull's merge publishes it

@@ -13,6 +13,7 @@ module gob_topn_held
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic             [  LVL_RROW_W-1:0] next_rrow,
     input  logic             [WIN_BUCKET_W-1:0] next_rotation,
+    input  logic                                next_far,
     input  logic                                refill_valid,
     input  logic             [  LVL_RROW_W-1:0] refill_rrow,
     input  gob_level_t                          refill_lane  [LVL_PER_ROW],
@@ -54,11 +55,12 @@ module gob_topn_held
 
   logic             [    BOOK_W-1:0] book;
   logic                              side;
-  logic             [  OFFSET_W-1:0] slot_offset;
+  logic             [    RING_W-1:0] slot_ring;
   logic                              slot_op;
   logic                              slot_merge;
   logic                              slot_zero;
   logic                              slot_flush;
+  logic                              slot_far;
   logic                              op;
   logic                              in_far;
   logic                              own_set;
@@ -117,12 +119,13 @@ module gob_topn_held
   always_ff @(posedge clk) begin
     book <= slot_book(next_slot);
     side <= slot_side(next_slot);
-    slot_offset <= next_slot.offset;
+    slot_ring <= next_slot.offset[RING_W-1:0];
+    slot_far <= next_far;
   end
 
   // Classify the slot's own level operation as the loop does
   assign op        = slot_op && level_valid;
-  assign in_far    = FAR_LEVELS && total != '0 && !in_window(slot_offset, win_bucket);
+  assign in_far    = FAR_LEVELS && total != '0 && slot_far;
   assign own_set   = op && old_count == '0 && new_level.count != '0 && !in_far;
   assign own_clear = op && old_count != '0 && new_level.count == '0 && !in_far;
   assign find      = (op || slot_merge) && !slot_zero && !(FAR_LEVELS && total == '0);
@@ -138,7 +141,7 @@ module gob_topn_held
   always_ff @(posedge clk) begin
     last_write.book  <= book;
     last_write.side  <= side;
-    last_write.ring  <= slot_offset[RING_W-1:0];
+    last_write.ring  <= slot_ring;
     last_write.value <= new_level;
   end
 

@@ -27,6 +27,7 @@ module gob_topn_loop
     input  logic               [    OFFSET_W-1:0] rc_merge_from,
     output logic                                  pick_far,
     output logic               [WIN_BUCKET_W-1:0] s10_rotation,
+    output logic                                  s10_far,
     output logic               [WIN_BUCKET_W-1:0] s11_rotation,
     output gob_topn_row_t                         op_row_s11,
     output logic               [  TOPN_CACHE-1:0] op_live_s11,
@@ -55,6 +56,10 @@ module gob_topn_loop
   gob_tail_pos_t                op_place_pos_s11;
   logic          [  RING_W-1:0] lane_rank_s11    [LANES];
   logic          [   LANES-1:0] own_lane_s11;
+  logic          [OFFSET_W-1:0] offset_s11;
+  logic                         side_s11;
+  logic                         far_s11;
+  logic          [BUCKET_W-1:0] placed_s11;
 
   // Load the slot's own side with the loop result when the slot just ahead wrote it, so that
   // the loop starts from a register and not from a wide late select
@@ -82,6 +87,16 @@ module gob_topn_loop
   // Rank the slot's level and the refill lanes one stage early, in the window the slot will
   // see and in the window its level would place
   assign s10_rotation = s10_win[WIN_BUCKET_W-1:0];
+
+  // Register the slot's own level a stage early, so that the loop does not start at the port
+  assign s10_far = !in_window(pipe.s[10].offset, s10_win);
+
+  always_ff @(posedge clk) begin
+    offset_s11 <= pipe.s[10].offset;
+    side_s11   <= slot_side(pipe.s[10]);
+    far_s11    <= s10_far;
+    placed_s11 <= placed_window(pipe.s[10].offset, pipe.s[10].side);
+  end
 
   always_ff @(posedge clk) begin
     op_pos_s11 <= pos_of(pipe.s[10].offset, s10_win, pipe.s[10].side);
@@ -118,9 +133,8 @@ module gob_topn_loop
 
   // Apply the slot's level to its side; only the old count matters to the cache. The bitmap is
   // ranked in the window that the level would place on an empty side.
-  assign s11_rotation = (FAR_LEVELS && op_row_s11.total == '0) ? placed_window(
-      pipe.s[11].offset, pipe.s[11].side
-  ) [WIN_BUCKET_W-1:0] : op_row_s11.win_bucket[WIN_BUCKET_W-1:0];
+  assign s11_rotation = (FAR_LEVELS && op_row_s11.total == '0) ? placed_s11[WIN_BUCKET_W-1:0]
+                      : op_row_s11.win_bucket[WIN_BUCKET_W-1:0];
 
   gob_topn_update #(
       .FAR_LEVELS(FAR_LEVELS)
@@ -135,8 +149,10 @@ module gob_topn_loop
       .lane_rank    (lane_rank_s11),
       .own_lane     (own_lane_s11),
       .op           (op_s11),
-      .side         (slot_side(pipe.s[11])),
-      .offset       (pipe.s[11].offset),
+      .side         (side_s11),
+      .offset       (offset_s11),
+      .offset_far   (far_s11),
+      .offset_placed(placed_s11),
       .old_count    (level.old_level.count),
       .new_level    (level.new_level),
       .pre_rank_bits(pre_rank_bits),

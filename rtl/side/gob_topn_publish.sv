@@ -113,6 +113,7 @@ module gob_topn_publish
   logic             [            1:0] publish_mask;
   logic             [     USED_W-1:0] kept_used_s12       [     SIDES];
   logic             [            1:0] replace_mask;
+  logic                               slot_s11;
   logic                               slot_s12;
   logic                               replace_first;
   logic                               replace_second;
@@ -126,25 +127,37 @@ module gob_topn_publish
   gob_topn_row_t                      row_base_s12;
   logic             [   OFFSET_W-1:0] tail_base_s12;
   gob_tail_pos_t                      tail_pos_base_s12;
+  logic             [   OFFSET_W-1:0] offset_s12;
 
   // Hold both sides before the slot for S12
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      op_s12    <= 1'b0;
-      row_s12   <= 1'b0;
-      we_s12    <= 1'b0;
-      zero_s12  <= 1'b0;
-      merge_s12 <= 1'b0;
-      release_s12 <= 1'b0;
+      op_s12         <= 1'b0;
+      row_s12        <= 1'b0;
+      we_s12         <= 1'b0;
+      zero_s12       <= 1'b0;
+      merge_s12      <= 1'b0;
+      release_s12    <= 1'b0;
+      slot_s12       <= 1'b0;
+      replace_first  <= 1'b0;
+      replace_second <= 1'b0;
     end else begin
-      op_s12    <= op_s11;
-      row_s12   <= row_s11_op;
-      we_s12    <= eng_s11 && pipe.s[11].eng.side_we;
-      zero_s12  <= eng_s11 && pipe.s[11].eng.side_zero;
+      op_s12 <= op_s11;
+      row_s12 <= row_s11_op;
+      we_s12 <= eng_s11 && pipe.s[11].eng.side_we;
+      zero_s12 <= eng_s11 && pipe.s[11].eng.side_zero;
       merge_s12 <= merge_s11;
       release_s12 <= FAR_LEVELS && eng_s11 && pipe.s[11].eng.side_we && rc_merge_fill;
+      slot_s12 <= slot_s11;
+      replace_first  <= slot_s11 && pipe.s[11].kind == SLOT_EVENT
+                     && pipe.s[11].evt.etype == EV_REPLACE;
+      replace_second <= slot_s11 && pipe.s[11].kind == SLOT_REPLACE_ADD;
     end
   end
+
+  // Take the S12 slot's own fields from registers, so that the fill and the far decisions start
+  // at a register and not at the pipeline's port
+  assign slot_s11 = pipe.s[11].valid && pipe.s[11].tracked && pipe.s[11].kind != SLOT_ENGINE;
 
   always_ff @(posedge clk) begin
     release_level_s12 <= rc_merge_level;
@@ -155,6 +168,7 @@ module gob_topn_publish
 
   always_ff @(posedge clk) begin
     book_s12            <= slot_book(pipe.s[11]);
+    offset_s12          <= pipe.s[11].offset;
     side_s12            <= slot_side(pipe.s[11]);
     pre_win_s12         <= op_row_s11.win_bucket;
     pre_far_s12         <= op_row_s11.far_levels;
@@ -256,7 +270,7 @@ module gob_topn_publish
       .ahead      (ahead_row.cache),
       .ahead_total(ahead_row.total),
       .side       (side_s12),
-      .offset     (pipe.s[12].offset),
+      .offset     (offset_s12),
       .old_count  (own_old_count_s12),
       .new_level  (own_new_s12),
       .refused    (own_refused_s12),
@@ -356,11 +370,6 @@ module gob_topn_publish
   end
 
   // Carry the first slot of a REPLACE to its second and publish once
-  assign slot_s12 = pipe.s[12].valid && pipe.s[12].tracked && pipe.s[12].kind != SLOT_ENGINE;
-  assign replace_first  = slot_s12 && pipe.s[12].kind == SLOT_EVENT
-                       && pipe.s[12].evt.etype == EV_REPLACE;
-  assign replace_second = slot_s12 && pipe.s[12].kind == SLOT_REPLACE_ADD;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       replace_mask <= '0;
@@ -410,6 +419,7 @@ module gob_topn_publish
       .cache           (row_filled_s12.cache),
       .post_buckets    (post_buckets),
       .rank_bits       (rank_bits),
+      .tail            (tail_filled_s12),
       .tail_pos        (tail_pos_filled_s12),
       .shown_used      (post_s12[side_s12].used),
       .kept_used       (kept_used_s12),

@@ -18,6 +18,8 @@ module gob_topn_update
     input  logic                            op,
     input  logic                            side,
     input  logic          [   OFFSET_W-1:0] offset,
+    input  logic                            offset_far,
+    input  logic          [   BUCKET_W-1:0] offset_placed,
     input  logic          [      CNT_W-1:0] old_count,
     input  gob_level_t                      new_level,
     input  logic          [  WIN_TICKS-1:0] pre_rank_bits,
@@ -144,8 +146,8 @@ module gob_topn_update
 
   // Place the window of an empty side around its first level; a level elsewhere is far
   assign placing    = FAR_LEVELS && row.total == '0;
-  assign in_far     = FAR_LEVELS && !placing && !in_window(offset, win_bucket);
-  assign win_next   = (placing && creates) ? placed_window(offset, side) : win_bucket;
+  assign in_far     = FAR_LEVELS && !placing && offset_far;
+  assign win_next   = (placing && creates) ? offset_placed : win_bucket;
   assign set_bit    = creates && !in_far;
   assign clear_bit  = empties && !in_far;
 
