@@ -870,12 +870,12 @@ Each side of a book has an occupancy bitmap of its window, indexed by ring
 position, and a top-N row. The row holds the window bucket, the number of
 levels of the side, how many of them live in the far store and how many of
 those lie on the better side of the window, the book base of the side's last
-event, the owed flag of a held view, and a cache of up to eight levels in
-price order, five of them published. The cache holds the best levels of the
-side wherever they live. Cached levels are ordered by a 14-bit price key (the offset for
-asks, its complement for bids), so far levels and window levels sort
-together. The bid side finds its highest set bit and the ask side its
-lowest.
+event, and a cache of up to eight levels in price order, five of them
+published. The owed flag of a held view is kept beside the rows in flops.
+The cache holds the best levels of the side wherever they live. Cached
+levels are ordered by a 14-bit price key (the offset for asks, its
+complement for bids), so far levels and window levels sort together. The
+bid side finds its highest set bit and the ask side its lowest.
 
 ``gob_side`` holds the bitmaps (``gob_bitmap``) and the caches
 (``gob_topn``), and ``gob_topn`` is built from the modules below.
@@ -1017,8 +1017,8 @@ When a view would publish fewer than ``TOPN_LEVELS`` levels while the side
 has more, the side is left out of the update, ``pull_wait`` is raised with
 the pull, and ``stat.pull_late`` counts the held view. A slot that publishes
 a side it leaves alone, as a change of book state does, holds that side in
-the same way when its view is short. A held view sets the owed flag in the
-row, and a published view clears it. While the flag is set, every level
+the same way when its view is short. A held view sets the owed flag of its
+side, and a published view clears it. While the flag is set, every level
 operation of the side asks for the pull again, and one that would publish
 the side holds it too. The merge therefore sends the side once, and a
 request that found the pull queue full is repeated. The merge slot
@@ -1048,9 +1048,29 @@ its own. The second request is always held, and the pull engine takes both
 in that cycle. The side checker asserts that every held side is named by one
 of the two requests (``a_hold_named``).
 
-The S11 loop passes the owed flag through unchanged and S12 sets or clears
-it. A slot that takes its row from the slot right ahead of it therefore
-takes the flag from that slot's S12 result, kept in a register.
+The owed flags are one pair of bits per book in flops, outside the top-N
+rows, because a slot must be able to change the flag of a side whose row it
+does not write. The rule is:
+
+* A level operation or merge that holds the view of its own side sets that
+  side's flag.
+* Any slot that publishes a side clears that side's flag, whether it writes
+  the side's row or not. An ADD or any other event that publishes both sides
+  through a change of book state clears both, and a zeroing slot clears both.
+* Nothing else changes a flag. A window write and its release fill leave it
+  as it was, and a side held by a slot that leaves it alone keeps its flag,
+  because its request is held by the pull engine.
+
+The flags of the slot's book are read at S11 and written at S12. A slot
+right behind another slot of the same book takes the bits that this slot
+writes, kept in a register. Without the second rule an ADD that publishes
+both sides leaves the other side's flag set when that side's view has
+become full, for example after a release fill or while the book was
+building, and the pull merge then publishes the side again although no event
+of it has passed since (``a_merge_later_event``). The side testbench reaches
+that case: it holds an ask view for a late pull, fills the view in a
+building book, publishes it by a change of state on the bid side and then
+lets the pull merge, which must publish nothing.
 
 Engine slots
 ~~~~~~~~~~~~
@@ -1950,7 +1970,7 @@ forms. Content is not reset.
 An order-table entry holds valid, epoch (4 bits), book (9), side, price
 (32), quantity (32) and order ID (64). A level holds quantity (32) and
 count (16). A directory entry holds a valid bit and the book (9). A top-N
-row holds the owed flag, the book base (32 bits), the window bucket (8), the
+row holds the book base (32 bits), the window bucket (8), the
 side's level count (15), far level count (15) and count of far levels above
 the window (15), the number of cached levels (4) and eight cached levels of
 offset (14), quantity (32) and count (16). A publish store word holds locate, state,

@@ -231,8 +231,7 @@ module gob_side_chk
 
   // Views are held only where far pulls exist
   a_owed_far :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    op |-> FAR_LEVELS || (!row.owed && !row_next.owed));
+  assert property (@(posedge clk) disable iff (!rst_n) publish_op |-> FAR_LEVELS || !publish_owed);
   a_tail_rank_ahead :
   assert property (@(posedge clk) disable iff (!rst_n)
     op && row.cache.used != '0 |-> tail_pos == pos_of(

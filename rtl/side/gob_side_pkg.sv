@@ -45,11 +45,10 @@ package gob_side_pkg;
     gob_cache_entry_t [TOPN_CACHE-1:0] entry;
   } gob_cache_t;
 
-  // Top-N and window state of one book side: a held view not yet published, the book base of
-  // its last event, every level of the side, those in the far store and those of them on the
-  // better side of the window, and the best of them wherever they live
+  // Top-N and window state of one book side: the book base of its last event, every level of the
+  // side, those in the far store and those of them on the better side of the window, and the
+  // best of them wherever they live
   typedef struct packed {
-    logic                owed;
     logic [PRICE_W-1:0]  base;
     logic [BUCKET_W-1:0] win_bucket;
     logic [TOTAL_W-1:0]  total;

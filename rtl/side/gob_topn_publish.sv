@@ -93,9 +93,7 @@ module gob_topn_publish
   logic             [    TOTAL_W-1:0] pre_far_s12;
   logic                               pre_best_valid_s12;
   logic             [   OFFSET_W-1:0] pre_best_s12;
-  logic                               own_last_s12;
-  logic                               owed_last;
-  logic                               owed_next;
+  logic             [      SIDES-1:0] owed_now;
   gob_tail_pos_t                      tail_pos_s12;
   logic             [    TOTAL_W-1:0] window_levels_s12;
   gob_topn_row_t                      kept_reg_s12        [     SIDES];
@@ -319,37 +317,63 @@ module gob_topn_publish
       .tail_pos_filled(tail_pos_filled_s12)
   );
 
-  // Keep a held view owed until its side is published. The S11 loop passes the bit through, so
-  // a slot right behind the last writer of its side takes the bit that S12 gave that writer.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      own_last_s12 <= 1'b0;
-    end else begin
-      own_last_s12 <= row_s11_op && s11_last[slot_side(pipe.s[11])];
-    end
-  end
+  // Keep the held views that each book side owes in flops beside the rows. A slot that
+  // publishes a side clears its bit even when it does not write that side's row, as a change of
+  // book state does, because a later merge would otherwise publish the side again.
+  if (FAR_LEVELS) begin : g_owed
+    logic [SIDES-1:0] owed_q     [NUM_BOOKS];
+    logic [SIDES-1:0] owed_write;
+    logic [SIDES-1:0] owed_read;
+    logic [SIDES-1:0] owed_last;
+    logic             owed_we;
+    logic             owed_ahead;
 
-  always_ff @(posedge clk) begin
-    owed_last <= owed_next;
-  end
+    assign owed_we = slot_s12 || row_s12;
 
-  assign owed_s12 = !zero_s12 && (own_last_s12 ? owed_last : loop_row.owed);
-
-  always_comb begin
-    owed_next = owed_s12;
-    if (op_s12 || merge_s12) begin
-      if (hold_mask[side_s12]) begin
-        owed_next = 1'b1;
-      end else if (publish_mask[side_s12]) begin
-        owed_next = 1'b0;
+    always_comb begin
+      for (int unsigned side = 0; side < SIDES; side++) begin
+        owed_write[side] = owed_now[side];
+        if (zero_s12) begin
+          owed_write[side] = 1'b0;
+        end else if ((op_s12 || merge_s12) && side_s12 == 1'(side) && hold_mask[side]) begin
+          owed_write[side] = 1'b1;
+        end else if (publish_mask[side]) begin
+          owed_write[side] = 1'b0;
+        end
       end
     end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        for (int unsigned book = 0; book < NUM_BOOKS; book++) begin
+          owed_q[book] <= '0;
+        end
+      end else if (owed_we) begin
+        owed_q[book_s12] <= owed_write;
+      end
+    end
+
+    // Read at S11, and take the bits that S12 writes in the same cycle for the same book
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        owed_ahead <= 1'b0;
+      end else begin
+        owed_ahead <= owed_we && book_s12 == slot_book(pipe.s[11]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      owed_read <= owed_q[slot_book(pipe.s[11])];
+      owed_last <= owed_write;
+    end
+
+    assign owed_now = owed_ahead ? owed_last : owed_read;
+  end else begin : g_no_owed
+    assign owed_now = '0;
   end
 
-  always_comb begin
-    row_out_s12      = row_filled_s12;
-    row_out_s12.owed = owed_next;
-  end
+  assign owed_s12 = !zero_s12 && owed_now[side_s12];
+  assign row_out_s12 = row_filled_s12;
 
   // Take the changed side from its written row and the other side as it was
   always_comb begin

@@ -145,6 +145,8 @@ module tb_side;
   int                          rc_release            [NUM_BOOKS];
   pull_t                       pull                  [        2] [NUM_BOOKS];
   logic                        owed                  [        2] [NUM_BOOKS];
+  int unsigned                 published_cycle       [        2] [NUM_BOOKS];
+  int unsigned                 pull_delay;
   logic                        replace_pending_valid;
   logic        [          1:0] replace_pending_mask;
   logic        [LVL_ROW_W-1:0] refill_row_d1;
@@ -1021,6 +1023,18 @@ module tb_side;
         if (!entry.mask[side] && !owed[side][book_id] && !merge) begin
           report($sformatf("book %0d side %0d: published with no change", book_id, side));
         end
+
+        // A merge publishes only a view still owed. The pull engine forgets the hold of a side
+        // once it is published, but a merge already in S11 took its hold a cycle before.
+        if (merge && !entry.mask[side] && !owed[side][book_id]
+            && published_cycle[side][book_id] + 1 != cycles) begin
+          report($sformatf(
+                 "book %0d side %0d: merge published a view already published", book_id, side));
+        end
+        published_cycle[side][book_id] = cycles;
+        if (pull[side][book_id].active) begin
+          pull[side][book_id].held = 1'b0;
+        end
         owed[side][book_id] = 1'b0;
       end else if (entry.mask[side] && !waited && !owed[side][book_id]) begin
         report($sformatf("book %0d side %0d: change not published", book_id, side));
@@ -1082,7 +1096,7 @@ module tb_side;
         pull[side][book_id].issued = 1'b0;
         pull[side][book_id].held   = 1'b0;
         pull[side][book_id].from   = int'(rc_bus.pull_from);
-        pull[side][book_id].due    = int'(cycles) + $urandom_range(24, 1);
+        pull[side][book_id].due    = int'(cycles) + int'(pull_delay) + $urandom_range(24, 1);
       end
       if (rc_bus.pull_wait === 1'b1) begin
         pull[side][book_id].held = 1'b1;
@@ -1106,7 +1120,7 @@ module tb_side;
         pull[side][book_id].active    = 1'b1;
         pull[side][book_id].issued    = 1'b0;
         pull[side][book_id].from      = int'(rc_bus.pull_second_from);
-        pull[side][book_id].due       = int'(cycles) + $urandom_range(24, 1);
+        pull[side][book_id].due       = int'(cycles) + int'(pull_delay) + $urandom_range(24, 1);
         pull[side][book_id].locate    = entry.slot.evt.locate;
         pull[side][book_id].seq       = entry.slot.evt.seq;
         pull[side][book_id].timestamp = entry.slot.evt.timestamp;
@@ -1315,8 +1329,9 @@ module tb_side;
         store[side][book_id].delete();
         planned[side][book_id].delete();
         window[side][book_id] = 0;
-        owed[side][book_id]   = 1'b0;
-        pull[side][book_id]   = '{default: '0};
+        owed[side][book_id] = 1'b0;
+        pull[side][book_id] = '{default: '0};
+        published_cycle[side][book_id] = 0;
       end
     end
     for (int book_id = 0; book_id < int'(NUM_BOOKS); book_id++) begin
@@ -2195,6 +2210,41 @@ module tb_side;
     queue[$].state = ST_STALE;
     scenario("change of state while both views wait");
 
+    // An ask view held for a late pull, filled in a building book without being published, then
+    // published by a change of state on the bid side before the pull merges. The merge must not
+    // publish the asks again.
+    clear_book(book_id);
+    for (int k = 1; k <= 6; k++) begin
+      push_add(book_id, SIDE_ASK, center + k, 20 + k);
+      push_add(book_id, SIDE_BID, center - k, 30 + k);
+    end
+    for (int k = 0; k < 6; k++) begin
+      push_add(book_id, SIDE_ASK, center + 3 * WIN_TICKS + 2 * k, 40 + k);
+    end
+    foreach (queue[k]) begin
+      queue[k].state         = ST_LIVE;
+      queue[k].state_changed = 1'b0;
+    end
+    scenario("asks with far levels behind the window");
+    pull_delay = 200;
+    for (int k = 0; k < 4; k++) begin
+      push_remove(book_id, SIDE_ASK, planned_level(book_id, SIDE_ASK, 0));
+      queue[$].state         = ST_LIVE;
+      queue[$].state_changed = 1'b0;
+    end
+    push_idle(8);
+    for (int k = 1; k <= 2; k++) begin
+      push_add(book_id, SIDE_ASK, center + k, 50 + k);
+      queue[$].state         = ST_BUILDING;
+      queue[$].state_changed = 1'b0;
+    end
+    push_idle(8);
+    push_slot(SLOT_EVENT, EV_ADD, book_id, SIDE_BID, 0, 1'b1, 0, 1'b0, 1'b0);
+    queue[$].state_changed = 1'b1;
+    queue[$].state = ST_LIVE;
+    scenario("change of state publishing an owed ask view before its merge");
+    pull_delay = 0;
+
     // A CLEAR with both sides full, then fresh windows
     clear_book(book_id);
     push_add(book_id, SIDE_BID, 9000, 5);
@@ -2216,6 +2266,7 @@ module tb_side;
     state_reads           = 0;
     release_fills         = 0;
     hold_free_book        = -1;
+    pull_delay            = 0;
     refill_row_d1         = '0;
     refill_row_d2         = '0;
     replace_pending_valid = 1'b0;
