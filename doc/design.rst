@@ -2065,6 +2065,17 @@ rules below keep every path inside one cycle.
   adds no load to the loop's nets. The refill search sits
   at S6 and S7 outside the loop, and triggers, pulls and held views are
   decided at S12 from registered state.
+* The side stage registers a stage ahead every slot field that its S11
+  loop, the held rows search and S12 read (offset, side, kind, the far test
+  and the placed window), so that none of those paths starts at the
+  pipeline port. The old and new level values still arrive from the level
+  store at S11, so the held rows search runs on the bitmap from before the
+  slot's own level and applies that level to the levels found only at the
+  end: a new level is put in at its place or cuts the list at an uncovered
+  row, an emptied one is closed up and a changed one is patched. The loop
+  takes the refill lanes past the tail from the place of the refill row
+  against the tail's row, because the lanes of one row hold consecutive
+  ranks, rather than from one rank compare per lane.
 * The level read-modify-write in S10 applies one saturating 32-bit add or
   subtract and one 16-bit count update to each of its six candidate old
   values in parallel, and the forward and store selects pick the result.

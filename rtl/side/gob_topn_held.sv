@@ -35,6 +35,7 @@ module gob_topn_held
   localparam int unsigned ROWS = LVL_ROWS_PER_WIN;
   localparam int unsigned CANDIDATES = HELD_ROWS + 1;
   localparam int unsigned POS_W = $clog2(CANDIDATES * LANES + 1);
+  localparam int unsigned GATHER = TOPN_CACHE + 1;
 
   // Tags of a held row
   typedef struct packed {
@@ -95,9 +96,21 @@ module gob_topn_held
   logic             [     POS_W-1:0] row_base      [CANDIDATES];
   logic             [     POS_W-1:0] lane_pos      [CANDIDATES] [LANES];
   logic             [     POS_W-1:0] found_total;
+  logic             [     LANES-1:0] open_lane     [CANDIDATES];
+  logic             [LVL_RROW_W-1:0] own_row;
+  logic             [     POS_W-1:0] own_place;
+  logic                              own_found;
+  logic                              own_open;
+  gob_cache_entry_t                  own_entry;
+  logic                              own_insert;
+  logic                              own_cut;
+  logic                              own_remove;
+  logic                              own_patch;
+  gob_cache_entry_t                  base_entry    [    GATHER];
+  logic             [    RING_W-1:0] base_rank     [    GATHER];
   gob_cache_entry_t                  found_entry   [TOPN_CACHE];
-  logic             [TOPN_CACHE-1:0] found_own;
   logic             [    RING_W-1:0] found_rank    [TOPN_CACHE];
+  logic             [     POS_W-1:0] found_count;
 
   // Register the S10 slot's own copy of what the search needs at S11. The loop's nets already
   // carry a large load, so the search takes none of them.
@@ -128,7 +141,7 @@ module gob_topn_held
   assign in_far    = FAR_LEVELS && total != '0 && slot_far;
   assign own_set   = op && old_count == '0 && new_level.count != '0 && !in_far;
   assign own_clear = op && old_count != '0 && new_level.count == '0 && !in_far;
-  assign find      = (op || slot_merge) && !slot_zero && !(FAR_LEVELS && total == '0);
+  assign find      = (slot_op || slot_merge) && !slot_zero && !(FAR_LEVELS && total == '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -233,18 +246,19 @@ module gob_topn_held
     end
   end
 
-  // Mark the ranks past the tail, row by row. A new level of the slot marks its row occupied;
-  // a removed one is left marked, which can only stop the search early.
+  // Mark the ranks past the tail, row by row, from the bitmap before the slot's own level. The
+  // own level comes from the level store late in the cycle, so it is applied to the levels found
+  // only at the end.
   assign own_past = !tail_valid || past_tail(own_rank, tail_pos);
+  assign own_row  = own_rank[RING_W-1:LVL_SLOT_W];
 
   always_comb begin
     for (int unsigned row = 0; row < ROWS; row++) begin
       for (int unsigned slot_no = 0; slot_no < LANES; slot_no++) begin
         past_row[row][slot_no] = !tail_valid || past_tail(RING_W'(row * LANES + slot_no), tail_pos);
       end
-      occupied_row[row] = |(pre_rank_bits[row*LANES+:LANES] & past_row[row])
-                       || (own_set && own_past && own_rank[RING_W-1:LVL_SLOT_W] == LVL_RROW_W'(row));
-      covered_row[row] = 1'b0;
+      occupied_row[row] = |(pre_rank_bits[row*LANES+:LANES] & past_row[row]);
+      covered_row[row]  = 1'b0;
       for (int unsigned cand = 0; cand < CANDIDATES; cand++) begin
         if (usable[cand] && cand_rank_row[cand] == LVL_RROW_W'(row)) begin
           covered_row[row] = 1'b1;
@@ -266,7 +280,7 @@ module gob_topn_held
     end
   end
 
-  // Put each row's lanes in rank order, bids from the top lane, with the slot's own bit
+  // Put each row's lanes in rank order, bids from the top lane
   always_comb begin
     for (int unsigned cand = 0; cand < CANDIDATES; cand++) begin
       for (int unsigned slot_no = 0; slot_no < LANES; slot_no++) begin
@@ -277,21 +291,28 @@ module gob_topn_held
         ordered_entry[cand][slot_no].qty = cand_lane[cand][lane].qty;
         ordered_entry[cand][slot_no].count = cand_lane[cand][lane].count;
         lane_bit[cand][slot_no] = pre_rank_bits[{cand_rank_row[cand], LVL_SLOT_W'(slot_no)}];
-        if (cand_own[cand][slot_no]) begin
-          lane_bit[cand][slot_no] = own_set || (lane_bit[cand][slot_no] && !own_clear);
-        end
-        eligible[cand][slot_no] = usable[cand] && !blocked[cand] && lane_bit[cand][slot_no]
-                               && past_row[cand_rank_row[cand]][slot_no];
+        open_lane[cand][slot_no] = usable[cand] && !blocked[cand]
+                                && past_row[cand_rank_row[cand]][slot_no];
+        eligible[cand][slot_no] = open_lane[cand][slot_no] && lane_bit[cand][slot_no];
       end
     end
   end
 
-  // Place every eligible level: its row starts after the eligible levels of the rows ahead
+  // Place every eligible level: its row starts after the eligible levels of the rows ahead.
+  // Count beside it the levels ahead of the slot's own rank, where its own level goes.
   always_comb begin
     found_total = '0;
+    own_place   = '0;
     for (int unsigned cand = 0; cand < CANDIDATES; cand++) begin
       row_count[cand] = POS_W'(unsigned'($countones(eligible[cand])));
       found_total     = found_total + row_count[cand];
+      if (cand_rank_row[cand] < own_row) begin
+        own_place = own_place + row_count[cand];
+      end else if (cand_rank_row[cand] == own_row) begin
+        own_place = own_place + POS_W
+            '(unsigned
+              '($countones(eligible[cand] & ((LANES'(1'b1) << own_rank[LVL_SLOT_W-1:0]) - 1'b1))));
+      end
     end
     for (int unsigned cand = 0; cand < CANDIDATES; cand++) begin
       row_base[cand] = '0;
@@ -307,25 +328,76 @@ module gob_topn_held
     end
   end
 
-  // Gather the first levels in order, the slot's own level with the value it writes
+  // Find the slot's own lane among the rows, as a level found or a place open to one
   always_comb begin
-    for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
-      found_entry[k] = '0;
-      found_rank[k]  = '0;
-      found_own[k]   = 1'b0;
+    own_found = 1'b0;
+    own_open  = 1'b0;
+    for (int unsigned cand = 0; cand < CANDIDATES; cand++) begin
+      for (int unsigned slot_no = 0; slot_no < LANES; slot_no++) begin
+        if (cand_own[cand][slot_no]) begin
+          own_found = own_found || eligible[cand][slot_no];
+          own_open  = own_open || open_lane[cand][slot_no];
+        end
+      end
+    end
+  end
+
+  // Gather the first levels in order, one more than the cache holds for a removal to close up
+  always_comb begin
+    for (int unsigned k = 0; k < GATHER; k++) begin
+      base_entry[k] = '0;
+      base_rank[k]  = '0;
       for (int unsigned cand = 0; cand < CANDIDATES; cand++) begin
         for (int unsigned slot_no = 0; slot_no < LANES; slot_no++) begin
           if (eligible[cand][slot_no] && lane_pos[cand][slot_no] == POS_W'(k)) begin
-            found_entry[k] = found_entry[k] | ordered_entry[cand][slot_no];
-            found_rank[k]  = found_rank[k] | {cand_rank_row[cand], LVL_SLOT_W'(slot_no)};
-            found_own[k]   = found_own[k] | cand_own[cand][slot_no];
+            base_entry[k] = base_entry[k] | ordered_entry[cand][slot_no];
+            base_rank[k]  = base_rank[k] | {cand_rank_row[cand], LVL_SLOT_W'(slot_no)};
           end
         end
       end
-      if (found_own[k] && op && !in_far) begin
-        found_entry[k].qty   = new_level.qty;
-        found_entry[k].count = new_level.count;
+    end
+  end
+
+  // Apply the slot's own level: a new level goes in at its place, or marks an uncovered row
+  // occupied and cuts the list there, an emptied one closes up, and a changed one takes the
+  // value that the slot writes
+  assign own_entry = '{
+          offset: offset_of_ring(slot_ring, win_bucket),
+          qty: new_level.qty,
+          count: new_level.count
+      };
+  assign own_insert = own_set && own_open && !own_found;
+  assign own_cut = own_set && own_past && !covered_row[own_row];
+  assign own_remove = own_clear && own_found;
+  assign own_patch = op && !in_far && !own_clear && own_found;
+
+  always_comb begin
+    for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
+      found_entry[k] = base_entry[k];
+      found_rank[k]  = base_rank[k];
+      if (POS_W'(k) == own_place && (own_insert || own_patch)) begin
+        found_entry[k] = own_entry;
+        found_rank[k]  = own_rank;
+      end else if (POS_W'(k) > own_place && own_insert) begin
+        found_entry[k] = base_entry[(k+GATHER-1)%GATHER];
+        found_rank[k]  = base_rank[(k+GATHER-1)%GATHER];
+      end else if (POS_W'(k) >= own_place && own_remove) begin
+        found_entry[k] = base_entry[k+1];
+        found_rank[k]  = base_rank[k+1];
       end
+    end
+  end
+
+  always_comb begin
+    found_count = found_total;
+    if (!op && !slot_merge) begin
+      found_count = '0;
+    end else if (own_cut && own_place < found_total) begin
+      found_count = own_place;
+    end else if (own_insert) begin
+      found_count = found_total + 1'b1;
+    end else if (own_remove) begin
+      found_count = found_total - 1'b1;
     end
   end
 
@@ -333,7 +405,7 @@ module gob_topn_held
     if (!rst_n) begin
       next_count <= '0;
     end else begin
-      next_count <= (found_total > POS_W'(TOPN_CACHE)) ? USED_W'(TOPN_CACHE) : USED_W'(found_total);
+      next_count <= (found_count > POS_W'(TOPN_CACHE)) ? USED_W'(TOPN_CACHE) : USED_W'(found_count);
     end
   end
 

@@ -85,6 +85,9 @@ module gob_topn_update
   logic             [     RING_W-1:0] row_first_rank;
   logic             [      LANES-1:0] lane_bit;
   logic             [      LANES-1:0] lane_eligible;
+  logic             [ LVL_RROW_W-1:0] row_rank_row;
+  logic             [ LVL_RROW_W-1:0] tail_rank_row;
+  logic             [      LANES-1:0] index_past;
   logic             [     RING_W-1:0] own_rank;
   logic                               own_kept;
   gob_cache_entry_t                   lane_entry       [      LANES];
@@ -260,12 +263,25 @@ module gob_topn_update
   assign own_rank = op_tail_pos.rank;
   assign own_kept = !clear_bit;
 
+  // Find the lanes past the tail from the place of the row against the tail's row, because the
+  // lanes of one row hold consecutive ranks. This keeps the rank compares off the loop.
+  assign row_rank_row = lane_rank[0][RING_W-1:LVL_SLOT_W];
+  assign tail_rank_row = tail_pos.rank[RING_W-1:LVL_SLOT_W];
+
+  always_comb begin
+    for (int unsigned index = 0; index < LANES; index++) begin
+      index_past[index] = !tail_valid || tail_pos.above
+          || (!tail_pos.below && (row_rank_row > tail_rank_row || (row_rank_row == tail_rank_row
+              && LVL_SLOT_W'(index) > tail_pos.rank[LVL_SLOT_W-1:0])));
+    end
+  end
+
   // Check every lane of the refill row past the tail and patch in this slot's own level
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       lane_bit[lane] = own_lane[lane] ? (refill_bits[lane] || set_bit) && !clear_bit
                                       : refill_bits[lane];
-      lane_eligible[lane] = lane_bit[lane] && (!tail_valid || past_tail(lane_rank[lane], tail_pos));
+      lane_eligible[lane] = lane_bit[lane] && index_past[(side==SIDE_ASK)?lane : LANES-1-lane];
       lane_entry[lane].offset = offset_of_ring({refill_rrow, LVL_SLOT_W'(lane)}, win_bucket);
       lane_entry[lane].qty = refill_lane[lane].qty;
       lane_entry[lane].count = refill_lane[lane].count;
