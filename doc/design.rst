@@ -898,7 +898,8 @@ bid side finds its highest set bit and the ask side its lowest.
      - Held refill rows and the next levels they show, beside the S11 loop
    * - ``gob_topn_publish``
      - S12 fill (``gob_topn_fill``) from the carried cache of the slot ahead
-       (``gob_topn_carry``), release fill, change detection, far decisions
+       (``gob_topn_carry``), release fill with the trigger and pull of a
+       window write, change detection, far decisions of level operations
        (``gob_topn_far``) and views (``gob_topn_view``)
 
 Windows
@@ -989,10 +990,16 @@ lists the levels of the new window past the cache tail, best first, with
 empty cache. The list is shorter than ``PULL_LEVELS`` only when no further
 window level exists. At S12 the slot appends the listed levels that follow
 the tail inside the new window, as many as the cache has room for, and
-judges the pull on the filled row as a level operation does. Because the
-S12 bitmap is the one from before the window write, a fill that leaves the
-cache short is taken to have reached the last window level, so a pull is
-posted when far levels remain beyond it. The side checker asserts that the
+posts a pull when the filled cache holds fewer than eight levels and the
+side has more far levels than the cache holds. Because the S12 bitmap is the
+one from before the window write, a fill that leaves the cache short is
+taken to have reached the last window level. The window write's bucket and
+bitmap arrive at S12, so this decision and the slot's trigger are taken
+apart from the far decisions of level operations, from the length of the
+list and the far levels of the unfilled cache. Every listed level lies in
+the new window past the tail, so none of them is far and none is skipped.
+A window write publishes nothing, and the views take only the fill of level
+operations and merges. The side checker asserts that the
 list follows the cache tail (``a_release_from``).
 
 ``pull_from`` is the cache tail, or the end of the range on the better side
@@ -2075,7 +2082,10 @@ rules below keep every path inside one cycle.
   row, an emptied one is closed up and a changed one is patched. The loop
   takes the refill lanes past the tail from the place of the refill row
   against the tail's row, because the lanes of one row hold consecutive
-  ranks, rather than from one rank compare per lane.
+  ranks, rather than from one rank compare per lane. A window write, whose
+  bucket and bitmap arrive at S12, has a fill of its own and takes its
+  trigger and pull from the length of its release list, so that those ports
+  reach neither the views nor the held view outputs.
 * The level read-modify-write in S10 applies one saturating 32-bit add or
   subtract and one 16-bit count update to each of its six candidate old
   values in parallel, and the forward and store selects pick the result.

@@ -243,4 +243,36 @@ package gob_side_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Recentering need of a side: a jump, or a slide up or down one bucket
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [2:0] recenter_need(
+      input logic [BUCKET_W-1:0] need_win, input logic [TOTAL_W-1:0] need_far,
+      input logic best_valid, input logic [OFFSET_W-1:0] best_offset,
+      input logic [WIN_BUCKETS-1:0] ring_buckets, input logic need_side);
+    logic [WIN_BUCKETS-1:0] position;
+    logic [WIN_BUCKET_W-1:0] best;
+    logic jump;
+    for (int unsigned p = 0; p < WIN_BUCKETS; p++) begin
+      position[p] = ring_buckets[WIN_BUCKET_W'(p)+need_win[WIN_BUCKET_W-1:0]];
+    end
+    best = '0;
+    for (int unsigned p = 0; p < WIN_BUCKETS; p++) begin
+      if (position[WIN_BUCKETS-1-p] && need_side == SIDE_ASK) begin
+        best = WIN_BUCKET_W'(WIN_BUCKETS - 1 - p);
+      end
+      if (position[p] && need_side == SIDE_BID) begin
+        best = WIN_BUCKET_W'(p);
+      end
+    end
+    jump = (position == '0 && need_far != '0) ||
+        (best_valid && better_than_window(best_offset, need_win, need_side));
+    return {
+      jump,
+      !jump && position != '0 && best == WIN_BUCKET_W'(WIN_BUCKETS - 1)
+          && need_win != BUCKET_W'(RANGE_BUCKETS - WIN_BUCKETS),
+      !jump && position != '0 && best == '0 && need_win != '0
+    };
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endpackage

@@ -8,8 +8,6 @@ module gob_topn_far
     parameter bit          FAR_LEVELS  = 1'b1
 ) (
     input  logic                            op,
-    input  logic                            window_write,
-    input  logic                            release_fill,
     input  logic                            merge,
     input  logic                            side,
     input  logic          [   BUCKET_W-1:0] pre_win,
@@ -61,45 +59,13 @@ module gob_topn_far
   logic [   SIDES-1:0] kept_short;
   logic [   SIDES-1:0] hold_kept;
 
-  // Recentering need of a side: a jump, or a slide up or down one bucket
-  function automatic logic [2:0] recenter_need(
-      input logic [BUCKET_W-1:0] need_win, input logic [TOTAL_W-1:0] need_far,
-      input logic best_valid, input logic [OFFSET_W-1:0] best_offset,
-      input logic [WIN_BUCKETS-1:0] ring_buckets, input logic need_side);
-    logic [WIN_BUCKETS-1:0] position;
-    logic [WIN_BUCKET_W-1:0] best;
-    logic jump;
-    for (int unsigned p = 0; p < WIN_BUCKETS; p++) begin
-      position[p] = ring_buckets[WIN_BUCKET_W'(p)+need_win[WIN_BUCKET_W-1:0]];
-    end
-    best = '0;
-    for (int unsigned p = 0; p < WIN_BUCKETS; p++) begin
-      if (position[WIN_BUCKETS-1-p] && need_side == SIDE_ASK) begin
-        best = WIN_BUCKET_W'(WIN_BUCKETS - 1 - p);
-      end
-      if (position[p] && need_side == SIDE_BID) begin
-        best = WIN_BUCKET_W'(p);
-      end
-    end
-    jump = (position == '0 && need_far != '0) ||
-        (best_valid && better_than_window(best_offset, need_win, need_side));
-    return {
-      jump,
-      !jump && position != '0 && best == WIN_BUCKET_W'(WIN_BUCKETS - 1)
-          && need_win != BUCKET_W'(RANGE_BUCKETS - WIN_BUCKETS),
-      !jump && position != '0 && best == '0 && need_win != '0
-    };
-  endfunction
-
-  // Ask for a recenter once each time the need of a side changes, and again after every window
-  // write that leaves a need
+  // Ask for a recenter once each time the need of a side changes
   assign need_pre = recenter_need(pre_win, pre_far, pre_best_valid, pre_best, pre_buckets, side);
   assign need_post = recenter_need(
       win_bucket, far_levels, cache.used != '0, cache.entry[0].offset, post_buckets, side
   );
 
-  assign trig = FAR_LEVELS && (op || window_write) && need_post != '0
-             && (need_post != need_pre || window_write);
+  assign trig = FAR_LEVELS && op && need_post != '0 && need_post != need_pre;
   assign trig_jump = need_post[2];
 
   // Count the far levels in the cache, and look for a window level past its tail
@@ -117,15 +83,13 @@ module gob_topn_far
   // Pull far levels past the tail when nothing in the window follows it, or when uncached far
   // levels above the window may come before the window levels. An empty cache pulls from the
   // better end of the range, where no level can be left out of the cache.
-  // The bitmap ranked at S12 is the one from before a window write, so a release fill takes the
-  // engine's list as reaching the last window level whenever it leaves the cache short.
-  assign far_past_tail = (release_fill || !window_past_tail) && far_levels > cached_far;
+  assign far_past_tail = !window_past_tail && far_levels > cached_far;
   assign above_past_tail = (cache.used == '0 || tail_pos.above) && far_above > TOTAL_W'(cache.used);
 
   // Ask for a pull only when far levels are missing. A view short of window levels is published
   // as it is and never waits, and the side checker flags it.
   assign short_own = TOTAL_W'(shown_used) < TOTAL_W'(TOPN_LEVELS) && TOTAL_W'(shown_used) < total;
-  assign pull_own = FAR_LEVELS && (op || merge || release_fill) && cache.used < USED_W'(TOPN_CACHE)
+  assign pull_own = FAR_LEVELS && (op || merge) && cache.used < USED_W'(TOPN_CACHE)
                  && (far_past_tail || above_past_tail);
 
   assign own_from = (cache.used != '0) ? tail : {OFFSET_W{side != SIDE_ASK}};

@@ -81,10 +81,6 @@ module gob_topn_publish
   logic             [     RING_W-1:0] release_rank        [TOPN_CACHE];
   logic             [     USED_W-1:0] release_count;
   gob_tail_pos_t                      release_tail_pos;
-  gob_cache_entry_t                   fill_entry          [TOPN_CACHE];
-  logic             [     RING_W-1:0] fill_rank           [TOPN_CACHE];
-  logic             [     USED_W-1:0] fill_count;
-  gob_tail_pos_t                      fill_tail_pos;
   logic                               held_s12;
   logic             [   LOCATE_W-1:0] merge_locate_s12;
   logic             [      SEQ_W-1:0] merge_seq_s12;
@@ -126,6 +122,25 @@ module gob_topn_publish
   logic             [   OFFSET_W-1:0] tail_base_s12;
   gob_tail_pos_t                      tail_pos_base_s12;
   logic             [   OFFSET_W-1:0] offset_s12;
+  logic                               write_s12;
+  gob_topn_row_t                      level_filled_s12;
+  logic             [   OFFSET_W-1:0] level_tail_s12;
+  gob_tail_pos_t                      level_tail_pos_s12;
+  gob_topn_row_t                      write_filled_s12;
+  logic             [   OFFSET_W-1:0] write_tail_s12;
+  gob_tail_pos_t                      write_tail_pos_s12;
+  logic             [     USED_W-1:0] write_added;
+  logic             [     USED_W-1:0] write_used;
+  logic             [   OFFSET_W-1:0] write_best;
+  logic             [            2:0] write_need;
+  logic                               write_trig;
+  logic                               write_pull;
+  logic             [   OFFSET_W-1:0] write_from;
+  logic                               level_trig;
+  logic                               level_trig_jump;
+  logic                               level_pull;
+  logic                               level_pull_side;
+  logic             [   OFFSET_W-1:0] level_from;
 
   // Hold both sides before the slot for S12
   always_ff @(posedge clk) begin
@@ -277,7 +292,7 @@ module gob_topn_publish
   );
 
   always_comb begin
-    row_base_s12      = row_built_s12;
+    row_base_s12      = loop_row;
     tail_base_s12     = loop_tail;
     tail_pos_base_s12 = tail_pos_s12;
     if (carry_s12) begin
@@ -287,35 +302,87 @@ module gob_topn_publish
     end
   end
 
-  // Fill the cache behind its tail from the levels that the held rows show next, or from the
-  // release fill of a window write
-  assign fill_s12 = (op_s12 || merge_s12) && !we_s12 && !zero_s12;
+  // Fill the cache of a level operation or merge behind its tail from the levels that the held
+  // rows show next, and the row of a window write from its release fill. The two fills are
+  // separate, so that the window write's port stays off the views.
+  assign fill_s12  = (op_s12 || merge_s12) && !we_s12 && !zero_s12;
+  assign write_s12 = we_s12 || zero_s12;
 
+  gob_topn_fill u_fill (
+      .enable         (fill_s12),
+      .row            (row_base_s12),
+      .tail           (tail_base_s12),
+      .tail_pos       (tail_pos_base_s12),
+      .next_entry     (held_next_entry),
+      .next_rank      (held_next_rank),
+      .next_count     (held_next_count),
+      .row_filled     (level_filled_s12),
+      .tail_filled    (level_tail_s12),
+      .tail_pos_filled(level_tail_pos_s12)
+  );
+
+  gob_topn_fill u_release_fill (
+      .enable         (release_s12),
+      .row            (row_built_s12),
+      .tail           (loop_tail),
+      .tail_pos       (release_s12 ? release_tail_pos : tail_pos_s12),
+      .next_entry     (release_entry),
+      .next_rank      (release_rank),
+      .next_count     (release_count),
+      .row_filled     (write_filled_s12),
+      .tail_filled    (write_tail_s12),
+      .tail_pos_filled(write_tail_pos_s12)
+  );
+
+  assign row_filled_s12      = write_s12 ? write_filled_s12 : level_filled_s12;
+  assign tail_filled_s12     = write_s12 ? write_tail_s12 : level_tail_s12;
+  assign tail_pos_filled_s12 = write_s12 ? write_tail_pos_s12 : level_tail_pos_s12;
+
+  // Decide the trigger and the pull of a window write without its filled cache. Its release
+  // levels all lie in the new window after the tail, so none of them is skipped, none is far,
+  // and only a tail below the new window refuses them. The bitmap ranked at S12 is the one from
+  // before the window write, so a release fill takes the engine's list as reaching the last
+  // window level whenever it leaves the cache short. Every window write that leaves a need asks
+  // for a recenter again.
   always_comb begin
-    fill_entry    = held_next_entry;
-    fill_rank     = held_next_rank;
-    fill_count    = held_next_count;
-    fill_tail_pos = tail_pos_base_s12;
-    if (release_s12) begin
-      fill_entry    = release_entry;
-      fill_rank     = release_rank;
-      fill_count    = release_count;
-      fill_tail_pos = release_tail_pos;
+    logic [USED_W-1:0] room;
+    room = USED_W'(TOPN_CACHE) - row_built_s12.cache.used;
+    write_added = '0;
+    if (release_s12 && row_built_s12.cache.used < USED_W'(TOPN_CACHE)
+        && (row_built_s12.cache.used == '0 || !release_tail_pos.below)) begin
+      write_added = (release_count > room) ? room : release_count;
     end
   end
 
-  gob_topn_fill u_fill (
-      .enable         (fill_s12 || release_s12),
-      .row            (row_base_s12),
-      .tail           (tail_base_s12),
-      .tail_pos       (fill_tail_pos),
-      .next_entry     (fill_entry),
-      .next_rank      (fill_rank),
-      .next_count     (fill_count),
-      .row_filled     (row_filled_s12),
-      .tail_filled    (tail_filled_s12),
-      .tail_pos_filled(tail_pos_filled_s12)
+  assign write_used = row_built_s12.cache.used + write_added;
+  assign write_best = (row_built_s12.cache.used != '0) ? row_built_s12.cache.entry[0].offset
+                    : release_entry[0].offset;
+  assign write_need = recenter_need(
+      row_built_s12.win_bucket,
+      row_built_s12.far_levels,
+      write_used != '0,
+      write_best,
+      post_buckets,
+      side_s12
   );
+  assign write_trig = FAR_LEVELS && we_s12 && write_need != '0;
+  assign write_pull = FAR_LEVELS && release_s12 && write_used < USED_W'(TOPN_CACHE)
+                   && row_built_s12.far_levels > far_count(
+      row_built_s12.win_bucket, row_built_s12.cache
+  );
+
+  always_comb begin
+    write_from = (side_s12 == SIDE_ASK) ? '0 : '1;
+    if (write_added != '0) begin
+      for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
+        if (USED_W'(k + 1) == write_added) begin
+          write_from = release_entry[k].offset;
+        end
+      end
+    end else if (row_built_s12.cache.used != '0) begin
+      write_from = loop_tail;
+    end
+  end
 
   // Keep the held views that each book side owes in flops beside the rows. A slot that
   // publishes a side clears its bit even when it does not write that side's row, as a change of
@@ -379,7 +446,7 @@ module gob_topn_publish
   always_comb begin
     for (int unsigned side = 0; side < SIDES; side++) begin
       post_s12[side] = ((op_s12 || merge_s12) && side_s12 == 1'(side)) ?
-          shown_of(row_filled_s12.cache, USED_W'(TOPN_LEVELS)) : kept_s12[side];
+          shown_of(level_filled_s12.cache, USED_W'(TOPN_LEVELS)) : kept_s12[side];
     end
   end
 
@@ -426,8 +493,6 @@ module gob_topn_publish
       .FAR_LEVELS (FAR_LEVELS)
   ) u_far (
       .op              (op_s12),
-      .window_write    (we_s12),
-      .release_fill    (release_s12),
       .merge           (merge_s12),
       .side            (side_s12),
       .pre_win         (pre_win_s12),
@@ -435,32 +500,40 @@ module gob_topn_publish
       .pre_best_valid  (pre_best_valid_s12),
       .pre_best        (pre_best_s12),
       .pre_buckets     (pre_buckets),
-      .win_bucket      (row_built_s12.win_bucket),
-      .total           (row_built_s12.total),
-      .far_levels      (row_built_s12.far_levels),
-      .far_above       (row_built_s12.far_above),
+      .win_bucket      (loop_row.win_bucket),
+      .total           (loop_row.total),
+      .far_levels      (loop_row.far_levels),
+      .far_above       (loop_row.far_above),
       .owed            (owed_s12),
-      .cache           (row_filled_s12.cache),
+      .cache           (level_filled_s12.cache),
       .post_buckets    (post_buckets),
       .rank_bits       (rank_bits),
-      .tail            (tail_filled_s12),
-      .tail_pos        (tail_pos_filled_s12),
+      .tail            (level_tail_s12),
+      .tail_pos        (level_tail_pos_s12),
       .shown_used      (post_s12[side_s12].used),
       .kept_used       (kept_used_s12),
       .kept_total      (kept_total_s12),
       .kept_tail       (kept_tail_s12),
       .publish         (publish_pre),
-      .trig            (trig),
-      .trig_jump       (trig_jump),
-      .pull_req        (pull_req),
-      .pull_side       (pull_side),
-      .pull_from       (pull_from),
+      .trig            (level_trig),
+      .trig_jump       (level_trig_jump),
+      .pull_req        (level_pull),
+      .pull_side       (level_pull_side),
+      .pull_from       (level_from),
       .pull_wait       (pull_wait),
       .pull_second_req (pull_second_req),
       .pull_second_from(pull_second_from),
       .pull_late       (stat.pull_late),
       .hold            (hold_mask)
   );
+
+  // Take the trigger and the pull of a window write or a zeroing slot from their own decision.
+  // Those slots publish nothing, so they hold no view.
+  assign trig           = write_s12 ? write_trig : level_trig;
+  assign trig_jump      = write_s12 ? write_need[2] : level_trig_jump;
+  assign pull_req       = write_s12 ? write_pull : level_pull;
+  assign pull_side      = write_s12 ? side_s12 : level_pull_side;
+  assign pull_from      = write_s12 ? write_from : level_from;
 
   assign publish_mask   = publish_pre & ~hold_mask;
   assign pull_published = publish_mask;
@@ -470,7 +543,7 @@ module gob_topn_publish
     gob_topn_view u_view (
         .cache(post_s12[side]),
         .side (1'(side)),
-        .base (merge_s12 ? row_built_s12.base : base_s12),
+        .base (merge_s12 ? loop_row.base : base_s12),
         .view (view.view[side])
     );
   end
