@@ -44,15 +44,46 @@ Targets
   S12 publish register through the pull request into the pull engine's ``renew`` register, and
   the worst ideal-clock paths end in the order-table stash and the side stage's refill
   prediction. These paths must be pipelined before a release, without a stall or a cycle beyond
-  the latency limit. The other builds were not synthesized on this RTL.
+  the latency limit. The other builds were not synthesized on this RTL. After the side stage's
+  back half was reworked, ``make synth-pnr`` on 1e86d75 gives -562.8 ps by the estimate and
+  -1007.1 ps ideal-clock, with 502,872 cells. Its worst estimated path still runs from the side
+  stage's S12 registers through the pull request into the pull engine's ``renew`` register,
+  which the side stage cannot close alone (see the side stage timing below), and the next one
+  is the held rows search from the S11 loop's registers (-553.8 ps). The worst ideal-clock path
+  ends in the order-table stash, and the side stage's worst is -859.7 ps. The other units are
+  as on 18a89ae, where the same S12 path gave -480.7 ps, so the back half's changes did not
+  shorten it in the whole design.
 - Side stage timing: ``gob_side`` synthesized alone at the make pnr size, with the command and
-  constraints that ``make pnr`` uses for a unit, gives -1485.8 ps on the ideal clock and -1237.0
-  ps by the layout estimate on 64f3e23, against -614.7 ps and -287.7 ps for the same unit on the
-  side stage RTL that this work started from. The worst paths are the S7 refill prediction and
-  the S6 bitmap search, from slot fields at the 705 ps port budget, and the S10 pick of the row
-  that S12 fills, which now runs through the carry of the filled cache. After the change that
-  stops pulls for window levels (dfac70c) the unit gave -1083.4 ps and -775.6 ps. These are
-  single runs, and the whole design was not synthesized again.
+  constraints that ``make pnr`` uses for a unit (``make pnr PNR_UNITS=gob_side
+  PNR_STEPS=synth``), still misses 2,350 ps. Each row below is one run on the RTL of the commit
+  named.
+
+  ========  ======================================================  ==========  ==========  =======
+  Commit    RTL                                                     Estimate    Ideal       Cells
+  ========  ======================================================  ==========  ==========  =======
+  b32de91   as the back half of the side stage was found            -1284.1 ps  -1581.5 ps  126,649
+  39a39bb   slot fields registered inside the side stage            -1037.7 ps  -1375.7 ps  131,598
+  962d2fe   own level applied at the end of the held rows search,   -1131.9 ps  -1379.6 ps  143,432
+            loop lanes past the tail taken by row
+  1e86d75   window write decided apart from level operations        -1053.1 ps  -1055.2 ps  141,172
+  ========  ======================================================  ==========  ==========  =======
+
+  On 962d2fe the worst estimated path ran from the window write's bucket (``rc.wr_win_bucket``,
+  a port at S12) through the release fill and the far decisions to the pull outputs, and
+  1e86d75 takes it off them. On 1e86d75 the worst estimated path is S12's own, from the
+  registered slot offset through the carry, the fill and the far decisions to
+  ``rc.pull_second_from`` (-1053.1 ps). The next estimated paths are the front half's S6 and S7
+  refill search (-688 ps), the window write's bucket through its fill into the S10 pick of the
+  next slot (-683 ps) and the S11 loop from its lane ranks (-579 ps, -1021 ps on 39a39bb).
+  Ideal-clock, the held rows search from the level store's values at S11 gives -1029.8 ps and
+  the S11 loop from the same values -1005.9 ps.
+
+  S12 cannot meet the output budget without another stage. Its outputs (views, pull requests,
+  triggers) must settle about 1,250 ps after the clock by the estimate, 1,600 ps at layout, and
+  the carry, the fill and the far decisions from S12's registers to them take about 2,300 ps.
+  Registering them would add a cycle and take the latency to 15 cycles, and REPLACE to 16, the
+  limit. Closing them in the same cycle would need the fill and the far decisions to be
+  prepared at S11 for every cache length that the carry can leave, which was not built.
 - Layout: the side stage (``gob_side``) and the recentering unit (``gob_recenter``) have not
   been laid out on the RTL of this release, so a single ``make pnr`` of all ten units has not
   been run. The other eight units pass ``make pnr`` on fc94620. The level store and the far
@@ -101,9 +132,12 @@ Weaknesses
   happens in sparse windows and in slides whose leaving bucket is empty. Two such slides at once
   with busy input took 332 and 347 cycles in the recenter unit testbench, against the limit of
   400. A slot with fill reads alone could also read a row on the main port and halve the added
-  slots. That change was left out, because with it ``rc_random_tob_s75`` fails the side stage's
-  ``a_merge_later_event``: a pull merge publishes a side again that an ADD of the other side had
-  already published with both sides, since that ADD leaves the side's owed bit set.
+  slots. That change was left out, because with it ``rc_random_tob_s75`` failed the side stage's
+  ``a_merge_later_event``: an ADD that published both sides of a book left the other side's owed
+  flag set, so a later pull merge published that side again. That fault is fixed on b0d6728,
+  where every publication of a side clears its flag (design guide, section Recentering and far
+  pulls), and the side testbench reaches it. The change to the fill reads has not been tried
+  again.
 - The pull engine serves its queue one request at a time, each taking about 100 to 300 cycles,
   and sets aside the pulls of books that a recentering engine holds. While both engines hold
   books, up to four set-aside entries can fill the pull queue, and held views of other books then
