@@ -870,12 +870,12 @@ Each side of a book has an occupancy bitmap of its window, indexed by ring
 position, and a top-N row. The row holds the window bucket, the number of
 levels of the side, how many of them live in the far store and how many of
 those lie on the better side of the window, the book base of the side's last
-event, the owed flag of a held view, and a cache of up to eight levels in
-price order, five of them published. The cache holds the best levels of the
-side wherever they live. Cached levels are ordered by a 14-bit price key (the offset for
-asks, its complement for bids), so far levels and window levels sort
-together. The bid side finds its highest set bit and the ask side its
-lowest.
+event, and a cache of up to eight levels in price order, five of them
+published. The owed flag of a held view is kept beside the rows in flops.
+The cache holds the best levels of the side wherever they live. Cached
+levels are ordered by a 14-bit price key (the offset for asks, its
+complement for bids), so far levels and window levels sort together. The
+bid side finds its highest set bit and the ask side its lowest.
 
 ``gob_side`` holds the bitmaps (``gob_bitmap``) and the caches
 (``gob_topn``), and ``gob_topn`` is built from the modules below.
@@ -898,7 +898,8 @@ lowest.
      - Held refill rows and the next levels they show, beside the S11 loop
    * - ``gob_topn_publish``
      - S12 fill (``gob_topn_fill``) from the carried cache of the slot ahead
-       (``gob_topn_carry``), release fill, change detection, far decisions
+       (``gob_topn_carry``), release fill with the trigger and pull of a
+       window write, change detection, far decisions of level operations
        (``gob_topn_far``) and views (``gob_topn_view``)
 
 Windows
@@ -989,10 +990,16 @@ lists the levels of the new window past the cache tail, best first, with
 empty cache. The list is shorter than ``PULL_LEVELS`` only when no further
 window level exists. At S12 the slot appends the listed levels that follow
 the tail inside the new window, as many as the cache has room for, and
-judges the pull on the filled row as a level operation does. Because the
-S12 bitmap is the one from before the window write, a fill that leaves the
-cache short is taken to have reached the last window level, so a pull is
-posted when far levels remain beyond it. The side checker asserts that the
+posts a pull when the filled cache holds fewer than eight levels and the
+side has more far levels than the cache holds. Because the S12 bitmap is the
+one from before the window write, a fill that leaves the cache short is
+taken to have reached the last window level. The window write's bucket and
+bitmap arrive at S12, so this decision and the slot's trigger are taken
+apart from the far decisions of level operations, from the length of the
+list and the far levels of the unfilled cache. Every listed level lies in
+the new window past the tail, so none of them is far and none is skipped.
+A window write publishes nothing, and the views take only the fill of level
+operations and merges. The side checker asserts that the
 list follows the cache tail (``a_release_from``).
 
 ``pull_from`` is the cache tail, or the end of the range on the better side
@@ -1017,8 +1024,8 @@ When a view would publish fewer than ``TOPN_LEVELS`` levels while the side
 has more, the side is left out of the update, ``pull_wait`` is raised with
 the pull, and ``stat.pull_late`` counts the held view. A slot that publishes
 a side it leaves alone, as a change of book state does, holds that side in
-the same way when its view is short. A held view sets the owed flag in the
-row, and a published view clears it. While the flag is set, every level
+the same way when its view is short. A held view sets the owed flag of its
+side, and a published view clears it. While the flag is set, every level
 operation of the side asks for the pull again, and one that would publish
 the side holds it too. The merge therefore sends the side once, and a
 request that found the pull queue full is repeated. The merge slot
@@ -1048,9 +1055,29 @@ its own. The second request is always held, and the pull engine takes both
 in that cycle. The side checker asserts that every held side is named by one
 of the two requests (``a_hold_named``).
 
-The S11 loop passes the owed flag through unchanged and S12 sets or clears
-it. A slot that takes its row from the slot right ahead of it therefore
-takes the flag from that slot's S12 result, kept in a register.
+The owed flags are one pair of bits per book in flops, outside the top-N
+rows, because a slot must be able to change the flag of a side whose row it
+does not write. The rule is:
+
+* A level operation or merge that holds the view of its own side sets that
+  side's flag.
+* Any slot that publishes a side clears that side's flag, whether it writes
+  the side's row or not. An ADD or any other event that publishes both sides
+  through a change of book state clears both, and a zeroing slot clears both.
+* Nothing else changes a flag. A window write and its release fill leave it
+  as it was, and a side held by a slot that leaves it alone keeps its flag,
+  because its request is held by the pull engine.
+
+The flags of the slot's book are read at S11 and written at S12. A slot
+right behind another slot of the same book takes the bits that this slot
+writes, kept in a register. Without the second rule an ADD that publishes
+both sides leaves the other side's flag set when that side's view has
+become full, for example after a release fill or while the book was
+building, and the pull merge then publishes the side again although no event
+of it has passed since (``a_merge_later_event``). The side testbench reaches
+that case: it holds an ask view for a late pull, fills the view in a
+building book, publishes it by a change of state on the bid side and then
+lets the pull merge, which must publish nothing.
 
 Engine slots
 ~~~~~~~~~~~~
@@ -2137,7 +2164,7 @@ forms. Content is not reset.
 An order-table entry holds valid, epoch (4 bits), book (9), side, price
 (32), quantity (32) and order ID (64). A level holds quantity (32) and
 count (16). A directory entry holds a valid bit and the book (9). A top-N
-row holds the owed flag, the book base (32 bits), the window bucket (8), the
+row holds the book base (32 bits), the window bucket (8), the
 side's level count (15), far level count (15) and count of far levels above
 the window (15), the number of cached levels (4) and eight cached levels of
 offset (14), quantity (32) and count (16). A publish store word holds locate, state,
@@ -2232,6 +2259,20 @@ rules below keep every path inside one cycle.
   adds no load to the loop's nets. The refill search sits
   at S6 and S7 outside the loop, and triggers, pulls and held views are
   decided at S12 from registered state.
+* The side stage registers a stage ahead every slot field that its S11
+  loop, the held rows search and S12 read (offset, side, kind, the far test
+  and the placed window), so that none of those paths starts at the
+  pipeline port. The old and new level values still arrive from the level
+  store at S11, so the held rows search runs on the bitmap from before the
+  slot's own level and applies that level to the levels found only at the
+  end: a new level is put in at its place or cuts the list at an uncovered
+  row, an emptied one is closed up and a changed one is patched. The loop
+  takes the refill lanes past the tail from the place of the refill row
+  against the tail's row, because the lanes of one row hold consecutive
+  ranks, rather than from one rank compare per lane. A window write, whose
+  bucket and bitmap arrive at S12, has a fill of its own and takes its
+  trigger and pull from the length of its release list, so that those ports
+  reach neither the views nor the held view outputs.
 * The level read-modify-write in S10 applies one saturating 32-bit add or
   subtract and one 16-bit count update to each of its six candidate old
   values in parallel, and the forward and store selects pick the result.

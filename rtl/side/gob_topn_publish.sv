@@ -81,10 +81,6 @@ module gob_topn_publish
   logic             [     RING_W-1:0] release_rank        [TOPN_CACHE];
   logic             [     USED_W-1:0] release_count;
   gob_tail_pos_t                      release_tail_pos;
-  gob_cache_entry_t                   fill_entry          [TOPN_CACHE];
-  logic             [     RING_W-1:0] fill_rank           [TOPN_CACHE];
-  logic             [     USED_W-1:0] fill_count;
-  gob_tail_pos_t                      fill_tail_pos;
   logic                               held_s12;
   logic             [   LOCATE_W-1:0] merge_locate_s12;
   logic             [      SEQ_W-1:0] merge_seq_s12;
@@ -93,9 +89,7 @@ module gob_topn_publish
   logic             [    TOTAL_W-1:0] pre_far_s12;
   logic                               pre_best_valid_s12;
   logic             [   OFFSET_W-1:0] pre_best_s12;
-  logic                               own_last_s12;
-  logic                               owed_last;
-  logic                               owed_next;
+  logic             [      SIDES-1:0] owed_now;
   gob_tail_pos_t                      tail_pos_s12;
   logic             [    TOTAL_W-1:0] window_levels_s12;
   gob_topn_row_t                      kept_reg_s12        [     SIDES];
@@ -113,6 +107,7 @@ module gob_topn_publish
   logic             [            1:0] publish_mask;
   logic             [     USED_W-1:0] kept_used_s12       [     SIDES];
   logic             [            1:0] replace_mask;
+  logic                               slot_s11;
   logic                               slot_s12;
   logic                               replace_first;
   logic                               replace_second;
@@ -126,25 +121,56 @@ module gob_topn_publish
   gob_topn_row_t                      row_base_s12;
   logic             [   OFFSET_W-1:0] tail_base_s12;
   gob_tail_pos_t                      tail_pos_base_s12;
+  logic             [   OFFSET_W-1:0] offset_s12;
+  logic                               write_s12;
+  gob_topn_row_t                      level_filled_s12;
+  logic             [   OFFSET_W-1:0] level_tail_s12;
+  gob_tail_pos_t                      level_tail_pos_s12;
+  gob_topn_row_t                      write_filled_s12;
+  logic             [   OFFSET_W-1:0] write_tail_s12;
+  gob_tail_pos_t                      write_tail_pos_s12;
+  logic             [     USED_W-1:0] write_added;
+  logic             [     USED_W-1:0] write_used;
+  logic             [   OFFSET_W-1:0] write_best;
+  logic             [            2:0] write_need;
+  logic                               write_trig;
+  logic                               write_pull;
+  logic             [   OFFSET_W-1:0] write_from;
+  logic                               level_trig;
+  logic                               level_trig_jump;
+  logic                               level_pull;
+  logic                               level_pull_side;
+  logic             [   OFFSET_W-1:0] level_from;
 
   // Hold both sides before the slot for S12
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      op_s12    <= 1'b0;
-      row_s12   <= 1'b0;
-      we_s12    <= 1'b0;
-      zero_s12  <= 1'b0;
-      merge_s12 <= 1'b0;
-      release_s12 <= 1'b0;
+      op_s12         <= 1'b0;
+      row_s12        <= 1'b0;
+      we_s12         <= 1'b0;
+      zero_s12       <= 1'b0;
+      merge_s12      <= 1'b0;
+      release_s12    <= 1'b0;
+      slot_s12       <= 1'b0;
+      replace_first  <= 1'b0;
+      replace_second <= 1'b0;
     end else begin
-      op_s12    <= op_s11;
-      row_s12   <= row_s11_op;
-      we_s12    <= eng_s11 && pipe.s[11].eng.side_we;
-      zero_s12  <= eng_s11 && pipe.s[11].eng.side_zero;
+      op_s12 <= op_s11;
+      row_s12 <= row_s11_op;
+      we_s12 <= eng_s11 && pipe.s[11].eng.side_we;
+      zero_s12 <= eng_s11 && pipe.s[11].eng.side_zero;
       merge_s12 <= merge_s11;
       release_s12 <= FAR_LEVELS && eng_s11 && pipe.s[11].eng.side_we && rc_merge_fill;
+      slot_s12 <= slot_s11;
+      replace_first  <= slot_s11 && pipe.s[11].kind == SLOT_EVENT
+                     && pipe.s[11].evt.etype == EV_REPLACE;
+      replace_second <= slot_s11 && pipe.s[11].kind == SLOT_REPLACE_ADD;
     end
   end
+
+  // Take the S12 slot's own fields from registers, so that the fill and the far decisions start
+  // at a register and not at the pipeline's port
+  assign slot_s11 = pipe.s[11].valid && pipe.s[11].tracked && pipe.s[11].kind != SLOT_ENGINE;
 
   always_ff @(posedge clk) begin
     release_level_s12 <= rc_merge_level;
@@ -155,6 +181,7 @@ module gob_topn_publish
 
   always_ff @(posedge clk) begin
     book_s12            <= slot_book(pipe.s[11]);
+    offset_s12          <= pipe.s[11].offset;
     side_s12            <= slot_side(pipe.s[11]);
     pre_win_s12         <= op_row_s11.win_bucket;
     pre_far_s12         <= op_row_s11.far_levels;
@@ -256,7 +283,7 @@ module gob_topn_publish
       .ahead      (ahead_row.cache),
       .ahead_total(ahead_row.total),
       .side       (side_s12),
-      .offset     (pipe.s[12].offset),
+      .offset     (offset_s12),
       .old_count  (own_old_count_s12),
       .new_level  (own_new_s12),
       .refused    (own_refused_s12),
@@ -265,7 +292,7 @@ module gob_topn_publish
   );
 
   always_comb begin
-    row_base_s12      = row_built_s12;
+    row_base_s12      = loop_row;
     tail_base_s12     = loop_tail;
     tail_pos_base_s12 = tail_pos_s12;
     if (carry_s12) begin
@@ -275,73 +302,151 @@ module gob_topn_publish
     end
   end
 
-  // Fill the cache behind its tail from the levels that the held rows show next, or from the
-  // release fill of a window write
-  assign fill_s12 = (op_s12 || merge_s12) && !we_s12 && !zero_s12;
-
-  always_comb begin
-    fill_entry    = held_next_entry;
-    fill_rank     = held_next_rank;
-    fill_count    = held_next_count;
-    fill_tail_pos = tail_pos_base_s12;
-    if (release_s12) begin
-      fill_entry    = release_entry;
-      fill_rank     = release_rank;
-      fill_count    = release_count;
-      fill_tail_pos = release_tail_pos;
-    end
-  end
+  // Fill the cache of a level operation or merge behind its tail from the levels that the held
+  // rows show next, and the row of a window write from its release fill. The two fills are
+  // separate, so that the window write's port stays off the views.
+  assign fill_s12  = (op_s12 || merge_s12) && !we_s12 && !zero_s12;
+  assign write_s12 = we_s12 || zero_s12;
 
   gob_topn_fill u_fill (
-      .enable         (fill_s12 || release_s12),
+      .enable         (fill_s12),
       .row            (row_base_s12),
       .tail           (tail_base_s12),
-      .tail_pos       (fill_tail_pos),
-      .next_entry     (fill_entry),
-      .next_rank      (fill_rank),
-      .next_count     (fill_count),
-      .row_filled     (row_filled_s12),
-      .tail_filled    (tail_filled_s12),
-      .tail_pos_filled(tail_pos_filled_s12)
+      .tail_pos       (tail_pos_base_s12),
+      .next_entry     (held_next_entry),
+      .next_rank      (held_next_rank),
+      .next_count     (held_next_count),
+      .row_filled     (level_filled_s12),
+      .tail_filled    (level_tail_s12),
+      .tail_pos_filled(level_tail_pos_s12)
   );
 
-  // Keep a held view owed until its side is published. The S11 loop passes the bit through, so
-  // a slot right behind the last writer of its side takes the bit that S12 gave that writer.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      own_last_s12 <= 1'b0;
-    end else begin
-      own_last_s12 <= row_s11_op && s11_last[slot_side(pipe.s[11])];
+  gob_topn_fill u_release_fill (
+      .enable         (release_s12),
+      .row            (row_built_s12),
+      .tail           (loop_tail),
+      .tail_pos       (release_s12 ? release_tail_pos : tail_pos_s12),
+      .next_entry     (release_entry),
+      .next_rank      (release_rank),
+      .next_count     (release_count),
+      .row_filled     (write_filled_s12),
+      .tail_filled    (write_tail_s12),
+      .tail_pos_filled(write_tail_pos_s12)
+  );
+
+  assign row_filled_s12      = write_s12 ? write_filled_s12 : level_filled_s12;
+  assign tail_filled_s12     = write_s12 ? write_tail_s12 : level_tail_s12;
+  assign tail_pos_filled_s12 = write_s12 ? write_tail_pos_s12 : level_tail_pos_s12;
+
+  // Decide the trigger and the pull of a window write without its filled cache. Its release
+  // levels all lie in the new window after the tail, so none of them is skipped, none is far,
+  // and only a tail below the new window refuses them. The bitmap ranked at S12 is the one from
+  // before the window write, so a release fill takes the engine's list as reaching the last
+  // window level whenever it leaves the cache short. Every window write that leaves a need asks
+  // for a recenter again.
+  always_comb begin
+    logic [USED_W-1:0] room;
+    room = USED_W'(TOPN_CACHE) - row_built_s12.cache.used;
+    write_added = '0;
+    if (release_s12 && row_built_s12.cache.used < USED_W'(TOPN_CACHE)
+        && (row_built_s12.cache.used == '0 || !release_tail_pos.below)) begin
+      write_added = (release_count > room) ? room : release_count;
     end
   end
 
-  always_ff @(posedge clk) begin
-    owed_last <= owed_next;
-  end
-
-  assign owed_s12 = !zero_s12 && (own_last_s12 ? owed_last : loop_row.owed);
+  assign write_used = row_built_s12.cache.used + write_added;
+  assign write_best = (row_built_s12.cache.used != '0) ? row_built_s12.cache.entry[0].offset
+                    : release_entry[0].offset;
+  assign write_need = recenter_need(
+      row_built_s12.win_bucket,
+      row_built_s12.far_levels,
+      write_used != '0,
+      write_best,
+      post_buckets,
+      side_s12
+  );
+  assign write_trig = FAR_LEVELS && we_s12 && write_need != '0;
+  assign write_pull = FAR_LEVELS && release_s12 && write_used < USED_W'(TOPN_CACHE)
+                   && row_built_s12.far_levels > far_count(
+      row_built_s12.win_bucket, row_built_s12.cache
+  );
 
   always_comb begin
-    owed_next = owed_s12;
-    if (op_s12 || merge_s12) begin
-      if (hold_mask[side_s12]) begin
-        owed_next = 1'b1;
-      end else if (publish_mask[side_s12]) begin
-        owed_next = 1'b0;
+    write_from = (side_s12 == SIDE_ASK) ? '0 : '1;
+    if (write_added != '0) begin
+      for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
+        if (USED_W'(k + 1) == write_added) begin
+          write_from = release_entry[k].offset;
+        end
+      end
+    end else if (row_built_s12.cache.used != '0) begin
+      write_from = loop_tail;
+    end
+  end
+
+  // Keep the held views that each book side owes in flops beside the rows. A slot that
+  // publishes a side clears its bit even when it does not write that side's row, as a change of
+  // book state does, because a later merge would otherwise publish the side again.
+  if (FAR_LEVELS) begin : g_owed
+    logic [SIDES-1:0] owed_q     [NUM_BOOKS];
+    logic [SIDES-1:0] owed_write;
+    logic [SIDES-1:0] owed_read;
+    logic [SIDES-1:0] owed_last;
+    logic             owed_we;
+    logic             owed_ahead;
+
+    assign owed_we = slot_s12 || row_s12;
+
+    always_comb begin
+      for (int unsigned side = 0; side < SIDES; side++) begin
+        owed_write[side] = owed_now[side];
+        if (zero_s12) begin
+          owed_write[side] = 1'b0;
+        end else if ((op_s12 || merge_s12) && side_s12 == 1'(side) && hold_mask[side]) begin
+          owed_write[side] = 1'b1;
+        end else if (publish_mask[side]) begin
+          owed_write[side] = 1'b0;
+        end
       end
     end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        for (int unsigned book = 0; book < NUM_BOOKS; book++) begin
+          owed_q[book] <= '0;
+        end
+      end else if (owed_we) begin
+        owed_q[book_s12] <= owed_write;
+      end
+    end
+
+    // Read at S11, and take the bits that S12 writes in the same cycle for the same book
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        owed_ahead <= 1'b0;
+      end else begin
+        owed_ahead <= owed_we && book_s12 == slot_book(pipe.s[11]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      owed_read <= owed_q[slot_book(pipe.s[11])];
+      owed_last <= owed_write;
+    end
+
+    assign owed_now = owed_ahead ? owed_last : owed_read;
+  end else begin : g_no_owed
+    assign owed_now = '0;
   end
 
-  always_comb begin
-    row_out_s12      = row_filled_s12;
-    row_out_s12.owed = owed_next;
-  end
+  assign owed_s12 = !zero_s12 && owed_now[side_s12];
+  assign row_out_s12 = row_filled_s12;
 
   // Take the changed side from its written row and the other side as it was
   always_comb begin
     for (int unsigned side = 0; side < SIDES; side++) begin
       post_s12[side] = ((op_s12 || merge_s12) && side_s12 == 1'(side)) ?
-          shown_of(row_filled_s12.cache, USED_W'(TOPN_LEVELS)) : kept_s12[side];
+          shown_of(level_filled_s12.cache, USED_W'(TOPN_LEVELS)) : kept_s12[side];
     end
   end
 
@@ -356,11 +461,6 @@ module gob_topn_publish
   end
 
   // Carry the first slot of a REPLACE to its second and publish once
-  assign slot_s12 = pipe.s[12].valid && pipe.s[12].tracked && pipe.s[12].kind != SLOT_ENGINE;
-  assign replace_first  = slot_s12 && pipe.s[12].kind == SLOT_EVENT
-                       && pipe.s[12].evt.etype == EV_REPLACE;
-  assign replace_second = slot_s12 && pipe.s[12].kind == SLOT_REPLACE_ADD;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       replace_mask <= '0;
@@ -393,8 +493,6 @@ module gob_topn_publish
       .FAR_LEVELS (FAR_LEVELS)
   ) u_far (
       .op              (op_s12),
-      .window_write    (we_s12),
-      .release_fill    (release_s12),
       .merge           (merge_s12),
       .side            (side_s12),
       .pre_win         (pre_win_s12),
@@ -402,31 +500,40 @@ module gob_topn_publish
       .pre_best_valid  (pre_best_valid_s12),
       .pre_best        (pre_best_s12),
       .pre_buckets     (pre_buckets),
-      .win_bucket      (row_built_s12.win_bucket),
-      .total           (row_built_s12.total),
-      .far_levels      (row_built_s12.far_levels),
-      .far_above       (row_built_s12.far_above),
+      .win_bucket      (loop_row.win_bucket),
+      .total           (loop_row.total),
+      .far_levels      (loop_row.far_levels),
+      .far_above       (loop_row.far_above),
       .owed            (owed_s12),
-      .cache           (row_filled_s12.cache),
+      .cache           (level_filled_s12.cache),
       .post_buckets    (post_buckets),
       .rank_bits       (rank_bits),
-      .tail_pos        (tail_pos_filled_s12),
+      .tail            (level_tail_s12),
+      .tail_pos        (level_tail_pos_s12),
       .shown_used      (post_s12[side_s12].used),
       .kept_used       (kept_used_s12),
       .kept_total      (kept_total_s12),
       .kept_tail       (kept_tail_s12),
       .publish         (publish_pre),
-      .trig            (trig),
-      .trig_jump       (trig_jump),
-      .pull_req        (pull_req),
-      .pull_side       (pull_side),
-      .pull_from       (pull_from),
+      .trig            (level_trig),
+      .trig_jump       (level_trig_jump),
+      .pull_req        (level_pull),
+      .pull_side       (level_pull_side),
+      .pull_from       (level_from),
       .pull_wait       (pull_wait),
       .pull_second_req (pull_second_req),
       .pull_second_from(pull_second_from),
       .pull_late       (stat.pull_late),
       .hold            (hold_mask)
   );
+
+  // Take the trigger and the pull of a window write or a zeroing slot from their own decision.
+  // Those slots publish nothing, so they hold no view.
+  assign trig           = write_s12 ? write_trig : level_trig;
+  assign trig_jump      = write_s12 ? write_need[2] : level_trig_jump;
+  assign pull_req       = write_s12 ? write_pull : level_pull;
+  assign pull_side      = write_s12 ? side_s12 : level_pull_side;
+  assign pull_from      = write_s12 ? write_from : level_from;
 
   assign publish_mask   = publish_pre & ~hold_mask;
   assign pull_published = publish_mask;
@@ -436,7 +543,7 @@ module gob_topn_publish
     gob_topn_view u_view (
         .cache(post_s12[side]),
         .side (1'(side)),
-        .base (merge_s12 ? row_built_s12.base : base_s12),
+        .base (merge_s12 ? loop_row.base : base_s12),
         .view (view.view[side])
     );
   end
