@@ -1,5 +1,15 @@
 // Level sum proof harness
 
+// Keep quantities small and look for the engine under either key constraint
+`ifdef LEVEL_SUM_COLLIDE
+`define LEVEL_SUM_SMALL_QTY
+`define LEVEL_SUM_ENGINE_COVERS
+`endif
+`ifdef LEVEL_SUM_EARLY
+`define LEVEL_SUM_SMALL_QTY
+`define LEVEL_SUM_ENGINE_COVERS
+`endif
+
 module gob_level_sum_fv
   import gob_pkg::*;
   import gob_ordtab_pkg::*;
@@ -132,7 +142,7 @@ module gob_level_sum_fv
     beat.locate   = LOCATE_W'(beat_book);
     beat.order_id = ORDER_ID_W'(beat_id);
     beat.price    = PRICE_W'(beat_tick);
-`ifdef LEVEL_SUM_COLLIDE
+`ifdef LEVEL_SUM_SMALL_QTY
     beat.qty = QTY_W'(beat_qty[3:0]);
 `else
     beat.qty = beat_qty;
@@ -149,6 +159,22 @@ module gob_level_sum_fv
 
   always_comb begin
     assume (COLLIDE_KEYS[{beat_book, beat_id}]);
+  end
+
+`endif
+`ifdef LEVEL_SUM_EARLY
+  // Put every order in book 0 under one of 12 keys that share all four candidate rows, at two
+  // ticks and with quantities below 4
+  // The first eight ADDs of distinct keys fill every candidate slot, so the ninth reaches the
+  // stash as early as the pipeline allows, and only a DELETE or a full reduce frees a slot for
+  // the displacement engine.
+  localparam logic [255:0] EARLY_KEYS = (256'd1 << 14) | (256'd1 << 22) | (256'd1 << 39)
+      | (256'd1 << 49) | (256'd1 << 50) | (256'd1 << 65) | (256'd1 << 68) | (256'd1 << 70)
+      | (256'd1 << 81) | (256'd1 << 95) | (256'd1 << 105) | (256'd1 << 109);
+
+  always_comb begin
+    assume (beat_book == '0 && watch_book == '0 && EARLY_KEYS[8'(beat_id)]);
+    assume (beat_tick < RING_W'(2) && beat_qty < QTY_W'(4));
   end
 
 `endif
@@ -491,7 +517,7 @@ module gob_level_sum_fv
     rst_n && event_s5 && ord_bus.lvl_valid && !ord_bus.lvl_add && ord_bus.lvl_cnt
     && pipe.s[5].evt.etype == EV_EXECUTE);
 
-`ifdef LEVEL_SUM_COLLIDE
+`ifdef LEVEL_SUM_ENGINE_COVERS
   // Reach a stash write, a kick by an ADD, and a kick and a move of the displacement engine
   c_stash_write :
   cover property (@(posedge clk) rst_n && u_ordtab.main_stash_we);

@@ -6,6 +6,9 @@ join: default joined
 join_ci: joined
 cover: plain
 cover_collide
+sum_early: early_direct
+join_early: early_joined
+cover_early: early_plain
 
 [options]
 order: mode bmc
@@ -24,6 +27,13 @@ cover: vcd off
 cover_collide: mode cover
 cover_collide: depth 26
 cover_collide: vcd off
+sum_early: mode bmc
+sum_early: depth 17
+join_early: mode bmc
+join_early: depth 17
+cover_early: mode cover
+cover_early: depth 26
+cover_early: vcd off
 order: timeout 3000
 order_ci: timeout 1500
 sum: timeout 1500
@@ -31,6 +41,9 @@ join: timeout 2700
 join_ci: timeout 1500
 cover: timeout 900
 cover_collide: timeout 1800
+sum_early: timeout 1500
+join_early: timeout 1500
+cover_early: timeout 1800
 
 [engines]
 order: smtbmc bitwuzla
@@ -40,15 +53,25 @@ join: abc bmc3
 join_ci: abc bmc3
 cover: smtbmc yices
 cover_collide: smtbmc bitwuzla
+sum_early: abc &get; &scorr; &put; bmc3
+join_early: abc &get; &scorr; &put; bmc3
+cover_early: smtbmc bitwuzla
 
 [script]
 plain: read_slang -D GOB_SIZE_FORMAL gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_ram_1r1w.sv gob_ordtab_pkg.sv gob_ordtab_hash.sv gob_ordtab_stash.sv gob_ordtab_engine.sv gob_ordtab_sweep.sv gob_ordtab_resolve.sv gob_ordtab.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_level_sum_fv.sv --top gob_level_sum_fv
 direct: read_slang -D GOB_SIZE_FORMAL -D LEVEL_SUM_DIRECT gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_ram_1r1w.sv gob_ordtab_pkg.sv gob_ordtab_hash.sv gob_ordtab_stash.sv gob_ordtab_engine.sv gob_ordtab_sweep.sv gob_ordtab_resolve.sv gob_ordtab.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_level_sum_fv.sv --top gob_level_sum_fv
 joined: read_slang -D GOB_SIZE_FORMAL -D LEVEL_SUM_JOIN gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_ram_1r1w.sv gob_ordtab_pkg.sv gob_ordtab_hash.sv gob_ordtab_stash.sv gob_ordtab_engine.sv gob_ordtab_sweep.sv gob_ordtab_resolve.sv gob_ordtab.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_level_sum_fv.sv --top gob_level_sum_fv
 cover_collide: read_slang -D GOB_SIZE_FORMAL -D LEVEL_SUM_COLLIDE gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_ram_1r1w.sv gob_ordtab_pkg.sv gob_ordtab_hash.sv gob_ordtab_stash.sv gob_ordtab_engine.sv gob_ordtab_sweep.sv gob_ordtab_resolve.sv gob_ordtab.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_level_sum_fv.sv --top gob_level_sum_fv
+early_direct: read_slang -D GOB_SIZE_FORMAL -D LEVEL_SUM_DIRECT -D LEVEL_SUM_EARLY gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_ram_1r1w.sv gob_ordtab_pkg.sv gob_ordtab_hash.sv gob_ordtab_stash.sv gob_ordtab_engine.sv gob_ordtab_sweep.sv gob_ordtab_resolve.sv gob_ordtab.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_level_sum_fv.sv -G ID_W=8 --top gob_level_sum_fv
+early_joined: read_slang -D GOB_SIZE_FORMAL -D LEVEL_SUM_JOIN -D LEVEL_SUM_EARLY gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_ram_1r1w.sv gob_ordtab_pkg.sv gob_ordtab_hash.sv gob_ordtab_stash.sv gob_ordtab_engine.sv gob_ordtab_sweep.sv gob_ordtab_resolve.sv gob_ordtab.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_level_sum_fv.sv -G ID_W=8 --top gob_level_sum_fv
+early_plain: read_slang -D GOB_SIZE_FORMAL -D LEVEL_SUM_EARLY gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_ram_1r1w.sv gob_ordtab_pkg.sv gob_ordtab_hash.sv gob_ordtab_stash.sv gob_ordtab_engine.sv gob_ordtab_sweep.sv gob_ordtab_resolve.sv gob_ordtab.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_level_sum_fv.sv -G ID_W=8 --top gob_level_sum_fv
 prep -top gob_level_sum_fv
 memory_map
 opt -fast
+early_direct: setundef -zero -init
+early_direct: opt -full
+early_joined: setundef -zero -init
+early_joined: opt -full
 
 [files]
 ../../../rtl/pkg/gob_pkg.sv
