@@ -1,9 +1,12 @@
 [tasks]
+prove: default
 order: default bmc
 order_ci: bmc
 cover
 
 [options]
+prove: mode prove
+prove: depth 2
 order: mode bmc
 order: depth 20
 order_ci: mode bmc
@@ -14,14 +17,17 @@ cover: vcd off
 order: timeout 3600
 order_ci: timeout 1800
 cover: timeout 900
+prove: timeout 1800
 
 [engines]
+prove: smtbmc boolector
 order: abc bmc3
 order_ci: abc bmc3
 cover: smtbmc yices
 
 [script]
 bmc: read_slang -D GOB_SIZE_FORMAL gob_pkg.sv gob_evt_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_stat_if.sv gob_ram_1r1w.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_park_order_fv.sv --top gob_park_order_fv
+prove: read_slang -D GOB_SIZE_FORMAL -D GOB_FV_PROVE gob_pkg.sv gob_evt_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_stat_if.sv gob_ram_1r1w.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_park_order_fv.sv --top gob_park_order_fv
 cover: read_slang -D GOB_SIZE_FORMAL -D GOB_FV_COVER gob_pkg.sv gob_evt_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_stat_if.sv gob_ram_1r1w.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_park_order_fv.sv --top gob_park_order_fv
 prep -top gob_park_order_fv
 flatten
