@@ -574,10 +574,11 @@ module gob_park_order_fv
 
 `ifdef GOB_FV_COVER
 `ifdef GOB_FV_COVER_RELEASE
-  // Send only the watched book's events, with no claim or engine request, to shorten the search
+  // Send only the watched book's events and claims, with no engine request, to shorten the search
   // A trace found here is also a trace of the proof's environment.
   always_comb begin
-    assume (beat_book == watch_book_q && eng_req == '0 && claim_req == '0);
+    assume (beat_book == watch_book_q && eng_req == '0 && !claim_req[1]
+            && claim_book0 == watch_book_q);
   end
 
   // Note a replayed CLEAR of the watched book that has bound its queue again, and a release of

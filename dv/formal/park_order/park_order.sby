@@ -16,7 +16,7 @@ cover: mode cover
 cover: depth 24
 cover: vcd off
 cover_release: mode cover
-cover_release: depth 44
+cover_release: depth 40
 cover_release: vcd off
 order: timeout 3600
 order_ci: timeout 1800
