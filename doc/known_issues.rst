@@ -135,15 +135,13 @@ Features not yet built
 ----------------------
 
 - The level sum proof is machine-checked in four parts, but its table and join parts are bounded
-  (depths 18 and 14 in ``make formal``, 16 and 12 in the CI set) and reach no stash write, kick or
-  displacement move. A cover on colliding keys reaches the first stash write and kick at step 19
-  and the engine's first move at step 24, but the sum and join checks on those keys finished only
-  steps 15 and 14 and were stopped about 10 minutes later, still in the next step. The conflation proof is bounded at depths 9 and 23.
-- The park order proof is bounded at depth 20 (18 in the CI set), which reaches one release, its
-  replay and a replay caught by its rebound queue, but not a second release after a replayed
-  CLEAR, which takes about 37 steps. Each step costs two to three times the one before, abc pdr
-  stops at frame 7, and a k-induction proof would need invariants over the queue contents that
-  are not written.
+  and reach no stash write, kick or displacement move. The sum and join tasks stop at depth 14
+  (the join at 12 in the CI set), and the early-key tasks ``sum_early`` and ``join_early`` at depth
+  17 (``make formal`` on 5ce345d). On the early keys the first stash write and kick lie at step 19
+  and the engine's first move at step 24 (``cover_early``). The pipeline latency and the nine ADDs
+  that fill a key's eight slots fix these steps, so a check that contains them needs depth 20 to 25,
+  and each step past 15 costs five to eight times the one before. The early-key tasks also start
+  unreset registers at zero. The conflation proof is bounded at depths 9 and 23.
 - The held view proof of the side stage is bounded at depth 25, where no view is held yet. Its first
   published view of five levels is at step 24, and a run of its cover reached no held view by step
   27. Depth 26 did not finish within 16 minutes of CPU time. It therefore reaches no held view

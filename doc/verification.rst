@@ -3022,15 +3022,15 @@ search, the level sums against the order table, the conflation unit's order,
 loss and publication bound, the replay order of the park queues, and the
 side stage's rule that a view is held only for a far level. Each property of
 these claims is also written as concurrent SVA in a checker that runs in
-``make test``. Only the invariants that help the level update induction close
-have no such twin. The guide *Formal proofs*, beside the proofs, gives every
+``make test``. Only the invariants that help the level update and park order
+inductions close have no such twin. The guide *Formal proofs*, beside the proofs, gives every
 property, its depth, its time budget and its run time.
 
 ``make formal`` runs the full set of proof tasks and ``make formal
 FORMAL_SET=ci`` the CI set, in parallel up to the machine's cores. Both print
 one PASS or FAIL line per task and the totals, and a task stopped at its
-budget or left undecided fails. The CI set holds every proof, three of them
-at a lower depth, and leaves out the slower covers and the held view proof:
+budget or left undecided fails. The CI set holds every proof but the held
+view proof, two of them at a lower depth, and leaves out the slower covers:
 
 .. list-table::
    :header-rows: 1
@@ -3049,24 +3049,29 @@ at a lower depth, and leaves out the slower covers and the held view proof:
      - Bounded at depths 9 and 23, and its cover
      - The same, without the cover
    * - ``level_sum``
-     - Bounded at depths 18 (order) and 14 (table, join), its cover and the
-       colliding-key cover
+     - Bounded at depths 18 (order) and 14 (table, join), at 17 (table, join)
+       on early-colliding keys, its cover and the colliding-key and early-key
+       covers
      - Bounded at depths 16 (order), 14 (table) and 12 (join), and its cover
    * - ``park_order``
-     - Bounded at depth 20, and its cover
-     - Bounded at depth 18, and its cover
+     - Unbounded, by k-induction at k=2, bounded at depth 20, its cover and the
+       cover of a second release
+     - Unbounded, by k-induction at k=2, and its cover
    * - ``side_view``
      - Bounded at depth 25
      - Not run
 
-The full set was run once, on commit 28a07f4 with its two level sum covers
-run again on fcfe889, and all 16 tasks passed in 30.4 minutes of CPU time.
-The CI set was run once on fcfe889, and its 12 tasks passed in 8.1 minutes
-of CPU time and 4 m 53 of wall time on a shared machine. Every cover task
-that the sets run reached all of its covers, among them the five covers of
-the level update proof (by step 33) and, on colliding order keys, a stash
-write, a kick and a move of the displacement engine (by step 24). The
-bounded proofs stop short of some behaviour, which the known-issues list
-names: the level sum table and join checks end before the first stash
-write, the park order check before a second release after a replayed
-CLEAR, and the held view check before the first held view.
+Both sets were run on commit 5ce345d, side by side on three cores of a
+shared machine. The full set's 21 tasks passed in 48.9 minutes of CPU time
+(``make formal``), and the CI set's 12 tasks in 9.5 minutes of CPU time
+(``make formal FORMAL_SET=ci``). Every cover task reached all of its
+covers, among them the five covers of the level update proof (by step 33)
+and, on colliding and on early-colliding order keys, a stash write, a kick
+and a move of the displacement engine (by step 24). The park order proof is
+unbounded. A k-induction at k=2 proves the replay order together with eight
+invariants of the park queues and the issue plan, and a cover shows a second
+release after a replayed CLEAR at step 26 and a replay after it at step 36.
+The bounded proofs stop short of some behaviour, which the known-issues list
+names. The level sum table and join checks end at depth 17 on the early keys,
+before the first stash write at step 19, and the held view check ends before
+the first held view.
