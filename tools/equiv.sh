@@ -16,7 +16,7 @@ defines=("$@")
 platform=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7
 lib_dir=$platform/lib/NLDM
 root=$(pwd)
-budget=${EQUIV_BUDGET_S:-1800}
+budget=${EQUIV_BUDGET_S:-3600}
 threads=${EQUIV_THREADS:-2}
 
 libs=(
