@@ -83,11 +83,44 @@ foreach name $unrouted_names {
   lappend lines "unrouted $name"
 }
 
+# Take the worst setup path of each kind at each corner, with the count of failing endpoints.
+# A unit whose RTL misses the clock fails mostly in one kind, and the count shows how far the
+# layout spreads it.
+set registers [all_registers]
+set register_inputs [all_registers -data_pins]
+set inputs [all_inputs -no_clocks]
+set outputs [all_outputs]
+set group_lines {}
+lappend group_lines [format "%-10s %-6s %10s %8s  %s" group corner worst failing path]
+foreach {group from to} [list in_to_reg $inputs $register_inputs reg_to_reg $registers \
+    $register_inputs reg_to_out $registers $outputs in_to_out $inputs $outputs] {
+  foreach corner $::env(CORNERS) {
+    set worst [find_timing_paths -from $from -to $to -path_delay max -corner $corner \
+      -group_path_count 1]
+    if {[llength $worst] == 0} {
+      lappend group_lines [format "%-10s %-6s %10s %8s  %s" $group $corner none 0 -]
+      continue
+    }
+    set path [lindex $worst 0]
+    set slack [get_property $path slack]
+    set failing [llength [find_timing_paths -from $from -to $to -path_delay max \
+      -corner $corner -group_path_count 50000 -endpoint_path_count 1 -slack_max -0.01]]
+    set ends "[get_full_name [get_property $path startpoint]] to\
+      [get_full_name [get_property $path endpoint]]"
+    lappend group_lines [format "%-10s %-6s %10.1f %8d  %s" $group $corner $slack $failing $ends]
+  }
+}
+
 # Write the figures and the worst paths
 set handle [open $::env(PNR_SIGNOFF) w]
 puts $handle [join $lines "\n"]
 close $handle
 puts [join $lines "\n"]
+
+set handle [open $::env(PNR_GROUPS) w]
+puts $handle [join $group_lines "\n"]
+close $handle
+puts [join $group_lines "\n"]
 
 set handle [open $::env(PNR_PATHS) w]
 close $handle
