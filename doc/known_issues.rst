@@ -59,13 +59,12 @@ Targets
   to its RTL, but -1275.8 ps of setup slack at WC and -186.4 ps at BC, worst on the port-to-port
   path from the slot fields to the pull request (``rc.pull_from``). Layout and sign-off, section
   Side stage setup by kind of path, gives the figures of each kind of path, and the layout is
-  faster than synthesis's estimate on every kind that the estimate lists. The far store
-  (``gob_far``) did not route on b32de91, with 3 threads or with 4. Its detailed router stopped
-  with 711 violations and unrouted nets, most of them shorts and end-of-line spacing on M6 at the
-  macro pins of its upper bands, where the same floorplan routed with no violation on fc94620. The
-  other eight units pass on b32de91 in runs of one to three units, so one ``make pnr`` of all ten
-  units has not been run. The level store and the far store route only with their macros in bands,
-  and in columns they kept hundreds of router violations.
+  faster than synthesis's estimate on every kind that the estimate lists. The other nine units
+  pass on b32de91, but in runs of one to three units, so one ``make pnr`` of all ten units, side
+  by side or not, has not been run, and its run time and memory are estimates. The level store and
+  the far store route only with their macros in bands, and in columns they kept hundreds of router
+  violations. The far store also needs 16 um channels since b32de91, where a netlist change of 101
+  cells left 711 violations with 12 um channels, so its routing is marginal.
 - Publication bound: a dirty side is published within 2 x NUM_BOOKS + 6 beats (1,030 at the default
   size), not the 1,024 that the plan first named.
 - The order-table fill target is met at the default size. At the formal size (16 entries) the table

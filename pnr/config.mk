@@ -48,6 +48,13 @@ export PNR_MACRO_ARRANGEMENT = columns
 ifneq ($(filter $(DESIGN_NAME),gob_level gob_far),)
   export PNR_MACRO_ARRANGEMENT = bands
 endif
+
+# Give the far store 16 um channels. With 12 um its router stopped with 711 violations at the
+# macro pins of its upper bands, after a netlist change of 101 cells that left its own RTL alone,
+# where it had routed clean before.
+ifeq ($(DESIGN_NAME),gob_far)
+  export PNR_MACRO_CHANNEL = 16
+endif
 PNR_CORE_SIDE := $(shell awk -v area=$(PNR_AREA) -v pins=$(PNR_PINS) -v macros=$(PNR_MACROS) \
   -v use=$(PNR_UTILIZATION) -v density=$(PNR_PINS_PER_UM) -v channel=$(PNR_MACRO_CHANNEL) \
   -v arrangement=$(PNR_MACRO_ARRANGEMENT) \
