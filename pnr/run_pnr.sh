@@ -160,7 +160,7 @@ run_unit() {
     esac
   fi
 
-  # Take the longest step and the largest process of this run
+  # Take the unit's wall time and the peak of its largest process
   local wall peak record value
   wall=$(( $(date +%s) - start ))
   peak=0
