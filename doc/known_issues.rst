@@ -111,11 +111,18 @@ Targets
   Registering them would add a cycle and take the latency to 15 cycles, and REPLACE to 16, the
   limit. Closing them in the same cycle would need the fill and the far decisions to be
   prepared at S11 for every cache length that the carry can leave, which was not built.
-- Layout: the side stage (``gob_side``) and the recentering unit (``gob_recenter``) have not
-  been laid out on the RTL of this release, so a single ``make pnr`` of all ten units has not
-  been run. The other eight units pass ``make pnr`` on fc94620. The level store and the far
-  store route only with their macros in bands, and in columns they kept hundreds of router
-  violations.
+- Layout: the side stage (``gob_side``) misses the clock after layout, as its RTL does in
+  synthesis. Laid out alone on b32de91 (``make pnr PNR_UNITS=gob_side PNR_THREADS=3``), it has
+  every net routed, no router violation, no negative hold slack and a routed netlist proved equal
+  to its RTL, but -1275.8 ps of setup slack at WC and -186.4 ps at BC, worst on the port-to-port
+  path from the slot fields to the pull request (``rc.pull_from``). Layout and sign-off, section
+  Side stage setup by kind of path, gives the figures of each kind of path, and the layout is
+  faster than synthesis's estimate on every kind that the estimate lists. The other nine units
+  pass on b32de91, but in runs of one to three units, so one ``make pnr`` of all ten units, side
+  by side or not, has not been run, and its run time and memory are estimates. The level store and
+  the far store route only with their macros in bands, and in columns they kept hundreds of router
+  violations. The far store also needs 16 um channels since b32de91, where a netlist change of 101
+  cells left 711 violations with 12 um channels, so its routing is marginal.
 - Publication bound: a dirty side is published within 2 x NUM_BOOKS + 6 beats (1,030 at the default
   size), not the 1,024 that the plan first named.
 - The order-table fill target is met at the default size. At the formal size (16 entries) the table
