@@ -9,6 +9,7 @@ gob_topn_fill.sv
 gob_topn_carry.sv
 gob_topn_view.sv
 gob_topn_far.sv
+gob_topn_classify.sv
 gob_topn_refill.sv
 gob_topn_loop.sv
 gob_topn_publish.sv

@@ -209,6 +209,13 @@ module gob_bitmap
     rotation_s7 <= bm.s6_rotation;
   end
 
+  // Take the slot's own tick from both rows
+  always_ff @(posedge clk) begin
+    bm.s7_own_set[0] <= s6_row[pipe.s[6].offset[RING_W-1:0]];
+  end
+
+  assign bm.s7_own_set[1] = written[0][pipe.s[7].offset[RING_W-1:0]];
+
   // Carry the RAM row of the slot's own side to S10, where every newer written row is taken
   always_ff @(posedge clk) begin
     row_s7  <= ram_rdata[slot_side(pipe.s[6])];

@@ -19,6 +19,9 @@ interface gob_bm_if;
   logic [  LVL_RROW_W-1:0] s7_rrow           [2] [         S7_NEXT];
   logic [NEXT_COUNT_W-1:0] s7_running        [2] [LVL_ROWS_PER_WIN];
 
+  // S7: the slot's own tick in each of those rows
+  logic                    s7_own_set        [2];
+
   // S10: newest written row by its age at S11, the window it is ranked in and the refill row
   // read for the S11 slot, and the S11 level operation
   logic [   FWD_DEPTH-1:0] s10_fwd_sel;
@@ -58,6 +61,7 @@ interface gob_bm_if;
       input s7_found,
       input s7_rrow,
       input s7_running,
+      input s7_own_set,
       output s10_fwd_sel,
       output s10_rotation,
       output s10_rrow,
@@ -88,6 +92,7 @@ interface gob_bm_if;
       output s7_found,
       output s7_rrow,
       output s7_running,
+      output s7_own_set,
       input s10_fwd_sel,
       input s10_rotation,
       input s10_rrow,

@@ -254,6 +254,7 @@ module gob_topn
       .s7_found          (bm.s7_found),
       .s7_rrow           (bm.s7_rrow),
       .s7_running        (bm.s7_running),
+      .s7_own_set        (bm.s7_own_set),
       .rd_level          (win.rd_level),
       .rd_far            (win.rd_far),
       .rrow_s10          (rrow_s10),

@@ -35,6 +35,7 @@ module gob_topn_refill
     input  logic               [     S7_NEXT-1:0] s7_found          [          2],
     input  logic               [  LVL_RROW_W-1:0] s7_rrow           [          2][         S7_NEXT],
     input  logic               [NEXT_COUNT_W-1:0] s7_running        [          2][LVL_ROWS_PER_WIN],
+    input  logic                                  s7_own_set        [          2],
     output logic                                  rd_level,
     output logic                                  rd_far,
     output logic               [  LVL_RROW_W-1:0] rrow_s10,
@@ -85,6 +86,7 @@ module gob_topn_refill
   logic          [       OLDER-1:0] s7_older;
   logic          [       OLDER-1:0] s7_removal;
   logic          [       OLDER-1:0] s7_adding;
+  logic          [       OLDER-1:0] s7_new_level;
   logic          [    OFFSET_W-1:0] s7_own_offset      [  OLDER];
   logic          [       OLDER-1:0] s7_older_refill;
   logic          [  LVL_RROW_W-1:0] s7_older_rrow      [  OLDER];
@@ -199,12 +201,24 @@ module gob_topn_refill
     for (int unsigned k = 1; k < OLDER; k++) begin
       s7_older[k]   = pipe.side_older[OLDER-1-k] && pipe.s[11-k].kind != SLOT_ENGINE;
       s7_removal[k] = !pipe.s[11-k].lvl_add && pipe.s[11-k].lvl_cnt;
-      s7_adding[k]  = pipe.s[11-k].lvl_add && pipe.s[11-k].lvl_cnt;
+      s7_adding[k]  = pipe.s[11-k].lvl_add && pipe.s[11-k].lvl_cnt && s7_new_level[k];
     end
     for (int unsigned k = 0; k < OLDER; k++) begin
       s7_own_offset[k] = pipe.s[11-k].offset;
     end
   end
+
+  // Count an added order as a new level only when its tick was empty
+  gob_topn_classify u_classify (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .pipe        (pipe),
+      .own_set     (s7_own_set),
+      .from_written(s7_last_older),
+      .win_bucket  (s7_known_win),
+      .s11_left    (level.new_level.count != '0),
+      .new_level   (s7_new_level)
+  );
 
   assign s7_older_refill  = {refill_pred_s8, refill_s9, refill_s10, refill_s11};
   assign s7_older_rrow[0] = rrow_s11;
