@@ -44,9 +44,9 @@ module gob_topn_classify
   // empty it, as before.
   always_comb begin
     occupied = in_window(pipe.s[7].offset, win_bucket) && (from_written ? own_set[1] : own_set[0]);
-    for (int j = OLDER - 1; j >= 0; j--) begin
+    for (int j = int'(OLDER) - 1; j >= 0; j--) begin
       if (same_tick_s7[j] && pipe.s[8+j].lvl_cnt) begin
-        occupied = pipe.s[8+j].lvl_add || (j == OLDER - 1 && s11_left);
+        occupied = pipe.s[8+j].lvl_add || (j == int'(OLDER) - 1 && s11_left);
       end
     end
   end
