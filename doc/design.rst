@@ -1146,6 +1146,18 @@ read successive rows.
      - Not counted. An engine slot other than a pull merge drops the held
        rows of its book
 
+Each slot classifies its own operation where it is searched, and the older
+slots hand their classification to the S7 prediction as registered bits
+(``gob_topn_classify``). A slot takes its own tick's bit from the bitmap row
+that its S6 or S7 search reads, and then applies the count changes of the
+slots ahead of it on the same tick, which are matched at S6. An ADD then
+counts as a new level only when its tick is empty, and an order added to an
+existing level is not counted, as an update is not. Only the slot in S11
+knows whether its removal empties its level, so a removal further up the
+pipeline is taken to empty it. The bit is carried from S8 to S10. The
+oldest of the four older slots, in S11, is classified from its level's old
+and new count as before.
+
 The prediction places an older level outside the window by its window, not
 by its ring position, which says nothing for a far level. With far levels, a
 slot that creates a window level and finds nothing else to read takes its
@@ -1302,13 +1314,14 @@ the slot). The invariant then holds for the slot if both of these hold:
 Condition 1 is what the prediction aims at. It follows the four older slots
 from the tail of the row it searched, by the chain table above, and it hits
 the next level when it classifies each older slot as that slot's operation
-turns out and when the row it searched ends at t. The RTL gives neither. At
-S7 only the oldest of the four, in S11, is classified from its level's old
-and new count. The other three give only ``lvl_add`` and ``lvl_cnt``, so an
-order removed is taken for a level removed and an order added for a new
-level. The row searched is the newest row written for the side, and while
-its writer is in S12 it is that writer's loop row, built before the fill,
-so it can end ahead of the tail that the filled row has.
+turns out and when the row it searched ends at t. The RTL gives the first in
+part. An ADD counts as a new level only when its tick was empty, as each
+slot found at its own S6 or S7. A removal is still taken to empty its level
+unless it is in S11, so an order removed from a level of several orders is
+taken for a level removed. The row searched is the newest row written for
+the side, and while its writer is in S12 it is that writer's loop row,
+built before the fill, so it can end ahead of the tail that the filled row
+has.
 
 Condition 2 is not given either. The held search starts from the tail of the
 loop row, and a level that the slot ahead appended from the held row of the
@@ -1342,7 +1355,9 @@ it is in S8 to S10, and the result.
      - Holds when the level empties. When one order of several is removed,
        the level stays and the younger slot sees it only if a held row is
        the row of that level, which the older slot's own chain does not
-       guarantee. No test shows either outcome
+       guarantee. ``case_refill_partial_uncached`` removes one order of two
+       at the first level past the tail ahead of removals of the best and
+       passes, which does not show the second outcome for every mix
    * - Removal of a level further back, or of a far level below the window
      - A removal past the tail that leaves the chain where it is, or not
        counted
@@ -1350,22 +1365,21 @@ it is in S8 to S10, and the result.
    * - New level ahead of the tail of a full cache
      - A push, which moves the chain back to the pushed-out level
      - Holds for a new level. An order added to an existing cached level is
-       taken for a push too, so every younger slot that sees it in S8 to S10
-       reads a row of cached levels only. This fails, as
-       ``case_refill_added_orders`` shows
+       not counted, because its tick was occupied, which
+       ``case_refill_added_orders`` checks
    * - New level past the tail, ahead of the next level or further back
      - A new level, which takes the place of the next level or of the one
        after it
-     - Holds for a new level. For an order added to an existing uncached
-       level the argument is not made, and no test shows a failure
+     - Holds for a new level. An order added to an existing uncached level
+       is not counted, which ``case_refill_added_uncached`` checks
    * - Update, partial CANCEL or partial EXECUTE
      - Not counted, because the order count does not change
      - Holds, and the classification is exact
    * - REPLACE
      - A removal for its first slot and an add for its second
      - As the rows above. A REPLACE to a price that already has a cached
-       level makes its second slot an added order, as in the push row,
-       which no test covers on its own
+       level makes its second slot an added order, which is not counted
+       (``case_refill_replace_cached``)
    * - Pull merge
      - Not counted
      - Not argued. A merge only adds levels, but the younger slots still aim
@@ -1390,26 +1404,26 @@ order at level 7 and two more DELETEs. The added orders point the chains of
 the DELETEs behind them at the rows of levels 6 to 8. Level 9 comes in from
 the first added order's row, but no slot reads the row of level 10. The
 third DELETE's held search also stops at the row of level 9, which it no
-longer holds. The fifth DELETE publishes four levels while seven exist.
+longer holds. The fifth DELETE published four levels while seven exist.
+With the ADDs classified from the bitmap, the added orders are not counted,
+and every view of the case shows five levels in both builds.
 
-Two changes would close these gaps. Neither is built.
+Two changes were considered to close these gaps. The ADD half of the first
+is built, and the second is not.
 
-* Classify the older ADDs from the bitmap. Each slot already searches its
-  side's bitmap at S6, so it can register at S7 whether its own level was
-  occupied, with the older slots in flight on the same tick patched in
-  (gob_hazard matches them by book, side and tick already). An ADD then
-  counts as a new level only when its level was empty, and a removal of a
-  cached level counts as a level removed only when the cached count is one.
-  Where an older slot on the same tick leaves the outcome open until its
-  S10, the slot reads a second refill row, one for each outcome. The
-  classification costs one bit select from the bitmap per slot at S6,
-  beside the search, and one bit per stage from S8 to S11, and it adds a
-  select per older slot to the S7 prediction, which already misses the
-  clock by 49.6 ps in the default build. The second row costs a third
-  read of a 768-bit level row per cycle (the three rows of a side still lie
-  in three sub-banks, but every sub-bank needs a third address and data
-  path), a second S10 patch and four more held rows, so the held search
-  beside the S11 loop takes ten rows instead of five.
+* Classify the older slots from the bitmap. The built part is described in
+  `Refill`_. It costs one bit select from the bitmap per slot at S6 and S7,
+  a same-tick compare against the four slots ahead at S6, and one bit per
+  stage from S8 to S10. The S7 prediction reads only the registered bit,
+  beside ``lvl_add`` and ``lvl_cnt``. Two parts are not built. A removal of
+  a cached level would count as a level removed only when the cached count
+  is one. Where an older slot on the same tick leaves the outcome open
+  until its S10, the slot would read a second refill row, one for each
+  outcome. The second row costs a third read of a 768-bit level row per
+  cycle (the three rows of a side still lie in three sub-banks, but every
+  sub-bank needs a third address and data path), a second S10 patch and
+  four more held rows, so the held search beside the S11 loop would take
+  ten rows instead of five.
 * Start the held search and the S7 search from filled rows rather than
   from rows before the fill. A filled row is ready only at the end of its
   writer's S12, the cycle in which the slot behind runs its S11 search and
@@ -1417,6 +1431,13 @@ Two changes would close these gaps. Neither is built.
   stage later, behind the fill, which lengthens the S12 and S8 paths of a
   side stage that already misses the clock (see the known-issues list),
   because the fixed latency leaves no stage to add.
+
+Condition 2 therefore still rests on the loop keeping up with the filled
+cache, which it does while every chain reads the row of the level it needs.
+No case run shows a held search stopped at a row whose level only the
+filled cache holds since the ADDs are classified, nine back-to-back DELETEs
+of the best on a side of twelve sparse levels included
+(``case_refill_long_drain``).
 
 Conflation
 ----------

@@ -17,16 +17,6 @@ Tests
   with one rescan), and the deletes keep removing the levels it finds, so its list never fills
   early. Publishing every view would need far levels to reach the cache at one per slot, where a
   pull merges in one engine slot. The same case passes in the no-far build (``case_deep_side``).
-- test ``case_refill_added_orders``: the refill misses a window level. A bid side holds one
-  level every 16 ticks from offset 191 down to 15, each in a level row of its own, with levels 1
-  to 8 cached. Nine back-to-back slots follow: three ADDs of second orders at level 7, three
-  DELETEs of the best, one more ADD at level 7 and two more DELETEs. The fifth DELETE must
-  publish five levels (levels 6 to 10, with seven left), and it publishes four (levels 6 to 9),
-  so ``a_view_full`` and ``a_short_pulls`` fail. The refill prediction takes each added order for
-  a new level that pushes the tail out of the full cache, so the DELETEs behind it read the rows
-  of levels 6 to 8 and no slot reads the row of level 10 (design guide, section Completeness).
-- test ``case_refill_added_orders_nofar``: the same case in the no-far build, where
-  ``a_view_full`` and ``a_refill_full`` fail on the fifth DELETE.
 
 Targets
 -------
@@ -87,19 +77,18 @@ Weaknesses
 
 - The refill is not complete. Each slot reads one refill row, chosen at S7 by a prediction over the
   up to four older slots of its side in flight, and fills its cache at S12 from that row and from
-  the refill rows of the four slots ahead of it. At S7 only the oldest of those slots is classified
-  from its level's counts, and the others only by the sign of their count change, so an order added
-  to a cached level is taken for a new level that pushes the tail out, and the slots behind it read
-  rows whose levels are all cached. The held search also starts from the tail of the loop row, which
-  can lie behind the tail of the filled cache, and stops at a row that the slot no longer holds.
-  ``case_refill_added_orders`` shows the first gap and meets the second (see Tests), while the side
-  unit tests and the other ``case_refill`` and ``refill`` tests pass. No view waits for a window
-  level, because a view is held only when a far level is missing, but such a slot publishes a short
-  view at its fixed latency. The design guide (section Completeness) gives the argument, the cases
-  it leaves open (an order removed from an uncached level that the chain points at, an order added
-  to an uncached level, a pull merge in a run) and the two changes that would close the gaps. The
-  bounded full-view proof (``make formal.side_view.full``) reaches too few slots to meet any of
-  these cases.
+  the refill rows of the four slots ahead of it. An older ADD counts as a new level only when its
+  tick was empty, which closes ``case_refill_added_orders``. A removal is still taken to empty its
+  level unless the slot is in S11, and where an older slot on the same tick leaves the outcome
+  open, an ADD is taken for a new level. The held search also starts from the tail of the loop row,
+  which can lie behind the tail of the filled cache, so it can stop at a row that the slot no
+  longer holds. No test run shows either of these, and the side unit tests and every
+  ``case_refill`` and ``refill`` test pass. A slot that missed a window level would publish a short
+  view at its fixed latency, and no view waits for a window level. The design guide (section
+  Completeness) gives the argument, the cases it leaves open (an order removed from an uncached
+  level that the chain points at, in mixes other than the one tested, and a pull merge in a run)
+  and the change that would close the held search gap. The bounded full-view proof (``make
+  formal.side_view.full``) reaches too few slots to meet any of these cases.
 - A CLEAR beyond the epoch budget can wait up to two pass boundaries of the sweepers, about 20,000
   cycles at full size in the random rebuild test, with its snapshot events in the park queue. A
   fifth CLEAR that finds every queue held by such a wait keeps the input stopped as long.
@@ -162,8 +151,8 @@ Features not yet built
   published view of five levels is at step 24, and a run of its cover reached no held view by step
   27. Depth 26 did not finish within 16 minutes of CPU time. It therefore reaches no held view
   yet. Its full view task (``make formal.side_view.full``) is bounded at depth 23, which
-  checks the views of the first three slots only, while a refill gap of the kind that
-  ``case_refill_added_orders`` shows needs 13 slots of one side (depth 33). The level update
+  checks the views of the first three slots only, while ``case_refill_added_orders`` needs 13
+  slots of one side (depth 33) to reach the refill gap that it was written for. The level update
   proof leaves out engine slots.
 - Timing of the macro tiles uses the macro's single typical-corner model beside slow-corner cells,
   and hold is not timed before layout.
