@@ -1156,7 +1156,9 @@ existing level is not counted, as an update is not. Only the slot in S11
 knows whether its removal empties its level, so a removal further up the
 pipeline is taken to empty it. The bit is carried from S8 to S10. The
 oldest of the four older slots, in S11, is classified from its level's old
-and new count as before.
+and new count as before. ``case_refill_same_tick_order`` and
+``case_refill_same_tick_level`` add orders right behind a removal at the
+same tick, once where the level keeps an order and once where it empties.
 
 The prediction places an older level outside the window by its window, not
 by its ring position, which says nothing for a far level. With far levels, a
