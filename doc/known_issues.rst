@@ -55,9 +55,9 @@ Targets
   single runs, and the whole design was not synthesized again. With the ADD classification of
   the refill prediction (RTL of a8bc2f6) the same run gives -1797.3 ps and -1462.6 ps, against
   -1581.5 ps and -1284.1 ps on 6e62300, both worst at ``pred_rrow_s8``. Paths that the change
-  does not touch moved by similar amounts (the pull request outputs from -1353.8 ps to -1560.3
-  ps, the S6 bitmap search from -1506.7 ps to -1665.1 ps), so these two runs do not show how much
-  of the difference the change causes.
+  adds at most a few loads to moved by similar amounts (the pull request outputs from -1353.8 ps
+  to -1560.3 ps, the S6 bitmap search from -1506.7 ps to -1665.1 ps), so these two runs do not
+  show how much of the difference the change causes.
 - Layout: the side stage (``gob_side``) and the recentering unit (``gob_recenter``) have not
   been laid out on the RTL of this release, so a single ``make pnr`` of all ten units has not
   been run. The other eight units pass ``make pnr`` on fc94620. The level store and the far
