@@ -51,19 +51,19 @@ module gob_topn_classify
     end
   end
 
-  // Carry the result with the slot
+  // Carry a new level with the slot
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      new_s8  <= 1'b1;
-      new_s9  <= 1'b1;
-      new_s10 <= 1'b1;
+      new_s8  <= 1'b0;
+      new_s9  <= 1'b0;
+      new_s10 <= 1'b0;
     end else begin
-      new_s8  <= !occupied;
+      new_s8  <= pipe.s[7].lvl_add && pipe.s[7].lvl_cnt && !occupied;
       new_s9  <= new_s8;
       new_s10 <= new_s9;
     end
   end
 
-  assign new_level = {new_s8, new_s9, new_s10, 1'b1};
+  assign new_level = {new_s8, new_s9, new_s10, 1'b0};
 
 endmodule

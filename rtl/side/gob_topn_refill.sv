@@ -201,7 +201,7 @@ module gob_topn_refill
     for (int unsigned k = 1; k < OLDER; k++) begin
       s7_older[k]   = pipe.side_older[OLDER-1-k] && pipe.s[11-k].kind != SLOT_ENGINE;
       s7_removal[k] = !pipe.s[11-k].lvl_add && pipe.s[11-k].lvl_cnt;
-      s7_adding[k]  = pipe.s[11-k].lvl_add && pipe.s[11-k].lvl_cnt && s7_new_level[k];
+      s7_adding[k]  = s7_new_level[k];
     end
     for (int unsigned k = 0; k < OLDER; k++) begin
       s7_own_offset[k] = pipe.s[11-k].offset;
