@@ -1154,7 +1154,8 @@ slots ahead of it on the same tick, which are matched at S6. An ADD then
 counts as a new level only when its tick is empty, and an order added to an
 existing level is not counted, as an update is not. Only the slot in S11
 knows whether its removal empties its level, so a removal further up the
-pipeline is taken to empty it. The bit is carried from S8 to S10. The
+pipeline is taken to empty it. The bit, which is set only for an ADD that
+makes a new level, is carried from S8 to S10. The
 oldest of the four older slots, in S11, is classified from its level's old
 and new count as before. ``case_refill_same_tick_order`` and
 ``case_refill_same_tick_level`` add orders right behind a removal at the
@@ -1416,8 +1417,8 @@ is built, and the second is not.
 * Classify the older slots from the bitmap. The built part is described in
   `Refill`_. It costs one bit select from the bitmap per slot at S6 and S7,
   a same-tick compare against the four slots ahead at S6, and one bit per
-  stage from S8 to S10. The S7 prediction reads only the registered bit,
-  beside ``lvl_add`` and ``lvl_cnt``. Two parts are not built. A removal of
+  stage from S8 to S10. The S7 prediction reads that registered bit in
+  place of ``lvl_add`` and ``lvl_cnt`` for the adds. Two parts are not built. A removal of
   a cached level would count as a level removed only when the cached count
   is one. Where an older slot on the same tick leaves the outcome open
   until its S10, the slot would read a second refill row, one for each

@@ -53,11 +53,12 @@ Targets
   that S12 fills, which now runs through the carry of the filled cache. After the change that
   stops pulls for window levels (dfac70c) the unit gave -1083.4 ps and -775.6 ps. These are
   single runs, and the whole design was not synthesized again. With the ADD classification of
-  the refill prediction (RTL of a8bc2f6) the same run gives -1797.3 ps and -1462.6 ps, against
-  -1581.5 ps and -1284.1 ps on 6e62300, both worst at ``pred_rrow_s8``. Paths that the change
-  adds at most a few loads to moved by similar amounts (the pull request outputs from -1353.8 ps
-  to -1560.3 ps, the S6 bitmap search from -1506.7 ps to -1665.1 ps), so these two runs do not
-  show how much of the difference the change causes.
+  the refill prediction (RTL of a8bc2f6) the same run gave -1797.3 ps and -1462.6 ps, against
+  -1581.5 ps and -1284.1 ps on 6e62300, both worst at ``pred_rrow_s8``, and a copy of a8bc2f6
+  without the new term in the prediction gave the figures of 6e62300 again. With the new-level
+  bit registered whole (RTL of 711787f, run with one synthesis thread where the others used two)
+  it gives -1566.1 ps and -1245.1 ps, with the refill prediction at -1460.8 ps and the S6 bitmap
+  search, which the new tick select loads, worst at -1566.1 ps (-1506.7 ps on 6e62300).
 - Layout: the side stage (``gob_side``) and the recentering unit (``gob_recenter``) have not
   been laid out on the RTL of this release, so a single ``make pnr`` of all ten units has not
   been run. The other eight units pass ``make pnr`` on fc94620. The level store and the far
