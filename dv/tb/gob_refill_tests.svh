@@ -36,6 +36,13 @@ class gob_refill_tests extends gob_tests;
   longint          crossings;
   longint          partials;
 
+  // Alternating bursts: DELETEs of the best, and turns of output backpressure
+  longint          deletes;
+  longint          near_tail_adds;
+  int              ready_turn;
+  int              ready_low;
+  int              turns_held;
+
   function new(gob_env env);
     super.new(env);
   endfunction
@@ -393,6 +400,57 @@ class gob_refill_tests extends gob_tests;
     if (burst.size() > longest_run) longest_run = burst.size();
   endfunction
 
+  // DELETE of one order of the best level, or an add while the lane is at its floor
+  function gob_event_t delete_best(int unsigned lane);
+    int              best;
+    longint unsigned id;
+    rank_levels(lane);
+    best = ranked[0];
+    if (level_count(lane) <= level_floor || best == lane_anchor[lane]) return add_ahead(lane);
+    removals++;
+    deletes++;
+    id = lane_orders[lane][best][$urandom_range(lane_orders[lane][best].size()-1)];
+    forget(lane, best, id);
+    shadow.remove(lane_book[lane], id);
+    return beat(EV_DELETE, lane_book[lane], 0, id, 0, 0);
+  endfunction
+
+  // New level just behind the tail of a full cache, or else the worst free point behind the
+  // published levels
+  function gob_event_t add_past_tail(int unsigned lane);
+    int points[$];
+    free_points(lane, 8, 9, points);
+    if (points.size() > 0) begin
+      tail_adds++;
+      return add_at(lane, points[$urandom_range(points.size()-1)]);
+    end
+    free_points(lane, 5, 7, points);
+    if (points.size() > 0) begin
+      near_tail_adds++;
+      return add_at(lane, points[points.size()-1]);
+    end
+    return add_ahead(lane);
+  endfunction
+
+  // A long run on one lane that cycles through a DELETE of the best, a new level just behind
+  // the cache tail and a REPLACE across the best
+  function void alternate_burst(int unsigned lane, ref gob_event_t burst[$]);
+    int run;
+    burst.delete();
+    run = 16 + $urandom_range(32);
+    for (int step = 0; step < run; step++) begin
+      case (step % 3)
+        0: burst.push_back(delete_best(lane));
+        1: begin
+          if (level_count(lane) >= level_ceiling) burst.push_back(delete_best(lane));
+          else burst.push_back(add_past_tail(lane));
+        end
+        default: burst.push_back(cross_best(lane));
+      endcase
+    end
+    if (burst.size() > longest_run) longest_run = burst.size();
+  endfunction
+
   // Far levels on the worse side of a lane's window, one order each
   task setup_far_tail(int unsigned lane);
     longint unsigned id;
@@ -500,10 +558,13 @@ class gob_refill_tests extends gob_tests;
     gob_event_t next;
     gob_event_t burst     [$];
     string      shape;
+    int         turn_left;
+    bit         held_turn;
 
     if (!$value$plusargs("spacing=%d", spacing)) spacing = 1;
     if (!$value$plusargs("shape=%s", shape)) shape = "mixed";
-    if (shape != "mixed" && shape != "add_drain" && shape != "replace_drain" && shape != "chain")
+    if (shape != "mixed" && shape != "add_drain" && shape != "replace_drain" && shape != "chain"
+        && shape != "alternate")
     begin
       tb_error($sformatf("refill: unknown shape %s", shape));
       shape = "mixed";
@@ -511,6 +572,8 @@ class gob_refill_tests extends gob_tests;
     if (!$value$plusargs("sides=%d", sides)) sides = 1;
     if (!$value$plusargs("stack=%d", stack_percent)) stack_percent = 15;
     if (!$value$plusargs("far_tail=%d", far_tail)) far_tail = 0;
+    if (!$value$plusargs("ready_turn=%d", ready_turn)) ready_turn = 0;
+    if (!$value$plusargs("ready_low=%d", ready_low)) ready_low = 50;
     if (far_tail > 0 && (!env.far_levels || sides != 1)) begin
       tb_error("refill: +far_tail needs the far store and +sides=1");
       far_tail = 0;
@@ -525,6 +588,17 @@ class gob_refill_tests extends gob_tests;
     if (shape == "chain" && level_ceiling > int'(points.size()) - 2)
       level_ceiling = points.size() - 2;
     level_floor = level_ceiling / 3;
+
+    // Keep a small lattice within two levels of full in alternating bursts, so that free points lie
+    // behind the tail
+    if (shape == "alternate" && level_ceiling < 40) level_floor = level_ceiling - 2;
+    if ($value$plusargs("floor=%d", level_floor)) begin
+      if (level_floor < 2 || level_floor >= level_ceiling) begin
+        tb_error($sformatf(
+                 "refill: +floor=%0d lies outside 2 to %0d", level_floor, level_ceiling - 1));
+        level_floor = level_ceiling / 3;
+      end
+    end
     $display("refill: %0d lanes over %0d books, spacing %0d, %0d to %0d levels per lane, %s bursts",
              lane_book.size(), books, spacing, level_floor, level_ceiling, shape);
     if (far_tail > 0) $display("refill: %0d far levels beyond each lane's window", far_tail);
@@ -537,12 +611,30 @@ class gob_refill_tests extends gob_tests;
 
     remaining = events;
     report    = events - 2000;
+    turn_left = ready_turn;
+    held_turn = 0;
     while (remaining > 0) begin
+      // Switch between a ready output, checked on the direct path once it has drained, and
+      // random backpressure
+      if (ready_turn > 0 && turn_left <= 0) begin
+        held_turn = !held_turn;
+        if (held_turn) begin
+          env.feed.push_ready(ready_low);
+          turns_held++;
+        end else begin
+          env.feed.push_ready(100);
+          env.feed.push_drain();
+        end
+        turn_left = ready_turn;
+      end
+
       // Fill a lane and drain it at once, when a shape is asked for
       if (shape != "mixed") begin
         lane = $urandom_range(lane_book.size() - 1);
         if (shape == "chain") chain_burst(lane, burst);
+        else if (shape == "alternate") alternate_burst(lane, burst);
         else shaped_burst(lane, shape == "replace_drain", burst);
+        turn_left -= burst.size();
         foreach (burst[index]) env.feed.push_beat(burst[index]);
         remaining -= burst.size();
         while (env.feed.items.size() > 24) @(posedge env.vif.clk);
@@ -579,6 +671,7 @@ class gob_refill_tests extends gob_tests;
         end
         env.feed.push_beat(next);
         remaining--;
+        turn_left--;
       end
 
       // Keep the feed full so that beats leave back to back
@@ -588,6 +681,10 @@ class gob_refill_tests extends gob_tests;
         report -= 2000;
       end
     end
+    if (held_turn) begin
+      env.feed.push_ready(100);
+      env.feed.push_drain();
+    end
     env.feed.wait_done();
     $display(
         "refill: %0d removals of the best, %0d adds ahead of the tail, %0d behind it, %0d moves, runs up to %0d",
@@ -596,6 +693,15 @@ class gob_refill_tests extends gob_tests;
       $display(
           "refill: %0d adds that push the eighth out, %0d new eighth or ninth levels, %0d REPLACEs across the best, %0d partial EXECUTEs",
           pushes, tail_adds, crossings, partials);
+    end
+    if (shape == "alternate") begin
+      $display(
+          "refill: %0d DELETEs of the best, %0d new levels behind a full cache, %0d behind the fifth, %0d REPLACEs across the best",
+          deletes, tail_adds, near_tail_adds, crossings);
+    end
+    if (ready_turn > 0) begin
+      $display("refill: %0d turns of %0d beats with the output ready %0d%% of the time",
+               turns_held, ready_turn, ready_low);
     end
   endtask
 
