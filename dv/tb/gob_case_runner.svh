@@ -239,6 +239,10 @@ class gob_case_runner;
           settle();
           env.exceptions.drain();
         end
+        "flush_exceptions": begin
+          need(words, 2);
+          env.flush_exceptions(field(words[1], 0, 32'h7FFF_FFFF, "flush delay"));
+        end
         "expect_book": begin
           need(words, 2);
           settle();

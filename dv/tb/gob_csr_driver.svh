@@ -8,7 +8,11 @@ class gob_csr_driver;
 
   // The last access was lost to a reset, which answers nothing
   bit               aborted;
-  int               timeout_cycles = 20000;
+
+  // Cycles of the last write's handshake, address and data both taken, and of its response
+  longint           write_taken;
+  longint           write_answered;
+  int               timeout_cycles  = 20000;
 
   function new(virtual gob_tb_if vif);
     this.vif = vif;
@@ -76,6 +80,7 @@ class gob_csr_driver;
         tb_error($sformatf("AXI4-Lite write to 0x%04h not taken", addr));
       end
     end
+    write_taken = vif.cycle;
 
     // Response
     do begin
@@ -84,7 +89,8 @@ class gob_csr_driver;
         tb_error($sformatf("AXI4-Lite write to 0x%04h got no response", addr));
       end
     end while (!(vif.s_axil_bvalid && vif.s_axil_bready));
-    response = vif.s_axil_bresp;
+    write_answered = vif.cycle;
+    response       = vif.s_axil_bresp;
     vif.s_axil_bready <= 0;
     busy = 0;
   endtask

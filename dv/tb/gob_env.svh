@@ -34,6 +34,7 @@ class gob_env;
     csr              = new(vif);
     feed.csr         = csr;
     exceptions       = new(csr, model);
+    feed.exceptions  = exceptions;
     feed.trace       = $test$plusargs("trace");
     strategy.trace   = feed.trace;
     far_replay       = $test$plusargs("far_replay");
@@ -212,6 +213,13 @@ class gob_env;
     csr.mark_stale(book);
     model.mark_stale(book);
     log_register(REG_STALE, book, 0, 1);
+  endtask
+
+  // Flush the exception queue while beats flow, and tell the checker which entries it takes
+  task flush_exceptions(int delay);
+    repeat (delay) @(posedge vif.clk);
+    csr.write(reg_addr("CTRL"), reg_addr("CTRL_EXCQ_FLUSH_MASK"));
+    exceptions.note_flush(csr.write_taken, csr.write_answered);
   endtask
 
   // Book state and epoch by register against the model

@@ -7,6 +7,7 @@ class gob_feed;
   gob_strategy        strategy;
   gob_latency_monitor latency;
   gob_csr_driver      csr;
+  gob_exc_checker     exceptions;
 
   gob_feed_item_t     items            [$];
   gob_event_t         current;
@@ -204,6 +205,7 @@ class gob_feed;
       // Beat taken at this edge
       if (offering && vif.s_axis_tvalid && vif.s_axis_tready && vif.rst_n) begin
         result = model.apply(current);
+        if (exceptions != null) exceptions.note_taken(vif.cycle, result.replace);
         if (trace) show(result);
         if (result.gap) strategy.matcher.note_gap(vif.cycle);
         latency.note_beat(result, vif.cycle);
