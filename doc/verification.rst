@@ -548,6 +548,19 @@ a side holds at most ten levels. The end of the test prints how many ADDs
 pushed the eighth level out, how many made a new eighth or ninth level, and
 how many REPLACEs across the best and partial EXECUTEs were sent.
 
+``+shape=alternate`` sends runs of 16 to 48 beats on one side that cycle
+through a DELETE of the best, a new level just behind the tail of a full
+cache (rank 8 or 9, or else the worst free point behind the five published
+levels) and a REPLACE across the best as in the chain shape. On a lattice of
+fewer than 40 points the side is kept within two levels of full, so that free
+points lie behind the tail, unless ``+floor=N`` sets the fewest levels. ``+ready_turn=N`` switches the output between
+ready and random backpressure every N beats, with the duty set by
+``+ready_low=`` (50% unless set). Each ready turn starts once the output has
+drained, and the latency monitor then checks every view change on the direct
+path, excusing only late far pulls. The end of the test prints the DELETEs,
+the new levels behind a full cache and behind the fifth level, the REPLACEs
+and the turns of backpressure.
+
 ``+far_tail=N`` (default build, ``+sides=1``) adds N far levels to every
 side, which no event touches. Bid sides then use the top three buckets of
 the range (offsets 16,192 to 16,383 at the default size), where the window
@@ -632,6 +645,27 @@ fewer is refilled seven times in eight, so that such views stay rare.
      - Default
      - ``chain`` on a single side, so that every beat goes to it, dense and
        spacing 17
+   * - ``refill_alternate_dense_s281``, ``refill_alternate_sparse16_s282``
+     - Default
+     - ``alternate``, dense and spacing 16, backpressure every other 1,500
+       beats
+   * - ``refill_alternate_far_sparse17_s283``
+     - Default
+     - ``alternate``, spacing 17 with six far levels per side
+   * - ``refill_alternate_one_side_s284``
+     - Default
+     - ``alternate`` on a single dense side, with the output ready 30% of
+       the time every other 1,000 beats
+   * - ``refill_alternate_pnr_dense_s285``, ``refill_alternate_pnr_sparse3_s286``
+     - Default, make pnr size
+     - ``alternate``, dense and spacing 3
+   * - ``refill_alternate_pnr_far_sparse3_s287``
+     - Default, make pnr size
+     - ``alternate``, spacing 3 with four far levels per side
+   * - ``refill_alternate_far_drain_sparse17_s288``
+     - Default
+     - ``alternate``, spacing 17 with six far levels per side and
+       ``+floor=4``, so that views reach the far levels
 
 The ``refill_`` cases under `Cases by topic`_ run with ``+latency_check``.
 Those that hold no far level keep their prices between offsets 0 and 191 in
@@ -732,12 +766,37 @@ A file that cannot be opened, or that holds no command at all, also fails.
    * - ``drain_exceptions``
      - Pops every queued exception, so that a long case does not overflow
        the queue
+   * - ``flush_exceptions N``
+     - Waits N cycles, without draining the pipeline, and writes
+       ``EXCQ_FLUSH`` while the beats before it flow (see `Flush under
+       traffic`_)
 
 The model checks every case throughout. The ``expect_`` lines add exact
 counts where the model alone would not catch a fault, such as an update that
 is sent twice or never. At the end of a case the testbench quiesces, checks
 the last update of every book side against its final view, and drains the
 exception queue against the model's entries.
+
+Flush under traffic
+~~~~~~~~~~~~~~~~~~~
+
+The specification lets ``EXCQ_FLUSH`` act in any one cycle from the write
+handshake to ``s_axil_bvalid`` and keeps an entry queued in that cycle. It
+also states when an entry is queued: 6 cycles after its beat is taken for a
+reject, and 12 for LEVEL_OVERFLOW and FAR_FULL (13 for a REPLACE). The
+testbench records the cycle in which every beat is taken, and
+``flush_exceptions`` records the cycles of the write handshake and of the
+response. The exception check then treats the model's entries as follows:
+
+* an entry queued before the handshake must be gone,
+* an entry queued after the response must still be in the queue,
+* an entry queued between the two may be either, but once the queue has been
+  drained, no entry that the flush removed may have been queued later than
+  one that it kept.
+
+The queue cycle of an event of a parked book is not known, so a flush must
+not meet such events. ``expect_exc_count`` does not count flushed entries, so
+a case that flushes does not use it.
 
 Every case maps its locates and sets its bases at the top. The cases are
 written for the default size with five published levels. Books are numbered
@@ -942,6 +1001,35 @@ Cases by topic
        side, which held a far level before it emptied, has one level. No bid
        update may follow without a bid event, also with the output ready
        half of the time.
+   * - ``va_held_other_side_add``
+     - Two books, each with one side that waits for a far pull after four
+       deletes from the best leave four window levels (the bids of book 0
+       and the asks of book 1). An ADD of the other side follows 0 to 200
+       cycles after the held view, and after the merge both sides get eight
+       events back to back, two of which change no view. Every update count is
+       exact. Six more rounds per book send the other side's events right
+       behind the held view and around its merge.
+   * - ``va_clear_pull_pending``
+     - Rounds in which four deletes post the far pull of 7933 and 7927 and a
+       CLEAR follows 0 to 200 cycles later. The rebuild adds 7927 with a new
+       quantity and nothing at 7933, and after the LIVE, ADDs, an EXECUTE, a
+       CANCEL and DELETEs reach both prices, so that a level brought back by
+       the dropped pull would show. It also runs with the latency check
+       (``case_va_clear_pull_pending_latency``).
+   * - ``va_clear_pull_slide``
+     - The same rounds with three more deletes, which leave the best in
+       bucket 0 and slide the window down over both pulled prices. The CLEAR
+       follows the slide's trigger after 0 to 300 cycles, so that it is
+       parked behind the slide or meets the pull posted again at the release.
+   * - ``va_clear_pull_jump``
+     - The same rounds with four more deletes, which empty the window so
+       that it jumps to 7933, and the CLEAR 0 to 400 cycles after the jump's
+       trigger
+   * - ``va_excq_flush_traffic``
+     - 17 rounds of 20 back-to-back events that each queue an entry
+       (UNKNOWN_ID, DUPLICATE_ADD, BAD_TYPE, and LEVEL_OVERFLOW on a
+       saturated ask level), with ``flush_exceptions`` after 0 to 32 cycles,
+       then a drain, and one more round after the traffic has stopped
    * - ``stale_register``
      - A stale mark by register, which publishes nothing by itself
    * - ``counters``
@@ -1586,6 +1674,15 @@ as below.
    * - A level inside the window never makes an update wait, also right after
        a recentering
      - ``rc_fill_`` tests and ``rc4_`` cases
+   * - A held side never holds the other side, and a pull pending at a CLEAR
+       never brings back its levels, also behind a slide or a jump
+     - ``va_held_other_side_add``, ``va_clear_pull_pending``,
+       ``va_clear_pull_slide``, ``va_clear_pull_jump``
+   * - Views keep their fixed latency under long runs of deletes of the best,
+       new levels behind the tail and REPLACEs across the best
+     - ``refill_alternate_`` tests
+   * - A flush meeting new entries of the exception queue
+     - ``va_excq_flush_traffic``
    * - Every exception and its effect
      - ``exc_`` cases, ``repl_rejected``, ``excq_overflow``, ``exc_same_cycle``
    * - Untracked locates and sequence gaps
@@ -2271,6 +2368,56 @@ judges.
      - 34 to 36 cycles after one recentering. With two, 9 to 11 cycles for
        the first book and 26 to 28 for the second, and -5 for the first at
        the make pnr size, whose jump ends first.
+
+Rare meetings and alternating bursts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cases and refill lines of this release whose names contain ``va_`` or
+``refill_alternate`` were written from the interface specification (sections
+Publication, Latency, Rebuild and Concurrent requests) and run with the test
+runner in the simulator, two at a time, on the RTL of commit b32de91. Every
+line passed, and the lines below printed these figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Test
+     - Result
+   * - ``case_va_held_other_side_add``
+     - Passes. 48 views were held for a far pull, one in each round, and each
+       held run was excused. All 441 updates left on the direct path. The
+       other side's updates and every update after a merge left at 14 cycles,
+       and no side was published twice for one event.
+   * - ``case_va_clear_pull_pending``, ``case_va_clear_pull_pending_latency``
+     - Pass. One view was held in each of the 17 rounds, and with the latency
+       check all 327 other direct-path updates left at 14 cycles. No level of
+       the dropped pulls came back after the CLEAR.
+   * - ``case_va_clear_pull_slide``
+     - Passes, with 8 slides in its 13 rounds. The case bounds the count from
+       above only, because a CLEAR applied before an engine claims the book
+       leaves the engine nothing to move.
+   * - ``case_va_clear_pull_jump``
+     - Passes, with 7 jumps in its 12 rounds, bounded in the same way
+   * - ``refill_alternate_`` lines without far levels in the view
+     - Pass. Each of the seven lines sent 2,714 to 4,060 DELETEs of the
+       best, 1,260 to 3,816 REPLACEs across the best and 123 to 515 new
+       levels behind a full cache (31 to 649 more behind the fifth level),
+       in four or six turns of backpressure. Every one of the 5,331 to 5,805
+       checked direct-path updates of each line left at 14 or 15 cycles, and
+       no view was held.
+   * - ``refill_alternate_far_drain_sparse17_s288``
+     - Passes. Views reached the far levels, and 82 late far pulls held 103
+       view changes, each excused. The other 5,897 direct-path updates left at
+       14 or 15 cycles.
+   * - ``case_va_excq_flush_traffic``
+     - Passes. Of 342 entries, 185 were flushed and 157 popped. In 14 of the
+       17 rounds the flush fell among the queued entries, with up to four
+       entries queued between its handshake and its response, and the kept
+       ones were always the younger. With the queue cycle of a reject taken
+       as 9 cycles instead of 6, the same case fails, so the check notices an
+       error of three cycles in either the block or the specification's
+       figure.
 
 Coverage results
 ~~~~~~~~~~~~~~~~
