@@ -18,6 +18,17 @@ Tests
   early. Publishing every view would need far levels to reach the cache at one per slot, where a
   pull merges in one engine slot. The same case passes in the no-far build (``case_deep_side``).
 
+- test ``case_va_refill_replace_past_tail_nofar``: in the no-far build a bid side with cached
+  levels 5191, 5175, 5159, 5127, 5095, 5079, 5063 and 5047 and a ninth level at 5015 gets, on
+  back-to-back slots, a REPLACE of the 5175 order to 5031 (quantity 709), an ADD to 5047 and
+  removals of 5191, 5159 and 5127. The model's view after the last removal is 5095, 5079, 5063,
+  5047 and 5031, and the block publishes it with four levels, without 5031, at its fixed
+  latency. ``a_view_full`` and ``a_refill_full`` fail. The default build passes the same case.
+- test ``refill_nofar_replace_drain_sparse16_s235``: passes in the simulator, but in Verilator,
+  whose random stream gives other traffic, it meets the fault of
+  ``case_va_refill_replace_past_tail_nofar`` at seq 3520 (``a_view_full`` at cycle 122,475), so
+  ``make coverage`` reports it as failing.
+
 Targets
 -------
 
@@ -82,10 +93,12 @@ Weaknesses
   slot cannot be shown to cover every mix. No view ever waits for a window level, because a
   view is held only when a far level is missing, but a slot that misses a window level publishes
   a short view at its fixed latency. The side checker flags that in simulation (``a_view_full``
-  and, in the no-far build, ``a_refill_full``), and no test has shown it: the side testbench's
-  mixes of every kind of older slot at five level spacings, its directed cases behind the tail
-  of a full sparse cache, its drains of levels of several orders, and the ``case_refill``,
-  ``refill`` and ``rc_random`` tests.
+  and, in the no-far build, ``a_refill_full``). The no-far build shows it in
+  ``case_va_refill_replace_past_tail_nofar`` (section Tests), where the second half of a
+  REPLACE creates the level just behind the tail. The side testbench's mixes of every kind of
+  older slot at five level spacings, its directed cases behind the tail of a full sparse cache,
+  its drains of levels of several orders, and the other ``case_refill``, ``refill`` and
+  ``rc_random`` tests had not shown it.
 - A CLEAR beyond the epoch budget can wait up to two pass boundaries of the sweepers, about 20,000
   cycles at full size in the random rebuild test, with its snapshot events in the park queue. A
   fifth CLEAR that finds every queue held by such a wait keeps the input stopped as long.

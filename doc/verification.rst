@@ -1025,6 +1025,12 @@ Cases by topic
      - The same rounds with four more deletes, which empty the window so
        that it jumps to 7933, and the CLEAR 0 to 400 cycles after the jump's
        trigger
+   * - ``va_refill_replace_past_tail``
+     - A sparse bid side with eight cached levels and a ninth. On
+       back-to-back slots a REPLACE moves a cached order to a new level
+       between the tail and the ninth level, an ADD joins a cached level and
+       three removals of the best follow, so that the last view needs the
+       level that the REPLACE made. It runs in the default and no-far builds.
    * - ``va_excq_flush_traffic``
      - 17 rounds of 20 back-to-back events that each queue an entry
        (UNKNOWN_ID, DUPLICATE_ADD, BAD_TYPE, and LEVEL_OVERFLOW on a
@@ -2372,11 +2378,11 @@ judges.
 Rare meetings and alternating bursts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The cases and refill lines of this release whose names contain ``va_`` or
-``refill_alternate`` were written from the interface specification (sections
-Publication, Latency, Rebuild and Concurrent requests) and run with the test
-runner in the simulator, two at a time, on the RTL of commit b32de91. Every
-line passed, and the lines below printed these figures.
+The cases and refill lines below were written from the interface
+specification (sections Publication, Latency, Rebuild and Concurrent requests)
+and run with the test runner in the simulator, two at a time, on the RTL of
+commit b32de91. Every line passed except ``case_va_refill_replace_past_tail_nofar``, and the lines
+below printed these figures.
 
 .. list-table::
    :header-rows: 1
@@ -2410,6 +2416,13 @@ line passed, and the lines below printed these figures.
      - Passes. Views reached the far levels, and 82 late far pulls held 103
        view changes, each excused. The other 5,897 direct-path updates left at
        14 or 15 cycles.
+   * - ``case_va_refill_replace_past_tail``,
+       ``case_va_refill_replace_past_tail_nofar``
+     - The default build passes. The no-far build fails ``a_view_full`` and
+       ``a_refill_full`` and publishes the last view with four levels, which
+       the known-issues list describes. The case was written from the events
+       around the failure of ``refill_nofar_replace_drain_sparse16_s235`` in
+       Verilator (see `Coverage results`_).
    * - ``case_va_excq_flush_traffic``
      - Passes. Of 342 entries, 185 were flushed and 157 popped. In 14 of the
        17 rounds the flush fell among the queued entries, with up to four
