@@ -2422,7 +2422,7 @@ below printed these figures.
        ``a_refill_full`` and publishes the last view with four levels, which
        the known-issues list describes. The case was written from the events
        around the failure of ``refill_nofar_replace_drain_sparse16_s235`` in
-       Verilator (see `Coverage results`_).
+       Verilator (see `Full coverage run`_).
    * - ``case_va_excq_flush_traffic``
      - Passes. Of 342 entries, 185 were flushed and 157 popped. In 14 of the
        17 rounds the flush fell among the queued entries, with up to four
@@ -2532,16 +2532,107 @@ may reach some of them, but they are not part of this run.
      - A directory read of the register access that is refused the second
        read port and counts its tries
 
-The whole ``make coverage`` was not run on this release. Its 59 unit tests
-and the 35 top-level tests of the no-far, top-of-book and proof-checker
-builds (49 of its 52 builds) have not been run in Verilator, so their
-failures, if any, and their share of the figures are not known. The run was
-started once and stopped while its first builds compiled, to give the
-machine to the CI set. A run of the unit list alone was then stopped, for
-lack of time, after 9 of its builds had compiled and before any of its tests
-ran. Those builds took 29 to 486 s of processor time each, the largest
-being the side unit at the formal size and the proof-checker build
-``formal_sim_tb`` (422 s).
+Full coverage run
+~~~~~~~~~~~~~~~~~
+
+``make coverage BUILD_DIR=build/verify JOBS=3`` was started on commit b32de91
+(RTL, testbench and test lists), while other work held the load of the 8
+cores at 20 to 30. Its plan holds 365 tests in 54 builds. Under that load a
+top-level build took 28 to 48 minutes of wall time (465 s of processor time
+for ``tb_tb_tb``), and builds take the job slots ahead of tests, so after 45
+minutes four builds had finished and no test had started. At that rate the
+54 builds alone would have needed several hours, so the run was stopped and
+started again with ``COVER_BUILDS`` naming the four finished builds
+(``tb_tb_tb``, ``tb_tb_tb_GOB_SIZE_PNR``, ``tb_tb_tb_nofar`` and
+``conflate_tb_conflate``). That second run kept the builds and ran their 283
+tests: the 277 top-level tests of the default build at the default and make
+pnr sizes and of the no-far build, the nine long measurement tests among
+them, and the 6 conflation unit tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Result
+   * - Tests
+     - 281 passed, 0 failed, 2 known failing (``case_deep_side_far`` and
+       ``refill_nofar_replace_drain_sparse16_s235``, see the known-issues
+       list), neither counted nor merged
+   * - Line points of the RTL
+     - 98.5% (1,202 of 1,220)
+   * - Branch points of the RTL
+     - 97.0% (1,656 of 1,708)
+   * - Cover points
+     - 28 of 30. CP24 misses its FAR_FULL bin and CP29 is not hit, because
+       the cases written for them (``snap_far_full_building`` and
+       ``exc_far_full`` at the formal size) run in the formal-size build,
+       which was not run.
+   * - Exclusions
+     - Every exclusion removed its point, and ``rtl/chk/`` removed 157
+   * - Wall time
+     - 45 minutes for the stopped run, in builds only, and 71 minutes for
+       the second run
+   * - Processor time
+     - 1,522 s for the three top-level builds (the conflation unit build's
+       time was not kept) and 3,459 s for the 283 tests
+
+Two tests failed under Verilator, and both have their lines in the
+known-issues list. ``case_deep_side_far`` fails in the simulator as well.
+``refill_nofar_replace_drain_sparse16_s235`` passes in the simulator, but
+Verilator's random stream gives it other traffic, and at seq 3520 the no-far
+build published a bid view of four levels where the model has five. The
+events before it were written as ``va_refill_replace_past_tail``, which fails
+in the no-far build in the simulator too, so the fault lies in the design and
+not in the testbench under Verilator.
+
+Five files stay below 90% in lines or branches. The points not reached are
+given by line from ``rtl.dat``, with the paths that the earlier CI run found
+for them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 48
+
+   * - File
+     - Lines
+     - Branches
+     - Points not reached
+   * - ``rtl/csr/gob_csr.sv``
+     - 88.9%
+     - 77.8%
+     - Lines 293 to 295, 298, 339, 340, 343, 525, 548, 555 and 595, and
+       branches at 535, 544, 556, 564, 571, 578, 588, 611, 621, 627 and 633
+       (accesses to ``VERSION``, ``SCRATCH``, ``CTRL`` and ``IRQ_STATUS``,
+       and the SLVERR of an unmapped address)
+   * - ``rtl/csr/gob_csr_dir.sv``
+     - 95.0%
+     - 86.4%
+     - Line 94 and branches at 91 and 95 (a directory read)
+   * - ``rtl/far/gob_far_eng.sv``
+     - 100%
+     - 87.0%
+     - Branches at 298, 299, 445, 448 and 452 (a far operation sent round
+       again, with the younger ones squashed behind it)
+   * - ``rtl/far/gob_far_sweep.sv``
+     - 100%
+     - 87.5%
+     - The branch at 140 (a sweep write that finds its bank's buffer full)
+   * - ``rtl/ingress/gob_ingress_access.sv``
+     - 100%
+     - 70.0%
+     - Branches at 52 and 70 (a directory read refused the second read
+       port)
+
+The other 50 builds and their 82 tests were not run in Verilator: 56 unit
+tests (every unit testbench but the conflation one) and 26 top-level tests
+of the formal size, the top-of-book build, the no-far build at the make pnr
+and formal sizes and the proof-checker builds. Their failures, if any, and
+their share of the figures are not known, so the whole target is not shown to
+be met. The new tests of this release were run in Verilator on their own, in
+a run of the two default-build binaries built from the testbench that holds
+them. All 17 of its lines passed: the 14 lines written before
+``va_refill_replace_past_tail`` and three older ``va_`` cases.
 
 The recentering measurements (``rc_slide_``, ``rc_jump_`` and
 ``rc_two_jumps_`` tests) now run in Verilator, and all but
