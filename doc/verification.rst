@@ -553,9 +553,9 @@ through a DELETE of the best, a new level just behind the tail of a full
 cache (rank 8 or 9, or else the worst free point behind the five published
 levels) and a REPLACE across the best as in the chain shape. On a lattice of
 fewer than 40 points the side is kept within two levels of full, so that free
-points lie behind the tail, unless ``+floor=N`` sets the fewest levels. ``+ready_turn=N`` switches the output between
-ready and random backpressure every N beats, with the duty set by
-``+ready_low=`` (50% unless set). Each ready turn starts once the output has
+points lie behind the tail, unless ``+floor=N`` sets the fewest levels.
+``+ready_turn=N`` switches the output between ready and random backpressure
+every N beats, with the duty set by ``+ready_low=`` (50% unless set). Each ready turn starts once the output has
 drained, and the latency monitor then checks every view change on the direct
 path, excusing only late far pulls. The end of the test prints the DELETEs,
 the new levels behind a full cache and behind the fifth level, the REPLACEs
@@ -2381,8 +2381,9 @@ Rare meetings and alternating bursts
 The cases and refill lines below were written from the interface
 specification (sections Publication, Latency, Rebuild and Concurrent requests)
 and run with the test runner in the simulator, two at a time, on the RTL of
-commit b32de91. Every line passed except ``case_va_refill_replace_past_tail_nofar``, and the lines
-below printed these figures.
+commit b32de91. Every line passed except
+``case_va_refill_replace_past_tail_nofar``, and the lines below printed these
+figures.
 
 .. list-table::
    :header-rows: 1
@@ -2538,7 +2539,7 @@ Full coverage run
 ``make coverage BUILD_DIR=build/verify JOBS=3`` was started on commit b32de91
 (RTL, testbench and test lists), while other work held the load of the 8
 cores at 20 to 30. Its plan holds 365 tests in 54 builds. Under that load a
-top-level build took 28 to 48 minutes of wall time (465 s of processor time
+top-level build took 28 to 34 minutes of wall time (465 s of processor time
 for ``tb_tb_tb``), and builds take the job slots ahead of tests, so after 45
 minutes four builds had finished and no test had started. At that rate the
 54 builds alone would have needed several hours, so the run was stopped and
