@@ -75,14 +75,13 @@ Targets
   can reject an ADD below 85% load under mixed traffic, so the formal-size tests keep the load at 50%.
 - Coverage: the whole ``make coverage`` has not been completed on this release. It was started
   on b32de91 with ``JOBS=3`` and stopped after 45 minutes, when 4 of its 54 builds had finished
-  under the machine's load, and its tests were then run on those 4 builds (``COVER_BUILDS``):
-  283 of the 365 tests, 281 passed and 2 known failing (``case_deep_side_far`` and
-  ``refill_nofar_replace_drain_sparse16_s235``), with 98.5% of the RTL's line points, 97.0% of
-  its branch points and 28 of the 30 cover points (CP24 and CP29 need the formal-size build),
-  in 71 minutes of wall time and 3,459 s of processor time for the tests. The other 50 builds
-  (56 unit tests and 26 top-level tests of the formal size, the top-of-book build, the no-far
-  build at the reduced sizes and the proof-checker builds) were not run in Verilator. Five files
-  stay below 90% (``gob_csr``, ``gob_csr_dir``, ``gob_far_eng``, ``gob_far_sweep`` and
+  under the machine's load. Its tests were then run on those builds and the formal-size build
+  (``COVER_BUILDS``): 291 of the 365 tests, 289 passed and 2 known failing
+  (``case_deep_side_far`` and ``refill_nofar_replace_drain_sparse16_s235``), with 98.6% of the
+  RTL's line points, 97.0% of its branch points and all 30 cover points. The other 49 builds
+  (56 unit tests, and 18 top-level tests of the top-of-book build, the no-far build at the
+  reduced sizes and the proof-checker builds) were not run in Verilator. Five files stay below
+  90% (``gob_csr``, ``gob_csr_dir``, ``gob_far_eng``, ``gob_far_sweep`` and
   ``gob_ingress_access``), and the verification guide gives the points not reached.
 
 Weaknesses

@@ -2548,7 +2548,11 @@ started again with ``COVER_BUILDS`` naming the four finished builds
 ``conflate_tb_conflate``). That second run kept the builds and ran their 283
 tests: the 277 top-level tests of the default build at the default and make
 pnr sizes and of the no-far build, the nine long measurement tests among
-them, and the 6 conflation unit tests.
+them, and the 6 conflation unit tests. A third run added
+``tb_tb_tb_GOB_SIZE_FORMAL``, whose build the first run had started, kept
+the 281 tests that had passed, and ran the 8 formal-size tests and the 2
+known failures again. The figures below are those of the third run's report,
+over 291 tests in 5 builds.
 
 .. list-table::
    :header-rows: 1
@@ -2557,26 +2561,33 @@ them, and the 6 conflation unit tests.
    * - Figure
      - Result
    * - Tests
-     - 281 passed, 0 failed, 2 known failing (``case_deep_side_far`` and
+     - 289 passed, 0 failed, 2 known failing (``case_deep_side_far`` and
        ``refill_nofar_replace_drain_sparse16_s235``, see the known-issues
        list), neither counted nor merged
    * - Line points of the RTL
-     - 98.5% (1,202 of 1,220)
+     - 98.6% (1,203 of 1,220)
    * - Branch points of the RTL
-     - 97.0% (1,656 of 1,708)
+     - 97.0% (1,657 of 1,708)
    * - Cover points
-     - 28 of 30. CP24 misses its FAR_FULL bin and CP29 is not hit, because
-       the cases written for them (``snap_far_full_building`` and
-       ``exc_far_full`` at the formal size) run in the formal-size build,
-       which was not run.
+     - 30 of 30. The second run, without the formal-size build, hit 28,
+       because the cases written for CP24's FAR_FULL bin and for CP29 run
+       at the formal size.
    * - Exclusions
      - Every exclusion removed its point, and ``rtl/chk/`` removed 157
+   * - Report
+     - ``coverage: target met`` over these 291 tests, which is not the
+       target of the whole run
    * - Wall time
-     - 45 minutes for the stopped run, in builds only, and 71 minutes for
-       the second run
+     - 45 minutes for the stopped run, in builds only, 71 minutes for the
+       second run and 7 minutes for the third
    * - Processor time
-     - 1,522 s for the three top-level builds (the conflation unit build's
-       time was not kept) and 3,459 s for the 283 tests
+     - 1,522 s for the three top-level builds of the first run (the other
+       builds' share of it was not kept), 3,459 s for the second run and
+       417 s for the third. The report counts 3,615 s in the 291 tests.
+
+The second run's report gave 98.5% of the line points (1,202) and the same
+branch figure. The formal-size tests add one line and one branch point of
+the order table.
 
 Two tests failed under Verilator, and both have their lines in the
 known-issues list. ``case_deep_side_far`` fails in the simulator as well.
@@ -2625,10 +2636,10 @@ for them.
      - Branches at 52 and 70 (a directory read refused the second read
        port)
 
-The other 50 builds and their 82 tests were not run in Verilator: 56 unit
-tests (every unit testbench but the conflation one) and 26 top-level tests
-of the formal size, the top-of-book build, the no-far build at the make pnr
-and formal sizes and the proof-checker builds. Their failures, if any, and
+The other 49 builds and their 74 tests were not run in Verilator: 56 unit
+tests (every unit testbench but the conflation one) and 18 top-level tests
+of the top-of-book build, the no-far build at the make pnr and formal sizes
+and the proof-checker builds. Their failures, if any, and
 their share of the figures are not known, so the whole target is not shown to
 be met. The new tests of this release were run in Verilator on their own, in
 a run of the two default-build binaries built from the testbench that holds
