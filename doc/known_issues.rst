@@ -78,9 +78,10 @@ Targets
   under the machine's load. Its tests were then run on those builds and the formal-size build
   (``COVER_BUILDS``): 291 of the 365 tests, 289 passed and 2 known failing
   (``case_deep_side_far`` and ``refill_nofar_replace_drain_sparse16_s235``), with 98.6% of the
-  RTL's line points, 97.0% of its branch points and all 30 cover points. The other 49 builds
-  (56 unit tests, and 18 top-level tests of the top-of-book build, the no-far build at the
-  reduced sizes and the proof-checker builds) were not run in Verilator. Five files stay below
+  RTL's line points, 97.0% of its branch points and all 30 cover points. Later runs of the
+  top-of-book build, the no-far build at the make pnr size and the csr, ingress and far unit
+  testbenches passed their 24 tests. The other 37 builds (46 unit tests and 4 top-level tests)
+  were not run in Verilator. Five files stay below
   90% (``gob_csr``, ``gob_csr_dir``, ``gob_far_eng``, ``gob_far_sweep`` and
   ``gob_ingress_access``), and the verification guide gives the points not reached.
 

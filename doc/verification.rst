@@ -2636,10 +2636,21 @@ for them.
      - Branches at 52 and 70 (a directory read refused the second read
        port)
 
-The other 49 builds and their 74 tests were not run in Verilator: 56 unit
-tests (every unit testbench but the conflation one) and 18 top-level tests
-of the top-of-book build, the no-far build at the make pnr and formal sizes
-and the proof-checker builds. Their failures, if any, and
+Once the load had fallen, a fourth run built ``tb_tb_tb_tob`` and
+``tb_tb_tb_nofar_GOB_SIZE_PNR`` on the testbench of this release, with the
+RTL unchanged, and ran their 14 tests, which all passed (5 minutes of wall
+time, 781 s of processor time). Its report covers those 14 tests alone.
+
+A fifth run built the ten csr, ingress and far unit testbenches and ran
+their 10 tests, which all passed (3 minutes of wall time, 487 s of processor
+time). Its report covers those 10 tests alone, with 98.8% of the csr unit's
+line points and 97.1% of its branch points, and every point of the ingress
+unit.
+
+The other 37 builds and their 50 tests were not run in Verilator: 46 unit
+tests and 4 top-level tests (the top-of-book build at the make pnr size with
+and without the far store, the no-far build at the formal size and a
+proof-checker build). Their failures, if any, and
 their share of the figures are not known, so the whole target is not shown to
 be met. The new tests of this release were run in Verilator on their own, in
 a run of the two default-build binaries built from the testbench that holds
