@@ -75,15 +75,15 @@ Targets
   can reject an ADD below 85% load under mixed traffic, so the formal-size tests keep the load at 50%.
 - Coverage: the whole ``make coverage`` has not been completed on this release. It was started
   on b32de91 with ``JOBS=3`` and stopped after 45 minutes, when 4 of its 54 builds had finished
-  under the machine's load. Its tests were then run on those builds and the formal-size build
-  (``COVER_BUILDS``): 291 of the 365 tests, 289 passed and 2 known failing
-  (``case_deep_side_far`` and ``refill_nofar_replace_drain_sparse16_s235``), with 98.6% of the
-  RTL's line points, 97.0% of its branch points and all 30 cover points. Later runs of the
-  top-of-book build, the no-far build at the make pnr size and the csr, ingress and far unit
-  testbenches passed their 24 tests. The other 37 builds (46 unit tests and 4 top-level tests)
-  were not run in Verilator. Five files stay below
-  90% (``gob_csr``, ``gob_csr_dir``, ``gob_far_eng``, ``gob_far_sweep`` and
-  ``gob_ingress_access``), and the verification guide gives the points not reached.
+  under the machine's load, and its tests were then run build by build (``COVER_BUILDS``) in
+  runs of 5, 2, 10 and 6 builds. The first of them, the default, no-far and formal-size
+  top-level builds with the conflation unit, passed 289 of 291 tests with 2 known failing
+  (``case_deep_side_far`` and ``refill_nofar_replace_drain_sparse16_s235``), 98.6% of the RTL's
+  line points, 97.0% of its branch points and all 30 cover points. Merged over the 328 tests
+  that passed in all runs, the RTL reaches 100.0% of its line points and 99.2% of its branch
+  points, with ``gob_ram_tiled`` and ``gob_far_sweep`` below 90% in branches. The other 31
+  builds (31 unit tests and 4 top-level tests) were not run in Verilator, so the target of the
+  whole run is not shown to be met.
 
 Weaknesses
 ----------

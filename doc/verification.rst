@@ -2642,17 +2642,47 @@ RTL unchanged, and ran their 14 tests, which all passed (5 minutes of wall
 time, 781 s of processor time). Its report covers those 14 tests alone.
 
 A fifth run built the ten csr, ingress and far unit testbenches and ran
-their 10 tests, which all passed (3 minutes of wall time, 487 s of processor
-time). Its report covers those 10 tests alone, with 98.8% of the csr unit's
-line points and 97.1% of its branch points, and every point of the ingress
-unit.
+their 10 tests, and a sixth was stopped after 6 of the remaining 37 builds,
+whose 15 order table, hazard, recentering and proof-checker tests a seventh
+run then passed. Every one of these 25 unit tests passed.
 
-The other 37 builds and their 50 tests were not run in Verilator: 46 unit
-tests and 4 top-level tests (the top-of-book build at the make pnr size with
-and without the far store, the no-far build at the formal size and a
-proof-checker build). Their failures, if any, and
-their share of the figures are not known, so the whole target is not shown to
-be met. The new tests of this release were run in Verilator on their own, in
+The data of every test that passed in these runs, 328 tests, was then merged
+by the same report script over a folder that lists them (the RTL is the same
+in every run):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Result
+   * - Tests
+     - 328 passed, 0 failed, 2 known failing, of the 365 in the plan
+   * - Line points of the RTL
+     - 100.0% (1,225 of 1,225)
+   * - Branch points of the RTL
+     - 99.2% (1,699 of 1,712)
+   * - Cover points
+     - 30 of 30
+   * - Files below 90%
+     - ``rtl/common/gob_ram_tiled.sv`` (branches 75.0%, the branch at line
+       102) and ``rtl/far/gob_far_sweep.sv`` (branches 87.5%, the branch at
+       line 140)
+
+The unit tests reach every point that the five files listed above missed in
+the top-level tests, except the one of the far sweeper. The tiled RAM is read
+only by the csr unit's ASAP7 build in this set.
+
+The other 31 builds and their 35 tests were not run in Verilator: 31 unit
+tests (of the side, snap, far level, RAM and tiled RAM builds, the conflation
+unit at the reduced sizes, the hazard and order table units at the formal
+size, the recentering unit at the make pnr size and the proof-checker builds)
+and 4 top-level tests (the top-of-book build at the
+make pnr size with and without the far store, the no-far build at the formal
+size and a proof-checker build). Their failures, if any, and their share of
+the figures are not known, so the whole target is not shown to be met.
+
+The new tests of this release were run in Verilator on their own, in
 a run of the two default-build binaries built from the testbench that holds
 them. All 17 of its lines passed: the 14 lines written before
 ``va_refill_replace_past_tail`` and three older ``va_`` cases.
