@@ -76,7 +76,7 @@ Targets
 - Coverage: the whole ``make coverage`` has not been completed on this release. It was started
   on b32de91 with ``JOBS=3`` and stopped after 45 minutes, when 4 of its 54 builds had finished
   under the machine's load, and its tests were then run build by build (``COVER_BUILDS``) in
-  runs of 5, 2, 10 and 6 builds. The first of them, the default, no-far and formal-size
+  runs of 4, 5, 2, 10 and 6 builds. The run of 5, the default, no-far and formal-size
   top-level builds with the conflation unit, passed 289 of 291 tests with 2 known failing
   (``case_deep_side_far`` and ``refill_nofar_replace_drain_sparse16_s235``), 98.6% of the RTL's
   line points, 97.0% of its branch points and all 30 cover points. Merged over the 328 tests
