@@ -18,6 +18,17 @@ Tests
   early. Publishing every view would need far levels to reach the cache at one per slot, where a
   pull merges in one engine slot. The same case passes in the no-far build (``case_deep_side``).
 
+- test ``case_va_refill_replace_past_tail_nofar``: in the no-far build a bid side with cached
+  levels 5191, 5175, 5159, 5127, 5095, 5079, 5063 and 5047 and a ninth level at 5015 gets, on
+  back-to-back slots, a REPLACE of the 5175 order to 5031 (quantity 709), an ADD to 5047 and
+  removals of 5191, 5159 and 5127. The model's view after the last removal is 5095, 5079, 5063,
+  5047 and 5031, and the block publishes it with four levels, without 5031, at its fixed
+  latency. ``a_view_full`` and ``a_refill_full`` fail. The default build passes the same case.
+- test ``refill_nofar_replace_drain_sparse16_s235``: passes in the simulator, but in Verilator,
+  whose random stream gives other traffic, it meets the fault of
+  ``case_va_refill_replace_past_tail_nofar`` at seq 3520 (``a_view_full`` at cycle 122,475), so
+  ``make coverage`` reports it as failing.
+
 Targets
 -------
 
@@ -123,15 +134,17 @@ Targets
   size), not the 1,024 that the plan first named.
 - The order-table fill target is met at the default size. At the formal size (16 entries) the table
   can reject an ADD below 85% load under mixed traffic, so the formal-size tests keep the load at 50%.
-- Coverage: the whole ``make coverage`` has not been run on this release. Its CI part (``make
-  coverage-ci``, 243 top-level tests in 3 builds) reached 98.5% of the RTL's line points and 97.0%
-  of its branch points and hit all 30 cover points in ``.ci/run`` on f841f02, with one known
-  failing test not counted. The nine long measurement tests that it leaves out passed in
-  Verilator on earlier RTL and add no point. The unit tests and the top-level tests of the
-  no-far, top-of-book and proof-checker builds have not been run in Verilator, so the whole
-  target is not shown to be met. Files below 90% in an earlier run of the CI part (``gob_csr``,
-  ``gob_csr_dir``, ``gob_far_eng``, ``gob_far_sweep`` and ``gob_ingress_access``) are listed in
-  the verification guide with the paths not reached.
+- Coverage: the whole ``make coverage`` has not been completed on this release. It was started
+  on b32de91 with ``JOBS=3`` and stopped after 45 minutes, when 4 of its 54 builds had finished
+  under the machine's load, and its tests were then run build by build (``COVER_BUILDS``) in
+  runs of 4, 5, 2, 10 and 6 builds. The run of 5, the default, no-far and formal-size
+  top-level builds with the conflation unit, passed 289 of 291 tests with 2 known failing
+  (``case_deep_side_far`` and ``refill_nofar_replace_drain_sparse16_s235``), 98.6% of the RTL's
+  line points, 97.0% of its branch points and all 30 cover points. Merged over the 328 tests
+  that passed in all runs, the RTL reaches 100.0% of its line points and 99.2% of its branch
+  points, with ``gob_ram_tiled`` and ``gob_far_sweep`` below 90% in branches. The other 31
+  builds (31 unit tests and 4 top-level tests) were not run in Verilator, so the target of the
+  whole run is not shown to be met.
 
 Weaknesses
 ----------
@@ -143,8 +156,9 @@ Weaknesses
   level unless the slot is in S11, and where an older slot on the same tick leaves the outcome
   open, an ADD is taken for a new level. The held search also starts from the tail of the loop row,
   which can lie behind the tail of the filled cache, so it can stop at a row that the slot no
-  longer holds. No test run shows either of these, and the side unit tests and every
-  ``case_refill`` and ``refill`` test pass. A slot that missed a window level would publish a short
+  longer holds. In the no-far build ``case_va_refill_replace_past_tail_nofar`` shows a short
+  view where the second half of a REPLACE creates the level just behind the tail (section
+  Tests), and the other side unit tests and ``case_refill`` and ``refill`` tests pass. A slot that missed a window level would publish a short
   view at its fixed latency, and no view waits for a window level. The design guide (section
   Completeness) gives the argument, the cases it leaves open (an order removed from an uncached
   level that the chain points at, in mixes other than the one tested, and a pull merge in a run)

@@ -548,6 +548,19 @@ a side holds at most ten levels. The end of the test prints how many ADDs
 pushed the eighth level out, how many made a new eighth or ninth level, and
 how many REPLACEs across the best and partial EXECUTEs were sent.
 
+``+shape=alternate`` sends runs of 16 to 48 beats on one side that cycle
+through a DELETE of the best, a new level just behind the tail of a full
+cache (rank 8 or 9, or else the worst free point behind the five published
+levels) and a REPLACE across the best as in the chain shape. On a lattice of
+fewer than 40 points the side is kept within two levels of full, so that free
+points lie behind the tail, unless ``+floor=N`` sets the fewest levels.
+``+ready_turn=N`` switches the output between ready and random backpressure
+every N beats, with the duty set by ``+ready_low=`` (50% unless set). Each ready turn starts once the output has
+drained, and the latency monitor then checks every view change on the direct
+path, excusing only late far pulls. The end of the test prints the DELETEs,
+the new levels behind a full cache and behind the fifth level, the REPLACEs
+and the turns of backpressure.
+
 ``+far_tail=N`` (default build, ``+sides=1``) adds N far levels to every
 side, which no event touches. Bid sides then use the top three buckets of
 the range (offsets 16,192 to 16,383 at the default size), where the window
@@ -632,6 +645,27 @@ fewer is refilled seven times in eight, so that such views stay rare.
      - Default
      - ``chain`` on a single side, so that every beat goes to it, dense and
        spacing 17
+   * - ``refill_alternate_dense_s281``, ``refill_alternate_sparse16_s282``
+     - Default
+     - ``alternate``, dense and spacing 16, backpressure every other 1,500
+       beats
+   * - ``refill_alternate_far_sparse17_s283``
+     - Default
+     - ``alternate``, spacing 17 with six far levels per side
+   * - ``refill_alternate_one_side_s284``
+     - Default
+     - ``alternate`` on a single dense side, with the output ready 30% of
+       the time every other 1,000 beats
+   * - ``refill_alternate_pnr_dense_s285``, ``refill_alternate_pnr_sparse3_s286``
+     - Default, make pnr size
+     - ``alternate``, dense and spacing 3
+   * - ``refill_alternate_pnr_far_sparse3_s287``
+     - Default, make pnr size
+     - ``alternate``, spacing 3 with four far levels per side
+   * - ``refill_alternate_far_drain_sparse17_s288``
+     - Default
+     - ``alternate``, spacing 17 with six far levels per side and
+       ``+floor=4``, so that views reach the far levels
 
 The ``refill_`` cases under `Cases by topic`_ run with ``+latency_check``.
 Those that hold no far level keep their prices between offsets 0 and 191 in
@@ -732,12 +766,37 @@ A file that cannot be opened, or that holds no command at all, also fails.
    * - ``drain_exceptions``
      - Pops every queued exception, so that a long case does not overflow
        the queue
+   * - ``flush_exceptions N``
+     - Waits N cycles, without draining the pipeline, and writes
+       ``EXCQ_FLUSH`` while the beats before it flow (see `Flush under
+       traffic`_)
 
 The model checks every case throughout. The ``expect_`` lines add exact
 counts where the model alone would not catch a fault, such as an update that
 is sent twice or never. At the end of a case the testbench quiesces, checks
 the last update of every book side against its final view, and drains the
 exception queue against the model's entries.
+
+Flush under traffic
+~~~~~~~~~~~~~~~~~~~
+
+The specification lets ``EXCQ_FLUSH`` act in any one cycle from the write
+handshake to ``s_axil_bvalid`` and keeps an entry queued in that cycle. It
+also states when an entry is queued: 6 cycles after its beat is taken for a
+reject, and 12 for LEVEL_OVERFLOW and FAR_FULL (13 for a REPLACE). The
+testbench records the cycle in which every beat is taken, and
+``flush_exceptions`` records the cycles of the write handshake and of the
+response. The exception check then treats the model's entries as follows:
+
+* an entry queued before the handshake must be gone,
+* an entry queued after the response must still be in the queue,
+* an entry queued between the two may be either, but once the queue has been
+  drained, no entry that the flush removed may have been queued later than
+  one that it kept.
+
+The queue cycle of an event of a parked book is not known, so a flush must
+not meet such events. ``expect_exc_count`` does not count flushed entries, so
+a case that flushes does not use it.
 
 Every case maps its locates and sets its bases at the top. The cases are
 written for the default size with five published levels. Books are numbered
@@ -948,6 +1007,41 @@ Cases by topic
        side, which held a far level before it emptied, has one level. No bid
        update may follow without a bid event, also with the output ready
        half of the time.
+   * - ``va_held_other_side_add``
+     - Two books, each with one side that waits for a far pull after four
+       deletes from the best leave four window levels (the bids of book 0
+       and the asks of book 1). An ADD of the other side follows 0 to 200
+       cycles after the held view, and after the merge both sides get eight
+       events back to back, two of which change no view. Every update count is
+       exact. Six more rounds per book send the other side's events right
+       behind the held view and around its merge.
+   * - ``va_clear_pull_pending``
+     - Rounds in which four deletes post the far pull of 7933 and 7927 and a
+       CLEAR follows 0 to 200 cycles later. The rebuild adds 7927 with a new
+       quantity and nothing at 7933, and after the LIVE, ADDs, an EXECUTE, a
+       CANCEL and DELETEs reach both prices, so that a level brought back by
+       the dropped pull would show. It also runs with the latency check
+       (``case_va_clear_pull_pending_latency``).
+   * - ``va_clear_pull_slide``
+     - The same rounds with three more deletes, which leave the best in
+       bucket 0 and slide the window down over both pulled prices. The CLEAR
+       follows the slide's trigger after 0 to 300 cycles, so that it is
+       parked behind the slide or meets the pull posted again at the release.
+   * - ``va_clear_pull_jump``
+     - The same rounds with four more deletes, which empty the window so
+       that it jumps to 7933, and the CLEAR 0 to 400 cycles after the jump's
+       trigger
+   * - ``va_refill_replace_past_tail``
+     - A sparse bid side with eight cached levels and a ninth. On
+       back-to-back slots a REPLACE moves a cached order to a new level
+       between the tail and the ninth level, an ADD joins a cached level and
+       three removals of the best follow, so that the last view needs the
+       level that the REPLACE made. It runs in the default and no-far builds.
+   * - ``va_excq_flush_traffic``
+     - 17 rounds of 20 back-to-back events that each queue an entry
+       (UNKNOWN_ID, DUPLICATE_ADD, BAD_TYPE, and LEVEL_OVERFLOW on a
+       saturated ask level), with ``flush_exceptions`` after 0 to 32 cycles,
+       then a drain, and one more round after the traffic has stopped
    * - ``stale_register``
      - A stale mark by register, which publishes nothing by itself
    * - ``counters``
@@ -1592,6 +1686,15 @@ as below.
    * - A level inside the window never makes an update wait, also right after
        a recentering
      - ``rc_fill_`` tests and ``rc4_`` cases
+   * - A held side never holds the other side, and a pull pending at a CLEAR
+       never brings back its levels, also behind a slide or a jump
+     - ``va_held_other_side_add``, ``va_clear_pull_pending``,
+       ``va_clear_pull_slide``, ``va_clear_pull_jump``
+   * - Views keep their fixed latency under long runs of deletes of the best,
+       new levels behind the tail and REPLACEs across the best
+     - ``refill_alternate_`` tests
+   * - A flush meeting new entries of the exception queue
+     - ``va_excq_flush_traffic``
    * - Every exception and its effect
      - ``exc_`` cases, ``repl_rejected``, ``excq_overflow``, ``exc_same_cycle``
    * - Untracked locates and sequence gaps
@@ -2278,6 +2381,64 @@ judges.
        the first book and 26 to 28 for the second, and -5 for the first at
        the make pnr size, whose jump ends first.
 
+Rare meetings and alternating bursts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cases and refill lines below were written from the interface
+specification (sections Publication, Latency, Rebuild and Concurrent requests)
+and run with the test runner in the simulator, two at a time, on the RTL of
+commit b32de91. Every line passed except
+``case_va_refill_replace_past_tail_nofar``, and the lines below printed these
+figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Test
+     - Result
+   * - ``case_va_held_other_side_add``
+     - Passes. 48 views were held for a far pull, one in each round, and each
+       held run was excused. All 441 updates left on the direct path. The
+       other side's updates and every update after a merge left at 14 cycles,
+       and no side was published twice for one event.
+   * - ``case_va_clear_pull_pending``, ``case_va_clear_pull_pending_latency``
+     - Pass. One view was held in each of the 17 rounds, and with the latency
+       check all 327 other direct-path updates left at 14 cycles. No level of
+       the dropped pulls came back after the CLEAR.
+   * - ``case_va_clear_pull_slide``
+     - Passes, with 8 slides in its 13 rounds. The case bounds the count from
+       above only, because a CLEAR applied before an engine claims the book
+       leaves the engine nothing to move.
+   * - ``case_va_clear_pull_jump``
+     - Passes, with 7 jumps in its 12 rounds, bounded in the same way
+   * - ``refill_alternate_`` lines without far levels in the view
+     - Pass. Each of the seven lines sent 2,714 to 4,060 DELETEs of the
+       best, 1,260 to 3,816 REPLACEs across the best and 123 to 515 new
+       levels behind a full cache (31 to 649 more behind the fifth level),
+       in four or six turns of backpressure. Every one of the 5,331 to 5,805
+       checked direct-path updates of each line left at 14 or 15 cycles, and
+       no view was held.
+   * - ``refill_alternate_far_drain_sparse17_s288``
+     - Passes. Views reached the far levels, and 82 late far pulls held 103
+       view changes, each excused. The other 5,897 direct-path updates left at
+       14 or 15 cycles.
+   * - ``case_va_refill_replace_past_tail``,
+       ``case_va_refill_replace_past_tail_nofar``
+     - The default build passes. The no-far build fails ``a_view_full`` and
+       ``a_refill_full`` and publishes the last view with four levels, which
+       the known-issues list describes. The case was written from the events
+       around the failure of ``refill_nofar_replace_drain_sparse16_s235`` in
+       Verilator (see `Full coverage run`_).
+   * - ``case_va_excq_flush_traffic``
+     - Passes. Of 342 entries, 185 were flushed and 157 popped. In 14 of the
+       17 rounds the flush fell among the queued entries, with up to four
+       entries queued between its handshake and its response, and the kept
+       ones were always the younger. With the queue cycle of a reject taken
+       as 9 cycles instead of 6, the same case fails, so the check notices an
+       error of three cycles in either the block or the specification's
+       figure.
+
 Coverage results
 ~~~~~~~~~~~~~~~~
 
@@ -2378,16 +2539,159 @@ may reach some of them, but they are not part of this run.
      - A directory read of the register access that is refused the second
        read port and counts its tries
 
-The whole ``make coverage`` was not run on this release. Its 59 unit tests
-and the 35 top-level tests of the no-far, top-of-book and proof-checker
-builds (49 of its 52 builds) have not been run in Verilator, so their
-failures, if any, and their share of the figures are not known. The run was
-started once and stopped while its first builds compiled, to give the
-machine to the CI set. A run of the unit list alone was then stopped, for
-lack of time, after 9 of its builds had compiled and before any of its tests
-ran. Those builds took 29 to 486 s of processor time each, the largest
-being the side unit at the formal size and the proof-checker build
-``formal_sim_tb`` (422 s).
+Full coverage run
+~~~~~~~~~~~~~~~~~
+
+``make coverage BUILD_DIR=build/verify JOBS=3`` was started on commit b32de91
+(RTL, testbench and test lists), while other work held the load of the 8
+cores at 20 to 30. Its plan holds 365 tests in 54 builds. Under that load a
+top-level build took 28 to 34 minutes of wall time (465 s of processor time
+for ``tb_tb_tb``), and builds take the job slots ahead of tests, so after 45
+minutes four builds had finished and no test had started. At that rate the
+54 builds alone would have needed several hours, so the run was stopped and
+started again with ``COVER_BUILDS`` naming the four finished builds
+(``tb_tb_tb``, ``tb_tb_tb_GOB_SIZE_PNR``, ``tb_tb_tb_nofar`` and
+``conflate_tb_conflate``). That second run kept the builds and ran their 283
+tests: the 277 top-level tests of the default build at the default and make
+pnr sizes and of the no-far build, the nine long measurement tests among
+them, and the 6 conflation unit tests. A third run added
+``tb_tb_tb_GOB_SIZE_FORMAL``, whose build the first run had started, kept
+the 281 tests that had passed, and ran the 8 formal-size tests and the 2
+known failures again. The figures below are those of the third run's report,
+over 291 tests in 5 builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Result
+   * - Tests
+     - 289 passed, 0 failed, 2 known failing (``case_deep_side_far`` and
+       ``refill_nofar_replace_drain_sparse16_s235``, see the known-issues
+       list), neither counted nor merged
+   * - Line points of the RTL
+     - 98.6% (1,203 of 1,220)
+   * - Branch points of the RTL
+     - 97.0% (1,657 of 1,708)
+   * - Cover points
+     - 30 of 30. The second run, without the formal-size build, hit 28,
+       because the cases written for CP24's FAR_FULL bin and for CP29 run
+       at the formal size.
+   * - Exclusions
+     - Every exclusion removed its point, and ``rtl/chk/`` removed 157
+   * - Report
+     - ``coverage: target met`` over these 291 tests, which is not the
+       target of the whole run
+   * - Wall time
+     - 45 minutes for the stopped run, in builds only, 71 minutes for the
+       second run and 7 minutes for the third
+   * - Processor time
+     - 1,522 s for the three top-level builds of the first run (the other
+       builds' share of it was not kept), 3,459 s for the second run and
+       417 s for the third. The report counts 3,615 s in the 291 tests.
+
+The second run's report gave 98.5% of the line points (1,202) and the same
+branch figure. The formal-size tests add one line and one branch point of
+the order table.
+
+Two tests failed under Verilator, and both have their lines in the
+known-issues list. ``case_deep_side_far`` fails in the simulator as well.
+``refill_nofar_replace_drain_sparse16_s235`` passes in the simulator, but
+Verilator's random stream gives it other traffic, and at seq 3520 the no-far
+build published a bid view of four levels where the model has five. The
+events before it were written as ``va_refill_replace_past_tail``, which fails
+in the no-far build in the simulator too, so the fault lies in the design and
+not in the testbench under Verilator.
+
+Five files stay below 90% in lines or branches. The points not reached are
+given by line from ``rtl.dat``, with the paths that the earlier CI run found
+for them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 48
+
+   * - File
+     - Lines
+     - Branches
+     - Points not reached
+   * - ``rtl/csr/gob_csr.sv``
+     - 88.9%
+     - 77.8%
+     - Lines 293 to 295, 298, 339, 340, 343, 525, 548, 555 and 595, and
+       branches at 535, 544, 556, 564, 571, 578, 588, 611, 621, 627 and 633
+       (accesses to ``VERSION``, ``SCRATCH``, ``CTRL`` and ``IRQ_STATUS``,
+       and the SLVERR of an unmapped address)
+   * - ``rtl/csr/gob_csr_dir.sv``
+     - 95.0%
+     - 86.4%
+     - Line 94 and branches at 91 and 95 (a directory read)
+   * - ``rtl/far/gob_far_eng.sv``
+     - 100%
+     - 87.0%
+     - Branches at 298, 299, 445, 448 and 452 (a far operation sent round
+       again, with the younger ones squashed behind it)
+   * - ``rtl/far/gob_far_sweep.sv``
+     - 100%
+     - 87.5%
+     - The branch at 140 (a sweep write that finds its bank's buffer full)
+   * - ``rtl/ingress/gob_ingress_access.sv``
+     - 100%
+     - 70.0%
+     - Branches at 52 and 70 (a directory read refused the second read
+       port)
+
+Once the load had fallen, a fourth run built ``tb_tb_tb_tob`` and
+``tb_tb_tb_nofar_GOB_SIZE_PNR`` on the testbench of this release, with the
+RTL unchanged, and ran their 14 tests, which all passed (5 minutes of wall
+time, 781 s of processor time). Its report covers those 14 tests alone.
+
+A fifth run built the ten csr, ingress and far unit testbenches and ran
+their 10 tests, and a sixth was stopped after 6 of the remaining 37 builds,
+whose 15 order table, hazard, recentering and proof-checker tests a seventh
+run then passed. Every one of these 25 unit tests passed.
+
+The data of every test that passed in these runs, 328 tests, was then merged
+by the same report script over a folder that lists them (the RTL is the same
+in every run):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Result
+   * - Tests
+     - 328 passed, 0 failed, 2 known failing, of the 365 in the plan
+   * - Line points of the RTL
+     - 100.0% (1,225 of 1,225)
+   * - Branch points of the RTL
+     - 99.2% (1,699 of 1,712)
+   * - Cover points
+     - 30 of 30
+   * - Files below 90%
+     - ``rtl/common/gob_ram_tiled.sv`` (branches 75.0%, the branch at line
+       102) and ``rtl/far/gob_far_sweep.sv`` (branches 87.5%, the branch at
+       line 140)
+
+The unit tests reach every point that the five files listed above missed in
+the top-level tests, except the one of the far sweeper. The tiled RAM is read
+only by the csr unit's ASAP7 build in this set.
+
+The other 31 builds and their 35 tests were not run in Verilator: 31 unit
+tests (of the side, snap, far level, RAM and tiled RAM builds, the conflation
+unit at the reduced sizes, the hazard and order table units at the formal
+size, the recentering unit at the make pnr size and the proof-checker builds)
+and 4 top-level tests (the top-of-book build at the
+make pnr size with and without the far store, the no-far build at the formal
+size and a proof-checker build). Their failures, if any, and their share of
+the figures are not known, so the whole target is not shown to be met.
+
+The new tests of this release were run in Verilator on their own, in
+a run of the two default-build binaries built from the testbench that holds
+them. All 17 of its lines passed: the 14 lines written before
+``va_refill_replace_past_tail`` and three older ``va_`` cases.
 
 The recentering measurements (``rc_slide_``, ``rc_jump_`` and
 ``rc_two_jumps_`` tests) now run in Verilator, and all but
