@@ -17,17 +17,13 @@ Tests
   with one rescan), and the deletes keep removing the levels it finds, so its list never fills
   early. Publishing every view would need far levels to reach the cache at one per slot, where a
   pull merges in one engine slot. The same case passes in the no-far build (``case_deep_side``).
-
-- test ``case_va_refill_replace_past_tail_nofar``: in the no-far build a bid side with cached
-  levels 5191, 5175, 5159, 5127, 5095, 5079, 5063 and 5047 and a ninth level at 5015 gets, on
-  back-to-back slots, a REPLACE of the 5175 order to 5031 (quantity 709), an ADD to 5047 and
-  removals of 5191, 5159 and 5127. The model's view after the last removal is 5095, 5079, 5063,
-  5047 and 5031, and the block publishes it with four levels, without 5031, at its fixed
-  latency. ``a_view_full`` and ``a_refill_full`` fail. The default build passes the same case.
 - test ``refill_nofar_replace_drain_sparse16_s235``: passes in the simulator, but in Verilator,
-  whose random stream gives other traffic, it meets the fault of
-  ``case_va_refill_replace_past_tail_nofar`` at seq 3520 (``a_view_full`` at cycle 122,475), so
-  ``make coverage`` reports it as failing.
+  whose random stream gives other traffic, it met a short view at seq 3520 (``a_view_full`` at
+  cycle 122,475) on the RTL before the refill prediction's ADD classification, so ``make
+  coverage`` reported it as failing. The directed case of that fault
+  (``case_va_refill_replace_past_tail_nofar``, an ADD to a cached level right behind a REPLACE
+  that creates the level behind a full cache's tail) passes with the classification, and the
+  test has not been run in Verilator since.
 
 Targets
 -------
@@ -156,9 +152,9 @@ Weaknesses
   level unless the slot is in S11, and where an older slot on the same tick leaves the outcome
   open, an ADD is taken for a new level. The held search also starts from the tail of the loop row,
   which can lie behind the tail of the filled cache, so it can stop at a row that the slot no
-  longer holds. In the no-far build ``case_va_refill_replace_past_tail_nofar`` shows a short
-  view where the second half of a REPLACE creates the level just behind the tail (section
-  Tests), and the other side unit tests and ``case_refill`` and ``refill`` tests pass. A slot that missed a window level would publish a short
+  longer holds. No test run on this RTL shows either of these: the side unit tests, every
+  ``case_refill``, ``refill`` and ``case_va`` test pass, among them
+  ``case_va_refill_replace_past_tail_nofar``, which failed before the ADD classification. A slot that missed a window level would publish a short
   view at its fixed latency, and no view waits for a window level. The design guide (section
   Completeness) gives the argument, the cases it leaves open (an order removed from an uncached
   level that the chain points at, in mixes other than the one tested, and a pull merge in a run)
