@@ -2470,5 +2470,11 @@ Not yet built
 
 Every unit of the plan is in ``gob_top``. Synthesis builds every RAM over
 4,096 bits from macros, the far store's two copies and the park queues
-included, and times the whole design. Layout has not been run, and the
-known-issues list names the paths that still miss the clock.
+included, and times the whole design. Every unit is laid out alone at the
+make pnr size. No build meets the clock in synthesis, and the side stage
+misses it after layout too, because its S12 outputs take about 2,300 ps
+from S12's registers. Closing them needs either the fill and the far
+decisions prepared at S11 for every cache length that the carry can leave,
+or one more pipeline stage, which would take the latency to 15 cycles and a
+REPLACE to 16. Neither is built, and the known-issues list names the paths
+that miss the clock.

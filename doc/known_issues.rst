@@ -121,11 +121,17 @@ Targets
   path from the slot fields to the pull request (``rc.pull_from``). Layout and sign-off, section
   Side stage setup by kind of path, gives the figures of each kind of path, and the layout is
   faster than synthesis's estimate on every kind that the estimate lists. The other nine units
-  pass on b32de91, but in runs of one to three units, so one ``make pnr`` of all ten units, side
-  by side or not, has not been run, and its run time and memory are estimates. The level store and
+  pass in one ``make pnr`` from an empty build folder on 6ee32e4 (``PNR_JOBS=3``), whose RTL of
+  those units is that of the last commit, and ``make gate`` passes there. One ``make pnr`` of all
+  ten units has not passed, because the side stage misses setup. The level store and
   the far store route only with their macros in bands, and in columns they kept hundreds of router
   violations. The far store also needs 16 um channels since b32de91, where a netlist change of 101
   cells left 711 violations with 12 um channels, so its routing is marginal.
+- CI time: ``bash .ci/run`` on a clean clone of fea9c75 took 28.5 minutes of wall time and 163
+  minutes of processor time on 8 cores, against targets of 30 and 180 minutes, so the margin on
+  a two-core machine is small. ``make test`` took 86 minutes and ``make coverage-ci`` 71 minutes
+  of processor time, 11 more than the 60 that the coverage stage is planned to take, because the
+  top-level tests added on this release joined both.
 - Publication bound: a dirty side is published within 2 x NUM_BOOKS + 6 beats (1,030 at the default
   size), not the 1,024 that the plan first named.
 - The order-table fill target is met at the default size. At the formal size (16 entries) the table

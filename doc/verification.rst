@@ -2759,12 +2759,15 @@ alone, and Verilator's own step adds about 13 s.
      - 1,570 s (26 minutes)
 
 That is within the 60 minutes of processor time that CI gives coverage.
-In ``.ci/run`` on a clean clone of f841f02, with 7 jobs on 8 cores and the
-proofs beside it, the CI part ran 243 tests in 461 s of wall time and 52
-minutes of processor time (1,018 s in builds and 2,072 s in tests), and
-reached 98.5% of the line points, 97.0% of the branch points and all 30
-cover points. The whole ``.ci/run`` took 19 minutes of wall time and 125
-minutes of processor time there, and the README gives every stage. The whole ``make coverage`` has 14 top-level builds of
+In ``.ci/run`` on a clean clone of fea9c75, with 7 jobs on 8 cores, the
+proofs beside it and one layout run of two threads on the same machine, the
+CI part ran 265 tests in 704 s of wall time and 71 minutes of processor time
+(1,545 s in builds and 2,665 s in tests), and reached 98.7% of the line
+points, 97.0% of the branch points and all 30 cover points. That is 11
+minutes over the 60 minutes of processor time that CI gives coverage, since
+the tests added on this release joined the CI part. The whole ``.ci/run``
+took 28.5 minutes of wall time and 163 minutes of processor time there,
+within the limit of 180, and the README gives every stage. The whole ``make coverage`` has 14 top-level builds of
 about 450 to 500 s each and 38 unit builds, so it needs several times the
 processor time of the CI part.
 

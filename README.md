@@ -83,7 +83,7 @@ This list claims only what the tests in this repository show. The known-issues l
 - `make pnr` synthesizes each unit at the make pnr size alone, lays it out with the open flow at
   2,350 ps, times setup and hold at the slow and fast corners, proves each routed netlist equal
   to its RTL, and runs one top-level test on the synthesized netlist from unknown values
-  (`pnr/README.rst`).
+  (`pnr/README.rst`). `PNR_JOBS` lays out that many units side by side.
 
 The test command is `make test`. The commands behind the simulator and synthesis steps are in
 `tools/`, with their versions in `tools/README.rst`.
@@ -102,27 +102,53 @@ CI runs less than the full targets in two stages:
 
 | Stage | CI runs | Only the full target runs |
 | --- | --- | --- |
-| Coverage | `make coverage-ci`: the 243 top-level tests of the default testbench at the default, make pnr and formal sizes, in 3 builds | `make coverage`: also the 9 long measurement tests of those builds, the unit tests and the other top-level tests (no-far, top-of-book and proof-checker builds) |
-| Formal | `make formal FORMAL_SET=ci`, the CI set of 12 proof tasks, some at lower depths | `make formal`, the full set of 16 tasks (`dv/formal/README.rst`) |
+| Coverage | `make coverage-ci`: the top-level tests of the default testbench at the default, make pnr and formal sizes, in 3 builds | `make coverage`: also the 9 long measurement tests of those builds, the unit tests and the other top-level tests (no-far, top-of-book and proof-checker builds) |
+| Formal | `make formal FORMAL_SET=ci`, the CI set of 12 proof tasks, some at lower depths | `make formal`, the full set of 22 tasks (`dv/formal/README.rst`) |
 
 The nine long measurement tests (`throughput*`, `rc_random_latency*` and `rc_drain_jump*`) run
 in `make test` and `make coverage` but not in `make coverage-ci`, because they add no coverage
-point. The whole `make coverage` has not been run on this release (known-issues list). The full
-`make formal` was run once on 78966b6 and passed all 16 tasks, the held view task in a second run
-of its own after its file list had been brought up to date with the split side stage.
+point. The whole `make coverage` has not been completed on this release. It was run in parts on
+b32de91 on a shared machine, where 330 of its tests ran and 35 tests in 31 builds (the side,
+snapshot, RAM and some reduced-size unit builds, proof-checker builds and 4 top-level tests) did
+not. Over the 328 tests that passed it reached 100.0% of lines, 99.2% of branches and 30 of 30
+cover points, and the two that failed are in the known-issues list (verification guide, section
+Coverage). The full `make formal` was run on 5ce345d, where its 21 tasks passed in 48.9 minutes of
+processor time, and the full view task of the held view proof, added on another branch, passed in
+a run of its own on 6e62300.
 
-`bash .ci/run` on a clean clone of f841f02 with an empty `HOME`, on 8 cores with nothing else
-running, passed with `631 passed, 0 failed` in 19 minutes of wall time and 125 minutes of
-processor time:
+`bash .ci/run` on a clean clone of fea9c75 with an empty `HOME`, on 8 cores that one layout
+run of two threads shared, passed with `683 passed, 0 failed` in 28.5 minutes of wall time and
+163 minutes of processor time, against the targets of 30 and 180 minutes:
 
 | Stage | Result | Wall | Processor |
 | --- | --- | --- | --- |
-| `make lint` | 9 of 9 | 23 s | 24 s |
+| `make lint` | 9 of 9 | 30 s | 31 s |
 | `make elab` | pass | 1 s | 1 s |
-| `make test` | 364 passed, 1 known failing | 540 s | 68 min |
-| `make coverage-ci` | 243 passed, 98.5% of lines, 97.0% of branches, 30 of 30 cover points | 461 s | 52 min |
-| `make mutants` | 27 killed, 3 proved equivalent, none waived or surviving | 114 s | 5 min |
-| `make formal FORMAL_SET=ci` | 12 of 12 tasks, beside the test stage | 137 s | 6 min |
+| `make test` | 394 passed, 1 known failing | 841 s | 86 min |
+| `make coverage-ci` | 265 passed, 98.7% of lines, 97.0% of branches, 30 of 30 cover points | 704 s | 71 min |
+| `make mutants` | 27 killed, 3 proved equivalent, none waived or surviving | 134 s | 6 min |
+| `make formal FORMAL_SET=ci` | 12 of 12 tasks, beside the test stage | 315 s | 8 min |
+
+## Release
+
+The `VERSION` register reads 1.0 (0x00010000), but release 1.0 has not been reached. No build
+meets 2,350 ps in synthesis, the side stage misses setup after layout, the refill is not shown to
+be complete for every mix of slots, and the whole `make coverage` has not been completed. The
+known-issues list gives each of them. The table gives what was run on the last commits.
+
+| Check | Make target | Commit | Result |
+| --- | --- | --- | --- |
+| Lint | `make lint` | fea9c75 | 9 of 9 |
+| Synthesis lint | `make elab` | fea9c75 | pass |
+| Tests | `make test` | fea9c75 | 394 passed, 1 known failing |
+| Coverage, CI part | `make coverage-ci` | fea9c75 | 265 passed, 98.7% of lines, 97.0% of branches, 30 of 30 cover points |
+| Coverage, whole | `make coverage` | b32de91 | not completed, 330 of 365 tests run |
+| Proofs, CI set | `make formal FORMAL_SET=ci` | fea9c75 | 12 of 12 tasks |
+| Proofs, full set | `make formal` | 5ce345d | 21 of 21 tasks, and the full view task on 6e62300 |
+| Mutants | `make mutants` | fea9c75 | 27 killed, 3 proved equivalent |
+| Layout | `make pnr` | 6ee32e4 | 9 units pass, the side stage not run (SIDEPNR) |
+| Gate-level run | `make gate` | 6ee32e4 | pass |
+| Synthesis | `make synth` | e4b4e06, 6ee32e4 | no build meets 2,350 ps |
 
 ## Documents
 
@@ -151,65 +177,73 @@ processor time:
 | Two jumps at once, longest | 1,200 cycles | 521 and 600 (199 at the make pnr size) | `make test` (rc_two_jumps_*) |
 | Slide or jump behind queued and held far pulls of other books | 400 and 1,200 cycles | slides 77 to 149, jumps 135 to 359 | `make test` (rc_pull_queue_*) |
 | Other books' slots per cycle during a recentering, over the cycles that the recentered books' own beats leave | 0.9 | 0.925 to 0.987 | `make test` (rc_*) |
-| Line points of the RTL, CI set of 243 tests | 90% | 98.5% | `make coverage-ci` |
-| Branch points of the RTL, CI set of 243 tests | 90% | 97.0% | `make coverage-ci` |
+| Line points of the RTL, CI set of 265 tests | 90% | 98.7% | `make coverage-ci` on fea9c75 |
+| Branch points of the RTL, CI set of 265 tests | 90% | 97.0% | `make coverage-ci` on fea9c75 |
 | Cover points hit, CI set | all 30 | 30 | `make coverage-ci` |
 | Publication bound once the output is ready | stated | 2 x books + 6 beats (1,030) by construction, checked | `make test` (conflate unit tests) |
 
-These limits hold from the trigger while no other trigger waits for an engine. A recentering
+The `make test` figures were read from the logs of the CI run on fea9c75. These limits hold from
+the trigger while no other trigger waits for an engine. A recentering
 never waits for a far pull of its book that has not reached its merge, so queued and held pulls
 of other books do not delay it. `make formal` runs six SymbiYosys proofs at the formal size. The
-level update and encoder proofs are full proofs, and the conflation, level sum, park order and
-held view proofs are bounded (`dv/formal/README.rst` gives the depths and the CI set's lower
-ones). `make mutants` kills 27 of its 30 mutants and proves the other 3 equivalent, with none
+level update, encoder and park order proofs are full proofs (the park order by a k-induction with
+invariants over the park queues), and the conflation, level sum and held view proofs are bounded
+(`dv/formal/README.rst` gives the depths and the CI set's lower ones). `make mutants` kills 27 of its 30 mutants and proves the other 3 equivalent, with none
 waived.
 
 ### Layout
 
 `make pnr` lays out each unit alone at the make pnr size (`pnr/README.rst`), because the whole
-block synthesizes to about 452,000 cells there. The figures below come from one `make pnr` from
-an empty build folder on fc94620, with `PNR_UNITS` naming the eight units whose RTL is not
-being changed in this release. The side stage and the recentering unit were not laid out on
-this release's RTL, and the known-issues list names them.
+block synthesizes to about 500,000 cells there, and `PNR_JOBS` runs several units side by side.
+Nine units were laid out by one `make pnr` from an empty build folder on 6ee32e4, with
+`PNR_JOBS=3` and `PNR_THREADS=2`, and their RTL is that of the last commit. The side stage was
+left out of that run, because it misses the clock in synthesis. It was laid out alone on b32de91,
+where every net routed with no router violation and its routed netlist was proved equal to its
+RTL, but its setup slack is -1,275.8 ps at WC and -186.4 ps at BC, worst on the path from the slot
+fields to the pull request. It has not been laid out on the RTL of the last commit, so no single
+`make pnr` of all ten units has passed.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Units with every net routed and no router violation | all 10 | 8 of the 8 run | `make pnr` on fc94620 |
-| Worst setup and hold slack at WC and BC | no negative slack | setup +68.7 ps (order table, WC), hold +3.4 ps (hazard unit, BC) | `make pnr` on fc94620 |
-| Equivalence of each routed unit with its RTL | every unit | 8 of the 8 run | `make pnr` on fc94620 |
-| Gate-level test of the synthesized netlist from unknown values | passes, control outputs known | passes, known from the second reset edge | `make gate` on fc94620 |
+| Units with every net routed and no router violation | all 10 | 9 of the 9 run (the side stage also on b32de91) | `make pnr` on 6ee32e4 |
+| Worst setup and hold slack at WC and BC | no negative slack | 9 units: setup +54.2 ps (far store, WC), hold +6.9 ps (counters, BC). Side stage: setup -1,275.8 ps (b32de91) | `make pnr` on 6ee32e4 and b32de91 |
+| Equivalence of each routed unit with its RTL | every unit | 9 of the 9 run (the side stage also on b32de91) | `make pnr` on 6ee32e4 |
+| Gate-level test of the synthesized netlist from unknown values | passes, control outputs known | passes, known from the second reset edge | `make gate` on 6ee32e4 |
 
 ### Synthesis
 
 `make synth` synthesizes each shipped build for ASAP7 at 2,350 ps (425 MHz), with the slow-corner
 RVT cells and every RAM over 4,096 bits tiled from 128 x 64 register-file macros. The layout
 estimate times wires, the clock tree and port buffers, and the clock is judged by it. The
-ideal-clock figure is the worst path of the netlist before repair, with the clock ideal. No
-build meets the clock on this release's RTL. The release fill and the refill changes of the side
-stage lengthened its paths, and the make pnr size, synthesized on 18a89ae, misses the estimate by
-480.7 ps on a path from the side stage's S12 pull request into the pull engine. Before those
-changes it gave +1.6 ps (fc94620), and the default build gave -49.6 ps on the side stage's refill
-prediction (77269d0, on the RTL of 43342a5). The no-far and top-of-book rows are older still.
-Every build misses the clock on the ideal-clock paths, which the known-issues list describes.
+ideal-clock figure is the worst path of the netlist before repair, with the clock ideal.
+
+No build meets the clock. The rows below are the last run of each build. The first three were
+taken on e4b4e06, which has the timing changes of the order table, the conflation unit, the
+counters, the ingress and the snapshot unit, but not the side stage's back half changes or the
+pull request register that came after it. The make pnr size row comes from the synthesis that
+`make gate` ran in the `make pnr` of 6ee32e4, which has both. Neither has the refill
+prediction's ADD classification, which came last. On e4b4e06 the make pnr size gave -465.3 ps
+and -747.6 ps with 498,913 cells. In every build the
+worst estimated paths start in the side stage's S12 logic (into the pull engine, the conflation
+queue or the counters) or lie in a recentering engine's release fill. The side stage's S12
+outputs cannot settle within the output budget without another pipeline stage, which would take
+the latency to 15 cycles and a REPLACE to 16 (known-issues list, Targets). On b32de91, before
+these changes, the same four targets gave -919.6, -309.9, -746.6 and -480.7 ps by the estimate.
+A single figure can move by some hundreds of ps from run to run, so the difference between the
+two runs of one build is not a measure of one change.
 
 | Build | Make target | Measured on | Worst slack, layout estimate | Worst slack, ideal clock | Cells | Area (um2) | Macros |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| Default | `make synth-default` | 77269d0 | -49.6 ps | -337.9 ps | 876,793 | 1,172,541 | 3,800 |
-| No far store | `make synth-nofar` | 5041cb6 | +6.7 ps | -352.2 ps | 620,891 | 973,916 | 3,208 |
-| Top of book | `make synth-tob` | 5041cb6 | +5.5 ps | -316.8 ps | 797,385 | 1,161,729 | 3,800 |
-| make pnr size | `make synth-pnr` | 18a89ae | -480.7 ps | -799.5 ps | 495,020 | 134,092 | 225 |
+| Default | `make synth-default` | e4b4e06 | -727.4 ps | -1,018.0 ps | 934,687 | 1,180,393 | 3,800 |
+| No far store | `make synth-nofar` | e4b4e06 | -188.9 ps | -530.2 ps | 713,845 | 985,514 | 3,208 |
+| Top of book | `make synth-tob` | e4b4e06 | -882.9 ps | -1,120.5 ps | 914,053 | 1,177,930 | 3,800 |
+| make pnr size | `make synth-pnr` | 6ee32e4 | -587.2 ps | -865.0 ps | 500,512 | 134,808 | 225 |
 
-Each row was measured on the commit it names. The no-far and top-of-book builds were not
-synthesized again after the side stage's held refill rows and the far pull changes of this
-release, which add about 44,000 cells at the make pnr size and about 63,000 in the default
-build. The default build's row is from 77269d0, whose RTL is that of 43342a5, and before those
-changes it gave +4.6 ps and -364.2 ps with 813,915 cells (39f9ae8). The
-area includes the macros. Runs of the default build on three commits that left the order table
-unchanged gave it -61.0, -175.8 and -128.5 ps, so the figure of one unit can move by about 100 ps
-from run to run.
+The area includes the macros.
 
 Each RAM over 4,096 bits became register-file macros (128 x 64 bits, 275 um2 each). In the
-default build (`make synth-default` on 39f9ae8, `rams.txt` of its report):
+default build (`make synth-default` on 39f9ae8, `rams.txt` of its report, which the runs on
+b32de91 and e4b4e06 repeat in every build):
 
 | RAM | Geometry | Macros | Macro area (um2) |
 | --- | --- | --- | --- |
