@@ -29,7 +29,11 @@ Targets
 -------
 
 - Clock: no shipped build meets 2,350 ps by synthesis's layout estimate, and every build misses
-  on the ideal-clock paths. The design guide (section Timing plan, Synthesis figures) gives
+  on the ideal-clock paths. Closing it on the RTL with the refill and release fill changes took
+  two rounds of pipelining, and the best estimated figures are -727.4 ps (default, e4b4e06),
+  -188.9 ps (no far store, e4b4e06), -746.6 ps (top of book, b32de91) and -465.3 ps (make pnr
+  size, e4b4e06). What is left needs the side stage's S12 outputs closed, as the side stage timing
+  entry below describes. The design guide (section Timing plan, Synthesis figures) gives
   ``make synth-BUILD`` of all four builds on b32de91 and on e4b4e06. On e4b4e06 the worst
   estimated path runs from the side stage's S12 publish register (``side_s12``) into the pull
   engine in the default and make pnr size builds, and into the conflation unit's output queue
