@@ -119,18 +119,17 @@ Targets
   loads, at -1566.1 ps (-1506.7 ps on 6e62300). The unit has not been synthesized on the RTL that
   merges the back half changes with the ADD classification.
 - Layout: the side stage (``gob_side``) misses the clock after layout, as its RTL does in
-  synthesis. Laid out alone on b32de91 (``make pnr PNR_UNITS=gob_side PNR_THREADS=3``), it has
-  every net routed, no router violation, no negative hold slack and a routed netlist proved equal
-  to its RTL, but -1275.8 ps of setup slack at WC and -186.4 ps at BC, worst on the port-to-port
-  path from the slot fields to the pull request (``rc.pull_from``). Layout and sign-off, section
-  Side stage setup by kind of path, gives the figures of each kind of path, and the layout is
-  faster than synthesis's estimate on every kind that the estimate lists. The other nine units
-  pass in one ``make pnr`` from an empty build folder on 6ee32e4 (``PNR_JOBS=3``), whose RTL of
-  those units is that of the last commit, and ``make gate`` passes there. One ``make pnr`` of all
-  ten units has not passed, because the side stage misses setup. The level store and
-  the far store route only with their macros in bands, and in columns they kept hundreds of router
-  violations. The far store also needs 16 um channels since b32de91, where a netlist change of 101
-  cells left 711 violations with 12 um channels, so its routing is marginal.
+  synthesis. Laid out alone on fea9c75 (``make pnr PNR_UNITS=gob_side``), with the RTL of the last
+  commit, it has every net routed, no router violation, no negative hold slack and a routed
+  netlist proved equal to its RTL, but -1,122.3 ps of setup slack at WC (+85.5 ps at BC), worst
+  from the S12 registers to the pull request (``rc.pull_from``). On b32de91 it gave -1,275.8 ps
+  and -186.4 ps. The other nine units pass in one ``make pnr`` from an empty build folder on
+  6ee32e4 (``PNR_JOBS=3``), whose RTL of those units is that of the last commit, and ``make gate``
+  passes there. One ``make pnr`` of all ten units has not passed, because the side stage misses
+  setup. The level store and the far store route only with their macros in bands, and in columns
+  they kept hundreds of router violations. The far store also needs 16 um channels since b32de91,
+  where a netlist change of 101 cells left 711 violations with 12 um channels, so its routing is
+  marginal.
 - CI time: ``bash .ci/run`` on a clean clone of fea9c75 took 28.5 minutes of wall time and 163
   minutes of processor time on 8 cores, against targets of 30 and 180 minutes, so the margin on
   a two-core machine is small. ``make test`` took 86 minutes and ``make coverage-ci`` 71 minutes

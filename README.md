@@ -146,7 +146,7 @@ known-issues list gives each of them. The table gives what was run on the last c
 | Proofs, CI set | `make formal FORMAL_SET=ci` | fea9c75 | 12 of 12 tasks |
 | Proofs, full set | `make formal` | 5ce345d | 21 of 21 tasks, and the full view task on 6e62300 |
 | Mutants | `make mutants` | fea9c75 | 27 killed, 3 proved equivalent |
-| Layout | `make pnr` | 6ee32e4 | 9 units pass, the side stage not run (SIDEPNR) |
+| Layout | `make pnr` | 6ee32e4, fea9c75 | 9 units pass, the side stage misses setup by 1,122.3 ps at WC |
 | Gate-level run | `make gate` | 6ee32e4 | pass |
 | Synthesis | `make synth` | e4b4e06, 6ee32e4 | no build meets 2,350 ps |
 
@@ -197,17 +197,17 @@ waived.
 block synthesizes to about 500,000 cells there, and `PNR_JOBS` runs several units side by side.
 Nine units were laid out by one `make pnr` from an empty build folder on 6ee32e4, with
 `PNR_JOBS=3` and `PNR_THREADS=2`, and their RTL is that of the last commit. The side stage was
-left out of that run, because it misses the clock in synthesis. It was laid out alone on b32de91,
-where every net routed with no router violation and its routed netlist was proved equal to its
-RTL, but its setup slack is -1,275.8 ps at WC and -186.4 ps at BC, worst on the path from the slot
-fields to the pull request. It has not been laid out on the RTL of the last commit, so no single
-`make pnr` of all ten units has passed.
+left out of that run, because it misses the clock in synthesis, and was laid out alone by
+`make pnr PNR_UNITS=gob_side` on fea9c75, whose RTL is that of the last commit. Every net routed
+with no router violation, its routed netlist was proved equal to its RTL and hold is met, but its
+setup slack is -1,122.3 ps at WC (+85.5 ps at BC), worst from the S12 registers to the pull
+request. No single `make pnr` of all ten units has therefore passed.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Units with every net routed and no router violation | all 10 | 9 of the 9 run (the side stage also on b32de91) | `make pnr` on 6ee32e4 |
-| Worst setup and hold slack at WC and BC | no negative slack | 9 units: setup +54.2 ps (far store, WC), hold +6.9 ps (counters, BC). Side stage: setup -1,275.8 ps (b32de91) | `make pnr` on 6ee32e4 and b32de91 |
-| Equivalence of each routed unit with its RTL | every unit | 9 of the 9 run (the side stage also on b32de91) | `make pnr` on 6ee32e4 |
+| Units with every net routed and no router violation | all 10 | 10 (the side stage in a run of its own) | `make pnr` on 6ee32e4 and fea9c75 |
+| Worst setup and hold slack at WC and BC | no negative slack | 9 units: setup +54.2 ps (far store, WC), hold +6.9 ps (counters, BC). Side stage: setup -1,122.3 ps (WC), hold +4.3 ps (BC) | `make pnr` on 6ee32e4 and fea9c75 |
+| Equivalence of each routed unit with its RTL | every unit | 10 | `make pnr` on 6ee32e4 and fea9c75 |
 | Gate-level test of the synthesized netlist from unknown values | passes, control outputs known | passes, known from the second reset edge | `make gate` on 6ee32e4 |
 
 ### Synthesis
