@@ -32,8 +32,10 @@ Targets
   on the ideal-clock paths. Closing it on the RTL with the refill and release fill changes took
   two rounds of pipelining, and the best estimated figures are -727.4 ps (default, e4b4e06),
   -188.9 ps (no far store, e4b4e06), -746.6 ps (top of book, b32de91) and -465.3 ps (make pnr
-  size, e4b4e06). What is left needs the side stage's S12 outputs closed, as the side stage timing
-  entry below describes. The design guide (section Timing plan, Synthesis figures) gives
+  size, e4b4e06). On fea9c75, whose RTL is that of the last commit, ``make synth-pnr`` gives
+  -648.7 ps by the estimate and -958.4 ps ideal-clock with 505,748 cells, worst from the side
+  stage's ``side_s12`` into the conflation unit's queue. What is left needs the side stage's S12
+  outputs closed, as the side stage timing entry below describes. The design guide (section Timing plan, Synthesis figures) gives
   ``make synth-BUILD`` of all four builds on b32de91 and on e4b4e06. On e4b4e06 the worst
   estimated path runs from the side stage's S12 publish register (``side_s12``) into the pull
   engine in the default and make pnr size builds, and into the conflation unit's output queue

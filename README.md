@@ -147,8 +147,8 @@ known-issues list gives each of them. The table gives what was run on the last c
 | Proofs, full set | `make formal` | 5ce345d | 21 of 21 tasks, and the full view task on 6e62300 |
 | Mutants | `make mutants` | fea9c75 | 27 killed, 3 proved equivalent |
 | Layout | `make pnr` | 6ee32e4, fea9c75 | 9 units pass, the side stage misses setup by 1,122.3 ps at WC |
-| Gate-level run | `make gate` | 6ee32e4 | pass |
-| Synthesis | `make synth` | e4b4e06, 6ee32e4 | no build meets 2,350 ps |
+| Gate-level run | `make gate` | fea9c75 | pass |
+| Synthesis | `make synth` | e4b4e06, fea9c75 (make pnr size) | no build meets 2,350 ps |
 
 ## Documents
 
@@ -208,7 +208,7 @@ request. No single `make pnr` of all ten units has therefore passed.
 | Units with every net routed and no router violation | all 10 | 10 (the side stage in a run of its own) | `make pnr` on 6ee32e4 and fea9c75 |
 | Worst setup and hold slack at WC and BC | no negative slack | 9 units: setup +54.2 ps (far store, WC), hold +6.9 ps (counters, BC). Side stage: setup -1,122.3 ps (WC), hold +4.3 ps (BC) | `make pnr` on 6ee32e4 and fea9c75 |
 | Equivalence of each routed unit with its RTL | every unit | 10 | `make pnr` on 6ee32e4 and fea9c75 |
-| Gate-level test of the synthesized netlist from unknown values | passes, control outputs known | passes, known from the second reset edge | `make gate` on 6ee32e4 |
+| Gate-level test of the synthesized netlist from unknown values | passes, control outputs known | passes, known from the second reset edge | `make gate` on 6ee32e4 and fea9c75 |
 
 ### Synthesis
 
@@ -220,10 +220,10 @@ ideal-clock figure is the worst path of the netlist before repair, with the cloc
 No build meets the clock. The rows below are the last run of each build. The first three were
 taken on e4b4e06, which has the timing changes of the order table, the conflation unit, the
 counters, the ingress and the snapshot unit, but not the side stage's back half changes or the
-pull request register that came after it. The make pnr size row comes from the synthesis that
-`make gate` ran in the `make pnr` of 6ee32e4, which has both. Neither has the refill
-prediction's ADD classification, which came last. On e4b4e06 the make pnr size gave -465.3 ps
-and -747.6 ps with 498,913 cells. In every build the
+pull request register that came after it, nor the refill prediction's ADD classification. The
+make pnr size row comes from the synthesis that `make gate` ran after the side stage's layout on
+fea9c75, whose RTL is that of the last commit. The same target gave -465.3 ps and -747.6 ps on
+e4b4e06 and -587.2 ps and -865.0 ps on 6ee32e4. In every build the
 worst estimated paths start in the side stage's S12 logic (into the pull engine, the conflation
 queue or the counters) or lie in a recentering engine's release fill. The side stage's S12
 outputs cannot settle within the output budget without another pipeline stage, which would take
@@ -237,7 +237,7 @@ two runs of one build is not a measure of one change.
 | Default | `make synth-default` | e4b4e06 | -727.4 ps | -1,018.0 ps | 934,687 | 1,180,393 | 3,800 |
 | No far store | `make synth-nofar` | e4b4e06 | -188.9 ps | -530.2 ps | 713,845 | 985,514 | 3,208 |
 | Top of book | `make synth-tob` | e4b4e06 | -882.9 ps | -1,120.5 ps | 914,053 | 1,177,930 | 3,800 |
-| make pnr size | `make synth-pnr` | 6ee32e4 | -587.2 ps | -865.0 ps | 500,512 | 134,808 | 225 |
+| make pnr size | `make synth-pnr` | fea9c75 | -648.7 ps | -958.4 ps | 505,748 | 135,519 | 225 |
 
 The area includes the macros.
 
