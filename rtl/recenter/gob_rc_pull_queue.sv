@@ -125,6 +125,32 @@ module gob_rc_pull_queue
   pull_header_t                  last_queued;
   pull_header_t                  queue_header;
 
+  // Classify a slot for the headers of the queue. An event with an unknown order or type names
+  // no side, and the second slot of a rejected REPLACE repeats its first.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic is_event(input gob_slot_t slot);
+    return slot.valid && slot.tracked && (slot.kind == SLOT_EVENT || slot.kind == SLOT_REPLACE_ADD);
+  endfunction
+
+  function automatic logic is_both(input gob_slot_t slot);
+    return slot.evt.etype == EV_LIVE || slot.evt.etype == EV_CLEAR;
+  endfunction
+
+  function automatic logic side_of_event(input gob_slot_t slot);
+    return (slot.kind == SLOT_EVENT && slot.evt.etype == EV_ADD) ? slot.evt.side : slot.side;
+  endfunction
+
+  function automatic logic names_side(input gob_slot_t slot);
+    return (slot.kind == SLOT_REPLACE_ADD) ? slot.lvl_valid :
+        slot.exc != EXC_UNKNOWN_ID && slot.exc != EXC_BAD_TYPE;
+  endfunction
+
+  function automatic logic is_clear(input gob_slot_t slot);
+    return slot.valid && slot.tracked && !slot.parked && slot.kind == SLOT_EVENT &&
+        slot.evt.etype == EV_CLEAR;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Register the side stage's requests on entry, so that no path runs from its S12 logic into
   // the queue. The queue then works on the slot in S13, and the merge header alone looks at the
   // slot in S12, which is right ahead of a merge slot in S11.
@@ -149,17 +175,13 @@ module gob_rc_pull_queue
   // Queue requests, one entry per book side. A request never joins an entry of a cleared book,
   // which is on its way out, because it comes from a slot after the CLEAR and would be dropped
   // with the entry. It takes an entry of its own.
-  assign event_in = pipe.s[13].valid && pipe.s[13].tracked &&
-                     (pipe.s[13].kind == SLOT_EVENT || pipe.s[13].kind == SLOT_REPLACE_ADD);
+  assign event_in = is_event(pipe.s[13]);
 
   // Take the header of an event on the side of its ADD or of the order it names, or of an event
-  // that publishes both sides. An event with an unknown order or type names no side, and the
-  // second slot of a rejected REPLACE repeats its first.
-  assign event_both = pipe.s[13].evt.etype == EV_LIVE || pipe.s[13].evt.etype == EV_CLEAR;
-  assign event_side = (pipe.s[13].kind == SLOT_EVENT && pipe.s[13].evt.etype == EV_ADD) ?
-                      pipe.s[13].evt.side : pipe.s[13].side;
-  assign event_named = (pipe.s[13].kind == SLOT_REPLACE_ADD) ? pipe.s[13].lvl_valid :
-                       pipe.s[13].exc != EXC_UNKNOWN_ID && pipe.s[13].exc != EXC_BAD_TYPE;
+  // that publishes both sides
+  assign event_both = is_both(pipe.s[13]);
+  assign event_side = side_of_event(pipe.s[13]);
+  assign event_named = names_side(pipe.s[13]);
 
   always_comb begin
     for (int unsigned q = 0; q < PULL_QUEUE; q++) begin
@@ -184,8 +206,7 @@ module gob_rc_pull_queue
   // only by the merge. Other requests are raised again by later slots.
   // Drop the requests of a book whose CLEAR reaches the queue from S13. A merge slot already
   // requested cannot be withdrawn, so it carries no levels and publishes nothing.
-  assign clear_in = pipe.s[13].valid && pipe.s[13].tracked && !pipe.s[13].parked &&
-                     pipe.s[13].kind == SLOT_EVENT && pipe.s[13].evt.etype == EV_CLEAR;
+  assign clear_in = is_clear(pipe.s[13]);
   assign cleared = active.cleared || (clear_in && pipe.s[13].book == active_book);
 
   // Queue the second request of a slot behind its first, in the same cycle. It is always held,
@@ -434,12 +455,9 @@ module gob_rc_pull_queue
     active_side <= (pop || rotate) ? step_side : stay_side;
   end
 
-  assign next_event = pipe.s[11].valid && pipe.s[11].tracked &&
-                      (pipe.s[11].kind == SLOT_EVENT || pipe.s[11].kind == SLOT_REPLACE_ADD);
-  assign next_side = (pipe.s[11].kind == SLOT_EVENT && pipe.s[11].evt.etype == EV_ADD) ?
-      pipe.s[11].evt.side : pipe.s[11].side;
-  assign next_named = (pipe.s[11].kind == SLOT_REPLACE_ADD) ? pipe.s[11].lvl_valid :
-      pipe.s[11].exc != EXC_UNKNOWN_ID && pipe.s[11].exc != EXC_BAD_TYPE;
+  assign next_event = is_event(pipe.s[11]);
+  assign next_side  = side_of_event(pipe.s[11]);
+  assign next_named = names_side(pipe.s[11]);
 
   // Compare the slots ahead of a merge with the head entry from S11, a cycle before they reach
   // S12, and keep each result a second cycle for S13. The head entry cannot move while its merge
@@ -454,12 +472,10 @@ module gob_rc_pull_queue
     end else begin
       ahead_book[0] <= ((pipe.s[11].kind == SLOT_ENGINE) ? pipe.s[11].eng.book :
                                                            pipe.s[11].book) == active_book;
-      ahead_hit[0] <= next_event && pipe.s[11].book == active_book &&
-          (pipe.s[11].evt.etype == EV_LIVE || pipe.s[11].evt.etype == EV_CLEAR ||
-           (next_named && next_side == active_side));
-      ahead_clear[0] <= pipe.s[11].valid && pipe.s[11].tracked && !pipe.s[11].parked &&
-          pipe.s[11].kind == SLOT_EVENT && pipe.s[11].evt.etype == EV_CLEAR &&
-          pipe.s[11].book == active_book;
+      ahead_hit[0] <= next_event && pipe.s[11].book == active_book && (is_both(
+          pipe.s[11]
+      ) || (next_named && next_side == active_side));
+      ahead_clear[0] <= is_clear(pipe.s[11]) && pipe.s[11].book == active_book;
       ahead_event <= next_event;
       ahead_book[1] <= ahead_book[0];
       ahead_hit[1] <= ahead_hit[0];
