@@ -136,7 +136,9 @@ Targets
   minutes of processor time on 8 cores, against targets of 30 and 180 minutes, so the margin on
   a two-core machine is small. ``make test`` took 86 minutes and ``make coverage-ci`` 71 minutes
   of processor time, 11 more than the 60 that the coverage stage is planned to take, because the
-  top-level tests added on this release joined both.
+  top-level tests added on this release joined both. A second run, on a clean clone of e62223b
+  with the machine otherwise idle, took 26.7 minutes of wall time and 180.4 minutes of processor
+  time, which misses the target of 180, with 106 minutes in ``make test``.
 - Publication bound: a dirty side is published within 2 x NUM_BOOKS + 6 beats (1,030 at the default
   size), not the 1,024 that the plan first named.
 - The order-table fill target is met at the default size. At the formal size (16 entries) the table

@@ -118,7 +118,9 @@ a run of its own on 6e62300.
 
 `bash .ci/run` on a clean clone of fea9c75 with an empty `HOME`, on 8 cores that one layout
 run of two threads shared, passed with `683 passed, 0 failed` in 28.5 minutes of wall time and
-163 minutes of processor time, against the targets of 30 and 180 minutes:
+163 minutes of processor time, against the targets of 30 and 180 minutes. A second run on a
+clean clone of e62223b, with the machine otherwise idle, passed in 26.7 minutes of wall time and
+180.4 minutes of processor time, which misses the 180-minute target (known-issues list):
 
 | Stage | Result | Wall | Processor |
 | --- | --- | --- | --- |
