@@ -50,14 +50,21 @@ through the interfaces in ``rtl/if``, each with one modport per side.
        ``gob_book_if`` (reader), ``gob_stat_if`` (ordtab)
    * - ``gob_level``
      - Level store, read-modify-write with forwarding, refill row reads
-     - ``gob_level_if`` (level), ``gob_refill_if`` (level)
+     - ``gob_level_if`` (level), ``gob_refill_if`` (level),
+       ``gob_lvleng_if`` (level), ``gob_far_if`` (level), ``gob_win_if``
+       (reader)
    * - ``gob_side``
      - Occupancy bitmaps, windows and top-N cache of each book side,
        change detection, the published views, recentering triggers and far
        pulls
      - ``gob_level_if`` (reader), ``gob_refill_if`` (topn),
-       ``gob_bookst_if`` (reader), ``gob_view_if`` (topn), ``gob_win_if``
-       (side), ``gob_rc_if`` (side), ``gob_stat_if`` (side)
+       ``gob_book_if`` (reader), ``gob_bookst_if`` (reader), ``gob_view_if``
+       (topn), ``gob_win_if`` (side), ``gob_rc_if`` (side), ``gob_stat_if``
+       (side)
+   * - ``gob_far``
+     - Far store, its engine copy and ports, bucket counts and sweeper
+     - ``gob_far_if`` (far), ``gob_fareng_if`` (far, three),
+       ``gob_bookst_if`` (far)
    * - ``gob_recenter``
      - Trigger queue, the two recentering engines and the far pull engine
      - ``gob_rc_if`` (recenter), ``gob_eng_if`` (engine), ``gob_claim_if``
@@ -82,9 +89,9 @@ through the interfaces in ``rtl/if``, each with one modport per side.
        (csr), ``gob_book_if`` (reader), ``gob_view_if`` (reader),
        ``gob_bookst_if`` (csr), ``gob_pipe_if`` (unit)
 
-Every unit reads the slot pipeline through ``gob_pipe_if.unit`` and acts
-only on slots that are valid and tracked. ``gob_hazard`` is the only unit
-that writes the pipeline. In the no-far build (``FAR_LEVELS`` = 0)
+Every unit but ``gob_conflate`` reads the slot pipeline through
+``gob_pipe_if.unit`` and acts only on slots that are valid and tracked.
+``gob_hazard`` is the only unit that writes the pipeline. In the no-far build (``FAR_LEVELS`` = 0)
 ``gob_far`` and ``gob_recenter`` are not instantiated, and the units that
 read their outputs take the same parameter and read none of them.
 
@@ -103,7 +110,8 @@ is valid from the stage after the one that resolves it.
      - Resolved in
      - Valid from
    * - Issue
-     - ``valid``, ``kind``, ``replay``, ``park_queue``, ``engine``, ``evt``
+     - ``valid``, ``kind``, ``replay``, ``park_queue``, ``engine``, ``eng``,
+       ``evt``
      - S1
      - ``s[1]``
    * - Book
@@ -116,7 +124,7 @@ is valid from the stage after the one that resolves it.
      - S5
      - ``s[6]``
    * - Level result
-     - ``lvl_overflow``
+     - ``lvl_overflow``, ``far_full``
      - S11
      - ``s[12]``
 
@@ -156,7 +164,7 @@ A beat handshaken in cycle ``t`` is in stage ``n`` in cycle ``t + n``.
      - ingress
    * - S1
      - Issue. Directory read presented. Order-table bank reads presented
-       from the hash of the order ID (the book is not known yet). Sequence
+       from the hash of the locate and order ID (the book is not known yet). Sequence
        check.
      - hazard, ingress, ordtab
    * - S2
@@ -201,7 +209,7 @@ A beat handshaken in cycle ``t`` is in stage ``n`` in cycle ``t + n``.
      - level, side
    * - S12
      - Cache filled from the held refill rows. Change detection. Bitmap and top-N rows written back. Recenter
-       triggers and far pulls raised. Views out on ``gob_view_if``. State marks applied. LEVEL_OVERFLOW queued. Dirty bit, FIFO or direct
+       triggers and far pulls raised. Views out on ``gob_view_if``. State marks applied. LEVEL_OVERFLOW and FAR_FULL queued. Dirty bit, FIFO or direct
        path. Publish store written.
      - side, snap, csr, conflate
    * - S13
@@ -890,7 +898,8 @@ bid side finds its highest set bit and the ask side its lowest.
      - Top-N RAMs, the record of written rows, the forwarding selects and
        the held refill rows
    * - ``gob_topn_refill``
-     - Refill search setup at S6, prediction at S7 (``gob_topn_predict``),
+     - Refill search setup at S6, prediction at S7 (``gob_topn_predict``,
+       with the older slots' level operations from ``gob_topn_classify``),
        request at S8 and patch at S10
    * - ``gob_topn_loop``
      - Preparation at S10 and the S11 loop (``gob_topn_update``)
@@ -1500,7 +1509,9 @@ first.
 A sequence gap may have lost an event of any book, so each book side has a
 pending gap flag (1,024 flops at full size), and every gap sets all of
 them. ``gob_ingress`` drives ``book.gap`` at S3 for every new beat, tracked
-or not and parked or not, and that is the cycle the flags are set. An
+or not and parked or not, and that is the cycle the flags are set. It
+carries the gap from the handshake at a fixed distance, so the gap of a
+CLEAR that waits for a park queue is lost (known-issues list). An
 update's ``gap`` bit is its side's flag in the cycle it is formatted. When
 an update is taken at the output and carried the flag, the flag is cleared,
 unless a gap was found after the update was formatted. One update waits at
@@ -1667,6 +1678,8 @@ a view already shows.
      - Held pull requests that found the queue full
    * - ``gob_rc_inflight``
      - Far requests in flight, in grant order
+   * - ``gob_rc_side_fifo``
+     - Book-side FIFO of the trigger queue and the backlog
 
 .. list-table::
    :header-rows: 1
@@ -2038,8 +2051,9 @@ Recentering figures
 whose models grant one slot in 16 to the engines under busy input and
 serve one far request a cycle for all three ports, recentering first. The
 figures below are cycles from the trigger to the release at the default
-and the layout size, release fill included, from the four ``recenter_``
-lines of ``make test`` on 58b9037. The models draw claim and quiet delays
+and the layout size, release fill included, from the ``recenter_default``,
+``recenter_pnr``, ``recenter_largest`` and ``recenter_largest_pnr`` lines
+of ``make test`` on 58b9037. The models draw claim and quiet delays
 of up to 26 cycles from the test's seed, so the figures move a little
 when the RTL changes.
 
@@ -2152,7 +2166,7 @@ forms. Content is not reset.
      -
    * - Top-N and side state
      - side
-     - 2 sides x 512 x 586
+     - 2 sides x 512 x 585
      -
    * - Publish store
      - conflate
@@ -2168,16 +2182,37 @@ forms. Content is not reset.
      -
    * - Held pull backlog
      - recenter
-     - 1,024 x 136, one book side, ``pull_from`` and event header per word
+     - 1,024 x 151, one book side, ``pull_from`` and event header per word
      -
    * - Held pull headers
      - recenter
-     - 1,024 x 112, the latest event header of each waiting book side
+     - 512 x 224, the latest event header of each waiting side of a book,
+       one 112-bit lane per side
      -
+   * - Park queues
+     - hazard
+     - 2,048 x 256, four queues of 512 events
+     -
+   * - Far store
+     - far
+     - 2 copies x 4 banks x 1,024 x 308, 4 entries of 77 bits per row
+     - Masked by entry
+   * - Far bucket counts
+     - far
+     - 2 sides x 512 x 1,792, 256 counts of 7 bits per row
+     - Masked by count
    * - Book locates and epochs
      - ordtab
      - 512 x 20, in flops
      -
+   * - Book locate table
+     - csr
+     - 512 x 18, mapped bit, known bit and last locate
+     -
+   * - Book counters
+     - csr
+     - 512 x 97, three 32-bit counters and a generation bit
+     - Second read port
    * - Exception queue
      - csr
      - 2 banks x 32 x 125, one entry of reason, locate, book, order ID
