@@ -1,7 +1,7 @@
 Verification guide
 ==================
 
-Gairdner-OBE is verified against one transaction-level reference model. The
+Gairdner-OBE is checked against one transaction-level reference model. The
 top-level testbench drives events into ``gob_top``, applies the same beats to
 the model, and compares every update and every exception that the block
 produces with what the model expects. Directed case files and random tests
@@ -166,8 +166,9 @@ Testbench
 
 The top-level testbench is the module ``tb``, which instantiates
 ``gob_top`` with its default parameters. A second top, ``tb_tob``, sets
-``TOPN_LEVELS`` to 1 for the top-of-book build, and a third, ``tb_nofar``,
-sets ``FAR_LEVELS`` to 0 for the no-far build. The testbench passes
+``TOPN_LEVELS`` to 1 for the top-of-book build, a third, ``tb_nofar``,
+sets ``FAR_LEVELS`` to 0 for the no-far build, and a fourth,
+``tb_tob_nofar``, sets both. The testbench passes
 ``FAR_LEVELS`` to the model, which chooses the price range from it. The
 size set is chosen when the testbench is compiled, with ``-DGOB_SIZE_PNR``
 or ``-DGOB_SIZE_FORMAL`` as for the design, and the testbench and the model
@@ -434,12 +435,18 @@ branch and cover point coverage (see `Coverage`_).
    * - ``random_rebuild_pnr_s65``, ``random_rebuild_formal_s66``
      - The rebuild mix at the make pnr and formal sizes
    * - ``random_pnr_s61``, ``random_pnr_s62``
-     - The same mix at the make pnr size over its 16 books, the second from
-       a random initial state
+     - The same mix on the no-far build at the make pnr size over its 16
+       books, the second from a random initial state
    * - ``random_tob_pnr_s64``
-     - The same mix on the top-of-book build at the make pnr size
+     - The same mix on the top-of-book build without the far store at the
+       make pnr size (top module ``tb_tob_nofar``)
    * - ``random_formal_s63``
-     - The same mix at the formal size over its 4 books, from reset
+     - The same mix on the no-far build at the formal size over its 4 books,
+       from reset
+   * - ``random_far_pnr_s61``, ``random_far_pnr_s62``,
+       ``random_far_tob_pnr_s64``, ``random_far_formal_s63``
+     - The four tests above with the far store built (top modules ``tb`` and
+       ``tb_tob``)
    * - ``hold_s51``, ``hold_pnr_s52``
      - 4,000 events over 64 books (16 at the make pnr size), the second half
        with the output held, then 10,000 cycles more before the release.
@@ -457,7 +464,7 @@ branch and cover point coverage (see `Coverage`_).
      - ADDs at one per cycle until the first TABLE_FULL or 95% load, at the
        default, make pnr and formal sizes. It prints the load at the first
        reject and the fill curve.
-   * - ``refill_`` tests with seeds 201 to 267
+   * - ``refill_`` tests with seeds 201 to 288
      - 12,000 or 20,000 events at the top of one or two book sides, back to
        back with the output ready and the latency check on (see `Refill
        tests`_), in the default, no-far, top-of-book and make pnr builds
@@ -929,8 +936,9 @@ Cases by topic
      - A bid side with one level every 16 ticks and a full cache, where
        three second orders at the seventh level, three DELETEs of the best,
        a fourth order there and two more DELETEs run back to back, so that
-       the fifth DELETE needs the tenth level. It fails (see the known-issues
-       list)
+       the fifth DELETE needs the tenth level. It has passed since the
+       refill prediction counts an added order as a new level only when its
+       tick was empty
    * - ``refill_replace_behind``
      - REPLACEs that move the best, the second, the fifth and the eighth level
        behind the cache tail, the ninth to the best, and an ask best behind
@@ -1482,13 +1490,10 @@ needs a recentering, or when ``CNT_SLIDE_DONE`` or ``CNT_JUMP_DONE`` is not 0.
        ``rc2_held_price_range_same_side``, ``rc2_held_price_range_other_side``
      - Pass, each with at least one view held
    * - ``rc2_held_stale_mark``
-     - Fails. The merged bid update carries STALE with the header of the
-       last bid delete, as specified, but the update checker still expects
-       the state of that delete.
+     - Passes. The merged bid update carries STALE with the header of the
+       last bid delete.
    * - ``rc2_held_live``, ``rc2_held_live_backlog``
-     - Fail. The ask update leaves before the held bid update, as
-       specified, but the update checker still requires the bid update
-       first.
+     - Pass. The ask update leaves before the held bid update.
    * - ``throughput_inside``
      - Passes at 1.0000 slots per cycle, with a mix of 40.3% ADD, 24.9%
        DELETE, 14.9% CANCEL, 14.9% EXECUTE and 5.1% REPLACE, 30.2% on the
@@ -1595,14 +1600,16 @@ and 177 run the random recentering mixes on more seeds and book counts, at
 both sizes, with fewer events so that each stays short.
 
 These lines were run on commit 43342a5, which does not yet fill the cache at
-a release, with the results below.
+a release, with the results below. The four ``rc_fill_slide_replay`` lines,
+which failed there, were run again on the last commit of this release and
+pass.
 
 .. list-table::
    :header-rows: 1
    :widths: 36 64
 
    * - Test
-     - Result on this release
+     - Result on 43342a5
    * - ``rc_fill_jump_short``, ``rc_fill_jump_short_pnr``
      - Pass. The jump takes 161 and 132 cycles, the park queue never fills,
        the longest input stall is 2 and 1 cycles, and the three views inside
@@ -2117,10 +2124,18 @@ must be run before a release.
 Unit testbenches
 ----------------
 
-The RAM wrapper has a unit testbench of its own, which checks the tiled
-arrays against the behavioural model of the wrapper. gob_hazard with the
-level store also has a unit testbench. The unit tests run from the unit
-list, and each prints ``PASS`` or ``FAIL`` as the top-level tests do.
+Besides the recentering unit and the order table, whose testbenches are
+described below, these units have a testbench of their own in ``dv/unit``:
+the conflation unit (``tb_conflate``), the register unit (``gob_csr_tb``),
+the ingress (``gob_ingress_tb``), ``gob_snap`` (``gob_snap_tb``), the side
+stage (``tb_side``), the far store alone and with the level store
+(``tb_far``, ``tb_far_level``) and ``gob_hazard`` with the level store
+(``gob_hazard_tb``). The RAM wrapper's testbench (``tb_ram``) checks the
+tiled arrays against the behavioural model of the wrapper, and
+``gob_ram_tiled_tb`` tests the tiled form. The ``formal_`` lines of the unit
+list run the top-level testbench with the checkers of the proofs bound. The
+unit tests run from the unit list, and each prints ``PASS`` or ``FAIL`` as
+the top-level tests do.
 
 Recentering unit testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2276,17 +2291,20 @@ Results
 -------
 
 The whole suite (``make test``: unit tests and top-level tests, assertions
-on) was run on the merged RTL of this release. The runner counted 161
-passing tests and 21 failing ones, each of which has its line and reason in
-the known-issues list. Coverage was measured on the part of the top-level
-list that CI runs, as described in `Coverage results`_.
+on) was run by CI on fea9c75 and again on e62223b, whose RTL is that of this
+release. On fea9c75 the runner counted 394 passing tests and one known
+failure, ``case_deep_side_far``, which has its line and reason in the
+known-issues list, and the run on e62223b passed as well. Coverage was
+measured on the part of the top-level list that CI runs, as described in
+`Coverage results`_.
 
-The directed cases added since were run on their own with the test
-runner, together with every case of the test list and every simulation
-test that the design review record names. The record's proofs and
-synthesis were not run. The new cases pass except
-``case_far_pull_many_sides``, which has its line in the known-issues list,
-and the other results matched that list.
+The runs below were made on earlier RTL, and the failures that they name
+had lines in the known-issues list of their time. The directed cases added
+then were run on their own with the test runner, together with every case
+of the test list and every simulation test that the design review record
+names. The record's proofs and synthesis were not run. The new cases passed
+except ``case_far_pull_many_sides``, and the other results matched the
+known-issues list.
 
 The stricter case runner, latency monitor and end checks were then run on
 the whole top-level test list (not the unit list). It counted 131 passing
@@ -2296,10 +2314,9 @@ model, and the recentering time limits under trigger waits). They were fixed
 in the testbench, and the far replay tests, the fill tests, the
 ``rc_random_`` tests of the default build, ``rc_two_jumps_pnr``,
 ``case_rc_third_trigger`` and both throughput tests were run again and pass.
-The five that still fail have their lines in the known-issues list. Because
-the new counter reads move the reset under traffic in the random tests,
-``rc_random_pnr_s74`` now passes although its line is kept. The top-level
-list has not been run again as a whole since those fixes.
+Five still failed. Because the new counter reads move the reset under
+traffic in the random tests, ``rc_random_pnr_s74`` then passed although its
+line was kept.
 
 The exact excuse for late far pulls (see `Late far pulls`_), the chain and
 far-tail refill tests and the refill cases of this release were run on the
@@ -2308,9 +2325,8 @@ top-level lines whose names contain ``refill``, ``latency``, ``deep_side``,
 ``exec_top``, ``del_refill``, ``held``, ``far_pull`` or ``rc_drain_jump``,
 and the 37 new refill lines. It counted 128 passing tests and the 2 known
 failures. ``case_deep_side_far`` failed before. ``rc_random_latency_pnr_s77``
-fails only under the exact excuse, because the block holds views of a side
-whose levels all lie in its window, and its case is in the known-issues
-list. A second list of 64 far, recentering, park and random lines that
+failed only under the exact excuse, because the block held views of a side
+whose levels all lay in its window. A second list of 64 far, recentering, park and random lines that
 hold or pull far levels, with ``checker_probes``, passed whole. The other
 lines of the test list were not run with the exact excuse.
 
@@ -2425,9 +2441,10 @@ figures.
        14 or 15 cycles.
    * - ``case_va_refill_replace_past_tail``,
        ``case_va_refill_replace_past_tail_nofar``
-     - The default build passes. The no-far build fails ``a_view_full`` and
-       ``a_refill_full`` and publishes the last view with four levels, which
-       the known-issues list describes. The case was written from the events
+     - The default build passes. The no-far build failed ``a_view_full`` and
+       ``a_refill_full`` on b32de91 and published the last view with four
+       levels. It passes since the refill prediction counts an added order as
+       a new level only when its tick was empty. The case was written from the events
        around the failure of ``refill_nofar_replace_drain_sparse16_s235`` in
        Verilator (see `Full coverage run`_).
    * - ``case_va_excq_flush_traffic``
@@ -2863,13 +2880,13 @@ to its candidate lines, which roughly follow its size.
      - 0
    * - ``conflate``
      - 669
-     - 766
+     - 780
      - 202
      - 1.5
      - 0
    * - ``csr``
      - 1,662
-     - 1,731
+     - 1,762
      - 481
      - 3.7
      - 2 (1)
@@ -2887,43 +2904,43 @@ to its candidate lines, which roughly follow its size.
      - 3 (1)
    * - ``ingress``
      - 442
-     - 442
+     - 480
      - 114
      - 1.0
      - 3 (2)
    * - ``level``
      - 332
-     - 393
+     - 403
      - 114
      - 0.7
      - 0
    * - ``ordtab``
      - 1,991
-     - 2,112
+     - 2,120
      - 571
      - 4.4
      - 10 (5)
    * - ``recenter``
      - 2,276
-     - 2,746
+     - 3,642
      - 666
      - 5.0
      - 3 (1)
    * - ``side``
      - 2,592
-     - 3,343
+     - 4,252
      - 767
      - 5.7
      - 2 (1)
    * - ``snap``
      - 387
-     - 448
+     - 460
      - 147
      - 0.9
      - 2 (1)
    * - All
      - 13,658
-     - 15,375
+     - 17,293
      - 4,065
      - 30
      - 30 (15)
