@@ -142,6 +142,10 @@ the order, checks the new price and quantity, and removes the order from
 its old level. The second (``SLOT_REPLACE_ADD``) is issued in the next
 cycle with the same event, takes its book, tracked bit and epoch from the
 first slot, and adds the new quantity at the new level. Its gap bit is 0.
+Every other event slot copies ``gob_book_if.gap`` of its S3 cycle into its
+gap bit, which behind a waiting CLEAR can be that CLEAR's gap. No unit reads
+the bit, and the counters and the gap flags take the gap from
+``gob_book_if``.
 ``gob_ordtab`` gives it a level operation only when the first slot, then
 in ``s[6]``, has ``repl_ok`` set, so a rejected REPLACE changes nothing.
 The first slot's view change is carried to the second, which publishes the
@@ -1508,10 +1512,12 @@ first.
 
 A sequence gap may have lost an event of any book, so each book side has a
 pending gap flag (1,024 flops at full size), and every gap sets all of
-them. ``gob_ingress`` drives ``book.gap`` at S3 for every new beat, tracked
-or not and parked or not, and that is the cycle the flags are set. It
-carries the gap from the handshake at a fixed distance, so the gap of a
-CLEAR that waits for a park queue is lost (known-issues list). An
+them. ``gob_ingress`` checks the sequence on the registered beat in the
+cycle after its handshake and raises ``book.gap`` two cycles later, for
+every beat, tracked or not and parked or not, whatever slot S3 then holds.
+That is the cycle in which the flags are set. The gap is not tied to the
+beat's slot, because a CLEAR that waits for a park queue is issued later
+than its handshake and its gap would otherwise find no slot in S3. An
 update's ``gap`` bit is its side's flag in the cycle it is formatted. When
 an update is taken at the output and carried the flag, the flag is cleared,
 unless a gap was found after the update was formatted. One update waits at
@@ -1635,9 +1641,9 @@ read was in flight. The stale causes
 sit in flops, six bits a book, because several causes of different books
 can arrive in one cycle.
 
-The global counters count new beats at S2 (by type) and S3 (sequence gaps,
-from ``gob_book_if.gap``), because a parked slot is no longer valid from
-S4. Untracked beats are never parked and are counted at S4. A replayed slot
+The global counters count new beats at S2 by type, because a parked slot
+is no longer valid from S4, and sequence gaps in the cycle in which
+``gob_book_if.gap`` is high. Untracked beats are never parked and are counted at S4. A replayed slot
 has ``replay`` set and is never counted again. LEVEL_OVERFLOW and FAR_FULL
 are taken from ``s[12]`` and queued ahead of an S6 exception of the same
 cycle.

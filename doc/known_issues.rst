@@ -158,14 +158,6 @@ Targets
 Weaknesses
 ----------
 
-- A sequence gap carried by a CLEAR that finds every park queue bound is lost. The ingress
-  passes the gap down the pipeline at a fixed distance from the beat's handshake, but the CLEAR
-  waits in the issue stage and is issued later, so no new event is in S3 to take the gap. The
-  interface specification (section Sequence gaps) counts every gap in ``CNT_SEQ_GAP`` and sets the
-  pending flag of every book side. A probe case run on this release, five CLEARs on consecutive
-  beats as in ``snap_clear_burst`` with a gap of 5 on the fifth, read ``CNT_SEQ_GAP`` as 0 and sent
-  an update of another book without the flag, while the same case with the gap on the fourth CLEAR
-  passed. The probe is not in the test lists yet.
 - During the initialization walk, reads of the exception queue head registers and a ``CTRL``
   write with ``CNT_CLEAR`` set do not wait for the walk to end, although the interface
   specification (section Registers) lists them among the accesses that wait. A head read of the

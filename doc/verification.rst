@@ -900,6 +900,17 @@ Cases by topic
    * - ``gap_held_update``
      - A second gap found while a flagged update waits at the held output,
        on another book and on an untracked locate
+   * - ``gap_clear_wait``, ``gap_clear_wait_count``, ``gap_clear_free``
+     - A gap on the fifth of five CLEARs on consecutive beats, which waits for
+       a park queue, with and without updates behind it, and on the fourth,
+       which finds a free queue
+   * - ``gap_issue_waits``
+     - Gaps on the beat behind a REPLACE, on an untracked beat behind a
+       waiting CLEAR, on events parked behind their book's CLEAR and on a
+       beat between replays
+   * - ``gap_park_full``
+     - A gap on the beat held back by a full park queue, at the make pnr
+       size
    * - ``dir_remap``, ``dir_two_locates``
      - Directory entries moved between events, and a second locate of a
        book refused
@@ -1706,7 +1717,8 @@ as below.
      - ``exc_`` cases, ``repl_rejected``, ``excq_overflow``, ``exc_same_cycle``
    * - Untracked locates and sequence gaps
      - ``untracked_locate``, ``seq_gap``, ``gap_every_side``,
-       ``gap_held_update``
+       ``gap_held_update``, ``gap_clear_wait``, ``gap_issue_waits``,
+       ``gap_park_full``
    * - Per-book configuration and the stale command
      - ``dir_remap``, ``dir_two_locates``, ``dir_locate_change``,
        ``base_change``, ``base_odd``, ``stale_register``

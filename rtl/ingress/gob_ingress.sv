@@ -73,7 +73,6 @@ module gob_ingress
 
   // Book resolve at S3
   logic                             event_s3;
-  logic                             new_s3;
   logic                             replace_add_s3;
 
   // Book bases
@@ -197,26 +196,28 @@ module gob_ingress
   end
 
   // Resolve the book in S3
-  // The gap belongs to the new beat only, because a replayed event was checked when it arrived.
   assign dir_row_s3     = gob_dir_row_t'(dir_rdata);
   assign dir_entry_s3   = dir_row_s3[dir_lane_s3_q];
   assign event_s3       = pipe.s[3].valid && (pipe.s[3].kind == SLOT_EVENT);
-  assign new_s3         = event_s3 && !pipe.s[3].replay;
   assign replace_add_s3 = pipe.s[3].valid && (pipe.s[3].kind == SLOT_REPLACE_ADD);
 
   always_comb begin
     book.tracked = 1'b0;
     book.book    = '0;
-    book.gap     = 1'b0;
     if (event_s3) begin
       book.tracked = dir_rd_s3_q && dir_entry_s3.valid;
       book.book    = book.tracked ? dir_entry_s3.book[BOOK_W-1:0] : '0;
-      book.gap     = new_s3 && gap_s3_q;
     end else if (replace_add_s3) begin
       book.tracked = pipe.s[4].tracked;
       book.book    = pipe.s[4].book;
     end
   end
+
+  // Report the gap three cycles after its handshake, whatever slot S3 holds
+  // A CLEAR that waits for a park queue is issued later than its handshake, and a gap gated
+  // with the new event in S3 was lost behind it. The gap flags every book side and is counted
+  // once, so it needs no slot.
+  assign book.gap = gap_s3_q;
 
   // Offer the book of every lane with the pick
   always_comb begin

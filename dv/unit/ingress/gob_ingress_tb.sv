@@ -176,7 +176,7 @@ module gob_ingress_tb
     end
   end
 
-  // Reference sequence check at issue
+  // Reference sequence check a cycle after the handshake
   always @(posedge clk) begin
     if (!rst_n) begin
       seq_seen <= 1'b0;
@@ -201,6 +201,10 @@ module gob_ingress_tb
     logic           [  PRICE_W:0] diff;
 
     if (rst_n && init_done) begin
+      // Gap three cycles after its handshake, whatever slot S3 holds
+      check("S3 gap", 64'(book.gap), 64'(expect_gap[3]));
+      gaps_s3 += expect_gap[3];
+
       // Book at S3, from the directory for new and replayed events alike
       if (pipe.s[3].valid && pipe.s[3].kind == SLOT_EVENT) begin
         in_range     = (32'(pipe.s[3].evt.locate) < DIR_LOCATES);
@@ -209,15 +213,12 @@ module gob_ingress_tb
         want_book    = want_tracked ? entry.book[BOOK_W-1:0] : '0;
         check("S3 tracked", 64'(book.tracked), 64'(want_tracked));
         check("S3 book", 64'(book.book), 64'(want_book));
-        check("S3 gap", 64'(book.gap), 64'(!pipe.s[3].replay && expect_gap[3]));
         checked_s3++;
         replayed_s3 += pipe.s[3].replay;
         tracked_s3 += want_tracked;
-        gaps_s3 += expect_gap[3];
       end else if (pipe.s[3].valid && pipe.s[3].kind == SLOT_REPLACE_ADD) begin
         check("S3 replace tracked", 64'(book.tracked), 64'(pipe.s[4].tracked));
         check("S3 replace book", 64'(book.book), 64'(pipe.s[4].book));
-        check("S3 replace gap", 64'(book.gap), 64'd0);
       end else begin
         check("S3 idle tracked", 64'(book.tracked), 64'd0);
       end
