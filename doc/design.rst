@@ -1614,7 +1614,12 @@ Registers and counters
 ----------------------
 
 ``gob_csr`` serves one AXI4-Lite access at a time. Registers that reach
-another unit go through a request held until acknowledged.
+another unit go through a request held until acknowledged. Until
+``init_done_all`` is high, those requests are not raised, and a read of an
+exception queue head register or a ``CTRL`` write with ``CNT_CLEAR`` set
+waits in the decode step. The head read waits also when the queue is empty,
+and the clear also when the book counters' own walk has ended, because the
+interface lists both among the accesses that wait for the whole walk.
 
 A directory write goes through ``gob_csr_dir``, which reads the old entry
 of the locate, reads the new book's row of a table with one entry per book

@@ -158,13 +158,6 @@ Targets
 Weaknesses
 ----------
 
-- During the initialization walk, reads of the exception queue head registers and a ``CTRL``
-  write with ``CNT_CLEAR`` set do not wait for the walk to end, although the interface
-  specification (section Registers) lists them among the accesses that wait. A head read of the
-  empty queue answers 0 at once, and ``CNT_CLEAR`` waits only for the walk of the book counters
-  (``BUILD_BOOKS`` cycles). The values are those that the specification gives, and only the
-  response time differs. This was found by reading the register unit's RTL, and no test checks
-  it.
 - The refill is not complete. Each slot reads one refill row, chosen at S7 by a prediction over the
   up to four older slots of its side in flight, and fills its cache at S12 from that row and from
   the refill rows of the four slots ahead of it. An older ADD counts as a new level only when its

@@ -1725,6 +1725,10 @@ as below.
    * - Counters
      - ``counters``, ``book_counters``, and the counter check at the end of
        every test
+   * - Register accesses during the initialization walk, the head reads,
+       ``CNT_CLEAR`` and the accesses to a RAM answered only after it ends
+       and the others at once
+     - ``csr``, ``csr_pnr`` and ``csr_asap7`` (unit list)
    * - Backpressure, errors and reset under traffic
      - ``random_`` tests, ``pop_meets_change``, ``reset_mid_traffic``
    * - Top-of-book build

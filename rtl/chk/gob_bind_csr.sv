@@ -39,6 +39,8 @@ bind gob_csr gob_csr_chk u_csr_chk (
     .irq           (irq),
     .cnt_clear     (cnt_clear_q),
     .book_walking  (book_walking),
+    .init_done_all (init_done_all),
+    .head_re       (head_re),
     .dir_done      (dir_ack),
     .dir_refused   (dir_refused),
     .dir_stale_req (dir_stale_req),

@@ -47,6 +47,8 @@ module gob_csr_chk
 
     input logic cnt_clear,
     input logic book_walking,
+    input logic init_done_all,
+    input logic head_re,
     input logic dir_done,
     input logic dir_refused,
     input logic dir_stale_req,
@@ -76,6 +78,13 @@ module gob_csr_chk
   // Clear the per-book counters only between walks
   a_clear_after_walk :
   assert property (@(posedge clk) disable iff (!rst_n) cnt_clear |-> !book_walking);
+
+  // Clear counters and read the queue head only after the initialization walk
+  a_clear_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) cnt_clear |-> init_done_all);
+
+  a_head_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) head_re |-> init_done_all);
 
   // Queue one late exception a slot
   a_one_late_reason :

@@ -471,8 +471,8 @@ module gob_csr
       .init_done   (book_init_done)
   );
 
-  // Read the queue head once the walk has ended
-  assign head_re = (state_q == CSR_HEAD) && (head_step_q == 2'd0) && init_done_all;
+  // Read the queue head
+  assign head_re = (state_q == CSR_HEAD) && (head_step_q == 2'd0);
 
   // Step the transaction
   always_ff @(posedge clk) begin
@@ -530,9 +530,12 @@ module gob_csr
               REG_BOOK_UPDATES, REG_BOOK_CAUSES: begin
                 state_q <= CSR_REMOTE;
               end
+              // Hold a head read until the walk has ended, also for the empty queue
               REG_EXCQ_REASON, REG_EXCQ_LOCATE, REG_EXCQ_BOOK,
               REG_EXCQ_ORDER_LO, REG_EXCQ_ORDER_HI, REG_EXCQ_SEQ: begin
-                state_q <= excq_nonempty ? CSR_HEAD : CSR_RRESP;
+                if (init_done_all) begin
+                  state_q <= excq_nonempty ? CSR_HEAD : CSR_RRESP;
+                end
               end
               default: begin
                 rdata_q <= local_rdata;
@@ -551,9 +554,10 @@ module gob_csr
                 REG_IRQ_MASK: begin
                   irq_mask_q <= op_data_q[0];
                 end
-                // Hold a counter clear until the walk of the previous one has ended
+                // Hold a counter clear until the initialization walk and the walk of the
+                // previous clear have ended
                 REG_CTRL: begin
-                  if (op_data_q[CTRL_CNT_CLEAR] && book_walking) begin
+                  if (op_data_q[CTRL_CNT_CLEAR] && (book_walking || !init_done_all)) begin
                     state_q <= CSR_DECODE;
                   end else begin
                     cnt_clear_q  <= op_data_q[CTRL_CNT_CLEAR];
@@ -618,7 +622,7 @@ module gob_csr
             head_step_q <= '0;
             rdata_q     <= head_rdata;
             state_q     <= CSR_RRESP;
-          end else if (head_step_q != 2'd0 || init_done_all) begin
+          end else begin
             head_step_q <= head_step_q + 1'b1;
           end
         end

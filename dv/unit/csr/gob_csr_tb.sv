@@ -11,6 +11,7 @@ module gob_csr_tb;
 
   localparam int unsigned WATCHDOG_CYCLES = 200_000;
   localparam int unsigned INIT_CYCLES = 60;
+  localparam int unsigned WALK_TAIL = 40;
   localparam int unsigned TRAFFIC_CYCLES = 3_000;
   localparam int unsigned COUNTERS = 64;
 
@@ -116,6 +117,20 @@ module gob_csr_tb;
     cycle <= cycle + 1;
     if (cycle == WATCHDOG_CYCLES) begin
       $fatal(1, "FAIL gob_csr_tb: watchdog after %0d cycles", cycle);
+    end
+  end
+
+  // Count the cycles with a response offered before the slave saw the walk end
+  logic        walk_ended_q;
+  int unsigned walk_responses;
+
+  always @(posedge clk) begin
+    walk_ended_q <= init_done_all;
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && (rvalid || bvalid) && !walk_ended_q) begin
+      walk_responses++;
     end
   end
 
@@ -582,6 +597,44 @@ module gob_csr_tb;
     expect_read("empty head reason", addr("GOB_EXCQ_REASON"), 32'd0);
   endtask
 
+  // Reset, then make one access while the walk runs. The walk ends WALK_TAIL cycles after the
+  // register unit's own RAM walks, so an access that waits only for those still answers early.
+  task automatic walk_access(input string what, input bit write, input string name,
+                             input logic [31:0] data, input bit held);
+    logic [31:0] got;
+    logic [ 1:0] resp;
+    init_done_all = 1'b0;
+    rst_n         = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    walk_responses = 0;
+    fork
+      begin
+        wait (csr_init_done);
+        repeat (WALK_TAIL) @(negedge clk);
+        init_done_all = 1'b1;
+      end
+      begin
+        if (write) begin
+          bus_write(addr(name), data, 4'hF, resp);
+        end else begin
+          bus_read(addr(name), got, resp);
+          check({what, " data"}, 64'(got), 64'(data));
+        end
+        check({what, " resp"}, 64'(resp), 64'd0);
+        if (held && walk_responses != 0) begin
+          errors++;
+          $error("%s answered during the init walk", what);
+        end
+        if (!held && walk_responses == 0) begin
+          errors++;
+          $error("%s waited for the end of the init walk", what);
+        end
+      end
+    join
+  endtask
+
   // Test sequence
   initial begin
     logic [31:0] data;
@@ -881,6 +934,26 @@ module gob_csr_tb;
     init_done_all = 1'b1;
     expect_read("SCRATCH after reset", addr("GOB_SCRATCH"), 32'd0);
     expect_read("ID after reset", addr("GOB_ID"), gob_reg("GOB_ID_VALUE"));
+
+    // Hold the head reads and a counter clear until the walk ends, answer the others at once
+    $display("gob_csr_tb: head reads and counter clears during the init walk");
+    walk_access("EXCQ_REASON in the walk", 1'b0, "GOB_EXCQ_REASON", 32'd0, 1'b1);
+    walk_access("EXCQ_LOCATE in the walk", 1'b0, "GOB_EXCQ_LOCATE", 32'd0, 1'b1);
+    walk_access("EXCQ_BOOK in the walk", 1'b0, "GOB_EXCQ_BOOK", 32'd0, 1'b1);
+    walk_access("EXCQ_ORDER_LO in the walk", 1'b0, "GOB_EXCQ_ORDER_LO", 32'd0, 1'b1);
+    walk_access("EXCQ_ORDER_HI in the walk", 1'b0, "GOB_EXCQ_ORDER_HI", 32'd0, 1'b1);
+    walk_access("EXCQ_SEQ in the walk", 1'b0, "GOB_EXCQ_SEQ", 32'd0, 1'b1);
+    walk_access("BOOK_APPLIED in the walk", 1'b0, "GOB_BOOK_APPLIED", 32'd0, 1'b1);
+    walk_access("CNT_CLEAR in the walk", 1'b1, "GOB_CTRL", gob_reg("GOB_CTRL_CNT_CLEAR_MASK"),
+                1'b1);
+    walk_access("CNT_CLEAR and EXCQ_FLUSH in the walk", 1'b1, "GOB_CTRL", gob_reg(
+                "GOB_CTRL_CNT_CLEAR_MASK") | gob_reg("GOB_CTRL_EXCQ_FLUSH_MASK"), 1'b1);
+    walk_access("EXCQ_FLUSH in the walk", 1'b1, "GOB_CTRL", gob_reg("GOB_CTRL_EXCQ_FLUSH_MASK"),
+                1'b0);
+    walk_access("EXCQ_POP in the walk", 1'b1, "GOB_EXCQ_POP", 32'd1, 1'b0);
+    walk_access("EXCQ_COUNT in the walk", 1'b0, "GOB_EXCQ_COUNT", 32'd0, 1'b0);
+    walk_access("STATUS in the walk", 1'b0, "GOB_STATUS", 32'd0, 1'b0);
+    expect_read("STATUS after the walk", addr("GOB_STATUS"), gob_reg("GOB_STATUS_INIT_DONE_MASK"));
 
     if (errors == 0) begin
       $display("PASS gob_csr_tb (%0d cycles)", cycle);
