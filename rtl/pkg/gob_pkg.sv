@@ -310,7 +310,6 @@ package gob_pkg;
     logic                lvl_cnt;
     // S11 level result
     logic                lvl_overflow;
-    logic                lvl_far;
     logic                far_full;
   } gob_slot_t;
 

@@ -159,7 +159,7 @@ module gob_level_sum_chk
   always_comb begin
     excluded = excluded_q;
     if (slots[12].valid && slots[12].tracked
-        && (slots[12].lvl_overflow || slots[12].lvl_far || slots[12].far_full)) begin
+        && (slots[12].lvl_overflow || slots[12].far_full)) begin
       excluded[side_index(slots[12].book, slots[12].side)] = 1'b1;
     end
   end

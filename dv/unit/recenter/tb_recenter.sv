@@ -115,6 +115,7 @@ module tb_recenter;
   int                            issue_count;
   input_t                        issue_head;
   logic                          issue_injected;
+  logic                          issue_far;
   logic                          input_draw;
   logic        [            1:0] engine_rr;
   gob_slot_t                     issue;
@@ -315,6 +316,7 @@ module tb_recenter;
     grant          = '0;
     reserved       = (cycle % RESERVE_EVERY) == 0;
     issue_injected = 1'b0;
+    issue_far      = 1'b0;
     input_slot     = rst_n && (issue_count != 0 || issue_busy || input_draw);
     pick           = -1;
     if (rst_n && eng.req != '0 && (reserved || !input_slot)) begin
@@ -342,7 +344,7 @@ module tb_recenter;
         issue.side          = issue_head.side;
         issue.evt.side      = issue_head.side;
         issue.offset        = issue_head.offset;
-        issue.lvl_far       = issue_head.far_write;
+        issue_far           = issue_head.far_write;
         issue.lvl_qty       = issue_head.level.qty;
         issue.evt.order_id  = 64'(issue_head.level.count);
         issue.evt.seq       = issue_head.seq;
@@ -368,13 +370,16 @@ module tb_recenter;
     issue_head  <= inject_head;
   end
 
-  // Advance the slots one stage a cycle
-  gob_slot_t stages[2:STAGES];
+  // Advance the slots one stage a cycle, with the far write marks beside them
+  gob_slot_t stages    [2:STAGES];
+  logic      far_stages[2:STAGES];
 
   always @(posedge clk) begin
-    stages[2] <= rst_n ? issue : '0;
+    stages[2]     <= rst_n ? issue : '0;
+    far_stages[2] <= rst_n && issue_far;
     for (int stage = 3; stage <= STAGES; stage++) begin
-      stages[stage] <= rst_n ? stages[stage-1] : '0;
+      stages[stage]     <= rst_n ? stages[stage-1] : '0;
+      far_stages[stage] <= rst_n && far_stages[stage-1];
     end
   end
 
@@ -869,7 +874,7 @@ module tb_recenter;
   always_comb begin
     gob_slot_t slot;
     slot              = pipe.s[11];
-    far_mon.wr        = slot.valid && slot.kind == SLOT_EVENT && slot.lvl_far;
+    far_mon.wr        = slot.valid && slot.kind == SLOT_EVENT && far_stages[11];
     far_mon.new_level = {slot.lvl_qty, CNT_W'(slot.evt.order_id)};
     far_mon.full      = 1'b0;
   end
