@@ -142,14 +142,15 @@ the order, checks the new price and quantity, and removes the order from
 its old level. The second (``SLOT_REPLACE_ADD``) is issued in the next
 cycle with the same event, takes its book, tracked bit and epoch from the
 first slot, and adds the new quantity at the new level. Its gap bit is 0.
-Every other event slot copies ``gob_book_if.gap`` of its S3 cycle into its
-gap bit, which behind a waiting CLEAR can be that CLEAR's gap. No unit reads
-the bit, and the counters and the gap flags take the gap from
-``gob_book_if``.
 ``gob_ordtab`` gives it a level operation only when the first slot, then
 in ``s[6]``, has ``repl_ok`` set, so a rejected REPLACE changes nothing.
 The first slot's view change is carried to the second, which publishes the
 REPLACE once.
+
+Every event slot other than a REPLACE's second copies ``gob_book_if.gap``
+of its S3 cycle into its gap bit, which behind a waiting CLEAR can be that
+CLEAR's gap. No unit reads the bit, and the counters and the gap flags take
+the gap from ``gob_book_if``.
 
 Pipeline
 --------
@@ -1648,8 +1649,9 @@ can arrive in one cycle.
 
 The global counters count new beats at S2 by type, because a parked slot
 is no longer valid from S4, and sequence gaps in the cycle in which
-``gob_book_if.gap`` is high. Untracked beats are never parked and are counted at S4. A replayed slot
-has ``replay`` set and is never counted again. LEVEL_OVERFLOW and FAR_FULL
+``gob_book_if.gap`` is high. Untracked beats are never parked and are
+counted at S4. A replayed slot has ``replay`` set and is never counted
+again. LEVEL_OVERFLOW and FAR_FULL
 are taken from ``s[12]`` and queued ahead of an S6 exception of the same
 cycle.
 Recentering
