@@ -117,5 +117,6 @@ package gob_tb_pkg;
   `include "gob_refill_tests.svh"
   `include "gob_checker_tests.svh"
   `include "gob_rc_tests.svh"
+  `include "gob_probe_tests.svh"
 
 endpackage

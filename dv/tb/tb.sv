@@ -107,6 +107,7 @@ module tb #(
     gob_rc_tests      rc_tests;
     gob_refill_tests  refill_tests;
     gob_checker_tests checker_tests;
+    gob_probe_tests   probe_tests;
     bit               known;
     string            test;
     string            case_path;
@@ -170,6 +171,10 @@ module tb #(
       "refill": begin
         refill_tests = new(env);
         refill_tests.run_refill(events, books);
+      end
+      "csr_meet": begin
+        probe_tests = new(env);
+        probe_tests.run_csr_meet(events);
       end
       "checker": begin
         checker_tests = new();
