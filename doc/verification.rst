@@ -461,6 +461,15 @@ branch and cover point coverage (see `Coverage`_).
      - 12,000 or 20,000 events at the top of one or two book sides, back to
        back with the output ready and the latency check on (see `Refill
        tests`_), in the default, no-far, top-of-book and make pnr builds
+   * - ``csr_meet_s401``, ``csr_meet_pnr_s402``
+     - 6,000 valid events at one per cycle, 70% of them on book 0 and the
+       rest on book 1, which is marked STALE first, with the output ready
+       and the latency check on, at the default and make pnr sizes
+       (``+test=csr_meet``). Meanwhile a second process maps book 0 to its
+       own locate again, tries to give it a second locate (which must answer
+       SLVERR), reads its ``DIR_ENTRY``, ``BOOK_BASE``, ``BOOK_STATE`` and
+       ``BOOK_APPLIED``, reads ``CNT_ACC_ADD`` by its two halves and marks
+       book 1 again. See `Register accesses under load`_.
    * - ``checker_probes``
      - Feeds the update checker and the latency monitor, without the block,
        a short view, a late view, a skipped view and a held view under a
@@ -1163,6 +1172,57 @@ Cases by topic
      - At the formal size with ``+far_replay``, 28 back-to-back ADDs into the
        16 entries and 4 stash entries, CANCELs and REPLACEs of the full table,
        then eight entries freed and 12 more ADDs
+   * - ``probe_clear_meets_slide``
+     - 13 slides of one book, each followed 0 to 12 cycles later by a CLEAR,
+       a snapshot and a LIVE of the same book, three CLEARs followed at once by
+       snapshot ADDs that slide the new window, and five jumps each followed
+       0 to 9 cycles later by a CLEAR
+   * - ``probe_clear_park_full``, ``probe_clear_park_full_pnr``
+     - Two jumps at once, then more CANCELs of the first book than its park
+       queue holds (1,000 at the default size, 90 at the make pnr size), so
+       that the book's CLEAR, its snapshot and its LIVE arrive while the queue
+       is full. ``STALL_PARK_FULL`` must have moved.
+   * - ``probe_clear_fourth_queue``
+     - Two jumps and a CLEAR hold three park queues when a fourth book's CLEAR
+       arrives, which must take the last queue with ``STALL_CLEAR_WAIT`` and
+       ``TRIG_WAIT`` at 0. Two more jumps and four CLEARs then make two of the
+       CLEARs wait, each with a snapshot behind it.
+   * - ``probe_replace_at_release``
+     - 50 slides, each followed by a REPLACE 120 to 414 cycles after the
+       trigger in steps of 6, so that some REPLACE meets the release of the
+       book and the replay of its queue, every third one out of range. Then
+       40 CLEARs of another book, each followed 0 to 39 cycles later by a
+       REPLACE of a snapshot order.
+   * - ``probe_stash_clear_pnr``
+     - At the make pnr size with ``+far_replay``, 870 back-to-back ADDs over
+       16 books and 200 more past the stash, then CLEARs of eight books on
+       consecutive beats and 300 snapshot ADDs at once, which must find the
+       stale entries free below 85% load. The other eight books are cleared
+       and refilled in the same way while the sweeper frees the first ones.
+   * - ``probe_hold_recenter_clear``
+     - The output held for 10,000 cycles while one book jumps, one slides and
+       one is cleared and rebuilt, then released. The first held change is
+       on a side that changes once, so it is the beat left on the port, and
+       the case counts exactly one update for every other dirty side. A
+       second hold covers a jump back up and a CLEAR right after a change of
+       the cleared book.
+   * - ``probe_reset_clear_wait``, ``probe_reset_clear_wait_pnr``
+     - Reset right after a third CLEAR is taken behind two jumps and two
+       CLEARs, which bind every park queue, with parked events and a REPLACE
+       among them. After the walk, a jump and three CLEARs must run with
+       ``STALL_CLEAR_WAIT`` and ``TRIG_WAIT`` at 0. A second reset falls in a
+       slide with the output held.
+   * - ``probe_gap_clear``
+     - Sequence gaps on a CLEAR 0 to 3 beats behind a change of another book,
+       on the LIVE that ends the rebuild, on a second CLEAR of a building book
+       and on a CLEAR that waits because four others bind every queue. Every
+       side's next update must carry the flag. It also runs in the no-far
+       build (``case_probe_gap_clear_nofar``).
+   * - ``probe_gap_epoch_limit``
+     - At the make pnr size (``case_probe_gap_epoch_limit_pnr``), fifteen
+       rebuilds of one book and a sixteenth CLEAR with a gap, which waits in
+       the park queue for the sweeper's pass boundary, with a second gap among
+       the other book's events and a third on the LIVE
 
 LEVEL_OVERFLOW is shown by quantity only. An overflow of the order count
 needs 65,535 live orders on one level. That is nearly the whole default order
@@ -1716,6 +1776,24 @@ as below.
      - ``random_pnr_s61``, ``random_pnr_s62``, ``random_tob_pnr_s64``,
        ``hold_pnr_s52``, ``latency_pnr``, ``fill_pnr_s44``,
        ``random_formal_s63`` and ``fill_formal_s45``
+   * - A CLEAR meeting a recentering of its book, a full park queue of its
+       book, or three bound queues
+     - ``probe_clear_meets_slide``, ``probe_clear_park_full``,
+       ``probe_clear_park_full_pnr``, ``probe_clear_fourth_queue``
+   * - The two halves of a REPLACE are never split, also at a release
+     - ``park_replace_split``, ``probe_replace_at_release``
+   * - Stale entries of cleared books count as free, also in the stash
+     - ``probe_stash_clear_pnr``
+   * - The output held for 10,000 cycles during recenterings and CLEARs
+     - ``probe_hold_recenter_clear``
+   * - Reset while queues are bound, a CLEAR waits and a slide runs
+     - ``rc_reset_mid_jump``, ``probe_reset_clear_wait``,
+       ``probe_reset_clear_wait_pnr``
+   * - A gap on any beat flags every side, also on a waiting CLEAR
+     - ``probe_gap_clear``, ``probe_gap_clear_nofar``,
+       ``probe_gap_epoch_limit_pnr``
+   * - Register writes and reads of a book in the same cycles as its events
+     - ``csr_meet_s401``, ``csr_meet_pnr_s402``
    * - Assertions on, every failure a failed test
      - The assertion watch in every top-level test
 
@@ -2438,6 +2516,104 @@ figures.
        as 9 cycles instead of 6, the same case fails, so the check notices an
        error of three cycles in either the block or the specification's
        figure.
+
+Register accesses under load
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``csr_meet`` mode runs register accesses of a book in the same cycles as
+the events of that book, which the directed cases cannot do, because every
+register command of a case file first drains the pipeline. Only accesses
+whose outcome the interface specification fixes under traffic are made, so
+the model needs no change. A base is never written, because a base write
+with events in flight is undefined. The checks are the following:
+
+* The busy book's own directory entry, written again, answers OKAY, and a
+  second locate for it answers SLVERR. Both entries read back unchanged.
+* ``BOOK_STATE`` reads LIVE for the busy book and STALE for the other,
+  which is marked again on every round.
+* ``BOOK_APPLIED`` lies between the busy book's beats taken 15 cycles or more
+  before the read's address handshake and those taken 12 cycles or more
+  before its data. An event is counted 13 cycles after it is taken, so each
+  bound has one cycle of slack. It never falls, and after the drain it
+  equals the beats taken.
+* ``CNT_ACC_ADD``, read low half first, never exceeds the ADDs taken by the
+  cycle of its data and never falls.
+* A ``DIR_ENTRY`` or ``BOOK_BASE`` read takes at most 18 cycles more from its
+  address handshake to its data than the longest of four reads on a quiet
+  input, because the specification grants it the RAM at most 18 cycles
+  after its first refusal. No REPLACE is sent, so the extra cycle after a
+  REPLACE does not apply.
+
+The latency monitor checks every update of both books on the direct path
+meanwhile, and the end check compares every counter and book counter.
+
+Meetings under bursts
+~~~~~~~~~~~~~~~~~~~~~
+
+The cases and tests below were written from the interface specification
+(sections Park queues, Rebuild, Sequence gaps, Clock and reset, Directory
+window, Input flow control and Concurrent requests) and run with the test
+runner in the simulator, two at a time, on the RTL of commit baa08d5. The
+failing ones are in the known-issues list. Times are wall times on a shared
+machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 12 52
+
+   * - Test
+     - Time
+     - Result
+   * - ``case_probe_clear_meets_slide``
+     - 29 s
+     - Passes, with 18 UNKNOWN_ID entries for the orders of the old epochs
+   * - ``case_probe_clear_park_full``, ``case_probe_clear_park_full_pnr``
+     - 18 s, 5 s
+     - Pass. The default size stalled 128 cycles on the full queue.
+   * - ``case_probe_clear_fourth_queue``
+     - 16 s
+     - Passes. The fourth CLEAR took the last queue without a stall, and the
+       two CLEARs that found every queue bound stalled 62 cycles.
+   * - ``case_probe_replace_at_release``
+     - 24 s
+     - Passes, with 16 REPLACEs out of range
+   * - ``case_probe_gap_epoch_limit_pnr``
+     - 8 s
+     - Passes. The gap on the CLEAR that waits at the epoch limit is carried.
+   * - ``case_probe_stash_clear_pnr``
+     - 8 s
+     - Passes. 24 ADDs past the stash were TABLE_FULL, each at 85% load or
+       more, and none after the CLEARs.
+   * - ``case_probe_hold_recenter_clear``
+     - 18 s
+     - Passes, with exactly one update for every dirty side after each hold
+   * - ``case_probe_reset_clear_wait``, ``case_probe_reset_clear_wait_pnr``
+     - 24 s, 6 s
+     - Pass
+   * - ``case_probe_gap_clear``, ``case_probe_gap_clear_nofar``
+     - 4 s, 5 s
+     - Fail in the last round. The gap on the CLEAR that waits for a queue is
+       not counted in ``CNT_SEQ_GAP`` and is carried only by the updates of
+       that CLEAR's own book.
+   * - ``csr_meet_s401``, ``csr_meet_pnr_s402``
+     - 7 s, 7 s
+     - Fail on the ``BOOK_BASE`` read, which takes 28 cycles under load
+       against 8 on a quiet input. Run on past the errors, the default size
+       made 28 such reads and passed every other check.
+   * - ``random_nofar_s3017``
+     - 83 s
+     - Fails on a gap flag missing after a CLEAR that carries a gap
+   * - ``rc_random_s3071``, ``rc_random_pnr_s3074``
+     - 109 s, 31 s
+     - Fail ``a_view_full`` and ``a_short_pulls`` during runs of DELETEs on
+       both sides of one book
+
+The three random lines are seeds that failed among longer probe runs of the
+random, rebuild, hold, recentering, park-queue, far-full and eviction tests
+of the list. Those runs used 40,000 or 60,000 events where the list uses
+20,000, other book counts and rebuild rates, and the default, no-far,
+top-of-book and make pnr builds, with a random initial state where the list
+line has one. The seeds that passed are not kept in the list.
 
 Coverage results
 ~~~~~~~~~~~~~~~~
