@@ -40,11 +40,17 @@ Tests
 - test ``rc_random_s3071``: 60,000 events with recentering, from a random initial state. The
   bound assertions ``a_view_full`` and ``a_short_pulls`` fail at cycle 85,194 of the second part,
   during about 30 nearly back-to-back DELETEs on both sides of book 17, whose bid view holds far
-  levels. This is the incomplete refill that the weaknesses below describe, shown by a test for the
-  first time.
+  levels. The assertions check the refill invariant, which the weaknesses below describe as not
+  shown to hold for every mix of slots.
 - test ``rc_random_pnr_s3074``: 30,000 events with recentering at the make pnr size. The same two
   assertions fail at cycle 19,193, after 20 back-to-back DELETEs on both sides of book 11, whose
   best bid had just been added 517 ticks above the next one.
+- test ``rc_random_s3171``: 34,000 events with recentering over 16 books, from a random initial
+  state. The same two assertions fail at cycle 30,209 of the first part, after 15 back-to-back
+  DELETEs of book 3.
+- test ``rc_random_s3172``: 30,000 events with recentering over 64 books. The same two assertions
+  fail at cycle 28,745 of the first part, after 14 nearly back-to-back DELETEs of book 28, most of
+  them on its bid side.
 - test ``csr_meet_s401``: a ``BOOK_BASE`` read under full input load takes 28 cycles from its
   address handshake to its data, against 8 on a quiet input, with ``s_axis_tready`` low in one of
   those cycles. The interface specification (section Directory window and section Input flow
