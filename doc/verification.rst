@@ -1218,6 +1218,11 @@ Cases by topic
        and on a CLEAR that waits because four others bind every queue. Every
        side's next update must carry the flag. It also runs in the no-far
        build (``case_probe_gap_clear_nofar``).
+   * - ``probe_trigger_wait_clear``
+     - Four CLEARs on consecutive beats bind every queue, and an ADD right
+       behind them triggers a slide of another book, three times, once with
+       a CLEAR of the sliding book behind its waiting trigger. Then the window
+       of a book with far bids is emptied behind four CLEARs.
    * - ``probe_gap_epoch_limit``
      - At the make pnr size (``case_probe_gap_epoch_limit_pnr``), fifteen
        rebuilds of one book and a sixteenth CLEAR with a gap, which waits in
@@ -1777,9 +1782,10 @@ as below.
        ``hold_pnr_s52``, ``latency_pnr``, ``fill_pnr_s44``,
        ``random_formal_s63`` and ``fill_formal_s45``
    * - A CLEAR meeting a recentering of its book, a full park queue of its
-       book, or three bound queues
+       book, or three bound queues, and triggers waiting behind CLEARs
      - ``probe_clear_meets_slide``, ``probe_clear_park_full``,
-       ``probe_clear_park_full_pnr``, ``probe_clear_fourth_queue``
+       ``probe_clear_park_full_pnr``, ``probe_clear_fourth_queue``,
+       ``probe_trigger_wait_clear``
    * - The two halves of a REPLACE are never split, also at a release
      - ``park_replace_split``, ``probe_replace_at_release``
    * - Stale entries of cleared books count as free, also in the stash
@@ -2580,6 +2586,10 @@ machine.
    * - ``case_probe_gap_epoch_limit_pnr``
      - 8 s
      - Passes. The gap on the CLEAR that waits at the epoch limit is carried.
+   * - ``case_probe_trigger_wait_clear``
+     - 10 s
+     - Passes. ``CNT_TRIG_WAIT`` counted 201 cycles, so triggers waited
+       behind the CLEARs.
    * - ``case_probe_stash_clear_pnr``
      - 8 s
      - Passes. 24 ADDs past the stash were TABLE_FULL, each at 85% load or
@@ -2603,17 +2613,23 @@ machine.
    * - ``random_nofar_s3017``
      - 83 s
      - Fails on a gap flag missing after a CLEAR that carries a gap
-   * - ``rc_random_s3071``, ``rc_random_pnr_s3074``
-     - 109 s, 31 s
+   * - ``rc_random_s3071``, ``rc_random_pnr_s3074``, ``rc_random_s3171``,
+       ``rc_random_s3172``
+     - 109 s, 31 s, 19 s, 20 s
      - Fail ``a_view_full`` and ``a_short_pulls`` during runs of DELETEs on
-       both sides of one book
+       one book, before the model sees a short update
 
-The three random lines are seeds that failed among longer probe runs of the
-random, rebuild, hold, recentering, park-queue, far-full and eviction tests
-of the list. Those runs used 40,000 or 60,000 events where the list uses
-20,000, other book counts and rebuild rates, and the default, no-far,
-top-of-book and make pnr builds, with a random initial state where the list
-line has one. The seeds that passed are not kept in the list.
+The five random lines are seeds that failed among 50 longer probe runs of
+the random, rebuild, hold, recentering, latency, park-queue, far-full,
+eviction and fill tests of the list, on seeds 3011 to 3185. Those runs used
+40,000 or 60,000 events where the list uses 20,000 (12,000 for the hold
+tests), other book counts and rebuild rates, and the default, no-far,
+top-of-book, make pnr and formal sizes, with a random initial state on most
+of them. 45 passed. The failing seeds are kept with fewer events where the
+failure still falls in the same part of the run, and the seeds that passed
+are not kept in the list. Every failure of ``rc_random`` came from the
+short-view assertions. Apart from ``random_nofar_s3017``, no probe seed of
+the rebuild, hold, park-queue or far-full tests failed.
 
 Coverage results
 ~~~~~~~~~~~~~~~~
