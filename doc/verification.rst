@@ -1193,6 +1193,10 @@ Cases by topic
        book and the replay of its queue, every third one out of range. Then
        40 CLEARs of another book, each followed 0 to 39 cycles later by a
        REPLACE of a snapshot order.
+   * - ``probe_replace_at_jump``
+     - 24 jumps up, each started by an ADD above the bid window and followed
+       0 to 23 cycles later by a REPLACE, so that a claim falls between its
+       two slots, with every third REPLACE out of range
    * - ``probe_stash_clear_pnr``
      - At the make pnr size with ``+far_replay``, 870 back-to-back ADDs over
        16 books and 200 more past the stash, then CLEARs of eight books on
@@ -1786,8 +1790,10 @@ as below.
      - ``probe_clear_meets_slide``, ``probe_clear_park_full``,
        ``probe_clear_park_full_pnr``, ``probe_clear_fourth_queue``,
        ``probe_trigger_wait_clear``
-   * - The two halves of a REPLACE are never split, also at a release
-     - ``park_replace_split``, ``probe_replace_at_release``
+   * - The two halves of a REPLACE are never split, also at a jump and at a
+       release
+     - ``park_replace_split``, ``probe_replace_at_jump``,
+       ``probe_replace_at_release``
    * - Stale entries of cleared books count as free, also in the stash
      - ``probe_stash_clear_pnr``
    * - The output held for 10,000 cycles during recenterings and CLEARs
@@ -2590,6 +2596,9 @@ machine.
      - 10 s
      - Passes. ``CNT_TRIG_WAIT`` counted 201 cycles, so triggers waited
        behind the CLEARs.
+   * - ``case_probe_replace_at_jump``
+     - 9 s
+     - Passes, with 24 jumps and 8 REPLACEs out of range
    * - ``case_probe_stash_clear_pnr``
      - 8 s
      - Passes. 24 ADDs past the stash were TABLE_FULL, each at 85% load or
