@@ -2566,8 +2566,9 @@ The cases and tests below were written from the interface specification
 (sections Park queues, Rebuild, Sequence gaps, Clock and reset, Directory
 window, Input flow control and Concurrent requests) and run with the test
 runner in the simulator, two at a time, on the RTL of commit baa08d5. The
-failing ones are in the known-issues list. Times are wall times on a shared
-machine.
+failing ones are in the known-issues list. Times are wall times of one such
+run on a shared machine and add up to 279 s. A failing line stops at its
+first failure.
 
 .. list-table::
    :header-rows: 1
@@ -2577,54 +2578,54 @@ machine.
      - Time
      - Result
    * - ``case_probe_clear_meets_slide``
-     - 29 s
+     - 12 s
      - Passes, with 18 UNKNOWN_ID entries for the orders of the old epochs
    * - ``case_probe_clear_park_full``, ``case_probe_clear_park_full_pnr``
-     - 18 s, 5 s
+     - 11 s, 3 s
      - Pass. The default size stalled 128 cycles on the full queue.
    * - ``case_probe_clear_fourth_queue``
-     - 16 s
+     - 8 s
      - Passes. The fourth CLEAR took the last queue without a stall, and the
        two CLEARs that found every queue bound stalled 62 cycles.
    * - ``case_probe_replace_at_release``
-     - 24 s
+     - 17 s
      - Passes, with 16 REPLACEs out of range
    * - ``case_probe_gap_epoch_limit_pnr``
-     - 8 s
+     - 3 s
      - Passes. The gap on the CLEAR that waits at the epoch limit is carried.
    * - ``case_probe_trigger_wait_clear``
-     - 10 s
+     - 8 s
      - Passes. ``CNT_TRIG_WAIT`` counted 201 cycles, so triggers waited
        behind the CLEARs.
    * - ``case_probe_replace_at_jump``
-     - 9 s
+     - 7 s
      - Passes, with 24 jumps and 8 REPLACEs out of range
    * - ``case_probe_stash_clear_pnr``
-     - 8 s
+     - 5 s
      - Passes. 24 ADDs past the stash were TABLE_FULL, each at 85% load or
        more, and none after the CLEARs.
    * - ``case_probe_hold_recenter_clear``
-     - 18 s
+     - 11 s
      - Passes, with exactly one update for every dirty side after each hold
    * - ``case_probe_reset_clear_wait``, ``case_probe_reset_clear_wait_pnr``
-     - 24 s, 6 s
+     - 12 s, 4 s
      - Pass
    * - ``case_probe_gap_clear``, ``case_probe_gap_clear_nofar``
-     - 4 s, 5 s
+     - 5 s, 3 s
      - Fail in the last round. The gap on the CLEAR that waits for a queue is
        not counted in ``CNT_SEQ_GAP`` and is carried only by the updates of
        that CLEAR's own book.
    * - ``csr_meet_s401``, ``csr_meet_pnr_s402``
-     - 7 s, 7 s
+     - 6 s, 3 s
      - Fail on the ``BOOK_BASE`` read, which takes 28 cycles under load
        against 8 on a quiet input. Run on past the errors, the default size
        made 28 such reads and passed every other check.
    * - ``random_nofar_s3017``
-     - 83 s
+     - 45 s
      - Fails on a gap flag missing after a CLEAR that carries a gap
    * - ``rc_random_s3071``, ``rc_random_pnr_s3074``, ``rc_random_s3171``,
        ``rc_random_s3172``
-     - 109 s, 31 s, 19 s, 20 s
+     - 54 s, 17 s, 24 s, 21 s
      - Fail ``a_view_full`` and ``a_short_pulls`` during runs of DELETEs on
        one book, before the model sees a short update
 
