@@ -2629,13 +2629,14 @@ first failure.
      - Fail ``a_view_full`` and ``a_short_pulls`` during runs of DELETEs on
        one book, before the model sees a short update
 
-The five random lines are seeds that failed among 50 longer probe runs of
-the random, rebuild, hold, recentering, latency, park-queue, far-full,
-eviction and fill tests of the list, on seeds 3011 to 3185. Those runs used
-40,000 or 60,000 events where the list uses 20,000 (12,000 for the hold
-tests), other book counts and rebuild rates, and the default, no-far,
-top-of-book, make pnr and formal sizes, with a random initial state on most
-of them. 45 passed. The failing seeds are kept with fewer events where the
+The five random lines are seeds that failed among 61 probe runs of the
+random, rebuild, hold, recentering, latency, drain-and-jump (also with its
+reset in mid-recentering), release-fill, park-queue, far-full, eviction and
+fill tests of the list, on seeds 3011 to 3276. The random, rebuild and
+recentering runs used 40,000 or 60,000 events where the list uses 20,000,
+the hold runs 12,000 where it uses 4,000, with other book counts and rebuild
+rates, in the default, no-far, top-of-book, make pnr and formal builds and
+sizes, with a random initial state on most of them. 56 passed. The failing seeds are kept with fewer events where the
 failure still falls in the same part of the run, and the seeds that passed
 are not kept in the list. Every failure of ``rc_random`` came from the
 short-view assertions. Apart from ``random_nofar_s3017``, no probe seed of
