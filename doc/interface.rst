@@ -713,8 +713,9 @@ beat that carries it. The six are the beat already offered on ``m_axis``,
 which cannot be withdrawn, and up to five beats queued ahead. For example,
 if you hold ``m_axis_tready`` low for 10,000 cycles under traffic and then
 raise it, every dirty side is published exactly once with its latest state.
-The only older view that can still go out is the beat that was already
-offered when the hold began.
+The only older view that can still go out is the beat that waits on
+``m_axis`` through the hold, which is the beat offered when the hold began,
+or the first one formatted after it if none was offered.
 
 Input flow control
 ~~~~~~~~~~~~~~~~~~

@@ -24,19 +24,6 @@ Tests
   (``case_va_refill_replace_past_tail_nofar``, an ADD to a cached level right behind a REPLACE
   that creates the level behind a full cache's tail) passes with the classification, and the
   test has not been run in Verilator since.
-- test ``case_probe_gap_clear``: a sequence gap on a CLEAR that waits for a park queue is lost.
-  Four CLEARs on consecutive beats bind every queue, and the fifth, which carries a gap, waits
-  inside the block. ``CNT_SEQ_GAP`` then reads one less than the gaps taken, and the LIVE updates
-  of the four other cleared books carry ``gap`` = 0, where the interface specification (section
-  Sequence gaps) has every book side flagged 3 cycles after the beat. Only the waiting CLEAR's own
-  book carries the flag. Gaps on a CLEAR that finds a free queue, on a second CLEAR of a building
-  book and on a LIVE are carried as specified in the same case.
-- test ``case_probe_gap_clear_nofar``: the same case in the no-far build fails in the same way.
-- test ``random_nofar_s3017``: 60,000 events with rebuilds in the no-far build. A CLEAR of a
-  building book carries a gap of 7 at beat 25,400 of the second part, and the update of book 5
-  for the beat before it, formatted 9 cycles after the gap was found, carries ``gap`` = 0. No
-  beat is taken in the 13 cycles after the CLEAR, as when a CLEAR waits for a free queue, so the
-  failure is taken to be that of ``case_probe_gap_clear``.
 - test ``rc_random_s3071``: 60,000 events with recentering, from a random initial state. The
   bound assertions ``a_view_full`` and ``a_short_pulls`` fail at cycle 85,194 of the second part,
   during about 30 nearly back-to-back DELETEs on both sides of book 17, whose bid view holds far
