@@ -2645,9 +2645,9 @@ first failure.
      - Pass
    * - ``case_probe_gap_clear``, ``case_probe_gap_clear_nofar``
      - 5 s, 3 s
-     - Fail in the last round. The gap on the CLEAR that waits for a queue is
-       not counted in ``CNT_SEQ_GAP`` and is carried only by the updates of
-       that CLEAR's own book.
+     - Failed in the last round on the RTL before the ingress raised the gap
+       whatever slot S3 holds, when the gap on the CLEAR that waits for a
+       queue was not counted in ``CNT_SEQ_GAP``. Pass since.
    * - ``csr_meet_s401``, ``csr_meet_pnr_s402``
      - 6 s, 3 s
      - Fail on the ``BOOK_BASE`` read, which takes 28 cycles under load
@@ -2655,7 +2655,8 @@ first failure.
        made 28 such reads and passed every other check.
    * - ``random_nofar_s3017``
      - 45 s
-     - Fails on a gap flag missing after a CLEAR that carries a gap
+     - Failed on a gap flag missing after a CLEAR that carries a gap, the
+       fault of ``case_probe_gap_clear``. Passes since it was fixed.
    * - ``rc_random_s3071``, ``rc_random_pnr_s3074``, ``rc_random_s3171``,
        ``rc_random_s3172``
      - 54 s, 17 s, 24 s, 21 s
