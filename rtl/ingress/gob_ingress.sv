@@ -31,6 +31,13 @@ module gob_ingress
   localparam int unsigned TICKS_W = $clog2(PRICE_TICKS);
   localparam int unsigned HIGH_W = DIFF_W - TICKS_W;
 
+  // Hold back a beat after 16 refusals of a register read
+  // The base RAM is read at S3, two cycles after the directory at S1, so a held-back beat frees
+  // it two cycles later, and the base read is held back two refusals earlier to be granted in
+  // the same cycle as a directory read.
+  localparam int unsigned DIR_STEAL_AFTER = 16;
+  localparam int unsigned BASE_STEAL_AFTER = DIR_STEAL_AFTER - 2;
+
   typedef gob_dir_entry_t [DIR_PER_ROW-1:0] gob_dir_row_t;
 
   // Beat and issue
@@ -69,6 +76,7 @@ module gob_ingress
   logic                             dir_write_go;
   logic                             dir_steal;
   logic                             steal_go;
+  logic                             dir_steal_taken;
   logic           [ DIR_LANE_W-1:0] cfg_dir_lane;
 
   // Book resolve at S3
@@ -104,9 +112,14 @@ module gob_ingress
   logic                             init_done_q;
 
   // Hold back one beat for a register read refused too long. The cycle after
-  // a REPLACE already has no beat but carries its second slot, so wait for
-  // another one.
+  // a REPLACE already has no beat but carries its second slot, which reads a
+  // base, so wait for another one.
   assign steal_go = (dir_steal || base_steal) && !evt.replace_accept;
+
+  // Count a REPLACE as a free directory cycle
+  // Its second slot reads no directory row, so it frees the main port two cycles after the
+  // handshake, as a held-back beat does, and a second hold-back would only cost input.
+  assign dir_steal_taken = steal_go || evt.replace_accept;
 
   // Offer a beat only when the issue plan has a free slot for it
   always_ff @(posedge clk) begin
@@ -297,7 +310,9 @@ module gob_ingress
   assign init_done = init_done_q;
 
   // Serve directory registers
-  gob_ingress_access u_dir_access (
+  gob_ingress_access #(
+      .STEAL_AFTER(DIR_STEAL_AFTER)
+  ) u_dir_access (
       .clk        (clk),
       .rst_n      (rst_n),
       .enable     (init_done_q),
@@ -308,7 +323,7 @@ module gob_ingress
       .re2        (dir_re2),
       .gnt2       (dir_gnt2),
       .steal      (dir_steal),
-      .steal_taken(steal_go)
+      .steal_taken(dir_steal_taken)
   );
 
   assign cfg_dir_lane  = cfg.dir_locate[DIR_LANE_W-1:0];
@@ -353,7 +368,9 @@ module gob_ingress
   );
 
   // Serve base registers
-  gob_ingress_access u_base_access (
+  gob_ingress_access #(
+      .STEAL_AFTER(BASE_STEAL_AFTER)
+  ) u_base_access (
       .clk        (clk),
       .rst_n      (rst_n),
       .enable     (init_done_q),
