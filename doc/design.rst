@@ -229,12 +229,23 @@ single-slot event and 15 for a REPLACE. ``s_axis_tready`` is registered
 from the issue plan of the next cycle (``evt.accept_next``), so an accepted
 beat never waits in the ingress register (see `Issue stage`_).
 
-Register reads of the directory and the book bases use the second read
-port of their RAM, which is refused whenever an input slot reads the same
-sub-bank. After 16 refusals in a row ``gob_ingress`` lowers
-``s_axis_tready`` for one cycle, which frees the main port, so a register
-read cannot starve under full input load. Register writes take the write
-port at once, because input slots do not write these RAMs.
+Register reads of the directory and the book bases use the second read port
+of their RAM, which is refused whenever an input slot reads the same
+sub-bank. To keep such a read from starving under full input load,
+``gob_ingress`` lowers ``s_axis_tready`` for one cycle after a run of
+refusals, and the slot that the held-back beat would have taken leaves the
+main port free. The directory is read at
+S1, and its read holds back a beat after 16 refusals in a row. The base RAM
+is read at S3, two cycles later, so the base read holds back a beat after
+14 refusals. Either read is then granted at most 18 cycles after its first
+refusal.
+
+A REPLACE lowers ``s_axis_tready`` by itself, and its second slot reads a
+base but no directory row. A directory read that reaches its limit as a
+REPLACE is taken is served by that slot and holds back no beat. A base read
+holds back the next beat instead, and is granted one cycle later. Register
+writes take the write port at once, because input slots do not write these
+RAMs.
 
 Forwarding
 ----------
