@@ -51,14 +51,6 @@ Tests
 - test ``rc_random_s3172``: 30,000 events with recentering over 64 books. The same two assertions
   fail at cycle 28,745 of the first part, after 14 nearly back-to-back DELETEs of book 28, most of
   them on its bid side.
-- test ``csr_meet_s401``: a ``BOOK_BASE`` read under full input load takes 28 cycles from its
-  address handshake to its data, against 8 on a quiet input, with ``s_axis_tready`` low in one of
-  those cycles. The interface specification (section Directory window and section Input flow
-  control) grants such a read at most 18 cycles after its first refusal, so the read ends 2 cycles
-  late. ``DIR_ENTRY`` reads take 28 cycles against 10 and keep within the bound. Every other check
-  of the test passes when the test runs on past the errors (28 of them, all this one).
-- test ``csr_meet_pnr_s402``: the same ``BOOK_BASE`` read at the make pnr size takes 28 cycles
-  against 8.
 
 Targets
 -------

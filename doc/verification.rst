@@ -2650,9 +2650,9 @@ first failure.
        that CLEAR's own book.
    * - ``csr_meet_s401``, ``csr_meet_pnr_s402``
      - 6 s, 3 s
-     - Fail on the ``BOOK_BASE`` read, which takes 28 cycles under load
-       against 8 on a quiet input. Run on past the errors, the default size
-       made 28 such reads and passed every other check.
+     - Pass. The longest ``BOOK_BASE`` read under load takes 26 cycles
+       against 8 on a quiet input, and the longest ``DIR_ENTRY`` read 28
+       against 10, at both sizes.
    * - ``random_nofar_s3017``
      - 45 s
      - Fails on a gap flag missing after a CLEAR that carries a gap
