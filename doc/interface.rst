@@ -753,9 +753,9 @@ cases below, each counted as shown.
        meanwhile. Beats of other types are taken as usual while every
        queue is bound.
      - ``CNT_STALL_CLEAR_WAIT``
-   * - When a register read of ``DIR_ENTRY`` or ``BOOK_BASE`` has been
-       refused the RAM for 16 cycles in a row by input traffic, so that
-       the read cannot starve
+   * - When a register read of ``DIR_ENTRY`` has been refused the RAM
+       for 16 cycles in a row by input traffic, or a read of
+       ``BOOK_BASE`` for 14, so that the read cannot starve
      - Not counted
 
 With no engine at work and no queue bound, back-to-back REPLACEs are taken
@@ -1437,6 +1437,11 @@ of 0 to ``BOOK_CMD`` does nothing.
 
 Set a base before the first event of the book, or later only while the
 book is empty and quiet (see `Concurrent requests`_).
+
+A ``BOOK_BASE`` read shares the base RAM with input traffic and completes
+under full input load. One input beat is held back after 14 refused cycles,
+and the read is granted at most 18 cycles after its first refusal, or one
+cycle more when a REPLACE was just taken.
 
 Exception window
 ~~~~~~~~~~~~~~~~
