@@ -39,7 +39,7 @@ module gob_topn
   logic             [   WIN_TICKS-1:0] rc_wr_bitmap;
 
   logic             [       SIDES-1:0] ram_re;
-  logic             [  TOPN_ROW_W-1:0] ram_rdata           [     SIDES];
+  logic             [  TOPN_ROW_W-1:0] ram_rdata            [     SIDES];
   logic             [       SIDES-1:0] ram_we;
   logic             [      BOOK_W-1:0] ram_waddr;
   logic             [  TOPN_ROW_W-1:0] ram_wdata;
@@ -52,30 +52,30 @@ module gob_topn
   logic             [     PRICE_W-1:0] base_s11;
   logic             [     PRICE_W-1:0] base_s12;
 
-  gob_topn_row_t                       rows_s7             [     SIDES];
-  gob_topn_row_t                       rows_s8             [     SIDES];
-  gob_topn_row_t                       rows_s9             [     SIDES];
-  gob_topn_row_t                       rows_s10            [     SIDES];
-  gob_topn_row_t                       rows_s11            [     SIDES];
+  gob_topn_row_t                       rows_s7              [     SIDES];
+  gob_topn_row_t                       rows_s8              [     SIDES];
+  gob_topn_row_t                       rows_s9              [     SIDES];
+  gob_topn_row_t                       rows_s10             [     SIDES];
+  gob_topn_row_t                       rows_s11             [     SIDES];
 
   logic             [   FWD_DEPTH-1:0] written_valid;
-  logic             [      BOOK_W-1:0] written_book        [ FWD_DEPTH];
+  logic             [      BOOK_W-1:0] written_book         [ FWD_DEPTH];
   logic             [   FWD_DEPTH-1:0] written_side;
   logic             [   FWD_DEPTH-1:0] written_zero;
-  gob_topn_row_t                       written_row         [ FWD_DEPTH];
-  logic             [    OFFSET_W-1:0] written_tail        [ FWD_DEPTH];
+  gob_topn_row_t                       written_row          [ FWD_DEPTH];
+  logic             [    OFFSET_W-1:0] written_tail         [ FWD_DEPTH];
   logic             [    OFFSET_W-1:0] s11_tail;
   gob_tail_pos_t                       s11_tail_pos;
   logic                                s11_in_far;
 
-  logic             [      S6_FWD-1:0] s6_sel_next         [     SIDES];
-  logic             [      S6_FWD-1:0] s6_sel              [     SIDES];
-  logic             [   FWD_DEPTH-1:0] s11_sel_next        [     SIDES];
-  gob_topn_row_t                       ram_row             [     SIDES];
+  logic             [      S6_FWD-1:0] s6_sel_next          [     SIDES];
+  logic             [      S6_FWD-1:0] s6_sel               [     SIDES];
+  logic             [   FWD_DEPTH-1:0] s11_sel_next         [     SIDES];
+  gob_topn_row_t                       ram_row              [     SIDES];
   logic                                refill_s11;
   logic             [  LVL_RROW_W-1:0] rrow_s10;
   logic             [  LVL_RROW_W-1:0] rrow_s11;
-  gob_level_t                          lane_s11            [     LANES];
+  gob_level_t                          lane_s11             [     LANES];
 
   logic                                op_s11;
   logic                                op_slot_s11;
@@ -88,7 +88,7 @@ module gob_topn
   logic                                s10_far;
   logic             [      RING_W-1:0] op_rank_s11;
   gob_topn_row_t                       s11_op_row;
-  gob_topn_row_t                       s11_row             [     SIDES];
+  gob_topn_row_t                       s11_row              [     SIDES];
   gob_topn_row_t                       s11_next;
   logic                                s11_set;
   logic                                s11_clear;
@@ -106,20 +106,27 @@ module gob_topn
   logic             [      BOOK_W-1:0] book_s12;
   logic                                side_s12;
   gob_topn_row_t                       row_built_s12;
-  gob_cache_entry_t                    held_next_entry     [TOPN_CACHE];
-  logic             [      RING_W-1:0] held_next_rank      [TOPN_CACHE];
+  gob_cache_entry_t                    held_next_entry      [TOPN_CACHE];
+  logic             [      RING_W-1:0] held_next_rank       [TOPN_CACHE];
   logic             [      USED_W-1:0] held_next_count;
   logic                                fill_s12;
+  logic                                held_from_ahead_s12;
+  logic                                s11_far;
+  logic                                loop_tail_valid_s12;
+  gob_tail_pos_t                       loop_tail_pos_s12;
+  gob_tail_pos_t                       written_tail_pos_one;
+  logic                                held_tail_valid_s12;
+  gob_tail_pos_t                       held_tail_pos_s12;
   gob_topn_row_t                       row_filled_s12;
   gob_tail_pos_t                       tail_pos_filled_s12;
   logic             [    OFFSET_W-1:0] tail_filled_s12;
-  logic             [    OFFSET_W-1:0] fwd_tail            [ FWD_DEPTH];
+  logic             [    OFFSET_W-1:0] fwd_tail             [ FWD_DEPTH];
   gob_topn_row_t                       row_out_s12;
   logic                                owed_s12;
-  gob_topn_row_t                       fwd_row             [ FWD_DEPTH];
-  gob_topn_row_t                       kept_row_s12        [     SIDES];
-  logic             [     TOTAL_W-1:0] kept_total_s12      [     SIDES];
-  gob_shown_t                          post_s12            [     SIDES];
+  gob_topn_row_t                       fwd_row              [ FWD_DEPTH];
+  gob_topn_row_t                       kept_row_s12         [     SIDES];
+  logic             [     TOTAL_W-1:0] kept_total_s12       [     SIDES];
+  gob_shown_t                          post_s12             [     SIDES];
   logic             [             1:0] hold_mask;
 
   // Walk both sides to zero after reset
@@ -225,7 +232,7 @@ module gob_topn
     assign ram_row[side] = ram_rdata[side];
   end
 
-  // Refill row of the slot, predicted at S7, read at S8 and patched at S10
+  // Refill row of the slot, picked at S7, read at S8 and patched at S10
   gob_topn_refill #(
       .FAR_LEVELS(FAR_LEVELS)
   ) u_refill (
@@ -237,25 +244,22 @@ module gob_topn
       .ram_row           (ram_row),
       .s6_sel            (s6_sel),
       .fwd_row           (fwd_row),
-      .fwd_tail          (fwd_tail),
       .row_built_s12     (row_built_s12),
+      .ahead_row         (written_row[1]),
       .loop_row          (written_row[0]),
-      .loop_tail         (written_tail[0]),
       .row_s11_op        (row_s11_op),
       .zero_s11          (zero_s11),
       .op_s11            (op_s11),
       .s11_in_far        (s11_in_far),
-      .s11_used_next     (s11_next.cache.used),
-      .s11_tail_pos      (s11_tail_pos),
       .s6_fwd_sel        (bm.s6_fwd_sel),
       .s6_search_rotation(bm.s6_rotation),
-      .s6_from_valid     (bm.s6_from_valid),
-      .s6_from_rank      (bm.s6_from_rank),
       .s7_from_valid     (bm.s7_from_valid),
       .s7_from_rank      (bm.s7_from_rank),
+      .s7_add_bits       (bm.s7_add_bits),
+      .s7_drop_bits      (bm.s7_drop_bits),
+      .s7_picked_rows    (bm.s7_picked_rows),
       .s7_found          (bm.s7_found),
       .s7_rrow           (bm.s7_rrow),
-      .s7_running        (bm.s7_running),
       .s7_own_set        (bm.s7_own_set),
       .rd_level          (win.rd_level),
       .rd_far            (win.rd_far),
@@ -354,17 +358,38 @@ module gob_topn
   assign bm.s11_clear = s11_clear;
   assign win.in_far = op_s11 && s11_in_far;
 
+  // Start the S12 search from the tail of the cache that the slot carries: the filled row of the
+  // slot right ahead when it wrote the same side, and the row the loop started from otherwise
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_from_ahead_s12 <= 1'b0;
+    end else begin
+      held_from_ahead_s12 <= op_s11 && s11_last[slot_side(pipe.s[11])];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s11_far              <= s10_far;
+    loop_tail_valid_s12  <= op_live_s11[0];
+    loop_tail_pos_s12    <= op_tail_pos_s11;
+    written_tail_pos_one <= tail_pos_filled_s12;
+  end
+
+  assign held_tail_valid_s12 = held_from_ahead_s12 ? written_row[1].cache.used != '0
+                                                   : loop_tail_valid_s12;
+  assign held_tail_pos_s12 = held_from_ahead_s12 ? written_tail_pos_one : loop_tail_pos_s12;
+
   // Keep the refill rows of the last slots, and find the levels past the tail that they show.
-  // This runs beside the S11 loop from registered inputs, and S12 appends the result.
+  // This runs at S12 from registered inputs, beside the carry and ahead of the fill.
   gob_topn_held #(
       .FAR_LEVELS(FAR_LEVELS)
   ) u_held (
       .clk          (clk),
       .rst_n        (rst_n),
-      .next_slot    (pipe.s[10]),
-      .next_rrow    (rrow_s10),
-      .next_rotation(s10_rotation),
-      .next_far     (s10_far),
+      .next_slot    (pipe.s[11]),
+      .next_rrow    (rrow_s11),
+      .next_rotation(s11_rotation),
+      .next_far     (s11_far),
       .refill_valid (refill_s11),
       .refill_rrow  (rrow_s11),
       .refill_lane  (lane_s11),
@@ -373,8 +398,8 @@ module gob_topn
       .new_level    (level.new_level),
       .win_bucket   (s11_op_row.win_bucket),
       .total        (s11_op_row.total),
-      .tail_valid   (op_live_s11[0]),
-      .tail_pos     (op_tail_pos_s11),
+      .tail_valid   (held_tail_valid_s12),
+      .tail_pos     (held_tail_pos_s12),
       .pre_rank_bits(bm.s11_pre_rank_bits),
       .own_rank     (op_rank_s11),
       .next_entry   (held_next_entry),

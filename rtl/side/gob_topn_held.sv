@@ -54,6 +54,16 @@ module gob_topn_held
     gob_level_t        value;
   } held_write_t;
 
+  logic                              refill_valid_s12;
+  logic             [LVL_RROW_W-1:0] refill_rrow_s12;
+  gob_level_t                        refill_lane_s12   [     LANES];
+  logic                              level_valid_s12;
+  logic             [     CNT_W-1:0] old_count_s12;
+  gob_level_t                        new_level_s12;
+  logic             [  BUCKET_W-1:0] win_bucket_s12;
+  logic             [   TOTAL_W-1:0] total_s12;
+  logic             [ WIN_TICKS-1:0] pre_rank_bits_s12;
+  logic             [    RING_W-1:0] own_rank_s12;
   logic             [    BOOK_W-1:0] book;
   logic                              side;
   logic             [    RING_W-1:0] slot_ring;
@@ -70,33 +80,33 @@ module gob_topn_held
   held_write_t                       last_write;
 
   logic             [ HELD_ROWS-1:0] held_valid;
-  held_tag_t                         held_tag      [ HELD_ROWS];
-  gob_level_t                        held_lane     [ HELD_ROWS] [LANES];
-  held_tag_t                         cand_tag      [CANDIDATES];
-  gob_level_t                        cand_lane     [CANDIDATES] [LANES];
-  logic             [LVL_RROW_W-1:0] next_cand_rrow[CANDIDATES];
+  held_tag_t                         held_tag          [ HELD_ROWS];
+  gob_level_t                        held_lane         [ HELD_ROWS] [LANES];
+  held_tag_t                         cand_tag          [CANDIDATES];
+  gob_level_t                        cand_lane         [CANDIDATES] [LANES];
+  logic             [LVL_RROW_W-1:0] next_cand_rrow    [CANDIDATES];
   logic             [CANDIDATES-1:0] next_match;
-  logic             [CANDIDATES-1:0] next_same     [CANDIDATES];
-  logic             [LVL_RROW_W-1:0] next_rank_row [CANDIDATES];
-  logic             [     LANES-1:0] next_own      [CANDIDATES];
+  logic             [CANDIDATES-1:0] next_same         [CANDIDATES];
+  logic             [LVL_RROW_W-1:0] next_rank_row     [CANDIDATES];
+  logic             [     LANES-1:0] next_own          [CANDIDATES];
   logic             [CANDIDATES-1:0] cand_match;
-  logic             [CANDIDATES-1:0] cand_same     [CANDIDATES];
-  logic             [LVL_RROW_W-1:0] cand_rank_row [CANDIDATES];
-  logic             [     LANES-1:0] cand_own      [CANDIDATES];
+  logic             [CANDIDATES-1:0] cand_same         [CANDIDATES];
+  logic             [LVL_RROW_W-1:0] cand_rank_row     [CANDIDATES];
+  logic             [     LANES-1:0] cand_own          [CANDIDATES];
   logic             [CANDIDATES-1:0] usable;
   logic                              own_past;
   logic             [      ROWS-1:0] occupied_row;
   logic             [      ROWS-1:0] covered_row;
-  logic             [     LANES-1:0] past_row      [      ROWS];
+  logic             [     LANES-1:0] past_row          [      ROWS];
   logic             [CANDIDATES-1:0] blocked;
-  logic             [     LANES-1:0] lane_bit      [CANDIDATES];
-  logic             [     LANES-1:0] eligible      [CANDIDATES];
-  gob_cache_entry_t                  ordered_entry [CANDIDATES] [LANES];
-  logic             [     POS_W-1:0] row_count     [CANDIDATES];
-  logic             [     POS_W-1:0] row_base      [CANDIDATES];
-  logic             [     POS_W-1:0] lane_pos      [CANDIDATES] [LANES];
+  logic             [     LANES-1:0] lane_bit          [CANDIDATES];
+  logic             [     LANES-1:0] eligible          [CANDIDATES];
+  gob_cache_entry_t                  ordered_entry     [CANDIDATES] [LANES];
+  logic             [     POS_W-1:0] row_count         [CANDIDATES];
+  logic             [     POS_W-1:0] row_base          [CANDIDATES];
+  logic             [     POS_W-1:0] lane_pos          [CANDIDATES] [LANES];
   logic             [     POS_W-1:0] found_total;
-  logic             [     LANES-1:0] open_lane     [CANDIDATES];
+  logic             [     LANES-1:0] open_lane         [CANDIDATES];
   logic             [LVL_RROW_W-1:0] own_row;
   logic             [     POS_W-1:0] own_place;
   logic                              own_found;
@@ -106,14 +116,15 @@ module gob_topn_held
   logic                              own_cut;
   logic                              own_remove;
   logic                              own_patch;
-  gob_cache_entry_t                  base_entry    [    GATHER];
-  logic             [    RING_W-1:0] base_rank     [    GATHER];
-  gob_cache_entry_t                  found_entry   [TOPN_CACHE];
-  logic             [    RING_W-1:0] found_rank    [TOPN_CACHE];
+  gob_cache_entry_t                  base_entry        [    GATHER];
+  logic             [    RING_W-1:0] base_rank         [    GATHER];
+  gob_cache_entry_t                  found_entry       [TOPN_CACHE];
+  logic             [    RING_W-1:0] found_rank        [TOPN_CACHE];
   logic             [     POS_W-1:0] found_count;
 
-  // Register the S10 slot's own copy of what the search needs at S11. The loop's nets already
-  // carry a large load, so the search takes none of them.
+  // Register the S11 slot's own copy of what the search needs at S12. The search starts from the
+  // tail of the cache that the slot carries, which is known only at S12 when the slot right ahead
+  // wrote the same side.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot_op    <= 1'b0;
@@ -130,6 +141,27 @@ module gob_topn_held
   end
 
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refill_valid_s12 <= 1'b0;
+      level_valid_s12  <= 1'b0;
+    end else begin
+      refill_valid_s12 <= refill_valid;
+      level_valid_s12  <= level_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    refill_rrow_s12   <= refill_rrow;
+    refill_lane_s12   <= refill_lane;
+    old_count_s12     <= old_count;
+    new_level_s12     <= new_level;
+    win_bucket_s12    <= win_bucket;
+    total_s12         <= total;
+    pre_rank_bits_s12 <= pre_rank_bits;
+    own_rank_s12      <= own_rank;
+  end
+
+  always_ff @(posedge clk) begin
     book <= slot_book(next_slot);
     side <= slot_side(next_slot);
     slot_ring <= next_slot.offset[RING_W-1:0];
@@ -137,11 +169,11 @@ module gob_topn_held
   end
 
   // Classify the slot's own level operation as the loop does
-  assign op        = slot_op && level_valid;
-  assign in_far    = FAR_LEVELS && total != '0 && slot_far;
-  assign own_set   = op && old_count == '0 && new_level.count != '0 && !in_far;
-  assign own_clear = op && old_count != '0 && new_level.count == '0 && !in_far;
-  assign find      = (slot_op || slot_merge) && !slot_zero && !(FAR_LEVELS && total == '0);
+  assign op        = slot_op && level_valid_s12;
+  assign in_far    = FAR_LEVELS && total_s12 != '0 && slot_far;
+  assign own_set   = op && old_count_s12 == '0 && new_level_s12.count != '0 && !in_far;
+  assign own_clear = op && old_count_s12 != '0 && new_level_s12.count == '0 && !in_far;
+  assign find      = (slot_op || slot_merge) && !slot_zero && !(FAR_LEVELS && total_s12 == '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -155,20 +187,15 @@ module gob_topn_held
     last_write.book  <= book;
     last_write.side  <= side;
     last_write.ring  <= slot_ring;
-    last_write.value <= new_level;
+    last_write.value <= new_level_s12;
   end
 
   // Take the slot's own refill row and the rows held for it, newest first. The held rows get
   // the last slot's write here, and the slot's own write is patched into the found levels.
   always_comb begin
-    cand_tag[0] = '{
-        valid: refill_valid && (op || slot_merge),
-        book: book,
-        side: side,
-        rrow: refill_rrow
-    };
+    cand_tag[0] = '{valid: refill_valid_s12, book: book, side: side, rrow: refill_rrow_s12};
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      cand_lane[0][lane] = refill_lane[lane];
+      cand_lane[0][lane] = refill_lane_s12[lane];
     end
     for (int unsigned row = 0; row < HELD_ROWS; row++) begin
       cand_tag[row+1]       = held_tag[row];
@@ -204,7 +231,7 @@ module gob_topn_held
     end
   end
 
-  // Compare the tags a cycle ahead, for the slot now in S10 and the rows it will hold at S11
+  // Compare the tags a cycle ahead, for the slot now in S11 and the rows it will hold at S12
   always_comb begin
     next_cand_rrow[0] = next_rrow;
     next_match[0]     = 1'b1;
@@ -249,15 +276,15 @@ module gob_topn_held
   // Mark the ranks past the tail, row by row, from the bitmap before the slot's own level. The
   // own level comes from the level store late in the cycle, so it is applied to the levels found
   // only at the end.
-  assign own_past = !tail_valid || past_tail(own_rank, tail_pos);
-  assign own_row  = own_rank[RING_W-1:LVL_SLOT_W];
+  assign own_past = !tail_valid || past_tail(own_rank_s12, tail_pos);
+  assign own_row  = own_rank_s12[RING_W-1:LVL_SLOT_W];
 
   always_comb begin
     for (int unsigned row = 0; row < ROWS; row++) begin
       for (int unsigned slot_no = 0; slot_no < LANES; slot_no++) begin
         past_row[row][slot_no] = !tail_valid || past_tail(RING_W'(row * LANES + slot_no), tail_pos);
       end
-      occupied_row[row] = |(pre_rank_bits[row*LANES+:LANES] & past_row[row]);
+      occupied_row[row] = |(pre_rank_bits_s12[row*LANES+:LANES] & past_row[row]);
       covered_row[row]  = 1'b0;
       for (int unsigned cand = 0; cand < CANDIDATES; cand++) begin
         if (usable[cand] && cand_rank_row[cand] == LVL_RROW_W'(row)) begin
@@ -287,10 +314,10 @@ module gob_topn_held
         logic [LVL_SLOT_W-1:0] lane;
         lane = (side == SIDE_ASK) ? LVL_SLOT_W'(slot_no) : LVL_SLOT_W'(LANES - 1 - slot_no);
         ordered_entry[cand][slot_no].offset =
-            offset_of_ring({cand_tag[cand].rrow, lane}, win_bucket);
+            offset_of_ring({cand_tag[cand].rrow, lane}, win_bucket_s12);
         ordered_entry[cand][slot_no].qty = cand_lane[cand][lane].qty;
         ordered_entry[cand][slot_no].count = cand_lane[cand][lane].count;
-        lane_bit[cand][slot_no] = pre_rank_bits[{cand_rank_row[cand], LVL_SLOT_W'(slot_no)}];
+        lane_bit[cand][slot_no] = pre_rank_bits_s12[{cand_rank_row[cand], LVL_SLOT_W'(slot_no)}];
         open_lane[cand][slot_no] = usable[cand] && !blocked[cand]
                                 && past_row[cand_rank_row[cand]][slot_no];
         eligible[cand][slot_no] = open_lane[cand][slot_no] && lane_bit[cand][slot_no];
@@ -309,9 +336,9 @@ module gob_topn_held
       if (cand_rank_row[cand] < own_row) begin
         own_place = own_place + row_count[cand];
       end else if (cand_rank_row[cand] == own_row) begin
-        own_place = own_place + POS_W
-            '(unsigned
-              '($countones(eligible[cand] & ((LANES'(1'b1) << own_rank[LVL_SLOT_W-1:0]) - 1'b1))));
+        own_place = own_place +
+            POS_W'(unsigned'($countones(eligible[cand] &
+                                        ((LANES'(1'b1) << own_rank_s12[LVL_SLOT_W-1:0]) - 1'b1))));
       end
     end
     for (int unsigned cand = 0; cand < CANDIDATES; cand++) begin
@@ -362,9 +389,9 @@ module gob_topn_held
   // occupied and cuts the list there, an emptied one closes up, and a changed one takes the
   // value that the slot writes
   assign own_entry = '{
-          offset: offset_of_ring(slot_ring, win_bucket),
-          qty: new_level.qty,
-          count: new_level.count
+          offset: offset_of_ring(slot_ring, win_bucket_s12),
+          qty: new_level_s12.qty,
+          count: new_level_s12.count
       };
   assign own_insert = own_set && own_open && !own_found;
   assign own_cut = own_set && own_past && !covered_row[own_row];
@@ -377,7 +404,7 @@ module gob_topn_held
       found_rank[k]  = base_rank[k];
       if (POS_W'(k) == own_place && (own_insert || own_patch)) begin
         found_entry[k] = own_entry;
-        found_rank[k]  = own_rank;
+        found_rank[k]  = own_rank_s12;
       end else if (POS_W'(k) > own_place && own_insert) begin
         found_entry[k] = base_entry[(k+GATHER-1)%GATHER];
         found_rank[k]  = base_rank[(k+GATHER-1)%GATHER];
@@ -401,17 +428,9 @@ module gob_topn_held
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      next_count <= '0;
-    end else begin
-      next_count <= (found_count > POS_W'(TOPN_CACHE)) ? USED_W'(TOPN_CACHE) : USED_W'(found_count);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    next_entry <= found_entry;
-    next_rank  <= found_rank;
-  end
+  assign next_count = (found_count > POS_W'(TOPN_CACHE)) ? USED_W'(TOPN_CACHE)
+                                                      : USED_W'(found_count);
+  assign next_entry = found_entry;
+  assign next_rank = found_rank;
 
 endmodule
