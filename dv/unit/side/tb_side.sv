@@ -1584,6 +1584,7 @@ module tb_side;
     // Bursts that push cached levels out just ahead of removals of the best
     if (WIN_TICKS >= 256 && NUM_BOOKS > 14) begin
       burst_drain_scenarios(14);
+      complete_refill_scenarios(14);
     end
 
     // Sparse levels of two orders each, drained one order at a time back to back, so that only
@@ -1927,6 +1928,93 @@ module tb_side;
     end
     scenario("a level written behind the tail among removals of the best");
     hold_free_book = -1;
+  endtask
+
+  // Mixes that a prediction by level counts got wrong: orders removed from the uncached level
+  // past the tail, a level emptied and added again at one tick, new levels and pushes right ahead
+  // of a long run of removals of the best
+  task automatic complete_refill_scenarios(input int book_id);
+    hold_free_book = -1;
+    drain_book(book_id);
+
+    // Bids every 16 ticks, two orders at the first levels past the tail
+    fill_side(book_id, SIDE_BID, 191, -16, 12);
+    push_add(book_id, SIDE_BID, 63, 5);
+    push_add(book_id, SIDE_BID, 47, 5);
+    scenario("fill bids every 16 ticks with second orders past the tail");
+    hold_free_book = book_id;
+    push_remove(book_id, SIDE_BID, 63);
+    push_remove(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 0));
+    push_remove(book_id, SIDE_BID, 47);
+    for (int k = 0; k < 5; k++) begin
+      push_remove(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 0));
+    end
+    scenario("orders removed past the tail among removals of the best");
+    hold_free_book = -1;
+    drain_book(book_id);
+
+    // A level emptied and added again right ahead of removals of the best
+    fill_side(book_id, SIDE_BID, 191, -16, 12);
+    scenario("fill bids every 16 ticks");
+    hold_free_book = book_id;
+    push_remove(book_id, SIDE_BID, 79);
+    push_add(book_id, SIDE_BID, 79, 7);
+    push_remove(book_id, SIDE_BID, 63);
+    push_add(book_id, SIDE_BID, 63, 7);
+    for (int k = 0; k < 6; k++) begin
+      push_remove(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 0));
+    end
+    scenario("levels emptied and added again at one tick among removals of the best");
+    hold_free_book = -1;
+    drain_book(book_id);
+
+    // Three orders on the seventh level, then twelve removals of the best in one run
+    fill_side(book_id, SIDE_BID, 255, -16, 16);
+    scenario("fill sixteen bids every 16 ticks");
+    hold_free_book = book_id;
+    for (int k = 0; k < 3; k++) begin
+      push_add(book_id, SIDE_BID, 159, 3);
+    end
+    for (int k = 0; k < 3; k++) begin
+      push_remove(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 0));
+    end
+    push_add(book_id, SIDE_BID, 159, 3);
+    for (int k = 0; k < 9; k++) begin
+      push_remove(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 0));
+    end
+    scenario("added orders, then a long run of removals of the best");
+    hold_free_book = -1;
+    drain_book(book_id);
+
+    // Three new levels ahead of the tail, then six removals of the best
+    fill_side(book_id, SIDE_BID, 240, -16, 14);
+    scenario("fill fourteen bids every 16 ticks");
+    hold_free_book = book_id;
+    push_add(book_id, SIDE_BID, 232, 4);
+    push_add(book_id, SIDE_BID, 200, 4);
+    push_add(book_id, SIDE_BID, 168, 4);
+    for (int k = 0; k < 6; k++) begin
+      push_remove(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 0));
+    end
+    scenario("pushes out of a full cache, then removals of the best");
+    hold_free_book = -1;
+    drain_book(book_id);
+
+    // New levels past the tail in rows nobody reads, then removals of the best
+    fill_side(book_id, SIDE_BID, 240, -32, 8);
+    push_add(book_id, SIDE_BID, 0, 4);
+    scenario("fill eight bids every 32 ticks");
+    hold_free_book = book_id;
+    push_add(book_id, SIDE_BID, 8, 4);
+    push_add(book_id, SIDE_BID, 4, 4);
+    push_remove(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 0));
+    push_add(book_id, SIDE_BID, 12, 4);
+    for (int k = 0; k < 4; k++) begin
+      push_remove(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 0));
+    end
+    scenario("new levels past the tail among removals of the best");
+    hold_free_book = -1;
+    drain_book(book_id);
   endtask
 
   // Remove every level of a book. At the formal size other scenarios' books alias onto it, so
