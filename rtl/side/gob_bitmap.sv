@@ -128,7 +128,7 @@ module gob_bitmap
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign bm.s7_found = s7_found[0];
-  assign bm.s7_rrow  = ring_row_of_rank_row(s7_rank_row[0], rotation_s7, pipe.s[7].side);
+  assign bm.s7_rrow  = ring_row_of_rank_row(s7_rank_row[0], rotation_s7, slot_side(pipe.s[7]));
 
   // Take the slot's own tick from both rows
   always_ff @(posedge clk) begin

@@ -70,7 +70,7 @@ module gob_topn_pick
       if (add_valid[k] && in_window(older_offset[k], win_bucket)) begin
         add_bits[rank_of_ring(older_offset[k][RING_W-1:0], rotation, side)] = 1'b1;
       end
-      if (removal_valid[k] && !from_valid) begin
+      if (removal_valid[k] && !from_valid && in_window(older_offset[k], win_bucket)) begin
         drop_bits[rank_of_ring(older_offset[k][RING_W-1:0], rotation, side)] = 1'b1;
       end
       if (pick_valid[k]) begin
