@@ -2198,6 +2198,29 @@ module tb_side;
     scenario("far levels above the window and window levels removed in turn");
     hold_free_book = -1;
 
+    // Nine far levels above sparse window bids, so that the cache ends above the window with
+    // one of them uncached. Three removals of cached far levels leave the fill waiting, the
+    // removal of the uncached one lets it take three window levels at once, and removals of
+    // the best follow back to back.
+    clear_book(book_id);
+    for (int k = 0; k < 12; k++) begin
+      push_add(book_id, SIDE_BID, center - k * int'(LVL_PER_ROW + 1), 20 + k);
+    end
+    scenario("sparse window bids for a waiting fill");
+    spot = placed(SIDE_BID, center) * int'(BUCKET_TICKS) + 3 * int'(WIN_TICKS);
+    for (int k = 0; k < 9; k++) begin
+      push_add(book_id, SIDE_BID, spot + 3 * k, 40 + k);
+    end
+    scenario("nine far levels above the window");
+    for (int k = 0; k < 3; k++) begin
+      push_remove(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 0));
+    end
+    push_remove(book_id, SIDE_BID, spot);
+    for (int k = 0; k < 7; k++) begin
+      push_remove(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 0));
+    end
+    scenario("a waiting fill let go, then removals of the best");
+
     // A sparse side whose fifth level lives far away: pulls fill the cache
     clear_book(book_id);
     for (int k = 0; k < 8; k++) begin
