@@ -1,4 +1,4 @@
-// Refill row prediction, request and patch
+// Refill row pick, request and patch
 
 module gob_topn_refill
   import gob_pkg::*;

@@ -1930,9 +1930,9 @@ module tb_side;
     hold_free_book = -1;
   endtask
 
-  // Mixes that a prediction by level counts got wrong: orders removed from the uncached level
-  // past the tail, a level emptied and added again at one tick, new levels and pushes right ahead
-  // of a long run of removals of the best
+  // Mixes whose outcome a count of the older slots' levels cannot foresee: orders removed from
+  // the uncached levels past the tail, a level emptied and added again at one tick, new levels
+  // and pushes right ahead of a long run of removals of the best
   task automatic complete_refill_scenarios(input int book_id);
     hold_free_book = -1;
     drain_book(book_id);
