@@ -3,7 +3,7 @@ gob_bm_if.sv
 gob_bm_rowfind.sv
 gob_bitmap.sv
 gob_topn_update.sv
-gob_topn_pick.sv
+gob_topn_predict.sv
 gob_topn_held.sv
 gob_topn_fill.sv
 gob_topn_carry.sv

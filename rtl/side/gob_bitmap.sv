@@ -12,6 +12,9 @@ module gob_bitmap
 );
 
   localparam int unsigned SIDES = 2;
+  localparam int unsigned ROWS = LVL_ROWS_PER_WIN;
+  localparam int unsigned SUM_W = RING_W + 1;
+  localparam int unsigned PREFIX_STEPS = (ROWS > 1) ? $clog2(ROWS) : 1;
 
   typedef logic [WIN_TICKS-1:0] bm_row_t;
   typedef logic [WIN_TICKS-1:0] bm_bits_t;
@@ -19,7 +22,7 @@ module gob_bitmap
   logic     [      BOOK_W-1:0] walk_book;
 
   logic     [       SIDES-1:0] ram_re;
-  bm_row_t                     ram_rdata       [    SIDES];
+  bm_row_t                     ram_rdata       [           SIDES];
   logic     [       SIDES-1:0] ram_we;
   logic     [      BOOK_W-1:0] ram_waddr;
   bm_row_t                     ram_wdata;
@@ -29,7 +32,7 @@ module gob_bitmap
   bm_bits_t                    row_s9;
   bm_bits_t                    row_s10;
   bm_bits_t                    row_s11;
-  bm_bits_t                    written         [FWD_DEPTH];
+  bm_bits_t                    written         [       FWD_DEPTH];
   logic                        op_s12;
   logic     [      BOOK_W-1:0] book_s12;
   logic                        side_s12;
@@ -37,12 +40,20 @@ module gob_bitmap
 
   bm_bits_t                    s6_row;
   bm_bits_t                    s6_rank_bits;
-  bm_bits_t                    rank_s7;
-  logic     [WIN_BUCKET_W-1:0] rotation_s7;
-  bm_bits_t                    search_s7;
-  logic     [     S7_NEXT-1:0] s7_found;
-  logic     [  LVL_RROW_W-1:0] s7_rank_row     [  S7_NEXT];
+  logic     [     S7_NEXT-1:0] s6_found;
+  logic     [  LVL_RROW_W-1:0] s6_rank_row     [         S7_NEXT];
+  logic     [NEXT_COUNT_W-1:0] s6_running      [LVL_ROWS_PER_WIN];
   bm_bits_t                    written_rank;
+  logic     [       SUM_W-1:0] s11_sum         [            ROWS];
+  logic     [       SUM_W-1:0] written_sum     [            ROWS];
+  logic     [  LVL_RROW_W-1:0] tail_row;
+  logic     [  LVL_SLOT_W-1:0] tail_slot;
+  logic     [       SUM_W-1:0] tail_count;
+  logic     [       SUM_W-1:0] tail_sum;
+  logic     [NEXT_COUNT_W-1:0] s7_running      [            ROWS];
+  logic     [WIN_BUCKET_W-1:0] rotation_s7;
+  logic     [     S7_NEXT-1:0] s7_found;
+  logic     [  LVL_RROW_W-1:0] s7_rank_row     [         S7_NEXT];
 
   bm_bits_t                    s11_row;
   bm_bits_t                    s11_bits;
@@ -85,7 +96,7 @@ module gob_bitmap
     assign bm.s6_bits[side] = ram_rdata[side];
   end
 
-  // S6: take the newest written row of the slot's side for the refill pick at S7
+  // S6: take the newest written row of the slot's side and search it from the cache tail
   always_comb begin
     s6_row = ram_rdata[slot_side(pipe.s[6])];
     for (int age = S6_FWD - 1; age >= 1; age--) begin
@@ -97,38 +108,106 @@ module gob_bitmap
 
   assign s6_rank_bits = rank_order(s6_row, bm.s6_rotation, slot_side(pipe.s[6]));
 
+  gob_bm_rowfind #(
+      .NTH(S7_NEXT)
+  ) u_rowfind (
+      .rank_bits    (s6_rank_bits),
+      .from_valid   (bm.s6_from_valid),
+      .from_rank    (bm.s6_from_rank),
+      .found        (s6_found),
+      .rank_row     (s6_rank_row),
+      .running_count(s6_running)
+  );
+
   always_ff @(posedge clk) begin
-    rank_s7     <= s6_rank_bits;
-    rotation_s7 <= bm.s6_rotation;
+    bm.s7_found[0]   <= s6_found;
+    bm.s7_running[0] <= s6_running;
+    for (int unsigned nth = 0; nth < S7_NEXT; nth++) begin
+      bm.s7_rrow[0][nth] <=
+          ring_row_of_rank_row(s6_rank_row[nth], bm.s6_rotation, slot_side(pipe.s[6]));
+    end
   end
 
-  // S7: find the first level-store row past the base that holds a level, with the levels that
-  // older slots in flight add or remove applied and the rows they picked left out
+  // S11: count the levels of the row written now up to the end of each rank row, so that the
+  // search of the next cycle waits only for the row of its tail. The rows are counted in ring
+  // order and only the counts are put in rank order, to keep the wide reorder off this path.
   always_comb begin
-    search_s7 = (rank_s7 & ~bm.s7_drop_bits) | bm.s7_add_bits;
-    for (int unsigned row = 0; row < LVL_ROWS_PER_WIN; row++) begin
-      if (bm.s7_picked_rows[row]) begin
-        search_s7[row*LVL_PER_ROW+:LVL_PER_ROW] = '0;
+    logic [SUM_W-1:0] ring_count[ROWS];
+    logic [SUM_W-1:0] sum[PREFIX_STEPS+1][ROWS];
+    for (int unsigned row = 0; row < ROWS; row++) begin
+      ring_count[row] = SUM_W'(unsigned'($countones(s11_bits[row*LVL_PER_ROW+:LVL_PER_ROW])));
+    end
+    for (int unsigned row = 0; row < ROWS; row++) begin
+      sum[0][row] = ring_count[
+          ring_row_of_rank_row(LVL_RROW_W'(row), bm.s11_rotation, slot_side(pipe.s[11]))];
+    end
+    for (int unsigned step = 0; step < PREFIX_STEPS; step++) begin
+      for (int unsigned row = 0; row < ROWS; row++) begin
+        sum[step+1][row] = (row >= (1 << step)) ? sum[step][row] + sum[step][row-(1<<step)]
+                                               : sum[step][row];
+      end
+    end
+    for (int unsigned row = 0; row < ROWS; row++) begin
+      s11_sum[row] = sum[PREFIX_STEPS][row];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    written_sum <= s11_sum;
+  end
+
+  // S7: search the row written in the last cycle alike, for a slot right behind its writer. The
+  // levels past the tail in its own row are counted here, and the rows after it from the sums.
+  assign tail_row  = bm.s7_from_rank[RING_W-1:LVL_SLOT_W];
+  assign tail_slot = bm.s7_from_rank[LVL_SLOT_W-1:0];
+
+  always_comb begin
+    logic [LVL_PER_ROW-1:0] tail_bits;
+    tail_bits = written_rank[{tail_row, LVL_SLOT_W'(0)}+:LVL_PER_ROW];
+    for (int unsigned slot = 0; slot < LVL_PER_ROW; slot++) begin
+      if (LVL_SLOT_W'(slot) <= tail_slot) begin
+        tail_bits[slot] = 1'b0;
+      end
+    end
+    tail_count = SUM_W'(unsigned'($countones(tail_bits)));
+  end
+
+  assign tail_sum = written_sum[tail_row];
+
+  always_comb begin
+    for (int unsigned row = 0; row < ROWS; row++) begin
+      logic [SUM_W-1:0] through;
+      through = written_sum[row];
+      if (bm.s7_from_valid) begin
+        through = (LVL_RROW_W'(row) < tail_row) ? '0 : tail_count + (written_sum[row] - tail_sum);
+      end
+      s7_running[row] = (through >= SUM_W'(S7_NEXT)) ? NEXT_COUNT_W'(S7_NEXT)
+                                                      : NEXT_COUNT_W'(through);
+    end
+    for (int unsigned nth = 0; nth < S7_NEXT; nth++) begin
+      s7_found[nth]    = s7_running[ROWS-1] > NEXT_COUNT_W'(nth);
+      s7_rank_row[nth] = '0;
+      for (int row = ROWS - 1; row >= 0; row--) begin
+        if (s7_running[row] > NEXT_COUNT_W'(nth)) begin
+          s7_rank_row[nth] = LVL_RROW_W'(unsigned'(row));
+        end
       end
     end
   end
 
-  // Leave the running counts open, because the pick takes the first row alone
-  /* verilator lint_off PINCONNECTEMPTY */
-  gob_bm_rowfind #(
-      .NTH(S7_NEXT)
-  ) u_rowfind (
-      .rank_bits    (search_s7),
-      .from_valid   (bm.s7_from_valid),
-      .from_rank    (bm.s7_from_rank),
-      .found        (s7_found),
-      .rank_row     (s7_rank_row),
-      .running_count()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  assign bm.s7_running[1] = s7_running;
 
-  assign bm.s7_found = s7_found[0];
-  assign bm.s7_rrow  = ring_row_of_rank_row(s7_rank_row[0], rotation_s7, slot_side(pipe.s[7]));
+  // Use the S7 window, which a slot right behind the writer shares with it
+  always_comb begin
+    bm.s7_found[1] = s7_found;
+    for (int unsigned nth = 0; nth < S7_NEXT; nth++) begin
+      bm.s7_rrow[1][nth] = ring_row_of_rank_row(s7_rank_row[nth], rotation_s7, pipe.s[7].side);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rotation_s7 <= bm.s6_rotation;
+  end
 
   // Take the slot's own tick from both rows
   always_ff @(posedge clk) begin

@@ -15,15 +15,15 @@ package gob_side_pkg;
   localparam int unsigned FWD_DEPTH = 8;
   localparam int unsigned S6_FWD = 4;
 
-  // Older slots of a side in flight between S8 and S12 while a slot picks its refill row at S7
-  localparam int unsigned OLDER = 5;
-
-  // Rows that the S7 search returns, the first one left past the base
-  localparam int unsigned S7_NEXT = 1;
+  // Older slots of a side that the refill request at S7 looks through, and the levels past the
+  // tail that it can then need
+  localparam int unsigned OLDER = 4;
+  localparam int unsigned S7_NEXT = OLDER + 1;
+  localparam int unsigned NEXT_COUNT_W = $clog2(S7_NEXT + 1);
 
   // Refill rows of the older slots kept beside the slot's own. The S12 search sees the rows of
   // the five slots ahead, which were in flight between S8 and S12 at the slot's own S7.
-  localparam int unsigned HELD_ROWS = OLDER;
+  localparam int unsigned HELD_ROWS = OLDER + 1;
 
   // Place of a cache tail against the window: a far tail above it (every window level follows),
   // a far tail below it (none follows), or the window rank of a tail inside it

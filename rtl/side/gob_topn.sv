@@ -232,7 +232,7 @@ module gob_topn
     assign ram_row[side] = ram_rdata[side];
   end
 
-  // Refill row of the slot, picked at S7, read at S8 and patched at S10
+  // Refill row of the slot, predicted at S7, read at S8 and patched at S10
   gob_topn_refill #(
       .FAR_LEVELS(FAR_LEVELS)
   ) u_refill (
@@ -244,22 +244,25 @@ module gob_topn
       .ram_row           (ram_row),
       .s6_sel            (s6_sel),
       .fwd_row           (fwd_row),
+      .fwd_tail          (fwd_tail),
       .row_built_s12     (row_built_s12),
-      .ahead_row         (written_row[1]),
       .loop_row          (written_row[0]),
+      .loop_tail         (written_tail[0]),
       .row_s11_op        (row_s11_op),
       .zero_s11          (zero_s11),
       .op_s11            (op_s11),
       .s11_in_far        (s11_in_far),
+      .s11_used_next     (s11_next.cache.used),
+      .s11_tail_pos      (s11_tail_pos),
       .s6_fwd_sel        (bm.s6_fwd_sel),
       .s6_search_rotation(bm.s6_rotation),
+      .s6_from_valid     (bm.s6_from_valid),
+      .s6_from_rank      (bm.s6_from_rank),
       .s7_from_valid     (bm.s7_from_valid),
       .s7_from_rank      (bm.s7_from_rank),
-      .s7_add_bits       (bm.s7_add_bits),
-      .s7_drop_bits      (bm.s7_drop_bits),
-      .s7_picked_rows    (bm.s7_picked_rows),
       .s7_found          (bm.s7_found),
       .s7_rrow           (bm.s7_rrow),
+      .s7_running        (bm.s7_running),
       .s7_own_set        (bm.s7_own_set),
       .rd_level          (win.rd_level),
       .rd_far            (win.rd_far),

@@ -193,7 +193,12 @@ module gob_topn_held
   // Take the slot's own refill row and the rows held for it, newest first. The held rows get
   // the last slot's write here, and the slot's own write is patched into the found levels.
   always_comb begin
-    cand_tag[0] = '{valid: refill_valid_s12, book: book, side: side, rrow: refill_rrow_s12};
+    cand_tag[0] = '{
+        valid: refill_valid_s12 && (op || slot_merge),
+        book: book,
+        side: side,
+        rrow: refill_rrow_s12
+    };
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       cand_lane[0][lane] = refill_lane_s12[lane];
     end

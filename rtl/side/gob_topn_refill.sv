@@ -1,4 +1,4 @@
-// Refill row pick, request and patch
+// Refill row prediction, request and patch
 
 module gob_topn_refill
   import gob_pkg::*;
@@ -6,44 +6,46 @@ module gob_topn_refill
 #(
     parameter bit FAR_LEVELS = 1'b1
 ) (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-           gob_pipe_if.unit                           pipe,
-           gob_level_if.reader                        level,
-           gob_refill_if.topn                         refill,
-    input  gob_topn_row_t                             ram_row           [          2],
-    input  logic               [          S6_FWD-1:0] s6_sel            [          2],
-    input  gob_topn_row_t                             fwd_row           [  FWD_DEPTH],
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+           gob_pipe_if.unit                       pipe,
+           gob_level_if.reader                    level,
+           gob_refill_if.topn                     refill,
+    input  gob_topn_row_t                         ram_row           [          2],
+    input  logic               [      S6_FWD-1:0] s6_sel            [          2],
+    input  gob_topn_row_t                         fwd_row           [  FWD_DEPTH],
+    input  logic               [    OFFSET_W-1:0] fwd_tail          [  FWD_DEPTH],
     /* verilator lint_off UNUSEDSIGNAL */
-    input  gob_topn_row_t                             row_built_s12,
-    input  gob_topn_row_t                             ahead_row,
-    input  gob_topn_row_t                             loop_row,
+    input  gob_topn_row_t                         row_built_s12,
+    input  gob_topn_row_t                         loop_row,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                      row_s11_op,
-    input  logic                                      zero_s11,
-    input  logic                                      op_s11,
-    input  logic                                      s11_in_far,
-    output logic               [          S6_FWD-1:0] s6_fwd_sel,
-    output logic               [    WIN_BUCKET_W-1:0] s6_search_rotation,
-    output logic                                      s7_from_valid,
-    output logic               [          RING_W-1:0] s7_from_rank,
-    output logic               [       WIN_TICKS-1:0] s7_add_bits,
-    output logic               [       WIN_TICKS-1:0] s7_drop_bits,
-    output logic               [LVL_ROWS_PER_WIN-1:0] s7_picked_rows,
-    input  logic                                      s7_found,
-    input  logic               [      LVL_RROW_W-1:0] s7_rrow,
-    input  logic                                      s7_own_set        [          2],
-    output logic                                      rd_level,
-    output logic                                      rd_far,
-    output logic               [      LVL_RROW_W-1:0] rrow_s10,
-    output logic                                      refill_s11,
-    output logic               [      LVL_RROW_W-1:0] rrow_s11,
-    output gob_level_t                                lane_s11          [LVL_PER_ROW]
+    input  logic               [    OFFSET_W-1:0] loop_tail,
+    input  logic                                  row_s11_op,
+    input  logic                                  zero_s11,
+    input  logic                                  op_s11,
+    input  logic                                  s11_in_far,
+    input  logic               [      USED_W-1:0] s11_used_next,
+    input  gob_tail_pos_t                         s11_tail_pos,
+    output logic               [      S6_FWD-1:0] s6_fwd_sel,
+    output logic               [WIN_BUCKET_W-1:0] s6_search_rotation,
+    output logic                                  s6_from_valid,
+    output logic               [      RING_W-1:0] s6_from_rank,
+    output logic                                  s7_from_valid,
+    output logic               [      RING_W-1:0] s7_from_rank,
+    input  logic               [     S7_NEXT-1:0] s7_found          [          2],
+    input  logic               [  LVL_RROW_W-1:0] s7_rrow           [          2][         S7_NEXT],
+    input  logic               [NEXT_COUNT_W-1:0] s7_running        [          2][LVL_ROWS_PER_WIN],
+    input  logic                                  s7_own_set        [          2],
+    output logic                                  rd_level,
+    output logic                                  rd_far,
+    output logic               [  LVL_RROW_W-1:0] rrow_s10,
+    output logic                                  refill_s11,
+    output logic               [  LVL_RROW_W-1:0] rrow_s11,
+    output gob_level_t                            lane_s11          [LVL_PER_ROW]
 );
 
   localparam int unsigned LANES = LVL_PER_ROW;
   localparam int unsigned PATCHES = 3;
-  localparam int unsigned PLACING = 4;
 
   // Level written by a slot in S11 and still missing from a refill row
   typedef struct packed {
@@ -54,90 +56,105 @@ module gob_topn_refill
     gob_level_t          value;
   } level_note_t;
 
-  // Refill request of an older slot, by stage from S8 to S12
-  typedef struct packed {
-    logic                  valid;
-    logic [BOOK_W-1:0]     book;
-    logic                  side;
-    logic [LVL_RROW_W-1:0] rrow;
-  } pick_tag_t;
+  logic          [      USED_W-1:0] s6_used;
+  logic          [    OFFSET_W-1:0] s6_tail;
+  gob_cache_t                       s6_cache;
+  gob_cache_t                       s7_cache;
+  logic          [    BUCKET_W-1:0] s6_win;
+  logic          [     TOTAL_W-1:0] s6_total;
+  gob_tail_pos_t                    s6_tail_pos;
+  logic          [WIN_BUCKET_W-1:0] s6_rotation;
+  logic                             s6_last_older;
+  logic                             s6_s10_older;
+  logic          [      USED_W-1:0] s7_used;
+  logic          [WIN_BUCKET_W-1:0] s7_rotation;
+  logic          [      RING_W-1:0] s7_tail;
+  logic          [    BUCKET_W-1:0] s7_win;
+  logic          [     TOTAL_W-1:0] s7_total;
+  logic          [    BUCKET_W-1:0] s7_known_win;
+  logic          [       OLDER-1:0] s7_far_ahead       [      2];
+  logic          [       OLDER-1:0] s7_far_behind      [      2];
+  logic                             s7_tail_above;
+  logic                             s7_tail_below;
+  logic                             written_tail_above;
+  logic                             written_tail_below;
+  logic          [     TOTAL_W-1:0] s7_known_total;
+  logic                             s7_may_place;
+  logic                             s7_last_older;
+  logic                             s7_s11_older;
+  logic                             op_s7;
+  logic          [       OLDER-1:0] s7_older;
+  logic          [       OLDER-1:0] s7_removal;
+  logic          [       OLDER-1:0] s7_adding;
+  logic          [       OLDER-1:0] s7_new_level;
+  logic          [    OFFSET_W-1:0] s7_own_offset      [  OLDER];
+  logic          [       OLDER-1:0] s7_older_refill;
+  logic          [  LVL_RROW_W-1:0] s7_older_rrow      [  OLDER];
+  logic                             s7_want;
+  logic                             s7_own_row;
+  logic          [  LVL_RROW_W-1:0] s7_want_rrow;
+  logic          [      RING_W-1:0] written_tail_rank;
+  logic          [             1:0] s7_want_source;
+  logic          [  LVL_RROW_W-1:0] s7_want_rrow_source[      2];
+  logic                             refill_req_s8;
+  logic                             refill_pred_s8;
+  logic                             merge_s7;
+  logic                             refill_merge_s8;
+  logic                             written_tail_open;
+  logic          [  LVL_RROW_W-1:0] pred_rrow_s8;
+  logic          [  LVL_RROW_W-1:0] own_rrow_s8;
+  logic                             refill_side_s8;
+  logic          [      BOOK_W-1:0] refill_book_s8;
+  logic          [  LVL_RROW_W-1:0] refill_rrow_s8;
+  logic                             refill_s9;
+  logic                             refill_s10;
+  logic          [  LVL_RROW_W-1:0] rrow_s9;
+  logic          [      BOOK_W-1:0] book_s10;
+  logic                             side_s10;
+  gob_level_t                       lane_s10           [  LANES];
+  level_note_t                      note               [PATCHES];
+  level_note_t                      note_s12;
+  level_note_t                      note_s13;
 
-  gob_cache_t                     s6_cache;
-  gob_cache_t                     s7_cache;
-  logic        [    BUCKET_W-1:0] s6_win;
-  logic        [     TOTAL_W-1:0] s6_total;
-  logic        [WIN_BUCKET_W-1:0] s6_rotation;
-  logic                           s6_last_older;
-  logic                           s6_s10_older;
-  logic        [       OLDER-1:0] s6_same_side;
-  logic        [WIN_BUCKET_W-1:0] s7_rotation;
-  logic        [    BUCKET_W-1:0] s7_win;
-  logic        [     TOTAL_W-1:0] s7_total;
-  logic        [    BUCKET_W-1:0] s7_known_win;
-  logic        [     TOTAL_W-1:0] s7_known_total;
-  logic                           s7_may_place;
-  logic                           s7_last_older;
-  logic                           s7_base_last;
-  logic                           s7_s11_older;
-  logic        [       OLDER-1:0] s7_same_side;
-  logic                           op_s7;
-  logic        [     PLACING-1:0] s7_placing;
-  logic        [       OLDER-1:0] s7_new_level;
-  logic        [       OLDER-1:0] s7_add_valid;
-  logic        [       OLDER-1:0] s7_removal_valid;
-  logic        [    OFFSET_W-1:0] s7_older_offset  [  OLDER];
-  logic        [       OLDER-1:0] s7_pick_valid;
-  logic        [  LVL_RROW_W-1:0] s7_pick_rrow     [  OLDER];
-  gob_cache_t                     s7_base_cache;
-  logic        [    BUCKET_W-1:0] s7_base_win;
-  logic                           s7_want;
-  logic        [  LVL_RROW_W-1:0] s7_want_rrow;
-  logic                           s7_own_row;
-  pick_tag_t                      pick             [  OLDER];
-  logic                           refill_req_s8;
-  logic                           refill_pred_s8;
-  logic                           merge_s7;
-  logic                           refill_merge_s8;
-  logic        [  LVL_RROW_W-1:0] pred_rrow_s8;
-  logic        [  LVL_RROW_W-1:0] own_rrow_s8;
-  logic                           refill_side_s8;
-  logic        [      BOOK_W-1:0] refill_book_s8;
-  logic        [  LVL_RROW_W-1:0] refill_rrow_s8;
-  logic                           refill_s9;
-  logic                           refill_s10;
-  logic        [  LVL_RROW_W-1:0] rrow_s9;
-  logic        [      BOOK_W-1:0] book_s10;
-  logic                           side_s10;
-  gob_level_t                     lane_s10         [  LANES];
-  level_note_t                    note             [PATCHES];
-  level_note_t                    note_s12;
-  level_note_t                    note_s13;
+  // S6: take the newest written row of the slot's side. The row in S12 is taken before its fill,
+  // which would otherwise lead the S6 search, so the search may start from a shorter cache.
+  // The S11 loop of the slot still starts from the filled row.
 
-  // S6: take the newest filled row of the slot's side. The row that S12 fills in this cycle is
-  // taken at S7 from the record of written rows instead.
   always_comb begin
+    s6_used  = ram_row[slot_side(pipe.s[6])].cache.used;
     s6_cache = ram_row[slot_side(pipe.s[6])].cache;
     s6_win   = ram_row[slot_side(pipe.s[6])].win_bucket;
     s6_total = ram_row[slot_side(pipe.s[6])].total;
+    s6_tail  = tail_of(ram_row[slot_side(pipe.s[6])].cache, '0);
     for (int age = S6_FWD - 1; age >= 2; age--) begin
       if (s6_sel[slot_side(pipe.s[6])][age]) begin
+        s6_used  = fwd_row[age-1].cache.used;
         s6_cache = fwd_row[age-1].cache;
         s6_win   = fwd_row[age-1].win_bucket;
         s6_total = fwd_row[age-1].total;
+        s6_tail  = fwd_tail[age-1];
       end
     end
     if (s6_sel[slot_side(pipe.s[6])][1]) begin
+      s6_used  = row_built_s12.cache.used;
+      s6_cache = row_built_s12.cache;
       s6_win   = row_built_s12.win_bucket;
       s6_total = row_built_s12.total;
+      s6_tail  = loop_tail;
     end
   end
 
+  // Search from the tail, from the window's start past a tail above it, and nowhere past a
+  // tail below it
   assign s6_rotation = s6_win[WIN_BUCKET_W-1:0];
+  assign s6_tail_pos = pos_of(s6_tail, s6_win, slot_side(pipe.s[6]));
   assign s6_fwd_sel = s6_sel[slot_side(pipe.s[6])];
   assign s6_search_rotation = s6_rotation;
+  assign s6_from_valid = s6_used != '0 && !s6_tail_pos.above;
+  assign s6_from_rank = s6_tail_pos.below ? '1 : s6_tail_pos.rank;
 
-  // Mark the slot that writes the row of the next cycle, the older slot of the side whose level
-  // operation is exact by S7, and the slots of the side between S7 and S11
+  // Mark the slot that writes the row of the next cycle, and the older slot of the side whose
+  // level operation is exact by S7
   assign s6_last_older = row_s11_op && slot_book(
       pipe.s[11]
   ) == slot_book(
@@ -151,38 +168,47 @@ module gob_topn_refill
                      && pipe.s[10].kind != SLOT_ENGINE && pipe.s[10].book == pipe.s[6].book
                      && pipe.s[10].side == pipe.s[6].side;
 
-  always_comb begin
-    for (int unsigned k = 0; k < OLDER; k++) begin
-      s6_same_side[k] = pipe.s[7+k].valid && pipe.s[7+k].kind != SLOT_ENGINE
-                     && pipe.s[7+k].book == pipe.s[6].book && pipe.s[7+k].side == pipe.s[6].side;
-    end
-  end
-
   always_ff @(posedge clk) begin
-    s7_cache    <= s6_cache;
-    s7_rotation <= s6_rotation;
-    s7_win      <= s6_win;
-    s7_total    <= s6_total;
+    s7_used       <= s6_used;
+    s7_cache      <= s6_cache;
+    s7_rotation   <= s6_rotation;
+    s7_tail       <= s6_tail[RING_W-1:0];
+    s7_tail_above <= s6_tail_pos.above;
+    s7_tail_below <= s6_tail_pos.below;
+    s7_win        <= s6_win;
+    s7_total      <= s6_total;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s7_last_older <= 1'b0;
-      s7_base_last  <= 1'b0;
       s7_s11_older  <= 1'b0;
-      s7_same_side  <= '0;
     end else begin
       s7_last_older <= s6_last_older;
-      s7_base_last  <= s6_sel[slot_side(pipe.s[6])][1];
       s7_s11_older  <= s6_s10_older;
-      s7_same_side  <= s6_same_side;
     end
   end
 
-  // S7: mark the ADDs of the side in flight that may make a new level
+  // S7: classify the older slots of the side in flight, oldest first. The oldest has its level
+  // operation, the others only the sign of their count change.
   assign op_s7 = pipe.s[7].valid && pipe.s[7].tracked && pipe.s[7].lvl_valid
               && pipe.s[7].kind != SLOT_ENGINE;
 
+  always_comb begin
+    s7_older[0]   = s7_s11_older && level.valid;
+    s7_removal[0] = level.old_level.count != '0 && level.new_level.count == '0;
+    s7_adding[0]  = level.old_level.count == '0 && level.new_level.count != '0;
+    for (int unsigned k = 1; k < OLDER; k++) begin
+      s7_older[k]   = pipe.side_older[OLDER-1-k] && pipe.s[11-k].kind != SLOT_ENGINE;
+      s7_removal[k] = !pipe.s[11-k].lvl_add && pipe.s[11-k].lvl_cnt;
+      s7_adding[k]  = s7_new_level[k];
+    end
+    for (int unsigned k = 0; k < OLDER; k++) begin
+      s7_own_offset[k] = pipe.s[11-k].offset;
+    end
+  end
+
+  // Count an added order as a new level only when its tick was empty
   gob_topn_classify u_classify (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -194,56 +220,75 @@ module gob_topn_refill
       .new_level   (s7_new_level)
   );
 
+  assign s7_older_refill  = {refill_pred_s8, refill_s9, refill_s10, refill_s11};
+  assign s7_older_rrow[0] = rrow_s11;
+  assign s7_older_rrow[1] = rrow_s10;
+  assign s7_older_rrow[2] = rrow_s9;
+  assign s7_older_rrow[3] = pred_rrow_s8;
+
+  // Search the row written in the last cycle from its own tail, and from the window's start past
+  // an empty cache or a tail above the window
+  always_ff @(posedge clk) begin
+    written_tail_rank  <= s11_tail_pos.below ? '1 : s11_tail_pos.rank;
+    written_tail_above <= s11_tail_pos.above;
+    written_tail_below <= s11_tail_pos.below;
+    written_tail_open  <= s11_tail_pos.above || s11_used_next == '0;
+  end
+
+  assign s7_from_rank  = written_tail_rank;
+  assign s7_from_valid = !written_tail_open;
+
+  // Place the older levels outside the window of each source ahead of it or behind it
   always_comb begin
-    for (int unsigned k = 0; k < OLDER; k++) begin
-      s7_add_valid[k] = s7_new_level[k] && s7_same_side[k];
-      s7_removal_valid[k] = s7_same_side[k] && pipe.s[8+k].tracked && pipe.s[8+k].lvl_valid
-                         && pipe.s[8+k].lvl_cnt && !pipe.s[8+k].lvl_add;
-      s7_older_offset[k] = pipe.s[8+k].offset;
+    for (int unsigned source = 0; source < 2; source++) begin
+      for (int unsigned k = 0; k < OLDER; k++) begin
+        logic [BUCKET_W-1:0] source_win;
+        source_win = (source == 0) ? s7_win : loop_row.win_bucket;
+        s7_far_ahead[source][k] = FAR_LEVELS && !in_window(s7_own_offset[k], source_win) &&
+            better_than_window(s7_own_offset[k], source_win, pipe.s[7].side);
+        s7_far_behind[source][k] = FAR_LEVELS && !in_window(s7_own_offset[k], source_win) &&
+            !better_than_window(s7_own_offset[k], source_win, pipe.s[7].side);
+      end
     end
   end
 
-  // Take the rows picked by the older slots of the side in flight
-  always_comb begin
-    for (int unsigned k = 0; k < OLDER; k++) begin
-      s7_pick_valid[k] = pick[k].valid && pick[k].book == slot_book(pipe.s[7]) &&
-          pick[k].side == slot_side(pipe.s[7]);
-      s7_pick_rrow[k] = pick[k].rrow;
-    end
+  // Predict for the older row and for the row written in the last cycle, and pick late
+  for (genvar source = 0; source < 2; source++) begin : g_predict
+    gob_topn_predict u_predict (
+        .side        (pipe.s[7].side),
+        .older       (s7_older),
+        .removal     (s7_removal),
+        .adding      (s7_adding),
+        .own_offset  (s7_own_offset),
+        .far_ahead   (s7_far_ahead[source]),
+        .far_behind  (s7_far_behind[source]),
+        .older_refill(s7_older_refill),
+        .older_rrow  (s7_older_rrow),
+        .used        ((source == 0) ? s7_used : loop_row.cache.used),
+        .cache       ((source == 0) ? s7_cache : loop_row.cache),
+        .rotation    (s7_rotation),
+        .tail_offset ((source == 0) ? s7_tail : loop_tail[RING_W-1:0]),
+        .tail_above  ((source == 0) ? s7_tail_above : written_tail_above),
+        .tail_below  ((source == 0) ? s7_tail_below : written_tail_below),
+        .found       (s7_found[source]),
+        .rrow        (s7_rrow[source]),
+        .running     (s7_running[source]),
+        .want        (s7_want_source[source]),
+        .want_rrow   (s7_want_rrow_source[source])
+    );
   end
 
-  // Search past the tail of the newest filled row, which is the row written in the last cycle
-  // when its writer was in S12 at S6
-  assign s7_base_cache = s7_base_last ? ahead_row.cache : s7_cache;
-  assign s7_base_win   = s7_base_last ? ahead_row.win_bucket : s7_win;
-
-  gob_topn_pick u_pick (
-      .side         (slot_side(pipe.s[7])),
-      .rotation     (s7_rotation),
-      .win_bucket   (s7_base_win),
-      .cache        (s7_base_cache),
-      .add_valid    (s7_add_valid),
-      .removal_valid(s7_removal_valid),
-      .older_offset (s7_older_offset),
-      .pick_valid   (s7_pick_valid),
-      .pick_rrow    (s7_pick_rrow),
-      .from_valid   (s7_from_valid),
-      .from_rank    (s7_from_rank),
-      .add_bits     (s7_add_bits),
-      .drop_bits    (s7_drop_bits),
-      .picked_rows  (s7_picked_rows)
-  );
-
-  assign s7_want      = s7_found;
-  assign s7_want_rrow = s7_rrow;
+  assign s7_want      = s7_last_older ? s7_want_source[1] : s7_want_source[0];
+  assign s7_want_rrow = s7_last_older ? s7_want_rrow_source[1] : s7_want_rrow_source[0];
 
   // Read the slot's own row when nothing else follows the tail, so that a new window level
   // behind the far levels of a partial cache is appended there. The choice is made at S8 to
-  // keep it off the pick's path.
+  // keep it off the prediction's path, and the prediction of later slots sees only predicted
+  // rows.
   assign s7_own_row   = FAR_LEVELS && pipe.s[7].lvl_add && pipe.s[7].lvl_cnt && !rd_far;
 
-  // Read the first row left for a pull merge too, which appends it when window levels follow
-  // the tail
+  // Read the row of the first level past the tail for a pull merge, which appends it when
+  // window levels follow the tail
   assign merge_s7     = FAR_LEVELS && row_engine(pipe.s[7]) && pipe.s[7].eng.pull_merge;
 
   always_ff @(posedge clk) begin
@@ -252,24 +297,18 @@ module gob_topn_refill
       refill_pred_s8  <= 1'b0;
       refill_merge_s8 <= 1'b0;
     end else begin
-      refill_req_s8   <= (op_s7 && (s7_want || s7_own_row)) || (merge_s7 && s7_want);
-      refill_pred_s8  <= op_s7 && s7_want;
+      refill_req_s8   <= (op_s7 && (s7_want || s7_own_row))
+                      || (merge_s7 && s7_found[s7_last_older][0]);
+      refill_pred_s8 <= op_s7 && s7_want;
       refill_merge_s8 <= merge_s7;
     end
   end
 
   // Choose the stores that the S7 level is read from. While the side is empty, or may be
   // emptied and placed again by the older slots in flight, the window is not known yet.
-  always_comb begin
-    s7_placing[0] = s7_s11_older && level.valid;
-    for (int unsigned k = 1; k < PLACING; k++) begin
-      s7_placing[k] = pipe.side_older[PLACING-1-k] && pipe.s[11-k].kind != SLOT_ENGINE;
-    end
-  end
-
-  assign s7_known_win = s7_last_older ? loop_row.win_bucket : s7_win;
+  assign s7_known_win   = s7_last_older ? loop_row.win_bucket : s7_win;
   assign s7_known_total = s7_last_older ? loop_row.total : s7_total;
-  assign s7_may_place   = s7_known_total == '0 || (s7_known_total <= TOTAL_W'(PLACING) && |s7_placing);
+  assign s7_may_place   = s7_known_total == '0 || (s7_known_total <= TOTAL_W'(OLDER) && |s7_older);
 
   always_comb begin
     rd_level = 1'b1;
@@ -283,7 +322,7 @@ module gob_topn_refill
   always_ff @(posedge clk) begin
     refill_side_s8 <= slot_side(pipe.s[7]);
     refill_book_s8 <= slot_book(pipe.s[7]);
-    pred_rrow_s8   <= s7_want_rrow;
+    pred_rrow_s8   <= merge_s7 ? s7_rrow[s7_last_older][0] : s7_want_rrow;
     own_rrow_s8    <= pipe.s[7].offset[RING_W-1:LVL_SLOT_W];
   end
 
@@ -293,30 +332,6 @@ module gob_topn_refill
   assign refill.side = refill_side_s8;
   assign refill.book = refill_book_s8;
   assign refill.rrow = refill_rrow_s8;
-
-  // Keep every request to S12 for the picks of younger slots
-  assign pick[0] = '{
-          valid: refill_req_s8,
-          book: refill_book_s8,
-          side: refill_side_s8,
-          rrow: refill_rrow_s8
-      };
-
-  for (genvar k = 1; k < OLDER; k++) begin : g_pick
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        pick[k].valid <= 1'b0;
-      end else begin
-        pick[k].valid <= pick[k-1].valid;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      pick[k].book <= pick[k-1].book;
-      pick[k].side <= pick[k-1].side;
-      pick[k].rrow <= pick[k-1].rrow;
-    end
-  end
 
   // Follow the request to its data, taking every request as served. The level store answers a
   // row that its main read also presents from that read, so the grant is left to the checker and

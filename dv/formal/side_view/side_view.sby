@@ -21,8 +21,8 @@ full: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]
-~full: read_slang -D GOB_SIZE_FORMAL gob_pkg.sv gob_side_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_view_if.sv gob_win_if.sv gob_rc_if.sv gob_bm_if.sv gob_ram_1r1w.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_bm_rowfind.sv gob_bitmap.sv gob_topn_update.sv gob_topn_pick.sv gob_topn_held.sv gob_topn_fill.sv gob_topn_carry.sv gob_topn_view.sv gob_topn_far.sv gob_topn_classify.sv gob_topn_refill.sv gob_topn_loop.sv gob_topn_publish.sv gob_topn.sv gob_side.sv gob_side_view_fv.sv --top gob_side_view_fv
-full: read_slang -D GOB_SIZE_FORMAL -D SIDE_VIEW_FULL gob_pkg.sv gob_side_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_view_if.sv gob_win_if.sv gob_rc_if.sv gob_bm_if.sv gob_ram_1r1w.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_bm_rowfind.sv gob_bitmap.sv gob_topn_update.sv gob_topn_pick.sv gob_topn_held.sv gob_topn_fill.sv gob_topn_carry.sv gob_topn_view.sv gob_topn_far.sv gob_topn_classify.sv gob_topn_refill.sv gob_topn_loop.sv gob_topn_publish.sv gob_topn.sv gob_side.sv gob_side_view_fv.sv --top gob_side_view_fv
+~full: read_slang -D GOB_SIZE_FORMAL gob_pkg.sv gob_side_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_view_if.sv gob_win_if.sv gob_rc_if.sv gob_bm_if.sv gob_ram_1r1w.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_bm_rowfind.sv gob_bitmap.sv gob_topn_update.sv gob_topn_predict.sv gob_topn_held.sv gob_topn_fill.sv gob_topn_carry.sv gob_topn_view.sv gob_topn_far.sv gob_topn_classify.sv gob_topn_refill.sv gob_topn_loop.sv gob_topn_publish.sv gob_topn.sv gob_side.sv gob_side_view_fv.sv --top gob_side_view_fv
+full: read_slang -D GOB_SIZE_FORMAL -D SIDE_VIEW_FULL gob_pkg.sv gob_side_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_view_if.sv gob_win_if.sv gob_rc_if.sv gob_bm_if.sv gob_ram_1r1w.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_bm_rowfind.sv gob_bitmap.sv gob_topn_update.sv gob_topn_predict.sv gob_topn_held.sv gob_topn_fill.sv gob_topn_carry.sv gob_topn_view.sv gob_topn_far.sv gob_topn_classify.sv gob_topn_refill.sv gob_topn_loop.sv gob_topn_publish.sv gob_topn.sv gob_side.sv gob_side_view_fv.sv --top gob_side_view_fv
 prep -top gob_side_view_fv
 memory_map
 opt -fast
@@ -54,7 +54,7 @@ opt -full
 ../../../rtl/side/gob_bm_rowfind.sv
 ../../../rtl/side/gob_bitmap.sv
 ../../../rtl/side/gob_topn_update.sv
-../../../rtl/side/gob_topn_pick.sv
+../../../rtl/side/gob_topn_predict.sv
 ../../../rtl/side/gob_topn_held.sv
 ../../../rtl/side/gob_topn_fill.sv
 ../../../rtl/side/gob_topn_carry.sv
