@@ -895,7 +895,7 @@ bid side finds its highest set bit and the ask side its lowest.
    * - ``gob_topn_loop``
      - Preparation at S10 and the S11 loop (``gob_topn_update``)
    * - ``gob_topn_held``
-     - Held refill rows and the next levels they show, beside the S11 loop
+     - Held refill rows and the next levels they show, searched at S12
    * - ``gob_topn_publish``
      - S12 fill (``gob_topn_fill``) from the carried cache of the slot ahead
        (``gob_topn_carry``), release fill with the trigger and pull of a
@@ -1235,30 +1235,31 @@ publishes a short view at its fixed latency and fails these checks.
 Held refill rows
 ^^^^^^^^^^^^^^^^
 
-The side stage keeps the refill rows read by the last four slots, each
+The side stage keeps the refill rows read by the last five slots, each
 tagged with its book, side and ring row. Every window level write reaches
-the held rows in the cycle after its S11, and the search of the slot in S11
+the held rows in the cycle after its S11, and the search of the slot in S12
 patches its own write into the levels it finds, so the held rows show the
 current levels of their ticks, as the refill row does after its patch at
-S10.
-A slot therefore sees its own refill row and the rows of those of the four
-slots ahead of it that belong to its book side. Any other engine slot
+S10. A slot therefore sees its own refill row and the rows of those of the
+five slots ahead of it that belong to its book side, six rows or 96 levels
+at full size. Any other engine slot
 than a pull merge drops the held rows of its book, because it can move the
 window or rewrite level rows.
 
-Beside the S11 loop, and only from the registers that the loop starts from,
-the side stage finds the next levels of the side in these rows. It takes the
-bitmap before the operation with the slot's own bit patched in, marks the
-ranks past the tail that the loop starts from, and stops at the first
-occupied level-store row past the tail that no held row covers, because a
-level it cannot see lies there. The levels before that row are placed in rank
-order, up to eight, and registered for S12 with their ranks. The search is
-left out for a zeroing slot and for a slot that places the window of an empty
-side.
+At S12, and only from registers, the side stage finds the next levels of the
+side in these rows. The search starts from the tail of the cache that the
+slot carries. That is the filled row of the slot right ahead when that slot
+wrote the same side and the slot is a level operation, and the row that the
+loop started from otherwise. It takes the bitmap before the operation, marks
+the ranks past that tail, and stops at the first occupied level-store row
+past the tail that no held row covers, because a level it cannot see lies
+there. The levels before that row are placed in rank order, up to eight, and
+the slot's own level is then applied to them. The search is left out for a
+zeroing slot and for a slot that places the window of an empty side.
 
-At S12 the slot appends the found levels that follow the tail left by its
-own loop, until the cache holds eight. Levels at or ahead of that tail, which
-the loop has already taken from the slot's own row, are skipped. The fill
+The slot then appends the found levels that follow the tail of the cache it
+fills, until the cache holds eight. Levels at or ahead of that tail, which
+the loop or the carry already holds, are skipped. The fill
 applies behind a window tail, and behind a cache that is empty or ends above
 the window only while every far level above the window is cached. Nothing is
 appended behind a tail below the window. The filled row is what S12 writes
@@ -1297,8 +1298,13 @@ drives the release fill of every window write. A further scenario drains
 sides whose levels hold several orders one order at a time, so that only some
 removals empty their level, and six more rounds of weighted mixes follow
 (``side_mix_nofar`` runs them at the seed on which a view showed four levels
-before the carry of the filled cache). None of these scenarios publishes a
-short view or holds a view for a window level.
+before the carry of the filled cache). Further directed mixes remove orders
+from the first levels past the tail among removals of the best, empty a
+level and add it again at one tick, put added orders and pushes out of a
+full cache ahead of long runs of removals, create levels past the tail in
+rows that nobody reads, and let a fill go that waited behind far levels
+above the window. None of these scenarios publishes a short view or holds a
+view for a window level.
 
 Level store rows are addressed ring row first (``{ring row, book}``), so
 two rows of one book side always sit in different sub-banks and the second
@@ -1336,7 +1342,7 @@ the cache, and it needs exactly the first level past t (the next level of
 the slot). The invariant then holds for the slot if both of these hold:
 
 #. The next level lies in the slot's own refill row or in a held row of one
-   of the four slots ahead.
+   of the five slots ahead.
 #. Every occupied level row between the tail that the held search starts
    from and the next level is one of those rows, because the search stops
    at the first occupied row that no row covers.
@@ -1353,11 +1359,12 @@ the side, and while its writer is in S12 it is that writer's loop row,
 built before the fill, so it can end ahead of the tail that the filled row
 has.
 
-Condition 2 is not given either. The held search starts from the tail of the
-loop row, and a level that the slot ahead appended from the held row of the
-oldest slot ahead is in C while its row is held no longer. Its row then
-stops the search of every later slot of the run until a loop appends the
-level from its own refill row.
+Condition 2 holds by construction. The held search starts at the tail of C
+itself, the filled cache that the slot carries, so the next level is the
+first level past that tail and lies in the first occupied row past it.
+Condition 2 is then condition 1. A level that the slot ahead appended from
+the held row of an older slot is in C, and the search never has to pass its
+row.
 
 The table gives each kind of older slot, how the prediction takes it while
 it is in S8 to S10, and the result.
@@ -1424,7 +1431,8 @@ it is in S8 to S10, and the result.
        of the side are in flight
    * - Slot right ahead, which wrote the row this cycle
      - The S7 search takes its loop row before the fill
-     - Fails condition 2, and the chain can start behind t
+     - The chain can start behind t, so the slot may read a level that C
+       holds already and one removal goes without its level
 
 ``case_refill_added_orders`` is the shortest case found. A bid side has one
 level every 16 ticks, so that every level has a level row of its own, and a
@@ -1438,36 +1446,54 @@ longer holds. The fifth DELETE published four levels while seven exist.
 With the ADDs classified from the bitmap, the added orders are not counted,
 and every view of the case shows five levels in both builds.
 
-Two changes were considered to close these gaps. The ADD half of the first
-is built, and the second is not.
+Three changes were considered to close these gaps. The ADD half of the
+first is built, the held search half of the second is built, and the third
+was built and run but not kept.
 
 * Classify the older slots from the bitmap. The built part is described in
   `Refill`_. It costs one bit select from the bitmap per slot at S6 and S7,
   a same-tick compare against the four slots ahead at S6, and one bit per
   stage from S8 to S10. The S7 prediction reads that registered bit in
-  place of ``lvl_add`` and ``lvl_cnt`` for the adds. Two parts are not built. A removal of
-  a cached level would count as a level removed only when the cached count
-  is one. Where an older slot on the same tick leaves the outcome open
-  until its S10, the slot would read a second refill row, one for each
-  outcome. The second row costs a third read of a 768-bit level row per
-  cycle (the three rows of a side still lie in three sub-banks, but every
-  sub-bank needs a third address and data path), a second S10 patch and
-  four more held rows, so the held search beside the S11 loop would take
-  ten rows instead of five.
+  place of ``lvl_add`` and ``lvl_cnt`` for the adds. Two parts are not
+  built. A removal of a cached level would count as a level removed only
+  when the cached count is one. Where an older slot on the same tick leaves
+  the outcome open until its S10, the slot would read a second refill row,
+  one for each outcome. The second row costs a third read of a 768-bit level
+  row per cycle (the three rows of a side still lie in three sub-banks, but
+  every sub-bank needs a third address and data path), a second S10 patch
+  and more held rows.
 * Start the held search and the S7 search from filled rows rather than
-  from rows before the fill. A filled row is ready only at the end of its
-  writer's S12, the cycle in which the slot behind runs its S11 search and
-  the slot five behind its S7 search. Both searches would therefore move a
-  stage later, behind the fill, which lengthens the S12 and S8 paths of a
-  side stage that already misses the clock (see the known-issues list),
-  because the fixed latency leaves no stage to add.
+  from rows before the fill. The held search now runs at S12 from the
+  filled cache that the slot carries (see `Held refill rows`_), which closes
+  condition 2, and it keeps the rows of five slots ahead instead of four.
+  The S7 search still starts from the loop row of a writer that is in S12,
+  because its filled row is ready only at the end of that cycle.
+* Pick rows instead of counting levels. Each slot took as its base the tail
+  of the newest filled cache of its side, moved it back by one cached level
+  for every ADD in flight that might push the tail out, and read the first
+  level-store row past it that held a level, with the ticks of new levels in
+  flight set, and that no older slot of the side in S8 to S12 had picked.
+  The rows then form, with the slot's own, a run of the first occupied rows
+  past the base one longer than the number of older slots in flight, as
+  long as every older slot moves the cache by at most one level. That does
+  not hold in two places, which the runs found. A cache that ends above the
+  window while far levels above it are uncached waits, and the slot that
+  removes the last such level can take up to eight window levels at once
+  (``rc_random_s71``). Clearing the window removals in flight from the
+  search past such a cache made that line pass, but the slots right behind
+  the fill still picked from the window's start. A partial cache takes new levels in without pushing
+  anything out, so moving the base back for them spends the run twice, and
+  the sparse ``refill`` lines of the ``add_drain``, ``replace_drain`` and
+  ``chain`` shapes published short views (``refill_nofar_add_drain_sparse16_s233``
+  among them). Limiting the move
+  to the ADDs past the room of a partial cache closed three of the four
+  such lines tried, and ``refill_add_drain_sparse16_s225`` still failed.
+  The pick was therefore not kept, and the prediction above stays.
 
-Condition 2 therefore still rests on the loop keeping up with the filled
-cache, which it does while every chain reads the row of the level it needs.
-No case run shows a held search stopped at a row whose level only the
-filled cache holds since the ADDs are classified, nine back-to-back DELETEs
-of the best on a side of twelve sparse levels included
-(``case_refill_long_drain``).
+Condition 1 therefore still rests on the prediction, with the gaps named
+above. No case run shows a slot that missed the next level since the ADDs
+are classified, nine back-to-back DELETEs of the best on a side of twelve
+sparse levels included (``case_refill_long_drain``).
 
 Conflation
 ----------
@@ -2277,10 +2303,11 @@ rules below keep every path inside one cycle.
 * The only loop on per book-side state is the S11 side loop, which holds
   one bitmap bit, one cache insert, remove or update, the append of the
   slot's own refill row, the window placement and the merge of a far pull.
-  The search of the held refill rows runs beside it from its registered
-  inputs, and the fill from them sits at S12. The search registers its own
-  copy of the slot's book side, offset and kind a cycle ahead, so that it
-  adds no load to the loop's nets. The refill search sits
+  The search of the held refill rows runs at S12 from its registered
+  inputs, ahead of the fill, because it starts from the filled cache that
+  the slot carries. It registers its own copy of the slot's book side,
+  offset and kind a cycle ahead, so that it adds no load to the loop's
+  nets. The refill search sits
   at S6 and S7 outside the loop, and triggers, pulls and held views are
   decided at S12 from registered state.
 * The side stage registers a stage ahead every slot field that its S11

@@ -254,7 +254,7 @@ followed.
      - ``case_refill_dense_chain``, ``case_rc_dense_drain``,
        ``case_refill_dense_ask``, ``case_refill_sparse_rows`` and the side
        testbench's cases of five removals of the best, which pass. The side
-       stage keeps the refill rows of the four slots ahead of a slot and
+       stage keeps the refill rows of the five slots ahead of a slot and
        fills the cache from them at S12. The bound assertion ``a_view_full``
        checks every published view in the side testbench and the formal-size
        tests, and ``case_refill_dense_chain_latency`` runs the case with the
@@ -426,14 +426,16 @@ findings.
      - A slot that pushes the tail out of a full cache, or creates a level
        just past it, moves the refill chain back to that level, and each
        slot fills its cache from its own refill row, the held rows of the
-       four slots ahead and the filled cache of the slot right ahead. A view
+       five slots ahead and the filled cache of the slot right ahead. A view
        short of window levels is never held. It is published at its fixed
        latency, and the side checker flags it.
      - ``case_refill_pushed_tail``, ``case_refill_past_tail`` and
        ``case_refill_two_behind``, each also in the no-far build and with far
        levels behind the window (``_nofar``, ``_far_tail``), the
        ``refill_chain_`` random lines in every build, and the side
-       testbench's mixes of every kind of older slot, which pass. The side
+       testbench's mixes of every kind of older slot, its pushes ahead of a
+       run of removals and its fill let go behind far levels above the
+       window, which pass. The side
        checker asserts ``a_view_full`` and ``a_held_far`` in every build.
    * - R30
      - The release fill never ends. The ask window holds A1 to A3, with F1

@@ -677,6 +677,8 @@ Two cases have no fixed latency although the output is ready:
   while the side holds more, and the best level missing from it lies
   outside the side's window, the block may still be fetching that level
   from the far store (a late far pull). The update then waits for it. The
+  missing level can lie on either side of the window, above it after an
+  ADD beyond its better end or below it. The
   updates of later events of that side wait with it until the levels
   arrive. Such an update is counted, and it carries the header of the
   side's latest event, as given under `Publication`_.

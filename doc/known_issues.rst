@@ -120,6 +120,13 @@ Targets
   with the refill prediction at -1460.8 ps and the S6 bitmap search, which the new tick select
   loads, at -1566.1 ps (-1506.7 ps on 6e62300). The unit has not been synthesized on the RTL that
   merges the back half changes with the ADD classification.
+- Held rows search at S12: the search of the held refill rows has moved from S11, where it ran
+  beside the loop, into S12, where it starts at the tail of the filled cache of the slot ahead and
+  feeds the fill. It takes six rows of 16 levels beside the cache, from registers only, as a tree of
+  row compares, counts and placements. The S12 path from those registers through the search, the
+  fill and the far decisions to the pull outputs is therefore longer than the one in the side stage
+  timing table above, which already misses the clock. This RTL has not been synthesized, so the cost
+  is not measured.
 - Layout: the side stage (``gob_side``) misses the clock after layout, as its RTL does in
   synthesis. Laid out alone on fea9c75 (``make pnr PNR_UNITS=gob_side``), with the RTL of the last
   commit, it has every net routed, no router violation, no negative hold slack and a routed
@@ -160,19 +167,20 @@ Weaknesses
 
 - The refill is not complete. Each slot reads one refill row, chosen at S7 by a prediction over the
   up to four older slots of its side in flight, and fills its cache at S12 from that row and from
-  the refill rows of the four slots ahead of it. An older ADD counts as a new level only when its
-  tick was empty, which closes ``case_refill_added_orders``. A removal is still taken to empty its
-  level unless the slot is in S11, and where an older slot on the same tick leaves the outcome
-  open, an ADD is taken for a new level. The held search also starts from the tail of the loop row,
-  which can lie behind the tail of the filled cache, so it can stop at a row that the slot no
-  longer holds. No test run on this RTL shows either of these: the side unit tests, every
-  ``case_refill``, ``refill`` and ``case_va`` test pass, among them
-  ``case_va_refill_replace_past_tail_nofar``, which failed before the ADD classification. A slot that missed a window level would publish a short
-  view at its fixed latency, and no view waits for a window level. The design guide (section
-  Completeness) gives the argument, the cases it leaves open (an order removed from an uncached
-  level that the chain points at, in mixes other than the one tested, and a pull merge in a run)
-  and the change that would close the held search gap. The bounded full-view proof (``make
-  formal.side_view.full``) reaches too few slots to meet any of these cases.
+  the refill rows of the five slots ahead of it. That search starts at the tail of the filled cache
+  that the slot carries, so it no longer stops at a row that only the filled cache held. The
+  prediction's own gaps stay open. A removal is taken to empty its level unless the slot is in S11.
+  Where an older slot on the same tick leaves the outcome open, an ADD is taken for a new level. The
+  S7 search of a slot right behind a writer in S12 starts from that writer's row before its fill.
+  The side unit tests and every ``case_refill``, ``refill``, ``case_va``, ``case_rc``, ``rc_fill``,
+  ``rc_random``, ``latency``, ``throughput`` and ``case_pull`` line pass on this RTL, with
+  ``case_deep_side_far`` failing as listed under Tests. A slot that missed a window level would
+  publish a short view at its fixed latency, and no view waits for a window level. The design guide
+  (section Completeness) gives the argument and its open cases. It also describes a pick of rows
+  past the newest filled cache, which was built and run but not kept, because the sparse ``refill``
+  lines ``refill_add_drain_sparse16_s225`` and ``refill_nofar_add_drain_sparse16_s233`` among others
+  published short views with it. The bounded full-view proof (``make formal.side_view.full``) has
+  not been run on this RTL, and it reaches too few slots to meet these cases.
 - A CLEAR beyond the epoch budget can wait up to two pass boundaries of the sweepers, about 20,000
   cycles at full size in the random rebuild test, with its snapshot events in the park queue. A
   fifth CLEAR that finds every queue held by such a wait keeps the input stopped as long.
