@@ -175,10 +175,14 @@ Weaknesses
   The side unit tests and every ``case_refill``, ``refill``, ``case_va``, ``case_rc``, ``rc_fill``,
   ``rc_random``, ``latency``, ``throughput`` and ``case_pull`` line pass on this RTL, with
   ``case_deep_side_far`` failing as listed under Tests. A slot that missed a window level would
-  publish a short view at its fixed latency, and no view waits for a window level. The design guide
-  (section Completeness) gives the argument and its open cases. It also describes a pick of rows
-  past the newest filled cache, which was built and run but not kept, because the sparse ``refill``
-  lines ``refill_add_drain_sparse16_s225`` and ``refill_nofar_add_drain_sparse16_s233`` among others
+  publish a short view at its fixed latency, and no view waits for a window level. Runs of
+  ``+test=rc_random`` with 60,000 events at seed 3071 (default size, 32 books, random start state)
+  and seed 3074 (make pnr size, 16 books) fail ``a_view_full`` and ``a_short_pulls`` at cycles
+  85,194 and 19,193, the same on this RTL and on the RTL before the held search moved. They are not
+  in the test lists, and their cause was not found. The design guide (section Completeness) gives
+  the argument and its open cases. It also describes a pick of rows past the newest filled cache,
+  which was built and run but not kept, because the sparse ``refill`` lines
+  ``refill_add_drain_sparse16_s225`` and ``refill_nofar_add_drain_sparse16_s233`` among others
   published short views with it. The bounded full-view proof (``make formal.side_view.full``) has
   not been run on this RTL, and it reaches too few slots to meet these cases.
 - A CLEAR beyond the epoch budget can wait up to two pass boundaries of the sweepers, about 20,000
