@@ -198,8 +198,9 @@ Weaknesses
   publish a short view at its fixed latency, and no view waits for a window level. Runs of
   ``+test=rc_random`` with 60,000 events at seed 3071 (default size, 32 books, random start state)
   and seed 3074 (make pnr size, 16 books) fail ``a_view_full`` and ``a_short_pulls`` at cycles
-  85,194 and 19,193, the same on this RTL and on the RTL before the held search moved. They are not
-  in the test lists, and their cause was not found. The design guide (section Completeness) gives
+  85,194 and 19,193, the same on this RTL and on the RTL before the held search moved. They are in
+  the test lists as ``rc_random_s3071`` and ``rc_random_pnr_s3074`` (with 30,000 events), beside
+  ``rc_random_s3171`` and ``rc_random_s3172``, and their cause was not found. The design guide (section Completeness) gives
   the argument and its open cases. It also describes a pick of rows past the newest filled cache,
   which was built and run but not kept, because the sparse ``refill`` lines
   ``refill_add_drain_sparse16_s225`` and ``refill_nofar_add_drain_sparse16_s233`` among others
