@@ -139,8 +139,16 @@ Targets
   feeds the fill. It takes six rows of 16 levels beside the cache, from registers only, as a tree of
   row compares, counts and placements. The S12 path from those registers through the search, the
   fill and the far decisions to the pull outputs is therefore longer than the one in the side stage
-  timing table above, which already misses the clock. This RTL has not been synthesized, so the cost
-  is not measured.
+  timing table above, which already misses the clock. On 9597c5f, ``gob_side`` synthesized alone
+  (``make pnr PNR_UNITS=gob_side PNR_STEPS=synth``) gives -1969.7 ps by the estimate and -2137.1 ps
+  ideal-clock with 152,637 cells, against -1053.1 ps and -1055.2 ps on 1e86d75, worst from the
+  search's own register (``held_from_ahead_s12``) to ``rc.pull_from``. The whole design at the make
+  pnr size (``make synth-pnr`` on the same commit) gives -1340.5 ps and -1738.8 ps with 530,031
+  cells, against -648.7 ps and -958.4 ps on fea9c75, and the worst ideal-clock paths into the
+  conflation unit (-1738.8 ps), the far store (-1673.7 ps) and the register unit (-1604.8 ps) all
+  start at S12. The change was kept because it closes a gap of the refill's argument, and the
+  clock needs the S12 outputs registered in a stage of their own either way (side stage timing
+  above).
 - Layout: the side stage (``gob_side``) misses the clock after layout, as its RTL does in
   synthesis. Laid out alone on fea9c75 (``make pnr PNR_UNITS=gob_side``), with the RTL of the last
   commit, it has every net routed, no router violation, no negative hold slack and a routed
