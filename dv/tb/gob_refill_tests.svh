@@ -43,6 +43,22 @@ class gob_refill_tests extends gob_tests;
   int              ready_low;
   int              turns_held;
 
+  // Removal runs: orders taken off levels that stay, orders added behind the tail, partial
+  // CANCELs, moves of the best behind the tail, same-tick pairs and beats woven in from other lanes
+  longint          runs;
+  longint          stays;
+  longint          behind_orders;
+  longint          partial_cancels;
+  longint          best_behind;
+  longint          tick_pairs;
+  longint          woven;
+  int              mix_percent;
+  int              weave_percent;
+
+  // Ticks of each lane's region, three buckets unless a removal run in the no-far build asks
+  // for the whole window
+  int              region_ticks;
+
   function new(gob_env env);
     super.new(env);
   endfunction
@@ -489,7 +505,7 @@ class gob_refill_tests extends gob_tests;
   function void make_lanes(int book_count, int sides);
     int region;
     int split;
-    region = 3 * BUCKET_TICKS;
+    region = region_ticks;
     split  = region / 2;
     for (int unsigned book = 0; book < book_count; book++) begin
       for (int side = 0; side < sides; side++) begin
@@ -545,6 +561,208 @@ class gob_refill_tests extends gob_tests;
     end
   endfunction
 
+  // Whether an order may leave its lane, since the anchor keeps its first order
+  function bit removable(int unsigned lane, int offset, longint unsigned id);
+    return !(offset == lane_anchor[lane] && id == lane_orders[lane][offset][0]);
+  endfunction
+
+  // More orders on a level behind the tail, or a new level there when the lane is short. A level
+  // with three orders loses one instead, which keeps runs of removals short of long stacks.
+  function gob_event_t order_at_rank(int unsigned lane, int rank);
+    int level;
+    rank_levels(lane);
+    if (rank >= ranked.size()) return add_behind(lane);
+    level = ranked[rank];
+    if (lane_orders[lane][level].size() >= 3) return stay_at(lane, rank);
+    behind_orders++;
+    return add_at(lane, level);
+  endfunction
+
+  // New level at a free point among the best twelve, or a second or third order on a level past
+  // the seventh
+  function gob_event_t spread_add(int unsigned lane);
+    int points [$];
+    int stacked[$];
+    free_points(lane, 0, 11, points);
+    foreach (ranked[index]) begin
+      if (index >= 7 && lane_orders[lane][ranked[index]].size() < 3)
+        stacked.push_back(ranked[index]);
+    end
+    if (stacked.size() > 0 && (points.size() == 0 || $urandom_range(99) < stack_percent)) begin
+      return add_at(lane, stacked[$urandom_range(stacked.size()-1)]);
+    end
+    if (points.size() == 0) return add_behind(lane);
+    return add_at(lane, points[$urandom_range(points.size()-1)]);
+  endfunction
+
+  // One order off a level that keeps others, by DELETE or full CANCEL
+  function gob_event_t stay_at(int unsigned lane, int rank);
+    int              level;
+    int              last;
+    longint unsigned id;
+    int unsigned     book;
+    int unsigned     qty;
+    rank_levels(lane);
+    if (rank >= ranked.size()) return add_behind(lane);
+    level = ranked[rank];
+    last  = lane_orders[lane][level].size() - 1;
+    if (last == 0) return order_at_rank(lane, rank);
+    book = lane_book[lane];
+    id   = lane_orders[lane][level][last];
+    qty  = shadow.order[book][id].qty;
+    stays++;
+    forget(lane, level, id);
+    shadow.remove(book, id);
+    if ($urandom_range(1) == 0) return beat(EV_CANCEL, book, 0, id, 0, qty);
+    return beat(EV_DELETE, book, 0, id, 0, 0);
+  endfunction
+
+  // One order off the best, which empties it unless it holds others
+  function gob_event_t take_best(int unsigned lane);
+    int best;
+    rank_levels(lane);
+    if (level_count(lane) <= level_floor) return add_ahead(lane);
+    best = ranked[0];
+    if (lane_orders[lane][best].size() > 1 && $urandom_range(1) == 0) return stay_at(lane, 0);
+    return remove_best(lane);
+  endfunction
+
+  // Partial EXECUTE or CANCEL of an order at a rank
+  function gob_event_t partial_at(int unsigned lane, int rank, bit by_cancel);
+    int              level;
+    longint unsigned id;
+    int unsigned     book;
+    int unsigned     qty;
+    rank_levels(lane);
+    if (rank >= ranked.size()) rank = ranked.size() - 1;
+    book  = lane_book[lane];
+    level = ranked[rank];
+    id    = lane_orders[lane][level][$urandom_range(lane_orders[lane][level].size()-1)];
+    qty   = shadow.order[book][id].qty;
+    if (qty < 2) return add_ahead(lane);
+    qty = 1 + $urandom_range(qty - 2);
+    shadow.order[book][id].qty -= qty;
+    if (by_cancel) begin
+      partial_cancels++;
+      return beat(EV_CANCEL, book, 0, id, 0, qty);
+    end
+    partials++;
+    return beat(EV_EXECUTE, book, 0, id, 0, qty);
+  endfunction
+
+  // The best, the eighth, the ninth or any of the best ten
+  function int mix_rank();
+    case ($urandom_range(
+        3
+    ))
+      0:       return 0;
+      1:       return 7;
+      2:       return 8;
+      default: return $urandom_range(9);
+    endcase
+  endfunction
+
+  // REPLACE of a best order to a new level behind the eighth, or onto a level there
+  function gob_event_t best_to_behind(int unsigned lane);
+    int              points [$];
+    int              from;
+    int              target;
+    int              deeper;
+    longint unsigned id;
+    free_points(lane, 8, 15, points);
+    if (ranked.size() < 2) return add_ahead(lane);
+    from = ranked[0];
+    id   = lane_orders[lane][from][$urandom_range(lane_orders[lane][from].size()-1)];
+    if (!removable(lane, from, id)) return add_behind(lane);
+    if (ranked.size() > 9 && (points.size() == 0 || $urandom_range(2) == 0)) begin
+      deeper = ranked.size() - 9;
+      target = ranked[8+$urandom_range((deeper<3)?deeper-1 : 2)];
+    end else if (points.size() > 0) begin
+      target = points[$urandom_range(points.size()-1)];
+    end else begin
+      return add_behind(lane);
+    end
+    best_behind++;
+    moves++;
+    return move_to(lane, from, id, target);
+  endfunction
+
+  // A DELETE at the best, the eighth or the ninth with an ADD at the same tick right behind it
+  function void tick_pair(int unsigned lane, ref gob_event_t burst[$]);
+    int              rank;
+    int              level;
+    longint unsigned id;
+    int unsigned     book;
+    rank_levels(lane);
+    rank = ($urandom_range(1) == 0) ? 0 : 7 + $urandom_range(1);
+    if (rank >= ranked.size()) rank = 0;
+    book  = lane_book[lane];
+    level = ranked[rank];
+    id    = lane_orders[lane][level][lane_orders[lane][level].size()-1];
+    if (!removable(lane, level, id)) begin
+      burst.push_back(add_at(lane, level));
+      return;
+    end
+    tick_pairs++;
+    forget(lane, level, id);
+    shadow.remove(book, id);
+    burst.push_back(beat(EV_DELETE, book, 0, id, 0, 0));
+    burst.push_back(add_at(lane, level));
+  endfunction
+
+  // One event of the mixes that go between removals
+  function void run_mix(int unsigned lane, ref gob_event_t burst[$]);
+    case ($urandom_range(
+        9
+    ))
+      0:       burst.push_back(stay_at(lane, 7 + $urandom_range(1)));
+      1:       burst.push_back(add_rank(lane, 8, 8, tail_adds));
+      2:       burst.push_back(add_rank(lane, 7, 7, pushes));
+      3:       burst.push_back(order_at_rank(lane, 8 + $urandom_range(2)));
+      4:       burst.push_back(partial_at(lane, mix_rank(), 0));
+      5:       burst.push_back(partial_at(lane, mix_rank(), 1));
+      6:       burst.push_back(cross_best(lane));
+      7:       burst.push_back(best_to_behind(lane));
+      default: tick_pair(lane, burst);
+    endcase
+  endfunction
+
+  // One or two events of other lanes between two slots of this one
+  function void weave(int unsigned lane, ref gob_event_t burst[$]);
+    int unsigned other;
+    if (lane_book.size() < 2 || $urandom_range(99) >= weave_percent) return;
+    repeat (1 + $urandom_range(
+        1
+    )) begin
+      other = $urandom_range(lane_book.size() - 2);
+      if (other >= lane) other++;
+      burst.push_back(chain_step(other));
+      woven++;
+    end
+  endfunction
+
+  // A run of 6 to 12 removals of the best with mixes between them, after ADDs that leave eight
+  // to twelve levels behind the best where the lattice has room
+  function void run_burst(int unsigned lane, ref gob_event_t burst[$]);
+    int run;
+    int target;
+    burst.delete();
+    run    = 6 + $urandom_range(6);
+    target = run + 9;
+    if (target > level_ceiling) target = level_ceiling;
+    for (int step = 0; step < 24 && level_count(lane) < target; step++) begin
+      burst.push_back(spread_add(lane));
+    end
+    for (int step = 0; step < run; step++) begin
+      burst.push_back(take_best(lane));
+      if (step == run - 1) break;
+      if ($urandom_range(99) < mix_percent) run_mix(lane, burst);
+      weave(lane, burst);
+    end
+    runs++;
+    if (burst.size() > longest_run) longest_run = burst.size();
+  endfunction
+
   // Bursts of back-to-back removals of the best and adds near it, with the output ready
   task run_refill(int events, int book_count);
     int         sides;
@@ -564,13 +782,15 @@ class gob_refill_tests extends gob_tests;
     if (!$value$plusargs("spacing=%d", spacing)) spacing = 1;
     if (!$value$plusargs("shape=%s", shape)) shape = "mixed";
     if (shape != "mixed" && shape != "add_drain" && shape != "replace_drain" && shape != "chain"
-        && shape != "alternate")
+        && shape != "alternate" && shape != "run")
     begin
       tb_error($sformatf("refill: unknown shape %s", shape));
       shape = "mixed";
     end
     if (!$value$plusargs("sides=%d", sides)) sides = 1;
-    if (!$value$plusargs("stack=%d", stack_percent)) stack_percent = 15;
+    if (!$value$plusargs("stack=%d", stack_percent)) stack_percent = (shape == "run") ? 35 : 15;
+    if (!$value$plusargs("mix=%d", mix_percent)) mix_percent = 60;
+    if (!$value$plusargs("weave=%d", weave_percent)) weave_percent = 0;
     if (!$value$plusargs("far_tail=%d", far_tail)) far_tail = 0;
     if (!$value$plusargs("ready_turn=%d", ready_turn)) ready_turn = 0;
     if (!$value$plusargs("ready_low=%d", ready_low)) ready_low = 50;
@@ -580,6 +800,21 @@ class gob_refill_tests extends gob_tests;
     end
     books = book_count;
     noise = 0;
+
+    // Take the whole window for removal runs where no window moves, so that a sparse side holds
+    // levels behind the eighth
+    region_ticks = 3 * BUCKET_TICKS;
+    if ($value$plusargs("region=%d", region_ticks)) begin
+      if (shape != "run" || env.far_levels || region_ticks < BUCKET_TICKS
+          || region_ticks > WIN_TICKS) begin
+        tb_error($sformatf(
+                 "refill: +region=%0d needs run bursts in the no-far build, up to %0d",
+                 region_ticks,
+                 WIN_TICKS
+                 ));
+        region_ticks = 3 * BUCKET_TICKS;
+      end
+    end
     make_lanes(books, sides);
     lattice(0, points);
     level_ceiling = (points.size() < 40) ? points.size() : 40;
@@ -592,6 +827,19 @@ class gob_refill_tests extends gob_tests;
     // Keep a small lattice within two levels of full in alternating bursts, so that free points lie
     // behind the tail
     if (shape == "alternate" && level_ceiling < 40) level_floor = level_ceiling - 2;
+
+    // Let removal runs drain a lane to three levels, and keep two lattice points free as chains do
+    if (shape == "run") begin
+      if (level_ceiling > int'(points.size()) - 2) level_ceiling = points.size() - 2;
+      if ($value$plusargs("ceiling=%d", level_ceiling)) begin
+        if (level_ceiling < 4 || level_ceiling > int'(points.size())) begin
+          tb_error($sformatf(
+                   "refill: +ceiling=%0d lies outside 4 to %0d", level_ceiling, points.size()));
+          level_ceiling = points.size() - 2;
+        end
+      end
+      level_floor = 3;
+    end
     if ($value$plusargs("floor=%d", level_floor)) begin
       if (level_floor < 2 || level_floor >= level_ceiling) begin
         tb_error($sformatf(
@@ -632,6 +880,7 @@ class gob_refill_tests extends gob_tests;
       if (shape != "mixed") begin
         lane = $urandom_range(lane_book.size() - 1);
         if (shape == "chain") chain_burst(lane, burst);
+        else if (shape == "run") run_burst(lane, burst);
         else if (shape == "alternate") alternate_burst(lane, burst);
         else shaped_burst(lane, shape == "replace_drain", burst);
         turn_left -= burst.size();
@@ -698,6 +947,14 @@ class gob_refill_tests extends gob_tests;
       $display(
           "refill: %0d DELETEs of the best, %0d new levels behind a full cache, %0d behind the fifth, %0d REPLACEs across the best",
           deletes, tail_adds, near_tail_adds, crossings);
+    end
+    if (shape == "run") begin
+      $display(
+          "refill: %0d runs, %0d orders off levels that stay, %0d orders and %0d new levels behind the eighth, %0d new eighth levels",
+          runs, stays, behind_orders, tail_adds, pushes);
+      $display(
+          "refill: %0d partial EXECUTEs, %0d partial CANCELs, %0d REPLACEs across the best, %0d of the best behind the eighth, %0d same-tick pairs, %0d beats of other lanes",
+          partials, partial_cancels, crossings, best_behind, tick_pairs, woven);
     end
     if (ready_turn > 0) begin
       $display("refill: %0d turns of %0d beats with the output ready %0d%% of the time",
