@@ -568,6 +568,36 @@ path, excusing only late far pulls. The end of the test prints the DELETEs,
 the new levels behind a full cache and behind the fifth level, the REPLACEs
 and the turns of backpressure.
 
+``+shape=run`` sends runs of 6 to 12 removals of the best on one side. Before
+a run the side is filled by ADDs at free points among its best twelve, or by
+second and third orders on levels past the seventh, until eight to twelve
+levels lie behind the best, as far as the lattice and the ceiling allow.
+Between two removals the run puts, with the chance set by ``+mix=`` (60%
+unless set), one of these:
+
+* a DELETE or full CANCEL of one order of the eighth or ninth level, which
+  keeps other orders,
+* an ADD of a new ninth level, or of a new eighth level that pushes the
+  eighth out,
+* an ADD of one more order on the ninth to eleventh level,
+* a partial EXECUTE or CANCEL at the best, the eighth, the ninth or any of
+  the best ten levels,
+* a REPLACE across the best as in the chain shape, or of a best order to a
+  new level or an existing level behind the eighth,
+* a DELETE at the best, the eighth or the ninth level and an ADD at the same
+  tick on the next beat.
+
+A removal takes one order off the best, so a best level with several orders
+loses one of them and stays. ``+weave=P`` puts one or two beats of other
+lanes (the other side of the book with ``+sides=2``, or another book) between
+two slots of the run in P% of the gaps. The side's floor is three levels
+unless ``+floor=`` sets it, and ``+ceiling=N`` caps its levels. A region of
+three buckets holds only 12 points at spacing 16, so a sparse side of the
+default build holds at most 10 levels and rarely has a ninth level during a
+run. In the no-far build, where no window moves, ``+region=N`` gives each
+lane N ticks up to the whole window, so that a sparse side holds 14 levels.
+The end of the test prints the runs and how many of each mix were sent.
+
 ``+far_tail=N`` (default build, ``+sides=1``) adds N far levels to every
 side, which no event touches. Bid sides then use the top three buckets of
 the range (offsets 16,192 to 16,383 at the default size), where the window
@@ -673,6 +703,45 @@ fewer is refilled seven times in eight, so that such views stay rare.
      - Default
      - ``alternate``, spacing 17 with six far levels per side and
        ``+floor=4``, so that views reach the far levels
+   * - ``refill_run_dense_s301``, ``refill_run_sparse16_s302``,
+       ``refill_run_sparse17_s303``
+     - Default
+     - ``run``, dense and spacing 16 and 17
+   * - ``refill_run_weave_dense_s304``, ``refill_run_weave_sparse16_s305``
+     - Default
+     - ``run`` with beats of other lanes in 40% of the gaps, on both sides
+       of two dense books and on three sparse books
+   * - ``refill_run_far_sparse16_s306``, ``refill_run_far_dense_s307``
+     - Default
+     - ``run`` with six far levels per side, spacing 16 and dense with at
+       most 14 levels, so that runs reach the far levels
+   * - ``refill_run_nofar_dense_s308``, ``refill_run_nofar_sparse16_s309``,
+       ``refill_run_nofar_weave_s310``
+     - No-far
+     - ``run`` over the whole window, dense with beats of the other book,
+       spacing 16 with at most 12 levels, and both sides of each book with
+       beats of other lanes in half of the gaps
+   * - ``refill_run_tob_dense_s311``, ``refill_run_tob_sparse16_s312``
+     - Top of book
+     - ``run``, dense on both sides with beats of other lanes, and spacing 16
+   * - ``refill_run_pnr_dense_s313``, ``refill_run_pnr_sparse3_s314``,
+       ``refill_run_pnr_far_sparse3_s315``
+     - Default, make pnr size
+     - ``run``, dense, spacing 3 with beats of other lanes, and spacing 3
+       with four far levels per side
+   * - ``refill_run_nofar_pnr_sparse3_s316``, ``refill_run_nofar_pnr_dense_s317``
+     - No-far, make pnr size
+     - ``run`` over the whole window, spacing 3 with beats of other lanes,
+       and dense with at most 16 levels
+   * - ``refill_run_one_side_sparse16_s318``, ``refill_run_one_side_dense_s319``
+     - Default
+     - ``run`` on a single side, spacing 16 and dense with at most 14 levels
+   * - ``refill_run_tob_pnr_sparse3_s320``
+     - Top of book, make pnr size
+     - ``run``, spacing 3 with beats of other lanes
+   * - ``refill_run_tob_nofar_sparse16_s321``
+     - Top of book without the far store
+     - ``run`` over the whole window, spacing 16 with at most 12 levels
 
 The ``refill_`` cases under `Cases by topic`_ run with ``+latency_check``.
 Those that hold no far level keep their prices between offsets 0 and 191 in
@@ -685,6 +754,15 @@ other cases. ``case_refill_dense_chain`` runs without the latency check, so
 the same case also runs with it (``case_refill_dense_chain_latency``), in
 the no-far build and on the top-of-book build. ``rc_dense_drain`` runs in the no-far
 build too (``case_rc_dense_drain_nofar``).
+The ``refill_run_`` cases run in the default, no-far and top-of-book builds
+(test names ending in ``_nofar`` and ``_tob``), except ``refill_run_far_pull``,
+which runs in the default and top-of-book builds. The two make pnr size cases
+keep their prices in the 64-tick window of that size and run as
+``case_refill_run_pnr``, ``case_refill_run_nofar_pnr`` and
+``case_refill_run_far_pull_pnr``, and both also on the top-of-book build
+(``case_refill_run_tob_pnr``, ``case_refill_run_far_pull_tob_pnr``).
+``refill_run_same_tick`` and ``refill_run_uncached`` also run on the
+top-of-book build without the far store (``_tob_nofar``).
 
 Directed cases
 --------------
@@ -1005,6 +1083,56 @@ Cases by topic
        to level 70 go first, twelve bid slots in a row. The first book is
        then deleted from the best until its window empties, where the views
        that show a far bid may wait.
+   * - ``refill_run_sparse``
+     - An ask side with a level every 16 ticks from 0 to 240 and a bid side
+       every 16 ticks from 191 down to 15, one level per level row. Runs of 6,
+       9 and 11 removals of the best on the asks and 6 and 11 on the bids, each
+       back to back, then eight removals on each side in turn.
+   * - ``refill_run_dense``
+     - Runs of 6, 9 and 12 removals on asks at every tick from 8 to 27, whose
+       cache ends at a row edge, 6 and 12 on bids from 150 down to 131, whose
+       cache crosses one, and 10 on asks every second tick from 4 to 42
+   * - ``refill_run_stays``
+     - Removals of the best with a DELETE or CANCEL of one order of the ninth,
+       the eighth or the best level between them, each level keeping others,
+       on a sparse and a dense ask side and a sparse bid side
+   * - ``refill_run_tail_adds``
+     - Removals of the best with new ninth levels, new eighth levels that push
+       the eighth out and more orders on the ninth to eleventh levels between
+       them, and two removals followed by two new ninth levels
+   * - ``refill_run_partials``
+     - Removals of the best with partial EXECUTEs and CANCELs at the best, the
+       eighth and the ninth levels, a REPLACE of the sixth level to a new best,
+       REPLACEs of the best to behind the ninth level (to a new level, or onto
+       the tenth where none is free) and of the best to a new level between the
+       third and fourth
+   * - ``refill_run_same_tick``
+     - Removals of the best with a DELETE and an ADD at the same tick on
+       consecutive beats, where the DELETE empties the level or leaves it, at
+       the best, the eighth and the ninth levels, and a DELETE, ADD and DELETE
+       in a row on the best tick
+   * - ``refill_run_uncached``
+     - Removals of the best with DELETEs, CANCELs and EXECUTEs that empty the
+       ninth, tenth and eighth levels between them, a DELETE of the ninth
+       level right before four removals, and REPLACEs of the ninth level to
+       a new best and of another to behind the last level
+   * - ``refill_run_interleave``
+     - Removals of the best asks of a book with one bid event of the same
+       book, or one or two events of another book, between each two of them,
+       among them the mixes of the cases above
+   * - ``refill_run_far_pull``
+     - Books whose window lies 1,024 ticks above the base, with eight window
+       levels and six (dense bids twelve) far levels on each of three sides.
+       Runs of removals with partial reductions, new window levels and a
+       same-tick pair among them drain each side toward its last window level,
+       once with a new window level behind the last one and a far level ahead
+       of the other far levels added while the pull may still run. Only views
+       whose first missing level is far may wait.
+   * - ``refill_run_pnr``, ``refill_run_far_pull_pnr``
+     - The removal-run mixes on the 64-tick window of the make pnr size, asks
+       every 4 ticks, dense asks and bids every 3 ticks, with events of other
+       books between the slots, and a bid side with eight window levels every
+       3 ticks above eight far bids drained toward its last window level
    * - ``va_far_pull_after_empty``
      - Five window bids and twelve far bids deleted back to back, every other
        one first, so that the side empties while a far pull of it is in
