@@ -755,9 +755,10 @@ the same case also runs with it (``case_refill_dense_chain_latency``), in
 the no-far build and on the top-of-book build. ``rc_dense_drain`` runs in the no-far
 build too (``case_rc_dense_drain_nofar``).
 The ``refill_run_`` cases run in the default, no-far and top-of-book builds
-(test names ending in ``_nofar`` and ``_tob``), except ``refill_run_far_pull``,
-which runs in the default and top-of-book builds. The two make pnr size cases
-keep their prices in the 64-tick window of that size and run as
+(test names ending in ``_nofar`` and ``_tob``), except ``refill_run_far_pull``
+and ``refill_run_far_merge``, which run in the default and top-of-book builds.
+The two make pnr size cases keep their prices in the 64-tick window of that
+size and run as
 ``case_refill_run_pnr``, ``case_refill_run_nofar_pnr`` and
 ``case_refill_run_far_pull_pnr``, and both also on the top-of-book build
 (``case_refill_run_tob_pnr``, ``case_refill_run_far_pull_tob_pnr``).
@@ -1128,6 +1129,12 @@ Cases by topic
        once with a new window level behind the last one and a far level ahead
        of the other far levels added while the pull may still run. Only views
        whose first missing level is far may wait.
+   * - ``refill_run_far_merge``
+     - A bid side with eight window levels above twelve far levels, where
+       five removals of the best start the far pull and 240 more events of
+       the side follow back to back (new window levels, partial EXECUTEs and
+       CANCELs, removals of the best and same-tick pairs), so that the pull
+       merges inside the stream
    * - ``refill_run_pnr``, ``refill_run_far_pull_pnr``
      - The removal-run mixes on the 64-tick window of the make pnr size, asks
        every 4 ticks, dense asks and bids every 3 ticks, with events of other
