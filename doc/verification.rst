@@ -2591,6 +2591,48 @@ figures.
        error of three cycles in either the block or the specification's
        figure.
 
+Removal runs
+~~~~~~~~~~~~
+
+The ``refill_run_`` cases and lines were written from the interface
+specification (sections Latency and Levels and views) and run with the test
+runner in the simulator, two at a time, on the RTL of commit ee3a3f2, whose
+RTL is that of baa08d5. All 56 lines passed. The 54 lines other than
+``case_refill_run_far_merge`` and ``case_refill_run_far_merge_tob`` were also
+run in Verilator with ``make coverage`` and ``COVER_LISTS`` naming them, and
+all of them passed there too. A case takes 4 to 20 seconds in the simulator
+and a random line 13 to 32 seconds, with the machine shared.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Tests
+     - Result
+   * - Cases without far levels in the view
+     - Pass. Each of the 29 lines checked 28 to 95 direct-path updates, every
+       one at 14 cycles, or 15 for a REPLACE, and no view was held.
+   * - ``case_refill_run_far_pull``, ``case_refill_run_far_pull_pnr``,
+       ``case_refill_run_far_merge``
+     - Pass. Only views whose first missing level was far waited, in 6, 3 and
+       1 excused late pulls, and every other direct-path update left at its
+       fixed latency. In ``case_refill_run_far_merge`` the one late pull held
+       168 view changes, and its 129 checked direct-path updates left at 14 or
+       15 cycles. The top-of-book lines of these cases held no view.
+   * - Random lines without far levels
+     - Pass. Each of the 18 lines sent 429 to 594 runs and checked 7,611 to
+       11,405 direct-path updates, all at 14 or 15 cycles. Every line sent 390
+       to 572 same-tick pairs and took 161 to 651 orders off levels that stay.
+       The dense lanes made 17 to 76 new ninth levels and 156 to 252 REPLACEs
+       of the best behind the eighth. The default-build lanes at spacing 16
+       and 17, which hold at most 10 levels, sent no REPLACE of the best
+       behind the eighth and almost no new level behind it, so the directed
+       cases stand for those mixes on such sides.
+   * - ``refill_run_far_sparse16_s306``, ``refill_run_far_dense_s307``,
+       ``refill_run_pnr_far_sparse3_s315``
+     - Pass. 637, 4 and 12 late far pulls were excused, and the other
+       direct-path updates left at 14 or 15 cycles.
+
 Coverage results
 ~~~~~~~~~~~~~~~~
 
