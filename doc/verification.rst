@@ -2600,7 +2600,7 @@ runner in the simulator, two at a time, on the RTL of commit ee3a3f2, whose
 RTL is that of baa08d5. All 56 lines passed. The 54 lines other than
 ``case_refill_run_far_merge`` and ``case_refill_run_far_merge_tob`` were also
 run in Verilator with ``make coverage`` and ``COVER_LISTS`` naming them, and
-all of them passed there too. A case takes 4 to 20 seconds in the simulator
+all of them passed there too. A case takes 3 to 20 seconds in the simulator
 and a random line 13 to 32 seconds, with the machine shared.
 
 .. list-table::
