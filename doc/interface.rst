@@ -677,6 +677,8 @@ Two cases have no fixed latency although the output is ready:
   while the side holds more, and the best level missing from it lies
   outside the side's window, the block may still be fetching that level
   from the far store (a late far pull). The update then waits for it. The
+  missing level can lie on either side of the window, above it after an
+  ADD beyond its better end or below it. The
   updates of later events of that side wait with it until the levels
   arrive. Such an update is counted, and it carries the header of the
   side's latest event, as given under `Publication`_.
@@ -713,8 +715,9 @@ beat that carries it. The six are the beat already offered on ``m_axis``,
 which cannot be withdrawn, and up to five beats queued ahead. For example,
 if you hold ``m_axis_tready`` low for 10,000 cycles under traffic and then
 raise it, every dirty side is published exactly once with its latest state.
-The only older view that can still go out is the beat that was already
-offered when the hold began.
+The only older view that can still go out is the beat that waits on
+``m_axis`` through the hold, which is the beat offered when the hold began,
+or the first one formatted after it if none was offered.
 
 Input flow control
 ~~~~~~~~~~~~~~~~~~
@@ -752,9 +755,9 @@ cases below, each counted as shown.
        meanwhile. Beats of other types are taken as usual while every
        queue is bound.
      - ``CNT_STALL_CLEAR_WAIT``
-   * - When a register read of ``DIR_ENTRY`` or ``BOOK_BASE`` has been
-       refused the RAM for 16 cycles in a row by input traffic, so that
-       the read cannot starve
+   * - When a register read of ``DIR_ENTRY`` has been refused the RAM
+       for 16 cycles in a row by input traffic, or a read of
+       ``BOOK_BASE`` for 14, so that the read cannot starve
      - Not counted
 
 With no engine at work and no queue bound, back-to-back REPLACEs are taken
@@ -1436,6 +1439,11 @@ of 0 to ``BOOK_CMD`` does nothing.
 
 Set a base before the first event of the book, or later only while the
 book is empty and quiet (see `Concurrent requests`_).
+
+A ``BOOK_BASE`` read shares the base RAM with input traffic and completes
+under full input load. One input beat is held back after 14 refused cycles,
+and the read is granted at most 18 cycles after its first refusal, or one
+cycle more when a REPLACE was just taken.
 
 Exception window
 ~~~~~~~~~~~~~~~~

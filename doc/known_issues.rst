@@ -24,6 +24,20 @@ Tests
   (``case_va_refill_replace_past_tail_nofar``, an ADD to a cached level right behind a REPLACE
   that creates the level behind a full cache's tail) passes with the classification, and the
   test has not been run in Verilator since.
+- test ``rc_random_s3071``: 60,000 events with recentering, from a random initial state. The
+  bound assertions ``a_view_full`` and ``a_short_pulls`` fail at cycle 85,194 of the second part,
+  during about 30 nearly back-to-back DELETEs on both sides of book 17, whose bid view holds far
+  levels. The assertions check the refill invariant, which the weaknesses below describe as not
+  shown to hold for every mix of slots.
+- test ``rc_random_pnr_s3074``: 30,000 events with recentering at the make pnr size. The same two
+  assertions fail at cycle 19,193, after 20 back-to-back DELETEs on both sides of book 11, whose
+  best bid had just been added 517 ticks above the next one.
+- test ``rc_random_s3171``: 34,000 events with recentering over 16 books, from a random initial
+  state. The same two assertions fail at cycle 30,209 of the first part, after 15 back-to-back
+  DELETEs of book 3.
+- test ``rc_random_s3172``: 30,000 events with recentering over 64 books. The same two assertions
+  fail at cycle 28,745 of the first part, after 14 nearly back-to-back DELETEs of book 28, most of
+  them on its bid side.
 
 Targets
 -------
@@ -120,6 +134,13 @@ Targets
   with the refill prediction at -1460.8 ps and the S6 bitmap search, which the new tick select
   loads, at -1566.1 ps (-1506.7 ps on 6e62300). The unit has not been synthesized on the RTL that
   merges the back half changes with the ADD classification.
+- Held rows search at S12: the search of the held refill rows has moved from S11, where it ran
+  beside the loop, into S12, where it starts at the tail of the filled cache of the slot ahead and
+  feeds the fill. It takes six rows of 16 levels beside the cache, from registers only, as a tree of
+  row compares, counts and placements. The S12 path from those registers through the search, the
+  fill and the far decisions to the pull outputs is therefore longer than the one in the side stage
+  timing table above, which already misses the clock. This RTL has not been synthesized, so the cost
+  is not measured.
 - Layout: the side stage (``gob_side``) misses the clock after layout, as its RTL does in
   synthesis. Laid out alone on fea9c75 (``make pnr PNR_UNITS=gob_side``), with the RTL of the last
   commit, it has every net routed, no router violation, no negative hold slack and a routed
@@ -158,36 +179,33 @@ Targets
 Weaknesses
 ----------
 
-- A sequence gap carried by a CLEAR that finds every park queue bound is lost. The ingress
-  passes the gap down the pipeline at a fixed distance from the beat's handshake, but the CLEAR
-  waits in the issue stage and is issued later, so no new event is in S3 to take the gap. The
-  interface specification (section Sequence gaps) counts every gap in ``CNT_SEQ_GAP`` and sets the
-  pending flag of every book side. A probe case run on this release, five CLEARs on consecutive
-  beats as in ``snap_clear_burst`` with a gap of 5 on the fifth, read ``CNT_SEQ_GAP`` as 0 and sent
-  an update of another book without the flag, while the same case with the gap on the fourth CLEAR
-  passed. The probe is not in the test lists yet.
-- During the initialization walk, reads of the exception queue head registers and a ``CTRL``
-  write with ``CNT_CLEAR`` set do not wait for the walk to end, although the interface
-  specification (section Registers) lists them among the accesses that wait. A head read of the
-  empty queue answers 0 at once, and ``CNT_CLEAR`` waits only for the walk of the book counters
-  (``BUILD_BOOKS`` cycles). The values are those that the specification gives, and only the
-  response time differs. This was found by reading the register unit's RTL, and no test checks
-  it.
+- A register read of ``DIR_ENTRY`` or ``BOOK_BASE`` under full input load holds back one input beat
+  to free its RAM, but when the issue stage has already planned a replay or engine slot for that
+  cycle, the slot reads the RAM and frees nothing. The refusal count then starts again, so such a
+  read can be granted about 16 cycles later than the bound of 18 after its first refusal that the
+  interface specification gives. The ingress does not see the issue plan's slot type, and no test
+  meets this case (the ``csr_meet`` lines run without parked books or engines).
 - The refill is not complete. Each slot reads one refill row, chosen at S7 by a prediction over the
   up to four older slots of its side in flight, and fills its cache at S12 from that row and from
-  the refill rows of the four slots ahead of it. An older ADD counts as a new level only when its
-  tick was empty, which closes ``case_refill_added_orders``. A removal is still taken to empty its
-  level unless the slot is in S11, and where an older slot on the same tick leaves the outcome
-  open, an ADD is taken for a new level. The held search also starts from the tail of the loop row,
-  which can lie behind the tail of the filled cache, so it can stop at a row that the slot no
-  longer holds. No test run on this RTL shows either of these: the side unit tests, every
-  ``case_refill``, ``refill`` and ``case_va`` test pass, among them
-  ``case_va_refill_replace_past_tail_nofar``, which failed before the ADD classification. A slot that missed a window level would publish a short
-  view at its fixed latency, and no view waits for a window level. The design guide (section
-  Completeness) gives the argument, the cases it leaves open (an order removed from an uncached
-  level that the chain points at, in mixes other than the one tested, and a pull merge in a run)
-  and the change that would close the held search gap. The bounded full-view proof (``make
-  formal.side_view.full``) reaches too few slots to meet any of these cases.
+  the refill rows of the five slots ahead of it. That search starts at the tail of the filled cache
+  that the slot carries, so it no longer stops at a row that only the filled cache held. The
+  prediction's own gaps stay open. A removal is taken to empty its level unless the slot is in S11.
+  Where an older slot on the same tick leaves the outcome open, an ADD is taken for a new level. The
+  S7 search of a slot right behind a writer in S12 starts from that writer's row before its fill.
+  The side unit tests and every ``case_refill``, ``refill``, ``case_va``, ``case_rc``, ``rc_fill``,
+  ``rc_random``, ``latency``, ``throughput`` and ``case_pull`` line pass on this RTL, with
+  ``case_deep_side_far`` failing as listed under Tests. A slot that missed a window level would
+  publish a short view at its fixed latency, and no view waits for a window level. Runs of
+  ``+test=rc_random`` with 60,000 events at seed 3071 (default size, 32 books, random start state)
+  and seed 3074 (make pnr size, 16 books) fail ``a_view_full`` and ``a_short_pulls`` at cycles
+  85,194 and 19,193, the same on this RTL and on the RTL before the held search moved. They are in
+  the test lists as ``rc_random_s3071`` and ``rc_random_pnr_s3074`` (with 30,000 events), beside
+  ``rc_random_s3171`` and ``rc_random_s3172``, and their cause was not found. The design guide (section Completeness) gives
+  the argument and its open cases. It also describes a pick of rows past the newest filled cache,
+  which was built and run but not kept, because the sparse ``refill`` lines
+  ``refill_add_drain_sparse16_s225`` and ``refill_nofar_add_drain_sparse16_s233`` among others
+  published short views with it. The bounded full-view proof (``make formal.side_view.full``) has
+  not been run on this RTL, and it reaches too few slots to meet these cases.
 - A CLEAR beyond the epoch budget can wait up to two pass boundaries of the sweepers, about 20,000
   cycles at full size in the random rebuild test, with its snapshot events in the park queue. A
   fifth CLEAR that finds every queue held by such a wait keeps the input stopped as long.

@@ -31,6 +31,13 @@ module gob_ingress
   localparam int unsigned TICKS_W = $clog2(PRICE_TICKS);
   localparam int unsigned HIGH_W = DIFF_W - TICKS_W;
 
+  // Hold back a beat after 16 refusals of a register read
+  // The base RAM is read at S3, two cycles after the directory at S1, so a held-back beat frees
+  // it two cycles later, and the base read is held back two refusals earlier to be granted in
+  // the same cycle as a directory read.
+  localparam int unsigned DIR_STEAL_AFTER = 16;
+  localparam int unsigned BASE_STEAL_AFTER = DIR_STEAL_AFTER - 2;
+
   typedef gob_dir_entry_t [DIR_PER_ROW-1:0] gob_dir_row_t;
 
   // Beat and issue
@@ -69,11 +76,11 @@ module gob_ingress
   logic                             dir_write_go;
   logic                             dir_steal;
   logic                             steal_go;
+  logic                             dir_steal_taken;
   logic           [ DIR_LANE_W-1:0] cfg_dir_lane;
 
   // Book resolve at S3
   logic                             event_s3;
-  logic                             new_s3;
   logic                             replace_add_s3;
 
   // Book bases
@@ -105,9 +112,14 @@ module gob_ingress
   logic                             init_done_q;
 
   // Hold back one beat for a register read refused too long. The cycle after
-  // a REPLACE already has no beat but carries its second slot, so wait for
-  // another one.
+  // a REPLACE already has no beat but carries its second slot, which reads a
+  // base, so wait for another one.
   assign steal_go = (dir_steal || base_steal) && !evt.replace_accept;
+
+  // Count a REPLACE as a free directory cycle
+  // Its second slot reads no directory row, so it frees the main port two cycles after the
+  // handshake, as a held-back beat does, and a second hold-back would only cost input.
+  assign dir_steal_taken = steal_go || evt.replace_accept;
 
   // Offer a beat only when the issue plan has a free slot for it
   always_ff @(posedge clk) begin
@@ -197,26 +209,28 @@ module gob_ingress
   end
 
   // Resolve the book in S3
-  // The gap belongs to the new beat only, because a replayed event was checked when it arrived.
   assign dir_row_s3     = gob_dir_row_t'(dir_rdata);
   assign dir_entry_s3   = dir_row_s3[dir_lane_s3_q];
   assign event_s3       = pipe.s[3].valid && (pipe.s[3].kind == SLOT_EVENT);
-  assign new_s3         = event_s3 && !pipe.s[3].replay;
   assign replace_add_s3 = pipe.s[3].valid && (pipe.s[3].kind == SLOT_REPLACE_ADD);
 
   always_comb begin
     book.tracked = 1'b0;
     book.book    = '0;
-    book.gap     = 1'b0;
     if (event_s3) begin
       book.tracked = dir_rd_s3_q && dir_entry_s3.valid;
       book.book    = book.tracked ? dir_entry_s3.book[BOOK_W-1:0] : '0;
-      book.gap     = new_s3 && gap_s3_q;
     end else if (replace_add_s3) begin
       book.tracked = pipe.s[4].tracked;
       book.book    = pipe.s[4].book;
     end
   end
+
+  // Report the gap three cycles after its handshake, whatever slot S3 holds
+  // A CLEAR that waits for a park queue is issued later than its handshake, and a gap gated
+  // with the new event in S3 was lost behind it. The gap flags every book side and is counted
+  // once, so it needs no slot.
+  assign book.gap = gap_s3_q;
 
   // Offer the book of every lane with the pick
   always_comb begin
@@ -296,7 +310,9 @@ module gob_ingress
   assign init_done = init_done_q;
 
   // Serve directory registers
-  gob_ingress_access u_dir_access (
+  gob_ingress_access #(
+      .STEAL_AFTER(DIR_STEAL_AFTER)
+  ) u_dir_access (
       .clk        (clk),
       .rst_n      (rst_n),
       .enable     (init_done_q),
@@ -307,7 +323,7 @@ module gob_ingress
       .re2        (dir_re2),
       .gnt2       (dir_gnt2),
       .steal      (dir_steal),
-      .steal_taken(steal_go)
+      .steal_taken(dir_steal_taken)
   );
 
   assign cfg_dir_lane  = cfg.dir_locate[DIR_LANE_W-1:0];
@@ -352,7 +368,9 @@ module gob_ingress
   );
 
   // Serve base registers
-  gob_ingress_access u_base_access (
+  gob_ingress_access #(
+      .STEAL_AFTER(BASE_STEAL_AFTER)
+  ) u_base_access (
       .clk        (clk),
       .rst_n      (rst_n),
       .enable     (init_done_q),

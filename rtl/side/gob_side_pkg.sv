@@ -21,8 +21,9 @@ package gob_side_pkg;
   localparam int unsigned S7_NEXT = OLDER + 1;
   localparam int unsigned NEXT_COUNT_W = $clog2(S7_NEXT + 1);
 
-  // Refill rows of the older slots kept beside the slot's own
-  localparam int unsigned HELD_ROWS = OLDER;
+  // Refill rows of the older slots kept beside the slot's own. The S12 search sees the rows of
+  // the five slots ahead, which were in flight between S8 and S12 at the slot's own S7.
+  localparam int unsigned HELD_ROWS = OLDER + 1;
 
   // Place of a cache tail against the window: a far tail above it (every window level follows),
   // a far tail below it (none follows), or the window rank of a tail inside it
