@@ -2706,8 +2706,11 @@ runner in the simulator, two at a time, on the RTL of commit ee3a3f2, whose
 RTL is that of baa08d5. All 56 lines passed. The 54 lines other than
 ``case_refill_run_far_merge`` and ``case_refill_run_far_merge_tob`` were also
 run in Verilator with ``make coverage`` and ``COVER_LISTS`` naming them, and
-all of them passed there too. A case takes 3 to 20 seconds in the simulator
-and a random line 13 to 32 seconds, with the machine shared.
+all of them passed there too. The 56 lines were run again in the simulator
+on the RTL of commit bb12607, which searches the held rows at S12 from the
+filled cache's tail, and all of them passed. A case takes 3 to 20 seconds in
+the simulator and a random line 13 to 32 seconds, with the machine shared.
+The figures below are those of the first run.
 
 .. list-table::
    :header-rows: 1
