@@ -17,13 +17,6 @@ Tests
   with one rescan), and the deletes keep removing the levels it finds, so its list never fills
   early. Publishing every view would need far levels to reach the cache at one per slot, where a
   pull merges in one engine slot. The same case passes in the no-far build (``case_deep_side``).
-- test ``refill_nofar_replace_drain_sparse16_s235``: passes in the simulator, but in Verilator,
-  whose random stream gives other traffic, it met a short view at seq 3520 (``a_view_full`` at
-  cycle 122,475) on the RTL before the refill prediction's ADD classification, so ``make
-  coverage`` reported it as failing. The directed case of that fault
-  (``case_va_refill_replace_past_tail_nofar``, an ADD to a cached level right behind a REPLACE
-  that creates the level behind a full cache's tail) passes with the classification, and the
-  test has not been run in Verilator since.
 - test ``rc_random_s3071``: 60,000 events with recentering, from a random initial state. The
   bound assertions ``a_view_full`` and ``a_short_pulls`` fail at cycle 85,194 of the second part,
   during about 30 nearly back-to-back DELETEs on both sides of book 17, whose bid view holds far
