@@ -31,7 +31,10 @@ module gob_level_sum_fv
     // Order and book side under watch, held for the whole trace
     input logic [BOOK_W-1:0] watch_book,
     input logic [  ID_W-1:0] watch_id,
-    input logic              watch_side
+    input logic              watch_side,
+
+    // First cycle of a start from a filled table, driven by the proof script
+    input logic preload_step
 );
 
   localparam int unsigned SUM_W = QTY_W + 5;
@@ -93,6 +96,7 @@ module gob_level_sum_fv
   logic           [   NUM_W-1:0] replace_num;
   logic           [   SUM_W-1:0] table_qty;
   logic           [   NUM_W-1:0] table_num;
+  gob_level_t                    table_level        [WIN_TICKS];
 
   logic                          op_s5;
   logic                          side_op_s5;
@@ -104,6 +108,7 @@ module gob_level_sum_fv
   logic                          saturated_q;
   logic           [   SUM_W-1:0] level_qty;
   logic           [   NUM_W-1:0] level_num;
+  logic                          level_ticks;
 
   // Start in reset, held for two cycles
   always_ff @(posedge clk) begin
@@ -177,6 +182,29 @@ module gob_level_sum_fv
     assume (beat_tick < RING_W'(2) && beat_qty < QTY_W'(4));
   end
 
+`ifdef LEVEL_SUM_PREFIX
+  // Open with ADDs of eight distinct early keys, one on every cycle that takes a beat
+  // These fill the eight candidate slots, so the ninth event of a new key is the first that
+  // can reach the stash. Side, tick and quantity stay free, and every later beat is free.
+  localparam logic [7:0] PREFIX_KEYS[8] = '{8'd14, 8'd22, 8'd39, 8'd49, 8'd50, 8'd65, 8'd68, 8'd70};
+
+  logic [3:0] prefix_count_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prefix_count_q <= '0;
+    end else if (beat_valid && tready_q && !prefix_count_q[3]) begin
+      prefix_count_q <= prefix_count_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (!prefix_count_q[3]) begin
+      assume (beat_valid && beat_etype == EV_ADD && 8'(beat_id) == PREFIX_KEYS[prefix_count_q[2:0]]);
+    end
+  end
+
+`endif
 `endif
   // Model the ingress handshake, tready registered from the issue plan
   always_ff @(posedge clk) begin
@@ -355,7 +383,13 @@ module gob_level_sum_fv
     end
   end
 
-`ifndef LEVEL_SUM_JOIN
+`ifdef LEVEL_SUM_JOIN
+  `define LEVEL_SUM_NO_ORDER
+`endif
+`ifdef LEVEL_SUM_TABLE_ONLY
+  `define LEVEL_SUM_NO_ORDER
+`endif
+`ifndef LEVEL_SUM_NO_ORDER
   // Match each level operation of the watched order with its change
   a_event_op :
   assert property (@(posedge clk)
@@ -401,6 +435,15 @@ module gob_level_sum_fv
     end
   end
 
+`ifdef LEVEL_SUM_PRELOAD
+  `define LEVEL_SUM_TABLE_SUM
+`endif
+`ifdef LEVEL_SUM_START
+  `define LEVEL_SUM_TABLE_SUM
+`endif
+`ifdef LEVEL_SUM_DIRECT
+  `define LEVEL_SUM_TABLE_SUM
+`endif
 `ifdef LEVEL_SUM_DIRECT
   // Count the new order of an accepted REPLACE whose second slot is still at S5
   // The table takes the new price and quantity with the REPLACE, one cycle before its
@@ -416,6 +459,8 @@ module gob_level_sum_fv
     end
   end
 
+`endif
+`ifdef LEVEL_SUM_TABLE_SUM
   // Sum the live orders of the watched side, bank entries and stash
   function automatic logic live_here(input gob_ord_entry_t entry, input logic [BOOK_W-1:0] book,
                                      input logic side);
@@ -433,6 +478,21 @@ module gob_level_sum_fv
     end
   end
 
+  // Sum the same orders by tick
+  always_comb begin
+    table_level = '{default: '0};
+    for (int unsigned e = 0; e < PLACES; e++) begin
+      if (live_here(entries[e], watch_book_q, watch_side_q)) begin
+        table_level[entries[e].price[RING_W-1:0]].qty =
+            table_level[entries[e].price[RING_W-1:0]].qty + entries[e].qty;
+        table_level[entries[e].price[RING_W-1:0]].count =
+            table_level[entries[e].price[RING_W-1:0]].count + CNT_W'(1);
+      end
+    end
+  end
+
+`endif
+`ifdef LEVEL_SUM_DIRECT
   // Check the table against the committed operations
   a_table :
   assert property (@(posedge clk)
@@ -501,6 +561,120 @@ module gob_level_sum_fv
   a_levels :
   assert property (@(posedge clk)
     !rst_n || saturated_q || (level_qty == commit_qty_q && level_num == commit_num_q));
+
+`ifdef LEVEL_SUM_START
+  // Match every level with the live orders at its tick, but the new tick of an open REPLACE
+  always_comb begin
+    level_ticks = 1'b1;
+    for (int unsigned tick = 0; tick < WIN_TICKS; tick++) begin
+      if (level_q[tick] != table_level[tick]) begin
+        level_ticks = 1'b0;
+      end
+    end
+    if (pipe.s[6].valid && pipe.s[6].tracked && pipe.s[6].kind == SLOT_EVENT
+        && pipe.s[6].evt.etype == EV_REPLACE && pipe.s[6].repl_ok
+        && pipe.s[6].book == watch_book_q && pipe.s[6].side == watch_side_q) begin
+      level_ticks = 1'b1;
+    end
+  end
+
+  a_level_ticks :
+  assert property (@(posedge clk) !rst_n || !table_done || saturated_q || level_ticks);
+
+`endif
+
+`endif
+
+`ifdef LEVEL_SUM_EARLY
+  // Find the four candidate rows that every early key shares
+  logic [ORD_ROW_AW-1:0] early_row   [ORD_BANKS];
+  logic                  early_shape;
+
+  for (genvar b = 0; b < ORD_BANKS; b++) begin : g_early_row
+    gob_ordtab_hash #(
+        .BANK(b)
+    ) u_early_hash (
+        .locate  ('0),
+        .order_id(ORDER_ID_W'(14)),
+        .row     (early_row[b])
+    );
+  end
+
+  function automatic logic early_entry(input gob_ord_entry_t entry);
+    return entry.epoch == '0 && entry.book == '0 && entry.order_id < ORDER_ID_W'(256)
+        && EARLY_KEYS[entry.order_id[7:0]] && entry.price < PRICE_W'(2) && entry.qty != '0
+        && entry.qty < QTY_W'(4);
+  endfunction
+
+  // Check the shape of every live entry, in its own rows and held once
+  always_comb begin
+    early_shape = 1'b1;
+    for (int unsigned b = 0; b < ORD_BANKS; b++) begin
+      for (int unsigned r = 0; r < ORD_ROWS; r++) begin
+        for (int unsigned w = 0; w < ORD_WAYS; w++) begin
+          if (entries[(b*ORD_ROWS+r)*ORD_WAYS+w].valid && ORD_ROW_AW'(r) != early_row[b]) begin
+            early_shape = 1'b0;
+          end
+        end
+      end
+    end
+    for (int unsigned e = 0; e < PLACES; e++) begin
+      if (entries[e].valid && !early_entry(entries[e])) begin
+        early_shape = 1'b0;
+      end
+      for (int unsigned other = e + 1; other < PLACES; other++) begin
+        if (entries[e].valid && entries[other].valid
+            && entries[e].order_id == entries[other].order_id) begin
+          early_shape = 1'b0;
+        end
+      end
+    end
+  end
+
+`ifdef LEVEL_SUM_START
+  a_early_shape :
+  assert property (@(posedge clk) !rst_n || !table_done || early_shape);
+
+`endif
+
+`endif
+`ifdef LEVEL_SUM_PRELOAD
+  // Start after reset and the walk, with free bank entries of the early keys
+  // The proof script simulates the reset and the walk and takes the state they leave as the
+  // initial state, then frees the bank rows and the harness sums, so every assumption below
+  // acts on the first cycle only.
+  function automatic logic [ORD_ENTRIES-1:0] key_valid_bits();
+    logic [ORD_ENTRIES-1:0] bits;
+    for (int unsigned e = 0; e < ORD_ENTRIES; e++) begin
+      bits[e] = entries[e].valid;
+    end
+    return bits;
+  endfunction
+
+  always_comb begin
+    assume (rst_n);
+  end
+
+  always_comb begin
+    if (preload_step) begin
+      assume (early_shape);
+      for (int unsigned e = 0; e < ORD_ENTRIES; e++) begin
+        assume (entries[e].valid || entries[e] == '0);
+      end
+      assume (commit_qty_q == table_qty && commit_num_q == table_num);
+      assume ((key_match != '0) == order_q.live && key_wrong == '0);
+`ifdef LEVEL_SUM_JOIN
+      for (int unsigned tick = 0; tick < WIN_TICKS; tick++) begin
+        assume (level_q[tick] == table_level[tick]);
+      end
+      assume (!saturated_q);
+`endif
+    end
+  end
+
+  // Reach a start with every candidate slot of the early keys taken
+  c_filled :
+  cover property (@(posedge clk) preload_step && $countones(key_valid_bits()) == ORD_SLOTS);
 
 `endif
 

@@ -9,6 +9,12 @@ cover_collide
 sum_early: early_direct
 join_early: early_joined
 cover_early: early_plain
+start_early: early_start
+sum_prefix: prefix_direct
+cover_prefix: prefix_plain
+sum_preload: preload preload_direct
+join_preload: preload preload_joined
+cover_preload: preload preload_plain
 
 [options]
 order: mode bmc
@@ -34,6 +40,20 @@ join_early: depth 17
 cover_early: mode cover
 cover_early: depth 26
 cover_early: vcd off
+sum_prefix: mode bmc
+sum_prefix: depth 21
+cover_prefix: mode cover
+cover_prefix: depth 26
+cover_prefix: vcd off
+start_early: mode bmc
+start_early: depth 16
+sum_preload: mode bmc
+sum_preload: depth 13
+join_preload: mode bmc
+join_preload: depth 8
+cover_preload: mode cover
+cover_preload: depth 16
+cover_preload: vcd off
 order: timeout 3000
 order_ci: timeout 1500
 sum: timeout 1500
@@ -44,6 +64,12 @@ cover_collide: timeout 1800
 sum_early: timeout 1500
 join_early: timeout 1500
 cover_early: timeout 1800
+sum_prefix: timeout 3600
+cover_prefix: timeout 1800
+start_early: timeout 1800
+sum_preload: timeout 1800
+join_preload: timeout 1800
+cover_preload: timeout 1200
 
 [engines]
 order: smtbmc bitwuzla
@@ -56,6 +82,12 @@ cover_collide: smtbmc bitwuzla
 sum_early: abc &get; &scorr; &put; bmc3
 join_early: abc &get; &scorr; &put; bmc3
 cover_early: smtbmc bitwuzla
+sum_prefix: abc &get; &scorr; &put; bmc3
+cover_prefix: smtbmc bitwuzla
+start_early: abc &get; &scorr; &put; bmc3
+sum_preload: smtbmc bitwuzla
+join_preload: smtbmc bitwuzla
+cover_preload: smtbmc bitwuzla
 
 [script]
 plain: read_slang -D GOB_SIZE_FORMAL gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_ram_1r1w.sv gob_ordtab_pkg.sv gob_ordtab_hash.sv gob_ordtab_stash.sv gob_ordtab_engine.sv gob_ordtab_sweep.sv gob_ordtab_resolve.sv gob_ordtab.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_level_sum_fv.sv --top gob_level_sum_fv
@@ -63,8 +95,14 @@ direct: read_slang -D GOB_SIZE_FORMAL -D LEVEL_SUM_DIRECT gob_pkg.sv gob_evt_if.
 joined: read_slang -D GOB_SIZE_FORMAL -D LEVEL_SUM_JOIN gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_ram_1r1w.sv gob_ordtab_pkg.sv gob_ordtab_hash.sv gob_ordtab_stash.sv gob_ordtab_engine.sv gob_ordtab_sweep.sv gob_ordtab_resolve.sv gob_ordtab.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_level_sum_fv.sv --top gob_level_sum_fv
 cover_collide: read_slang -D GOB_SIZE_FORMAL -D LEVEL_SUM_COLLIDE gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_ram_1r1w.sv gob_ordtab_pkg.sv gob_ordtab_hash.sv gob_ordtab_stash.sv gob_ordtab_engine.sv gob_ordtab_sweep.sv gob_ordtab_resolve.sv gob_ordtab.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_level_sum_fv.sv --top gob_level_sum_fv
 early_direct: read_slang -D GOB_SIZE_FORMAL -D LEVEL_SUM_DIRECT -D LEVEL_SUM_EARLY gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_ram_1r1w.sv gob_ordtab_pkg.sv gob_ordtab_hash.sv gob_ordtab_stash.sv gob_ordtab_engine.sv gob_ordtab_sweep.sv gob_ordtab_resolve.sv gob_ordtab.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_level_sum_fv.sv -G ID_W=8 --top gob_level_sum_fv
+prefix_direct: read_slang -D GOB_SIZE_FORMAL -D LEVEL_SUM_DIRECT -D LEVEL_SUM_TABLE_ONLY -D LEVEL_SUM_EARLY -D LEVEL_SUM_PREFIX gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_ram_1r1w.sv gob_ordtab_pkg.sv gob_ordtab_hash.sv gob_ordtab_stash.sv gob_ordtab_engine.sv gob_ordtab_sweep.sv gob_ordtab_resolve.sv gob_ordtab.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_level_sum_fv.sv -G ID_W=8 --top gob_level_sum_fv
 early_joined: read_slang -D GOB_SIZE_FORMAL -D LEVEL_SUM_JOIN -D LEVEL_SUM_EARLY gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_ram_1r1w.sv gob_ordtab_pkg.sv gob_ordtab_hash.sv gob_ordtab_stash.sv gob_ordtab_engine.sv gob_ordtab_sweep.sv gob_ordtab_resolve.sv gob_ordtab.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_level_sum_fv.sv -G ID_W=8 --top gob_level_sum_fv
+early_start: read_slang -D GOB_SIZE_FORMAL -D LEVEL_SUM_JOIN -D LEVEL_SUM_START -D LEVEL_SUM_EARLY gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_ram_1r1w.sv gob_ordtab_pkg.sv gob_ordtab_hash.sv gob_ordtab_stash.sv gob_ordtab_engine.sv gob_ordtab_sweep.sv gob_ordtab_resolve.sv gob_ordtab.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_level_sum_fv.sv -G ID_W=8 --top gob_level_sum_fv
 early_plain: read_slang -D GOB_SIZE_FORMAL -D LEVEL_SUM_EARLY gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_ram_1r1w.sv gob_ordtab_pkg.sv gob_ordtab_hash.sv gob_ordtab_stash.sv gob_ordtab_engine.sv gob_ordtab_sweep.sv gob_ordtab_resolve.sv gob_ordtab.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_level_sum_fv.sv -G ID_W=8 --top gob_level_sum_fv
+prefix_plain: read_slang -D GOB_SIZE_FORMAL -D LEVEL_SUM_EARLY -D LEVEL_SUM_PREFIX gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_ram_1r1w.sv gob_ordtab_pkg.sv gob_ordtab_hash.sv gob_ordtab_stash.sv gob_ordtab_engine.sv gob_ordtab_sweep.sv gob_ordtab_resolve.sv gob_ordtab.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_level_sum_fv.sv -G ID_W=8 --top gob_level_sum_fv
+preload_direct: read_slang -D GOB_SIZE_FORMAL -D LEVEL_SUM_DIRECT -D LEVEL_SUM_TABLE_ONLY -D LEVEL_SUM_EARLY -D LEVEL_SUM_PRELOAD gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_ram_1r1w.sv gob_ordtab_pkg.sv gob_ordtab_hash.sv gob_ordtab_stash.sv gob_ordtab_engine.sv gob_ordtab_sweep.sv gob_ordtab_resolve.sv gob_ordtab.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_level_sum_fv.sv -G ID_W=8 --top gob_level_sum_fv
+preload_joined: read_slang -D GOB_SIZE_FORMAL -D LEVEL_SUM_JOIN -D LEVEL_SUM_EARLY -D LEVEL_SUM_PRELOAD gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_ram_1r1w.sv gob_ordtab_pkg.sv gob_ordtab_hash.sv gob_ordtab_stash.sv gob_ordtab_engine.sv gob_ordtab_sweep.sv gob_ordtab_resolve.sv gob_ordtab.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_level_sum_fv.sv -G ID_W=8 --top gob_level_sum_fv
+preload_plain: read_slang -D GOB_SIZE_FORMAL -D LEVEL_SUM_EARLY -D LEVEL_SUM_PRELOAD gob_pkg.sv gob_evt_if.sv gob_pipe_if.sv gob_book_if.sv gob_bookst_if.sv gob_ord_if.sv gob_level_if.sv gob_refill_if.sv gob_stat_if.sv gob_eng_if.sv gob_claim_if.sv gob_clear_if.sv gob_ram_1r1w.sv gob_ordtab_pkg.sv gob_ordtab_hash.sv gob_ordtab_stash.sv gob_ordtab_engine.sv gob_ordtab_sweep.sv gob_ordtab_resolve.sv gob_ordtab.sv gob_hazard_issue.sv gob_hazard_park.sv gob_hazard.sv gob_level_sum_fv.sv -G ID_W=8 --top gob_level_sum_fv
 prep -top gob_level_sum_fv
 memory_map
 opt -fast
@@ -72,6 +110,17 @@ early_direct: setundef -zero -init
 early_direct: opt -full
 early_joined: setundef -zero -init
 early_joined: opt -full
+early_start: setundef -zero -init
+prefix_direct: setundef -zero -init
+early_start: opt -full
+prefix_direct: opt -full
+preload: async2sync
+preload: chformal -lower
+preload: sim -q -clock clk -resetn rst_n -rstlen 2 -n 5 -w
+preload: setundef -zero -init
+preload: setattr -unset init w:u_ordtab.g_bank*mem* w:commit_*_q w:level_q* w:watch_*_q w:order_q
+preload: fminit -seq preload_step 1,0 -posedge clk
+preload: opt -full
 
 [files]
 ../../../rtl/pkg/gob_pkg.sv
