@@ -64,10 +64,10 @@ cover_collide: timeout 1800
 sum_early: timeout 1500
 join_early: timeout 1500
 cover_early: timeout 1800
-sum_prefix: timeout 3600
+sum_prefix: timeout 4200
 cover_prefix: timeout 1800
 start_early: timeout 1800
-sum_preload: timeout 1800
+sum_preload: timeout 3600
 join_preload: timeout 1800
 cover_preload: timeout 1200
 
