@@ -224,14 +224,25 @@ Weaknesses
 Features not yet built
 ----------------------
 
-- The level sum proof is machine-checked in four parts, but its table and join parts are bounded
-  and reach no stash write, kick or displacement move. The sum and join tasks stop at depth 14
-  (the join at 12 in the CI set), and the early-key tasks ``sum_early`` and ``join_early`` at depth
-  17 (``make formal`` on 5ce345d). On the early keys the first stash write and kick lie at step 19
-  and the engine's first move at step 24 (``cover_early``). The pipeline latency and the nine ADDs
-  that fill a key's eight slots fix these steps, so a check that contains them needs depth 20 to 25,
-  and each step past 15 costs five to eight times the one before. The early-key tasks also start
-  unreset registers at zero. The conflation proof is bounded at depths 9 and 23.
+- The level sum proof is machine-checked in four parts, but its table and join parts are bounded,
+  and no unbounded proof of them exists. From reset the sum and join tasks stop at depth 14 (the
+  join at 12 in the CI set), and the early-key tasks ``sum_early`` and ``join_early`` at depth 17
+  (``make formal`` on 5ce345d), before the first stash write and kick (step 19) and the engine's
+  first move (step 24, ``cover_early``). Two further starts reach them. From a filled table the
+  stash write and kick lie at step 6 and the engine's kick and move at step 11
+  (``cover_preload``). There the table check ``sum_preload`` reaches depth 13, which contains all
+  of them, and the join check ``join_preload`` depth 8, which contains the stash write and kick
+  only. That start is constrained on its first cycle and not shown to be reachable as a whole,
+  because the registers outside the table keep their state of the fifth cycle after reset. Its
+  table conditions are checked from reset only to depth 16 (``start_early``). With an opening of
+  eight fixed ADDs from reset, the table check ``sum_prefix`` reaches depth 21, which contains the
+  first stash write and kick but not the engine's move, on traces with that opening only. The
+  preload and opening table checks leave out the order properties of the watched order, which
+  stay at depth 18 (the order task). abc pdr on the early-key sum check left three of its five
+  assertions undecided after 20.5 minutes of CPU time. smtbmc with yices, abc bmc3 without
+  ``&scorr`` and btor btormc were not tried on the early-key tasks. The early-key, start, preload
+  and opening tasks start unreset registers at zero. The conflation proof is bounded at depths 9
+  and 23.
 - The held view proof of the side stage is bounded at depth 25, where no view is held yet. Its first
   published view of five levels is at step 24, and a run of its cover reached no held view by step
   27. Depth 26 did not finish within 16 minutes of CPU time. It therefore reaches no held view

@@ -3363,8 +3363,10 @@ view proof, two of them at a lower depth, and leaves out the slower covers:
      - The same, without the cover
    * - ``level_sum``
      - Bounded at depths 18 (order) and 14 (table, join), at 17 (table, join)
-       on early-colliding keys, its cover and the colliding-key and early-key
-       covers
+       on early-colliding keys, at 13 (table) and 8 (join) from a filled table,
+       at 21 (table) after an opening of eight ADDs, the start conditions at
+       16, its cover and the colliding-key, early-key, filled-start and
+       opening covers
      - Bounded at depths 16 (order), 14 (table) and 12 (join), and its cover
    * - ``park_order``
      - Unbounded, by k-induction at k=2, bounded at depth 20, its cover and the
@@ -3385,9 +3387,21 @@ unbounded. A k-induction at k=2 proves the replay order together with eight
 invariants of the park queues and the issue plan, and a cover shows a second
 release after a replayed CLEAR at step 26 and a replay after it at step 36.
 The bounded proofs stop short of some behaviour, which the known-issues list
-names. The level sum table and join checks end at depth 17 on the early keys,
-before the first stash write at step 19, and the held view check ends before
-the first held view. The full view task of the held view proof
+names. From reset the level sum table and join checks end at depth 17 on the
+early keys, before the first stash write at step 19, and the held view check
+ends before the first held view. Two further starts bring the order table's
+stash and displacement engine inside the level sum checks. A start from a
+filled table, constrained on its first cycle, moves the stash write to step 6
+and the engine's first move to step 11, and the table check at depth 13
+contains both, while the join check at depth 8 contains the stash write only.
+An opening of eight ADDs from reset keeps the stash write at step 19 but makes
+each step cheaper, and its table check at depth 21 contains the stash write.
+These tasks run in the full set only, and each was run on its own. The CI
+set, which they leave unchanged, passed again on fcd85ce in 9.1 minutes of
+CPU time. Neither
+part has an unbounded proof, and the guide *Formal proofs* (section
+level_sum) gives the start conditions and what the filled start leaves
+unshown. The full view task of the held view proof
 (``make formal.side_view.full``) was added on another branch and passed in a
 run of its own, so the full set now has 22 tasks. It checks that a view that
 is not held shows ``min(TOPN_LEVELS, levels of the side)`` levels, but only
