@@ -245,8 +245,9 @@ Features not yet built
   and 23.
 - The held view proof of the side stage is bounded at depth 25, where no view is held yet. Its first
   published view of five levels is at step 24, and a run of its cover reached no held view by step
-  27. Depth 26 did not finish within 16 minutes of CPU time. It therefore reaches no held view
-  yet. Its full view task (``make formal.side_view.full``) is bounded at depth 23, which
+  27. A run of the held task to depth 30 on 6832b08 finished step 25 after 183 s and had not
+  finished step 26 after 30 minutes of ABC's CPU time, so that budget reaches depth 26 (steps 0 to
+  25) and no held view. Its full view task (``make formal.side_view.full``) is bounded at depth 23, which
   checks the views of the first three slots only, while ``case_refill_added_orders`` needs 13
   slots of one side (depth 33) to reach the refill gap that it was written for. The level update
   proof leaves out engine slots.
