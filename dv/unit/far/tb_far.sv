@@ -85,6 +85,7 @@ module tb_far;
   int        grants;
   int        retries;
   int        held_writes;
+  int        sweep_held;
   bit        traffic_on;
 
   // Phase knobs
@@ -462,6 +463,7 @@ module tb_far;
     age_deletes();
     if (bookst_bus.far_sweep_pass) sweep_passes++;
     if (u_dut.u_eng.retry) retries++;
+    if (u_dut.u_sweep.stall && !u_dut.u_sweep.again) sweep_held++;
     for (int bank = 0; bank < FAR_BANKS; bank++) begin
       if (u_dut.buf_head[bank].valid && !u_dut.buf_pop[bank]) held_writes++;
     end
@@ -863,6 +865,36 @@ module tb_far;
     $display("tb_far: book %0d to epoch %0d, swept in %0d cycles", book, epoch_of[book], waited);
   endtask
 
+  // A new epoch for one book, swept while the engines work on their own books for one sweep
+  // length. An engine insert takes the write buffers in its cycle, so the sweeper must hold a
+  // stale row and push it later.
+  task automatic stale_epoch_busy(int book, int eng_rate);
+    int passes;
+    int waited = 0;
+    int held_before = sweep_held;
+    int saved_rate = main_rate;
+    idle(STAGES);
+    epoch_of[book] = (epoch_of[book] + 1) % 16;
+    model.new_epoch(book);
+    step(zero_slot(book));
+    idle(20);
+    passes = sweep_passes;
+
+    // Run the engines alone, then let the sweeper finish
+    main_rate = 0;
+    engine_traffic(SWEEP_CYCLES, eng_rate, 64);
+    main_rate = saved_rate;
+    drain_ports();
+    while (sweep_passes < passes + 2 && waited < 3 * SWEEP_CYCLES) begin
+      idle(1);
+      waited++;
+    end
+    if (sweep_passes < passes + 2) fail("far sweeper did not finish two passes");
+    model.swept();
+    $display("tb_far: book %0d to epoch %0d, swept with the engines busy, %0d pushes held", book,
+             epoch_of[book], sweep_held - held_before);
+  endtask
+
   // Engine operations a cycle with every port busy, each port moving the levels of one bucket
   // when local is set, as a slide does, or of many buckets otherwise
   task automatic throughput(int cycles, bit local_bucket);
@@ -1001,6 +1033,15 @@ module tb_far;
     main_traffic(1000);
     engine_traffic(1500, 70, 40);
     drain_ports();
+    check_nearest(NUM_BOOKS - PORTS, PORTS, 60);
+
+    // Stale epoch swept beside engine inserts
+    $display("tb_far: stale epochs with engine traffic");
+    main_rate = 90;
+    main_traffic(1500);
+    stale_epoch_busy(0, 30);
+    main_traffic(500);
+    check_nearest(0, pool_books, 100);
     check_nearest(NUM_BOOKS - PORTS, PORTS, 60);
 
     // Engine throughput with every main slot on a far level
