@@ -68,10 +68,13 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 
 TEST_LISTS := dv/unit/units.list dv/tests/tests.list
 
+# Each build of the lists is compiled once and its tests run on its binary. Tests that start
+# from a random two-state state (rinit) are compiled one by one, because that start is an option
+# of the compile.
 test:
 	@mkdir -p $(BUILD_DIR)
 	@cat $(wildcard $(TEST_LISTS)) >$(BUILD_DIR)/tests.list
-	@bash tools/run_tests.sh $(BUILD_DIR)/tests.list doc/known_issues.rst
+	@SIM_BUILD=once bash tools/run_tests.sh $(BUILD_DIR)/tests.list doc/known_issues.rst
 
 # Coverage runs every test list unless COVER_LISTS names others, with as many jobs as the
 # machine has cores unless JOBS is set
