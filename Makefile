@@ -85,14 +85,17 @@ coverage:
 	  COVER_LISTS="$(COVER_LISTS)"
 
 # CI runs the top-level tests of the default testbench at the default, make pnr and formal
-# sizes, which between them hit every cover point, to keep within its processor time. It leaves
-# out the nine long measurement tests, which take a third of that time and add no point.
+# sizes that dv/cover/ci_tests.list names. They reach every point that all the tests of these
+# builds but the nine long measurement tests reach. COVER_CI_TESTS=% runs all of those again,
+# for a new pick.
 COVER_CI_BUILDS := tb_tb_tb tb_tb_tb_GOB_SIZE_PNR tb_tb_tb_GOB_SIZE_FORMAL
 COVER_CI_SKIP   := throughput% rc_random_latency% rc_drain_jump%
+COVER_CI_TESTS  ?= $(shell grep -vE '^\s*(\#|$$)' dv/cover/ci_tests.list)
 
 coverage-ci:
+	@test -n "$(COVER_CI_TESTS)" || { echo "FAIL coverage-ci: no test in dv/cover/ci_tests.list"; exit 1; }
 	@$(MAKE) --no-print-directory coverage COVER_BUILDS="$(COVER_CI_BUILDS)" \
-	  COVER_SKIP="$(COVER_CI_SKIP)"
+	  COVER_SKIP="$(COVER_CI_SKIP)" COVER_TESTS="$(COVER_CI_TESTS)"
 
 # Each row of the mutant table runs in its own copy of the sources, after a clean run of its test
 mutants:

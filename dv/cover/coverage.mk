@@ -20,8 +20,12 @@ VERILATOR_COVER := --cc --exe --main --timing --assert --coverage-line --coverag
 
 include $(COVER_OUT)/plan.mk
 
-# Keep only the builds that COVER_BUILDS names and leave out the tests that COVER_SKIP names,
-# each with % as a wildcard
+# Keep only the builds that COVER_BUILDS names and the tests that COVER_TESTS names, and leave
+# out the tests that COVER_SKIP names, each with % as a wildcard
+ifneq ($(COVER_TESTS),)
+TESTS := $(filter $(COVER_TESTS),$(TESTS))
+BUILDS := $(filter $(sort $(foreach test,$(TESTS),$($(test).build))),$(BUILDS))
+endif
 ifneq ($(COVER_BUILDS),)
 BUILDS := $(filter $(COVER_BUILDS),$(BUILDS))
 TESTS := $(foreach test,$(TESTS),$(if $(filter $(BUILDS),$($(test).build)),$(test)))
