@@ -403,6 +403,17 @@ test's seed. The unit tests are listed in ``dv/unit/units.list`` in the same
 way. ``make test`` runs both lists and ends with the number of tests passed
 and failed.
 
+``make test`` compiles each build of the lists once and runs its tests on
+that binary. A build is a combination of file list, top module, defines
+and C files, and the two lists hold 52 of them. The seed and plusargs of a
+test are given to the binary at run time, so a compile error fails every
+test of its build. A test with ``rinit`` is compiled on its own, because
+the random two-state start is an option of the compile. The compiled
+binary draws its random numbers differently from a test that is compiled
+and run at once with the same seed, so the random tests meet other traffic
+in the two modes. The mutant runs compile and run each test at once, as
+before. The simulator's commands of both modes are given in ``tools/``.
+
 ``make coverage`` runs the same two lists in Verilator and measures line,
 branch and cover point coverage (see `Coverage`_).
 
@@ -1972,6 +1983,9 @@ compiles and the tests share one job limit. You can set these variables:
    * - ``COVER_BUILDS``
      - every build
      - Build names to keep, where ``%`` matches any text, with their tests
+   * - ``COVER_TESTS``
+     - every test
+     - Test names to keep, where ``%`` matches any text, with their builds
    * - ``COVER_SKIP``
      - none
      - Test names to leave out, where ``%`` matches any text
@@ -2103,16 +2117,38 @@ Coverage in CI
 CI runs ``make coverage-ci``, because the whole run needs several times the
 processor time that CI can give it (see `Coverage run time`_). It keeps the
 three builds of the default top-level testbench (``tb_tb_tb``,
-``tb_tb_tb_GOB_SIZE_PNR`` and ``tb_tb_tb_GOB_SIZE_FORMAL``) and 193 of their
-202 tests. These hold a case for every cover point, the far row and far-full
-cases among them, which run only at the make pnr and formal sizes. It leaves
-out the nine long measurement tests (``throughput``, ``throughput_ready50``,
+``tb_tb_tb_GOB_SIZE_PNR`` and ``tb_tb_tb_GOB_SIZE_FORMAL``) and runs the 31
+tests that ``dv/cover/ci_tests.list`` names. The targets are the same as for
+the whole run.
+
+The 31 tests were picked from a run of every test of the three builds but
+the nine long measurement tests (``throughput``, ``throughput_ready50``,
 ``throughput_inside``, the two ``rc_random_latency_`` tests and the four
-``rc_drain_jump_`` tests), which take a third of the processor time of the
-three builds' tests and add no point. The targets are the same as for the
-whole run. Only ``make coverage`` runs those nine, the unit list and the
-top-level tests of the no-far, top-of-book and proof-checker builds, and it
-must be run before a release.
+``rc_drain_jump_`` tests), 266 tests in all, which is what CI ran before.
+``dv/cover/pick_tests.py`` reads the data of each test that passed and picks
+tests by the points they add per second of processor time, until every RTL
+line and branch point that the 265 passing tests reached is reached once,
+and every cover point bin twice where two tests reach it. It then drops each
+pick whose points the others reach. The report script over the data of the
+31 tests gives the same figures as over all 265: 98.7% of the line points
+(1,250 of 1,266), 97.0% of the branch points (1,729 of 1,782) and 30 of 30
+cover points.
+
+A test that is added to the test lists runs in ``make test`` and ``make
+coverage``, but not in ``make coverage-ci`` until it is named in
+``dv/cover/ci_tests.list``. Add a test there when it reaches a point that
+the listed tests miss, such as a new cover point. To pick again, run every
+test of the three builds and then the script on the run's folder:
+
+.. code-block:: sh
+
+   make coverage-ci COVER_CI_TESTS=% BUILD_DIR=build/pick
+   python3 dv/cover/pick_tests.py build/pick/coverage \
+     $(cat build/pick/coverage/tests.txt) >dv/cover/ci_tests.list
+
+Only ``make coverage`` runs the other 234 tests of these builds, the nine
+measurement tests, the unit list and the top-level tests of the no-far,
+top-of-book and proof-checker builds, and it must be run before a release.
 
 Unit testbenches
 ----------------
@@ -2679,6 +2715,27 @@ The unit tests reach every point that the five files listed above missed in
 the top-level tests, except the one of the far sweeper. The tiled RAM is read
 only by the csr unit's ASAP7 build in this set.
 
+Both points below 90% can be reached in a shipped build, so neither is
+excluded:
+
+- ``gob_ram_tiled`` line 102 takes the second port's address to a tile row
+  when the RAM is banked and the main read does not use that row. The csr
+  unit's RAMs are not banked, so its ASAP7 build never takes that arm. At
+  the full size the level store and the order table are banked macro RAMs
+  in the ASAP7 build. The tiled RAM unit test (``ram_tiled``), which has a
+  banked form, takes both arms, but it was not in the merged set. A run of
+  ``ram_tiled`` and ``csr_asap7`` alone on this release reaches all 12
+  branch points of ``gob_ram_tiled``.
+- ``gob_far_sweep`` line 140 picks the next row while the sweeper is
+  stalled. The arm after a refused push (no retry of the row) is taken when
+  an engine write holds the write buffers in the cycle of a stale row's
+  push, and no test made that happen. The far unit test now gives a book a
+  new epoch and runs the engines alone for one sweep length while the
+  sweeper clears it (``tb_far: stale epochs with engine traffic``). In
+  Verilator ``far_default`` took that arm 51 times. The top-level tests of
+  the CI set never stall the sweeper, so neither arm of line 140 is reached
+  there.
+
 The other 31 builds and their 35 tests were not run in Verilator: 31 unit
 tests (of the side, snap, far level, RAM and tiled RAM builds, the conflation
 unit at the reduced sizes, the hazard and order table units at the formal
@@ -2770,6 +2827,34 @@ took 28.5 minutes of wall time and 163 minutes of processor time there,
 within the limit of 180, and the README gives every stage. The whole ``make coverage`` has 14 top-level builds of
 about 450 to 500 s each and 38 unit builds, so it needs several times the
 processor time of the CI part.
+
+On this release ``make coverage-ci BUILD_DIR=DIR JOBS=3`` was run alone from
+an empty folder, at a load of about 15 to 25 on the 8 cores, before and
+after the pick of its tests:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Run
+     - Builds
+     - Tests
+     - Processor time
+     - Wall time
+   * - 266 tests of the three builds
+     - 1,546 s
+     - 2,608 s
+     - 4,179 s (69.7 minutes)
+     - 33.7 minutes
+   * - 31 picked tests, from the run above
+     - 1,546 s
+     - 238 s
+     - 1,784 s (29.7 minutes)
+     - not run alone
+
+The processor time of a whole run, as ``/usr/bin/time`` gives it, also holds
+Verilator's own steps and the report, which the build and test columns do
+not.
 
 Mutants
 -------
@@ -3393,3 +3478,109 @@ run of its own, so the full set now has 22 tasks. It checks that a view that
 is not held shows ``min(TOPN_LEVELS, levels of the side)`` levels, but only
 for the first three slots, where no removal meets a full cache, so it says
 nothing about the refill gap that ``case_refill_added_orders`` shows.
+
+CI
+--
+
+``.ci/run`` checks that every tool is present and runs six stages on one
+machine: lint, elab, test, coverage, formal and mutants. The formal stage
+runs beside the test and coverage stages, which then take one job less. The
+script prints the wall and processor time of every stage and ends with
+``N passed, N failed``. The target is 180 minutes of processor time for the
+whole run. The stages are sized to stay under 150 minutes on the present
+suite, so that the tests still being added fit under the target.
+
+Every stage runs in full except two, which run a subset of their full
+target:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Stage
+     - CI runs
+     - Only the full target runs
+   * - Test
+     - ``make test``: every test of both lists in the simulator
+     - Nothing more
+   * - Coverage
+     - ``make coverage-ci``: the 31 tests of ``dv/cover/ci_tests.list``,
+       in the three builds of the default top-level testbench at the default,
+       make pnr and formal sizes (see `Coverage in CI`_)
+     - ``make coverage``: every test of both lists in Verilator, in 54 builds
+   * - Formal
+     - ``make formal FORMAL_SET=ci``: the CI set of 12 tasks
+     - ``make formal``: the full set of 22 tasks
+   * - Mutants
+     - ``make mutants``: all 30 rows
+     - Nothing more
+
+Stage times
+~~~~~~~~~~~
+
+The test and mutant stages, and the coverage stage before the pick of its
+tests, were measured on this branch, each alone, with ``/usr/bin/time -v
+make TARGET BUILD_DIR=DIR JOBS=3`` from an empty build folder. The figure of
+the coverage stage after the pick is the processor time of its three builds
+and its 31 tests in that run. Other work loaded the 8 cores of the machine to about
+15 to 25 at the time, so the wall times are those of three jobs on a busy
+machine and do not predict the wall time of CI. The lint, elab and formal
+stages were not run on this branch, and their figures are those of the
+last CI runs on fea9c75 and e62223b.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 14 15 15
+
+   * - Stage
+     - Result
+     - Wall
+     - Processor
+     - Last CI runs
+   * - ``make lint``
+     - 9 of 9 (CI run)
+     - 30 s
+     - 0.5 min
+     - 0.5 min
+   * - ``make elab``
+     - Pass (CI run)
+     - 1 s
+     - 0 min
+     - 0 min
+   * - ``make test``
+     - 394 passed, 1 known failing
+     - 38.4 min
+     - 57.5 min
+     - 86 and 106 min
+   * - ``make coverage-ci``
+     - 31 tests, 98.7% of lines, 97.0% of branches, 30 of 30 cover points
+     - not run alone
+     - 29.7 min
+     - 71 min (69.7 alone)
+   * - ``make mutants``
+     - 27 killed, 3 proved equivalent, none surviving
+     - 2.7 min
+     - 6.1 min
+     - 6 min
+   * - ``make formal FORMAL_SET=ci``
+     - 12 of 12 (CI run)
+     - 315 s
+     - 8 min
+     - 8 min
+   * - Sum
+     -
+     -
+     - 102 min
+     - 163 and 180.4 min
+
+The test stage gained most from compiling each build once (see `Running
+tests`_). A top-level test that is compiled and run at once spends about 3 s
+of processor time in the compile, and the compiled binary also runs faster:
+``fill_s42`` took 22.1 s of user time on the binary and 52.1 s when compiled
+and run at once. The coverage stage gained from the pick of its tests. No
+test was shortened for CI, so every test of ``make test`` runs as in the
+full target.
+
+The 395 tests of ``make test`` took 8.7 s of processor time each on
+average, so 40 more tests of that kind add about 6 minutes. A new test adds
+nothing to ``make coverage-ci`` until it is added to its list.
