@@ -135,9 +135,9 @@ Targets
 - CI time: ``bash .ci/run`` has not been run since its test and coverage stages were cut. Its
   stages were measured alone with ``JOBS=3`` on a machine that other work loaded to about 15 to
   25 (verification guide, section CI): ``make test`` took 57.5 minutes of processor time,
-  ``make coverage-ci`` 29.7 (the builds and the picked tests of the run before the pick) and ``make mutants`` 6.1. With the lint, elab and formal figures
+  ``make coverage-ci`` 27.5 and ``make mutants`` 6.1. With the lint, elab and formal figures
   of the CI runs on fea9c75 and e62223b (0.5, 0 and 8 minutes), the stages sum to about
-  102 minutes, against the target of 180 and the aim of 150. Those two CI runs took 163 and
+  100 minutes, against the target of 180 and the aim of 150. Those two CI runs took 163 and
   180.4 minutes, with 86 and 106 minutes in ``make test`` and 71 in ``make coverage-ci``. The
   wall time of ``.ci/run`` on 8 cores has not been measured since.
 - Publication bound: a dirty side is published within 2 x NUM_BOOKS + 6 beats (1,030 at the default
@@ -145,16 +145,15 @@ Targets
 - The order-table fill target is met at the default size. At the formal size (16 entries) the table
   can reject an ADD below 85% load under mixed traffic, so the formal-size tests keep the load at 50%.
 - Coverage: the whole ``make coverage`` has not been completed on this release. It was started
-  on b32de91 with ``JOBS=3`` and stopped after 45 minutes, when 4 of its 54 builds had finished
-  under the machine's load, and its tests were then run build by build (``COVER_BUILDS``) in
-  runs of 4, 5, 2, 10 and 6 builds. The run of 5, the default, no-far and formal-size
-  top-level builds with the conflation unit, passed 289 of 291 tests with 2 known failing
-  (``case_deep_side_far`` and ``refill_nofar_replace_drain_sparse16_s235``), 98.6% of the RTL's
-  line points, 97.0% of its branch points and all 30 cover points. Merged over the 328 tests
-  that passed in all runs, the RTL reaches 100.0% of its line points and 99.2% of its branch
-  points, with ``gob_ram_tiled`` and ``gob_far_sweep`` below 90% in branches. The other 31
-  builds (31 unit tests and 4 top-level tests) were not run in Verilator, so the target of the
-  whole run is not shown to be met.
+  again with ``JOBS=3`` on the RTL of baa08d5 and the far unit test of cc5cfa2 (395 tests in 54
+  builds), in the folder of a ``make coverage-ci`` run whose 3 builds and 31 tests it keeps, and
+  it was still running when this entry was written (verification guide, section Full coverage
+  run). Its failures, if any, are not known yet. The earlier run in parts on b32de91 passed 328
+  tests with 2 known failing and reached 100.0% of the line points, 99.2% of the branch points
+  and 30 of 30 cover points over those tests, and left 35 tests in 31 builds unrun. Its two files
+  below 90% were not excluded, because both points can be reached in a shipped build: the tiled
+  RAM's by its own unit test, which that run left out, and the far sweeper's by the new phase
+  of the far unit test.
 
 Weaknesses
 ----------

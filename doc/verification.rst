@@ -2745,6 +2745,12 @@ make pnr size with and without the far store, the no-far build at the formal
 size and a proof-checker build). Their failures, if any, and their share of
 the figures are not known, so the whole target is not shown to be met.
 
+The whole run was started again on the RTL of baa08d5, with the far unit
+test of cc5cfa2 and 395 tests in 54 builds, as ``make coverage
+BUILD_DIR=DIR JOBS=3`` in the folder of the ``make coverage-ci`` run of
+`Coverage run time`_, so it kept that run's 3 builds and 31 passing tests.
+It was still running when this section was written, with 4 of its 54 builds and 31 of its tests done after 1 minute.
+
 The new tests of this release were run in Verilator on their own, in
 a run of the two default-build binaries built from the testbench that holds
 them. All 17 of its lines passed: the 14 lines written before
@@ -2846,11 +2852,11 @@ after the pick of its tests:
      - 2,608 s
      - 4,179 s (69.7 minutes)
      - 33.7 minutes
-   * - 31 picked tests, from the run above
-     - 1,546 s
-     - 238 s
-     - 1,784 s (29.7 minutes)
-     - not run alone
+   * - 31 picked tests
+     - 1,401 s
+     - 242 s
+     - 1,652 s (27.5 minutes)
+     - 9.8 minutes
 
 The processor time of a whole run, as ``/usr/bin/time`` gives it, also holds
 Verilator's own steps and the report, which the build and test columns do
@@ -3518,11 +3524,9 @@ target:
 Stage times
 ~~~~~~~~~~~
 
-The test and mutant stages, and the coverage stage before the pick of its
-tests, were measured on this branch, each alone, with ``/usr/bin/time -v
-make TARGET BUILD_DIR=DIR JOBS=3`` from an empty build folder. The figure of
-the coverage stage after the pick is the processor time of its three builds
-and its 31 tests in that run. Other work loaded the 8 cores of the machine to about
+The test, coverage and mutant stages were measured on this branch, each
+alone, with ``/usr/bin/time -v make TARGET BUILD_DIR=DIR JOBS=3`` from an
+empty build folder. Other work loaded the 8 cores of the machine to about
 15 to 25 at the time, so the wall times are those of three jobs on a busy
 machine and do not predict the wall time of CI. The lint, elab and formal
 stages were not run on this branch, and their figures are those of the
@@ -3553,9 +3557,9 @@ last CI runs on fea9c75 and e62223b.
      - 57.5 min
      - 86 and 106 min
    * - ``make coverage-ci``
-     - 31 tests, 98.7% of lines, 97.0% of branches, 30 of 30 cover points
-     - not run alone
-     - 29.7 min
+     - 31 passed, 98.7% of lines, 97.0% of branches, 30 of 30 cover points
+     - 9.8 min
+     - 27.5 min
      - 71 min (69.7 alone)
    * - ``make mutants``
      - 27 killed, 3 proved equivalent, none surviving
@@ -3570,7 +3574,7 @@ last CI runs on fea9c75 and e62223b.
    * - Sum
      -
      -
-     - 102 min
+     - 100 min
      - 163 and 180.4 min
 
 The test stage gained most from compiling each build once (see `Running
