@@ -94,6 +94,11 @@ COVER_CI_TESTS  ?= $(shell grep -vE '^\s*(\#|$$)' dv/cover/ci_tests.list)
 
 coverage-ci:
 	@test -n "$(COVER_CI_TESTS)" || { echo "FAIL coverage-ci: no test in dv/cover/ci_tests.list"; exit 1; }
+	@for test in $(COVER_CI_TESTS); do \
+	  case "$$test" in *%*) continue ;; esac; \
+	  cat $(TEST_LISTS) | grep -q "^$$test[[:space:]]" \
+	    || { echo "FAIL coverage-ci: $$test is in no test list"; exit 1; }; \
+	done
 	@$(MAKE) --no-print-directory coverage COVER_BUILDS="$(COVER_CI_BUILDS)" \
 	  COVER_SKIP="$(COVER_CI_SKIP)" COVER_TESTS="$(COVER_CI_TESTS)"
 
