@@ -86,7 +86,7 @@ coverage:
 
 # CI runs the top-level tests of the default testbench at the default, make pnr and formal
 # sizes that dv/cover/ci_tests.list names. They reach every point that all the tests of these
-# builds but the nine long measurement tests reach. COVER_CI_TESTS=% runs all of those again,
+# builds but the long measurement tests reach. COVER_CI_TESTS=% runs all of those again,
 # for a new pick.
 COVER_CI_BUILDS := tb_tb_tb tb_tb_tb_GOB_SIZE_PNR tb_tb_tb_GOB_SIZE_FORMAL
 COVER_CI_SKIP   := throughput% rc_random_latency% rc_drain_jump%

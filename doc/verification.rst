@@ -2122,8 +2122,8 @@ tests that ``dv/cover/ci_tests.list`` names. The targets are the same as for
 the whole run.
 
 The 31 tests were picked from a run of every test of the three builds but
-the nine long measurement tests (``throughput``, ``throughput_ready50``,
-``throughput_inside``, the two ``rc_random_latency_`` tests and the four
+the eleven long measurement tests (``throughput``, ``throughput_ready50``,
+``throughput_inside``, the two ``rc_random_latency_`` tests and the six
 ``rc_drain_jump_`` tests), 266 tests in all, which is what CI ran before.
 ``dv/cover/pick_tests.py`` reads the data of each test that passed and picks
 tests by the points they add per second of processor time, until every RTL
@@ -2137,7 +2137,8 @@ cover points.
 A test that is added to the test lists runs in ``make test`` and ``make
 coverage``, but not in ``make coverage-ci`` until it is named in
 ``dv/cover/ci_tests.list``. Add a test there when it reaches a point that
-the listed tests miss, such as a new cover point. To pick again, run every
+the listed tests miss, such as a new cover point. A name in the list that
+no test list holds fails the run. To pick again, run every
 test of the three builds and then the script on the run's folder:
 
 .. code-block:: sh
@@ -2146,7 +2147,7 @@ test of the three builds and then the script on the run's folder:
    python3 dv/cover/pick_tests.py build/pick/coverage \
      $(cat build/pick/coverage/tests.txt) >dv/cover/ci_tests.list
 
-Only ``make coverage`` runs the other 234 tests of these builds, the nine
+Only ``make coverage`` runs the other 235 tests of these builds, the eleven
 measurement tests, the unit list and the top-level tests of the no-far,
 top-of-book and proof-checker builds, and it must be run before a release.
 
