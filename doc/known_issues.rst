@@ -132,7 +132,7 @@ Targets
   they kept hundreds of router violations. The far store also needs 16 um channels since b32de91,
   where a netlist change of 101 cells left 711 violations with 12 um channels, so its routing is
   marginal.
-- CI time: ``bash .ci/run`` has not been run since its test and coverage stages were cut. Its
+- CI time: ``bash .ci/run`` has not been run since its test and coverage stages changed. Its
   stages were measured alone with ``JOBS=3`` on a machine that other work loaded to about 15 to
   25 (verification guide, section CI): ``make test`` took 57.5 minutes of processor time,
   ``make coverage-ci`` 27.5 and ``make mutants`` 6.1. With the lint, elab and formal figures
