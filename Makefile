@@ -39,7 +39,7 @@ help:
 	@echo "make test   unit and top-level tests in the simulator"
 	@echo "make elab   synthesis lint of the whole design"
 	@echo "make coverage  line, branch and cover point coverage of the RTL in Verilator, every test"
-	@echo "make coverage-ci  the same on the top-level tests that CI runs"
+	@echo "make coverage-ci  the same on the top-level tests of dv/cover/ci_tests.list, as CI runs it"
 	@echo "make mutants  the one-line RTL faults of dv/mutants/mutants.tsv against their tests or proofs"
 	@echo "make synth  synthesis and timing of every shipped build for ASAP7 (outside CI)"
 	@echo "make pnr    layout, sign-off timing, equivalence and gate-level run at the make pnr size (outside CI)"
