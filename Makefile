@@ -39,7 +39,7 @@ help:
 	@echo "make test   unit and top-level tests in the simulator"
 	@echo "make elab   synthesis lint of the whole design"
 	@echo "make coverage  line, branch and cover point coverage of the RTL in Verilator, every test"
-	@echo "make coverage-ci  the same on the top-level tests that CI runs"
+	@echo "make coverage-ci  the same on the top-level tests of dv/cover/ci_tests.list, as CI runs it"
 	@echo "make mutants  the one-line RTL faults of dv/mutants/mutants.tsv against their tests or proofs"
 	@echo "make synth  synthesis and timing of every shipped build for ASAP7 (outside CI)"
 	@echo "make pnr    layout, sign-off timing, equivalence and gate-level run at the make pnr size (outside CI)"
@@ -68,10 +68,13 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 
 TEST_LISTS := dv/unit/units.list dv/tests/tests.list
 
+# Each build of the lists is compiled once and its tests run on its binary. Tests that start
+# from a random two-state state (rinit) are compiled one by one, because that start is an option
+# of the compile.
 test:
 	@mkdir -p $(BUILD_DIR)
 	@cat $(wildcard $(TEST_LISTS)) >$(BUILD_DIR)/tests.list
-	@bash tools/run_tests.sh $(BUILD_DIR)/tests.list doc/known_issues.rst
+	@SIM_BUILD=once bash tools/run_tests.sh $(BUILD_DIR)/tests.list doc/known_issues.rst
 
 # Coverage runs every test list unless COVER_LISTS names others, with as many jobs as the
 # machine has cores unless JOBS is set
@@ -82,14 +85,22 @@ coverage:
 	  COVER_LISTS="$(COVER_LISTS)"
 
 # CI runs the top-level tests of the default testbench at the default, make pnr and formal
-# sizes, which between them hit every cover point, to keep within its processor time. It leaves
-# out the nine long measurement tests, which take a third of that time and add no point.
+# sizes that dv/cover/ci_tests.list names. They reach every point that all the tests of these
+# builds but the long measurement tests reach. COVER_CI_TESTS=% runs all of those again,
+# for a new pick.
 COVER_CI_BUILDS := tb_tb_tb tb_tb_tb_GOB_SIZE_PNR tb_tb_tb_GOB_SIZE_FORMAL
 COVER_CI_SKIP   := throughput% rc_random_latency% rc_drain_jump%
+COVER_CI_TESTS  ?= $(shell grep -vE '^\s*(\#|$$)' dv/cover/ci_tests.list)
 
 coverage-ci:
+	@test -n "$(COVER_CI_TESTS)" || { echo "FAIL coverage-ci: no test in dv/cover/ci_tests.list"; exit 1; }
+	@for test in $(COVER_CI_TESTS); do \
+	  case "$$test" in *%*) continue ;; esac; \
+	  cat $(TEST_LISTS) | grep -q "^$$test[[:space:]]" \
+	    || { echo "FAIL coverage-ci: $$test is in no test list"; exit 1; }; \
+	done
 	@$(MAKE) --no-print-directory coverage COVER_BUILDS="$(COVER_CI_BUILDS)" \
-	  COVER_SKIP="$(COVER_CI_SKIP)"
+	  COVER_SKIP="$(COVER_CI_SKIP)" COVER_TESTS="$(COVER_CI_TESTS)"
 
 # Each row of the mutant table runs in its own copy of the sources, after a clean run of its test
 mutants:
