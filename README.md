@@ -48,11 +48,13 @@ This list claims only what the tests in this repository show. The known-issues l
   events of the book wait in one of four park queues and are replayed in order.
 - A top-N cache of eight levels per side, five published, holding the best levels wherever they
   live. Each slot reads one refill row chosen by the levels past the cache tail, keeps the refill
-  rows of the four slots ahead of it patched by later level writes, applies its own operation to
-  the filled cache of the slot right ahead, and fills the cache from all of them at S12. A view
-  never waits for a window level. Only a view whose first missing level is a far level waits, for
-  a far pull. A recentering fills each moved side's cache from its new window before it releases
-  the book, and a far pull of a parked book is set aside and scanned again after the release.
+  rows of the five slots ahead of it patched by later level writes, applies its own operation to
+  the filled cache of the slot right ahead, and searches the held rows from that cache's tail and
+  fills the cache at S12. Only a view whose first missing level is a far level waits, for a far
+  pull. A recentering fills each moved side's cache from its new window before it releases the
+  book, and a far pull of a parked book is set aside and scanned again after the release. The
+  refill is not complete: four recentering seeds publish a short view during long runs of
+  DELETEs (known-issues list).
 - CLEAR and LIVE rebuilds with per-book epochs: a CLEAR empties the book in engine slots and sets
   it BUILDING, and LIVE publishes the built book, or marks it STALE if a snapshot order was lost.
 - Conflated top-five updates on a 512-bit AXI4-Stream, one update per cycle, with output
@@ -66,7 +68,9 @@ This list claims only what the tests in this repository show. The known-issues l
 ## Using it
 
 - `make lint` runs Verilator `-Wall` and slang on every shipped build.
-- `make test` runs every unit and top-level test in the simulator and ends with `N passed, N failed`.
+- `make test` runs every unit and top-level test in the simulator, compiling each test bench once
+  per build and option set (a test with a random initial state compiles on its own), and ends
+  with `N passed, N failed`.
 - `make elab` reads the whole design with synthesis lint and refuses latches, combinational loops,
   undriven and multiply driven nets.
 - `make synth` synthesizes every shipped build for ASAP7.
@@ -77,7 +81,8 @@ This list claims only what the tests in this repository show. The known-issues l
   size and build and the test plan's cover points bound in. It fails unless every test passes,
   lines and branches of the RTL each reach 90%, every exclusion removes a point and every cover
   point is hit (verification guide, section Coverage). `make coverage-ci` does the same on the
-  part of the top-level list that CI runs.
+  31 tests of `dv/cover/ci_tests.list`, picked from the top-level tests of three builds so that
+  they reach every point that all of those tests reach.
 - `make mutants` applies each of 30 deliberate one-line faults to a copy of the RTL and runs the
   fastest test that kills it, or an equivalence proof for a fault that is equivalent.
 - `make pnr` synthesizes each unit at the make pnr size alone, lays it out with the open flow at
@@ -102,19 +107,19 @@ CI runs less than the full targets in two stages:
 
 | Stage | CI runs | Only the full target runs |
 | --- | --- | --- |
-| Coverage | `make coverage-ci`: the top-level tests of the default testbench at the default, make pnr and formal sizes, in 3 builds | `make coverage`: also the 9 long measurement tests of those builds, the unit tests and the other top-level tests (no-far, top-of-book and proof-checker builds) |
-| Formal | `make formal FORMAL_SET=ci`, the CI set of 12 proof tasks, some at lower depths | `make formal`, the full set of 22 tasks (`dv/formal/README.rst`) |
+| Coverage | `make coverage-ci`: the 31 tests of `dv/cover/ci_tests.list`, from the top-level tests of the default testbench at the default, make pnr and formal sizes, in 3 builds | `make coverage`: every test of both lists, with the unit tests and the no-far, top-of-book and proof-checker builds |
+| Formal | `make formal FORMAL_SET=ci`, the CI set of 12 proof tasks, some at lower depths | `make formal`, the full set of 28 tasks (`dv/formal/README.rst`) |
 
-The nine long measurement tests (`throughput*`, `rc_random_latency*` and `rc_drain_jump*`) run
-in `make test` and `make coverage` but not in `make coverage-ci`, because they add no coverage
-point. The whole `make coverage` has not been completed on this release. It was run in parts on
+The whole `make coverage` has not been completed on this release. It was run in parts on
 b32de91 on a shared machine, where 330 of its tests ran and 35 tests in 31 builds (the side,
 snapshot, RAM and some reduced-size unit builds, proof-checker builds and 4 top-level tests) did
 not. Over the 328 tests that passed it reached 100.0% of lines, 99.2% of branches and 30 of 30
 cover points, and the two that failed are in the known-issues list (verification guide, section
 Coverage). The full `make formal` was run on 5ce345d, where its 21 tasks passed in 48.9 minutes of
 processor time, and the full view task of the held view proof, added on another branch, passed in
-a run of its own on 6e62300.
+a run of its own on 6e62300. The six level sum tasks added since (a filled start, an opening of
+eight ADDs and their start checks) passed each in a run of its own on fcd85ce, and the full set
+of 28 tasks has not been run as a whole.
 
 `bash .ci/run` on a clean clone of fea9c75 with an empty `HOME`, on 8 cores that one layout
 run of two threads shared, passed with `683 passed, 0 failed` in 28.5 minutes of wall time and
