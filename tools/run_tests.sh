@@ -20,14 +20,16 @@ mkdir -p "$out"
 VERILATE_OPTS=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-FUNCTIMECTL -Wno-IMPURE)
 
 # Name the build of a test line from its file list, top, defines and C files. A line with
-# rinit has no build, because its random two-state start is an option of the compile.
+# rinit has no build, because its random two-state start is an option of the compile. A line
+# with alone has none either, so that it keeps the random stream of poppy sim, in which the
+# failure it was written for was found.
 build_key() {
   local flist=$2 top=$3 word key
   shift 4
   key="${flist%.f} $top"
   for word in "$@"; do
     case "$word" in
-      rinit | rinit=*) echo "-"; return ;;
+      rinit | rinit=* | alone) echo "-"; return ;;
       -D* | -G*) key="$key $word" ;;
       *.c) word=${word##*/} key="$key ${word%.c}" ;;
     esac
@@ -69,7 +71,7 @@ build_one() {
   fi
 }
 
-# Run one test line: NAME FILELIST TOP SEED [+plusarg|file.c|-DNAME|-GNAME=V|rinit|rinit=MODULE]...
+# Run one test line: NAME FILELIST TOP SEED [+plusarg|file.c|-DNAME|-GNAME=V|rinit|rinit=MODULE|alone]...
 run_one() {
   local name=$1 flist=$2 top=$3 seed=$4
   local key=-
@@ -81,6 +83,7 @@ run_one() {
     case "$extra" in
       rinit) args+=("--two-state=random:$seed" "--two-state-module" "gob_top") ;;
       rinit=*) args+=("--two-state=random:$seed" "--two-state-module" "${extra#rinit=}") ;;
+      alone) ;;
       *.c) args+=("$root/$extra") ;;
       +*) args+=("$extra") plusargs+=("$extra") ;;
       *) args+=("$extra") ;;
