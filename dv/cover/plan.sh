@@ -23,6 +23,7 @@ grep -hvE '^\s*(#|$)' "$@" | while read -r name flist top seed rest; do
       -D* | -G*) defines="$defines $word" ;;
       *.c) cfiles="$cfiles $word" ;;
       rinit | rinit=*) args="$args +verilator+rand+reset+2" ;;
+      alone) ;;
       *) args="$args $word" ;;
     esac
   done
