@@ -154,14 +154,10 @@ Targets
   they kept hundreds of router violations. The far store also needs 16 um channels since b32de91,
   where a netlist change of 101 cells left 711 violations with 12 um channels, so its routing is
   marginal.
-- CI time: ``bash .ci/run`` has not been run since its test and coverage stages changed. Its
-  stages were measured alone with ``JOBS=3`` on a machine that other work loaded to about 15 to
-  25 (verification guide, section CI): ``make test`` took 57.5 minutes of processor time,
-  ``make coverage-ci`` 27.5 and ``make mutants`` 6.1. With the lint, elab and formal figures
-  of the CI runs on fea9c75 and e62223b (0.5, 0 and 8 minutes), the stages sum to about
-  100 minutes, against the target of 180 and the aim of 150. Those two CI runs took 163 and
-  180.4 minutes, with 86 and 106 minutes in ``make test`` and 71 in ``make coverage-ci``. The
-  wall time of ``.ci/run`` on 8 cores has not been measured since.
+- CI time: ``bash .ci/run`` on a clean clone of c9b074c took 33.1 minutes of wall time on 8 cores
+  that a layout run of three units shared, against the aim of 30, and 124.6 minutes of processor
+  time (135.8 by the stages' own figures), against the target of 180. Its wall time on an idle
+  machine has not been measured since the test stage changed.
 - Publication bound: a dirty side is published within 2 x NUM_BOOKS + 6 beats (1,030 at the default
   size), not the 1,024 that the plan first named.
 - The order-table fill target is met at the default size. At the formal size (16 entries) the table

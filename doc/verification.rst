@@ -3951,7 +3951,7 @@ target:
      - ``make coverage``: every test of both lists in Verilator, in 54 builds
    * - Formal
      - ``make formal FORMAL_SET=ci``: the CI set of 12 tasks
-     - ``make formal``: the full set of 22 tasks
+     - ``make formal``: the full set of 28 tasks
    * - Mutants
      - ``make mutants``: all 30 rows
      - Nothing more
@@ -3959,58 +3959,52 @@ target:
 Stage times
 ~~~~~~~~~~~
 
-The test, coverage and mutant stages were measured on this branch, each
-alone, with ``/usr/bin/time -v make TARGET BUILD_DIR=DIR JOBS=3`` from an
-empty build folder. Other work loaded the 8 cores of the machine to about
-15 to 25 at the time, so the wall times are those of three jobs on a busy
-machine and do not predict the wall time of CI. The lint, elab and formal
-stages were not run on this branch, and their figures are those of the
-last CI runs on fea9c75 and e62223b.
+``bash .ci/run`` was run on a clean clone of c9b074c with an empty ``HOME``
+on 8 cores, which a layout run of three units with two threads each
+(``make pnr PNR_JOBS=3``) shared for the whole run. It passed with ``533
+passed, 0 failed`` in 33.1 minutes of wall time. The process tree took
+124.6 minutes of processor time by ``/usr/bin/time``, and the stages' own
+figures below add up to 135.8 minutes, because the formal stage runs beside
+the others. Both are under the target of 180 minutes and the aim of 150.
+The wall time is over the aim of 30 minutes on a machine that the layout
+run shared, and it was not measured on an idle machine.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 34 14 15 15
+   :widths: 22 42 12 12
 
    * - Stage
      - Result
      - Wall
      - Processor
-     - Last CI runs
    * - ``make lint``
-     - 9 of 9 (CI run)
-     - 30 s
-     - 0.5 min
-     - 0.5 min
+     - 9 of 9
+     - 40 s
+     - 0.6 min
    * - ``make elab``
-     - Pass (CI run)
-     - 1 s
-     - 0 min
+     - Pass
+     - 2 s
      - 0 min
    * - ``make test``
-     - 394 passed, 1 known failing
-     - 38.4 min
-     - 57.5 min
-     - 86 and 106 min
+     - 478 passed, 4 known failing
+     - 1,336 s
+     - 84.8 min
    * - ``make coverage-ci``
      - 31 passed, 98.7% of lines, 97.0% of branches, 30 of 30 cover points
-     - 9.8 min
-     - 27.5 min
-     - 71 min (69.7 alone)
+     - 443 s
+     - 32.5 min
    * - ``make mutants``
      - 27 killed, 3 proved equivalent, none surviving
-     - 2.7 min
-     - 6.1 min
-     - 6 min
+     - 166 s
+     - 6.7 min
    * - ``make formal FORMAL_SET=ci``
-     - 12 of 12 (CI run)
-     - 315 s
-     - 8 min
-     - 8 min
-   * - Sum
-     -
-     -
-     - 100 min
-     - 163 and 180.4 min
+     - 12 of 12, beside the test and coverage stages
+     - 571 s
+     - 11.2 min
+
+Before the test stage compiled each build once, the same script took 163 and
+180.4 minutes of processor time on fea9c75 and e62223b, with 86 and 106
+minutes in ``make test`` and 71 in ``make coverage-ci``.
 
 The test stage gained most from compiling each build once (see `Running
 tests`_). A top-level test that is compiled and run at once spends about 3 s
@@ -4020,6 +4014,6 @@ and run at once. The coverage stage gained from the pick of its tests. No
 test was shortened for CI, so every test of ``make test`` runs as in the
 full target.
 
-The 395 tests of ``make test`` took 8.7 s of processor time each on
-average, so 40 more tests of that kind add about 6 minutes. A new test adds
+The 482 tests of ``make test`` took 10.6 s of processor time each on
+average in that run. A new test adds
 nothing to ``make coverage-ci`` until it is added to its list.
