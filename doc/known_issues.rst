@@ -190,8 +190,8 @@ Weaknesses
   Where an older slot on the same tick leaves the outcome open, an ADD is taken for a new level. The
   S7 search of a slot right behind a writer in S12 starts from that writer's row before its fill.
   The side unit tests and every ``case_refill``, ``refill``, ``case_va``, ``case_rc``, ``rc_fill``,
-  ``rc_random``, ``latency``, ``throughput`` and ``case_pull`` line pass on this RTL, with
-  ``case_deep_side_far`` failing as listed under Tests. A slot that missed a window level would
+  ``rc_random``, ``latency``, ``throughput`` and ``case_pull`` line pass on this RTL, except
+  ``case_deep_side_far`` and the four ``rc_random`` seeds listed under Tests. A slot that missed a window level would
   publish a short view at its fixed latency, and no view waits for a window level. Runs of
   ``+test=rc_random`` with 60,000 events at seed 3071 (default size, 32 books, random start state)
   and seed 3074 (make pnr size, 16 books) fail ``a_view_full`` and ``a_short_pulls`` at cycles
