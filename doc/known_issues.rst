@@ -162,16 +162,15 @@ Targets
   size), not the 1,024 that the plan first named.
 - The order-table fill target is met at the default size. At the formal size (16 entries) the table
   can reject an ADD below 85% load under mixed traffic, so the formal-size tests keep the load at 50%.
-- Coverage: the whole ``make coverage`` has not been completed on this release. It was started
-  again with ``JOBS=3`` on the RTL of baa08d5 and the far unit test of cc5cfa2 (395 tests in 54
-  builds), in the folder of a ``make coverage-ci`` run whose 3 builds and 31 tests it keeps, and
-  it was still running when this entry was written (verification guide, section Full coverage
-  run). Its failures, if any, are not known yet. The earlier run in parts on b32de91 passed 328
-  tests with 2 known failing and reached 100.0% of the line points, 99.2% of the branch points
-  and 30 of 30 cover points over those tests, and left 35 tests in 31 builds unrun. Its two files
-  below 90% were not excluded, because both points can be reached in a shipped build: the tiled
-  RAM's by its own unit test, which that run left out, and the far sweeper's by the new phase
-  of the far unit test.
+- Coverage: the whole ``make coverage`` has not been completed on this release. A run on the RTL
+  of baa08d5 with ``JOBS=3`` was stopped after 14 of its 54 builds, and a run on 30a8f27 with
+  ``JOBS=4``, beside a layout and the full proof set, was stopped after 20 minutes with 12 builds
+  started, because at that rate the builds alone take about 90 minutes. Its failures, if any, are
+  not known. The earlier run in parts on b32de91 passed 328 tests with 2 known failing and
+  reached 100.0% of the line points, 99.2% of the branch points and 30 of 30 cover points over
+  those tests, and left 35 tests in 31 builds unrun. Its two files below 90% were not excluded,
+  because both points can be reached in a shipped build: the tiled RAM's by its own unit test,
+  which that run left out, and the far sweeper's by the new phase of the far unit test.
 
 Weaknesses
 ----------

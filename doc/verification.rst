@@ -3167,10 +3167,10 @@ The whole run was started again on the RTL of baa08d5, with the far unit
 test of cc5cfa2 and 395 tests in 54 builds, as ``make coverage
 BUILD_DIR=DIR JOBS=3`` in the folder of the ``make coverage-ci`` run of
 `Coverage run time`_, so it kept that run's 3 builds and 31 passing tests.
-It was still running when this section was written, 26 minutes after its
-start. By then 14 of its 54 builds were done and none of its other tests
-had run, because the builds take the job slots ahead of the tests, so its
-result is not given here.
+It was stopped after 14 of its 54 builds, before any of its other tests
+had run, because the builds take the job slots ahead of the tests. A run on
+30a8f27 with ``JOBS=4``, beside a layout and the full proof set, was
+stopped after 20 minutes with 12 builds started. Neither gives a result.
 
 The new tests of this release were run in Verilator on their own, in
 a run of the two default-build binaries built from the testbench that holds
