@@ -143,16 +143,16 @@ Targets
   clock needs the S12 outputs registered in a stage of their own either way (side stage timing
   above).
 - Layout: the side stage (``gob_side``) misses the clock after layout, as its RTL does in
-  synthesis. Laid out alone on fea9c75 (``make pnr PNR_UNITS=gob_side``), with the RTL of the last
-  commit, it has every net routed, no router violation, no negative hold slack and a routed
-  netlist proved equal to its RTL, but -1,122.3 ps of setup slack at WC (+85.5 ps at BC), worst
-  from the S12 registers to the pull request (``rc.pull_from``). On b32de91 it gave -1,275.8 ps
-  and -186.4 ps. The other nine units pass in one ``make pnr`` from an empty build folder on
-  6ee32e4 (``PNR_JOBS=3``), whose RTL of those units is that of the last commit, and ``make gate``
-  passes there. One ``make pnr`` of all ten units has not passed, because the side stage misses
-  setup. The level store and the far store route only with their macros in bands, and in columns
-  they kept hundreds of router violations. The far store also needs 16 um channels since b32de91,
-  where a netlist change of 101 cells left 711 violations with 12 um channels, so its routing is
+  synthesis. One ``make pnr`` of all ten units from an empty build folder on a clean clone of
+  7452dd9 (``PNR_JOBS=3``, ``PNR_THREADS=2``), whose RTL is that of the last commit, passed nine
+  units. The side stage has every net routed and no router violation, but -2,112.1 ps of setup
+  slack at WC and -265.1 ps at BC and -0.7 ps of hold slack at BC, worst from the held rows
+  search at S12 to the pull request (``rc.pull_from``), and the proof of its routed netlist ended
+  at its budget of 3,600 s without an answer. Laid out alone on fea9c75, before the held rows
+  search moved into S12, it gave -1,122.3 ps at WC and +85.5 ps at BC, and its proof passed. The
+  level store and the far store route only with their macros in bands, and in columns they kept
+  hundreds of router violations. The far store also needs 16 um channels since b32de91, where a
+  netlist change of 101 cells left 711 violations with 12 um channels, so its routing is
   marginal.
 - CI time: ``bash .ci/run`` on a clean clone of c9b074c took 33.1 minutes of wall time on 8 cores
   that a layout run of three units shared, against the aim of 30, and 124.6 minutes of processor
@@ -200,8 +200,9 @@ Weaknesses
   the argument and its open cases. It also describes a pick of rows past the newest filled cache,
   which was built and run but not kept, because the sparse ``refill`` lines
   ``refill_add_drain_sparse16_s225`` and ``refill_nofar_add_drain_sparse16_s233`` among others
-  published short views with it. The bounded full-view proof (``make formal.side_view.full``) has
-  not been run on this RTL, and it reaches too few slots to meet these cases.
+  published short views with it. The bounded full-view proof (``make formal.side_view.full``)
+  passes on this RTL at depth 23 (``make formal`` on ffd7391), which reaches too few slots to meet
+  these cases.
 - A CLEAR beyond the epoch budget can wait up to two pass boundaries of the sweepers, about 20,000
   cycles at full size in the random rebuild test, with its snapshot events in the park queue. A
   fifth CLEAR that finds every queue held by such a wait keeps the input stopped as long.

@@ -3888,7 +3888,9 @@ view proof, two of them at a lower depth, and leaves out the slower covers:
      - Bounded at depth 25 (held views) and 23 (full views)
      - Not run
 
-Both sets were run on commit 5ce345d, side by side on three cores of a
+The full set of 28 tasks passed on a clean clone of ffd7391 with
+``FORMAL_JOBS=4``, in 46.6 minutes of wall time and 114.5 minutes of CPU
+time, beside a layout run. Before that, both sets were run on commit 5ce345d, side by side on three cores of a
 shared machine. The full set's 21 tasks passed in 48.9 minutes of CPU time
 (``make formal``), and the CI set's 12 tasks in 9.5 minutes of CPU time
 (``make formal FORMAL_SET=ci``). Every cover task reached all of its

@@ -115,11 +115,9 @@ b32de91 on a shared machine, where 330 of its tests ran and 35 tests in 31 build
 snapshot, RAM and some reduced-size unit builds, proof-checker builds and 4 top-level tests) did
 not. Over the 328 tests that passed it reached 100.0% of lines, 99.2% of branches and 30 of 30
 cover points, and the two that failed are in the known-issues list (verification guide, section
-Coverage). The full `make formal` was run on 5ce345d, where its 21 tasks passed in 48.9 minutes of
-processor time, and the full view task of the held view proof, added on another branch, passed in
-a run of its own on 6e62300. The six level sum tasks added since (a filled start, an opening of
-eight ADDs and their start checks) passed each in a run of its own on fcd85ce, and the full set
-of 28 tasks has not been run as a whole.
+Coverage). The full `make formal` was run on a clean clone of ffd7391 with `FORMAL_JOBS=4`, beside a
+layout run, where its 28 tasks passed in 46.6 minutes of wall time and 114.5 minutes of
+processor time.
 
 `bash .ci/run` on a clean clone of c9b074c with an empty `HOME`, on 8 cores that a layout run of
 three units with two threads each shared, passed with `533 passed, 0 failed` in 33.1 minutes of
@@ -139,24 +137,25 @@ minutes of processor time on fea9c75 and e62223b.
 
 ## Release
 
-The `VERSION` register reads 1.0 (0x00010000), but release 1.0 has not been reached. No build
-meets 2,350 ps in synthesis, the side stage misses setup after layout, the refill is not shown to
-be complete for every mix of slots, and the whole `make coverage` has not been completed. The
-known-issues list gives each of them. The table gives what was run on the last commits.
+The `VERSION` register reads 1.0 (0x00010000), but release 1.0 has not been reached. The refill
+is not complete (four recentering seeds publish a short view), no build meets 2,350 ps in
+synthesis, the side stage misses setup and hold after layout and its routed netlist is not
+proved equal to its RTL, and the whole `make coverage` has not been completed. The known-issues
+list gives each of them. The table gives what was run on the last commits.
 
 | Check | Make target | Commit | Result |
 | --- | --- | --- | --- |
-| Lint | `make lint` | fea9c75 | 9 of 9 |
-| Synthesis lint | `make elab` | fea9c75 | pass |
-| Tests | `make test` | fea9c75 | 394 passed, 1 known failing |
-| Coverage, CI part | `make coverage-ci` | fea9c75 | 265 passed, 98.7% of lines, 97.0% of branches, 30 of 30 cover points |
+| Lint | `make lint` | c9b074c | 9 of 9 |
+| Synthesis lint | `make elab` | c9b074c | pass |
+| Tests | `make test` | c9b074c | 478 passed, 4 known failing |
+| Coverage, CI part | `make coverage-ci` | c9b074c | 31 passed, 98.7% of lines, 97.0% of branches, 30 of 30 cover points |
 | Coverage, whole | `make coverage` | b32de91 | not completed, 330 of 365 tests run |
-| Proofs, CI set | `make formal FORMAL_SET=ci` | fea9c75 | 12 of 12 tasks |
-| Proofs, full set | `make formal` | 5ce345d | 21 of 21 tasks, and the full view task on 6e62300 |
-| Mutants | `make mutants` | fea9c75 | 27 killed, 3 proved equivalent |
-| Layout | `make pnr` | 6ee32e4, fea9c75 | 9 units pass, the side stage misses setup by 1,122.3 ps at WC |
-| Gate-level run | `make gate` | fea9c75 | pass |
-| Synthesis | `make synth` | e4b4e06, fea9c75 (make pnr size) | no build meets 2,350 ps |
+| Proofs, CI set | `make formal FORMAL_SET=ci` | c9b074c | 12 of 12 tasks |
+| Proofs, full set | `make formal` | ffd7391 | 28 of 28 tasks |
+| Mutants | `make mutants` | c9b074c | 27 killed, 3 proved equivalent |
+| Layout | `make pnr` | 7452dd9 | 9 units pass, the side stage misses setup by 2,112.1 ps at WC and its proof is undecided |
+| Gate-level run | `make gate` | 7452dd9 | pass, control outputs known from the second reset edge |
+| Synthesis | `make synth` | e4b4e06, 9597c5f (make pnr size) | no build meets 2,350 ps |
 
 ## Documents
 
@@ -203,20 +202,20 @@ waived.
 
 `make pnr` lays out each unit alone at the make pnr size (`pnr/README.rst`), because the whole
 block synthesizes to about 500,000 cells there, and `PNR_JOBS` runs several units side by side.
-Nine units were laid out by one `make pnr` from an empty build folder on 6ee32e4, with
-`PNR_JOBS=3` and `PNR_THREADS=2`, and their RTL is that of the last commit. The side stage was
-left out of that run, because it misses the clock in synthesis, and was laid out alone by
-`make pnr PNR_UNITS=gob_side` on fea9c75, whose RTL is that of the last commit. Every net routed
-with no router violation, its routed netlist was proved equal to its RTL and hold is met, but its
-setup slack is -1,122.3 ps at WC (+85.5 ps at BC), worst from the S12 registers to the pull
-request. No single `make pnr` of all ten units has therefore passed.
+All ten units were laid out by one `make pnr` from an empty build folder on a clean clone of
+7452dd9, with `PNR_JOBS=3` and `PNR_THREADS=2`, in 89 minutes with `make gate`, and its RTL is that of the last
+commit. Nine units pass. The side stage has every net routed with no router violation, but it
+misses setup by 2,112.1 ps at WC and 265.1 ps at BC and hold by 0.7 ps at BC, worst from the held
+rows search at S12 to the pull request, and the proof of its routed netlist stopped at its budget
+of 3,600 s without an answer, which counts as a failure. On fea9c75, before the held rows search
+moved into S12, the side stage laid out alone missed setup by 1,122.3 ps at WC.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Units with every net routed and no router violation | all 10 | 10 (the side stage in a run of its own) | `make pnr` on 6ee32e4 and fea9c75 |
-| Worst setup and hold slack at WC and BC | no negative slack | 9 units: setup +54.2 ps (far store, WC), hold +6.9 ps (counters, BC). Side stage: setup -1,122.3 ps (WC), hold +4.3 ps (BC) | `make pnr` on 6ee32e4 and fea9c75 |
-| Equivalence of each routed unit with its RTL | every unit | 10 | `make pnr` on 6ee32e4 and fea9c75 |
-| Gate-level test of the synthesized netlist from unknown values | passes, control outputs known | passes, known from the second reset edge | `make gate` on 6ee32e4 and fea9c75 |
+| Units with every net routed and no router violation | all 10 | 10 | `make pnr` on 7452dd9 |
+| Worst setup and hold slack at WC and BC | no negative slack | 9 units: setup +53.8 ps (far store, WC), hold +0.9 ps (recentering unit, BC). Side stage: setup -2,112.1 ps (WC) and -265.1 ps (BC), hold -0.7 ps (BC) | `make pnr` on 7452dd9 |
+| Equivalence of each routed unit with its RTL | every unit | 9, the side stage's proof undecided at its budget | `make pnr` on 7452dd9 |
+| Gate-level test of the synthesized netlist from unknown values | passes, control outputs known | passes, known from the second reset edge | `make gate` on 7452dd9 |
 
 ### Synthesis
 
