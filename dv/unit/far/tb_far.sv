@@ -846,22 +846,31 @@ module tb_far;
     end
   endtask
 
-  // A new epoch for one book, its counts zeroed by an engine slot
-  task automatic stale_epoch(int book);
-    int passes;
-    int waited = 0;
+  // Move one book to a new epoch and zero its counts in an engine slot
+  task automatic begin_epoch(int book);
     idle(STAGES);
     epoch_of[book] = (epoch_of[book] + 1) % 16;
     model.new_epoch(book);
     step(zero_slot(book));
     idle(20);
-    passes = sweep_passes;
+  endtask
+
+  // Wait for two sweeper passes past the count given and drop the stale levels from the model
+  task automatic await_sweep(int passes, output int waited);
+    waited = 0;
     while (sweep_passes < passes + 2 && waited < 3 * SWEEP_CYCLES) begin
       idle(1);
       waited++;
     end
     if (sweep_passes < passes + 2) fail("far sweeper did not finish two passes");
     model.swept();
+  endtask
+
+  // A new epoch for one book, its counts zeroed by an engine slot
+  task automatic stale_epoch(int book);
+    int waited;
+    begin_epoch(book);
+    await_sweep(sweep_passes, waited);
     $display("tb_far: book %0d to epoch %0d, swept in %0d cycles", book, epoch_of[book], waited);
   endtask
 
@@ -870,14 +879,10 @@ module tb_far;
   // stale row and push it later.
   task automatic stale_epoch_busy(int book, int eng_rate);
     int passes;
-    int waited = 0;
+    int waited;
     int held_before = sweep_held;
     int saved_rate = main_rate;
-    idle(STAGES);
-    epoch_of[book] = (epoch_of[book] + 1) % 16;
-    model.new_epoch(book);
-    step(zero_slot(book));
-    idle(20);
+    begin_epoch(book);
     passes = sweep_passes;
 
     // Run the engines alone, then let the sweeper finish
@@ -885,12 +890,7 @@ module tb_far;
     engine_traffic(SWEEP_CYCLES, eng_rate, 64);
     main_rate = saved_rate;
     drain_ports();
-    while (sweep_passes < passes + 2 && waited < 3 * SWEEP_CYCLES) begin
-      idle(1);
-      waited++;
-    end
-    if (sweep_passes < passes + 2) fail("far sweeper did not finish two passes");
-    model.swept();
+    await_sweep(passes, waited);
     $display("tb_far: book %0d to epoch %0d, swept with the engines busy, %0d pushes held", book,
              epoch_of[book], sweep_held - held_before);
   endtask
