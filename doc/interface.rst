@@ -173,9 +173,8 @@ The ready outputs are gated by ``rst_n`` directly, so they fall in the
 same cycle as ``rst_n`` and no beat or access is taken in a reset cycle.
 An AXI4-Lite access that was in progress when ``rst_n`` fell is lost
 without a response. An event taken before the reset has its update sent
-before the reset or not at all. An update beat that is offered in
-the cycle in which ``rst_n`` falls and taken in that cycle is complete,
-and ``msg_seq`` starts again from 0 after the reset.
+before the reset or not at all. ``msg_seq`` starts again from 0 after the
+reset.
 
 A reset also ends every recentering and every rebuild. Parked events are
 lost with the rest of the pipeline, and a book that was BUILDING is LIVE
@@ -411,9 +410,9 @@ A stale cause marks a LIVE book STALE. The stale causes are PRICE_RANGE,
 LEVEL_OVERFLOW and FAR_FULL on an event of the book, the stale command of
 the book window (see `Book window`_), a change of the book's locate, and
 a level lost by a recentering eviction. A cause on a book that is already
-STALE changes nothing. A cause on a BUILDING book sets the book's stale
-flag instead and publishes nothing. Only a CLEAR and a rebuild return a
-STALE book to LIVE.
+STALE changes nothing but ``BOOK_CAUSES``. A cause on a BUILDING book sets
+the book's stale flag instead and publishes nothing. Only a CLEAR and a
+rebuild return a STALE book to LIVE.
 
 An event that marks a LIVE book STALE publishes both sides, and so does a
 LIVE that ends a rebuild. A CLEAR publishes nothing. The other causes (the
@@ -431,10 +430,10 @@ but they publish nothing. Orders of the book from before the CLEAR are
 gone, so an event for one of them is UNKNOWN_ID, and an ADD of its order
 ID is a new order.
 
-A LIVE ends the rebuild and publishes both sides with the built book, the
-bid side first. The book becomes LIVE, or STALE if its stale flag was set
-by a cause during the rebuild, so a book that lost a snapshot order is
-never declared LIVE. The table below gives every transition.
+A LIVE ends the rebuild and publishes both sides with the built book. The
+book becomes LIVE, or STALE if its stale flag was set by a cause during
+the rebuild, so a book that lost a snapshot order is never declared LIVE.
+The table below gives every transition.
 
 .. list-table::
    :header-rows: 1
@@ -499,7 +498,9 @@ that point. The flag is cleared when a flagged update of the side is taken
 on ``m_axis`` and no gap has been found since that update was formatted.
 When a gap is found while a flagged update waits at the output, the flag
 stays set and the next update of the side carries it. A gap found in the
-cycle in which a flagged update is taken also keeps the flag set.
+cycle in which a flagged update is taken also keeps the flag set. A gap
+found in the cycle in which an update is formatted is not carried by it
+and keeps the flag set.
 
 Every update of a side therefore carries ``gap`` = 1 if any gap was found
 after the side's last flagged update that cleared the flag and before this
@@ -627,7 +628,10 @@ The update of an event carries the view as of that event, in the event
 order of its book. The updates of one book side therefore leave in the
 order of the events that caused them, and each one equals the view that a
 one-event-at-a-time model holds right after the event whose ``seq`` it
-carries. When an event publishes both sides, the bid update leaves first.
+carries. When an event publishes both sides, the bid update leaves first,
+unless the ask side's update has left the conflation queue and takes the
+new view by the merge given under `Conflation`_, in which case the ask
+update leaves first.
 
 An update held for a late far pull (see `Latency`_) is the one exception.
 It carries the view and the ``seq``, ``timestamp`` and ``locate`` of the
@@ -657,16 +661,16 @@ fixed. It does not depend on the events around it, on the order table
 load, on the far store or on the other books, and engine and replay slots
 do not change it, because an accepted beat never waits.
 
-An update takes the direct path when ``m_axis_tready`` is high, no earlier
-update is still waiting to leave and no other change of its book is
-waiting. In particular, with ``m_axis_tready`` held high from reset on
-and no event that publishes both sides, every update takes the direct
-path. An event that publishes both sides has no fixed latency, and the
-changes that follow it wait behind its second update.
+An update takes the direct path when every update of an earlier event has
+been taken at least 3 cycles before the cycle in which it is due (14
+cycles after its event, 15 for a REPLACE) and ``m_axis_tready`` is high
+from 3 cycles before that cycle. Every update also takes the direct path
+while ``m_axis_tready`` has been high since reset and no event has
+published both sides. An event that publishes both sides has no fixed
+latency, and the changes that follow it wait behind its second update.
 
-Every other update takes the conflation path, which has no fixed latency,
-only the bound below. Once the conflation queue has emptied, which needs
-cycles in which no new change arrives, updates take the direct path again.
+Other updates can take either path. The conflation path has no fixed
+latency, only the bound below.
 
 Two cases have no fixed latency although the output is ready:
 
@@ -740,8 +744,9 @@ cases below, each counted as shown.
      - ``CNT_STALL_REPLACE``
    * - In the cycle before a slot reserved for the engines. While any
        recentering, rebuild or far-pull engine wants a slot, one slot in
-       16 is reserved for them. A cycle with no beat offered goes to the
-       engines as well and is not counted.
+       16 is reserved for them. An idle cycle, with ``s_axis_tready``
+       high and no beat offered, also goes to the engines and is not
+       counted.
      - ``CNT_STALL_ENGINE``
    * - In the cycle before a replay slot. A park queue that replays
        alternates with new input, so this is at most every other cycle.
@@ -755,10 +760,16 @@ cases below, each counted as shown.
        meanwhile. Beats of other types are taken as usual while every
        queue is bound.
      - ``CNT_STALL_CLEAR_WAIT``
-   * - When a register read of ``DIR_ENTRY`` has been refused the RAM
+   * - When a register read of ``DIR_ENTRY``, or the read of the old
+       entry that a ``DIR_ENTRY`` write makes, has been refused the RAM
        for 16 cycles in a row by input traffic, or a read of
        ``BOOK_BASE`` for 14, so that the read cannot starve
      - Not counted
+
+Each counter counts the cycles in which ``s_axis_tready`` is low for its
+cause, whether or not a beat is offered. A cycle with several causes is
+counted once, in the first row of the table that applies, and the second
+slot of a replayed REPLACE counts as a replay.
 
 With no engine at work and no queue bound, back-to-back REPLACEs are taken
 one every two cycles and every other event is taken one per cycle. Output
@@ -774,7 +785,9 @@ is bound to one book while that book is recentered or cleared. A CLEAR
 binds a free queue to its book when it is taken, and a recentering binds
 one when it starts. The events of a bound book are held in its queue in
 the order in which they were taken and are applied later in that same
-order, so the outcome of every event is as if no event had been parked.
+order, so the outcome of every event is as if no event had been parked,
+except that a parked event uses a base written while it waits (see
+`Concurrent requests`_).
 The two halves of a REPLACE are never split. Once the recentering or the
 clearing is done, the queue replays its events, alternating with new
 input, and new events of its book join the back of the queue until it is
@@ -783,22 +796,26 @@ empty. Events of other books are not held.
 Recentering
 ~~~~~~~~~~~
 
-The block keeps the best price of each side in the inner two buckets of
-its window. The first level of an empty side places the window at no cost,
-with the best bid in bucket 2 or the best ask in bucket 1 (counting from 0
-at the low end), as far as the range allows. The block slides the window
-by one bucket when the best price reaches bucket 0 or bucket 3, unless the
+The block keeps the best price of each side in the inner two buckets of its
+window. The first level of an empty side places the window at no cost, with
+the best bid in bucket 2 or the best ask in bucket 1 (counting from 0 at
+the low end), as far as the range allows. The block slides the window by
+one bucket when the best price reaches bucket 0 or bucket 3, unless the
 window already touches that end of the range, and it jumps the window when
 the best price lies outside it, which happens when the side's window
 empties while far levels remain or when an ADD lands outside the window on
 the better side. A jump places the window around the best price as the
 first level of an empty side does. At most two recenterings run at once,
-and a recentering parks its book. The time from the trigger, 12 cycles
-after the handshake of the event that needs the recentering, to the
-release of its book is limited as below while no trigger waits for an
-engine (``CNT_TRIG_WAIT`` unchanged). A third trigger waits for an
-engine, and its time then includes that wait. While a recentering
-runs, the other books keep at least 0.9 slots per cycle.
+and a recentering parks its book. An engine decides the move when it reads
+the side, after it has parked the book. A trigger whose best price is back
+in the inner buckets by then moves nothing and counts in neither
+``CNT_SLIDE_DONE`` nor ``CNT_JUMP_DONE``, and a jump trigger can end as a
+slide. The time from the trigger, 12 cycles after the handshake of the
+event that needs the recentering, to the release of its book is limited as
+below while no trigger waits for an engine (``CNT_TRIG_WAIT`` unchanged). A
+third trigger waits for an engine, and its time then includes that wait.
+While a recentering runs, the other books keep at least 0.9 slots per
+cycle.
 
 .. list-table::
    :header-rows: 1
@@ -999,9 +1016,10 @@ Registers
 ---------
 
 The registers sit in a 16-bit byte address space on the AXI4-Lite slave.
-Every register is 32 bits wide and word aligned. The names below are those
-of the C register header ``include/gob_regs.h`` without its ``GOB_``
-prefix, and the header also gives every field's shift and mask.
+Every register is 32 bits wide and word aligned, and the two low bits of
+an address are ignored. The names below are those of the C register
+header ``include/gob_regs.h`` without its ``GOB_`` prefix, and the header
+also gives every field's shift and mask.
 
 The slave serves one access at a time. The write address and write data
 may arrive in either order or together, and ``s_axil_bvalid`` and
@@ -1063,7 +1081,8 @@ turn.
      - ``STASH_USED``
      - RO
      - 0
-     - [5:0] order-table stash entries in use, 0 to 32
+     - [5:0] order-table stash entries in use, 0 to 32. Entries of a
+       cleared book's old epoch count until the sweeper frees them.
    * - 0x0020
      - ``IRQ_STATUS``
      - RO
@@ -1105,7 +1124,9 @@ turn.
      - RW
      - 0
      - Directory entry of the selected locate. [8:0] ``BOOK``,
-       [31] ``VALID``.
+       [31] ``VALID``. Bits outside ``BOOK`` and ``VALID`` are ignored on
+       a write, and the ``BOOK`` field that an invalid entry reads back is
+       free.
    * - 0x0050
      - ``BOOK_SEL``
      - RW
@@ -1264,7 +1285,9 @@ Every counter is 64 bits wide and counts up from 0 after reset or after a
      - Update beats that took the direct path
    * - 16
      - ``CNT_UPD_CONFLATED``
-     - View changes that replaced a view of the same side not yet sent
+     - View changes that replaced a view of the same side not yet sent,
+       once for each event or pull merge, a change merged into an update
+       that has left the conflation queue included
    * - 17
      - ``CNT_KICK``
      - Displacements made by the order table's background engine
@@ -1281,7 +1304,8 @@ Every counter is 64 bits wide and counts up from 0 after reset or after a
        queue
    * - 21
      - ``CNT_PULL_LATE``
-     - Views held because a far pull was late
+     - Events that held the view of one or both sides for a late far
+       pull, one for each event
    * - 22
      - ``CNT_SLIDE_DONE``
      - Slides completed
@@ -1319,11 +1343,12 @@ and so do events that raise LEVEL_OVERFLOW or FAR_FULL. A REPLACE counts
 once. ``BOOK_UPDATES`` counts the side views that the book publishes, two
 for an event that publishes both sides. It counts them before
 conflation, so it can exceed the updates that leave the block for that
-book.
+book. A view held for a late far pull is counted only when it is
+published.
 
-``BOOK_CAUSES`` holds one bit for each cause that has marked the book
-stale, or set the stale flag of its rebuild, since reset or the last
-``CNT_CLEAR``.
+``BOOK_CAUSES`` holds one bit for each cause that has occurred on the
+book since reset or the last ``CNT_CLEAR``, also while the book was STALE
+or its rebuild's stale flag was set.
 
 .. list-table::
    :header-rows: 1
@@ -1417,25 +1442,24 @@ by itself.
 A write of ``DIR_SEL`` at or beyond ``BUILD_LOCATES``, or a write of a valid
 entry whose book is at or beyond ``BUILD_BOOKS``, answers SLVERR and changes
 nothing. A directory write reads the old entry first and takes effect
-before its write response. A read shares the RAM with
-input traffic and completes under full input load. The RAM is taken for it
-after 16 refused cycles, and the read is granted at most 18 cycles after its
-first refusal, or one cycle more when a REPLACE was just taken (see `Input
-flow control`_).
+before its write response. That read and a register read share the RAM
+with input traffic and complete under full input load. The RAM is taken
+for either after 16 refused cycles, and the read is granted at most 18
+cycles after its first refusal, or one cycle more when a REPLACE was just
+taken (see `Input flow control`_).
 
 Book window
 ~~~~~~~~~~~
 
 Write the book number to ``BOOK_SEL`` first. ``BOOK_BASE`` then reads or
 writes that book's base, ``BOOK_STATE`` reads its state and epoch, and a
-write of 1 to ``BOOK_CMD`` marks it STALE. Marking a book that is already
-STALE changes nothing. A mark publishes nothing by itself, and the book's
-next update carries the new state. A mark of a BUILDING book sets its
-rebuild's stale flag, which ``BOOK_STATE`` shows as ``REBUILD_STALE``, and
-the book stays BUILDING until its LIVE, which then ends in STALE.
-``REBUILD_STALE`` reads 0 in every other state. A write of ``BOOK_SEL`` at or beyond
-``BUILD_BOOKS`` answers SLVERR and leaves the selection as it was. A write
-of 0 to ``BOOK_CMD`` does nothing.
+write of 1 to ``BOOK_CMD`` marks it STALE. A mark publishes nothing by
+itself, and the book's next update carries the new state. A mark of a
+BUILDING book sets its rebuild's stale flag, which ``BOOK_STATE`` shows as
+``REBUILD_STALE``, and the book stays BUILDING until its LIVE, which then
+ends in STALE. ``REBUILD_STALE`` reads 0 in every other state. A write of
+``BOOK_SEL`` at or beyond ``BUILD_BOOKS`` answers SLVERR and leaves the
+selection as it was. A write of 0 to ``BOOK_CMD`` does nothing.
 
 Set a base before the first event of the book, or later only while the
 book is empty and quiet (see `Concurrent requests`_).
@@ -1506,6 +1530,8 @@ Base write while the book holds orders or events are in flight
    event of its locates has been taken in the last 16 cycles. Otherwise
    the stored orders and levels no longer match the base and the outcome
    is undefined. Events taken after ``s_axil_bvalid`` use the new base.
+   An event that waits in a park queue while the base is written uses the
+   new base.
 
 Stale command while events of the book are in flight
    The mark takes effect in one cycle between the write handshake and
@@ -1546,7 +1572,8 @@ Events of a book being recentered or rebuilt
    Events are applied in the order in which they were taken, whether they
    were parked or not, so an event taken before a CLEAR is applied to the
    old book and one taken after it to the rebuilt book. Parking changes
-   only when an update leaves and when an exception is queued.
+   only when an update leaves and when an exception is queued, apart from
+   the base write given above.
 
 CLEAR meeting busy park queues
    A CLEAR that finds every queue bound is taken and waits inside the
@@ -1563,9 +1590,10 @@ CLEAR beyond the epoch limit
    `Rebuild`_). Events of other books are taken and published as usual.
 
 Gap meeting the acceptance of a flagged update
-   A gap found in the cycle in which a flagged update is taken, or at any
-   point after that update was formatted, keeps the side's flag set, and
-   the next update of the side carries it (see `Sequence gaps`_).
+   A gap found from the cycle in which a flagged update is formatted to
+   the cycle in which it is taken, both included, keeps the side's flag
+   set, and the next update of the side carries it (see `Sequence
+   gaps`_).
 
 Two exceptions in one cycle
    See `Exception queue`_. The overflow or far-full entry is queued first.
@@ -1582,11 +1610,12 @@ Flush meeting a new entry
 
 Counters read while counting
    An event is counted in the global counters no later than 13 cycles
-   after it is taken, and in the book counters no later than 14, and an
-   update in the cycle after its beat is taken. A ``CNT_LO`` read returns
-   the count of one cycle between its address handshake and
-   ``s_axil_rvalid``, so it includes every event taken at least 13 cycles
-   before the address handshake and none taken after ``s_axil_rvalid``.
+   after it is taken, and in the book counters no later than 14 (a held
+   view when it is published), and an update in the cycle after its beat
+   is taken. A ``CNT_LO`` read returns the count of one cycle between its
+   address handshake and ``s_axil_rvalid``, so it includes every event
+   taken at least 13 cycles before the address handshake and none taken
+   after ``s_axil_rvalid``.
 
 Counter clear meeting an increment
    ``CNT_CLEAR`` acts in one cycle between the write handshake and
