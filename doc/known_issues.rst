@@ -229,13 +229,6 @@ Weaknesses
   books, up to four set-aside entries can fill the pull queue, and held views of other books then
   wait in the backlog until a release. Such a view can therefore be held for up to one
   recentering longer.
-- The specification leaves some counts open, so the testbench checks them by bounds only: whether
-  a cause that meets a STALE book is recorded in ``BOOK_CAUSES``, what ``CNT_PULL_LATE`` counts
-  for a run of held views, whether held views count in ``BOOK_UPDATES``, whether a change merged
-  into a popped update counts in ``UPD_CONFLATED``, which counter takes a cycle with two stall
-  causes, and whether entries of an old epoch count in ``STASH_USED`` before the sweeper frees
-  them. An update header has no flag for an update that waited for a late far pull, so the
-  testbench excuses late runs of views from the counters rather than update by update.
 - The throughput tests ``throughput`` and ``throughput_ready50`` run the stated mix with the window
   free to recenter, and perform about 250 slides, although the stated mix has no recentering. They
   measure 1.00 slots per cycle with it. ``throughput_inside`` keeps every price inside its window,

@@ -339,9 +339,7 @@ counter check compares the following, counting from the last reset:
   ``CNT_EXC(r)`` with the model's counts,
 * ``CNT_UPD_SENT`` with the updates received, and, while ``CNT_PULL_LATE``
   reads 0, ``CNT_UPD_SENT`` plus ``CNT_UPD_CONFLATED`` as at most the views
-  that the model published, because no view is both sent and replaced (the
-  specification does not say whether a view merged into a popped update
-  counts as replaced, so the two need not be equal),
+  that the model published, because no view is both sent and replaced,
 * ``CNT_UPD_DIRECT`` as at most ``CNT_UPD_SENT``, and equal to it with
   ``CNT_UPD_CONFLATED`` at 0 when the output was ready from the reset on
   and no event published both sides,
@@ -376,8 +374,8 @@ counter check compares the following, counting from the last reset:
 * ``STASH_USED`` as at most the stash, and before the first CLEAR as at
   most the live orders and at least those beyond ``BUILD_ORDERS``.
 
-A cause that meets a book already STALE marks nothing, and ``BOOK_CAUSES``
-is allowed to record it or not, because the specification does not say.
+A cause that meets a book already STALE marks nothing, and the testbench
+accepts ``BOOK_CAUSES`` with or without it.
 The other stall counters and ``CNT_KICK`` depend on timing and hashing that
 the model does not follow.
 
