@@ -229,6 +229,10 @@ Weaknesses
   books, up to four set-aside entries can fill the pull queue, and held views of other books then
   wait in the backlog until a release. Such a view can therefore be held for up to one
   recentering longer.
+- The testbench checks three counts more loosely than the interface specification gives
+  them. It accepts ``BOOK_CAUSES`` with or without a cause that met a book already STALE, checks
+  ``CNT_UPD_SENT`` plus ``CNT_UPD_CONFLATED`` only as at most the views published, and checks
+  ``BOOK_UPDATES`` only as at most the model's count once a far pull was late.
 - The throughput tests ``throughput`` and ``throughput_ready50`` run the stated mix with the window
   free to recenter, and perform about 250 slides, although the stated mix has no recentering. They
   measure 1.00 slots per cycle with it. ``throughput_inside`` keeps every price inside its window,
