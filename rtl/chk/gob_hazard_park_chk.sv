@@ -59,6 +59,11 @@ module gob_hazard_park_chk
   a_commit_held :
   assert property (@(posedge clk) disable iff (!rst_n) commit |-> wr[s3_queue] != rd[s3_queue]);
 
+  // Resolve a replayed slot to the book of its own queue, whatever the directory holds now
+  a_replay_book :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s3_event && s3_replay |-> s3_tracked && s3_book == book[s3_queue]);
+
   // Reserve a queue for a CLEAR taken while one is free, and for a waiting CLEAR when it goes
   a_clear_queue :
   assert property (@(posedge clk) disable iff (!rst_n)

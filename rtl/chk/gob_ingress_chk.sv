@@ -27,11 +27,28 @@ module gob_ingress_chk
     input logic [   OFFSET_W-1:0]             book_offset,
     input logic                               book_price_ok,
 
+    input logic              dir_re,
+    input logic              replay_s1,
+    input logic              replay_s3,
+    input logic              slot_tracked_s3,
+    input logic [BOOK_W-1:0] slot_book_s3,
+
     input logic dir_req,
     input logic dir_ack,
+    input logic dir_re2,
+    input logic dir_gnt2,
     input logic base_req,
-    input logic base_ack
+    input logic base_ack,
+    input logic base_re2,
+    input logic base_gnt2
 );
+
+  localparam int unsigned READ_BOUND = 18;
+
+  int unsigned dir_refused_q;
+  int unsigned base_refused_q;
+  logic        dir_replace_q;
+  logic        base_replace_q;
 
   // The lanes and their pick give the resolved book
   function automatic logic [BOOK_W-1:0] picked_book(input logic [DIR_PER_ROW-1:0][BOOK_W-1:0] books,
@@ -57,6 +74,44 @@ module gob_ingress_chk
 
   a_lane_pick_tracked :
   assert property (@(posedge clk) disable iff (!rst_n) lane_pick != '0 |-> book_tracked);
+
+  // Take the book of a replayed slot from the slot, never from the directory
+  a_replay_no_dir :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_s1 |-> !dir_re);
+
+  a_replay_book :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    replay_s3 |-> book_tracked == slot_tracked_s3 && book_book == slot_book_s3);
+
+  // Count the refused cycles of each register read and note a REPLACE taken meanwhile
+  always_ff @(posedge clk) begin
+    if (!rst_n || !dir_re2 || dir_gnt2) begin
+      dir_refused_q <= 0;
+      dir_replace_q <= 1'b0;
+    end else begin
+      dir_refused_q <= dir_refused_q + 1;
+      dir_replace_q <= dir_replace_q || replace_accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !base_re2 || base_gnt2) begin
+      base_refused_q <= 0;
+      base_replace_q <= 1'b0;
+    end else begin
+      base_refused_q <= base_refused_q + 1;
+      base_replace_q <= base_replace_q || replace_accept;
+    end
+  end
+
+  // Grant a register read at most 18 cycles after its first refusal, 19 after a REPLACE
+  a_dir_read_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dir_re2 && !dir_gnt2 |-> dir_refused_q < READ_BOUND + 32'(dir_replace_q || replace_accept));
+
+  a_base_read_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    base_re2 && !base_gnt2 |-> base_refused_q < READ_BOUND + 32'(base_replace_q || replace_accept));
 
   // Refuse beats in reset and during the walk
   a_tready_reset :

@@ -39,6 +39,7 @@ module gob_ingress_tb
   int unsigned         cycle;
   int unsigned         checked_s3;
   int unsigned         replayed_s3;
+  int unsigned         replay_remapped;
   int unsigned         checked_s5;
   int unsigned         tracked_s3;
   int unsigned         gaps_s3;
@@ -205,8 +206,17 @@ module gob_ingress_tb
       check("S3 gap", 64'(book.gap), 64'(expect_gap[3]));
       gaps_s3 += expect_gap[3];
 
-      // Book at S3, from the directory for new and replayed events alike
-      if (pipe.s[3].valid && pipe.s[3].kind == SLOT_EVENT) begin
+      // Book at S3, from the directory for a new event and from its queue for a replayed one
+      if (pipe.s[3].valid && pipe.s[3].kind == SLOT_EVENT && pipe.s[3].replay) begin
+        check("S3 replay tracked", 64'(book.tracked), 64'(pipe.s[3].tracked));
+        check("S3 replay book", 64'(book.book), 64'(pipe.s[3].book));
+        if (dir_at(pipe.s[3].evt.locate, issue_cycle[3]) != {1'b1, 9'(pipe.s[3].book)}) begin
+          replay_remapped++;
+        end
+        checked_s3++;
+        replayed_s3++;
+        tracked_s3++;
+      end else if (pipe.s[3].valid && pipe.s[3].kind == SLOT_EVENT) begin
         in_range     = (32'(pipe.s[3].evt.locate) < DIR_LOCATES);
         entry        = dir_at(pipe.s[3].evt.locate, issue_cycle[3]);
         want_tracked = in_range && entry.valid;
@@ -214,7 +224,6 @@ module gob_ingress_tb
         check("S3 tracked", 64'(book.tracked), 64'(want_tracked));
         check("S3 book", 64'(book.book), 64'(want_book));
         checked_s3++;
-        replayed_s3 += pipe.s[3].replay;
         tracked_s3 += want_tracked;
       end else if (pipe.s[3].valid && pipe.s[3].kind == SLOT_REPLACE_ADD) begin
         check("S3 replace tracked", 64'(book.tracked), 64'(pipe.s[4].tracked));
@@ -313,7 +322,7 @@ module gob_ingress_tb
       replay_slot.valid   = 1'b1;
       replay_slot.kind    = SLOT_EVENT;
       replay_slot.replay  = 1'b1;
-      replay_slot.tracked = 1'($urandom);
+      replay_slot.tracked = 1'b1;
       replay_slot.book    = BOOK_W'($urandom_range(0, TEST_BOOKS - 1));
       replay_slot.evt     = gob_event_t'(random_beat());
     end
@@ -431,6 +440,7 @@ module gob_ingress_tb
     held_back_run   = 0;
     checked_s3      = 0;
     replayed_s3     = 0;
+    replay_remapped = 0;
     checked_s5      = 0;
     tracked_s3      = 0;
     gaps_s3         = 0;
@@ -515,6 +525,13 @@ module gob_ingress_tb
     locate_high   = 0;
     offer_percent = 100;
     traffic_phase("one sub-bank under full load", PHASE_BEATS, 1'b0);
+
+    // Fill every slot that the input leaves with a replay in the same sub-bank
+    accept_percent = 50;
+    replay_percent = 100;
+    traffic_phase("one sub-bank, replays in every free slot", PHASE_BEATS, 1'b0);
+    accept_percent  = 100;
+    replay_percent  = 0;
     locate_span     = 2;
     locate_high     = 1;
     replace_percent = 0;
@@ -545,11 +562,11 @@ module gob_ingress_tb
     traffic_phase("after reset", PHASE_BEATS / 4, 1'b0);
 
     $display(
-        "gob_ingress_tb: %0d slots checked at S3 (%0d tracked, %0d gaps, %0d replays), %0d at S5 (%0d in range)",
-        checked_s3, tracked_s3, gaps_s3, replayed_s3, checked_s5, price_ok_s5);
+        "gob_ingress_tb: %0d slots checked at S3 (%0d tracked, %0d gaps, %0d replays, %0d of them remapped), %0d at S5 (%0d in range)",
+        checked_s3, tracked_s3, gaps_s3, replayed_s3, replay_remapped, checked_s5, price_ok_s5);
     $display("gob_ingress_tb: %0d beats held back for register reads", held_back);
     if (checked_s3 == 0 || tracked_s3 == 0 || gaps_s3 == 0 || replayed_s3 == 0 || price_ok_s5 == 0
-        || held_back == 0) begin
+        || replay_remapped == 0 || held_back == 0) begin
       errors++;
       $error("traffic did not reach every case");
     end
