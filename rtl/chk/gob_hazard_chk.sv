@@ -11,6 +11,9 @@ module gob_hazard_chk
     input logic                         beat_accept,
     input logic                         replace_accept,
     input logic                         accept_next,
+    input logic                         steal,
+    input logic                         steal_placed,
+    input logic                         add_planned,
     input logic                         issue_valid,
     input gob_slot_kind_e               issue_kind,
     input logic                         issue_replay,
@@ -159,6 +162,18 @@ module gob_hazard_chk
   a_no_beat_on_replace_add :
   assert property (@(posedge clk) disable iff (!rst_n) !(evt_valid && replace_add_due));
 
+  // Leave a slot placed for a register read without a beat, replay or waiting CLEAR
+  a_steal_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    steal_placed |-> !accept_next ##2 (!issue_valid || issue_kind == SLOT_ENGINE));
+
+  // Place a requested steal unless the second slot of a REPLACE is due
+  a_steal_placed :
+  assert property (@(posedge clk) disable iff (!rst_n) steal && !add_planned |-> steal_placed);
+
+  a_steal_asked :
+  assert property (@(posedge clk) disable iff (!rst_n) steal_placed |-> steal);
+
   // Take no beat before the walk ends
   a_no_accept_in_init :
   assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !accept_next && !evt_valid);
@@ -173,6 +188,8 @@ module gob_hazard_chk
       {
         issue_valid,
         accept_next,
+        steal_placed,
+        add_planned,
         ord_fwd_sel,
         lvl_fwd_sel,
         side_older,

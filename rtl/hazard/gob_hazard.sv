@@ -54,6 +54,7 @@ module gob_hazard
   logic       [         2:0] replay_count;
   gob_event_t                replay_evt;
   logic       [PARK_Q_W-1:0] replay_queue;
+  logic       [  BOOK_W-1:0] replay_book;
   logic       [         1:0] replay_is_replace;
 
   // Follow a REPLACE in s[2] with its second slot
@@ -82,6 +83,7 @@ module gob_hazard
       .replay_count     (replay_count),
       .replay_evt       (replay_evt),
       .replay_queue     (replay_queue),
+      .replay_book      (replay_book),
       .replay_is_replace(replay_is_replace),
       .replay_pop       (replay_pop),
       .issue_slot       (issue_slot),
@@ -138,6 +140,7 @@ module gob_hazard
       .replay_count     (replay_count),
       .replay_evt       (replay_evt),
       .replay_queue     (replay_queue),
+      .replay_book      (replay_book),
       .replay_is_replace(replay_is_replace),
       .claim            (claim),
       .clear            (clear)

@@ -30,6 +30,7 @@ module gob_hazard_issue
     input  logic       [         2:0] replay_count,
     input  gob_event_t                replay_evt,
     input  logic       [PARK_Q_W-1:0] replay_queue,
+    input  logic       [  BOOK_W-1:0] replay_book,
     input  logic       [         1:0] replay_is_replace,
     output logic                      replay_pop,
 
@@ -47,11 +48,12 @@ module gob_hazard_issue
   localparam int unsigned RESERVE_W = $clog2(RESERVE_EVERY);
   localparam int unsigned ENGINE_W = $clog2(ENGINES);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     PLAN_OPEN,
     PLAN_ADD,
     PLAN_ENGINE,
-    PLAN_REPLAY
+    PLAN_REPLAY,
+    PLAN_STEAL
   } gob_plan_e;
 
   gob_plan_e                    plan_now_q;
@@ -109,7 +111,9 @@ module gob_hazard_issue
 
   // Plan the slot two cycles ahead
   // The entry that the next slot replays is known now, so a replayed REPLACE books its second
-  // slot here as a new one does.
+  // slot here as a new one does. A register read refused too long takes the slot ahead of the
+  // engines and the replays, because a replay reads its book's base. Only the second slot of a
+  // REPLACE goes first, and it reads no directory row.
   always_comb begin
     replay_ready = replay_count != 0;
     replay_second = replay_count > 1;
@@ -122,6 +126,8 @@ module gob_hazard_issue
                 && (32'(replay_count) > 32'(replay_taken) + 32'(plan_next_q == PLAN_REPLAY));
     if (add_due) begin
       plan = PLAN_ADD;
+    end else if (evt.steal) begin
+      plan = PLAN_STEAL;
     end else if (engine_wants && reserve_q == RESERVE_W'(RESERVE_EVERY - 1)) begin
       plan = PLAN_ENGINE;
     end else if (replay_ok) begin
@@ -157,7 +163,9 @@ module gob_hazard_issue
   assign clear_hold_go = hold_go;
   assign clear_held    = hold_q;
 
-  assign evt.accept_next = init_done && plan == PLAN_OPEN && park_room && !clear_wait;
+  assign evt.accept_next  = init_done && plan == PLAN_OPEN && park_room && !clear_wait;
+  assign evt.steal_placed = plan == PLAN_STEAL;
+  assign evt.add_planned  = plan == PLAN_ADD;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -195,10 +203,13 @@ module gob_hazard_issue
 
   // Choose the source: REPLACE_ADD, reserved engine slot, replay, waiting CLEAR, beat, then
   // any engine
+  // A slot left for a register read takes no waiting CLEAR, because the CLEAR would read the
+  // directory. Engine slots read neither the directory nor the bases, so they may still use it.
   always_comb begin
     add_req = older_replace;
     replay_req = !add_req && plan_now_q == PLAN_REPLAY && replay_ready;
-    slot_open = !add_req && !replay_req && !(engine_wants && plan_now_q == PLAN_ENGINE);
+    slot_open = !add_req && !replay_req && !(engine_wants && plan_now_q == PLAN_ENGINE)
+             && plan_now_q != PLAN_STEAL;
     hold_go = held && clear_free_any && slot_open;
     beat_go = evt.valid && !wait_new_q;
     engine_req = !add_req && engine_wants
@@ -219,11 +230,14 @@ module gob_hazard_issue
       issue_slot.eng    = engine_cmd;
       gnt[engine_pick]  = 1'b1;
     end else if (replay_req) begin
+      // Carry the book of the queue, because a replay must not resolve its locate again
       issue_slot.valid      = 1'b1;
       issue_slot.kind       = SLOT_EVENT;
       issue_slot.replay     = 1'b1;
       issue_slot.park_queue = replay_queue;
       issue_slot.evt        = replay_evt;
+      issue_slot.tracked    = 1'b1;
+      issue_slot.book       = replay_book;
     end else if (hold_go) begin
       issue_slot.valid      = 1'b1;
       issue_slot.kind       = SLOT_EVENT;
@@ -264,8 +278,9 @@ module gob_hazard_issue
       stall_engine_q <= init_done && plan == PLAN_ENGINE;
       stall_replay_q     <= init_done && !evt.replace_accept
                          && (plan == PLAN_REPLAY || plan == PLAN_ADD);
-      stall_park_full_q <= init_done && plan == PLAN_OPEN && !park_room;
-      stall_clear_wait_q <= init_done && plan == PLAN_OPEN && park_room && clear_wait;
+      stall_park_full_q <= init_done && (plan == PLAN_OPEN || plan == PLAN_STEAL) && !park_room;
+      stall_clear_wait_q <= init_done && (plan == PLAN_OPEN || plan == PLAN_STEAL)
+                         && park_room && clear_wait;
     end
   end
 

@@ -38,6 +38,7 @@ module gob_hazard_park
     output logic       [         2:0] replay_count,
     output gob_event_t                replay_evt,
     output logic       [PARK_Q_W-1:0] replay_queue,
+    output logic       [  BOOK_W-1:0] replay_book,
     output logic       [         1:0] replay_is_replace,
 
     gob_claim_if.hazard claim,
@@ -497,6 +498,7 @@ module gob_hazard_park
   assign replay_count         = fetched_q;
   assign replay_evt           = fetched_evt_q[0];
   assign replay_queue         = fetched_queue_q[0];
+  assign replay_book          = book_q[fetched_queue_q[0]];
   assign replay_is_replace[0] = fetched_evt_q[0].etype == EV_REPLACE;
   assign replay_is_replace[1] = fetched_evt_q[1].etype == EV_REPLACE;
 

@@ -15,8 +15,14 @@ interface gob_evt_if;
   // S0: the offered beat was refused and is not a CLEAR, so the next cycle offers it again
   logic       held_not_clear;
 
-  // Issue plan: the slot two cycles ahead is free for a new beat
+  // S0: a register read asks for the slot two cycles ahead
+  logic       steal;
+
+  // Issue plan: the slot two cycles ahead is free for a new beat, is left without any RAM read
+  // for a register read, or is the second slot of a REPLACE
   logic       accept_next;
+  logic       steal_placed;
+  logic       add_planned;
 
   modport ingress(
       output valid,
@@ -25,7 +31,10 @@ interface gob_evt_if;
       output replace_accept,
       output clear_accept,
       output held_not_clear,
-      input accept_next
+      output steal,
+      input accept_next,
+      input steal_placed,
+      input add_planned
   );
 
   modport hazard(
@@ -35,6 +44,9 @@ interface gob_evt_if;
       input replace_accept,
       input clear_accept,
       input held_not_clear,
-      output accept_next
+      input steal,
+      output accept_next,
+      output steal_placed,
+      output add_planned
   );
 endinterface

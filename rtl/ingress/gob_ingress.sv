@@ -31,10 +31,10 @@ module gob_ingress
   localparam int unsigned TICKS_W = $clog2(PRICE_TICKS);
   localparam int unsigned HIGH_W = DIFF_W - TICKS_W;
 
-  // Hold back a beat after 16 refusals of a register read
-  // The base RAM is read at S3, two cycles after the directory at S1, so a held-back beat frees
-  // it two cycles later, and the base read is held back two refusals earlier to be granted in
-  // the same cycle as a directory read.
+  // Ask for a free slot after 16 refusals of a register read
+  // The base RAM is read at S3, two cycles after the directory at S1, so a free slot reaches
+  // it two cycles later, and the base read asks two refusals earlier to be granted in the same
+  // cycle as a directory read.
   localparam int unsigned DIR_STEAL_AFTER = 16;
   localparam int unsigned BASE_STEAL_AFTER = DIR_STEAL_AFTER - 2;
 
@@ -75,12 +75,12 @@ module gob_ingress
   gob_dir_entry_t                   dir_entry_s3;
   logic                             dir_write_go;
   logic                             dir_steal;
-  logic                             steal_go;
   logic                             dir_steal_taken;
   logic           [ DIR_LANE_W-1:0] cfg_dir_lane;
 
   // Book resolve at S3
   logic                             event_s3;
+  logic                             replay_s3;
   logic                             replace_add_s3;
 
   // Book bases
@@ -111,22 +111,19 @@ module gob_ingress
   logic           [     WALK_W-1:0] walk_row_q;
   logic                             init_done_q;
 
-  // Hold back one beat for a register read refused too long. The cycle after
-  // a REPLACE already has no beat but carries its second slot, which reads a
-  // base, so wait for another one.
-  assign steal_go = (dir_steal || base_steal) && !evt.replace_accept;
-
-  // Count a REPLACE as a free directory cycle
-  // Its second slot reads no directory row, so it frees the main port two cycles after the
-  // handshake, as a held-back beat does, and a second hold-back would only cost input.
-  assign dir_steal_taken = steal_go || evt.replace_accept;
+  // Ask the issue plan for a slot with no RAM read
+  // The plan then holds back the beat, replay or waiting CLEAR of that slot. The second slot of
+  // a REPLACE cannot move. It reads a base, so the base read waits for the next plan, but it
+  // reads no directory row and frees the main port as a held-back beat does.
+  assign evt.steal       = dir_steal || base_steal;
+  assign dir_steal_taken = evt.steal_placed || evt.add_planned;
 
   // Offer a beat only when the issue plan has a free slot for it
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tready_q <= 1'b0;
     end else begin
-      tready_q <= init_done_all && evt.accept_next && !steal_go;
+      tready_q <= init_done_all && evt.accept_next;
     end
   end
 
@@ -184,10 +181,13 @@ module gob_ingress
     end
   end
 
-  // Read the directory row in S1 for a new or replayed event
+  // Read the directory row in S1 for a new event
+  // A replayed event takes the book of its park queue, which the slot carries from issue. The
+  // directory may map its locate to another book by now.
   assign dir_in_range_s1 = (32'(pipe.s[1].evt.locate) < DIR_LOCATES);
-  assign dir_re          = pipe.s[1].valid && (pipe.s[1].kind == SLOT_EVENT) && dir_in_range_s1;
-  assign dir_raddr       = pipe.s[1].evt.locate[DIR_INDEX_W-1:DIR_LANE_W];
+  assign dir_re = pipe.s[1].valid && (pipe.s[1].kind == SLOT_EVENT) && !pipe.s[1].replay
+               && dir_in_range_s1;
+  assign dir_raddr = pipe.s[1].evt.locate[DIR_INDEX_W-1:DIR_LANE_W];
 
   // Carry the directory read and the gap to S3
   always_ff @(posedge clk) begin
@@ -212,12 +212,16 @@ module gob_ingress
   assign dir_row_s3     = gob_dir_row_t'(dir_rdata);
   assign dir_entry_s3   = dir_row_s3[dir_lane_s3_q];
   assign event_s3       = pipe.s[3].valid && (pipe.s[3].kind == SLOT_EVENT);
+  assign replay_s3      = event_s3 && pipe.s[3].replay;
   assign replace_add_s3 = pipe.s[3].valid && (pipe.s[3].kind == SLOT_REPLACE_ADD);
 
   always_comb begin
     book.tracked = 1'b0;
     book.book    = '0;
-    if (event_s3) begin
+    if (replay_s3) begin
+      book.tracked = pipe.s[3].tracked;
+      book.book    = pipe.s[3].book;
+    end else if (event_s3) begin
       book.tracked = dir_rd_s3_q && dir_entry_s3.valid;
       book.book    = book.tracked ? dir_entry_s3.book[BOOK_W-1:0] : '0;
     end else if (replace_add_s3) begin
@@ -239,7 +243,12 @@ module gob_ingress
       book.lane_pick[lane] = event_s3 && dir_rd_s3_q && dir_row_s3[lane].valid
                           && (dir_lane_s3_q == DIR_LANE_W'(lane));
     end
-    book.other_book = (!event_s3 && replace_add_s3) ? pipe.s[4].book : '0;
+    book.other_book = '0;
+    if (replay_s3) begin
+      book.other_book = pipe.s[3].book;
+    end else if (replace_add_s3) begin
+      book.other_book = pipe.s[4].book;
+    end
   end
 
   // Read the book base in S3
@@ -381,7 +390,7 @@ module gob_ingress
       .re2        (base_re2),
       .gnt2       (base_gnt2),
       .steal      (base_steal),
-      .steal_taken(steal_go)
+      .steal_taken(evt.steal_placed)
   );
 
   assign cfg.base_rdata = base_rdata2;

@@ -155,6 +155,7 @@ module gob_level_rmw_fv
   assign evt_bus.replace_accept = beat_valid && tready_q && beat.etype == EV_REPLACE;
   assign evt_bus.clear_accept = 1'b0;
   assign evt_bus.held_not_clear = beat_valid && !tready_q;
+  assign evt_bus.steal = 1'b0;
 
   // Send no CLEAR and keep the engines idle, so no park queue is bound
   // The level path treats every event type alike apart from REPLACE, so leaving CLEAR out loses

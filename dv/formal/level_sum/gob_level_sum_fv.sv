@@ -227,6 +227,7 @@ module gob_level_sum_fv
   assign evt_bus.replace_accept = beat_valid && tready_q && beat.etype == EV_REPLACE;
   assign evt_bus.clear_accept = 1'b0;
   assign evt_bus.held_not_clear = beat_valid && !tready_q;
+  assign evt_bus.steal = 1'b0;
 
   // Keep the engines and park queues idle, because no CLEAR is sent
   assign eng_bus.req = '0;

@@ -99,6 +99,7 @@ module gob_park_order_fv
   assign evt_bus.replace_accept = fire && beat.etype == EV_REPLACE;
   assign evt_bus.clear_accept   = fire && beat.etype == EV_CLEAR;
   assign evt_bus.held_not_clear = s_axis_tvalid && !tready_q && beat.etype != EV_CLEAR;
+  assign evt_bus.steal          = 1'b0;
 
   // Build beats from the fields that steer parking, numbering the watched book's beats
   // Every other field is a constant, so the solver carries no state for it.

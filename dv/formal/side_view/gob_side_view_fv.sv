@@ -111,6 +111,7 @@ module gob_side_view_fv
   assign evt_bus.replace_accept = beat_valid && tready_q && beat.etype == EV_REPLACE;
   assign evt_bus.clear_accept = 1'b0;
   assign evt_bus.held_not_clear = beat_valid && !tready_q;
+  assign evt_bus.steal = 1'b0;
 
   // Send no CLEAR or LIVE and keep the engines idle
   // Without engine slots no window moves and no far pull merges, so every view that the side

@@ -191,6 +191,12 @@ module gob_hazard_tb;
   logic                                            settled;
   logic                                            last_replay;
   int unsigned                                     plain_cycles;
+
+  // Register reads that ask for a slot without RAM reads
+  int unsigned                                     steal_percent;
+  logic                                            steal_q;
+  logic                                            steal_last;
+  int unsigned                                     steals_placed;
   int unsigned                                     engine_slots;
   int unsigned                                     engine_wanted;
   int unsigned                                     replays;
@@ -350,12 +356,18 @@ module gob_hazard_tb;
 
   // Drive the book result for the slot in S3
   // A REPLACE_ADD gets a wrong book on purpose, because the hazard unit must copy its REPLACE.
+  // A replay takes the book that its slot carries, as the ingress unit gives it.
   always_comb begin
     automatic int unsigned index = locate_index(pipe.s[3].evt.locate);
     book_bus.offset   = '0;
     book_bus.price_ok = 1'b1;
     book_bus.base     = '0;
-    if (pipe.s[3].kind == SLOT_REPLACE_ADD) begin
+    if (pipe.s[3].kind == SLOT_EVENT && pipe.s[3].replay) begin
+      book_bus.tracked    = pipe.s[3].tracked;
+      book_bus.book       = pipe.s[3].book;
+      book_bus.gap        = pipe.s[3].evt.seq[0];
+      bookst_bus.epoch_s3 = epoch_of(pipe.s[3].book);
+    end else if (pipe.s[3].kind == SLOT_REPLACE_ADD) begin
       book_bus.tracked    = !locate_tracked[index];
       book_bus.book       = ~locate_book[index];
       book_bus.gap        = 1'b1;
@@ -392,6 +404,19 @@ module gob_hazard_tb;
   assign evt_bus.replace_accept = handshake && s_beat.etype == EV_REPLACE;
   assign evt_bus.clear_accept   = handshake && s_beat.etype == EV_CLEAR;
   assign evt_bus.held_not_clear = s_tvalid && !s_tready && s_beat.etype != EV_CLEAR;
+  assign evt_bus.steal          = steal_q;
+
+  // Ask for a slot now and then and hold the request until the plan places it, as the ingress
+  // unit does for a refused register read
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      steal_q <= 1'b0;
+    end else if (evt_bus.steal_placed) begin
+      steal_q <= 1'b0;
+    end else if (!steal_q && init_done && $urandom_range(99) < steal_percent) begin
+      steal_q <= 1'b1;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -600,15 +625,20 @@ module gob_hazard_tb;
       stat_bus.stall_replace
     };
     for (int i = 0; i < 5; i++) stall_count[i] += pulses[i];
-    if (settled && (s_tready ? pulses != '0 : !$onehot(pulses))) begin
+    if (settled && (s_tready ? pulses != '0 : !steal_last && !$onehot(pulses))) begin
       fail($sformatf("tready %b with stall pulses %b", s_tready, pulses));
+    end
+
+    // Count a slot left for a register read only as a park or CLEAR wait
+    if (settled && steal_last && (!$onehot0(pulses) || pulses[2:0] != '0)) begin
+      fail($sformatf("stall pulses %b after a slot left for a register read", pulses));
     end
     if (pulses[0] !== replace_last) begin
       fail($sformatf("stall_replace is %b after a REPLACE beat %b", pulses[0], replace_last));
     end
 
     // Without engines or bound queues the input waits only for REPLACEs
-    if (plain_cycles >= 2 * RESERVE_SPAN && s_tready !== !replace_last) begin
+    if (plain_cycles >= 2 * RESERVE_SPAN && !steal_last && s_tready !== !replace_last) begin
       fail($sformatf("tready %b with no engine or queue in use", s_tready));
     end
   endtask
@@ -643,9 +673,13 @@ module gob_hazard_tb;
       resolved.book    = slot.eng.book;
       resolved.epoch   = '0;
     end else begin
-      index            = locate_index(slot.evt.locate);
-      tracked          = locate_tracked[index];
-      book_index       = locate_book[index];
+      index      = locate_index(slot.evt.locate);
+      tracked    = locate_tracked[index];
+      book_index = locate_book[index];
+      if (slot.replay) begin
+        tracked    = 1'b1;
+        book_index = mq_book[slot.park_queue];
+      end
       resolved.tracked = tracked;
       resolved.book    = book_index;
       resolved.epoch   = epoch_of(book_index);
@@ -782,6 +816,7 @@ module gob_hazard_tb;
       init_cycles  = 0;
       replace_last = 1'b0;
       settled      = 1'b0;
+      steal_last   = 1'b0;
       last_replay  = 1'b0;
       plain_cycles = 0;
       clear_held   = 1'b0;
@@ -812,7 +847,9 @@ module gob_hazard_tb;
       for (int k = 2; k <= STAGES; k++) check_slot(k, pipe.s[k], model[k]);
       check_quiet();
       check_stalls();
-      settled = 1'b1;
+      settled    = 1'b1;
+      steal_last = evt_bus.steal_placed;
+      steals_placed += evt_bus.steal_placed;
       if (|eng_bus.req) engine_wanted++;
 
       // Check the order select
@@ -1212,6 +1249,31 @@ module gob_hazard_tb;
     if (most_parked + 5 < PARK_DEPTH) fail($sformatf("queue filled to %0d only", most_parked));
   endtask
 
+  // Map the locate of a claimed book to another book while its events wait, so the replays
+  // must keep the queue's book and the next new event must take the new one
+  task automatic case_remap_in_park();
+    logic        [BOOK_W-1:0] parked_book;
+    int unsigned              replayed;
+    $display("[hazard_tb] case: locate mapped to another book while its events are parked");
+    settle();
+    parked_book  = locate_book[1];
+    hold_release = 1'b1;
+    claim_now(parked_book);
+    for (int i = 0; i < 8; i++) directed.push_back(make_beat(EV_ADD, 1, i, 3'b000));
+    wait (directed.size() == 0);
+    repeat (2 * STAGES) @(posedge clk);
+    @(negedge clk);
+    locate_book[1] = locate_book[LOCATES];
+    directed.push_back(make_beat(EV_ADD, 1, 8, 3'b000));
+    replayed     = replays;
+    hold_release = 1'b0;
+    settle();
+    @(negedge clk);
+    if (replays < replayed + 8)
+      fail($sformatf("%0d of 8 remapped events replayed", replays - replayed));
+    locate_book[1] = parked_book;
+  endtask
+
   // Reset while a queue replays
   task automatic case_reset_in_replay();
     int unsigned replayed;
@@ -1264,6 +1326,8 @@ module gob_hazard_tb;
     s_beat         = '0;
     engine_percent = 0;
     claim_percent  = 0;
+    steal_percent  = 0;
+    steals_placed  = 0;
     release_delay  = 8;
     hold_release   = 1'b0;
     force_claim    = 1'b0;
@@ -1292,6 +1356,16 @@ module gob_hazard_tb;
     engine_percent = 0;
     run_phase("claims", 100, 50);
 
+    // Slots left for register reads beside claims and engines
+    engine_percent = 60;
+    steal_percent  = 5;
+    steals_placed  = 0;
+    run_phase("register reads", 100, 40);
+    engine_percent = 0;
+    steal_percent  = 0;
+    $display("[hazard_tb] %0d slots left for register reads", steals_placed);
+    if (steals_placed == 0) fail("no slot was left for a register read");
+
     // Directed cases of parking and replay
     case_claim_order();
     case_replace_split();
@@ -1299,6 +1373,7 @@ module gob_hazard_tb;
     case_five_clears();
     case_flow_without_queue();
     case_caught_again();
+    case_remap_in_park();
     case_queue_full();
     case_reset_in_replay();
     run_phase("after the reset", 80, 40);

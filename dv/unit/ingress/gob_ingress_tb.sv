@@ -52,6 +52,7 @@ module gob_ingress_tb
   // Issue model standing in for the hazard unit
   logic                accept_random;
   logic                replay_random;
+  logic         [ 1:0] stolen_slot;
   gob_slot_t           replay_slot;
   int unsigned         issue_cycle     [1:STAGES];
   logic                expect_gap      [1:STAGES];
@@ -140,9 +141,24 @@ module gob_ingress_tb
     return base;
   endfunction
 
-  // Issue: new beat, REPLACE second slot, or a replay
+  // Plan as the hazard unit does: a REPLACE second slot first, then a slot left for a register
+  // read, then a beat
   always @* begin
-    evt.accept_next = accept_random && !evt.replace_accept;
+    evt.add_planned  = evt.replace_accept;
+    evt.steal_placed = evt.steal && !evt.replace_accept;
+    evt.accept_next  = accept_random && !evt.replace_accept && !evt.steal;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stolen_slot <= '0;
+    end else begin
+      stolen_slot <= {stolen_slot[0], evt.steal_placed};
+    end
+  end
+
+  // Issue: new beat, REPLACE second slot, or a replay outside a slot left for a register read
+  always @* begin
     pipe.s[1] = '0;
     if (evt.valid) begin
       pipe.s[1].valid = 1'b1;
@@ -153,7 +169,7 @@ module gob_ingress_tb
       pipe.s[1].valid = 1'b1;
       pipe.s[1].kind  = SLOT_REPLACE_ADD;
       pipe.s[1].evt   = pipe.s[2].evt;
-    end else if (replay_random) begin
+    end else if (replay_random && !stolen_slot[1]) begin
       pipe.s[1] = replay_slot;
     end
   end
@@ -285,7 +301,7 @@ module gob_ingress_tb
 
   // Hold back a beat for a refused register read, one cycle at a time
   always @(posedge clk) begin
-    planned_free <= rst_n && init_done_all && evt.accept_next;
+    planned_free <= rst_n && init_done_all && accept_random && !evt.replace_accept;
     if (rst_n && planned_free && !s_axis_tready) begin
       held_back     <= held_back + 1;
       held_back_run <= held_back_run + 1;
@@ -325,6 +341,11 @@ module gob_ingress_tb
       replay_slot.tracked = 1'b1;
       replay_slot.book    = BOOK_W'($urandom_range(0, TEST_BOOKS - 1));
       replay_slot.evt     = gob_event_t'(random_beat());
+
+      // Replay no REPLACE, because this issue model does not plan its second slot
+      if (replay_slot.evt.etype == EV_REPLACE) begin
+        replay_slot.evt.etype = EV_ADD;
+      end
     end
   end
 
