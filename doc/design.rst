@@ -116,8 +116,8 @@ is valid from the stage after the one that resolves it.
      - ``s[1]``
    * - Book
      - ``tracked``, ``book``, ``gap``, ``epoch``, ``parked``
-     - S3
-     - ``s[4]``
+     - S3 (``tracked`` and ``book`` of a replay slot in S1)
+     - ``s[4]`` (``s[1]`` for a replay slot)
    * - Order and level operation
      - ``exc``, ``ord_hit``, ``ord_loc``, ``repl_ok``, ``lvl_valid``,
        ``side``, ``offset``, ``lvl_add``, ``lvl_qty``, ``lvl_cnt``
@@ -176,9 +176,10 @@ A beat handshaken in cycle ``t`` is in stage ``n`` in cycle ``t + n``.
      - RAM reads in flight
      -
    * - S3
-     - Book and tracked bit from the directory. Epoch of the book. Base
-       read presented. Bank entries and stash compared with book and
-       epoch. Order keys matched against older slots.
+     - Book and tracked bit from the directory, or from the slot for a
+       replay. Epoch of the book. Base read presented. Bank entries and
+       stash compared with book and epoch. Order keys matched against older
+       slots.
      - ingress, snap, ordtab, hazard
    * - S4
      - Order resolve with forwarding from S5 to S8. New order state.
@@ -230,22 +231,26 @@ from the issue plan of the next cycle (``evt.accept_next``), so an accepted
 beat never waits in the ingress register (see `Issue stage`_).
 
 Register reads of the directory and the book bases use the second read port
-of their RAM, which is refused whenever an input slot reads the same
-sub-bank. To keep such a read from starving under full input load,
-``gob_ingress`` lowers ``s_axis_tready`` for one cycle after a run of
-refusals, and the slot that the held-back beat would have taken leaves the
-main port free. The directory is read at
-S1, and its read holds back a beat after 16 refusals in a row. The base RAM
-is read at S3, two cycles later, so the base read holds back a beat after
-14 refusals. Either read is then granted at most 18 cycles after its first
-refusal.
+of their RAM, which is refused whenever a slot reads the same sub-bank. To
+keep such a read from starving under full input load, ``gob_ingress`` asks
+the issue plan for a free slot after a run of refusals (``evt.steal``). The
+plan then gives the slot two cycles ahead to no beat, replay or waiting
+CLEAR, only to an engine if one requests, and reports it on
+``evt.steal_placed``. Engine slots read neither RAM, so the slot leaves
+both main ports free, and ``s_axis_tready`` falls for that one cycle when
+the slot would have taken a beat. The directory is read at S1, and its
+read asks after 16 refusals in a row. The base RAM is read at S3, two
+cycles later, so the base read asks after 14 refusals. Either read is then
+granted at most 18 cycles after its first refusal. The refusal count
+starts again only when the slot is placed, and the ingress checker asserts
+the bound.
 
-A REPLACE lowers ``s_axis_tready`` by itself, and its second slot reads a
-base but no directory row. A directory read that reaches its limit as a
-REPLACE is taken is served by that slot and holds back no beat. A base read
-holds back the next beat instead, and is granted one cycle later. Register
-writes take the write port at once, because input slots do not write these
-RAMs.
+The second slot of a REPLACE cannot move, so it keeps its place in the
+plan (``evt.add_planned``). It reads a base but no directory row. A
+directory read that reaches its limit then is served by that slot, and no
+further slot is taken. A base read is placed in the next plan instead and is
+granted one cycle later. Register writes take the write port at once,
+because slots do not write these RAMs.
 
 Forwarding
 ----------
@@ -315,7 +320,8 @@ sources that has one:
        draining park queue
    * - 4
      - Waiting CLEAR
-     - A CLEAR waits in the input stage and a queue is free
+     - A CLEAR waits in the input stage, a queue is free and the slot is
+       not left for a register read
    * - 5
      - Input beat
      - The beat was handshaken in the cycle before and is not a CLEAR
@@ -325,7 +331,8 @@ sources that has one:
      - Any engine requests and no source above has a slot
 
 The plan decides, two cycles ahead, what each slot is for: the second slot
-of a REPLACE, an engine, a replay or the input. ``evt.accept_next`` is high
+of a REPLACE, a free slot for a register read, an engine, a replay or the
+input, with that priority. ``evt.accept_next`` is high
 only for an input slot, and ``gob_ingress`` registers it as
 ``s_axis_tready``, so tready falls in the cycle after a REPLACE is accepted
 and in the cycle before a reserved engine slot or a replay slot. An
@@ -372,8 +379,9 @@ Stall counters
 ~~~~~~~~~~~~~~
 
 Each cycle in which the plan lowers ``s_axis_tready`` pulses exactly one
-``gob_stat_if`` signal. The ingress hold-back for register reads is not
-counted here.
+``gob_stat_if`` signal, except a cycle before a slot left for a register
+read. That cycle is counted only when a full queue or a waiting CLEAR
+holds the input as well.
 
 .. list-table::
    :header-rows: 1
@@ -506,8 +514,15 @@ A replay slot is planned only after an input slot has been planned since
 the last one, so replays take at most one slot in two. A book whose queue
 is draining and that takes half of the input or more keeps its queue
 busy, because its new events join the back as fast as the replays leave.
-A directory write that moves a parked book's locate to another book is
-not ordered against the queue.
+
+A replay slot carries the book its queue is bound to, set at issue with
+``tracked``, and ``gob_ingress`` reads no directory row for it. Its base,
+its epoch, its park decision and its counters therefore follow that book
+even when a directory write has mapped the locate to another book, or to
+none, while the event waited. The base is still read when the slot is in
+S3, so an event that waits while its book's base is written uses the new
+base. The park checker asserts that every replayed slot resolves to
+its queue's book.
 
 After reset every queue is FREE and the buffer is empty.
 
