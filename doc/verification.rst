@@ -812,6 +812,10 @@ A file that cannot be opened, or that holds no command at all, also fails.
        has another locate. The case fails if the model would take it.
    * - ``undir LOCATE``
      - Makes the directory entry of the locate invalid
+   * - ``dir_now LOCATE BOOK``, ``undir_now LOCATE``
+     - The same writes, made as soon as every beat before them has been
+       taken, so that they meet those beats in flight or parked. The model
+       takes the write after those beats.
    * - ``base BOOK PRICE``
      - Sets the base of the book, which must hold no orders
    * - ``add LOCATE b|a ID PRICE QTY``
@@ -1017,6 +1021,15 @@ Cases by topic
      - A book moved to a new locate with live orders and while building,
        each marked STALE until a rebuild, and a book mapped to its last
        locate again
+   * - ``park_dir_remap``, ``park_dir_unmap``, ``park_dir_unmap_back``
+     - Six snapshot ADDs parked behind a CLEAR while the entry of their
+       locate is written 0 to 60 cycles after the last of them: mapped to a
+       book never mapped before, made invalid, or made invalid and mapped
+       back to the same book. The ADDs must be applied to the book that they
+       were taken for, an ADD taken after the write to the new entry's book,
+       and the first two forms end with the book mapped to a new locate and a
+       LIVE that ends in STALE. Each also runs in the no-far build
+       (``_nofar``).
    * - ``ordtab_shared_id``
      - Order ID 1 added in 41 and then 48 books on back-to-back beats,
        then reduced, replaced and removed in each
@@ -1936,6 +1949,7 @@ as below.
        ``gap_park_full``
    * - Per-book configuration and the stale command
      - ``dir_remap``, ``dir_two_locates``, ``dir_locate_change``,
+       ``park_dir_remap``, ``park_dir_unmap``, ``park_dir_unmap_back``,
        ``base_change``, ``base_odd``, ``stale_register``
    * - Counters
      - ``counters``, ``book_counters``, and the counter check at the end of
@@ -2784,7 +2798,8 @@ Register accesses under load
 
 The ``csr_meet`` mode runs register accesses of a book in the same cycles as
 the events of that book, which the directed cases cannot do, because every
-register command of a case file first drains the pipeline. Only accesses
+register command of a case file other than ``dir_now`` and ``undir_now``
+first drains the pipeline. Only accesses
 whose outcome the interface specification fixes under traffic are made, so
 the model needs no change. A base is never written, because a base write
 with events in flight is undefined. The checks are the following:

@@ -166,6 +166,31 @@ class gob_case_runner;
              (relation == "at_least") ? "at least" : "at most", limit);
   endtask
 
+  // Write a directory entry once the beats before it are taken, with them still in flight. The
+  // model takes the write after those beats, because it starts after their handshakes.
+  task directory_now(int unsigned locate, int unsigned book, bit valid);
+    gob_dir_outcome_e outcome;
+    bit               refused;
+    env.feed.wait_done();
+    outcome = env.model.directory_outcome(locate, book, valid);
+    env.csr.set_directory(locate, book, valid, refused);
+    if (refused != (outcome == DIR_REFUSED)) begin
+      fail($sformatf(
+           "directory write of locate %0d %s, expected %s",
+           locate,
+           refused ? "refused" : "taken",
+           (outcome == DIR_REFUSED) ? "SLVERR" : "OKAY"
+           ));
+    end
+    if (!refused) begin
+      void'(env.model.set_directory(locate, book, valid));
+      env.log_register(REG_DIRECTORY, locate, book, valid);
+    end
+    $display("line %0d: locate %0d %s, last beat taken at cycle %0d, entry written %0d to %0d",
+             line_number, locate, valid ? $sformatf("mapped to book %0d", book) : "unmapped",
+             env.feed.last_accept_any, env.csr.write_taken, env.csr.write_answered);
+  endtask
+
   // Reject bytes that no case file holds, so a binary or mangled file cannot pass as comments
   function void check_text(string line);
     byte character;
@@ -257,6 +282,14 @@ class gob_case_runner;
         "undir": begin
           need(words, 2);
           env.set_directory(locate_of(words[1]), 0, 0);
+        end
+        "dir_now": begin
+          need(words, 3);
+          directory_now(locate_of(words[1]), book_of(words[2]), 1);
+        end
+        "undir_now": begin
+          need(words, 2);
+          directory_now(locate_of(words[1]), 0, 0);
         end
         "base": begin
           need(words, 3);
