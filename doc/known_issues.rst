@@ -41,6 +41,9 @@ Tests
   mapped back fail ``a_replay_order`` in the round with 20 cycles between the two writes, for the
   same cause.
 - test ``case_park_dir_unmap_back_nofar``: the same fault in the no-far build.
+- test ``read_bound_s403``: during replays 18 ``DIR_ENTRY`` reads take up to 45 cycles against a
+  limit of 28, and 6 ``BOOK_BASE`` reads up to 41 against 26, as the weakness below describes.
+- test ``read_bound_nofar_s404``: the same fault in the no-far build.
 
 Targets
 -------
@@ -189,8 +192,9 @@ Weaknesses
   to free its RAM, but when the issue stage has already planned a replay or engine slot for that
   cycle, the slot reads the RAM and frees nothing. The refusal count then starts again, so such a
   read can be granted about 16 cycles later than the bound of 18 after its first refusal that the
-  interface specification gives. The ingress does not see the issue plan's slot type, and no test
-  meets this case (the ``csr_meet`` lines run without parked books or engines).
+  interface specification gives. The ingress does not see the issue plan's slot type. The
+  ``read_bound`` tests meet this case during replays, but none of their reads beside jumps
+  passed its limit.
 - The refill is not complete. Each slot reads one refill row, chosen at S7 by a prediction over the
   up to four older slots of its side in flight, and fills its cache at S12 from that row and from
   the refill rows of the five slots ahead of it. That search starts at the tail of the filled cache

@@ -488,6 +488,11 @@ branch and cover point coverage (see `Coverage`_).
        SLVERR), reads its ``DIR_ENTRY``, ``BOOK_BASE``, ``BOOK_STATE`` and
        ``BOOK_APPLIED``, reads ``CNT_ACC_ADD`` by its two halves and marks
        book 1 again. See `Register accesses under load`_.
+   * - ``read_bound_s403``, ``read_bound_nofar_s404``
+     - ``DIR_ENTRY`` and ``BOOK_BASE`` accesses beside four replays of 450
+       parked ADDs, and in the default build beside 24 jumps, each checked
+       against its grant limit (``+test=read_bound``, see `RAM reads beside
+       replays`_)
    * - ``checker_probes``
      - Feeds the update checker and the latency monitor, without the block,
        a short view, a late view, a skipped view and a held view under a
@@ -2824,7 +2829,51 @@ with events in flight is undefined. The checks are the following:
 The latency monitor checks every update of both books on the direct path
 meanwhile, and the end check compares every counter and book counter.
 
-Meetings under bursts
+RAM reads beside replays
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``read_bound`` mode checks the grant limit of the directory and base
+RAMs where replay and engine slots take them. The specification fixes no
+time for a read on a quiet input, only that a refused read is granted at most
+18 cycles after its first refusal. A read on a quiet input is never refused,
+and under load its first refusal cannot come before the cycle in which it
+would have been granted on a quiet input. A ``DIR_ENTRY`` or ``BOOK_BASE``
+read may therefore take at most 18 cycles more from its address handshake to
+``s_axil_rvalid`` than on a quiet input. The same holds for the read of the
+old entry that a ``DIR_ENTRY`` write makes, counted from the write's last
+handshake to ``s_axil_bvalid``. No REPLACE is sent, so the extra cycle after
+one does not apply.
+
+The test first times each access on a quiet input for each of its seven
+books. Book 0 then gets a CLEAR, 450 snapshot ADDs on consecutive beats and
+a LIVE, four times, so that its queue replays every other cycle while books
+1 to 5 take the other input cycles with valid events. In the default build
+book 6 then holds 200 bid levels at the bottom of its range, and an ADD 700
+ticks above them, followed 1,300 beats later by its DELETE, jumps the
+window up and back 12 times. Meanwhile a second process reads ``DIR_ENTRY``
+and ``BOOK_BASE`` of each book in turn, with a ``DIR_SEL`` or ``BOOK_SEL``
+write before each read, and on every other turn writes the book's own entry
+again, which answers OKAY and changes nothing. Every access that takes longer
+than its quiet time plus 18 cycles fails the test at its end, and the test
+prints the count and the longest time of each kind in each part.
+
+Both lines were run with the test runner in the simulator on the RTL of
+commit dbc13c0, and both fail. The quiet times are 10 cycles for a
+``DIR_ENTRY`` read, 8 for a ``BOOK_BASE`` read and 18 for a ``DIR_ENTRY``
+write, so the limits are 28, 26 and 36.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Part
+     - Result
+   * - Replays, both builds
+     - 18 of 195 ``DIR_ENTRY`` reads took up to 45 cycles and 6 of 194 or 195
+       ``BOOK_BASE`` reads up to 41. The ``DIR_ENTRY`` writes took at most 36.
+   * - Jumps, default build
+     - 408 reads of each kind and 204 writes, each within its limit, with 24
+       jumps of at most 296 cycles
 ~~~~~~~~~~~~~~~~~~~~~
 
 The cases and tests below were written from the interface specification

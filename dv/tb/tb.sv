@@ -108,6 +108,7 @@ module tb #(
     gob_refill_tests  refill_tests;
     gob_checker_tests checker_tests;
     gob_probe_tests   probe_tests;
+    gob_read_tests    read_tests;
     bit               known;
     string            test;
     string            case_path;
@@ -175,6 +176,10 @@ module tb #(
       "csr_meet": begin
         probe_tests = new(env);
         probe_tests.run_csr_meet(events);
+      end
+      "read_bound": begin
+        read_tests = new(env);
+        read_tests.run_read_bound();
       end
       "checker": begin
         checker_tests = new();
