@@ -188,13 +188,6 @@ Targets
 Weaknesses
 ----------
 
-- A register read of ``DIR_ENTRY`` or ``BOOK_BASE`` under full input load holds back one input beat
-  to free its RAM, but when the issue stage has already planned a replay or engine slot for that
-  cycle, the slot reads the RAM and frees nothing. The refusal count then starts again, so such a
-  read can be granted about 16 cycles later than the bound of 18 after its first refusal that the
-  interface specification gives. The ingress does not see the issue plan's slot type. The
-  ``read_bound`` tests meet this case during replays, but none of their reads beside jumps
-  passed its limit.
 - The refill is not complete. Each slot reads one refill row, chosen at S7 by a prediction over the
   up to four older slots of its side in flight, and fills its cache at S12 from that row and from
   the refill rows of the five slots ahead of it. That search starts at the tail of the filled cache
