@@ -31,19 +31,6 @@ Tests
 - test ``rc_random_s3172``: 30,000 events with recentering over 64 books. The same two assertions
   fail at cycle 28,745 of the first part, after 14 nearly back-to-back DELETEs of book 28, most of
   them on its bid side.
-- test ``case_park_dir_remap``: snapshot ADDs parked while their locate is moved to another book
-  fail ``a_replay_order`` at their first replay, because a replay resolves the locate again.
-- test ``case_park_dir_remap_nofar``: the same fault in the no-far build.
-- test ``case_park_dir_unmap``: snapshot ADDs parked while their locate is unmapped fail
-  ``a_replay_order`` when the book is mapped to a new locate, for the same cause.
-- test ``case_park_dir_unmap_nofar``: the same fault in the no-far build.
-- test ``case_park_dir_unmap_back``: snapshot ADDs parked while their locate is unmapped and
-  mapped back fail ``a_replay_order`` in the round with 20 cycles between the two writes, for the
-  same cause.
-- test ``case_park_dir_unmap_back_nofar``: the same fault in the no-far build.
-- test ``read_bound_s403``: during replays 18 ``DIR_ENTRY`` reads take up to 45 cycles against a
-  limit of 28, and 6 ``BOOK_BASE`` reads up to 41 against 26, as the weakness below describes.
-- test ``read_bound_nofar_s404``: the same fault in the no-far build.
 
 Targets
 -------
