@@ -149,6 +149,7 @@ module gob_ingress_tb
     evt.accept_next  = accept_random && !evt.replace_accept && !evt.steal;
   end
 
+  // Track the slots left for register reads up to S1
   always @(posedge clk) begin
     if (!rst_n) begin
       stolen_slot <= '0;
