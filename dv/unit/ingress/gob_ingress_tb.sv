@@ -39,6 +39,7 @@ module gob_ingress_tb
   int unsigned         cycle;
   int unsigned         checked_s3;
   int unsigned         replayed_s3;
+  int unsigned         replay_remapped;
   int unsigned         checked_s5;
   int unsigned         tracked_s3;
   int unsigned         gaps_s3;
@@ -51,6 +52,7 @@ module gob_ingress_tb
   // Issue model standing in for the hazard unit
   logic                accept_random;
   logic                replay_random;
+  logic         [ 1:0] stolen_slot;
   gob_slot_t           replay_slot;
   int unsigned         issue_cycle     [1:STAGES];
   logic                expect_gap      [1:STAGES];
@@ -139,9 +141,25 @@ module gob_ingress_tb
     return base;
   endfunction
 
-  // Issue: new beat, REPLACE second slot, or a replay
+  // Plan as the hazard unit does: a REPLACE second slot first, then a slot left for a register
+  // read, then a beat
   always @* begin
-    evt.accept_next = accept_random && !evt.replace_accept;
+    evt.add_planned  = evt.replace_accept;
+    evt.steal_placed = evt.steal && !evt.replace_accept;
+    evt.accept_next  = accept_random && !evt.replace_accept && !evt.steal;
+  end
+
+  // Track the slots left for register reads up to S1
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stolen_slot <= '0;
+    end else begin
+      stolen_slot <= {stolen_slot[0], evt.steal_placed};
+    end
+  end
+
+  // Issue: new beat, REPLACE second slot, or a replay outside a slot left for a register read
+  always @* begin
     pipe.s[1] = '0;
     if (evt.valid) begin
       pipe.s[1].valid = 1'b1;
@@ -152,7 +170,7 @@ module gob_ingress_tb
       pipe.s[1].valid = 1'b1;
       pipe.s[1].kind  = SLOT_REPLACE_ADD;
       pipe.s[1].evt   = pipe.s[2].evt;
-    end else if (replay_random) begin
+    end else if (replay_random && !stolen_slot[1]) begin
       pipe.s[1] = replay_slot;
     end
   end
@@ -205,8 +223,17 @@ module gob_ingress_tb
       check("S3 gap", 64'(book.gap), 64'(expect_gap[3]));
       gaps_s3 += expect_gap[3];
 
-      // Book at S3, from the directory for new and replayed events alike
-      if (pipe.s[3].valid && pipe.s[3].kind == SLOT_EVENT) begin
+      // Book at S3, from the directory for a new event and from its queue for a replayed one
+      if (pipe.s[3].valid && pipe.s[3].kind == SLOT_EVENT && pipe.s[3].replay) begin
+        check("S3 replay tracked", 64'(book.tracked), 64'(pipe.s[3].tracked));
+        check("S3 replay book", 64'(book.book), 64'(pipe.s[3].book));
+        if (dir_at(pipe.s[3].evt.locate, issue_cycle[3]) != {1'b1, 9'(pipe.s[3].book)}) begin
+          replay_remapped++;
+        end
+        checked_s3++;
+        replayed_s3++;
+        tracked_s3++;
+      end else if (pipe.s[3].valid && pipe.s[3].kind == SLOT_EVENT) begin
         in_range     = (32'(pipe.s[3].evt.locate) < DIR_LOCATES);
         entry        = dir_at(pipe.s[3].evt.locate, issue_cycle[3]);
         want_tracked = in_range && entry.valid;
@@ -214,7 +241,6 @@ module gob_ingress_tb
         check("S3 tracked", 64'(book.tracked), 64'(want_tracked));
         check("S3 book", 64'(book.book), 64'(want_book));
         checked_s3++;
-        replayed_s3 += pipe.s[3].replay;
         tracked_s3 += want_tracked;
       end else if (pipe.s[3].valid && pipe.s[3].kind == SLOT_REPLACE_ADD) begin
         check("S3 replace tracked", 64'(book.tracked), 64'(pipe.s[4].tracked));
@@ -276,7 +302,7 @@ module gob_ingress_tb
 
   // Hold back a beat for a refused register read, one cycle at a time
   always @(posedge clk) begin
-    planned_free <= rst_n && init_done_all && evt.accept_next;
+    planned_free <= rst_n && init_done_all && accept_random && !evt.replace_accept;
     if (rst_n && planned_free && !s_axis_tready) begin
       held_back     <= held_back + 1;
       held_back_run <= held_back_run + 1;
@@ -313,9 +339,14 @@ module gob_ingress_tb
       replay_slot.valid   = 1'b1;
       replay_slot.kind    = SLOT_EVENT;
       replay_slot.replay  = 1'b1;
-      replay_slot.tracked = 1'($urandom);
+      replay_slot.tracked = 1'b1;
       replay_slot.book    = BOOK_W'($urandom_range(0, TEST_BOOKS - 1));
       replay_slot.evt     = gob_event_t'(random_beat());
+
+      // Replay no REPLACE, because this issue model does not plan its second slot
+      if (replay_slot.evt.etype == EV_REPLACE) begin
+        replay_slot.evt.etype = EV_ADD;
+      end
     end
   end
 
@@ -431,6 +462,7 @@ module gob_ingress_tb
     held_back_run   = 0;
     checked_s3      = 0;
     replayed_s3     = 0;
+    replay_remapped = 0;
     checked_s5      = 0;
     tracked_s3      = 0;
     gaps_s3         = 0;
@@ -515,6 +547,13 @@ module gob_ingress_tb
     locate_high   = 0;
     offer_percent = 100;
     traffic_phase("one sub-bank under full load", PHASE_BEATS, 1'b0);
+
+    // Fill every slot that the input leaves with a replay in the same sub-bank
+    accept_percent = 50;
+    replay_percent = 100;
+    traffic_phase("one sub-bank, replays in every free slot", PHASE_BEATS, 1'b0);
+    accept_percent  = 100;
+    replay_percent  = 0;
     locate_span     = 2;
     locate_high     = 1;
     replace_percent = 0;
@@ -545,11 +584,11 @@ module gob_ingress_tb
     traffic_phase("after reset", PHASE_BEATS / 4, 1'b0);
 
     $display(
-        "gob_ingress_tb: %0d slots checked at S3 (%0d tracked, %0d gaps, %0d replays), %0d at S5 (%0d in range)",
-        checked_s3, tracked_s3, gaps_s3, replayed_s3, checked_s5, price_ok_s5);
+        "gob_ingress_tb: %0d slots checked at S3 (%0d tracked, %0d gaps, %0d replays, %0d of them remapped), %0d at S5 (%0d in range)",
+        checked_s3, tracked_s3, gaps_s3, replayed_s3, replay_remapped, checked_s5, price_ok_s5);
     $display("gob_ingress_tb: %0d beats held back for register reads", held_back);
     if (checked_s3 == 0 || tracked_s3 == 0 || gaps_s3 == 0 || replayed_s3 == 0 || price_ok_s5 == 0
-        || held_back == 0) begin
+        || replay_remapped == 0 || held_back == 0) begin
       errors++;
       $error("traffic did not reach every case");
     end
