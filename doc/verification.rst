@@ -2855,23 +2855,10 @@ again, which answers OKAY and changes nothing. Every access that takes longer
 than its quiet time plus 18 cycles fails the test at its end, and the test
 prints the count and the longest time of each kind in each part.
 
-Both lines were run with the test runner in the simulator on the RTL of
-commit dbc13c0, and both fail. The quiet times are 10 cycles for a
-``DIR_ENTRY`` read, 8 for a ``BOOK_BASE`` read and 18 for a ``DIR_ENTRY``
-write, so the limits are 28, 26 and 36.
+The quiet times are 10 cycles for a ``DIR_ENTRY`` read, 8 for a ``BOOK_BASE``
+read and 18 for a ``DIR_ENTRY`` write, so the limits are 28, 26 and 36.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Part
-     - Result
-   * - Replays, both builds
-     - 18 of 195 ``DIR_ENTRY`` reads took up to 45 cycles and 6 of 194 or 195
-       ``BOOK_BASE`` reads up to 41. The ``DIR_ENTRY`` writes took at most 36.
-   * - Jumps, default build
-     - 408 reads of each kind and 204 writes, each within its limit, with 24
-       jumps of at most 296 cycles
+Meetings under bursts
 ~~~~~~~~~~~~~~~~~~~~~
 
 The cases and tests below were written from the interface specification
