@@ -2,35 +2,45 @@ Known issues
 ============
 
 Every failing test, missed target, weakness and feature not yet built is listed here with its
-reason. The test runner reads the lines that begin with ``- test`` and reports those tests without
-counting them.
+reason. The test runner reads every line that begins with ``- test``, which must name the test and
+the text of its failure before the first colon, on that one line:
+
+::
+
+   - test ``NAME`` fails ``TEXT``: reason
+
+A failing test is reported and not counted only when ``TEXT`` occurs in its first failure, as the
+verification guide defines it (section Running tests). Any other failure of the test is counted,
+and a ``- test`` line in another form fails the run.
 
 Tests
 -----
 
-- test ``case_deep_side_far``: the window-only deep-side case, run in the far build, sends 692
-  updates instead of 717, which the specification allows for a late far pull, while the case counts
-  every update. A slide moves book 1's bids below offset 64 to the far store, and the case then
-  deletes them back to back. The one pull of the side is asked for when the cache tail reaches the
-  last window level, and its merge slot is granted 151 cycles later, after those deletes, so their
-  views are held into one update. The pull looks up each offset of the 64-tick far bucket (112 lookups
-  with one rescan), and the deletes keep removing the levels it finds, so its list never fills
-  early. Publishing every view would need far levels to reach the cache at one per slot, where a
-  pull merges in one engine slot. The same case passes in the no-far build (``case_deep_side``).
-- test ``rc_random_s3071``: 60,000 events with recentering, from a random initial state. The
-  bound assertions ``a_view_full`` and ``a_short_pulls`` fail at cycle 85,194 of the second part,
-  during about 30 nearly back-to-back DELETEs on both sides of book 17, whose bid view holds far
-  levels. The assertions check the refill invariant, which the weaknesses below describe as not
-  shown to hold for every mix of slots.
-- test ``rc_random_pnr_s3074``: 30,000 events with recentering at the make pnr size. The same two
-  assertions fail at cycle 19,193, after 20 back-to-back DELETEs on both sides of book 11, whose
-  best bid had just been added 517 ticks above the next one.
-- test ``rc_random_s3171``: 34,000 events with recentering over 16 books, from a random initial
-  state. The same two assertions fail at cycle 30,209 of the first part, after 15 back-to-back
-  DELETEs of book 3.
-- test ``rc_random_s3172``: 30,000 events with recentering over 64 books. The same two assertions
-  fail at cycle 28,745 of the first part, after 14 nearly back-to-back DELETEs of book 28, most of
-  them on its bid side.
+- test ``case_deep_side_far`` fails ``updates is 692, expected 717``: the window-only deep-side
+  case, run in the far build, sends 692 updates instead of 717, which the specification allows for a
+  late far pull, while the case counts every update. A slide moves book 1's bids below offset 64 to
+  the far store, and the case then deletes them back to back. The one pull of the side is asked for
+  when the cache tail reaches the last window level, and its merge slot is granted 151 cycles later,
+  after those deletes, so their views are held into one update. The pull looks up each offset of the
+  64-tick far bucket (112 lookups with one rescan), and the deletes keep removing the levels it
+  finds, so its list never fills early. Publishing every view would need far levels to reach the
+  cache at one per slot, where a pull merges in one engine slot. The same case passes in the no-far
+  build (``case_deep_side``).
+- test ``rc_random_s3071`` fails ``a_view_full``: 60,000 events with recentering, from a random
+  initial state. The bound assertions ``a_view_full`` and ``a_short_pulls`` fail at cycle 85,194 of
+  the second part, during about 30 nearly back-to-back DELETEs on both sides of book 17, whose bid
+  view holds far levels. The assertions check the refill invariant, which the weaknesses below
+  describe as not shown to hold for every mix of slots.
+- test ``rc_random_pnr_s3074`` fails ``a_view_full``: 30,000 events with recentering at the make pnr
+  size. The same two assertions fail at cycle 19,193, after 20 back-to-back DELETEs on both sides of
+  book 11, whose best bid had just been added 517 ticks above the next one.
+- test ``rc_random_s3171`` fails ``a_view_full``: 34,000 events with recentering over 16 books, from
+  a random initial state. The same two assertions fail at cycle 30,209 of the first part, after 15
+  back-to-back DELETEs of book 3.
+- test ``rc_random_s3172`` fails ``a_view_full``: 30,000 events with recentering over 64 books, on
+  the compiled build, which stops at the first failed assertion. ``a_view_full`` fails at cycle
+  56,423 of the second part, after 24 back-to-back DELETEs on both sides of book 3, which empty its
+  ask side down through its far levels.
 
 Targets
 -------

@@ -415,6 +415,19 @@ and run at once with the same seed, so the random tests meet other traffic
 in the two modes. The mutant runs compile and run each test at once, as
 before. The simulator's commands of both modes are given in ``tools/``.
 
+A test passes when it exits with 0 and its log has a line that begins with
+``PASS``. A failing test is excused only by its entry in the known-issues
+list (section Tests), which names a text that must occur in the test's first
+failure, for example the assertion ``a_view_full`` or the message
+``updates is 692, expected 717``. The first failure is the first error
+message of the log, taken with the line after it where the simulator gives
+the scope of a failed assertion there. A test that stops without such a
+message (a time-out or a failed build, for example) has its result line as
+its first failure, so no entry excuses it. A failure that does not contain
+the named text is counted, and the runner prints the first failure beside it
+and keeps it in ``first_failure`` in the test's folder. A ``- test`` line
+that names no failure fails the run.
+
 ``make coverage`` runs the same two lists in Verilator and measures line,
 branch and cover point coverage (see `Coverage`_).
 
@@ -2260,9 +2273,10 @@ run with many builds the tests start only when most builds are done.
 
 A test passes when its binary exits with 0 and its log has a line that
 begins with ``PASS``. A wall-clock limit, a crash, a failed build or a
-passing test without coverage data is a failure. A failing test that has a
-line in the known-issues list (section Tests) is reported with its reason
-and not counted, as in ``make test``, and its data is not merged. The data
+passing test without coverage data is a failure. A failing test whose first
+failure contains the text that its entry in the known-issues list names is
+reported and not counted, by the rule of ``make test`` (see `Running
+tests`_), and its data is not merged. The data
 of every passing test is merged by ``verilator_coverage``.
 
 The run ends with ``N passed, N failed``, the exclusions, the figures of

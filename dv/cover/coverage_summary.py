@@ -34,13 +34,37 @@ def figure(hit, total):
     return f"{100.0 * hit / total:5.1f}% ({hit}/{total})" if total else "-"
 
 
+FIRST_FAILURE = re.compile(r"(\[\d+\] )?(ERROR|FAIL|%Error|%Fatal)")
+
+
+# Find the first error line of a test log, with the scope line that can follow it
+def first_failure(path, result):
+    if not os.path.exists(f"{path}/log"):
+        return result
+    found = None
+    for line in open(f"{path}/log", errors="replace"):
+        line = line.rstrip("\n")
+        if found is not None:
+            if line[:1] in (" ", "\t"):
+                found += " " + line.strip()
+            break
+        if FIRST_FAILURE.match(line):
+            found = line
+    return found if found is not None else result
+
+
 def tally(out, tests):
-    known = {}
+    known, failed = {}, 0
     for line in open(KNOWN_ISSUES):
-        match = re.match(r"- test ``([^`]+)``: *(.*)", line)
+        if not line.startswith("- test "):
+            continue
+        match = re.match(r"- test ``([^`]+)`` fails ``([^`]+)``:", line)
         if match:
             known[match.group(1)] = match.group(2)
-    passed, failed, known_failing = [], 0, 0
+        else:
+            failed += 1
+            print(f"FAIL known-issues list: no failure named in: {line.rstrip()}")
+    passed, known_failing = [], 0
     for name in tests:
         path = os.path.join(out, "tests", name)
         result = open(f"{path}/result").read().strip() if os.path.exists(f"{path}/result") else ""
@@ -50,12 +74,17 @@ def tally(out, tests):
             passed.append(f"{path}/coverage.dat")
             if name in known:
                 print(f"note: {name} passes but is listed as a known issue")
-        elif name in known:
+            continue
+        result = result or f"FAIL {name}: no result"
+        first = first_failure(path, result)
+        if name in known and known[name] in first:
             known_failing += 1
-            print(f"known failing: {name} ({known[name]})")
+            print(f"known failing: {name} fails {known[name]}")
         else:
             failed += 1
-            print(result or f"FAIL {name}: no result")
+            print(result)
+            if name in known:
+                print(f"  listed as failing with {known[name]}, but failed first with: {first[:200]}")
     print(f"known failing tests, not counted and not merged: {known_failing}")
     print(f"{len(passed)} passed, {failed} failed")
     return passed, failed
