@@ -139,25 +139,57 @@ fi
 
 grep -vE '^\s*(#|$)' "$list" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
 
-# Tally, with known failures taken from the known-issues list
+# Print the first failure of a test: the first line of its log that reports an error, with the
+# location line that follows the simulator's assertion messages, or its result when the log has
+# no such line
+first_failure() {
+  local name=$1 result=$2 text=
+  [ -f "$out/$name/log" ] && text=$(awk '
+    found { if (/^[ \t]/) { sub(/^[ \t]+/, ""); line = line " " $0 } ; exit }
+    /^(\[[0-9]+\] )?(ERROR|FAIL|FATAL|%Error|%Fatal)/ { line = $0; found = 1 }
+    END { if (found) print line }' "$out/$name/log")
+  echo "${text:-$result}"
+}
+
+# Read the known-issues list. An entry names its test and the text that its first failure
+# must contain: - test ``NAME`` fails ``TEXT``: reason
+declare -A known_text
 passed=0
 failed=0
 known_failing=0
+if [ -r "$known" ]; then
+  while IFS= read -r line; do
+    if [[ $line =~ ^-\ test\ \`\`([^\`]+)\`\`\ fails\ \`\`([^\`]+)\`\`: ]]; then
+      known_text[${BASH_REMATCH[1]}]=${BASH_REMATCH[2]}
+    else
+      failed=$((failed + 1))
+      echo "FAIL known-issues list: no failure named in: $line"
+    fi
+  done < <(grep -E '^- test ' "$known")
+else
+  failed=$((failed + 1))
+  echo "FAIL known-issues list: cannot read $known"
+fi
+
+# Tally, with a failure excused only where it is the one that the list names
 while read -r name _; do
   result=$(cat "$out/$name/result" 2>/dev/null || echo "FAIL $name: no result")
-  reason=$(grep -E "^- test \`\`$name\`\`" "$known" 2>/dev/null | head -1 | sed 's/^- test ``[^`]*``: *//')
+  text=${known_text[$name]:-}
   case "$result" in
     PASS*)
       passed=$((passed + 1))
-      [ -n "$reason" ] && echo "note: $name passes but is listed as a known issue"
+      [ -n "$text" ] && echo "note: $name passes but is listed as a known issue"
       ;;
     *)
-      if [ -n "$reason" ]; then
+      first=$(first_failure "$name" "$result")
+      echo "$first" >"$out/$name/first_failure" 2>/dev/null
+      if [ -n "$text" ] && [[ $first == *"$text"* ]]; then
         known_failing=$((known_failing + 1))
-        echo "known failing: $name ($reason)"
+        echo "known failing: $name fails $text"
       else
         failed=$((failed + 1))
         echo "$result"
+        [ -n "$text" ] && echo "  listed as failing with $text, but failed first with: ${first:0:200}"
       fi
       ;;
   esac
