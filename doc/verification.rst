@@ -218,6 +218,9 @@ below.
      - Compares the counters that the model can predict at the end of a
        test (see `Counter check`_), and ``UPD_SENT`` with the updates
        received
+   * - Recentering timer
+     - Times every slide and jump of the far builds against the limits of
+       the specification (see `Recentering times`_)
    * - Assertion watch
      - Counts every failed bound assertion and every other error that the
        simulator reports, through its VPI error callback
@@ -356,9 +359,7 @@ counter check compares the following, counting from the last reset:
   counts against those that the windows confirmed while no window was lost,
 * ``RC_SLIDE_MAX`` and ``RC_JUMP_MAX`` against 0 exactly when no slide or
   jump was counted, and against their limits when ``CNT_TRIG_WAIT`` reads 0.
-  At most two recenterings run at once, so a third trigger waits and its
-  time can pass the limit although the specification states the limit
-  whatever the other books do,
+  Every move is also timed on its own (see `Recentering times`_),
 * ``CNT_PULL_LATE`` as at least the late pulls excused. When every view
   change of the test was checked on the direct path and no event changed a
   book's state, every held view was excused, so the counter is also at most
@@ -380,6 +381,42 @@ A cause that meets a book already STALE marks nothing, and ``BOOK_CAUSES``
 is allowed to record it or not, because the specification does not say.
 The other stall counters and ``CNT_KICK`` depend on timing and hashing that
 the model does not follow.
+
+Recentering times
+~~~~~~~~~~~~~~~~~
+
+In the far builds the testbench top times each recentering engine through
+hierarchical references into the block. An engine's time starts in the
+cycle in which its claim of a book is granted and ends when the park queue
+bound by that claim is released. A release in the cycle in which the block
+counts a slide or a jump is that move, and a release without either moved
+nothing. Every move is checked twice against the limit of its kind, as
+below, and the first move past a limit fails the test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Figure
+     - Measured
+     - Checked
+   * - Claim to release
+     - By the testbench, from the claim grant to the release of the queue
+     - On every move
+   * - Trigger to release
+     - By the block, as the time that it takes into ``RC_SLIDE_MAX`` or
+       ``RC_JUMP_MAX`` for the move
+     - On every move during whose time no trigger waited, that is, with no
+       cycle counted in ``CNT_TRIG_WAIT`` from its trigger to its release
+
+The specification limits the time from the trigger only while no trigger
+waits. The engine's own time is held to the limits in every run, because the
+requirements state them whatever the other books do. At the end of every
+test the testbench prints, for slides and for jumps, how many were timed and
+the longest of each figure. Beside them it prints the longest unbroken run
+of trigger-wait cycles, ``CNT_TRIG_WAIT``, the moves left out of the trigger
+figure and the releases that moved nothing. These figures count from the
+start of the test, across a reset under traffic.
 
 Traffic at every size
 ~~~~~~~~~~~~~~~~~~~~~
@@ -518,7 +555,8 @@ branch and cover point coverage (see `Coverage`_).
 The case runner finds a case file by the path given, or else under the
 repository root named by the ``GOB_ROOT`` environment variable. The watchdog
 ends a test after 3,000,000 cycles unless ``+max_cycles=N`` sets another
-limit, and ``+trace`` prints every beat and update. ``+rebuild=N`` adds
+limit, ``+trace`` prints every beat and update, and ``+rc_trace`` prints
+every move that the recentering timer checks. ``+rebuild=N`` adds
 rebuilds to the random test, with a CLEAR on N beats in a thousand, and
 ``+far_replay`` checks a test against the replay with the design's FAR_FULL
 drops (see `Far-full drops`_).
@@ -1570,7 +1608,8 @@ when ``RC_SLIDE_MAX`` passes 400 or ``RC_JUMP_MAX`` passes 1,200 cycles, or
 when the other books take fewer than 0.9 slots per cycle, counted as for
 ``rc_measure`` from the first trigger's arrival to the last release. It prints
 the views held by late pulls (``CNT_PULL_LATE``) and the cycles of trigger wait
-(``CNT_TRIG_WAIT``), which must stay 0 for the limits to apply. Every level of
+(``CNT_TRIG_WAIT``), which must stay 0 for the register limits to apply,
+while the recentering timer checks every move. Every level of
 the short sides is then deleted from the best.
 
 ``rc_drain_jump`` runs random traffic at the make pnr, formal and default
@@ -1928,7 +1967,8 @@ as below.
    * - One-bucket slide within 400 cycles, jump within 1,200, other books at
        0.9 slots per cycle meanwhile
      - ``rc_slide_``, ``rc_jump_``, ``rc_two_jumps_``, ``rc_two_slides_`` and
-       ``rc_pull_queue_`` tests
+       ``rc_pull_queue_`` tests, and the recentering timer in every test of
+       the far builds
    * - A level inside the window never makes an update wait, also right after
        a recentering
      - ``rc_fill_`` tests and ``rc4_`` cases
@@ -2020,7 +2060,8 @@ result misses them.
    * - Recentering
      - Slide 400 cycles, jump 1,200, others 0.9 slots per cycle
      - ``rc_slide_``, ``rc_jump_``, ``rc_two_jumps_`` and ``rc_two_slides_``
-       tests, and the unit tests ``recenter_default`` and ``recenter_largest``
+       tests, the recentering timer in every test of the far builds, and
+       the unit tests ``recenter_default`` and ``recenter_largest``
      - Longest slide or jump, other books' slots per cycle, replay time
    * - Coverage
      - 90% of lines and branches, and every cover point below
@@ -2688,6 +2729,56 @@ judges.
      - 34 to 36 cycles after one recentering. With two, 9 to 11 cycles for
        the first book and 26 to 28 for the second, and -5 for the first at
        the make pnr size, whose jump ends first.
+
+Recentering times of the rc lines
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every ``rc_`` line of the test list was run with the recentering timer on
+the RTL of dbc13c0, two at a time, with ``case_deep_side_far``,
+``case_nofar_window_edge`` and ``random_nofar_s17``. Every line passed but
+the four ``rc_random`` seeds of the known-issues list, which failed first on
+``a_view_full`` as before, and ``case_deep_side_far``. No move passed a
+limit. The longest times are given below as claim to release, then trigger
+to release over the moves during which no trigger waited.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Lines
+     - Slides (cycles)
+     - Jumps (cycles)
+     - Longest trigger wait
+   * - ``rc_slide_*``, ``rc_jump_*``, ``rc_two_*``
+     - 239 and 248
+     - 600 and 609
+     - 144
+   * - ``rc_pull_queue_*``
+     - 143 and 149
+     - 348 and 356
+     - 38
+   * - ``rc_fill_*``
+     - 119 and 125
+     - 178 and 184
+     - 0
+   * - ``rc_drain_jump_*``
+     - 148 and 154
+     - 333 and 339
+     - 0
+   * - ``rc_evict_race``
+     - 176 and 182
+     - 336, none without a wait
+     - 152
+   * - ``rc_random_*``, the 11 that pass
+     - 246 and 117
+     - 520 and 253
+     - 457
+
+In the ``rc_random`` lines most moves overlap a trigger wait, and in 8 of
+them every move does, so their trigger figure is checked on few moves or
+none. Over the moves that overlap a wait it reaches 7,465 cycles for a slide
+and 13,024 for a jump (``rc_random_s72``), far beyond the longest unbroken
+trigger wait of 417 cycles.
 
 Rare meetings and alternating bursts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

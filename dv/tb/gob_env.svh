@@ -475,6 +475,19 @@ class gob_env;
                ));
     end
 
+    // Print the claim timer figures
+    $display(
+        "recentering: %0d slides, longest %0d cycles from claim and %0d from trigger, limit %0d",
+        rc_moves[0], rc_claim_longest[0], rc_trigger_longest[0], RC_SLIDE_LIMIT);
+    $display(
+        "recentering: %0d jumps, longest %0d cycles from claim and %0d from trigger, limit %0d",
+        rc_moves[1], rc_claim_longest[1], rc_trigger_longest[1], RC_JUMP_LIMIT);
+    $display("recentering: %0d slides and %0d jumps with a trigger waiting, longest %0d and %0d",
+             rc_waited[0], rc_waited[1], rc_waited_longest[0], rc_waited_longest[1]);
+    $display(
+        "recentering: longest trigger wait %0d cycles, TRIG_WAIT %0d, %0d releases with no move",
+        rc_wait_longest, value, rc_unmoved);
+
     // The no-far build never recenters or pulls
     if (far_levels) return;
     names = '{"TRIG_WAIT", "PULL_LATE", "SLIDE_DONE", "JUMP_DONE"};

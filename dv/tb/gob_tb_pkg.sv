@@ -105,6 +105,15 @@ package gob_tb_pkg;
   localparam real RC_OTHER_RATE = 0.9;
   localparam int unsigned RC_TRIGGER_STAGE = 12;
 
+  // Recentering times seen by the claim timer, indexed by jump
+  int unsigned rc_moves[2];
+  longint rc_claim_longest[2];
+  int unsigned rc_trigger_longest[2];
+  int unsigned rc_waited[2];
+  int unsigned rc_waited_longest[2];
+  int unsigned rc_unmoved;
+  longint rc_wait_longest;
+
   `include "gob_csr_driver.svh"
   `include "gob_update_checker.svh"
   `include "gob_latency_monitor.svh"

@@ -47,6 +47,23 @@ module tb #(
       .irq           (bus.irq)
   );
 
+  // Time every recentering from its claim of the book
+  if (FAR_LEVELS) begin : g_rc_timer
+    gob_rc_timer u_rc_timer (
+        .clk          (clk),
+        .rst_n        (bus.rst_n),
+        .claim_req    (dut.claim_bus.claim_req),
+        .claim_book   (dut.claim_bus.claim_book),
+        .claim_gnt    (dut.claim_bus.claim_gnt),
+        .claim_queue  (dut.claim_bus.claim_queue),
+        .release_queue(dut.claim_bus.release_queue),
+        .trig_wait    (dut.stat_bus.trig_wait),
+        .slide_done   (dut.stat_bus.slide_done),
+        .jump_done    (dut.stat_bus.jump_done),
+        .rc_cycles    (dut.stat_bus.rc_cycles)
+    );
+  end
+
   // Clock and cycle count
   initial begin
     clk       = 1'b0;

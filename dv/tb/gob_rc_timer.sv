@@ -1,0 +1,120 @@
+// Recentering claim timer
+
+module gob_rc_timer
+  import gob_pkg::*;
+  import gob_tb_pkg::*;
+(
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic [            1:0] claim_req,
+    input logic [     BOOK_W-1:0] claim_book   [2],
+    input logic [            1:0] claim_gnt,
+    input logic [   PARK_Q_W-1:0] claim_queue  [2],
+    input logic [PARK_QUEUES-1:0] release_queue,
+    input logic                   trig_wait,
+    input logic                   slide_done,
+    input logic                   jump_done,
+    input logic [           15:0] rc_cycles
+);
+
+  longint            cycle;
+  bit                trace;
+  bit          [1:0] holding;
+  int unsigned       held_queue[2];
+  int unsigned       held_book [2];
+  longint            claimed_at[2];
+  longint            wait_run;
+  longint            last_wait;
+  bit                released;
+
+  initial begin
+    cycle     = 0;
+    trace     = $test$plusargs("rc_trace");
+    last_wait = -1;
+  end
+
+  // Check one move against the limits, from the claim and from the trigger
+  function automatic void check_move(int unsigned engine, bit jump, longint held,
+                                     int unsigned trigger_cycles);
+    string       kind;
+    int unsigned limit;
+    kind  = jump ? "jump" : "slide";
+    limit = jump ? RC_JUMP_LIMIT : RC_SLIDE_LIMIT;
+    rc_moves[jump]++;
+    if (held > rc_claim_longest[jump]) rc_claim_longest[jump] = held;
+    if (trace) begin
+      $display("rc timer: cycle %0d, %s of book %0d, engine %0d, %0d from claim, %0d from trigger",
+               cycle, kind, held_book[engine], engine, held, trigger_cycles);
+    end
+    if (held > limit) begin
+      tb_error($sformatf(
+               "%s of book %0d held it %0d cycles from claim to release, limit %0d",
+               kind,
+               held_book[engine],
+               held,
+               limit
+               ));
+    end
+
+    // Leave out the trigger-to-release figure of a move during whose time a trigger waited
+    if (last_wait >= cycle - longint'(trigger_cycles)) begin
+      rc_waited[jump]++;
+      if (trigger_cycles > rc_waited_longest[jump]) rc_waited_longest[jump] = trigger_cycles;
+      return;
+    end
+    if (trigger_cycles > rc_trigger_longest[jump]) rc_trigger_longest[jump] = trigger_cycles;
+    if (trigger_cycles > limit) begin
+      tb_error($sformatf(
+               "%s of book %0d took %0d cycles from trigger to release, limit %0d",
+               kind,
+               held_book[engine],
+               trigger_cycles,
+               limit
+               ));
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      holding  = '0;
+      wait_run = 0;
+    end else begin
+      // Measure trigger waits
+      if (trig_wait) begin
+        wait_run++;
+        last_wait = cycle;
+        if (wait_run > rc_wait_longest) rc_wait_longest = wait_run;
+      end else begin
+        wait_run = 0;
+      end
+
+      // Time each engine from its claim to the release of its queue. The slide and jump counts
+      // move in the cycle of the release, and a release without either moved nothing.
+      released = 1'b0;
+      for (int unsigned engine = 0; engine < 2; engine++) begin
+        if (holding[engine] && release_queue[held_queue[engine]]) begin
+          holding[engine] = 1'b0;
+          released        = 1'b1;
+          if (slide_done || jump_done) begin
+            check_move(engine, jump_done, cycle - claimed_at[engine], rc_cycles);
+          end else begin
+            rc_unmoved++;
+          end
+        end
+        if (claim_req[engine] && claim_gnt[engine]) begin
+          holding[engine]    = 1'b1;
+          held_queue[engine] = claim_queue[engine];
+          held_book[engine]  = claim_book[engine];
+          claimed_at[engine] = cycle;
+        end
+      end
+      if ((slide_done || jump_done) && !released) begin
+        tb_error(
+            $sformatf(
+            "%s counted in cycle %0d with no book released", slide_done ? "slide" : "jump", cycle));
+      end
+    end
+  end
+
+endmodule
