@@ -214,11 +214,11 @@ Weaknesses
   passes on this RTL at depth 23 (``make formal`` on ffd7391), which reaches too few slots to meet
   these cases.
 - A recentering trigger can wait for thousands of cycles under the random recentering traffic.
-  In ``rc_random_s72`` the longest trigger-to-release time of a move that overlapped a trigger wait
-  is 7,465 cycles for a slide and 13,024 for a jump, while no unbroken run of trigger-wait cycles
-  lasts more than 417 and no engine holds a book for more than 205 and 468 cycles. The
-  specification exempts such moves from the limits, and the testbench holds only the engine's own
-  time to them there. Where the waiting cycles go was not traced.
+  In ``rc_random_s72`` the longest trigger-to-release time is 7,465 cycles for a slide and 13,024
+  for a jump, and 12,342 cycles of that jump's time were counted in ``CNT_TRIG_WAIT``, while no
+  engine held a book for more than 205 and 468 cycles. The specification exempts such moves from
+  the limits, and the testbench holds only the engine's own time to them there. Whether the
+  trigger queue serves its triggers in order while both engines stay busy was not traced.
 - A CLEAR beyond the epoch budget can wait up to two pass boundaries of the sweepers, about 20,000
   cycles at full size in the random rebuild test, with its snapshot events in the park queue. A
   fifth CLEAR that finds every queue held by such a wait keeps the input stopped as long.

@@ -413,10 +413,12 @@ The specification limits the time from the trigger only while no trigger
 waits. The engine's own time is held to the limits in every run, because the
 requirements state them whatever the other books do. At the end of every
 test the testbench prints, for slides and for jumps, how many were timed and
-the longest of each figure. Beside them it prints the longest unbroken run
-of trigger-wait cycles, ``CNT_TRIG_WAIT``, the moves left out of the trigger
-figure and the releases that moved nothing. These figures count from the
-start of the test, across a reset under traffic.
+the longest of each figure. Beside them it prints the most trigger-wait
+cycles counted within the time of one move, from its trigger to its release,
+which bounds the wait of that move's own trigger, and ``CNT_TRIG_WAIT``, the
+moves left out of the trigger figure and the releases that moved nothing.
+These figures count from the start of the test, across a reset under
+traffic.
 
 Traffic at every size
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2739,7 +2741,8 @@ the RTL of dbc13c0, two at a time, with ``case_deep_side_far``,
 the four ``rc_random`` seeds of the known-issues list, which failed first on
 ``a_view_full`` as before, and ``case_deep_side_far``. No move passed a
 limit. The longest times are given below as claim to release, then trigger
-to release over the moves during which no trigger waited.
+to release over the moves during which no trigger waited. The last column
+gives the most trigger-wait cycles counted within the time of one move.
 
 .. list-table::
    :header-rows: 1
@@ -2748,15 +2751,15 @@ to release over the moves during which no trigger waited.
    * - Lines
      - Slides (cycles)
      - Jumps (cycles)
-     - Longest trigger wait
+     - Trigger wait (cycles)
    * - ``rc_slide_*``, ``rc_jump_*``, ``rc_two_*``
      - 239 and 248
      - 600 and 609
-     - 144
+     - 116
    * - ``rc_pull_queue_*``
      - 143 and 149
      - 348 and 356
-     - 38
+     - 81
    * - ``rc_fill_*``
      - 119 and 125
      - 178 and 184
@@ -2772,13 +2775,13 @@ to release over the moves during which no trigger waited.
    * - ``rc_random_*``, the 11 that pass
      - 246 and 117
      - 520 and 253
-     - 457
+     - 12,342
 
 In the ``rc_random`` lines most moves overlap a trigger wait, and in 8 of
 them every move does, so their trigger figure is checked on few moves or
 none. Over the moves that overlap a wait it reaches 7,465 cycles for a slide
-and 13,024 for a jump (``rc_random_s72``), far beyond the longest unbroken
-trigger wait of 417 cycles.
+and 13,024 for a jump (``rc_random_s72``), and 12,342 of the cycles of that
+jump were counted as trigger waits.
 
 Rare meetings and alternating bursts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -484,9 +484,9 @@ class gob_env;
         rc_moves[1], rc_claim_longest[1], rc_trigger_longest[1], RC_JUMP_LIMIT);
     $display("recentering: %0d slides and %0d jumps with a trigger waiting, longest %0d and %0d",
              rc_waited[0], rc_waited[1], rc_waited_longest[0], rc_waited_longest[1]);
-    $display(
-        "recentering: longest trigger wait %0d cycles, TRIG_WAIT %0d, %0d releases with no move",
-        rc_wait_longest, value, rc_unmoved);
+    $display("recentering: at most %0d trigger-wait cycles in one move, TRIG_WAIT %0d",
+             rc_wait_longest, value);
+    $display("recentering: %0d releases with no move", rc_unmoved);
 
     // The no-far build never recenters or pulls
     if (far_levels) return;

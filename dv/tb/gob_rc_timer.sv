@@ -17,20 +17,24 @@ module gob_rc_timer
     input logic [           15:0] rc_cycles
 );
 
+  // Trigger-wait counts of the last cycles, as far back as a trigger-to-release figure reaches
+  localparam int unsigned WAIT_HISTORY = 65536;
+
   longint            cycle;
   bit                trace;
   bit          [1:0] holding;
-  int unsigned       held_queue[2];
-  int unsigned       held_book [2];
-  longint            claimed_at[2];
-  longint            wait_run;
-  longint            last_wait;
+  int unsigned       held_queue[           2];
+  int unsigned       held_book [           2];
+  longint            claimed_at[           2];
+  longint            waits;
+  longint            waits_at  [WAIT_HISTORY];
   bit                released;
 
   initial begin
-    cycle     = 0;
-    trace     = $test$plusargs("rc_trace");
-    last_wait = -1;
+    cycle = 0;
+    trace = $test$plusargs("rc_trace");
+    waits = 0;
+    foreach (waits_at[index]) waits_at[index] = 0;
   end
 
   // Check one move against the limits, from the claim and from the trigger
@@ -38,8 +42,10 @@ module gob_rc_timer
                                      int unsigned trigger_cycles);
     string       kind;
     int unsigned limit;
-    kind  = jump ? "jump" : "slide";
-    limit = jump ? RC_JUMP_LIMIT : RC_SLIDE_LIMIT;
+    longint      waited;
+    kind   = jump ? "jump" : "slide";
+    waited = waits - waits_at[(cycle-trigger_cycles-1)%WAIT_HISTORY];
+    limit  = jump ? RC_JUMP_LIMIT : RC_SLIDE_LIMIT;
     rc_moves[jump]++;
     if (held > rc_claim_longest[jump]) rc_claim_longest[jump] = held;
     if (trace) begin
@@ -57,7 +63,8 @@ module gob_rc_timer
     end
 
     // Leave out the trigger-to-release figure of a move during whose time a trigger waited
-    if (last_wait >= cycle - longint'(trigger_cycles)) begin
+    if (waited > rc_wait_longest) rc_wait_longest = waited;
+    if (waited != 0) begin
       rc_waited[jump]++;
       if (trigger_cycles > rc_waited_longest[jump]) rc_waited_longest[jump] = trigger_cycles;
       return;
@@ -77,17 +84,11 @@ module gob_rc_timer
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n) begin
-      holding  = '0;
-      wait_run = 0;
+      holding = '0;
     end else begin
-      // Measure trigger waits
-      if (trig_wait) begin
-        wait_run++;
-        last_wait = cycle;
-        if (wait_run > rc_wait_longest) rc_wait_longest = wait_run;
-      end else begin
-        wait_run = 0;
-      end
+      // Count trigger waits
+      if (trig_wait) waits++;
+      waits_at[cycle%WAIT_HISTORY] = waits;
 
       // Time each engine from its claim to the release of its queue. The slide and jump counts
       // move in the cycle of the release, and a release without either moved nothing.
