@@ -218,6 +218,9 @@ below.
      - Compares the counters that the model can predict at the end of a
        test (see `Counter check`_), and ``UPD_SENT`` with the updates
        received
+   * - Recentering timer
+     - Times every slide and jump of the far builds against the limits of
+       the specification (see `Recentering times`_)
    * - Assertion watch
      - Counts every failed bound assertion and every other error that the
        simulator reports, through its VPI error callback
@@ -354,9 +357,7 @@ counter check compares the following, counting from the last reset:
   counts against those that the windows confirmed while no window was lost,
 * ``RC_SLIDE_MAX`` and ``RC_JUMP_MAX`` against 0 exactly when no slide or
   jump was counted, and against their limits when ``CNT_TRIG_WAIT`` reads 0.
-  At most two recenterings run at once, so a third trigger waits and its
-  time can pass the limit although the specification states the limit
-  whatever the other books do,
+  Every move is also timed on its own (see `Recentering times`_),
 * ``CNT_PULL_LATE`` as at least the late pulls excused. When every view
   change of the test was checked on the direct path and no event changed a
   book's state, every held view was excused, so the counter is also at most
@@ -378,6 +379,44 @@ A cause that meets a book already STALE marks nothing, and the testbench
 accepts ``BOOK_CAUSES`` with or without it.
 The other stall counters and ``CNT_KICK`` depend on timing and hashing that
 the model does not follow.
+
+Recentering times
+~~~~~~~~~~~~~~~~~
+
+In the far builds the testbench top times each recentering engine through
+hierarchical references into the block. An engine's time starts in the
+cycle in which its claim of a book is granted and ends when the park queue
+bound by that claim is released. A release in the cycle in which the block
+counts a slide or a jump is that move, and a release without either moved
+nothing. Every move is checked twice against the limit of its kind, as
+below, and the first move past a limit fails the test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Figure
+     - Measured
+     - Checked
+   * - Claim to release
+     - By the testbench, from the claim grant to the release of the queue
+     - On every move
+   * - Trigger to release
+     - By the block, as the time that it takes into ``RC_SLIDE_MAX`` or
+       ``RC_JUMP_MAX`` for the move
+     - On every move during whose time no trigger waited, that is, with no
+       cycle counted in ``CNT_TRIG_WAIT`` from its trigger to its release
+
+The specification limits the time from the trigger only while no trigger
+waits. The engine's own time is held to the limits in every run, because the
+requirements state them whatever the other books do. At the end of every
+test the testbench prints, for slides and for jumps, how many were timed and
+the longest of each figure. Beside them it prints the most trigger-wait
+cycles counted within the time of one move, from its trigger to its release,
+which bounds the wait of that move's own trigger, and ``CNT_TRIG_WAIT``, the
+moves left out of the trigger figure and the releases that moved nothing.
+These figures count from the start of the test, across a reset under
+traffic.
 
 Traffic at every size
 ~~~~~~~~~~~~~~~~~~~~~
@@ -412,6 +451,19 @@ binary draws its random numbers differently from a test that is compiled
 and run at once with the same seed, so the random tests meet other traffic
 in the two modes. The mutant runs compile and run each test at once, as
 before. The simulator's commands of both modes are given in ``tools/``.
+
+A test passes when it exits with 0 and its log has a line that begins with
+``PASS``. A failing test is excused only by its entry in the known-issues
+list (section Tests), which names a text that must occur in the test's first
+failure, for example the assertion ``a_view_full`` or the message
+``updates is 692, expected 717``. The first failure is the first error
+message of the log, taken with the line after it where the simulator gives
+the scope of a failed assertion there. A test that stops without such a
+message (a time-out or a failed build, for example) has its result line as
+its first failure, so no entry excuses it. A failure that does not contain
+the named text is counted, and the runner prints the first failure beside it
+and keeps it in ``first_failure`` in the test's folder. A ``- test`` line
+that names no failure fails the run.
 
 ``make coverage`` runs the same two lists in Verilator and measures line,
 branch and cover point coverage (see `Coverage`_).
@@ -508,7 +560,8 @@ branch and cover point coverage (see `Coverage`_).
 The case runner finds a case file by the path given, or else under the
 repository root named by the ``GOB_ROOT`` environment variable. The watchdog
 ends a test after 3,000,000 cycles unless ``+max_cycles=N`` sets another
-limit, and ``+trace`` prints every beat and update. ``+rebuild=N`` adds
+limit, ``+trace`` prints every beat and update, and ``+rc_trace`` prints
+every move that the recentering timer checks. ``+rebuild=N`` adds
 rebuilds to the random test, with a CLEAR on N beats in a thousand, and
 ``+far_replay`` checks a test against the replay with the design's FAR_FULL
 drops (see `Far-full drops`_).
@@ -1573,7 +1626,8 @@ when ``RC_SLIDE_MAX`` passes 400 or ``RC_JUMP_MAX`` passes 1,200 cycles, or
 when the other books take fewer than 0.9 slots per cycle, counted as for
 ``rc_measure`` from the first trigger's arrival to the last release. It prints
 the views held by late pulls (``CNT_PULL_LATE``) and the cycles of trigger wait
-(``CNT_TRIG_WAIT``), which must stay 0 for the limits to apply. Every level of
+(``CNT_TRIG_WAIT``), which must stay 0 for the register limits to apply,
+while the recentering timer checks every move. Every level of
 the short sides is then deleted from the best.
 
 ``rc_drain_jump`` runs random traffic at the make pnr, formal and default
@@ -1931,7 +1985,8 @@ as below.
    * - One-bucket slide within 400 cycles, jump within 1,200, other books at
        0.9 slots per cycle meanwhile
      - ``rc_slide_``, ``rc_jump_``, ``rc_two_jumps_``, ``rc_two_slides_`` and
-       ``rc_pull_queue_`` tests
+       ``rc_pull_queue_`` tests, and the recentering timer in every test of
+       the far builds
    * - A level inside the window never makes an update wait, also right after
        a recentering
      - ``rc_fill_`` tests and ``rc4_`` cases
@@ -2024,7 +2079,8 @@ result misses them.
    * - Recentering
      - Slide 400 cycles, jump 1,200, others 0.9 slots per cycle
      - ``rc_slide_``, ``rc_jump_``, ``rc_two_jumps_`` and ``rc_two_slides_``
-       tests, and the unit tests ``recenter_default`` and ``recenter_largest``
+       tests, the recentering timer in every test of the far builds, and
+       the unit tests ``recenter_default`` and ``recenter_largest``
      - Longest slide or jump, other books' slots per cycle, replay time
    * - Coverage
      - 90% of lines and branches, and every cover point below
@@ -2277,9 +2333,10 @@ run with many builds the tests start only when most builds are done.
 
 A test passes when its binary exits with 0 and its log has a line that
 begins with ``PASS``. A wall-clock limit, a crash, a failed build or a
-passing test without coverage data is a failure. A failing test that has a
-line in the known-issues list (section Tests) is reported with its reason
-and not counted, as in ``make test``, and its data is not merged. The data
+passing test without coverage data is a failure. A failing test whose first
+failure contains the text that its entry in the known-issues list names is
+reported and not counted, by the rule of ``make test`` (see `Running
+tests`_), and its data is not merged. The data
 of every passing test is merged by ``verilator_coverage``.
 
 The run ends with ``N passed, N failed``, the exclusions, the figures of
@@ -2691,6 +2748,57 @@ judges.
      - 34 to 36 cycles after one recentering. With two, 9 to 11 cycles for
        the first book and 26 to 28 for the second, and -5 for the first at
        the make pnr size, whose jump ends first.
+
+Recentering times of the rc lines
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every ``rc_`` line of the test list was run with the recentering timer on
+the RTL of dbc13c0, two at a time, with ``case_deep_side_far``,
+``case_nofar_window_edge`` and ``random_nofar_s17``. Every line passed but
+the four ``rc_random`` seeds of the known-issues list, which failed first on
+``a_view_full`` as before, and ``case_deep_side_far``. No move passed a
+limit. The longest times are given below as claim to release, then trigger
+to release over the moves during which no trigger waited. The last column
+gives the most trigger-wait cycles counted within the time of one move.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Lines
+     - Slides (cycles)
+     - Jumps (cycles)
+     - Trigger wait (cycles)
+   * - ``rc_slide_*``, ``rc_jump_*``, ``rc_two_*``
+     - 239 and 248
+     - 600 and 609
+     - 116
+   * - ``rc_pull_queue_*``
+     - 143 and 149
+     - 348 and 356
+     - 81
+   * - ``rc_fill_*``
+     - 119 and 125
+     - 178 and 184
+     - 0
+   * - ``rc_drain_jump_*``
+     - 148 and 154
+     - 333 and 339
+     - 0
+   * - ``rc_evict_race``
+     - 176 and 182
+     - 336, none without a wait
+     - 152
+   * - ``rc_random_*``, the 11 that pass
+     - 246 and 117
+     - 520 and 253
+     - 12,342
+
+In the ``rc_random`` lines most moves overlap a trigger wait, and in 8 of
+them every move does, so their trigger figure is checked on few moves or
+none. Over the moves that overlap a wait it reaches 7,465 cycles for a slide
+and 13,024 for a jump (``rc_random_s72``), and 12,342 of the cycles of that
+jump were counted as trigger waits.
 
 Rare meetings and alternating bursts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
