@@ -31,6 +31,14 @@ Tests
 - test ``rc_random_s3172``: 30,000 events with recentering over 64 books. The same two assertions
   fail at cycle 28,745 of the first part, after 14 nearly back-to-back DELETEs of book 28, most of
   them on its bid side.
+- test ``short_view_random_s3501``: 70,000 events around moving mids over 32 books, with the
+  output ready in 60% of the cycles. The bound assertion ``a_view_full`` fails at cycle 94,873.
+  Without the bound checkers the update checker then fails the ask update of book 397 (seq
+  69,732), which shows 3 levels where the model's view has 5 ("update matches no due view"). The
+  side had been held since its previous update at cycle 92,294, and no later update of it follows.
+- test ``short_view_random_s3504``: the same traffic on another seed. ``a_view_full`` fails at
+  cycle 77,704, and the ask update of book 98 (seq 55,837) shows 2 levels where the model's view
+  has 5, after the side had been held for 7,300 cycles.
 
 Targets
 -------

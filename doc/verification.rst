@@ -1725,6 +1725,66 @@ needs a recentering, or when ``CNT_SLIDE_DONE`` or ``CNT_JUMP_DONE`` is not 0.
        DELETE, 14.9% CANCEL, 14.9% EXECUTE and 5.1% REPLACE, 30.2% on the
        same book, 75.0% load, and no slide or jump
 
+Moving mids
+-----------
+
+The ``short_random`` test (``+test=short_random``) keeps each book's prices
+around a mid that moves, so that sides hold a few window levels and leave
+older levels behind in the far store. It draws ``+books`` distinct books at
+random, each with a base between -40,000 and 40,000 and a mid at least 1,000
+ticks inside its range, and sends ``+events`` beats with the output ready at
+random in ``+ready`` percent of the cycles (60 unless given). Each event goes
+to the book of the event before in ``+same_percent`` percent of cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Share of the events
+     - Event
+   * - 45%
+     - ADD on a random side, a bid below the mid or an ask at or above it,
+       within ``+near_ticks`` (200) of it, or anywhere in the range in
+       ``+far_percent`` (5) percent of cases. A book holds at most
+       ``+book_cap`` (24) orders, and an ADD at the cap is sent as a DELETE.
+   * - 30%
+     - DELETE
+   * - 8% each
+     - CANCEL and EXECUTE, of the whole order or part of it
+   * - 7%
+     - REPLACE, priced as an ADD on the order's side
+   * - 1.5%
+     - Rejected events (unknown order ID, price out of range, bad type)
+   * - 0.5%
+     - ADD on an untracked locate
+
+A removal, CANCEL, EXECUTE or REPLACE takes the best or second best order of
+a random side in ``+best_percent`` (30) percent of cases, and otherwise a
+random live order. The event's book moves its mid by one 64-tick bucket, up
+or down, on ``+move_permille`` (30) beats in a thousand. Nothing resets and
+no book is rebuilt. With the output ready at random the latency monitor
+stays disarmed, so the test checks the published views and their order. A
+view with fewer levels than the model holds at the update's
+``seq`` fails in the update checker, which prints the level counts of both.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Result on this release
+   * - ``short_view_random_s3501``
+     - Fails. ``a_view_full`` fires at cycle 94,873, and with the bound
+       checkers left out of the file list the update checker fails the next ask update of
+       book 397, which shows 3 levels where the model holds 5.
+   * - ``short_view_random_s3504``
+     - Fails. ``a_view_full`` fires at cycle 77,704, and the ask update of
+       book 98 shows 2 levels where the model holds 5.
+
+Seeds 3502, 3503, 3505 and 3507 to 3509 pass. Seed 3506 fails
+``a_short_pulls`` at cycle 18,959 and passes without the bound checkers,
+so it shows no short view at the ports and is not kept.
+
 Recentering with the release fill
 ---------------------------------
 

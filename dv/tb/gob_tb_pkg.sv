@@ -118,5 +118,6 @@ package gob_tb_pkg;
   `include "gob_checker_tests.svh"
   `include "gob_rc_tests.svh"
   `include "gob_probe_tests.svh"
+  `include "gob_short_tests.svh"
 
 endpackage

@@ -108,6 +108,7 @@ module tb #(
     gob_refill_tests  refill_tests;
     gob_checker_tests checker_tests;
     gob_probe_tests   probe_tests;
+    gob_short_tests   short_tests;
     bit               known;
     string            test;
     string            case_path;
@@ -175,6 +176,10 @@ module tb #(
       "csr_meet": begin
         probe_tests = new(env);
         probe_tests.run_csr_meet(events);
+      end
+      "short_random": begin
+        short_tests = new(env);
+        short_tests.run_short_random(events, books);
       end
       "checker": begin
         checker_tests = new();
