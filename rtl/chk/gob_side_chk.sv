@@ -35,6 +35,11 @@ module gob_side_chk
     input logic          [  OFFSET_W-1:0] pull_second_from,
     input logic          [           1:0] hold,
     input logic                           publish_op,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                           publish_merge,
+    input logic                           merge_held_s11,
+    input logic                           publish_quiet,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                           publish_side,
     input logic          [   TOTAL_W-1:0] publish_total,
     input logic          [   TOTAL_W-1:0] kept_total      [2],
@@ -74,6 +79,9 @@ module gob_side_chk
   logic                fill_marked;
   logic [ TOTAL_W-1:0] fill_window_cached;
   logic [ TOTAL_W-1:0] fill_window_ahead;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                merge_held;
+  /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */
   logic [ TOTAL_W-1:0] fill_needed;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -264,10 +272,20 @@ module gob_side_chk
   a_view_full :
   assert property (@(posedge clk) disable iff (!rst_n)
     view_valid |-> (view_mask & side_short) == 2'b00);
+  always_ff @(posedge clk) begin
+    merge_held <= merge_held_s11;
+  end
+
   if (FAR_LEVELS) begin : g_short_pulls
     a_short_pulls :
     assert property (@(posedge clk) disable iff (!rst_n)
       publish_op && side_short[publish_side] |-> pull_req);
+
+    // A merge that leaves its held view short holds it again with another pull
+    a_merge_holds_short :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      publish_merge && !publish_quiet && (publish_owed || merge_held) && side_short[publish_side]
+      |-> hold[publish_side] && pull_req && pull_side == publish_side);
   end else begin : g_short_none
     a_refill_full :
     assert property (@(posedge clk) disable iff (!rst_n)

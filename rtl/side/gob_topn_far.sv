@@ -20,6 +20,7 @@ module gob_topn_far
     input  logic          [    TOTAL_W-1:0] far_levels,
     input  logic          [    TOTAL_W-1:0] far_above,
     input  logic                            owed,
+    input  logic                            merge_held,
     input  gob_cache_t                      cache,
     input  logic          [WIN_BUCKETS-1:0] post_buckets,
     input  logic          [  WIN_TICKS-1:0] rank_bits,
@@ -99,7 +100,11 @@ module gob_topn_far
   // once. The pull is asked for again in case the first request found the pull queue full. A
   // full view is published at once, because its levels have arrived, for example by the
   // release fill of a recentering.
-  assign owe_own = FAR_LEVELS && op && owed && total != '0 && short_own;
+  // A merge that would publish a held view still short holds it again, whichever level is
+  // missing first. A merge into a cache that waited for far levels above the window appends
+  // only the window rows it can read, and each further merge appends the next refill row.
+  assign owe_own = FAR_LEVELS && (op ? owed : merge && (owed || merge_held)) && total != '0
+                && short_own;
   assign ask_own = pull_own || owe_own;
   assign hold_own = publish[side] && ((pull_own && short_own) || owe_own);
 

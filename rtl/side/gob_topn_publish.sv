@@ -505,6 +505,7 @@ module gob_topn_publish
       .far_levels      (loop_row.far_levels),
       .far_above       (loop_row.far_above),
       .owed            (owed_s12),
+      .merge_held      (held_s12),
       .cache           (level_filled_s12.cache),
       .post_buckets    (post_buckets),
       .rank_bits       (rank_bits),

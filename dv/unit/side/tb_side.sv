@@ -2356,6 +2356,27 @@ module tb_side;
     scenario("change of state publishing an owed ask view before its merge");
     pull_delay = 0;
 
+    // An empty ask cache that waits for a far level above the window while sparse window levels
+    // arrive in rows of their own. The late merge brings the far level and one window row, and
+    // the view must stay held until the window levels behind it are cached.
+    clear_book(book_id);
+    pull_delay = 300;
+    push_add(book_id, SIDE_ASK, center, 20);
+    for (int k = 0; k < 8; k++) begin
+      push_add(book_id, SIDE_ASK, center + 3 * WIN_TICKS + 2 * k, 21 + k);
+    end
+    for (int k = 0; k < 7; k++) begin
+      push_remove(book_id, SIDE_ASK, center + 3 * WIN_TICKS + 2 * k);
+    end
+    push_remove(book_id, SIDE_ASK, center);
+    push_add(book_id, SIDE_ASK, center - 2 * WIN_TICKS, 30);
+    for (int k = 1; k <= 6; k++) begin
+      push_add(book_id, SIDE_ASK, center + k * int'(LVL_PER_ROW + 1), 30 + k);
+    end
+    push_idle(16);
+    scenario("window asks behind a far level above an empty cache");
+    pull_delay = 0;
+
     // A CLEAR with both sides full, then fresh windows
     clear_book(book_id);
     push_add(book_id, SIDE_BID, 9000, 5);
