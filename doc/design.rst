@@ -1042,8 +1042,16 @@ A ``pull_merge`` slot also reads the refill row of the first level past its
 tail at S8. When window levels follow the tail, and no uncached far level
 above the window can come before them, the slot appends that row as a level
 operation would and ignores the pulled levels, which cannot follow a window
-level then. A view that is still short after the merge is held again with a
-new pull, until the pulls have brought in enough levels.
+level then.
+
+A merge that would publish a held or owed view that is still short holds it
+again and asks for a new pull from its tail, whichever level is missing
+first. This happens after a wait for a far level above the window. While
+such a level is uncached, an empty cache or one that ends above the window
+takes no window level, so the merge that brings the far level in can add
+only the window levels of its own refill row and of the held rows. Each
+further merge appends the next refill row, until the view is full. The side
+checker asserts the rule at the merge (``a_merge_holds_short``).
 
 When a view would publish fewer than ``TOPN_LEVELS`` levels while the side
 has more, the side is left out of the update, ``pull_wait`` is raised with
@@ -1445,7 +1453,8 @@ it is in S8 to S10, and the result.
    * - Pull merge
      - Not counted
      - Not argued. A merge only adds levels, but the younger slots still aim
-       past the tail from before the merge
+       past the tail from before the merge. A merge that leaves a held view
+       short holds it again, so the view it publishes is full
    * - ``side_we`` or ``side_zero``
      - Not counted, and the held rows of the book are dropped
      - Holds. Both come only while the book is parked with no slot in

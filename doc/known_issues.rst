@@ -31,14 +31,6 @@ Tests
 - test ``rc_random_s3172``: 30,000 events with recentering over 64 books. The same two assertions
   fail at cycle 28,745 of the first part, after 14 nearly back-to-back DELETEs of book 28, most of
   them on its bid side.
-- test ``short_view_random_s3501``: 70,000 events around moving mids over 32 books, with the
-  output ready in 60% of the cycles. The bound assertion ``a_view_full`` fails at cycle 94,873.
-  Without the bound checkers the update checker then fails the ask update of book 397 (seq
-  69,732), which shows 3 levels where the model's view has 5 ("update matches no due view"). The
-  side had been held since its previous update at cycle 92,294, and no later update of it follows.
-- test ``short_view_random_s3504``: the same traffic on another seed. ``a_view_full`` fails at
-  cycle 77,704, and the ask update of book 98 (seq 55,837) shows 2 levels where the model's view
-  has 5, after the side had been held for 7,300 cycles.
 
 Targets
 -------
@@ -219,6 +211,10 @@ Weaknesses
   on this release's RTL in both simulators, and the cause was not found.
 - A late far pull can hold a side's view for many events (26 in ``case_deep_side_far``), so those
   events publish one update between them.
+- A view that waited for a far level above the window is held for one more pull, about 100 to 300
+  cycles, for every window row that its merge could not read. In the side testbench case with six
+  window levels in rows of their own, three more merges followed the one that brought the far
+  level in before the view was published.
 - The far store refuses a new level once the 16 candidate slots of its key are taken, which in the
   fill tests first happened at 84% to 89% of the store.
 - The release fill reads the rows of the buckets that stay in the move's own row slots. A move
