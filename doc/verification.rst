@@ -1774,12 +1774,9 @@ view with fewer levels than the model holds at the update's
    * - Test
      - Result on this release
    * - ``short_view_random_s3501``
-     - Fails. ``a_view_full`` fires at cycle 94,873, and with the bound
-       checkers left out of the file list the update checker fails the next ask update of
-       book 397, which shows 3 levels where the model holds 5.
+     - Passes
    * - ``short_view_random_s3504``
-     - Fails. ``a_view_full`` fires at cycle 77,704, and the ask update of
-       book 98 shows 2 levels where the model holds 5.
+     - Passes
 
 Seeds 3502, 3503, 3505 and 3507 to 3509 pass. Seed 3506 fails
 ``a_short_pulls`` at cycle 18,959 and passes without the bound checkers,
