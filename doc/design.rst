@@ -1005,8 +1005,9 @@ eight levels and one of the following holds:
 
 Both cases name a far level as the first level missing from the cache. A
 cache that is short of window levels asks for no pull, and its view is
-published as it is, so a window level never makes a view wait. The refill
-must therefore keep every view full of window levels (see `Refill`_).
+published as it is, so a window level never starts a wait. Only a view that
+already waits for a pull is held on for window levels, by its merge. The
+refill must therefore keep every view full of window levels (see `Refill`_).
 
 A recentering fills the caches of its book before it releases it. Its
 ``side_we`` slot carries ``merge_fill`` at S11, and ``merge_level`` then
@@ -1248,9 +1249,10 @@ row again at S7. The prediction places the rows of the older slots in the
 running level counts of the search and follows the next level one-hot.
 
 The latency rule holds by construction. A slot asks for a far pull, and
-holds a view, only when a far level is the first level missing from its
-cache, so no view waits for a window level, also right after a recentering,
-whose release fill leaves the cache holding the window levels past its tail.
+starts to hold a view, only when a far level is the first level missing from
+its cache, so no view starts to wait for a window level, also right after a
+recentering, whose release fill leaves the cache holding the window levels
+past its tail.
 That every view is also full of window levels does not hold for every mix of
 older slots (see `Completeness`_). It rests on the chain above, on the held
 rows and on the carry of the filled cache from slot to slot described below,
