@@ -284,8 +284,9 @@ module gob_topn_refill
   // Read the slot's own row when nothing else follows the tail, so that a new window level
   // behind the far levels of a partial cache is appended there. The choice is made at S8 to
   // keep it off the prediction's path, and the prediction of later slots sees only predicted
-  // rows.
-  assign s7_own_row   = FAR_LEVELS && pipe.s[7].lvl_add && pipe.s[7].lvl_cnt && !rd_far;
+  // rows. A level that an older slot may place the window around is read from both stores, and
+  // it reads its row too, because it can become the first level of an emptied cache.
+  assign s7_own_row   = FAR_LEVELS && pipe.s[7].lvl_add && pipe.s[7].lvl_cnt && rd_level;
 
   // Read the row of the first level past the tail for a pull merge, which appends it when
   // window levels follow the tail
