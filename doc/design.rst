@@ -1225,7 +1225,13 @@ same tick, once where the level keeps an order and once where it empties.
 The prediction places an older level outside the window by its window, not
 by its ring position, which says nothing for a far level. With far levels, a
 slot that creates a window level and finds nothing else to read takes its
-own row, chosen at S8 so that the prediction's path is left as it was.
+own row, chosen at S8 so that the prediction's path is left as it was. This
+includes a level that is read from both stores because an older slot in
+flight may still empty the side and place its window. The second slot of a
+REPLACE that moves the only cached level of a side to a window tick, while
+far levels are left, makes the first level of an emptied cache in this way.
+It is not inserted, because that cache does not hold every level of the
+side, and its own row brings it in.
 
 The row is patched at S10 with the window level writes of the three slots
 ahead of it, and far writes never patch it. A slot removes at most one

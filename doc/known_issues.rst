@@ -31,15 +31,6 @@ Tests
 - test ``rc_random_s3172``: 30,000 events with recentering over 64 books. The same two assertions
   fail at cycle 28,745 of the first part, after 14 nearly back-to-back DELETEs of book 28, most of
   them on its bid side.
-- test ``short_view_random_tob_s3501``: the short view random traffic at top of book. The bound
-  assertions ``a_view_full`` and ``a_short_pulls`` fail at cycle 23,450. A REPLACE moves the only
-  cached ask level of book 391, a far level below the window, to a window tick while another far
-  level is left. Its first slot empties the cache, and its second slot makes the new best level,
-  which is neither inserted, because the empty cache does not hold every level of the side, nor
-  appended from a refill row. The view is published empty while the side holds two levels.
-- test ``short_view_random_tob_s3504``: the same traffic at top of book on another seed. The same
-  two assertions fail at cycle 68,423, where a REPLACE of book 30 leaves the same shape with one
-  window level and three far levels.
 
 Targets
 -------

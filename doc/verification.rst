@@ -1778,9 +1778,9 @@ view with fewer levels than the model holds at the update's
    * - ``short_view_random_s3504``
      - Passes
    * - ``short_view_random_tob_s3501``
-     - Fails ``a_view_full`` at cycle 23,450, at top of book
+     - Passes, at top of book
    * - ``short_view_random_tob_s3504``
-     - Fails ``a_view_full`` at cycle 68,423, at top of book
+     - Passes, at top of book
 
 Seeds 3502, 3503, 3505 and 3507 to 3509 pass. Seed 3506 fails
 ``a_short_pulls`` at cycle 18,959 and passes without the bound checkers,
