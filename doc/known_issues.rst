@@ -39,6 +39,10 @@ Tests
 - test ``short_view_random_s3504``: the same traffic on another seed. ``a_view_full`` fails at
   cycle 77,704, and the ask update of book 98 (seq 55,837) shows 2 levels where the model's view
   has 5, after the side had been held for 7,300 cycles.
+- test ``case_short_view_three_books``: the events of three books from a run of the same traffic,
+  reduced to 981 events. A full CANCEL removes a bid level of book 353, so that its view must take
+  the level at offset 12,775. The update leaves 163 cycles later with the other 4 levels only,
+  where the model's view has 5, and ``a_view_full`` fails two cycles before it.
 
 Targets
 -------

@@ -1775,15 +1775,26 @@ view with fewer levels than the model holds at the update's
      - Result on this release
    * - ``short_view_random_s3501``
      - Fails. ``a_view_full`` fires at cycle 94,873, and with the bound
-       checkers left out of the file list the update checker fails the next ask update of
-       book 397, which shows 3 levels where the model holds 5.
+       checkers left out of the file list the update checker fails the next
+       ask update of book 397, which shows 3 levels where the model holds 5.
    * - ``short_view_random_s3504``
      - Fails. ``a_view_full`` fires at cycle 77,704, and the ask update of
        book 98 shows 2 levels where the model holds 5.
+   * - ``case_short_view_three_books``
+     - Fails. ``a_view_full`` fires at cycle 11,110, and the bid update of
+       book 353 shows 4 levels where the model holds 5.
 
 Seeds 3502, 3503, 3505 and 3507 to 3509 pass. Seed 3506 fails
 ``a_short_pulls`` at cycle 18,959 and passes without the bound checkers,
 so it shows no short view at the ports and is not kept.
+
+The case ``short_view_three_books`` holds 981 events of three books from a
+run of this traffic (seed 3601 with ``+books=3 +ready=100``), in the slots
+in which that run took them. Untracked ADDs fill the slots of the events
+left out, so that the input is busy in the same cycles, because an idle
+cycle goes to the engines and moves the far pulls. The case depends on this
+timing, and taking out further events makes it pass or fail on another
+side.
 
 Recentering with the release fill
 ---------------------------------
