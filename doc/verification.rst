@@ -1783,6 +1783,9 @@ view with fewer levels than the model holds at the update's
    * - ``case_short_view_three_books``
      - Fails. ``a_view_full`` fires at cycle 11,110, and the bid update of
        book 353 shows 4 levels where the model holds 5.
+   * - ``case_far_tail_ask_exec``, ``case_far_tail_bid_delete``,
+       ``case_far_tail_two_books``
+     - Pass
 
 Seeds 3502, 3503, 3505 and 3507 to 3509 pass. Seed 3506 fails
 ``a_short_pulls`` at cycle 18,959 and passes without the bound checkers,
@@ -1795,6 +1798,16 @@ left out, so that the input is busy in the same cycles, because an idle
 cycle goes to the engines and moves the far pulls. The case depends on this
 timing, and taking out further events makes it pass or fail on another
 side.
+
+Three directed cases give a side whose view ends in a far level, with the
+next far levels one and two 64-tick far buckets further out, and remove
+levels at the top of it with back-to-back EXECUTEs and DELETEs while another
+book's events take every other cycle, with the output ready in 60% of the
+cycles. ``far_tail_ask_exec`` deletes the window levels behind the best ask
+and then executes the best two levels, ``far_tail_bid_delete`` removes bids
+from the best until the window has emptied, and ``far_tail_two_books`` does
+the first on an ask side and the same on a bid side of a second book, in
+turns. Every level left is then deleted from the best.
 
 Recentering with the release fill
 ---------------------------------
