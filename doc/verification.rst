@@ -1789,7 +1789,10 @@ view with fewer levels than the model holds at the update's
 
 Seeds 3502, 3503, 3505 and 3507 to 3509 pass. Seed 3506 fails
 ``a_short_pulls`` at cycle 18,959 and passes without the bound checkers,
-so it shows no short view at the ports and is not kept.
+so it shows no short view at the ports and is not kept. These seeds draw
+their traffic as ``make test`` runs them, on one compile of the build.
+Compiled and run at once, the random stream differs, and seed 3501 then
+passes.
 
 The case ``short_view_three_books`` holds 981 events of three books from a
 run of this traffic (seed 3601 with ``+books=3 +ready=100``), in the slots
