@@ -31,6 +31,14 @@ Tests
 - test ``rc_random_s3172``: 30,000 events with recentering over 64 books. The same two assertions
   fail at cycle 28,745 of the first part, after 14 nearly back-to-back DELETEs of book 28, most of
   them on its bid side.
+- test ``case_short_view_three_books``: the events of three books from a run of the short view
+  random traffic, reduced to 981 events. A full CANCEL removes a bid level of book 353, so that its
+  view must take the level at offset 12,775. The update leaves 163 cycles later with the other 4
+  levels only, where the model's view has 5, and ``a_view_full`` fails two cycles before it. The
+  removed level is a cached far level above the window, and the CANCEL follows a pull merge by two
+  slots. That merge cached the last far level above the window and the first window level, but the
+  CANCEL's refill row was predicted from the cache before the merge, which the prediction does not
+  count, so it does not hold the next window level.
 
 Targets
 -------
