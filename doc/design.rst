@@ -1020,8 +1020,9 @@ eight levels and one of the following holds:
 
 Both cases name a far level as the first level missing from the cache. A
 cache that is short of window levels asks for no pull, and its view is
-published as it is, so a window level never makes a view wait. The refill
-must therefore keep every view full of window levels (see `Refill`_).
+published as it is, so a window level never starts a wait. Only a view that
+already waits for a pull is held on for window levels, by its merge. The
+refill must therefore keep every view full of window levels (see `Refill`_).
 
 A recentering fills the caches of its book before it releases it. Its
 ``side_we`` slot carries ``merge_fill`` at S11, and ``merge_level`` then
@@ -1057,8 +1058,16 @@ A ``pull_merge`` slot also reads the refill row of the first level past its
 tail at S8. When window levels follow the tail, and no uncached far level
 above the window can come before them, the slot appends that row as a level
 operation would and ignores the pulled levels, which cannot follow a window
-level then. A view that is still short after the merge is held again with a
-new pull, until the pulls have brought in enough levels.
+level then.
+
+A merge that would publish a held or owed view that is still short holds it
+again and asks for a new pull from its tail, whichever level is missing
+first. This happens after a wait for a far level above the window. While
+such a level is uncached, an empty cache or one that ends above the window
+takes no window level, so the merge that brings the far level in can add
+only the window levels of its own refill row and of the held rows. Each
+further merge appends the next refill row, until the view is full. The side
+checker asserts the rule at the merge (``a_merge_holds_short``).
 
 When a view would publish fewer than ``TOPN_LEVELS`` levels while the side
 has more, the side is left out of the update, ``pull_wait`` is raised with
@@ -1231,7 +1240,13 @@ same tick, once where the level keeps an order and once where it empties.
 The prediction places an older level outside the window by its window, not
 by its ring position, which says nothing for a far level. With far levels, a
 slot that creates a window level and finds nothing else to read takes its
-own row, chosen at S8 so that the prediction's path is left as it was.
+own row, chosen at S8 so that the prediction's path is left as it was. This
+includes a level that is read from both stores because an older slot in
+flight may still empty the side and place its window. The second slot of a
+REPLACE that moves the only cached level of a side to a window tick, while
+far levels are left, makes the first level of an emptied cache in this way.
+It is not inserted, because that cache does not hold every level of the
+side, and its own row brings it in.
 
 The row is patched at S10 with the window level writes of the three slots
 ahead of it, and far writes never patch it. A slot removes at most one
@@ -1255,9 +1270,10 @@ row again at S7. The prediction places the rows of the older slots in the
 running level counts of the search and follows the next level one-hot.
 
 The latency rule holds by construction. A slot asks for a far pull, and
-holds a view, only when a far level is the first level missing from its
-cache, so no view waits for a window level, also right after a recentering,
-whose release fill leaves the cache holding the window levels past its tail.
+starts to hold a view, only when a far level is the first level missing from
+its cache, so no view starts to wait for a window level, also right after a
+recentering, whose release fill leaves the cache holding the window levels
+past its tail.
 That every view is also full of window levels does not hold for every mix of
 older slots (see `Completeness`_). It rests on the chain above, on the held
 rows and on the carry of the filled cache from slot to slot described below,
@@ -1460,7 +1476,8 @@ it is in S8 to S10, and the result.
    * - Pull merge
      - Not counted
      - Not argued. A merge only adds levels, but the younger slots still aim
-       past the tail from before the merge
+       past the tail from before the merge. A merge that leaves a held view
+       short holds it again, so the view it publishes is full
    * - ``side_we`` or ``side_zero``
      - Not counted, and the held rows of the book are dropped
      - Holds. Both come only while the book is parked with no slot in

@@ -41,6 +41,14 @@ Tests
   the compiled build, which stops at the first failed assertion. ``a_view_full`` fails at cycle
   56,423 of the second part, after 24 back-to-back DELETEs on both sides of book 3, which empty its
   ask side down through its far levels.
+- test ``case_short_view_three_books`` fails ``a_view_full``: the events of three books from a run of the short view
+  random traffic, reduced to 981 events. A full CANCEL removes a bid level of book 353, so that its
+  view must take the level at offset 12,775. The update leaves 163 cycles later with the other 4
+  levels only, where the model's view has 5, and ``a_view_full`` fails two cycles before it. The
+  removed level is a cached far level above the window, and the CANCEL follows a pull merge by two
+  slots. That merge cached the last far level above the window and the first window level, but the
+  CANCEL's refill row was predicted from the cache before the merge, which the prediction does not
+  count, so it does not hold the next window level.
 
 Targets
 -------
@@ -221,6 +229,10 @@ Weaknesses
   on this release's RTL in both simulators, and the cause was not found.
 - A late far pull can hold a side's view for many events (26 in ``case_deep_side_far``), so those
   events publish one update between them.
+- A view that waited for a far level above the window is held for one more pull, about 100 to 300
+  cycles, for every window row that its merge could not read. In the side testbench case with six
+  window levels in rows of their own, three more merges followed the one that brought the far
+  level in before the view was published.
 - The far store refuses a new level once the 16 candidate slots of its key are taken, which in the
   fill tests first happened at 84% to 89% of the store.
 - The release fill reads the rows of the buckets that stay in the move's own row slots. A move

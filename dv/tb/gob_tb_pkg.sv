@@ -128,5 +128,6 @@ package gob_tb_pkg;
   `include "gob_rc_tests.svh"
   `include "gob_probe_tests.svh"
   `include "gob_read_tests.svh"
+  `include "gob_short_tests.svh"
 
 endpackage

@@ -126,6 +126,7 @@ module tb #(
     gob_checker_tests checker_tests;
     gob_probe_tests   probe_tests;
     gob_read_tests    read_tests;
+    gob_short_tests   short_tests;
     bit               known;
     string            test;
     string            case_path;
@@ -197,6 +198,10 @@ module tb #(
       "read_bound": begin
         read_tests = new(env);
         read_tests.run_read_bound();
+      end
+      "short_random": begin
+        short_tests = new(env);
+        short_tests.run_short_random(events, books);
       end
       "checker": begin
         checker_tests = new();
