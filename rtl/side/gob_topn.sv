@@ -362,12 +362,13 @@ module gob_topn
   assign win.in_far = op_s11 && s11_in_far;
 
   // Start the S12 search from the tail of the cache that the slot carries: the filled row of the
-  // slot right ahead when it wrote the same side, and the row the loop started from otherwise
+  // slot right ahead when it wrote the same side, and the row the loop started from otherwise.
+  // A pull merge carries that filled row as a level operation does.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held_from_ahead_s12 <= 1'b0;
     end else begin
-      held_from_ahead_s12 <= op_s11 && s11_last[slot_side(pipe.s[11])];
+      held_from_ahead_s12 <= (op_s11 || merge_s11) && s11_last[slot_side(pipe.s[11])];
     end
   end
 

@@ -4,6 +4,7 @@ module gob_topn_carry
   import gob_pkg::*;
   import gob_side_pkg::*;
 (
+    input  logic                      operate,
     input  gob_cache_t                ahead,
     input  logic       [ TOTAL_W-1:0] ahead_total,
     input  logic                      side,
@@ -48,9 +49,9 @@ module gob_topn_carry
 
   // Remove an emptied level, and put a new one in ahead of the tail, or behind it when the cache
   // held every level of the side
-  assign found = hit != '0;
+  assign found = operate && hit != '0;
   assign remove = found && new_level.count == '0;
-  assign insert = !found && !refused && old_count == '0 && new_level.count != '0
+  assign insert = operate && !found && !refused && old_count == '0 && new_level.count != '0
                && (leading != live || (ahead.used < USED_W'(CACHE)
                                       && TOTAL_W'(ahead.used) == ahead_total));
   assign own = '{offset: offset, qty: new_level.qty, count: new_level.count};
@@ -71,7 +72,7 @@ module gob_topn_carry
           cache.entry[k] = (k == 0 || leading[k-1]) ? own : ahead.entry[k-1];
         end
       end
-    end else begin
+    end else if (operate) begin
       for (int unsigned k = 0; k < CACHE; k++) begin
         if (hit[k]) begin
           cache.entry[k].qty   = new_level.qty;

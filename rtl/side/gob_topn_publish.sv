@@ -274,12 +274,16 @@ module gob_topn_publish
 
   assign release_tail_pos = pos_of(loop_tail, rc_wr_win_bucket, side_s12);
 
-  // Start a level operation right behind a writer of its side from that writer's filled cache
-  // with the operation applied, because the loop started from the row before that fill. Both
-  // caches hold the best levels of the side in order, so the longer one holds the other.
-  assign carry_s12 = op_s12 && kept_last_s12[side_s12] && carried_cache.used > loop_row.cache.used;
+  // Start a level operation or a pull merge right behind a writer of its side from that writer's
+  // filled cache, with the level operation applied, because the loop started from the row before
+  // that fill. Both caches hold the best levels of the side in order, so the longer one holds the
+  // other. A merge that the filled cache outgrows has appended nothing, because window levels
+  // follow the tail it merged behind.
+  assign carry_s12 = (op_s12 || merge_s12) && kept_last_s12[side_s12]
+                  && carried_cache.used > loop_row.cache.used;
 
   gob_topn_carry u_carry (
+      .operate    (op_s12),
       .ahead      (ahead_row.cache),
       .ahead_total(ahead_row.total),
       .side       (side_s12),
