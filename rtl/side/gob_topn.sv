@@ -128,6 +128,10 @@ module gob_topn
   logic             [     TOTAL_W-1:0] kept_total_s12       [     SIDES];
   gob_shown_t                          post_s12             [     SIDES];
   logic             [             1:0] hold_mask;
+  logic             [   HELD_ROWS-1:0] held_read;
+  logic             [      BOOK_W-1:0] held_book            [ HELD_ROWS];
+  logic             [   HELD_ROWS-1:0] held_side;
+  logic             [  LVL_RROW_W-1:0] held_rrow            [ HELD_ROWS];
 
   // Walk both sides to zero after reset
   always_ff @(posedge clk) begin
@@ -264,6 +268,12 @@ module gob_topn
       .s7_rrow           (bm.s7_rrow),
       .s7_running        (bm.s7_running),
       .s7_own_set        (bm.s7_own_set),
+      .s7_rows           (bm.s7_rows),
+      .s7_sum            (bm.s7_sum),
+      .held_read         (held_read),
+      .held_book         (held_book),
+      .held_side         (held_side),
+      .held_rrow         (held_rrow),
       .rd_level          (win.rd_level),
       .rd_far            (win.rd_far),
       .rrow_s10          (rrow_s10),
@@ -408,7 +418,11 @@ module gob_topn
       .own_rank     (op_rank_s11),
       .next_entry   (held_next_entry),
       .next_rank    (held_next_rank),
-      .next_count   (held_next_count)
+      .next_count   (held_next_count),
+      .held_read    (held_read),
+      .held_book    (held_book),
+      .held_side    (held_side),
+      .held_rrow    (held_rrow)
   );
 
   // Keep the rows written ahead of the RAM. An engine's window write enters the record at age 1,
