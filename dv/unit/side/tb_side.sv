@@ -168,6 +168,7 @@ module tb_side;
   int unsigned                 release_fills;
   int                          fill_from             [        2] [NUM_BOOKS];
   int                          hold_free_book;
+  int                          trigger_wait_book;
 
   // Clock and watchdog
   initial begin
@@ -1074,7 +1075,9 @@ module tb_side;
     end
     if (rc_bus.trig === 1'b1) begin
       triggers++;
-      if (rc_state[book_id] == RC_IDLE) begin
+      if (book_id == trigger_wait_book && rc_state[book_id] == RC_IDLE) begin
+        rc_again[book_id] = 1'b1;
+      end else if (rc_state[book_id] == RC_IDLE) begin
         rc_state[book_id] = RC_WAIT_QUIET;
       end else if (rc_state[book_id] == RC_RUN) begin
         rc_again[book_id] = 1'b1;
@@ -2221,6 +2224,41 @@ module tb_side;
     end
     scenario("a waiting fill let go, then removals of the best");
 
+    // Ten far levels above window bids, so that two of them stay uncached, while the engines are
+    // busy elsewhere and the jump waits: six removals of cached far levels, the two uncached ones,
+    // which let the fill take six window levels at once, and removals of the best right behind
+    // it, all back to back. Once with one window level a row, once dense.
+    for (int spacing = int'(LVL_PER_ROW); spacing >= 3; spacing -= int'(LVL_PER_ROW) - 3) begin
+      clear_book(book_id);
+      for (int k = 0; k < 12; k++) begin
+        push_add(book_id, SIDE_BID, center - k * spacing, 20 + k);
+      end
+      scenario($sformatf("window bids every %0d ticks for a waiting fill", spacing));
+      trigger_wait_book = book_id;
+      spot = placed(SIDE_BID, center) * int'(BUCKET_TICKS) + 3 * int'(WIN_TICKS);
+      for (int k = 0; k < 10; k++) begin
+        push_add(book_id, SIDE_BID, spot + 3 * k, 40 + k);
+      end
+      scenario("ten far levels above the window");
+      hold_free_book = book_id;
+      for (int k = 0; k < 6; k++) begin
+        push_remove(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 0));
+      end
+      push_remove(book_id, SIDE_BID, spot + 3);
+      push_remove(book_id, SIDE_BID, spot);
+      for (int k = 0; k < 8; k++) begin
+        push_remove(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 0));
+      end
+      scenario($sformatf("a waiting fill of bids every %0d ticks let go in a burst", spacing));
+      hold_free_book = -1;
+      trigger_wait_book = -1;
+      if (rc_again[book_id]) begin
+        rc_again[book_id] = 1'b0;
+        rc_state[book_id] = RC_WAIT_QUIET;
+      end
+      scenario("the jump that waited");
+    end
+
     // A sparse side whose fifth level lives far away: pulls fill the cache
     clear_book(book_id);
     for (int k = 0; k < 8; k++) begin
@@ -2377,6 +2415,7 @@ module tb_side;
     state_reads           = 0;
     release_fills         = 0;
     hold_free_book        = -1;
+    trigger_wait_book     = -1;
     pull_delay            = 0;
     refill_row_d1         = '0;
     refill_row_d2         = '0;
