@@ -1218,6 +1218,34 @@ by its ring position, which says nothing for a far level. With far levels, a
 slot that creates a window level and finds nothing else to read takes its
 own row, chosen at S8 so that the prediction's path is left as it was.
 
+A cache that is empty or ends above the window while far levels above the
+window are left uncached takes no window level. When the last of those far
+levels goes, the S12 fill takes up to eight window levels at once from the
+held rows, and the removals right behind it need the levels after those.
+The chain takes every removal for one level appended, so a slot that
+searches such a row picks its row by rows instead, from the occupied rank
+rows of the row searched and the refill rows of the older slots of its side:
+
+* While the cache waits, the slot reads the first occupied window row that
+  none of the five slots ahead (S8 to S12) reads. A run of waiting slots
+  therefore holds the first six occupied rows, which the fill takes its
+  levels from.
+* When an older slot removes a far level above the window past the cached
+  tail, and the count of such removals reaches the uncached far levels
+  above the window, that slot lets the fill go. The same holds when the row
+  searched is the loop row of a writer in S12 that ends above the window
+  with every far level above it cached. The slot then skips the rows ahead
+  of window level ``9 - u``, where ``u`` is the cache size of the row
+  searched, that one of the ten slots of its side ahead (S8 to S17) reads,
+  because the fill has cached their levels. It reads the first occupied row
+  left that none of the five slots ahead reads. A row ahead of that level
+  that none of the ten reads is one where the fill stopped short.
+
+When no such row is left the slot reads the row that the chain names. A
+pull merge right behind a writer of its side carries that writer's filled
+cache as a level operation does, because its loop row misses that fill,
+which after a waiting cache can be most of the cache.
+
 The row is patched at S10 with the window level writes of the three slots
 ahead of it, and far writes never patch it. A slot removes at most one
 cached level, and the three levels kept beyond the five published absorb the
@@ -1274,11 +1302,11 @@ window or rewrite level rows.
 At S12, and only from registers, the side stage finds the next levels of the
 side in these rows. The search starts from the tail of the cache that the
 slot carries. That is the filled row of the slot right ahead when that slot
-wrote the same side and the slot is a level operation, and the row that the
-loop started from otherwise. It takes the bitmap before the operation, marks
-the ranks past that tail, and stops at the first occupied level-store row
-past the tail that no held row covers, because a level it cannot see lies
-there. The levels before that row are placed in rank order, up to eight, and
+wrote the same side and the slot is a level operation or a pull merge, and
+the row that the loop started from otherwise. It takes the bitmap before the
+operation, marks the ranks past that tail, and stops at the first occupied
+level-store row past the tail that no held row covers, because a level it
+cannot see lies there. The levels before that row are placed in rank order, up to eight, and
 the slot's own level is then applied to them. The search is left out for a
 zeroing slot and for a slot that places the window of an empty side.
 
@@ -1328,8 +1356,10 @@ from the first levels past the tail among removals of the best, empty a
 level and add it again at one tick, put added orders and pushes out of a
 full cache ahead of long runs of removals, create levels past the tail in
 rows that nobody reads, and let a fill go that waited behind far levels
-above the window. None of these scenarios publishes a short view or holds a
-view for a window level.
+above the window, once after three removals and once in a burst of sixteen
+removals while the jump waits, with one window level a row and dense. None
+of these scenarios publishes a short view or holds a view for a window
+level.
 
 Level store rows are addressed ring row first (``{ring row, book}``), so
 two rows of one book side always sit in different sub-banks and the second
@@ -1391,6 +1421,30 @@ Condition 2 is then condition 1. A level that the slot ahead appended from
 the held row of an older slot is in C, and the search never has to pass its
 row.
 
+*Waiting cache.* A C that is empty or ends above the window while far levels
+above the window are uncached takes no window level, so the step above does
+not apply to it. The slot that removes the last of those far levels changes
+C by up to eight levels. It needs the first ``8 - c`` window levels at once,
+where ``c`` counts the far levels that C still holds, and the removals right
+behind it each need one more. The rows are picked by rows for this (see
+`Refill`_). Every waiting slot reads the first occupied row that the slots
+ahead do not read, so the slot that lets the fill go holds the first
+``k + 1`` occupied rows, where ``k`` counts the slots of its side among the
+five ahead. Its view is full when those rows hold ``5 - c`` window levels or
+every window level. The slots behind it read the row where the fill
+stopped, or else one new occupied row each past the row of window level
+``9 - u``. Their views stay full while each removal finds its level in a row
+that the slot or one of the five slots ahead reads. A row that the removals
+in flight empty is read all the same, so fewer occupied rows can be held
+than there are slots.
+
+Two cases stay open. A slot that lets the fill go with few slots of its side
+ahead, in a window whose first levels lie in more rows than it holds,
+publishes a short view at its fixed latency. The slots behind it find that
+slot only by a removal of a far level above the window past the cached
+tail, which is taken to empty its level, and an ADD of such a level or a
+pull merge in flight is left out of the count.
+
 The table gives each kind of older slot, how the prediction takes it while
 it is in S8 to S10, and the result.
 
@@ -1424,6 +1478,13 @@ it is in S8 to S10, and the result.
      - A removal past the tail that leaves the chain where it is, or not
        counted
      - Holds, because the next level does not change
+   * - Removal of a far level above the window past the tail of a waiting
+       cache
+     - Counted against the uncached far levels above the window of the row
+       searched. The one that reaches them lets the fill go, and the slot
+       then reads past the row of window level ``9 - u``
+     - Holds while the slots behind it read the rows of their levels (see
+       *Waiting cache*)
    * - New level ahead of the tail of a full cache
      - A push, which moves the chain back to the pushed-out level
      - Holds for a new level. An order added to an existing cached level is
@@ -1445,7 +1506,8 @@ it is in S8 to S10, and the result.
    * - Pull merge
      - Not counted
      - Not argued. A merge only adds levels, but the younger slots still aim
-       past the tail from before the merge
+       past the tail from before the merge. A merge right behind a writer of
+       its side carries the writer's filled cache
    * - ``side_we`` or ``side_zero``
      - Not counted, and the held rows of the book are dropped
      - Holds. Both come only while the book is parked with no slot in
@@ -1516,9 +1578,11 @@ was built and run but not kept.
   The pick was therefore not kept, and the prediction above stays.
 
 Condition 1 therefore still rests on the prediction, with the gaps named
-above. No case run shows a slot that missed the next level since the ADDs
-are classified, nine back-to-back DELETEs of the best on a side of twelve
-sparse levels included (``case_refill_long_drain``).
+above. No case run shows a slot of a full cache that missed the next level
+since the ADDs are classified, nine back-to-back DELETEs of the best on a
+side of twelve sparse levels included (``case_refill_long_drain``). The
+long recentering runs found the waiting cache, and ``rc_random_s3071`` meets
+its first open case.
 
 Conflation
 ----------

@@ -18,19 +18,14 @@ Tests
   early. Publishing every view would need far levels to reach the cache at one per slot, where a
   pull merges in one engine slot. The same case passes in the no-far build (``case_deep_side``).
 - test ``rc_random_s3071``: 60,000 events with recentering, from a random initial state. The
-  bound assertions ``a_view_full`` and ``a_short_pulls`` fail at cycle 85,194 of the second part,
-  during about 30 nearly back-to-back DELETEs on both sides of book 17, whose bid view holds far
-  levels. The assertions check the refill invariant, which the weaknesses below describe as not
-  shown to hold for every mix of slots.
-- test ``rc_random_pnr_s3074``: 30,000 events with recentering at the make pnr size. The same two
-  assertions fail at cycle 19,193, after 20 back-to-back DELETEs on both sides of book 11, whose
-  best bid had just been added 517 ticks above the next one.
-- test ``rc_random_s3171``: 34,000 events with recentering over 16 books, from a random initial
-  state. The same two assertions fail at cycle 30,209 of the first part, after 15 back-to-back
-  DELETEs of book 3.
-- test ``rc_random_s3172``: 30,000 events with recentering over 64 books. The same two assertions
-  fail at cycle 28,745 of the first part, after 14 nearly back-to-back DELETEs of book 28, most of
-  them on its bid side.
+  bound assertions ``a_view_full`` and ``a_short_pulls`` fail at cycle 85,830 of the second part,
+  when a DELETE of the best bid of book 18 publishes four of its nine window levels. That cache
+  had been empty, waiting behind one uncached far level above the window, and a DELETE of that
+  level let the fill go with only its own refill row, because no slot of the side was ahead of it
+  and the window's first levels lie in one row each. The cache then grew by about one row a slot,
+  its views were held as owed meanwhile, and it held five levels where eight were due when the
+  DELETE came. This is the first open case of the waiting cache in the design guide (section
+  Completeness).
 
 Targets
 -------
@@ -188,21 +183,21 @@ Weaknesses
   prediction's own gaps stay open. A removal is taken to empty its level unless the slot is in S11.
   Where an older slot on the same tick leaves the outcome open, an ADD is taken for a new level. The
   S7 search of a slot right behind a writer in S12 starts from that writer's row before its fill.
+  A cache that waits behind uncached far levels above the window is refilled by rows, and the
+  slots right behind the one that lets its fill go read past the levels that fill takes. A slot
+  that lets such a fill go with few slots of its side ahead still publishes a short view when the
+  window's first levels lie in more rows than it holds, as ``rc_random_s3071`` shows under Tests.
   The side unit tests and every ``case_refill``, ``refill``, ``case_va``, ``case_rc``, ``rc_fill``,
   ``rc_random``, ``latency``, ``throughput`` and ``case_pull`` line pass on this RTL, except
-  ``case_deep_side_far`` and the four ``rc_random`` seeds listed under Tests. A slot that missed a window level would
-  publish a short view at its fixed latency, and no view waits for a window level. Runs of
-  ``+test=rc_random`` with 60,000 events at seed 3071 (default size, 32 books, random start state)
-  and seed 3074 (make pnr size, 16 books) fail ``a_view_full`` and ``a_short_pulls`` at cycles
-  85,194 and 19,193, the same on this RTL and on the RTL before the held search moved. They are in
-  the test lists as ``rc_random_s3071`` and ``rc_random_pnr_s3074`` (with 30,000 events), beside
-  ``rc_random_s3171`` and ``rc_random_s3172``, and their cause was not found. The design guide (section Completeness) gives
-  the argument and its open cases. It also describes a pick of rows past the newest filled cache,
-  which was built and run but not kept, because the sparse ``refill`` lines
-  ``refill_add_drain_sparse16_s225`` and ``refill_nofar_add_drain_sparse16_s233`` among others
-  published short views with it. The bounded full-view proof (``make formal.side_view.full``)
-  passes on this RTL at depth 23 (``make formal`` on ffd7391), which reaches too few slots to meet
-  these cases.
+  ``case_deep_side_far`` and ``rc_random_s3071``. A slot that missed a window level would publish
+  a short view at its fixed latency, and no view waits for a window level. The design guide
+  (section Completeness) gives the argument and its open cases. It also describes a pick of rows
+  past the newest filled cache, which was built and run but not kept, because the sparse
+  ``refill`` lines ``refill_add_drain_sparse16_s225`` and ``refill_nofar_add_drain_sparse16_s233``
+  among others published short views with it. The bounded full-view proof
+  (``make formal.side_view.full``) passed at depth 23 on the RTL of ffd7391 (``make formal``),
+  which reaches too few slots to meet these cases, and it has not been run on the rows picked for
+  a waiting cache.
 - A CLEAR beyond the epoch budget can wait up to two pass boundaries of the sweepers, about 20,000
   cycles at full size in the random rebuild test, with its snapshot events in the park queue. A
   fifth CLEAR that finds every queue held by such a wait keeps the input stopped as long.
