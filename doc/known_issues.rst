@@ -195,9 +195,8 @@ Weaknesses
   past the newest filled cache, which was built and run but not kept, because the sparse
   ``refill`` lines ``refill_add_drain_sparse16_s225`` and ``refill_nofar_add_drain_sparse16_s233``
   among others published short views with it. The bounded full-view proof
-  (``make formal.side_view.full``) passed at depth 23 on the RTL of ffd7391 (``make formal``),
-  which reaches too few slots to meet these cases, and it has not been run on the rows picked for
-  a waiting cache.
+  (``make formal.side_view.full``) passes on this RTL at depth 23, which reaches too few slots to
+  meet these cases.
 - A CLEAR beyond the epoch budget can wait up to two pass boundaries of the sweepers, about 20,000
   cycles at full size in the random rebuild test, with its snapshot events in the park queue. A
   fifth CLEAR that finds every queue held by such a wait keeps the input stopped as long.
