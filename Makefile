@@ -129,14 +129,20 @@ $(addprefix synth-,$(BUILDS)): synth-%:
 	@cat $(BUILD_DIR)/synth/$*/summary.txt
 
 # Each unit is synthesized alone, laid out, timed at both corners and proved equal to its RTL;
-# the whole netlist of the make pnr size then runs one top-level test from unknown values
+# the whole netlist of the make pnr size then runs one top-level test from unknown values,
+# unless PNR_GATE=0 leaves it for a later run
 PNR_NETLIST_ALL := $(BUILD_DIR)/synth/pnr/gob_top.v
+PNR_GATE ?= 1
 
 pnr:
 	@mkdir -p $(BUILD_DIR)/pnr
 	@status=0; \
 	bash pnr/run_pnr.sh || status=1; \
-	$(MAKE) --no-print-directory gate || status=1; \
+	if [ "$(PNR_GATE)" = 1 ]; then \
+	  $(MAKE) --no-print-directory gate || status=1; \
+	else \
+	  echo "pnr: the gate-level run is left out (PNR_GATE=$(PNR_GATE))"; \
+	fi; \
 	exit $$status
 
 $(PNR_NETLIST_ALL):
