@@ -7,8 +7,14 @@ set clock_port   clk
 # Core clock, 425 MHz
 create_clock -name clk -period $clock_period [get_ports $clock_port]
 
+# Time the ports against a virtual copy of the clock
+# The router gives the virtual clock the arrival of the tree at this unit's registers, so a port
+# is timed as if the unit on its other side had a tree like this one. Against the bare edge every
+# input would need hold buffers for the whole insertion delay of the tree.
+create_clock -name port_clk -period $clock_period
+
 # Allow for jitter only, because the layout times the real clock tree
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty 50 [get_clocks {clk port_clk}]
 
 # Sort the ports into block ports and ports between units
 set block_ports {rst_n s_axis_* m_axis_* s_axil_* irq}
@@ -64,26 +70,26 @@ set unit_budget [expr {($clock_period + $wire_budget) / 2.0}]
 
 # Time hold from the clock edge at every port
 # The minimum delays of 0 take the neighbour's clock-to-output as nothing and ask nothing beyond
-# the edge at an output, so hold composes across two layouts as long as the clock reaches every
-# unit at the same time.
+# the edge at an output, so hold composes across two layouts as long as the clock reaches the
+# registers of every unit at the same time.
 set hold_budget 0
 
 # Apply the delays
 if {[llength $block_inputs] > 0} {
-  set_input_delay -max $block_budget -clock clk $block_inputs
-  set_input_delay -min $hold_budget -clock clk $block_inputs
+  set_input_delay -max $block_budget -clock port_clk $block_inputs
+  set_input_delay -min $hold_budget -clock port_clk $block_inputs
 }
 if {[llength $block_outputs] > 0} {
-  set_output_delay -max $block_budget -clock clk $block_outputs
-  set_output_delay -min $hold_budget -clock clk $block_outputs
+  set_output_delay -max $block_budget -clock port_clk $block_outputs
+  set_output_delay -min $hold_budget -clock port_clk $block_outputs
 }
 if {[llength $unit_inputs] > 0} {
-  set_input_delay -max $unit_budget -clock clk $unit_inputs
-  set_input_delay -min $hold_budget -clock clk $unit_inputs
+  set_input_delay -max $unit_budget -clock port_clk $unit_inputs
+  set_input_delay -min $hold_budget -clock port_clk $unit_inputs
 }
 if {[llength $unit_outputs] > 0} {
-  set_output_delay -max $unit_budget -clock clk $unit_outputs
-  set_output_delay -min $hold_budget -clock clk $unit_outputs
+  set_output_delay -max $unit_budget -clock port_clk $unit_outputs
+  set_output_delay -min $hold_budget -clock port_clk $unit_outputs
 }
 
 # Drive and load the ports as a neighbouring block would
