@@ -14,9 +14,14 @@ PNR_SYNTH_CMD = gatesyn tools/synth.tcl -list $(RTL_LIST) $(addprefix -file ,$(S
   -sdc $(SYNTH_SDC) -platform $(SYNTH_PLATFORM) -effort $(SYNTH_EFFORT) \
   -pin_trees $(SYNTH_PIN_TREES) $(addprefix -D,$(PNR_DEFINES))
 
-# The open flow with the router as its OpenROAD; the driver adds NUM_CORES
+# The open flow with the router as its OpenROAD; the driver adds NUM_CORES. The port delays of
+# pnr/constraints.sdc are given on a virtual clock, which align_ports.tcl has laypnr align with
+# the arrival of the tree at the unit's registers. The stock flow does not read laypnr's own
+# PNR_ALIGN_VIRTUAL_CLOCKS, so the script is given as the floorplan and clock tree hooks.
 PNR_ROUTER   ?= $(shell command -v laypnr)
-PNR_FLOW_CMD  = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(PNR_ROUTER)
+PNR_ALIGN    := $(CURDIR)/tools/align_ports.tcl
+PNR_FLOW_CMD  = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(PNR_ROUTER) \
+  PRE_FLOORPLAN_TCL=$(PNR_ALIGN) PRE_CTS_TCL=$(PNR_ALIGN)
 
 # Equivalence of each routed unit with its RTL, with the unit's threads; only exit 0 passes.
 # The side stage's proof took 1,200 s at 3 threads on a loaded machine, so allow it twice that
