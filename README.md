@@ -153,7 +153,7 @@ list gives each of them. The table gives what was run on the last commits.
 | Proofs, CI set | `make formal FORMAL_SET=ci` | c9b074c | 12 of 12 tasks |
 | Proofs, full set | `make formal` | ffd7391 | 28 of 28 tasks |
 | Mutants | `make mutants` | c9b074c | 27 killed, 3 proved equivalent |
-| Layout | `make pnr` | 7452dd9 | 9 units pass, the side stage misses setup by 2,112.1 ps at WC and its proof is undecided |
+| Layout | `make pnr` | 359dc62 | 5 of 10 units on the port budgets: the conflation unit passes, three miss setup and the far store does not route |
 | Gate-level run | `make gate` | 7452dd9 | pass, control outputs known from the second reset edge |
 | Synthesis | `make synth` | e4b4e06, 9597c5f (make pnr size) | no build meets 2,350 ps |
 
@@ -201,21 +201,41 @@ waived.
 ### Layout
 
 `make pnr` lays out each unit alone at the make pnr size (`pnr/README.rst`), because the whole
-block synthesizes to about 500,000 cells there, and `PNR_JOBS` runs several units side by side.
-All ten units were laid out by one `make pnr` from an empty build folder on a clean clone of
-7452dd9, with `PNR_JOBS=3` and `PNR_THREADS=2`, in 89 minutes with `make gate`, and its RTL is that of the last
-commit. Nine units pass. The side stage has every net routed with no router violation, but it
-misses setup by 2,112.1 ps at WC and 265.1 ps at BC and hold by 0.7 ps at BC, worst from the held
-rows search at S12 to the pull request, and the proof of its routed netlist stopped at its budget
-of 3,600 s without an answer, which counts as a failure. On fea9c75, before the held rows search
-moved into S12, the side stage laid out alone missed setup by 1,122.3 ps at WC.
+block synthesizes to about 530,000 cells there, and `PNR_JOBS` runs several units side by side.
+Every port between two units has 1,292.5 ps of input or output delay, so the shares of the two
+units on a path between them fit one period with 235 ps left for the wire and the clock skew,
+and the block's own ports keep 705 ps. Every port has a minimum delay of 0, so hold at the ports
+is timed and repaired.
+
+On these budgets, the five units whose RTL is settled were laid out by one `make pnr` from an
+empty build folder on 359dc62, with `PNR_JOBS=3`, `PNR_THREADS=1` and `PNR_GATE=0`. The
+conflation unit passes. The level store, the order table and the snapshot unit are routed with
+no router violation and proved equal to their RTL, but miss setup, worst on paths that pass
+through the unit from port to port, and the level store and the order table miss hold at their
+ports. The far store stopped in global routing with congestion over its macros, after the hold
+repair had added about 21,800 buffers. The side stage, the recentering unit, the control unit,
+the hazard unit, the ingress unit and the gate-level run have not been run on these budgets and
+wait for the final RTL.
+
+| Unit | Unrouted | Router violations | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Equivalence |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `gob_far` | not routed | not routed | not timed | not timed | not timed | not timed | not run |
+| `gob_ordtab` | 0 | 0 | -882.7 | -80.5 | -666.0 | -149.8 | pass |
+| `gob_level` | 0 | 0 | -960.1 | -229.1 | -762.6 | -259.4 | pass |
+| `gob_conflate` | 0 | 0 | +61.4 | +25.0 | +425.5 | +1.0 | pass |
+| `gob_snap` | 0 | 0 | -683.7 | +41.5 | -503.2 | +1.9 | pass |
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Units with every net routed and no router violation | all 10 | 10 | `make pnr` on 7452dd9 |
-| Worst setup and hold slack at WC and BC | no negative slack | 9 units: setup +53.8 ps (far store, WC), hold +0.9 ps (recentering unit, BC). Side stage: setup -2,112.1 ps (WC) and -265.1 ps (BC), hold -0.7 ps (BC) | `make pnr` on 7452dd9 |
-| Equivalence of each routed unit with its RTL | every unit | 9, the side stage's proof undecided at its budget | `make pnr` on 7452dd9 |
-| Gate-level test of the synthesized netlist from unknown values | passes, control outputs known | passes, known from the second reset edge | `make gate` on 7452dd9 |
+| Units with every net routed and no router violation | all 10 | 4 of the 5 run, the far store stopped in global routing | `make pnr` on 359dc62 |
+| Worst setup and hold slack at WC and BC | no negative slack | 1 of the 5 run (conflation unit, hold +1.0 ps at BC) | `make pnr` on 359dc62 |
+| Equivalence of each routed unit with its RTL | every unit | 4 of the 4 routed | `make pnr` on 359dc62 |
+| Gate-level test of the synthesized netlist from unknown values | passes, control outputs known | not run on these budgets | `make gate` |
+
+Before the port budgets, with 705 ps at every port and no minimum delay, one `make pnr` of all
+ten units on 7452dd9 passed nine units and `make gate`, and the side stage missed setup by
+2,112.1 ps at WC. Those budgets did not make the two units' shares of a path add up and timed no
+hold at a port, so the passes do not carry over.
 
 ### Synthesis
 
