@@ -49,9 +49,7 @@ Targets
   without the far store, and at top of book it lies inside the release fill of a recentering
   engine. The estimate report lists only the four worst paths of a build, so the estimated slack
   of the other units is not known from these runs. These paths must be pipelined before a
-  release, without a stall or a cycle beyond the latency limit. After layout at the make pnr
-  size, each of the eight units laid out on fc94620 met the clock at both corners (worst setup
-  slack +68.7 ps, order table).
+  release, without a stall or a cycle beyond the latency limit.
 - Clock of the units outside the side stage, the far store and the recentering unit: on
   e4b4e06 the worst ideal-clock paths into them are the following. In the order table the stash
   write is decided through the displacement engine's grant in the same cycle (from ``sidx_q``
@@ -142,18 +140,40 @@ Targets
   start at S12. The change was kept because it closes a gap of the refill's argument, and the
   clock needs the S12 outputs registered in a stage of their own either way (side stage timing
   above).
-- Layout: the side stage (``gob_side``) misses the clock after layout, as its RTL does in
-  synthesis. One ``make pnr`` of all ten units from an empty build folder on a clean clone of
-  7452dd9 (``PNR_JOBS=3``, ``PNR_THREADS=2``), whose RTL is that of the last commit, passed nine
-  units. The side stage has every net routed and no router violation, but -2,112.1 ps of setup
-  slack at WC and -265.1 ps at BC and -0.7 ps of hold slack at BC, worst from the held rows
-  search at S12 to the pull request (``rc.pull_from``), and the proof of its routed netlist ended
-  at its budget of 3,600 s without an answer. Laid out alone on fea9c75, before the held rows
-  search moved into S12, it gave -1,122.3 ps at WC and +85.5 ps at BC, and its proof passed. The
-  level store and the far store route only with their macros in bands, and in columns they kept
-  hundreds of router violations. The far store also needs 16 um channels since b32de91, where a
-  netlist change of 101 cells left 711 violations with 12 um channels, so its routing is
-  marginal.
+- Layout: on the port budgets of the layout guide (section Port budgets), one ``make pnr`` of the
+  five units whose RTL is settled, from an empty build folder on 359dc62 (``PNR_JOBS=3``,
+  ``PNR_THREADS=1``, ``PNR_GATE=0``), passed the conflation unit only. The misses are these, in ps.
+
+  ================  ========  ========  =======  =======  =============================================
+  Unit              Setup WC  Setup BC  Hold WC  Hold BC  Worst setup path at WC
+  ================  ========  ========  =======  =======  =============================================
+  ``gob_level``     -960.1    -762.6    -229.1   -259.4   ``pipe.s`` to ``lvleng.rdata``, port to port
+  ``gob_ordtab``    -882.7    -666.0    -80.5    -149.8   ``book.base`` to ``ord.offset``, port to port
+  ``gob_snap``      -683.7    -503.2    +41.5    +1.9     ``book.lane_book`` to ``bookst.epoch_s3``,
+                                                          port to port
+  ``gob_far``       none      none      none     none     global routing stopped with congestion
+  ================  ========  ========  =======  =======  =============================================
+
+  Each of the three timed units has every net routed, no router violation and a routed netlist
+  proved equal to its RTL. Their worst setup paths pass through the unit from one port between
+  units to another without a register, which the budgets leave no time, so these paths must be
+  registered in the RTL. The order table also misses from the slot fields into its bank macros
+  (-504.9 ps at WC, 10,842 endpoints) and from its registers to its outputs (-517.5 ps at WC).
+  The hold misses start at ports and remain after the repair used up its buffer allowance. The
+  far store's hold repair added 21,778 buffers, and its global routing then stopped with
+  congestion on M6 over the macro bands, so it has no figures. The virtual port clock has one
+  latency for both corners, so part of each port figure is the spread between the corners.
+- Layout of the other units: the side stage, the recentering unit, the control unit, the hazard
+  unit and the ingress unit have not been laid out on the port budgets. Under the earlier budgets
+  of 705 ps at every port, one ``make pnr`` of all ten units on 7452dd9 passed nine units. The
+  side stage had every net routed and no router violation, but -2,112.1 ps of setup slack at WC
+  and -265.1 ps at BC and -0.7 ps of hold slack at BC, worst from the held rows search at S12 to
+  the pull request (``rc.pull_from``), and the proof of its routed netlist ended at its budget of
+  3,600 s without an answer.
+- Layout floorplan: the level store and the far store route only with their macros in bands, and
+  in columns they kept hundreds of router violations. The far store also needs 16 um channels
+  since b32de91, where a netlist change of 101 cells left 711 violations with 12 um channels, so
+  its routing is marginal.
 - CI time: ``bash .ci/run`` on a clean clone of c9b074c took 33.1 minutes of wall time on 8 cores
   that a layout run of three units shared, against the aim of 30, and 124.6 minutes of processor
   time (135.8 by the stages' own figures), against the target of 180. Its wall time on an idle
