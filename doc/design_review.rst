@@ -219,9 +219,7 @@ First review
        interval is measured and reported beside it.
      - The ``rc_measure`` tests (``rc_slide_up_far50`` to
        ``rc_two_jumps_pnr``), which print the replay interval beside the rate
-       of the other books. ``rc_slide_up_far50`` and ``rc_jump_above_far50``
-       fail on this release, on the bound assertion ``a_view_full`` after the
-       recentering has met its limit.
+       of the other books.
 
 
 Second review
@@ -398,7 +396,7 @@ followed.
        passes.
 
 Refill invariant and release fill
---------------------------------
+---------------------------------
 
 The architecture later stated that a view waits only for a far pull, never
 for a window row, and that a recentering fills the caches of its book before
