@@ -1259,7 +1259,9 @@ rows of the row searched and the refill rows of the older slots of its side:
 * While the cache waits, the slot reads the first occupied window row that
   none of the five slots ahead (S8 to S12) reads. A run of waiting slots
   therefore holds the first six occupied rows, which the fill takes its
-  levels from.
+  levels from. A pull merge of the side in S8 to S12 counts among these
+  slots, because it caches the levels of its refill row while the row
+  searched still waits.
 * When an older slot removes a far level above the window past the cached
   tail, and the count of such removals reaches the uncached far levels
   above the window, that slot lets the fill go. The same holds when the row
@@ -1388,7 +1390,10 @@ level and add it again at one tick, put added orders and pushes out of a
 full cache ahead of long runs of removals, create levels past the tail in
 rows that nobody reads, and let a fill go that waited behind far levels
 above the window, once after three removals and once in a burst of sixteen
-removals while the jump waits, with one window level a row and dense. None
+removals while the jump waits, with one window level a row and dense.
+Another case removes the best bid one to six slots behind a late pull merge
+that caches the last far level above the window and the first window row,
+with one window level a row. None
 of these scenarios publishes a short view or holds a view for a window
 level.
 
@@ -1474,7 +1479,9 @@ ahead, in a window whose first levels lie in more rows than it holds,
 publishes a short view at its fixed latency. The slots behind it find that
 slot only by a removal of a far level above the window past the cached
 tail, which is taken to empty its level, and an ADD of such a level or a
-pull merge in flight is left out of the count.
+pull merge in flight is left out of the count. The refill row of such a
+merge is taken as read all the same, so a waiting slot right behind a merge
+that caches the last far levels reads the next occupied row.
 
 The table gives each kind of older slot, how the prediction takes it while
 it is in S8 to S10, and the result.
@@ -1535,12 +1542,15 @@ it is in S8 to S10, and the result.
        level makes its second slot an added order, which is not counted
        (``case_refill_replace_cached``)
    * - Pull merge
-     - Not counted
-     - Not argued. A merge only adds levels, but the younger slots still aim
-       past the tail from before the merge. A merge that leaves a held view
-       short holds it again, so the view it publishes is full.
-       A merge right behind a writer of its side carries the writer's
-       filled cache.
+     - Not counted by the chain. Behind a waiting cache its refill row is
+       taken as read, so the younger slot reads the next occupied row
+     - Behind a waiting cache, argued as for a waiting slot (see *Waiting
+       cache*), and ``case_short_view_three_books`` meets it. Otherwise not
+       argued. A merge only adds levels, but the
+       younger slots still aim past the tail from before the merge. A merge
+       that leaves a held view short holds it again, so the view it
+       publishes is full. A merge right behind a writer of its side carries
+       the writer's filled cache.
    * - ``side_we`` or ``side_zero``
      - Not counted, and the held rows of the book are dropped
      - Holds. Both come only while the book is parked with no slot in

@@ -35,14 +35,6 @@ Tests
   its views were held as owed meanwhile, and it held five levels where eight were due when the
   DELETE came. This is the first open case of the waiting cache in the design guide (section
   Completeness).
-- test ``case_short_view_three_books`` fails ``a_view_full``: the events of three books from a run of the short view
-  random traffic, reduced to 981 events. A full CANCEL removes a bid level of book 353, so that its
-  view must take the level at offset 12,775. The update leaves 163 cycles later with the other 4
-  levels only, where the model's view has 5, and ``a_view_full`` fails two cycles before it. The
-  removed level is a cached far level above the window, and the CANCEL follows a pull merge by two
-  slots. That merge cached the last far level above the window and the first window level, but the
-  CANCEL's refill row was predicted from the cache before the merge, which the prediction does not
-  count, so it does not hold the next window level.
 
 Targets
 -------
@@ -200,7 +192,7 @@ Weaknesses
   window's first levels lie in more rows than it holds, as ``rc_random_s3071`` shows under Tests.
   The side unit tests and every ``case_refill``, ``refill``, ``case_va``, ``case_rc``, ``rc_fill``,
   ``rc_random``, ``latency``, ``throughput`` and ``case_pull`` line pass on this RTL, except
-  ``case_deep_side_far``, ``rc_random_s3071`` and ``case_short_view_three_books``. A slot that missed a window level would publish
+  ``case_deep_side_far`` and ``rc_random_s3071``. A slot that missed a window level would publish
   a short view at its fixed latency, and no view waits for a window level. The design guide
   (section Completeness) gives the argument and its open cases. It also describes a pick of rows
   past the newest filled cache, which was built and run but not kept, because the sparse

@@ -1852,8 +1852,7 @@ view with fewer levels than the model holds at the update's
    * - ``short_view_random_tob_s3504``
      - Passes, at top of book
    * - ``case_short_view_three_books``
-     - Fails. ``a_view_full`` fires at cycle 11,110, and the bid update of
-       book 353 shows 4 levels where the model holds 5.
+     - Passes
    * - ``case_far_tail_ask_exec``, ``case_far_tail_bid_delete``,
        ``case_far_tail_two_books``
      - Pass

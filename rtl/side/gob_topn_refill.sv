@@ -110,6 +110,8 @@ module gob_topn_refill
   logic                             s7_pick;
   logic          [  LVL_RROW_W-1:0] s7_pick_rrow;
   logic                             s7_s11_older;
+  logic          [       OLDER-1:0] s6_merge_older;
+  logic          [       OLDER-1:0] s7_merge_older;
   logic                             op_s7;
   logic          [       OLDER-1:0] s7_older;
   logic          [       OLDER-1:0] s7_removal;
@@ -137,6 +139,7 @@ module gob_topn_refill
   logic                             refill_s9;
   logic                             refill_s10;
   logic                             refill_s12;
+  logic                             merge_s11;
   logic          [  LVL_RROW_W-1:0] rrow_s12;
   logic          [  LVL_RROW_W-1:0] rrow_s9;
   logic          [      BOOK_W-1:0] book_s10;
@@ -223,13 +226,24 @@ module gob_topn_refill
     s7_tail_full <= s6_tail;
   end
 
+  // Mark the pull merges of the side in S7 to S10, as they will stand at S7, oldest first
+  always_comb begin
+    for (int unsigned k = 0; k < OLDER; k++) begin
+      s6_merge_older[k] = FAR_LEVELS && row_engine(pipe.s[10-k]) && pipe.s[10-k].eng.pull_merge &&
+          pipe.s[10-k].eng.book == slot_book(pipe.s[6]) &&
+          pipe.s[10-k].eng.side == slot_side(pipe.s[6]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s7_last_older <= 1'b0;
-      s7_s11_older  <= 1'b0;
+      s7_last_older  <= 1'b0;
+      s7_s11_older   <= 1'b0;
+      s7_merge_older <= '0;
     end else begin
-      s7_last_older <= s6_last_older;
-      s7_s11_older  <= s6_s10_older;
+      s7_last_older  <= s6_last_older;
+      s7_s11_older   <= s6_s10_older;
+      s7_merge_older <= s6_merge_older;
     end
   end
 
@@ -364,10 +378,12 @@ module gob_topn_refill
   assign s7_ahead_rrow[2] = rrow_s9;
   assign s7_ahead_rrow[3] = refill_rrow_s8;
 
+  // A pull merge in flight counts as a reader of its row, because it caches that row's levels
+  // where the row searched still waits.
   always_comb begin
     s7_held_rows = '0;
     for (int unsigned k = 0; k < OLDER; k++) begin
-      if (s7_older[k] && s7_ahead_read[k]) begin
+      if ((s7_older[k] || s7_merge_older[k]) && s7_ahead_read[k]) begin
         s7_held_rows[rank_row_of_ring_row(s7_ahead_rrow[k], s7_rotation, pipe.s[7].side)] = 1'b1;
       end
     end
@@ -509,6 +525,9 @@ module gob_topn_refill
     end
   end
 
+  // Note the refill row of a pull merge in S12 for the S7 row pick
+  assign merge_s11 = FAR_LEVELS && row_engine(pipe.s[11]) && pipe.s[11].eng.pull_merge;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       refill_s11     <= 1'b0;
@@ -517,7 +536,7 @@ module gob_topn_refill
       note_s13.valid <= 1'b0;
     end else begin
       refill_s11     <= refill_s10;
-      refill_s12     <= refill_s11 && op_s11;
+      refill_s12     <= refill_s11 && (op_s11 || merge_s11);
       note_s12.valid <= note[2].valid;
       note_s13.valid <= note_s12.valid;
     end
