@@ -169,6 +169,8 @@ module tb_side;
   int                          fill_from             [        2] [NUM_BOOKS];
   int                          hold_free_book;
   int                          trigger_wait_book;
+  int                          merge_follow_book;
+  int                          merge_follow_gap;
 
   // Clock and watchdog
   initial begin
@@ -701,6 +703,13 @@ module tb_side;
           entry.slot.eng.pull_merge = 1'b1;
           engine_queue.push_back(entry);
           pull[side][book_id].issued = 1'b1;
+
+          // Remove the best level a set number of slots behind this merge
+          if (book_id == merge_follow_book) begin
+            push_idle(merge_follow_gap - 1);
+            push_remove(book_id, side, planned_level(book_id, side, 0));
+            merge_follow_book = -1;
+          end
         end
       end
     end
@@ -2415,6 +2424,39 @@ module tb_side;
     scenario("window asks behind a far level above an empty cache");
     pull_delay = 0;
 
+    // Nine far bids above window bids that lie one a row, so that one stays uncached. Removals
+    // leave three of them cached and the view held for a late pull, whose merge caches the last
+    // far level and the first window row. A removal of the best right behind that merge needs
+    // the second window row, which the row it searched, from before the merge, does not point at.
+    for (int gap = 1; gap <= 6; gap++) begin
+      clear_book(book_id);
+      for (int k = 0; k < 8; k++) begin
+        push_add(book_id, SIDE_BID, center - k * int'(LVL_PER_ROW), 20 + k);
+      end
+      scenario("window bids one a row");
+      trigger_wait_book = book_id;
+      spot = placed(SIDE_BID, center) * int'(BUCKET_TICKS) + 3 * int'(WIN_TICKS);
+      for (int k = 0; k < 9; k++) begin
+        push_add(book_id, SIDE_BID, spot + 3 * k, 40 + k);
+      end
+      scenario("nine far levels above the window");
+      pull_delay = 100;
+      merge_follow_book = book_id;
+      merge_follow_gap = gap;
+      for (int k = 0; k < 5; k++) begin
+        push_remove(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 0));
+      end
+      scenario($sformatf("a removal %0d slots behind the merge of the last far level", gap));
+      pull_delay = 0;
+      merge_follow_book = -1;
+      trigger_wait_book = -1;
+      if (rc_again[book_id]) begin
+        rc_again[book_id] = 1'b0;
+        rc_state[book_id] = RC_WAIT_QUIET;
+      end
+      scenario("the jump that waited");
+    end
+
     // A CLEAR with both sides full, then fresh windows
     clear_book(book_id);
     push_add(book_id, SIDE_BID, 9000, 5);
@@ -2437,6 +2479,8 @@ module tb_side;
     release_fills         = 0;
     hold_free_book        = -1;
     trigger_wait_book     = -1;
+    merge_follow_book     = -1;
+    merge_follow_gap      = 1;
     pull_delay            = 0;
     refill_row_d1         = '0;
     refill_row_d2         = '0;
