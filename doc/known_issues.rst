@@ -178,10 +178,10 @@ Targets
   in columns they kept hundreds of router violations. The far store also needs 16 um channels
   since b32de91, where a netlist change of 101 cells left 711 violations with 12 um channels, so
   its routing is marginal.
-- CI time: ``bash .ci/run`` on a clean clone of c9b074c took 33.1 minutes of wall time on 8 cores
-  that a layout run of three units shared, against the aim of 30, and 124.6 minutes of processor
-  time (135.8 by the stages' own figures), against the target of 180. Its wall time on an idle
-  machine has not been measured since the test stage changed.
+- CI time: ``bash .ci/run`` on a clean clone of 84f50db took 37.6 minutes of wall time on 8 cores
+  that a layout run and a synthesis shared, against the aim of 30, and 215.2 minutes of processor
+  time (233.4 by the stages' own figures), against the aim of 180. It has not been timed on an idle
+  machine. On a machine of 2 cores it would take about two hours.
 - Publication bound: a dirty side is published within 2 x NUM_BOOKS + 6 beats (1,030 at the default
   size), not the 1,024 that the plan first named.
 - The order-table fill target is met at the default size. At the formal size (16 entries) the table

@@ -121,21 +121,20 @@ Coverage). The full `make formal` was run on a clean clone of ffd7391 with `FORM
 layout run, where its 28 tasks passed in 46.6 minutes of wall time and 114.5 minutes of
 processor time.
 
-`bash .ci/run` on a clean clone of c9b074c with an empty `HOME`, on 8 cores that a layout run of
-three units with two threads each shared, passed with `533 passed, 0 failed` in 33.1 minutes of
-wall time and 124.6 minutes of processor time (135.8 minutes by the stages' own figures), against
-the aims of 30 and 180 minutes. Its wall time on an idle machine has not been measured since
-`make test` compiles each build once. Before that change the same script took 163 and 180.4
-minutes of processor time on fea9c75 and e62223b.
+`bash .ci/run` on a clean clone of 84f50db with an empty `HOME`, on 8 cores that a layout run of
+the side stage with two threads and the whole-block synthesis shared, passed with `551 passed,
+0 failed` in 37.6 minutes of wall time and 215.2 minutes of processor time (233.4 minutes by the
+stages' own figures), against the aims of 30 and 180 minutes. It has not been timed on an idle
+machine.
 
 | Stage | Result | Wall | Processor |
 | --- | --- | --- | --- |
-| `make lint` | 9 of 9 | 40 s | 0.6 min |
-| `make elab` | pass | 2 s | 0 min |
-| `make test` | 478 passed, 4 known failing | 1,336 s | 84.8 min |
-| `make coverage-ci` | 31 passed, 98.7% of lines, 97.0% of branches, 30 of 30 cover points | 443 s | 32.5 min |
-| `make mutants` | 27 killed, 3 proved equivalent, none waived or surviving | 166 s | 6.7 min |
-| `make formal FORMAL_SET=ci` | 12 of 12 tasks, beside the test and coverage stages | 571 s | 11.2 min |
+| `make lint` | 9 of 9 | 66 s | 1.1 min |
+| `make elab` | pass | 3 s | 0 min |
+| `make test` | 496 passed, 2 known failing | 1,361 s | 150.0 min |
+| `make coverage-ci` | 31 passed, 98.7% of lines, 97.0% of branches, 30 of 30 cover points | 543 s | 50.1 min |
+| `make mutants` | 27 killed, 3 proved equivalent, none waived or surviving | 285 s | 13.9 min |
+| `make formal FORMAL_SET=ci` | 12 of 12 tasks, beside the test and coverage stages | 515 s | 18.3 min |
 
 ## Release
 
