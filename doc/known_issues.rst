@@ -181,7 +181,7 @@ Targets
 - CI time: ``bash .ci/run`` on a clean clone of 84f50db took 37.6 minutes of wall time on 8 cores
   that a layout run and a synthesis shared, against the aim of 30, and 215.2 minutes of processor
   time (233.4 by the stages' own figures), against the aim of 180. It has not been timed on an idle
-  machine. On a machine of 2 cores it would take about two hours.
+  machine. At this processor time a machine of 2 cores would need about 110 minutes.
 - Publication bound: a dirty side is published within 2 x NUM_BOOKS + 6 beats (1,030 at the default
   size), not the 1,024 that the plan first named.
 - The order-table fill target is met at the default size. At the formal size (16 entries) the table
