@@ -185,12 +185,12 @@ list gives each of them. The table gives what was run on the last commits.
 | Two jumps at once, longest | 1,200 cycles | 516 and 609 (213 at the make pnr size) | `make test` (rc_two_jumps_*) |
 | Slide or jump behind queued and held far pulls of other books | 400 and 1,200 cycles | slides 77 to 149, jumps 133 to 356 | `make test` (rc_pull_queue_*) |
 | Other books' slots per cycle during a recentering, over the cycles that the recentered books' own beats leave | 0.9 | 0.927 to 0.977 | `make test` (rc_*) |
-| Line points of the RTL, CI set of 31 tests | 90% | 98.7% | `make coverage-ci` on c9b074c |
-| Branch points of the RTL, CI set of 31 tests | 90% | 97.0% | `make coverage-ci` on c9b074c |
+| Line points of the RTL, CI set of 31 tests | 90% | 98.7% | `make coverage-ci` on 84f50db |
+| Branch points of the RTL, CI set of 31 tests | 90% | 97.0% | `make coverage-ci` on 84f50db |
 | Cover points hit, CI set | all 30 | 30 | `make coverage-ci` |
 | Publication bound once the output is ready | stated | 2 x books + 6 beats (1,030) by construction, checked | `make test` (conflate unit tests) |
 
-The `make test` figures were read from the logs of the CI run on c9b074c. These limits hold from
+The `make test` figures were read from the logs of the CI run on 84f50db. These limits hold from
 the trigger while no other trigger waits for an engine. A recentering
 never waits for a far pull of its book that has not reached its merge, so queued and held pulls
 of other books do not delay it. `make formal` runs six SymbiYosys proofs at the formal size. The
