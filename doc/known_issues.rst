@@ -146,7 +146,10 @@ Targets
   above).
 - Layout: on the port budgets of the layout guide (section Port budgets), one ``make pnr`` of the
   five units whose RTL is settled, from an empty build folder on 359dc62 (``PNR_JOBS=3``,
-  ``PNR_THREADS=1``, ``PNR_GATE=0``), passed the conflation unit only. The misses are these, in ps.
+  ``PNR_THREADS=1``, ``PNR_GATE=0``), passed the conflation unit only. One ``make pnr`` of the
+  recentering unit, the control unit, the hazard unit and the ingress unit on e3c1ae6, whose RTL
+  of these four units is that of the last commit (``PNR_JOBS=2``, ``PNR_THREADS=1``,
+  ``PNR_GATE=0``), passed the control unit only. The misses are these, in ps.
 
   ================  ========  ========  =======  =======  =============================================
   Unit              Setup WC  Setup BC  Hold WC  Hold BC  Worst setup path at WC
@@ -155,20 +158,28 @@ Targets
   ``gob_ordtab``    -882.7    -666.0    -80.5    -149.8   ``book.base`` to ``ord.offset``, port to port
   ``gob_snap``      -683.7    -503.2    +41.5    +1.9     ``book.lane_book`` to ``bookst.epoch_s3``,
                                                           port to port
+  ``gob_recenter``  -791.4    -628.8    -119.6   -177.5   ``pipe.s`` to ``rc.merge_seq``, port to port
+  ``gob_hazard``    -785.8    -603.3    -158.2   -145.9   ``evt.beat_accept`` to ``evt.accept_next``,
+                                                          port to port
+  ``gob_ingress``   -650.7    -493.5    +3.1     -58.3    ``pipe.s`` to ``book.price_ok``, port to port
   ``gob_far``       none      none      none     none     global routing stopped with congestion
   ================  ========  ========  =======  =======  =============================================
 
-  Each of the three timed units has every net routed, no router violation and a routed netlist
-  proved equal to its RTL. Their worst setup paths pass through the unit from one port between
-  units to another without a register, which the budgets leave no time, so these paths must be
-  registered in the RTL. The order table also misses from the slot fields into its bank macros
-  (-504.9 ps at WC, 10,842 endpoints) and from its registers to its outputs (-517.5 ps at WC).
-  The hold misses start at ports and remain after the repair used up its buffer allowance. The
-  far store's hold repair added 21,778 buffers, and its global routing then stopped with
-  congestion on M6 over the macro bands, so it has no figures. The virtual port clock has one
+  Each of the six timed units has every net routed, no router violation and a routed netlist proved
+  equal to its RTL. Their worst setup paths pass through the unit from one port between units to
+  another without a register, which the budgets leave no time, so these paths must be registered in
+  the RTL. The order table also misses from the slot fields into its bank macros (-504.9 ps at WC,
+  10,842 endpoints) and from its registers to its outputs (-517.5 ps at WC). The recentering unit
+  also misses at WC from its pull queue's registers to the merge header (-166.8 ps, 32 endpoints)
+  and from the slot fields into its pull engine (-16.6 ps, 3 endpoints). In the level store, the
+  order table and the hazard unit the hold misses start at ports and remain after the repair used up
+  its buffer allowance. In the recentering unit and the ingress unit they lie on the port to port
+  paths that miss setup, which the repair cannot pad without taking setup slack that these paths do
+  not have. The far store's hold repair added 21,778 buffers, and its global routing then stopped
+  with congestion on M6 over the macro bands, so it has no figures. The virtual port clock has one
   latency for both corners, so part of each port figure is the spread between the corners.
-- Layout of the other units: the side stage, the recentering unit, the control unit, the hazard
-  unit and the ingress unit have not been laid out on the port budgets. Under the earlier budgets
+- Layout of the side stage: the side stage has not been laid out on the port budgets. Its
+  ``make pnr`` on 84f50db had not ended when these figures were taken. Under the earlier budgets
   of 705 ps at every port, one ``make pnr`` of all ten units on 7452dd9 passed nine units. The
   side stage had every net routed and no router violation, but -2,112.1 ps of setup slack at WC
   and -265.1 ps at BC and -0.7 ps of hold slack at BC, worst from the held rows search at S12 to

@@ -139,8 +139,8 @@ minutes of processor time on fea9c75 and e62223b.
 
 The `VERSION` register reads 1.0 (0x00010000), but release 1.0 has not been reached. The refill
 is not complete (four recentering seeds publish a short view), no build meets 2,350 ps in
-synthesis, the side stage misses setup and hold after layout and its routed netlist is not
-proved equal to its RTL, and the whole `make coverage` has not been completed. The known-issues
+synthesis, only two of the nine units laid out on the port budgets pass and the side stage has
+not been laid out on them, and the whole `make coverage` has not been completed. The known-issues
 list gives each of them. The table gives what was run on the last commits.
 
 | Check | Make target | Commit | Result |
@@ -153,7 +153,7 @@ list gives each of them. The table gives what was run on the last commits.
 | Proofs, CI set | `make formal FORMAL_SET=ci` | c9b074c | 12 of 12 tasks |
 | Proofs, full set | `make formal` | ffd7391 | 28 of 28 tasks |
 | Mutants | `make mutants` | c9b074c | 27 killed, 3 proved equivalent |
-| Layout | `make pnr` | 359dc62 | 5 of 10 units on the port budgets: the conflation unit passes, three miss setup and the far store does not route |
+| Layout | `make pnr` | 359dc62, e3c1ae6 | 9 of 10 units on the port budgets: the conflation and control units pass, six miss setup and the far store does not route |
 | Gate-level run | `make gate` | 7452dd9 | pass, control outputs known from the second reset edge |
 | Synthesis | `make synth` | e4b4e06, 9597c5f (make pnr size) | no build meets 2,350 ps |
 
@@ -207,30 +207,35 @@ units on a path between them fit one period with 235 ps left for the wire and th
 and the block's own ports keep 705 ps. Every port has a minimum delay of 0, so hold at the ports
 is timed and repaired.
 
-On these budgets, the five units whose RTL is settled were laid out by one `make pnr` from an
-empty build folder on 359dc62, with `PNR_JOBS=3`, `PNR_THREADS=1` and `PNR_GATE=0`. The
-conflation unit passes. The level store, the order table and the snapshot unit are routed with
-no router violation and proved equal to their RTL, but miss setup, worst on paths that pass
-through the unit from port to port, and the level store and the order table miss hold at their
+On these budgets, the five units whose RTL is settled were laid out by one `make pnr` from an empty
+build folder on 359dc62, with `PNR_JOBS=3`, `PNR_THREADS=1` and `PNR_GATE=0`. The recentering unit,
+the control unit, the hazard unit and the ingress unit were laid out by one `make pnr` on e3c1ae6,
+whose RTL of these four units is that of the last commit, with `PNR_JOBS=2`, `PNR_THREADS=1` and
+`PNR_GATE=0`. The conflation unit and the control unit pass. The other six units that were timed are
+routed with no router violation and proved equal to their RTL, but miss setup, worst on paths that
+pass through the unit from port to port, and all of them but the snapshot unit miss hold at their
 ports. The far store stopped in global routing with congestion over its macros, after the hold
-repair had added about 21,800 buffers. The side stage, the recentering unit, the control unit,
-the hazard unit, the ingress unit and the gate-level run have not been run on these budgets and
-wait for the final RTL.
+repair had added about 21,800 buffers. The `make pnr` of the side stage on 84f50db, with the
+whole-block synthesis and the gate-level run behind it, had not ended when these figures were taken.
 
-| Unit | Unrouted | Router violations | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Equivalence |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| `gob_far` | not routed | not routed | not timed | not timed | not timed | not timed | not run |
-| `gob_ordtab` | 0 | 0 | -882.7 | -80.5 | -666.0 | -149.8 | pass |
-| `gob_level` | 0 | 0 | -960.1 | -229.1 | -762.6 | -259.4 | pass |
-| `gob_conflate` | 0 | 0 | +61.4 | +25.0 | +425.5 | +1.0 | pass |
-| `gob_snap` | 0 | 0 | -683.7 | +41.5 | -503.2 | +1.9 | pass |
+| Unit | Commit | Unrouted | Router violations | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Equivalence |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `gob_far` | 359dc62 | not routed | not routed | not timed | not timed | not timed | not timed | not run |
+| `gob_ordtab` | 359dc62 | 0 | 0 | -882.7 | -80.5 | -666.0 | -149.8 | pass |
+| `gob_level` | 359dc62 | 0 | 0 | -960.1 | -229.1 | -762.6 | -259.4 | pass |
+| `gob_conflate` | 359dc62 | 0 | 0 | +61.4 | +25.0 | +425.5 | +1.0 | pass |
+| `gob_snap` | 359dc62 | 0 | 0 | -683.7 | +41.5 | -503.2 | +1.9 | pass |
+| `gob_recenter` | e3c1ae6 | 0 | 0 | -791.4 | -119.6 | -628.8 | -177.5 | pass |
+| `gob_csr` | e3c1ae6 | 0 | 0 | +77.1 | +18.7 | +469.1 | +8.7 | pass |
+| `gob_hazard` | e3c1ae6 | 0 | 0 | -785.8 | -158.2 | -603.3 | -145.9 | pass |
+| `gob_ingress` | e3c1ae6 | 0 | 0 | -650.7 | +3.1 | -493.5 | -58.3 | pass |
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Units with every net routed and no router violation | all 10 | 4 of the 5 run, the far store stopped in global routing | `make pnr` on 359dc62 |
-| Worst setup and hold slack at WC and BC | no negative slack | 1 of the 5 run (conflation unit, hold +1.0 ps at BC) | `make pnr` on 359dc62 |
-| Equivalence of each routed unit with its RTL | every unit | 4 of the 4 routed | `make pnr` on 359dc62 |
-| Gate-level test of the synthesized netlist from unknown values | passes, control outputs known | not run on these budgets | `make gate` |
+| Units with every net routed and no router violation | all 10 | 8 of the 9 run, the far store stopped in global routing | `make pnr` on 359dc62 and e3c1ae6 |
+| Worst setup and hold slack at WC and BC | no negative slack | 2 of the 9 run (conflation unit, hold +1.0 ps at BC, and control unit, hold +8.7 ps at BC) | `make pnr` on 359dc62 and e3c1ae6 |
+| Equivalence of each routed unit with its RTL | every unit | 8 of the 8 routed | `make pnr` on 359dc62 and e3c1ae6 |
+| Gate-level test of the synthesized netlist from unknown values | passes, control outputs known | not run on these budgets, the run on 84f50db had not ended | `make gate` |
 
 Before the port budgets, with 705 ps at every port and no minimum delay, one `make pnr` of all
 ten units on 7452dd9 passed nine units and `make gate`, and the side stage missed setup by
