@@ -143,13 +143,15 @@ Targets
   conflation unit (-1738.8 ps), the far store (-1673.7 ps) and the register unit (-1604.8 ps) all
   start at S12. The change was kept because it closes a gap of the refill's argument, and the
   clock needs the S12 outputs registered in a stage of their own either way (side stage timing
-  above).
+  above). The whole design at the make pnr size was synthesized again on 84f50db by ``make pnr``,
+  and that synthesis had not ended when these figures were taken.
 - Layout: on the port budgets of the layout guide (section Port budgets), one ``make pnr`` of the
   five units whose RTL is settled, from an empty build folder on 359dc62 (``PNR_JOBS=3``,
   ``PNR_THREADS=1``, ``PNR_GATE=0``), passed the conflation unit only. One ``make pnr`` of the
   recentering unit, the control unit, the hazard unit and the ingress unit on e3c1ae6, whose RTL
   of these four units is that of the last commit (``PNR_JOBS=2``, ``PNR_THREADS=1``,
-  ``PNR_GATE=0``), passed the control unit only. The misses are these, in ps.
+  ``PNR_GATE=0``), passed the control unit only. One ``make pnr`` of the side stage alone on
+  84f50db (``PNR_THREADS=2``, ``SYNTH_THREADS=2``) failed. The misses are these, in ps.
 
   ================  ========  ========  =======  =======  =============================================
   Unit              Setup WC  Setup BC  Hold WC  Hold BC  Worst setup path at WC
@@ -162,29 +164,35 @@ Targets
   ``gob_hazard``    -785.8    -603.3    -158.2   -145.9   ``evt.beat_accept`` to ``evt.accept_next``,
                                                           port to port
   ``gob_ingress``   -650.7    -493.5    +3.1     -58.3    ``pipe.s`` to ``book.price_ok``, port to port
+  ``gob_side``      -2,590.4  -1,313.7  +29.4    -2.7     ``held_from_ahead_s12`` to ``rc.pull_from``,
+                                                          register to port
   ``gob_far``       none      none      none     none     global routing stopped with congestion
   ================  ========  ========  =======  =======  =============================================
 
-  Each of the six timed units has every net routed, no router violation and a routed netlist proved
-  equal to its RTL. Their worst setup paths pass through the unit from one port between units to
-  another without a register, which the budgets leave no time, so these paths must be registered in
-  the RTL. The order table also misses from the slot fields into its bank macros (-504.9 ps at WC,
-  10,842 endpoints) and from its registers to its outputs (-517.5 ps at WC). The recentering unit
-  also misses at WC from its pull queue's registers to the merge header (-166.8 ps, 32 endpoints)
-  and from the slot fields into its pull engine (-16.6 ps, 3 endpoints). In the level store, the
-  order table and the hazard unit the hold misses start at ports and remain after the repair used up
-  its buffer allowance. In the recentering unit and the ingress unit they lie on the port to port
-  paths that miss setup, which the repair cannot pad without taking setup slack that these paths do
-  not have. The far store's hold repair added 21,778 buffers, and its global routing then stopped
-  with congestion on M6 over the macro bands, so it has no figures. The virtual port clock has one
-  latency for both corners, so part of each port figure is the spread between the corners.
-- Layout of the side stage: the side stage has not been laid out on the port budgets. Its
-  ``make pnr`` on 84f50db had not ended when these figures were taken. Under the earlier budgets
-  of 705 ps at every port, one ``make pnr`` of all ten units on 7452dd9 passed nine units. The
-  side stage had every net routed and no router violation, but -2,112.1 ps of setup slack at WC
-  and -265.1 ps at BC and -0.7 ps of hold slack at BC, worst from the held rows search at S12 to
-  the pull request (``rc.pull_from``), and the proof of its routed netlist ended at its budget of
-  3,600 s without an answer.
+  Each of the seven timed units has every net routed and no router violation, and each but the side
+  stage has a routed netlist proved equal to its RTL. The worst setup paths of those six pass
+  through the unit from one port between units to another without a register, which the budgets
+  leave no time, so these paths must be registered in the RTL. The order table also misses from the
+  slot fields into its bank macros (-504.9 ps at WC, 10,842 endpoints) and from its registers to its
+  outputs (-517.5 ps at WC). The recentering unit also misses at WC from its pull queue's registers
+  to the merge header (-166.8 ps, 32 endpoints) and from the slot fields into its pull engine
+  (-16.6 ps, 3 endpoints). In the level store, the order table and the hazard unit the hold misses start at
+  ports and remain after the repair used up its buffer allowance. In the recentering unit and the
+  ingress unit they lie on the port to port paths that miss setup, which the repair cannot pad
+  without taking setup slack that these paths do not have. The far store's hold repair added 21,778
+  buffers, and its global routing then stopped with congestion on M6 over the macro bands, so it has
+  no figures. The virtual port clock has one latency for both corners, so part of each port figure
+  is the spread between the corners.
+- Layout of the side stage: on 84f50db the side stage has every net routed and no router violation,
+  but misses setup at both corners on paths of every kind. At WC the worst runs from the held rows
+  search's register at S12 to the pull request (``held_from_ahead_s12`` to ``rc.pull_from``,
+  -2,590.4 ps, 845 endpoints), and the slot fields and the refill logic's own registers also miss
+  into the S8 refill prediction (``pred_rrow_s8``, -2,200.6 ps and -1,644.4 ps). At BC the worst
+  runs from ``pipe.s`` to ``win.pick_far`` (-1,313.7 ps). It misses hold at BC by 2.7 ps between two
+  registers (``op_row_s11`` to ``pre_best_s12``). The proof of its routed netlist ended at its
+  budget of 3,600 s without an answer, with 12,565 compare points open, so the routed side stage is
+  not proved equal to its RTL. Under the earlier budgets of 705 ps at every port, its layout on
+  7452dd9 missed setup by 2,112.1 ps at WC and its proof also ended without an answer.
 - Layout floorplan: the level store and the far store route only with their macros in bands, and
   in columns they kept hundreds of router violations. The far store also needs 16 um channels
   since b32de91, where a netlist change of 101 cells left 711 violations with 12 um channels, so

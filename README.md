@@ -139,8 +139,8 @@ minutes of processor time on fea9c75 and e62223b.
 
 The `VERSION` register reads 1.0 (0x00010000), but release 1.0 has not been reached. The refill
 is not complete (four recentering seeds publish a short view), no build meets 2,350 ps in
-synthesis, only two of the nine units laid out on the port budgets pass and the side stage has
-not been laid out on them, and the whole `make coverage` has not been completed. The known-issues
+synthesis, only two of the ten units pass after layout on the port budgets and the side stage's
+routed netlist is not proved equal to its RTL, and the whole `make coverage` has not been completed. The known-issues
 list gives each of them. The table gives what was run on the last commits.
 
 | Check | Make target | Commit | Result |
@@ -153,8 +153,8 @@ list gives each of them. The table gives what was run on the last commits.
 | Proofs, CI set | `make formal FORMAL_SET=ci` | c9b074c | 12 of 12 tasks |
 | Proofs, full set | `make formal` | ffd7391 | 28 of 28 tasks |
 | Mutants | `make mutants` | c9b074c | 27 killed, 3 proved equivalent |
-| Layout | `make pnr` | 359dc62, e3c1ae6 | 9 of 10 units on the port budgets: the conflation and control units pass, six miss setup and the far store does not route |
-| Gate-level run | `make gate` | 7452dd9 | pass, control outputs known from the second reset edge |
+| Layout | `make pnr` | 359dc62, e3c1ae6, 84f50db | 10 of 10 units on the port budgets: the conflation and control units pass, seven miss setup, the side stage's proof has no answer and the far store does not route |
+| Gate-level run | `make gate` | 7452dd9 | pass, control outputs known from the second reset edge (the run on 84f50db had not ended) |
 | Synthesis | `make synth` | e4b4e06, 9597c5f (make pnr size) | no build meets 2,350 ps |
 
 ## Documents
@@ -211,12 +211,16 @@ On these budgets, the five units whose RTL is settled were laid out by one `make
 build folder on 359dc62, with `PNR_JOBS=3`, `PNR_THREADS=1` and `PNR_GATE=0`. The recentering unit,
 the control unit, the hazard unit and the ingress unit were laid out by one `make pnr` on e3c1ae6,
 whose RTL of these four units is that of the last commit, with `PNR_JOBS=2`, `PNR_THREADS=1` and
-`PNR_GATE=0`. The conflation unit and the control unit pass. The other six units that were timed are
-routed with no router violation and proved equal to their RTL, but miss setup, worst on paths that
-pass through the unit from port to port, and all of them but the snapshot unit miss hold at their
-ports. The far store stopped in global routing with congestion over its macros, after the hold
-repair had added about 21,800 buffers. The `make pnr` of the side stage on 84f50db, with the
-whole-block synthesis and the gate-level run behind it, had not ended when these figures were taken.
+`PNR_GATE=0`. The side stage was laid out alone by one `make pnr` on 84f50db, with
+`PNR_THREADS=2` and `SYNTH_THREADS=2`. The conflation unit and the control unit pass. The other
+seven units that were timed are routed with no router violation, but miss setup, and all of them
+but the snapshot unit miss hold. Six of them are proved equal to their RTL, and their worst paths
+pass through the unit from port to port. The side stage misses setup by 2,590.4 ps at WC,
+worst from its S12 held rows search to the pull request, and the proof of its routed netlist
+ended at its budget of 3,600 s without an answer. The far store stopped in global routing with
+congestion over its macros, after the hold repair had added about 21,800 buffers. The
+whole-block synthesis and the gate-level run of the same `make pnr` had not ended when these
+figures were taken.
 
 | Unit | Commit | Unrouted | Router violations | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -229,13 +233,14 @@ whole-block synthesis and the gate-level run behind it, had not ended when these
 | `gob_csr` | e3c1ae6 | 0 | 0 | +77.1 | +18.7 | +469.1 | +8.7 | pass |
 | `gob_hazard` | e3c1ae6 | 0 | 0 | -785.8 | -158.2 | -603.3 | -145.9 | pass |
 | `gob_ingress` | e3c1ae6 | 0 | 0 | -650.7 | +3.1 | -493.5 | -58.3 | pass |
+| `gob_side` | 84f50db | 0 | 0 | -2,590.4 | +29.4 | -1,313.7 | -2.7 | no answer within 3,600 s |
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Units with every net routed and no router violation | all 10 | 8 of the 9 run, the far store stopped in global routing | `make pnr` on 359dc62 and e3c1ae6 |
-| Worst setup and hold slack at WC and BC | no negative slack | 2 of the 9 run (conflation unit, hold +1.0 ps at BC, and control unit, hold +8.7 ps at BC) | `make pnr` on 359dc62 and e3c1ae6 |
-| Equivalence of each routed unit with its RTL | every unit | 8 of the 8 routed | `make pnr` on 359dc62 and e3c1ae6 |
-| Gate-level test of the synthesized netlist from unknown values | passes, control outputs known | not run on these budgets, the run on 84f50db had not ended | `make gate` |
+| Units with every net routed and no router violation | all 10 | 9 of the 10, the far store stopped in global routing | `make pnr` on 359dc62, e3c1ae6 and 84f50db |
+| Worst setup and hold slack at WC and BC | no negative slack | 2 of the 10 (conflation unit, hold +1.0 ps at BC, and control unit, hold +8.7 ps at BC) | `make pnr` on 359dc62, e3c1ae6 and 84f50db |
+| Equivalence of each routed unit with its RTL | every unit | 8 of the 9 routed, the side stage's proof without an answer | `make pnr` on 359dc62, e3c1ae6 and 84f50db |
+| Gate-level test of the synthesized netlist from unknown values | passes, control outputs known | not ended on 84f50db when these figures were taken | `make pnr` on 84f50db (`make gate`) |
 
 Before the port budgets, with 705 ps at every port and no minimum delay, one `make pnr` of all
 ten units on 7452dd9 passed nine units and `make gate`, and the side stage missed setup by
@@ -263,7 +268,9 @@ outputs cannot settle within the output budget without another pipeline stage, w
 the latency to 15 cycles and a REPLACE to 16 (known-issues list, Targets). On b32de91, before
 these changes, the same four targets gave -919.6, -309.9, -746.6 and -480.7 ps by the estimate.
 A single figure can move by some hundreds of ps from run to run, so the difference between the
-two runs of one build is not a measure of one change.
+two runs of one build is not a measure of one change. The make pnr size was synthesized again on
+84f50db by the `make pnr` of the side stage, ahead of the gate-level run, and that synthesis had
+not ended when these figures were taken.
 
 | Build | Make target | Measured on | Worst slack, layout estimate | Worst slack, ideal clock | Cells | Area (um2) | Macros |
 | --- | --- | --- | --- | --- | --- | --- | --- |
