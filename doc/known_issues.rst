@@ -143,8 +143,9 @@ Targets
   conflation unit (-1738.8 ps), the far store (-1673.7 ps) and the register unit (-1604.8 ps) all
   start at S12. The change was kept because it closes a gap of the refill's argument, and the
   clock needs the S12 outputs registered in a stage of their own either way (side stage timing
-  above). The whole design at the make pnr size was synthesized again on 84f50db by ``make pnr``,
-  and that synthesis had not ended when these figures were taken.
+  above). On 84f50db, whose RTL is that of the last commit, the same target gives -1371.9 ps by
+  the estimate and -1758.6 ps ideal-clock with 532,318 cells, worst into the conflation unit, with
+  the side stage's own worst at -1687.9 ps.
 - Layout: on the port budgets of the layout guide (section Port budgets), one ``make pnr`` of the
   five units whose RTL is settled, from an empty build folder on 359dc62 (``PNR_JOBS=3``,
   ``PNR_THREADS=1``, ``PNR_GATE=0``), passed the conflation unit only. One ``make pnr`` of the
@@ -187,7 +188,9 @@ Targets
   but misses setup at both corners on paths of every kind. At WC the worst runs from the held rows
   search's register at S12 to the pull request (``held_from_ahead_s12`` to ``rc.pull_from``,
   -2,590.4 ps, 845 endpoints), and the slot fields and the refill logic's own registers also miss
-  into the S8 refill prediction (``pred_rrow_s8``, -2,200.6 ps and -1,644.4 ps). At BC the worst
+  into the S8 refill prediction (``pred_rrow_s8``, -2,200.6 ps and -1,644.4 ps). That path now
+  carries the row pick for slots behind a waiting cache, and on fea9c75, before that pick, the worst
+  register to register path of the unit (the refill prediction) gave -850.1 ps at WC. At BC the worst
   runs from ``pipe.s`` to ``win.pick_far`` (-1,313.7 ps). It misses hold at BC by 2.7 ps between two
   registers (``op_row_s11`` to ``pre_best_s12``). The proof of its routed netlist ended at its
   budget of 3,600 s without an answer, with 12,565 compare points open, so the routed side stage is

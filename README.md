@@ -156,7 +156,7 @@ list gives each of them. The table gives what was run on the last commits.
 | Mutants | `make mutants` | c9b074c | 27 killed, 3 proved equivalent |
 | Layout | `make pnr` | 359dc62, e3c1ae6, 84f50db | 10 of 10 units on the port budgets: the conflation and control units pass, seven miss setup, the side stage's proof has no answer and the far store does not route |
 | Gate-level run | `make gate` | 7452dd9 | pass, control outputs known from the second reset edge (the run on 84f50db had not ended) |
-| Synthesis | `make synth` | e4b4e06, 9597c5f (make pnr size) | no build meets 2,350 ps |
+| Synthesis | `make synth` | e4b4e06, 84f50db (make pnr size) | no build meets 2,350 ps |
 
 ## Documents
 
@@ -259,9 +259,11 @@ No build meets the clock. The rows below are the last run of each build. The fir
 taken on e4b4e06, which has the timing changes of the order table, the conflation unit, the
 counters, the ingress and the snapshot unit, but not the side stage's back half changes or the
 pull request register that came after it, nor the refill prediction's ADD classification. The
-make pnr size row comes from the synthesis that `make gate` ran on 9597c5f, whose RTL is that of
-the last commit, after the held rows search moved into S12, which lengthened the S12 paths by
-about 700 ps (known-issues list). The same target gave -648.7 ps and -958.4 ps on fea9c75,
+make pnr size row comes from the synthesis that `make gate` ran on 84f50db, whose RTL is that of
+the last commit, where the worst ideal-clock path runs into the conflation unit (-1,758.6 ps) and
+the side stage's own worst is -1,687.9 ps. The same target gave -1,340.5 ps and -1,738.8 ps on
+9597c5f, after the held rows search moved into S12, which lengthened the S12 paths by about
+700 ps (known-issues list), -648.7 ps and -958.4 ps on fea9c75,
 -465.3 ps and -747.6 ps on e4b4e06 and -587.2 ps and -865.0 ps on 6ee32e4. In every build the
 worst estimated paths start in the side stage's S12 logic (into the pull engine, the conflation
 queue or the counters) or lie in a recentering engine's release fill. The side stage's S12
@@ -269,16 +271,14 @@ outputs cannot settle within the output budget without another pipeline stage, w
 the latency to 15 cycles and a REPLACE to 16 (known-issues list, Targets). On b32de91, before
 these changes, the same four targets gave -919.6, -309.9, -746.6 and -480.7 ps by the estimate.
 A single figure can move by some hundreds of ps from run to run, so the difference between the
-two runs of one build is not a measure of one change. The make pnr size was synthesized again on
-84f50db by the `make pnr` of the side stage, ahead of the gate-level run, and that synthesis had
-not ended when these figures were taken.
+two runs of one build is not a measure of one change.
 
 | Build | Make target | Measured on | Worst slack, layout estimate | Worst slack, ideal clock | Cells | Area (um2) | Macros |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | Default | `make synth-default` | e4b4e06 | -727.4 ps | -1,018.0 ps | 934,687 | 1,180,393 | 3,800 |
 | No far store | `make synth-nofar` | e4b4e06 | -188.9 ps | -530.2 ps | 713,845 | 985,514 | 3,208 |
 | Top of book | `make synth-tob` | e4b4e06 | -882.9 ps | -1,120.5 ps | 914,053 | 1,177,930 | 3,800 |
-| make pnr size | `make synth-pnr` | 9597c5f | -1,340.5 ps | -1,738.8 ps | 530,031 | 138,250 | 225 |
+| make pnr size | `make synth-pnr` | 84f50db | -1,371.9 ps | -1,758.6 ps | 532,318 | 138,512 | 225 |
 
 The area includes the macros.
 
