@@ -155,7 +155,7 @@ list gives each of them. The table gives what was run on the last commits.
 | Proofs, full set | `make formal` | ffd7391 | 28 of 28 tasks |
 | Mutants | `make mutants` | c9b074c | 27 killed, 3 proved equivalent |
 | Layout | `make pnr` | 359dc62, e3c1ae6, 84f50db | 10 of 10 units on the port budgets: the conflation and control units pass, seven miss setup, the side stage's proof has no answer and the far store does not route |
-| Gate-level run | `make gate` | 7452dd9 | pass, control outputs known from the second reset edge (the run on 84f50db had not ended) |
+| Gate-level run | `make gate` | 84f50db | pass, control outputs known from the second reset edge |
 | Synthesis | `make synth` | e4b4e06, 84f50db (make pnr size) | no build meets 2,350 ps |
 
 ## Documents
@@ -220,8 +220,7 @@ pass through the unit from port to port. The side stage misses setup by 2,590.4 
 worst from its S12 held rows search to the pull request, and the proof of its routed netlist
 ended at its budget of 3,600 s without an answer. The far store stopped in global routing with
 congestion over its macros, after the hold repair had added about 21,800 buffers. The
-whole-block synthesis and the gate-level run of the same `make pnr` had not ended when these
-figures were taken.
+gate-level run of the same `make pnr` passes on the whole synthesized netlist.
 
 | Unit | Commit | Unrouted | Router violations | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -241,7 +240,7 @@ figures were taken.
 | Units with every net routed and no router violation | all 10 | 9 of the 10, the far store stopped in global routing | `make pnr` on 359dc62, e3c1ae6 and 84f50db |
 | Worst setup and hold slack at WC and BC | no negative slack | 2 of the 10 (conflation unit, hold +1.0 ps at BC, and control unit, hold +8.7 ps at BC) | `make pnr` on 359dc62, e3c1ae6 and 84f50db |
 | Equivalence of each routed unit with its RTL | every unit | 8 of the 9 routed, the side stage's proof without an answer | `make pnr` on 359dc62, e3c1ae6 and 84f50db |
-| Gate-level test of the synthesized netlist from unknown values | passes, control outputs known | not ended on 84f50db when these figures were taken | `make pnr` on 84f50db (`make gate`) |
+| Gate-level test of the synthesized netlist from unknown values | passes, control outputs known | passes, known from the second reset edge | `make pnr` on 84f50db (`make gate`) |
 
 Before the port budgets, with 705 ps at every port and no minimum delay, one `make pnr` of all
 ten units on 7452dd9 passed nine units and `make gate`, and the side stage missed setup by
