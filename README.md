@@ -139,21 +139,22 @@ machine.
 ## Release
 
 The `VERSION` register reads 1.0 (0x00010000), but release 1.0 has not been reached. The refill
-is not complete (four recentering seeds publish a short view), no build meets 2,350 ps in
+is not complete (one recentering seed publishes a short view), no build meets 2,350 ps in
 synthesis, only two of the ten units pass after layout on the port budgets and the side stage's
-routed netlist is not proved equal to its RTL, and the whole `make coverage` has not been completed. The known-issues
-list gives each of them. The table gives what was run on the last commits.
+routed netlist is not proved equal to its RTL, and the whole `make coverage` has not been
+completed. The known-issues list gives each of them. The table gives what was run on the last
+commits.
 
 | Check | Make target | Commit | Result |
 | --- | --- | --- | --- |
-| Lint | `make lint` | c9b074c | 9 of 9 |
-| Synthesis lint | `make elab` | c9b074c | pass |
-| Tests | `make test` | c9b074c | 478 passed, 4 known failing |
-| Coverage, CI part | `make coverage-ci` | c9b074c | 31 passed, 98.7% of lines, 97.0% of branches, 30 of 30 cover points |
+| Lint | `make lint` | 84f50db | 9 of 9 |
+| Synthesis lint | `make elab` | 84f50db | pass |
+| Tests | `make test` | 84f50db | 496 passed, 2 known failing |
+| Coverage, CI part | `make coverage-ci` | 84f50db | 31 passed, 98.7% of lines, 97.0% of branches, 30 of 30 cover points |
 | Coverage, whole | `make coverage` | b32de91 | not completed, 330 of 365 tests run |
-| Proofs, CI set | `make formal FORMAL_SET=ci` | c9b074c | 12 of 12 tasks |
+| Proofs, CI set | `make formal FORMAL_SET=ci` | 84f50db | 12 of 12 tasks |
 | Proofs, full set | `make formal` | ffd7391 | 28 of 28 tasks |
-| Mutants | `make mutants` | c9b074c | 27 killed, 3 proved equivalent |
+| Mutants | `make mutants` | 84f50db | 27 killed, 3 proved equivalent |
 | Layout | `make pnr` | 359dc62, e3c1ae6, 84f50db | 10 of 10 units on the port budgets: the conflation and control units pass, seven miss setup, the side stage's proof has no answer and the far store does not route |
 | Gate-level run | `make gate` | 84f50db | pass, control outputs known from the second reset edge |
 | Synthesis | `make synth` | e4b4e06, 84f50db (make pnr size) | no build meets 2,350 ps |
