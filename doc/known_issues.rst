@@ -278,6 +278,9 @@ Weaknesses
   books, up to four set-aside entries can fill the pull queue, and held views of other books then
   wait in the backlog until a release. Such a view can therefore be held for up to one
   recentering longer.
+- In ``rc_jump_empty_far50`` and ``rc_jump_empty_far100`` the testbench's recentering timer reports
+  one slide, while the counters of the measured part report one jump and no slide. Both figures are
+  within their limits, and the difference was not traced.
 - The testbench checks three counts more loosely than the interface specification gives
   them. It accepts ``BOOK_CAUSES`` with or without a cause that met a book already STALE, checks
   ``CNT_UPD_SENT`` plus ``CNT_UPD_CONFLATED`` only as at most the views published, and checks
