@@ -1411,6 +1411,16 @@ module tb_side;
     end
   endtask
 
+  // Let the trigger held back for a book start its jump, and run it
+  task automatic run_held_jump(input int book_id);
+    trigger_wait_book = -1;
+    if (rc_again[book_id]) begin
+      rc_again[book_id] = 1'b0;
+      rc_state[book_id] = RC_WAIT_QUIET;
+    end
+    scenario("the jump that waited");
+  endtask
+
   task automatic scenario(input string name);
     $display("[%0t] scenario %s: %0d slots", $time, name, queue.size());
     run_queue();
@@ -2260,12 +2270,7 @@ module tb_side;
       end
       scenario($sformatf("a waiting fill of bids every %0d ticks let go in a burst", spacing));
       hold_free_book = -1;
-      trigger_wait_book = -1;
-      if (rc_again[book_id]) begin
-        rc_again[book_id] = 1'b0;
-        rc_state[book_id] = RC_WAIT_QUIET;
-      end
-      scenario("the jump that waited");
+      run_held_jump(book_id);
     end
 
     // A sparse side whose fifth level lives far away: pulls fill the cache
@@ -2449,12 +2454,7 @@ module tb_side;
       scenario($sformatf("a removal %0d slots behind the merge of the last far level", gap));
       pull_delay = 0;
       merge_follow_book = -1;
-      trigger_wait_book = -1;
-      if (rc_again[book_id]) begin
-        rc_again[book_id] = 1'b0;
-        rc_state[book_id] = RC_WAIT_QUIET;
-      end
-      scenario("the jump that waited");
+      run_held_jump(book_id);
     end
 
     // A CLEAR with both sides full, then fresh windows
