@@ -115,6 +115,14 @@ package gob_ref_model_pkg;
     gob_window_move_t        win_moves[int unsigned]                        [$];
     bit                      win_lost[int unsigned];
 
+    // Keep the windows of a side that needs a recentering until the testbench sees its book
+    // claimed, because a trigger that waits for an engine leaves the window where it was
+    bit                      hold_moves;
+
+    // Books claimed by an engine since the windows last settled, whose events may wait in a park
+    // queue for a time that the model cannot know
+    bit                      claimed[int unsigned];
+
     // Sides that may have held a far level since reset, and whether any side may have. Only such
     // a side can wait for a late far pull.
     bit                      far_possible[int unsigned];
@@ -181,6 +189,7 @@ package gob_ref_model_pkg;
       win_start.delete();
       win_moves.delete();
       win_lost.delete();
+      claimed.delete();
       far_possible.delete();
       far_seen         = 0;
       wait_seen        = 0;
@@ -552,6 +561,7 @@ package gob_ref_model_pkg;
         win_moves[key].push_back(move);
         add_start(key, move.start);
       end
+      if (hold_moves && outcome != RECENTER_NONE) win_start[key] = candidates;
       return outcome;
     endfunction
 
@@ -633,7 +643,7 @@ package gob_ref_model_pkg;
     endfunction
 
     function bit book_uncertain(int unsigned book);
-      return win_lost.exists(book * 2) || win_lost.exists(book * 2 + 1);
+      return win_lost.exists(book * 2) || win_lost.exists(book * 2 + 1) || claimed.exists(book);
     endfunction
 
     // A recentering that may have run on a later state loses both windows of its book
@@ -738,6 +748,7 @@ package gob_ref_model_pkg;
       end
       win_lost.delete();
       win_moves.delete();
+      claimed.delete();
     endfunction
 
     // Empty both sides and every order of a book

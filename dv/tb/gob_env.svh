@@ -29,6 +29,7 @@ class gob_env;
     model            = new(topn_levels, far_levels);
     matcher          = new(model);
     latency          = new(model);
+    latency.matcher  = matcher;
     strategy         = new(vif, matcher, latency);
     feed             = new(vif, model, strategy, latency);
     csr              = new(vif);

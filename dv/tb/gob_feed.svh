@@ -9,7 +9,7 @@ class gob_feed;
   gob_csr_driver      csr;
   gob_exc_checker     exceptions;
 
-  gob_feed_item_t     items            [$];
+  gob_feed_item_t     items                     [$];
   gob_event_t         current;
   bit                 offering;
   int                 idle_left;
@@ -17,11 +17,11 @@ class gob_feed;
   // Beat log for an offline replay, and a trace of every beat
   bit                 trace;
   bit                 logging;
-  gob_event_t         log              [$];
+  gob_event_t         log                       [$];
 
   // Stall watchdog
   longint             offer_since;
-  longint             stall_limit           = 100000;
+  longint             stall_limit                    = 100000;
 
   // Output drain before the direct path is checked again, and the last cycle in which a
   // recentering that the feed waits for may still hold its book
@@ -38,6 +38,14 @@ class gob_feed;
   longint unsigned    waits_seen;
   bit                 confirm_pending;
   int unsigned        confirm_book;
+
+  // Lose a book's windows when an engine claims it rather than at the event that needs the move,
+  // and take them back at the release when no beat of the book was taken meanwhile
+  bit                 lose_at_claim;
+  longint             book_beat[int unsigned];
+  bit                 claim_clean[int unsigned];
+  longint             releases_kept;
+  longint             releases_lost;
 
   // Throughput window
   longint             accepted;
@@ -149,6 +157,9 @@ class gob_feed;
     int unsigned     jump_max;
     string           problem;
     if (model.far_levels && csr != null) begin
+      // An engine can still hold a book that no event asks to move any more
+      if (lose_at_claim) while (rc_busy != 0) @(posedge vif.clk);
+
       // A trigger that waited for an engine can end past its limit, so after any wait the
       // counters are read only once no trigger has waited for a whole jump limit
       csr.read_counter("TRIG_WAIT", waits);
@@ -158,6 +169,7 @@ class gob_feed;
         csr.read_counter("TRIG_WAIT", waits);
       end
       waits_seen = waits;
+      if (lose_at_claim) while (rc_busy != 0) @(posedge vif.clk);
       csr.read_counter("SLIDE_DONE", slides);
       csr.read_counter("JUMP_DONE", jumps);
       if (confirm_pending) begin
@@ -182,7 +194,47 @@ class gob_feed;
     end
     confirm_pending = 0;
     model.settle_windows();
+    if (trace) $display("settle cycle %0d: windows rest where no recentering is needed", vif.cycle);
   endtask
+
+  // A release of a book that took no beat from shortly before its claim until just after the
+  // release has an empty park queue, and its engine read the state that the model holds, so the
+  // slide or jump that it counted says which of the allowed windows the book now has
+  localparam int RELEASE_MARGIN = 8;
+  localparam int CLAIM_MARGIN = STAGES + 2;
+
+  function void take_release(gob_release_t freed);
+    string problem;
+    if (!freed.single || !claim_clean.exists(
+            freed.book
+        ) || !claim_clean[freed.book] || (rc_held_book[0] == int'(freed.book)) ||
+            (rc_held_book[1] == int'(freed.book)) || (rc_last_claim.exists(
+            freed.book
+        ) && rc_last_claim[freed.book] > freed.claimed)) begin
+      releases_lost++;
+      return;
+    end
+    if (book_beat.exists(freed.book) && book_beat[freed.book] >= freed.claimed - CLAIM_MARGIN) begin
+      releases_lost++;
+      return;
+    end
+    problem = model.confirm_moves(freed.book, freed.slides, freed.jumps);
+    if (problem != "") begin
+      releases_lost++;
+      return;
+    end
+    for (int side = 0; side < 2; side++) begin
+      if (model.win_lost.exists(freed.book * 2 + side))
+        model.win_lost.delete(freed.book * 2 + side);
+      if (trace && model.win_start.exists(freed.book * 2 + side)) begin
+        $display("release cycle %0d: book %0d side %0d window at %p after %0d slides and %0d jumps",
+                 vif.cycle, freed.book, side, model.win_start[freed.book*2+side], freed.slides,
+                 freed.jumps);
+      end
+    end
+    if (model.claimed.exists(freed.book)) model.claimed.delete(freed.book);
+    releases_kept++;
+  endfunction
 
   function void start_window();
     accepted    = 0;
@@ -202,6 +254,22 @@ class gob_feed;
     forever begin
       @(posedge vif.clk);
 
+      // Take the claims of the last cycles before the beat of this one
+      while (rc_claimed.size() > 0) begin
+        int unsigned claimed;
+        claimed = rc_claimed.pop_front();
+        if (lose_at_claim && model.far_levels) begin
+          claim_clean[claimed] = !model.book_uncertain(claimed);
+          model.lose_windows(claimed);
+          model.claimed[claimed] = 1;
+        end
+      end
+      while (rc_released.size() > 0 && rc_released[0].released + RELEASE_MARGIN <= vif.cycle) begin
+        gob_release_t freed;
+        freed = rc_released.pop_front();
+        if (lose_at_claim && model.far_levels) take_release(freed);
+      end
+
       // Beat taken at this edge
       if (offering && vif.s_axis_tvalid && vif.s_axis_tready && vif.rst_n) begin
         result = model.apply(current);
@@ -210,6 +278,7 @@ class gob_feed;
         if (result.gap) strategy.matcher.note_gap(vif.cycle);
         latency.note_beat(result, vif.cycle);
         if (logging) log.push_back(current);
+        if (result.tracked) book_beat[result.book] = vif.cycle;
         accepted++;
         slots += result.replace ? 2 : 1;
         last_accept     = vif.cycle;
@@ -234,7 +303,7 @@ class gob_feed;
             confirm_pending = 1;
             confirm_book    = result.book;
             latency.disarm(0);
-          end else begin
+          end else if (!lose_at_claim) begin
             model.lose_windows(result.book);
           end
         end

@@ -28,6 +28,14 @@ class gob_latency_monitor;
   longint             held_views;
   bit                 all_checked;
 
+  // Direct path by the rule of one update, checked where the output is ready at random: the
+  // output ready from 3 cycles before the update is due, and every update of an earlier event
+  // taken by then
+  gob_update_checker  matcher;
+  bit                 quiet;
+  longint             quiet_checked;
+  longint             claim_skipped;
+
   function new(gob_ref_model model);
     this.model = model;
     reset();
@@ -82,12 +90,52 @@ class gob_latency_monitor;
         entry.position = model.records[key].size() - 1;
         entry.cycle = cycle;
         entry.replace = result.replace;
-        entry.direct = armed && cycle >= armed_from && !model.book_uncertain(result.book);
+        entry.known = !model.book_uncertain(result.book);
+        entry.direct = armed && cycle >= armed_from && entry.known;
+        entry.index = result.index;
 
         // A late far pull may hold this view only if one of its levels lies outside the window
         entry.may_hold = model.records[key][entry.position].may_wait;
         if (!(enforce && entry.direct)) all_checked = 0;
         pending[key].push_back(entry);
+      end
+    end
+  endfunction
+
+  // Whether any update of an event before this one has not been taken
+  function bit earlier_unsent(longint index);
+    int done;
+    foreach (model.records[key]) begin
+      done = matcher.position.exists(key) ? matcher.position[key] : 0;
+      if (done < model.records[key].size() && model.records[key][done].index < index) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Settle the path of every view change due in this cycle, before its update can be taken. An
+  // engine that claims the book while the event is in flight may park it, so such a change is
+  // never checked.
+  function void tick(longint cycle, bit ready, longint ready_since, longint last_take);
+    longint due;
+    bit     path_free;
+    if (!quiet) return;
+    path_free = ready && ready_since >= 0 && ready_since <= cycle - 3 && last_take <= cycle - 3;
+    foreach (pending[key]) begin
+      for (int position = 0; position < pending[key].size(); position++) begin
+        due = pending[key][position].cycle + (pending[key][position].replace ? 15 : 14);
+        if (due > cycle) break;
+        if (due < cycle) continue;
+        if (rc_last_claim.exists(
+                key / 2
+            ) && rc_last_claim[key/2] >= pending[key][position].cycle) begin
+          if (pending[key][position].direct) claim_skipped++;
+          pending[key][position].direct = 0;
+          continue;
+        end
+        if (!path_free || pending[key][position].direct || !pending[key][position].known) continue;
+        if (earlier_unsent(pending[key][position].index)) continue;
+        pending[key][position].direct = 1;
+        quiet_checked++;
       end
     end
   endfunction
@@ -218,6 +266,11 @@ class gob_latency_monitor;
           checked, checked_minimum, checked_maximum);
     end else if (enforce) begin
       tb_error("latency: no direct-path update checked");
+    end
+    if (quiet) begin
+      $display(
+          "latency: %0d of them due with the output ready and no earlier update waiting, %0d left out for a claim of the book in flight",
+          quiet_checked, claim_skipped);
     end
     if (excused > 0) $display("latency: %0d view changes sent late by a far pull", excused);
     if (late_pulls > 0) begin

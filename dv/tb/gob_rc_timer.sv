@@ -85,6 +85,8 @@ module gob_rc_timer
     cycle <= cycle + 1;
     if (!rst_n) begin
       holding = '0;
+      rc_busy = 0;
+      rc_held_book = '{-1, -1};
     end else begin
       // Count trigger waits
       if (trig_wait) waits++;
@@ -95,12 +97,28 @@ module gob_rc_timer
       released = 1'b0;
       for (int unsigned engine = 0; engine < 2; engine++) begin
         if (holding[engine] && release_queue[held_queue[engine]]) begin
-          holding[engine] = 1'b0;
-          released        = 1'b1;
+          gob_release_t freed;
+          freed.book     = held_book[engine];
+          freed.claimed  = claimed_at[engine];
+          freed.released = cycle;
+          freed.slides   = slide_done;
+          freed.jumps    = jump_done;
+          freed.single   = !released && !(holding[1-engine] && release_queue[held_queue[1-engine]]);
+          rc_released.push_back(freed);
+          rc_held_book[engine] = -1;
+          holding[engine]      = 1'b0;
+          released             = 1'b1;
           if (slide_done || jump_done) begin
             check_move(engine, jump_done, cycle - claimed_at[engine], rc_cycles);
           end else begin
             rc_unmoved++;
+            if (trace)
+              $display(
+                  "rc timer: cycle %0d, release of book %0d with no move, engine %0d",
+                  cycle,
+                  held_book[engine],
+                  engine
+              );
           end
         end
         if (claim_req[engine] && claim_gnt[engine]) begin
@@ -108,6 +126,31 @@ module gob_rc_timer
           held_queue[engine] = claim_queue[engine];
           held_book[engine]  = claim_book[engine];
           claimed_at[engine] = cycle;
+          rc_last_claim[claim_book[engine]] = cycle;
+          rc_held_book[engine] = claim_book[engine];
+          if (trace)
+            $display(
+                "rc timer: cycle %0d, claim of book %0d, engine %0d",
+                cycle,
+                claim_book[engine],
+                engine
+            );
+          rc_claimed.push_back(claim_book[engine]);
+        end
+      end
+      rc_busy = holding[0] + holding[1];
+
+      // Report a hold past every limit in the cycle it passes, because its book stays parked
+      for (int unsigned engine = 0; engine < 2; engine++) begin
+        if (rc_hold_check && holding[engine] && cycle - claimed_at[engine] == RC_JUMP_LIMIT + 1) begin
+          tb_error($sformatf(
+                   "engine %0d has held book %0d for %0d cycles from its claim at cycle %0d, limit %0d",
+                   engine,
+                   held_book[engine],
+                   RC_JUMP_LIMIT + 1,
+                   claimed_at[engine],
+                   RC_JUMP_LIMIT
+                   ));
         end
       end
       if ((slide_done || jump_done) && !released) begin

@@ -27,8 +27,11 @@ class gob_strategy;
   bit                         counting;
   int                         sent_count[int unsigned];
 
-  // Output ready fell since reset
+  // Output ready fell since reset, the first cycle of the current run of ready cycles, and the
+  // last cycle in which an update was taken
   bit                         ready_dropped;
+  longint                     ready_since;
+  longint                     last_take;
 
   // Counts
   longint                     received;
@@ -42,6 +45,8 @@ class gob_strategy;
     duty         = 100;
     last_low     = -1;
     last_valid   = -1;
+    ready_since  = -1;
+    last_take    = -1;
   endfunction
 
   // Any ready that can fall ends the direct-path guarantee
@@ -91,6 +96,11 @@ class gob_strategy;
       end else if (armed) begin
         reset_cycles = 0;
         matcher.tick(vif.cycle);
+
+        // Settle the path of the view changes due now
+        if (vif.m_axis_tready !== 1'b1) ready_since = -1;
+        else if (ready_since < 0) ready_since = vif.cycle;
+        latency.tick(vif.cycle, vif.m_axis_tready === 1'b1, ready_since, last_take);
         if ($isunknown(vif.m_axis_tvalid)) tb_error("m_axis_tvalid unknown");
 
         // Stream rules
@@ -106,6 +116,7 @@ class gob_strategy;
         // Take one update
         if (vif.m_axis_tvalid && vif.m_axis_tready) begin
           update = vif.m_axis_tdata;
+          last_take = vif.cycle;
           received++;
           received_since_reset++;
           if (counting) sent_count[update.book*2+update.side]++;

@@ -97,6 +97,8 @@ package gob_tb_pkg;
     bit     replace;
     bit     direct;
     bit     may_hold;
+    longint index;
+    bit     known;
   } gob_latency_entry_t;
 
   // Recentering limits of the specification, and the stage at which a trigger arrives
@@ -114,6 +116,27 @@ package gob_tb_pkg;
   int unsigned rc_unmoved;
   longint rc_wait_longest;
 
+  // Claims of books by the engines: the last claim of each book, the books claimed since the feed
+  // last looked, and the engines holding a book now
+  longint rc_last_claim[int unsigned];
+  int unsigned rc_claimed[$];
+  int unsigned rc_busy;
+  int rc_held_book[2] = '{-1, -1};
+
+  // Fail an engine that holds its book past the jump limit while it still holds it
+  bit rc_hold_check;
+
+  // Releases, with the move that each made when one engine alone released in that cycle
+  typedef struct {
+    int unsigned book;
+    longint      claimed;
+    longint      released;
+    int          slides;
+    int          jumps;
+    bit          single;
+  } gob_release_t;
+  gob_release_t rc_released[$];
+
   `include "gob_csr_driver.svh"
   `include "gob_update_checker.svh"
   `include "gob_latency_monitor.svh"
@@ -129,5 +152,6 @@ package gob_tb_pkg;
   `include "gob_probe_tests.svh"
   `include "gob_read_tests.svh"
   `include "gob_short_tests.svh"
+  `include "gob_above_tests.svh"
 
 endpackage

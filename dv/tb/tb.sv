@@ -127,6 +127,7 @@ module tb #(
     gob_probe_tests   probe_tests;
     gob_read_tests    read_tests;
     gob_short_tests   short_tests;
+    gob_above_tests   above_tests;
     bit               known;
     string            test;
     string            case_path;
@@ -202,6 +203,10 @@ module tb #(
       "short_random": begin
         short_tests = new(env);
         short_tests.run_short_random(events, books);
+      end
+      "above_random": begin
+        above_tests = new(env);
+        above_tests.run_above_random(events, books);
       end
       "checker": begin
         checker_tests = new();
