@@ -31,6 +31,9 @@ class gob_above_tests extends gob_tests;
   int unsigned     armed_percent;
   int unsigned     sparse_percent;
   int unsigned     weave_percent;
+  int unsigned     spacing_only;
+  int unsigned     levels_min;
+  int unsigned     far_max;
 
   // Events sent, by kind
   longint          far_adds;
@@ -57,6 +60,9 @@ class gob_above_tests extends gob_tests;
     armed_percent  = 40;
     sparse_percent = 25;
     weave_percent  = 35;
+    spacing_only   = 0;
+    levels_min     = 5;
+    far_max        = 14;
   endfunction
 
   function void read_options();
@@ -65,6 +71,16 @@ class gob_above_tests extends gob_tests;
     void'($value$plusargs("armed_percent=%d", armed_percent));
     void'($value$plusargs("sparse_percent=%d", sparse_percent));
     void'($value$plusargs("weave_percent=%d", weave_percent));
+    void'($value$plusargs("spacing=%d", spacing_only));
+    void'($value$plusargs("levels_min=%d", levels_min));
+    void'($value$plusargs("far_max=%d", far_max));
+
+    // Allow the held views of a turn's end to wait for the far pulls of every book, which can
+    // take some thousands of cycles at the make pnr size
+    if (env.feed.drain_limit < 20000) env.feed.drain_limit = 20000;
+    void'($value$plusargs("drain_limit=%d", env.feed.drain_limit));
+    if (levels_min < 1 || levels_min > 12) levels_min = 5;
+    if (far_max < 1) far_max = 1;
   endfunction
 
   function bit better(bit side, int offset, int than);
@@ -150,12 +166,13 @@ class gob_above_tests extends gob_tests;
   function void new_episode(int unsigned lane);
     int spacings[4] = '{1, 3, 16, 17};
     int draw;
-    lane_spacing[lane] = spacings[$urandom_range(3)];
-    lane_levels[lane]  = 5 + $urandom_range(7);
+    lane_spacing[lane] = (spacing_only > 0) ? spacing_only : spacings[$urandom_range(3)];
+    lane_levels[lane]  = levels_min + $urandom_range(12 - levels_min);
     draw               = $urandom_range(9);
     if (draw < 4) lane_far_target[lane] = 1 + $urandom_range(1);
     else if (draw < 7) lane_far_target[lane] = 3 + $urandom_range(5);
     else lane_far_target[lane] = 9 + $urandom_range(5);
+    if (lane_far_target[lane] > int'(far_max)) lane_far_target[lane] = far_max;
     lane_far_made[lane] = 0;
     lane_floor[lane]    = $urandom_range(2);
     lane_phase[lane]    = PHASE_BUILD;

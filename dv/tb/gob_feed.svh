@@ -329,7 +329,17 @@ class gob_feed;
           draining = 0;
         end else if (vif.cycle - ((parked_until > drain_since) ? parked_until : drain_since)
                      > drain_limit) begin
-          tb_error($sformatf("output not drained after %0d cycles", drain_limit));
+          string first;
+          int    unsent;
+          unsent = strategy.matcher.unsent(first);
+          tb_error($sformatf(
+                   "output not drained after %0d cycles, %0d book sides unpublished%s%s, %0d engines holding a book",
+                   drain_limit,
+                   unsent,
+                   (unsent > 0) ? ", first " : "",
+                   first,
+                   rc_busy
+                   ));
           draining = 0;
         end
       end
