@@ -295,6 +295,22 @@ both-sides event, and in the random tests the feed then waits until every
 parked event has been replayed and published. A late far pull is excused as
 described under `Late far pulls`_.
 
+The ``above_random`` test also checks updates while the output is ready at
+random. A view change is then held to its fixed latency when the output was
+ready from 3 cycles before its update is due and every update of an earlier
+event had been taken by then, which is the rule of the specification for one
+update. In that test the model keeps a side's window while its trigger waits
+for an engine, because the window moves only once an engine has parked the
+book. The recentering timer reports each claim and release, and a claim makes
+the windows of its book lost. A release takes them back when the book took no
+beat from shortly before the claim until the release, so that its park queue
+is empty and its engine read the state that the model holds. The count of
+slides and jumps at that release then picks the window as it does for a paused
+feed. A view change of a book that an engine claims while the event is in
+flight is not checked, because its event may be parked. An engine that holds a
+book for more than 1,200 cycles fails the test at once, since its book would
+stay parked.
+
 Gap flags
 ~~~~~~~~~
 
@@ -1881,6 +1897,52 @@ and then executes the best two levels, ``far_tail_bid_delete`` removes bids
 from the best until the window has emptied, and ``far_tail_two_books`` does
 the first on an ask side and the same on a bid side of a second book, in
 turns. Every level left is then deleted from the best.
+
+Far levels above the window
+---------------------------
+
+The ``above_random`` test (``+test=above_random``) gives both sides of
+``+books`` books (12 unless given) far levels on their better side and drains
+them. Each side in turn fills five to twelve window levels spaced 1, 3, 16 or
+17 ticks apart, adds one to fourteen levels beyond the better end of its
+window, and then removes levels from the best by DELETE, whole and partial
+CANCEL and EXECUTE, and REPLACE into the window and back out, until at most two
+levels are left. A side's events go back to back, woven with those of other
+books, or one every 20 to 60 cycles, and the output is ready in every cycle or
+at random in 60% to 99% of them, in turns of about ``+turn`` beats (1,000)
+that each end with the output drained, so that the updates are checked as
+described under `Direct-path latency`_.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Result on this release
+   * - ``above_random_s4301``, ``above_random_tob_s4401``,
+       ``above_random_pnr_s4501``
+     - Pass, with 12,000 events over 12 books in the default build, at top
+       of book and at the make pnr size
+   * - ``above_random_s4318``, ``above_random_tob_s4407``
+     - Fail with a view that leaves out a level of a side that was emptied and
+       placed again in the next cycle (see the known-issues list)
+   * - ``case_above_refill_gap``, ``case_above_replace_place``,
+       ``case_above_replace_place_tob``
+     - Fail in the same way, with the events of those two runs alone
+
+Of the seeds 4301 to 4320 in the default build, 4401 to 4420 at top of
+book and 4501 to 4520 at the make pnr size, with 15,000 events each, seeds
+4318, 4407, 4409, 4410 and 4518 fail and the others pass. Every failure is a
+side emptied by a removal and given its first level again in the next cycle,
+whose later views leave out a level of the window. The case
+``above_refill_gap`` empties an ask side whose window was placed around 15074
+and then adds four asks 16 ticks apart from 15298 in the next four cycles,
+outside that window. The case ``above_replace_place`` moves the one bid of a
+side above its window by a REPLACE, executes it two cycles later and adds
+three bids one tick apart in the next three cycles. At the make pnr size a
+view held for the far pulls of every book can wait some thousands of cycles
+after the last event, so the test allows 20,000 cycles for the output to
+drain at the end of a turn (``+drain_limit``).
 
 Recentering with the release fill
 ---------------------------------
