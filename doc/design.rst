@@ -290,7 +290,8 @@ key compare shares a cycle with the data mux it drives.
 The order table is written in S5 and read in S1, so a lookup misses the
 writes of up to four older slots. Those are S5 to S8 when the slot is in
 S4. The level store is written in S11 and read in S8, and its forwarding
-from S11, S12 and S13 covers the whole read-to-write distance. The side
+from S11, S12 and S13 covers the whole read-to-write distance, by tick and,
+for the level row, by ring position (see `Level store`_). The side
 rows are read in S4 and changed in S11, and the side stage keeps the
 newest row of each book side it holds in flight, using ``side_older`` to
 know which rows are out of date.
@@ -638,6 +639,17 @@ with ``gob_win_if.pick_far`` at S10, from the window before the slot in
 S11, because the level row can hold a window level at the same ring
 position as a far level. That slot moves the window only when it places it
 on an empty side, and then both stores hold zero for the level.
+
+The level-row value is the value that ``s[13]`` wrote to the level store
+when that slot is on the same book side and ring position. When ``s[12]``
+has placed the window of a side that ``s[13]`` emptied, the slot in S10 can
+meet the ring position of the tick that ``s[13]`` emptied in the old window.
+That write met the S8 read of the row, and ``pipe.lvl_fwd_sel`` does not
+select it because the ticks differ. ``gob_level`` matches the ring positions
+at S9 and registers the match. Writes of ``s[11]`` and ``s[12]`` need no such
+forward. The store choice is made in the window that they leave, so a slot
+on the ring position of their level reads the far store, unless ``s[11]``
+places the window, and then the row read is right.
 
 The change is applied to every candidate old value at once: the level-row
 value, the far value, the three forwarded values and an empty level. The

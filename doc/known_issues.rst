@@ -36,30 +36,6 @@ Tests
   DELETE came. This is the first open case of the waiting cache in the design guide (section
   Completeness).
 
-- test ``case_above_refill_gap`` fails ``update matches no due view of book 18 side 1``: an EXECUTE
-  empties the ask side of book 18, whose window was placed around 15074, and in the next four
-  cycles ADDs place the side again at 15298 with three more asks 16 ticks apart, every one of
-  them outside the old window and inside the new one. The update of the third ADD (15330) is not
-  sent, and the update of the fourth shows three levels without 15330. The view is therefore short
-  and wrong at its fixed latency, with the output always ready.
-- test ``case_above_replace_place`` fails ``update matches no due view of book 154 side 0``: a
-  REPLACE moves the one bid of book 154 from 19196 to 19516 above its window, an EXECUTE takes it
-  off two cycles later, and in the next three cycles ADDs place the side again at 19452 with bids
-  at 19451 and 19450. The update of the first ADD is not sent and the next one shows 19451 as the
-  best, without 19452. Here the new level lies inside the window that the REPLACE placed, but as
-  in ``case_above_refill_gap`` the side is emptied and placed again in the next cycle, so the two
-  may have one cause.
-- test ``case_above_replace_place_tob`` fails ``update matches no due view of book 154 side 0``: the
-  case above at top of book, with the same missing best bid.
-- test ``above_random_s4318`` fails ``update matches no due view of book 18 side 1``: 15,000 events
-  with far levels above the window, in which the ask side of book 18 is emptied and placed again
-  outside its window in the next cycle at cycle 104,748. These are the events of
-  ``case_above_refill_gap``.
-- test ``above_random_tob_s4407`` fails ``update matches no due view of book 154 side 0``: the same
-  traffic at top of book, in which the bid side of book 154 is emptied two cycles after a REPLACE
-  placed it and placed again in the next cycle, at cycle 70,217, as in
-  ``case_above_replace_place``.
-
 Targets
 -------
 

@@ -126,6 +126,9 @@ module gob_level
   logic                          rmw_cnt;
   logic                          take_written;
   logic                          take_fresh;
+  logic                          lane_match_q;
+  logic                          take_lane;
+  logic        [            1:0] level_write_q;
   logic                          after_drop;
 
   logic                          write_op_q;
@@ -244,8 +247,32 @@ module gob_level
   // Take the store that holds the level. When both were read, the level row's lane can hold
   // a window level at the same ring position, so the side stage picks one.
   assign take_level = !FAR_LEVELS || (rd_level_s10 && (!rd_far_s10 || !win.pick_far));
-  assign take_far = FAR_LEVELS && rd_far_s10 && (!rd_level_s10 || win.pick_far);
-  assign stored_level = (take_level ? rmw_ram_level : '0) | (take_far ? far_value : '0);
+  assign take_far   = FAR_LEVELS && rd_far_s10 && (!rd_level_s10 || win.pick_far);
+
+  // Match the row lane of the slot in S9 against the slot three ahead, one stage early
+  // A slot behind a window placed by the slot two ahead can take the ring position of a tick
+  // that the slot three ahead has just emptied in the old window. That write met the S8 read
+  // of the row and the tick match misses it, so it is forwarded by ring position. The two
+  // slots right ahead need no such forward, because the store choice is made in the window
+  // that they leave. Windows never move without the far store.
+  always_ff @(posedge clk) begin
+    lane_match_q <= FAR_LEVELS && pipe.s[9].valid && pipe.s[9].tracked && pipe.s[9].lvl_valid
+                 && pipe.s[12].valid && pipe.s[12].tracked && pipe.s[12].lvl_valid
+                 && pipe.s[12].book == pipe.s[9].book && pipe.s[12].side == pipe.s[9].side
+                 && pipe.s[12].offset[RING_W-1:0] == pipe.s[9].offset[RING_W-1:0];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      level_write_q <= '0;
+    end else begin
+      level_write_q <= {level_write_q[0], level_write};
+    end
+  end
+
+  assign take_lane = take_level && lane_match_q && level_write_q[1];
+  assign stored_level = (take_level && !take_lane ? rmw_ram_level : '0)
+                      | (take_lane ? written[FWD_STAGES-1] : '0) | (take_far ? far_value : '0);
 
   always_comb begin
     rmw_old = stored_level;
@@ -286,8 +313,11 @@ module gob_level
         rmw_result = rmw_result | from_written[k];
       end
     end
-    if (!take_written && take_level) begin
+    if (!take_written && take_level && !take_lane) begin
       rmw_result = rmw_result | from_level;
+    end
+    if (!take_written && take_lane) begin
+      rmw_result = rmw_result | from_written[FWD_STAGES-1];
     end
     if (!take_written && take_far) begin
       rmw_result = rmw_result | from_far;
