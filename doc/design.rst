@@ -649,7 +649,9 @@ select it because the ticks differ. ``gob_level`` matches the ring positions
 at S9 and registers the match. Writes of ``s[11]`` and ``s[12]`` need no such
 forward. The store choice is made in the window that they leave, so a slot
 on the ring position of their level reads the far store, unless ``s[11]``
-places the window, and then the row read is right.
+places the window, and then the row read is right. The side checker asserts
+that a window level is marked in the bitmap exactly while it holds an order
+(``a_bit_follows_level``).
 
 The change is applied to every candidate old value at once: the level-row
 value, the far value, the three forwarded values and an empty level. The

@@ -12,6 +12,7 @@ bind gob_topn gob_side_chk #(
     .side            (pipe.s[11].side),
     .offset          (pipe.s[11].offset),
     .in_far          (s11_in_far),
+    .level_count     (level.new_level.count),
     .row             (s11_op_row),
     .row_live        (op_live_s11),
     .row_tail_kept   (op_tail_s11),

@@ -15,6 +15,7 @@ module gob_side_chk
     input logic                           side,
     input logic          [  OFFSET_W-1:0] offset,
     input logic                           in_far,
+    input logic          [     CNT_W-1:0] level_count,
     input gob_topn_row_t                  row,
     input logic          [TOPN_CACHE-1:0] row_live,
     input logic          [  OFFSET_W-1:0] row_tail_kept,
@@ -192,6 +193,12 @@ module gob_side_chk
   a_total_matches_bitmap :
   assert property (@(posedge clk) disable iff (!rst_n)
     op |-> occupied + row_next.far_levels == row_next.total);
+
+  // A window level is marked in the bitmap exactly while it holds an order
+  a_bit_follows_level :
+  assert property (@(posedge clk) disable iff (!rst_n) op && !in_far |-> rank_bits[rank_of_ring(
+      offset[RING_W-1:0], row_next.win_bucket[WIN_BUCKET_W-1:0], side
+  )] == (level_count != '0));
 
   // The tail kept for the refill search is the last cached level
   a_tail_kept :
