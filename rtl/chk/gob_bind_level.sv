@@ -26,6 +26,8 @@ bind gob_level gob_level_chk u_level_chk (
     .eng_fill(eng_fill),
     .fill_gnt(ram_gnt2[pipe.s[8].eng.side]),
     .rmw_op(rmw_op),
+    .lane_forward(rmw_op && take_lane && !take_written),
+    .lane_level(written_s13_q),
     .change_kept (rmw_add == pipe.s[10].lvl_add && rmw_cnt == pipe.s[10].lvl_cnt
                   && rmw_operand == (pipe.s[10].lvl_add ? pipe.s[10].lvl_qty : ~pipe.s[10].lvl_qty))
 );

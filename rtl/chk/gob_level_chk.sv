@@ -28,7 +28,9 @@ module gob_level_chk
     input logic                        eng_fill,
     input logic                        fill_gnt,
     input logic                        rmw_op,
-    input logic                        change_kept
+    input logic                        change_kept,
+    input logic                        lane_forward,
+    input gob_level_t                  lane_level
 );
 
   localparam int unsigned RROW_LSB = LVL_ADDR_W - LVL_RROW_W;
@@ -104,6 +106,12 @@ module gob_level_chk
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {init_done, read_op, refill_gnt, level_valid, overflow, far_rd, far_wr, eng_write}
   ));
+
+  // Forward by ring position only the empty level of a side whose window was placed again
+  a_lane_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_forward |-> lane_level == '0);
+  c_lane_forward :
+  cover property (@(posedge clk) disable iff (!rst_n) lane_forward);
 
   // Match the change prepared in S9 with the slot in S10
   a_change_kept :
