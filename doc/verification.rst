@@ -1924,25 +1924,34 @@ described under `Direct-path latency`_.
      - Pass, with 12,000 events over 12 books in the default build, at top
        of book and at the make pnr size
    * - ``above_random_s4318``, ``above_random_tob_s4407``
-     - Fail with a view that leaves out a level of a side that was emptied and
-       placed again in the next cycle (see the known-issues list)
+     - Pass, with 15,000 events over 12 books in the default build and at
+       top of book, each with a side emptied and placed again in the next
+       cycle
    * - ``case_above_refill_gap``, ``case_above_replace_place``,
-       ``case_above_replace_place_tob``
-     - Fail in the same way, with the events of those two runs alone
+       ``case_above_replace_place_tob``, ``case_above_place_alias``,
+       ``case_above_place_alias_tob``
+     - Pass, with the events of those two runs alone and with the shapes of
+       ``above_place_alias``
 
-Of the seeds 4301 to 4320 in the default build, 4401 to 4420 at top of
-book and 4501 to 4520 at the make pnr size, with 15,000 events each, seeds
-4318, 4407, 4409, 4410 and 4518 fail and the others pass. Every failure is a
-side emptied by a removal and given its first level again in the next cycle,
-whose later views leave out a level of the window. The case
-``above_refill_gap`` empties an ask side whose window was placed around 15074
-and then adds four asks 16 ticks apart from 15298 in the next four cycles,
-outside that window. The case ``above_replace_place`` moves the one bid of a
-side above its window by a REPLACE, executes it two cycles later and adds
-three bids one tick apart in the next three cycles. At the make pnr size a
-view held for the far pulls of every book can wait some thousands of cycles
-after the last event, so the test allows 20,000 cycles for the output to
-drain at the end of a turn (``+drain_limit``).
+Seeds 4318, 4407, 4409, 4410 and 4518, with 15,000 events each in the
+default build, at top of book and at the make pnr size, empty a side by a
+removal and give it its first level again in the next cycle. They pass, and
+the other seeds from 4301 to 4320, 4401 to 4420 and 4501 to 4520 were not
+run on this release. The case ``above_refill_gap`` empties an ask side whose
+window was placed around 15074 and then adds four asks 16 ticks apart from
+15298 in the next four cycles, outside that window. The third of them lies
+on the ring position of the removed level. The case ``above_replace_place``
+moves the one bid of a side above its window by a REPLACE, executes it two
+cycles later and adds three bids one tick apart in the next three cycles,
+the first on the ring position that the REPLACE left. The case
+``above_place_alias`` adds on the ring position of a removed level in four
+more books. A full CANCEL empties an ask side with that ADD two slots behind
+it, a DELETE empties a bid side with that ADD three slots behind it, a
+REPLACE and a DELETE of an ask are followed right away by that ADD, and a
+REPLACE moves a bid onto the ring position that it leaves. At the make pnr
+size a view held for the far pulls of every book can wait some thousands of
+cycles after the last event, so the test allows 20,000 cycles for the output
+to drain at the end of a turn (``+drain_limit``).
 
 Recentering with the release fill
 ---------------------------------
