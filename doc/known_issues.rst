@@ -42,23 +42,33 @@ Tests
   them outside the old window and inside the new one. The update of the third ADD (15330) is not
   sent, and the update of the fourth shows three levels without 15330. The view is therefore short
   and wrong at its fixed latency, with the output always ready.
-- test ``case_above_replace_place`` fails ``update matches no due view of book 154 side 0``: a
-  REPLACE moves the one bid of book 154 from 19196 to 19516 above its window, an EXECUTE takes it
-  off two cycles later, and in the next three cycles ADDs place the side again at 19452 with bids
-  at 19451 and 19450. The update of the first ADD is not sent and the next one shows 19451 as the
-  best, without 19452. Here the new level lies inside the window that the REPLACE placed, but as
-  in ``case_above_refill_gap`` the side is emptied and placed again in the next cycle, so the two
-  may have one cause.
-- test ``case_above_replace_place_tob`` fails ``update matches no due view of book 154 side 0``: the
-  case above at top of book, with the same missing best bid.
+- test ``case_above_replace_place_tob`` fails ``update matches no due view of book 154 side 0``: at
+  top of book, a REPLACE moves the one bid of book 154 from 19196 to 19516 above its window, an
+  EXECUTE takes it off two cycles later, and in the next three cycles ADDs place the side again
+  at 19452 with bids at 19451 and 19450. The update of the first ADD is not sent and the next one
+  shows 19451 as the best bid. Here the new level lies inside the window that the REPLACE placed,
+  but as in ``case_above_refill_gap`` the side is emptied and placed again in the next cycle, so
+  the two may have one cause. The default build fails the same case in the same way.
 - test ``above_random_s4318`` fails ``update matches no due view of book 18 side 1``: 15,000 events
   with far levels above the window, in which the ask side of book 18 is emptied and placed again
   outside its window in the next cycle at cycle 104,748. These are the events of
   ``case_above_refill_gap``.
+- test ``above_random_s4603`` fails ``a_view_full``: 15,000 events with far levels above the
+  window. At cycle 28,311 a REPLACE moves an order of book 343 from its sixth ask level to 26201,
+  320 ticks below the best ask, and an EXECUTE takes it off two cycles later. The view of the
+  EXECUTE is published at its fixed latency with four of the five window levels, 17 ticks apart,
+  without the fifth (26606), and ``a_view_full`` and ``a_short_pulls`` fail as it leaves the side
+  stage. The events of the book alone pass, so it needs the state that the other books leave.
+- test ``above_random_s4608`` fails ``book 471 side 0: latency 73, expected 15 on the direct path``:
+  15,000 events with far levels above the window. At cycle 115,456 a REPLACE moves a bid of book
+  471 above its window and a DELETE takes it off four cycles later, which leaves five bid levels
+  17 ticks apart, all inside the window. The update of the DELETE is not sent, and the side
+  publishes nothing more until the update of a REPLACE 1,220 cycles later, although no engine
+  claims the book in that time.
 - test ``above_random_tob_s4407`` fails ``update matches no due view of book 154 side 0``: the same
   traffic at top of book, in which the bid side of book 154 is emptied two cycles after a REPLACE
   placed it and placed again in the next cycle, at cycle 70,217, as in
-  ``case_above_replace_place``.
+  ``case_above_replace_place_tob``.
 
 Targets
 -------

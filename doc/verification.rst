@@ -1919,22 +1919,29 @@ described under `Direct-path latency`_.
 
    * - Test
      - Result on this release
-   * - ``above_random_s4301``, ``above_random_tob_s4401``,
-       ``above_random_pnr_s4501``
-     - Pass, with 12,000 events over 12 books in the default build, at top
-       of book and at the make pnr size
+   * - ``above_random_s4301``, ``above_random_pnr_s4501``
+     - Pass, with 10,000 and 12,000 events over 12 books in the default build
+       and at the make pnr size
    * - ``above_random_s4318``, ``above_random_tob_s4407``
      - Fail with a view that leaves out a level of a side that was emptied and
-       placed again in the next cycle (see the known-issues list)
-   * - ``case_above_refill_gap``, ``case_above_replace_place``,
-       ``case_above_replace_place_tob``
+       placed again in the next cycle
+   * - ``case_above_refill_gap``, ``case_above_replace_place_tob``
      - Fail in the same way, with the events of those two runs alone
+   * - ``above_random_s4603``
+     - Fails with a short view of window levels after an EXECUTE takes off a
+       level beyond the better end of the window
+   * - ``above_random_s4608``
+     - Fails with a view of window levels held for 1,220 cycles after a DELETE
+       takes off a level above the window
 
 Of the seeds 4301 to 4320 in the default build, 4401 to 4420 at top of
 book and 4501 to 4520 at the make pnr size, with 15,000 events each, seeds
-4318, 4407, 4409, 4410 and 4518 fail and the others pass. Every failure is a
-side emptied by a removal and given its first level again in the next cycle,
-whose later views leave out a level of the window. The case
+4318, 4407, 4409, 4410 and 4518 fail and the others pass. Each of these
+failures is a side emptied by a removal and given its first level again in
+the next cycle, whose later views leave out a level of the window. Of seeds
+4601 to 4610 in the default build, 4603, 4608, 4609 and 4610 fail, 4609 in
+the same way, 4603 and 4608 as listed above, and 4610 on ``a_short_pulls``
+alone, with no wrong update at the ports. The case
 ``above_refill_gap`` empties an ask side whose window was placed around 15074
 and then adds four asks 16 ticks apart from 15298 in the next four cycles,
 outside that window. The case ``above_replace_place`` moves the one bid of a
