@@ -35,6 +35,18 @@ Tests
   its views were held as owed meanwhile, and it held five levels where eight were due when the
   DELETE came. This is the first open case of the waiting cache in the design guide (section
   Completeness).
+- test ``above_random_s4603`` fails ``a_view_full``: 15,000 events with far levels above the
+  window. At cycle 28,311 a REPLACE moves an order of book 343 from its sixth ask level to 26201,
+  320 ticks below the best ask, and an EXECUTE takes it off two cycles later. The view of the
+  EXECUTE is published at its fixed latency with four of the five window levels, 17 ticks apart,
+  without the fifth (26606), and ``a_view_full`` and ``a_short_pulls`` fail as it leaves the side
+  stage. The events of the book alone pass, so it needs the state that the other books leave.
+- test ``above_random_s4608`` fails ``book 471 side 0: latency 73, expected 15 on the direct path``:
+  15,000 events with far levels above the window. At cycle 115,456 a REPLACE moves a bid of book
+  471 above its window and a DELETE takes it off four cycles later, which leaves five bid levels
+  17 ticks apart, all inside the window. The update of the DELETE is not sent, and the side
+  publishes nothing more until the update of a REPLACE 1,220 cycles later, although no engine
+  claims the book in that time.
 
 Targets
 -------

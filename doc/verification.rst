@@ -1919,10 +1919,9 @@ described under `Direct-path latency`_.
 
    * - Test
      - Result on this release
-   * - ``above_random_s4301``, ``above_random_tob_s4401``,
-       ``above_random_pnr_s4501``
-     - Pass, with 12,000 events over 12 books in the default build, at top
-       of book and at the make pnr size
+   * - ``above_random_s4301``, ``above_random_pnr_s4501``
+     - Pass, with 10,000 and 12,000 events over 12 books in the default build
+       and at the make pnr size
    * - ``above_random_s4318``, ``above_random_tob_s4407``
      - Pass, with 15,000 events over 12 books in the default build and at
        top of book, each with a side emptied and placed again in the next
@@ -1932,6 +1931,12 @@ described under `Direct-path latency`_.
        ``case_above_place_alias_tob``
      - Pass, with the events of those two runs alone and with the shapes of
        ``above_place_alias``
+   * - ``above_random_s4603``, ``above_random_s4608``
+     - Pass. In the first an EXECUTE takes off a level that a REPLACE moved
+       beyond the better end of the ask window two cycles before, and in the
+       second a DELETE takes off the one bid above the window four cycles
+       after a REPLACE put it there, each with five window levels 17 ticks
+       apart behind it
 
 Seeds 4318, 4407, 4409, 4410 and 4518, with 15,000 events each in the
 default build, at top of book and at the make pnr size, empty a side by a
