@@ -1919,9 +1919,10 @@ described under `Direct-path latency`_.
 
    * - Test
      - Result on this release
-   * - ``above_random_s4301``, ``above_random_pnr_s4501``
-     - Pass, with 10,000 and 12,000 events over 12 books in the default build
-       and at the make pnr size
+   * - ``above_random_s4301``, ``above_random_tob_s4401``,
+       ``above_random_pnr_s4501``
+     - Pass, with 12,000 events over 12 books in the default build, at top
+       of book and at the make pnr size
    * - ``above_random_s4318``, ``above_random_tob_s4407``
      - Pass, with 15,000 events over 12 books in the default build and at
        top of book, each with a side emptied and placed again in the next
