@@ -35,6 +35,30 @@ Tests
   its views were held as owed meanwhile, and it held five levels where eight were due when the
   DELETE came. This is the first open case of the waiting cache in the design guide (section
   Completeness).
+- test ``side_above_last`` fails ``view held for window level``: the side testbench removes the
+  last far level above the window behind an empty cache with no slot of its side in flight, over
+  window levels in rows of their own. The slot holds the view with one window level cached, and
+  each later merge appends one window row and holds it again, so the view goes out several merges
+  late. The testbench fails every hold whose first level past ``pull_from`` lies in the window,
+  also for an owed view. Dense windows pass at the default size.
+- test ``side_above_cross`` fails ``view '{nlevels:4``: far levels above the window cross eight
+  both ways back to back and the side is then drained. Removals right behind a fill that was let
+  go miss their window levels, and the cache stays short because no pull is asked for window
+  levels. The run also shows holds for window levels and wrong triggers as in the lines below.
+- test ``side_above_drain`` fails ``view held for window level``: drains of nine or ten far levels
+  above the window into sparse window levels, and bursts with pull merges among the slots. A merge
+  that brings in the last far levels holds the view again for a window level, and on other seeds
+  a removal right behind a merge publishes four levels.
+- test ``side_above_replace`` fails ``view held for window level``: REPLACEs across the better end
+  of a dense ask window. A merge that caches the last uncached far levels leaves the next window
+  level out and holds the view for it for one more pull.
+- test ``side_above_random`` fails ``trigger 1 jump 0, expected 0 1``: weighted random bursts of
+  the other scenarios. The first failure is a slide trigger while a jump is needed, and the run
+  also meets short views, holds for window levels and ``a_held_far``.
+- test ``side_above_trigger`` fails ``trigger 1 jump 0, expected 0 1``: a cache that the removals
+  of its far levels above the window empty while one of them is left uncached loses the jump
+  need, so a slide trigger is raised when the best window level lies in the outer bucket. A
+  reduced run of ``side_above_cross`` also raises a jump trigger where the need stays a jump.
 
 Targets
 -------
@@ -232,9 +256,9 @@ Weaknesses
   slots right behind the one that lets its fill go read past the levels that fill takes. A slot
   that lets such a fill go with few slots of its side ahead still publishes a short view when the
   window's first levels lie in more rows than it holds, as ``rc_random_s3071`` shows under Tests.
-  The side unit tests and every ``case_refill``, ``refill``, ``case_va``, ``case_rc``, ``rc_fill``,
-  ``rc_random``, ``latency``, ``throughput`` and ``case_pull`` line pass on this RTL, except
-  ``case_deep_side_far`` and ``rc_random_s3071``. A slot that missed a window level would publish
+  The side unit tests other than the ``side_above`` lines and every ``case_refill``, ``refill``,
+  ``case_va``, ``case_rc``, ``rc_fill``, ``rc_random``, ``latency``, ``throughput`` and
+  ``case_pull`` line pass on this RTL, except ``case_deep_side_far`` and ``rc_random_s3071``. A slot that missed a window level would publish
   a short view at its fixed latency, and no view waits for a window level. The design guide
   (section Completeness) gives the argument and its open cases. It also describes a pick of rows
   past the newest filled cache, which was built and run but not kept, because the sparse

@@ -1297,6 +1297,7 @@ module tb_side;
   // Run the queue through the pipeline
   task automatic one_cycle();
     @(posedge clk);
+    check_above_hold();
     check_s12();
     check_s6();
     check_level();
@@ -2464,6 +2465,8 @@ module tb_side;
     scenario("fresh windows after a clear");
   endtask
 
+  `include "tb_side_above.svh"
+
   initial begin
     cycles                = 0;
     errors                = 0;
@@ -2513,6 +2516,7 @@ module tb_side;
     $display("[%0t] init walk done after %0d cycles", $time, cycles);
     @(negedge clk);
 
+    above_alone();
     window_scenarios();
     if (FAR_LEVELS) begin
       far_scenarios();
@@ -2539,6 +2543,7 @@ module tb_side;
       push_random(4);
     end
     scenario("after reset");
+    above_scenarios();
 
     $display(
         "far slots %0d, triggers %0d, recenters %0d, state reads %0d, release fills %0d, merges %0d, held %0d",
