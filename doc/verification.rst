@@ -2576,6 +2576,15 @@ list run the top-level testbench with the checkers of the proofs bound. The
 unit tests run from the unit list, and each prints ``PASS`` or ``FAIL`` as
 the top-level tests do.
 
+The side stage testbench also drives caches that wait behind far levels
+above the window (bids above the bid window, asks below the ask window), on
+both sides and at level spacings of 1, ``LVL_PER_ROW`` and ``LVL_PER_ROW`` + 1
+ticks. Besides comparing every published view with its model, it fails any
+held view whose first level past ``pull_from`` lies inside the window, even
+when the view was owed already. Every far line runs the release fill
+scenario, and the others run alone from the ``side_above`` lines with
+``+above=N``, where ``+above_trace`` prints each slot at S12.
+
 Recentering unit testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
