@@ -314,6 +314,12 @@ task automatic above_merge_burst(input logic side, input int book_id, input int 
   for (
       int burst = 0; burst < 6 || (burst < 12 && above_merges_among == merges_before); burst++
   ) begin
+
+    // Leave far levels uncached and ask for a pull early in the burst
+    for (int step = 0; step < 8 && above_planned(side, book_id) < 10; step++) begin
+      above_add(side, book_id, $urandom_range(2));
+    end
+    repeat (3) above_remove_best(side, book_id);
     repeat (40) begin
       int choice;
       choice = $urandom_range(99);
