@@ -47,8 +47,8 @@ Tests
   levels. The run also shows holds for window levels and wrong triggers as in the lines below.
 - test ``side_above_drain`` fails ``view '{nlevels:4``: drains of nine or ten far levels above the
   window into sparse window levels, and bursts with pull merges among the slots. With asks every
-  16 ticks, a pull merge between the fifth and sixth removal of the best after the fill was let
-  go leaves the sixth one without its level. On other seeds a merge that brings in the last far
+  16 ticks, the two removals of the best right behind a pull merge, after the fill was let go,
+  add no level, so the second one publishes four levels. On other seeds a merge that brings in the last far
   levels holds the view again for a window level, and the triggers fail as below.
 - test ``side_above_replace`` fails ``view held for window level``: REPLACEs across the better end
   of a dense ask window. A merge that caches the last uncached far levels leaves the next window
