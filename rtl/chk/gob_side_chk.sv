@@ -188,7 +188,9 @@ module gob_side_chk
   assert property (@(posedge clk) disable iff (!rst_n) op |-> window_ahead == window_cached);
   a_far_above_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-    op |-> row_next.far_above <= row_next.far_levels);
+    op |-> row_next.far_above <= row_next.far_levels
+        && row_next.cached_above <= row_next.cache.used
+        && TOTAL_W'(row_next.cached_above) <= row_next.far_above);
   a_total_matches_bitmap :
   assert property (@(posedge clk) disable iff (!rst_n)
     op |-> occupied + row_next.far_levels == row_next.total);
@@ -304,14 +306,16 @@ module gob_side_chk
       fill_row.cache.entry[fill_row.cache.used-1'b1].offset, fill_row.win_bucket, fill_side
   ));
 
-  // A release fill lists the levels that follow the cache tail, or the better end of the range
+  // A release fill lists the levels that follow the cache tail, or the last cached far level
+  // above the window while places are reserved, or the better end of the range
   a_release_from :
   assert property (@(posedge clk) disable iff (!rst_n)
-    release_s11 |-> release_from == ((row.cache.used != '0) ? row_tail_kept :
-                                     ((release_side == SIDE_ASK) ? OFFSET_W'(0) : {OFFSET_W{1'b1}})));
+    release_s11 |-> release_from == pull_point_of(
+      row, release_side
+  ));
 
   // Window levels come first among the levels missing from a cache unless its tail lies below
-  // the window, or uncached far levels above the window lead
+  // the window, or places are reserved for uncached far levels above the window
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic window_missing_first(input gob_topn_row_t check_row,
                                                 input logic check_side);
@@ -328,8 +332,9 @@ module gob_side_chk
       end
     end
     return cached_window < check_row.total - check_row.far_levels && !check_tail.below
-        && !((check_row.cache.used == '0 || check_tail.above)
-             && check_row.far_above > TOTAL_W'(check_row.cache.used));
+        && reserved_of(
+        check_row.far_above, check_row.cached_above
+    ) == '0;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -46,7 +46,6 @@ module gob_bitmap
   bm_bits_t                    written_rank;
   logic     [       SUM_W-1:0] s11_sum         [            ROWS];
   logic     [       SUM_W-1:0] written_sum     [            ROWS];
-  logic     [       SUM_W-1:0] s6_sum          [            ROWS];
   logic     [  LVL_RROW_W-1:0] tail_row;
   logic     [  LVL_SLOT_W-1:0] tail_slot;
   logic     [       SUM_W-1:0] tail_count;
@@ -216,37 +215,6 @@ module gob_bitmap
   end
 
   assign bm.s7_own_set[1] = written[0][pipe.s[7].offset[RING_W-1:0]];
-
-  // Mark the occupied rank rows of both rows, and count their levels from the window's start
-  always_comb begin
-    logic [SUM_W-1:0] sum[PREFIX_STEPS+1][ROWS];
-    for (int unsigned row = 0; row < ROWS; row++) begin
-      sum[0][row] = SUM_W'(unsigned'($countones(s6_rank_bits[row*LVL_PER_ROW+:LVL_PER_ROW])));
-    end
-    for (int unsigned step = 0; step < PREFIX_STEPS; step++) begin
-      for (int unsigned row = 0; row < ROWS; row++) begin
-        sum[step+1][row] = (row >= (1 << step)) ? sum[step][row] + sum[step][row-(1<<step)]
-                                               : sum[step][row];
-      end
-    end
-    for (int unsigned row = 0; row < ROWS; row++) begin
-      s6_sum[row] = sum[PREFIX_STEPS][row];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int unsigned row = 0; row < ROWS; row++) begin
-      bm.s7_rows[0][row] <= |s6_rank_bits[row*LVL_PER_ROW+:LVL_PER_ROW];
-      bm.s7_sum[0][row]  <= s6_sum[row];
-    end
-  end
-
-  always_comb begin
-    for (int unsigned row = 0; row < ROWS; row++) begin
-      bm.s7_rows[1][row] = |written_rank[row*LVL_PER_ROW+:LVL_PER_ROW];
-      bm.s7_sum[1][row]  = written_sum[row];
-    end
-  end
 
   // Carry the RAM row of the slot's own side to S10, where every newer written row is taken
   always_ff @(posedge clk) begin

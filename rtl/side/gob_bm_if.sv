@@ -19,11 +19,8 @@ interface gob_bm_if;
   logic [  LVL_RROW_W-1:0] s7_rrow           [2] [         S7_NEXT];
   logic [NEXT_COUNT_W-1:0] s7_running        [2] [LVL_ROWS_PER_WIN];
 
-  // S7: the slot's own tick in each of those rows, and for both rows the occupied rank rows and
-  // the levels from the window's start to the end of each
+  // S7: the slot's own tick in each of those rows
   logic                    s7_own_set        [2];
-  logic                    s7_rows           [2] [LVL_ROWS_PER_WIN];
-  logic [        RING_W:0] s7_sum            [2] [LVL_ROWS_PER_WIN];
 
   // S10: newest written row by its age at S11, the window it is ranked in and the refill row
   // read for the S11 slot, and the S11 level operation
@@ -65,8 +62,6 @@ interface gob_bm_if;
       input s7_rrow,
       input s7_running,
       input s7_own_set,
-      input s7_rows,
-      input s7_sum,
       output s10_fwd_sel,
       output s10_rotation,
       output s10_rrow,
@@ -98,8 +93,6 @@ interface gob_bm_if;
       output s7_rrow,
       output s7_running,
       output s7_own_set,
-      output s7_rows,
-      output s7_sum,
       input s10_fwd_sel,
       input s10_rotation,
       input s10_rrow,

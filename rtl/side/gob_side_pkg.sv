@@ -21,6 +21,11 @@ package gob_side_pkg;
   localparam int unsigned S7_NEXT = OLDER + 1;
   localparam int unsigned NEXT_COUNT_W = $clog2(S7_NEXT + 1);
 
+  // Far levels above the window that the prediction follows. Past this count the older slots
+  // cannot bring it down to the cache size.
+  localparam int unsigned ABOVE_LIMIT = TOPN_CACHE + OLDER;
+  localparam int unsigned ABOVE_W = $clog2(ABOVE_LIMIT + OLDER + 1);
+
   // Refill rows of the older slots kept beside the slot's own. The S12 search sees the rows of
   // the five slots ahead, which were in flight between S8 and S12 at the slot's own S7.
   localparam int unsigned HELD_ROWS = OLDER + 1;
@@ -47,14 +52,15 @@ package gob_side_pkg;
   } gob_cache_t;
 
   // Top-N and window state of one book side: the book base of its last event, every level of the
-  // side, those in the far store and those of them on the better side of the window, and the
-  // best of them wherever they live
+  // side, those in the far store, those of them on the better side of the window and how many of
+  // those lead the cache, and the best of them wherever they live
   typedef struct packed {
     logic [PRICE_W-1:0]  base;
     logic [BUCKET_W-1:0] win_bucket;
     logic [TOTAL_W-1:0]  total;
     logic [TOTAL_W-1:0]  far_levels;
     logic [TOTAL_W-1:0]  far_above;
+    logic [USED_W-1:0]   cached_above;
     gob_cache_t          cache;
   } gob_topn_row_t;
 
@@ -65,6 +71,44 @@ package gob_side_pkg;
     logic [USED_W-1:0]               used;
     gob_cache_entry_t [TOPN_PUB-1:0] entry;
   } gob_shown_t;
+
+  // Places of the cache kept for uncached far levels above the window. They sit between the
+  // cached far levels above the window and the window levels, and hold no data.
+  function automatic logic [USED_W-1:0] reserved_of(input logic [TOTAL_W-1:0] far_above,
+                                                    input logic [USED_W-1:0] cached_above);
+    logic [USED_W-1:0] places;
+    places = (far_above > TOTAL_W'(TOPN_CACHE)) ? USED_W'(TOPN_CACHE) : USED_W'(far_above);
+    return places - cached_above;
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Cache entries that may be shown: none past a reserved place
+  function automatic logic [USED_W-1:0] showable_of(input gob_topn_row_t row);
+    return (reserved_of(row.far_above, row.cached_above) != '0) ? row.cached_above : row.cache.used;
+  endfunction
+
+  // Offset that a pull of a row starts from: the last cached far level above the window while
+  // places are reserved, the cache tail otherwise, and the better end of the range for neither
+  function automatic logic [OFFSET_W-1:0] pull_point_of(input gob_topn_row_t row, input logic side);
+    logic [OFFSET_W-1:0] point;
+    logic [  USED_W-1:0] last;
+    point = {OFFSET_W{side != SIDE_ASK}};
+    last = (reserved_of(row.far_above, row.cached_above) != '0) ? row.cached_above : row.cache.used;
+    for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
+      if (USED_W'(k + 1) == last) begin
+        point = row.cache.entry[k].offset;
+      end
+    end
+    return point;
+  endfunction
+
+  // The first cached level is the best of the side only when no far level above the window
+  // comes before it
+  function automatic logic best_known_of(input gob_topn_row_t row);
+    return row.cache.used != '0 && (row.cached_above != '0 || row.far_above == '0);
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Levels of a cache that a view of the given depth shows
   function automatic gob_shown_t shown_of(input gob_cache_t cache, input logic [USED_W-1:0] levels);
@@ -78,6 +122,16 @@ package gob_side_pkg;
     end
     return shown;
   endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Levels of a row that a view of the given depth shows
+  function automatic gob_shown_t shown_of_row(input gob_topn_row_t row,
+                                              input logic [USED_W-1:0] levels);
+    logic [USED_W-1:0] showable;
+    showable = showable_of(row);
+    return shown_of(row.cache, (showable < levels) ? showable : levels);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Offset of the last cached level, or the given offset for an empty cache
   function automatic logic [OFFSET_W-1:0] tail_of(input gob_cache_t cache,

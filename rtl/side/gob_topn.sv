@@ -128,10 +128,6 @@ module gob_topn
   logic             [     TOTAL_W-1:0] kept_total_s12       [     SIDES];
   gob_shown_t                          post_s12             [     SIDES];
   logic             [             1:0] hold_mask;
-  logic             [   HELD_ROWS-1:0] held_read;
-  logic             [      BOOK_W-1:0] held_book            [ HELD_ROWS];
-  logic             [   HELD_ROWS-1:0] held_side;
-  logic             [  LVL_RROW_W-1:0] held_rrow            [ HELD_ROWS];
 
   // Walk both sides to zero after reset
   always_ff @(posedge clk) begin
@@ -268,12 +264,6 @@ module gob_topn
       .s7_rrow           (bm.s7_rrow),
       .s7_running        (bm.s7_running),
       .s7_own_set        (bm.s7_own_set),
-      .s7_rows           (bm.s7_rows),
-      .s7_sum            (bm.s7_sum),
-      .held_read         (held_read),
-      .held_book         (held_book),
-      .held_side         (held_side),
-      .held_rrow         (held_rrow),
       .rd_level          (win.rd_level),
       .rd_far            (win.rd_far),
       .rrow_s10          (rrow_s10),
@@ -418,11 +408,7 @@ module gob_topn
       .own_rank     (op_rank_s11),
       .next_entry   (held_next_entry),
       .next_rank    (held_next_rank),
-      .next_count   (held_next_count),
-      .held_read    (held_read),
-      .held_book    (held_book),
-      .held_side    (held_side),
-      .held_rrow    (held_rrow)
+      .next_count   (held_next_count)
   );
 
   // Keep the rows written ahead of the RAM. An engine's window write enters the record at age 1,
@@ -489,7 +475,6 @@ module gob_topn
       .loop_row           (written_row[0]),
       .loop_tail          (written_tail[0]),
       .ahead_row          (written_row[1]),
-      .ahead_tail         (written_tail[1]),
       .level_old_count    (level.old_level.count),
       .level_new          (level.new_level),
       .level_refused      (level.far_full),
@@ -587,10 +572,13 @@ module gob_topn
       for (int unsigned word = 0; word < BM_WORDS; word++) begin
         rc.st_bitmap[side][WIN_TICKS+word] = |bm.s6_bits[side][word*BM_WORD_W+:BM_WORD_W];
       end
-      rc.st_best_valid[side] = ram_row[side].cache.used != '0;
-      rc.st_tail_valid[side] = ram_row[side].cache.used != '0;
+      rc.st_best_valid[side] = best_known_of(ram_row[side]);
       rc.st_best[side] = ram_row[side].cache.entry[0].offset;
-      rc.st_tail[side] = tail_of(ram_row[side].cache, '0);
+
+      // Name the last cached far level above the window as the tail while places are reserved,
+      // because the window write cuts the cache back to it
+      rc.st_tail_valid[side] = showable_of(ram_row[side]) != '0;
+      rc.st_tail[side] = pull_point_of(ram_row[side], 1'(side));
     end
   end
 

@@ -7,6 +7,10 @@ module gob_topn_carry
     input  logic                      operate,
     input  gob_cache_t                ahead,
     input  logic       [ TOTAL_W-1:0] ahead_total,
+    input  logic       [  USED_W-1:0] cached_above,
+    input  logic       [  USED_W-1:0] reserved,
+    input  logic       [  USED_W-1:0] reserved_next,
+    input  logic       [BUCKET_W-1:0] win_bucket,
     input  logic                      side,
     input  logic       [OFFSET_W-1:0] offset,
     input  logic       [   CNT_W-1:0] old_count,
@@ -18,14 +22,19 @@ module gob_topn_carry
 
   localparam int unsigned CACHE = TOPN_CACHE;
 
-  logic             [CACHE-1:0] live;
-  logic             [CACHE-1:0] hit;
-  logic             [CACHE-1:0] leading;
-  logic             [CACHE-1:0] from_hit;
-  logic                         found;
-  logic                         remove;
-  logic                         insert;
-  gob_cache_entry_t             own;
+  logic             [   CACHE-1:0] live;
+  logic             [   CACHE-1:0] hit;
+  logic             [   CACHE-1:0] leading;
+  logic             [   CACHE-1:0] from_hit;
+  logic                            found;
+  logic                            remove;
+  logic                            insert;
+  logic                            above;
+  logic                            head_insert;
+  logic             [OFFSET_W-1:0] head_offset;
+  logic             [    USED_W:0] conceptual;
+  logic             [    USED_W:0] capacity;
+  gob_cache_entry_t                own;
 
   // Compare the slot's level with every cached level. The cache is in price order, so the
   // levels ahead of the slot's level form a prefix.
@@ -47,13 +56,33 @@ module gob_topn_carry
     end
   end
 
+  // Find the last cached far level above the window, which a new one must lead to be cached
+  always_comb begin
+    head_offset = '0;
+    for (int unsigned k = 0; k < CACHE; k++) begin
+      if (USED_W'(k + 1) == cached_above) begin
+        head_offset = ahead.entry[k].offset;
+      end
+    end
+  end
+
+  assign above = !in_window(offset, win_bucket) && better_than_window(offset, win_bucket, side);
+  assign head_insert = (cached_above != '0 && key_of(
+      offset, side
+  ) < key_of(
+      head_offset, side
+  )) || (reserved == '0 && cached_above < USED_W'(CACHE));
+  assign conceptual = (USED_W + 1)'(ahead.used) + (USED_W + 1)'(reserved);
+  assign capacity = (USED_W + 1)'(CACHE) - (USED_W + 1)'(reserved_next);
+
   // Remove an emptied level, and put a new one in ahead of the tail, or behind it when the cache
-  // held every level of the side
+  // held every level of the side. A far level above the window goes in as the loop decides.
   assign found = operate && hit != '0;
   assign remove = found && new_level.count == '0;
   assign insert = operate && !found && !refused && old_count == '0 && new_level.count != '0
-               && (leading != live || (ahead.used < USED_W'(CACHE)
-                                      && TOTAL_W'(ahead.used) == ahead_total));
+               && (above ? head_insert
+                         : (leading != live || (conceptual < (USED_W + 1)'(CACHE)
+                                                && TOTAL_W'(conceptual) == ahead_total)));
   assign own = '{offset: offset, qty: new_level.qty, count: new_level.count};
 
   always_comb begin
@@ -79,6 +108,11 @@ module gob_topn_carry
           cache.entry[k].count = new_level.count;
         end
       end
+    end
+
+    // Leave the places that stay reserved after the operation
+    if ((USED_W + 1)'(cache.used) > capacity) begin
+      cache.used = USED_W'(capacity);
     end
   end
 

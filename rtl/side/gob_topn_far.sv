@@ -19,6 +19,7 @@ module gob_topn_far
     input  logic          [    TOTAL_W-1:0] total,
     input  logic          [    TOTAL_W-1:0] far_levels,
     input  logic          [    TOTAL_W-1:0] far_above,
+    input  logic          [     USED_W-1:0] cached_above,
     input  logic                            owed,
     input  logic                            merge_held,
     input  gob_cache_t                      cache,
@@ -50,7 +51,8 @@ module gob_topn_far
   logic [ TOTAL_W-1:0] cached_far;
   logic                window_past_tail;
   logic                far_past_tail;
-  logic                above_past_tail;
+  logic [  USED_W-1:0] reserved;
+  logic [OFFSET_W-1:0] head_from;
   logic                pull_own;
   logic [OFFSET_W-1:0] own_from;
   logic                short_own;
@@ -63,7 +65,12 @@ module gob_topn_far
   // Ask for a recenter once each time the need of a side changes
   assign need_pre = recenter_need(pre_win, pre_far, pre_best_valid, pre_best, pre_buckets, side);
   assign need_post = recenter_need(
-      win_bucket, far_levels, cache.used != '0, cache.entry[0].offset, post_buckets, side
+      win_bucket,
+      far_levels,
+      cache.used != '0 && (cached_above != '0 || far_above == '0),
+      cache.entry[0].offset,
+      post_buckets,
+      side
   );
 
   assign trig = FAR_LEVELS && op && need_post != '0 && need_post != need_pre;
@@ -81,19 +88,29 @@ module gob_topn_far
     end
   end
 
-  // Pull far levels past the tail when nothing in the window follows it, or when uncached far
-  // levels above the window may come before the window levels. An empty cache pulls from the
-  // better end of the range, where no level can be left out of the cache.
+  // Pull the far levels of the reserved places from the last cached one, or from the better end
+  // of the range when none is cached. Otherwise pull far levels past the tail when nothing in
+  // the window follows it.
+  assign reserved = reserved_of(far_above, cached_above);
   assign far_past_tail = !window_past_tail && far_levels > cached_far;
-  assign above_past_tail = (cache.used == '0 || tail_pos.above) && far_above > TOTAL_W'(cache.used);
+
+  always_comb begin
+    head_from = {OFFSET_W{side != SIDE_ASK}};
+    for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
+      if (USED_W'(k + 1) == cached_above) begin
+        head_from = cache.entry[k].offset;
+      end
+    end
+  end
 
   // Ask for a pull only when far levels are missing. A view short of window levels is published
   // as it is and never waits, and the side checker flags it.
   assign short_own = TOTAL_W'(shown_used) < TOTAL_W'(TOPN_LEVELS) && TOTAL_W'(shown_used) < total;
-  assign pull_own = FAR_LEVELS && (op || merge) && cache.used < USED_W'(TOPN_CACHE)
-                 && (far_past_tail || above_past_tail);
+  assign pull_own = FAR_LEVELS && (op || merge)
+                 && (reserved != '0 || (cache.used < USED_W'(TOPN_CACHE) && far_past_tail));
 
-  assign own_from = (cache.used != '0) ? tail : {OFFSET_W{side != SIDE_ASK}};
+  assign own_from = (reserved != '0) ? head_from
+                  : (cache.used != '0) ? tail : {OFFSET_W{side != SIDE_ASK}};
 
   // Hold the slot's own side when its view waits for the pull, and while an earlier held view
   // of the side is owed and this view is still short, so that the pull's merge publishes it
@@ -101,8 +118,7 @@ module gob_topn_far
   // full view is published at once, because its levels have arrived, for example by the
   // release fill of a recentering.
   // A merge that would publish a held view still short holds it again, whichever level is
-  // missing first. A merge into a cache that waited for far levels above the window appends
-  // only the window rows it can read, and each further merge appends the next refill row.
+  // missing first.
   assign owe_own = FAR_LEVELS && (op ? owed : merge && (owed || merge_held)) && total != '0
                 && short_own;
   assign ask_own = pull_own || owe_own;

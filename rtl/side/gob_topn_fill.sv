@@ -19,7 +19,7 @@ module gob_topn_fill
   localparam int unsigned CACHE = TOPN_CACHE;
 
   logic              tail_inside;
-  logic              open_ahead;
+  logic              open_start;
   logic              allowed;
   logic [ CACHE-1:0] skip;
   logic [  USED_W:0] skipped;
@@ -27,12 +27,11 @@ module gob_topn_fill
   logic [  USED_W:0] added;
   logic [USED_W+1:0] source      [CACHE];
 
-  // Fill behind a window tail, or behind a cache that is empty or ends above the window once
-  // every far level above the window is cached
+  // Fill behind a window tail, or from the window's start behind a cache that holds no window
+  // level, up to the places left by the reserved ones
   assign tail_inside = row.cache.used != '0 && !tail_pos.above && !tail_pos.below;
-  assign open_ahead  = (row.cache.used == '0 || tail_pos.above)
-                    && row.far_above <= TOTAL_W'(row.cache.used);
-  assign allowed = enable && row.cache.used < USED_W'(CACHE) && (tail_inside || open_ahead);
+  assign open_start = row.cache.used == '0 || tail_pos.above;
+  assign allowed = enable && (tail_inside || open_start);
 
   // Skip the found levels that the slot's own loop has already cached. They are in rank order
   // and follow the tail the loop started from, so the skipped ones lead the list.
@@ -43,11 +42,13 @@ module gob_topn_fill
   end
 
   assign skipped = (USED_W + 1)'(unsigned'($countones(skip)));
-  assign room    = (USED_W + 1)'(CACHE) - (USED_W + 1)'(row.cache.used);
+  assign room = (USED_W + 1)'(CACHE) - (USED_W + 1)'(row.cache.used) - (USED_W + 1)'(reserved_of(
+      row.far_above, row.cached_above
+  ));
 
   always_comb begin
     added = '0;
-    if (allowed && (USED_W + 1)'(next_count) > skipped) begin
+    if (allowed && !room[USED_W] && (USED_W + 1)'(next_count) > skipped) begin
       added = (USED_W + 1)'(next_count) - skipped;
       if (added > room) begin
         added = room;

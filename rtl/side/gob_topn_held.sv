@@ -28,11 +28,7 @@ module gob_topn_held
     input  logic             [      RING_W-1:0] own_rank,
     output gob_cache_entry_t                    next_entry   [ TOPN_CACHE],
     output logic             [      RING_W-1:0] next_rank    [ TOPN_CACHE],
-    output logic             [      USED_W-1:0] next_count,
-    output logic             [   HELD_ROWS-1:0] held_read,
-    output logic             [      BOOK_W-1:0] held_book    [  HELD_ROWS],
-    output logic             [   HELD_ROWS-1:0] held_side,
-    output logic             [  LVL_RROW_W-1:0] held_rrow    [  HELD_ROWS]
+    output logic             [      USED_W-1:0] next_count
 );
 
   localparam int unsigned LANES = LVL_PER_ROW;
@@ -440,16 +436,7 @@ module gob_topn_held
   assign next_count = (found_count > POS_W'(TOPN_CACHE)) ? USED_W'(TOPN_CACHE)
                                                       : USED_W'(found_count);
 
-  // Show the refill rows of the slots in S13 to S17 to the row pick at S7
-  always_comb begin
-    for (int unsigned row = 0; row < HELD_ROWS; row++) begin
-      held_read[row] = held_valid[row];
-      held_book[row] = held_tag[row].book;
-      held_side[row] = held_tag[row].side;
-      held_rrow[row] = held_tag[row].rrow;
-    end
-  end
   assign next_entry = found_entry;
-  assign next_rank  = found_rank;
+  assign next_rank = found_rank;
 
 endmodule

@@ -14,6 +14,8 @@ module gob_topn_predict
     input  logic       [       OLDER-1:0] older_refill,
     input  logic       [  LVL_RROW_W-1:0] older_rrow  [           OLDER],
     input  logic       [      USED_W-1:0] used,
+    input  logic                          full,
+    input  logic       [     ABOVE_W-1:0] far_above,
     /* verilator lint_off UNUSEDSIGNAL */
     input  gob_cache_t                    cache,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -28,33 +30,35 @@ module gob_topn_predict
     output logic       [  LVL_RROW_W-1:0] want_rrow
 );
 
-  logic [      RING_W-1:0] own_rank      [OLDER];
-  logic [  LVL_RROW_W-1:0] own_rrow      [OLDER];
-  logic [  LVL_RROW_W-1:0] own_rank_row  [OLDER];
+  logic [      RING_W-1:0] own_rank       [OLDER];
+  logic [  LVL_RROW_W-1:0] own_rrow       [OLDER];
+  logic [  LVL_RROW_W-1:0] own_rank_row   [OLDER];
   logic                    tail_valid;
   logic [      RING_W-1:0] tail_rank;
   logic [  LVL_RROW_W-1:0] tail_rrow;
-  logic [     S7_NEXT-1:0] hit_next      [OLDER];
-  logic [  LVL_RROW_W-1:0] older_rank_row[OLDER];
-  logic [NEXT_COUNT_W-1:0] older_count   [OLDER];
-  logic [NEXT_COUNT_W-1:0] older_ahead   [OLDER];
-  logic [NEXT_COUNT_W-1:0] own_count     [OLDER];
-  logic [NEXT_COUNT_W-1:0] own_ahead     [OLDER];
-  logic [     S7_NEXT-1:0] own_next      [OLDER];
+  logic [     S7_NEXT-1:0] hit_next       [OLDER];
+  logic [  LVL_RROW_W-1:0] older_rank_row [OLDER];
+  logic [NEXT_COUNT_W-1:0] older_count    [OLDER];
+  logic [NEXT_COUNT_W-1:0] older_ahead    [OLDER];
+  logic [NEXT_COUNT_W-1:0] own_count      [OLDER];
+  logic [NEXT_COUNT_W-1:0] own_ahead      [OLDER];
+  logic [     S7_NEXT-1:0] own_next       [OLDER];
   logic [       OLDER-1:0] uncached;
   logic [       OLDER-1:0] before_tail;
   logic [       OLDER-1:0] counted;
   logic [     S7_NEXT-1:0] floor_level;
-  logic [     S7_NEXT-1:0] before_next   [OLDER];
-  logic [       OLDER-1:0] hit_own       [OLDER];
-  logic [       OLDER-1:0] before_own    [OLDER];
+  logic [     S7_NEXT-1:0] before_next    [OLDER];
+  logic [       OLDER-1:0] hit_own        [OLDER];
+  logic [       OLDER-1:0] before_own     [OLDER];
   logic [     S7_NEXT-1:0] next_level;
-  logic [  LVL_RROW_W-1:0] back_rrow     [OLDER];
-  logic [       OLDER-1:0] hit_back      [OLDER];
+  logic [  LVL_RROW_W-1:0] back_rrow      [OLDER];
+  logic [       OLDER-1:0] hit_back       [OLDER];
   logic [         OLDER:0] pushed;
   logic                    ahead;
   logic [       OLDER-1:0] pending;
   logic [       OLDER-1:0] ahead_src;
+  logic [       OLDER-1:0] grows_window;
+  logic [       OLDER-1:0] shrinks_window;
 
   // Place the older levels and the tail as last written
   always_comb begin
@@ -114,9 +118,24 @@ module gob_topn_predict
   end
 
   // Leave out the older slots whose level lies behind the window, because no window level
-  // follows it. A far level ahead of the window is cached, so it moves the chain as a cached
-  // level does.
+  // follows it. A far level ahead of the window moves the chain as a cached level does, but
+  // only while the count of such levels leaves the window part of the cache its size: a removal
+  // while it is at most eight, and a new level while it is below eight.
   assign counted = older & ~far_behind;
+
+  always_comb begin
+    logic [ABOVE_W-1:0] above_count;
+    above_count = far_above;
+    for (int unsigned k = 0; k < OLDER; k++) begin
+      grows_window[k]   = !far_ahead[k] || above_count <= ABOVE_W'(TOPN_CACHE);
+      shrinks_window[k] = !far_ahead[k] || above_count < ABOVE_W'(TOPN_CACHE);
+      if (counted[k] && far_ahead[k] && adding[k]) begin
+        above_count = above_count + 1'b1;
+      end else if (counted[k] && far_ahead[k] && removal[k] && above_count != '0) begin
+        above_count = above_count - 1'b1;
+      end
+    end
+  end
 
   // Follow the older slots along the levels past the tail. Cached levels pushed out by new
   // levels ahead of a full cache's tail come back first, last one out leading, then the levels
@@ -151,7 +170,7 @@ module gob_topn_predict
           next_level = next_level << 1;
           advanced   = 1'b1;
         end
-      end else if (counted[k] && removal[k] && older_refill[k]) begin
+      end else if (counted[k] && removal[k] && older_refill[k] && grows_window[k]) begin
         if (next_hit) begin
           if (!pushed[0]) begin
             pushed = pushed >> 1;
@@ -163,7 +182,7 @@ module gob_topn_predict
           end
         end
       end else if (counted[k] && adding[k] && before_tail[k]) begin
-        if (used == USED_W'(TOPN_CACHE)) begin
+        if (full && shrinks_window[k]) begin
           if (next_level != floor_level) begin
             next_level = next_level >> 1;
           end else if (!pushed[OLDER]) begin

@@ -26,7 +26,6 @@ module gob_topn_publish
     input  gob_topn_row_t                         loop_row,
     input  logic                [   OFFSET_W-1:0] loop_tail,
     input  gob_topn_row_t                         ahead_row,
-    input  logic                [   OFFSET_W-1:0] ahead_tail,
     input  logic                [      CNT_W-1:0] level_old_count,
     input  gob_level_t                            level_new,
     input  logic                                  level_refused,
@@ -141,6 +140,11 @@ module gob_topn_publish
   logic                               level_pull;
   logic                               level_pull_side;
   logic             [   OFFSET_W-1:0] level_from;
+  logic             [     USED_W-1:0] pre_cached_s12;
+  logic             [     USED_W-1:0] pre_reserved_s12;
+  logic                               built_cut;
+  logic             [     USED_W-1:0] reserved_s12;
+  logic             [   OFFSET_W-1:0] built_tail;
 
   // Hold both sides before the slot for S12
   always_ff @(posedge clk) begin
@@ -185,7 +189,9 @@ module gob_topn_publish
     side_s12            <= slot_side(pipe.s[11]);
     pre_win_s12         <= op_row_s11.win_bucket;
     pre_far_s12         <= op_row_s11.far_levels;
-    pre_best_valid_s12  <= op_row_s11.cache.used != '0;
+    pre_best_valid_s12  <= best_known_of(op_row_s11);
+    pre_cached_s12      <= op_row_s11.cached_above;
+    pre_reserved_s12    <= reserved_of(op_row_s11.far_above, op_row_s11.cached_above);
     pre_best_s12        <= op_row_s11.cache.entry[0].offset;
     tail_pos_s12        <= s11_tail_pos;
     held_s12            <= rc_merge_held;
@@ -207,11 +213,11 @@ module gob_topn_publish
   // Prepare the shown levels, depth and tail of both rows a cycle ahead, so that S12 only picks
   always_ff @(posedge clk) begin
     kept_reg_s12 <= s11_row;
-    ahead_shown  <= shown_of(row_out_s12.cache, USED_W'(TOPN_LEVELS));
+    ahead_shown  <= shown_of_row(row_out_s12, USED_W'(TOPN_LEVELS));
     for (int unsigned side = 0; side < SIDES; side++) begin
-      kept_shown_s12[side] <= shown_of(s11_row[side].cache, USED_W'(TOPN_LEVELS));
+      kept_shown_s12[side] <= shown_of_row(s11_row[side], USED_W'(TOPN_LEVELS));
       kept_depth_s12[side] <= s11_row[side].total;
-      kept_end_s12[side]   <= tail_of(s11_row[side].cache, (1'(side) == SIDE_ASK) ? '0 : '1);
+      kept_end_s12[side]   <= pull_point_of(s11_row[side], 1'(side));
     end
   end
 
@@ -222,8 +228,7 @@ module gob_topn_publish
       kept_total_s12[side] = kept_last_s12[side] ? ahead_row.total : kept_depth_s12[side];
       kept_tail_s12[side]  = kept_end_s12[side];
       if (kept_last_s12[side]) begin
-        kept_tail_s12[side] = (ahead_row.cache.used != '0) ? ahead_tail
-                            : (1'(side) == SIDE_ASK) ? OFFSET_W'(0) : {OFFSET_W{1'b1}};
+        kept_tail_s12[side] = pull_point_of(ahead_row, 1'(side));
       end
     end
   end
@@ -231,15 +236,24 @@ module gob_topn_publish
   assign pre_s12 = kept_s12[side_s12];
 
   // Apply an engine's window write or clear to the row. Levels that the new window leaves out
-  // are far, so the far count follows from the new bitmap.
+  // are far, so the far count follows from the new bitmap. The new window holds the levels of
+  // the reserved places, so a window write cuts the cache back to the far levels above the old
+  // window, which the engine read as the cache, and its release fill follows them.
   assign window_levels_s12 = TOTAL_W'(unsigned'($countones(rc_wr_bitmap)));
+  assign reserved_s12 = reserved_of(loop_row.far_above, loop_row.cached_above);
+  assign built_cut = we_s12 && reserved_s12 != '0;
+  assign built_tail = built_cut ? pull_point_of(loop_row, side_s12) : loop_tail;
 
   always_comb begin
     row_built_s12 = loop_row;
     if (we_s12) begin
-      row_built_s12.win_bucket = rc_wr_win_bucket;
-      row_built_s12.far_levels = loop_row.total - window_levels_s12;
-      row_built_s12.far_above  = '0;
+      row_built_s12.win_bucket   = rc_wr_win_bucket;
+      row_built_s12.far_levels   = loop_row.total - window_levels_s12;
+      row_built_s12.far_above    = '0;
+      row_built_s12.cached_above = '0;
+    end
+    if (built_cut) begin
+      row_built_s12.cache.used = loop_row.cached_above;
     end
     if (zero_s12) begin
       row_built_s12 = '0;
@@ -263,8 +277,8 @@ module gob_topn_publish
                                        rc_wr_win_bucket[WIN_BUCKET_W-1:0], side_s12);
         run = run && release_level_s12[k].valid && release_level_s12[k].value.count != '0
             && in_window(release_level_s12[k].offset, rc_wr_win_bucket) &&
-            (loop_row.cache.used == '0 ||
-             key_of(release_level_s12[k].offset, side_s12) > key_of(loop_tail, side_s12));
+            (row_built_s12.cache.used == '0 ||
+             key_of(release_level_s12[k].offset, side_s12) > key_of(built_tail, side_s12));
         if (run) begin
           release_count = USED_W'(k + 1);
         end
@@ -272,7 +286,7 @@ module gob_topn_publish
     end
   end
 
-  assign release_tail_pos = pos_of(loop_tail, rc_wr_win_bucket, side_s12);
+  assign release_tail_pos = pos_of(built_tail, rc_wr_win_bucket, side_s12);
 
   // Start a level operation or a pull merge right behind a writer of its side from that writer's
   // filled cache, with the level operation applied, because the loop started from the row before
@@ -283,16 +297,20 @@ module gob_topn_publish
                   && carried_cache.used > loop_row.cache.used;
 
   gob_topn_carry u_carry (
-      .operate    (op_s12),
-      .ahead      (ahead_row.cache),
-      .ahead_total(ahead_row.total),
-      .side       (side_s12),
-      .offset     (offset_s12),
-      .old_count  (own_old_count_s12),
-      .new_level  (own_new_s12),
-      .refused    (own_refused_s12),
-      .cache      (carried_cache),
-      .tail       (carried_tail)
+      .operate      (op_s12),
+      .ahead        (ahead_row.cache),
+      .ahead_total  (ahead_row.total),
+      .cached_above (pre_cached_s12),
+      .reserved     (pre_reserved_s12),
+      .reserved_next(reserved_s12),
+      .win_bucket   (loop_row.win_bucket),
+      .side         (side_s12),
+      .offset       (offset_s12),
+      .old_count    (own_old_count_s12),
+      .new_level    (own_new_s12),
+      .refused      (own_refused_s12),
+      .cache        (carried_cache),
+      .tail         (carried_tail)
   );
 
   always_comb begin
@@ -328,7 +346,7 @@ module gob_topn_publish
   gob_topn_fill u_release_fill (
       .enable         (release_s12),
       .row            (row_built_s12),
-      .tail           (loop_tail),
+      .tail           (built_tail),
       .tail_pos       (release_s12 ? release_tail_pos : tail_pos_s12),
       .next_entry     (release_entry),
       .next_rank      (release_rank),
@@ -384,7 +402,7 @@ module gob_topn_publish
         end
       end
     end else if (row_built_s12.cache.used != '0) begin
-      write_from = loop_tail;
+      write_from = built_tail;
     end
   end
 
@@ -450,7 +468,7 @@ module gob_topn_publish
   always_comb begin
     for (int unsigned side = 0; side < SIDES; side++) begin
       post_s12[side] = ((op_s12 || merge_s12) && side_s12 == 1'(side)) ?
-          shown_of(level_filled_s12.cache, USED_W'(TOPN_LEVELS)) : kept_s12[side];
+          shown_of_row(level_filled_s12, USED_W'(TOPN_LEVELS)) : kept_s12[side];
     end
   end
 
@@ -508,6 +526,7 @@ module gob_topn_publish
       .total           (loop_row.total),
       .far_levels      (loop_row.far_levels),
       .far_above       (loop_row.far_above),
+      .cached_above    (loop_row.cached_above),
       .owed            (owed_s12),
       .merge_held      (held_s12),
       .cache           (level_filled_s12.cache),

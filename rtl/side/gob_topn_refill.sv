@@ -36,12 +36,6 @@ module gob_topn_refill
     input  logic               [  LVL_RROW_W-1:0] s7_rrow           [          2][         S7_NEXT],
     input  logic               [NEXT_COUNT_W-1:0] s7_running        [          2][LVL_ROWS_PER_WIN],
     input  logic                                  s7_own_set        [          2],
-    input  logic                                  s7_rows           [          2][LVL_ROWS_PER_WIN],
-    input  logic               [        RING_W:0] s7_sum            [          2][LVL_ROWS_PER_WIN],
-    input  logic               [   HELD_ROWS-1:0] held_read,
-    input  logic               [      BOOK_W-1:0] held_book         [  HELD_ROWS],
-    input  logic               [   HELD_ROWS-1:0] held_side,
-    input  logic               [  LVL_RROW_W-1:0] held_rrow         [  HELD_ROWS],
     output logic                                  rd_level,
     output logic                                  rd_far,
     output logic               [  LVL_RROW_W-1:0] rrow_s10,
@@ -52,7 +46,6 @@ module gob_topn_refill
 
   localparam int unsigned LANES = LVL_PER_ROW;
   localparam int unsigned PATCHES = 3;
-  localparam int unsigned ROWS = LVL_ROWS_PER_WIN;
 
   // Level written by a slot in S11 and still missing from a refill row
   typedef struct packed {
@@ -70,6 +63,11 @@ module gob_topn_refill
   logic          [    BUCKET_W-1:0] s6_win;
   logic          [     TOTAL_W-1:0] s6_total;
   logic          [     TOTAL_W-1:0] s6_above;
+  logic          [      USED_W-1:0] s6_cached;
+  logic                             s7_full;
+  logic          [     ABOVE_W-1:0] s7_above;
+  logic                             written_full;
+  logic          [     ABOVE_W-1:0] written_above;
   gob_tail_pos_t                    s6_tail_pos;
   logic          [WIN_BUCKET_W-1:0] s6_rotation;
   logic                             s6_last_older;
@@ -89,29 +87,7 @@ module gob_topn_refill
   logic          [     TOTAL_W-1:0] s7_known_total;
   logic                             s7_may_place;
   logic                             s7_last_older;
-  logic                             s7_waiting_row;
-  logic                             s7_waiting_written;
-  logic                             s7_waiting;
-  logic                             s7_behind_row;
-  logic                             s7_behind_written;
-  logic          [     TOTAL_W-1:0] s7_uncached_row;
-  logic          [    OFFSET_W-1:0] s7_tail_full;
-  logic          [       OLDER-1:0] s7_opener          [      2];
-  logic          [             1:0] s7_opening;
-  logic                             s7_past_fill;
-  logic          [      USED_W-1:0] s7_fill_used;
-  logic          [       OLDER-1:0] s7_ahead_read;
-  logic          [  LVL_RROW_W-1:0] s7_ahead_rrow      [  OLDER];
-  logic          [        ROWS-1:0] s7_held_rows;
-  logic          [        ROWS-1:0] s7_read_rows;
-  logic          [        ROWS-1:0] s7_open_rows;
-  logic                             s7_open_found;
-  logic          [  LVL_RROW_W-1:0] s7_open_row;
-  logic                             s7_pick;
-  logic          [  LVL_RROW_W-1:0] s7_pick_rrow;
   logic                             s7_s11_older;
-  logic          [       OLDER-1:0] s6_merge_older;
-  logic          [       OLDER-1:0] s7_merge_older;
   logic                             op_s7;
   logic          [       OLDER-1:0] s7_older;
   logic          [       OLDER-1:0] s7_removal;
@@ -138,9 +114,6 @@ module gob_topn_refill
   logic          [  LVL_RROW_W-1:0] refill_rrow_s8;
   logic                             refill_s9;
   logic                             refill_s10;
-  logic                             refill_s12;
-  logic                             merge_s11;
-  logic          [  LVL_RROW_W-1:0] rrow_s12;
   logic          [  LVL_RROW_W-1:0] rrow_s9;
   logic          [      BOOK_W-1:0] book_s10;
   logic                             side_s10;
@@ -154,29 +127,32 @@ module gob_topn_refill
   // The S11 loop of the slot still starts from the filled row.
 
   always_comb begin
-    s6_used  = ram_row[slot_side(pipe.s[6])].cache.used;
+    s6_used = ram_row[slot_side(pipe.s[6])].cache.used;
     s6_cache = ram_row[slot_side(pipe.s[6])].cache;
-    s6_win   = ram_row[slot_side(pipe.s[6])].win_bucket;
+    s6_win = ram_row[slot_side(pipe.s[6])].win_bucket;
     s6_total = ram_row[slot_side(pipe.s[6])].total;
     s6_above = ram_row[slot_side(pipe.s[6])].far_above;
-    s6_tail  = tail_of(ram_row[slot_side(pipe.s[6])].cache, '0);
+    s6_cached = ram_row[slot_side(pipe.s[6])].cached_above;
+    s6_tail = tail_of(ram_row[slot_side(pipe.s[6])].cache, '0);
     for (int age = S6_FWD - 1; age >= 2; age--) begin
       if (s6_sel[slot_side(pipe.s[6])][age]) begin
-        s6_used  = fwd_row[age-1].cache.used;
+        s6_used = fwd_row[age-1].cache.used;
         s6_cache = fwd_row[age-1].cache;
-        s6_win   = fwd_row[age-1].win_bucket;
+        s6_win = fwd_row[age-1].win_bucket;
         s6_total = fwd_row[age-1].total;
         s6_above = fwd_row[age-1].far_above;
-        s6_tail  = fwd_tail[age-1];
+        s6_cached = fwd_row[age-1].cached_above;
+        s6_tail = fwd_tail[age-1];
       end
     end
     if (s6_sel[slot_side(pipe.s[6])][1]) begin
-      s6_used  = row_built_s12.cache.used;
+      s6_used = row_built_s12.cache.used;
       s6_cache = row_built_s12.cache;
-      s6_win   = row_built_s12.win_bucket;
+      s6_win = row_built_s12.win_bucket;
       s6_total = row_built_s12.total;
       s6_above = row_built_s12.far_above;
-      s6_tail  = loop_tail;
+      s6_cached = row_built_s12.cached_above;
+      s6_tail = loop_tail;
     end
   end
 
@@ -215,35 +191,22 @@ module gob_topn_refill
     s7_total      <= s6_total;
   end
 
-  // Note a cache that waits behind uncached far levels above the window, and a row before the
-  // fill of a writer in S12 that ends above the window with all of them cached
+  // Note a full cache, whose reserved places count with its entries, and the far levels above
+  // the window that an older slot's far level above it meets, kept up to the limit that matters
   always_ff @(posedge clk) begin
-    s7_waiting_row <= FAR_LEVELS && (s6_used == '0 || s6_tail_pos.above)
-                   && s6_above > TOTAL_W'(s6_used);
-    s7_behind_row <= FAR_LEVELS && s6_fwd_sel[1] && (s6_used == '0 || s6_tail_pos.above)
-                  && s6_above <= TOTAL_W'(s6_used);
-    s7_uncached_row <= s6_above - TOTAL_W'(s6_used);
-    s7_tail_full <= s6_tail;
-  end
-
-  // Mark the pull merges of the side in S7 to S10, as they will stand at S7, oldest first
-  always_comb begin
-    for (int unsigned k = 0; k < OLDER; k++) begin
-      s6_merge_older[k] = FAR_LEVELS && row_engine(pipe.s[10-k]) && pipe.s[10-k].eng.pull_merge &&
-          pipe.s[10-k].eng.book == slot_book(pipe.s[6]) &&
-          pipe.s[10-k].eng.side == slot_side(pipe.s[6]);
-    end
+    s7_full <= FAR_LEVELS ? (USED_W + 1)'(s6_used) + (USED_W + 1)'(reserved_of(
+        s6_above, s6_cached
+    )) >= (USED_W + 1)'(TOPN_CACHE) : s6_used == USED_W'(TOPN_CACHE);
+    s7_above <= (s6_above > TOTAL_W'(ABOVE_LIMIT)) ? ABOVE_W'(ABOVE_LIMIT) : ABOVE_W'(s6_above);
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s7_last_older  <= 1'b0;
-      s7_s11_older   <= 1'b0;
-      s7_merge_older <= '0;
+      s7_last_older <= 1'b0;
+      s7_s11_older  <= 1'b0;
     end else begin
-      s7_last_older  <= s6_last_older;
-      s7_s11_older   <= s6_s10_older;
-      s7_merge_older <= s6_merge_older;
+      s7_last_older <= s6_last_older;
+      s7_s11_older  <= s6_s10_older;
     end
   end
 
@@ -293,8 +256,15 @@ module gob_topn_refill
     written_tail_open  <= s11_tail_pos.above || s11_used_next == '0;
   end
 
-  assign s7_from_rank  = written_tail_rank;
+  assign s7_from_rank = written_tail_rank;
   assign s7_from_valid = !written_tail_open;
+
+  // Note the same of the row written in the last cycle
+  assign written_full = FAR_LEVELS ? (USED_W + 1)'(loop_row.cache.used) + (USED_W + 1)'(reserved_of(
+      loop_row.far_above, loop_row.cached_above
+  )) >= (USED_W + 1)'(TOPN_CACHE) : loop_row.cache.used == USED_W'(TOPN_CACHE);
+  assign written_above = (loop_row.far_above > TOTAL_W'(ABOVE_LIMIT)) ? ABOVE_W'(ABOVE_LIMIT)
+                                                                      : ABOVE_W'(loop_row.far_above);
 
   // Place the older levels outside the window of each source ahead of it or behind it
   always_comb begin
@@ -323,6 +293,8 @@ module gob_topn_refill
         .older_refill(s7_older_refill),
         .older_rrow  (s7_older_rrow),
         .used        ((source == 0) ? s7_used : loop_row.cache.used),
+        .full        ((source == 0) ? s7_full : written_full),
+        .far_above   ((source == 0) ? s7_above : written_above),
         .cache       ((source == 0) ? s7_cache : loop_row.cache),
         .rotation    (s7_rotation),
         .tail_offset ((source == 0) ? s7_tail : loop_tail[RING_W-1:0]),
@@ -336,97 +308,8 @@ module gob_topn_refill
     );
   end
 
-  // Note the same of the row written in the last cycle
-  assign s7_waiting_written = FAR_LEVELS && written_tail_open
-                           && loop_row.far_above > TOTAL_W'(loop_row.cache.used);
-  assign s7_waiting = s7_last_older ? s7_waiting_written : s7_waiting_row;
-  assign s7_behind_written = FAR_LEVELS && written_tail_open
-                          && loop_row.far_above <= TOTAL_W'(loop_row.cache.used);
-
-  // Find an older removal that lets a waiting fill go: a far level above the window past the
-  // cached tail, counted up to the uncached ones
-  always_comb begin
-    for (int unsigned source = 0; source < 2; source++) begin
-      logic [  USED_W-1:0] used;
-      logic [OFFSET_W-1:0] tail;
-      logic [ TOTAL_W-1:0] uncached;
-      used = (source == 0) ? s7_used : loop_row.cache.used;
-      tail = (source == 0) ? s7_tail_full : loop_tail;
-      uncached = (source == 0) ? s7_uncached_row
-               : loop_row.far_above - TOTAL_W'(loop_row.cache.used);
-      for (int unsigned k = 0; k < OLDER; k++) begin
-        s7_opener[source][k] = s7_older[k] && s7_removal[k] && s7_far_ahead[source][k]
-            && (used == '0 || key_of(s7_own_offset[k], pipe.s[7].side) >
-            key_of(tail, pipe.s[7].side));
-      end
-      s7_opening[source] = TOTAL_W'(unsigned'($countones(s7_opener[source]))) >= uncached;
-    end
-  end
-
-  assign s7_past_fill = s7_last_older ? (s7_behind_written || (s7_waiting_written && s7_opening[1]))
-                                      : (s7_behind_row || (s7_waiting_row && s7_opening[0]));
-  assign s7_fill_used = s7_last_older ? loop_row.cache.used : s7_used;
-
-  // Pick the row by rows behind such a cache, because its fill takes up to eight window levels at
-  // once and the chain takes each removal for one level appended. A waiting slot reads the first
-  // occupied row that no older slot of the side in S8 to S12 reads. A slot behind the fill skips
-  // the rows ahead of window level 9 - u that the slots in S8 to S17 read, whose levels the fill
-  // has cached.
-  assign s7_ahead_read = {refill_req_s8, refill_s9, refill_s10, refill_s11};
-  assign s7_ahead_rrow[0] = rrow_s11;
-  assign s7_ahead_rrow[1] = rrow_s10;
-  assign s7_ahead_rrow[2] = rrow_s9;
-  assign s7_ahead_rrow[3] = refill_rrow_s8;
-
-  // A pull merge in flight counts as a reader of its row, because it caches that row's levels
-  // where the row searched still waits.
-  always_comb begin
-    s7_held_rows = '0;
-    for (int unsigned k = 0; k < OLDER; k++) begin
-      if ((s7_older[k] || s7_merge_older[k]) && s7_ahead_read[k]) begin
-        s7_held_rows[rank_row_of_ring_row(s7_ahead_rrow[k], s7_rotation, pipe.s[7].side)] = 1'b1;
-      end
-    end
-    if (s7_last_older && refill_s12) begin
-      s7_held_rows[rank_row_of_ring_row(rrow_s12, s7_rotation, pipe.s[7].side)] = 1'b1;
-    end
-  end
-
-  // Add the rows of the slots in S13 to S17. A row ahead of that level that none of the ten slots
-  // ahead reads is where the fill stopped short.
-  always_comb begin
-    s7_read_rows = s7_held_rows;
-    for (int unsigned row = 0; row < HELD_ROWS; row++) begin
-      if (held_read[row] && held_book[row] == pipe.s[7].book && held_side[row] == pipe.s[7].side)
-          begin
-        s7_read_rows[rank_row_of_ring_row(held_rrow[row], s7_rotation, pipe.s[7].side)] = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned row = 0; row < ROWS; row++) begin
-      logic [RING_W:0] through;
-      through = s7_last_older ? s7_sum[1][row] : s7_sum[0][row];
-      s7_open_rows[row] = (s7_last_older ? s7_rows[1][row] : s7_rows[0][row]) && !s7_held_rows[row]
-          && (!s7_past_fill || !s7_read_rows[row]
-              || through > (RING_W + 1)'(TOPN_CACHE) - (RING_W + 1)'(s7_fill_used));
-    end
-    s7_open_found = s7_open_rows != '0;
-    s7_open_row   = '0;
-    for (int row = ROWS - 1; row >= 0; row--) begin
-      if (s7_open_rows[row]) begin
-        s7_open_row = LVL_RROW_W'(unsigned'(row));
-      end
-    end
-  end
-
-  assign s7_pick = (s7_waiting || s7_past_fill) && s7_open_found;
-  assign s7_pick_rrow = ring_row_of_rank_row(s7_open_row, s7_rotation, pipe.s[7].side);
-
-  assign s7_want = s7_pick || (s7_last_older ? s7_want_source[1] : s7_want_source[0]);
-  assign s7_want_rrow = s7_pick ? s7_pick_rrow
-                      : s7_last_older ? s7_want_rrow_source[1] : s7_want_rrow_source[0];
+  assign s7_want = s7_last_older ? s7_want_source[1] : s7_want_source[0];
+  assign s7_want_rrow = s7_last_older ? s7_want_rrow_source[1] : s7_want_rrow_source[0];
 
   // Read the slot's own row when nothing else follows the tail, so that a new window level
   // behind the far levels of a partial cache is appended there. The choice is made at S8 to
@@ -525,18 +408,13 @@ module gob_topn_refill
     end
   end
 
-  // Note the refill row of a pull merge in S12 for the S7 row pick
-  assign merge_s11 = FAR_LEVELS && row_engine(pipe.s[11]) && pipe.s[11].eng.pull_merge;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       refill_s11     <= 1'b0;
-      refill_s12     <= 1'b0;
       note_s12.valid <= 1'b0;
       note_s13.valid <= 1'b0;
     end else begin
       refill_s11     <= refill_s10;
-      refill_s12     <= refill_s11 && (op_s11 || merge_s11);
       note_s12.valid <= note[2].valid;
       note_s13.valid <= note_s12.valid;
     end
@@ -544,7 +422,6 @@ module gob_topn_refill
 
   always_ff @(posedge clk) begin
     rrow_s11        <= rrow_s10;
-    rrow_s12        <= rrow_s11;
     lane_s11        <= lane_s10;
     note_s12.book   <= note[2].book;
     note_s12.side   <= note[2].side;

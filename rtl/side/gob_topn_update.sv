@@ -49,14 +49,27 @@ module gob_topn_update
 
   gob_cache_t                         cache;
   logic             [   BUCKET_W-1:0] win_bucket;
-  logic             [   OFFSET_W-1:0] entry_key        [      CACHE];
+  logic             [   OFFSET_W-1:0] entry_key            [      CACHE];
   logic             [   OFFSET_W-1:0] op_key;
   logic             [   OFFSET_W-1:0] tail_offset;
   logic             [   OFFSET_W-1:0] tail_key;
   logic                               placing;
   logic                               window_between;
   logic                               appends_next;
-  logic                               above_open;
+  logic             [     USED_W-1:0] reserved;
+  logic             [       USED_W:0] conceptual;
+  logic                               full;
+  logic             [   OFFSET_W-1:0] head_offset;
+  logic             [   OFFSET_W-1:0] head_key;
+  logic                               op_above;
+  logic                               head_insert;
+  logic                               head_remove;
+  logic                               virtual_add;
+  logic                               drop_last;
+  logic                               grows;
+  logic             [     USED_W-1:0] cached_op;
+  logic             [     USED_W-1:0] reserved_op;
+  logic                               before_better;
   logic                               window_past_tail;
   gob_tail_pos_t                      op_tail_pos;
   logic             [      CACHE-1:0] live;
@@ -73,9 +86,9 @@ module gob_topn_update
   logic                               do_remove;
 
   gob_cache_entry_t                   op_entry;
-  gob_cache_entry_t                   insert_entry     [      CACHE];
-  gob_cache_entry_t                   remove_entry     [      CACHE];
-  gob_cache_entry_t                   stay_entry       [      CACHE];
+  gob_cache_entry_t                   insert_entry         [      CACHE];
+  gob_cache_entry_t                   remove_entry         [      CACHE];
+  gob_cache_entry_t                   stay_entry           [      CACHE];
   logic             [      CACHE-1:0] insert_live;
   logic             [      CACHE-1:0] remove_live;
   logic             [    TOTAL_W-1:0] total_op;
@@ -90,31 +103,27 @@ module gob_topn_update
   logic             [      LANES-1:0] index_past;
   logic             [     RING_W-1:0] own_rank;
   logic                               own_kept;
-  gob_cache_entry_t                   lane_entry       [      LANES];
+  gob_cache_entry_t                   lane_entry           [      LANES];
   logic                               gap;
-  gob_cache_entry_t                   ordered_entry    [      LANES];
-  logic             [     RING_W-1:0] ordered_rank     [      LANES];
+  gob_cache_entry_t                   ordered_entry        [      LANES];
+  logic             [     RING_W-1:0] ordered_rank         [      LANES];
   logic             [      LANES-1:0] ordered_eligible;
-  logic             [ LANE_CNT_W-1:0] ordered_before   [      LANES];
+  logic             [ LANE_CNT_W-1:0] ordered_before       [      LANES];
   logic             [ LANE_CNT_W-1:0] appended;
   logic             [      STEPS-1:0] step_ok;
-  logic             [     USED_W-1:0] step_count       [      STEPS];
-  logic             [     USED_W-1:0] step_used        [      STEPS];
-  logic             [      CACHE-1:0] step_live        [      STEPS];
-  logic             [            2:0] total_past       [      STEPS];
-  logic             [            2:0] above_past       [      STEPS];
-  logic             [            1:0] total_step;
-  logic             [            1:0] above_step;
-  gob_cache_entry_t                   step_entry       [      STEPS] [CACHE];
+  logic             [     USED_W-1:0] step_count           [      STEPS];
+  logic             [     USED_W-1:0] step_used            [      STEPS];
+  logic             [      CACHE-1:0] step_live            [      STEPS];
+  gob_cache_entry_t                   step_entry           [      STEPS] [CACHE];
   logic             [   OFFSET_W-1:0] last_offset;
   logic                               last_better;
   logic                               last_hit;
   logic             [   OFFSET_W-1:0] before_offset;
   gob_tail_pos_t                      before_pos;
-  logic             [   OFFSET_W-1:0] kept_tail        [      STEPS];
-  gob_tail_pos_t                      kept_tail_pos    [      STEPS];
-  logic             [   OFFSET_W-1:0] step_tail        [      STEPS];
-  gob_tail_pos_t                      step_tail_pos    [      STEPS];
+  logic             [   OFFSET_W-1:0] kept_tail            [      STEPS];
+  gob_tail_pos_t                      kept_tail_pos        [      STEPS];
+  logic             [   OFFSET_W-1:0] step_tail            [      STEPS];
+  gob_tail_pos_t                      step_tail_pos        [      STEPS];
   logic             [     USED_W-1:0] chosen_used;
   logic             [      CACHE-1:0] chosen_live;
   logic             [   OFFSET_W-1:0] chosen_tail;
@@ -129,9 +138,16 @@ module gob_topn_update
   gob_topn_row_t                      row_keep;
 
   logic                               merge_append;
+  logic                               merge_head;
+  logic                               head_follows;
+  logic             [PULL_LEVELS-1:0] head_ok;
+  logic             [     USED_W-1:0] head_count;
+  gob_cache_t                         head_merged;
+  logic             [   OFFSET_W-1:0] head_merged_tail;
+  gob_tail_pos_t                      head_merged_tail_pos;
   logic                               merge_follows;
   logic             [PULL_LEVELS-1:0] merge_ok;
-  logic             [     USED_W-1:0] merge_before     [PULL_LEVELS];
+  logic             [     USED_W-1:0] merge_before         [PULL_LEVELS];
   logic             [     USED_W-1:0] merge_room;
   logic             [     USED_W-1:0] merge_count;
   logic             [      CACHE-1:0] merged_live;
@@ -177,39 +193,76 @@ module gob_topn_update
   end
 
   assign in_cache = |hit;
-  assign complete = TOTAL_W'(cache.used) == row.total;
   assign tail_valid = live[0];
   assign tail_offset = tail_valid ? row_tail : '0;
 
   assign tail_key = key_of(tail_offset, side);
 
-  // Every cached level lies on the better side of the window when the tail does, or when the
-  // cache is empty. Window levels follow it only once every far level there is cached.
-  assign above_open = !tail_valid || tail_pos.above;
+  // Count the reserved places with the cached levels. The cache holds every level of the side
+  // when that count reaches the total, and it is full at eight.
+  assign reserved = reserved_of(row.far_above, row.cached_above);
+  assign conceptual = (USED_W + 1)'(cache.used) + (USED_W + 1)'(reserved);
+  assign full = conceptual >= (USED_W + 1)'(CACHE);
+  assign complete = TOTAL_W'(conceptual) == row.total;
+
+  // Find the last cached far level above the window
+  always_comb begin
+    head_offset = '0;
+    for (int unsigned k = 0; k < CACHE; k++) begin
+      if (USED_W'(k + 1) == row.cached_above) begin
+        head_offset = cache.entry[k].offset;
+      end
+    end
+  end
+
+  assign head_key = key_of(head_offset, side);
 
   // Note a window level between a window tail and the new level, from the bitmap before the
   // operation so that the level's own bit stays off this path
   always_comb begin
     window_between = 1'b0;
     for (int unsigned rank = 0; rank < WIN_TICKS; rank++) begin
-      if (pre_rank_bits[rank] && RING_W'(rank) > tail_pos.rank && RING_W'(rank) < op_pos.rank) begin
+      if (pre_rank_bits[rank] && (!tail_valid || tail_pos.above || RING_W'(rank) > tail_pos.rank)
+          && RING_W'(rank) < op_pos.rank) begin
         window_between = 1'b1;
       end
     end
   end
 
-  // A new window level right behind a window tail is the next level of the side, because far
-  // levels lie behind the window and the cache holds every level ahead of its tail. It becomes
-  // the tail, so no refill lane is appended behind it in the same slot.
-  assign appends_next = FAR_LEVELS && !in_far && tail_valid && !tail_pos.above && !tail_pos.below
-                     && op_pos.rank > tail_pos.rank && !window_between;
+  // A new window level right behind a window tail, or ahead of every window level when no
+  // window level is cached, is the next window level. It becomes the tail, so no refill lane is
+  // appended behind it in the same slot.
+  assign appends_next = FAR_LEVELS && !placing && !in_far && !tail_pos.below
+                     && (!tail_valid || tail_pos.above || op_pos.rank > tail_pos.rank)
+                     && !window_between;
+
+  // A far level above the window goes into the cache only ahead of the last cached one, or
+  // when no place is reserved. Otherwise it is only counted, and its place is reserved.
+  assign op_above = in_far && op_pos.above;
+  assign head_insert = creates && op_above
+                    && ((row.cached_above != '0 && op_key < head_key)
+                        || (reserved == '0 && row.cached_above < USED_W'(CACHE)));
+  assign head_remove = empties && op_above && in_cache;
+  assign virtual_add = creates && op_above && !head_insert;
 
   // Any other new level past the tail of a partial cache is left to the refill append or the
   // far pull. The cached levels are in price order, so better is a run from entry 0 and the
   // insert goes where it ends.
-  assign do_insert = creates && !better[CACHE-1]
-                  && (complete || (tail_valid && op_key < tail_key) || appends_next);
+  assign do_insert = head_insert || (creates && !op_above
+                  && ((tail_valid && op_key < tail_key) || (!full && (complete || appends_next))));
   assign do_remove = empties && in_cache;
+
+  // Count the cached far levels above the window and the places reserved after the operation
+  assign cached_op = row.cached_above
+                   + USED_W'(head_insert && row.cached_above != USED_W'(CACHE))
+                   - USED_W'(head_remove);
+  assign reserved_op = reserved_of(far_above_op, cached_op);
+
+  // An insert grows the cache while the reserved places leave room, and pushes the last entry
+  // out otherwise. A new reserved place pushes the last entry out of a full cache.
+  assign grows = (USED_W + 1)'(cache.used) + (USED_W + 1)'(reserved_op) < (USED_W + 1)'(CACHE);
+  assign drop_last = virtual_add && cache.used != '0
+                  && (USED_W + 1)'(cache.used) + (USED_W + 1)'(reserved_op) > (USED_W + 1)'(CACHE);
 
   assign op_entry.offset = offset;
   assign op_entry.qty = new_level.qty;
@@ -359,7 +412,8 @@ module gob_topn_update
   end
 
   assign last_offset = tail_offset;
-  assign before_pos  = pos_of(before_offset, win_bucket, side);
+  assign before_pos = pos_of(before_offset, win_bucket, side);
+  assign before_better = cache.used > USED_W'(1'b1) && key_of(before_offset, side) < op_key;
   assign op_tail_pos = placing ? op_place_pos : op_pos;
 
   // Take the tail that each operation leaves when nothing is appended. A removal of the tail
@@ -369,8 +423,8 @@ module gob_topn_update
     kept_tail[0]     = '0;
     kept_tail_pos[0] = '0;
     if (cache.used > USED_W'(1'b1)) begin
-      kept_tail[0]     = last_hit ? before_offset : last_offset;
-      kept_tail_pos[0] = last_hit ? before_pos : tail_pos;
+      kept_tail[0]     = (last_hit || drop_last) ? before_offset : last_offset;
+      kept_tail_pos[0] = (last_hit || drop_last) ? before_pos : tail_pos;
     end
     kept_tail[1]     = '0;
     kept_tail_pos[1] = '0;
@@ -378,45 +432,29 @@ module gob_topn_update
       kept_tail[1]     = last_offset;
       kept_tail_pos[1] = tail_pos;
       if (do_insert) begin
-        kept_tail[1]     = better[CACHE-2] ? offset : before_offset;
-        kept_tail_pos[1] = better[CACHE-2] ? op_tail_pos : before_pos;
+        kept_tail[1] = (cache.used == USED_W'(1'b1) || before_better) ? offset : before_offset;
+        kept_tail_pos[1] = (cache.used == USED_W'(1'b1) || before_better) ? op_tail_pos
+                                                                          : before_pos;
       end
     end
     kept_tail[2]     = (!tail_valid || last_better) ? offset : last_offset;
     kept_tail_pos[2] = (!tail_valid || last_better) ? op_tail_pos : tail_pos;
   end
 
-  // Compare both counts of the side with each cache size before the operation is known. The
-  // column is the count's change (one less, none, one more), which selects late.
-  always_comb begin
-    for (int choice = 0; choice < int'(STEPS); choice++) begin
-      for (int change = 0; change < 3; change++) begin
-        int bound;
-        bound = int'(cache.used) + choice - change;
-        total_past[choice][change] = bound < 0 || int'(row.total) > bound;
-        above_past[choice][change] = bound < 0 || int'(row.far_above) > bound;
-      end
-    end
-  end
-
-  assign total_step = creates ? 2'd2 : empties ? 2'd0 : 2'd1;
-  assign above_step = (creates && in_far && op_pos.above) ? 2'd2
-                    : (empties && in_far && op_pos.above) ? 2'd0 : 2'd1;
-
   // Prepare the append for each cache size the operation can leave (one less, the same, one
-  // more), so that only a late select waits for the operation's compares
+  // more). The room left behind the reserved places selects late, from the operation's counts.
   always_comb begin
     for (int choice = 0; choice < int'(STEPS); choice++) begin
       int base;
+      int room;
       base = int'(cache.used) + choice - 1;
-      step_ok[choice]    = refill_valid && !gap && base >= 0
-                      && !(above_open && above_past[choice][above_step])
-                      && base < int'(CACHE) && total_past[choice][total_step]
-                      && !(choice == 2 && appends_next);
+      room = int'(CACHE) - int'(reserved_op) - base;
+      step_ok[choice] = refill_valid && !gap && base >= 0 && room > 0
+                     && int'(total_op) > base + int'(reserved_op)
+                     && !(choice == 2 && appends_next);
       step_count[choice] = '0;
       if (step_ok[choice]) begin
-        step_count[choice] = (int'(appended) > int'(CACHE) - base)
-                           ? USED_W'(unsigned'(int'(CACHE) - base)) : USED_W'(appended);
+        step_count[choice] = (int'(appended) > room) ? USED_W'(unsigned'(room)) : USED_W'(appended);
       end
       step_tail[choice] = '0;
       step_tail_pos[choice] = '0;
@@ -444,14 +482,16 @@ module gob_topn_update
     end
   end
 
-  // Pick the prepared rows: one less after a removal, one more after an insert with room
+  // Pick the prepared rows: one less after a removal or a push out by a new reserved place, one
+  // more after an insert with room
   always_comb begin
-    row_op            = row;
-    row_op.base       = op ? slot_base : row.base;
-    row_op.win_bucket = win_next;
-    row_op.total      = total_op;
-    row_op.far_levels = far_op;
-    row_op.far_above  = far_above_op;
+    row_op              = row;
+    row_op.base         = op ? slot_base : row.base;
+    row_op.win_bucket   = win_next;
+    row_op.total        = total_op;
+    row_op.far_levels   = far_op;
+    row_op.far_above    = far_above_op;
+    row_op.cached_above = cached_op;
     if (do_remove) begin
       chosen_used = step_used[0];
       chosen_live = step_live[0];
@@ -460,11 +500,19 @@ module gob_topn_update
       for (int unsigned k = 0; k < CACHE; k++) begin
         row_op.cache.entry[k] = remove_live[k] ? remove_entry[k] : step_entry[0][k];
       end
+    end else if (drop_last) begin
+      chosen_used = step_used[0];
+      chosen_live = step_live[0];
+      chosen_tail = step_tail[0];
+      chosen_tail_pos = step_tail_pos[0];
+      for (int unsigned k = 0; k < CACHE; k++) begin
+        row_op.cache.entry[k] = step_live[0][k] ? cache.entry[k] : '0;
+      end
     end else if (do_insert) begin
-      chosen_used = (cache.used != USED_W'(CACHE)) ? step_used[2] : step_used[1];
-      chosen_live = (cache.used != USED_W'(CACHE)) ? step_live[2] : step_live[1];
-      chosen_tail = (cache.used != USED_W'(CACHE)) ? step_tail[2] : step_tail[1];
-      chosen_tail_pos = (cache.used != USED_W'(CACHE)) ? step_tail_pos[2] : step_tail_pos[1];
+      chosen_used = grows ? step_used[2] : step_used[1];
+      chosen_live = grows ? step_live[2] : step_live[1];
+      chosen_tail = grows ? step_tail[2] : step_tail[1];
+      chosen_tail_pos = grows ? step_tail_pos[2] : step_tail_pos[1];
       for (int unsigned k = 0; k < CACHE; k++) begin
         row_op.cache.entry[k] = insert_live[k] ? insert_entry[k] : step_entry[2][k];
       end
@@ -483,12 +531,11 @@ module gob_topn_update
   // Prepare the row that a far level refused by the far store leaves. It is the append alone,
   // so the refusal, which comes late in S11, only selects between two finished rows.
   always_comb begin
-    keep_ok = refill_valid && !gap && !(above_open && above_past[1][1])
-           && !live[CACHE-1] && total_past[1][1];
+    keep_ok = refill_valid && !gap && !full && TOTAL_W'(conceptual) < row.total;
     keep_count = '0;
     if (keep_ok) begin
-      keep_count = (int'(appended) > int'(CACHE) - int'(cache.used))
-                 ? USED_W'(CACHE) - cache.used : USED_W'(appended);
+      keep_count = (int'(appended) > int'(CACHE) - int'(conceptual))
+                 ? USED_W'(unsigned'(int'(CACHE) - int'(conceptual))) : USED_W'(appended);
     end
     keep_tail     = tail_valid ? last_offset : '0;
     keep_tail_pos = tail_valid ? tail_pos : '0;
@@ -554,11 +601,61 @@ module gob_topn_update
     end
   end
 
-  assign merged_live  = live_of(merged.used);
+  // Put pulled far levels above the window into the reserved places behind the last cached one,
+  // and move the window levels back. A pull that started behind that level may have missed one
+  // pushed out in between, so it is dropped then. The places hold room for every level taken, so
+  // no window level is pushed out.
+  assign merge_head   = merge && reserved != '0;
+  assign head_follows = key_of(merge_from, side) <= ((row.cached_above != '0) ? head_key : '0);
+
+  always_comb begin
+    logic [USED_W-1:0] taken;
+    logic [USED_W-1:0] place [PULL_LEVELS];
+    for (int unsigned m = 0; m < PULL_LEVELS; m++) begin
+      head_ok[m] = merge_head && head_follows && merge_level[m].valid
+                && merge_level[m].value.count != '0
+                && !in_window(merge_level[m].offset, win_bucket) &&
+          better_than_window(merge_level[m].offset, win_bucket, side) &&
+          (row.cached_above == '0 || key_of(merge_level[m].offset, side) > head_key);
+    end
+    taken = USED_W'(unsigned'($countones(head_ok)));
+    head_count = (taken > reserved) ? reserved : taken;
+    for (int unsigned m = 0; m < PULL_LEVELS; m++) begin
+      place[m] = USED_W'(unsigned'($countones(head_ok & ((PULL_LEVELS'(1'b1) << m) - 1'b1))));
+    end
+    head_merged          = cache;
+    head_merged.used     = cache.used + head_count;
+    head_merged_tail     = tail_offset;
+    head_merged_tail_pos = tail_pos;
+    for (int unsigned k = 0; k < CACHE; k++) begin
+      if (USED_W'(k) >= row.cached_above + head_count) begin
+        for (int unsigned shift = 1; shift <= CACHE; shift++) begin
+          if (USED_W'(shift) == head_count && k >= shift) begin
+            head_merged.entry[k] = cache.entry[k-shift];
+          end
+        end
+      end
+    end
+    for (int unsigned m = 0; m < PULL_LEVELS; m++) begin
+      if (head_ok[m] && place[m] < head_count) begin
+        head_merged.entry[row.cached_above+place[m]] = '{
+            offset: merge_level[m].offset,
+            qty: merge_level[m].value.qty,
+            count: merge_level[m].value.count
+        };
+        if (cache.used == row.cached_above) begin
+          head_merged_tail     = merge_level[m].offset;
+          head_merged_tail_pos = pos_of(merge_level[m].offset, win_bucket, side);
+        end
+      end
+    end
+  end
+
+  assign merged_live  = live_of(merge_head ? head_merged.used : merged.used);
 
   // Append the refill row in a pull slot instead of merging when window levels follow the tail,
   // because no far level can come before them then
-  assign merge_append = keep_ok && window_past_tail;
+  assign merge_append = !merge_head && keep_ok && window_past_tail;
 
   // Choose between the level operation, the row of a refused level and the merge of a pull slot
   always_comb begin
@@ -578,6 +675,12 @@ module gob_topn_update
       live_next      = merged_live;
       tail_next      = merged_tail;
       tail_pos_next  = merged_tail_pos;
+      if (merge_head) begin
+        row_next.cache        = head_merged;
+        row_next.cached_above = row.cached_above + head_count;
+        tail_next             = head_merged_tail;
+        tail_pos_next         = head_merged_tail_pos;
+      end
       if (merge_append) begin
         row_next      = row_keep;
         live_next     = keep_live;

@@ -38,8 +38,7 @@ module gob_side_view_chk
   end
 
   // Uncached far levels above the window come before every window level
-  assign far_first = (row.cache.used == '0 || tail_pos.above)
-                  && row.far_above > TOTAL_W'(row.cache.used);
+  assign far_first = reserved_of(row.far_above, row.cached_above) != '0;
 
   // Hold the slot's own side only when its first missing level is a far level
   a_held_far :

@@ -2457,6 +2457,42 @@ module tb_side;
       run_held_jump(book_id);
     end
 
+    // Window bids one a row behind nine far bids above the window, removed from the best down
+    // to one uncached far level while the pull of the emptied cache is held back. The DELETE of
+    // that far level then runs with no other slot of the side in flight. Partial CANCELs deep in
+    // the book let the cache grow, and removals of the best follow one to six slots later.
+    for (int gap = 1; gap <= 6; gap++) begin
+      clear_book(book_id);
+      for (int k = 0; k < 12; k++) begin
+        push_add(book_id, SIDE_BID, center - k * int'(LVL_PER_ROW), 20 + k);
+      end
+      scenario("window bids one a row behind far bids");
+      trigger_wait_book = book_id;
+      spot = placed(SIDE_BID, center) * int'(BUCKET_TICKS) + 3 * int'(WIN_TICKS);
+      for (int k = 0; k < 9; k++) begin
+        push_add(book_id, SIDE_BID, spot + 3 * k, 40 + k);
+      end
+      scenario("nine far levels above window bids one a row");
+      pull_delay = 400;
+      for (int k = 0; k < 8; k++) begin
+        push_remove(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 0));
+      end
+      push_idle(16);
+      push_remove(book_id, SIDE_BID, spot);
+      for (int k = 0; k < 4; k++) begin
+        push_reduce(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 11));
+      end
+      push_idle(gap - 1);
+      for (int k = 0; k < 4; k++) begin
+        push_remove(book_id, SIDE_BID, planned_level(book_id, SIDE_BID, 0));
+      end
+      scenario(
+          $sformatf(
+          "the last far level above an empty cache removed alone, removals %0d slots later", gap));
+      pull_delay = 0;
+      run_held_jump(book_id);
+    end
+
     // A CLEAR with both sides full, then fresh windows
     clear_book(book_id);
     push_add(book_id, SIDE_BID, 9000, 5);
