@@ -49,6 +49,8 @@ bind gob_topn gob_side_chk #(
     .release_s11     (FAR_LEVELS && eng_s11 && pipe.s[11].eng.side_we && rc_merge_fill),
     .release_side    (slot_side(pipe.s[11])),
     .release_from    (rc_merge_from),
+    .release_row     (row_filled_s12),
+    .release_bits    (rc_wr_bitmap),
     .kept_row        (kept_row_s12),
     .publish_owed    (owed_s12)
 );

@@ -57,33 +57,47 @@ module gob_side_chk
     input logic                           release_side,
     input logic          [  OFFSET_W-1:0] release_from,
     /* verilator lint_off UNUSEDSIGNAL */
+    input gob_topn_row_t                  release_row,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic          [ WIN_TICKS-1:0] release_bits,
+    /* verilator lint_off UNUSEDSIGNAL */
     input gob_topn_row_t                  kept_row        [2],
     input logic                           publish_owed
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  logic [OFFSET_W-1:0] entry_key          [TOPN_CACHE];
-  logic                sorted;
-  logic                marked;
-  logic [ TOTAL_W-1:0] occupied;
-  logic [ TOTAL_W-1:0] window_ahead;
-  logic [ TOTAL_W-1:0] window_cached;
-  logic [ TOTAL_W-1:0] shown_needed;
-  logic                window_past_tail;
-  logic                far_short;
-  logic [OFFSET_W-1:0] row_tail;
-  logic [ TOTAL_W-1:0] side_total         [         2];
-  logic [ TOTAL_W-1:0] side_needed        [         2];
-  logic [         1:0] side_short;
-  logic                fill_sorted;
-  logic                fill_marked;
-  logic [ TOTAL_W-1:0] fill_window_cached;
-  logic [ TOTAL_W-1:0] fill_window_ahead;
+  logic [ OFFSET_W-1:0] entry_key          [TOPN_CACHE];
+  logic                 sorted;
+  logic                 marked;
+  logic [  TOTAL_W-1:0] occupied;
+  logic [  TOTAL_W-1:0] window_ahead;
+  logic [  TOTAL_W-1:0] window_cached;
+  logic [  TOTAL_W-1:0] shown_needed;
+  logic                 window_past_tail;
+  logic                 far_short;
+  logic [ OFFSET_W-1:0] row_tail;
+  logic [  TOTAL_W-1:0] side_total         [         2];
+  logic [  TOTAL_W-1:0] side_needed        [         2];
+  logic [          1:0] side_short;
+  logic                 fill_sorted;
+  logic                 fill_marked;
+  logic [  TOTAL_W-1:0] fill_window_cached;
+  logic [  TOTAL_W-1:0] fill_window_ahead;
+  logic [  TOTAL_W-1:0] fill_window_levels;
+  logic [  TOTAL_W-1:0] fill_window_due;
+  logic                 fill_head;
+  logic [   USED_W-1:0] fill_reserved;
+  logic                 release_s12;
+  logic                 release_side_s12;
+  logic [WIN_TICKS-1:0] release_rank_bits;
+  logic [  TOTAL_W-1:0] release_cached;
+  logic [  TOTAL_W-1:0] release_ahead;
+  logic [  TOTAL_W-1:0] release_levels;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                merge_held;
+  logic                 merge_held;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [ TOTAL_W-1:0] fill_needed;
+  logic [  TOTAL_W-1:0] fill_needed;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Keys and window ranks of the cached levels after the slot
@@ -169,6 +183,70 @@ module gob_side_chk
       end
     end
     fill_needed = (fill_row.total > TOTAL_W'(TOPN_LEVELS)) ? TOTAL_W'(TOPN_LEVELS) : fill_row.total;
+  end
+
+  // Compare the window part of the filled cache with the room that the far levels above the
+  // window leave it, and check that the cached ones lead
+  always_comb begin
+    logic [TOTAL_W-1:0] capacity;
+    fill_window_levels = TOTAL_W'(unsigned'($countones(fill_rank_bits)));
+    fill_reserved = reserved_of(fill_row.far_above, fill_row.cached_above);
+    capacity = TOTAL_W'(TOPN_CACHE)
+             - ((fill_row.far_above > TOTAL_W'(TOPN_CACHE)) ? TOTAL_W'(TOPN_CACHE)
+                                                           : fill_row.far_above);
+    fill_window_due = (capacity < fill_window_levels) ? capacity : fill_window_levels;
+    fill_head = fill_row.cached_above <= fill_row.cache.used
+             && TOTAL_W'(fill_row.cached_above) <= fill_row.far_above
+             && (USED_W + 1)'(fill_row.cache.used) + (USED_W + 1)'(fill_reserved)
+                <= (USED_W + 1)'(TOPN_CACHE);
+    for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
+      if (USED_W'(k) < fill_row.cache.used
+          && (USED_W'(k) < fill_row.cached_above) != better_than_window(
+              fill_row.cache.entry[k].offset, fill_row.win_bucket, fill_side
+          )) begin
+        fill_head = 1'b0;
+      end
+    end
+  end
+
+  // The same for a release fill, ranked in the new window
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_s12 <= 1'b0;
+    end else begin
+      release_s12 <= release_s11;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    release_side_s12 <= release_side;
+  end
+
+  always_comb begin
+    release_rank_bits = '0;
+    for (int unsigned ring = 0; ring < WIN_TICKS; ring++) begin
+      release_rank_bits[rank_of_ring(RING_W'(ring), release_row.win_bucket[WIN_BUCKET_W-1:0],
+                                     release_side_s12)] = release_bits[ring];
+    end
+    release_levels = TOTAL_W'(unsigned'($countones(release_bits)));
+    release_cached = '0;
+    release_ahead  = '0;
+    for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
+      if (USED_W'(k) < release_row.cache.used && in_window(
+              release_row.cache.entry[k].offset, release_row.win_bucket
+          )) begin
+        release_cached = release_cached + 1'b1;
+      end
+    end
+    for (int unsigned rank = 0; rank < WIN_TICKS; rank++) begin
+      if (release_rank_bits[rank] && release_row.cache.used != '0 && !past_tail(
+              RING_W'(rank),
+              pos_of(
+                  tail_of(release_row.cache, '0), release_row.win_bucket, release_side_s12)
+          )) begin
+        release_ahead = release_ahead + 1'b1;
+      end
+    end
   end
 
   // End the walk once and keep slots out of it
@@ -294,11 +372,30 @@ module gob_side_chk
       fill_level_op |-> TOTAL_W'(fill_row.cache.used) >= fill_needed);
   end
 
-  // The fill appends the next levels of the side in order and keeps the tail known
+  // The fill appends the next levels of the side in order behind the cached far levels above
+  // the window and the places reserved for the others, and keeps the tail known
   a_fill_best :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fill_op |-> fill_sorted && fill_marked && fill_window_ahead == fill_window_cached
-             && TOTAL_W'(fill_row.cache.used) <= fill_row.total);
+    fill_op |-> fill_sorted && fill_marked && fill_window_ahead == fill_window_cached && fill_head
+             && TOTAL_W'(fill_row.cache.used) + TOTAL_W'(fill_reserved) <= fill_row.total);
+
+  // Every level operation and merge leaves no more window levels than the far levels above the
+  // window leave room for, and all of them unless the cache with its reserved places still holds
+  // a full view. The refill prediction can miss a level, so the three places past the view are
+  // not always filled.
+  a_window_part :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_op |-> fill_window_cached <= fill_window_due
+             && (fill_window_cached == fill_window_due
+                 || TOTAL_W'(fill_row.cache.used) + TOTAL_W'(fill_reserved)
+                    >= TOTAL_W'(TOPN_LEVELS)));
+  if (FAR_LEVELS) begin : g_release_part
+    a_release_part :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      release_s12 |-> release_ahead == release_cached
+                   && release_cached == ((release_levels < TOTAL_W'(TOPN_CACHE)) ?
+                                         release_levels : TOTAL_W'(TOPN_CACHE)));
+  end
   a_fill_tail :
   assert property (@(posedge clk) disable iff (!rst_n)
     fill_op && fill_row.cache.used != '0
