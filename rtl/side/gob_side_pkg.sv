@@ -82,13 +82,13 @@ package gob_side_pkg;
   endfunction
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Cache entries that may be shown: none past a reserved place
+  // Count the cache entries that a view may show, none past a reserved place
   function automatic logic [USED_W-1:0] showable_of(input gob_topn_row_t row);
     return (reserved_of(row.far_above, row.cached_above) != '0) ? row.cached_above : row.cache.used;
   endfunction
 
-  // Offset that a pull of a row starts from: the last cached far level above the window while
-  // places are reserved, the cache tail otherwise, and the better end of the range for neither
+  // Start a pull from the last cached far level above the window while places are reserved, from
+  // the cache tail otherwise, and from the better end of the range when there is neither
   function automatic logic [OFFSET_W-1:0] pull_point_of(input gob_topn_row_t row, input logic side);
     logic [OFFSET_W-1:0] point;
     logic [  USED_W-1:0] last;
@@ -298,12 +298,14 @@ package gob_side_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Recentering need of a side: a jump, or a slide up or down one bucket
+  // Recentering need of a side: a jump, or a slide up or down one bucket. The best level lies
+  // beyond the better end of the window exactly when far levels lie above the window, which the
+  // count says whether or not the cache holds them.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [2:0] recenter_need(
       input logic [BUCKET_W-1:0] need_win, input logic [TOTAL_W-1:0] need_far,
-      input logic best_valid, input logic [OFFSET_W-1:0] best_offset,
-      input logic [WIN_BUCKETS-1:0] ring_buckets, input logic need_side);
+      input logic [TOTAL_W-1:0] need_above, input logic [WIN_BUCKETS-1:0] ring_buckets,
+      input logic need_side);
     logic [WIN_BUCKETS-1:0] position;
     logic [WIN_BUCKET_W-1:0] best;
     logic jump;
@@ -319,8 +321,7 @@ package gob_side_pkg;
         best = WIN_BUCKET_W'(p);
       end
     end
-    jump = (position == '0 && need_far != '0) ||
-        (best_valid && better_than_window(best_offset, need_win, need_side));
+    jump = (position == '0 && need_far != '0) || need_above != '0;
     return {
       jump,
       !jump && position != '0 && best == WIN_BUCKET_W'(WIN_BUCKETS - 1)

@@ -12,8 +12,7 @@ module gob_topn_far
     input  logic                            side,
     input  logic          [   BUCKET_W-1:0] pre_win,
     input  logic          [    TOTAL_W-1:0] pre_far,
-    input  logic                            pre_best_valid,
-    input  logic          [   OFFSET_W-1:0] pre_best,
+    input  logic          [    TOTAL_W-1:0] pre_above,
     input  logic          [WIN_BUCKETS-1:0] pre_buckets,
     input  logic          [   BUCKET_W-1:0] win_bucket,
     input  logic          [    TOTAL_W-1:0] total,
@@ -63,15 +62,8 @@ module gob_topn_far
   logic [   SIDES-1:0] hold_kept;
 
   // Ask for a recenter once each time the need of a side changes
-  assign need_pre = recenter_need(pre_win, pre_far, pre_best_valid, pre_best, pre_buckets, side);
-  assign need_post = recenter_need(
-      win_bucket,
-      far_levels,
-      cache.used != '0 && (cached_above != '0 || far_above == '0),
-      cache.entry[0].offset,
-      post_buckets,
-      side
-  );
+  assign need_pre = recenter_need(pre_win, pre_far, pre_above, pre_buckets, side);
+  assign need_post = recenter_need(win_bucket, far_levels, far_above, post_buckets, side);
 
   assign trig = FAR_LEVELS && op && need_post != '0 && need_post != need_pre;
   assign trig_jump = need_post[2];

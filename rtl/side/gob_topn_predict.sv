@@ -119,8 +119,8 @@ module gob_topn_predict
 
   // Leave out the older slots whose level lies behind the window, because no window level
   // follows it. A far level ahead of the window moves the chain as a cached level does, but
-  // only while the count of such levels leaves the window part of the cache its size: a removal
-  // while it is at most eight, and a new level while it is below eight.
+  // only while the count of such levels changes the room of the window levels. A removal does
+  // so while the count is at most eight, and a new level while it is below eight.
   assign counted = older & ~far_behind;
 
   always_comb begin

@@ -86,8 +86,7 @@ module gob_topn_publish
   logic             [       TS_W-1:0] merge_timestamp_s12;
   logic             [   BUCKET_W-1:0] pre_win_s12;
   logic             [    TOTAL_W-1:0] pre_far_s12;
-  logic                               pre_best_valid_s12;
-  logic             [   OFFSET_W-1:0] pre_best_s12;
+  logic             [    TOTAL_W-1:0] pre_above_s12;
   logic             [      SIDES-1:0] owed_now;
   gob_tail_pos_t                      tail_pos_s12;
   logic             [    TOTAL_W-1:0] window_levels_s12;
@@ -131,6 +130,7 @@ module gob_topn_publish
   logic             [     USED_W-1:0] write_added;
   logic             [     USED_W-1:0] write_used;
   logic             [   OFFSET_W-1:0] write_best;
+  logic             [    TOTAL_W-1:0] write_above;
   logic             [            2:0] write_need;
   logic                               write_trig;
   logic                               write_pull;
@@ -189,10 +189,9 @@ module gob_topn_publish
     side_s12            <= slot_side(pipe.s[11]);
     pre_win_s12         <= op_row_s11.win_bucket;
     pre_far_s12         <= op_row_s11.far_levels;
-    pre_best_valid_s12  <= best_known_of(op_row_s11);
+    pre_above_s12       <= op_row_s11.far_above;
     pre_cached_s12      <= op_row_s11.cached_above;
     pre_reserved_s12    <= reserved_of(op_row_s11.far_above, op_row_s11.cached_above);
-    pre_best_s12        <= op_row_s11.cache.entry[0].offset;
     tail_pos_s12        <= s11_tail_pos;
     held_s12            <= rc_merge_held;
     merge_locate_s12    <= rc_merge_locate;
@@ -379,13 +378,12 @@ module gob_topn_publish
   assign write_used = row_built_s12.cache.used + write_added;
   assign write_best = (row_built_s12.cache.used != '0) ? row_built_s12.cache.entry[0].offset
                     : release_entry[0].offset;
+  // Take a best level that the window write leaves above its window as a far level there
+  assign write_above = TOTAL_W'(write_used != '0 && better_than_window(
+      write_best, row_built_s12.win_bucket, side_s12
+  ));
   assign write_need = recenter_need(
-      row_built_s12.win_bucket,
-      row_built_s12.far_levels,
-      write_used != '0,
-      write_best,
-      post_buckets,
-      side_s12
+      row_built_s12.win_bucket, row_built_s12.far_levels, write_above, post_buckets, side_s12
   );
   assign write_trig = FAR_LEVELS && we_s12 && write_need != '0;
   assign write_pull = FAR_LEVELS && release_s12 && write_used < USED_W'(TOPN_CACHE)
@@ -519,8 +517,7 @@ module gob_topn_publish
       .side            (side_s12),
       .pre_win         (pre_win_s12),
       .pre_far         (pre_far_s12),
-      .pre_best_valid  (pre_best_valid_s12),
-      .pre_best        (pre_best_s12),
+      .pre_above       (pre_above_s12),
       .pre_buckets     (pre_buckets),
       .win_bucket      (loop_row.win_bucket),
       .total           (loop_row.total),
