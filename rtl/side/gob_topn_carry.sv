@@ -4,20 +4,23 @@ module gob_topn_carry
   import gob_pkg::*;
   import gob_side_pkg::*;
 (
-    input  logic                      operate,
-    input  gob_cache_t                ahead,
-    input  logic       [ TOTAL_W-1:0] ahead_total,
-    input  logic       [  USED_W-1:0] cached_above,
-    input  logic       [  USED_W-1:0] reserved,
-    input  logic       [  USED_W-1:0] reserved_next,
-    input  logic       [BUCKET_W-1:0] win_bucket,
-    input  logic                      side,
-    input  logic       [OFFSET_W-1:0] offset,
-    input  logic       [   CNT_W-1:0] old_count,
-    input  gob_level_t                new_level,
-    input  logic                      refused,
-    output gob_cache_t                cache,
-    output logic       [OFFSET_W-1:0] tail
+    input  logic                              operate,
+    input  gob_cache_t                        ahead,
+    input  logic             [   TOTAL_W-1:0] ahead_total,
+    input  logic             [    USED_W-1:0] cached_above,
+    input  logic             [    USED_W-1:0] reserved,
+    input  logic             [    USED_W-1:0] reserved_next,
+    input  logic             [  BUCKET_W-1:0] win_bucket,
+    input  logic                              side,
+    input  logic             [  OFFSET_W-1:0] offset,
+    input  logic             [     CNT_W-1:0] old_count,
+    input  gob_level_t                        new_level,
+    input  logic                              refused,
+    input  logic                              merge,
+    input  gob_cache_entry_t [TOPN_CACHE-1:0] merged,
+    input  logic             [    USED_W-1:0] merged_above,
+    output gob_cache_t                        cache,
+    output logic             [  OFFSET_W-1:0] tail
 );
 
   localparam int unsigned CACHE = TOPN_CACHE;
@@ -106,6 +109,23 @@ module gob_topn_carry
         if (hit[k]) begin
           cache.entry[k].qty   = new_level.qty;
           cache.entry[k].count = new_level.count;
+        end
+      end
+    end
+
+    // Put the far levels that a pull merge took into reserved places into the filled cache too,
+    // since the loop merged them into the row before that fill
+    if (merge && merged_above > cached_above) begin
+      cache.used = ahead.used + (merged_above - cached_above);
+      for (int unsigned k = 0; k < CACHE; k++) begin
+        if (USED_W'(k) >= cached_above && USED_W'(k) < merged_above) begin
+          cache.entry[k] = merged[k];
+        end else if (USED_W'(k) >= merged_above) begin
+          for (int unsigned shift = 1; shift <= CACHE; shift++) begin
+            if (USED_W'(shift) == merged_above - cached_above && k >= shift) begin
+              cache.entry[k] = ahead.entry[k-shift];
+            end
+          end
         end
       end
     end

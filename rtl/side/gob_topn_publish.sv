@@ -308,6 +308,9 @@ module gob_topn_publish
       .old_count    (own_old_count_s12),
       .new_level    (own_new_s12),
       .refused      (own_refused_s12),
+      .merge        (merge_s12),
+      .merged       (loop_row.cache.entry),
+      .merged_above (loop_row.cached_above),
       .cache        (carried_cache),
       .tail         (carried_tail)
   );
