@@ -97,10 +97,10 @@ module gob_topn_predict
       older_ahead[k] = (older_rank_row[k] == '0) ? '0 : running[older_rank_row[k]-1'b1];
       own_count[k] = running[own_rank_row[k]];
       own_ahead[k] = (own_rank_row[k] == '0) ? '0 : running[own_rank_row[k]-1'b1];
-      uncached[k] = tail_valid && !far_ahead[k]
-                 && (tail_above || (!tail_below && own_rank[k] > tail_rank));
-      before_tail[k] = tail_valid && (far_ahead[k]
-                    || (!tail_above && (tail_below || own_rank[k] < tail_rank)));
+      uncached[k] = !far_ahead[k]
+                 && (!tail_valid || tail_above || (!tail_below && own_rank[k] > tail_rank));
+      before_tail[k] = far_ahead[k]
+                    || (tail_valid && !tail_above && (tail_below || own_rank[k] < tail_rank));
       for (int unsigned back = 0; back < OLDER; back++) begin
         hit_back[k][back] = older_rrow[k] == back_rrow[back];
       end
