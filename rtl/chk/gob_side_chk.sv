@@ -389,13 +389,14 @@ module gob_side_chk
              && (fill_window_cached == fill_window_due
                  || TOTAL_W'(fill_row.cache.used) + TOTAL_W'(fill_reserved)
                     >= TOTAL_W'(TOPN_LEVELS)));
-  if (FAR_LEVELS) begin : g_release_part
-    a_release_part :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      release_s12 |-> release_ahead == release_cached
-                   && release_cached == ((release_levels < TOTAL_W'(TOPN_CACHE)) ?
-                                         release_levels : TOTAL_W'(TOPN_CACHE)));
-  end
+
+  // A release fill leaves the best window levels of the new window, up to eight
+  a_release_part :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_s12 |-> release_ahead == release_cached
+                 && release_cached == ((release_levels < TOTAL_W'(TOPN_CACHE)) ?
+                                       release_levels : TOTAL_W'(TOPN_CACHE)));
+
   a_fill_tail :
   assert property (@(posedge clk) disable iff (!rst_n)
     fill_op && fill_row.cache.used != '0
