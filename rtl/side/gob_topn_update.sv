@@ -232,8 +232,9 @@ module gob_topn_update
   // A new window level right behind a window tail, or ahead of every window level when no
   // window level is cached, is the next window level. It becomes the tail, so no refill lane is
   // appended behind it in the same slot.
-  assign appends_next = FAR_LEVELS && !placing && !in_far && !tail_pos.below
-                     && (!tail_valid || tail_pos.above || op_pos.rank > tail_pos.rank)
+  assign appends_next = FAR_LEVELS && !placing && !in_far
+                     && (!tail_valid || (!tail_pos.below
+                                         && (tail_pos.above || op_pos.rank > tail_pos.rank)))
                      && !window_between;
 
   // A far level above the window goes into the cache only ahead of the last cached one, or
