@@ -1010,25 +1010,31 @@ the side's need before and after the slot and raises ``trig`` on
      - The best window level is in the window's bottom bucket and the window
        does not start at the book's base
 
-A slot raises ``pull_req`` at S12 when its side's cache holds fewer than
-eight levels and one of the following holds:
+The best level of a side lies beyond the better end of the window exactly
+when far levels lie above the window, so a level operation takes that part
+of the need from ``far_above`` and not from the cache, which may hold none
+of them. A window write takes it from the best level it leaves.
 
-* No window level lies past the cache tail and the side has more far levels
-  than the cache holds.
-* The cache is empty or ends above the window, and the side has more far
-  levels above the window than the cache holds.
+A slot raises ``pull_req`` at S12 when one of the following holds:
+
+* The cache reserves places for uncached far levels above the window (see
+  `Refill`_).
+* No place is reserved, the cache holds fewer than eight levels, no window
+  level lies past the cache tail and the side has more far levels than the
+  cache holds.
 
 Both cases name a far level as the first level missing from the cache. A
 cache that is short of window levels asks for no pull, and its view is
-published as it is, so a window level never starts a wait. Only a view that
-already waits for a pull is held on for window levels, by its merge. The
-refill must therefore keep every view full of window levels (see `Refill`_).
+published as it is, so a window level never starts a wait. The refill must
+therefore keep every view full of window levels (see `Refill`_).
 
 A recentering fills the caches of its book before it releases it. Its
 ``side_we`` slot carries ``merge_fill`` at S11, and ``merge_level`` then
 lists the levels of the new window past the cache tail, best first, with
 ``merge_from`` set to the tail, or to the better end of the range for an
-empty cache. The list is shorter than ``PULL_LEVELS`` only when no further
+empty cache. While places are reserved, the tail that the engine reads is
+the last cached far level above the window, and the window write cuts the
+cache back to it. The list is shorter than ``PULL_LEVELS`` only when no further
 window level exists. At S12 the slot appends the listed levels that follow
 the tail inside the new window, as many as the cache has room for, and
 posts a pull when the filled cache holds fewer than eight levels and the
@@ -1043,31 +1049,33 @@ A window write publishes nothing, and the views take only the fill of level
 operations and merges. The side checker asserts that the
 list follows the cache tail (``a_release_from``).
 
-``pull_from`` is the cache tail, or the end of the range on the better side
-(16,383 for bids, 0 for asks) when the cache is empty. The pull engine
+``pull_from`` is the last cached far level above the window while places are
+reserved and the cache tail otherwise, or the end of the range on the better
+side (16,383 for bids, 0 for asks) when there is no such level. The pull engine
 presents up to eight far levels past ``pull_from``, best first, on
 ``merge_level`` while its ``pull_merge`` slot is in S11, and gives on
 ``merge_from`` the ``pull_from`` that its scan started from, which is the
-offset the list follows. The merge appends the levels that follow
-the current tail and lie outside the window, and a level below the window
-stops at the first window level past the tail. The whole list is dropped
-when the tail lies ahead of ``merge_from``, because an insert may have
-pushed out a level in between, and the next slot asks again.
+offset the list follows. While places are reserved, the merge puts the
+listed far levels above the window that follow the last cached one into
+those places, in order and no more than are reserved, and moves the window
+levels back. Otherwise it appends the levels that follow the current tail
+and lie outside the window, and a level below the window stops at the first
+window level past the tail. The whole list is dropped when the level it
+must follow lies ahead of ``merge_from``, because an insert may have pushed
+out a level in between, and the next slot asks again. A far level created
+ahead of the last cached one after the pull was asked for is inserted by
+its own slot, and one created past ``pull_from`` is taken in order by the
+pull buffer, so a merge never skips a level.
 
 A ``pull_merge`` slot also reads the refill row of the first level past its
-tail at S8. When window levels follow the tail, and no uncached far level
-above the window can come before them, the slot appends that row as a level
-operation would and ignores the pulled levels, which cannot follow a window
-level then.
+tail at S8. When no place is reserved and window levels follow the tail,
+the slot appends that row as a level operation would and ignores the pulled
+levels, which cannot follow a window level then.
 
 A merge that would publish a held or owed view that is still short holds it
-again and asks for a new pull from its tail, whichever level is missing
-first. This happens after a wait for a far level above the window. While
-such a level is uncached, an empty cache or one that ends above the window
-takes no window level, so the merge that brings the far level in can add
-only the window levels of its own refill row and of the held rows. Each
-further merge appends the next refill row, until the view is full. The side
-checker asserts the rule at the merge (``a_merge_holds_short``).
+again and asks for a new pull, whichever level is missing first, for
+example when a pull list ended before the reserved places were filled. The
+side checker asserts the rule at the merge (``a_merge_holds_short``).
 
 When a view would publish fewer than ``TOPN_LEVELS`` levels while the side
 has more, the side is left out of the update, ``pull_wait`` is raised with
@@ -1182,14 +1190,74 @@ before that level.
 Refill
 ~~~~~~
 
+The cache of a book side holds its levels in price order in three groups.
+First come the far levels above the window that it has cached (c of them,
+``cached_above`` in the row). The other far levels above the window keep
+places of their own behind them, ``r = min(8, far_above) - c``. A reserved
+place holds no data and is only counted. Next come the window levels, at
+most ``K = 8 - min(8, far_above)`` of them, which are always the best
+``min(K, W)`` window levels of the side, where W counts the levels in the
+window. Far levels below the window follow only once the cache holds every
+window level and has room left. The cache is full when its entries and its
+reserved places make eight, and it holds every level of the side when they
+make the side's total.
+
+A view shows no entry that lies behind a reserved place. While places are
+reserved it shows only the cached far levels above the window, and when
+there are fewer than ``TOPN_LEVELS`` of them it is held for a far pull (see
+`Recentering and far pulls`_). The recentering engines read the last cached
+far level above the window as the cache tail while places are reserved,
+and the first cached level is taken as the best of the side only when c is
+above zero or no far level lies above the window.
+
+The S11 loop keeps the three groups as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Operation
+     - Cache
+   * - New far level above the window
+     - Inserted in price order when it lies ahead of the last cached far
+       level above the window, or when no place is reserved and c is below
+       eight. Otherwise it is only counted. While ``far_above`` was below
+       eight, either way takes one window place, and the last entry of a
+       full cache leaves
+   * - Removal of a far level above the window
+     - A cached one is removed and an uncached one is only counted. While
+       ``far_above`` was at most eight, either way gives the window part
+       one more place, which takes the next window level past the window
+       tail, or the window's first level when the part is empty
+   * - Window level
+     - As for any cache, with full meaning that the entries and the reserved
+       places make eight. A new window level right behind the window tail,
+       or ahead of every window level when the part is empty, is inserted
+       while the cache is not full
+   * - Pull merge
+     - While places are reserved, the pulled far levels above the window
+       that follow the last cached one go in behind it, up to the number of
+       reserved places, and the window levels move back. Otherwise as
+       described under `Recentering and far pulls`_
+   * - Window write
+     - A window write with places reserved cuts the cache back to its
+       cached far levels above the old window, because the new window holds
+       the levels of the reserved places. Its release fill then follows
+       them, and no place is reserved after it
+
+One slot changes ``far_above`` or W by at most one, so it changes the window
+part by at most one level. A pull merge only turns reserved places into
+entries, so it moves no window level out and does not change K.
+
 Every slot reads one refill row on the level store's second port. The refill
 search runs at S6 and S7 from registered state, and the request is a
 register at S8. The row is chosen by levels. It holds the (n+1)-th occupied
-level past the cache tail that the search sees, where n counts the older
-slots of the same book side in flight that remove a cached level and read
-the row of the level they need. The table below gives what each kind of
-older slot does to this chain. Back-to-back removals at the top therefore
-read successive rows.
+level past the window tail that the search sees, or past the window's start
+when the window part is empty, where n counts the older slots of the same
+book side in flight that give the window part a place and read the row of
+the level they need. The table below gives what each kind of older slot does
+to this chain. Back-to-back removals at the top therefore read successive
+rows.
 
 .. list-table::
    :header-rows: 1
@@ -1197,18 +1265,22 @@ read successive rows.
 
    * - Older slot of the side
      - Chain
-   * - Removal of a cached level (a window level or a far level above the
-       window), the tail included
+   * - Removal of a cached window level, the tail included
      - Moves one level on when its own refill row holds the next level
-   * - Removal of the uncached level that the chain points at
+   * - Removal of a far level above the window, cached or not
+     - The same, while the running count of far levels above the window
+       is at most eight at that slot, and stays otherwise
+   * - Removal of the uncached window level that the chain points at
      - Moves past it, and a later insert does not move it back there
    * - Removal of a level further back, or of a far level below the window
      - Stays
    * - New level ahead of the tail of a full cache, in the window or above it
      - Moves back by one, to the last level appended by an older removal or
-       to the cached tail that the insert pushes out. The rows of up to four
-       pushed-out levels come from the last four cache entries of the row
-       that the search starts from, last one first
+       to the cached tail that the insert pushes out. A far level above the
+       window does so only while the running count of such levels was below
+       eight. The rows of up to four pushed-out levels come from the last
+       four cache entries of the row that the search starts from, last one
+       first
    * - New level past the tail and ahead of the next level
      - Takes that level's place
    * - New level further back
@@ -1221,6 +1293,14 @@ read successive rows.
    * - Engine slot, slot of another book side
      - Not counted. An engine slot other than a pull merge drops the held
        rows of its book
+
+The running count starts from ``far_above`` of the row searched, kept up to
+``TOPN_CACHE + 4``, and each older slot's new far level or removal above the
+window moves it by one. A row searched that holds no window level has every
+window level past its tail, and every far level above the window ahead of
+it, whether or not it holds any level. Whether the row searched is full is registered at S6
+for that row, and taken from the register of the row written in the last
+cycle for a slot right behind its writer.
 
 Each slot classifies its own operation where it is searched, and the older
 slots hand their classification to the S7 prediction as registered bits
@@ -1245,38 +1325,6 @@ includes a level that is read from both stores because an older slot in
 flight may still empty the side and place its window. The second slot of a
 REPLACE that moves the only cached level of a side to a window tick, while
 far levels are left, makes the first level of an emptied cache in this way.
-It is not inserted, because that cache does not hold every level of the
-side, and its own row brings it in.
-
-A cache that is empty or ends above the window while far levels above the
-window are left uncached takes no window level. When the last of those far
-levels goes, the S12 fill takes up to eight window levels at once from the
-held rows, and the removals right behind it need the levels after those.
-The chain takes every removal for one level appended, so a slot that
-searches such a row picks its row by rows instead, from the occupied rank
-rows of the row searched and the refill rows of the older slots of its side:
-
-* While the cache waits, the slot reads the first occupied window row that
-  none of the five slots ahead (S8 to S12) reads. A run of waiting slots
-  therefore holds the first six occupied rows, which the fill takes its
-  levels from. A pull merge of the side in S8 to S12 counts among these
-  slots, because it caches the levels of its refill row while the row
-  searched still waits.
-* When an older slot removes a far level above the window past the cached
-  tail, and the count of such removals reaches the uncached far levels
-  above the window, that slot lets the fill go. The same holds when the row
-  searched is the loop row of a writer in S12 that ends above the window
-  with every far level above it cached. The slot then skips the rows ahead
-  of window level ``9 - u``, where ``u`` is the cache size of the row
-  searched, that one of the ten slots of its side ahead (S8 to S17) reads,
-  because the fill has cached their levels. It reads the first occupied row
-  left that none of the five slots ahead reads. A row ahead of that level
-  that none of the ten reads is one where the fill stopped short.
-
-When no such row is left the slot reads the row that the chain names. A
-pull merge right behind a writer of its side carries that writer's filled
-cache as a level operation does, because its loop row misses that fill,
-which after a waiting cache can be most of the cache.
 
 The row is patched at S10 with the window level writes of the three slots
 ahead of it, and far writes never patch it. A slot removes at most one
@@ -1290,9 +1338,9 @@ the loop keeps the cache tail and a mask of the entries in use, so it
 decodes no count. The bitmap before the operation, ranked at S10, gives the
 refill lanes, the gap check and the window levels past the tail, and only
 the slot's own bit is patched in at S11. The entries that an insert, a
-removal and an update would leave, and the compares of the level counts with
-each cache size the operation can leave, are all prepared before the
-operation is known and picked by it.
+removal and an update would leave are prepared before the operation is
+known and picked by it, and the room that the reserved places leave after
+the operation selects the number of lanes appended late.
 
 The S6 search cannot see the row that the slot right ahead of it writes in
 the same cycle, so a slot right behind the writer of its side searches that
@@ -1301,9 +1349,10 @@ running level counts of the search and follows the next level one-hot.
 
 The latency rule holds by construction. A slot asks for a far pull, and
 starts to hold a view, only when a far level is the first level missing from
-its cache, so no view starts to wait for a window level, also right after a
+its view, so no view starts to wait for a window level, also right after a
 recentering, whose release fill leaves the cache holding the window levels
-past its tail.
+past its tail. When the last uncached far level above the window goes, the
+window part already holds the levels that the view needs.
 That every view is also full of window levels does not hold for every mix of
 older slots (see `Completeness`_). It rests on the chain above, on the held
 rows and on the carry of the filled cache from slot to slot described below,
@@ -1312,11 +1361,17 @@ checker asserts that every published view shows ``min(TOPN_LEVELS, levels of
 the side)`` levels (``a_view_full``), that a slot that leaves its view short
 raises ``pull_req`` (``a_short_pulls``), that a view that starts to wait has
 a far level as its first missing level (``a_held_far``), that no view waits
-in the no-far build (``a_never_held``), and that the filled cache holds the
-next levels of the side in order (``a_fill_best``). In the no-far build
-every level operation must also leave the filled cache full enough to
-publish (``a_refill_full``). A slot that misses a window level therefore
-publishes a short view at its fixed latency and fails these checks.
+in the no-far build (``a_never_held``), and that the filled cache holds its
+cached far levels above the window first and then the next window levels of
+the side in order, with its reserved places inside the side's total
+(``a_fill_best``). It also asserts that the window part never holds more
+than ``min(K, W)`` levels and holds all of them unless the cache with its
+reserved places still holds a full view (``a_window_part``), and that a
+release fill leaves ``min(8, W)`` window levels of the new window
+(``a_release_part``). In the no-far build every level operation must also
+leave the filled cache full enough to publish (``a_refill_full``). A slot
+that misses a window level therefore publishes a short view at its fixed
+latency and fails these checks.
 
 Held refill rows
 ^^^^^^^^^^^^^^^^
@@ -1344,29 +1399,35 @@ the slot's own level is then applied to them. The search is left out for a
 zeroing slot and for a slot that places the window of an empty side.
 
 The slot then appends the found levels that follow the tail of the cache it
-fills, until the cache holds eight. Levels at or ahead of that tail, which
-the loop or the carry already holds, are skipped. The fill
-applies behind a window tail, and behind a cache that is empty or ends above
-the window only while every far level above the window is cached. Nothing is
-appended behind a tail below the window. The filled row is what S12 writes
-back, publishes and passes to the pull logic, and the slots two or more
-behind take it from the record of written rows.
+fills, until its entries and reserved places make eight. Levels at or ahead
+of that tail, which the loop or the carry already holds, are skipped. The
+fill applies behind a window tail, and from the window's start behind a
+cache that holds no window level. Nothing is appended behind a tail below
+the window. The filled row is what S12 writes back, publishes and passes to
+the pull logic, and the slots two or more behind take it from the record of
+written rows.
 
 The slot right behind starts its loop from the row before the fill, because
 the fill ends too late in the cycle for the loop. The filled row of the slot
 ahead is registered by S12, so at S12 the slot applies its own level
 operation to that filled cache as well (``gob_topn_carry``) and fills from
-whichever of the two caches is longer. Both hold the best levels of the side
-in order, so the longer one holds the other, and a level that a fill has
-appended stays in the caches of the slots behind it whether or not its row is
-still held. In a long run of slots on one side the loop result alone can
-therefore run short while the filled caches stay full. The view that such a
-slot compares its own against, and the view of the other side that it
-publishes without changing it, are also taken from the filled row of the
-slot ahead. The S6 search of the slot six behind takes the S12 row before the
-fill, as the S7 search of the row just written does, so that the fill stays
-off the search path. Its prediction can then start from a shorter cache than
-the one its loop will see.
+whichever of the two caches is longer. The carry inserts a far level above
+the window by the same rule as the loop, from the cached far levels and the
+reserved places before the operation, and then leaves the places that stay
+reserved after it. A pull merge right behind a writer of its side puts the
+far levels that its loop merged into reserved places into the writer's
+filled cache as well, behind the cached ones. Both caches then hold the same
+far levels above the window and
+the best window levels in order, so the longer one holds the other, and a
+level that a fill has appended stays in the caches of the slots behind it
+whether or not its row is still held. In a long run of slots on one side the
+loop result alone can therefore run short while the filled caches stay full.
+The view that such a slot compares its own against, and the view of the
+other side that it publishes without changing it, are also taken from the
+filled row of the slot ahead. The S6 search of the slot six behind takes the
+S12 row before the fill, as the S7 search of the row just written does, so
+that the fill stays off the search path. Its prediction can then start from
+a shorter cache than the one its loop will see.
 
 The side testbench runs the dense-book cases of five removals of the best,
 with and without seven earlier ADDs deep in the book, sparse sides with one
@@ -1388,14 +1449,17 @@ before the carry of the filled cache). Further directed mixes remove orders
 from the first levels past the tail among removals of the best, empty a
 level and add it again at one tick, put added orders and pushes out of a
 full cache ahead of long runs of removals, create levels past the tail in
-rows that nobody reads, and let a fill go that waited behind far levels
-above the window, once after three removals and once in a burst of sixteen
-removals while the jump waits, with one window level a row and dense.
-Another case removes the best bid one to six slots behind a late pull merge
-that caches the last far level above the window and the first window row,
-with one window level a row. None
-of these scenarios publishes a short view or holds a view for a window
-level.
+rows that nobody reads, and remove uncached far levels above the window
+among removals of the best, once after three removals and once in a burst
+of sixteen removals while the jump waits, with one window level a row and
+dense. Another case removes the best bid one to six slots behind a late pull
+merge that caches the last far level above the window, with one window level
+a row. In the last, nine far bids above window bids one a row are removed
+from the best down to one uncached far level while the pull is held back,
+that level is removed with no other slot of the side in flight, and
+removals of the best follow one to six slots after partial CANCELs deep in
+the book. None of these scenarios publishes a short view or holds a view for
+a window level.
 
 Level store rows are addressed ring row first (``{ring row, book}``), so
 two rows of one book side always sit in different sub-banks and the second
@@ -1405,32 +1469,38 @@ Completeness
 ^^^^^^^^^^^^
 
 The refill is complete if one invariant holds at the S12 of every level
-operation: the filled cache holds ``min(8, W)`` levels, where W counts the
-cached levels and the window levels past the cache tail. Far levels above
-the window are left to the rule that the fill waits until all of them are
-cached, and far levels below the window to the far pull. With the invariant
-a view shows ``min(TOPN_LEVELS, levels of the side)`` levels unless its
-first missing level is far, which is what ``a_view_full`` checks.
+operation and merge: the window part of the filled cache holds
+``min(K, W')`` levels, where W' counts the cached window levels and the
+window levels past the window tail. Far levels above the window are left to
+the reserved places and the far pull, and far levels below the window to
+the far pull. With the invariant a view shows ``min(TOPN_LEVELS, levels of
+the side)`` levels unless its first missing level is far, which is what
+``a_view_full`` checks.
 
 The argument is an induction over the slots of one side in slot order.
 
 *Base.* The first slot of a side after reset, after a ``side_zero`` or after
 a release fill starts from a row that meets the invariant. The first two
 leave an empty side, and a release fill stops only at eight levels or at
-the last window level.
+the last window level, with no place reserved.
 
 *Step.* Every later slot applies its own operation to the filled cache of
-the last slot of its side (C, with tail t), through the carry when that slot
-is right ahead and from the record of written rows otherwise, and C meets
-the invariant by the induction. One operation changes C by one level at
-most. An update keeps C. An insert ahead of t keeps eight levels and makes
-the pushed-out level the first one past the tail. A new level behind t of a
-full C only changes which level that is. Behind a C that is not full it
-enters through the carry, or through the loop's append of a window level
-right behind a window tail, and the argument takes that path as given. So
-only a removal of a cached level from a full C needs a level from outside
-the cache, and it needs exactly the first level past t (the next level of
-the slot). The invariant then holds for the slot if both of these hold:
+the last slot of its side (C, with window tail t), through the carry when
+that slot is right ahead and from the record of written rows otherwise, and
+C meets the invariant by the induction. Call the window part full when it
+holds K levels. One operation changes the window part by one level at most.
+An update keeps it. An insert ahead of t keeps a full part full and makes the
+pushed-out level the first one past the tail, and a new far level above the
+window that takes a window place does the same with K one smaller. A new
+level behind t of a full part only changes which level that is. Behind a
+part that is not full it enters through the carry, or through the loop's
+append of a window level right behind the window tail, and the argument
+takes that path as given. A pull merge changes neither K nor the part. So
+only a removal of a cached window level from a full part, or a removal of a
+far level above the window that makes K one larger, needs a level from
+outside the cache, and it needs exactly the first window level past t, or
+the window's first level when the part is empty (the next level of the
+slot). The invariant then holds for the slot if both of these hold:
 
 #. The next level lies in the slot's own refill row or in a held row of one
    of the five slots ahead.
@@ -1445,10 +1515,11 @@ turns out and when the row it searched ends at t. The RTL gives the first in
 part. An ADD counts as a new level only when its tick was empty, as each
 slot found at its own S6 or S7. A removal is still taken to empty its level
 unless it is in S11, so an order removed from a level of several orders is
-taken for a level removed. The row searched is the newest row written for
-the side, and while its writer is in S12 it is that writer's loop row,
-built before the fill, so it can end ahead of the tail that the filled row
-has.
+taken for a level removed, and the running count of far levels above the
+window follows the same classification. The row searched is the newest row
+written for the side, and while its writer is in S12 it is that writer's
+loop row, built before the fill, so it can end ahead of the tail that the
+filled row has.
 
 Condition 2 holds by construction. The held search starts at the tail of C
 itself, the filled cache that the slot carries, so the next level is the
@@ -1457,31 +1528,13 @@ Condition 2 is then condition 1. A level that the slot ahead appended from
 the held row of an older slot is in C, and the search never has to pass its
 row.
 
-*Waiting cache.* A C that is empty or ends above the window while far levels
-above the window are uncached takes no window level, so the step above does
-not apply to it. The slot that removes the last of those far levels changes
-C by up to eight levels. It needs the first ``8 - c`` window levels at once,
-where ``c`` counts the far levels that C still holds, and the removals right
-behind it each need one more. The rows are picked by rows for this (see
-`Refill`_). Every waiting slot reads the first occupied row that the slots
-ahead do not read, so the slot that lets the fill go holds the first
-``k + 1`` occupied rows, where ``k`` counts the slots of its side among the
-five ahead. Its view is full when those rows hold ``5 - c`` window levels or
-every window level. The slots behind it read the row where the fill
-stopped, or else one new occupied row each past the row of window level
-``9 - u``. Their views stay full while each removal finds its level in a row
-that the slot or one of the five slots ahead reads. A row that the removals
-in flight empty is read all the same, so fewer occupied rows can be held
-than there are slots.
-
-Two cases stay open. A slot that lets the fill go with few slots of its side
-ahead, in a window whose first levels lie in more rows than it holds,
-publishes a short view at its fixed latency. The slots behind it find that
-slot only by a removal of a far level above the window past the cached
-tail, which is taken to empty its level, and an ADD of such a level or a
-pull merge in flight is left out of the count. The refill row of such a
-merge is taken as read all the same, so a waiting slot right behind a merge
-that caches the last far levels reads the next occupied row.
+The window part follows this step whatever the far levels above the window
+do, so no slot ever needs more than one window level, and the slot that
+removes the last uncached far level above the window finds its view's
+levels already cached. The levels held for far levels above the window
+follow from the reserved places alone: a view whose cache holds fewer than
+``TOPN_LEVELS`` of them is held and asks for a pull from the last one, and
+a pull merge fills the places in order without moving a window level out.
 
 The table gives each kind of older slot, how the prediction takes it while
 it is in S8 to S10, and the result.
@@ -1493,7 +1546,7 @@ it is in S8 to S10, and the result.
    * - Older slot of the side
      - Taken at S7 as
      - Result
-   * - Removal of a cached level, the tail included
+   * - Removal of a cached window level, the tail included
      - A removal, which moves the chain one level on when the older slot's
        own refill row holds the next level
      - Holds when the older slot read that row. When it read another one,
@@ -1503,7 +1556,13 @@ it is in S8 to S10, and the result.
      - A removal
      - Holds. The chain moves one level too far, but the level it passes
        lies in the older slot's refill row, which the younger slot holds
-   * - Removal of the uncached level that the chain points at
+   * - Removal of a far level above the window
+     - A removal that moves the chain as above while the running count of
+       such levels is at most eight
+     - Holds as for a cached window level when the level empties. When one
+       order of several is removed, the chain moves one level too far and
+       the running count is one too low for the slots behind
+   * - Removal of the uncached window level that the chain points at
      - A removal past the tail, which moves the chain past that level when
        the level's own row holds the next level
      - Holds when the level empties. When one order of several is removed,
@@ -1516,15 +1575,9 @@ it is in S8 to S10, and the result.
      - A removal past the tail that leaves the chain where it is, or not
        counted
      - Holds, because the next level does not change
-   * - Removal of a far level above the window past the tail of a waiting
-       cache
-     - Counted against the uncached far levels above the window of the row
-       searched. The one that reaches them lets the fill go, and the slot
-       then reads past the row of window level ``9 - u``
-     - Holds while the slots behind it read the rows of their levels (see
-       *Waiting cache*)
    * - New level ahead of the tail of a full cache
-     - A push, which moves the chain back to the pushed-out level
+     - A push, which moves the chain back to the pushed-out level, for a far
+       level above the window only while the running count was below eight
      - Holds for a new level. An order added to an existing cached level is
        not counted, because its tick was occupied, which
        ``case_refill_added_orders`` checks
@@ -1542,15 +1595,12 @@ it is in S8 to S10, and the result.
        level makes its second slot an added order, which is not counted
        (``case_refill_replace_cached``)
    * - Pull merge
-     - Not counted by the chain. Behind a waiting cache its refill row is
-       taken as read, so the younger slot reads the next occupied row
-     - Behind a waiting cache, argued as for a waiting slot (see *Waiting
-       cache*), and ``case_short_view_three_books`` meets it. Otherwise not
-       argued. A merge only adds levels, but the
-       younger slots still aim past the tail from before the merge. A merge
-       that leaves a held view short holds it again, so the view it
-       publishes is full. A merge right behind a writer of its side carries
-       the writer's filled cache.
+     - Not counted
+     - Holds. A merge fills only reserved places or appends far levels
+       below the window behind a complete window part, so the window part
+       and the next window level stay as they were. A merge that leaves a
+       held view short holds it again. A merge right behind a writer of its
+       side carries the writer's filled cache.
    * - ``side_we`` or ``side_zero``
      - Not counted, and the held rows of the book are dropped
      - Holds. Both come only while the book is parked with no slot in
@@ -1605,27 +1655,24 @@ was built and run but not kept.
   flight set, and that no older slot of the side in S8 to S12 had picked.
   The rows then form, with the slot's own, a run of the first occupied rows
   past the base one longer than the number of older slots in flight, as
-  long as every older slot moves the cache by at most one level. That does
-  not hold in two places, which the runs found. A cache that ends above the
-  window while far levels above it are uncached waits, and the slot that
-  removes the last such level can take up to eight window levels at once
-  (``rc_random_s71``). Clearing the window removals in flight from the
-  search past such a cache made that line pass, but the slots right behind
-  the fill still picked from the window's start. A partial cache takes new levels in without pushing
-  anything out, so moving the base back for them spends the run twice, and
-  the sparse ``refill`` lines of the ``add_drain``, ``replace_drain`` and
-  ``chain`` shapes published short views (``refill_nofar_add_drain_sparse16_s233``
-  among them). Limiting the move
-  to the ADDs past the room of a partial cache closed three of the four
-  such lines tried, and ``refill_add_drain_sparse16_s225`` still failed.
-  The pick was therefore not kept, and the prediction above stays.
+  long as every older slot moves the cache by at most one level. A partial
+  cache takes new levels in without pushing anything out, so moving the
+  base back for them spends the run twice, and the sparse ``refill`` lines
+  of the ``add_drain``, ``replace_drain`` and ``chain`` shapes published
+  short views (``refill_nofar_add_drain_sparse16_s233`` among them).
+  Limiting the move to the ADDs past the room of a partial cache closed
+  three of the four such lines tried, and
+  ``refill_add_drain_sparse16_s225`` still failed. The pick was therefore
+  not kept, and the prediction above stays.
 
 Condition 1 therefore still rests on the prediction, with the gaps named
 above. No case run shows a slot of a full cache that missed the next level
 since the ADDs are classified, nine back-to-back DELETEs of the best on a
 side of twelve sparse levels included (``case_refill_long_drain``). The
-long recentering runs found the waiting cache, and ``rc_random_s3071`` meets
-its first open case.
+window part does fall one level short of ``min(K, W)`` in window-only
+bursts of the side testbench (a removal burst across rows leaves seven of
+eight levels), with the view still full, which is why ``a_window_part``
+asserts the exact count only while the cache holds less than a full view.
 
 Conflation
 ----------

@@ -26,15 +26,6 @@ Tests
   finds, so its list never fills early. Publishing every view would need far levels to reach the
   cache at one per slot, where a pull merges in one engine slot. The same case passes in the no-far
   build (``case_deep_side``).
-- test ``rc_random_s3071`` fails ``a_view_full``: 60,000 events with recentering, from a random initial state. The
-  bound assertions ``a_view_full`` and ``a_short_pulls`` fail at cycle 85,830 of the second part,
-  when a DELETE of the best bid of book 18 publishes four of its nine window levels. That cache
-  had been empty, waiting behind one uncached far level above the window, and a DELETE of that
-  level let the fill go with only its own refill row, because no slot of the side was ahead of it
-  and the window's first levels lie in one row each. The cache then grew by about one row a slot,
-  its views were held as owed meanwhile, and it held five levels where eight were due when the
-  DELETE came. This is the first open case of the waiting cache in the design guide (section
-  Completeness).
 
 Targets
 -------
@@ -188,8 +179,9 @@ Targets
   but misses setup at both corners on paths of every kind. At WC the worst runs from the held rows
   search's register at S12 to the pull request (``held_from_ahead_s12`` to ``rc.pull_from``,
   -2,590.4 ps, 845 endpoints), and the slot fields and the refill logic's own registers also miss
-  into the S8 refill prediction (``pred_rrow_s8``, -2,200.6 ps and -1,644.4 ps). That path now
-  carries the row pick for slots behind a waiting cache, and on fea9c75, before that pick, the worst
+  into the S8 refill prediction (``pred_rrow_s8``, -2,200.6 ps and -1,644.4 ps). On 84f50db that
+  path carried the row pick for slots behind a waiting cache, which the RTL no longer has. On
+  fea9c75, before that pick, the worst
   register to register path of the unit (the refill prediction) gave -850.1 ps at WC. At BC the worst
   runs from ``pipe.s`` to ``win.pick_far`` (-1,313.7 ps). It misses hold at BC by 2.7 ps between two
   registers (``op_row_s11`` to ``pre_best_s12``). The proof of its routed netlist ended at its
@@ -224,24 +216,30 @@ Weaknesses
 - The refill is not complete. Each slot reads one refill row, chosen at S7 by a prediction over the
   up to four older slots of its side in flight, and fills its cache at S12 from that row and from
   the refill rows of the five slots ahead of it. That search starts at the tail of the filled cache
-  that the slot carries, so it no longer stops at a row that only the filled cache held. The
-  prediction's own gaps stay open. A removal is taken to empty its level unless the slot is in S11.
-  Where an older slot on the same tick leaves the outcome open, an ADD is taken for a new level. The
-  S7 search of a slot right behind a writer in S12 starts from that writer's row before its fill.
-  A cache that waits behind uncached far levels above the window is refilled by rows, and the
-  slots right behind the one that lets its fill go read past the levels that fill takes. A slot
-  that lets such a fill go with few slots of its side ahead still publishes a short view when the
-  window's first levels lie in more rows than it holds, as ``rc_random_s3071`` shows under Tests.
-  The side unit tests and every ``case_refill``, ``refill``, ``case_va``, ``case_rc``, ``rc_fill``,
-  ``rc_random``, ``latency``, ``throughput`` and ``case_pull`` line pass on this RTL, except
-  ``case_deep_side_far`` and ``rc_random_s3071``. A slot that missed a window level would publish
-  a short view at its fixed latency, and no view waits for a window level. The design guide
-  (section Completeness) gives the argument and its open cases. It also describes a pick of rows
-  past the newest filled cache, which was built and run but not kept, because the sparse
-  ``refill`` lines ``refill_add_drain_sparse16_s225`` and ``refill_nofar_add_drain_sparse16_s233``
-  among others published short views with it. The bounded full-view proof
-  (``make formal.side_view.full``) passes on this RTL at depth 23, which reaches too few slots to
-  meet these cases.
+  that the slot carries. Uncached far levels above the window keep reserved places in the cache,
+  so its window part holds the best window levels that fit behind them and no slot needs more than
+  one window level. The prediction's own gaps stay open. A removal is taken to empty its level
+  unless the slot is in S11, and the running count of far levels above the window that the
+  prediction keeps follows the same guess. Where an older slot on the same tick leaves the outcome
+  open, an ADD is taken for a new level. The S7 search of a slot right behind a writer in S12
+  starts from that writer's row before its fill. In window-only bursts of the side testbench the
+  window part is left one level short of eight with the view still full, so ``a_window_part``
+  requires the exact count only while the cache holds less than a full view. The side unit tests
+  and every ``case_refill``, ``refill``, ``case_va``, ``case_rc``, ``rc_fill``, ``rc_random``,
+  ``latency``, ``throughput``, ``case_pull``, ``short_view``, ``case_short``, ``case_deep_side``
+  and ``case_park`` line pass on 008fef9, except ``case_deep_side_far`` and
+  ``short_view_random_s3501``. The latter failed ``a_window_part`` on an empty cache that missed a
+  new window level, which 21e284f mends. On 21e284f the side unit tests,
+  ``case_refill_long_drain`` (also ``_nofar``), ``refill_sparse16`` at seeds 203, 212, 221 and
+  222, ``rc_random_s3071``, the four ``short_view_random`` lines and
+  ``case_short_view_three_books`` were run again and pass, and the rest of that list was not. A slot that missed a
+  window level would publish a short view at its fixed latency, and no view waits for a window
+  level. The design guide (section Completeness) gives the argument and its open cases. It also
+  describes a pick of rows past the newest filled cache, which was built and run but not kept,
+  because the sparse ``refill`` lines ``refill_add_drain_sparse16_s225`` and
+  ``refill_nofar_add_drain_sparse16_s233`` among others published short views with it. The
+  bounded full-view proof (``make formal.side_view.full``) passes on this RTL at depth 23, which
+  reaches too few slots to meet these cases.
 - A recentering trigger can wait for thousands of cycles under the random recentering traffic.
   In ``rc_random_s72`` the longest trigger-to-release time is 7,465 cycles for a slide and 13,024
   for a jump, and 12,342 cycles of that jump's time were counted in ``CNT_TRIG_WAIT``, while no
@@ -256,10 +254,6 @@ Weaknesses
   on this release's RTL in both simulators, and the cause was not found.
 - A late far pull can hold a side's view for many events (26 in ``case_deep_side_far``), so those
   events publish one update between them.
-- A view that waited for a far level above the window is held for one more pull, about 100 to 300
-  cycles, for every window row that its merge could not read. In the side testbench case with six
-  window levels in rows of their own, three more merges followed the one that brought the far
-  level in before the view was published.
 - The far store refuses a new level once the 16 candidate slots of its key are taken, which in the
   fill tests first happened at 84% to 89% of the store.
 - The release fill reads the rows of the buckets that stay in the move's own row slots. A move

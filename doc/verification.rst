@@ -3122,9 +3122,9 @@ first failure.
        ``rc_random_s3172``
      - 54 s, 17 s, 24 s, 21 s
      - Failed ``a_view_full`` and ``a_short_pulls`` during runs of DELETEs on
-       one book, before the model saw a short update. The last three pass
-       since slots behind a waiting cache pick their refill rows by rows, and
-       ``rc_random_s3071`` still fails (known-issues list)
+       one book, before the model saw a short update. All four pass since
+       the cache reserves places for uncached far levels above the window
+       (design guide, section Refill)
 
 The five random lines are seeds that failed among 61 probe runs of the
 random, rebuild, hold, recentering, latency, drain-and-jump (also with its

@@ -50,13 +50,13 @@ This list claims only what the tests in this repository show. The known-issues l
   live. Each slot reads one refill row chosen by the levels past the cache tail, keeps the refill
   rows of the five slots ahead of it patched by later level writes, applies its own operation to
   the filled cache of the slot right ahead, and searches the held rows from that cache's tail and
-  fills the cache at S12. Slots behind a cache that waits for far levels above the window pick
-  their refill rows by rows, counting pull merges in flight. Only a view whose first missing level
-  is a far level waits, for a far pull, and a merge that would publish such a view short holds it
-  again for the next pull. A recentering fills each moved side's cache from its new window before
-  it releases the book, and a far pull of a parked book is set aside and scanned again after the
-  release. The refill is not complete: one recentering seed publishes a short view after a long
-  run of DELETEs (known-issues list).
+  fills the cache at S12. Far levels above the window that the cache does not hold keep reserved
+  places in it, so the cache always holds the best window levels that fit behind them. Only a view
+  whose first missing level is a far level waits, for a far pull, and a merge that would publish
+  such a view short holds it again for the next pull. A recentering fills each moved side's cache
+  from its new window before it releases the book, and a far pull of a parked book is set aside
+  and scanned again after the release. The refill is not complete, because the refill row of a
+  slot is predicted from the older slots in flight (known-issues list).
 - CLEAR and LIVE rebuilds with per-book epochs: a CLEAR empties the book in engine slots and sets
   it BUILDING, and LIVE publishes the built book, or marks it STALE if a snapshot order was lost.
 - Conflated top-five updates on a 512-bit AXI4-Stream, one update per cycle, with output
