@@ -162,6 +162,77 @@ module gob_side_view_fv
     assume (!ord_lvl_valid || ord_offset < OFFSET_W'(LEVEL_RANGE));
   end
 
+`ifdef SIDE_VIEW_ABOVE
+  localparam int unsigned OPENING = 16;
+  localparam int unsigned OPENING_W = $clog2(OPENING + 1);
+  localparam logic [OFFSET_W-1:0] OPENING_OFFSET[OPENING] = '{
+      8,
+      16,
+      17,
+      18,
+      19,
+      20,
+      21,
+      22,
+      23,
+      24,
+      12,
+      24,
+      23,
+      22,
+      21,
+      20
+  };
+  localparam logic [OPENING-1:0] OPENING_ADD = 16'b0000_0111_1111_1111;
+
+  logic [OPENING_W-1:0] beats_q;
+  logic [OPENING_W-1:0] slots_q;
+
+  // Count the beats taken and the slots that reach S5
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beats_q <= '0;
+      slots_q <= '0;
+    end else begin
+      if (evt_bus.beat_accept && beats_q != OPENING_W'(OPENING)) begin
+        beats_q <= beats_q + 1'b1;
+      end
+      if (pipe.s[5].valid && slots_q != OPENING_W'(OPENING)) begin
+        slots_q <= slots_q + 1'b1;
+      end
+    end
+  end
+
+  // Open with sixteen bid slots back to back that leave a waiting cache of three far levels
+  // The ADD at 8 places the bid window on offsets 0 to 15. Nine far levels above it (16 to 24)
+  // fill the cache and push out 8 and then 16, and 12 is added behind the full cache, so the
+  // two window levels lie in rows of their own. Five DELETEs of the best then leave 17 to 19
+  // cached with 16 uncached, and every later slot is free.
+  always_comb begin
+    if (beats_q != OPENING_W'(OPENING)) begin
+      assume (beat_valid);
+      assume (beat.etype == (OPENING_ADD[beats_q] ? EV_ADD : EV_DELETE));
+    end
+    if (pipe.s[5].valid && slots_q != OPENING_W'(OPENING)) begin
+      assume (ord_exc == EXC_NONE);
+      assume (ord_lvl_valid && ord_side == SIDE_BID && ord_lvl_cnt);
+      assume (ord_offset == OPENING_OFFSET[slots_q]);
+      assume (ord_lvl_add == OPENING_ADD[slots_q]);
+      assume (ord_lvl_qty[3:0] == 4'd1);
+    end
+  end
+
+  // Send every level operation to the bid side
+  always_comb begin
+    assume (!ord_lvl_valid || ord_side == SIDE_BID);
+  end
+
+  // Keep offsets 0 to 15 in the window and make every higher offset a far level above it
+  // An operation that the side stage places otherwise is refused at S11, where in_far is exact.
+  always_comb begin
+    assume (!op_s11 || win_bus.in_far == (pipe.s[11].offset >= OFFSET_W'(WIN_TICKS)));
+  end
+`else
   // Keep every level inside its side's window, so that any missing level is a window level
   // The side stage places the window with the first ADD of an empty side, and an operation that
   // it finds outside the window is refused here at S10 and S11, where it is known.
@@ -169,6 +240,7 @@ module gob_side_view_fv
     assume (!(pipe.s[10].valid && pipe.s[10].tracked && pipe.s[10].lvl_valid && win_bus.pick_far));
     assume (!(op_s11 && win_bus.in_far));
   end
+`endif
 
   // Level store model, one operation at a time in slot order
   // The level update proof shows that the pipelined store gives this result. Each operation is
@@ -225,9 +297,15 @@ module gob_side_view_fv
   // other one is empty. A read sees the writes presented before it, as the level store does.
   always_comb begin
     for (int unsigned lane = 0; lane < LVL_PER_ROW; lane++) begin
+`ifdef SIDE_VIEW_ABOVE
+      // Leave the upper offsets out, because they are far levels and live in the far store
+      refill_row[lane*LEVEL_W+:LEVEL_W] =
+          level_q[refill_bus.side][RANGE_W'(refill_bus.rrow) * LVL_PER_ROW + lane];
+`else
       refill_row[lane*LEVEL_W+:LEVEL_W] =
           level_q[refill_bus.side][RANGE_W'(refill_bus.rrow) * LVL_PER_ROW + lane]
           | level_q[refill_bus.side][RANGE_W'(refill_bus.rrow) * LVL_PER_ROW + lane + WIN_TICKS];
+`endif
     end
   end
 
@@ -307,21 +385,45 @@ module gob_side_view_fv
   logic             slot_s12;
   logic [SIDES-1:0] view_short;
 
+  logic [SIDES-1:0] excused;
+
+`ifdef SIDE_VIEW_ABOVE
+  logic [COUNT_W-1:0] far_count[SIDES];
+
+  // Excuse the views whose first missing level is far, held or not
+  // Every far level of this harness lies ahead of every window level, so a view with fewer levels
+  // than the side has far levels misses a far level first. A held view that misses a window level
+  // first is not excused.
+  always_comb begin
+    for (int unsigned side = 0; side < SIDES; side++) begin
+      far_count[side] = '0;
+      for (int unsigned tick = WIN_TICKS; tick < LEVEL_RANGE; tick++) begin
+        far_count[side] = far_count[side] + COUNT_W'(level_q[side][tick].count != '0);
+      end
+      excused[side] = COUNT_W'(u_side.u_topn.post_s12[side].used) < far_count[side];
+    end
+  end
+`else
+  // Excuse the held views, which wait for a far level
+  assign excused = u_side.u_topn.hold_mask;
+`endif
+
   // Find the slot views and published views that leave out a level
   assign slot_s12 = u_side.u_topn.op_s12 || u_side.u_topn.merge_s12;
 
   always_comb begin
     for (int unsigned side = 0; side < SIDES; side++) begin
       view_short[side] = COUNT_W'(u_side.u_topn.post_s12[side].used) < needed[side]
-                      && ((slot_s12 && u_side.u_topn.side_s12 == 1'(side)
-                           && !u_side.u_topn.hold_mask[side])
+                      && ((slot_s12 && u_side.u_topn.side_s12 == 1'(side) && !excused[side])
                           || (view_bus.valid && view_bus.side_mask[side]));
     end
   end
 
-  // Show every level of a side up to the view depth unless the view is held
+  // Show every level of a side up to the view depth unless the view is excused
   a_view_full :
   assert property (@(posedge clk) !rst_n || !side_done || view_short == '0);
+`elsif SIDE_VIEW_ABOVE
+  // Check no held view here, because the held views of this opening wait for far levels
 `else
   // Hold a view only for a far level, which this harness never has
   a_held_far :
@@ -332,7 +434,83 @@ module gob_side_view_fv
   c_held :
   cover property (@(posedge clk) rst_n && u_side.u_topn.hold_mask != '0);
 
+`ifndef SIDE_VIEW_ABOVE
   c_five :
   cover property (@(posedge clk) rst_n && view_bus.valid && u_side.u_topn.post_s12[0].used == USED_W'(TOPN_PUB));
+`else
+  localparam int unsigned AHEAD = 5;
+
+  logic               bid_s12;
+  logic               waiting_s12;
+  logic [COUNT_W-1:0] window_levels;
+  logic [RANGE_W-1:0] best_s11;
+  logic               best_gone_q;
+  logic [  AHEAD-1:0] ahead_q;
+  logic               waited_q;
+  logic               released_q;
+  logic [        1:0] removals_q;
+
+  // Count the window levels of the bid side and find its best level
+  always_comb begin
+    window_levels = '0;
+    best_s11 = '0;
+    for (int unsigned tick = 0; tick < LEVEL_RANGE; tick++) begin
+      if (level_q[SIDE_BID][tick].count != '0) begin
+        best_s11 = RANGE_W'(tick);
+        if (tick < WIN_TICKS) begin
+          window_levels = window_levels + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Find a bid slot at S12 whose filled cache waits behind uncached far levels above the window
+  assign bid_s12 = pipe.s[12].valid && pipe.s[12].tracked && pipe.s[12].lvl_valid
+                && pipe.s[12].side == SIDE_BID;
+  assign waiting_s12 = (u_side.u_topn.row_filled_s12.cache.used == '0
+                        || u_side.u_topn.tail_pos_filled_s12.above)
+                    && u_side.u_topn.row_filled_s12.far_above
+                       > TOTAL_W'(u_side.u_topn.row_filled_s12.cache.used);
+
+  // Follow the wait, its release and the removals of the best behind it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      best_gone_q <= 1'b0;
+      ahead_q     <= '0;
+      waited_q    <= 1'b0;
+      released_q  <= 1'b0;
+      removals_q  <= '0;
+    end else begin
+      best_gone_q <= take_s11 && !pipe.s[11].lvl_add && new_s11.count == '0
+                  && pipe.s[11].side == SIDE_BID && pipe.s[11].offset[RANGE_W-1:0] == best_s11;
+      ahead_q <= {ahead_q[AHEAD-2:0], bid_s12};
+      if (bid_s12 && waiting_s12 && window_levels >= COUNT_W'(2)) begin
+        waited_q <= 1'b1;
+      end
+      if (bid_s12 && waited_q && !pipe.s[12].lvl_add && !waiting_s12) begin
+        released_q <= 1'b1;
+      end
+      if (bid_s12 && released_q && best_gone_q && removals_q != '1) begin
+        removals_q <= removals_q + 1'b1;
+      end
+    end
+  end
+
+  // Reach the wait, the release with window levels behind, alone and with slots ahead, and two
+  // removals of the best after it
+  c_wait :
+  cover property (@(posedge clk) rst_n && bid_s12 && waiting_s12 && window_levels >= COUNT_W'(2));
+
+  c_release :
+  cover property (@(posedge clk) rst_n && bid_s12 && waited_q && !pipe.s[12].lvl_add
+                  && !waiting_s12 && window_levels >= COUNT_W'(2));
+
+  c_release_alone :
+  cover property (@(posedge clk) rst_n && bid_s12 && waited_q && !pipe.s[12].lvl_add
+                  && !waiting_s12 && window_levels >= COUNT_W'(2) && ahead_q == '0);
+
+  c_best_twice :
+  cover property (@(posedge clk) rst_n && removals_q == 2'd2);
+`endif
 
 endmodule
