@@ -222,9 +222,12 @@ module gob_side_view_fv
     end
   end
 
-  // Send every level operation to the bid side
+  // Send every level operation to the bid side, with quantities of 0 or 1 and epochs at 0
+  // Without CLEAR no epoch moves, and the quantities only pass through the side stage.
   always_comb begin
     assume (!ord_lvl_valid || ord_side == SIDE_BID);
+    assume (ord_lvl_qty[3:1] == '0);
+    assume (book_epoch == '0);
   end
 
   // Keep offsets 0 to 15 in the window and make every higher offset a far level above it
