@@ -230,6 +230,21 @@ module gob_side_view_fv
     assume (book_epoch == '0);
   end
 
+  // Give each event the level operation that the order table gives it
+  // An ADD and the second slot of a REPLACE add an order, a DELETE and the first slot of a
+  // REPLACE remove one, and a CANCEL or EXECUTE reduces an order or removes it.
+  always_comb begin
+    if (pipe.s[5].valid && ord_lvl_valid) begin
+      if (pipe.s[5].kind == SLOT_REPLACE_ADD || pipe.s[5].evt.etype == EV_ADD) begin
+        assume (ord_lvl_add && ord_lvl_cnt);
+      end else if (pipe.s[5].evt.etype == EV_DELETE || pipe.s[5].evt.etype == EV_REPLACE) begin
+        assume (!ord_lvl_add && ord_lvl_cnt);
+      end else begin
+        assume (!ord_lvl_add);
+      end
+    end
+  end
+
   // Keep offsets 0 to 15 in the window and make every higher offset a far level above it
   // An operation that the side stage places otherwise is refused at S11, where in_far is exact.
   always_comb begin
