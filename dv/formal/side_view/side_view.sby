@@ -15,7 +15,8 @@ cover: mode cover
 cover: depth 30
 cover: vcd off
 above: mode bmc
-above: depth 44
+above: depth 42
+above: skip 40
 cover_above: mode cover
 cover_above: depth 45
 held: timeout 1200
