@@ -35,11 +35,13 @@ Tests
   its views were held as owed meanwhile, and it held five levels where eight were due when the
   DELETE came. This is the first open case of the waiting cache in the design guide (section
   Completeness).
-- test ``formal-side_view-above`` fails ``TIMEOUT``: the bounded check of a cache that waits
-  behind an uncached far level above the window (Formal proofs, section Waiting cache) does not
-  decide step 40 within its budget on the current RTL, so it shows neither a short view nor the
-  absence of one. The design guide (section Completeness) names a release of the last such far
-  level with few slots of its side ahead as an open case, and ``rc_random_s3071`` meets it.
+- test ``formal-side_view-above`` fails ``a_view_full``: the bounded check of a cache that waits
+  behind an uncached far level above the window (Formal proofs, section Waiting cache) finds a
+  held view with a window level missing at step 40. A removal of the last such far level, with
+  few slots of its side ahead and the first window levels one per row, fills the cache from too
+  few rows, which is the open case of the waiting cache in the design guide (section
+  Completeness) that ``rc_random_s3071`` meets. The removals of the trace come from events of an
+  undefined type, so a run with them limited to CANCEL and EXECUTE is still needed.
 
 Targets
 -------

@@ -22,7 +22,7 @@ cover_above: depth 45
 held: timeout 1200
 full: timeout 900
 cover: timeout 1800
-above: timeout 2400
+above: timeout 3000
 cover_above: timeout 1800
 
 [engines]
