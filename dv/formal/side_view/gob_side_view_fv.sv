@@ -203,12 +203,14 @@ module gob_side_view_fv
     end
   end
 
-  // Open with sixteen bid slots back to back that leave a waiting cache of three far levels
+  // Send only the five order events, and open with sixteen bid slots back to back that leave a
+  // waiting cache of three far levels
   // The ADD at 8 places the bid window on offsets 0 to 15. Nine far levels above it (16 to 24)
   // fill the cache and push out 8 and then 16, and 12 is added behind the full cache, so the
   // two window levels lie in rows of their own. Five DELETEs of the best then leave 17 to 19
   // cached with 16 uncached, and every later slot is free.
   always_comb begin
+    assume (beat.etype >= EV_ADD && beat.etype <= EV_REPLACE);
     if (beats_q != OPENING_W'(OPENING)) begin
       assume (beat_valid);
       assume (beat.etype == (OPENING_ADD[beats_q] ? EV_ADD : EV_DELETE));
