@@ -238,7 +238,7 @@ Weaknesses
   describes a pick of rows past the newest filled cache, which was built and run but not kept,
   because the sparse ``refill`` lines ``refill_add_drain_sparse16_s225`` and
   ``refill_nofar_add_drain_sparse16_s233`` among others published short views with it. The
-  bounded full-view proof (``make formal.side_view.full``) passes at depth 23 on 008fef9, which
+  bounded full-view proof (``make formal.side_view.full``) passes at depth 23 on 21e284f, which
   reaches too few slots to meet these cases.
 - A recentering trigger can wait for thousands of cycles under the random recentering traffic.
   In ``rc_random_s72`` the longest trigger-to-release time is 7,465 cycles for a slide and 13,024
