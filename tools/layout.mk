@@ -16,12 +16,17 @@ PNR_SYNTH_CMD = gatesyn tools/synth.tcl -list $(RTL_LIST) $(addprefix -file ,$(S
 
 # The open flow with the router as its OpenROAD; the driver adds NUM_CORES. The port delays of
 # pnr/constraints.sdc are given on a virtual clock, which align_ports.tcl has laypnr align with
-# the arrival of the tree at the unit's registers. The stock flow does not read laypnr's own
-# PNR_ALIGN_VIRTUAL_CLOCKS, so the script is given as the floorplan and clock tree hooks.
-PNR_ROUTER   ?= $(shell command -v laypnr)
-PNR_ALIGN    := $(CURDIR)/tools/align_ports.tcl
-PNR_FLOW_CMD  = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(PNR_ROUTER) \
-  PRE_FLOORPLAN_TCL=$(PNR_ALIGN) PRE_CTS_TCL=$(PNR_ALIGN)
+# the arrival of the tree at the unit's registers, in a timing mode of each corner. Modes are not
+# kept in the .odb, so the script runs after the design is loaded in every step, and in the
+# sign-off script as its PRE_SIGNOFF_TCL. The stock flow does not read laypnr's own
+# PNR_ALIGN_VIRTUAL_CLOCKS.
+PNR_ROUTER      ?= $(shell command -v laypnr)
+PNR_ALIGN       := $(CURDIR)/tools/align_ports.tcl
+PNR_ALIGN_STEPS := FLOORPLAN MACRO_PLACE TAPCELL PDN GLOBAL_PLACE_SKIP_IO IO_PLACEMENT \
+                   GLOBAL_PLACE RESIZE DETAIL_PLACE REPAIR_TIMING_POST_PLACE CTS GLOBAL_ROUTE \
+                   DETAIL_ROUTE FILLCELL DENSITY_FILL FINAL_REPORT SIGNOFF
+PNR_FLOW_CMD     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(PNR_ROUTER) \
+  $(foreach step,$(PNR_ALIGN_STEPS),PRE_$(step)_TCL=$(PNR_ALIGN))
 
 # Equivalence of each routed unit with its RTL, with the unit's threads; only exit 0 passes.
 # The side stage's proof took 1,200 s at 3 threads on a loaded machine, so allow it twice that
