@@ -18,6 +18,9 @@ puts "signoff: reading $stage"
 load_design $odb $sdc
 set_propagated_clock [all_clocks]
 
+# Run the port clock hook of the layout steps, which is not kept in the layout
+source_step_tcl PRE SIGNOFF
+
 # Time with the extracted wires where the flow wrote them
 set spef [file join $::env(RESULTS_DIR) 6_final.spef]
 if {$stage eq "6_final.odb" && [file exists $spef]} {
