@@ -55,77 +55,37 @@ foreach port [all_outputs] {
 # the reset comes from a register outside the block.
 set block_budget [expr {0.30 * $clock_period}]
 
-# Share the period along each path between units
-# A register at an end of the path takes 10% for its clock-to-output or setup time and the port
-# buffers, every crossing between two units takes 10% for the wire and the skew between their
-# clock trees, and the units with logic on the path share the rest equally.
-set wire_budget     [expr {0.10 * $clock_period}]
-set register_budget [expr {0.10 * $clock_period}]
-set two_units       [expr {($clock_period - $wire_budget) / 2.0}]
-set after_register  [expr {($clock_period - $register_budget - 2 * $wire_budget) / 2.0}]
-set after_block     [expr {($clock_period - $block_budget - $register_budget - 2 * $wire_budget) / 2.0}]
-set three_units     [expr {($clock_period - 2 * $wire_budget) / 3.0}]
-
-# Place every port between units in the cycle
-# The arrival is the input delay of the taking unit. The driving unit's output delay is the period
-# plus the wire allowance less the arrival, so the two units on either side of the port never take
-# more than one period plus the allowance between them.
-set from_register   [expr {$register_budget + $wire_budget}]
-set between_logic   [expr {$two_units + $wire_budget}]
-set into_register   [expr {$clock_period - $register_budget}]
-set after_handshake [expr {$block_budget + $after_block + $wire_budget}]
-set through_unit    [expr {$from_register + $after_register + $wire_budget}]
-set first_of_three  [expr {$three_units + $wire_budget}]
-set second_of_three [expr {2 * ($three_units + $wire_budget)}]
-
-# Ports on a path through a unit, or with a register at one end
-# The issue mux drives the first slot of pipe.s, and the slot registers drive the others.
-set slot_stages 14
-set port_arrivals [list \
-  eng.req*                $from_register \
-  evt.valid               $from_register \
-  evt.evt*                $from_register \
-  bookst.sweep_book*      $from_register \
-  bookst.far_sweep_book*  $from_register \
-  bookst.rc_book*         $from_register \
-  refill.req              $from_register \
-  refill.side             $from_register \
-  refill.book*            $from_register \
-  refill.rrow*            $from_register \
-  eng.cmd*                $first_of_three \
-  book.lane_book*         $first_of_three \
-  book.lane_pick*         $first_of_three \
-  book.other_book*        $first_of_three \
-  evt.beat_accept         $after_handshake \
-  evt.replace_accept      $after_handshake \
-  evt.clear_accept        $after_handshake \
-  evt.held_not_clear      $after_handshake \
-  lvleng.rdata*           $through_unit \
-  lvleng.fill_data*       $through_unit \
-  rc.merge_*              $through_unit \
-  bookst.sweep_epoch*     $through_unit \
-  bookst.far_sweep_epoch* $through_unit \
-  bookst.rc_epoch*        $through_unit \
-  refill.gnt              $through_unit \
-  bookst.epoch_s3*        $second_of_three \
-  ord.*                   $into_register \
-  evt.accept_next         $into_register]
-set slot_ports [get_ports -quiet {pipe.s[*]}]
-set slot_bits  [expr {[llength $slot_ports] / $slot_stages}]
+# Read the arrival of every port between units
+# The arrival is the input delay of the taking unit, and the driving unit's output delay is the
+# period plus the wire allowance less the arrival, so the two units on either side of the port
+# never take more than one period plus the allowance between them. A port that the generated
+# table lacks is split evenly.
+set budget_file [file join [file dirname [info script]] port_budgets.tcl]
+source $budget_file
+if {$port_budget_period != $clock_period} {
+  error "port budgets: $budget_file is for $port_budget_period ps, not $clock_period ps"
+}
+set wire_budget   $port_budget_wire
+set between_logic [expr {($clock_period + $wire_budget) / 2.0}]
+set arrivals [dict create]
+foreach row $port_budget_arrivals {
+  dict lappend arrivals [lindex $row 0] [lrange $row 1 3]
+}
+set missing_ports 0
 
 proc port_arrival {name} {
-  global port_arrivals slot_stages slot_bits from_register second_of_three between_logic
-  if {[regexp {^pipe\.s\[([0-9]+)\]$} $name -> bit]} {
-    if {$bit >= ($slot_stages - 1) * $slot_bits} {
-      return $second_of_three
+  global arrivals between_logic missing_ports
+  set base $name
+  set bit -1
+  regexp {^(.*)\[([0-9]+)\]$} $name -> base bit
+  if {[dict exists $arrivals $base]} {
+    foreach range [dict get $arrivals $base] {
+      if {$bit >= [lindex $range 0] && $bit <= [lindex $range 1]} {
+        return [lindex $range 2]
+      }
     }
-    return $from_register
   }
-  foreach {pattern arrival} $port_arrivals {
-    if {[string match $pattern $name]} {
-      return $arrival
-    }
-  }
+  incr missing_ports
   return $between_logic
 }
 
@@ -155,6 +115,9 @@ foreach {direction ports} [list input $unit_inputs output $unit_outputs] {
       set_output_delay -min $hold_budget -clock clk $group
     }
   }
+}
+if {$missing_ports > 0} {
+  puts "port budgets: $missing_ports port bits are not in $budget_file and are split evenly"
 }
 
 # Drive and load the ports as a neighbouring block would
