@@ -59,14 +59,40 @@ foreach port [all_outputs] {
 # the reset comes from a register outside the block.
 set block_budget [expr {0.30 * $clock_period}]
 
-# Split the period at every port between two units
-# A unit may drive or take such a port through logic, so neither side can count on a register
-# at the other. Each side gets half of the period less a 10% allowance for the wire between the
-# units and the skew between their clock trees, so the output delay of the driving unit and the
-# input delay of the taking unit add up to 110% of the period. A path from such an input to such
-# an output in one unit cannot meet these budgets, so it must be registered.
-set wire_budget [expr {0.10 * $clock_period}]
-set unit_budget [expr {($clock_period + $wire_budget) / 2.0}]
+# Read the arrival of every port between units
+# The arrival is the input delay of the taking unit, and the driving unit's output delay is the
+# period plus the wire allowance less the arrival, so the two units on either side of the port
+# never take more than one period plus the allowance between them. A port that the generated
+# table lacks is split evenly. The flow copies this file into its results folder, so the table is
+# found from PNR_HOME.
+set budget_file [file join [file dirname $::env(PNR_HOME)] syn port_budgets.tcl]
+source $budget_file
+if {$port_budget_period != $clock_period} {
+  error "port budgets: $budget_file is for $port_budget_period ps, not $clock_period ps"
+}
+set wire_budget   $port_budget_wire
+set between_logic [expr {($clock_period + $wire_budget) / 2.0}]
+set arrivals [dict create]
+foreach row $port_budget_arrivals {
+  dict lappend arrivals [lindex $row 0] [lrange $row 1 3]
+}
+set missing_ports 0
+
+proc port_arrival {name} {
+  global arrivals between_logic missing_ports
+  set base $name
+  set bit -1
+  regexp {^(.*)\[([0-9]+)\]$} $name -> base bit
+  if {[dict exists $arrivals $base]} {
+    foreach range [dict get $arrivals $base] {
+      if {$bit >= [lindex $range 0] && $bit <= [lindex $range 1]} {
+        return [lindex $range 2]
+      }
+    }
+  }
+  incr missing_ports
+  return $between_logic
+}
 
 # Time hold from the clock edge at every port
 # The minimum delays of 0 take the neighbour's clock-to-output as nothing and ask nothing beyond
@@ -83,13 +109,23 @@ if {[llength $block_outputs] > 0} {
   set_output_delay -max $block_budget -clock port_clk $block_outputs
   set_output_delay -min $hold_budget -clock port_clk $block_outputs
 }
-if {[llength $unit_inputs] > 0} {
-  set_input_delay -max $unit_budget -clock port_clk $unit_inputs
-  set_input_delay -min $hold_budget -clock port_clk $unit_inputs
+foreach {direction ports} [list input $unit_inputs output $unit_outputs] {
+  set groups [dict create]
+  foreach port $ports {
+    dict lappend groups [port_arrival [get_full_name $port]] $port
+  }
+  dict for {arrival group} $groups {
+    if {$direction eq "input"} {
+      set_input_delay -max $arrival -clock port_clk $group
+      set_input_delay -min $hold_budget -clock port_clk $group
+    } else {
+      set_output_delay -max [expr {$clock_period + $wire_budget - $arrival}] -clock port_clk $group
+      set_output_delay -min $hold_budget -clock port_clk $group
+    }
+  }
 }
-if {[llength $unit_outputs] > 0} {
-  set_output_delay -max $unit_budget -clock port_clk $unit_outputs
-  set_output_delay -min $hold_budget -clock port_clk $unit_outputs
+if {$missing_ports > 0} {
+  puts "port budgets: $missing_ports port bits are not in $budget_file and are split evenly"
 }
 
 # Drive and load the ports as a neighbouring block would
