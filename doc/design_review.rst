@@ -424,17 +424,20 @@ findings.
      - A slot that pushes the tail out of a full cache, or creates a level
        just past it, moves the refill chain back to that level, and each
        slot fills its cache from its own refill row, the held rows of the
-       five slots ahead and the filled cache of the slot right ahead. A view
+       five slots ahead and the filled cache of the slot right ahead.
+       Uncached far levels above the window keep reserved places in the
+       cache, so its window part always holds the best window levels that
+       fit behind them and no slot needs more than one window level. A view
        short of window levels is never held. It is published at its fixed
        latency, and the side checker flags it.
      - ``case_refill_pushed_tail``, ``case_refill_past_tail`` and
        ``case_refill_two_behind``, each also in the no-far build and with far
        levels behind the window (``_nofar``, ``_far_tail``), the
        ``refill_chain_`` random lines in every build, and the side
-       testbench's mixes of every kind of older slot, its pushes ahead of a
-       run of removals and its fill let go behind far levels above the
-       window, which pass. The side
-       checker asserts ``a_view_full`` and ``a_held_far`` in every build.
+       testbench's mixes of every kind of older slot and its pushes ahead of
+       a run of removals, the ``side_above_`` lines, the ``above_random``
+       lines and ``rc_random_s3071``, which pass. The side checker asserts
+       ``a_view_full``, ``a_held_far`` and ``a_window_part`` in every build.
    * - R30
      - The release fill never ends. The ask window holds A1 to A3, with F1
        and F2 in the next far bucket and 30 levels further out. After three

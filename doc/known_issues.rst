@@ -224,22 +224,15 @@ Weaknesses
   open, an ADD is taken for a new level. The S7 search of a slot right behind a writer in S12
   starts from that writer's row before its fill. In window-only bursts of the side testbench the
   window part is left one level short of eight with the view still full, so ``a_window_part``
-  requires the exact count only while the cache holds less than a full view. The side unit tests
-  and every ``case_refill``, ``refill``, ``case_va``, ``case_rc``, ``rc_fill``, ``rc_random``,
-  ``latency``, ``throughput``, ``case_pull``, ``short_view``, ``case_short``, ``case_deep_side``
-  and ``case_park`` line pass on 008fef9, except ``case_deep_side_far`` and
-  ``short_view_random_s3501``. The latter failed ``a_window_part`` on an empty cache that missed a
-  new window level, which 21e284f mends. On 21e284f the side unit tests,
-  ``case_refill_long_drain`` (also ``_nofar``), ``refill_sparse16`` at seeds 203, 212, 221 and
-  222, ``rc_random_s3071``, the four ``short_view_random`` lines and
-  ``case_short_view_three_books`` were run again and pass, and the rest of that list was not. A slot that missed a
+  requires the exact count only while the cache holds less than a full view. A slot that missed a
   window level would publish a short view at its fixed latency, and no view waits for a window
-  level. The design guide (section Completeness) gives the argument and its open cases. It also
-  describes a pick of rows past the newest filled cache, which was built and run but not kept,
-  because the sparse ``refill`` lines ``refill_add_drain_sparse16_s225`` and
+  level. Every line of ``make test`` passes on this RTL except ``case_deep_side_far`` (above). The
+  design guide (section Completeness) gives the argument and its open cases. It also describes a
+  pick of rows past the newest filled cache, which was built and run but not kept, because the
+  sparse ``refill`` lines ``refill_add_drain_sparse16_s225`` and
   ``refill_nofar_add_drain_sparse16_s233`` among others published short views with it. The
-  bounded full-view proof (``make formal.side_view.full``) passes at depth 23 on 21e284f, which
-  reaches too few slots to meet these cases.
+  bounded full-view proof (``make formal.side_view.full``) passes at depth 23, which reaches too
+  few slots to meet these cases.
 - A recentering trigger can wait for thousands of cycles under the random recentering traffic.
   In ``rc_random_s72`` the longest trigger-to-release time is 7,465 cycles for a slide and 13,024
   for a jump, and 12,342 cycles of that jump's time were counted in ``CNT_TRIG_WAIT``, while no
