@@ -146,45 +146,52 @@ Targets
   above). On 84f50db, whose RTL is that of the last commit, the same target gives -1371.9 ps by
   the estimate and -1758.6 ps ideal-clock with 532,318 cells, worst into the conflation unit, with
   the side stage's own worst at -1687.9 ps.
-- Layout: on the port budgets of the layout guide (section Port budgets), one ``make pnr`` of the
-  five units whose RTL is settled, from an empty build folder on 359dc62 (``PNR_JOBS=3``,
-  ``PNR_THREADS=1``, ``PNR_GATE=0``), passed the conflation unit only. One ``make pnr`` of the
-  recentering unit, the control unit, the hazard unit and the ingress unit on e3c1ae6, whose RTL
-  of these four units is that of the last commit (``PNR_JOBS=2``, ``PNR_THREADS=1``,
-  ``PNR_GATE=0``), passed the control unit only. One ``make pnr`` of the side stage alone on
-  84f50db (``PNR_THREADS=2``, ``SYNTH_THREADS=2``) failed. The misses are these, in ps.
+- Layout: on the port budgets of the layout guide (section Port budgets), generated from the unit
+  netlists and timed with a mode for each corner, one ``make pnr`` of eight units on 6a62b99
+  (``PNR_JOBS=3``, ``PNR_THREADS=1``, ``PNR_GATE=0``) passed the control unit only. The misses are
+  these, in ps. Each is the best figure of the unit on these budgets, because no other run used
+  them.
 
-  ================  ========  ========  =======  =======  =============================================
+  ================  ========  ========  =======  =======  ================================================
   Unit              Setup WC  Setup BC  Hold WC  Hold BC  Worst setup path at WC
-  ================  ========  ========  =======  =======  =============================================
-  ``gob_level``     -960.1    -762.6    -229.1   -259.4   ``pipe.s`` to ``lvleng.rdata``, port to port
-  ``gob_ordtab``    -882.7    -666.0    -80.5    -149.8   ``book.base`` to ``ord.offset``, port to port
-  ``gob_snap``      -683.7    -503.2    +41.5    +1.9     ``book.lane_book`` to ``bookst.epoch_s3``,
-                                                          port to port
-  ``gob_recenter``  -791.4    -628.8    -119.6   -177.5   ``pipe.s`` to ``rc.merge_seq``, port to port
-  ``gob_hazard``    -785.8    -603.3    -158.2   -145.9   ``evt.beat_accept`` to ``evt.accept_next``,
-                                                          port to port
-  ``gob_ingress``   -650.7    -493.5    +3.1     -58.3    ``pipe.s`` to ``book.price_ok``, port to port
-  ``gob_side``      -2,590.4  -1,313.7  +29.4    -2.7     ``held_from_ahead_s12`` to ``rc.pull_from``,
-                                                          register to port
-  ``gob_far``       none      none      none     none     global routing stopped with congestion
-  ================  ========  ========  =======  =======  =============================================
+  ================  ========  ========  =======  =======  ================================================
+  ``gob_recenter``  -393.0    -196.8    +42.5    -23.1    ``rc.pull_side`` to ``rc.merge_seq``, through
+                                                          the unit
+  ``gob_hazard``    -147.9    -65.5     -56.3    -59.9    ``evt.clear_accept`` to ``claim.claim_gnt``,
+                                                          through the unit
+  ``gob_level``     -141.8    -93.0     -23.4    -43.2    ``lvleng.wdata`` into the bank macros, and
+                                                          ``win.in_far`` to ``far.wr`` (-141.7), through
+                                                          the unit
+  ``gob_ingress``   -121.5    -27.7     +26.8    -14.4    ``pipe.s`` to ``book.book``, through the unit
+  ``gob_snap``      -85.2     -4.1      +51.7    -0.4     ``pipe.s`` to ``bookst.quiet_s12``, through the
+                                                          unit
+  ``gob_ordtab``    -14.8     +45.4     +14.4    -26.8    ``book.offset`` to ``ord.offset``, through the
+                                                          unit
+  ``gob_conflate``  none      none      none     none     not finished within the run, in global routing
+  ``gob_side``      not run   not run   not run  not run  not laid out on these budgets
+  ``gob_far``       not run   not run   not run  not run  not laid out on these budgets
+  ================  ========  ========  =======  =======  ================================================
 
-  Each of the seven timed units has every net routed and no router violation, and each but the side
-  stage has a routed netlist proved equal to its RTL. The worst setup paths of those six pass
-  through the unit from one port between units to another without a register, which the budgets
-  leave no time, so these paths must be registered in the RTL. The order table also misses from the
-  slot fields into its bank macros (-504.9 ps at WC, 10,842 endpoints) and from its registers to its
-  outputs (-517.5 ps at WC). The recentering unit also misses at WC from its pull queue's registers
-  to the merge header (-166.8 ps, 32 endpoints) and from the slot fields into its pull engine
-  (-16.6 ps, 3 endpoints). In the level store, the order table and the hazard unit the hold misses start at
-  ports and remain after the repair used up its buffer allowance. In the recentering unit and the
-  ingress unit they lie on the port to port paths that miss setup, which the repair cannot pad
-  without taking setup slack that these paths do not have. The far store's hold repair added 21,778
-  buffers, and its global routing then stopped with congestion on M6 over the macro bands, so it has
-  no figures. The virtual port clock has one latency for both corners, so part of each port figure
-  is the spread between the corners.
-- Layout of the side stage: on 84f50db the side stage has every net routed and no router violation,
+  The paths that cross several units in one cycle leave less time per level of logic than a gate
+  takes, so they need a register in the RTL. They are the side stage's far write through the
+  level store into the far store and the far store's full flag back through the level store
+  (``win.in_far`` to ``far.wr`` to ``far.full`` to ``level.far_full``), a CLEAR's handshake
+  through the hazard unit's claim grant and the recentering unit into the counters
+  (``evt.clear_accept`` to ``claim.claim_gnt`` to ``stat.trig_wait``), the directory result that
+  the claim grant compares (``pipe.s`` to ``book.book``), the side stage's pull request to the
+  merge header of the same slot (``rc.pull_side`` to ``rc.merge_seq``) and the snapshot unit's
+  S12 quiet flag. The order resolve (``book.offset`` to ``ord.offset``) crosses the ingress unit
+  and the order table between two slot registers of the hazard unit and misses by 14.8 ps. The
+  register ends miss
+  because 10% of the period does not cover the port and hold buffers at WC: the hazard unit's
+  slot registers at ``pipe.s`` (-77.6 ps) and ``ord.*`` into its S6 slot register (-114.3 ps),
+  ``lvleng.wdata`` into the level store's bank macros (-141.8 ps), and ``rc.pull_book`` into the
+  recentering unit's pull queue (-125.8 ps). The hold misses lie on the paths that cross several
+  units, where padding would take setup slack that they do not have. The hold repair no longer
+  runs out of its allowance. The side stage (whose RTL is being changed) and the far store were
+  not laid out on these budgets, and ``make gate`` and ``make synth`` were not run with them.
+- Layout of the side stage: on 84f50db, under the even split of 1,292.5 ps at every port between
+  units, the side stage has every net routed and no router violation,
   but misses setup at both corners on paths of every kind. At WC the worst runs from the held rows
   search's register at S12 to the pull request (``held_from_ahead_s12`` to ``rc.pull_from``,
   -2,590.4 ps, 845 endpoints), and the slot fields and the refill logic's own registers also miss

@@ -140,7 +140,7 @@ machine.
 
 The `VERSION` register reads 1.0 (0x00010000), but release 1.0 has not been reached. The refill
 is not complete (one recentering seed publishes a short view), no build meets 2,350 ps in
-synthesis, only two of the ten units pass after layout on the port budgets and the side stage's
+synthesis, only the control unit passes after layout on the port budgets and the side stage's
 routed netlist is not proved equal to its RTL, and the whole `make coverage` has not been
 completed. The known-issues list gives each of them. The table gives what was run on the last
 commits.
@@ -155,7 +155,7 @@ commits.
 | Proofs, CI set | `make formal FORMAL_SET=ci` | 84f50db | 12 of 12 tasks |
 | Proofs, full set | `make formal` | ffd7391 | 28 of 28 tasks |
 | Mutants | `make mutants` | 84f50db | 27 killed, 3 proved equivalent |
-| Layout | `make pnr` | 359dc62, e3c1ae6, 84f50db | 10 of 10 units on the port budgets: the conflation and control units pass, seven miss setup, the side stage's proof has no answer and the far store does not route |
+| Layout | `make pnr` | 6a62b99 | 8 of 10 units on the generated port budgets: the control unit passes, six miss setup by 14.8 to 393.0 ps at WC, the conflation unit did not finish, the side stage and the far store were not run |
 | Gate-level run | `make gate` | 84f50db | pass, control outputs known from the second reset edge |
 | Synthesis | `make synth` | e4b4e06, 84f50db (make pnr size) | no build meets 2,350 ps |
 
@@ -204,49 +204,44 @@ waived.
 
 `make pnr` lays out each unit alone at the make pnr size (`pnr/README.rst`), because the whole
 block synthesizes to about 530,000 cells there, and `PNR_JOBS` runs several units side by side.
-Every port between two units has 1,292.5 ps of input or output delay, so the shares of the two
-units on a path between them fit one period with 235 ps left for the wire and the clock skew,
-and the block's own ports keep 705 ps. Every port has a minimum delay of 0, so hold at the ports
-is timed and repaired.
+Every port between two units has an arrival, taken from a table that is generated from the unit
+netlists, so that the taking unit's input delay and the driving unit's output delay add up to one
+period plus 235 ps for the wire and the clock skew, and a path that crosses a unit gets a share
+in it. The block's own ports keep 705 ps. Every port has a minimum delay of 0, so hold at the
+ports is timed and repaired, and each corner is timed in its own mode.
 
-On these budgets, the five units whose RTL is settled were laid out by one `make pnr` from an empty
-build folder on 359dc62, with `PNR_JOBS=3`, `PNR_THREADS=1` and `PNR_GATE=0`. The recentering unit,
-the control unit, the hazard unit and the ingress unit were laid out by one `make pnr` on e3c1ae6,
-whose RTL of these four units is that of the last commit, with `PNR_JOBS=2`, `PNR_THREADS=1` and
-`PNR_GATE=0`. The side stage was laid out alone by one `make pnr` on 84f50db, with
-`PNR_THREADS=2` and `SYNTH_THREADS=2`. The conflation unit and the control unit pass. The other
-seven units that were timed are routed with no router violation, but miss setup, and all of them
-but the snapshot unit miss hold. Six of them are proved equal to their RTL, and their worst paths
-pass through the unit from port to port. The side stage misses setup by 2,590.4 ps at WC,
-worst from its S12 held rows search to the pull request, and the proof of its routed netlist
-ended at its budget of 3,600 s without an answer. The far store stopped in global routing with
-congestion over its macros, after the hold repair had added about 21,800 buffers. The
-gate-level run of the same `make pnr` passes on the whole synthesized netlist.
+On these budgets, eight units were laid out by one `make pnr` on 6a62b99 from an empty build
+folder, with `PNR_JOBS=3`, `PNR_THREADS=1` and `PNR_GATE=0`. The control unit passes. The order
+table, the level store, the hazard unit, the ingress unit, the snapshot unit and the recentering
+unit are routed with no router violation and proved equal to their RTL, but miss setup at WC by
+14.8 ps (order table) to 393.0 ps (recentering unit), against 650.7 ps to 960.1 ps on the even
+split. Their worst paths cross several units in one cycle, or start or end at a register whose
+10% share does not cover the port and hold buffers. The conflation unit had not finished when
+the figures were taken. The side stage, whose RTL is being changed, and the far store were not
+laid out on these budgets, and `make gate` and `make synth` were not run with them.
 
-| Unit | Commit | Unrouted | Router violations | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Equivalence |
+| Unit | Unrouted | Router violations | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Equivalence | Verdict |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `gob_far` | 359dc62 | not routed | not routed | not timed | not timed | not timed | not timed | not run |
-| `gob_ordtab` | 359dc62 | 0 | 0 | -882.7 | -80.5 | -666.0 | -149.8 | pass |
-| `gob_level` | 359dc62 | 0 | 0 | -960.1 | -229.1 | -762.6 | -259.4 | pass |
-| `gob_conflate` | 359dc62 | 0 | 0 | +61.4 | +25.0 | +425.5 | +1.0 | pass |
-| `gob_snap` | 359dc62 | 0 | 0 | -683.7 | +41.5 | -503.2 | +1.9 | pass |
-| `gob_recenter` | e3c1ae6 | 0 | 0 | -791.4 | -119.6 | -628.8 | -177.5 | pass |
-| `gob_csr` | e3c1ae6 | 0 | 0 | +77.1 | +18.7 | +469.1 | +8.7 | pass |
-| `gob_hazard` | e3c1ae6 | 0 | 0 | -785.8 | -158.2 | -603.3 | -145.9 | pass |
-| `gob_ingress` | e3c1ae6 | 0 | 0 | -650.7 | +3.1 | -493.5 | -58.3 | pass |
-| `gob_side` | 84f50db | 0 | 0 | -2,590.4 | +29.4 | -1,313.7 | -2.7 | no answer within 3,600 s |
+| `gob_ordtab` | 0 | 0 | -14.8 | +14.4 | +45.4 | -26.8 | pass | FAIL |
+| `gob_recenter` | 0 | 0 | -393.0 | +42.5 | -196.8 | -23.1 | pass | FAIL |
+| `gob_level` | 0 | 0 | -141.8 | -23.4 | -93.0 | -43.2 | pass | FAIL |
+| `gob_hazard` | 0 | 0 | -147.9 | -56.3 | -65.5 | -59.9 | pass | FAIL |
+| `gob_ingress` | 0 | 0 | -121.5 | +26.8 | -27.7 | -14.4 | pass | FAIL |
+| `gob_snap` | 0 | 0 | -85.2 | +51.7 | -4.1 | -0.4 | pass | FAIL |
+| `gob_csr` | 0 | 0 | +26.5 | +68.3 | +106.6 | +6.5 | pass | PASS |
+| `gob_conflate` | not finished | | | | | | | |
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Units with every net routed and no router violation | all 10 | 9 of the 10, the far store stopped in global routing | `make pnr` on 359dc62, e3c1ae6 and 84f50db |
-| Worst setup and hold slack at WC and BC | no negative slack | 2 of the 10 (conflation unit, hold +1.0 ps at BC, and control unit, hold +8.7 ps at BC) | `make pnr` on 359dc62, e3c1ae6 and 84f50db |
-| Equivalence of each routed unit with its RTL | every unit | 8 of the 9 routed, the side stage's proof without an answer | `make pnr` on 359dc62, e3c1ae6 and 84f50db |
-| Gate-level test of the synthesized netlist from unknown values | passes, control outputs known | passes, known from the second reset edge | `make pnr` on 84f50db (`make gate`) |
+| Units with every net routed and no router violation | all 10 | 7 of the 7 that finished, 3 not finished or not run | `make pnr` on 6a62b99 |
+| Worst setup and hold slack at WC and BC | no negative slack | 1 of the 7 (control unit, hold +6.5 ps at BC) | `make pnr` on 6a62b99 |
+| Equivalence of each routed unit with its RTL | every unit | 7 of the 7 routed | `make pnr` on 6a62b99 |
+| Gate-level test of the synthesized netlist from unknown values | passes, control outputs known | passes, known from the second reset edge | `make pnr` on 84f50db (`make gate`), on the earlier budgets |
 
-Before the port budgets, with 705 ps at every port and no minimum delay, one `make pnr` of all
-ten units on 7452dd9 passed nine units and `make gate`, and the side stage missed setup by
-2,112.1 ps at WC. Those budgets did not make the two units' shares of a path add up and timed no
-hold at a port, so the passes do not carry over.
+The earlier layouts split the period at 1,292.5 ps at every port between units (359dc62, e3c1ae6
+and 84f50db), where the conflation and control units passed and seven units missed setup by
+650.7 ps to 2,590.4 ps at WC, or gave every port 705 ps with no minimum delay (7452dd9). Neither
+made the shares of a path through a unit add up, so their passes do not carry over.
 
 ### Synthesis
 
