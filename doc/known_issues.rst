@@ -167,7 +167,8 @@ Targets
                                                           unit
   ``gob_ordtab``    -14.8     +45.4     +14.4    -26.8    ``book.offset`` to ``ord.offset``, through the
                                                           unit
-  ``gob_conflate``  none      none      none     none     not finished within the run, in global routing
+  ``gob_conflate``  -87.3     +65.6     -16.1    -65.3    ``view.view`` into the queue, after the side
+                                                          stage's S12 logic
   ``gob_side``      not run   not run   not run  not run  not laid out on these budgets
   ``gob_far``       not run   not run   not run  not run  not laid out on these budgets
   ================  ========  ========  =======  =======  ================================================
@@ -186,8 +187,10 @@ Targets
   because 10% of the period does not cover the port and hold buffers at WC: the hazard unit's
   slot registers at ``pipe.s`` (-77.6 ps) and ``ord.*`` into its S6 slot register (-114.3 ps),
   ``lvleng.wdata`` into the level store's bank macros (-141.8 ps), and ``rc.pull_book`` into the
-  recentering unit's pull queue (-125.8 ps). The hold misses lie on the paths that cross several
-  units, where padding would take setup slack that they do not have. The hold repair no longer
+  recentering unit's pull queue (-125.8 ps). The conflation unit, which passed on the even split,
+  misses because the side stage's view has 103 levels of S12 logic ahead of its port. The hold
+  misses lie on the paths that cross several units and on the conflation unit's view into its
+  store macros, where padding would take setup slack that they do not have. The hold repair no longer
   runs out of its allowance. The side stage (whose RTL is being changed) and the far store were
   not laid out on these budgets, and ``make gate`` and ``make synth`` were not run with them.
 - Layout of the side stage: on 84f50db, under the even split of 1,292.5 ps at every port between

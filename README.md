@@ -155,7 +155,7 @@ commits.
 | Proofs, CI set | `make formal FORMAL_SET=ci` | 84f50db | 12 of 12 tasks |
 | Proofs, full set | `make formal` | ffd7391 | 28 of 28 tasks |
 | Mutants | `make mutants` | 84f50db | 27 killed, 3 proved equivalent |
-| Layout | `make pnr` | 6a62b99 | 8 of 10 units on the generated port budgets: the control unit passes, six miss setup by 14.8 to 393.0 ps at WC, the conflation unit did not finish, the side stage and the far store were not run |
+| Layout | `make pnr` | 6a62b99 | 8 of 10 units on the generated port budgets: the control unit passes, seven miss setup by 14.8 to 393.0 ps at WC, the side stage and the far store were not run |
 | Gate-level run | `make gate` | 84f50db | pass, control outputs known from the second reset edge |
 | Synthesis | `make synth` | e4b4e06, 84f50db (make pnr size) | no build meets 2,350 ps |
 
@@ -212,13 +212,13 @@ ports is timed and repaired, and each corner is timed in its own mode.
 
 On these budgets, eight units were laid out by one `make pnr` on 6a62b99 from an empty build
 folder, with `PNR_JOBS=3`, `PNR_THREADS=1` and `PNR_GATE=0`. The control unit passes. The order
-table, the level store, the hazard unit, the ingress unit, the snapshot unit and the recentering
-unit are routed with no router violation and proved equal to their RTL, but miss setup at WC by
-14.8 ps (order table) to 393.0 ps (recentering unit), against 650.7 ps to 960.1 ps on the even
-split. Their worst paths cross several units in one cycle, or start or end at a register whose
-10% share does not cover the port and hold buffers. The conflation unit had not finished when
-the figures were taken. The side stage, whose RTL is being changed, and the far store were not
-laid out on these budgets, and `make gate` and `make synth` were not run with them.
+table, the level store, the hazard unit, the ingress unit, the snapshot unit, the recentering unit
+and the conflation unit are routed with no router violation and proved equal to their RTL, but
+miss setup at WC by 14.8 ps (order table) to 393.0 ps (recentering unit), against 650.7 ps to
+960.1 ps on the even split. Their worst paths cross several units in one cycle, start or end at a
+register whose 10% share does not cover the port and hold buffers, or take the side stage's view
+late. The side stage, whose RTL is being changed, and the far store were not laid out on these
+budgets, and `make gate` and `make synth` were not run with them.
 
 | Unit | Unrouted | Router violations | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Equivalence | Verdict |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -229,13 +229,13 @@ laid out on these budgets, and `make gate` and `make synth` were not run with th
 | `gob_ingress` | 0 | 0 | -121.5 | +26.8 | -27.7 | -14.4 | pass | FAIL |
 | `gob_snap` | 0 | 0 | -85.2 | +51.7 | -4.1 | -0.4 | pass | FAIL |
 | `gob_csr` | 0 | 0 | +26.5 | +68.3 | +106.6 | +6.5 | pass | PASS |
-| `gob_conflate` | not finished | | | | | | | |
+| `gob_conflate` | 0 | 0 | -87.3 | -16.1 | +65.6 | -65.3 | pass | FAIL |
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Units with every net routed and no router violation | all 10 | 7 of the 7 that finished, 3 not finished or not run | `make pnr` on 6a62b99 |
-| Worst setup and hold slack at WC and BC | no negative slack | 1 of the 7 (control unit, hold +6.5 ps at BC) | `make pnr` on 6a62b99 |
-| Equivalence of each routed unit with its RTL | every unit | 7 of the 7 routed | `make pnr` on 6a62b99 |
+| Units with every net routed and no router violation | all 10 | 8 of the 8 laid out, 2 not run | `make pnr` on 6a62b99 |
+| Worst setup and hold slack at WC and BC | no negative slack | 1 of the 8 (control unit, hold +6.5 ps at BC) | `make pnr` on 6a62b99 |
+| Equivalence of each routed unit with its RTL | every unit | 8 of the 8 routed | `make pnr` on 6a62b99 |
 | Gate-level test of the synthesized netlist from unknown values | passes, control outputs known | passes, known from the second reset edge | `make pnr` on 84f50db (`make gate`), on the earlier budgets |
 
 The earlier layouts split the period at 1,292.5 ps at every port between units (359dc62, e3c1ae6
