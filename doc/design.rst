@@ -2580,12 +2580,12 @@ rules below keep every path inside one cycle.
 * Priority picks over the 32 stash entries are written as trees, because a
   loop with found flags was built as a chain.
 * Each unit is laid out alone, and a port between two units is budgeted
-  rather than timed across both. Either unit keeps half of the period less
-  a 10% allowance for the wire and the skew between their clock trees,
-  whether or not the other registers the port (Layout and sign-off,
-  section Port budgets). A path that enters a unit at such a port and
-  leaves it at another, with no register between, cannot meet these
-  budgets, so it must be registered in one of the units.
+  rather than timed across both. The budget of every port comes from the
+  tightest register-to-register path through it across the units, shared
+  by its levels of logic after 10% for each register end and each crossing
+  (Layout and sign-off, section Port budgets). A path that crosses several
+  units in one cycle leaves each of them little time, so such paths must
+  be short or registered in one of the units.
 
 Synthesis figures
 ~~~~~~~~~~~~~~~~~
