@@ -55,6 +55,12 @@ endif
 ifeq ($(DESIGN_NAME),gob_far)
   export PNR_MACRO_CHANNEL = 16
 endif
+
+# Keep the far store's cells in the rows between its bands. Left free, its placer put every cell
+# in the channels and edge strips of the bands, and global routing overflowed on M6 there.
+ifeq ($(DESIGN_NAME),gob_far)
+  export PNR_CLEAR_BANDS = 1
+endif
 PNR_CORE_SIDE := $(shell awk -v area=$(PNR_AREA) -v pins=$(PNR_PINS) -v macros=$(PNR_MACROS) \
   -v use=$(PNR_UTILIZATION) -v density=$(PNR_PINS_PER_UM) -v channel=$(PNR_MACRO_CHANNEL) \
   -v arrangement=$(PNR_MACRO_ARRANGEMENT) \

@@ -128,6 +128,18 @@ switch -- $arrangement {
       incr index
     }
     puts "macros: $bands bands of up to $per_band, $upper along the top edge"
+
+    # Keep the standard cells out of the bands where the unit asks for it.
+    # Left free, the placer packed all of the far store's cells into the channels and edge strips
+    # beside its macros, where a horizontal wire has M6 alone, and left the rows between the
+    # bands empty.
+    if {[info exists ::env(PNR_CLEAR_BANDS)] && $::env(PNR_CLEAR_BANDS)} {
+      create_blockage -region [list $core_left $upper_low $core_right $core_top]
+      if {$lower_top > $core_low + $edge} {
+        create_blockage -region [list $core_left $core_low $core_right $lower_top]
+      }
+      puts [format "macros: no cells below %.2f um or above %.2f um" $lower_top $upper_low]
+    }
   }
   default {
     error "macros: unknown arrangement $arrangement"
