@@ -132,27 +132,16 @@ switch -- $arrangement {
     # Keep the standard cells out of the bands where the unit asks for it.
     # Left free, the placer packed all of the far store's cells into the channels and edge strips
     # beside its macros, where a horizontal wire has M6 alone, and left the rows between the
-    # bands empty. The rows under the bands are removed as well, because the tap cells would
-    # otherwise fill them and fail the placement check under the blockage.
+    # bands empty. The blockage is soft, so that the repair can still put buffers in the
+    # channels to reach the macro pins, and the tap cells under it stay legal.
     if {[info exists ::env(PNR_CLEAR_BANDS)] && $::env(PNR_CLEAR_BANDS)} {
-      set clear_low  [expr {$lower_top > $core_low + $edge ? $lower_top : $core_low}]
-      set clear_high $upper_low
-      set removed {}
-      foreach row [$block getRows] {
-        set box [$row getBBox]
-        if {[$box yMax] > round($clear_high * $dbu) || [$box yMin] < round($clear_low * $dbu)} {
-          lappend removed $row
-        }
-      }
-      foreach row $removed {
-        odb::dbRow_destroy $row
-      }
-      create_blockage -region [list $core_left $clear_high $core_right $core_top]
+      set clear_low [expr {$lower_top > $core_low + $edge ? $lower_top : $core_low}]
+      create_blockage -soft -region [list $core_left $upper_low $core_right $core_top]
       if {$clear_low > $core_low} {
-        create_blockage -region [list $core_left $core_low $core_right $clear_low]
+        create_blockage -soft -region [list $core_left $core_low $core_right $clear_low]
       }
-      puts [format "macros: no cells below %.2f um or above %.2f um, %d rows removed" \
-        $clear_low $clear_high [llength $removed]]
+      puts [format "macros: placement kept below %.2f um and above %.2f um for buffers" \
+        $clear_low $upper_low]
     }
   }
   default {
