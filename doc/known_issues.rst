@@ -152,7 +152,9 @@ Targets
   recentering unit, the control unit, the hazard unit and the ingress unit on e3c1ae6, whose RTL
   of these four units is that of the last commit (``PNR_JOBS=2``, ``PNR_THREADS=1``,
   ``PNR_GATE=0``), passed the control unit only. One ``make pnr`` of the side stage alone on
-  84f50db (``PNR_THREADS=2``, ``SYNTH_THREADS=2``) failed. The misses are these, in ps.
+  84f50db (``PNR_THREADS=2``, ``SYNTH_THREADS=2``) failed. One ``make pnr`` of the far store alone
+  on 79617c2 (``PNR_THREADS=2``, ``PNR_GATE=0``), under the generated port table and with a timing
+  mode for each corner, failed. The misses are these, in ps.
 
   ================  ========  ========  =======  =======  =============================================
   Unit              Setup WC  Setup BC  Hold WC  Hold BC  Worst setup path at WC
@@ -167,23 +169,27 @@ Targets
   ``gob_ingress``   -650.7    -493.5    +3.1     -58.3    ``pipe.s`` to ``book.price_ok``, port to port
   ``gob_side``      -2,590.4  -1,313.7  +29.4    -2.7     ``held_from_ahead_s12`` to ``rc.pull_from``,
                                                           register to port
-  ``gob_far``       none      none      none     none     global routing stopped with congestion
+  ``gob_far``       -107.0    -75.6     -31.8    -62.6    ``far.wr`` to ``far.full``, port to port
   ================  ========  ========  =======  =======  =============================================
 
-  Each of the seven timed units has every net routed and no router violation, and each but the side
-  stage has a routed netlist proved equal to its RTL. The worst setup paths of those six pass
-  through the unit from one port between units to another without a register, which the budgets
-  leave no time, so these paths must be registered in the RTL. The order table also misses from the
-  slot fields into its bank macros (-504.9 ps at WC, 10,842 endpoints) and from its registers to its
-  outputs (-517.5 ps at WC). The recentering unit also misses at WC from its pull queue's registers
-  to the merge header (-166.8 ps, 32 endpoints) and from the slot fields into its pull engine
-  (-16.6 ps, 3 endpoints). In the level store, the order table and the hazard unit the hold misses start at
-  ports and remain after the repair used up its buffer allowance. In the recentering unit and the
-  ingress unit they lie on the port to port paths that miss setup, which the repair cannot pad
-  without taking setup slack that these paths do not have. The far store's hold repair added 21,778
-  buffers, and its global routing then stopped with congestion on M6 over the macro bands, so it has
-  no figures. The virtual port clock has one latency for both corners, so part of each port figure
-  is the spread between the corners.
+  Each of these units has every net routed and no router violation, and each but the side stage has
+  a routed netlist proved equal to its RTL. The worst setup paths of the six others laid out under
+  the earlier split pass through the unit from one port between units to another without a register,
+  which that split left no time, so these paths must be registered in the RTL. The order table also
+  misses from the slot fields into its bank macros (-504.9 ps at WC, 10,842 endpoints) and from its
+  registers to its outputs (-517.5 ps at WC). The recentering unit also misses at WC from its pull
+  queue's registers to the merge header (-166.8 ps, 32 endpoints) and from the slot fields into its
+  pull engine (-16.6 ps, 3 endpoints). In the level store, the order table and the hazard unit the
+  hold misses start at ports and remain after the repair used up its buffer allowance. In the
+  recentering unit and the ingress unit they lie on the port to port paths that miss setup, which
+  the repair cannot pad without taking setup slack that these paths do not have. In the runs under
+  the earlier split the virtual port clock has one latency for both corners, so part of each of
+  their port figures is the spread between the corners. The far store misses setup and hold only at
+  its ports. Its worst path, from ``far.wr`` through two cells to ``far.full``, has a share of 47.0
+  ps, less than the uncertainty, so it needs a register in the RTL. At WC it also misses setup from
+  ``u_eng.rsp_e3`` to the ``rsp_level`` outputs of its three engine ports (-77.9 ps, 164 endpoints)
+  and from ``far.rd`` into ``u_main.rd_s8`` (-38.7 ps). Between its own registers it meets setup
+  (+143.2 ps at WC) and hold.
 - Layout of the side stage: on 84f50db the side stage has every net routed and no router violation,
   but misses setup at both corners on paths of every kind. At WC the worst runs from the held rows
   search's register at S12 to the pull request (``held_from_ahead_s12`` to ``rc.pull_from``,
@@ -198,8 +204,11 @@ Targets
   7452dd9 missed setup by 2,112.1 ps at WC and its proof also ended without an answer.
 - Layout floorplan: the level store and the far store route only with their macros in bands, and
   in columns they kept hundreds of router violations. The far store also needs 16 um channels
-  since b32de91, where a netlist change of 101 cells left 711 violations with 12 um channels, so
-  its routing is marginal.
+  since b32de91, where a netlist change of 101 cells left 711 violations with 12 um channels, and a
+  soft placement blockage over its bands, without which its global routing overflowed by 34,617
+  tracks on ea65eab. With both it routes on 79617c2 with no violation. Most of its connected pins
+  (489 of 676) are still placed on the top and bottom edges, beyond the bands, so its port paths
+  cross a band. Pins on the side edges between the bands have not been tried.
 - CI time: ``bash .ci/run`` on a clean clone of 84f50db took 37.6 minutes of wall time on 8 cores
   that a layout run and a synthesis shared, against the aim of 30, and 215.2 minutes of processor
   time (233.4 by the stages' own figures), against the aim of 180. It has not been timed on an idle
