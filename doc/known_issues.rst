@@ -139,9 +139,9 @@ Targets
   the side stage's own worst at -1687.9 ps.
 - Layout: on the port budgets of the layout guide (section Port budgets), generated from the unit
   netlists and timed with a mode for each corner, one ``make pnr`` of eight units on 6a62b99
-  (``PNR_JOBS=3``, ``PNR_THREADS=1``, ``PNR_GATE=0``) passed the control unit only. The misses are
-  these, in ps. Each is the best figure of the unit on these budgets, because no other run used
-  them.
+  (``PNR_JOBS=3``, ``PNR_THREADS=1``, ``PNR_GATE=0``) passed the control unit only, and the far
+  store alone on 79617c2 and the level store alone again on e6b322d, whose RTL is that of the last
+  commit, failed. The misses are these, in ps, from the last run of each unit on these budgets.
 
   ================  ========  ========  =======  =======  ================================================
   Unit              Setup WC  Setup BC  Hold WC  Hold BC  Worst setup path at WC
@@ -150,9 +150,9 @@ Targets
                                                           the unit
   ``gob_hazard``    -147.9    -65.5     -56.3    -59.9    ``evt.clear_accept`` to ``claim.claim_gnt``,
                                                           through the unit
-  ``gob_level``     -141.8    -93.0     -23.4    -43.2    ``lvleng.wdata`` into the bank macros, and
-                                                          ``win.in_far`` to ``far.wr`` (-141.7), through
-                                                          the unit
+  ``gob_level``     -140.6    -93.2     -20.9    -42.8    ``win.in_far`` to ``far.wr``, through the unit,
+                                                          and ``lvleng.wdata`` into the bank macros
+                                                          (-133.6)
   ``gob_ingress``   -121.5    -27.7     +26.8    -14.4    ``pipe.s`` to ``book.book``, through the unit
   ``gob_snap``      -85.2     -4.1      +51.7    -0.4     ``pipe.s`` to ``bookst.quiet_s12``, through the
                                                           unit
@@ -161,7 +161,7 @@ Targets
   ``gob_conflate``  -87.3     +65.6     -16.1    -65.3    ``view.view`` into the queue, after the side
                                                           stage's S12 logic
   ``gob_side``      not run   not run   not run  not run  not laid out on these budgets
-  ``gob_far``       not run   not run   not run  not run  not laid out on these budgets
+  ``gob_far``       -107.0    -75.6     -31.8    -62.6    ``far.wr`` to ``far.full``, through the unit
   ================  ========  ========  =======  =======  ================================================
 
   The paths that cross several units in one cycle leave less time per level of logic than a gate
@@ -177,13 +177,16 @@ Targets
   register ends miss
   because 10% of the period does not cover the port and hold buffers at WC: the hazard unit's
   slot registers at ``pipe.s`` (-77.6 ps) and ``ord.*`` into its S6 slot register (-114.3 ps),
-  ``lvleng.wdata`` into the level store's bank macros (-141.8 ps), and ``rc.pull_book`` into the
+  ``lvleng.wdata`` into the level store's bank macros (-133.6 ps), and ``rc.pull_book`` into the
   recentering unit's pull queue (-125.8 ps). The conflation unit, which passed on the even split,
   misses because the side stage's view has 103 levels of S12 logic ahead of its port. The hold
   misses lie on the paths that cross several units and on the conflation unit's view into its
   store macros, where padding would take setup slack that they do not have. The hold repair no longer
-  runs out of its allowance. The side stage (whose RTL is being changed) and the far store were
-  not laid out on these budgets, and ``make gate`` and ``make synth`` were not run with them.
+  runs out of its allowance. The far store's worst path, from ``far.wr`` through two cells to
+  ``far.full``, has a share of 47.0 ps, less than the uncertainty, and between its own registers it
+  meets setup (+143.2 ps at WC) and hold. The side stage was not laid out on these budgets or on
+  its present RTL, and ``make gate`` and ``make synth`` were not run with them. This was the second
+  layout attempt on budgets that compose, so these figures are the best of each unit.
 - Layout of the side stage: on 84f50db, under the even split of 1,292.5 ps at every port between
   units, the side stage has every net routed and no router violation,
   but misses setup at both corners on paths of every kind. At WC the worst runs from the held rows
@@ -200,8 +203,11 @@ Targets
   7452dd9 missed setup by 2,112.1 ps at WC and its proof also ended without an answer.
 - Layout floorplan: the level store and the far store route only with their macros in bands, and
   in columns they kept hundreds of router violations. The far store also needs 16 um channels
-  since b32de91, where a netlist change of 101 cells left 711 violations with 12 um channels, so
-  its routing is marginal.
+  since b32de91, where a netlist change of 101 cells left 711 violations with 12 um channels, and a
+  soft placement blockage over its bands, without which its global routing overflowed by 34,617
+  tracks on ea65eab. With both it routes on 79617c2 with no violation. Most of its connected pins
+  (489 of 676) are still placed on the top and bottom edges, beyond the bands, so its port paths
+  cross a band. Pins on the side edges between the bands have not been tried.
 - CI time: ``bash .ci/run`` on a clean clone of 84f50db took 37.6 minutes of wall time on 8 cores
   that a layout run and a synthesis shared, against the aim of 30, and 215.2 minutes of processor
   time (233.4 by the stages' own figures), against the aim of 180. It has not been timed on an idle

@@ -128,6 +128,21 @@ switch -- $arrangement {
       incr index
     }
     puts "macros: $bands bands of up to $per_band, $upper along the top edge"
+
+    # Keep the standard cells out of the bands where the unit asks for it.
+    # Left free, the placer packed all of the far store's cells into the channels and edge strips
+    # beside its macros, where a horizontal wire has M6 alone, and left the rows between the
+    # bands empty. The blockage is soft, so that the repair can still put buffers in the
+    # channels to reach the macro pins, and the tap cells under it stay legal.
+    if {[info exists ::env(PNR_CLEAR_BANDS)] && $::env(PNR_CLEAR_BANDS)} {
+      set clear_low [expr {$lower_top > $core_low + $edge ? $lower_top : $core_low}]
+      create_blockage -soft -region [list $core_left $upper_low $core_right $core_top]
+      if {$clear_low > $core_low} {
+        create_blockage -soft -region [list $core_left $core_low $core_right $clear_low]
+      }
+      puts [format "macros: placement kept below %.2f um and above %.2f um for buffers" \
+        $clear_low $upper_low]
+    }
   }
   default {
     error "macros: unknown arrangement $arrangement"
