@@ -155,7 +155,7 @@ commits.
 | Proofs, CI set | `make formal FORMAL_SET=ci` | 84f50db | 12 of 12 tasks |
 | Proofs, full set | `make formal` | ffd7391 | 28 of 28 tasks |
 | Mutants | `make mutants` | 84f50db | 27 killed, 3 proved equivalent |
-| Layout | `make pnr` | 6a62b99 | 8 of 10 units on the generated port budgets: the control unit passes, seven miss setup by 14.8 to 393.0 ps at WC, the side stage and the far store were not run |
+| Layout | `make pnr` | 6a62b99, 79617c2, e6b322d | 9 of 10 units on the generated port budgets: the control unit passes, eight miss setup by 14.8 to 393.0 ps at WC, the side stage was not run |
 | Gate-level run | `make gate` | 84f50db | pass, control outputs known from the second reset edge |
 | Synthesis | `make synth` | e4b4e06, 84f50db (make pnr size) | no build meets 2,350 ps |
 
@@ -217,14 +217,18 @@ and the conflation unit are routed with no router violation and proved equal to 
 miss setup at WC by 14.8 ps (order table) to 393.0 ps (recentering unit), against 650.7 ps to
 960.1 ps on the even split. Their worst paths cross several units in one cycle, start or end at a
 register whose 10% share does not cover the port and hold buffers, or take the side stage's view
-late. The side stage, whose RTL is being changed, and the far store were not laid out on these
-budgets, and `make gate` and `make synth` were not run with them.
+late. The far store was laid out alone on 79617c2 and misses by 107.0 ps at WC on a path of two
+cells through the unit, and the level store was laid out again on e6b322d, whose RTL is that of
+the last commit, with figures within 3 ps of its first run (the table gives them). The side
+stage was not laid out on these budgets or on its present RTL, and `make gate` and `make synth`
+were not run with them.
 
 | Unit | Unrouted | Router violations | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Equivalence | Verdict |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `gob_ordtab` | 0 | 0 | -14.8 | +14.4 | +45.4 | -26.8 | pass | FAIL |
 | `gob_recenter` | 0 | 0 | -393.0 | +42.5 | -196.8 | -23.1 | pass | FAIL |
-| `gob_level` | 0 | 0 | -141.8 | -23.4 | -93.0 | -43.2 | pass | FAIL |
+| `gob_level` (e6b322d) | 0 | 0 | -140.6 | -20.9 | -93.2 | -42.8 | pass | FAIL |
+| `gob_far` (79617c2) | 0 | 0 | -107.0 | -31.8 | -75.6 | -62.6 | pass | FAIL |
 | `gob_hazard` | 0 | 0 | -147.9 | -56.3 | -65.5 | -59.9 | pass | FAIL |
 | `gob_ingress` | 0 | 0 | -121.5 | +26.8 | -27.7 | -14.4 | pass | FAIL |
 | `gob_snap` | 0 | 0 | -85.2 | +51.7 | -4.1 | -0.4 | pass | FAIL |
@@ -233,9 +237,9 @@ budgets, and `make gate` and `make synth` were not run with them.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Units with every net routed and no router violation | all 10 | 8 of the 8 laid out, 2 not run | `make pnr` on 6a62b99 |
-| Worst setup and hold slack at WC and BC | no negative slack | 1 of the 8 (control unit, hold +6.5 ps at BC) | `make pnr` on 6a62b99 |
-| Equivalence of each routed unit with its RTL | every unit | 8 of the 8 routed | `make pnr` on 6a62b99 |
+| Units with every net routed and no router violation | all 10 | 9 of the 9 laid out, the side stage not run | `make pnr` on 6a62b99, 79617c2 and e6b322d |
+| Worst setup and hold slack at WC and BC | no negative slack | 1 of the 9 (control unit, hold +6.5 ps at BC) | `make pnr` on 6a62b99, 79617c2 and e6b322d |
+| Equivalence of each routed unit with its RTL | every unit | 9 of the 9 routed | `make pnr` on 6a62b99, 79617c2 and e6b322d |
 | Gate-level test of the synthesized netlist from unknown values | passes, control outputs known | passes, known from the second reset edge | `make pnr` on 84f50db (`make gate`), on the earlier budgets |
 
 The earlier layouts split the period at 1,292.5 ps at every port between units (359dc62, e3c1ae6
