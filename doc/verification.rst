@@ -4285,7 +4285,7 @@ target:
      - ``make coverage``: every test of both lists in Verilator, in 54 builds
    * - Formal
      - ``make formal FORMAL_SET=ci``: the CI set of 12 tasks
-     - ``make formal``: the full set of 32 tasks
+     - ``make formal``: the full set of 30 tasks
    * - Mutants
      - ``make mutants``: all 30 rows
      - Nothing more

@@ -110,7 +110,7 @@ CI runs less than the full targets in two stages:
 | Stage | CI runs | Only the full target runs |
 | --- | --- | --- |
 | Coverage | `make coverage-ci`: the 31 tests of `dv/cover/ci_tests.list`, from the top-level tests of the default testbench at the default, make pnr and formal sizes, in 3 builds | `make coverage`: every test of both lists, with the unit tests and the no-far, top-of-book and proof-checker builds |
-| Formal | `make formal FORMAL_SET=ci`, the CI set of 12 proof tasks, some at lower depths | `make formal`, the full set of 32 tasks (`dv/formal/README.rst`) |
+| Formal | `make formal FORMAL_SET=ci`, the CI set of 12 proof tasks, some at lower depths | `make formal`, the full set of 30 tasks (`dv/formal/README.rst`) |
 
 The whole `make coverage` has not been completed on this release. It was run in parts on
 b32de91 on a shared machine, where 330 of its tests ran and 35 tests in 31 builds (the side,
@@ -153,7 +153,7 @@ commits.
 | Coverage, CI part | `make coverage-ci` | 84f50db | 31 passed, 98.7% of lines, 97.0% of branches, 30 of 30 cover points |
 | Coverage, whole | `make coverage` | b32de91 | not completed, 330 of 365 tests run |
 | Proofs, CI set | `make formal FORMAL_SET=ci` | 84f50db | 12 of 12 tasks |
-| Proofs, full set | `make formal` | ffd7391 | 28 of the 28 tasks it had then, and the 4 tasks added since not run in a full set |
+| Proofs, full set | `make formal` | ffd7391 | 28 of the 28 tasks it had then, and the 2 tasks added since not run in a full set |
 | Mutants | `make mutants` | 84f50db | 27 killed, 3 proved equivalent |
 | Layout | `make pnr` | 6a62b99, 79617c2, e6b322d | 9 of 10 units on the generated port budgets: the control unit passes, eight miss setup by 14.8 to 393.0 ps at WC, the side stage was not run |
 | Gate-level run | `make gate` | 84f50db | pass, control outputs known from the second reset edge |
