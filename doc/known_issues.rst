@@ -26,6 +26,11 @@ Tests
   finds, so its list never fills early. Publishing every view would need far levels to reach the
   cache at one per slot, where a pull merges in one engine slot. The same case passes in the no-far
   build (``case_deep_side``).
+- test ``formal-side_view-above`` fails ``TIMEOUT``: the bounded check of a cache that waits behind
+  an uncached far level above the window (Formal proofs, section Waiting cache) reaches its budget
+  of 3,000 s in step 40 without an answer, so the release of such a cache with few slots of its
+  side ahead is not proved. On the RTL before the reserved places the same task found a short view
+  at that step.
 
 Targets
 -------
