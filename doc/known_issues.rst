@@ -39,7 +39,7 @@ Targets
   on the ideal-clock paths. Closing it on the RTL with the refill and release fill changes took
   two rounds of pipelining, and the best estimated figures are -727.4 ps (default, e4b4e06),
   -188.9 ps (no far store, e4b4e06), -746.6 ps (top of book, b32de91) and -465.3 ps (make pnr
-  size, e4b4e06). On fea9c75, whose RTL is that of the last commit, ``make synth-pnr`` gives
+  size, e4b4e06). On fea9c75 ``make synth-pnr`` gave
   -648.7 ps by the estimate and -958.4 ps ideal-clock with 505,748 cells, worst from the side
   stage's ``side_s12`` into the conflation unit's queue. What is left needs the side stage's S12
   outputs closed, as the side stage timing entry below describes. The design guide (section Timing plan, Synthesis figures) gives
@@ -139,7 +139,8 @@ Targets
   conflation unit (-1738.8 ps), the far store (-1673.7 ps) and the register unit (-1604.8 ps) all
   start at S12. The change was kept because it closes a gap of the refill's argument, and the
   clock needs the S12 outputs registered in a stage of their own either way (side stage timing
-  above). On 84f50db, whose RTL is that of the last commit, the same target gives -1371.9 ps by
+  above). On 84f50db, before the reserved cache places and the level-row forwarding by ring
+  position, the same target gives -1371.9 ps by
   the estimate and -1758.6 ps ideal-clock with 532,318 cells, worst into the conflation unit, with
   the side stage's own worst at -1687.9 ps.
 - Layout: on the port budgets of the layout guide (section Port budgets), generated from the unit
@@ -213,10 +214,10 @@ Targets
   tracks on ea65eab. With both it routes on 79617c2 with no violation. Most of its connected pins
   (489 of 676) are still placed on the top and bottom edges, beyond the bands, so its port paths
   cross a band. Pins on the side edges between the bands have not been tried.
-- CI time: ``bash .ci/run`` on a clean clone of 84f50db took 37.6 minutes of wall time on 8 cores
-  that a layout run and a synthesis shared, against the aim of 30, and 215.2 minutes of processor
-  time (233.4 by the stages' own figures), against the aim of 180. It has not been timed on an idle
-  machine. At this processor time a machine of 2 cores would need about 110 minutes.
+- CI time: ``bash .ci/run`` on a clean clone of 2cc3996 took 33.0 minutes of wall time on 8 cores
+  that a bounded proof and ten top-level tests shared for its first 15 minutes, against the aim of
+  30, and 192.7 minutes of processor time, against the aim of 180. It has not been timed on an idle
+  machine. At this processor time a machine of 2 cores would need about 100 minutes.
 - Publication bound: a dirty side is published within 2 x NUM_BOOKS + 6 beats (1,030 at the default
   size), not the 1,024 that the plan first named.
 - The order-table fill target is met at the default size. At the formal size (16 entries) the table

@@ -2816,10 +2816,10 @@ Results
 -------
 
 The whole suite (``make test``: unit tests and top-level tests, assertions
-on) was run by CI on fea9c75 and again on e62223b, whose RTL is that of this
-release. On fea9c75 the runner counted 394 passing tests and one known
-failure, ``case_deep_side_far``, which has its line and reason in the
-known-issues list, and the run on e62223b passed as well. Coverage was
+on) was run by CI on fea9c75 and on e62223b, and on the RTL of this release
+on 2cc3996. On 2cc3996 the runner counted 515 passing tests and one
+known failure, ``case_deep_side_far``, which has its line and reason in the
+known-issues list. Coverage was
 measured on the part of the top-level list that CI runs, as described in
 `Coverage results`_.
 

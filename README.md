@@ -121,40 +121,39 @@ Coverage). The full `make formal` was run on a clean clone of ffd7391 with `FORM
 layout run, where its 28 tasks passed in 46.6 minutes of wall time and 114.5 minutes of
 processor time.
 
-`bash .ci/run` on a clean clone of 84f50db with an empty `HOME`, on 8 cores that a layout run of
-the side stage with two threads and the whole-block synthesis shared, passed with `551 passed,
-0 failed` in 37.6 minutes of wall time and 215.2 minutes of processor time (233.4 minutes by the
-stages' own figures), against the aims of 30 and 180 minutes. It has not been timed on an idle
-machine.
+`bash .ci/run` on a clean clone of 2cc3996 with an empty `HOME`, on 8 cores that a bounded proof
+and ten top-level tests shared for its first 15 minutes, passed with `570 passed, 0 failed` in 33.0
+minutes of wall time and 192.7 minutes of processor time, against the aims of 30 and 180 minutes.
+It has not been timed on an idle machine. The commits after 2cc3996 change documents only.
 
 | Stage | Result | Wall | Processor |
 | --- | --- | --- | --- |
-| `make lint` | 9 of 9 | 66 s | 1.1 min |
+| `make lint` | 9 of 9 | 51 s | 0.9 min |
 | `make elab` | pass | 3 s | 0 min |
-| `make test` | 496 passed, 2 known failing | 1,361 s | 150.0 min |
-| `make coverage-ci` | 31 passed, 98.7% of lines, 97.0% of branches, 30 of 30 cover points | 543 s | 50.1 min |
-| `make mutants` | 27 killed, 3 proved equivalent, none waived or surviving | 285 s | 13.9 min |
-| `make formal FORMAL_SET=ci` | 12 of 12 tasks, beside the test and coverage stages | 515 s | 18.3 min |
+| `make test` | 515 passed, 1 known failing | 1,380 s | 143.3 min |
+| `make coverage-ci` | 31 passed, 98.5% of lines, 96.5% of branches, 30 of 30 cover points | 366 s | 39.9 min |
+| `make mutants` | 27 killed, 3 proved equivalent, none waived or surviving | 180 s | 8.6 min |
+| `make formal FORMAL_SET=ci` | 12 of 12 tasks, beside the test and coverage stages | 459 s | 13.6 min |
 
 ## Release
 
 The `VERSION` register reads 1.0 (0x00010000), but release 1.0 has not been reached. The refill
-is not complete (one recentering seed publishes a short view), no build meets 2,350 ps in
-synthesis, only the control unit passes after layout on the port budgets and the side stage's
+is not complete (the refill row of a slot is predicted from the older slots in flight, and no
+test fails on it), no build meets 2,350 ps in synthesis, only the control unit passes after layout on the port budgets and the side stage's
 routed netlist is not proved equal to its RTL, and the whole `make coverage` has not been
 completed. The known-issues list gives each of them. The table gives what was run on the last
 commits.
 
 | Check | Make target | Commit | Result |
 | --- | --- | --- | --- |
-| Lint | `make lint` | 84f50db | 9 of 9 |
-| Synthesis lint | `make elab` | 84f50db | pass |
-| Tests | `make test` | 84f50db | 496 passed, 2 known failing |
-| Coverage, CI part | `make coverage-ci` | 84f50db | 31 passed, 98.7% of lines, 97.0% of branches, 30 of 30 cover points |
+| Lint | `make lint` | 2cc3996 | 9 of 9 |
+| Synthesis lint | `make elab` | 2cc3996 | pass |
+| Tests | `make test` | 2cc3996 | 515 passed, 1 known failing |
+| Coverage, CI part | `make coverage-ci` | 2cc3996 | 31 passed, 98.5% of lines, 96.5% of branches, 30 of 30 cover points |
 | Coverage, whole | `make coverage` | b32de91 | not completed, 330 of 365 tests run |
-| Proofs, CI set | `make formal FORMAL_SET=ci` | 84f50db | 12 of 12 tasks |
+| Proofs, CI set | `make formal FORMAL_SET=ci` | 2cc3996 | 12 of 12 tasks |
 | Proofs, full set | `make formal` | ffd7391 | 28 of the 28 tasks it had then, and the 2 tasks added since not run in a full set |
-| Mutants | `make mutants` | 84f50db | 27 killed, 3 proved equivalent |
+| Mutants | `make mutants` | 2cc3996 | 27 killed, 3 proved equivalent |
 | Layout | `make pnr` | 6a62b99, 79617c2, e6b322d | 9 of 10 units on the generated port budgets: the control unit passes, eight miss setup by 14.8 to 393.0 ps at WC, the side stage was not run |
 | Gate-level run | `make gate` | 84f50db | pass, control outputs known from the second reset edge |
 | Synthesis | `make synth` | e4b4e06, 84f50db (make pnr size) | no build meets 2,350 ps |
@@ -186,12 +185,12 @@ commits.
 | Two jumps at once, longest | 1,200 cycles | 516 and 609 (213 at the make pnr size) | `make test` (rc_two_jumps_*) |
 | Slide or jump behind queued and held far pulls of other books | 400 and 1,200 cycles | slides 77 to 149, jumps 133 to 356 | `make test` (rc_pull_queue_*) |
 | Other books' slots per cycle during a recentering, over the cycles that the recentered books' own beats leave | 0.9 | 0.927 to 0.977 | `make test` (rc_*) |
-| Line points of the RTL, CI set of 31 tests | 90% | 98.7% | `make coverage-ci` on 84f50db |
-| Branch points of the RTL, CI set of 31 tests | 90% | 97.0% | `make coverage-ci` on 84f50db |
+| Line points of the RTL, CI set of 31 tests | 90% | 98.5% | `make coverage-ci` on 2cc3996 |
+| Branch points of the RTL, CI set of 31 tests | 90% | 96.5% | `make coverage-ci` on 2cc3996 |
 | Cover points hit, CI set | all 30 | 30 | `make coverage-ci` |
 | Publication bound once the output is ready | stated | 2 x books + 6 beats (1,030) by construction, checked | `make test` (conflate unit tests) |
 
-The `make test` figures were read from the logs of the CI run on 84f50db. These limits hold from
+The `make test` figures were read from the logs of the CI run on 84f50db and have not been read again on 2cc3996. These limits hold from
 the trigger while no other trigger waits for an engine. A recentering
 never waits for a far pull of its book that has not reached its merge, so queued and held pulls
 of other books do not delay it. `make formal` runs six SymbiYosys proofs at the formal size. The
@@ -258,8 +257,8 @@ No build meets the clock. The rows below are the last run of each build. The fir
 taken on e4b4e06, which has the timing changes of the order table, the conflation unit, the
 counters, the ingress and the snapshot unit, but not the side stage's back half changes or the
 pull request register that came after it, nor the refill prediction's ADD classification. The
-make pnr size row comes from the synthesis that `make gate` ran on 84f50db, whose RTL is that of
-the last commit, where the worst ideal-clock path runs into the conflation unit (-1,758.6 ps) and
+make pnr size row comes from the synthesis that `make gate` ran on 84f50db, before the reserved
+cache places of the side stage and the level-row forwarding by ring position, where the worst ideal-clock path runs into the conflation unit (-1,758.6 ps) and
 the side stage's own worst is -1,687.9 ps. The same target gave -1,340.5 ps and -1,738.8 ps on
 9597c5f, after the held rows search moved into S12, which lengthened the S12 paths by about
 700 ps (known-issues list), -648.7 ps and -958.4 ps on fea9c75,
