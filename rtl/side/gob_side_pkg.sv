@@ -72,6 +72,38 @@ package gob_side_pkg;
     gob_cache_entry_t [TOPN_PUB-1:0] entry;
   } gob_shown_t;
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Offset of the last of the first count cached levels, or the given offset for a count of 0
+  function automatic logic [OFFSET_W-1:0] offset_at(
+      input gob_cache_t cache, input logic [USED_W-1:0] count, input logic [OFFSET_W-1:0] empty);
+    logic [OFFSET_W-1:0] point;
+    point = empty;
+    for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
+      if (USED_W'(k + 1) == count) begin
+        point = cache.entry[k].offset;
+      end
+    end
+    return point;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Move the cached levels from a place on back by count places, leaving the places between
+  function automatic gob_cache_t opened_at(input gob_cache_t cache, input logic [USED_W-1:0] at,
+                                           input logic [USED_W-1:0] count);
+    gob_cache_t opened;
+    opened = cache;
+    for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
+      if (USED_W'(k) >= at + count) begin
+        for (int unsigned shift = 1; shift <= TOPN_CACHE; shift++) begin
+          if (USED_W'(shift) == count && k >= shift) begin
+            opened.entry[k] = cache.entry[k-shift];
+          end
+        end
+      end
+    end
+    return opened;
+  endfunction
+
   // Places of the cache kept for uncached far levels above the window. They sit between the
   // cached far levels above the window and the window levels, and hold no data.
   function automatic logic [USED_W-1:0] reserved_of(input logic [TOTAL_W-1:0] far_above,
@@ -79,6 +111,19 @@ package gob_side_pkg;
     logic [USED_W-1:0] places;
     places = (far_above > TOTAL_W'(TOPN_CACHE)) ? USED_W'(TOPN_CACHE) : USED_W'(far_above);
     return places - cached_above;
+  endfunction
+
+  // Note a full cache, whose reserved places count with its entries in a build with far levels
+  function automatic logic full_of(input logic far, input logic [USED_W-1:0] used,
+                                   input logic [TOTAL_W-1:0] far_above,
+                                   input logic [USED_W-1:0] cached_above);
+    return far ? (USED_W + 1)'(used) + (USED_W + 1)'(reserved_of(far_above, cached_above)) >=
+        (USED_W + 1)'(TOPN_CACHE) : used == USED_W'(TOPN_CACHE);
+  endfunction
+
+  // Keep a count of far levels above the window up to the limit that the prediction follows
+  function automatic logic [ABOVE_W-1:0] above_kept(input logic [TOTAL_W-1:0] far_above);
+    return (far_above > TOTAL_W'(ABOVE_LIMIT)) ? ABOVE_W'(ABOVE_LIMIT) : ABOVE_W'(far_above);
   endfunction
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -90,16 +135,7 @@ package gob_side_pkg;
   // Start a pull from the last cached far level above the window while places are reserved, from
   // the cache tail otherwise, and from the better end of the range when there is neither
   function automatic logic [OFFSET_W-1:0] pull_point_of(input gob_topn_row_t row, input logic side);
-    logic [OFFSET_W-1:0] point;
-    logic [  USED_W-1:0] last;
-    point = {OFFSET_W{side != SIDE_ASK}};
-    last = (reserved_of(row.far_above, row.cached_above) != '0) ? row.cached_above : row.cache.used;
-    for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
-      if (USED_W'(k + 1) == last) begin
-        point = row.cache.entry[k].offset;
-      end
-    end
-    return point;
+    return offset_at(row.cache, showable_of(row), {OFFSET_W{side != SIDE_ASK}});
   endfunction
 
   // The first cached level is the best of the side only when no far level above the window
@@ -136,14 +172,7 @@ package gob_side_pkg;
   // Offset of the last cached level, or the given offset for an empty cache
   function automatic logic [OFFSET_W-1:0] tail_of(input gob_cache_t cache,
                                                   input logic [OFFSET_W-1:0] empty);
-    logic [OFFSET_W-1:0] tail;
-    tail = empty;
-    for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
-      if (USED_W'(k + 1) == cache.used) begin
-        tail = cache.entry[k].offset;
-      end
-    end
-    return tail;
+    return offset_at(cache, cache.used, empty);
   endfunction
 
   // Cache entries in use, as a mask from entry 0

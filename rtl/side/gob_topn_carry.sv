@@ -38,6 +38,9 @@ module gob_topn_carry
   logic             [    USED_W:0] conceptual;
   logic             [    USED_W:0] capacity;
   gob_cache_entry_t                own;
+  /* verilator lint_off UNUSEDSIGNAL */
+  gob_cache_t                      opened;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Compare the slot's level with every cached level. The cache is in price order, so the
   // levels ahead of the slot's level form a prefix.
@@ -60,14 +63,7 @@ module gob_topn_carry
   end
 
   // Find the last cached far level above the window, which a new one must lead to be cached
-  always_comb begin
-    head_offset = '0;
-    for (int unsigned k = 0; k < CACHE; k++) begin
-      if (USED_W'(k + 1) == cached_above) begin
-        head_offset = ahead.entry[k].offset;
-      end
-    end
-  end
+  assign head_offset = offset_at(ahead, cached_above, '0);
 
   assign above = !in_window(offset, win_bucket) && better_than_window(offset, win_bucket, side);
   assign head_insert = (cached_above != '0 && key_of(
@@ -77,6 +73,9 @@ module gob_topn_carry
   )) || (reserved == '0 && cached_above < USED_W'(CACHE));
   assign conceptual = (USED_W + 1)'(ahead.used) + (USED_W + 1)'(reserved);
   assign capacity = (USED_W + 1)'(CACHE) - (USED_W + 1)'(reserved_next);
+
+  // Open the places that a pull merge fills behind the cached far levels above the window
+  assign opened = opened_at(ahead, cached_above, merged_above - cached_above);
 
   // Remove an emptied level, and put a new one in ahead of the tail, or behind it when the cache
   // held every level of the side. A far level above the window goes in as the loop decides.
@@ -121,11 +120,7 @@ module gob_topn_carry
         if (USED_W'(k) >= cached_above && USED_W'(k) < merged_above) begin
           cache.entry[k] = merged[k];
         end else if (USED_W'(k) >= merged_above) begin
-          for (int unsigned shift = 1; shift <= CACHE; shift++) begin
-            if (USED_W'(shift) == merged_above - cached_above && k >= shift) begin
-              cache.entry[k] = ahead.entry[k-shift];
-            end
-          end
+          cache.entry[k] = opened.entry[k];
         end
       end
     end

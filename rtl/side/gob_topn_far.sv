@@ -86,14 +86,7 @@ module gob_topn_far
   assign reserved = reserved_of(far_above, cached_above);
   assign far_past_tail = !window_past_tail && far_levels > cached_far;
 
-  always_comb begin
-    head_from = {OFFSET_W{side != SIDE_ASK}};
-    for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
-      if (USED_W'(k + 1) == cached_above) begin
-        head_from = cache.entry[k].offset;
-      end
-    end
-  end
+  assign head_from = offset_at(cache, cached_above, {OFFSET_W{side != SIDE_ASK}});
 
   // Ask for a pull only when far levels are missing. A view short of window levels is published
   // as it is and never waits, and the side checker flags it.

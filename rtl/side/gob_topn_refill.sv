@@ -194,10 +194,8 @@ module gob_topn_refill
   // Note a full cache, whose reserved places count with its entries, and the far levels above
   // the window that an older slot's far level above it meets, kept up to the limit that matters
   always_ff @(posedge clk) begin
-    s7_full <= FAR_LEVELS ? (USED_W + 1)'(s6_used) + (USED_W + 1)'(reserved_of(
-        s6_above, s6_cached
-    )) >= (USED_W + 1)'(TOPN_CACHE) : s6_used == USED_W'(TOPN_CACHE);
-    s7_above <= (s6_above > TOTAL_W'(ABOVE_LIMIT)) ? ABOVE_W'(ABOVE_LIMIT) : ABOVE_W'(s6_above);
+    s7_full  <= full_of(FAR_LEVELS, s6_used, s6_above, s6_cached);
+    s7_above <= above_kept(s6_above);
   end
 
   always_ff @(posedge clk) begin
@@ -260,11 +258,10 @@ module gob_topn_refill
   assign s7_from_valid = !written_tail_open;
 
   // Note the same of the row written in the last cycle
-  assign written_full = FAR_LEVELS ? (USED_W + 1)'(loop_row.cache.used) + (USED_W + 1)'(reserved_of(
-      loop_row.far_above, loop_row.cached_above
-  )) >= (USED_W + 1)'(TOPN_CACHE) : loop_row.cache.used == USED_W'(TOPN_CACHE);
-  assign written_above = (loop_row.far_above > TOTAL_W'(ABOVE_LIMIT)) ? ABOVE_W'(ABOVE_LIMIT)
-                                                                      : ABOVE_W'(loop_row.far_above);
+  assign written_full = full_of(
+      FAR_LEVELS, loop_row.cache.used, loop_row.far_above, loop_row.cached_above
+  );
+  assign written_above = above_kept(loop_row.far_above);
 
   // Place the older levels outside the window of each source ahead of it or behind it
   always_comb begin

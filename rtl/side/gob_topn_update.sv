@@ -206,14 +206,7 @@ module gob_topn_update
   assign complete = TOTAL_W'(conceptual) == row.total;
 
   // Find the last cached far level above the window
-  always_comb begin
-    head_offset = '0;
-    for (int unsigned k = 0; k < CACHE; k++) begin
-      if (USED_W'(k + 1) == row.cached_above) begin
-        head_offset = cache.entry[k].offset;
-      end
-    end
-  end
+  assign head_offset = offset_at(cache, row.cached_above, '0);
 
   assign head_key = key_of(head_offset, side);
 
@@ -624,19 +617,10 @@ module gob_topn_update
     for (int unsigned m = 0; m < PULL_LEVELS; m++) begin
       place[m] = USED_W'(unsigned'($countones(head_ok & ((PULL_LEVELS'(1'b1) << m) - 1'b1))));
     end
-    head_merged          = cache;
+    head_merged          = opened_at(cache, row.cached_above, head_count);
     head_merged.used     = cache.used + head_count;
     head_merged_tail     = tail_offset;
     head_merged_tail_pos = tail_pos;
-    for (int unsigned k = 0; k < CACHE; k++) begin
-      if (USED_W'(k) >= row.cached_above + head_count) begin
-        for (int unsigned shift = 1; shift <= CACHE; shift++) begin
-          if (USED_W'(shift) == head_count && k >= shift) begin
-            head_merged.entry[k] = cache.entry[k-shift];
-          end
-        end
-      end
-    end
     for (int unsigned m = 0; m < PULL_LEVELS; m++) begin
       if (head_ok[m] && place[m] < head_count) begin
         head_merged.entry[row.cached_above+place[m]] = '{
