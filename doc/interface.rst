@@ -786,7 +786,8 @@ binds a free queue to its book when it is taken, and a recentering binds
 one when it starts. The events of a bound book are held in its queue in
 the order in which they were taken and are applied later in that same
 order, so the outcome of every event is as if no event had been parked,
-except that a parked event uses a base written while it waits (see
+except that a parked event uses a base written while it waits, and sees
+a stale command or a locate change that takes effect while it waits (see
 `Concurrent requests`_).
 The two halves of a REPLACE are never split. Once the recentering or the
 clearing is done, the queue replays its events, alternating with new
@@ -1573,7 +1574,7 @@ Events of a book being recentered or rebuilt
    were parked or not, so an event taken before a CLEAR is applied to the
    old book and one taken after it to the rebuilt book. Parking changes
    only when an update leaves and when an exception is queued, apart from
-   the base write given above.
+   the base write and the stale mark given above.
 
 CLEAR meeting busy park queues
    A CLEAR that finds every queue bound is taken and waits inside the
