@@ -291,6 +291,11 @@ class gob_case_runner;
           need(words, 2);
           directory_now(locate_of(words[1]), 0, 0);
         end
+        "expect_write_within": begin
+          need(words, 2);
+          expect_bound("cycles from the last register write's handshake to its response",
+                       env.csr.write_answered - env.csr.write_taken, "at_most", count_of(words[1]));
+        end
         "base": begin
           need(words, 3);
           env.set_base(book_of(words[1]), price_of(words[2]));
