@@ -888,6 +888,9 @@ A file that cannot be opened, or that holds no command at all, also fails.
      - The same writes, made as soon as every beat before them has been
        taken, so that they meet those beats in flight or parked. The model
        takes the write after those beats.
+   * - ``expect_write_within N``
+     - The last register write was answered at most N cycles after its
+       address and data were both taken
    * - ``base BOOK PRICE``
      - Sets the base of the book, which must hold no orders
    * - ``add LOCATE b|a ID PRICE QTY``
@@ -1102,6 +1105,19 @@ Cases by topic
        and the first two forms end with the book mapped to a new locate and a
        LIVE that ends in STALE. Each also runs in the no-far build
        (``_nofar``).
+   * - ``park_dir_wait_unmap``, ``park_dir_wait_remap``,
+       ``park_dir_wait_unmap_back``, ``park_dir_wait_other``
+     - The CLEARs of four books, 60 snapshot ADDs for each of them and the
+       CLEAR of a fifth book on consecutive beats, so that the last CLEAR
+       finds every park queue bound and waits. About 7 cycles into the wait
+       the entry of its locate is made invalid, mapped to a book never mapped
+       before, or made invalid and mapped back, or another locate is mapped
+       to a new book. The CLEAR must use the old entry, so the fifth book
+       ends BUILDING at epoch 1 and a book newly mapped to its locate is
+       untouched. The write of the other locate must be answered within 32
+       cycles and take effect. ``CNT_STALL_CLEAR_WAIT`` of at least 60 shows
+       that the wait outlasted every write. Each also runs in the no-far
+       build (``_nofar``).
    * - ``ordtab_shared_id``
      - Order ID 1 added in 41 and then 48 books on back-to-back beats,
        then reduced, replaced and removed in each
@@ -2172,7 +2188,8 @@ as below.
    * - Per-book configuration and the stale command
      - ``dir_remap``, ``dir_two_locates``, ``dir_locate_change``,
        ``park_dir_remap``, ``park_dir_unmap``, ``park_dir_unmap_back``,
-       ``base_change``, ``base_odd``, ``stale_register``
+       ``park_dir_wait_`` cases, ``base_change``, ``base_odd``,
+       ``stale_register``
    * - Counters
      - ``counters``, ``book_counters``, and the counter check at the end of
        every test
