@@ -342,6 +342,12 @@ fixed whatever engines and replays do. A replayed REPLACE books its second
 slot in the plan as a new one does, because its type is known from the
 prefetched entry.
 
+A waiting CLEAR reads its directory entry at S1 of the slot that it is
+finally issued in. While it waits, ``evt.clear_wait`` and
+``evt.clear_wait_locate`` tell ``gob_ingress`` its locate, and a register
+write of that locate's entry does not start until the slot has read it.
+The CLEAR thus resolves through the entry that stood when it was taken.
+
 With no engine requesting and every queue free, the plan is an input slot
 in every cycle except the one after a REPLACE, so the issue behaviour is the
 same as with no park queues at all (1.00 slots per cycle in ``make test``'s

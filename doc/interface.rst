@@ -1447,7 +1447,9 @@ before its write response. That read and a register read share the RAM
 with input traffic and complete under full input load. The RAM is taken
 for either after 16 refused cycles, and the read is granted at most 18
 cycles after its first refusal, or one cycle more when a REPLACE was just
-taken (see `Input flow control`_).
+taken (see `Input flow control`_). A write of the entry of a locate whose
+CLEAR waits for a park queue waits for that CLEAR (see `Concurrent
+requests`_).
 
 Book window
 ~~~~~~~~~~~
@@ -1518,7 +1520,10 @@ Directory write while events of the locate are in flight
    Events taken before the write's address and data handshakes use the old
    entry, and events taken after ``s_axil_bvalid`` rises use the new one.
    Between those points the order is free, but each event uses one entry
-   whole.
+   whole. A CLEAR that waits for a park queue, as described below, reads
+   the entry when it is applied, so a write of the entry of its locate
+   takes effect after that. The write's response, and every register
+   access behind it, is delayed by as long.
 
 Directory write that gives a book a second locate
    The write answers SLVERR and changes nothing, whatever events are in

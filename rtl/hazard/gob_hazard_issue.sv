@@ -160,12 +160,16 @@ module gob_hazard_issue
     end
   end
 
-  assign clear_hold_go = hold_go;
-  assign clear_held    = hold_q;
+  assign clear_hold_go         = hold_go;
+  assign clear_held            = hold_q;
 
-  assign evt.accept_next  = init_done && plan == PLAN_OPEN && park_room && !clear_wait;
-  assign evt.steal_placed = plan == PLAN_STEAL;
-  assign evt.add_planned  = plan == PLAN_ADD;
+  // Keep the held CLEAR's directory entry until its slot reads it
+  assign evt.clear_wait        = held;
+  assign evt.clear_wait_locate = held_evt.locate;
+
+  assign evt.accept_next       = init_done && plan == PLAN_OPEN && park_room && !clear_wait;
+  assign evt.steal_placed      = plan == PLAN_STEAL;
+  assign evt.add_planned       = plan == PLAN_ADD;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

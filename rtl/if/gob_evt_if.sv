@@ -4,25 +4,29 @@ interface gob_evt_if;
   import gob_pkg::*;
 
   // S1: beat accepted in the previous cycle, issued in this one
-  logic       valid;
-  gob_event_t evt;
+  logic                      valid;
+  gob_event_t                evt;
 
   // S0: handshakes in this cycle
-  logic       beat_accept;
-  logic       replace_accept;
-  logic       clear_accept;
+  logic                      beat_accept;
+  logic                      replace_accept;
+  logic                      clear_accept;
 
   // S0: the offered beat was refused and is not a CLEAR, so the next cycle offers it again
-  logic       held_not_clear;
+  logic                      held_not_clear;
 
   // S0: a register read asks for the slot two cycles ahead
-  logic       steal;
+  logic                      steal;
 
   // Issue plan: the slot two cycles ahead is free for a new beat, is left without any RAM read
   // for a register read, or is the second slot of a REPLACE
-  logic       accept_next;
-  logic       steal_placed;
-  logic       add_planned;
+  logic                      accept_next;
+  logic                      steal_placed;
+  logic                      add_planned;
+
+  // A CLEAR taken without a free queue, which reads its directory entry only when it is issued
+  logic                      clear_wait;
+  logic       [LOCATE_W-1:0] clear_wait_locate;
 
   modport ingress(
       output valid,
@@ -34,7 +38,9 @@ interface gob_evt_if;
       output steal,
       input accept_next,
       input steal_placed,
-      input add_planned
+      input add_planned,
+      input clear_wait,
+      input clear_wait_locate
   );
 
   modport hazard(
@@ -47,6 +53,8 @@ interface gob_evt_if;
       input steal,
       output accept_next,
       output steal_placed,
-      output add_planned
+      output add_planned,
+      output clear_wait,
+      output clear_wait_locate
   );
 endinterface

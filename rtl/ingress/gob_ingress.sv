@@ -74,6 +74,7 @@ module gob_ingress
   gob_dir_row_t                     dir_row_cfg;
   gob_dir_entry_t                   dir_entry_s3;
   logic                             dir_write_go;
+  logic                             dir_write_wait;
   logic                             dir_steal;
   logic                             dir_steal_taken;
   logic           [ DIR_LANE_W-1:0] cfg_dir_lane;
@@ -319,12 +320,17 @@ module gob_ingress
   assign init_done = init_done_q;
 
   // Serve directory registers
+  // A write of the entry that a held CLEAR has yet to read waits, because the CLEAR was taken
+  // before it and must resolve through the old entry.
+  assign dir_write_wait = evt.clear_wait && (evt.clear_wait_locate == cfg.dir_locate);
+
   gob_ingress_access #(
       .STEAL_AFTER(DIR_STEAL_AFTER)
   ) u_dir_access (
       .clk        (clk),
       .rst_n      (rst_n),
       .enable     (init_done_q),
+      .write_wait (dir_write_wait),
       .req        (cfg.dir_req),
       .we         (cfg.dir_we),
       .ack        (cfg.dir_ack),
@@ -383,6 +389,7 @@ module gob_ingress
       .clk        (clk),
       .rst_n      (rst_n),
       .enable     (init_done_q),
+      .write_wait (1'b0),
       .req        (cfg.base_req),
       .we         (cfg.base_we),
       .ack        (cfg.base_ack),

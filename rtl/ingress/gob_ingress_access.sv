@@ -7,6 +7,7 @@ module gob_ingress_access #(
     input logic rst_n,
 
     input  logic enable,
+    input  logic write_wait,
     input  logic req,
     input  logic we,
     output logic ack,
@@ -30,9 +31,11 @@ module gob_ingress_access #(
 
   gob_acc_state_e state_q;
   logic [TRY_W-1:0] tries_q;
+  logic start;
 
-  // Start a write at once, a read on the second port
-  assign write_go = (state_q == ACC_IDLE) && enable && req && we;
+  // Start a write at once unless told to wait, a read on the second port
+  assign start    = enable && req && !(we && write_wait);
+  assign write_go = (state_q == ACC_IDLE) && start && we;
   assign re2      = (state_q == ACC_READ);
   assign ack      = (state_q == ACC_DATA) || (state_q == ACC_WACK);
   assign steal    = (state_q == ACC_READ) && (tries_q == TRY_W'(STEAL_AFTER));
@@ -44,7 +47,7 @@ module gob_ingress_access #(
     end else begin
       case (state_q)
         ACC_IDLE: begin
-          if (enable && req) begin
+          if (start) begin
             state_q <= we ? ACC_WACK : ACC_READ;
           end
         end

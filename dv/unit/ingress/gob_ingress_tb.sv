@@ -149,6 +149,10 @@ module gob_ingress_tb
     evt.accept_next  = accept_random && !evt.replace_accept && !evt.steal;
   end
 
+  // Hold no CLEAR
+  assign evt.clear_wait        = 1'b0;
+  assign evt.clear_wait_locate = '0;
+
   // Track the slots left for register reads up to S1
   always @(posedge clk) begin
     if (!rst_n) begin
