@@ -1523,7 +1523,8 @@ Directory write while events of the locate are in flight
    whole. A CLEAR that waits for a park queue, as described below, reads
    the entry when it is applied, so a write of the entry of its locate
    takes effect after that. The write's response, and every register
-   access behind it, is delayed by as long.
+   access behind it, is delayed by as long. Writes of other entries are
+   not delayed.
 
 Directory write that gives a book a second locate
    The write answers SLVERR and changes nothing, whatever events are in

@@ -31,24 +31,6 @@ Tests
   of 3,000 s in step 40 without an answer, so the release of such a cache with few slots of its
   side ahead is not proved. On the RTL before the reserved places the same task found a short view
   at that step.
-- test ``case_park_dir_wait_unmap`` fails ``book 4 reads state 0 epoch 0, model state 1 epoch 1``: a CLEAR that waits for a park queue reads its directory
-  entry only when it is applied. In the default build the entry of its locate is written invalid
-  7 cycles after the CLEAR is taken and answered long before the wait ends, so the CLEAR is counted
-  in ``CNT_UNTRACKED`` and book 4 stays LIVE at epoch 0 without counting it in ``BOOK_APPLIED``.
-  The interface specification (section Concurrent requests) gives an event taken before the
-  write's handshakes the old entry.
-- test ``case_park_dir_wait_unmap_nofar`` fails ``book 4 reads state 0 epoch 0, model state 1 epoch 1``: a CLEAR that waits for a park queue reads its directory
-  entry only when it is applied. In the no-far build the entry of its locate is written invalid
-  7 cycles after the CLEAR is taken and answered long before the wait ends, so the CLEAR is counted
-  in ``CNT_UNTRACKED`` and book 4 stays LIVE at epoch 0 without counting it in ``BOOK_APPLIED``.
-  The interface specification (section Concurrent requests) gives an event taken before the
-  write's handshakes the old entry.
-- test ``case_park_dir_wait_remap`` fails ``book 4 reads state 0 epoch 0, model state 1 epoch 1``: as with ``case_park_dir_wait_unmap``, but the entry
-  is written to book 9, which was never mapped, so the waiting CLEAR clears book 9 (BUILDING at
-  epoch 1) instead of book 4.
-- test ``case_park_dir_wait_remap_nofar`` fails ``book 4 reads state 0 epoch 0, model state 1 epoch 1``: as with ``case_park_dir_wait_unmap_nofar``, but the entry
-  is written to book 9, which was never mapped, so the waiting CLEAR clears book 9 (BUILDING at
-  epoch 1) instead of book 4.
 
 Targets
 -------
