@@ -1544,7 +1544,8 @@ Stale command while events of the book are in flight
    The mark takes effect in one cycle between the write handshake and
    ``s_axil_bvalid``. Every update carries the state as of the event that
    caused it, which is read 12 cycles after the event was taken (13 for a
-   REPLACE), or as long after its replay for a parked event. Events taken after ``s_axil_bvalid`` carry STALE, and events
+   REPLACE), or as long after its replay for a parked event and after
+   it is applied for a CLEAR that waits for a park queue. Events taken after ``s_axil_bvalid`` carry STALE, and events
    whose state is read before the write handshake carry the old state.
    Between those points the order is free. An update already waiting on the
    conflation path keeps the state it was formed with until a later event of
@@ -1589,7 +1590,10 @@ CLEAR meeting busy park queues
    takes, and ``s_axis_tready`` rises two cycles later unless another
    cause holds it. No CLEAR is lost and none is overtaken by the snapshot behind it,
    also for five or more CLEARs on consecutive beats. Beats other than a
-   CLEAR are never held because no queue is free.
+   CLEAR are never held because no queue is free. The waiting CLEAR uses
+   the directory entry that stood when it was taken, and the book state
+   as of the slot that applies it, so a stale command that takes effect
+   while it waits marks the book before the CLEAR empties it.
 
 CLEAR beyond the epoch limit
    The CLEAR and the later events of its book wait in the book's queue

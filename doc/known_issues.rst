@@ -267,6 +267,12 @@ Weaknesses
 - On the RTL before this release's side stage changes, ``refill_sparse16_s203`` in Verilator sent
   one update on the direct path 16 cycles after its event, against the fixed 14. The test passes
   on this release's RTL in both simulators, and the cause was not found.
+- The reference model applies a CLEAR that waits for a park queue when it is taken, while the block
+  reads the book's state when it applies it (interface specification, section Concurrent requests).
+  A stale command that takes effect during the wait therefore marks the book before the CLEAR in
+  the block and sets the rebuild's flag in the model, so no test sends one, and that order is
+  checked by no test. A probe case that did send one found the book rebuilt without the flag in
+  both builds, as the specification gives.
 - A late far pull can hold a side's view for many events (26 in ``case_deep_side_far``), so those
   events publish one update between them.
 - The far store refuses a new level once the 16 candidate slots of its key are taken, which in the
