@@ -101,16 +101,14 @@ module gob_side_chk
   logic [  TOTAL_W-1:0] fill_needed;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Keys and window ranks of the cached levels after the slot
+  // Check order and bitmap marks of the cached levels
   always_comb begin
-    sorted        = 1'b1;
-    marked        = 1'b1;
-    window_cached = '0;
+    sorted = 1'b1;
+    marked = 1'b1;
     for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
       entry_key[k] = key_of(row_next.cache.entry[k].offset, side);
       if (USED_W'(k) < row_next.cache.used) begin
         if (in_window(row_next.cache.entry[k].offset, row_next.win_bucket)) begin
-          window_cached = window_cached + 1'b1;
           marked = marked && rank_bits[rank_of_ring(row_next.cache.entry[k].offset[RING_W-1:0],
                                                     row_next.win_bucket[WIN_BUCKET_W-1:0], side)];
         end
@@ -121,17 +119,15 @@ module gob_side_chk
     end
   end
 
-  // Tail the slot starts from
-  always_comb begin
-    row_tail = '0;
-    for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
-      if (USED_W'(k + 1) == row.cache.used) begin
-        row_tail = row.cache.entry[k].offset;
-      end
-    end
-  end
+  // Count cached window levels
+  assign window_cached = TOTAL_W'(row_next.cache.used) - far_count(
+      row_next.win_bucket, row_next.cache
+  );
 
-  // Window levels of the side, those up to the cache tail, and those past it
+  // Take the starting tail
+  assign row_tail = tail_of(row.cache, '0);
+
+  // Count window levels around the tail
   always_comb begin
     occupied         = TOTAL_W'(unsigned'($countones(rank_bits)));
     window_ahead     = '0;
@@ -151,16 +147,18 @@ module gob_side_chk
              && (!window_past_tail || (row_next.cache.used != '0 && tail_pos_next.above));
   end
 
-  // The same for the cache after the S12 fill
+  // Check the filled cache likewise
+  assign fill_window_cached = TOTAL_W'(fill_row.cache.used) - far_count(
+      fill_row.win_bucket, fill_row.cache
+  );
+
   always_comb begin
-    fill_sorted        = 1'b1;
-    fill_marked        = 1'b1;
-    fill_window_cached = '0;
-    fill_window_ahead  = '0;
+    fill_sorted       = 1'b1;
+    fill_marked       = 1'b1;
+    fill_window_ahead = '0;
     for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
       if (USED_W'(k) < fill_row.cache.used) begin
         if (in_window(fill_row.cache.entry[k].offset, fill_row.win_bucket)) begin
-          fill_window_cached = fill_window_cached + 1'b1;
           fill_marked = fill_marked && fill_rank_bits[rank_of_ring(
             fill_row.cache.entry[k].offset[RING_W-1:0],
             fill_row.win_bucket[WIN_BUCKET_W-1:0],
@@ -186,15 +184,12 @@ module gob_side_chk
     fill_needed = (fill_row.total > TOTAL_W'(TOPN_LEVELS)) ? TOTAL_W'(TOPN_LEVELS) : fill_row.total;
   end
 
-  // Compare the window part of the filled cache with the room that the far levels above the
-  // window leave it, and check that the cached ones lead
+  // Size the window part and check the far head
   always_comb begin
     logic [TOTAL_W-1:0] capacity;
     fill_window_levels = TOTAL_W'(unsigned'($countones(fill_rank_bits)));
     fill_reserved = reserved_of(fill_row.far_above, fill_row.cached_above);
-    capacity = TOTAL_W'(TOPN_CACHE)
-             - ((fill_row.far_above > TOTAL_W'(TOPN_CACHE)) ? TOTAL_W'(TOPN_CACHE)
-                                                           : fill_row.far_above);
+    capacity = TOTAL_W'(TOPN_CACHE) - TOTAL_W'(reserved_of(fill_row.far_above, '0));
     fill_window_due = (capacity < fill_window_levels) ? capacity : fill_window_levels;
     fill_head = fill_row.cached_above <= fill_row.cache.used
              && TOTAL_W'(fill_row.cached_above) <= fill_row.far_above
@@ -210,7 +205,7 @@ module gob_side_chk
     end
   end
 
-  // The same for a release fill, ranked in the new window
+  // Rank a release fill in the new window
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       release_s12 <= 1'b0;
@@ -230,15 +225,9 @@ module gob_side_chk
                                      release_side_s12)] = release_bits[ring];
     end
     release_levels = TOTAL_W'(unsigned'($countones(release_bits)));
-    release_cached = '0;
-    release_ahead  = '0;
-    for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
-      if (USED_W'(k) < release_row.cache.used && in_window(
-              release_row.cache.entry[k].offset, release_row.win_bucket
-          )) begin
-        release_cached = release_cached + 1'b1;
-      end
-    end
+    release_cached = TOTAL_W'(release_row.cache.used) -
+        far_count(release_row.win_bucket, release_row.cache);
+    release_ahead = '0;
     for (int unsigned rank = 0; rank < WIN_TICKS; rank++) begin
       if (release_rank_bits[rank] && release_row.cache.used != '0 && !past_tail(
               RING_W'(rank),
@@ -256,7 +245,7 @@ module gob_side_chk
   a_no_slot_in_walk :
   assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !read_valid);
 
-  // The cache holds the best levels of the side in price order
+  // Check the cache after the loop
   a_cache_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
     op |-> row_next.cache.used <= USED_W'(TOPN_CACHE)
@@ -274,20 +263,19 @@ module gob_side_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     op |-> occupied + row_next.far_levels == row_next.total);
 
-  // A window level is marked in the bitmap exactly while it holds an order
+  // Check the own level's bitmap bit
   a_bit_follows_level :
   assert property (@(posedge clk) disable iff (!rst_n) op && !in_far |-> rank_bits[rank_of_ring(
       offset[RING_W-1:0], row_next.win_bucket[WIN_BUCKET_W-1:0], side
   )] == (level_count != '0));
 
-  // The tail kept for the refill search is the last cached level
+  // Check the kept tail
   a_tail_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
     op && row_next.cache.used != '0
     |-> tail_next == row_next.cache.entry[row_next.cache.used-1'b1].offset);
 
-  // The window moves only when the first level of an empty side places it, and a far level
-  // lies outside it
+  // Move the window only for the first level of an empty side, and keep far levels outside it
   if (FAR_LEVELS) begin : g_far
     a_window_kept :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -312,7 +300,7 @@ module gob_side_chk
       && (!op || (row_next.far_levels == '0 && offset < OFFSET_W'(WIN_TICKS))));
   end
 
-  // The tail place prepared ahead of the loop matches the row it starts from
+  // Check the starting row
   a_base_known :
   assert property (@(posedge clk) disable iff (!rst_n) op |-> !$isunknown(
       row.base
@@ -324,9 +312,11 @@ module gob_side_chk
     op |-> TOTAL_W'(row.cache.used) <= row.total && row.far_levels <= row.total
         && row.far_above <= row.far_levels);
 
-  // Views are held only where far pulls exist
+  // Owe views only where far pulls exist
   a_owed_far :
   assert property (@(posedge clk) disable iff (!rst_n) publish_op |-> FAR_LEVELS || !publish_owed);
+
+  // Check the tail places and live mask prepared around the loop
   a_tail_rank_ahead :
   assert property (@(posedge clk) disable iff (!rst_n)
     op && row.cache.used != '0 |-> tail_pos == pos_of(
@@ -343,7 +333,7 @@ module gob_side_chk
       tail_next, row_next.win_bucket, side
   ));
 
-  // Levels of each side after the S12 slot, and whether its view would show fewer than exist
+  // Find short views after S12
   always_comb begin
     for (int unsigned other = 0; other < 2; other++) begin
       side_total[other] = (publish_op && publish_side == 1'(other)) ? publish_total
@@ -354,8 +344,8 @@ module gob_side_chk
     end
   end
 
-  // A published view shows five levels whenever five exist, and a view left short asks for a
-  // pull, whose slot brings in the missing levels
+  // Check that a published view shows min(TOPN_LEVELS, levels of the side) levels, and that a
+  // slot that leaves its own view short asks for a pull
   a_view_full :
   assert property (@(posedge clk) disable iff (!rst_n)
     view_valid |-> (view_mask & side_short) == 2'b00);
@@ -379,17 +369,16 @@ module gob_side_chk
       fill_level_op |-> TOTAL_W'(fill_row.cache.used) >= fill_needed);
   end
 
-  // The fill appends the next levels of the side in order behind the cached far levels above
-  // the window and the places reserved for the others, and keeps the tail known
+  // Check the filled cache: price order, marked and best window levels, exactly cached_above far
+  // levels above the window first, and entries with reserved places within eight and the total
   a_fill_best :
   assert property (@(posedge clk) disable iff (!rst_n)
     fill_op |-> fill_sorted && fill_marked && fill_window_ahead == fill_window_cached && fill_head
              && TOTAL_W'(fill_row.cache.used) + TOTAL_W'(fill_reserved) <= fill_row.total);
 
-  // Every level operation and merge leaves no more window levels than the far levels above the
-  // window leave room for, and all of them unless the cache with its reserved places still holds
-  // a full view. The refill prediction can miss a level, so the three places past the view are
-  // not always filled.
+  // Check the window part of a level operation or merge: at most min(K, W) levels, and exactly
+  // that many while the entries and reserved places make fewer than TOPN_LEVELS. Past that the
+  // part may run up to 8 - TOPN_LEVELS short, because the prediction can miss a level.
   a_window_part :
   assert property (@(posedge clk) disable iff (!rst_n)
     fill_op |-> fill_window_cached <= fill_window_due
@@ -397,13 +386,15 @@ module gob_side_chk
                  || TOTAL_W'(fill_row.cache.used) + TOTAL_W'(fill_reserved)
                     >= TOTAL_W'(TOPN_LEVELS)));
 
-  // A release fill leaves the best window levels of the new window, up to eight
+  // Check that a release fill caches the best min(8, W) levels of the new window
   a_release_part :
   assert property (@(posedge clk) disable iff (!rst_n)
-    release_s12 |-> release_ahead == release_cached
+    release_s12 |-> release_row.cache.used <= USED_W'(TOPN_CACHE)
+                 && release_ahead == release_cached
                  && release_cached == ((release_levels < TOTAL_W'(TOPN_CACHE)) ?
                                        release_levels : TOTAL_W'(TOPN_CACHE)));
 
+  // Check the filled tail's place
   a_fill_tail :
   assert property (@(posedge clk) disable iff (!rst_n)
     fill_op && fill_row.cache.used != '0
@@ -411,30 +402,28 @@ module gob_side_chk
       fill_row.cache.entry[fill_row.cache.used-1'b1].offset, fill_row.win_bucket, fill_side
   ));
 
-  // A release fill lists the levels that follow the cache tail, or the last cached far level
-  // above the window while places are reserved, or the better end of the range
+  // Check that the engine's release list starts at the pull point of the S11 row. The RTL
+  // takes that point from the same function, so whether the list follows it is checked only
+  // through the counts of a_release_part.
   a_release_from :
   assert property (@(posedge clk) disable iff (!rst_n)
     release_s11 |-> release_from == pull_point_of(
       row, release_side
   ));
 
-  // Window levels come first among the levels missing from a cache unless its tail lies below
-  // the window, or places are reserved for uncached far levels above the window
+  // Note a cache that misses window levels with its tail not below the window and no place
+  // reserved. With more than eight far levels above the window, all eight cached, the first
+  // missing level is far and is still noted, which is harmless because such a view is full.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic window_missing_first(input gob_topn_row_t check_row,
                                                 input logic check_side);
     logic          [TOTAL_W-1:0] cached_window;
     gob_tail_pos_t               check_tail;
-    cached_window = '0;
-    check_tail    = '{above: 1'b0, below: 1'b0, rank: '0};
-    for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
-      if (USED_W'(k) < check_row.cache.used) begin
-        check_tail = pos_of(check_row.cache.entry[k].offset, check_row.win_bucket, check_side);
-        if (in_window(check_row.cache.entry[k].offset, check_row.win_bucket)) begin
-          cached_window = cached_window + 1'b1;
-        end
-      end
+    cached_window = TOTAL_W'(check_row.cache.used) -
+        far_count(check_row.win_bucket, check_row.cache);
+    check_tail = '{above: 1'b0, below: 1'b0, rank: '0};
+    if (check_row.cache.used != '0) begin
+      check_tail = pos_of(tail_of(check_row.cache, '0), check_row.win_bucket, check_side);
     end
     return cached_window < check_row.total - check_row.far_levels && !check_tail.below
         && reserved_of(
@@ -443,8 +432,8 @@ module gob_side_chk
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // A view that starts to wait does so for a far level, never for a window level, and without
-  // far levels no view waits at all. A view owed from an earlier wait waits with it.
+  // Check that a held view misses no window level first, unless it is owed from an earlier
+  // hold, and that no view is held without far levels
   for (genvar held_side = 0; held_side < 2; held_side++) begin : g_held_far
     if (FAR_LEVELS) begin : g_wait_far
       logic own;
@@ -464,7 +453,7 @@ module gob_side_chk
   a_refill_granted :
   assert property (@(posedge clk) disable iff (!rst_n) refill_req |-> refill_gnt);
 
-  // Requests and updates carry known values
+  // Check known requests, the view mask and pulls beside waits
   a_refill_known :
   assert property (@(posedge clk) disable iff (!rst_n) refill_req |-> !$isunknown(refill_rrow));
   a_view_mask :
@@ -474,7 +463,7 @@ module gob_side_chk
   a_wait_with_pull :
   assert property (@(posedge clk) disable iff (!rst_n) pull_wait |-> pull_req);
 
-  // Every held view is named by a pull request of its own side in the same cycle
+  // Name every held view in a pull request of the same cycle
   for (genvar held_side = 0; held_side < 2; held_side++) begin : g_hold_named
     a_hold_named :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -487,7 +476,7 @@ module gob_side_chk
       pull_second_from
   ));
 
-  // The refill arrived too late to refill the cache completely
+  // Cover short caches, short views, appends and far shortfalls
   c_cache_short :
   cover property (@(posedge clk) disable iff (!rst_n)
     op && row_next.cache.used < USED_W'(TOPN_CACHE)
