@@ -122,9 +122,8 @@ module gob_topn_held
   logic             [    RING_W-1:0] found_rank        [TOPN_CACHE];
   logic             [     POS_W-1:0] found_count;
 
-  // Register the S11 slot's own copy of what the search needs at S12. The search starts from the
-  // tail of the cache that the slot carries, which is known only at S12 when the slot right ahead
-  // wrote the same side.
+  // Register what the S12 search needs. The search starts at the tail of the carried cache,
+  // which is known only at S12 when the slot right ahead wrote the same side.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot_op    <= 1'b0;
@@ -190,8 +189,7 @@ module gob_topn_held
     last_write.value <= new_level_s12;
   end
 
-  // Take the slot's own refill row and the rows held for it, newest first. The held rows get
-  // the last slot's write here, and the slot's own write is patched into the found levels.
+  // Gather the own refill row and the held rows, newest first, with the last slot's write
   always_comb begin
     cand_tag[0] = '{
         valid: refill_valid_s12 && (op || slot_merge),
@@ -236,7 +234,7 @@ module gob_topn_held
     end
   end
 
-  // Compare the tags a cycle ahead, for the slot now in S11 and the rows it will hold at S12
+  // Compare the tags a cycle ahead
   always_comb begin
     next_cand_rrow[0] = next_rrow;
     next_match[0]     = 1'b1;
@@ -278,9 +276,8 @@ module gob_topn_held
     end
   end
 
-  // Mark the ranks past the tail, row by row, from the bitmap before the slot's own level. The
-  // own level comes from the level store late in the cycle, so it is applied to the levels found
-  // only at the end.
+  // Mark the ranks past the tail in the bitmap before the own level. The own level arrives late
+  // from the level store, so it is applied to the levels found last.
   assign own_past = !tail_valid || past_tail(own_rank_s12, tail_pos);
   assign own_row  = own_rank_s12[RING_W-1:LVL_SLOT_W];
 
@@ -330,8 +327,7 @@ module gob_topn_held
     end
   end
 
-  // Place every eligible level: its row starts after the eligible levels of the rows ahead.
-  // Count beside it the levels ahead of the slot's own rank, where its own level goes.
+  // Place the eligible levels, and count those ahead of the own rank
   always_comb begin
     found_total = '0;
     own_place   = '0;
@@ -360,7 +356,7 @@ module gob_topn_held
     end
   end
 
-  // Find the slot's own lane among the rows, as a level found or a place open to one
+  // Find the own lane among the rows
   always_comb begin
     own_found = 1'b0;
     own_open  = 1'b0;
@@ -390,9 +386,8 @@ module gob_topn_held
     end
   end
 
-  // Apply the slot's own level: a new level goes in at its place, or marks an uncovered row
-  // occupied and cuts the list there, an emptied one closes up, and a changed one takes the
-  // value that the slot writes
+  // Apply the own level. A new level in a row that no held row covers cuts the list there,
+  // because the rest of that row is not seen.
   assign own_entry = '{
           offset: offset_of_ring(slot_ring, win_bucket_s12),
           qty: new_level_s12.qty,

@@ -1,4 +1,4 @@
-// Refill row of the S7 slot, predicted from the older slots in flight
+// Refill row prediction at S7
 
 module gob_topn_predict
   import gob_pkg::*;
@@ -73,8 +73,9 @@ module gob_topn_predict
   assign tail_rank  = rank_of_ring(tail_offset, rotation, side);
   assign tail_rrow  = tail_offset[RING_W-1:LVL_SLOT_W];
 
-  // Take the rows of the last cached levels, tail first. A new level ahead of the tail of a full
-  // cache pushes them out one by one, and they are then the next levels again.
+  // Take the rows of the last four cache entries, tail first, for the levels that pushes out of a
+  // full cache bring back. An entry past the window part is a cached far level above the window,
+  // whose ring bits name an unrelated row.
   always_comb begin
     for (int unsigned back = 0; back < OLDER; back++) begin
       back_rrow[back] = tail_rrow;
@@ -86,10 +87,8 @@ module gob_topn_predict
     end
   end
 
-  // Compare every older refill row and every new level's row with each level past the tail up
-  // front. A row holds the nth level when the running level count reaches past n there and not
-  // before it, so the rows are placed in the count of the search, which stays off the search's
-  // own pick of rows.
+  // Place the older refill rows and the new levels' rows among the next levels up front. A row
+  // holds the nth level when the search's running count passes n there and not before.
   always_comb begin
     for (int unsigned k = 0; k < OLDER; k++) begin
       older_rank_row[k] = rank_row_of_ring_row(older_rrow[k], rotation, side);
@@ -117,12 +116,13 @@ module gob_topn_predict
     end
   end
 
-  // Leave out the older slots whose level lies behind the window, because no window level
-  // follows it. A far level ahead of the window moves the chain as a cached level does, but
-  // only while the count of such levels changes the room of the window levels. A removal does
-  // so while the count is at most eight, and a new level while it is below eight.
+  // Leave out older levels below the window, which no window level follows
   assign counted = older & ~far_behind;
 
+  // Track the far levels above the window. A removal there opens a place in the cache's window
+  // part (grows_window) while the count is at most eight, and a new one takes a place
+  // (shrinks_window) while it is below eight. An ADD to an existing far level is counted as new,
+  // so the count can run high.
   always_comb begin
     logic [ABOVE_W-1:0] above_count;
     above_count = far_above;
@@ -137,10 +137,9 @@ module gob_topn_predict
     end
   end
 
-  // Follow the older slots along the levels past the tail. Cached levels pushed out by new
-  // levels ahead of a full cache's tail come back first, last one out leading, then the levels
-  // past the tail with the new ones among them. A removal is taken to append the next level only
-  // when it reads that level's row, and a removed uncached level is never taken back.
+  // Follow the older slots along the levels past the tail. Pushed-out levels come back first,
+  // last one out leading. A removal appends the next level only when it read that level's row,
+  // and an uncached level once removed is not taken back.
   always_comb begin
     logic             next_found;
     logic             next_hit;
@@ -209,6 +208,7 @@ module gob_topn_predict
     end
   end
 
+  // Pick the row to read
   always_comb begin
     want      = |(found & next_level);
     want_rrow = '0;

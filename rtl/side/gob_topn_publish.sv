@@ -146,7 +146,7 @@ module gob_topn_publish
   logic             [     USED_W-1:0] reserved_s12;
   logic             [   OFFSET_W-1:0] built_tail;
 
-  // Hold both sides before the slot for S12
+  // Register the slot's controls for S12
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       op_s12         <= 1'b0;
@@ -172,8 +172,7 @@ module gob_topn_publish
     end
   end
 
-  // Take the S12 slot's own fields from registers, so that the fill and the far decisions start
-  // at a register and not at the pipeline's port
+  // Register the slot's own fields, so that the fill and far decisions start at a flop
   assign slot_s11 = pipe.s[11].valid && pipe.s[11].tracked && pipe.s[11].kind != SLOT_ENGINE;
 
   always_ff @(posedge clk) begin
@@ -199,8 +198,8 @@ module gob_topn_publish
     merge_timestamp_s12 <= rc_merge_timestamp;
   end
 
-  // Keep both sides as the slot found them. A side written by the slot right ahead is taken from
-  // that slot's filled row at S12, because the loop started from the row before the fill.
+  // Keep both sides as the slot found them. A side that the slot right ahead wrote comes from its
+  // filled row at S12, because the loop started before that fill.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       kept_last_s12 <= '0;
@@ -209,7 +208,7 @@ module gob_topn_publish
     end
   end
 
-  // Prepare the shown levels, depth and tail of both rows a cycle ahead, so that S12 only picks
+  // Prepare both sides' views a cycle ahead
   always_ff @(posedge clk) begin
     kept_reg_s12 <= s11_row;
     ahead_shown  <= shown_of_row(row_out_s12, USED_W'(TOPN_LEVELS));
@@ -234,15 +233,16 @@ module gob_topn_publish
 
   assign pre_s12 = kept_s12[side_s12];
 
-  // Apply an engine's window write or clear to the row. Levels that the new window leaves out
-  // are far, so the far count follows from the new bitmap. The new window holds the levels of
-  // the reserved places, so a window write cuts the cache back to the far levels above the old
-  // window, which the engine read as the cache, and its release fill follows them.
+  // Count the far levels from the new bitmap
   assign window_levels_s12 = TOTAL_W'(unsigned'($countones(rc_wr_bitmap)));
+  // Cut a window write with places reserved back to the cached far levels above the old window,
+  // the tail that the engine read. The write clears far_above, so the old window part would
+  // otherwise follow them with the uncached levels of the reserved places missing.
   assign reserved_s12 = reserved_of(loop_row.far_above, loop_row.cached_above);
   assign built_cut = we_s12 && reserved_s12 != '0;
   assign built_tail = built_cut ? pull_point_of(loop_row, side_s12) : loop_tail;
 
+  // Apply an engine's window write or clear
   always_comb begin
     row_built_s12 = loop_row;
     if (we_s12) begin
@@ -259,8 +259,7 @@ module gob_topn_publish
     end
   end
 
-  // Take the release fill of a window write as the next levels past the tail, ranked in the new
-  // window. Only the leading levels that follow the tail inside the new window are taken.
+  // Take the leading release levels past the tail in the new window
   always_comb begin
     logic run;
     run           = 1'b1;
@@ -287,11 +286,10 @@ module gob_topn_publish
 
   assign release_tail_pos = pos_of(built_tail, rc_wr_win_bucket, side_s12);
 
-  // Start a level operation or a pull merge right behind a writer of its side from that writer's
-  // filled cache, with the level operation applied, because the loop started from the row before
-  // that fill. Both caches hold the best levels of the side in order, so the longer one holds the
-  // other. A merge that the filled cache outgrows has appended nothing, because window levels
-  // follow the tail it merged behind.
+  // Start a level operation or pull merge right behind a writer of its side from the writer's
+  // filled cache, because the loop started before that fill. The carry repeats the operation and
+  // the merge's fill of reserved places, so the longer cache holds the other. A longer filled
+  // cache has window levels past the loop's tail, so a merge has appended no far level there.
   assign carry_s12 = (op_s12 || merge_s12) && kept_last_s12[side_s12]
                   && carried_cache.used > loop_row.cache.used;
 
@@ -326,9 +324,8 @@ module gob_topn_publish
     end
   end
 
-  // Fill the cache of a level operation or merge behind its tail from the levels that the held
-  // rows show next, and the row of a window write from its release fill. The two fills are
-  // separate, so that the window write's port stays off the views.
+  // Fill from the held rows, or from the release list for a window write. The two fills are kept
+  // apart to keep the window write's port off the views.
   assign fill_s12  = (op_s12 || merge_s12) && !we_s12 && !zero_s12;
   assign write_s12 = we_s12 || zero_s12;
 
@@ -362,12 +359,9 @@ module gob_topn_publish
   assign tail_filled_s12     = write_s12 ? write_tail_s12 : level_tail_s12;
   assign tail_pos_filled_s12 = write_s12 ? write_tail_pos_s12 : level_tail_pos_s12;
 
-  // Decide the trigger and the pull of a window write without its filled cache. Its release
-  // levels all lie in the new window after the tail, so none of them is skipped, none is far,
-  // and only a tail below the new window refuses them. The bitmap ranked at S12 is the one from
-  // before the window write, so a release fill takes the engine's list as reaching the last
-  // window level whenever it leaves the cache short. Every window write that leaves a need asks
-  // for a recenter again.
+  // Decide a window write's trigger and pull without its filled cache. The S12 bitmap is from
+  // before the write, so a release fill that leaves the cache short is taken to have reached the
+  // last window level.
   always_comb begin
     logic [USED_W-1:0] room;
     room = USED_W'(TOPN_CACHE) - row_built_s12.cache.used;
@@ -381,19 +375,21 @@ module gob_topn_publish
   assign write_used = row_built_s12.cache.used + write_added;
   assign write_best = (row_built_s12.cache.used != '0) ? row_built_s12.cache.entry[0].offset
                     : release_entry[0].offset;
-  // Take a best level that the window write leaves above its window as a far level there
+  // Ask for a jump if the best level lies above the new window, which a recenter never leaves
   assign write_above = TOTAL_W'(write_used != '0 && better_than_window(
       write_best, row_built_s12.win_bucket, side_s12
   ));
   assign write_need = recenter_need(
       row_built_s12.win_bucket, row_built_s12.far_levels, write_above, post_buckets, side_s12
   );
+  // Trigger again on any need left
   assign write_trig = FAR_LEVELS && we_s12 && write_need != '0;
   assign write_pull = FAR_LEVELS && release_s12 && write_used < USED_W'(TOPN_CACHE)
                    && row_built_s12.far_levels > far_count(
       row_built_s12.win_bucket, row_built_s12.cache
   );
 
+  // Pull from the last level of the filled cache
   always_comb begin
     write_from = (side_s12 == SIDE_ASK) ? '0 : '1;
     if (write_added != '0) begin
@@ -407,9 +403,8 @@ module gob_topn_publish
     end
   end
 
-  // Keep the held views that each book side owes in flops beside the rows. A slot that
-  // publishes a side clears its bit even when it does not write that side's row, as a change of
-  // book state does, because a later merge would otherwise publish the side again.
+  // Keep the owed flags in flops beside the rows. Every slot that publishes a side clears its
+  // flag, also without writing that row, because a later merge would publish the side again.
   if (FAR_LEVELS) begin : g_owed
     logic [SIDES-1:0] owed_q     [NUM_BOOKS];
     logic [SIDES-1:0] owed_write;
@@ -492,7 +487,7 @@ module gob_topn_publish
     end
   end
 
-  // Gather what the slot publishes, before the views that wait for a far pull are held
+  // Gather the sides to publish before holds
   always_comb begin
     publish_pre = '0;
     if (slot_s12 && !replace_first) begin
@@ -506,7 +501,7 @@ module gob_topn_publish
     end
   end
 
-  // Recenter triggers, far pulls and held views
+  // Decide triggers, pulls and holds
   for (genvar side = 0; side < SIDES; side++) begin : g_kept_used
     assign kept_used_s12[side] = kept_s12[side].used;
   end
@@ -551,8 +546,8 @@ module gob_topn_publish
       .hold            (hold_mask)
   );
 
-  // Take the trigger and the pull of a window write or a zeroing slot from their own decision.
-  // Those slots publish nothing, so they hold no view.
+  // Take a window write's or zeroing slot's own trigger and pull. Neither publishes, so neither
+  // holds a view.
   assign trig           = write_s12 ? write_trig : level_trig;
   assign trig_jump      = write_s12 ? write_need[2] : level_trig_jump;
   assign pull_req       = write_s12 ? write_pull : level_pull;

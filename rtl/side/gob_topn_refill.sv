@@ -227,7 +227,8 @@ module gob_topn_refill
     end
   end
 
-  // Count an added order as a new level only when its tick was empty
+  // Count an added order as a new level when its tick was empty. A far tick has no bit, so an ADD
+  // at a far level counts unless a slot ahead at the same tick is taken to leave it occupied.
   gob_topn_classify u_classify (
       .clk         (clk),
       .rst_n       (rst_n),

@@ -37,7 +37,8 @@ module gob_side_view_chk
     end
   end
 
-  // Uncached far levels above the window come before every window level
+  // Excuse a short view while places are reserved. More than eight far levels above the window,
+  // all eight cached, leave none reserved, but such a view is full.
   assign far_first = reserved_of(row.far_above, row.cached_above) != '0;
 
   // Hold the slot's own side only when its first missing level is a far level
