@@ -1060,8 +1060,9 @@ apart from the far decisions of level operations, from the length of the
 list and the far levels of the unfilled cache. Every listed level lies in
 the new window past the tail, so none of them is far and none is skipped.
 A window write publishes nothing, and the views take only the fill of level
-operations and merges. The side checker asserts that the
-list follows the cache tail (``a_release_from``).
+operations and merges. The side checker asserts that ``merge_from`` is the
+tail that the row gives at S11 (``a_release_from``). Whether the list follows
+it is checked only through the counts of ``a_release_part``.
 
 ``pull_from`` is the last cached far level above the window while places are
 reserved and the cache tail otherwise, or the end of the range on the better
@@ -1255,9 +1256,11 @@ The S11 loop keeps the three groups as follows.
        described under `Recentering and far pulls`_
    * - Window write
      - A window write with places reserved cuts the cache back to its
-       cached far levels above the old window, because the new window holds
-       the levels of the reserved places. Its release fill then follows
-       them, and no place is reserved after it
+       cached far levels above the old window. The write clears
+       ``far_above``, so no place is reserved after it, and the old window
+       part would no longer follow the cached levels without a gap, because
+       the uncached levels of the reserved places lie between them. Its
+       release fill then follows the cached levels
 
 One slot changes ``far_above`` or W by at most one, so it changes the window
 part by at most one level. A pull merge only turns reserved places into
@@ -1294,7 +1297,8 @@ rows.
        window does so only while the running count of such levels was below
        eight. The rows of up to four pushed-out levels come from the last
        four cache entries of the row that the search starts from, last one
-       first
+       first. An entry past the window part is a cached far level above the
+       window, whose ring bits name an unrelated row
    * - New level past the tail and ahead of the next level
      - Takes that level's place
    * - New level further back
@@ -1320,12 +1324,15 @@ Each slot classifies its own operation where it is searched, and the older
 slots hand their classification to the S7 prediction as registered bits
 (``gob_topn_classify``). A slot takes its own tick's bit from the bitmap row
 that its S6 or S7 search reads, and then applies the count changes of the
-slots ahead of it on the same tick, which are matched at S6. An ADD then
-counts as a new level only when its tick is empty, and an order added to an
-existing level is not counted, as an update is not. Only the slot in S11
-knows whether its removal empties its level, so a removal further up the
-pipeline is taken to empty it. The bit, which is set only for an ADD that
-makes a new level, is carried from S8 to S10. The
+slots ahead of it on the same tick, which are matched at S6. An ADD at a
+window tick then counts as a new level only when its tick is empty, and an
+order added to an existing level is not counted, as an update is not. A far
+tick has no bit, so an ADD at a far level above the window counts as a new
+level whether or not the level exists, unless a slot ahead of it at the same
+tick is taken to leave the level occupied. Only the slot in S11 knows
+whether its removal empties its level, so a removal further up the pipeline
+is taken to empty it. The bit, which is set for an ADD taken to make a new
+level, is carried from S8 to S10. The
 oldest of the four older slots, in S11, is classified from its level's old
 and new count as before. ``case_refill_same_tick_order`` and
 ``case_refill_same_tick_level`` add orders right behind a removal at the
@@ -1379,8 +1386,8 @@ in the no-far build (``a_never_held``), and that the filled cache holds its
 cached far levels above the window first and then the next window levels of
 the side in order, with its reserved places inside the side's total
 (``a_fill_best``). It also asserts that the window part never holds more
-than ``min(K, W)`` levels and holds all of them unless the cache with its
-reserved places still holds a full view (``a_window_part``), and that a
+than ``min(K, W)`` levels and holds all of them while its entries and
+reserved places make fewer than ``TOPN_LEVELS`` (``a_window_part``), and that a
 release fill leaves ``min(8, W)`` window levels of the new window
 (``a_release_part``). In the no-far build every level operation must also
 leave the filled cache full enough to publish (``a_refill_full``). A slot
@@ -1526,8 +1533,10 @@ Condition 1 is what the prediction aims at. It follows the four older slots
 from the tail of the row it searched, by the chain table above, and it hits
 the next level when it classifies each older slot as that slot's operation
 turns out and when the row it searched ends at t. The RTL gives the first in
-part. An ADD counts as a new level only when its tick was empty, as each
-slot found at its own S6 or S7. A removal is still taken to empty its level
+part. An ADD at a window tick counts as a new level only when its tick was
+empty, as each slot found at its own S6 or S7, while an ADD at a far level
+above the window counts whether or not the level exists. A removal is still
+taken to empty its level
 unless it is in S11, so an order removed from a level of several orders is
 taken for a level removed, and the running count of far levels above the
 window follows the same classification. The row searched is the newest row
@@ -1592,9 +1601,12 @@ it is in S8 to S10, and the result.
    * - New level ahead of the tail of a full cache
      - A push, which moves the chain back to the pushed-out level, for a far
        level above the window only while the running count was below eight
-     - Holds for a new level. An order added to an existing cached level is
-       not counted, because its tick was occupied, which
-       ``case_refill_added_orders`` checks
+     - Holds for a new level. An order added to an existing cached window
+       level is not counted, because its tick was occupied, which
+       ``case_refill_added_orders`` checks. An order added to an existing
+       far level above the window, cached or not, is taken for a new level
+       in S8 to S10. It pushes and moves the running count up, so the chain
+       and the count can be one off for the slots behind
    * - New level past the tail, ahead of the next level or further back
      - A new level, which takes the place of the next level or of the one
        after it
@@ -1686,7 +1698,8 @@ side of twelve sparse levels included (``case_refill_long_drain``). The
 window part does fall one level short of ``min(K, W)`` in window-only
 bursts of the side testbench (a removal burst across rows leaves seven of
 eight levels), with the view still full, which is why ``a_window_part``
-asserts the exact count only while the cache holds less than a full view.
+asserts the exact count only while the entries and reserved places of the
+cache make fewer than ``TOPN_LEVELS``.
 
 Conflation
 ----------
