@@ -240,16 +240,18 @@ CLEAR, only to an engine if one requests, and reports it on
 both main ports free, and ``s_axis_tready`` falls for that one cycle when
 the slot would have taken a beat. The directory is read at S1, and its
 read asks after 16 refusals in a row. The base RAM is read at S3, two
-cycles later, so the base read asks after 14 refusals. Either read is then
-granted at most 18 cycles after its first refusal. The refusal count
+cycles later, and the second slot of a REPLACE can put a base read's slot
+off by one more cycle (below), so the base read asks after 13 refusals.
+Either read is then granted at most 18 cycles after its first refusal. The refusal count
 starts again only when the slot is placed, and the ingress checker asserts
 the bound.
 
 The second slot of a REPLACE cannot move, so it keeps its place in the
 plan (``evt.add_planned``). It reads a base but no directory row. A
 directory read that reaches its limit then is served by that slot, and no
-further slot is taken. A base read is placed in the next plan instead and is
-granted one cycle later. Register writes take the write port at once,
+further slot is taken. A base read is placed in the next plan instead,
+which its earlier request allows for. This holds for the second slot of a
+replayed REPLACE as for a new one. Register writes take the write port at once,
 because slots do not write these RAMs.
 
 Forwarding

@@ -1468,9 +1468,8 @@ Set a base before the first event of the book, or later only while the
 book is empty and quiet (see `Concurrent requests`_).
 
 A ``BOOK_BASE`` read shares the base RAM with input traffic and completes
-under full input load. One input beat is held back after 14 refused cycles,
-and the read is granted at most 18 cycles after its first refusal, or one
-cycle more when a REPLACE was just taken.
+under full input load. One input beat is held back after 13 refused cycles,
+and the read is granted at most 18 cycles after its first refusal.
 
 Exception window
 ~~~~~~~~~~~~~~~~

@@ -48,7 +48,6 @@ module gob_ingress_chk
   int unsigned dir_refused_q;
   int unsigned base_refused_q;
   logic        dir_replace_q;
-  logic        base_replace_q;
 
   // The lanes and their pick give the resolved book
   function automatic logic [BOOK_W-1:0] picked_book(input logic [DIR_PER_ROW-1:0][BOOK_W-1:0] books,
@@ -97,21 +96,20 @@ module gob_ingress_chk
   always_ff @(posedge clk) begin
     if (!rst_n || !base_re2 || base_gnt2) begin
       base_refused_q <= 0;
-      base_replace_q <= 1'b0;
     end else begin
       base_refused_q <= base_refused_q + 1;
-      base_replace_q <= base_replace_q || replace_accept;
     end
   end
 
-  // Grant a register read at most 18 cycles after its first refusal, 19 after a REPLACE
+  // Grant a register read at most 18 cycles after its first refusal, a directory read 19 after a
+  // REPLACE
   a_dir_read_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
     dir_re2 && !dir_gnt2 |-> dir_refused_q < READ_BOUND + 32'(dir_replace_q || replace_accept));
 
   a_base_read_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-    base_re2 && !base_gnt2 |-> base_refused_q < READ_BOUND + 32'(base_replace_q || replace_accept));
+    base_re2 && !base_gnt2 |-> base_refused_q < READ_BOUND);
 
   // Refuse beats in reset and during the walk
   a_tready_reset :

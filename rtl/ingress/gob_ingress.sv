@@ -33,10 +33,10 @@ module gob_ingress
 
   // Ask for a free slot after 16 refusals of a register read
   // The base RAM is read at S3, two cycles after the directory at S1, so a free slot reaches
-  // it two cycles later, and the base read asks two refusals earlier to be granted in the same
-  // cycle as a directory read.
+  // it two cycles later. The base read asks three refusals earlier, because the second slot of a
+  // REPLACE, new or replayed, reads a base and can put its slot off by one more cycle.
   localparam int unsigned DIR_STEAL_AFTER = 16;
-  localparam int unsigned BASE_STEAL_AFTER = DIR_STEAL_AFTER - 2;
+  localparam int unsigned BASE_STEAL_AFTER = DIR_STEAL_AFTER - 3;
 
   typedef gob_dir_entry_t [DIR_PER_ROW-1:0] gob_dir_row_t;
 
