@@ -44,8 +44,10 @@ whether it must be refused, because it would give a book a second locate,
 and a write that maps a book to a new locate marks the book. The model
 remembers the orders that the book held at that point, and an event that
 reaches one of them before the next CLEAR is reported as an error of the
-test, because the specification leaves its outcome undefined. A reset of
-the block resets the model.
+test, because the specification leaves its outcome undefined. In the
+``dir_churn`` test the writes run beside the traffic, and the model takes
+each one at its write response (see `Directory writes under traffic`_). A
+reset of the block resets the model.
 
 TABLE_FULL depends on the hash functions, which the model does not mirror.
 The model flags a TABLE_FULL below 85% load as an error and accepts one above
@@ -559,6 +561,20 @@ branch and cover point coverage (see `Coverage`_).
        parked ADDs, and in the default build beside 24 jumps, each checked
        against its grant limit (``+test=read_bound``, see `RAM reads beside
        replays`_)
+   * - ``dir_churn_s5101`` to ``dir_churn_s5103``, ``dir_churn_nofar_s5104``,
+       ``dir_churn_pnr_s5105``
+     - 60,000 events of the random mix with rebuilds over 16 to 40 books,
+       while a second process unmaps, maps and moves locates, makes writes
+       that must be refused and reads entries back, and bursts of five to
+       seven CLEARs make the last of them wait for a park queue
+       (``+test=dir_churn``, see `Directory writes under traffic`_), in the
+       default and no-far builds and at the make pnr size
+   * - ``dir_churn_dense_s7814``, ``dir_churn_epoch_s7501``,
+       ``dir_churn_epoch_nofar_s7401``
+     - The same mode over 6 or 8 books and 3 or 6 spare books, with a
+       register access every 12 cycles on average and bursts and rebuilds on
+       14 to 20 beats in a thousand, the last two with every CLEAR sent. They
+       fail, as the known-issues list says.
    * - ``checker_probes``
      - Feeds the update checker and the latency monitor, without the block,
        a short view, a late view, a skipped view and a held view under a
@@ -1959,6 +1975,153 @@ size a view held for the far pulls of every book can wait some thousands of
 cycles after the last event, so the test allows 20,000 cycles for the output
 to drain at the end of a turn (``+drain_limit``).
 
+Directory writes under traffic
+------------------------------
+
+The ``dir_churn`` test (``+test=dir_churn``) runs the mix of the random test
+with rebuilds over ``+books`` books while a second process writes the
+directory beside the traffic. Another ``+spare`` books (6 unless given) have
+a base but no locate at the start. The writes choose from the books' own
+locates and 16 more, from 3000 up at the default size and above the books'
+locates at the make pnr size. After a random pause of about ``+write_gap``
+cycles (150 unless given) the process reads back a ``DIR_ENTRY`` and a
+``BOOK_BASE`` and compares them with the model in ``+read_percent`` of its
+turns (15 unless given), and otherwise does one of the following:
+
+* unmaps the locate of a mapped book,
+* maps an unmapped book to its last locate, to an unmapped locate or to the
+  locate of another book, which that book then loses,
+* gives a mapped book a second locate, or at the make pnr size writes a book
+  beyond the build, and expects SLVERR,
+* writes the entry of a mapped locate again and expects OKAY,
+* waits until an unmapped book is quiet, as described below.
+
+A write that maps a book to a locate other than its last one marks the book
+STALE, or sets its rebuild's stale flag. The generator then forgets the
+book's orders, which are stranded under the old locate, and in three cases
+out of four the book's next event is a CLEAR. Rebuilds start on 8 beats in
+a thousand (``+rebuild``) as in the random test, and 2% of the beats go to
+unmapped locates and must be untracked. A book gets no CLEAR once it has had
+13 in the last ``+epoch_window`` cycles (6 times ``ORD_ENTRIES`` / 8 unless
+given, 49,152 at the default size), which keeps every book below the epoch
+limit of 15 changes in two sweeper passes. ``+epoch_window=0`` sends every
+CLEAR, so that CLEARs of busy books reach the limit.
+
+On about 5 beats in a thousand (``+burst``) the generator sends CLEARs of
+five to seven books on consecutive beats, and in one burst out of four an
+untracked CLEAR after them, so that the last CLEARs find every park queue
+bound and wait. When the register process is idle, it selects the entry of
+the burst's last CLEAR, waits until that CLEAR is taken and writes the entry
+at once. It unmaps the locate, or maps it to an unmapped book that the write
+does not mark or that is quiet. Before the write it gives the waiting
+CLEAR's book a second locate in one burst out of three, which must be
+refused. After the write it reads the entry back, and in half of the bursts
+it unmaps the locate of another book of the burst, whose events are parked
+behind its CLEAR.
+
+The specification fixes the outcome of every write in this test, because
+the test keeps to the rules below (interface specification, section
+Concurrent requests).
+
+* Before a write that can change the entry of a locate, the generator stops
+  making beats of that locate and waits until none is left in the feed or on
+  the port. It makes them again after the write response, so no event of the
+  locate is taken between the write's handshakes and ``s_axil_bvalid``.
+  Events taken before the write resolved through the old entry, so the model
+  takes the write at its response. A refused write and a write of an
+  unchanged entry let the events of their locate flow.
+* A write that marks a book is made only while the book is quiet. The book
+  has no locate then, so no new event can reach it, and the process reads
+  ``BOOK_APPLIED`` and ``BOOK_REJECTED`` every 64 cycles until they equal the
+  model's counts. Every event of the book, parked or not, has then read its
+  state, because an event is counted one cycle after its state is read. The
+  mark takes effect on a book with nothing in flight, and the next event of
+  the book is taken after the write response and carries the mark. Once a
+  book is quiet, its ``BOOK_STATE`` (state, epoch and ``REBUILD_STALE``) is
+  also compared with the model, because no event can change it until the
+  book is mapped again.
+* A CLEAR that waits for a park queue resolves through the entry that stood
+  when it was taken, since a write of that entry takes effect only after the
+  CLEAR reads it. The model took the CLEAR at its handshake, before the
+  write, and the write's later response changes nothing else.
+
+Updates and exceptions are checked throughout as in the random test, and the
+latency monitor checks the direct path where it is armed. The exception queue
+is drained whenever it holds entries, and the few entries that still overflow
+it under the register traffic are counted against ``CNT_EXCQ_DROP`` as in
+every test. The output is ready in every cycle for the first 1,500 beats.
+In each later turn of 1,500 beats it is ready in every cycle three times in
+ten, ready at random in 80% to 99% of the cycles five times, in 50% once, and
+held once. At the
+end the test waits until the counters of every book in use equal the
+model's, compares ``BOOK_STATE`` of each of them (state, epoch and
+``REBUILD_STALE``) with the model, and then runs the end checks of every
+test (see `Counter check`_). It prints how many writes of each kind it made,
+how many met a beat of their locate taken in the 16 cycles before the write
+handshake or a book that was rebuilding, and how many writes of a waiting
+CLEAR's entry were handshaken while that CLEAR waited, that is, with
+``s_axis_tready`` low in every cycle from the CLEAR's handshake to the
+write's.
+
+The test leaves out the following. It writes no base, sends no stale command
+and makes no reset, and every write has all byte strobes set. A book is
+marked only while it is quiet, so the free order of a mark and the events of
+its book in flight is not tried, and no event of a written locate is taken
+in the free window of its write. At the default size the prices stay inside
+the window, so no book recenters and no view waits for a far pull. At the
+make pnr size the windows slide, so some writes meet events parked behind a
+recentering.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Result on this release
+   * - ``dir_churn_s5101``, ``dir_churn_s5102``, ``dir_churn_s5103``
+     - Pass, with 60,000 events over 24, 16 and 40 books and 6, 6 and 10
+       spare books in the default build
+   * - ``dir_churn_nofar_s5104``
+     - Pass, with 60,000 events over 24 books in the no-far build
+   * - ``dir_churn_pnr_s5105``
+     - Pass, with 60,000 events over 10 books and 6 spare books at the make
+       pnr size
+   * - ``dir_churn_dense_s7814``
+     - Fails ``a_base_read_bound`` (see the known-issues list), with 6 books
+       and 3 spare books, a register access every 12 cycles on average and
+       read-backs in 60% of them, bursts on 14 beats in a thousand and
+       rebuilds on 20
+   * - ``dir_churn_epoch_s7501``, ``dir_churn_epoch_nofar_s7401``
+     - Fail on the epoch of a settled book (see the known-issues list), with
+       8 books and 6 spare books, a register access every 12 cycles on
+       average, bursts on 20 beats in a thousand, rebuilds on 20 and
+       ``+epoch_window=0``, in the default and no-far builds
+
+The lines were run with the test runner, two at a time, on the RTL of
+5de5591, in 16 s to 34 s each. In the five passing lines 37 to 147 writes
+moved a book to a new locate, 12 to 71 writes met a beat of their locate
+taken in the 16 cycles before their handshake, 45 to 156 met a book that was
+rebuilding, and 11 to 28 writes of a waiting CLEAR's entry were handshaken
+while that CLEAR waited. Up to 123 of about 2,400 exception entries
+overflowed the queue in one line and were counted.
+
+Seeds that are not in the test list were run once on the same RTL. Seeds
+6001 to 6008, 6101 to 6104, 6201 to 6203, 6301, 6302, 7001 to 7005, 7101 to
+7103, 7201 and 7202, with 40,000 events, 6 to 32 books and register accesses
+every 12 to 200 cycles in the default and no-far builds and at the make pnr
+size, all passed. With the settings of ``dir_churn_dense_s7814``, seeds 7801
+to 7840 failed once, on ``a_base_read_bound`` (7814). With the settings of
+the ``dir_churn_epoch_`` lines, seeds 7401 to 7408 (no-far build) and 7501
+to 7506 (default build) failed on the epoch of a settled book in 7 of the 14
+runs with every CLEAR sent, and passed in all 14 with the CLEARs capped.
+
+On the RTL before 5de5591, where a CLEAR that waited for a park queue read its
+entry only when it was issued, ``dir_churn_s5101`` to ``dir_churn_s5103`` fail
+because the views of a book are never published, and ``dir_churn_pnr_s5105``
+because a book counts an event that the model gave to another. On the RTL
+before 55bef9a, where replayed events resolved their locate again, all four
+fail on the ingress unit's assertion ``a_replay_no_dir``.
+
 Recentering with the release fill
 ---------------------------------
 
@@ -2211,6 +2374,10 @@ as below.
        ``probe_gap_epoch_limit_pnr``
    * - Register writes and reads of a book in the same cycles as its events
      - ``csr_meet_s401``, ``csr_meet_pnr_s402``
+   * - Directory writes while events of the locate are in flight, parked
+       behind a CLEAR or waiting as a CLEAR that found every queue bound
+     - ``dir_churn_`` tests, ``park_dir_remap``, ``park_dir_unmap``,
+       ``park_dir_unmap_back``
    * - Assertions on, every failure a failed test
      - The assertion watch in every top-level test
 

@@ -153,5 +153,6 @@ package gob_tb_pkg;
   `include "gob_read_tests.svh"
   `include "gob_short_tests.svh"
   `include "gob_above_tests.svh"
+  `include "gob_churn_tests.svh"
 
 endpackage

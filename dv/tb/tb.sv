@@ -128,6 +128,7 @@ module tb #(
     gob_read_tests    read_tests;
     gob_short_tests   short_tests;
     gob_above_tests   above_tests;
+    gob_churn_tests   churn_tests;
     bit               known;
     string            test;
     string            case_path;
@@ -207,6 +208,10 @@ module tb #(
       "above_random": begin
         above_tests = new(env);
         above_tests.run_above_random(events, books);
+      end
+      "dir_churn": begin
+        churn_tests = new(env);
+        churn_tests.run_dir_churn(events, books);
       end
       "checker": begin
         checker_tests = new();
