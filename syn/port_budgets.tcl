@@ -6,130 +6,132 @@
 set port_budget_period 2350
 set port_budget_wire 235
 set port_budget_arrivals {
-  {book.base 0 31 973.6}
-  {book.book 0 3 921.9}
+  {book.base 0 31 766.8}
+  {book.book 0 3 964.3}
   {book.gap -1 -1 470.0}
   {book.lane_book 0 31 470.0}
-  {book.lane_pick 0 7 979.2}
-  {book.offset 0 13 1712.1}
-  {book.other_book 0 3 954.2}
-  {book.price_ok -1 -1 1363.0}
-  {book.tracked -1 -1 946.0}
+  {book.lane_pick 0 7 970.3}
+  {book.offset 0 13 1806.6}
+  {book.other_book 0 3 998.8}
+  {book.price_ok -1 -1 1436.1}
+  {book.tracked -1 -1 973.6}
   {bookctl.ack -1 -1 470.0}
-  {bookctl.book 0 3 881.2}
+  {bookctl.book 0 3 822.5}
   {bookctl.epoch 0 3 470.0}
   {bookctl.mark_stale -1 -1 963.5}
   {bookctl.rebuild_stale -1 -1 470.0}
-  {bookctl.req -1 -1 1539.2}
+  {bookctl.req -1 -1 1635.2}
   {bookctl.state 0 1 470.0}
-  {bookst.epoch_s3 0 3 1509.7}
+  {bookst.epoch_s3 0 3 1454.1}
   {bookst.far_sweep_book 0 15 470.0}
-  {bookst.far_sweep_epoch 0 15 1645.0}
+  {bookst.far_sweep_epoch 0 15 1730.5}
   {bookst.far_sweep_pass -1 -1 470.0}
-  {bookst.quiet_s12 -1 -1 832.0}
-  {bookst.rc_book 0 3 772.1}
-  {bookst.rc_epoch 0 3 1309.3}
-  {bookst.rc_stale -1 -1 684.6}
-  {bookst.rc_stale_book 0 3 1102.7}
-  {bookst.state_changed_s12 -1 -1 855.6}
-  {bookst.state_s12 0 1 1194.6}
-  {bookst.sweep_book 0 35 1120.8}
-  {bookst.sweep_epoch 0 35 1681.2}
+  {bookst.quiet_s12 -1 -1 875.9}
+  {bookst.rc_book 0 3 664.5}
+  {bookst.rc_epoch 0 3 1191.2}
+  {bookst.rc_stale -1 -1 541.5}
+  {bookst.rc_stale_book 0 3 1155.4}
+  {bookst.state_changed_s12 -1 -1 855.4}
+  {bookst.state_s12 0 1 1292.5}
+  {bookst.sweep_book 0 35 1090.4}
+  {bookst.sweep_epoch 0 35 1663.8}
   {bookst.sweep_pass -1 -1 470.0}
-  {cfg.base_ack -1 -1 652.8}
-  {cfg.base_book 0 3 587.5}
+  {cfg.base_ack -1 -1 566.8}
+  {cfg.base_book 0 3 470.0}
   {cfg.base_rdata 0 31 470.0}
-  {cfg.base_req -1 -1 1410.0}
-  {cfg.base_wdata 0 31 1457.0}
-  {cfg.base_we -1 -1 619.5}
-  {cfg.dir_ack -1 -1 881.2}
-  {cfg.dir_locate 0 15 556.6}
-  {cfg.dir_rdata 0 9 1913.6}
+  {cfg.base_req -1 -1 1429.6}
+  {cfg.base_wdata 0 31 470.0}
+  {cfg.base_we -1 -1 470.0}
+  {cfg.dir_ack -1 -1 835.6}
+  {cfg.dir_locate 0 15 561.4}
+  {cfg.dir_rdata 0 9 1958.3}
   {cfg.dir_req -1 -1 470.0}
-  {cfg.dir_wdata 0 9 634.5}
-  {cfg.dir_we -1 -1 822.5}
-  {claim.claim_book 0 7 545.8}
-  {claim.claim_gnt 0 1 1436.9}
+  {cfg.dir_wdata 0 9 470.0}
+  {cfg.dir_we -1 -1 778.4}
+  {claim.claim_book 0 7 470.0}
+  {claim.claim_gnt 0 1 1458.6}
   {claim.claim_queue 0 3 2052.3}
-  {claim.claim_req 0 1 659.5}
-  {claim.quiet 0 3 1482.3}
-  {claim.release_queue 0 3 1429.6}
-  {clear.quiet 0 3 1482.3}
+  {claim.claim_req 0 1 581.9}
+  {claim.quiet 0 3 1457.0}
+  {claim.release_queue 0 3 1383.9}
+  {clear.quiet 0 3 1527.5}
   {clear.release_queue 0 3 470.0}
   {eng.cmd 0 75 658.0}
-  {eng.gnt 0 3 1561.1}
-  {eng.req 0 3 556.0}
-  {evt.accept_next -1 -1 2062.8}
-  {evt.add_planned -1 -1 1858.6}
-  {evt.beat_accept -1 -1 1357.8}
-  {evt.clear_accept -1 -1 1121.3}
-  {evt.evt 0 255 518.6}
+  {eng.gnt 0 3 1355.8}
+  {eng.req 0 3 584.3}
+  {evt.accept_next -1 -1 2059.7}
+  {evt.add_planned -1 -1 1825.8}
+  {evt.beat_accept -1 -1 1382.4}
+  {evt.clear_accept -1 -1 1141.4}
+  {evt.clear_wait -1 -1 969.4}
+  {evt.clear_wait_locate 0 15 1018.3}
+  {evt.evt 0 255 517.0}
   {evt.held_not_clear -1 -1 2350.0}
-  {evt.replace_accept -1 -1 1446.2}
-  {evt.steal -1 -1 998.7}
-  {evt.steal_placed -1 -1 1898.1}
+  {evt.replace_accept -1 -1 1477.1}
+  {evt.steal -1 -1 918.6}
+  {evt.steal_placed -1 -1 1825.8}
   {evt.valid -1 -1 470.0}
-  {far.full -1 -1 1284.7}
+  {far.full -1 -1 1251.6}
   {far.hit -1 -1 2350.0}
-  {far.new_level 0 47 519.0}
+  {far.new_level 0 47 470.0}
   {far.rd -1 -1 2056.2}
-  {far.value 0 47 1471.3}
-  {far.wr -1 -1 1002.7}
-  {far_mon.full -1 -1 1284.7}
-  {far_mon.new_level 0 47 519.0}
-  {far_mon.wr -1 -1 1002.7}
-  {far_pull.book 0 3 705.0}
+  {far.value 0 47 1410.0}
+  {far.wr -1 -1 1001.3}
+  {far_mon.full -1 -1 1251.6}
+  {far_mon.new_level 0 47 470.0}
+  {far_mon.wr -1 -1 1001.3}
+  {far_pull.book 0 3 619.5}
   {far_pull.epoch 0 3 470.0}
-  {far_pull.gnt -1 -1 1072.8}
-  {far_pull.level 0 47 1086.9}
-  {far_pull.offset 0 13 1018.3}
-  {far_pull.op 0 1 537.1}
-  {far_pull.req -1 -1 537.1}
-  {far_pull.rsp_bucket 0 7 1338.2}
+  {far_pull.gnt -1 -1 1193.8}
+  {far_pull.level 0 47 1175.0}
+  {far_pull.offset 0 13 1147.4}
+  {far_pull.op 0 1 470.0}
+  {far_pull.req -1 -1 470.0}
+  {far_pull.rsp_bucket 0 7 1244.1}
   {far_pull.rsp_count 0 6 2350.0}
-  {far_pull.rsp_found -1 -1 1249.2}
+  {far_pull.rsp_found -1 -1 1018.3}
   {far_pull.rsp_full -1 -1 470.0}
   {far_pull.rsp_hit -1 -1 470.0}
   {far_pull.rsp_level 0 47 470.0}
-  {far_pull.rsp_valid -1 -1 643.2}
-  {far_pull.side -1 -1 634.5}
-  {far_pull.toward_high -1 -1 1292.5}
-  {far_rc0.book 0 3 908.7}
+  {far_pull.rsp_valid -1 -1 548.3}
+  {far_pull.side -1 -1 470.0}
+  {far_pull.toward_high -1 -1 1018.3}
+  {far_rc0.book 0 3 619.5}
   {far_rc0.epoch 0 3 470.0}
-  {far_rc0.gnt -1 -1 1224.5}
+  {far_rc0.gnt -1 -1 1155.4}
   {far_rc0.level 0 47 470.0}
   {far_rc0.offset 0 13 470.0}
   {far_rc0.op 0 1 470.0}
   {far_rc0.req -1 -1 470.0}
-  {far_rc0.rsp_bucket 0 7 1815.9}
+  {far_rc0.rsp_bucket 0 7 1786.0}
   {far_rc0.rsp_count 0 6 2350.0}
-  {far_rc0.rsp_found -1 -1 1815.9}
+  {far_rc0.rsp_found -1 -1 1703.7}
   {far_rc0.rsp_full -1 -1 470.0}
   {far_rc0.rsp_hit -1 -1 470.0}
   {far_rc0.rsp_level 0 47 470.0}
-  {far_rc0.rsp_valid -1 -1 783.3}
+  {far_rc0.rsp_valid -1 -1 552.2}
   {far_rc0.side -1 -1 470.0}
   {far_rc0.toward_high -1 -1 470.0}
-  {far_rc1.book 0 3 799.0}
+  {far_rc1.book 0 3 607.1}
   {far_rc1.epoch 0 3 470.0}
-  {far_rc1.gnt -1 -1 1175.0}
+  {far_rc1.gnt -1 -1 1185.2}
   {far_rc1.level 0 47 470.0}
   {far_rc1.offset 0 13 470.0}
   {far_rc1.op 0 1 470.0}
   {far_rc1.req -1 -1 470.0}
-  {far_rc1.rsp_bucket 0 7 1828.9}
+  {far_rc1.rsp_bucket 0 7 1786.0}
   {far_rc1.rsp_count 0 6 2350.0}
-  {far_rc1.rsp_found -1 -1 1815.9}
+  {far_rc1.rsp_found -1 -1 1566.7}
   {far_rc1.rsp_full -1 -1 470.0}
   {far_rc1.rsp_hit -1 -1 470.0}
   {far_rc1.rsp_level 0 47 470.0}
-  {far_rc1.rsp_valid -1 -1 705.0}
-  {far_rc1.side -1 -1 940.0}
+  {far_rc1.rsp_valid -1 -1 556.6}
+  {far_rc1.side -1 -1 634.5}
   {far_rc1.toward_high -1 -1 470.0}
-  {init_done -1 -1 660.5}
-  {init_done_all -1 -1 660.5}
-  {level.far_full -1 -1 1535.3}
-  {level.new_level 0 47 496.5}
+  {init_done -1 -1 631.1}
+  {init_done_all -1 -1 631.1}
+  {level.far_full -1 -1 1502.0}
+  {level.new_level 0 47 470.0}
   {level.old_level 0 47 470.0}
   {level.overflow -1 -1 470.0}
   {level.valid -1 -1 470.0}
@@ -137,12 +139,12 @@ set port_budget_arrivals {
   {lvl.fill_valid -1 -1 1175.0}
   {lvl.rdata 0 767 2006.5}
   {lvl.rvalid -1 -1 1208.6}
-  {lvl.wdata 0 767 2018.2}
+  {lvl.wdata 0 767 2005.3}
   {lvleng.fill_data 0 767 1645.0}
   {lvleng.fill_valid -1 -1 1175.0}
   {lvleng.rdata 0 767 2006.5}
   {lvleng.rvalid -1 -1 1208.6}
-  {lvleng.wdata 0 767 2018.2}
+  {lvleng.wdata 0 767 2005.3}
   {ord.exc 0 3 2115.0}
   {ord.lvl_add -1 -1 2115.0}
   {ord.lvl_cnt -1 -1 2115.0}
@@ -158,125 +160,125 @@ set port_budget_arrivals {
   {pipe.s 0 367 2350.0}
   {pipe.s 368 735 470.0}
   {pipe.s 736 1103 470.0}
-  {pipe.s 1104 1471 559.5}
-  {pipe.s 1472 1839 559.5}
-  {pipe.s 1840 2207 585.4}
+  {pipe.s 1104 1471 556.6}
+  {pipe.s 1472 1839 562.7}
+  {pipe.s 1840 2207 587.5}
   {pipe.s 2208 2575 630.5}
-  {pipe.s 2576 2943 557.7}
-  {pipe.s 2944 3311 557.7}
-  {pipe.s 3312 3679 589.6}
-  {pipe.s 3680 4047 577.4}
-  {pipe.s 4048 4415 566.4}
-  {pipe.s 4416 4783 591.9}
-  {pipe.s 4784 5151 1319.6}
+  {pipe.s 2576 2943 558.9}
+  {pipe.s 2944 3311 565.4}
+  {pipe.s 3312 3679 604.3}
+  {pipe.s 3680 4047 601.6}
+  {pipe.s 4048 4415 599.7}
+  {pipe.s 4416 4783 604.3}
+  {pipe.s 4784 5151 1200.4}
   {pipe.side_older 0 2 470.0}
-  {pull.book 0 3 705.0}
+  {pull.book 0 3 619.5}
   {pull.epoch 0 3 470.0}
-  {pull.gnt -1 -1 1072.8}
-  {pull.level 0 47 1086.9}
-  {pull.offset 0 13 1018.3}
-  {pull.op 0 1 537.1}
-  {pull.req -1 -1 537.1}
-  {pull.rsp_bucket 0 7 1338.2}
+  {pull.gnt -1 -1 1193.8}
+  {pull.level 0 47 1175.0}
+  {pull.offset 0 13 1147.4}
+  {pull.op 0 1 470.0}
+  {pull.req -1 -1 470.0}
+  {pull.rsp_bucket 0 7 1244.1}
   {pull.rsp_count 0 6 2350.0}
-  {pull.rsp_found -1 -1 1249.2}
+  {pull.rsp_found -1 -1 1018.3}
   {pull.rsp_full -1 -1 470.0}
   {pull.rsp_hit -1 -1 470.0}
   {pull.rsp_level 0 47 470.0}
-  {pull.rsp_valid -1 -1 643.2}
-  {pull.side -1 -1 634.5}
-  {pull.toward_high -1 -1 1292.5}
-  {rc.merge_fill -1 -1 1786.0}
-  {rc.merge_from 0 13 748.8}
+  {pull.rsp_valid -1 -1 548.3}
+  {pull.side -1 -1 470.0}
+  {pull.toward_high -1 -1 1018.3}
+  {rc.merge_fill -1 -1 1566.7}
+  {rc.merge_from 0 13 652.8}
   {rc.merge_held -1 -1 2115.0}
-  {rc.merge_level 0 503 853.8}
+  {rc.merge_level 0 503 689.3}
   {rc.merge_locate 0 15 2115.0}
   {rc.merge_seq 0 31 2115.0}
   {rc.merge_timestamp 0 63 2115.0}
   {rc.pull_book 0 3 2115.0}
   {rc.pull_from 0 13 2115.0}
-  {rc.pull_published 0 1 1832.6}
-  {rc.pull_req -1 -1 1788.3}
+  {rc.pull_published 0 1 1853.6}
+  {rc.pull_req -1 -1 1769.7}
   {rc.pull_second_from 0 13 2115.0}
-  {rc.pull_second_req -1 -1 1810.7}
-  {rc.pull_side -1 -1 1789.0}
-  {rc.pull_wait -1 -1 1789.0}
+  {rc.pull_second_req -1 -1 1793.4}
+  {rc.pull_side -1 -1 1783.6}
+  {rc.pull_wait -1 -1 1771.5}
   {rc.st_best 0 27 1292.5}
-  {rc.st_best_valid 0 1 1703.7}
+  {rc.st_best_valid 0 1 1932.2}
   {rc.st_bitmap 0 135 1703.7}
-  {rc.st_tail 0 27 1909.4}
-  {rc.st_tail_valid 0 1 1703.7}
-  {rc.st_valid -1 -1 1224.5}
+  {rc.st_tail 0 27 2018.2}
+  {rc.st_tail_valid 0 1 1997.5}
+  {rc.st_valid -1 -1 1321.9}
   {rc.st_win_bucket 0 19 470.0}
-  {rc.trig -1 -1 2084.3}
-  {rc.trig_book 0 3 1410.0}
+  {rc.trig -1 -1 2081.4}
+  {rc.trig_book 0 3 1201.1}
   {rc.trig_jump -1 -1 2350.0}
-  {rc.trig_side -1 -1 1621.5}
-  {rc.wr_bitmap 0 67 698.5}
-  {rc.wr_win_bucket 0 9 625.6}
-  {rc0.book 0 3 908.7}
+  {rc.trig_side -1 -1 1128.0}
+  {rc.wr_bitmap 0 67 675.6}
+  {rc.wr_win_bucket 0 9 560.1}
+  {rc0.book 0 3 619.5}
   {rc0.epoch 0 3 470.0}
-  {rc0.gnt -1 -1 1224.5}
+  {rc0.gnt -1 -1 1155.4}
   {rc0.level 0 47 470.0}
   {rc0.offset 0 13 470.0}
   {rc0.op 0 1 470.0}
   {rc0.req -1 -1 470.0}
-  {rc0.rsp_bucket 0 7 1815.9}
+  {rc0.rsp_bucket 0 7 1786.0}
   {rc0.rsp_count 0 6 2350.0}
-  {rc0.rsp_found -1 -1 1815.9}
+  {rc0.rsp_found -1 -1 1703.7}
   {rc0.rsp_full -1 -1 470.0}
   {rc0.rsp_hit -1 -1 470.0}
   {rc0.rsp_level 0 47 470.0}
-  {rc0.rsp_valid -1 -1 783.3}
+  {rc0.rsp_valid -1 -1 552.2}
   {rc0.side -1 -1 470.0}
   {rc0.toward_high -1 -1 470.0}
-  {rc1.book 0 3 799.0}
+  {rc1.book 0 3 607.1}
   {rc1.epoch 0 3 470.0}
-  {rc1.gnt -1 -1 1175.0}
+  {rc1.gnt -1 -1 1185.2}
   {rc1.level 0 47 470.0}
   {rc1.offset 0 13 470.0}
   {rc1.op 0 1 470.0}
   {rc1.req -1 -1 470.0}
-  {rc1.rsp_bucket 0 7 1828.9}
+  {rc1.rsp_bucket 0 7 1786.0}
   {rc1.rsp_count 0 6 2350.0}
-  {rc1.rsp_found -1 -1 1815.9}
+  {rc1.rsp_found -1 -1 1566.7}
   {rc1.rsp_full -1 -1 470.0}
   {rc1.rsp_hit -1 -1 470.0}
   {rc1.rsp_level 0 47 470.0}
-  {rc1.rsp_valid -1 -1 705.0}
-  {rc1.side -1 -1 940.0}
+  {rc1.rsp_valid -1 -1 556.6}
+  {rc1.side -1 -1 634.5}
   {rc1.toward_high -1 -1 470.0}
   {refill.book 0 3 470.0}
-  {refill.data 0 767 1997.5}
+  {refill.data 0 767 2023.6}
   {refill.gnt -1 -1 2350.0}
   {refill.req -1 -1 470.0}
-  {refill.rrow 0 1 1018.3}
+  {refill.rrow 0 1 1086.9}
   {refill.side -1 -1 470.0}
-  {stat.jump_done -1 -1 963.5}
+  {stat.jump_done -1 -1 957.4}
   {stat.kick 0 1 470.0}
-  {stat.pull_late -1 -1 1895.7}
-  {stat.rc_cycles 0 15 1128.0}
-  {stat.slide_done -1 -1 980.5}
+  {stat.pull_late -1 -1 1987.4}
+  {stat.rc_cycles 0 15 1039.4}
+  {stat.slide_done -1 -1 923.8}
   {stat.stall_clear_wait -1 -1 470.0}
   {stat.stall_engine -1 -1 470.0}
   {stat.stall_park_full -1 -1 470.0}
   {stat.stall_replace -1 -1 470.0}
   {stat.stall_replay -1 -1 470.0}
   {stat.stash_used 0 5 470.0}
-  {stat.trig_wait -1 -1 1712.1}
+  {stat.trig_wait -1 -1 1726.0}
   {stat.upd_conflated -1 -1 470.0}
   {stat.upd_direct -1 -1 470.0}
   {stat.upd_sent -1 -1 470.0}
-  {view.book 0 3 613.0}
+  {view.book 0 3 601.6}
   {view.locate 0 15 1292.5}
   {view.seq 0 31 1292.5}
-  {view.side_mask 0 1 1881.8}
-  {view.state 0 1 1527.5}
+  {view.side_mask 0 1 1933.8}
+  {view.state 0 1 1611.4}
   {view.timestamp 0 63 1292.5}
-  {view.valid -1 -1 1883.5}
-  {view.view 0 661 2010.3}
-  {win.in_far -1 -1 752.0}
-  {win.pick_far -1 -1 1689.8}
+  {view.valid -1 -1 1936.8}
+  {view.view 0 661 2022.8}
+  {win.in_far -1 -1 751.0}
+  {win.pick_far -1 -1 1786.0}
   {win.rd_far -1 -1 1762.5}
   {win.rd_level -1 -1 2040.8}
 }
