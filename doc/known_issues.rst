@@ -31,22 +31,12 @@ Tests
   of 3,000 s in step 40 without an answer, so the release of such a cache with few slots of its
   side ahead is not proved. On the RTL before the reserved places the same task found a short view
   at that step.
-- test ``dir_churn_dense_s7814`` fails ``a_base_read_bound``: a ``BOOK_BASE`` read is not granted
-  within the bound of the interface specification (section Book window), which grants it at most
-  18 cycles after its first refusal, or one cycle more after a REPLACE. The read is handshaken in
-  cycle 21,442, after CLEARs taken in cycles 21,304 and 21,320, while beats are offered back to
-  back and ``s_axis_tready`` is low in every other cycle. No REPLACE is taken from cycle 21,408
-  to cycle 21,472. The ingress unit's bound assertion fails in cycle 21,465, and with that
-  assertion turned off the read answers in cycle 21,469, 27 cycles after its handshake against 8
-  on a quiet input. The model and every other check agree with the block in that run. The read
-  bound test sends no REPLACE, and with a third of its parked snapshot beats made REPLACEs the
-  same assertion fails in its first replay round.
-- test ``dir_churn_epoch_s7501`` fails ``reads state 1 epoch 6 flag 0, model state 1 epoch 7``: a
+- test ``dir_churn_epoch_s7501`` fails ``reads state 1 epoch 15 flag 0, model state 1 epoch 0``: a
   CLEAR beyond the epoch limit is counted in ``BOOK_APPLIED`` and shows BUILDING in ``BOOK_STATE``
   soon after it is taken, while the book's epoch advances only at the sweeper's pass boundary.
   The interface specification (sections Rebuild and Book counters) has such a CLEAR wait in its
   book's park queue and be counted after its replay, so a book whose counters equal the model's
-  must already show the CLEAR's epoch. The test settles book 12 after its locate is unmapped and
+  must already show the CLEAR's epoch. The test settles book 7 after its locate is unmapped and
   reads the old epoch. With 15 rebuilds of one book on back-to-back beats and a 16th CLEAR, the
   book's ``BOOK_APPLIED`` counts that CLEAR 200 cycles later and ``BOOK_STATE`` reads BUILDING
   with epoch 15. A run that kept reading ``BOOK_STATE`` after such a settle saw the epoch advance

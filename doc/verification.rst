@@ -561,6 +561,9 @@ branch and cover point coverage (see `Coverage`_).
        parked ADDs, and in the default build beside 24 jumps, each checked
        against its grant limit (``+test=read_bound``, see `RAM reads beside
        replays`_)
+   * - ``read_bound_replace_s405``, ``read_bound_replace_nofar_s406``
+     - The same with a third of the parked snapshot beats made REPLACEs of
+       earlier snapshot orders (``+parked_replace``)
    * - ``dir_churn_s5101`` to ``dir_churn_s5103``, ``dir_churn_nofar_s5104``,
        ``dir_churn_pnr_s5105``
      - 60,000 events of the random mix with rebuilds over 16 to 40 books,
@@ -573,8 +576,8 @@ branch and cover point coverage (see `Coverage`_).
        ``dir_churn_epoch_nofar_s7401``
      - The same mode over 6 or 8 books and 3 or 6 spare books, with a
        register access every 12 cycles on average and bursts and rebuilds on
-       14 to 20 beats in a thousand, the last two with every CLEAR sent. They
-       fail, as the known-issues list says.
+       14 to 20 beats in a thousand, the last two with every CLEAR sent. The
+       last two fail, as the known-issues list says.
    * - ``checker_probes``
      - Feeds the update checker and the latency monitor, without the block,
        a short view, a late view, a skipped view and a held view under a
@@ -2103,7 +2106,7 @@ recentering.
      - Pass, with 60,000 events over 10 books and 6 spare books at the make
        pnr size
    * - ``dir_churn_dense_s7814``
-     - Fails ``a_base_read_bound`` (see the known-issues list), with 6 books
+     - Pass, with 6 books
        and 3 spare books, a register access every 12 cycles on average and
        read-backs in 60% of them, bursts on 14 beats in a thousand and
        rebuilds on 20
@@ -2114,7 +2117,10 @@ recentering.
        ``+epoch_window=0``, in the default and no-far builds
 
 The lines were run with the test runner, two at a time, on the RTL of
-5de5591, in 16 s to 34 s each. In the five passing lines 37 to 147 writes
+5de5591, in 16 s to 34 s each, and again on the RTL that asks for the base
+read's free slot three refusals early, where ``dir_churn_dense_s7814``
+passes, the other passing lines pass again and the epoch lines still fail
+on the epoch of a settled book. In the five passing lines 37 to 147 writes
 moved a book to a new locate, 12 to 71 writes met a beat of their locate
 taken in the 16 cycles before their handshake, 45 to 156 met a book that was
 rebuilding, and 11 to 28 writes of a waiting CLEAR's entry were handshaken
@@ -2126,7 +2132,8 @@ Seeds that are not in the test list were run once on the same RTL. Seeds
 7103, 7201 and 7202, with 40,000 events, 6 to 32 books and register accesses
 every 12 to 200 cycles in the default and no-far builds and at the make pnr
 size, all passed. With the settings of ``dir_churn_dense_s7814``, seeds 7801
-to 7840 failed once, on ``a_base_read_bound`` (7814). With the settings of
+to 7840 failed once on 5de5591, on ``a_base_read_bound`` (7814), and all
+passed on the RTL with the earlier base read request. With the settings of
 the ``dir_churn_epoch_`` lines, seeds 7401 to 7408 (no-far build) and 7501
 to 7506 (default build) failed on the epoch of a settled book in 7 of the 14
 runs with every CLEAR sent, and passed in all 14 with the CLEARs capped.
@@ -3304,8 +3311,10 @@ would have been granted on a quiet input. A ``DIR_ENTRY`` or ``BOOK_BASE``
 read may therefore take at most 18 cycles more from its address handshake to
 ``s_axil_rvalid`` than on a quiet input. The same holds for the read of the
 old entry that a ``DIR_ENTRY`` write makes, counted from the write's last
-handshake to ``s_axil_bvalid``. No REPLACE is sent, so the extra cycle after
-one does not apply.
+handshake to ``s_axil_bvalid``. No REPLACE is taken at the input, so the
+extra cycle after one does not apply. With ``+parked_replace`` a third of
+the parked snapshot beats are REPLACEs, whose second slots, replayed, put a
+base read's free slot off by a cycle.
 
 The test first times each access on a quiet input for each of its seven
 books. Book 0 then gets a CLEAR, 450 snapshot ADDs on consecutive beats and

@@ -108,9 +108,15 @@ class gob_read_tests extends gob_probe_tests;
   // CLEAR the replay book and send its snapshot back to back, so that it parks and then replays
   // every other cycle while the other books take the free input cycles
   task replay_round(int others);
+    bit parked_replace = $test$plusargs("parked_replace");
+    bit as_replace;
     shadow.clear(replay_book);
     env.feed.push_beat(beat(EV_CLEAR, replay_book, 0, 0, 0, 0));
-    repeat (SNAPSHOT_ADDS) env.feed.push_beat(make_add(replay_book));
+    // Make a third of them REPLACEs of earlier snapshot orders if asked
+    repeat (SNAPSHOT_ADDS) begin
+      as_replace = parked_replace && shadow.count(replay_book) > 0 && $urandom_range(2) == 0;
+      env.feed.push_beat(as_replace ? make_replace(replay_book) : make_add(replay_book));
+    end
     env.feed.push_beat(beat(EV_LIVE, replay_book, 0, 0, 0, 0));
     feed_others(others);
   endtask
