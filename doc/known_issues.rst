@@ -30,7 +30,9 @@ Tests
   an uncached far level above the window (Formal proofs, section Waiting cache) reaches its budget
   of 3,000 s in step 40 without an answer, so the release of such a cache with few slots of its
   side ahead is not proved. On the RTL before the reserved places the same task found a short view
-  at that step.
+  at that step. The same task with btormc in place of smtbmc and yices also ended at its budget
+  without an answer on d2ea0d9, and abc bmc3 cannot run it, because it takes no skip of the first
+  steps.
 - test ``dir_churn_epoch_s7501`` fails ``reads state 1 epoch 15 flag 0, model state 1 epoch 0``: a
   CLEAR beyond the epoch limit is counted in ``BOOK_APPLIED`` and shows BUILDING in ``BOOK_STATE``
   soon after it is taken, while the book's epoch advances only at the sweeper's pass boundary.
