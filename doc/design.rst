@@ -2596,15 +2596,28 @@ rules below keep every path inside one cycle.
 Synthesis figures
 ~~~~~~~~~~~~~~~~~
 
-Each shipped build was synthesized with ``make synth-BUILD`` on b32de91,
-and again on e4b4e06, which adds the order-table, conflation, counter,
-price-check and epoch changes above. The layout estimate times wires, the
-clock tree and port buffers, and the clock is judged by it. The
-ideal-clock figure is the worst path before repair, timed with an ideal
-clock. Every figure comes from a single run. The side stage, the far store
-and the recentering unit are the same in both commits, and their figures
-still moved by up to 216 ps, so a small change of one unit's figure is not
-significant. The RAMs gave the same macros in both runs.
+Each shipped build was synthesized with ``make synth-BUILD`` on e4b4e06,
+and again on e986706, whose RTL is that of 5de5591. The second adds the
+side stage's back half, the pull request register, the held rows search at
+S12, the ADD classification of the refill prediction, the reserved cache
+places, the level-row forwarding by ring position and the hold of a
+waiting CLEAR's directory entry. It ran with two
+synthesis threads, four for the top of book build. The layout estimate
+times wires, the clock tree and port buffers, and the clock is judged by
+it. The ideal-clock figure is the worst path before repair, timed with an
+ideal clock. Every figure comes from a single run. Between b32de91 and
+e4b4e06 the figures of units whose RTL had not changed moved by up to
+216 ps, so a small change of one unit's figure is not significant. The
+RAMs gave the same macros in both runs, except that the build without the
+far store has 3,200 macros on e986706 against 3,208 on e4b4e06, because
+its top-N rows take 72 macros there instead of 80.
+
+On e986706 the worst estimated path of every build starts in the side
+stage's S12 logic (the held rows search and its registers, or the written
+rows) and ends in the conflation unit's output queue. The worst
+ideal-clock path runs into the side stage's S8 refill prediction in the
+default and top of book builds, and from the held rows search's register
+into the conflation unit's queue in the other two.
 
 .. list-table::
    :header-rows: 1
@@ -2617,38 +2630,6 @@ significant. The RAMs gave the same macros in both runs.
      - Cells
      - Area (um2)
      - Macros
-   * - Default
-     - ``make synth-default``
-     - b32de91
-     - -919.6
-     - -1,191.3
-     - 946,477
-     - 1,181,269
-     - 3,800
-   * - No far store
-     - ``make synth-nofar``
-     - b32de91
-     - -309.9
-     - -686.4
-     - 699,694
-     - 983,879
-     - 3,208
-   * - Top of book
-     - ``make synth-tob``
-     - b32de91
-     - -746.6
-     - -1,007.1
-     - 917,736
-     - 1,177,730
-     - 3,800
-   * - make pnr size
-     - ``make synth-pnr``
-     - b32de91
-     - -480.7
-     - -799.5
-     - 495,020
-     - 134,092
-     - 225
    * - Default
      - ``make synth-default``
      - e4b4e06
@@ -2681,10 +2662,42 @@ significant. The RAMs gave the same macros in both runs.
      - 498,913
      - 134,538
      - 225
+   * - Default
+     - ``make synth-default``
+     - e986706
+     - -1,465.7
+     - -1,979.5
+     - 1,001,443
+     - 1,188,440
+     - 3,800
+   * - No far store
+     - ``make synth-nofar``
+     - e986706
+     - -1,191.4
+     - -1,537.5
+     - 748,399
+     - 987,664
+     - 3,200
+   * - Top of book
+     - ``make synth-tob``
+     - e986706
+     - -1,630.9
+     - -2,048.7
+     - 988,746
+     - 1,186,656
+     - 3,800
+   * - make pnr size
+     - ``make synth-pnr``
+     - e986706
+     - -1,342.2
+     - -1,706.6
+     - 539,743
+     - 139,247
+     - 225
 
 The worst ideal-clock slack into each unit outside the side stage, the
 far store and the recentering unit, by endpoint, is given below for
-b32de91 and then e4b4e06 (ps). A path that starts in another unit counts
+e4b4e06 and then e986706 (ps). A path that starts in another unit counts
 for the unit it ends in, which is how the side stage's late S12 view
 reaches the conflation unit and the counters.
 
@@ -2697,40 +2710,40 @@ reaches the conflation unit and the counters.
      - Top of book
      - make pnr size
    * - ``gob_ordtab``
-     - -1,002.3 to -601.8
-     - -548.9 to -396.7
-     - -770.7 to -993.8
-     - -799.5 to -497.5
+     - -601.8 to -1,064.2
+     - -396.7 to -1,009.1
+     - -993.8 to -1,622.9
+     - -497.5 to -1,279.9
    * - ``gob_conflate``
-     - -1,080.7 to -851.5
-     - -503.3 to -390.4
-     - -837.9 to -915.2
-     - -665.8 to -655.3
+     - -851.5 to -1,928.7
+     - -390.4 to -1,537.5
+     - -915.2 to -2,041.8
+     - -655.3 to -1,706.6
    * - ``gob_csr``
-     - -971.6 to -723.1
-     - -478.9 to -271.9
-     - -797.3 to -807.6
-     - -643.2 to -490.7
+     - -723.1 to -1,825.1
+     - -271.9 to -1,349.7
+     - -807.6 to -1,895.8
+     - -490.7 to -1,595.3
    * - ``gob_level``
-     - -666.2 to -633.0
-     - -65.0 to +21.4
-     - -595.3 to -808.2
-     - -314.6 to -285.4
+     - -633.0 to -1,320.7
+     - +21.4 to -281.9
+     - -808.2 to -990.0
+     - -285.4 to -1,333.0
    * - ``gob_hazard``
-     - -182.7 to -45.4
-     - -259.6 to +59.0
-     - -244.7 to -164.0
-     - -236.1 to +159.3
+     - -45.4 to -179.5
+     - +59.0 to +81.0
+     - -164.0 to -527.7
+     - +159.3 to -13.9
    * - ``gob_ingress``
-     - +638.1 to +684.1
-     - +503.3 to +668.6
-     - +667.0 to +636.1
-     - +460.1 to +358.0
+     - +684.1 to +527.0
+     - +668.6 to +177.8
+     - +636.1 to +471.9
+     - +358.0 to +262.9
    * - ``gob_snap``
-     - +451.6 to +605.4
-     - +605.5 to +603.3
-     - +577.0 to +671.9
-     - +524.8 to +763.2
+     - +605.4 to +595.8
+     - +603.3 to +466.7
+     - +671.9 to +579.1
+     - +763.2 to +702.2
 
 Not yet built
 -------------

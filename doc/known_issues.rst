@@ -36,7 +36,9 @@ Targets
 -------
 
 - Clock: no shipped build meets 2,350 ps by synthesis's layout estimate, and every build misses
-  on the ideal-clock paths. Closing it on the RTL with the refill and release fill changes took
+  on the ideal-clock paths. On e986706 ``make synth`` gives -1,465.7 ps (default), -1,191.4 ps
+  (no far store), -1,630.9 ps (top of book) and -1,342.2 ps (make pnr size) by the estimate, each
+  worst from the side stage's S12 logic into the conflation unit's output queue. Closing it on the RTL with the refill and release fill changes took
   two rounds of pipelining, and the best estimated figures are -727.4 ps (default, e4b4e06),
   -188.9 ps (no far store, e4b4e06), -746.6 ps (top of book, b32de91) and -465.3 ps (make pnr
   size, e4b4e06). On fea9c75 ``make synth-pnr`` gave
@@ -144,76 +146,74 @@ Targets
   the estimate and -1758.6 ps ideal-clock with 532,318 cells, worst into the conflation unit, with
   the side stage's own worst at -1687.9 ps.
 - Layout: on the port budgets of the layout guide (section Port budgets), generated from the unit
-  netlists and timed with a mode for each corner, one ``make pnr`` of eight units on 6a62b99
-  (``PNR_JOBS=3``, ``PNR_THREADS=1``, ``PNR_GATE=0``) passed the control unit only, and the far
-  store alone on 79617c2 and the level store alone again on e6b322d, whose RTL is that of the last
-  commit, failed. The misses are these, in ps, from the last run of each unit on these budgets.
+  netlists of 5de5591 and timed with a mode for each corner, one ``make pnr`` of all ten units on
+  e986706, whose RTL is that of 5de5591 (``PNR_JOBS=3``, ``PNR_THREADS=2``, ``PNR_GATE=0``),
+  passed the control unit only. Every unit has every net routed and no router violation, and
+  every routed netlist but the side stage's is proved equal to its RTL. The misses are these, in ps.
 
   ================  ========  ========  =======  =======  ================================================
   Unit              Setup WC  Setup BC  Hold WC  Hold BC  Worst setup path at WC
   ================  ========  ========  =======  =======  ================================================
-  ``gob_recenter``  -393.0    -196.8    +42.5    -23.1    ``rc.pull_side`` to ``rc.merge_seq``, through
+  ``gob_side``      -1,969.5  -228.9    +47.5    -1.6     ``held_from_ahead_s12`` to ``rc.pull_wait``, in
+                                                          the S12 logic
+  ``gob_recenter``  -425.2    -196.0    +40.1    -14.7    ``rc.pull_wait`` to ``rc.merge_seq``, through
                                                           the unit
-  ``gob_hazard``    -147.9    -65.5     -56.3    -59.9    ``evt.clear_accept`` to ``claim.claim_gnt``,
-                                                          through the unit
-  ``gob_level``     -140.6    -93.2     -20.9    -42.8    ``win.in_far`` to ``far.wr``, through the unit,
-                                                          and ``lvleng.wdata`` into the bank macros
-                                                          (-133.6)
-  ``gob_ingress``   -121.5    -27.7     +26.8    -14.4    ``pipe.s`` to ``book.book``, through the unit
-  ``gob_snap``      -85.2     -4.1      +51.7    -0.4     ``pipe.s`` to ``bookst.quiet_s12``, through the
-                                                          unit
-  ``gob_ordtab``    -14.8     +45.4     +14.4    -26.8    ``book.offset`` to ``ord.offset``, through the
-                                                          unit
-  ``gob_conflate``  -87.3     +65.6     -16.1    -65.3    ``view.view`` into the queue, after the side
+  ``gob_level``     -210.6    -109.9    -36.8    -58.9    ``lvleng.wdata`` into the bank macros, and
+                                                          ``win.in_far`` to ``far.wr`` (-157.1), through
+                                                          the unit
+  ``gob_conflate``  -192.3    +24.3     +41.4    -5.4     ``view.view`` into the queue, after the side
                                                           stage's S12 logic
-  ``gob_side``      not run   not run   not run  not run  not laid out on these budgets
-  ``gob_far``       -107.0    -75.6     -31.8    -62.6    ``far.wr`` to ``far.full``, through the unit
+  ``gob_hazard``    -165.7    -73.0     -45.7    -55.8    ``evt.clear_accept`` to ``claim.claim_gnt``,
+                                                          through the unit
+  ``gob_snap``      -147.0    -22.4     +71.8    +9.9     ``pipe.s`` to ``bookst.state_changed_s12``,
+                                                          through the unit
+  ``gob_far``       -135.7    -87.4     -31.8    -44.2    ``far.wr`` to ``far.full``, through the unit
+  ``gob_ingress``   -124.2    -24.5     +57.1    +1.9     ``pipe.s`` to ``book.book``, through the unit
+  ``gob_ordtab``    -111.1    -48.7     +10.7    -27.3    ``book.offset`` to ``ord.offset``, through the
+                                                          unit
   ================  ========  ========  =======  =======  ================================================
 
-  The paths that cross several units in one cycle leave less time per level of logic than a gate
-  takes, so they need a register in the RTL. They are the side stage's far write through the
-  level store into the far store and the far store's full flag back through the level store
-  (``win.in_far`` to ``far.wr`` to ``far.full`` to ``level.far_full``), a CLEAR's handshake
-  through the hazard unit's claim grant and the recentering unit into the counters
-  (``evt.clear_accept`` to ``claim.claim_gnt`` to ``stat.trig_wait``), the directory result that
-  the claim grant compares (``pipe.s`` to ``book.book``), the side stage's pull request to the
-  merge header of the same slot (``rc.pull_side`` to ``rc.merge_seq``) and the snapshot unit's
-  S12 quiet flag. The order resolve (``book.offset`` to ``ord.offset``) crosses the ingress unit
-  and the order table between two slot registers of the hazard unit and misses by 14.8 ps. The
-  register ends miss
-  because 10% of the period does not cover the port and hold buffers at WC: the hazard unit's
-  slot registers at ``pipe.s`` (-77.6 ps) and ``ord.*`` into its S6 slot register (-114.3 ps),
-  ``lvleng.wdata`` into the level store's bank macros (-133.6 ps), and ``rc.pull_book`` into the
-  recentering unit's pull queue (-125.8 ps). The conflation unit, which passed on the even split,
-  misses because the side stage's view has 103 levels of S12 logic ahead of its port. The hold
-  misses lie on the paths that cross several units and on the conflation unit's view into its
-  store macros, where padding would take setup slack that they do not have. The hold repair no longer
-  runs out of its allowance. The far store's worst path, from ``far.wr`` through two cells to
-  ``far.full``, has a share of 47.0 ps, less than the uncertainty, and between its own registers it
-  meets setup (+143.2 ps at WC) and hold. The side stage was not laid out on these budgets or on
-  its present RTL, and ``make gate`` and ``make synth`` were not run with them. This was the second
-  layout attempt on budgets that compose, so these figures are the best of each unit.
-- Layout of the side stage: on 84f50db, under the even split of 1,292.5 ps at every port between
-  units, the side stage has every net routed and no router violation,
-  but misses setup at both corners on paths of every kind. At WC the worst runs from the held rows
-  search's register at S12 to the pull request (``held_from_ahead_s12`` to ``rc.pull_from``,
-  -2,590.4 ps, 845 endpoints), and the slot fields and the refill logic's own registers also miss
-  into the S8 refill prediction (``pred_rrow_s8``, -2,200.6 ps and -1,644.4 ps). On 84f50db that
-  path carried the row pick for slots behind a waiting cache, which the RTL no longer has. On
-  fea9c75, before that pick, the worst
-  register to register path of the unit (the refill prediction) gave -850.1 ps at WC. At BC the worst
-  runs from ``pipe.s`` to ``win.pick_far`` (-1,313.7 ps). It misses hold at BC by 2.7 ps between two
-  registers (``op_row_s11`` to ``pre_best_s12``). The proof of its routed netlist ended at its
-  budget of 3,600 s without an answer, with 12,565 compare points open, so the routed side stage is
-  not proved equal to its RTL. Under the earlier budgets of 705 ps at every port, its layout on
-  7452dd9 missed setup by 2,112.1 ps at WC and its proof also ended without an answer.
+  The paths that cross several units in one cycle leave 12.1 ps to 47.0 ps per level of logic,
+  which the gates, wires and port buffers at WC do not fit, so they need a register in the RTL. They are the side stage's pull request to the
+  recentering unit's merge header of the same slot (``rc.pull_wait`` to ``rc.merge_seq``), the
+  side stage's far write through the level store into the far store and the far store's full flag
+  back through the level store (``win.in_far`` to ``far.wr`` to ``far.full`` to
+  ``level.far_full``), a CLEAR's handshake and the directory result through the hazard unit's
+  claim grant (``evt.clear_accept`` and ``book.book`` to ``claim.claim_gnt``), the snapshot unit's
+  S12 state change flag (``pipe.s`` to ``bookst.state_changed_s12``) and the order resolve (``book.offset`` to ``ord.offset``), which crosses
+  the ingress unit and the order table between two slot registers of the hazard unit. The
+  register ends miss because 10% of the period does not cover the port and hold buffers at WC:
+  ``lvleng.wdata`` into the level store's bank macros (-210.6 ps), ``rc.pull_from`` into the
+  recentering unit's pull queue (-135.9 ps), the hazard unit's slot registers at ``pipe.s``
+  (-93.8 ps) and ``ord.*`` into its S6 slot register (-101.7 ps). The conflation unit misses
+  because the side stage's view has 101 levels of S12 logic ahead of its port, and the side stage
+  itself misses on its S12 outputs and its S8 refill prediction (Layout of the side stage below).
+  The hold misses lie on the paths that cross several units, on the conflation unit's view into
+  its store macros and on one register path of the side stage. Where the same path also misses
+  setup (``far.wr`` to ``far.full``, ``book.offset`` to ``ord.offset``), no padding can mend it.
+  The second hold repair finished within its allowance in every unit. These are the figures of
+  the last layout on this RTL, and the misses were not worked on in layout: no constraint was
+  changed for them. ``make gate`` passed on e986706, and ``make synth`` on e986706 gives the
+  figures of the design guide (section Timing plan, Synthesis figures), where no build meets the
+  clock.
+- Layout of the side stage: on e986706, under the generated port budgets, the side stage has
+  every net routed and no router violation, but misses setup at both corners on paths of every
+  kind. At WC the worst runs from the held rows search's register at S12 to the pull request
+  (``held_from_ahead_s12`` to ``rc.pull_wait``, -1,969.5 ps, 730 endpoints), and the slot fields
+  and the refill logic's own registers also miss into the S8 refill prediction (``pred_rrow_s8``,
+  -1,562.5 ps and -1,553.9 ps). At BC the worst runs from the same register to ``rc.pull_wait``
+  (-228.9 ps), and the level store's valid flag misses on its way to ``win.in_far`` (-195.2 ps).
+  It misses hold at BC by 1.6 ps between the read register of a row macro and its S7 rows
+  (``rows_s7``). The proof of its routed netlist ended at its budget of 3,600 s without an answer,
+  with 10,440 compare points open, so the routed side stage is not proved equal to its RTL. Its
+  earlier layouts are in the layout guide (section Run records).
 - Layout floorplan: the level store and the far store route only with their macros in bands, and
   in columns they kept hundreds of router violations. The far store also needs 16 um channels
   since b32de91, where a netlist change of 101 cells left 711 violations with 12 um channels, and a
   soft placement blockage over its bands, without which its global routing overflowed by 34,617
-  tracks on ea65eab. With both it routes on 79617c2 with no violation. Most of its connected pins
-  (489 of 676) are still placed on the top and bottom edges, beyond the bands, so its port paths
-  cross a band. Pins on the side edges between the bands have not been tried.
+  tracks on ea65eab. With both it routes with no violation, on 79617c2 and again on e986706. On 79617c2
+  most of its connected pins (489 of 676) were placed on the top and bottom edges, beyond the
+  bands, so its port paths cross a band. Pins on the side edges between the bands have not been tried.
 - CI time: ``bash .ci/run`` on a clean clone of 2cc3996 took 33.0 minutes of wall time on 8 cores
   that a bounded proof and ten top-level tests shared for its first 15 minutes, against the aim of
   30, and 192.7 minutes of processor time, against the aim of 180. It has not been timed on an idle

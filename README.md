@@ -154,9 +154,9 @@ commits.
 | Proofs, CI set | `make formal FORMAL_SET=ci` | 2cc3996 | 12 of 12 tasks |
 | Proofs, full set | `make formal` | ffd7391 | 28 of the 28 tasks it had then, and the 2 tasks added since not run in a full set |
 | Mutants | `make mutants` | 2cc3996 | 27 killed, 3 proved equivalent |
-| Layout | `make pnr` | 6a62b99, 79617c2, e6b322d | 9 of 10 units on the generated port budgets: the control unit passes, eight miss setup by 14.8 to 393.0 ps at WC, the side stage was not run |
-| Gate-level run | `make gate` | 84f50db | pass, control outputs known from the second reset edge |
-| Synthesis | `make synth` | e4b4e06, 84f50db (make pnr size) | no build meets 2,350 ps |
+| Layout | `make pnr` | e986706 | 10 of 10 units on the generated port budgets: the control unit passes, nine miss setup by 111.1 to 1,969.5 ps at WC, and the side stage's proof is open at its budget |
+| Gate-level run | `make gate` | e986706 | pass, control outputs known from the second reset edge |
+| Synthesis | `make synth` | e986706 | no build meets 2,350 ps |
 
 ## Documents
 
@@ -202,49 +202,50 @@ waived.
 ### Layout
 
 `make pnr` lays out each unit alone at the make pnr size (`pnr/README.rst`), because the whole
-block synthesizes to about 530,000 cells there, and `PNR_JOBS` runs several units side by side.
+block synthesizes to about 540,000 cells there, and `PNR_JOBS` runs several units side by side.
 Every port between two units has an arrival, taken from a table that is generated from the unit
 netlists, so that the taking unit's input delay and the driving unit's output delay add up to one
 period plus 235 ps for the wire and the clock skew, and a path that crosses a unit gets a share
 in it. The block's own ports keep 705 ps. Every port has a minimum delay of 0, so hold at the
 ports is timed and repaired, and each corner is timed in its own mode.
 
-On these budgets, eight units were laid out by one `make pnr` on 6a62b99 from an empty build
-folder, with `PNR_JOBS=3`, `PNR_THREADS=1` and `PNR_GATE=0`. The control unit passes. The order
-table, the level store, the hazard unit, the ingress unit, the snapshot unit, the recentering unit
-and the conflation unit are routed with no router violation and proved equal to their RTL, but
-miss setup at WC by 14.8 ps (order table) to 393.0 ps (recentering unit), against 650.7 ps to
-960.1 ps on the even split. Their worst paths cross several units in one cycle, start or end at a
-register whose 10% share does not cover the port and hold buffers, or take the side stage's view
-late. The far store was laid out alone on 79617c2 and misses by 107.0 ps at WC on a path of two
-cells through the unit, and the level store was laid out again on e6b322d, whose RTL is that of
-the last commit, with figures within 3 ps of its first run (the table gives them). The side
-stage was not laid out on these budgets or on its present RTL, and `make gate` and `make synth`
-were not run with them.
+On these budgets, all ten units were laid out by one `make pnr` on e986706, whose RTL is that of
+5de5591, from an empty build folder, with `PNR_JOBS=3`, `PNR_THREADS=2` and `PNR_GATE=0`. Every
+unit is routed with no router violation. The control unit passes. Eight units miss setup at WC by
+111.1 ps (order table) to 425.2 ps (recentering unit), and the side stage misses by 1,969.5 ps on
+its S12 outputs. The side stage's proof ended at its budget without an answer, so its routed
+netlist is not proved equal to its RTL, and the other nine are. The worst paths of the others cross
+several units in one cycle, start or end at a register whose 10% share does not cover the port and
+hold buffers, or take the side stage's view late. `make gate` passed on the netlist of `make
+synth-pnr` of the same commit.
 
 | Unit | Unrouted | Router violations | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Equivalence | Verdict |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `gob_ordtab` | 0 | 0 | -14.8 | +14.4 | +45.4 | -26.8 | pass | FAIL |
-| `gob_recenter` | 0 | 0 | -393.0 | +42.5 | -196.8 | -23.1 | pass | FAIL |
-| `gob_level` (e6b322d) | 0 | 0 | -140.6 | -20.9 | -93.2 | -42.8 | pass | FAIL |
-| `gob_far` (79617c2) | 0 | 0 | -107.0 | -31.8 | -75.6 | -62.6 | pass | FAIL |
-| `gob_hazard` | 0 | 0 | -147.9 | -56.3 | -65.5 | -59.9 | pass | FAIL |
-| `gob_ingress` | 0 | 0 | -121.5 | +26.8 | -27.7 | -14.4 | pass | FAIL |
-| `gob_snap` | 0 | 0 | -85.2 | +51.7 | -4.1 | -0.4 | pass | FAIL |
-| `gob_csr` | 0 | 0 | +26.5 | +68.3 | +106.6 | +6.5 | pass | PASS |
-| `gob_conflate` | 0 | 0 | -87.3 | -16.1 | +65.6 | -65.3 | pass | FAIL |
+| `gob_ordtab` | 0 | 0 | -111.1 | +10.7 | -48.7 | -27.3 | pass | FAIL |
+| `gob_recenter` | 0 | 0 | -425.2 | +40.1 | -196.0 | -14.7 | pass | FAIL |
+| `gob_side` | 0 | 0 | -1,969.5 | +47.5 | -228.9 | -1.6 | open at its budget | FAIL |
+| `gob_conflate` | 0 | 0 | -192.3 | +41.4 | +24.3 | -5.4 | pass | FAIL |
+| `gob_far` | 0 | 0 | -135.7 | -31.8 | -87.4 | -44.2 | pass | FAIL |
+| `gob_csr` | 0 | 0 | +0.4 | +68.9 | +95.5 | +2.6 | pass | PASS |
+| `gob_level` | 0 | 0 | -210.6 | -36.8 | -109.9 | -58.9 | pass | FAIL |
+| `gob_hazard` | 0 | 0 | -165.7 | -45.7 | -73.0 | -55.8 | pass | FAIL |
+| `gob_ingress` | 0 | 0 | -124.2 | +57.1 | -24.5 | +1.9 | pass | FAIL |
+| `gob_snap` | 0 | 0 | -147.0 | +71.8 | -22.4 | +9.9 | pass | FAIL |
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Units with every net routed and no router violation | all 10 | 9 of the 9 laid out, the side stage not run | `make pnr` on 6a62b99, 79617c2 and e6b322d |
-| Worst setup and hold slack at WC and BC | no negative slack | 1 of the 9 (control unit, hold +6.5 ps at BC) | `make pnr` on 6a62b99, 79617c2 and e6b322d |
-| Equivalence of each routed unit with its RTL | every unit | 9 of the 9 routed | `make pnr` on 6a62b99, 79617c2 and e6b322d |
-| Gate-level test of the synthesized netlist from unknown values | passes, control outputs known | passes, known from the second reset edge | `make pnr` on 84f50db (`make gate`), on the earlier budgets |
+| Units with every net routed and no router violation | all 10 | 10 | `make pnr` on e986706 |
+| Worst setup and hold slack at WC and BC | no negative slack | 1 of the 10 (control unit, setup +0.4 ps at WC, hold +2.6 ps at BC) | `make pnr` on e986706 |
+| Equivalence of each routed unit with its RTL | every unit | 9 of the 10, the side stage's proof open at its budget | `make pnr` on e986706 |
+| Gate-level test of the synthesized netlist from unknown values | passes, control outputs known | passes, known from the second reset edge | `make gate` on e986706 |
 
-The earlier layouts split the period at 1,292.5 ps at every port between units (359dc62, e3c1ae6
-and 84f50db), where the conflation and control units passed and seven units missed setup by
-650.7 ps to 2,590.4 ps at WC, or gave every port 705 ps with no minimum delay (7452dd9). Neither
-made the shares of a path through a unit add up, so their passes do not carry over.
+On the budgets generated from netlists of ea65eab, eight units laid out on 6a62b99 and the far and
+level stores alone on 79617c2 and e6b322d passed the control unit only and missed setup at WC by
+14.8 ps to 393.0 ps. The earlier layouts split the period at 1,292.5 ps at every port between units
+(359dc62, e3c1ae6 and 84f50db), where the conflation and control units passed and seven units
+missed setup by 650.7 ps to 2,590.4 ps at WC, or gave every port 705 ps with no minimum delay
+(7452dd9). Neither made the shares of a path through a unit add up, so their passes do not carry
+over.
 
 ### Synthesis
 
@@ -253,36 +254,31 @@ RVT cells and every RAM over 4,096 bits tiled from 128 x 64 register-file macros
 estimate times wires, the clock tree and port buffers, and the clock is judged by it. The
 ideal-clock figure is the worst path of the netlist before repair, with the clock ideal.
 
-No build meets the clock. The rows below are the last run of each build. The first three were
-taken on e4b4e06, which has the timing changes of the order table, the conflation unit, the
-counters, the ingress and the snapshot unit, but not the side stage's back half changes or the
-pull request register that came after it, nor the refill prediction's ADD classification. The
-make pnr size row comes from the synthesis that `make gate` ran on 84f50db, before the reserved
-cache places of the side stage and the level-row forwarding by ring position, where the worst ideal-clock path runs into the conflation unit (-1,758.6 ps) and
-the side stage's own worst is -1,687.9 ps. The same target gave -1,340.5 ps and -1,738.8 ps on
-9597c5f, after the held rows search moved into S12, which lengthened the S12 paths by about
-700 ps (known-issues list), -648.7 ps and -958.4 ps on fea9c75,
--465.3 ps and -747.6 ps on e4b4e06 and -587.2 ps and -865.0 ps on 6ee32e4. In every build the
-worst estimated paths start in the side stage's S12 logic (into the pull engine, the conflation
-queue or the counters) or lie in a recentering engine's release fill. The side stage's S12
-outputs cannot settle within the output budget without another pipeline stage, which would take
-the latency to 15 cycles and a REPLACE to 16 (known-issues list, Targets). On b32de91, before
-these changes, the same four targets gave -919.6, -309.9, -746.6 and -480.7 ps by the estimate.
-A single figure can move by some hundreds of ps from run to run, so the difference between the
-two runs of one build is not a measure of one change.
+No build meets the clock. The rows below are the last run of each build, all taken on e986706,
+whose RTL is that of 5de5591, with two synthesis threads (four for the top of book build). In
+every build the worst estimated path starts in the side stage's S12 logic and ends in the
+conflation unit's output queue, and the worst ideal-clock path runs into the side stage's S8
+refill prediction (default and top of book) or from its held rows search into the same queue
+(no far store and make pnr size). The side stage's S12 outputs cannot settle within the output
+budget without another pipeline stage, which would take the latency to 15 cycles and a REPLACE
+to 16 (known-issues list, Targets). On e4b4e06, before the side stage's back half, the pull
+request register, the held rows search at S12 and the reserved cache places, the same targets
+gave -727.4, -188.9, -882.9 and -465.3 ps by the estimate. A single figure can move by some
+hundreds of ps from run to run, so the difference between two runs of one build is not a
+measure of one change.
 
 | Build | Make target | Measured on | Worst slack, layout estimate | Worst slack, ideal clock | Cells | Area (um2) | Macros |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| Default | `make synth-default` | e4b4e06 | -727.4 ps | -1,018.0 ps | 934,687 | 1,180,393 | 3,800 |
-| No far store | `make synth-nofar` | e4b4e06 | -188.9 ps | -530.2 ps | 713,845 | 985,514 | 3,208 |
-| Top of book | `make synth-tob` | e4b4e06 | -882.9 ps | -1,120.5 ps | 914,053 | 1,177,930 | 3,800 |
-| make pnr size | `make synth-pnr` | 84f50db | -1,371.9 ps | -1,758.6 ps | 532,318 | 138,512 | 225 |
+| Default | `make synth-default` | e986706 | -1,465.7 ps | -1,979.5 ps | 1,001,443 | 1,188,440 | 3,800 |
+| No far store | `make synth-nofar` | e986706 | -1,191.4 ps | -1,537.5 ps | 748,399 | 987,664 | 3,200 |
+| Top of book | `make synth-tob` | e986706 | -1,630.9 ps | -2,048.7 ps | 988,746 | 1,186,656 | 3,800 |
+| make pnr size | `make synth-pnr` | e986706 | -1,342.2 ps | -1,706.6 ps | 539,743 | 139,247 | 225 |
 
 The area includes the macros.
 
 Each RAM over 4,096 bits became register-file macros (128 x 64 bits, 275 um2 each). In the
 default build (`make synth-default` on 39f9ae8, `rams.txt` of its report, which the runs on
-b32de91 and e4b4e06 repeat in every build):
+b32de91, e4b4e06 and e986706 repeat):
 
 | RAM | Geometry | Macros | Macro area (um2) |
 | --- | --- | --- | --- |
@@ -299,6 +295,8 @@ b32de91 and e4b4e06 repeat in every build):
 | Per-book counters, configuration and directory map | 512 x 64, 512 x 32, others | 28 | 7,705 |
 | Recentering trigger queue | one entry per book side (1,024) | 8 | 2,202 |
 | Total | | 3,800 | 1,045,714 |
+
+Without the far store the top-N rows take 72 macros on e986706, and 80 on the earlier runs.
 
 The exception queue (2 x 4,000 bits) and the small arrays of the recentering engines stay in
 flops.
