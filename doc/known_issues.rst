@@ -162,8 +162,10 @@ Targets
 - Layout: on the port budgets of the layout guide (section Port budgets), generated from the unit
   netlists of 5de5591 and timed with a mode for each corner, one ``make pnr`` of all ten units on
   e986706, whose RTL is that of 5de5591 (``PNR_JOBS=3``, ``PNR_THREADS=2``, ``PNR_GATE=0``),
-  passed the control unit only. Every unit has every net routed and no router violation, and
-  every routed netlist but the side stage's is proved equal to its RTL. The misses are these, in ps.
+  passed the control unit only. The ingress unit was laid out again alone on 774c415, whose ingress
+  unit asks for the base read's free slot one refusal earlier, and its row is that run. Every unit
+  has every net routed and no router violation, and every routed netlist but the side stage's is
+  proved equal to its RTL. The misses are these, in ps.
 
   ================  ========  ========  =======  =======  ================================================
   Unit              Setup WC  Setup BC  Hold WC  Hold BC  Worst setup path at WC
@@ -182,7 +184,7 @@ Targets
   ``gob_snap``      -147.0    -22.4     +71.8    +9.9     ``pipe.s`` to ``bookst.state_changed_s12``,
                                                           through the unit
   ``gob_far``       -135.7    -87.4     -31.8    -44.2    ``far.wr`` to ``far.full``, through the unit
-  ``gob_ingress``   -124.2    -24.5     +57.1    +1.9     ``pipe.s`` to ``book.book``, through the unit
+  ``gob_ingress``   -116.5    -19.0     +56.0    +0.7     ``pipe.s`` to ``book.book``, through the unit
   ``gob_ordtab``    -111.1    -48.7     +10.7    -27.3    ``book.offset`` to ``ord.offset``, through the
                                                           unit
   ================  ========  ========  =======  =======  ================================================

@@ -210,8 +210,10 @@ in it. The block's own ports keep 705 ps. Every port has a minimum delay of 0, s
 ports is timed and repaired, and each corner is timed in its own mode.
 
 On these budgets, all ten units were laid out by one `make pnr` on e986706, whose RTL is that of
-5de5591, from an empty build folder, with `PNR_JOBS=3`, `PNR_THREADS=2` and `PNR_GATE=0`. Every
-unit is routed with no router violation. The control unit passes. Eight units miss setup at WC by
+5de5591, from an empty build folder, with `PNR_JOBS=3`, `PNR_THREADS=2` and `PNR_GATE=0`, and the
+ingress unit again alone on 774c415, the release RTL, whose ingress unit asks for the base read's
+free slot one refusal earlier. The other units have the same RTL on both commits. Every unit is
+routed with no router violation. The control unit passes. Eight units miss setup at WC by
 111.1 ps (order table) to 425.2 ps (recentering unit), and the side stage misses by 1,969.5 ps on
 its S12 outputs. The side stage's proof ended at its budget without an answer, so its routed
 netlist is not proved equal to its RTL, and the other nine are. The worst paths of the others cross
@@ -229,7 +231,7 @@ synth-pnr` of the same commit.
 | `gob_csr` | 0 | 0 | +0.4 | +68.9 | +95.5 | +2.6 | pass | PASS |
 | `gob_level` | 0 | 0 | -210.6 | -36.8 | -109.9 | -58.9 | pass | FAIL |
 | `gob_hazard` | 0 | 0 | -165.7 | -45.7 | -73.0 | -55.8 | pass | FAIL |
-| `gob_ingress` | 0 | 0 | -124.2 | +57.1 | -24.5 | +1.9 | pass | FAIL |
+| `gob_ingress` | 0 | 0 | -116.5 | +56.0 | -19.0 | +0.7 | pass | FAIL |
 | `gob_snap` | 0 | 0 | -147.0 | +71.8 | -22.4 | +9.9 | pass | FAIL |
 
 | Figure | Target | Measured | Measured by |
