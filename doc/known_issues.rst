@@ -230,10 +230,6 @@ Targets
   tracks on ea65eab. With both it routes with no violation, on 79617c2 and again on e986706. On 79617c2
   most of its connected pins (489 of 676) were placed on the top and bottom edges, beyond the
   bands, so its port paths cross a band. Pins on the side edges between the bands have not been tried.
-- CI time: ``bash .ci/run`` on a clean clone of 2cc3996 took 33.0 minutes of wall time on 8 cores
-  that a bounded proof and ten top-level tests shared for its first 15 minutes, against the aim of
-  30, and 192.7 minutes of processor time, against the aim of 180. It has not been timed on an idle
-  machine. At this processor time a machine of 2 cores would need about 100 minutes.
 - Publication bound: a dirty side is published within 2 x NUM_BOOKS + 6 beats (1,030 at the default
   size), not the 1,024 that the plan first named.
 - The order-table fill target is met at the default size. At the formal size (16 entries) the table

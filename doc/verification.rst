@@ -3008,8 +3008,9 @@ Results
 
 The whole suite (``make test``: unit tests and top-level tests, assertions
 on) was run by CI on fea9c75 and on e62223b, and on the RTL of this release
-on 2cc3996. On 2cc3996 the runner counted 515 passing tests and one
-known failure, ``case_deep_side_far``, which has its line and reason in the
+on 0670ff6. On 0670ff6 the runner counted 531 passing tests and three
+known failures, ``case_deep_side_far``, ``dir_churn_epoch_s7501`` and
+``dir_churn_epoch_nofar_s7401``, which have their lines and reasons in the
 known-issues list. Coverage was
 measured on the part of the top-level list that CI runs, as described in
 `Coverage results`_.

@@ -121,19 +121,19 @@ Coverage). The full `make formal` was run on a clean clone of ffd7391 with `FORM
 layout run, where its 28 tasks passed in 46.6 minutes of wall time and 114.5 minutes of
 processor time.
 
-`bash .ci/run` on a clean clone of 2cc3996 with an empty `HOME`, on 8 cores that a bounded proof
-and ten top-level tests shared for its first 15 minutes, passed with `570 passed, 0 failed` in 33.0
-minutes of wall time and 192.7 minutes of processor time, against the aims of 30 and 180 minutes.
-It has not been timed on an idle machine. The commits after 2cc3996 change documents only.
+`bash .ci/run` on a clean clone of 0670ff6 with an empty `HOME`, on 8 cores that no other heavy
+job shared, passed with `586 passed, 0 failed` in 20.7 minutes of wall time and 126.8 minutes of
+processor time, within the aims of 30 and 180 minutes. The commits after 0670ff6 change documents
+only.
 
 | Stage | Result | Wall | Processor |
 | --- | --- | --- | --- |
-| `make lint` | 9 of 9 | 51 s | 0.9 min |
-| `make elab` | pass | 3 s | 0 min |
-| `make test` | 515 passed, 1 known failing | 1,380 s | 143.3 min |
-| `make coverage-ci` | 31 passed, 98.5% of lines, 96.5% of branches, 30 of 30 cover points | 366 s | 39.9 min |
-| `make mutants` | 27 killed, 3 proved equivalent, none waived or surviving | 180 s | 8.6 min |
-| `make formal FORMAL_SET=ci` | 12 of 12 tasks, beside the test and coverage stages | 459 s | 13.6 min |
+| `make lint` | 9 of 9 | 36 s | 0.6 min |
+| `make elab` | pass | 1 s | 0 min |
+| `make test` | 531 passed, 3 known failing | 714 s | 85.3 min |
+| `make coverage-ci` | 31 passed, 98.5% of lines, 96.6% of branches, 30 of 30 cover points | 311 s | 32.2 min |
+| `make mutants` | 27 killed, 3 proved equivalent, none waived or surviving | 179 s | 8.7 min |
+| `make formal FORMAL_SET=ci` | 12 of 12 tasks, beside the test and coverage stages | 218 s | 8.8 min |
 
 ## Release
 
@@ -146,14 +146,14 @@ commits.
 
 | Check | Make target | Commit | Result |
 | --- | --- | --- | --- |
-| Lint | `make lint` | 2cc3996 | 9 of 9 |
-| Synthesis lint | `make elab` | 2cc3996 | pass |
-| Tests | `make test` | 2cc3996 | 515 passed, 1 known failing |
-| Coverage, CI part | `make coverage-ci` | 2cc3996 | 31 passed, 98.5% of lines, 96.5% of branches, 30 of 30 cover points |
+| Lint | `make lint` | 0670ff6 | 9 of 9 |
+| Synthesis lint | `make elab` | 0670ff6 | pass |
+| Tests | `make test` | 0670ff6 | 531 passed, 3 known failing |
+| Coverage, CI part | `make coverage-ci` | 0670ff6 | 31 passed, 98.5% of lines, 96.6% of branches, 30 of 30 cover points |
 | Coverage, whole | `make coverage` | b32de91 | not completed, 330 of 365 tests run |
-| Proofs, CI set | `make formal FORMAL_SET=ci` | 2cc3996 | 12 of 12 tasks |
+| Proofs, CI set | `make formal FORMAL_SET=ci` | 0670ff6 | 12 of 12 tasks |
 | Proofs, full set | `make formal` | ffd7391 | 28 of the 28 tasks it had then, and the 2 tasks added since not run in a full set |
-| Mutants | `make mutants` | 2cc3996 | 27 killed, 3 proved equivalent |
+| Mutants | `make mutants` | 0670ff6 | 27 killed, 3 proved equivalent |
 | Layout | `make pnr` | e986706 | 10 of 10 units on the generated port budgets: the control unit passes, nine miss setup by 111.1 to 1,969.5 ps at WC, and the side stage's proof is open at its budget |
 | Gate-level run | `make gate` | e986706 | pass, control outputs known from the second reset edge |
 | Synthesis | `make synth` | e986706 | no build meets 2,350 ps |
@@ -185,12 +185,12 @@ commits.
 | Two jumps at once, longest | 1,200 cycles | 516 and 609 (213 at the make pnr size) | `make test` (rc_two_jumps_*) |
 | Slide or jump behind queued and held far pulls of other books | 400 and 1,200 cycles | slides 77 to 149, jumps 133 to 356 | `make test` (rc_pull_queue_*) |
 | Other books' slots per cycle during a recentering, over the cycles that the recentered books' own beats leave | 0.9 | 0.927 to 0.977 | `make test` (rc_*) |
-| Line points of the RTL, CI set of 31 tests | 90% | 98.5% | `make coverage-ci` on 2cc3996 |
-| Branch points of the RTL, CI set of 31 tests | 90% | 96.5% | `make coverage-ci` on 2cc3996 |
+| Line points of the RTL, CI set of 31 tests | 90% | 98.5% | `make coverage-ci` on 0670ff6 |
+| Branch points of the RTL, CI set of 31 tests | 90% | 96.6% | `make coverage-ci` on 0670ff6 |
 | Cover points hit, CI set | all 30 | 30 | `make coverage-ci` |
 | Publication bound once the output is ready | stated | 2 x books + 6 beats (1,030) by construction, checked | `make test` (conflate unit tests) |
 
-The `make test` figures were read from the logs of the CI run on 84f50db and have not been read again on 2cc3996. These limits hold from
+The `make test` figures were read from the logs of the CI run on 84f50db and have not been read again on 0670ff6. These limits hold from
 the trigger while no other trigger waits for an engine. A recentering
 never waits for a far pull of its book that has not reached its merge, so queued and held pulls
 of other books do not delay it. `make formal` runs six SymbiYosys proofs at the formal size. The
