@@ -106,6 +106,12 @@ class gob_churn_tests extends gob_tests;
     return mapped(book) && !blocked.exists(locate_now(book));
   endfunction
 
+  function void usable_books(ref int unsigned candidates[$]);
+    for (int unsigned index = 0; index < all_books; index++) begin
+      if (usable(index)) candidates.push_back(index);
+    end
+  endfunction
+
   // Send a beat made for a book through the locate that the book has now
   function gob_event_t aim(gob_event_t result, int unsigned book);
     if (result.locate == locate_of(book)) result.locate = locate_now(book);
@@ -129,9 +135,7 @@ class gob_churn_tests extends gob_tests;
       book = last_book;
       return 1;
     end
-    for (int unsigned index = 0; index < all_books; index++) begin
-      if (usable(index)) candidates.push_back(index);
-    end
+    usable_books(candidates);
     if (candidates.size() == 0) return 0;
     book      = candidates[$urandom_range(candidates.size()-1)];
     last_book = book;
@@ -300,38 +304,14 @@ class gob_churn_tests extends gob_tests;
   // response
   task write_entry(int unsigned locate, int unsigned book, bit valid, bit selected,
                    output bit refused);
-    int unsigned            entry;
-    logic             [1:0] response;
-    gob_dir_outcome_e       outcome;
-    longint                 took;
-    entry = (book << reg_addr("DIR_ENTRY_BOOK_SHIFT")) & reg_addr("DIR_ENTRY_BOOK_MASK");
-    if (valid) entry = entry | reg_addr("DIR_ENTRY_VALID_MASK");
-    if (!selected) env.csr.write(reg_addr("DIR_SEL"), locate);
-    outcome = env.model.directory_outcome(locate, book, valid);
-    env.csr.write_response(reg_addr("DIR_ENTRY"), entry, response);
-    took    = env.csr.write_answered - env.csr.write_taken;
-    refused = (response == 2'b10);
+    longint took;
+    env.write_directory(locate, book, valid, refused, selected);
+    took = env.csr.write_answered - env.csr.write_taken;
     if (took > longest_write) longest_write = took;
     if (took > 40) begin
       $display(
           "dir_churn: cycle %0d, DIR_ENTRY write of locate %0d answered %0d cycles after its handshake",
           env.vif.cycle, locate, took);
-    end
-    if (response != 2'b00 && !refused) begin
-      tb_error($sformatf("directory write of locate %0d answered %0d", locate, response));
-    end
-    if (refused != (outcome == DIR_REFUSED)) begin
-      tb_error($sformatf(
-               "directory write of locate %0d to book %0d %s, expected %s",
-               locate,
-               book,
-               refused ? "refused" : "taken",
-               (outcome == DIR_REFUSED) ? "SLVERR" : "OKAY"
-               ));
-    end
-    if (!refused) begin
-      void'(env.model.set_directory(locate, book, valid));
-      env.log_register(REG_DIRECTORY, locate, book, valid);
     end
   endtask
 
@@ -452,9 +432,7 @@ class gob_churn_tests extends gob_tests;
     int unsigned book;
     int unsigned locate;
     bit          refused;
-    for (int unsigned index = 0; index < all_books; index++) begin
-      if (usable(index)) candidates.push_back(index);
-    end
+    usable_books(candidates);
     if (candidates.size() <= all_books / 3) return;
     book   = candidates[$urandom_range(candidates.size()-1)];
     locate = locate_now(book);
@@ -531,9 +509,7 @@ class gob_churn_tests extends gob_tests;
     int unsigned       locate;
     bit                refused;
     logic        [1:0] response;
-    for (int unsigned index = 0; index < all_books; index++) begin
-      if (usable(index)) candidates.push_back(index);
-    end
+    usable_books(candidates);
     if (candidates.size() == 0) return;
     book = candidates[$urandom_range(candidates.size()-1)];
     do locate = pool[$urandom_range(pool.size()-1)]; while (locate == locate_now(book));
@@ -562,9 +538,7 @@ class gob_churn_tests extends gob_tests;
     int unsigned candidates[$];
     int unsigned book;
     bit          refused;
-    for (int unsigned index = 0; index < all_books; index++) begin
-      if (usable(index)) candidates.push_back(index);
-    end
+    usable_books(candidates);
     if (candidates.size() == 0) return;
     book = candidates[$urandom_range(candidates.size()-1)];
     write_entry(locate_now(book), book, 1, 0, refused);

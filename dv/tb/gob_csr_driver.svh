@@ -139,13 +139,14 @@ class gob_csr_driver;
     busy = 0;
   endtask
 
-  // Directory entry of one locate
-  task set_directory(int unsigned locate, int unsigned book, bit valid, output bit refused);
+  // Directory entry of one locate, with DIR_SEL written first unless it already selects it
+  task set_directory(int unsigned locate, int unsigned book, bit valid, output bit refused,
+                     input bit selected = 0);
     int unsigned entry;
     logic [1:0] response;
     entry = (book << reg_addr("DIR_ENTRY_BOOK_SHIFT")) & reg_addr("DIR_ENTRY_BOOK_MASK");
     if (valid) entry = entry | reg_addr("DIR_ENTRY_VALID_MASK");
-    write(reg_addr("DIR_SEL"), locate);
+    if (!selected) write(reg_addr("DIR_SEL"), locate);
     write_response(reg_addr("DIR_ENTRY"), entry, response);
     refused = (response == 2'b10);
     if (response != 2'b00 && !refused) begin

@@ -184,11 +184,18 @@ class gob_env;
   // Register commands, taken after every beat before them has passed
   // A directory write that would give a book a second locate must answer SLVERR
   task set_directory(int unsigned locate, int unsigned book, bit valid);
-    gob_dir_outcome_e outcome;
-    bit               refused;
+    bit refused;
     drain_pipeline();
+    write_directory(locate, book, valid, refused);
+  endtask
+
+  // Write a directory entry at once, check it against the one-locate rule and apply it to the
+  // model
+  task write_directory(int unsigned locate, int unsigned book, bit valid, output bit refused,
+                       input bit selected = 0);
+    gob_dir_outcome_e outcome;
     outcome = model.directory_outcome(locate, book, valid);
-    csr.set_directory(locate, book, valid, refused);
+    csr.set_directory(locate, book, valid, refused, selected);
     if (refused != (outcome == DIR_REFUSED)) begin
       tb_error($sformatf(
                "directory write of locate %0d to book %0d %s, expected %s",
