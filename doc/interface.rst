@@ -636,12 +636,12 @@ update leaves first.
 An update held for a late far pull (see `Latency`_) is the one exception.
 It carries the view and the ``seq``, ``timestamp`` and ``locate`` of the
 latest event of its side when the pulled levels arrive, and that event
-need not have changed the view. An event that publishes both sides is an
-event of each side. The update carries the book state of the moment the
+need not have changed the view. An event that publishes both sides, and
+a LIVE whatever it changes, is an event of each side. The update carries the book state of the moment the
 pulled levels arrive, so a stale mark made while it waits is in it. The
 views of the events before it that were held with it are not sent. An
-event rejected as UNKNOWN_ID belongs to neither side, so it is never the
-latest event of a side.
+event rejected as UNKNOWN_ID or BAD_TYPE belongs to neither side, so it is
+never the latest event of a side.
 
 Every update of a side carries a later event of that side than the
 side's previous update, held or not, so the view of one event is never
