@@ -29,6 +29,9 @@ interface gob_bookst_if;
   logic                                            rc_stale;
   logic       [           BOOK_W-1:0]              rc_stale_book;
 
+  // Park queues whose CLEAR must wait, because a view of its book is held for a far pull
+  logic       [      PARK_QUEUES-1:0]              clear_hold;
+
   modport snap(
       output epoch_s3,
       output state_s12,
@@ -43,14 +46,21 @@ interface gob_bookst_if;
       output rc_epoch,
       input rc_book,
       input rc_stale,
-      input rc_stale_book
+      input rc_stale_book,
+      input clear_hold
   );
 
   modport ordtab(input epoch_s3, input sweep_epoch, output sweep_book, output sweep_pass);
 
   modport far(input far_sweep_epoch, output far_sweep_book, output far_sweep_pass);
 
-  modport recenter(output rc_book, input rc_epoch, output rc_stale, output rc_stale_book);
+  modport recenter(
+      output rc_book,
+      input rc_epoch,
+      output rc_stale,
+      output rc_stale_book,
+      output clear_hold
+  );
 
   modport csr(input rc_stale, input rc_stale_book);
 

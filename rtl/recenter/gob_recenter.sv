@@ -343,5 +343,6 @@ module gob_recenter
   assign stale_ack[1]         = stale_pending[1] && !stale_pending[0];
   assign bookst.rc_stale      = stale_pending != '0;
   assign bookst.rc_stale_book = stale_pending[0] ? book[0] : book[1];
+  assign bookst.clear_hold    = '0;
 
 endmodule

@@ -399,7 +399,7 @@ module gob_snap
             end
           end
           RB_QUIET: begin
-            if (clear.quiet[queue]) begin
+            if (clear.quiet[queue] && !bookst.clear_hold[queue]) begin
               rebuild_q[queue] <= RB_EPOCH;
             end
           end

@@ -208,6 +208,7 @@ module gob_top
     );
   end else begin : g_no_far
     assign far_init_done = 1'b1;
+    assign bookst_bus.clear_hold = '0;
   end
 
   // Book states, epochs and rebuilds

@@ -655,6 +655,7 @@ module gob_snap_tb #(
     bookst.far_sweep_pass = 1'b0;
     bookst.rc_stale       = 1'b0;
     bookst.rc_stale_book  = '0;
+    bookst.clear_hold     = '0;
     bookctl.mark_stale    = 1'b0;
     bookctl.book          = '0;
 
