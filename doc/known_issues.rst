@@ -45,6 +45,28 @@ Tests
   12,590 cycles after the counters matched.
 - test ``dir_churn_epoch_nofar_s7401`` fails ``reads state 1 epoch 15 flag 0, model state 1 epoch 0``:
   the fault of ``dir_churn_epoch_s7501`` in the no-far build, on book 3.
+- test ``case_epoch_clear_limit`` fails ``book 0 reads BOOK_APPLIED 85 and state 1 epoch 15 flag 0``:
+  the sixteenth CLEAR of a book after 15 rebuilds shows BUILDING 18 cycles after its beat, while
+  the book keeps epoch 15, and ``BOOK_APPLIED`` counts the CLEAR 38 cycles after the beat. The
+  epoch advances only at the sweeper's pass boundary, about 14,000 cycles after the beat. The
+  interface specification (sections Rebuild and Book counters) keeps the book LIVE with epoch 15
+  and 85 events applied until the CLEAR is applied, and then changes state, epoch and count
+  together.
+- test ``case_epoch_clear_limit_nofar`` fails ``book 0 reads BOOK_APPLIED 85 and state 1 epoch 15 flag 0``:
+  the fault of ``case_epoch_clear_limit`` in the no-far build.
+- test ``case_epoch_clear_two_books`` fails ``book 0 reads BOOK_APPLIED 78 and state 1 epoch 15 flag 0``:
+  the fault of ``case_epoch_clear_limit``, seen 26 cycles after the sixteenth CLEAR, with a CLEAR
+  of a second book polled beside it.
+- test ``case_epoch_clear_two_books_nofar`` fails ``book 0 reads BOOK_APPLIED 78 and state 1 epoch 15 flag 0``:
+  the fault of ``case_epoch_clear_two_books`` in the no-far build.
+- test ``case_epoch_clear_within`` fails ``book 0 reads BOOK_APPLIED 4 and state 1 epoch 0 flag 0``:
+  a CLEAR within the epoch limit also shows BUILDING with the old epoch and the old count. Polled
+  from its beat on, a CLEAR of a STALE book with epoch 0 reads BUILDING with epoch 0 and 4 events
+  applied 18 cycles after its beat, and BUILDING with epoch 1 and 5 events applied 35 cycles after
+  it, so the state changes before the epoch and the count. The interface specification changes
+  state, flag, epoch and count in one step.
+- test ``case_epoch_clear_within_nofar`` fails ``book 0 reads BOOK_APPLIED 4 and state 1 epoch 0 flag 0``:
+  the fault of ``case_epoch_clear_within`` in the no-far build.
 
 Targets
 -------

@@ -967,6 +967,18 @@ A file that cannot be opened, or that holds no command at all, also fails.
      - The state and epoch in ``BOOK_STATE`` equal the model's. With
        ``+far_replay`` the model as it runs does not know the drops, so a
        replayed case uses this only after a rebuild.
+   * - ``expect_book_register BOOK NAME VALUE``
+     - After the pipeline drains, the book register NAME (``BOOK_STATE`` or
+       ``BOOK_APPLIED``, for example) of the book reads VALUE
+   * - ``watch_clear LOCATE INTERVAL LIMIT``
+     - Sends a CLEAR of the locate and polls its book every INTERVAL cycles
+       in the background, 0 meaning as fast as the register port allows, until
+       the CLEAR is applied (see `Watched CLEARs`_). The watch fails if the
+       CLEAR is not applied within LIMIT cycles of its beat.
+   * - ``watch_wait LOCATE``
+     - Waits until the watch of the locate's book has seen its CLEAR applied
+   * - ``expect_watch_pending LOCATE``
+     - The CLEAR watched on the locate's book is not yet applied
    * - ``drain_exceptions``
      - Pops every queued exception, so that a long case does not overflow
        the queue
@@ -1010,6 +1022,31 @@ PRICE_RANGE or the far store. A case that runs only at the make pnr or the
 formal size keeps to the books and locates of that size. In the top-of-book
 build the model still checks every update, but the ``expect_updates`` lines
 no longer hold.
+
+Watched CLEARs
+~~~~~~~~~~~~~~
+
+A CLEAR is applied in one step, in which its book becomes BUILDING, its stale
+flag clears, its epoch advances and ``BOOK_APPLIED`` counts it (interface
+specification, sections Rebuild and Book counters). Until then the book keeps
+its values from before the CLEAR, also while a CLEAR beyond the epoch limit
+waits for the pass boundary. The
+model applies a CLEAR when it is taken, so a case does not compare
+``BOOK_STATE`` with the model while a CLEAR may wait. ``watch_clear`` instead
+takes the old values from the model before the CLEAR and the new ones right
+after it, and each poll reads ``BOOK_APPLIED`` and then ``BOOK_STATE``. A
+book's count is never updated before its state, so every poll must read the
+old count and state, or the new ones, except for one poll that meets the
+change and reads the old count beside the new state. Once a poll has seen a
+new value, no later poll may read an old one. Polls of two books take turns
+on ``BOOK_SEL``, so a case runs no other command that selects a book while a
+watch polls.
+
+The cases ``epoch_clear_limit``, ``epoch_clear_within`` and
+``epoch_clear_two_books`` watch their CLEARs this way in the default and the
+no-far builds (lines ending in ``_nofar``). On this release all six lines fail,
+as the known-issues list says, because a watched CLEAR shows BUILDING before
+its epoch advances.
 
 Cases by topic
 ~~~~~~~~~~~~~~
@@ -1367,6 +1404,20 @@ Cases by topic
    * - ``snap_epoch_limit``
      - Sixteen epoch changes on back-to-back beats, the last waiting for the
        sweeper's pass boundary while another book publishes
+   * - ``epoch_clear_limit``
+     - Ten ADDs and 15 rebuilds of one book on back-to-back beats, after which
+       the book reads LIVE with epoch 15 and 85 events applied. A sixteenth
+       CLEAR is watched every 20 cycles for up to 25,000 cycles, two pass
+       boundaries at the default size, and a rebuild then ends LIVE with epoch 0.
+   * - ``epoch_clear_within``
+     - A CLEAR of a STALE book and a CLEAR of a rebuild whose stale flag is
+       set, each within the epoch limit and watched from its beat on, and a
+       rebuild that ends LIVE
+   * - ``epoch_clear_two_books``
+     - A sixteenth CLEAR of one book watched while a second book is cleared
+       within the limit, rebuilt and published, with the first CLEAR still
+       waiting afterwards. A pass takes about 8,200 cycles, so the first
+       CLEAR waits at least 6,000 cycles after the rebuilds of its book.
    * - ``snap_reset_midbuild``
      - Reset while a snapshot arrives and with the CLEAR in the pipeline
    * - ``snap_clear_after_reset``

@@ -8,9 +8,11 @@ class gob_case_runner;
   longint          updates_at_start;
   int              line_number;
   string           file_name;
+  gob_clear_watch  watch;
 
   function new(gob_env env);
     this.env       = env;
+    watch          = new(env);
     next_seq       = 1;
     next_timestamp = 64'h0000_1000_0000_0000;
   endfunction
@@ -124,6 +126,13 @@ class gob_case_runner;
     if (words.size() != count) fail($sformatf("'%s' takes %0d arguments", words[0], count - 1));
   endfunction
 
+  function int unsigned watched_book(string text);
+    longint locate;
+    locate = locate_of(text);
+    if (!env.model.directory.exists(locate)) fail($sformatf("locate %s is not mapped", text));
+    return env.model.directory[locate];
+  endfunction
+
   // Queue one beat with the next sequence number
   function void send(int etype, longint locate, bit side, longint order_id, longint price,
                      longint qty);
@@ -219,12 +228,14 @@ class gob_case_runner;
   task run(string path);
     int              handle;
     string           line;
-    string           words    [$];
+    string           words         [$];
     string           relation;
     int unsigned     queued;
     int unsigned     used;
     int              commands;
     longint unsigned value;
+    int              poll_interval;
+    longint          watch_limit;
 
     file_name = path;
     handle    = $fopen(resolve(path), "r");
@@ -244,6 +255,12 @@ class gob_case_runner;
       split(line, words);
       if (words.size() == 0) continue;
       commands++;
+
+      // Keep the book selection to the watch while it polls
+      if (watch.active() > 0 && words[0] inside {"expect_book", "expect_book_counters", "base",
+                                                  "stale", "reset"}) begin
+        fail($sformatf("'%s' meets a CLEAR watch that is still polling", words[0]));
+      end
 
       case (words[0])
         "dir": begin
@@ -404,10 +421,41 @@ class gob_case_runner;
           env.csr.exception_count(queued);
           expect_value("exceptions queued", queued + env.exceptions.popped, count_of(words[1]));
         end
+        "watch_clear": begin
+          need(words, 4);
+          poll_interval = field(words[2], 0, 100000, "poll interval");
+          watch_limit   = field(words[3], 1, 32'h7FFF_FFFF, "watch limit");
+          watch.start(watched_book(words[1]), locate_of(words[1]), next_seq, next_timestamp,
+                      poll_interval, watch_limit);
+          next_seq++;
+          next_timestamp++;
+        end
+        "watch_wait": begin
+          need(words, 2);
+          watch.wait_for(watched_book(words[1]));
+        end
+        "expect_watch_pending": begin
+          need(words, 2);
+          if (!watch.pending(watched_book(words[1]))) begin
+            fail($sformatf("the CLEAR of book %0d is no longer waiting", watched_book(words[1])));
+          end
+          $display("line %0d: CLEAR of book %0d still waiting as expected", line_number,
+                   watched_book(words[1]));
+        end
+        "expect_book_register": begin
+          need(words, 4);
+          if (words[2].substr(0, 4) != "BOOK_") begin
+            fail($sformatf("'%s' is not a book register", words[2]));
+          end
+          env.drain_pipeline();
+          watch.read_book(book_of(words[1]), words[2], used);
+          expect_value($sformatf("book %s %s", words[1], words[2]), used, count_of(words[3]));
+        end
         default: fail($sformatf("unknown command '%s'", words[0]));
       endcase
     end
     $fclose(handle);
+    if (watch.active() > 0) fail("a CLEAR watch is still polling at the end of the case");
     if (commands == 0) begin
       line_number = 0;
       fail("the case file holds no command");

@@ -144,6 +144,7 @@ package gob_tb_pkg;
   `include "gob_exc_checker.svh"
   `include "gob_feed.svh"
   `include "gob_env.svh"
+  `include "gob_clear_watch.svh"
   `include "gob_case_runner.svh"
   `include "gob_traffic.svh"
   `include "gob_refill_tests.svh"
