@@ -72,7 +72,14 @@ bind gob_recenter gob_recenter_chk u_recenter_chk (
                                            && (!u_pull.merge_asked
                                                || u_pull.scan_side == u_pull.head_side))),
     .pull_merge_asked(u_pull.merge_asked),
-    .pull_merge_from(u_pull.merge_from)
+    .pull_merge_from(u_pull.merge_from),
+    .pull_merge_held(u_pull.merge_held),
+    .pull_queued(u_pull.u_queue.queued),
+    .pull_entry(u_pull.u_queue.queue),
+    .backlog_waiting(u_pull.u_queue.u_backlog.waiting),
+    .backlog_push(u_pull.u_queue.u_backlog.push_q),
+    .backlog_push_book(u_pull.u_queue.u_backlog.push_entry_q.book),
+    .clear_hold(bookst.clear_hold)
 );
 
 bind gob_rc_backlog gob_rc_backlog_chk u_backlog_chk (
@@ -90,5 +97,9 @@ bind gob_rc_backlog gob_rc_backlog_chk u_backlog_chk (
     .empty       (empty),
     .event_valid (event_valid_q),
     .event_book  (event_book_q),
-    .push_book   (push_entry_q.book)
+    .push_book   (push_entry_q.book),
+    .tag_pushed  (tag_pushed),
+    .tag_book    (tag_book),
+    .hold_count  (hold_count),
+    .hold_book   (hold_book)
 );

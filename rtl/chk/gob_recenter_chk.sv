@@ -11,11 +11,11 @@ module gob_recenter_chk
     input logic                                        rst_n,
     input logic         [            1:0]              busy,
     input logic         [            1:0]              unread,
-    input logic         [     BOOK_W-1:0]              book            [       2],
+    input logic         [     BOOK_W-1:0]              book             [         2],
     input logic         [            1:0]              claim_req,
-    input logic         [     BOOK_W-1:0]              claim_book      [       2],
+    input logic         [     BOOK_W-1:0]              claim_book       [         2],
     input logic         [            1:0]              claim_gnt,
-    input logic         [   PARK_Q_W-1:0]              claim_queue     [       2],
+    input logic         [   PARK_Q_W-1:0]              claim_queue      [         2],
     input logic         [PARK_QUEUES-1:0]              release_queue,
     input logic         [            2:0]              slot_req,
     input gob_eng_cmd_t [            2:0]              slot_cmd,
@@ -40,15 +40,22 @@ module gob_recenter_chk
     input logic                                        merge_side,
     input logic                                        row_read_s10,
     input logic                                        row_rvalid,
-    input gob_slot_t                                   stage           [1:STAGES],
+    input gob_slot_t                                   stage            [  1:STAGES],
     input logic                                        st_valid,
     input logic         [            1:0]              st_best_valid,
-    input logic         [   OFFSET_W-1:0]              st_best         [       2],
+    input logic         [   OFFSET_W-1:0]              st_best          [         2],
     input logic         [            1:0]              st_tail_valid,
-    input logic         [   OFFSET_W-1:0]              st_tail         [       2],
+    input logic         [   OFFSET_W-1:0]              st_tail          [         2],
     input logic                                        pull_head_kept,
     input logic                                        pull_merge_asked,
-    input logic         [   OFFSET_W-1:0]              pull_merge_from
+    input logic         [   OFFSET_W-1:0]              pull_merge_from,
+    input logic                                        pull_merge_held,
+    input logic         [ PULL_QUEUE-1:0]              pull_queued,
+    input pull_entry_t                                 pull_entry       [PULL_QUEUE],
+    input logic         [2*NUM_BOOKS-1:0]              backlog_waiting,
+    input logic                                        backlog_push,
+    input logic         [     BOOK_W-1:0]              backlog_push_book,
+    input logic         [PARK_QUEUES-1:0]              clear_hold
 );
 
   localparam int unsigned OUT_W = TAG_W + 2;
@@ -362,5 +369,96 @@ module gob_recenter_chk
   a_merge_from_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
     pull_merge_asked && merge_asked_last |-> pull_merge_from == merge_from_last);
+
+  // Held views across a CLEAR. From the CLEAR's S13 until its park queue is let go, every held
+  // view of its book, queued, waiting in the backlog, merging or raised again by its merge, keeps
+  // clear_hold high in each cycle in which no tracked slot of the book is in S4 to S14. That is
+  // when the queue can be quiet, the first time two cycles after the CLEAR is in S13.
+  logic [PARK_QUEUES-1:0] clear_open;
+  logic [     BOOK_W-1:0] clear_book      [PARK_QUEUES];
+  logic [PARK_QUEUES-1:0] clear_quiet;
+  logic [PARK_QUEUES-1:0] clear_held_view;
+  logic [            1:0] merge_held_late;
+  logic [     BOOK_W-1:0] merge_book_late [          2];
+  logic                   clear_s13;
+
+  assign clear_s13 = stage[13].valid && stage[13].tracked && !stage[13].parked &&
+                     stage[13].kind == SLOT_EVENT && stage[13].evt.etype == EV_CLEAR;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      merge_held_late <= '0;
+    end else begin
+      merge_held_late <= {
+        merge_held_late[0], merge_s11 && stage[11].engine == ENG_FAR_PULL && pull_merge_held
+      };
+    end
+    merge_book_late[0] <= stage[11].eng.book;
+    merge_book_late[1] <= merge_book_late[0];
+  end
+
+  always_comb begin
+    for (int unsigned q = 0; q < PARK_QUEUES; q++) begin
+      clear_quiet[q] = 1'b1;
+      for (int unsigned k = 4; k <= STAGES; k++) begin
+        if (stage[k].valid && stage[k].tracked && stage[k].book == clear_book[q]) begin
+          clear_quiet[q] = 1'b0;
+        end
+      end
+      clear_held_view[q] = backlog_waiting[{1'b0, clear_book[q]}] ||
+                           backlog_waiting[{1'b1, clear_book[q]}] ||
+                           (backlog_push && backlog_push_book == clear_book[q]) ||
+                           (merge_s11 && stage[11].engine == ENG_FAR_PULL && pull_merge_held &&
+                            stage[11].eng.book == clear_book[q]);
+      for (int unsigned k = 0; k < 2; k++) begin
+        if (merge_held_late[k] && merge_book_late[k] == clear_book[q]) begin
+          clear_held_view[q] = 1'b1;
+        end
+      end
+      for (int unsigned e = 0; e < PULL_QUEUE; e++) begin
+        if (pull_queued[e] && pull_entry[e].book == clear_book[q] && pull_entry[e].held &&
+            !pull_entry[e].cleared) begin
+          clear_held_view[q] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_open <= '0;
+    end else begin
+      for (int unsigned q = 0; q < PARK_QUEUES; q++) begin
+        if (clear_s13 && stage[13].park_queue == PARK_Q_W'(q)) begin
+          clear_open[q] <= 1'b1;
+        end else if (clear_quiet[q] && !clear_hold[q]) begin
+          clear_open[q] <= 1'b0;
+        end
+      end
+    end
+    for (int unsigned q = 0; q < PARK_QUEUES; q++) begin
+      if (clear_s13 && stage[13].park_queue == PARK_Q_W'(q)) begin
+        clear_book[q] <= stage[13].book;
+      end
+    end
+  end
+
+  for (genvar q = 0; q < PARK_QUEUES; q++) begin : g_clear_hold
+    a_clear_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      clear_open[q] && clear_quiet[q] && clear_held_view[q] |-> clear_hold[q]);
+
+    c_clear_held :
+    cover property (@(posedge clk) disable iff (!rst_n) clear_open[q] && clear_hold[q]);
+  end
+
+  // A CLEAR never meets a request tagged by an earlier CLEAR of its book, because that CLEAR
+  // waits for it and the later one waits behind it in the park queue
+  for (genvar e = 0; e < PULL_QUEUE; e++) begin : g_clear_once
+    a_clear_tag_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      clear_s13 && pull_queued[e] && pull_entry[e].tag_valid
+        |-> pull_entry[e].book != stage[13].book);
+  end
 
 endmodule

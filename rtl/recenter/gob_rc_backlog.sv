@@ -13,6 +13,10 @@ module gob_rc_backlog
     input logic                      push_pair,
     input logic       [OFFSET_W-1:0] pair_from,
 
+    // Park queue of a cleared book whose merge raises a held request again
+    input logic                push_tag_valid,
+    input logic [PARK_Q_W-1:0] push_tag,
+
     // Event headers at S12, of one side or of both
     input logic                      event_valid,
     input logic                      event_both,
@@ -20,19 +24,25 @@ module gob_rc_backlog
     input logic                      event_side,
     input pull_header_t              event_header,
 
-    // CLEAR of a book at S12, which cancels the requests of both its sides
-    input logic              clear,
-    input logic [BOOK_W-1:0] clear_book,
+    // CLEAR of a book, which tags the waiting requests of both its sides with its park queue
+    input logic                clear,
+    input logic [  BOOK_W-1:0] clear_book,
+    input logic [PARK_Q_W-1:0] clear_queue,
 
     // Sides of a book that a slot at S12 publishes itself, which cancels their held requests
     input logic [       1:0] shown,
     input logic [BOOK_W-1:0] shown_book,
 
-    // Oldest held request, with the header of its side's latest event
-    output logic       head_valid,
-    output pull_held_t head_out,
-    input  logic       pop,
-    output logic       empty
+    // Oldest held request, with the header of its side's latest event and its tag
+    output logic                      head_valid,
+    output pull_held_t                head_out,
+    output logic                      head_tag_valid,
+    output logic       [PARK_Q_W-1:0] head_tag,
+    input  logic                      pop,
+    output logic                      empty,
+
+    // Park queues whose cleared book still has a request here
+    output logic [PARK_QUEUES-1:0] hold
 );
 
   localparam int unsigned KEYS = 2 * NUM_BOOKS;
@@ -58,6 +68,9 @@ module gob_rc_backlog
   pull_header_t                  event_header_q;
   logic                          clear_q;
   logic         [    BOOK_W-1:0] clear_book_q;
+  logic         [  PARK_Q_W-1:0] clear_queue_q;
+  logic                          push_tag_valid_q;
+  logic         [  PARK_Q_W-1:0] push_tag_q;
   logic         [           1:0] shown_q;
   logic         [    BOOK_W-1:0] shown_book_q;
   logic                          head_shown;
@@ -104,22 +117,25 @@ module gob_rc_backlog
   logic         [2*HEADER_W-1:0] header_row;
   pull_header_t                  header_rdata;
 
+
   // Register the held requests, event headers and CLEARs before they change the tables
   // They come late in the cycle from S12, and each one writes a flag of 1,024 book sides. The
   // outputs take the registered inputs into account, so the backlog acts as if it had none.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      push_q        <= 1'b0;
-      push_pair_q   <= 1'b0;
-      event_valid_q <= 1'b0;
-      clear_q       <= 1'b0;
-      shown_q       <= '0;
+      push_q           <= 1'b0;
+      push_pair_q      <= 1'b0;
+      push_tag_valid_q <= 1'b0;
+      event_valid_q    <= 1'b0;
+      clear_q          <= 1'b0;
+      shown_q          <= '0;
     end else begin
-      push_q        <= push;
-      push_pair_q   <= push && push_pair;
-      event_valid_q <= event_valid;
-      clear_q       <= clear;
-      shown_q       <= shown;
+      push_q           <= push;
+      push_pair_q      <= push && push_pair;
+      push_tag_valid_q <= push && push_tag_valid;
+      event_valid_q    <= event_valid;
+      clear_q          <= clear;
+      shown_q          <= shown;
     end
   end
 
@@ -131,6 +147,8 @@ module gob_rc_backlog
     event_side_q   <= event_side;
     event_header_q <= event_header;
     clear_book_q   <= clear_book;
+    clear_queue_q  <= clear_queue;
+    push_tag_q     <= push_tag;
     shown_book_q   <= shown_book;
   end
 
@@ -168,10 +186,6 @@ module gob_rc_backlog
         if (header_mask[side]) begin
           newer[{1'(side), header_book}] <= 1'b1;
         end
-      end
-      if (clear_q) begin
-        cancelled[{1'b0, clear_book_q}] <= waiting[{1'b0, clear_book_q}];
-        cancelled[{1'b1, clear_book_q}] <= waiting[{1'b1, clear_book_q}];
       end
       for (int unsigned side = 0; side < 2; side++) begin
         if (shown_q[side] && waiting[{1'(side), shown_book_q}]) begin
@@ -327,21 +341,90 @@ module gob_rc_backlog
     if (!rst_n) begin
       head_cancelled <= 1'b0;
     end else begin
-      head_cancelled <= !leave && !push_head
-                     && (cancelled[head_key] || (clear_q && clear_book_q == head.book) || head_shown);
+      head_cancelled <= !leave && !push_head && (cancelled[head_key] || head_shown);
     end
   end
 
-  // Drop a head whose book was cleared or whose side was published since, unless a held request
-  // came after that
+  // Drop a head whose side was published since, unless a held request came after that
   assign head_shown = shown_q[head.side] && shown_book_q == head.book;
-  assign head_cancel_now = !push_head
-                        && (head_cancelled || (clear_q && clear_book_q == head.book) || head_shown);
+  assign head_cancel_now = !push_head && (head_cancelled || head_shown);
   assign ready = loaded && header_asked && header_reading == '0;
   assign discard = ready && head_cancel_now;
   assign leave = pop || discard;
   assign head_valid = ready && !head_cancel_now;
   assign empty = !push_q && fifo_idle && !loaded;
+
+  logic [     BOOK_W-1:0] hold_book     [PARK_QUEUES];
+  logic [            1:0] hold_count    [PARK_QUEUES];
+  logic [     BOOK_W-1:0] tag_book      [PARK_QUEUES];
+  logic [PARK_QUEUES-1:0] tag_live;
+  logic [PARK_QUEUES-1:0] tag_fresh;
+  logic [PARK_QUEUES-1:0] tag_pushed;
+  logic [PARK_QUEUES-1:0] head_match;
+  logic [            1:0] clear_waiting;
+
+  // Tag the requests of a cleared book. They stay and move on as usual, because they hold views
+  // of events taken before the CLEAR. Each park queue counts the waiting sides of its book from
+  // the CLEAR, or from a request that a merge of the book raises again with the tag, until none
+  // is left. The count starts from the flags of both sides, so it is exact whenever it is used.
+  always_comb begin
+    clear_waiting[0] = waiting[{1'b0, clear_book_q}];
+    clear_waiting[1] = waiting[{1'b1, clear_book_q}];
+    for (int unsigned q = 0; q < PARK_QUEUES; q++) begin
+      tag_fresh[q] = clear_q && clear_queue_q == PARK_Q_W'(q);
+      tag_pushed[q] = push_tag_valid_q && push_tag_q == PARK_Q_W'(q);
+      tag_book[q]   = tag_fresh[q] ? clear_book_q :
+                      (hold_count[q] == '0 && tag_pushed[q]) ? push_entry_q.book : hold_book[q];
+      tag_live[q] = tag_fresh[q] || tag_pushed[q] || hold_count[q] != '0;
+      head_match[q] = tag_live[q] && tag_book[q] == head.book;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned q = 0; q < PARK_QUEUES; q++) begin
+        hold_count[q] <= '0;
+      end
+    end else begin
+      for (int unsigned q = 0; q < PARK_QUEUES; q++) begin
+        logic [1:0] count;
+        if (tag_fresh[q]) begin
+          count = 2'(clear_waiting[0]) + 2'(clear_waiting[1]);
+        end else if (tag_pushed[q] && hold_count[q] == '0) begin
+          count = 2'(waiting[push_key]) + 2'(waiting[pair_key]);
+        end else begin
+          count = hold_count[q];
+        end
+        if (tag_live[q] && tag_book[q] == push_entry_q.book) begin
+          count = count + 2'(accept_first) + 2'(accept_pair);
+        end
+        if (leave && head_match[q]) begin
+          count = count - 1'b1;
+        end
+        hold_count[q] <= count;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned q = 0; q < PARK_QUEUES; q++) begin
+      hold_book[q] <= tag_book[q];
+    end
+  end
+
+  always_comb begin
+    head_tag_valid = 1'b0;
+    head_tag    = '0;
+    for (int unsigned q = 0; q < PARK_QUEUES; q++) begin
+      if (head_match[q]) begin
+        head_tag_valid = 1'b1;
+        head_tag    = PARK_Q_W'(q);
+      end
+    end
+    for (int unsigned q = 0; q < PARK_QUEUES; q++) begin
+      hold[q] = hold_count[q] != '0 || tag_pushed[q];
+    end
+  end
 
   // Give the head with the header of last cycle's event or held request
   always_comb begin

@@ -45,7 +45,10 @@ module gob_rc_pull
     output logic                           merge_held,
     output logic         [   LOCATE_W-1:0] merge_locate,
     output logic         [      SEQ_W-1:0] merge_seq,
-    output logic         [       TS_W-1:0] merge_timestamp
+    output logic         [       TS_W-1:0] merge_timestamp,
+
+    // Park queues whose CLEAR waits for a held view of its book
+    output logic [PARK_QUEUES-1:0] clear_hold
 );
 
   localparam int unsigned Q_CNT_W = $clog2(PULL_QUEUE) + 1;
@@ -206,10 +209,12 @@ module gob_rc_pull
       .merge_held      (merge_held),
       .merge_locate    (merge_locate),
       .merge_seq       (merge_seq),
-      .merge_timestamp (merge_timestamp)
+      .merge_timestamp (merge_timestamp),
+      .clear_hold      (clear_hold)
   );
 
-  // Drop the request when its book takes a new epoch or its CLEAR reaches the queue
+  // Drop the request when its book takes a new epoch, or when its CLEAR reaches the queue and it
+  // holds no view
   assign lost = (epoch_sel && epoch_in != epoch) || cleared;
 
 

@@ -48,7 +48,10 @@ module gob_rc_pull_queue
     output logic                merge_held,
     output logic [LOCATE_W-1:0] merge_locate,
     output logic [   SEQ_W-1:0] merge_seq,
-    output logic [    TS_W-1:0] merge_timestamp
+    output logic [    TS_W-1:0] merge_timestamp,
+
+    // Park queues whose CLEAR waits for a held view of its book
+    output logic [PARK_QUEUES-1:0] clear_hold
 );
 
   logic                          req_valid;
@@ -126,14 +129,16 @@ module gob_rc_pull_queue
   pull_header_t                  queue_header;
 
   // Classify a slot for the headers of the queue. An event with an unknown order or type names
-  // no side, and the second slot of a rejected REPLACE repeats its first.
+  // no side, and the second slot of a rejected REPLACE repeats its first. A CLEAR is an event of
+  // neither side, because the held views that it meets belong to the events before it.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic is_event(input gob_slot_t slot);
-    return slot.valid && slot.tracked && (slot.kind == SLOT_EVENT || slot.kind == SLOT_REPLACE_ADD);
+    return slot.valid && slot.tracked && (slot.kind == SLOT_EVENT || slot.kind == SLOT_REPLACE_ADD)
+        && !(slot.kind == SLOT_EVENT && slot.evt.etype == EV_CLEAR);
   endfunction
 
   function automatic logic is_both(input gob_slot_t slot);
-    return slot.evt.etype == EV_LIVE || slot.evt.etype == EV_CLEAR;
+    return slot.evt.etype == EV_LIVE;
   endfunction
 
   function automatic logic side_of_event(input gob_slot_t slot);
@@ -150,6 +155,20 @@ module gob_rc_pull_queue
         slot.evt.etype == EV_CLEAR;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  logic                   req_tag_valid;
+  logic [   PARK_Q_W-1:0] req_tag;
+  logic                   merge_tag_valid;
+  logic [   PARK_Q_W-1:0] merge_tag;
+  logic [            1:0] flight_tag_valid;
+  logic [   PARK_Q_W-1:0] flight_tag        [2];
+  logic [   PARK_Q_W-1:0] clear_queue;
+  logic [ PULL_QUEUE-1:0] clear_hit;
+  logic                   move_clear;
+  logic                   move_kept;
+  logic                   backlog_tag_valid;
+  logic [   PARK_Q_W-1:0] backlog_tag;
+  logic [PARK_QUEUES-1:0] backlog_hold;
 
   // Register the side stage's requests on entry, so that no path runs from its S12 logic into
   // the queue. The queue then works on the slot in S13, and the merge header alone looks at the
@@ -172,9 +191,9 @@ module gob_rc_pull_queue
     second_from <= pull_second_from;
   end
 
-  // Queue requests, one entry per book side. A request never joins an entry of a cleared book,
-  // which is on its way out, because it comes from a slot after the CLEAR and would be dropped
-  // with the entry. It takes an entry of its own.
+  // Queue requests, one entry per book side. A request never joins a dropped entry of a cleared
+  // book, which is on its way out, because it comes from a slot after the CLEAR and would be
+  // dropped with the entry. It takes an entry of its own.
   assign event_in = is_event(pipe.s[13]);
 
   // Take the header of an event on the side of its ADD or of the order it names, or of an event
@@ -204,10 +223,19 @@ module gob_rc_pull_queue
   // Queue a request while no held one waits in the backlog, so that a book side is in at most one
   // of the two. A held request that finds no room waits there, because its view is published
   // only by the merge. Other requests are raised again by later slots.
-  // Drop the requests of a book whose CLEAR reaches the queue from S13. A merge slot already
-  // requested cannot be withdrawn, so it carries no levels and publishes nothing.
+  // A CLEAR that reaches the queue from S13 tags the held requests of its book with its park
+  // queue and drops the others. A tagged request scans, merges and publishes as usual, and the
+  // CLEAR waits for it. A merge slot of a dropped request, already requested, cannot be
+  // withdrawn, so it carries no levels and publishes nothing.
   assign clear_in = is_clear(pipe.s[13]);
-  assign cleared = active.cleared || (clear_in && pipe.s[13].book == active_book);
+  assign clear_queue = pipe.s[13].park_queue;
+  assign cleared = active.cleared || (clear_in && pipe.s[13].book == active_book && !active.held);
+
+  always_comb begin
+    for (int unsigned q = 0; q < PULL_QUEUE; q++) begin
+      clear_hit[q] = queued[q] && clear_in && pipe.s[13].book == queue[q].book;
+    end
+  end
 
   // Queue the second request of a slot behind its first, in the same cycle. It is always held,
   // so without room it joins the backlog, paired with the first when that goes there too.
@@ -232,6 +260,8 @@ module gob_rc_pull_queue
                        backlog_head.side != req_side;
   assign move_held = (move_first && req_wait) || move_second;
   assign move_published = req_book == backlog_head.book && published[backlog_head.side];
+  assign move_kept = move_held || !move_published;
+  assign move_clear = clear_in && pipe.s[13].book == backlog_head.book;
 
   assign slot_header.locate = event_in ? pipe.s[13].evt.locate : last_locate;
   assign slot_header.seq = event_in ? pipe.s[13].evt.seq : last_seq;
@@ -247,25 +277,31 @@ module gob_rc_pull_queue
 
   // Held requests that found the queue full
   gob_rc_backlog u_backlog (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .push        (backlog_push),
-      .push_entry  (backlog_entry),
-      .push_pair   (backlog_first && backlog_second),
-      .pair_from   (second_from),
-      .event_valid (event_in && (event_named || event_both)),
-      .event_both  (event_both),
-      .event_book  (pipe.s[13].book),
-      .event_side  (event_side),
-      .event_header({pipe.s[13].evt.locate, pipe.s[13].evt.seq, pipe.s[13].evt.timestamp}),
-      .clear       (clear_in),
-      .clear_book  (pipe.s[13].book),
-      .shown       (published),
-      .shown_book  (req_book),
-      .head_valid  (backlog_valid),
-      .head_out    (backlog_head),
-      .pop         (move),
-      .empty       (backlog_empty)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .push          (backlog_push),
+      .push_entry    (backlog_entry),
+      .push_pair     (backlog_first && backlog_second),
+      .pair_from     (second_from),
+      .push_tag_valid(req_tag_valid),
+      .push_tag      (req_tag),
+      .event_valid   (event_in && (event_named || event_both)),
+      .event_both    (event_both),
+      .event_book    (pipe.s[13].book),
+      .event_side    (event_side),
+      .event_header  ({pipe.s[13].evt.locate, pipe.s[13].evt.seq, pipe.s[13].evt.timestamp}),
+      .clear         (clear_in),
+      .clear_book    (pipe.s[13].book),
+      .clear_queue   (clear_queue),
+      .shown         (published),
+      .shown_book    (req_book),
+      .head_valid    (backlog_valid),
+      .head_out      (backlog_head),
+      .head_tag_valid(backlog_tag_valid),
+      .head_tag      (backlog_tag),
+      .pop           (move),
+      .empty         (backlog_empty),
+      .hold          (backlog_hold)
   );
 
   always_ff @(posedge clk) begin
@@ -299,7 +335,11 @@ module gob_rc_pull_queue
       if (req_hit[q]) begin
         queue[q].from <= req_from;
       end
-      if (queued[q] && clear_in && pipe.s[13].book == queue[q].book) begin
+      if (clear_hit[q] && queue[q].held) begin
+        queue[q].tag_valid <= 1'b1;
+        queue[q].tag    <= clear_queue;
+      end
+      if (clear_hit[q] && !queue[q].held) begin
         queue[q].cleared <= 1'b1;
       end
       if (event_hit[q]) begin
@@ -322,6 +362,10 @@ module gob_rc_pull_queue
         queue[q].locate    <= slot_header.locate;
         queue[q].seq       <= slot_header.seq;
         queue[q].timestamp <= slot_header.timestamp;
+        if (req_tag_valid) begin
+          queue[q].tag_valid <= 1'b1;
+          queue[q].tag    <= req_tag;
+        end
       end
 
       // Forget the hold of a side that a slot has just published itself. Its merge then
@@ -341,6 +385,8 @@ module gob_rc_pull_queue
       queue[tail].from      <= req_from;
       queue[tail].held      <= req_wait;
       queue[tail].cleared   <= 1'b0;
+      queue[tail].tag_valid <= req_tag_valid && req_wait;
+      queue[tail].tag       <= req_tag;
       queue[tail].locate    <= slot_header.locate;
       queue[tail].seq       <= slot_header.seq;
       queue[tail].timestamp <= slot_header.timestamp;
@@ -351,6 +397,8 @@ module gob_rc_pull_queue
       queue[second_slot].from      <= second_from;
       queue[second_slot].held      <= 1'b1;
       queue[second_slot].cleared   <= 1'b0;
+      queue[second_slot].tag_valid <= req_tag_valid;
+      queue[second_slot].tag       <= req_tag;
       queue[second_slot].locate    <= slot_header.locate;
       queue[second_slot].seq       <= slot_header.seq;
       queue[second_slot].timestamp <= slot_header.timestamp;
@@ -361,8 +409,11 @@ module gob_rc_pull_queue
       queue[tail].book <= backlog_head.book;
       queue[tail].side <= backlog_head.side;
       queue[tail].from <= move_first ? req_from : move_second ? second_from : backlog_head.from;
-      queue[tail].held <= move_held || !move_published;
-      queue[tail].cleared <= clear_in && pipe.s[13].book == backlog_head.book && !move_held;
+      queue[tail].held <= move_kept;
+      queue[tail].cleared <= move_clear && !move_kept;
+      queue[tail].tag_valid <= backlog_tag_valid || (move_held && req_tag_valid) ||
+                               (move_clear && move_kept);
+      queue[tail].tag <= backlog_tag_valid ? backlog_tag : move_held ? req_tag : clear_queue;
       if (move_held) begin
         queue[tail].locate    <= slot_header.locate;
         queue[tail].seq       <= slot_header.seq;
@@ -420,7 +471,8 @@ module gob_rc_pull_queue
 
   // Rotate the queue past a claimed head in a cycle in which nothing else writes the queue or
   // the head entry
-  assign head_touched = event_hit[head] || req_hit[head] || second_hit[head] || published_hit[head];
+  assign head_touched = event_hit[head] || req_hit[head] || second_hit[head] ||
+                        published_hit[head] || clear_hit[head];
   assign rotate = idle && count > Q_CNT_W'(1'b1) && head_claimed && !cleared &&
                   !queue_write && !head_touched;
 
@@ -493,11 +545,50 @@ module gob_rc_pull_queue
       ((pull_req && pull_wait && pull_side == active_side) ||
        (pull_second_req && pull_side != active_side));
   assign ahead_shown = ahead_book[0] && pull_published[active_side];
-  assign merge_cleared = active.cleared || ahead_clear[1] || ahead_clear[0];
-
+  // Keep a merge that holds a view when the CLEAR of its book is in S12 or S13 ahead of it, and
+  // tag it with the CLEAR's park queue. The slot in S12 is then the CLEAR or a slot of another
+  // book, so the registered holds decide it.
   assign queue_held = ((active.held || (ahead_hit[1] && req_wait)) && !entry_shown) || entry_held;
+  assign merge_cleared = active.cleared || ((ahead_clear[1] || ahead_clear[0]) && !queue_held);
   assign merge_held = (((queue_held || (ahead_hit[0] && pull_wait)) && !ahead_shown) ||
                        ahead_held) && !merge_cleared;
+  assign merge_tag_valid = active.tag_valid || ((ahead_clear[1] || ahead_clear[0]) && queue_held);
+  assign merge_tag = active.tag_valid ? active.tag :
+                     ahead_clear[1] ? pipe.s[13].park_queue : pipe.s[12].park_queue;
+
+  // Carry the tag with the merge slot to S13, where a request that it raises again reaches the
+  // queue and inherits it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flight_tag_valid <= '0;
+    end else begin
+      flight_tag_valid <= {flight_tag_valid[0], merge_s11 && merge_tag_valid};
+    end
+    flight_tag[0] <= merge_tag;
+    flight_tag[1] <= flight_tag[0];
+  end
+
+  assign req_tag_valid = flight_tag_valid[1];
+  assign req_tag    = flight_tag[1];
+
+  // Hold the CLEAR of a park queue while a tagged request is queued, waits in the backlog or
+  // merges. Every source is a register. The hold is high two cycles after the CLEAR is in S13,
+  // once the backlog has counted its sides, and the CLEAR keeps its queue busy until then.
+  always_comb begin
+    for (int unsigned q = 0; q < PARK_QUEUES; q++) begin
+      clear_hold[q] = backlog_hold[q];
+      for (int unsigned k = 0; k < 2; k++) begin
+        if (flight_tag_valid[k] && flight_tag[k] == PARK_Q_W'(q)) begin
+          clear_hold[q] = 1'b1;
+        end
+      end
+      for (int unsigned e = 0; e < PULL_QUEUE; e++) begin
+        if (queued[e] && queue[e].tag_valid && queue[e].tag == PARK_Q_W'(q)) begin
+          clear_hold[q] = 1'b1;
+        end
+      end
+    end
+  end
 
   // Take the header of the newest slot that belongs to the side or holds it
   assign entry_take = ahead_hit[1] || entry_held;

@@ -266,7 +266,8 @@ module gob_recenter
       .merge_held      (rc.merge_held),
       .merge_locate    (rc.merge_locate),
       .merge_seq       (rc.merge_seq),
-      .merge_timestamp (rc.merge_timestamp)
+      .merge_timestamp (rc.merge_timestamp),
+      .clear_hold      (bookst.clear_hold)
   );
 
   // Decode the engine slots of S11 and S12 from the stage before, so that the data toward the
@@ -343,6 +344,5 @@ module gob_recenter
   assign stale_ack[1]         = stale_pending[1] && !stale_pending[0];
   assign bookst.rc_stale      = stale_pending != '0;
   assign bookst.rc_stale_book = stale_pending[0] ? book[0] : book[1];
-  assign bookst.clear_hold    = '0;
 
 endmodule

@@ -55,6 +55,8 @@ package gob_recenter_pkg;
     logic [OFFSET_W-1:0] from;
     logic                      held;
     logic                      cleared;
+    logic                      tag_valid;
+    logic [PARK_Q_W-1:0]       tag;
     logic [LOCATE_W-1:0]       locate;
     logic [SEQ_W-1:0]          seq;
     logic [TS_W-1:0]           timestamp;

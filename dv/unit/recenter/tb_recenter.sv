@@ -50,6 +50,7 @@ module tb_recenter;
     logic [SEQ_W-1:0]    seq;
     logic                clear;
     logic                live;
+    logic [PARK_Q_W-1:0] queue;
   } input_t;
 
   logic   clk;
@@ -349,6 +350,7 @@ module tb_recenter;
         issue.evt.order_id  = 64'(issue_head.level.count);
         issue.evt.seq       = issue_head.seq;
         issue.evt.etype     = issue_head.clear ? EV_CLEAR : issue_head.live ? EV_LIVE : EV_ADD;
+        issue.park_queue    = issue_head.queue;
         issue.evt.locate    = LOCATE_W'(issue_head.book + 100);
         issue.evt.timestamp = 64'(cycle);
       end else begin
@@ -942,14 +944,15 @@ module tb_recenter;
     end
   end
 
-  // Latest event of each side, for the header of a held view
+  // Latest event of each side, for the header of a held view. A CLEAR is an event of neither side.
   logic [SEQ_W-1:0] last_seq[2][NUM_BOOKS];
 
   always @(posedge clk) begin
     gob_slot_t slot;
     slot = pipe.s[12];
-    if (rst_n && slot.valid && slot.tracked && slot.kind == SLOT_EVENT) begin
-      if (slot.evt.etype == EV_LIVE || slot.evt.etype == EV_CLEAR) begin
+    if (rst_n && slot.valid && slot.tracked && slot.kind == SLOT_EVENT &&
+        slot.evt.etype != EV_CLEAR) begin
+      if (slot.evt.etype == EV_LIVE) begin
         last_seq[SIDE_BID][slot.book] <= slot.evt.seq;
         last_seq[SIDE_ASK][slot.book] <= slot.evt.seq;
       end else begin
@@ -963,6 +966,21 @@ module tb_recenter;
       end
       if (rc.pull_second_req && rc.pull_book == slot.book) begin
         last_seq[!rc.pull_side][slot.book] <= slot.evt.seq;
+      end
+    end
+  end
+
+  // Cycles in which each park queue's CLEAR was held, in all and by the backlog
+  int hold_cycles  [PARK_QUEUES];
+  int backlog_holds[PARK_QUEUES];
+
+  always @(posedge clk) begin
+    for (int q = 0; q < PARK_QUEUES; q++) begin
+      if (rst_n && bookst.clear_hold[q]) begin
+        hold_cycles[q]++;
+      end
+      if (rst_n && dut.u_pull.u_queue.backlog_hold[q]) begin
+        backlog_holds[q]++;
       end
     end
   end
@@ -1003,8 +1021,8 @@ module tb_recenter;
         ahead      = pipe.s[12];
         expect_seq = last_seq[slot.eng.side][slot.eng.book];
         if (ahead.valid && ahead.tracked && ahead.kind == SLOT_EVENT && ahead.book == slot.eng.book &&
+            ahead.evt.etype != EV_CLEAR &&
             (ahead.evt.side == slot.eng.side || ahead.evt.etype == EV_LIVE ||
-             ahead.evt.etype == EV_CLEAR ||
              (rc.pull_req && rc.pull_wait && rc.pull_side == slot.eng.side) ||
              (rc.pull_second_req && rc.pull_side != slot.eng.side))) begin
           expect_seq = ahead.evt.seq;
@@ -1706,12 +1724,13 @@ module tb_recenter;
     entry.seq       = SEQ_W'(cycle);
     entry.clear     = 1'b0;
     entry.live      = 1'b0;
+    entry.queue     = '0;
     injected.push_back(entry);
     inject_count = injected.size();
     inject_head  = injected[0];
   endtask
 
-  task automatic inject_clear(input int book);
+  task automatic inject_clear(input int book, input int queue);
     input_t entry;
     entry.book      = BOOK_W'(book);
     entry.side      = SIDE_BID;
@@ -1721,9 +1740,36 @@ module tb_recenter;
     entry.seq       = SEQ_W'(cycle);
     entry.clear     = 1'b1;
     entry.live      = 1'b0;
+    entry.queue     = PARK_Q_W'(queue);
     injected.push_back(entry);
     inject_count = injected.size();
     inject_head  = injected[0];
+  endtask
+
+  // Snapshot stand-in: a CLEAR waits while the pull engine holds its park queue, from the first
+  // cycle in which the queue can be quiet, two cycles after the CLEAR is in S13. Its rebuild then
+  // takes the book's new epoch.
+  task automatic clear_rebuild(input int book, input int queue, input string name,
+                               output int held_cycles);
+    longint start;
+    inject_clear(book, queue);
+    start = cycle;
+    do begin
+      @(negedge clk);
+    end while (!(pipe.s[13].valid && pipe.s[13].kind == SLOT_EVENT &&
+                 pipe.s[13].evt.etype == EV_CLEAR && pipe.s[13].book == book));
+    repeat (2) @(negedge clk);
+    held_cycles = 0;
+    while (bookst.clear_hold[queue]) begin
+      @(negedge clk);
+      held_cycles++;
+      if (cycle - start > RUN_TIMEOUT) begin
+        $error("%s: the CLEAR of book %0d still held after %0d cycles", name, book, RUN_TIMEOUT);
+        errors++;
+        break;
+      end
+    end
+    epochs[book] = epochs[book] + 1'b1;
   endtask
 
   task automatic pull(input int book, input logic side, input int from, input logic held);
@@ -1778,6 +1824,7 @@ module tb_recenter;
     int         offsets       [$];
     int         prior;
     int         errors_before;
+    int         held;
     int         base;
     gob_level_t level;
     $display("far pulls");
@@ -1981,23 +2028,48 @@ module tb_recenter;
       $display("  pull with a new epoch: dropped without a merge");
     end
 
-    // A held pull whose book is cleared while it scans is dropped, although its scan ends
-    // before the book's epoch changes
+    // A pull that holds no view is dropped when its book is cleared while it scans, and the
+    // CLEAR waits for nothing
     offsets = {};
     add_bucket(offsets, 40, 2);
     add_bucket(offsets, 30, 2);
     place_side(9, SIDE_BID, 50, offsets);
     prior = merges;
-    held_pull(9, SIDE_BID, 50 * BUCKET_TICKS);
-    inject_clear(9);
+    pull(9, SIDE_BID, 50 * BUCKET_TICKS, 1'b0);
+    clear_rebuild(9, 1, "plain pull of a cleared book", held);
     repeat (400) @(negedge clk);
-    epochs[9] = epochs[9] + 1'b1;
-    repeat (50) @(negedge clk);
-    if (merges != prior || dut.u_pull.state != 0) begin
-      $error("pull of a cleared book: %0d merges, engine not idle", merges - prior);
+    if (merges != prior || dut.u_pull.state != 0 || held != 0) begin
+      $error("plain pull of a cleared book: %0d merges, engine state %0d, CLEAR held %0d cycles",
+             merges - prior, dut.u_pull.state, held);
       errors++;
     end else begin
-      $display("  pull of a cleared book: dropped without a merge");
+      $display("  plain pull of a cleared book: dropped without a merge, CLEAR not held");
+    end
+
+    // A held pull whose book is cleared while it scans keeps its view, which belongs to an event
+    // before the CLEAR. It merges the levels from before the CLEAR with that event's header, and
+    // the CLEAR waits for the merge.
+    offsets = {};
+    add_bucket(offsets, 40, 2);
+    add_bucket(offsets, 30, 2);
+    place_side(9, SIDE_BID, 50, offsets);
+    prior = merges;
+    errors_before = merge_errors;
+    held_merges.delete();
+    held_pull(9, SIDE_BID, 50 * BUCKET_TICKS);
+    clear_rebuild(9, 2, "held pull of a cleared book", held);
+    if (merges != prior + 1 || !held_merges.exists({SIDE_BID, BOOK_W'(9)}) || held == 0) begin
+      $error("held pull of a cleared book: %0d merges, held merge %0d, CLEAR held %0d cycles",
+             merges - prior, held_merges.exists({SIDE_BID, BOOK_W'(9)}), held);
+      errors++;
+    end else if (merge_errors == errors_before) begin
+      $display("  held pull of a cleared book: %0d levels merged, CLEAR held %0d cycles",
+               count_valid(merged), held);
+    end
+    repeat (50) @(negedge clk);
+    if (merges != prior + 1 || dut.u_pull.state != 0 || dut.u_pull.u_queue.count != 0) begin
+      $error("held pull of a cleared book: %0d merges, engine not idle", merges - prior);
+      errors++;
     end
 
     // Random writes across many pulls
@@ -2224,6 +2296,8 @@ module tb_recenter;
     int errors_before;
     int books[$];
     int cleared_book;
+    int hold_before;
+    int backlog_before;
     $display("second pull requests for the other side of a book");
     base           = 46 * BUCKET_TICKS;
     second_queued  = 0;
@@ -2249,7 +2323,8 @@ module tb_recenter;
     end
 
     // More held sides than the queue holds: the pairs split between queue and backlog, or wait
-    // in the backlog together, and a CLEAR drops a waiting pair
+    // in the backlog together, and a pair that waits when its book is cleared still merges both
+    // views while the CLEAR waits
     books        = {3, 4, 10, 13, 14};
     cleared_book = 13;
     held_merges.delete();
@@ -2261,14 +2336,23 @@ module tb_recenter;
     prior         = merges;
     errors_before = merge_errors;
     held_pull(1, SIDE_BID, base);
+    hold_before = hold_cycles[3];
+    backlog_before = backlog_holds[3];
     foreach (books[k]) begin
       held_pair(books[k], (k % 2 == 0) ? SIDE_BID : SIDE_ASK, base, base);
       if (books[k] == cleared_book) begin
-        inject_clear(cleared_book);
+        inject_clear(cleared_book, 3);
       end
     end
-    wait_merge(prior + 1 + 2 * (books.size() - 1), "held pairs past a full queue");
+    wait_merge(prior + 1 + 2 * books.size(), "held pairs past a full queue");
     repeat (600) @(negedge clk);
+    if (bookst.clear_hold[3] || hold_cycles[3] == hold_before ||
+        backlog_holds[3] == backlog_before) begin
+      $error(
+          "held pairs past a full queue: CLEAR hold %0d now, %0d cycles in all, %0d by the backlog",
+          bookst.clear_hold[3], hold_cycles[3] - hold_before, backlog_holds[3] - backlog_before);
+      errors++;
+    end
     epochs[cleared_book] = epochs[cleared_book] + 1'b1;
     if (!held_merges.exists({SIDE_BID, BOOK_W'(1)})) begin
       $error("held pairs past a full queue: book 1 bid never merged its held view");
@@ -2276,15 +2360,13 @@ module tb_recenter;
     end
     foreach (books[k]) begin
       for (int side = 0; side < 2; side++) begin
-        if (books[k] == cleared_book) begin
-          if (side_merges.exists({1'(side), BOOK_W'(books[k])})) begin
-            $error("held pairs past a full queue: cleared book %0d side %0d merged", books[k],
-                   side);
-            errors++;
-          end
-        end else if (!held_merges.exists({1'(side), BOOK_W'(books[k])})) begin
-          $error("held pairs past a full queue: book %0d side %0d never merged its held view",
-                 books[k], side);
+        if (!held_merges.exists(
+                {1'(side), BOOK_W'(books[k])}
+            ) || side_merges[{1'(side), BOOK_W'(books[k])}] != 1) begin
+          $error("held pairs past a full queue: book %0d side %0d merged %0d times, held %0d",
+                 books[k], side, side_merges.exists({1'(side), BOOK_W'(books[k])}
+                 ) ? side_merges[{1'(side), BOOK_W'(books[k])}] : 0, held_merges.exists(
+                 {1'(side), BOOK_W'(books[k])}));
           errors++;
         end
       end
@@ -2494,10 +2576,13 @@ module tb_recenter;
     end
   endtask
 
-  // Pulls pending when their book is parked are dropped with their lists, and a merge brings back
-  // no level from before the move or the CLEAR
+  // Pulls pending when their book is recentered are dropped with their lists, held pulls of a
+  // cleared book merge before its CLEAR goes on, and no merge brings back a level from before the
+  // move or the rebuild
   task automatic run_dropped_pulls();
     int offsets       [$];
+    int held;
+    int listed;
     int pulled;
     int prior;
     int errors_before;
@@ -2546,23 +2631,32 @@ module tb_recenter;
           count_valid(merged));
     end
 
-    // A CLEAR while the pull of its book holds levels. Nothing merges before the rebuild's own
-    // pull, which merges only levels placed after the CLEAR.
+    // A CLEAR while the held pull of its book holds levels. The held view merges those levels,
+    // which stand until the CLEAR is applied, and the CLEAR waits for it. The rebuild's own pull
+    // then merges only levels placed after the CLEAR.
     offsets = {};
     add_bucket(offsets, 50, 8);
     add_bucket(offsets, 45, 4);
     place_side(9, SIDE_BID, 50, offsets);
     prior = merges;
+    errors_before = merge_errors;
+    held_merges.delete();
     held_pull(9, SIDE_BID, 50 * BUCKET_TICKS);
     wait_listed(2, "CLEAR over a listed pull");
-    inject_clear(9);
-    repeat (100) @(negedge clk);
-    epochs[9] = epochs[9] + 1'b1;
-    if (merges != prior || dut.u_pull.u_queue.count != 0) begin
-      $error("CLEAR over a listed pull: %0d merges, %0d requests left", merges - prior,
-             dut.u_pull.u_queue.count);
+    clear_rebuild(9, 0, "CLEAR over a listed pull", held);
+    listed = count_valid(merged);
+    if (merges != prior + 1 || !held_merges.exists(
+            {SIDE_BID, BOOK_W'(9)}
+        ) || listed == 0 || dut.u_pull.u_queue.count != 0 || held == 0) begin
+      $error(
+          "CLEAR over a listed pull: %0d merges of %0d levels, %0d requests left, held %0d cycles",
+          merges - prior, count_valid(merged), dut.u_pull.u_queue.count, held);
       errors++;
+    end else if (merge_errors == errors_before) begin
+      $display("  CLEAR over a listed pull: held view merged %0d levels, CLEAR held %0d cycles",
+               count_valid(merged), held);
     end
+    prior   = merges;
     offsets = {};
     add_bucket(offsets, 50, 16);
     add_bucket(offsets, 44, 8);
@@ -2575,12 +2669,11 @@ module tb_recenter;
       $error("pull after a CLEAR: the held view of book 9 was not merged");
       errors++;
     end else if (merge_errors == errors_before) begin
-      $display("  CLEAR over a listed pull: dropped, then %0d levels of the rebuild merged",
-               count_valid(merged));
+      $display("  pull after a CLEAR: %0d levels of the rebuild merged", count_valid(merged));
     end
 
-    // A CLEAR of a book whose pull waits behind slow pulls of other books, and a held pull of the
-    // rebuild raised before the old entry has left the queue
+    // A CLEAR of a book whose held pull waits behind slow pulls of other books. The CLEAR waits
+    // until the held view has merged, and the rebuild's own held pull merges after it.
     slow_books = {1, 2};
     foreach (slow_books[k]) begin
       place_slow_side(slow_books[k], base);
@@ -2595,34 +2688,105 @@ module tb_recenter;
     held_pull(1, SIDE_BID, base);
     held_pull(2, SIDE_BID, base);
     held_pull(9, SIDE_BID, 50 * BUCKET_TICKS);
-    inject_clear(9);
+    fork
+      clear_rebuild(9, 1, "CLEAR behind slow pulls", held);
+    join_none
     repeat (40) @(negedge clk);
-    epochs[9] = epochs[9] + 1'b1;
-    offsets   = {};
+    if (dut.u_pull.u_queue.count < 3 || !bookst.clear_hold[1]) begin
+      $error("CLEAR behind slow pulls: the held entry left the queue too early for the test");
+      errors++;
+    end
+    wait fork;
+    if (side_merges[{SIDE_BID, BOOK_W'(9)}] != 1 || merges < prior + 3) begin
+      $error("CLEAR behind slow pulls: the CLEAR went on after %0d merges of book 9, %0d in all",
+             side_merges[{SIDE_BID, BOOK_W'(9)}], merges - prior);
+      errors++;
+    end
+    offsets = {};
     add_bucket(offsets, 50, 16);
     add_bucket(offsets, 43, 8);
     place_side(9, SIDE_BID, 50, offsets);
-    if (dut.u_pull.u_queue.count < 3) begin
-      $error("CLEAR behind slow pulls: the cleared entry left the queue too early for the test");
-      errors++;
-    end
     held_pull(9, SIDE_BID, 50 * BUCKET_TICKS);
-    wait_merge(prior + 3, "CLEAR behind slow pulls");
+    wait_merge(prior + 4, "CLEAR behind slow pulls");
     repeat (300) @(negedge clk);
     if (!held_merges.exists(
             {SIDE_BID, BOOK_W'(9)}
-        ) || side_merges[{SIDE_BID, BOOK_W'(9)}] != 1) begin
+        ) || side_merges[{SIDE_BID, BOOK_W'(9)}] != 2) begin
       $error("CLEAR behind slow pulls: book 9 merged %0d times, held view merged %0d",
              side_merges.exists({SIDE_BID, BOOK_W'(9)}) ? side_merges[{SIDE_BID, BOOK_W'(9)}] : 0,
              held_merges.exists({SIDE_BID, BOOK_W'(9)}));
       errors++;
     end else begin
       $display(
-          "  CLEAR behind slow pulls: the rebuild's held pull merged once, after the old entry left");
+          "  CLEAR behind slow pulls: the held view merged behind the slow pulls, then the rebuild's");
     end
     if (dut.u_pull.state != 0 || dut.u_pull.u_queue.count != 0 || !dut.u_pull.u_queue.backlog_empty) begin
       $error("pulls of parked books: pull engine not idle at the end");
       errors++;
+    end
+  endtask
+
+  // CLEARs that reach S12 or S13 while a held merge of their book is in S11, counted at the merge
+  int clear_ahead[2];
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_pull.merge_s11) begin
+      for (int k = 0; k < 2; k++) begin
+        if (dut.u_pull.u_queue.ahead_clear[k]) begin
+          clear_ahead[k]++;
+        end
+      end
+    end
+  end
+
+  // A CLEAR issued in each cycle around the merge request of a held pull under busy input, so
+  // that it lands in every stage ahead of the merge slot and behind it. The held view merges once
+  // with its levels wherever the CLEAR lands, and the CLEAR waits for it.
+  task automatic run_clear_merges();
+    int     offsets       [$];
+    int     prior;
+    int     errors_before;
+    int     held;
+    longint start;
+    $display("CLEARs around the merge of a held pull");
+    clear_ahead = '{0, 0};
+    input_busy  = 1'b1;
+    for (int phase = 0; phase < 2 * RESERVE_EVERY; phase++) begin
+      offsets = {};
+      add_bucket(offsets, 40, 2);
+      add_bucket(offsets, 30, 2);
+      place_side(9, SIDE_BID, 50, offsets);
+      prior         = merges;
+      errors_before = merge_errors;
+      held_merges.delete();
+      held_pull(9, SIDE_BID, 50 * BUCKET_TICKS);
+      start = cycle;
+      while (!dut.u_pull.slot_req && merges == prior && cycle - start < RUN_TIMEOUT) begin
+        @(negedge clk);
+      end
+      repeat (phase % RESERVE_EVERY) @(negedge clk);
+      clear_rebuild(9, phase % PARK_QUEUES, "CLEAR around a held merge", held);
+      repeat (30) @(negedge clk);
+      if (merges != prior + 1 || !held_merges.exists(
+              {SIDE_BID, BOOK_W'(9)}
+          ) || count_valid(
+              merged
+          ) == 0 || merge_errors != errors_before || dut.u_pull.u_queue.count != 0) begin
+        $error("CLEAR around a held merge, phase %0d: %0d merges of %0d levels, held merge %0d",
+               phase, merges - prior, count_valid(merged), held_merges.exists(
+               {SIDE_BID, BOOK_W'(9)}));
+        errors++;
+      end
+    end
+    input_busy = 1'b0;
+    if (clear_ahead[0] == 0 || clear_ahead[1] == 0) begin
+      $error("CLEAR around a held merge: %0d merges met the CLEAR in S12, %0d in S13",
+             clear_ahead[0], clear_ahead[1]);
+      errors++;
+    end else begin
+      $display(
+          "  CLEAR around a held merge: each held view merged once, %0d met the CLEAR in S12, %0d in S13",
+          clear_ahead[0], clear_ahead[1]);
     end
   endtask
 
@@ -2915,6 +3079,7 @@ module tb_recenter;
       run_pair_pulls();
       run_claimed_pulls();
       run_dropped_pulls();
+      run_clear_merges();
       run_timing();
       run_soak(150);
       run_reset();
