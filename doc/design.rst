@@ -1121,9 +1121,9 @@ view can be published this way before its merge, for example when the
 last deletes empty the side or when a later event of a side held by a
 change of book state finds its view full. The pull engine then clears the
 held flag of the side's queued request, and the backlog drops a request
-of that side, as it drops one of a cleared book, so the merge does not
-send that view a second time. The publication checker asserts that a
-merge publishes a side only after an event of that side has passed S12
+of that side, so the merge does not send that view a second time. The
+publication checker asserts that a merge publishes a side only after an
+event of that side has passed S12
 since the side's previous update (``a_merge_later_event``), and that a
 merge that changes a view owes it (``a_merge_change_owed``).
 
@@ -1946,7 +1946,8 @@ a view already shows.
    * - ``gob_far_if`` (monitor)
      - Main far writes at S11, which patch the pull buffer
    * - ``gob_bookst_if`` (recenter)
-     - Epoch lookup and the stale mark of a dropped eviction
+     - Epoch lookup, the stale mark of a dropped eviction and the hold of a
+       CLEAR (``clear_hold``)
    * - ``gob_stat_if`` (recenter)
      - ``trig_wait``, ``slide_done``, ``jump_done`` and ``rc_cycles``
 
@@ -2127,10 +2128,9 @@ backlog, together with the first one when that goes there too.
 
 A request for a side that is already queued updates its ``pull_from``, and
 when it holds the view it also marks the entry held and takes the slot's
-header. An entry whose book has been cleared takes no request, because it
-only waits to leave the queue. A request after the CLEAR takes an entry of
-its own, so that a held view of the rebuild is merged. The scan keeps the
-offset that it started from, and the merge gives that offset on
+header. An entry that a CLEAR has dropped takes no request, because it
+only waits to leave the queue. A later request takes an entry of its own.
+The scan keeps the offset that it started from, and the merge gives that offset on
 ``merge_from`` whatever requests came since. When the new
 offset is better than the one the head request is scanning, the engine
 drains its answers and scans again, because the merge drops the whole list
@@ -2148,9 +2148,9 @@ was held.
 The backlog is a FIFO of 2 x NUM_BOOKS words that takes each book side at
 most once, so it cannot overflow, beside a table of NUM_BOOKS rows with the
 header of the latest event of each side that waits in it, one lane per
-side. An event writes the lane of its side, and a LIVE or CLEAR writes
-both. A held request for a side that already waits writes its slot's header
-to that side's lane too, because a change of book state holds a side that
+side. An event writes the lane of its side, and a LIVE writes both. A
+held request for a side that already waits writes its slot's header to
+that side's lane too, because a change of book state holds a side that
 its event does not name and whose update must carry that event. The event
 and the request of one slot share a book, so one masked write serves both.
 While the backlog holds a request, new held requests join it and other new
@@ -2193,7 +2193,9 @@ For every queued side the engine keeps the header of the side's latest
 event at S13 and whether ``pull_wait`` was raised for it. An ADD belongs to
 the side of its beat and any other event to the slot's ``side``, except an
 event rejected as UNKNOWN_ID or BAD_TYPE, which names no side, and the second
-slot of a rejected REPLACE. A LIVE or CLEAR belongs to both sides. A
+slot of a rejected REPLACE. A LIVE belongs to both sides and a CLEAR to
+neither, because the held views it meets are those of the events before
+it. A
 ``pull_wait`` that comes with a request marks the side that ``pull_side``
 names as held, and one without a request marks the side of the slot's
 event, unless the slot publishes that side itself. A side in
@@ -2201,14 +2203,41 @@ event, unless the slot publishes that side itself. A side in
 counts as the latest event, and so does one that holds the side with a
 request. A pull that
 a merge slot raises at S12 takes the header of that merge, because an
-engine slot has no event header. A pull is dropped when a CLEAR of its book reaches S13, or
-when the book's epoch changes, before its merge slot is requested. A merge
-slot that was requested earlier cannot be withdrawn, so it carries no levels
-and publishes nothing. A backlog entry of a cleared book is dropped when it
-reaches the head of the backlog, unless a held request of the same side
-came after the CLEAR, and so is one whose side a slot has published since.
-One that moves to the queue in the cycle its CLEAR reaches S13 enters the
-queue marked cleared.
+engine slot has no event header. A pull that holds no view is dropped when
+a CLEAR of its book reaches S13, and any pull is dropped when the book's
+epoch changes, before its merge slot is requested. A merge slot that was
+requested earlier cannot be withdrawn, so it carries no levels and
+publishes nothing. A backlog entry whose side a slot has published since is
+dropped when it reaches the head of the backlog.
+
+A held pull keeps the view of events taken before the CLEAR, so the CLEAR
+tags it with its park queue (``s[13].park_queue``) instead, and the pull
+scans, merges and publishes as usual. Every held request of the book takes
+the tag:
+
+* A queue entry when the CLEAR reaches S13, and one that moves in from the
+  backlog in that cycle.
+* A backlog side when the registered CLEAR reaches the backlog's tables.
+* A merge slot in S11 while the CLEAR is in S12 or S13 ahead of it, when the
+  merge holds its view.
+* A request that a tagged merge raises again at S12 because the view is
+  still short. It reaches the queue with the merge slot in S13.
+
+The backlog keeps no tag per word. For each park queue it keeps the book of
+the CLEAR and a count of that book's waiting sides, started from both flags
+of the book, so a word that moves on is matched by its book alone.
+``bookst.clear_hold`` is high for a park queue while any tagged entry,
+backlog side or merge of it exists, and ``gob_snap`` applies the CLEAR only
+once the hold is low and the queue is quiet (see `Book states and
+rebuild`_). Every source of the hold is a register, so the hold is high two
+cycles after the CLEAR is in S13. That is the first cycle in which
+``gob_clear_if.quiet`` can be high, because the CLEAR itself keeps its book
+busy in S13 and S14. No epoch therefore changes under a tagged pull, no
+zeroing slot passes ahead of its merge, and the merge publishes with the
+book state from before the CLEAR. The recentering checker asserts that the
+hold is high in every cycle from the CLEAR's S13 in which no tracked slot
+of the book is in S4 to S14 and a held view of the book remains
+(``a_clear_held``).
 
 A pull of a book that a recentering engine holds, from the grant of its
 claim to its release, is set aside, so a recenter never waits for a pull
@@ -2226,13 +2255,12 @@ queue as any other, where they are set aside in the same way. While both engines
 entries can be set aside, and pulls of other books then wait in the backlog
 until a release.
 
-A pull of a book that is pending when the book is parked, for a recentering
-or a CLEAR, is therefore dropped with its buffer, and no merge brings back a
-level from before the move or the CLEAR. After a recentering the set-aside
-entry scans again from its latest ``pull_from``, which the pull that the
-release fill posts renews, and the side stage drops a merge that no longer
-follows its tail. After a CLEAR the entry merges nothing, and the rebuild
-posts its own pulls.
+A pull of a book that is pending when a recentering claims the book is
+therefore dropped with its buffer, and no merge brings back a level from
+before the move. The set-aside entry scans again from its latest
+``pull_from``, which the pull that the release fill posts renews, and the
+side stage drops a merge that no longer follows its tail. A pull dropped by
+a CLEAR merges nothing, and the rebuild posts its own pulls.
 
 While a merge slot is in S11, the queue has taken the requests of the slots
 up to S13, so the merge header (``merge_held``, ``merge_locate``,
@@ -2281,7 +2309,9 @@ The unit relies on the points below, which its unit testbench models.
        the second port at S8 and returns it at S10, and no refill uses that
        port in the slot
    * - ``gob_snap``
-     - ``rc_epoch`` answers ``rc_book`` in the same cycle
+     - ``rc_epoch`` answers ``rc_book`` in the same cycle, and a CLEAR
+       changes its book's epoch, state and levels only once its park queue
+       is quiet and ``clear_hold`` is low for it
 
 Recentering figures
 ~~~~~~~~~~~~~~~~~~~
