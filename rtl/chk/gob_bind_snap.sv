@@ -6,6 +6,7 @@ bind gob_snap gob_snap_chk u_snap_chk (
     .act_s12          (act_s12),
     .clear_s12        (clear_s12),
     .live_s12         (live_s12),
+    .apply_s12        (apply_s12),
     .before_s12       (before_s12_q),
     .state_s12        (bookst.state_s12),
     .state_changed_s12(bookst.state_changed_s12),

@@ -9,6 +9,7 @@ module gob_snap_chk
     input logic                      act_s12,
     input logic                      clear_s12,
     input logic                      live_s12,
+    input logic                      apply_s12,
     input gob_state_e                before_s12,
     input gob_state_e                state_s12,
     input logic                      state_changed_s12,
@@ -62,17 +63,27 @@ module gob_snap_chk
 
   a_quiet_building :
   assert property (@(posedge clk) disable iff (!rst_n)
-    act_s12 |-> quiet_s12 == (state_s12 == ST_BUILDING));
+    act_s12 && !clear_s12 |-> quiet_s12 == (state_s12 == ST_BUILDING));
+
+  // Leave the book as it was at its CLEAR, and publish nothing
+  a_clear_unchanged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    clear_s12 |-> quiet_s12 && state_s12 == before_s12 && !state_changed_s12);
+
+  // Apply the CLEAR with its rebuild's first engine slot
+  a_apply_building :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apply_s12 |-> state_s12 == ST_BUILDING && quiet_s12 && !state_changed_s12);
 
   // Publish only a change out of BUILDING or into STALE
   a_change_published :
   assert property (@(posedge clk) disable iff (!rst_n)
     state_changed_s12 |-> act_s12 && state_s12 != before_s12 && state_s12 != ST_BUILDING);
 
-  // Enter BUILDING only by CLEAR
+  // Enter BUILDING only where a CLEAR is applied
   a_building_by_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
-    act_s12 && state_s12 == ST_BUILDING && before_s12 != ST_BUILDING |-> clear_s12);
+    act_s12 && state_s12 == ST_BUILDING |-> before_s12 == ST_BUILDING);
 
   // Reach LIVE only by LIVE on a BUILDING book
   a_live_by_live :

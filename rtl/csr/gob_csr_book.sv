@@ -70,6 +70,7 @@ module gob_csr_book
   logic          [BOOK_W-1:0] addr_s12_q;
   logic          [ ROW_W-1:0] ram_rdata;
   logic                       event_s12;
+  logic                       apply_s12;
   logic          [       1:0] published_s12;
   logic                       op_s13_q;
   logic          [BOOK_W-1:0] addr_s13_q;
@@ -126,10 +127,13 @@ module gob_csr_book
   logic                                  act_s12;
   logic [CAUSE_BITS-1:0]                 slot_causes;
 
-  // Pick the book of a slot that can count: an event, or a far pull that publishes
+  // Pick the book of a slot that can count: an event, a far pull that publishes, or the
+  // rebuild slot that applies a CLEAR
   assign slot_s10 = pipe.s[10].valid
                  && ((pipe.s[10].tracked && pipe.s[10].kind != SLOT_ENGINE)
-                     || (pipe.s[10].kind == SLOT_ENGINE && pipe.s[10].eng.pull_merge));
+                     || (pipe.s[10].kind == SLOT_ENGINE && pipe.s[10].eng.pull_merge)
+                     || (pipe.s[10].kind == SLOT_ENGINE && pipe.s[10].engine == ENG_SNAP
+                         && pipe.s[10].eng.side_zero));
   assign book_s10 = (pipe.s[10].kind == SLOT_ENGINE) ? pipe.s[10].eng.book : pipe.s[10].book;
 
   // Walk the rows after a clear in cycles without such a slot
@@ -158,8 +162,11 @@ module gob_csr_book
 
   // Register the counts of the slot in S12 with its row
   // The published sides come from the side stage late in S12, so the add and the write-back
-  // wait for S13, and the row takes the writes of the three cycles before it.
-  assign event_s12     = slot_s12_q && pipe.s[12].kind == SLOT_EVENT && pipe.s[12].tracked;
+  // wait for S13, and the row takes the writes of the three cycles before it. A CLEAR is
+  // counted with the first engine slot of its rebuild, where the snapshot unit applies it.
+  assign event_s12 = slot_s12_q && pipe.s[12].kind == SLOT_EVENT && pipe.s[12].tracked;
+  assign apply_s12     = slot_s12_q && pipe.s[12].kind == SLOT_ENGINE
+                      && pipe.s[12].engine == ENG_SNAP && pipe.s[12].eng.side_zero;
   assign published_s12 = view.valid ? (2'(view.side_mask[0]) + 2'(view.side_mask[1])) : 2'd0;
 
   always_ff @(posedge clk) begin
@@ -169,9 +176,10 @@ module gob_csr_book
       rejected_s13_q  <= 1'b0;
       published_s13_q <= 2'd0;
     end else begin
-      op_s13_q        <= op_s12_q;
-      applied_s13_q   <= event_s12 && pipe.s[12].exc == EXC_NONE;
-      rejected_s13_q  <= event_s12 && pipe.s[12].exc != EXC_NONE;
+      op_s13_q <= op_s12_q;
+      applied_s13_q   <= (event_s12 && pipe.s[12].exc == EXC_NONE
+                          && pipe.s[12].evt.etype != EV_CLEAR) || apply_s12;
+      rejected_s13_q <= event_s12 && pipe.s[12].exc != EXC_NONE;
       published_s13_q <= slot_s12_q ? published_s12 : 2'd0;
     end
   end

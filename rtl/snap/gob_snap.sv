@@ -54,6 +54,7 @@ module gob_snap
   logic                                           act_s12;
   logic                                           clear_s12;
   logic                                           live_s12;
+  logic                                           apply_s12;
   logic                                           cause_s12;
   gob_state_e                                     after_s12;
   logic                                           flag_after_s12;
@@ -86,8 +87,6 @@ module gob_snap
   logic           [PARK_QUEUES-1:0][CHANGE_W-1:0] held_now_q;
   logic           [PARK_QUEUES-1:0][CHANGE_W-1:0] held_prev_q;
   logic           [PARK_QUEUES-1:0]               budget_ok;
-  logic           [PARK_QUEUES-1:0]               advance_want;
-  logic           [PARK_QUEUES-1:0]               advance_pick;
   logic                                           advance;
   logic           [     BOOK_W-1:0]               advance_book;
   logic           [PARK_QUEUES-1:0]               release_q;
@@ -112,11 +111,17 @@ module gob_snap
   assign cause_s12 = act_s12 && (pipe.s[12].exc == EXC_PRICE_RANGE || pipe.s[12].lvl_overflow
                                || pipe.s[12].far_full);
 
+  // Apply a CLEAR with the first engine slot of its rebuild
+  // The CLEAR's own slot changes nothing, because the book keeps its old state, flag and epoch
+  // until its older slots and held far pulls are done and the epoch budget allows the advance.
+  assign apply_s12 = pipe.s[12].valid && pipe.s[12].kind == SLOT_ENGINE
+                  && pipe.s[12].engine == ENG_SNAP && pipe.s[12].eng.side_zero;
+
   // Apply the slot to its book
   always_comb begin
     after_s12      = before_s12_q;
     flag_after_s12 = flag_before_s12_q;
-    if (clear_s12) begin
+    if (apply_s12) begin
       after_s12      = ST_BUILDING;
       flag_after_s12 = 1'b0;
     end else if (live_s12 && before_s12_q == ST_BUILDING) begin
@@ -131,9 +136,9 @@ module gob_snap
     end
   end
 
-  // Publish the state, nothing for a BUILDING book
+  // Publish the state, nothing for a BUILDING book or a CLEAR
   assign bookst.state_s12 = after_s12;
-  assign bookst.quiet_s12 = after_s12 == ST_BUILDING;
+  assign bookst.quiet_s12 = after_s12 == ST_BUILDING || clear_s12;
   assign bookst.state_changed_s12 = act_s12 && (after_s12 != before_s12_q)
                                  && (after_s12 != ST_BUILDING);
 
@@ -150,13 +155,13 @@ module gob_snap
 
   // Step the state of one book by this cycle's slot and stale causes
   // A cause without a slot lands after the S12 slot of its cycle, so it sets the flag of a
-  // rebuild that this cycle's CLEAR starts.
+  // rebuild that this cycle's engine slot applies.
   function automatic gob_book_step_t step_book(input logic [BOOK_W-1:0] index,
                                                input gob_state_e state, input logic stale_flag);
     gob_book_step_t step;
     step.state = state;
     step.stale_flag = stale_flag;
-    if (act_s12 && book_s12 == index) begin
+    if ((act_s12 || apply_s12) && book_s12 == index) begin
       step.state = after_s12;
       step.stale_flag = flag_after_s12;
     end
@@ -287,21 +292,13 @@ module gob_snap
   for (genvar queue = 0; queue < PARK_QUEUES; queue++) begin : g_budget
     assign budget_ok[queue] = ({1'b0, held_now_q[queue]} + {1'b0, held_prev_q[queue]})
                             < EPOCH_BUDGET;
-    assign advance_want[queue] = rebuild_q[queue] == RB_EPOCH && budget_ok[queue];
   end
 
-  // Advance one epoch a cycle, lowest queue first
-  assign advance_pick = advance_want & (~advance_want + 1'b1);
-  assign advance      = advance_want != '0;
-
-  always_comb begin
-    advance_book = '0;
-    for (int unsigned queue = 0; queue < PARK_QUEUES; queue++) begin
-      if (advance_pick[queue]) begin
-        advance_book = rebuild_book_q[queue];
-      end
-    end
-  end
+  // Advance the epoch where the CLEAR is applied
+  // The advance comes some cycles after the budget check. A boundary in between only drops the
+  // older count from the sum, so the advance still stays within the budget.
+  assign advance      = apply_s12;
+  assign advance_book = book_s12;
 
   // Decode the advancing book once for every book's epoch and count
   always_comb begin
@@ -404,7 +401,7 @@ module gob_snap
             end
           end
           RB_EPOCH: begin
-            if (advance_pick[queue]) begin
+            if (budget_ok[queue]) begin
               rebuild_q[queue] <= RB_ZERO;
             end
           end
@@ -446,7 +443,7 @@ module gob_snap
       ctl_ack_q <= ctl_go;
       if (ctl_go) begin
         ctl_state_q <= step_ctl.state;
-        ctl_epoch_q <= epoch_q[bookctl.book];
+        ctl_epoch_q <= epoch_q[bookctl.book] + EPOCH_W'(advance && advance_book == bookctl.book);
         ctl_flag_q  <= step_ctl.stale_flag;
       end
     end

@@ -395,6 +395,8 @@ module gob_csr_tb;
     slot.eng            = '0;
     slot.eng.book       = BOOK_W'($urandom_range(0, traffic_books - 1));
     slot.eng.pull_merge = ($urandom_range(0, 1) == 0);
+    slot.eng.side_zero  = ($urandom_range(0, 1) == 0);
+    slot.engine         = gob_engine_e'($urandom_range(0, ENGINES - 1));
     slot.exc            = ($urandom_range(0, 3) == 0) ? gob_exc_e'($urandom_range(1, 6)) : EXC_NONE;
     slot.lvl_overflow   = ($urandom_range(0, 99) < late_percent);
     slot.far_full       = !slot.lvl_overflow && ($urandom_range(0, 99) < late_percent);
@@ -402,17 +404,22 @@ module gob_csr_tb;
   endfunction
 
   // Count the S12 slot and its published sides in the reference
+  // A CLEAR counts as applied with the snapshot engine's zeroing slot that applies it, not
+  // with its own slot.
   task automatic model_book_slot(input gob_slot_t slot, input logic valid, input logic [1:0] mask);
     int unsigned counted;
     bit          counts;
+    bit          apply;
+    apply = slot.kind == SLOT_ENGINE && slot.engine == ENG_SNAP && slot.eng.side_zero;
     counts = slot.valid && ((slot.tracked && slot.kind != SLOT_ENGINE)
-                            || (slot.kind == SLOT_ENGINE && slot.eng.pull_merge));
+                            || (slot.kind == SLOT_ENGINE && slot.eng.pull_merge) || apply);
     counted = (slot.kind == SLOT_ENGINE) ? slot.eng.book : slot.book;
     if (counts) begin
       if (slot.kind == SLOT_EVENT && slot.tracked) begin
-        if (slot.exc == EXC_NONE) model_applied[counted]++;
-        else model_rejected[counted]++;
+        if (slot.exc != EXC_NONE) model_rejected[counted]++;
+        else if (slot.evt.etype != EV_CLEAR) model_applied[counted]++;
       end
+      if (apply) model_applied[counted]++;
       if (valid) model_updates[counted] += 32'(mask[0]) + 32'(mask[1]);
     end
     if (slot.valid && slot.tracked && !slot.parked

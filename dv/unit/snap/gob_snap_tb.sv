@@ -10,6 +10,7 @@ module gob_snap_tb #(
   localparam int unsigned BUDGET = 15;
   localparam int unsigned DRAIN_CYCLES = 12;
   localparam int unsigned ADVANCE_WITHIN = 8;
+  localparam int unsigned ISSUE_TO_S11 = 10;
   localparam int unsigned NO_QUEUE = PARK_QUEUES;
 
   logic clk;
@@ -45,6 +46,7 @@ module gob_snap_tb #(
   longint      queue_quiet_at  [PARK_QUEUES];
   bit          queue_quiet_seen[PARK_QUEUES];
   bit          queue_advanced  [PARK_QUEUES];
+  bit          queue_started   [PARK_QUEUES];
   int unsigned queue_rows      [PARK_QUEUES];
   longint      queue_last_gnt  [PARK_QUEUES];
   int unsigned queue_waited    [PARK_QUEUES];
@@ -67,8 +69,11 @@ module gob_snap_tb #(
   bit          ord_qualified;
   bit          far_qualified;
 
-  // Slots waiting to issue, and stimulus of the current cycle
+  // Slots waiting to issue, granted engine slots on their way to S11, and stimulus of the
+  // current cycle
   gob_slot_t   script          [          $];
+  gob_slot_t   eng_slots       [          $];
+  longint      eng_due         [          $];
   bit          random_on;
   int unsigned random_books;
   bit          pulse_ord;
@@ -136,6 +141,7 @@ module gob_snap_tb #(
       queue_bound[queue]      = 1'b0;
       queue_quiet_seen[queue] = 1'b0;
       queue_advanced[queue]   = 1'b0;
+      queue_started[queue]    = 1'b0;
       queue_rows[queue]       = 0;
       queue_waited[queue]     = 0;
     end
@@ -153,6 +159,8 @@ module gob_snap_tb #(
     ord_qualified  = 1'b0;
     far_qualified  = 1'b0;
     script.delete();
+    eng_slots.delete();
+    eng_due.delete();
   endfunction
 
   // Slot builders
@@ -186,8 +194,12 @@ module gob_snap_tb #(
     book_index = $urandom_range(0, random_books - 1);
     if (book_queue[book_index] != NO_QUEUE || $urandom_range(0, 4) == 0) begin
       slot.valid = $urandom_range(0, 1);
-      slot.kind  = SLOT_ENGINE;
-      slot.book  = BOOK_W'($urandom);
+      slot.kind = SLOT_ENGINE;
+      slot.engine = ($urandom_range(0, 2) == 0) ? ENG_FAR_PULL :
+          gob_engine_e'($urandom_range(0, 1));
+      slot.book = BOOK_W'($urandom);
+      slot.eng.book = slot.book;
+      slot.eng.side_zero = $urandom_range(0, 1);
       return slot;
     end
     pick = $urandom_range(0, 199);
@@ -233,6 +245,7 @@ module gob_snap_tb #(
       queue_bound[queue]      = 1'b0;
       queue_quiet_seen[queue] = 1'b0;
       queue_advanced[queue]   = 1'b0;
+      queue_started[queue]    = 1'b0;
       queue_rows[queue]       = 0;
       queue_waited[queue]     = 0;
     end
@@ -240,8 +253,11 @@ module gob_snap_tb #(
   endfunction
 
   // Expected effect of the S12 slot on its book
+  // A CLEAR leaves its book as it is. The first engine slot of its rebuild applies it: BUILDING,
+  // flag 0 and the epoch advance, which must fit the budget of the current and previous pass.
   task automatic model_slot(input gob_slot_t slot);
     bit          act;
+    bit          apply;
     bit          cause;
     gob_state_e  prior;
     gob_state_e  after;
@@ -250,14 +266,17 @@ module gob_snap_tb #(
     book_index = slot.book;
     act = slot.valid && slot.tracked && !slot.parked
        && (slot.kind == SLOT_EVENT || slot.kind == SLOT_REPLACE_ADD);
+    apply = slot.valid && slot.kind == SLOT_ENGINE && slot.engine == ENG_SNAP && slot.eng.side_zero;
     prior = model_state[book_index];
     after = prior;
     flag = model_flag[book_index];
     cause = slot.exc == EXC_PRICE_RANGE || slot.lvl_overflow || slot.far_full;
-    if (act) begin
+    if (apply) begin
+      after = ST_BUILDING;
+      flag  = 1'b0;
+    end else if (act) begin
       if (slot.kind == SLOT_EVENT && slot.evt.etype == EV_CLEAR) begin
-        after = ST_BUILDING;
-        flag  = 1'b0;
+        after = prior;
       end else if (slot.kind == SLOT_EVENT && slot.evt.etype == EV_LIVE) begin
         if (prior == ST_BUILDING) begin
           after = flag ? ST_STALE : ST_LIVE;
@@ -273,17 +292,40 @@ module gob_snap_tb #(
     if (bookst.state_s12 !== after) begin
       fail($sformatf("book %0d state_s12 %0d, expected %0d", book_index, bookst.state_s12, after));
     end
-    if (bookst.quiet_s12 !== (after == ST_BUILDING)) begin
+    if (bookst.quiet_s12 !== (after == ST_BUILDING
+                              || (act && slot.kind == SLOT_EVENT && slot.evt.etype == EV_CLEAR))) begin
       fail($sformatf("book %0d quiet_s12 %0b", book_index, bookst.quiet_s12));
     end
     if (bookst.state_changed_s12 !== (act && after != prior && after != ST_BUILDING)) begin
       fail($sformatf("book %0d state_changed_s12 %0b", book_index, bookst.state_changed_s12));
     end
-    if (act) begin
+    if (act || apply) begin
       model_state[book_index] = after;
       model_flag[book_index]  = flag;
     end
+    if (apply) model_apply(book_index);
   endtask
+
+  // Advance the reference epoch where a CLEAR is applied
+  function automatic void model_apply(input int unsigned book_index);
+    int unsigned queue;
+    queue = book_queue[book_index];
+    if (queue == NO_QUEUE || !queue_quiet_seen[queue] || queue_advanced[queue]) begin
+      fail($sformatf("book %0d applied outside its rebuild", book_index));
+    end else if (changes_since(book_index, boundary_prev) >= BUDGET) begin
+      fail($sformatf(
+           "book %0d epoch change %0d beyond the budget",
+           book_index,
+           changes_since(
+               book_index, boundary_prev
+           ) + 1
+           ));
+    end
+    if (model_epoch[book_index] % 16 == 15) wraps++;
+    model_epoch[book_index]++;
+    model_changes[book_index].push_back(cycle);
+    if (queue != NO_QUEUE) queue_advanced[queue] = 1'b1;
+  endfunction
 
   // A stale cause with no slot
   function automatic void model_cause(input int unsigned book_index);
@@ -309,41 +351,26 @@ module gob_snap_tb #(
     end
   endfunction
 
-  // Compare epochs, which change only for a quiet book inside its budget
+  // Compare epochs, which change only where the reference applies a CLEAR
   task automatic observe_epochs();
     int unsigned got;
-    int unsigned queue;
     for (int unsigned index = 0; index < NUM_BOOKS; index++) begin
       got = dut.epoch_q[index];
       if (got != (model_epoch[index] % 16)) begin
-        queue = book_queue[index];
-        if (queue == NO_QUEUE || !queue_quiet_seen[queue] || queue_advanced[queue]) begin
-          fail($sformatf("book %0d epoch %0d changed outside a rebuild", index, got));
-        end else if (got != ((model_epoch[index] + 1) % 16)) begin
-          fail($sformatf("book %0d epoch %0d after %0d", index, got, model_epoch[index]));
-        end else if (changes_since(index, boundary_prev) >= BUDGET) begin
-          fail($sformatf(
-               "book %0d epoch change %0d beyond the budget",
-               index,
-               changes_since(
-                   index, boundary_prev
-               ) + 1
-               ));
-        end
-        if (got == 0) wraps++;
-        model_epoch[index]++;
-        model_changes[index].push_back(cycle - 1);
-        if (queue != NO_QUEUE) queue_advanced[queue] = 1'b1;
+        fail($sformatf("book %0d epoch %0d, expected %0d", index, got, model_epoch[index] % 16));
       end
     end
 
-    // A rebuild that may advance must do so soon
+    // A rebuild that the budget allows must request the engine port soon, unless the port
+    // already serves a request
     for (int unsigned index = 0; index < PARK_QUEUES; index++) begin
-      if (queue_busy[index] && queue_quiet_seen[index] && !queue_advanced[index]) begin
-        if (budget_allows(queue_book[index])) begin
+      if (queue_busy[index] && queue_quiet_seen[index] && !queue_started[index]) begin
+        if (eng.req[ENG_SNAP]) begin
+          queue_waited[index] = 0;
+        end else if (budget_allows(queue_book[index])) begin
           queue_waited[index]++;
           if (queue_waited[index] > ADVANCE_WITHIN) begin
-            fail($sformatf("queue %0d book %0d did not advance its epoch", index, queue_book[index]
+            fail($sformatf("queue %0d book %0d did not start its rebuild", index, queue_book[index]
                  ));
             queue_waited[index] = 0;
           end
@@ -354,15 +381,18 @@ module gob_snap_tb #(
     end
   endtask
 
-  // Check each granted engine slot
+  // Check each granted engine slot and send it down to S11
   task automatic observe_grant();
     gob_eng_cmd_t cmd;
+    gob_slot_t    slot;
     int unsigned  queue;
     if (eng.gnt[ENG_SNAP]) begin
       cmd   = eng.cmd[ENG_SNAP];
       queue = book_queue[cmd.book];
-      if (queue == NO_QUEUE || !queue_advanced[queue]) begin
-        fail($sformatf("engine slot for book %0d before its epoch advanced", cmd.book));
+      if (queue == NO_QUEUE || !queue_quiet_seen[queue]) begin
+        fail($sformatf("engine slot for book %0d before its book was quiet", cmd.book));
+      end else if (queue_rows[queue] == 0 && !budget_allows(cmd.book)) begin
+        fail($sformatf("engine slot for book %0d beyond its epoch budget", cmd.book));
       end else begin
         if (32'(cmd.wrow) != queue_rows[queue] || cmd.side_zero != (queue_rows[queue] == 0)
             || !cmd.lvl_we || !cmd.lvl_zero || cmd.lvl_re || cmd.side_re || cmd.side_we
@@ -371,7 +401,16 @@ module gob_snap_tb #(
         end
         queue_rows[queue]++;
         queue_last_gnt[queue] = cycle;
+        queue_started[queue]  = 1'b1;
       end
+      slot        = '0;
+      slot.valid  = 1'b1;
+      slot.kind   = SLOT_ENGINE;
+      slot.engine = ENG_SNAP;
+      slot.eng    = cmd;
+      slot.book   = cmd.book;
+      eng_slots.push_back(slot);
+      eng_due.push_back(cycle + ISSUE_TO_S11);
     end
   endtask
 
@@ -434,7 +473,12 @@ module gob_snap_tb #(
 
     // Slots
     pipe.s[12] = pipe.s[11];
-    pipe.s[11] = next_slot();
+    if (eng_due.size() != 0 && eng_due[0] <= cycle) begin
+      pipe.s[11] = eng_slots.pop_front();
+      void'(eng_due.pop_front());
+    end else begin
+      pipe.s[11] = next_slot();
+    end
 
     // Park-queue side
     bound = 0;
@@ -522,7 +566,8 @@ module gob_snap_tb #(
   task automatic settle(input string what);
     int unsigned waited;
     waited = 0;
-    while (script.size() != 0 || any_busy() || pipe.s[11].valid || pipe.s[12].valid) begin
+    while (script.size() != 0 || any_busy() || eng_slots.size() != 0 || pipe.s[11].valid
+           || pipe.s[12].valid) begin
       step();
       waited++;
       if (waited > 20_000) begin
@@ -760,6 +805,10 @@ module gob_snap_tb #(
     rebuild(book_index, 2);
     run(300);
     expect_waiting("sixteenth change", book_index, 15);
+    request(1'b0, book_index);
+    expect_state("waiting CLEAR keeps LIVE", book_index, ST_LIVE);
+    request(1'b1, book_index);
+    expect_state("stale command before the CLEAR is applied", book_index, ST_STALE);
     if (FAR_LEVELS) begin
       pulse_ord = 1'b1;
       run(100);
