@@ -1774,6 +1774,10 @@ The table gives the effect of a slot at S12 on its book.
      - BUILDING
      - STALE
    * - CLEAR
+     - no change
+     - no change
+     - no change
+   * - first ``ENG_SNAP`` slot of a rebuild
      - BUILDING, flag 0
      - BUILDING, flag 0
      - BUILDING, flag 0
@@ -1791,24 +1795,29 @@ The table gives the effect of a slot at S12 on its book.
      - no change
 
 A stale command, a locate change and an engine's dropped eviction act as
-the stale causes in the third row. CLEAR of a STALE book therefore starts
+the stale causes in the fourth row. CLEAR of a STALE book therefore starts
 a normal rebuild, and a clean LIVE makes it LIVE again. LIVE on a book that
 is not BUILDING changes nothing and publishes nothing. A change of state
 that leaves the book LIVE or STALE publishes both sides. A BUILDING book
-publishes nothing, CLEAR included.
+publishes nothing, and neither does a CLEAR, which raises ``quiet_s12``
+for its own slot.
 
 A CLEAR reaches S12 with the park queue that ``gob_hazard`` bound to its
 book at S3 (``slot.park_queue``). Each of the four queues has a rebuild
 sequencer that steps through these states:
 
 #. Wait for ``gob_clear_if.quiet`` of the queue, so no older slot of the
-   book is still between S4 and S14.
-#. Wait for the epoch budget, then advance the epoch. At most one epoch
-   advances per cycle, lowest queue first.
+   book is still between S4 and S14, and for ``clear_hold`` of the queue
+   to be low, so no view of the book is held for a far pull.
+#. Wait for the epoch budget.
 #. Take the ``ENG_SNAP`` engine port, which serves one rebuild at a time,
    and request ``LVL_ROWS_PER_WIN`` engine slots. The first carries
    ``side_zero`` and every one carries ``lvl_we`` and ``lvl_zero`` for its
-   row. Each request is held until granted.
+   row. Each request is held until granted. The first slot applies the
+   CLEAR at its S12: the book becomes BUILDING with flag 0 and its epoch
+   advances in that cycle, and ``gob_csr_book`` counts the slot as the
+   CLEAR. Only one slot is in S12 at a time, so at most one epoch advances
+   per cycle.
 #. Count 11 cycles after the last grant, so the last slot has passed S12,
    and pulse ``release_queue``. The queue then replays the book's parked
    events into the BUILDING book.
@@ -1827,8 +1836,12 @@ read from the per-book counts a cycle ahead and corrected for that
 cycle's boundary and advance. The book of a sequencer is set at its bind,
 at least two cycles before step 2, so the budget check reads only these
 registers and the 512-entry select stays off the epoch write.
+The check comes some cycles before the advance. A boundary between them
+only drops the older of the two counts from the sum, so the advance still
+stays within the budget.
 A CLEAR beyond the budget keeps its queue bound and waits in step 2,
-so its snapshot events wait in the queue. The wait can span two boundaries
+so its snapshot events wait in the queue and the book keeps its state and
+epoch. The wait can span two boundaries
 when all 15 changes fell in the current interval. At full size a boundary
 falls every 8,200 to 10,000 cycles in the random rebuild test, so such a
 CLEAR waits up to about 20,000 cycles.
@@ -1862,7 +1875,10 @@ generation bit. The row of the book in ``s[10]`` is read, registered at
 S12 with the slot's counts, and written back at S13, forwarded from the
 three writes before it. The published sides arrive late in S12, which is
 why the add waits for S13. A
-far pull's engine slot counts its published views under ``eng.book``. A
+far pull's engine slot counts its published views under ``eng.book``, and
+the first ``ENG_SNAP`` slot of a rebuild counts one applied event under
+``eng.book``, which is the count of the CLEAR. The CLEAR's own slot counts
+nothing. A
 row whose generation differs from the current one reads as zero, so
 ``CNT_CLEAR`` flips the generation and clears every book at once. A
 background walk then rewrites every row in cycles with no counted slot in

@@ -399,8 +399,8 @@ Each book has a state, published in every update of the book.
      - Normal operation. Every book is LIVE after reset.
    * - BUILDING
      - 1
-     - Being rebuilt from a snapshot, from its CLEAR to its LIVE. Its
-       events are applied but publish nothing.
+     - Being rebuilt from a snapshot, from the time its CLEAR is
+       applied to its LIVE. Its events are applied but publish nothing.
    * - STALE
      - 2
      - The book may differ from the venue. It keeps applying events and
@@ -424,10 +424,16 @@ Rebuild
 
 A CLEAR removes every order and level of its book, advances the book's
 epoch by one (modulo 16), clears the stale flag and sets the book
-BUILDING. Events of the book that follow, snapshot ADDs and any other
-type, are applied in arrival order as usual and raise their exceptions,
-but they publish nothing. Orders of the book from before the CLEAR are
-gone, so an event for one of them is UNKNOWN_ID, and an ADD of its order
+BUILDING. These changes take effect together, in the cycle in which the
+CLEAR is applied. That happens once every event of the book taken before
+the CLEAR has been applied, no view of the book is held for a late far
+pull (see `Publication`_) and the epoch limit below allows it, and never
+earlier than 29 cycles after the CLEAR is taken. Until then the book
+keeps its state, stale flag and epoch from before the CLEAR, and a stale
+cause acts on that state. Events of the book that follow, snapshot ADDs
+and any other type, are applied after the CLEAR in arrival order as usual
+and raise their exceptions, but they publish nothing. Orders of the book
+from before the CLEAR are gone, so an event for one of them is UNKNOWN_ID, and an ADD of its order
 ID is a new order.
 
 A LIVE ends the rebuild and publishes both sides with the built book. The
@@ -473,8 +479,8 @@ or LIVE is dropped like any untracked event.
 
 The epoch of a book may change at most 15 times within the current and the
 previous pass of the order table's sweeper, which frees the entries of
-old epochs. A CLEAR beyond that limit waits in its book's park queue for
-the next pass boundary, which is at most two passes away. A pass takes
+old epochs. A CLEAR beyond that limit is applied after the next pass
+boundary, which is at most two passes away. A pass takes
 about 8,200 cycles at the default size while the table's read ports are
 free. The CLEAR is neither lost nor reordered. The events of
 its book that follow wait behind it and are applied after it in arrival
@@ -638,7 +644,10 @@ It carries the view and the ``seq``, ``timestamp`` and ``locate`` of the
 latest event of its side when the pulled levels arrive, and that event
 need not have changed the view. An event that publishes both sides, and
 a LIVE whatever it changes, is an event of each side. The update carries the book state of the moment the
-pulled levels arrive, so a stale mark made while it waits is in it. The
+pulled levels arrive, so a stale mark made while it waits is in it. A
+held update of events taken before a CLEAR is published before the CLEAR
+is applied (see `Rebuild`_), with the book state from before the CLEAR,
+so a CLEAR is never the latest event of a held update. The
 views of the events before it that were held with it are not sent. An
 event rejected as UNKNOWN_ID or BAD_TYPE belongs to neither side, so it is
 never the latest event of a side.
@@ -1380,9 +1389,10 @@ or its rebuild's stale flag was set.
 An event is counted in the book counters 13 cycles after it is taken (14
 for the update of a REPLACE), and its causes are recorded 12 cycles after
 it is taken (13 for a REPLACE), or that much after its replay when it
-waited in a park queue. A read of a book counter waits until the walk
-has ended and returns the count of one cycle between its address
-handshake and ``s_axil_rvalid``.
+waited in a park queue. A CLEAR is counted one cycle after it is
+applied (see `Rebuild`_), not when it is taken. A read of a book counter
+waits until the walk has ended and returns the count of one cycle between
+its address handshake and ``s_axil_rvalid``.
 
 ``CNT_CLEAR`` clears the book counters of every book at once. The block
 then rewrites every book's counters in the background, using cycles in
@@ -1520,7 +1530,7 @@ Directory write while events of the locate are in flight
    entry, and events taken after ``s_axil_bvalid`` rises use the new one.
    Between those points the order is free, but each event uses one entry
    whole. A CLEAR that waits for a park queue, as described below, reads
-   the entry when it is applied, so a write of the entry of its locate
+   the entry when its wait ends, so a write of the entry of its locate
    takes effect after that. The write's response, and every register
    access behind it, is delayed by as long. Writes of other entries are
    not delayed.
@@ -1543,8 +1553,7 @@ Stale command while events of the book are in flight
    The mark takes effect in one cycle between the write handshake and
    ``s_axil_bvalid``. Every update carries the state as of the event that
    caused it, which is read 12 cycles after the event was taken (13 for a
-   REPLACE), or as long after its replay for a parked event and after
-   it is applied for a CLEAR that waits for a park queue. Events taken after ``s_axil_bvalid`` carry STALE, and events
+   REPLACE), or as long after its replay for a parked event. Events taken after ``s_axil_bvalid`` carry STALE, and events
    whose state is read before the write handshake carry the old state.
    Between those points the order is free. An update already waiting on the
    conflation path keeps the state it was formed with until a later event of
@@ -1557,9 +1566,10 @@ Stale command or locate change during a rebuild
    Which one applies is free within the window given above.
 
 Stale command meeting a CLEAR
-   A mark that takes effect before the CLEAR is applied is forgotten by the
-   CLEAR, and one that takes effect after it sets the stale flag. The order
-   between them is free until an event taken after the CLEAR has queued an
+   A CLEAR reads the book state in the cycle in which it is applied (see
+   `Rebuild`_). A mark that takes effect before that cycle is forgotten by
+   the CLEAR, and one that takes effect in that cycle or later sets the
+   stale flag. The order between them is free until an event taken after the CLEAR has queued an
    exception or otherwise shown that it was applied.
 
 Stale command meeting a PRICE_RANGE on the same book
@@ -1585,19 +1595,18 @@ Events of a book being recentered or rebuilt
 CLEAR meeting busy park queues
    A CLEAR that finds every queue bound is taken and waits inside the
    block, with ``s_axis_tready`` low from the next cycle until a queue is
-   free. It is then applied in the first slot that no engine or replay
-   takes, and ``s_axis_tready`` rises two cycles later unless another
+   free. It then enters the pipeline in the first slot that no engine or
+   replay takes, and ``s_axis_tready`` rises two cycles later unless another
    cause holds it. No CLEAR is lost and none is overtaken by the snapshot behind it,
    also for five or more CLEARs on consecutive beats. Beats other than a
    CLEAR are never held because no queue is free. The waiting CLEAR uses
-   the directory entry that stood when it was taken, and the book state
-   as of the slot that applies it, so a stale command that takes effect
-   while it waits marks the book before the CLEAR empties it.
+   the directory entry that stood when it was taken.
 
 CLEAR beyond the epoch limit
-   The CLEAR and the later events of its book wait in the book's queue
-   until the sweeper's pass boundary and are then applied in order (see
-   `Rebuild`_). Events of other books are taken and published as usual.
+   The CLEAR is applied after the sweeper's pass boundary, and the later
+   events of its book wait in the book's queue until then and are applied
+   after it in order (see `Rebuild`_). Events of other books are taken and
+   published as usual.
 
 Gap meeting the acceptance of a flagged update
    A gap found from the cycle in which a flagged update is formatted to
@@ -1620,9 +1629,9 @@ Flush meeting a new entry
 
 Counters read while counting
    An event is counted in the global counters no later than 13 cycles
-   after it is taken, and in the book counters no later than 14 (a held
-   view when it is published), and an update in the cycle after its beat
-   is taken. A ``CNT_LO`` read returns the count of one cycle between its
+   after it is taken, and in the book counters no later than 14 (a CLEAR
+   one cycle after it is applied, a held view when it is published), and
+   an update in the cycle after its beat is taken. A ``CNT_LO`` read returns the count of one cycle between its
    address handshake and ``s_axil_rvalid``, so it includes every event
    taken at least 13 cycles before the address handshake and none taken
    after ``s_axil_rvalid``.

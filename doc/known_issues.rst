@@ -33,18 +33,6 @@ Tests
   at that step. The same task with btormc in place of smtbmc and yices also ended at its budget
   without an answer on d2ea0d9, and abc bmc3 cannot run it, because it takes no skip of the first
   steps.
-- test ``dir_churn_epoch_s7501`` fails ``reads state 1 epoch 15 flag 0, model state 1 epoch 0``: a
-  CLEAR beyond the epoch limit is counted in ``BOOK_APPLIED`` and shows BUILDING in ``BOOK_STATE``
-  soon after it is taken, while the book's epoch advances only at the sweeper's pass boundary.
-  The interface specification (sections Rebuild and Book counters) has such a CLEAR wait in its
-  book's park queue and be counted after its replay, so a book whose counters equal the model's
-  must already show the CLEAR's epoch. The test settles book 7 after its locate is unmapped and
-  reads the old epoch. With 15 rebuilds of one book on back-to-back beats and a 16th CLEAR, the
-  book's ``BOOK_APPLIED`` counts that CLEAR 200 cycles later and ``BOOK_STATE`` reads BUILDING
-  with epoch 15. A run that kept reading ``BOOK_STATE`` after such a settle saw the epoch advance
-  12,590 cycles after the counters matched.
-- test ``dir_churn_epoch_nofar_s7401`` fails ``reads state 1 epoch 15 flag 0, model state 1 epoch 0``:
-  the fault of ``dir_churn_epoch_s7501`` in the no-far build, on book 3.
 
 Targets
 -------
@@ -282,12 +270,12 @@ Weaknesses
 - On the RTL before this release's side stage changes, ``refill_sparse16_s203`` in Verilator sent
   one update on the direct path 16 cycles after its event, against the fixed 14. The test passes
   on this release's RTL in both simulators, and the cause was not found.
-- The reference model applies a CLEAR that waits for a park queue when it is taken, while the block
-  reads the book's state when it applies it (interface specification, section Concurrent requests).
-  A stale command that takes effect during the wait therefore marks the book before the CLEAR in
-  the block and sets the rebuild's flag in the model, so no test sends one, and that order is
-  checked by no test. A probe case that did send one found the book rebuilt without the flag in
-  both builds, as the specification gives.
+- The reference model applies a CLEAR when it is taken, while the block applies it, and reads the
+  book's state, at least 29 cycles later and after any wait for a park queue or the pass boundary
+  (interface specification, section Rebuild). A stale command that takes effect in between therefore
+  marks the book before the CLEAR in the block and sets the rebuild's flag in the model, so no test
+  sends one, and that order is checked by no test. A probe case that did send one found the book
+  rebuilt without the flag in both builds, as the specification gives.
 - A late far pull can hold a side's view for many events (26 in ``case_deep_side_far``), so those
   events publish one update between them.
 - The far store refuses a new level once the 16 candidate slots of its key are taken, which in the
