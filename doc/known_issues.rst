@@ -45,6 +45,18 @@ Tests
   12,590 cycles after the counters matched.
 - test ``dir_churn_epoch_nofar_s7401`` fails ``reads state 1 epoch 15 flag 0, model state 1 epoch 0``:
   the fault of ``dir_churn_epoch_s7501`` in the no-far build, on book 3.
+- test ``case_refill_gap_far_orders_short`` fails ``a_view_full``: a bid side holds four far levels
+  above its window (8230 to 8200, all cached) and twelve window levels 16 ticks apart from 8127,
+  while its jump trigger waits for an engine. One order is added to each of the three far levels
+  nearest the window, and six DELETEs of the best window level follow, all back to back. The sixth
+  DELETE publishes the four far levels without 8031 at its fixed latency, although 8031 lies in
+  the window, and ``a_window_part`` and ``a_short_pulls`` fail with it. No later update of the side
+  sends the full view. This is the open case of the design guide (section Completeness) in which
+  the refill prediction takes an order added to an existing far level above the window for a new
+  level, here on three ticks at once, so the same-tick compare corrects none of them. The same
+  shape fails on the ask side and at 17 ticks apart, with two added orders and seven DELETEs, and
+  with three far levels and seven DELETEs. It passes at spacings of 1 and 4 ticks, with five
+  DELETEs, and with five, six or eight far levels.
 
 Targets
 -------

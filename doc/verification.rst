@@ -876,6 +876,76 @@ size and run as
 ``refill_run_same_tick`` and ``refill_run_uncached`` also run on the
 top-of-book build without the far store (``_tob_nofar``).
 
+The ``refill_gap_`` cases aim at the open cases of the refill prediction
+that the design guide lists (section Completeness). Each book of a case
+takes one shape on one side with its beats back to back, and the side is then
+drained one level at a time to three levels, except in
+``refill_gap_far_orders_short``, which ends at its short view. A level that the cache missed
+during the shape, and that no later slot finds, then shows as a short view
+once the side holds five levels, although the views right after the shape
+still have three cached levels in hand.
+
+A far level above a window makes its side jump, and the events of the book
+that follow it by more than a few slots are parked. The cases with such
+levels therefore first jump two other books, each with 60 window bids
+and 40 far bids below them, so that both recentering engines are busy for
+about 300 cycles. The jump trigger of the book under test then waits for an
+engine, and its shape and its drain pass unparked, which
+``expect_counter_at_least TRIG_WAIT 1`` confirms. These cases run in the
+default build only and without ``+latency_check``, because the feed would
+otherwise pause after every event that needs a recentering. The model still
+checks every update, and the side checker still asserts ``a_view_full`` and
+``a_short_pulls``. The other three cases keep every level in the window and
+run in the default and no-far builds with ``+latency_check``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Case
+     - Shape
+   * - ``refill_gap_partial_chain``
+     - One order of two removed at the first uncached window level that the
+       chain points at, after none to three removals of the best and ahead of
+       three to six more, at spacings of 1, 4 and 16 ticks on both sides
+   * - ``refill_gap_same_tick``
+     - A DELETE and an ADD on one tick of a level that keeps an order, in
+       either order, at the best, the fourth and the seventh to ninth levels,
+       two or three such pairs in a row, ahead of three to five removals of
+       the best
+   * - ``refill_gap_behind_writer``
+     - One order removed at one to three cached levels and a removal of the
+       best, then two or three rounds of three to five events of the other
+       side and a removal of the best, so that each removal runs five or six
+       slots behind the last writer of its side, at spacings of 4, 16 and 17
+   * - ``refill_gap_far_orders``
+     - Two to four orders added in a row to an existing far level above the
+       window, one of one to nine such levels, or to a new one, ahead of four
+       to seven removals of the best or of the best window level
+   * - ``refill_gap_pushed_rows``
+     - Five to seven cached far levels above the window, which leave one to
+       three window levels in the cache, then three or four new window levels
+       or far levels above the window that push window levels out, then five
+       or six removals of the best
+   * - ``refill_gap_far_orders_short``
+     - Four cached far bids above the window and twelve window bids 16 ticks
+       apart, one order added to each of the three far levels nearest the
+       window, then six DELETEs of the best window level, with no drain
+
+``case_refill_gap_far_orders_short`` fails on this release: the sixth DELETE
+publishes four levels at its fixed latency, and the known-issues list gives
+the shape and its neighbours. The other eight lines pass.
+
+The same shapes were also swept by a script kept outside the project, in the
+default build, on both sides, at spacings of 1 to 17 ticks, with up to five
+added orders, partial removals or pushes and three to eight removals, in
+about 6,500 shapes and 340 random bursts that mix them (the window-only
+shapes of ``refill_gap_partial_chain`` also in the no-far build). Only shapes
+of the kind of ``refill_gap_far_orders_short`` failed: one order added to each
+of two to four far levels above the window, ahead of six or more removals of
+window levels 16 or 17 ticks apart. Several orders added to one far level
+passed in every shape tried.
+
 Directed cases
 --------------
 
