@@ -939,12 +939,13 @@ the shape and its neighbours. The other eight lines pass.
 The same shapes were also swept by a script kept outside the project, in the
 default build, on both sides, at spacings of 1 to 17 ticks, with up to five
 added orders, partial removals or pushes and three to eight removals, in
-about 6,500 shapes and 340 random bursts that mix them (the window-only
-shapes of ``refill_gap_partial_chain`` also in the no-far build). Only shapes
-of the kind of ``refill_gap_far_orders_short`` failed: one order added to each
-of two to four far levels above the window, ahead of six or more removals of
-window levels 16 or 17 ticks apart. Several orders added to one far level
-passed in every shape tried.
+about 10,000 shapes and 640 random bursts that mix them. The window-only
+shapes of ``refill_gap_partial_chain`` and ``refill_gap_same_tick`` also ran
+in the no-far build with ``+latency_check``. Only shapes of the kind of
+``refill_gap_far_orders_short`` failed: one order added to each of two to four
+far levels above the window, ahead of six or more removals of window levels
+16 or 17 ticks apart. Several orders added to one far level, and one order
+removed from each of several far levels, passed in every shape tried.
 
 Directed cases
 --------------
