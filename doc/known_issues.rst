@@ -57,6 +57,13 @@ Tests
   shape fails on the ask side and at 17 ticks apart, with two added orders and seven DELETEs, and
   with three far levels and seven DELETEs. It passes at spacings of 1 and 4 ticks, with five
   DELETEs, and with five, six or eight far levels.
+- test ``case_refill_gap_far_replace_short`` fails ``a_view_full``: the side of
+  ``case_refill_gap_far_orders_short`` takes three REPLACEs that move the three best window bids
+  onto the three far levels nearest the window, and five DELETEs of the best window level follow,
+  all back to back. The fifth DELETE publishes the four far levels without 7999 at its fixed latency.
+  The second slot of each REPLACE adds to an existing far level and is taken for a new level in the
+  same way. Three ADDs to distinct far levels, each followed by a DELETE of the best window level,
+  and four more DELETEs fail alike.
 
 Targets
 -------

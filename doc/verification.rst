@@ -878,12 +878,12 @@ top-of-book build without the far store (``_tob_nofar``).
 
 The ``refill_gap_`` cases aim at the open cases of the refill prediction
 that the design guide lists (section Completeness). Each book of a case
-takes one shape on one side with its beats back to back, and the side is then
-drained one level at a time to three levels, except in
-``refill_gap_far_orders_short``, which ends at its short view. A level that the cache missed
-during the shape, and that no later slot finds, then shows as a short view
-once the side holds five levels, although the views right after the shape
-still have three cached levels in hand.
+takes one shape on one side with its beats back to back, and the side is
+then drained one level at a time to three levels, except in the two cases
+whose names end in ``_short``, which end at their short view. A level that
+the cache missed during the shape, and that no later slot finds, then shows
+as a short view once the side holds five levels, although the views right
+after the shape still have three cached levels in hand.
 
 A far level above a window makes its side jump, and the events of the book
 that follow it by more than a few slots are parked. The cases with such
@@ -931,10 +931,15 @@ run in the default and no-far builds with ``+latency_check``.
      - Four cached far bids above the window and twelve window bids 16 ticks
        apart, one order added to each of the three far levels nearest the
        window, then six DELETEs of the best window level, with no drain
+   * - ``refill_gap_far_replace_short``
+     - The same side, with three REPLACEs that move the best window bids onto
+       the three far levels nearest the window, then five DELETEs of the best
+       window level, with no drain
 
-``case_refill_gap_far_orders_short`` fails on this release: the sixth DELETE
-publishes four levels at its fixed latency, and the known-issues list gives
-the shape and its neighbours. The other eight lines pass.
+``case_refill_gap_far_orders_short`` and ``case_refill_gap_far_replace_short``
+fail on this release: the last DELETE publishes four levels at its fixed
+latency, and the known-issues list gives the shapes and their neighbours. The
+other eight lines pass.
 
 The same shapes were also swept by a script kept outside the project, in the
 default build, on both sides, at spacings of 1 to 17 ticks, with up to five
@@ -942,10 +947,11 @@ added orders, partial removals or pushes and three to eight removals, in
 about 10,000 shapes and 640 random bursts that mix them. The window-only
 shapes of ``refill_gap_partial_chain`` and ``refill_gap_same_tick`` also ran
 in the no-far build with ``+latency_check``. Only shapes of the kind of
-``refill_gap_far_orders_short`` failed: one order added to each of two to four
-far levels above the window, ahead of six or more removals of window levels
-16 or 17 ticks apart. Several orders added to one far level, and one order
-removed from each of several far levels, passed in every shape tried.
+``refill_gap_far_orders_short`` failed: one order added to each of two to
+four far levels above the window, by ADD or by REPLACE, ahead of or among
+five or more removals of window levels 16 or 17 ticks apart. Several orders
+added to one far level, and one order removed from each of several far
+levels, passed in every shape tried.
 
 Directed cases
 --------------
