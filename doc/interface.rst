@@ -428,13 +428,13 @@ BUILDING. These changes take effect together, in the cycle in which the
 CLEAR is applied. That happens once every event of the book taken before
 the CLEAR has been applied, no view of the book is held for a late far
 pull (see `Publication`_) and the epoch limit below allows it, and never
-earlier than 29 cycles after the CLEAR is taken. Until then the book
-keeps its state, stale flag and epoch from before the CLEAR, and a stale
-cause acts on that state. Events of the book that follow, snapshot ADDs
-and any other type, are applied after the CLEAR in arrival order as usual
-and raise their exceptions, but they publish nothing. Orders of the book
-from before the CLEAR are gone, so an event for one of them is UNKNOWN_ID, and an ADD of its order
-ID is a new order.
+earlier than 29 cycles after the CLEAR is taken. Until then the book keeps
+its state, stale flag and epoch from before the CLEAR, and a stale cause
+acts on that state. Events of the book that follow, snapshot ADDs and any
+other type, are applied after the CLEAR in arrival order as usual and
+raise their exceptions, but they publish nothing. Orders of the book from
+before the CLEAR are gone, so an event for one of them is UNKNOWN_ID, and
+an ADD of its order ID is a new order.
 
 A LIVE ends the rebuild and publishes both sides with the built book. The
 book becomes LIVE, or STALE if its stale flag was set by a cause during
@@ -619,12 +619,13 @@ Publication
 An event publishes a side of its book when it changes that side's view,
 which means ``nlevels`` or the price, quantity or count of any level in
 the view. An event that changes the book's state publishes both sides,
-except a CLEAR (see `Book states`_). A REPLACE publishes at most once, after its second slot, and it publishes if
-either half changed the view, even when the view ends where it began (for
-example, a REPLACE at the same price and quantity of an order at the best
-level). An event that changes nothing publishes nothing. A rejected event
-changes no view, so it publishes only when it changes the state, which is
-a PRICE_RANGE on a LIVE book.
+except a CLEAR (see `Book states`_). A REPLACE publishes at most once,
+after its second slot, and it publishes if either half changed the view,
+even when the view ends where it began (for example, a REPLACE at the same
+price and quantity of an order at the best level). An event that changes
+nothing publishes nothing. A rejected event changes no view, so it
+publishes only when it changes the state, which is a PRICE_RANGE on a LIVE
+book.
 
 Events of a BUILDING book publish nothing, whatever they change, and
 neither does the CLEAR that starts the rebuild. The LIVE that ends it
@@ -642,15 +643,15 @@ update leaves first.
 An update held for a late far pull (see `Latency`_) is the one exception.
 It carries the view and the ``seq``, ``timestamp`` and ``locate`` of the
 latest event of its side when the pulled levels arrive, and that event
-need not have changed the view. An event that publishes both sides, and
-a LIVE whatever it changes, is an event of each side. The update carries the book state of the moment the
-pulled levels arrive, so a stale mark made while it waits is in it. A
-held update of events taken before a CLEAR is published before the CLEAR
-is applied (see `Rebuild`_), with the book state from before the CLEAR,
-so a CLEAR is never the latest event of a held update. The
-views of the events before it that were held with it are not sent. An
-event rejected as UNKNOWN_ID or BAD_TYPE belongs to neither side, so it is
-never the latest event of a side.
+need not have changed the view. An event that publishes both sides, and a
+LIVE whatever it changes, is an event of each side. The update carries the
+book state of the moment the pulled levels arrive, so a stale mark made
+while it waits is in it. A held update of events taken before a CLEAR is
+published before the CLEAR is applied (see `Rebuild`_), with the book
+state from before the CLEAR, so a CLEAR is never the latest event of a
+held update. The views of the events before it that were held with it are
+not sent. An event rejected as UNKNOWN_ID or BAD_TYPE belongs to neither
+side, so it is never the latest event of a side.
 
 Every update of a side carries a later event of that side than the
 side's previous update, held or not, so the view of one event is never
@@ -739,8 +740,8 @@ Input flow control
 beat does not wait inside the block and every latency stays fixed. The one
 exception is a CLEAR that finds every park queue bound, which waits inside
 the block as described below. A CLEAR publishes nothing, so no latency
-changes. ``s_axis_tready`` is low in reset and during the walk. After the walk it is low only in the
-cases below, each counted as shown.
+changes. ``s_axis_tready`` is low in reset and during the walk. After the
+walk it is low only in the cases below, each counted as shown.
 
 .. list-table::
    :header-rows: 1
@@ -1553,11 +1554,12 @@ Stale command while events of the book are in flight
    The mark takes effect in one cycle between the write handshake and
    ``s_axil_bvalid``. Every update carries the state as of the event that
    caused it, which is read 12 cycles after the event was taken (13 for a
-   REPLACE), or as long after its replay for a parked event. Events taken after ``s_axil_bvalid`` carry STALE, and events
-   whose state is read before the write handshake carry the old state.
-   Between those points the order is free. An update already waiting on the
-   conflation path keeps the state it was formed with until a later event of
-   its side replaces it.
+   REPLACE), or as long after its replay for a parked event. Events taken
+   after ``s_axil_bvalid`` carry STALE, and events whose state is read
+   before the write handshake carry the old state. Between those points
+   the order is free. An update already waiting on the conflation path
+   keeps the state it was formed with until a later event of its side
+   replaces it.
 
 Stale command or locate change during a rebuild
    A mark that takes effect while the book is BUILDING sets its stale
@@ -1569,8 +1571,9 @@ Stale command meeting a CLEAR
    A CLEAR reads the book state in the cycle in which it is applied (see
    `Rebuild`_). A mark that takes effect before that cycle is forgotten by
    the CLEAR, and one that takes effect in that cycle or later sets the
-   stale flag. The order between them is free until an event taken after the CLEAR has queued an
-   exception or otherwise shown that it was applied.
+   stale flag. The order between them is free until an event taken after
+   the CLEAR has queued an exception or otherwise shown that it was
+   applied.
 
 Stale command meeting a PRICE_RANGE on the same book
    The book becomes STALE once. If the PRICE_RANGE is applied first, it
@@ -1596,11 +1599,11 @@ CLEAR meeting busy park queues
    A CLEAR that finds every queue bound is taken and waits inside the
    block, with ``s_axis_tready`` low from the next cycle until a queue is
    free. It then enters the pipeline in the first slot that no engine or
-   replay takes, and ``s_axis_tready`` rises two cycles later unless another
-   cause holds it. No CLEAR is lost and none is overtaken by the snapshot behind it,
-   also for five or more CLEARs on consecutive beats. Beats other than a
-   CLEAR are never held because no queue is free. The waiting CLEAR uses
-   the directory entry that stood when it was taken.
+   replay takes, and ``s_axis_tready`` rises two cycles later unless
+   another cause holds it. No CLEAR is lost and none is overtaken by the
+   snapshot behind it, also for five or more CLEARs on consecutive beats.
+   Beats other than a CLEAR are never held because no queue is free. The
+   waiting CLEAR uses the directory entry that stood when it was taken.
 
 CLEAR beyond the epoch limit
    The CLEAR is applied after the sweeper's pass boundary, and the later
@@ -1631,10 +1634,10 @@ Counters read while counting
    An event is counted in the global counters no later than 13 cycles
    after it is taken, and in the book counters no later than 14 (a CLEAR
    one cycle after it is applied, a held view when it is published), and
-   an update in the cycle after its beat is taken. A ``CNT_LO`` read returns the count of one cycle between its
-   address handshake and ``s_axil_rvalid``, so it includes every event
-   taken at least 13 cycles before the address handshake and none taken
-   after ``s_axil_rvalid``.
+   an update in the cycle after its beat is taken. A ``CNT_LO`` read
+   returns the count of one cycle between its address handshake and
+   ``s_axil_rvalid``, so it includes every event taken at least 13 cycles
+   before the address handshake and none taken after ``s_axil_rvalid``.
 
 Counter clear meeting an increment
    ``CNT_CLEAR`` acts in one cycle between the write handshake and
