@@ -107,6 +107,26 @@ events by the order in which their beats were taken, which is the order of
 update whose event is the same as, or earlier than, that of the side's
 previous update. This holds in every test.
 
+A view of an event taken before a CLEAR belongs to the old book, and the
+CLEAR is applied only once no view of its book is held, so every such view
+must be published by an update that carries its event or a later event of
+its side from before the CLEAR. When a CLEAR is taken, the checker notes the
+views of each side of its book that are still due. The first update of that
+side that carries an event from after the CLEAR fails the test when one of
+them was not sent, and so does the end of the test or a drain that finds one
+unsent. The failure prints the views due, the latest of them as expected and
+the update seen. Conflation can still fold such a view into the rebuilt
+book's update, but only while it waits in the conflation queue. The side then
+stays dirty from before the CLEAR is applied, which is at least 12 cycles
+before the rebuilt book's state is read, up to the cycle before that update is
+offered. The testbench takes an output that offered nothing for 3 cycles in a
+row to hold no dirty side, so the check applies when such a run lies in the
+10 cycles before the update is offered. With the output always ready this is
+nearly every case, and under backpressure it applies once the queue has
+drained. The end of the test prints how many CLEARs met views still due, how
+many of them had those views sent first, and how many had them folded into
+an update that conflation may have formed.
+
 A held update carries the book state of the moment its pulled levels
 arrive. A stale command or a locate change publishes nothing, so when one
 of them marks a LIVE book, the model adds a second entry for the latest
@@ -1313,8 +1333,9 @@ Cases by topic
      - Rounds in which four deletes post the far pull of 7933 and 7927 and a
        CLEAR follows 0 to 200 cycles later. The rebuild adds 7927 with a new
        quantity and nothing at 7933, and after the LIVE, ADDs, an EXECUTE, a
-       CANCEL and DELETEs reach both prices, so that a level brought back by
-       the dropped pull would show. It also runs with the latency check
+       CANCEL and DELETEs reach both prices, so that a level from before the
+       CLEAR that came back after the LIVE would show. The view held when
+       the CLEAR is taken must leave before the LIVE's update. It also runs with the latency check
        (``case_va_clear_pull_pending_latency``).
    * - ``va_clear_pull_slide``
      - The same rounds with three more deletes, which leave the best in
@@ -1517,6 +1538,13 @@ Cases by topic
        rebuilds of one book and a sixteenth CLEAR with a gap, which waits in
        the park queue for the sweeper's pass boundary, with a second gap among
        the other book's events and a third on the LIVE
+   * - ``held_clear_ask_N``, ``held_clear_bid_N``
+     - Four window levels and ten far levels beyond the worse end of one
+       side, then seven DELETEs of the best levels back to back, of which the
+       last four leave a view that reaches a far level. A CLEAR follows N
+       cycles after the last DELETE (N is 1, 2, 5, 12, 40 and 400), then two
+       snapshot ADDs and a LIVE. The view after the last DELETE must leave
+       before the LIVE's update of that side.
 
 LEVEL_OVERFLOW is shown by quantity only. An overflow of the order count
 needs 65,535 live orders on one level. That is nearly the whole default order

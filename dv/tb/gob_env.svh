@@ -175,6 +175,7 @@ class gob_env;
         break;
       end
       if (vif.cycle - began > quiesce_timeout) begin
+        if (!strategy.deferred) void'(matcher.clears_unsent(1));
         tb_error($sformatf("quiesce: %0d book sides never published, first %s", unsent, first));
         break;
       end
@@ -605,6 +606,7 @@ class gob_env;
       // Wait for the views still held, because a quiet output was all the deferred check could see
       quiesce();
     end
+    void'(matcher.clears_unsent(1));
     unsent = matcher.unsent(first);
     if (unsent != 0) tb_error($sformatf("%0d book sides unpublished, first %s", unsent, first));
     check_final_views();
@@ -619,6 +621,11 @@ class gob_env;
     end
     $display("both-sides events: %0d, bid first checked on the %0d whose book had nothing waiting",
              matcher.both_count, matcher.both_count - matcher.both_excused);
+    if (matcher.clears_sent + matcher.clears_merged > 0) begin
+      $display("clears: %0d met views still due, sent before the rebuilt book on %0d, conflation possible on %0d",
+               matcher.clears_sent + matcher.clears_merged, matcher.clears_sent,
+               matcher.clears_merged);
+    end
   endtask
 
   // The last update of every book side that is not building shows the model's final view
@@ -653,12 +660,14 @@ class gob_env;
     gob_ref_model      replay;
     gob_update_checker offline;
     gob_model_exc_t    held     [$];
+    gob_model_result_t result;
     int                next_op;
     int                far_full;
 
     exceptions.drain();
     held = exceptions.collected;
     replay = new(topn_levels, far_levels);
+    offline = new(replay);
     far_full = 0;
     foreach (held[index]) begin
       if (held[index].reason == EXC_FAR_FULL) begin
@@ -677,7 +686,10 @@ class gob_env;
         apply_register(replay, register_ops[next_op]);
         next_op++;
       end
-      void'(replay.apply(feed.log[index]));
+      result = replay.apply(feed.log[index]);
+      if (result.tracked && feed.log[index].etype == EV_CLEAR) begin
+        offline.note_clear(result, feed.log[index].seq, -1);
+      end
     end
     while (next_op < register_ops.size()) begin
       apply_register(replay, register_ops[next_op]);
@@ -691,9 +703,11 @@ class gob_env;
     replay.jumps_confirmed  = model.jumps_confirmed;
 
     // Updates, then exceptions, against the replay
-    offline                 = new(replay);
-    offline.gap_found       = matcher.gap_found;
-    foreach (strategy.stored[index]) void'(offline.check(strategy.stored[index].update));
+    offline.gap_found = matcher.gap_found;
+    foreach (strategy.stored[index]) begin
+      offline.offer_idle = strategy.stored[index].idle;
+      void'(offline.check(strategy.stored[index].update));
+    end
     $display("far replay: %0d updates checked", offline.checked);
     model                       = replay;
     matcher                     = offline;

@@ -276,6 +276,9 @@ class gob_feed;
         if (exceptions != null) exceptions.note_taken(vif.cycle, result.replace);
         if (trace) show(result);
         if (result.gap) strategy.matcher.note_gap(vif.cycle);
+        if (result.tracked && current.etype == EV_CLEAR) begin
+          strategy.matcher.note_clear(result, current.seq, vif.cycle);
+        end
         latency.note_beat(result, vif.cycle);
         if (logging) log.push_back(current);
         if (result.tracked) book_beat[result.book] = vif.cycle;
@@ -332,6 +335,7 @@ class gob_feed;
           string first;
           int    unsent;
           unsent = strategy.matcher.unsent(first);
+          void'(strategy.matcher.clears_unsent(1));
           tb_error($sformatf(
                    "output not drained after %0d cycles, %0d book sides unpublished%s%s, %0d engines holding a book",
                    drain_limit,

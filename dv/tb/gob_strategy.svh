@@ -21,6 +21,11 @@ class gob_strategy;
   longint                     last_valid;
   longint                     offer_start;
   int                         reset_cycles;
+
+  // m_axis_tvalid of the last cycles, the latest in bit 0, and whether the output was idle just
+  // before the current beat was offered
+  logic               [31:0]  valid_recent;
+  bit                         offer_idle;
   bit                         trace;
 
   // Updates per book side while counting
@@ -60,7 +65,23 @@ class gob_strategy;
     if (mode != READY_HIGH) latency.disarm(1);
   endfunction
 
+  // An idle run of the output shortly before an offer, which no side that stayed dirty through
+  // those cycles allows
+  localparam int IDLE_WINDOW = 10;
+  localparam int IDLE_RUN = 3;
+
+  function bit idle_before(logic [31:0] recent);
+    int run;
+    run = 0;
+    for (int back = 0; back < IDLE_WINDOW; back++) begin
+      run = recent[back] ? 0 : run + 1;
+      if (run >= IDLE_RUN) return 1;
+    end
+    return 0;
+  endfunction
+
   function void reset();
+    valid_recent         = '0;
     previous_valid       = 0;
     previous_taken       = 0;
     expect_msg_seq       = 0;
@@ -111,7 +132,10 @@ class gob_strategy;
           end
         end
         if (vif.m_axis_tvalid) last_valid = vif.cycle;
-        if (vif.m_axis_tvalid && !(previous_valid && !previous_taken)) offer_start = vif.cycle;
+        if (vif.m_axis_tvalid && !(previous_valid && !previous_taken)) begin
+          offer_start = vif.cycle;
+          offer_idle  = idle_before(valid_recent);
+        end
 
         // Take one update
         if (vif.m_axis_tvalid && vif.m_axis_tready) begin
@@ -130,8 +154,10 @@ class gob_strategy;
           if (deferred) begin
             entry.update = update;
             entry.cycle  = vif.cycle;
+            entry.idle   = offer_idle;
             stored.push_back(entry);
           end else begin
+            matcher.offer_idle = offer_idle;
             position = matcher.check(update, offer_start);
             if (position >= 0) begin
               latency.note_update(update.book * 2 + update.side, position, vif.cycle, last_low);
@@ -141,6 +167,7 @@ class gob_strategy;
             end
           end
         end
+        valid_recent   = {valid_recent[30:0], vif.m_axis_tvalid === 1'b1};
         previous_valid = vif.m_axis_tvalid;
         previous_taken = vif.m_axis_tvalid && vif.m_axis_tready;
         previous_data  = vif.m_axis_tdata;

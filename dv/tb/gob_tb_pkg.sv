@@ -64,7 +64,16 @@ package gob_tb_pkg;
   typedef struct {
     gob_update_t update;
     longint      cycle;
+    bit          idle;
   } gob_received_t;
+
+  // A CLEAR taken while views of one side of its book were still due
+  typedef struct {
+    longint      index;
+    int unsigned seq;
+    int          records;
+    longint      cycle;
+  } gob_clear_mark_t;
 
   // Book of a both-sides event, looked at when the event reaches the conflation stage
   typedef struct {

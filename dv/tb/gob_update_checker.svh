@@ -34,6 +34,14 @@ class gob_update_checker;
   longint          late_index;
   longint          offered_cycle;
 
+  // CLEARs taken while views of a side were still due, and whether the output was idle just
+  // before the update being checked was offered. A CLEAR whose views went out, and one that
+  // conflation may have folded into the rebuilt book's update, are counted apart.
+  gob_clear_mark_t clear_marks[int unsigned][$];
+  bit              offer_idle = 1;
+  longint          clears_sent;
+  longint          clears_merged;
+
   longint          checked;
 
   function new(gob_ref_model model);
@@ -53,7 +61,80 @@ class gob_update_checker;
     gap_found.delete();
     gap_used.delete();
     gap_soft.delete();
+    clear_marks.delete();
     late_since_reset = 0;
+  endfunction
+
+  // Note the views of each side of a CLEAR's book still due when the CLEAR is taken
+  function void note_clear(gob_model_result_t result, int unsigned seq, longint cycle);
+    gob_clear_mark_t mark;
+    int unsigned     key;
+    int              done;
+    for (int side = 0; side < 2; side++) begin
+      key  = result.book * 2 + side;
+      done = position.exists(key) ? position[key] : 0;
+      if (!model.records.exists(key) || done >= model.records[key].size()) continue;
+      mark.index   = result.index;
+      mark.seq     = seq;
+      mark.records = model.records[key].size();
+      mark.cycle   = cycle;
+      clear_marks[key].push_back(mark);
+    end
+  endfunction
+
+  // Report views of events before a CLEAR that no update of an event before it sent
+  function void clear_loss(int unsigned key, gob_clear_mark_t mark, int start, string seen);
+    bit held;
+    held = 0;
+    for (int index = start; index < mark.records; index++) begin
+      if (model.records[key][index].may_wait) held = 1;
+    end
+    $display("  events   book %0d side %0d: %0d views due, seq %0d to %0d, before the CLEAR of seq %0d taken at cycle %0d",
+             key / 2, key[0], mark.records - start, model.records[key][start].seq,
+             model.records[key][mark.records-1].seq, mark.seq, mark.cycle);
+    $display("  expected %s, or a later event of the side before the CLEAR",
+             record_text(key / 2, key[0], model.records[key][mark.records-1]));
+    $display("  seen     %s", seen);
+    tb_error($sformatf(
+             "%s lost at a CLEAR: book %0d side %0d, the view of seq %0d was never sent, %s",
+             held ? "held view" : "view",
+             key / 2,
+             key[0],
+             model.records[key][mark.records-1].seq,
+             (seen == "nothing") ? "and nothing has come since" :
+                 $sformatf("and an update from after the CLEAR of seq %0d came first", mark.seq)
+             ));
+  endfunction
+
+  // An update of an event after a CLEAR must find every view of the side from before it sent.
+  // The views may be conflated into the rebuilt book's update only if the output could have held
+  // them back until then, which an idle output just before the offer rules out.
+  function void check_clears(int unsigned key, int start, longint index, gob_update_t update);
+    gob_clear_mark_t mark;
+    if (!clear_marks.exists(key)) return;
+    while (clear_marks[key].size() > 0 && clear_marks[key][0].index < index) begin
+      mark = clear_marks[key].pop_front();
+      if (start >= mark.records) clears_sent++;
+      else if (!offer_idle) clears_merged++;
+      else clear_loss(key, mark, start, update_text(update));
+    end
+  endfunction
+
+  // Sides whose views from before a CLEAR are still unsent, reported as lost
+  function int clears_unsent(bit report);
+    int count;
+    int done;
+    count = 0;
+    foreach (clear_marks[key]) begin
+      done = position.exists(key) ? position[key] : 0;
+      foreach (clear_marks[key][index]) begin
+        if (done >= clear_marks[key][index].records) continue;
+        if (report && count == 0) clear_loss(key, clear_marks[key][index], done, "nothing");
+        count++;
+        break;
+      end
+    end
+    return count;
   endfunction
 
   // Note a gap as the ingress finds it, three cycles after its handshake
@@ -266,6 +347,7 @@ class gob_update_checker;
              && model.records[key][late_position].index <= model.history[key][entry].index) begin
         late_position++;
       end
+      check_clears(key, start, model.history[key][entry].index, update);
       position[key]    = late_position;
       last_update[key] = update;
       last_event[key]  = model.history[key][entry].index;
@@ -331,6 +413,7 @@ class gob_update_checker;
     for (int index = start; index < total; index++) begin
       if (record_matches(model.records[key][index], update)) begin
         void'(repeated(key, model.records[key][index].index, update));
+        check_clears(key, start, model.records[key][index].index, update);
         note_sent(key, model.records[key][index].index, update);
         position[key]    = index + 1;
         last_update[key] = update;
