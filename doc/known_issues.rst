@@ -95,6 +95,24 @@ Tests
   right behind it, and the next bid update is the LIVE's of the rebuilt book.
 - test ``rc_fill_pull_clear_pnr`` fails ``held view lost at a CLEAR``: the fault of
   ``rc_fill_pull_clear`` at the make pnr size.
+- test ``rc_random_rebuild_s9001`` fails ``held view lost at a CLEAR``: the fault of
+  ``case_held_clear_ask_1`` in random traffic with rebuilds. The views of book 13's asks from seq
+  7603 to 7639 wait for a far pull when the book's CLEAR is taken, in a phase with the output
+  ready, and the side's next update is the LIVE's of the rebuilt book.
+- test ``rc_random_rebuild_s9003`` fails ``held view lost at a CLEAR``: the fault of
+  ``rc_random_rebuild_s9001`` on the view of seq 12505 of book 1's bids, with the output ready.
+- test ``rc_random_rebuild_s9006`` fails ``held view lost at a CLEAR``: the fault of
+  ``rc_random_rebuild_s9001`` on the view of seq 2926 of book 5's asks, with the output ready 70%
+  of the time.
+- test ``rc_random_rebuild_s9008`` fails ``held view lost at a CLEAR``: the fault of
+  ``rc_random_rebuild_s9001`` on the views of seq 3244 to 3483 of book 13's asks, with the output
+  ready 70% of the time.
+- test ``rc_random_rebuild_s9016`` fails ``held view lost at a CLEAR``: the fault of
+  ``rc_random_rebuild_s9001`` on the views of seq 1966 to 1978 of book 7's bids, with the output
+  ready 30% of the time.
+- test ``rc_random_rebuild_s9020`` fails ``held view lost at a CLEAR``: the fault of
+  ``rc_random_rebuild_s9001`` on the views of seq 12732 to 12742 of book 0's bids, with the output
+  ready.
 
 Targets
 -------

@@ -615,9 +615,11 @@ branch and cover point coverage (see `Coverage`_).
 The case runner finds a case file by the path given, or else under the
 repository root named by the ``GOB_ROOT`` environment variable. The watchdog
 ends a test after 3,000,000 cycles unless ``+max_cycles=N`` sets another
-limit, ``+trace`` prints every beat and update, and ``+rc_trace`` prints
+limit, ``+trace`` prints every beat, update and change of the output ready,
+and ``+rc_trace`` prints
 every move that the recentering timer checks. ``+rebuild=N`` adds
-rebuilds to the random test, with a CLEAR on N beats in a thousand, and
+rebuilds to the random test and to ``rc_random``, with a CLEAR on N beats in
+a thousand, and
 ``+far_replay`` checks a test against the replay with the design's FAR_FULL
 drops (see `Far-full drops`_).
 
@@ -1605,7 +1607,11 @@ their anchors inside the inner buckets, or on far levels on the worse side
      - Random traffic whose prices drift, with ADDs and REPLACEs far above and
        below the window, sides emptied and refilled up to 3,000 ticks away,
        errors, random backpressure and one reset under traffic. Both halves
-       must recenter by slide and by jump.
+       must recenter by slide and by jump. ``+rebuild=N`` adds a CLEAR on N
+       beats in a thousand, with at most four books building at once, and
+       the book's LIVE after 4 to 44 more of its beats from the usual mix.
+       ``+gap=N`` skips 1 to 10 sequence numbers before N beats in a
+       thousand.
    * - ``rc_far_latency``
      - Events of which half are on far levels, with eight fixed window levels
        per side, so that nothing recenters. Every direct-path update is
@@ -2273,6 +2279,13 @@ The ``rc_random_`` and ``rc_drain_jump_`` lines with seeds 171 to 174, 176
 and 177 run the random recentering mixes on more seeds and book counts, at
 both sizes, with fewer events so that each stays short.
 
+The ``rc_random_rebuild_`` lines run 20,000 events of that mix on 16 books
+with a CLEAR on 5 beats in a thousand and a gap on 10, so that CLEARs meet
+views that wait for a far pull with the output ready, ready at random and
+held. Every view
+from before a CLEAR must leave before the rebuilt book's update (see `Late far
+pulls`_). The known-issues list names those that fail.
+
 These lines were run on commit 43342a5, which does not yet fill the cache at
 a release, with the results below. The four ``rc_fill_slide_replay`` lines,
 which failed there, were run again on the last commit of this release and
@@ -2372,6 +2385,10 @@ as below.
        never brings back its levels, also behind a slide or a jump
      - ``va_held_other_side_add``, ``va_clear_pull_pending``,
        ``va_clear_pull_slide``, ``va_clear_pull_jump``
+   * - A view held for a far pull when its book is cleared leaves before
+       the rebuilt book's update
+     - ``held_clear_ask_N`` and ``held_clear_bid_N`` cases,
+       ``rc_random_rebuild_`` tests
    * - Views keep their fixed latency under long runs of deletes of the best,
        new levels behind the tail and REPLACEs across the best
      - ``refill_alternate_`` tests

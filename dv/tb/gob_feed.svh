@@ -365,7 +365,10 @@ class gob_feed;
             end
             ITEM_IDLE:  idle_left = item.amount;
             ITEM_DRAIN: if (strategy.mode == READY_HIGH) start_drain();
-            default:    strategy.set_ready(item.amount);
+            default: begin
+              strategy.set_ready(item.amount);
+              if (trace) $display("ready cycle %0d: %0d", vif.cycle, item.amount);
+            end
           endcase
         end
         if (offering) offer_since = vif.cycle + 1;

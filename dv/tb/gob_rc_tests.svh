@@ -65,6 +65,9 @@ class gob_rc_tests extends gob_tests;
   int             drift[int unsigned];
   gob_event_t     pending                                  [$];
 
+  // Sequence gaps per thousand beats of the random mix
+  int unsigned    gap_permille;
+
   function new(gob_env env);
     super.new(env);
     near_orders = new();
@@ -1006,7 +1009,45 @@ class gob_rc_tests extends gob_tests;
     return chosen;
   endfunction
 
+  // CLEAR a book, or count down the beats of a building book and send its LIVE. The usual mix
+  // stands in for the snapshot, so a side may be rebuilt far from where it was.
+  function bit make_rc_rebuild(int unsigned book, output gob_event_t result);
+    if (rebuild_permille == 0) return 0;
+    if (snapshot_left.exists(book)) begin
+      if (snapshot_left[book] == 0) begin
+        snapshot_left.delete(book);
+        result = beat(EV_LIVE, book, 0, 0, 0, 0);
+        return 1;
+      end
+      snapshot_left[book]--;
+      return 0;
+    end
+    if ($urandom_range(999) < rebuild_permille && snapshot_left.num() < 4) begin
+      near_orders.clear(book * 2);
+      near_orders.clear(book * 2 + 1);
+      snapshot_left[book] = 4 + $urandom_range(40);
+      rebuilds++;
+      result = beat(EV_CLEAR, book, 0, 0, 0, 0);
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // Skip sequence numbers before a beat now and then, never inside a run of prepared beats
   function gob_event_t make_rc_random();
+    gob_event_t result;
+    bit         prepared;
+    prepared = pending.size() > 0;
+    result   = make_rc_event();
+    if (gap_permille != 0 && !prepared && pending.size() == 0 && $urandom_range(999) < gap_permille)
+    begin
+      seq        = seq + 1 + $urandom_range(9);
+      result.seq = seq - 1;
+    end
+    return result;
+  endfunction
+
+  function gob_event_t make_rc_event();
     int unsigned      book;
     int unsigned      key;
     bit               side;
@@ -1019,6 +1060,7 @@ class gob_rc_tests extends gob_tests;
 
     if (pending.size() > 0) return pending.pop_front();
     book = next_book(30);
+    if (make_rc_rebuild(book, result)) return result;
     side = $urandom_range(1);
     key  = book * 2 + side;
     walk(key);
@@ -1095,6 +1137,8 @@ class gob_rc_tests extends gob_tests;
     previous         = 100;
     first_background = 0;
     noise            = 1;
+    if (!$value$plusargs("rebuild=%d", rebuild_permille)) rebuild_permille = 0;
+    if (!$value$plusargs("gap=%d", gap_permille)) gap_permille = 0;
     load_cap         = (ORD_ENTRIES / 2 < 64 * books) ? ORD_ENTRIES / 2 : 64 * books;
     program_books(books);
     start_walks();
@@ -1144,6 +1188,7 @@ class gob_rc_tests extends gob_tests;
         $display("rc_random: reset under traffic at cycle %0d", env.vif.cycle);
         env.feed.flush();
         pending.delete();
+        snapshot_left.delete();
         env.reset_block(4);
         env.feed.push_ready(100);
         if (previous != 100 && env.feed.drain_after_both) env.feed.push_drain();
@@ -1157,6 +1202,7 @@ class gob_rc_tests extends gob_tests;
     env.feed.wait_done();
     env.exceptions.stop_background();
     check_recentered(1, 1);
+    if (rebuild_permille != 0) $display("rc_random: %0d rebuilds started", rebuilds);
   endtask
 
   // Window orders of each short bid side, worst first
