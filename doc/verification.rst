@@ -124,8 +124,8 @@ row to hold no dirty side, so the check applies when such a run lies in the
 10 cycles before the update is offered. With the output always ready this is
 nearly every case, and under backpressure it applies once the queue has
 drained. The end of the test prints how many CLEARs met views still due, how
-many of them had those views sent first, and how many had them folded into
-an update that conflation may have formed.
+many of them had those views sent first, and on how many the check was waived
+because conflation may have folded them into the rebuilt book's update.
 
 A held update carries the book state of the moment its pulled levels
 arrive. A stale command or a locate change publishes nothing, so when one
