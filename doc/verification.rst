@@ -107,6 +107,26 @@ events by the order in which their beats were taken, which is the order of
 update whose event is the same as, or earlier than, that of the side's
 previous update. This holds in every test.
 
+A view of an event taken before a CLEAR belongs to the old book, and the
+CLEAR is applied only once no view of its book is held, so every such view
+must be published by an update that carries its event or a later event of
+its side from before the CLEAR. When a CLEAR is taken, the checker notes the
+views of each side of its book that are still due. The first update of that
+side that carries an event from after the CLEAR fails the test when one of
+them was not sent, and so does the end of the test or a drain that finds one
+unsent. The failure prints the views due, the latest of them as expected and
+the update seen. Conflation can still fold such a view into the rebuilt
+book's update, but only while it waits in the conflation queue. The side then
+stays dirty from before the CLEAR is applied, which is at least 12 cycles
+before the rebuilt book's state is read, up to the cycle before that update is
+offered. The testbench takes an output that offered nothing for 3 cycles in a
+row to hold no dirty side, so the check applies when such a run lies in the
+10 cycles before the update is offered. With the output always ready this is
+nearly every case, and under backpressure it applies once the queue has
+drained. The end of the test prints how many CLEARs met views still due, how
+many of them had those views sent first, and on how many the check was waived
+because conflation may have folded them into the rebuilt book's update.
+
 A held update carries the book state of the moment its pulled levels
 arrive. A stale command or a locate change publishes nothing, so when one
 of them marks a LIVE book, the model adds a second entry for the latest
@@ -595,9 +615,11 @@ branch and cover point coverage (see `Coverage`_).
 The case runner finds a case file by the path given, or else under the
 repository root named by the ``GOB_ROOT`` environment variable. The watchdog
 ends a test after 3,000,000 cycles unless ``+max_cycles=N`` sets another
-limit, ``+trace`` prints every beat and update, and ``+rc_trace`` prints
+limit, ``+trace`` prints every beat, update and change of the output ready,
+and ``+rc_trace`` prints
 every move that the recentering timer checks. ``+rebuild=N`` adds
-rebuilds to the random test, with a CLEAR on N beats in a thousand, and
+rebuilds to the random test and to ``rc_random``, with a CLEAR on N beats in
+a thousand, and
 ``+far_replay`` checks a test against the replay with the design's FAR_FULL
 drops (see `Far-full drops`_).
 
@@ -1427,8 +1449,9 @@ Cases by topic
      - Rounds in which four deletes post the far pull of 7933 and 7927 and a
        CLEAR follows 0 to 200 cycles later. The rebuild adds 7927 with a new
        quantity and nothing at 7933, and after the LIVE, ADDs, an EXECUTE, a
-       CANCEL and DELETEs reach both prices, so that a level brought back by
-       the dropped pull would show. It also runs with the latency check
+       CANCEL and DELETEs reach both prices, so that a level from before the
+       CLEAR that came back after the LIVE would show. The view held when
+       the CLEAR is taken must leave before the LIVE's update. It also runs with the latency check
        (``case_va_clear_pull_pending_latency``).
    * - ``va_clear_pull_slide``
      - The same rounds with three more deletes, which leave the best in
@@ -1645,6 +1668,13 @@ Cases by topic
        rebuilds of one book and a sixteenth CLEAR with a gap, which waits in
        the park queue for the sweeper's pass boundary, with a second gap among
        the other book's events and a third on the LIVE
+   * - ``held_clear_ask_N``, ``held_clear_bid_N``
+     - Four window levels and ten far levels beyond the worse end of one
+       side, then seven DELETEs of the best levels back to back, of which the
+       last four leave a view that reaches a far level. A CLEAR follows N
+       cycles after the last DELETE (N is 1, 2, 5, 12, 40 and 400), then two
+       snapshot ADDs and a LIVE. The view after the last DELETE must leave
+       before the LIVE's update of that side.
 
 LEVEL_OVERFLOW is shown by quantity only. An overflow of the order count
 needs 65,535 live orders on one level. That is nearly the whole default order
@@ -1705,7 +1735,11 @@ their anchors inside the inner buckets, or on far levels on the worse side
      - Random traffic whose prices drift, with ADDs and REPLACEs far above and
        below the window, sides emptied and refilled up to 3,000 ticks away,
        errors, random backpressure and one reset under traffic. Both halves
-       must recenter by slide and by jump.
+       must recenter by slide and by jump. ``+rebuild=N`` adds a CLEAR on N
+       beats in a thousand, with at most four books building at once, and
+       the book's LIVE after 4 to 44 more of its beats from the usual mix.
+       ``+gap=N`` skips 1 to 10 sequence numbers before N beats in a
+       thousand.
    * - ``rc_far_latency``
      - Events of which half are on far levels, with eight fixed window levels
        per side, so that nothing recenters. Every direct-path update is
@@ -2373,6 +2407,13 @@ The ``rc_random_`` and ``rc_drain_jump_`` lines with seeds 171 to 174, 176
 and 177 run the random recentering mixes on more seeds and book counts, at
 both sizes, with fewer events so that each stays short.
 
+The ``rc_random_rebuild_`` lines run 20,000 events of that mix on 16 books
+with a CLEAR on 5 beats in a thousand and a gap on 10, so that CLEARs meet
+views that wait for a far pull with the output ready, ready at random and
+held. Every view
+from before a CLEAR must leave before the rebuilt book's update (see `Late far
+pulls`_). The known-issues list names those that fail.
+
 These lines were run on commit 43342a5, which does not yet fill the cache at
 a release, with the results below. The four ``rc_fill_slide_replay`` lines,
 which failed there, were run again on the last commit of this release and
@@ -2472,6 +2513,10 @@ as below.
        never brings back its levels, also behind a slide or a jump
      - ``va_held_other_side_add``, ``va_clear_pull_pending``,
        ``va_clear_pull_slide``, ``va_clear_pull_jump``
+   * - A view held for a far pull when its book is cleared leaves before
+       the rebuilt book's update
+     - ``held_clear_ask_N`` and ``held_clear_bid_N`` cases,
+       ``rc_random_rebuild_`` tests
    * - Views keep their fixed latency under long runs of deletes of the best,
        new levels behind the tail and REPLACEs across the best
      - ``refill_alternate_`` tests
