@@ -52,74 +52,6 @@ Tests
   The second slot of each REPLACE adds to an existing far level and is taken for a new level in the
   same way. Three ADDs to distinct far levels, each followed by a DELETE of the best window level,
   and four more DELETEs fail alike.
-- test ``case_held_clear_ask_1`` fails ``held view lost at a CLEAR``: the DELETEs of seq 19 to
-  22 leave the ask view one level short of a far ask, so their views wait for a far pull, and the
-  CLEAR of the book is taken one cycle after the last of them. No ask update of those DELETEs
-  follows, and the next ask update is the LIVE's of the rebuilt book. The interface specification
-  (sections Publication and Concurrent requests) applies these DELETEs to the old book, so an ask
-  update with the view after seq 22 (8032/10, 8340/24, 8350/25, 8360/26, 8370/27) and the state
-  from before the CLEAR must leave before the rebuilt book's update.
-- test ``case_held_clear_ask_2`` fails ``held view lost at a CLEAR``: the fault of
-  ``case_held_clear_ask_1`` with the CLEAR 2 cycles after the last DELETE.
-- test ``case_held_clear_ask_5`` fails ``held view lost at a CLEAR``: the fault of
-  ``case_held_clear_ask_1`` with the CLEAR 5 cycles after the last DELETE.
-- test ``case_held_clear_ask_12`` fails ``held view lost at a CLEAR``: the fault of
-  ``case_held_clear_ask_1`` with the CLEAR 12 cycles after the last DELETE.
-- test ``case_held_clear_ask_40`` fails ``held view lost at a CLEAR``: the fault of
-  ``case_held_clear_ask_1`` with the CLEAR 40 cycles after the last DELETE.
-- test ``case_held_clear_bid_1`` fails ``held view lost at a CLEAR``: the fault of
-  ``case_held_clear_ask_1`` on the bid side, where the held view is 8159/10, 7850/24, 7840/25,
-  7830/26, 7820/27.
-- test ``case_held_clear_bid_2`` fails ``held view lost at a CLEAR``: the fault of
-  ``case_held_clear_bid_1`` with the CLEAR 2 cycles after the last DELETE.
-- test ``case_held_clear_bid_5`` fails ``held view lost at a CLEAR``: the fault of
-  ``case_held_clear_bid_1`` with the CLEAR 5 cycles after the last DELETE.
-- test ``case_held_clear_bid_12`` fails ``held view lost at a CLEAR``: the fault of
-  ``case_held_clear_bid_1`` with the CLEAR 12 cycles after the last DELETE.
-- test ``case_held_clear_bid_40`` fails ``held view lost at a CLEAR``: the fault of
-  ``case_held_clear_bid_1`` with the CLEAR 40 cycles after the last DELETE.
-- test ``case_va_clear_pull_pending`` fails ``held view lost at a CLEAR``: the fault of
-  ``case_held_clear_ask_1`` on book 0's bids. In the first round the view of the fourth delete
-  (seq 20) needs the far bid 7933 and waits for its pull, the CLEAR is taken right behind it,
-  and the next bid update is the LIVE's of the rebuilt book.
-- test ``case_va_clear_pull_pending_latency`` fails ``held view lost at a CLEAR``: the same case
-  with the latency check, failing in the same round.
-- test ``case_va_clear_pull_slide`` fails ``held view lost at a CLEAR``: the fault of
-  ``case_held_clear_ask_1`` on book 0's bids, where the views of seq 20 to 23 wait for the pull
-  and the CLEAR is taken behind the slide's trigger.
-- test ``case_va_clear_pull_jump`` fails ``held view lost at a CLEAR``: the fault of
-  ``case_held_clear_ask_1`` on book 0's bids, where the views of seq 20 to 24 wait while the
-  emptied window jumps and the CLEAR is taken behind the jump's trigger.
-- test ``case_rc4_clear_pull_pending`` fails ``held view lost at a CLEAR``: the fault of
-  ``case_held_clear_ask_1`` on book 0's bids, with the view of seq 20 held
-  when the CLEAR is taken.
-- test ``case_rc2_held_live_after_hold`` fails ``held view lost at a CLEAR``: the fault of
-  ``case_held_clear_ask_1`` on book 4's bids, whose view of seq 98 waits in the backlog when the
-  book is cleared, and the next bid update is the LIVE's of the rebuilt book.
-- test ``rc_fill_pull_clear`` fails ``held view lost at a CLEAR``: the fault of
-  ``case_held_clear_ask_1`` in the rounds that park a book by a CLEAR. In the first of them the
-  view of the fourth shrinking delete of book 1's bids waits for the far pull, the CLEAR is taken
-  right behind it, and the next bid update is the LIVE's of the rebuilt book.
-- test ``rc_fill_pull_clear_pnr`` fails ``held view lost at a CLEAR``: the fault of
-  ``rc_fill_pull_clear`` at the make pnr size.
-- test ``rc_random_rebuild_s9001`` fails ``held view lost at a CLEAR``: the fault of
-  ``case_held_clear_ask_1`` in random traffic with rebuilds. The views of book 13's asks from seq
-  7603 to 7639 wait for a far pull when the book's CLEAR is taken, in a phase with the output
-  ready, and the side's next update is the LIVE's of the rebuilt book.
-- test ``rc_random_rebuild_s9003`` fails ``held view lost at a CLEAR``: the fault of
-  ``rc_random_rebuild_s9001`` on the view of seq 12505 of book 1's bids, with the output ready.
-- test ``rc_random_rebuild_s9006`` fails ``held view lost at a CLEAR``: the fault of
-  ``rc_random_rebuild_s9001`` on the view of seq 2926 of book 5's asks, with the output ready 70%
-  of the time.
-- test ``rc_random_rebuild_s9008`` fails ``held view lost at a CLEAR``: the fault of
-  ``rc_random_rebuild_s9001`` on the views of seq 3244 to 3483 of book 13's asks, with the output
-  ready 70% of the time.
-- test ``rc_random_rebuild_s9016`` fails ``held view lost at a CLEAR``: the fault of
-  ``rc_random_rebuild_s9001`` on the views of seq 1966 to 1978 of book 7's bids, with the output
-  ready 30% of the time.
-- test ``rc_random_rebuild_s9020`` fails ``held view lost at a CLEAR``: the fault of
-  ``rc_random_rebuild_s9001`` on the views of seq 12732 to 12742 of book 0's bids, with the output
-  ready.
 
 Targets
 -------

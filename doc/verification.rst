@@ -596,8 +596,7 @@ branch and cover point coverage (see `Coverage`_).
        ``dir_churn_epoch_nofar_s7401``
      - The same mode over 6 or 8 books and 3 or 6 spare books, with a
        register access every 12 cycles on average and bursts and rebuilds on
-       14 to 20 beats in a thousand, the last two with every CLEAR sent. The
-       last two fail, as the known-issues list says.
+       14 to 20 beats in a thousand, the last two with every CLEAR sent.
    * - ``checker_probes``
      - Feeds the update checker and the latency monitor, without the block,
        a short view, a late view, a skipped view and a held view under a
@@ -1143,9 +1142,7 @@ watch polls.
 
 The cases ``epoch_clear_limit``, ``epoch_clear_within`` and
 ``epoch_clear_two_books`` watch their CLEARs this way in the default and the
-no-far builds (lines ending in ``_nofar``). On this release all six lines fail,
-as the known-issues list says, because a watched CLEAR shows BUILDING before
-its epoch advances.
+no-far builds (lines ending in ``_nofar``).
 
 Cases by topic
 ~~~~~~~~~~~~~~
@@ -2273,7 +2270,7 @@ recentering.
        read-backs in 60% of them, bursts on 14 beats in a thousand and
        rebuilds on 20
    * - ``dir_churn_epoch_s7501``, ``dir_churn_epoch_nofar_s7401``
-     - Fail on the epoch of a settled book (see the known-issues list), with
+     - Pass, with
        8 books and 6 spare books, a register access every 12 cycles on
        average, bursts on 20 beats in a thousand, rebuilds on 20 and
        ``+epoch_window=0``, in the default and no-far builds
@@ -2299,6 +2296,8 @@ passed on the RTL with the earlier base read request. With the settings of
 the ``dir_churn_epoch_`` lines, seeds 7401 to 7408 (no-far build) and 7501
 to 7506 (default build) failed on the epoch of a settled book in 7 of the 14
 runs with every CLEAR sent, and passed in all 14 with the CLEARs capped.
+On the RTL that applies a CLEAR with the first engine slot of its rebuild,
+both epoch lines and all 14 of those seeds pass.
 
 On the RTL before 5de5591, where a CLEAR that waited for a park queue read its
 entry only when it was issued, ``dir_churn_s5101`` to ``dir_churn_s5103`` fail

@@ -594,11 +594,61 @@ class gob_env;
     end
   endtask
 
+  // Wait until the book counters of every book with events match the model
+  // The output can go quiet while events wait in a park queue behind a CLEAR that is not yet
+  // applied, because a BUILDING book publishes nothing, so only the counters show their replay.
+  task settle_book_counts();
+    longint      began;
+    int unsigned applied;
+    int unsigned rejected;
+    int unsigned books    [$];
+    if (model.counter("ACC_CLEAR") == 0) return;
+    foreach (model.book_applied[book]) books.push_back(book);
+    foreach (model.book_rejected[book]) if (!model.book_applied.exists(book)) books.push_back(book);
+    began = vif.cycle;
+    foreach (books[index]) begin
+      forever begin
+        csr.write(reg_addr("BOOK_SEL"), books[index]);
+        csr.read(reg_addr("BOOK_APPLIED"), applied);
+        csr.read(reg_addr("BOOK_REJECTED"), rejected);
+        if (applied == model.applied_of(
+                books[index]
+            ) && rejected == model.rejected_of(
+                books[index]
+            )) begin
+          break;
+        end
+        if (vif.cycle - began > quiesce_timeout) begin
+          tb_error($sformatf(
+                   "settle: book %0d counts %0d applied and %0d rejected, model %0d and %0d",
+                   books[index],
+                   applied,
+                   rejected,
+                   model.applied_of(
+                       books[index]
+                   ),
+                   model.rejected_of(
+                       books[index]
+                   )
+                   ));
+          return;
+        end
+        repeat (64) @(posedge vif.clk);
+      end
+    end
+    $display("settle: book counters of %0d books match after %0d cycles", books.size(),
+             vif.cycle - began);
+  endtask
+
   // End of every test: publish all, then compare views, exceptions and counters
   task finish_checks();
     int    unsent;
     string first;
     strategy.set_ready(100);
+    quiesce();
+
+    // Let parked events replay, then publish what they changed
+    settle_book_counts();
     quiesce();
     if (far_replay) begin
       replay_far_full();
@@ -622,9 +672,9 @@ class gob_env;
     $display("both-sides events: %0d, bid first checked on the %0d whose book had nothing waiting",
              matcher.both_count, matcher.both_count - matcher.both_excused);
     if (matcher.clears_sent + matcher.clears_merged > 0) begin
-      $display("clears: %0d met views still due, sent before the rebuilt book on %0d, conflation possible on %0d",
-               matcher.clears_sent + matcher.clears_merged, matcher.clears_sent,
-               matcher.clears_merged);
+      $display(
+          "clears: %0d met views still due, sent before the rebuilt book on %0d, conflation possible on %0d",
+          matcher.clears_sent + matcher.clears_merged, matcher.clears_sent, matcher.clears_merged);
     end
   endtask
 
@@ -703,7 +753,7 @@ class gob_env;
     replay.jumps_confirmed  = model.jumps_confirmed;
 
     // Updates, then exceptions, against the replay
-    offline.gap_found = matcher.gap_found;
+    offline.gap_found       = matcher.gap_found;
     foreach (strategy.stored[index]) begin
       offline.offer_idle = strategy.stored[index].idle;
       void'(offline.check(strategy.stored[index].update));
