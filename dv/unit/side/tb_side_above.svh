@@ -1,7 +1,7 @@
 // Far levels above the window
 
 // Run only the release scenario in every far line, and the others from lines of their own
-localparam logic [7:1] ABOVE_DEFAULT = 7'b0010000;
+localparam logic [8:1] ABOVE_DEFAULT = 8'b00010000;
 localparam int ABOVE_LEVELS_MAX = 24;
 
 logic above_checks = 1'b0;
@@ -482,6 +482,73 @@ task automatic above_trigger(input logic side, input int book_id, input int spac
   above_done(book_id);
 endtask
 
+// Second orders at cached far levels above the window among removals of the first window
+// levels, five far levels and one window level a row (scenario 8). Each order added was taken
+// for a new level, which pushed the refill chain back, and the last removal published the four
+// far levels alone.
+task automatic above_added_far(input logic side, input int book_id, input int spacing);
+  above_fill(side, book_id, spacing, 1'b1);
+  above_fill_far(side, book_id, 5);
+  push_add(book_id, side, above_tick(side, book_id, 8), 5);
+  push_add(book_id, side, above_tick(side, book_id, 11), 5);
+  repeat (2) push_remove(book_id, side, planned_level(book_id, side, 5));
+  push_add(book_id, side, above_tick(side, book_id, 11), 5);
+  push_add(book_id, side, above_tick(side, book_id, 8), 5);
+  push_remove(book_id, side, above_tick(side, book_id, 14));
+  push_add(book_id, side, above_tick(side, book_id, 11), 5);
+  push_remove(book_id, side, planned_level(book_id, side, 4));
+  push_remove(book_id, side, planned_level(book_id, side, 6));
+  push_add(book_id, side, planned_level(book_id, side, 12), 5);
+  repeat (2) push_remove(book_id, side, planned_level(book_id, side, 4));
+  scenario($sformatf("side %0d every %0d ticks: orders added at cached far levels", side, spacing));
+  above_done(book_id);
+endtask
+
+// Random bursts of orders added at far levels above the window, removals of the first window
+// levels and of single orders, on a side kept deep (scenario 8)
+task automatic above_added_random(input logic side, input int book_id, input int spacing,
+                                  input int bursts);
+  above_fill(side, book_id, spacing, 1'b1);
+  above_fill_far(side, book_id, 1 + $urandom_range(7));
+  for (int burst = 0; burst < bursts; burst++) begin
+    repeat ($urandom_range(
+        12, 4
+    )) begin
+      int choice;
+      int far_count;
+      choice = $urandom_range(99);
+      far_count = above_planned(side, book_id);
+      if (above_window_levels(side, book_id) < 10) begin
+        push_add(book_id, side, above_window_free(side, book_id, int'(WIN_TICKS) - 1), 9);
+      end else if (far_count == 0 || (far_count < 3 && choice < 10)) begin
+        above_add(side, book_id, $urandom_range(2));
+      end else if (choice < 35) begin
+        push_add(book_id, side, planned_level(book_id, side, $urandom_range(far_count - 1)), 5);
+      end else if (choice < 70) begin
+        push_remove(book_id, side, planned_level(book_id, side, far_count));
+      end else if (choice < 78) begin
+        push_remove(book_id, side, planned_level(book_id, side, $urandom_range(far_count - 1)));
+      end else if (choice < 84) begin
+        push_remove(book_id, side, planned_level(book_id, side, far_count + $urandom_range(8)));
+      end else if (choice < 90) begin
+        push_add(book_id, side, planned_level(book_id, side, far_count + $urandom_range(9)), 4);
+      end else if (choice < 93) begin
+        push_reduce(book_id, side, planned_level(book_id, side, $urandom_range(far_count + 3)));
+      end else if (choice < 97) begin
+        push_add(book_id, side, above_window_free(side, book_id, 3 * spacing + 3), 6);
+      end else begin
+        above_add(side, book_id, $urandom_range(2));
+      end
+    end
+    if ($urandom_range(2) == 0) begin
+      push_idle($urandom_range(STAGES + 2, 1));
+    end
+  end
+  scenario($sformatf(
+           "side %0d every %0d ticks: random bursts of orders added at far levels", side, spacing));
+  above_done(book_id);
+endtask
+
 // Weighted random bursts of all of the above on both sides (scenario 6)
 task automatic above_random(input int book_id, input int spacing, input int bursts);
   hold_free_book = -1;
@@ -683,7 +750,7 @@ task automatic check_above_hold();
 endtask
 
 // Run the selected scenarios on both sides at each spacing
-task automatic above_scenarios(input logic [7:1] selected = ABOVE_DEFAULT);
+task automatic above_scenarios(input logic [8:1] selected = ABOVE_DEFAULT);
   int book_id;
   if (!FAR_LEVELS) begin
     return;
@@ -726,6 +793,10 @@ task automatic above_scenarios(input logic [7:1] selected = ABOVE_DEFAULT);
         above_trigger(1'(side), book_id, spacing, 0);
         above_trigger(1'(side), book_id, spacing, 1);
       end
+      if (selected[8]) begin
+        above_added_far(1'(side), book_id, spacing);
+        above_added_random(1'(side), book_id, spacing, 200);
+      end
     end
     if (selected[6]) begin
       above_random(book_id, spacing, 400);
@@ -743,7 +814,7 @@ task automatic above_alone();
     return;
   end
   above_trace = $test$plusargs("above_trace");
-  above_scenarios(7'b1 << (choice - 1));
+  above_scenarios(8'b1 << (choice - 1));
   if (errors == 0 && checked_views != 0 && FAR_LEVELS) begin
     $display("PASS: %0d updates, %0d views checked, %0d cycles", published, checked_views, cycles);
   end else begin
