@@ -33,11 +33,6 @@ Tests
   at that step. The same task with btormc in place of smtbmc and yices also ended at its budget
   without an answer on d2ea0d9, and abc bmc3 cannot run it, because it takes no skip of the first
   steps.
-- test ``side_above_added`` fails ``book 12 side 0: view '{nlevels:4``: the refill prediction takes
-  every order added at a far level above the window for a new level, also where that level is
-  cached. In the directed case of orders added at five cached far bids among removals of the first
-  window levels, each such order moves the refill chain of the removals behind it back by one
-  level, and the last removal publishes the four far levels alone while window levels remain.
 - test ``dir_churn_epoch_s7501`` fails ``reads state 1 epoch 15 flag 0, model state 1 epoch 0``: a
   CLEAR beyond the epoch limit is counted in ``BOOK_APPLIED`` and shows BUILDING in ``BOOK_STATE``
   soon after it is taken, while the book's epoch advances only at the sweeper's pass boundary.

@@ -8,6 +8,7 @@ module gob_topn_classify
     input  logic                           rst_n,
            gob_pipe_if.unit                pipe,
     input  logic                           own_set     [2],
+    input  logic                           own_cached,
     input  logic                           from_written,
     input  logic            [BUCKET_W-1:0] win_bucket,
     input  logic                           s11_left,
@@ -39,11 +40,12 @@ module gob_topn_classify
     end
   end
 
-  // Take the tick's bit from the row searched, then the newest count change ahead of it. Only the
-  // S11 slot knows whether its removal empties the level, so an earlier removal is taken to
-  // empty it, as before.
+  // Take the tick's bit or cache entry from the row searched, then the newest count change ahead
+  // of it. Only the S11 slot knows whether its removal empties the level, so an earlier removal
+  // is taken to empty it.
   always_comb begin
-    occupied = in_window(pipe.s[7].offset, win_bucket) && (from_written ? own_set[1] : own_set[0]);
+    occupied = (in_window(pipe.s[7].offset, win_bucket) &&
+                (from_written ? own_set[1] : own_set[0])) || own_cached;
     for (int j = int'(OLDER) - 1; j >= 0; j--) begin
       if (same_tick_s7[j] && pipe.s[8+j].lvl_cnt) begin
         occupied = pipe.s[8+j].lvl_add || (j == int'(OLDER) - 1 && s11_left);

@@ -93,6 +93,7 @@ module gob_topn_refill
   logic          [       OLDER-1:0] s7_removal;
   logic          [       OLDER-1:0] s7_adding;
   logic          [       OLDER-1:0] s7_new_level;
+  logic                             s7_own_cached;
   logic          [    OFFSET_W-1:0] s7_own_offset      [  OLDER];
   logic          [       OLDER-1:0] s7_older_refill;
   logic          [  LVL_RROW_W-1:0] s7_older_rrow      [  OLDER];
@@ -227,13 +228,28 @@ module gob_topn_refill
     end
   end
 
-  // Count an added order as a new level when its tick was empty. A far tick has no bit, so an ADD
-  // at a far level counts unless a slot ahead at the same tick is taken to leave it occupied.
+  // Find the slot's tick among the levels cached in the row searched. A far tick has no bit, so
+  // this is what shows an existing far level above the window.
+  always_comb begin
+    gob_cache_t searched;
+    searched = s7_last_older ? loop_row.cache : s7_cache;
+    s7_own_cached = 1'b0;
+    for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
+      if (USED_W'(k) < searched.used && searched.entry[k].offset == pipe.s[7].offset) begin
+        s7_own_cached = 1'b1;
+      end
+    end
+  end
+
+  // Count an added order as a new level when its tick was neither set nor cached. An ADD at an
+  // uncached far level therefore counts unless a slot ahead at the same tick is taken to leave it
+  // occupied.
   gob_topn_classify u_classify (
       .clk         (clk),
       .rst_n       (rst_n),
       .pipe        (pipe),
       .own_set     (s7_own_set),
+      .own_cached  (s7_own_cached),
       .from_written(s7_last_older),
       .win_bucket  (s7_known_win),
       .s11_left    (level.new_level.count != '0),
