@@ -1,7 +1,7 @@
 // Far levels above the window
 
 // Run only the release scenario in every far line, and the others from lines of their own
-localparam logic [8:1] ABOVE_DEFAULT = 8'b00010000;
+localparam logic [9:1] ABOVE_DEFAULT = 9'b000010000;
 localparam int ABOVE_LEVELS_MAX = 24;
 
 logic above_checks = 1'b0;
@@ -504,6 +504,40 @@ task automatic above_added_far(input logic side, input int book_id, input int sp
   above_done(book_id);
 endtask
 
+// Second orders at the uncached far levels above the window that keep reserved places, among
+// removals of the first window levels, and then removals of those far levels
+task automatic above_added_uncached(input logic side, input int book_id, input int spacing,
+                                    input int adds, input int removals);
+  above_fill(side, book_id, spacing, 1'b1);
+  above_fill_far(side, book_id, 10);
+  pull_delay = 300;
+  repeat (6) above_remove_best(side, book_id);
+  for (int round = 0; round < 4; round++) begin
+    repeat (adds) push_add(book_id, side, planned_level(book_id, side, 2 + $urandom_range(1)), 5);
+    repeat (removals) push_remove(book_id, side, planned_level(book_id, side, 4));
+  end
+  while (planned[side][book_id][planned_level(
+      book_id, side, 2
+  )].count > 1) begin
+    push_remove(book_id, side, planned_level(book_id, side, 2));
+  end
+  push_remove(book_id, side, planned_level(book_id, side, 2));
+  while (planned[side][book_id][planned_level(
+      book_id, side, 2
+  )].count > 1) begin
+    push_remove(book_id, side, planned_level(book_id, side, 2));
+  end
+  push_remove(book_id, side, planned_level(book_id, side, 2));
+  scenario($sformatf(
+           "side %0d every %0d ticks: %0d orders added at uncached far levels, %0d removals each",
+           side,
+           spacing,
+           adds,
+           removals
+           ));
+  above_done(book_id);
+endtask
+
 // Random bursts of orders added at far levels above the window, removals of the first window
 // levels and of single orders, on a side kept deep (scenario 8)
 task automatic above_added_random(input logic side, input int book_id, input int spacing,
@@ -546,6 +580,96 @@ task automatic above_added_random(input logic side, input int book_id, input int
   end
   scenario($sformatf(
            "side %0d every %0d ticks: random bursts of orders added at far levels", side, spacing));
+  above_done(book_id);
+endtask
+
+// One order of two removed at a cached window level and added again at its tick, right ahead of
+// removals of the best (scenario 9)
+task automatic above_same_tick(input logic side, input int book_id, input int spacing,
+                               input int removals);
+  above_fill(side, book_id, spacing, 1'b1);
+  for (int round = 0; round < 3; round++) begin
+    push_add(book_id, side, planned_level(book_id, side, 2), 5);
+    push_idle(STAGES + 2);
+    push_remove(book_id, side, planned_level(book_id, side, 2));
+    push_add(book_id, side, planned_level(book_id, side, 2), 5);
+    repeat (removals) push_remove(book_id, side, planned_level(book_id, side, 0));
+  end
+  scenario($sformatf(
+           "side %0d every %0d ticks: orders removed and added again at one tick, %0d removals each",
+           side,
+           spacing,
+           removals
+           ));
+  above_done(book_id);
+endtask
+
+// Random bursts on levels of several orders: single orders removed at cached and uncached
+// levels, at far levels above the window and past the cache tail, a level emptied and added
+// again at one tick, and far counts around eight (scenario 9)
+task automatic above_orders_random(input logic side, input int book_id, input int spacing,
+                                   input int bursts);
+  int delays[4];
+  delays = '{0, 0, 40, 300};
+  above_fill(side, book_id, spacing, 1'b1);
+  above_fill_far(side, book_id, 1 + $urandom_range(9));
+  for (int k = 0; k < 8; k++) begin
+    push_add(book_id, !side, (side == SIDE_BID) ? above_low(side, book_id
+             ) + int'(WIN_TICKS) + k : above_low(side, book_id) - 1 - k, 40);
+  end
+  for (int nth = 0; nth < 14; nth++) begin
+    push_add(book_id, side, planned_level(book_id, side, nth), 3);
+  end
+  for (int burst = 0; burst < bursts; burst++) begin
+    pull_delay = delays[$urandom_range(3)];
+    repeat ($urandom_range(
+        12, 4
+    )) begin
+      int choice;
+      int far_count;
+      int offset;
+      choice = $urandom_range(99);
+      far_count = above_planned(side, book_id);
+      if (above_window_levels(side, book_id) < 10) begin
+        offset = above_window_free(side, book_id, int'(WIN_TICKS) - 1);
+        push_add(book_id, side, offset, 9);
+        push_add(book_id, side, offset, 2);
+      end else if (far_count < 2 || (far_count < 10 && choice < 8)) begin
+        above_add(side, book_id, $urandom_range(2));
+      end else if (choice < 20) begin
+        push_add(book_id, side, planned_level(book_id, side, $urandom_range(far_count + 9)), 5);
+      end else if (choice < 45) begin
+        push_remove(book_id, side, planned_level(book_id, side, far_count + $urandom_range(1)));
+      end else if (choice < 60) begin
+        push_remove(book_id, side, planned_level(book_id, side, $urandom_range(far_count - 1)));
+      end else if (choice < 72) begin
+        push_remove(book_id, side, planned_level(book_id, side, far_count + 4 + $urandom_range(4)));
+      end else if (choice < 80) begin
+        offset = planned_level(book_id, side, $urandom_range(far_count + 6));
+        push_remove(book_id, side, offset);
+        push_add(book_id, side, offset, 4);
+      end else if (choice < 86) begin
+        push_reduce(book_id, side, planned_level(book_id, side, $urandom_range(far_count + 6)));
+      end else if (choice < 92) begin
+        repeat ($urandom_range(6, 2)) begin
+            push_remove(book_id, side, planned_level(book_id, side, 0));
+            end
+      end else if (choice < 95) begin
+        push_add(book_id, side, above_window_free(side, book_id, 3 * spacing + 3), 6);
+      end else if (choice < 99) begin
+        repeat ($urandom_range(4, 1)) begin
+            push_reduce(book_id, !side, planned_level(book_id, !side, $urandom_range(3)));
+            end
+      end else begin
+        push_idle(STAGES + 2);
+      end
+    end
+    if ($urandom_range(2) == 0) begin
+      push_idle($urandom_range(STAGES + 2, 1));
+    end
+  end
+  scenario($sformatf(
+           "side %0d every %0d ticks: random bursts on levels of several orders", side, spacing));
   above_done(book_id);
 endtask
 
@@ -750,7 +874,7 @@ task automatic check_above_hold();
 endtask
 
 // Run the selected scenarios on both sides at each spacing
-task automatic above_scenarios(input logic [8:1] selected = ABOVE_DEFAULT);
+task automatic above_scenarios(input logic [9:1] selected = ABOVE_DEFAULT);
   int book_id;
   if (!FAR_LEVELS) begin
     return;
@@ -795,7 +919,18 @@ task automatic above_scenarios(input logic [8:1] selected = ABOVE_DEFAULT);
       end
       if (selected[8]) begin
         above_added_far(1'(side), book_id, spacing);
+        for (int adds = 1; adds <= 2; adds++) begin
+          for (int removals = 1; removals <= 3; removals++) begin
+            above_added_uncached(1'(side), book_id, spacing, adds, removals);
+          end
+        end
         above_added_random(1'(side), book_id, spacing, 200);
+      end
+      if (selected[9]) begin
+        for (int removals = 3; removals <= 5; removals++) begin
+          above_same_tick(1'(side), book_id, spacing, removals);
+        end
+        above_orders_random(1'(side), book_id, spacing, 200);
       end
     end
     if (selected[6]) begin
@@ -814,7 +949,7 @@ task automatic above_alone();
     return;
   end
   above_trace = $test$plusargs("above_trace");
-  above_scenarios(8'b1 << (choice - 1));
+  above_scenarios(9'b1 << (choice - 1));
   if (errors == 0 && checked_views != 0 && FAR_LEVELS) begin
     $display("PASS: %0d updates, %0d views checked, %0d cycles", published, checked_views, cycles);
   end else begin
