@@ -1331,20 +1331,24 @@ cycle for a slot right behind its writer.
 Each slot classifies its own operation where it is searched, and the older
 slots hand their classification to the S7 prediction as registered bits
 (``gob_topn_classify``). A slot takes its own tick's bit from the bitmap row
-that its S6 or S7 search reads, and then applies the count changes of the
-slots ahead of it on the same tick, which are matched at S6. An ADD at a
-window tick then counts as a new level only when its tick is empty, and an
-order added to an existing level is not counted, as an update is not. A far
-tick has no bit, so an ADD at a far level above the window counts as a new
-level whether or not the level exists, unless a slot ahead of it at the same
-tick is taken to leave the level occupied. Only the slot in S11 knows
-whether its removal empties its level, so a removal further up the pipeline
-is taken to empty it. The bit, which is set for an ADD taken to make a new
-level, is carried from S8 to S10. The
-oldest of the four older slots, in S11, is classified from its level's old
-and new count as before. ``case_refill_same_tick_order`` and
-``case_refill_same_tick_level`` add orders right behind a removal at the
-same tick, once where the level keeps an order and once where it empties.
+that its S6 or S7 search reads, compares its offset with the cached levels
+of the row that its S7 prediction starts from, and then applies the count
+changes of the slots ahead of it on the same tick, which are matched at S6.
+An ADD then counts as a new level only when its tick is neither set nor
+cached, and an order added to an existing level is not counted, as an update
+is not. A far tick has no bit. An ADD at an uncached far tick above the
+window is therefore a new level while the row caches every far level above
+the window, and otherwise its outcome is open (an open ADD). The younger
+slots take an open ADD for an order added to an existing level, and the ADD
+reads the row of the level that it pushes out if it makes a new one, found
+as a push in the chain would move it, one step further back for each open
+ADD ahead of it. A slot ahead of an ADD at the same tick decides its outcome
+in every case. Only the slot in S11 knows whether its removal empties its
+level, so a removal further up the pipeline is taken to empty it. One bit
+for an ADD taken to make a new level and one for an open ADD are carried
+from S8 to S10. The oldest of the four older slots, in S11, is classified
+from its level's old and new count. `Completeness`_ gives each case and its
+tests.
 
 The prediction places an older level outside the window by its window, not
 by its ring position, which says nothing for a far level. With far levels, a
@@ -1537,27 +1541,24 @@ slot). The invariant then holds for the slot if both of these hold:
    from and the next level is one of those rows, because the search stops
    at the first occupied row that no row covers.
 
-Condition 1 is what the prediction aims at. It follows the four older slots
-from the tail of the row it searched, by the chain table above, and it hits
-the next level when it classifies each older slot as that slot's operation
-turns out and when the row it searched ends at t. The RTL gives the first in
-part. An ADD at a window tick counts as a new level only when its tick was
-empty, as each slot found at its own S6 or S7, while an ADD at a far level
-above the window counts whether or not the level exists. A removal is still
-taken to empty its level
-unless it is in S11, so an order removed from a level of several orders is
-taken for a level removed, and the running count of far levels above the
-window follows the same classification. The row searched is the newest row
-written for the side, and while its writer is in S12 it is that writer's
-loop row, built before the fill, so it can end ahead of the tail that the
-filled row has.
-
 Condition 2 holds by construction. The held search starts at the tail of C
 itself, the filled cache that the slot carries, so the next level is the
 first level past that tail and lies in the first occupied row past it.
 Condition 2 is then condition 1. A level that the slot ahead appended from
 the held row of an older slot is in C, and the search never has to pass its
 row.
+
+Condition 1 rests on the prediction. It follows the four older slots from
+the tail of the row it searched, by the chain table above, and it hits the
+next level when it classifies each older slot as that slot's operation turns
+out and when the row it searched ends at t. A removal of a cached level that
+leaves an order moves the chain one level ahead of the outcome, but the
+chain passes that level only where the removal's own refill row holds it
+(see the chain table), so the level that a younger slot needs lies in a row
+that it holds, and the error lasts only while the removal is in S8 to S10.
+That error costs nothing. A chain that runs one level behind makes the
+younger slot read a row that C already holds, and the level it needs can lie
+in no row that the chain read, so that error can cost one level.
 
 The window part follows this step whatever the far levels above the window
 do, so no slot ever needs more than one window level, and the slot that
@@ -1567,147 +1568,160 @@ follow from the reserved places alone: a view whose cache holds fewer than
 ``TOPN_LEVELS`` of them is held and asks for a pull from the last one, and
 a pull merge fills the places in order without moving a window level out.
 
-The table gives each kind of older slot, how the prediction takes it while
-it is in S8 to S10, and the result.
+Classification
+""""""""""""""
+
+Each older slot in S8 to S10 is taken at S7 as one of the kinds below, and
+the slot in S11 is classified from its level's old and new count.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 30 40
+   :widths: 34 30 36
 
    * - Older slot of the side
      - Taken at S7 as
      - Result
+   * - ADD at a window tick with no slot ahead at the same tick
+     - A new level when the tick's bit is clear in the row searched, and an
+       order added to an existing level otherwise
+     - Exact. ``case_refill_added_orders`` and ``case_refill_added_uncached``
+       add orders at existing cached and uncached levels ahead of removals
+   * - ADD at a cached level, in the window or above it
+     - An order added to an existing level
+     - Exact, because the row searched holds the level and only a slot at
+       the same tick changes its count. ``side_above_added`` adds second
+       orders at five cached far bids among removals of the first window
+       levels
+   * - ADD at an uncached far level above the window while the row searched
+       caches every far level above the window
+     - A new level
+     - Exact, because no uncached far level above the window exists
+   * - ADD at an uncached far level above the window while the row searched
+       keeps uncached ones (an open ADD)
+     - An order added to an existing level, and the ADD reads the row of
+       the level that it pushes out if it makes a new level
+     - Holds, see below. ``side_above_added`` adds second orders at the two
+       far asks that keep reserved places among removals of the first window
+       levels
+   * - ADD behind a slot at the same tick in S8 to S10
+     - A new level when that slot is a removal, which is taken to empty the
+       level, and an order added otherwise
+     - Open when the removal leaves an order, see below.
+       ``case_refill_same_tick_order`` and ``case_refill_same_tick_level``
+       add orders right behind a removal at the same tick, once where the
+       level keeps an order and once where it empties
    * - Removal of a cached window level, the tail included
      - A removal, which moves the chain one level on when the older slot's
        own refill row holds the next level
-     - Holds when the older slot read that row. When it read another one,
-       the chain stays, the younger slot reads a level that the older slot
-       has already appended, and one removal goes without its level
-   * - Removal of one order of several at a cached level
-     - A removal
-     - Holds. The chain moves one level too far, but the level it passes
-       lies in the older slot's refill row, which the younger slot holds
+     - Exact when the level empties. One order of several moves the chain
+       one level ahead, which costs nothing
    * - Removal of a far level above the window
-     - A removal that moves the chain as above while the running count of
-       such levels is at most eight
-     - Holds as for a cached window level when the level empties. When one
-       order of several is removed, the chain moves one level too far and
-       the running count is one too low for the slots behind
+     - A removal, moving the chain as above while the running count of such
+       levels is at most eight
+     - Exact when the level empties. One order of several moves the chain
+       ahead and the running count one low, see below
    * - Removal of the uncached window level that the chain points at
      - A removal past the tail, which moves the chain past that level when
        the level's own row holds the next level
-     - Holds when the level empties. When one order of several is removed,
-       the level stays and the younger slot sees it only if a held row is
-       the row of that level, which the older slot's own chain does not
-       guarantee. ``case_refill_partial_uncached`` removes one order of two
-       at the first level past the tail ahead of removals of the best and
-       passes, which does not show the second outcome for every mix
+     - Exact when the level empties. Open when one order of several is
+       removed, see below. ``case_refill_partial_uncached`` removes one
+       order of two at the first level past the tail ahead of removals of
+       the best
    * - Removal of a level further back, or of a far level below the window
      - A removal past the tail that leaves the chain where it is, or not
        counted
-     - Holds, because the next level does not change
+     - Exact, because the next level does not change
    * - New level ahead of the tail of a full cache
      - A push, which moves the chain back to the pushed-out level, for a far
        level above the window only while the running count was below eight
-     - Holds for a new level. An order added to an existing cached window
-       level is not counted, because its tick was occupied, which
-       ``case_refill_added_orders`` checks. An order added to an existing
-       far level above the window, cached or not, is taken for a new level
-       in S8 to S10. It pushes and moves the running count up, so the chain
-       and the count can be one off for the slots behind
+     - Exact while the window part of the row searched holds at least as
+       many levels as the pushes in flight. Open past that, see below
    * - New level past the tail, ahead of the next level or further back
      - A new level, which takes the place of the next level or of the one
        after it
-     - Holds for a new level. An order added to an existing uncached level
-       is not counted, which ``case_refill_added_uncached`` checks
+     - Exact
    * - Update, partial CANCEL or partial EXECUTE
      - Not counted, because the order count does not change
-     - Holds, and the classification is exact
+     - Exact
    * - REPLACE
-     - A removal for its first slot and an add for its second
+     - A removal for its first slot and an ADD for its second
      - As the rows above. A REPLACE to a price that already has a cached
-       level makes its second slot an added order, which is not counted
+       level makes its second slot an added order
        (``case_refill_replace_cached``)
    * - Pull merge
      - Not counted
-     - Holds. A merge fills only reserved places or appends far levels
+     - Exact. A merge fills only reserved places or appends far levels
        below the window behind a complete window part, so the window part
        and the next window level stay as they were. A merge that leaves a
        held view short holds it again. A merge right behind a writer of its
-       side carries the writer's filled cache.
+       side carries the writer's filled cache
    * - ``side_we`` or ``side_zero``
      - Not counted, and the held rows of the book are dropped
-     - Holds. Both come only while the book is parked with no slot in
+     - Exact. Both come only while the book is parked with no slot in
        flight, so they start a new run (see *Base*)
    * - Slot of the other side
      - Not counted, and its held rows are skipped by their tags
-     - Holds. It takes a place among the four slots ahead, so fewer slots
+     - Exact. It takes a place among the four slots ahead, so fewer slots
        of the side are in flight
-   * - Slot right ahead, which wrote the row this cycle
-     - The S7 search takes its loop row before the fill
-     - The chain can start behind t, so the slot may read a level that C
-       holds already and one removal goes without its level
 
-``case_refill_added_orders`` is the shortest case found. A bid side has one
-level every 16 ticks, so that every level has a level row of its own, and a
-full cache (levels 1 to 8) with four levels behind it. Nine slots run back
-to back: three orders added to level 7, three DELETEs of the best, one more
-order at level 7 and two more DELETEs. The added orders point the chains of
-the DELETEs behind them at the rows of levels 6 to 8. Level 9 comes in from
-the first added order's row, but no slot reads the row of level 10. The
-third DELETE's held search also stops at the row of level 9, which it no
-longer holds. The fifth DELETE published four levels while seven exist.
-With the ADDs classified from the bitmap, the added orders are not counted,
-and every view of the case shows five levels in both builds.
+*Open ADD.* Take an open ADD A with the younger slots in S7 while it is in
+S8 to S10. When A adds to an existing level, the chain that the younger
+slots follow is the outcome, so they read their levels as with no ADD in
+flight. When A makes a new level, it pushes out the level P that a push in
+the chain would move back to, and A itself has read P's row, computed at
+its own S7 as that push would move the chain, one step further for each
+open ADD ahead of it. The first younger slot that needs a level past the
+tail needs P, which is in A's row, and every later one needs the level that
+the slot of the chain ahead of it read, so the chain runs one level ahead,
+which costs nothing. When A reaches S11 it is classified from its counts.
+With several open ADDs in flight, the k-th of them reads the row k steps
+back, and the k-th of them to make a new level pushes out the level k steps
+back, whose row the k-th open ADD has read, that ADD or one ahead of it. A
+removal between them moves these steps onto levels that it appended from
+its own refill row, which the younger slots hold as well.
 
-Three changes were considered to close these gaps. The ADD half of the
-first is built, the held search half of the second is built, and the third
-was built and run but not kept.
+The remaining open cases are these. Each leaves a younger slot that sees
+the older slot in S8 to S10 without a row that holds its next level, so it
+can cost one window level, and a view falls short only after four such
+misses without a new level or a fill in between, because the cache keeps
+three levels beyond the five published.
 
-* Classify the older slots from the bitmap. The built part is described in
-  `Refill`_. It costs one bit select from the bitmap per slot at S6 and S7,
-  a same-tick compare against the four slots ahead at S6, and one bit per
-  stage from S8 to S10. The S7 prediction reads that registered bit in
-  place of ``lvl_add`` and ``lvl_cnt`` for the adds. Two parts are not
-  built. A removal of a cached level would count as a level removed only
-  when the cached count is one. Where an older slot on the same tick leaves
-  the outcome open until its S10, the slot would read a second refill row,
-  one for each outcome. The second row costs a third read of a 768-bit level
-  row per cycle (the three rows of a side still lie in three sub-banks, but
-  every sub-bank needs a third address and data path), a second S10 patch
-  and more held rows.
-* Start the held search and the S7 search from filled rows rather than
-  from rows before the fill. The held search now runs at S12 from the
-  filled cache that the slot carries (see `Held refill rows`_), which closes
-  condition 2, and it keeps the rows of five slots ahead instead of four.
-  The S7 search still starts from the loop row of a writer that is in S12,
-  because its filled row is ready only at the end of that cycle.
-* Pick rows instead of counting levels. Each slot took as its base the tail
-  of the newest filled cache of its side, moved it back by one cached level
-  for every ADD in flight that might push the tail out, and read the first
-  level-store row past it that held a level, with the ticks of new levels in
-  flight set, and that no older slot of the side in S8 to S12 had picked.
-  The rows then form, with the slot's own, a run of the first occupied rows
-  past the base one longer than the number of older slots in flight, as
-  long as every older slot moves the cache by at most one level. A partial
-  cache takes new levels in without pushing anything out, so moving the
-  base back for them spends the run twice, and the sparse ``refill`` lines
-  of the ``add_drain``, ``replace_drain`` and ``chain`` shapes published
-  short views (``refill_nofar_add_drain_sparse16_s233`` among them).
-  Limiting the move to the ADDs past the room of a partial cache closed
-  three of the four such lines tried, and
-  ``refill_add_drain_sparse16_s225`` still failed. The pick was therefore
-  not kept, and the prediction above stays.
+* An ADD right behind a removal at the same tick that leaves an order is
+  taken for a new level, so where it lies ahead of the tail of a full cache
+  it moves the chain back.
+* A removal of one order of several at the uncached window level that the
+  chain points at moves the chain past a level that stays, and the younger
+  slot finds it only where a held row is that level's row.
+* A removal of one order of several at a far level above the window, and an
+  open ADD that makes a new level, leave the running count one low, so a new
+  far level above the window behind them, while the true count is eight, is
+  taken to push.
+* More new levels ahead of the tail of a full cache in flight than the
+  window part of the row searched holds make the chain take the rows of
+  cached far levels above the window, whose ring bits name unrelated rows,
+  for pushed-out levels.
+* The row searched is the newest row written for the side, and while its
+  writer is in S12 it is that writer's loop row, built before the fill, so
+  the chain can start behind t, the slot may read a level that C holds
+  already, and one removal goes without its level.
 
-Condition 1 therefore still rests on the prediction, with the gaps named
-above. No case run shows a slot of a full cache that missed the next level
-since the ADDs are classified, nine back-to-back DELETEs of the best on a
-side of twelve sparse levels included (``case_refill_long_drain``). The
-window part does fall one level short of ``min(K, W)`` in window-only
-bursts of the side testbench (a removal burst across rows leaves seven of
-eight levels), with the view still full, which is why ``a_window_part``
-asserts the exact count only while the entries and reserved places of the
-cache make fewer than ``TOPN_LEVELS``.
+No case run shows one of them publishing a short view: neither the directed
+cases above, nor ``case_refill_long_drain`` (nine back-to-back DELETEs of
+the best on a side of twelve sparse levels), nor the side testbench's
+scenarios 8 and 9 (``side_above_added`` and ``side_above_orders``), which
+also passed on 60 further seeds each. The window part does fall one level short of
+``min(K, W)`` in window-only bursts of the side testbench (a removal burst
+across rows leaves seven of eight levels), with the view still full, which
+is why ``a_window_part`` asserts the exact count only while the entries and
+reserved places of the cache make fewer than ``TOPN_LEVELS``.
+
+The count of a cached level is known at S7, so a removal from a cached level
+could be classified exactly, and with it an ADD right behind it at the same
+tick. It is not built, because the removal's own error costs nothing and no
+case run shows the ADD behind it miss a level. The uncached cases would
+stay open. Reading a second refill row for a slot whose older slot leaves
+the outcome open would cover both outcomes, at the cost of a third read of a
+768-bit level row per cycle, a second S10 patch and more held rows.
 
 Conflation
 ----------
