@@ -1708,12 +1708,20 @@ three levels beyond the five published.
 No case run shows one of them publishing a short view: neither the directed
 cases above, nor ``case_refill_long_drain`` (nine back-to-back DELETEs of
 the best on a side of twelve sparse levels), nor the side testbench's
-scenarios 8 and 9 (``side_above_added`` and ``side_above_orders``), which
-also passed on 60 further seeds each. The window part does fall one level short of
-``min(K, W)`` in window-only bursts of the side testbench (a removal burst
-across rows leaves seven of eight levels), with the view still full, which
-is why ``a_window_part`` asserts the exact count only while the entries and
-reserved places of the cache make fewer than ``TOPN_LEVELS``.
+scenarios 8 to 10 (``side_above_added``, ``side_above_orders`` and
+``side_above_runs``), which also passed on 60, 60 and 30 further seeds.
+Scenario 10 removes and adds again single orders at cached levels of two
+orders among removals of single-order levels, pushes more new window levels
+out of a full cache than its window part holds, behind five cached far
+levels, and runs removals of the best with gaps of one to five slots of the
+other side, so that the writer of the side is in S12 at the next removal's
+S7.
+
+The window part does fall one level short of ``min(K, W)`` in window-only
+bursts of the side testbench (a removal burst across rows leaves seven of
+eight levels), with the view still full, which is why ``a_window_part``
+asserts the exact count only while the entries and reserved places of the
+cache make fewer than ``TOPN_LEVELS``.
 
 The count of a cached level is known at S7, so a removal from a cached level
 could be classified exactly, and with it an ADD right behind it at the same

@@ -1,7 +1,7 @@
 // Far levels above the window
 
 // Run only the release scenario in every far line, and the others from lines of their own
-localparam logic [9:1] ABOVE_DEFAULT = 9'b000010000;
+localparam logic [10:1] ABOVE_DEFAULT = 10'b0000010000;
 localparam int ABOVE_LEVELS_MAX = 24;
 
 logic above_checks = 1'b0;
@@ -584,15 +584,15 @@ task automatic above_added_random(input logic side, input int book_id, input int
 endtask
 
 // One order of two removed at a cached window level and added again at its tick, right ahead of
-// removals of the best (scenario 9)
+// removals of the best that stop short of that level (scenario 9)
 task automatic above_same_tick(input logic side, input int book_id, input int spacing,
                                input int removals);
   above_fill(side, book_id, spacing, 1'b1);
   for (int round = 0; round < 3; round++) begin
-    push_add(book_id, side, planned_level(book_id, side, 2), 5);
+    push_add(book_id, side, planned_level(book_id, side, removals), 5);
     push_idle(STAGES + 2);
-    push_remove(book_id, side, planned_level(book_id, side, 2));
-    push_add(book_id, side, planned_level(book_id, side, 2), 5);
+    push_remove(book_id, side, planned_level(book_id, side, removals));
+    push_add(book_id, side, planned_level(book_id, side, removals), 5);
     repeat (removals) push_remove(book_id, side, planned_level(book_id, side, 0));
   end
   scenario($sformatf(
@@ -601,6 +601,126 @@ task automatic above_same_tick(input logic side, input int book_id, input int sp
            spacing,
            removals
            ));
+  above_done(book_id);
+endtask
+
+// More new window levels ahead of the tail of a full cache than its window part holds, behind
+// five cached far levels above the window, then removals of the first window levels
+task automatic above_push_past(input logic side, input int book_id, input int spacing,
+                               input int pushes, input int removals);
+  above_fill(side, book_id, spacing);
+  above_fill_far(side, book_id, 5);
+  repeat (pushes) push_add(book_id, side, above_window_free(side, book_id, 60), 7);
+  repeat (removals) push_remove(book_id, side, planned_level(book_id, side, 5));
+  scenario($sformatf(
+           "side %0d every %0d ticks: %0d pushes past the window part, %0d removals",
+           side,
+           spacing,
+           pushes,
+           removals
+           ));
+  above_done(book_id);
+endtask
+
+// Runs of removals of the best with gaps of one to five slots of the other side, so that the
+// writer of the side is in S12 at the S7 of the next removal
+task automatic above_writer_gap(input logic side, input int book_id, input int spacing,
+                                input int bursts);
+  above_fill(side, book_id, spacing, 1'b1);
+  for (int k = 0; k < 8; k++) begin
+    push_add(book_id, !side, (side == SIDE_BID) ? above_low(side, book_id
+             ) + int'(WIN_TICKS) + k : above_low(side, book_id) - 1 - k, 40);
+  end
+  for (int burst = 0; burst < bursts; burst++) begin
+    while (above_window_levels(
+        side, book_id
+    ) < 14) begin
+      push_add(book_id, side, above_window_free(side, book_id, int'(WIN_TICKS) - 1), 9);
+    end
+    repeat ($urandom_range(
+        4
+    )) begin
+      repeat ($urandom_range(
+          6, 1
+      )) begin
+        if ($urandom_range(4) == 0) begin
+          push_add(book_id, side, above_window_free(side, book_id, 4 * spacing + 4), 8);
+        end else begin
+          push_remove(book_id, side, planned_level(book_id, side, 0));
+        end
+      end
+      repeat ($urandom_range(
+          5, 1
+      )) begin
+        push_reduce(book_id, !side, planned_level(book_id, !side, $urandom_range(3)));
+      end
+    end
+    push_idle($urandom_range(STAGES + 2, 1));
+  end
+  scenario($sformatf(
+           "side %0d every %0d ticks: runs of removals with gaps of the other side", side, spacing
+           ));
+  above_done(book_id);
+endtask
+
+// Nth cached level of a side with the given order count, -1 if none among the first eight
+function automatic int above_cached_with(input logic side, input int book_id, input int count,
+                                         input int skip);
+  int seen;
+  seen = 0;
+  for (int nth = 0; nth < 8 && nth < planned_levels(book_id, side); nth++) begin
+    if ((count == 1) == (planned[side][book_id][planned_level(
+            book_id, side, nth
+        )].count == 1)) begin
+      if (seen == skip) begin
+        return planned_level(book_id, side, nth);
+      end
+      seen++;
+    end
+  end
+  return -1;
+endfunction
+
+// Random bursts of orders removed and added again at cached levels of two orders among removals
+// of cached single-order levels, on a deep window-only side (scenario 10)
+task automatic above_same_tick_random(input logic side, input int book_id, input int spacing,
+                                      input int bursts);
+  above_fill(side, book_id, spacing, 1'b1);
+  for (int nth = 0; nth < 16; nth += 2) begin
+    push_add(book_id, side, planned_level(book_id, side, nth), 4);
+  end
+  for (int burst = 0; burst < bursts; burst++) begin
+    repeat ($urandom_range(
+        10, 4
+    )) begin
+      int choice;
+      int offset;
+      choice = $urandom_range(99);
+      if (above_window_levels(side, book_id) < 14) begin
+        offset = above_window_free(side, book_id, int'(WIN_TICKS) - 1);
+        push_add(book_id, side, offset, 9);
+        if ($urandom_range(1) == 0) begin
+          push_add(book_id, side, offset, 3);
+        end
+      end else if (choice < 40) begin
+        offset = above_cached_with(side, book_id, 2, $urandom_range(2));
+        if (offset >= 0) begin
+          push_remove(book_id, side, offset);
+          push_add(book_id, side, offset, 5);
+        end
+      end else if (choice < 90) begin
+        push_remove(book_id, side, above_cached_with(side, book_id, 1, $urandom_range(1)));
+      end else begin
+        push_add(book_id, side, above_window_free(side, book_id, 3 * spacing + 3), 6);
+      end
+    end
+    if ($urandom_range(3) == 0) begin
+      push_idle($urandom_range(STAGES + 2, 1));
+    end
+  end
+  scenario(
+      $sformatf(
+      "side %0d every %0d ticks: random bursts of orders removed and added again", side, spacing));
   above_done(book_id);
 endtask
 
@@ -874,7 +994,7 @@ task automatic check_above_hold();
 endtask
 
 // Run the selected scenarios on both sides at each spacing
-task automatic above_scenarios(input logic [9:1] selected = ABOVE_DEFAULT);
+task automatic above_scenarios(input logic [10:1] selected = ABOVE_DEFAULT);
   int book_id;
   if (!FAR_LEVELS) begin
     return;
@@ -927,10 +1047,17 @@ task automatic above_scenarios(input logic [9:1] selected = ABOVE_DEFAULT);
         above_added_random(1'(side), book_id, spacing, 200);
       end
       if (selected[9]) begin
-        for (int removals = 3; removals <= 5; removals++) begin
+        for (int removals = 2; removals <= 6; removals++) begin
           above_same_tick(1'(side), book_id, spacing, removals);
         end
         above_orders_random(1'(side), book_id, spacing, 200);
+      end
+      if (selected[10]) begin
+        for (int pushes = 3; pushes <= 5; pushes++) begin
+          above_push_past(1'(side), book_id, spacing, pushes, 6);
+        end
+        above_same_tick_random(1'(side), book_id, spacing, 300);
+        above_writer_gap(1'(side), book_id, spacing, 300);
       end
     end
     if (selected[6]) begin
@@ -949,7 +1076,7 @@ task automatic above_alone();
     return;
   end
   above_trace = $test$plusargs("above_trace");
-  above_scenarios(9'b1 << (choice - 1));
+  above_scenarios(10'b1 << (choice - 1));
   if (errors == 0 && checked_views != 0 && FAR_LEVELS) begin
     $display("PASS: %0d updates, %0d views checked, %0d cycles", published, checked_views, cycles);
   end else begin
