@@ -265,9 +265,8 @@ module gob_topn_refill
   assign s7_own_open = s7_last_older ? s7_own_far_ahead[1] && s7_uncached_above[1] && !s7_own_cached
                                      : s7_own_far_ahead[0] && s7_uncached_above[0] && !s7_own_cached;
 
-  // Count an added order as a new level when its tick was neither set nor cached. An ADD at an
-  // uncached far level therefore counts unless a slot ahead at the same tick is taken to leave it
-  // occupied.
+  // Count an added order as a new level when its tick was neither set nor cached and its outcome
+  // is not open
   gob_topn_classify u_classify (
       .clk         (clk),
       .rst_n       (rst_n),
