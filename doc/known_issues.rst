@@ -257,21 +257,21 @@ Weaknesses
   the refill rows of the five slots ahead of it. That search starts at the tail of the filled cache
   that the slot carries. Uncached far levels above the window keep reserved places in the cache, so
   its window part holds the best window levels that fit behind them and no slot needs more than one
-  window level. An ADD is classified from the bitmap bit and the cached levels of the row searched,
-  and an ADD at an uncached far level above the window that may add to an existing level (an open
-  ADD) reads the row that covers both of its outcomes. Five cases of the prediction stay open
-  (design guide, section Completeness): an ADD right behind a removal at the same tick that leaves
+  window level. An ADD is classified from the bitmap bit and the cached levels of the row searched.
+  Six cases of the prediction stay open (design guide, section Completeness): an ADD at an uncached
+  far level above the window is taken for a new level also where it adds to an existing level, which
+  ``side_above_added`` fails on (above), an ADD right behind a removal at the same tick that leaves
   an order is taken for a new level, a removal of one order at the uncached window level that the
   chain points at moves the chain past a level that stays, a removal of one order at a far level
-  above the window and an open ADD that makes a new level leave the running count of such levels one
-  low, more pushes out of a full cache in flight than its window part holds take the rows of cached
-  far levels above the window, and the S7 search of a slot right behind a writer in S12 starts from
-  that writer's row before its fill. Each can cost one window level, and a view falls short only
-  after four such misses in a run. No case run shows one. In window-only bursts of the side
-  testbench the window part is left one level short of eight with the view still full, so
-  ``a_window_part`` requires the exact count only while the entries and reserved places of the cache
-  make fewer than ``TOPN_LEVELS``. A slot that missed a window level would publish a short view at
-  its fixed latency, and no view waits for a window level. The bounded full-view proof (``make
+  above the window leaves the running count of such levels one low, more pushes out of a full cache
+  in flight than its window part holds take the rows of cached far levels above the window, and the
+  S7 search of a slot right behind a writer in S12 starts from that writer's row before its fill.
+  Each can cost one window level, and a view falls short only after four such misses in a run. No
+  case run shows one of the last five missing a level. In window-only bursts of the side testbench
+  the window part is left one level short of eight with the view still full, so ``a_window_part``
+  requires the exact count only while the entries and reserved places of the cache make fewer than
+  ``TOPN_LEVELS``. A slot that missed a window level would publish a short view at its fixed
+  latency, and no view waits for a window level. The bounded full-view proof (``make
   formal.side_view.full``) passes at depth 23, which reaches too few slots to meet these cases.
 - A recentering trigger can wait for thousands of cycles under the random recentering traffic.
   In ``rc_random_s72`` the longest trigger-to-release time is 7,465 cycles for a slide and 13,024
