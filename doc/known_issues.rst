@@ -33,11 +33,6 @@ Tests
   at that step. The same task with btormc in place of smtbmc and yices also ended at its budget
   without an answer on d2ea0d9, and abc bmc3 cannot run it, because it takes no skip of the first
   steps.
-- test ``side_above_added`` fails ``u_side_chk.a_window_part``: the refill prediction takes an order
-  added at an uncached far level above the window for a new level, which pushes the refill chain of
-  the removals behind it back by one level. With ten far asks, six of them removed while the pull
-  is held back, and second orders at the two that keep reserved places among removals of the first
-  window levels, the window part of the cache runs empty while four window levels are due.
 - test ``dir_churn_epoch_s7501`` fails ``reads state 1 epoch 15 flag 0, model state 1 epoch 0``: a
   CLEAR beyond the epoch limit is counted in ``BOOK_APPLIED`` and shows BUILDING in ``BOOK_STATE``
   soon after it is taken, while the book's epoch advances only at the sweeper's pass boundary.

@@ -9,18 +9,25 @@ module gob_topn_classify
            gob_pipe_if.unit                pipe,
     input  logic                           own_set     [2],
     input  logic                           own_cached,
+    input  logic                           own_open,
     input  logic                           from_written,
     input  logic            [BUCKET_W-1:0] win_bucket,
     input  logic                           s11_left,
-    output logic            [   OLDER-1:0] new_level
+    output logic            [   OLDER-1:0] new_level,
+    output logic            [   OLDER-1:0] open_level,
+    output logic                           open_s7
 );
 
   logic [OLDER-1:0] same_tick;
   logic [OLDER-1:0] same_tick_s7;
   logic             occupied;
+  logic             ahead_count;
   logic             new_s8;
   logic             new_s9;
   logic             new_s10;
+  logic             open_s8;
+  logic             open_s9;
+  logic             open_s10;
 
   // Match the S6 level against the slots ahead of it
   always_comb begin
@@ -46,26 +53,39 @@ module gob_topn_classify
   always_comb begin
     occupied = (in_window(pipe.s[7].offset, win_bucket) &&
                 (from_written ? own_set[1] : own_set[0])) || own_cached;
+    ahead_count = 1'b0;
     for (int j = int'(OLDER) - 1; j >= 0; j--) begin
       if (same_tick_s7[j] && pipe.s[8+j].lvl_cnt) begin
         occupied = pipe.s[8+j].lvl_add || (j == int'(OLDER) - 1 && s11_left);
+        ahead_count = 1'b1;
       end
     end
   end
 
-  // Carry a new level with the slot
+  // Leave open an ADD at an uncached far level above the window while uncached ones exist, unless
+  // a slot ahead at the same tick decides it
+  assign open_s7 = own_open && !ahead_count && pipe.s[7].lvl_add && pipe.s[7].lvl_cnt;
+
+  // Carry a new level and an open one with the slot
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      new_s8  <= 1'b0;
-      new_s9  <= 1'b0;
-      new_s10 <= 1'b0;
+      new_s8   <= 1'b0;
+      new_s9   <= 1'b0;
+      new_s10  <= 1'b0;
+      open_s8  <= 1'b0;
+      open_s9  <= 1'b0;
+      open_s10 <= 1'b0;
     end else begin
-      new_s8  <= pipe.s[7].lvl_add && pipe.s[7].lvl_cnt && !occupied;
-      new_s9  <= new_s8;
-      new_s10 <= new_s9;
+      new_s8   <= pipe.s[7].lvl_add && pipe.s[7].lvl_cnt && !occupied && !open_s7;
+      new_s9   <= new_s8;
+      new_s10  <= new_s9;
+      open_s8  <= open_s7;
+      open_s9  <= open_s8;
+      open_s10 <= open_s9;
     end
   end
 
-  assign new_level = {new_s8, new_s9, new_s10, 1'b0};
+  assign new_level  = {new_s8, new_s9, new_s10, 1'b0};
+  assign open_level = {open_s8, open_s9, open_s10, 1'b0};
 
 endmodule

@@ -8,6 +8,8 @@ module gob_topn_predict
     input  logic       [       OLDER-1:0] older,
     input  logic       [       OLDER-1:0] removal,
     input  logic       [       OLDER-1:0] adding,
+    input  logic       [       OLDER-1:0] open,
+    input  logic                          own_open,
     input  logic       [    OFFSET_W-1:0] own_offset  [           OLDER],
     input  logic       [       OLDER-1:0] far_ahead,
     input  logic       [       OLDER-1:0] far_behind,
@@ -59,6 +61,9 @@ module gob_topn_predict
   logic [       OLDER-1:0] ahead_src;
   logic [       OLDER-1:0] grows_window;
   logic [       OLDER-1:0] shrinks_window;
+  logic                    shrinks_own;
+  logic [     S7_NEXT-1:0] open_level;
+  logic [         OLDER:0] open_pushed;
 
   // Place the older levels and the tail as last written
   always_comb begin
@@ -135,6 +140,7 @@ module gob_topn_predict
         above_count = above_count - 1'b1;
       end
     end
+    shrinks_own = above_count < ABOVE_W'(TOPN_CACHE);
   end
 
   // Follow the older slots along the levels past the tail. Pushed-out levels come back first,
@@ -208,6 +214,30 @@ module gob_topn_predict
     end
   end
 
+  // Step back once more for an ADD whose level may or may not exist, and once for each such ADD
+  // ahead of it. The younger slots take it for an order added to an existing level, so it reads
+  // the row of the level that it pushes out if it makes a new one.
+  always_comb begin
+    int unsigned steps;
+    steps = 1;
+    for (int unsigned k = 0; k < OLDER; k++) begin
+      if (counted[k] && open[k]) begin
+        steps = steps + 1;
+      end
+    end
+    open_level  = next_level;
+    open_pushed = pushed;
+    for (int unsigned step = 0; step < OLDER; step++) begin
+      if (step < steps) begin
+        if (open_level != floor_level) begin
+          open_level = open_level >> 1;
+        end else if (!open_pushed[OLDER]) begin
+          open_pushed = open_pushed << 1;
+        end
+      end
+    end
+  end
+
   // Pick the row to read
   always_comb begin
     want      = |(found & next_level);
@@ -227,6 +257,19 @@ module gob_topn_predict
       if (pushed[back+1]) begin
         want      = 1'b1;
         want_rrow = back_rrow[back];
+      end
+    end
+    if (own_open && full && shrinks_own) begin
+      want = |(found & open_level) || !open_pushed[0];
+      for (int unsigned nth = 0; nth < S7_NEXT; nth++) begin
+        if (open_level[nth]) begin
+          want_rrow = rrow[nth];
+        end
+      end
+      for (int unsigned back = 0; back < OLDER; back++) begin
+        if (open_pushed[back+1]) begin
+          want_rrow = back_rrow[back];
+        end
       end
     end
   end

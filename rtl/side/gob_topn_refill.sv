@@ -94,6 +94,13 @@ module gob_topn_refill
   logic          [       OLDER-1:0] s7_adding;
   logic          [       OLDER-1:0] s7_new_level;
   logic                             s7_own_cached;
+  logic          [      USED_W-1:0] s7_cached;
+  logic                             s7_uncached_above  [      2];
+  logic                             s7_own_far_ahead   [      2];
+  logic                             s7_own_behind      [      2];
+  logic                             s7_own_open;
+  logic                             s7_open_s7;
+  logic          [       OLDER-1:0] s7_open_level;
   logic          [    OFFSET_W-1:0] s7_own_offset      [  OLDER];
   logic          [       OLDER-1:0] s7_older_refill;
   logic          [  LVL_RROW_W-1:0] s7_older_rrow      [  OLDER];
@@ -190,6 +197,7 @@ module gob_topn_refill
     s7_tail_below <= s6_tail_pos.below;
     s7_win        <= s6_win;
     s7_total      <= s6_total;
+    s7_cached     <= s6_cached;
   end
 
   // Note a full cache, whose reserved places count with its entries, and the far levels above
@@ -241,19 +249,58 @@ module gob_topn_refill
     end
   end
 
-  // Count an added order as a new level when its tick was neither set nor cached. An ADD at an
-  // uncached far level therefore counts unless a slot ahead at the same tick is taken to leave it
-  // occupied.
+  // Leave the outcome of an ADD open at an uncached far tick above the window while the row
+  // searched keeps uncached far levels above the window, one of which it may add to
+  assign s7_uncached_above[0] = s7_above > ABOVE_W'(s7_cached);
+  assign s7_uncached_above[1] = loop_row.far_above > TOTAL_W'(loop_row.cached_above);
+
+  always_comb begin
+    for (int unsigned source = 0; source < 2; source++) begin
+      logic [BUCKET_W-1:0] source_win;
+      source_win = (source == 0) ? s7_win : loop_row.win_bucket;
+      s7_own_far_ahead[source] = FAR_LEVELS && !in_window(pipe.s[7].offset, source_win) &&
+          better_than_window(pipe.s[7].offset, source_win, pipe.s[7].side);
+    end
+  end
+
+  // Take a far tick above the window ahead of the last cached one for a new level, because the
+  // uncached far levels above the window all lie behind the cached ones
+  always_comb begin
+    for (int unsigned source = 0; source < 2; source++) begin
+      gob_cache_entry_t [TOPN_CACHE-1:0] entries;
+      logic             [    USED_W-1:0] cached;
+      logic             [  OFFSET_W-1:0] last_key;
+      entries  = (source == 0) ? s7_cache.entry : loop_row.cache.entry;
+      cached   = (source == 0) ? s7_cached : loop_row.cached_above;
+      last_key = '0;
+      for (int unsigned k = 0; k < TOPN_CACHE; k++) begin
+        if (USED_W'(k + 1) == cached) begin
+          last_key = key_of(entries[k].offset, pipe.s[7].side);
+        end
+      end
+      s7_own_behind[source] = cached == '0 || key_of(pipe.s[7].offset, pipe.s[7].side) > last_key;
+    end
+  end
+
+  assign s7_own_open = s7_last_older ?
+      s7_own_far_ahead[1] && s7_uncached_above[1] && s7_own_behind[1] && !s7_own_cached :
+      s7_own_far_ahead[0] && s7_uncached_above[0] && s7_own_behind[0] && !s7_own_cached;
+
+  // Count an added order as a new level when its tick was neither set nor cached and its outcome
+  // is not open
   gob_topn_classify u_classify (
       .clk         (clk),
       .rst_n       (rst_n),
       .pipe        (pipe),
       .own_set     (s7_own_set),
       .own_cached  (s7_own_cached),
+      .own_open    (s7_own_open),
       .from_written(s7_last_older),
       .win_bucket  (s7_known_win),
       .s11_left    (level.new_level.count != '0),
-      .new_level   (s7_new_level)
+      .new_level   (s7_new_level),
+      .open_level  (s7_open_level),
+      .open_s7     (s7_open_s7)
   );
 
   assign s7_older_refill  = {refill_pred_s8, refill_s9, refill_s10, refill_s11};
@@ -301,6 +348,8 @@ module gob_topn_refill
         .older       (s7_older),
         .removal     (s7_removal),
         .adding      (s7_adding),
+        .open        (s7_open_level),
+        .own_open    (s7_open_s7),
         .own_offset  (s7_own_offset),
         .far_ahead   (s7_far_ahead[source]),
         .far_behind  (s7_far_behind[source]),
