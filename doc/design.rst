@@ -1336,14 +1336,21 @@ of the row that its S7 prediction starts from, and then applies the count
 changes of the slots ahead of it on the same tick, which are matched at S6.
 An ADD then counts as a new level only when its tick is neither set nor
 cached, and an order added to an existing level is not counted, as an update
-is not. A far tick has no bit, so an ADD at an uncached far level above the
-window counts as a new level whether or not the level exists, unless a slot
-ahead of it at the same tick is taken to leave the level occupied. Only the
-slot in S11 knows whether its removal empties its level, so a removal further
-up the pipeline is taken to empty it. The bit, which is set for an ADD taken
-to make a new level, is carried from S8 to S10. The oldest of the four older
-slots, in S11, is classified from its level's old and new count.
-`Completeness`_ gives each case and its tests.
+is not. A far tick has no bit. The cached far levels above the window are
+the best of them, so an ADD at an uncached far tick above the window is a
+new level when it lies ahead of the last cached one or when the row caches
+every far level above the window. Behind the last cached one, while the row
+keeps uncached ones, its outcome is open (an open ADD). The younger slots
+take an open ADD for an order added to an existing level, and the ADD reads
+the row of the level that it pushes out if it makes a new one, found as a
+push in the chain would move it, one step further back for each open ADD
+ahead of it. A slot ahead of an ADD at the same tick decides its outcome in
+every case. Only the slot in S11 knows whether its removal empties its
+level, so a removal further up the pipeline is taken to empty it. One bit
+for an ADD taken to make a new level and one for an open ADD are carried
+from S8 to S10. The oldest of the four older slots, in S11, is classified
+from its level's old and new count. `Completeness`_ gives each case and its
+tests.
 
 The prediction places an older level outside the window by its window, not
 by its ring position, which says nothing for a far level. With far levels, a
@@ -1587,10 +1594,19 @@ the slot in S11 is classified from its level's old and new count.
        the same tick changes its count. ``side_above_added`` adds second
        orders at five cached far bids among removals of the first window
        levels
-   * - ADD at an uncached far level above the window
+   * - ADD at an uncached far level above the window, ahead of the last
+       cached one or while the row searched caches every far level above
+       the window
      - A new level
-     - Exact while the row searched caches every far level above the
-       window, because no uncached one exists. Open otherwise, see below
+     - Exact, because every uncached far level above the window lies behind
+       the cached ones
+   * - ADD at an uncached far level above the window behind the last cached
+       one, while the row searched keeps uncached ones (an open ADD)
+     - An order added to an existing level, and the ADD reads the row of
+       the level that it pushes out if it makes a new level
+     - Holds, see below, except where another push follows it in flight.
+       ``side_above_added`` adds second orders at the two far asks that keep
+       reserved places among removals of the first window levels
    * - ADD behind a slot at the same tick in S8 to S10
      - A new level when that slot is a removal, which is taken to empty the
        level, and an order added otherwise
@@ -1652,24 +1668,30 @@ the slot in S11 is classified from its level's old and new count.
      - Exact. It takes a place among the four slots ahead, so fewer slots
        of the side are in flight
 
+*Open ADD.* Take an open ADD A with the younger slots in S7 while it is in
+S8 to S10. When A adds to an existing level, the chain that the younger
+slots follow is the outcome, so they read their levels as with no ADD in
+flight. When A makes a new level, it pushes out the level P that a push in
+the chain would move back to, and A itself has read P's row. The first
+younger slot that needs a level past the tail needs P, which is in A's row,
+and every later removal needs the level that the slot of the chain ahead of
+it read, so the chain runs one level ahead, which costs nothing. When A
+reaches S11 it is classified from its counts. With several open ADDs in
+flight, the k-th of them reads the row k steps back, and the k-th of them
+to make a new level pushes out the level k steps back, whose row the k-th
+open ADD has read, that ADD or one ahead of it.
+
 The remaining open cases are these. Each leaves a younger slot that sees
 the older slot in S8 to S10 without a row that holds its next level, so it
 can cost one window level, and a view falls short only after four such
 misses without a new level or a fill in between, because the cache keeps
 three levels beyond the five published.
 
-* An ADD at an uncached far level above the window, while the row searched
-  keeps uncached ones, is taken for a new level also where it adds an order
-  to an existing level. Where the cache is full it moves the chain back and
-  the running count of far levels above the window up by one.
-  ``side_above_added`` fails on it (see the known-issues list): with ten
-  far asks, six of them removed while the pull is held back, second orders
-  at the two that keep reserved places among removals of the first window
-  levels leave the window part of the cache empty while four window levels
-  are due. Taking such an ADD for an order added to an existing level, with
-  the ADD reading the row of the level that it pushes out if it makes a new
-  one, covers both outcomes only while no other slot that moves the chain
-  follows it in flight, so it does not close the case.
+* An open ADD that makes a new level, with another push behind it in
+  flight, leaves the level that the second push pushes out in no row that a
+  slot read, because the younger slots take the second push from a cache
+  that the open ADD did not change. It also leaves the running count of far
+  levels above the window one low.
 * An ADD right behind a removal at the same tick that leaves an order is
   taken for a new level, so where it lies ahead of the tail of a full cache
   it moves the chain back.
@@ -1678,7 +1700,8 @@ three levels beyond the five published.
   slot finds it only where a held row is that level's row.
 * A removal of one order of several at a far level above the window leaves
   the running count one low, so a new far level above the window behind it,
-  while the true count is eight, is taken to push.
+  while the true count is eight, is taken to push. An open ADD that makes a
+  new level does the same.
 * More new levels ahead of the tail of a full cache in flight than the
   window part of the row searched holds make the chain take the rows of
   cached far levels above the window, whose ring bits name unrelated rows,
@@ -1688,11 +1711,17 @@ three levels beyond the five published.
   the chain can start behind t, the slot may read a level that C holds
   already, and one removal goes without its level.
 
-Apart from the first, no case run shows one of them missing a level that a
-view needs: neither the directed cases above, nor ``case_refill_long_drain``
-(nine back-to-back DELETEs of the best on a side of twelve sparse levels),
-nor the side testbench's scenarios 9 and 10 (``side_above_orders`` and
-``side_above_runs``), which also passed on 150 and 30 further seeds.
+The directed cases above, ``case_refill_long_drain`` (nine back-to-back
+DELETEs of the best on a side of twelve sparse levels) and the side
+testbench's scenarios 8 to 10 (``side_above_added``, ``side_above_orders``
+and ``side_above_runs``) pass, and so do 100 further seeds of scenario 8,
+249 of scenario 9 and 60 of scenario 10. Seed 79 of scenario 9
+(``side_above_orders_s79``) fails on the last case: five new levels ahead of
+the tail of a full bid cache, three of them far levels above the window,
+leave the loop rows of the writers several levels shorter than their filled
+rows, and three removals of those far levels right behind their writers read
+rows that the cache already holds, so the fourth removal publishes four
+levels.
 Scenario 10 removes and adds again single orders at cached levels of two
 orders among removals of single-order levels, pushes more new window levels
 out of a full cache than its window part holds, behind five cached far

@@ -33,6 +33,12 @@ Tests
   at that step. The same task with btormc in place of smtbmc and yices also ended at its budget
   without an answer on d2ea0d9, and abc bmc3 cannot run it, because it takes no skip of the first
   steps.
+- test ``side_above_orders_s79`` fails ``book 12 side 0: view '{nlevels:4``: a run of five new
+  levels ahead of the tail of a full bid cache, three of them far levels above the window, is
+  followed by removals of those far levels. The loop rows of the writers then hold several levels
+  fewer than their filled rows, and the S7 search of each removal right behind its writer in S12
+  starts from that writer's loop row, so three removals read rows that the cache already holds and
+  the fourth publishes four levels while more exist (design guide, section Completeness).
 - test ``dir_churn_epoch_s7501`` fails ``reads state 1 epoch 15 flag 0, model state 1 epoch 0``: a
   CLEAR beyond the epoch limit is counted in ``BOOK_APPLIED`` and shows BUILDING in ``BOOK_STATE``
   soon after it is taken, while the book's epoch advances only at the sweeper's pass boundary.
@@ -252,22 +258,22 @@ Weaknesses
   the refill rows of the five slots ahead of it. That search starts at the tail of the filled cache
   that the slot carries. Uncached far levels above the window keep reserved places in the cache, so
   its window part holds the best window levels that fit behind them and no slot needs more than one
-  window level. An ADD is classified from the bitmap bit and the cached levels of the row searched.
-  Six cases of the prediction stay open (design guide, section Completeness): an ADD at an uncached
-  far level above the window is taken for a new level also where it adds to an existing level, which
-  ``side_above_added`` fails on (above), an ADD right behind a removal at the same tick that leaves
-  an order is taken for a new level, a removal of one order at the uncached window level that the
-  chain points at moves the chain past a level that stays, a removal of one order at a far level
-  above the window leaves the running count of such levels one low, more pushes out of a full cache
-  in flight than its window part holds take the rows of cached far levels above the window, and the
-  S7 search of a slot right behind a writer in S12 starts from that writer's row before its fill.
-  Each can cost one window level, and a view falls short only after four such misses in a run. No
-  case run shows one of the last five missing a level. In window-only bursts of the side testbench
-  the window part is left one level short of eight with the view still full, so ``a_window_part``
+  window level. An ADD is classified from the bitmap bit and the cached levels of the row searched,
+  and an ADD behind the cached far levels above the window that may add to an existing uncached one
+  (an open ADD) reads the row that covers both of its outcomes. Six cases of the prediction stay
+  open (design guide, section Completeness): an open ADD that makes a new level with another push
+  behind it in flight, an ADD right behind a removal at the same tick that leaves an order, a
+  removal of one order at the uncached window level that the chain points at, a removal of one order
+  at a far level above the window, which leaves the running count of such levels one low, more
+  pushes out of a full cache in flight than its window part holds, and the S7 search of a slot right
+  behind a writer in S12, which starts from that writer's row before its fill. Each can cost one
+  window level, and a view falls short only after four such misses in a run, as
+  ``side_above_orders_s79`` shows for the last case. In window-only bursts of the side testbench the
+  window part is left one level short of eight with the view still full, so ``a_window_part``
   requires the exact count only while the entries and reserved places of the cache make fewer than
-  ``TOPN_LEVELS``. A slot that missed a window level would publish a short view at its fixed
-  latency, and no view waits for a window level. The bounded full-view proof (``make
-  formal.side_view.full``) passes at depth 23, which reaches too few slots to meet these cases.
+  ``TOPN_LEVELS``. A slot that missed a window level publishes a short view at its fixed latency,
+  and no view waits for a window level. The bounded full-view proof (``make formal.side_view.full``)
+  passes at depth 23, which reaches too few slots to meet these cases.
 - A recentering trigger can wait for thousands of cycles under the random recentering traffic.
   In ``rc_random_s72`` the longest trigger-to-release time is 7,465 cycles for a slide and 13,024
   for a jump, and 12,342 cycles of that jump's time were counted in ``CNT_TRIG_WAIT``, while no
