@@ -33,25 +33,6 @@ Tests
   at that step. The same task with btormc in place of smtbmc and yices also ended at its budget
   without an answer on d2ea0d9, and abc bmc3 cannot run it, because it takes no skip of the first
   steps.
-- test ``case_refill_gap_far_orders_short`` fails ``a_view_full``: a bid side holds four far levels
-  above its window (8230 to 8200, all cached) and twelve window levels 16 ticks apart from 8127,
-  while its jump trigger waits for an engine. One order is added to each of the three far levels
-  nearest the window, and six DELETEs of the best window level follow, all back to back. The sixth
-  DELETE publishes the four far levels without 8031 at its fixed latency, although 8031 lies in
-  the window, and ``a_window_part`` and ``a_short_pulls`` fail with it. No later update of the side
-  sends the full view. This is the open case of the design guide (section Completeness) in which
-  the refill prediction takes an order added to an existing far level above the window for a new
-  level, here on three ticks at once, so the same-tick compare corrects none of them. The same
-  shape fails on the ask side and at 17 ticks apart, with two added orders and seven DELETEs, and
-  with three far levels and seven DELETEs. It passes at spacings of 1 and 4 ticks, with five
-  DELETEs, and with five, six or eight far levels.
-- test ``case_refill_gap_far_replace_short`` fails ``a_view_full``: the side of
-  ``case_refill_gap_far_orders_short`` takes three REPLACEs that move the three best window bids
-  onto the three far levels nearest the window, and five DELETEs of the best window level follow,
-  all back to back. The fifth DELETE publishes the four far levels without 7999 at its fixed latency.
-  The second slot of each REPLACE adds to an existing far level and is taken for a new level in the
-  same way. Three ADDs to distinct far levels, each followed by a DELETE of the best window level,
-  and four more DELETEs fail alike.
 - test ``side_above_orders_s79`` fails ``book 12 side 0: view '{nlevels:4``: a run of five new
   levels ahead of the tail of a full bid cache, three of them far levels above the window, is
   followed by removals of those far levels. The loop rows of the writers then hold several levels

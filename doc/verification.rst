@@ -957,18 +957,19 @@ run in the default and no-far builds with ``+latency_check``.
        the three far levels nearest the window, then five DELETEs of the best
        window level, with no drain
 
+All ten lines pass on this release. On the RTL before the refill prediction
+compared an ADD with the cached levels of its row,
 ``case_refill_gap_far_orders_short`` and ``case_refill_gap_far_replace_short``
-fail on this release: the last DELETE publishes four levels at its fixed
-latency, and the known-issues list gives the shapes and their neighbours. The
-other eight lines pass.
+failed, with the last DELETE publishing four levels at its fixed latency, and
+the other eight passed.
 
 The same shapes were also swept by a script kept outside the project, in the
 default build, on both sides, at spacings of 1 to 17 ticks, with up to five
 added orders, partial removals or pushes and three to eight removals, in
 about 10,000 shapes and 640 random bursts that mix them. The window-only
 shapes of ``refill_gap_partial_chain`` and ``refill_gap_same_tick`` also ran
-in the no-far build with ``+latency_check``. Only shapes of the kind of
-``refill_gap_far_orders_short`` failed: one order added to each of two to
+in the no-far build with ``+latency_check``. On the RTL before that compare,
+only shapes of the kind of ``refill_gap_far_orders_short`` failed: one order added to each of two to
 four far levels above the window, by ADD or by REPLACE, ahead of or among
 five or more removals of window levels 16 or 17 ticks apart. Several orders
 added to one far level, and one order removed from each of several far
