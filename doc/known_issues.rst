@@ -270,7 +270,9 @@ Weaknesses
   trigger queue serves its triggers in order while both engines stay busy was not traced.
 - A CLEAR beyond the epoch budget can wait up to two pass boundaries of the sweepers, about 20,000
   cycles at full size in the random rebuild test, with its snapshot events in the park queue. A
-  fifth CLEAR that finds every queue held by such a wait keeps the input stopped as long.
+  fifth CLEAR that finds every queue held by such a wait keeps the input stopped as long. A CLEAR
+  also waits for the far pulls that hold views of its book, each of which takes about 100 to 300
+  cycles (see the pull engine entry below), and the events of its book wait behind it meanwhile.
 - On the RTL before this release's side stage changes, ``refill_sparse16_s203`` in Verilator sent
   one update on the direct path 16 cycles after its event, against the fixed 14. The test passes
   on this release's RTL in both simulators, and the cause was not found.

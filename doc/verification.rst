@@ -3024,7 +3024,12 @@ ticks. Besides comparing every published view with its model, it fails any
 held view whose first level past ``pull_from`` lies inside the window, even
 when the view was owed already. Every far line runs the release fill
 scenario, and the others run alone from the ``side_above`` lines with
-``+above=N``, where ``+above_trace`` prints each slot at S12.
+``+above=N``, where ``+above_trace`` prints each slot at S12. Scenarios 8 to
+10 (``side_above_added``, ``side_above_orders`` and ``side_above_runs``) add
+orders at cached and uncached far levels above the window, and runs of new
+levels ahead of the tail, among removals of the first window levels, as the
+design guide (section Completeness) lists them. ``side_above_orders_s79`` is
+scenario 9 on a seed that fails (see the known-issues list).
 
 Recentering unit testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
