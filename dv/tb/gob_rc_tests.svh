@@ -1039,8 +1039,9 @@ class gob_rc_tests extends gob_tests;
     bit         prepared;
     prepared = pending.size() > 0;
     result   = make_rc_event();
-    if (gap_permille != 0 && !prepared && pending.size() == 0 && $urandom_range(999) < gap_permille)
-    begin
+    if (gap_permille != 0 && !prepared && pending.size() == 0 && $urandom_range(
+            999
+        ) < gap_permille) begin
       seq        = seq + 1 + $urandom_range(9);
       result.seq = seq - 1;
     end
@@ -1139,7 +1140,7 @@ class gob_rc_tests extends gob_tests;
     noise            = 1;
     if (!$value$plusargs("rebuild=%d", rebuild_permille)) rebuild_permille = 0;
     if (!$value$plusargs("gap=%d", gap_permille)) gap_permille = 0;
-    load_cap         = (ORD_ENTRIES / 2 < 64 * books) ? ORD_ENTRIES / 2 : 64 * books;
+    load_cap = (ORD_ENTRIES / 2 < 64 * books) ? ORD_ENTRIES / 2 : 64 * books;
     program_books(books);
     start_walks();
     fork

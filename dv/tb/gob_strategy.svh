@@ -24,7 +24,7 @@ class gob_strategy;
 
   // m_axis_tvalid of the last cycles, the latest in bit 0, and whether the output was idle just
   // before the current beat was offered
-  logic               [31:0]  valid_recent;
+  logic               [ 31:0] valid_recent;
   bit                         offer_idle;
   bit                         trace;
 

@@ -37,8 +37,8 @@ class gob_update_checker;
   // CLEARs taken while views of a side were still due, and whether the output was idle just
   // before the update being checked was offered. A CLEAR whose views went out, and one that
   // conflation may have folded into the rebuilt book's update, are counted apart.
-  gob_clear_mark_t clear_marks[int unsigned][$];
-  bit              offer_idle = 1;
+  gob_clear_mark_t clear_marks[int unsigned]     [$];
+  bit              offer_idle                         = 1;
   longint          clears_sent;
   longint          clears_merged;
 
@@ -89,11 +89,12 @@ class gob_update_checker;
     for (int index = start; index < mark.records; index++) begin
       if (model.records[key][index].may_wait) held = 1;
     end
-    $display("  events   book %0d side %0d: %0d views due, seq %0d to %0d, before the CLEAR of seq %0d taken at cycle %0d",
-             key / 2, key[0], mark.records - start, model.records[key][start].seq,
-             model.records[key][mark.records-1].seq, mark.seq, mark.cycle);
-    $display("  expected %s, or a later event of the side before the CLEAR",
-             record_text(key / 2, key[0], model.records[key][mark.records-1]));
+    $display(
+        "  events   book %0d side %0d: %0d views due, seq %0d to %0d, before the CLEAR of seq %0d taken at cycle %0d",
+        key / 2, key[0], mark.records - start, model.records[key][start].seq,
+        model.records[key][mark.records-1].seq, mark.seq, mark.cycle);
+    $display("  expected %s, or a later event of the side before the CLEAR", record_text(
+             key / 2, key[0], model.records[key][mark.records-1]));
     $display("  seen     %s", seen);
     tb_error($sformatf(
              "%s lost at a CLEAR: book %0d side %0d, the view of seq %0d was never sent, %s",
@@ -101,8 +102,9 @@ class gob_update_checker;
              key / 2,
              key[0],
              model.records[key][mark.records-1].seq,
-             (seen == "nothing") ? "and nothing has come since" :
-                 $sformatf("and an update from after the CLEAR of seq %0d came first", mark.seq)
+             (seen == "nothing") ? "and nothing has come since" : $sformatf(
+                 "and an update from after the CLEAR of seq %0d came first", mark.seq
+             )
              ));
   endfunction
 
