@@ -2696,8 +2696,11 @@ and again on e986706, whose RTL is that of 5de5591. The second adds the
 side stage's back half, the pull request register, the held rows search at
 S12, the ADD classification of the refill prediction, the reserved cache
 places, the level-row forwarding by ring position and the hold of a
-waiting CLEAR's directory entry. It ran with two
-synthesis threads, four for the top of book build. The layout estimate
+waiting CLEAR's directory entry. The third, on 7f3581d, adds the held far
+pulls kept across a CLEAR, the CLEAR applied with its rebuild's first engine
+slot and the refill prediction's compare of an ADD with the cached levels.
+The second ran with two synthesis threads, four for the top of book build,
+and the third with two for every build, two builds at a time. The layout estimate
 times wires, the clock tree and port buffers, and the clock is judged by
 it. The ideal-clock figure is the worst path before repair, timed with an
 ideal clock. Every figure comes from a single run. Between b32de91 and
@@ -2707,12 +2710,15 @@ RAMs gave the same macros in both runs, except that the build without the
 far store has 3,200 macros on e986706 against 3,208 on e4b4e06, because
 its top-N rows take 72 macros there instead of 80.
 
-On e986706 the worst estimated path of every build starts in the side
-stage's S12 logic (the held rows search and its registers, or the written
-rows) and ends in the conflation unit's output queue. The worst
-ideal-clock path runs into the side stage's S8 refill prediction in the
-default and top of book builds, and from the held rows search's register
-into the conflation unit's queue in the other two.
+On e986706 and on 7f3581d the worst estimated path of every build starts
+in the side stage's S12 logic (the held rows search and its registers, or
+the written rows) and ends in the conflation unit's output queue. On
+e986706 the worst ideal-clock path runs into the side stage's S8 refill
+prediction in the default and top of book builds, and from the held rows
+search's register into the conflation unit's queue in the other two. On
+7f3581d it runs from the side stage's S12 registers into the conflation
+unit's queue in the default, no-far and top of book builds, and into the S8
+refill prediction at the make pnr size.
 
 .. list-table::
    :header-rows: 1
@@ -2789,12 +2795,45 @@ into the conflation unit's queue in the other two.
      - 539,743
      - 139,247
      - 225
+   * - Default
+     - ``make synth-default``
+     - 7f3581d
+     - -1,498.4
+     - -1,895.7
+     - 1,001,874
+     - 1,188,031
+     - 3,800
+   * - No far store
+     - ``make synth-nofar``
+     - 7f3581d
+     - -1,303.4
+     - -1,632.8
+     - 761,694
+     - 989,286
+     - 3,200
+   * - Top of book
+     - ``make synth-tob``
+     - 7f3581d
+     - -1,776.9
+     - -2,098.6
+     - 991,835
+     - 1,186,946
+     - 3,800
+   * - make pnr size
+     - ``make synth-pnr``
+     - 7f3581d
+     - -1,247.0
+     - -1,653.0
+     - 546,211
+     - 140,029
+     - 225
 
 The worst ideal-clock slack into each unit outside the side stage, the
 far store and the recentering unit, by endpoint, is given below for
-e4b4e06 and then e986706 (ps). A path that starts in another unit counts
-for the unit it ends in, which is how the side stage's late S12 view
-reaches the conflation unit and the counters.
+e4b4e06 and then e986706, and after the slash for 7f3581d (ps). A path
+that starts in another unit counts for the unit it ends in, which is how
+the side stage's late S12 view reaches the conflation unit and the
+counters.
 
 .. list-table::
    :header-rows: 1
@@ -2805,40 +2844,40 @@ reaches the conflation unit and the counters.
      - Top of book
      - make pnr size
    * - ``gob_ordtab``
-     - -601.8 to -1,064.2
-     - -396.7 to -1,009.1
-     - -993.8 to -1,622.9
-     - -497.5 to -1,279.9
+     - -601.8 to -1,064.2 / -1,124.5
+     - -396.7 to -1,009.1 / -1,389.5
+     - -993.8 to -1,622.9 / -1,496.8
+     - -497.5 to -1,279.9 / -1,058.3
    * - ``gob_conflate``
-     - -851.5 to -1,928.7
-     - -390.4 to -1,537.5
-     - -915.2 to -2,041.8
-     - -655.3 to -1,706.6
+     - -851.5 to -1,928.7 / -1,895.7
+     - -390.4 to -1,537.5 / -1,632.8
+     - -915.2 to -2,041.8 / -2,098.6
+     - -655.3 to -1,706.6 / -1,635.6
    * - ``gob_csr``
-     - -723.1 to -1,825.1
-     - -271.9 to -1,349.7
-     - -807.6 to -1,895.8
-     - -490.7 to -1,595.3
+     - -723.1 to -1,825.1 / -1,749.8
+     - -271.9 to -1,349.7 / -1,475.5
+     - -807.6 to -1,895.8 / -1,978.0
+     - -490.7 to -1,595.3 / -1,502.4
    * - ``gob_level``
-     - -633.0 to -1,320.7
-     - +21.4 to -281.9
-     - -808.2 to -990.0
-     - -285.4 to -1,333.0
+     - -633.0 to -1,320.7 / -1,141.7
+     - +21.4 to -281.9 / -227.8
+     - -808.2 to -990.0 / -1,131.4
+     - -285.4 to -1,333.0 / -867.9
    * - ``gob_hazard``
-     - -45.4 to -179.5
-     - +59.0 to +81.0
-     - -164.0 to -527.7
-     - +159.3 to -13.9
+     - -45.4 to -179.5 / -236.8
+     - +59.0 to +81.0 / -123.8
+     - -164.0 to -527.7 / -480.9
+     - +159.3 to -13.9 / -400.1
    * - ``gob_ingress``
-     - +684.1 to +527.0
-     - +668.6 to +177.8
-     - +636.1 to +471.9
-     - +358.0 to +262.9
+     - +684.1 to +527.0 / +458.3
+     - +668.6 to +177.8 / +203.9
+     - +636.1 to +471.9 / +447.7
+     - +358.0 to +262.9 / +268.2
    * - ``gob_snap``
-     - +605.4 to +595.8
-     - +603.3 to +466.7
-     - +671.9 to +579.1
-     - +763.2 to +702.2
+     - +605.4 to +595.8 / +477.3
+     - +603.3 to +466.7 / +456.3
+     - +671.9 to +579.1 / +558.6
+     - +763.2 to +702.2 / +533.6
 
 Not yet built
 -------------

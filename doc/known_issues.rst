@@ -44,9 +44,10 @@ Targets
 -------
 
 - Clock: no shipped build meets 2,350 ps by synthesis's layout estimate, and every build misses
-  on the ideal-clock paths. On e986706 ``make synth`` gives -1,465.7 ps (default), -1,191.4 ps
-  (no far store), -1,630.9 ps (top of book) and -1,342.2 ps (make pnr size) by the estimate, each
-  worst from the side stage's S12 logic into the conflation unit's output queue. Closing it on the RTL with the refill and release fill changes took
+  on the ideal-clock paths. On 7f3581d ``make synth`` gives -1,498.4 ps (default), -1,303.4 ps
+  (no far store), -1,776.9 ps (top of book) and -1,247.0 ps (make pnr size) by the estimate, each
+  worst from the side stage's held rows search register at S12 into the conflation unit's output
+  queue, against -1,465.7 ps, -1,191.4 ps, -1,630.9 ps and -1,342.2 ps on e986706. Closing it on the RTL with the refill and release fill changes took
   two rounds of pipelining, and the best estimated figures are -727.4 ps (default, e4b4e06),
   -188.9 ps (no far store, e4b4e06), -746.6 ps (top of book, b32de91) and -465.3 ps (make pnr
   size, e4b4e06). On fea9c75 ``make synth-pnr`` gave
@@ -156,18 +157,19 @@ Targets
 - Layout: on the port budgets of the layout guide (section Port budgets), generated from the unit
   netlists of 5de5591 and timed with a mode for each corner, one ``make pnr`` of all ten units on
   e986706, whose RTL is that of 5de5591 (``PNR_JOBS=3``, ``PNR_THREADS=2``, ``PNR_GATE=0``),
-  passed the control unit only. The ingress unit was laid out again alone on 774c415, whose ingress
-  unit asks for the base read's free slot one refusal earlier, and its row is that run. Every unit
-  has every net routed and no router violation, and every routed netlist but the side stage's is
-  proved equal to its RTL. The misses are these, in ps.
+  passed the control unit only. The units whose RTL has changed since were laid out again on the
+  same budgets, the ingress unit on 774c415, the recentering, control and snapshot units on
+  35cb263 and the side stage on 7f3581d, and their rows are those runs, so every row is of the
+  release RTL of its unit. The control unit passes again. Every unit has every net routed and no
+  router violation, and SIDEPROOFKI The misses are these, in ps.
 
   ================  ========  ========  =======  =======  ================================================
   Unit              Setup WC  Setup BC  Hold WC  Hold BC  Worst setup path at WC
   ================  ========  ========  =======  =======  ================================================
-  ``gob_side``      -1,969.5  -228.9    +47.5    -1.6     ``held_from_ahead_s12`` to ``rc.pull_wait``, in
+  ``gob_side``      -1,946.0  -217.7    +47.4    -0.3     ``held_from_ahead_s12`` to ``rc.pull_side``, in
                                                           the S12 logic
-  ``gob_recenter``  -425.2    -196.0    +40.1    -14.7    ``rc.pull_wait`` to ``rc.merge_seq``, through
-                                                          the unit
+  ``gob_recenter``  -386.5    -177.4    -1.2     -35.4    ``rc.pull_side`` to ``rc.merge_timestamp``,
+                                                          through the unit
   ``gob_level``     -210.6    -109.9    -36.8    -58.9    ``lvleng.wdata`` into the bank macros, and
                                                           ``win.in_far`` to ``far.wr`` (-157.1), through
                                                           the unit
@@ -175,7 +177,7 @@ Targets
                                                           stage's S12 logic
   ``gob_hazard``    -165.7    -73.0     -45.7    -55.8    ``evt.clear_accept`` to ``claim.claim_gnt``,
                                                           through the unit
-  ``gob_snap``      -147.0    -22.4     +71.8    +9.9     ``pipe.s`` to ``bookst.state_changed_s12``,
+  ``gob_snap``      -155.9    -29.7     +66.1    +3.6     ``pipe.s`` to ``bookst.state_changed_s12``,
                                                           through the unit
   ``gob_far``       -135.7    -87.4     -31.8    -44.2    ``far.wr`` to ``far.full``, through the unit
   ``gob_ingress``   -116.5    -19.0     +56.0    +0.7     ``pipe.s`` to ``book.book``, through the unit
@@ -185,7 +187,7 @@ Targets
 
   The paths that cross several units in one cycle leave 12.1 ps to 47.0 ps per level of logic,
   which the gates, wires and port buffers at WC do not fit, so they need a register in the RTL. They are the side stage's pull request to the
-  recentering unit's merge header of the same slot (``rc.pull_wait`` to ``rc.merge_seq``), the
+  recentering unit's merge header of the same slot (``rc.pull_side`` to ``rc.merge_timestamp``), the
   side stage's far write through the level store into the far store and the far store's full flag
   back through the level store (``win.in_far`` to ``far.wr`` to ``far.full`` to
   ``level.far_full``), a CLEAR's handshake and the directory result through the hazard unit's
@@ -193,30 +195,29 @@ Targets
   S12 state change flag (``pipe.s`` to ``bookst.state_changed_s12``) and the order resolve (``book.offset`` to ``ord.offset``), which crosses
   the ingress unit and the order table between two slot registers of the hazard unit. The
   register ends miss because 10% of the period does not cover the port and hold buffers at WC:
-  ``lvleng.wdata`` into the level store's bank macros (-210.6 ps), ``rc.pull_from`` into the
-  recentering unit's pull queue (-135.9 ps), the hazard unit's slot registers at ``pipe.s``
+  ``lvleng.wdata`` into the level store's bank macros (-210.6 ps), ``rc.pull_second_from`` into
+  the recentering unit's pull queue (-116.1 ps), the hazard unit's slot registers at ``pipe.s``
   (-93.8 ps) and ``ord.*`` into its S6 slot register (-101.7 ps). The conflation unit misses
   because the side stage's view has 101 levels of S12 logic ahead of its port, and the side stage
   itself misses on its S12 outputs and its S8 refill prediction (Layout of the side stage below).
   The hold misses lie on the paths that cross several units, on the conflation unit's view into
-  its store macros and on one register path of the side stage. Where the same path also misses
+  its store macros, on the recentering unit's claim inputs into its engine registers and on one
+  register path of the side stage. Where the same path also misses
   setup (``far.wr`` to ``far.full``, ``book.offset`` to ``ord.offset``), no padding can mend it.
-  The second hold repair finished within its allowance in every unit. These are the figures of
-  the last layout on this RTL, and the misses were not worked on in layout: no constraint was
-  changed for them. ``make gate`` passed on e986706, and ``make synth`` on e986706 gives the
-  figures of the design guide (section Timing plan, Synthesis figures), where no build meets the
-  clock.
-- Layout of the side stage: on e986706, under the generated port budgets, the side stage has
+  These are the figures of the last layout of each unit on this RTL, and the misses were not
+  worked on in layout: no constraint was changed for them. ``make gate`` passed on 7f3581d, and
+  ``make synth`` on 7f3581d gives the figures of the design guide (section Timing plan, Synthesis
+  figures), where no build meets the clock.
+- Layout of the side stage: on 7f3581d, under the generated port budgets, the side stage has
   every net routed and no router violation, but misses setup at both corners on paths of every
   kind. At WC the worst runs from the held rows search's register at S12 to the pull request
-  (``held_from_ahead_s12`` to ``rc.pull_wait``, -1,969.5 ps, 730 endpoints), and the slot fields
+  (``held_from_ahead_s12`` to ``rc.pull_side``, -1,946.0 ps, 731 endpoints), and the slot fields
   and the refill logic's own registers also miss into the S8 refill prediction (``pred_rrow_s8``,
-  -1,562.5 ps and -1,553.9 ps). At BC the worst runs from the same register to ``rc.pull_wait``
-  (-228.9 ps), and the level store's valid flag misses on its way to ``win.in_far`` (-195.2 ps).
-  It misses hold at BC by 1.6 ps between the read register of a row macro and its S7 rows
-  (``rows_s7``). The proof of its routed netlist ended at its budget of 3,600 s without an answer,
-  with 10,440 compare points open, so the routed side stage is not proved equal to its RTL. Its
-  earlier layouts are in the layout guide (section Run records).
+  -1,731.4 ps and -1,708.5 ps), which the ADD compare with the cached levels lengthens. At BC the
+  worst runs from the same register to ``rc.pull_wait`` (-217.7 ps), and the level store's valid
+  flag misses on its way to ``win.in_far`` (-166.0 ps). It misses hold at BC by 0.3 ps between two
+  registers of its held rows. SIDEPROOFSIDE Its earlier layouts are in the layout guide (section
+  Run records).
 - Layout floorplan: the level store and the far store route only with their macros in bands, and
   in columns they kept hundreds of router violations. The far store also needs 16 um channels
   since b32de91, where a netlist change of 101 cells left 711 violations with 12 um channels, and a

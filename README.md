@@ -55,10 +55,14 @@ This list claims only what the tests in this repository show. The known-issues l
   whose first missing level is a far level waits, for a far pull, and a merge that would publish
   such a view short holds it again for the next pull. A recentering fills each moved side's cache
   from its new window before it releases the book, and a far pull of a parked book is set aside
-  and scanned again after the release. The refill is not complete, because the refill row of a
-  slot is predicted from the older slots in flight (known-issues list).
-- CLEAR and LIVE rebuilds with per-book epochs: a CLEAR empties the book in engine slots and sets
-  it BUILDING, and LIVE publishes the built book, or marks it STALE if a snapshot order was lost.
+  and scanned again after the release. An ADD is classified for the refill from the bitmap and
+  the cached levels of the row searched. The refill is not complete, because the refill row of a
+  slot is predicted from the older slots in flight, and six cases of that prediction stay open
+  (known-issues list).
+- CLEAR and LIVE rebuilds with per-book epochs: a CLEAR is applied once the earlier events of its
+  book have left the pipeline, the views of the book held for far pulls are published and the
+  epoch limit allows it. It then sets the book BUILDING, advances its epoch and empties it in
+  engine slots, and LIVE publishes the built book, or marks it STALE if a snapshot order was lost.
 - Conflated top-five updates on a 512-bit AXI4-Stream, one update per cycle, with output
   backpressure never reaching the input.
 - Exceptions in a 64-entry queue with an interrupt, per-book counters, and 64-bit global counters
@@ -138,10 +142,10 @@ only.
 ## Release
 
 The `VERSION` register reads 1.0 (0x00010000), but release 1.0 has not been reached. The refill
-is not complete (the refill row of a slot is predicted from the older slots in flight, and no
-test fails on it), no build meets 2,350 ps in synthesis, only the control unit passes after layout on the port budgets and the side stage's
-routed netlist is not proved equal to its RTL, and the whole `make coverage` has not been
-completed. The known-issues list gives each of them. The table gives what was run on the last
+is not complete (the refill row of a slot is predicted from the older slots in flight, and
+`side_above_orders_s79` fails on one of the six open cases), no build meets 2,350 ps in
+synthesis, only the control unit passes after layout on the port budgets, SIDEPROOFREADME and the
+whole `make coverage` has not been completed. The known-issues list gives each of them. The table gives what was run on the last
 commits.
 
 | Check | Make target | Commit | Result |
@@ -154,9 +158,9 @@ commits.
 | Proofs, CI set | `make formal FORMAL_SET=ci` | 0670ff6 | 12 of 12 tasks |
 | Proofs, full set | `make formal` | ffd7391 | 28 of the 28 tasks it had then, and the 2 tasks added since not run in a full set |
 | Mutants | `make mutants` | 0670ff6 | 27 killed, 3 proved equivalent |
-| Layout | `make pnr` | e986706 | 10 of 10 units on the generated port budgets: the control unit passes, nine miss setup by 111.1 to 1,969.5 ps at WC, and the side stage's proof is open at its budget |
-| Gate-level run | `make gate` | e986706 | pass, control outputs known from the second reset edge |
-| Synthesis | `make synth` | e986706 | no build meets 2,350 ps |
+| Layout | `make pnr` | e986706, 774c415, 35cb263, 7f3581d | 10 of 10 units on the generated port budgets, each on the release RTL of its unit: the control unit passes, nine miss setup by 111.1 to 1,946.0 ps at WC, SIDEEQREADME |
+| Gate-level run | `make gate` | 7f3581d | pass, control outputs known from the second reset edge |
+| Synthesis | `make synth` | 7f3581d | no build meets 2,350 ps |
 
 ## Documents
 
@@ -210,36 +214,35 @@ in it. The block's own ports keep 705 ps. Every port has a minimum delay of 0, s
 ports is timed and repaired, and each corner is timed in its own mode.
 
 On these budgets, all ten units were laid out by one `make pnr` on e986706, whose RTL is that of
-5de5591, from an empty build folder, with `PNR_JOBS=3`, `PNR_THREADS=2` and `PNR_GATE=0`, and the
-ingress unit again alone on 774c415, the release RTL, whose ingress unit asks for the base read's
-free slot one refusal earlier. The other units have the same RTL on both commits. Every unit is
-routed with no router violation. The control unit passes. Eight units miss setup at WC by
-111.1 ps (order table) to 425.2 ps (recentering unit), and the side stage misses by 1,969.5 ps on
-its S12 outputs. The side stage's proof ended at its budget without an answer, so its routed
-netlist is not proved equal to its RTL, and the other nine are. The worst paths of the others cross
-several units in one cycle, start or end at a register whose 10% share does not cover the port and
-hold buffers, or take the side stage's view late. `make gate` passed on the netlist of `make
-synth-pnr` of the same commit.
+5de5591, from an empty build folder, with `PNR_JOBS=3`, `PNR_THREADS=2` and `PNR_GATE=0`. The
+units whose RTL has changed since were laid out again: the ingress unit alone on 774c415, the
+recentering, control and snapshot units on 35cb263, and the side stage alone on 7f3581d. Each row
+below is the run on the release RTL of its unit. Every unit is routed with no router violation.
+The control unit passes. Eight units miss setup at WC by 111.1 ps (order table) to 386.5 ps
+(recentering unit), and the side stage misses by 1,946.0 ps on its S12 outputs. SIDEPROOFLAYOUT
+The worst paths of the others cross several units in one cycle, start or end at a register whose
+10% share does not cover the port and hold buffers, or take the side stage's view late. `make
+gate` passed on the netlist of `make synth-pnr` on 7f3581d.
 
 | Unit | Unrouted | Router violations | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Equivalence | Verdict |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `gob_ordtab` | 0 | 0 | -111.1 | +10.7 | -48.7 | -27.3 | pass | FAIL |
-| `gob_recenter` | 0 | 0 | -425.2 | +40.1 | -196.0 | -14.7 | pass | FAIL |
-| `gob_side` | 0 | 0 | -1,969.5 | +47.5 | -228.9 | -1.6 | open at its budget | FAIL |
+| `gob_recenter` | 0 | 0 | -386.5 | -1.2 | -177.4 | -35.4 | pass | FAIL |
+| `gob_side` | 0 | 0 | -1,946.0 | +47.4 | -217.7 | -0.3 | SIDEEQTABLE | FAIL |
 | `gob_conflate` | 0 | 0 | -192.3 | +41.4 | +24.3 | -5.4 | pass | FAIL |
 | `gob_far` | 0 | 0 | -135.7 | -31.8 | -87.4 | -44.2 | pass | FAIL |
-| `gob_csr` | 0 | 0 | +0.4 | +68.9 | +95.5 | +2.6 | pass | PASS |
+| `gob_csr` | 0 | 0 | +3.4 | +68.5 | +97.4 | +5.1 | pass | PASS |
 | `gob_level` | 0 | 0 | -210.6 | -36.8 | -109.9 | -58.9 | pass | FAIL |
 | `gob_hazard` | 0 | 0 | -165.7 | -45.7 | -73.0 | -55.8 | pass | FAIL |
 | `gob_ingress` | 0 | 0 | -116.5 | +56.0 | -19.0 | +0.7 | pass | FAIL |
-| `gob_snap` | 0 | 0 | -147.0 | +71.8 | -22.4 | +9.9 | pass | FAIL |
+| `gob_snap` | 0 | 0 | -155.9 | +66.1 | -29.7 | +3.6 | pass | FAIL |
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Units with every net routed and no router violation | all 10 | 10 | `make pnr` on e986706 |
-| Worst setup and hold slack at WC and BC | no negative slack | 1 of the 10 (control unit, setup +0.4 ps at WC, hold +2.6 ps at BC) | `make pnr` on e986706 |
-| Equivalence of each routed unit with its RTL | every unit | 9 of the 10, the side stage's proof open at its budget | `make pnr` on e986706 |
-| Gate-level test of the synthesized netlist from unknown values | passes, control outputs known | passes, known from the second reset edge | `make gate` on e986706 |
+| Units with every net routed and no router violation | all 10 | 10 | `make pnr` (commits above) |
+| Worst setup and hold slack at WC and BC | no negative slack | 1 of the 10 (control unit, setup +3.4 ps at WC, hold +5.1 ps at BC) | `make pnr` on 35cb263 |
+| Equivalence of each routed unit with its RTL | every unit | SIDEEQFIG | `make pnr` (commits above) |
+| Gate-level test of the synthesized netlist from unknown values | passes, control outputs known | passes, known from the second reset edge | `make gate` on 7f3581d |
 
 On the budgets generated from netlists of ea65eab, eight units laid out on 6a62b99 and the far and
 level stores alone on 79617c2 and e6b322d passed the control unit only and missed setup at WC by
@@ -256,12 +259,13 @@ RVT cells and every RAM over 4,096 bits tiled from 128 x 64 register-file macros
 estimate times wires, the clock tree and port buffers, and the clock is judged by it. The
 ideal-clock figure is the worst path of the netlist before repair, with the clock ideal.
 
-No build meets the clock. The rows below are the last run of each build, all taken on e986706,
-whose RTL is that of 5de5591, with two synthesis threads (four for the top of book build). In
-every build the worst estimated path starts in the side stage's S12 logic and ends in the
-conflation unit's output queue, and the worst ideal-clock path runs into the side stage's S8
-refill prediction (default and top of book) or from its held rows search into the same queue
-(no far store and make pnr size). The side stage's S12 outputs cannot settle within the output
+No build meets the clock. The rows below are the last run of each build, all taken on 7f3581d,
+the release RTL, with two synthesis threads and two builds at a time. In every build the worst
+estimated path starts at the side stage's held rows search register at S12 and ends in the
+conflation unit's output queue, and the worst ideal-clock path runs from the side stage's S12
+registers into the same queue (default, no far store and top of book) or into the side stage's
+S8 refill prediction (make pnr size). On e986706 the same targets gave -1,465.7, -1,191.4,
+-1,630.9 and -1,342.2 ps by the estimate. The side stage's S12 outputs cannot settle within the output
 budget without another pipeline stage, which would take the latency to 15 cycles and a REPLACE
 to 16 (known-issues list, Targets). On e4b4e06, before the side stage's back half, the pull
 request register, the held rows search at S12 and the reserved cache places, the same targets
@@ -271,16 +275,16 @@ measure of one change.
 
 | Build | Make target | Measured on | Worst slack, layout estimate | Worst slack, ideal clock | Cells | Area (um2) | Macros |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| Default | `make synth-default` | e986706 | -1,465.7 ps | -1,979.5 ps | 1,001,443 | 1,188,440 | 3,800 |
-| No far store | `make synth-nofar` | e986706 | -1,191.4 ps | -1,537.5 ps | 748,399 | 987,664 | 3,200 |
-| Top of book | `make synth-tob` | e986706 | -1,630.9 ps | -2,048.7 ps | 988,746 | 1,186,656 | 3,800 |
-| make pnr size | `make synth-pnr` | e986706 | -1,342.2 ps | -1,706.6 ps | 539,743 | 139,247 | 225 |
+| Default | `make synth-default` | 7f3581d | -1,498.4 ps | -1,895.7 ps | 1,001,874 | 1,188,031 | 3,800 |
+| No far store | `make synth-nofar` | 7f3581d | -1,303.4 ps | -1,632.8 ps | 761,694 | 989,286 | 3,200 |
+| Top of book | `make synth-tob` | 7f3581d | -1,776.9 ps | -2,098.6 ps | 991,835 | 1,186,946 | 3,800 |
+| make pnr size | `make synth-pnr` | 7f3581d | -1,247.0 ps | -1,653.0 ps | 546,211 | 140,029 | 225 |
 
 The area includes the macros.
 
 Each RAM over 4,096 bits became register-file macros (128 x 64 bits, 275 um2 each). In the
 default build (`make synth-default` on 39f9ae8, `rams.txt` of its report, which the runs on
-b32de91, e4b4e06 and e986706 repeat):
+b32de91, e4b4e06, e986706 and 7f3581d repeat):
 
 | RAM | Geometry | Macros | Macro area (um2) |
 | --- | --- | --- | --- |
@@ -298,7 +302,8 @@ b32de91, e4b4e06 and e986706 repeat):
 | Recentering trigger queue | one entry per book side (1,024) | 8 | 2,202 |
 | Total | | 3,800 | 1,045,714 |
 
-Without the far store the top-N rows take 72 macros on e986706, and 80 on the earlier runs.
+Without the far store the top-N rows take 72 macros on e986706 and 7f3581d, and 80 on the earlier
+runs.
 
 The exception queue (2 x 4,000 bits) and the small arrays of the recentering engines stay in
 flops.
