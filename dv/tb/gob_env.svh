@@ -646,16 +646,16 @@ class gob_env;
     string first;
     strategy.set_ready(100);
     quiesce();
-
-    // Let parked events replay, then publish what they changed
-    settle_book_counts();
-    quiesce();
     if (far_replay) begin
       replay_far_full();
 
       // Wait for the views still held, because a quiet output was all the deferred check could see
       quiesce();
     end
+
+    // Let parked events replay, then publish what they changed
+    settle_book_counts();
+    quiesce();
     void'(matcher.clears_unsent(1));
     unsent = matcher.unsent(first);
     if (unsent != 0) tb_error($sformatf("%0d book sides unpublished, first %s", unsent, first));
