@@ -161,7 +161,8 @@ Targets
   same budgets, the ingress unit on 774c415, the recentering, control and snapshot units on
   35cb263 and the side stage on 7f3581d, and their rows are those runs, so every row is of the
   release RTL of its unit. The control unit passes again. Every unit has every net routed and no
-  router violation, and SIDEPROOFKI The misses are these, in ps.
+  router violation, and every routed netlist but the side stage's is proved equal to its RTL. The
+  misses are these, in ps.
 
   ================  ========  ========  =======  =======  ================================================
   Unit              Setup WC  Setup BC  Hold WC  Hold BC  Worst setup path at WC
@@ -216,7 +217,9 @@ Targets
   -1,731.4 ps and -1,708.5 ps), which the ADD compare with the cached levels lengthens. At BC the
   worst runs from the same register to ``rc.pull_wait`` (-217.7 ps), and the level store's valid
   flag misses on its way to ``win.in_far`` (-166.0 ps). It misses hold at BC by 0.3 ps between two
-  registers of its held rows. SIDEPROOFSIDE Its earlier layouts are in the layout guide (section
+  registers of its held rows. The proof of its routed netlist ended at its budget of 3,600 s without
+  an answer, with 5,116 compare points open, so the routed side stage is not proved equal to its
+  RTL. Its earlier layouts are in the layout guide (section
   Run records).
 - Layout floorplan: the level store and the far store route only with their macros in bands, and
   in columns they kept hundreds of router violations. The far store also needs 16 um channels

@@ -144,7 +144,7 @@ only.
 The `VERSION` register reads 1.0 (0x00010000), but release 1.0 has not been reached. The refill
 is not complete (the refill row of a slot is predicted from the older slots in flight, and
 `side_above_orders_s79` fails on one of the six open cases), no build meets 2,350 ps in
-synthesis, only the control unit passes after layout on the port budgets, SIDEPROOFREADME and the
+synthesis, only the control unit passes after layout on the port budgets, the side stage's routed netlist is not proved equal to its RTL, and the
 whole `make coverage` has not been completed. The known-issues list gives each of them. The table gives what was run on the last
 commits.
 
@@ -158,7 +158,7 @@ commits.
 | Proofs, CI set | `make formal FORMAL_SET=ci` | 0670ff6 | 12 of 12 tasks |
 | Proofs, full set | `make formal` | ffd7391 | 28 of the 28 tasks it had then, and the 2 tasks added since not run in a full set |
 | Mutants | `make mutants` | 0670ff6 | 27 killed, 3 proved equivalent |
-| Layout | `make pnr` | e986706, 774c415, 35cb263, 7f3581d | 10 of 10 units on the generated port budgets, each on the release RTL of its unit: the control unit passes, nine miss setup by 111.1 to 1,946.0 ps at WC, SIDEEQREADME |
+| Layout | `make pnr` | e986706, 774c415, 35cb263, 7f3581d | 10 of 10 units on the generated port budgets, each on the release RTL of its unit: the control unit passes, nine miss setup by 111.1 to 1,946.0 ps at WC, and the side stage's proof is open at its budget |
 | Gate-level run | `make gate` | 7f3581d | pass, control outputs known from the second reset edge |
 | Synthesis | `make synth` | 7f3581d | no build meets 2,350 ps |
 
@@ -219,7 +219,8 @@ units whose RTL has changed since were laid out again: the ingress unit alone on
 recentering, control and snapshot units on 35cb263, and the side stage alone on 7f3581d. Each row
 below is the run on the release RTL of its unit. Every unit is routed with no router violation.
 The control unit passes. Eight units miss setup at WC by 111.1 ps (order table) to 386.5 ps
-(recentering unit), and the side stage misses by 1,946.0 ps on its S12 outputs. SIDEPROOFLAYOUT
+(recentering unit), and the side stage misses by 1,946.0 ps on its S12 outputs. The side stage's proof ended at its budget without an answer, so its routed netlist is not
+proved equal to its RTL, and the other nine are.
 The worst paths of the others cross several units in one cycle, start or end at a register whose
 10% share does not cover the port and hold buffers, or take the side stage's view late. `make
 gate` passed on the netlist of `make synth-pnr` on 7f3581d.
@@ -228,7 +229,7 @@ gate` passed on the netlist of `make synth-pnr` on 7f3581d.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `gob_ordtab` | 0 | 0 | -111.1 | +10.7 | -48.7 | -27.3 | pass | FAIL |
 | `gob_recenter` | 0 | 0 | -386.5 | -1.2 | -177.4 | -35.4 | pass | FAIL |
-| `gob_side` | 0 | 0 | -1,946.0 | +47.4 | -217.7 | -0.3 | SIDEEQTABLE | FAIL |
+| `gob_side` | 0 | 0 | -1,946.0 | +47.4 | -217.7 | -0.3 | open at its budget | FAIL |
 | `gob_conflate` | 0 | 0 | -192.3 | +41.4 | +24.3 | -5.4 | pass | FAIL |
 | `gob_far` | 0 | 0 | -135.7 | -31.8 | -87.4 | -44.2 | pass | FAIL |
 | `gob_csr` | 0 | 0 | +3.4 | +68.5 | +97.4 | +5.1 | pass | PASS |
@@ -241,7 +242,7 @@ gate` passed on the netlist of `make synth-pnr` on 7f3581d.
 | --- | --- | --- | --- |
 | Units with every net routed and no router violation | all 10 | 10 | `make pnr` (commits above) |
 | Worst setup and hold slack at WC and BC | no negative slack | 1 of the 10 (control unit, setup +3.4 ps at WC, hold +5.1 ps at BC) | `make pnr` on 35cb263 |
-| Equivalence of each routed unit with its RTL | every unit | SIDEEQFIG | `make pnr` (commits above) |
+| Equivalence of each routed unit with its RTL | every unit | 9 of the 10, the side stage's proof open at its budget | `make pnr` (commits above) |
 | Gate-level test of the synthesized netlist from unknown values | passes, control outputs known | passes, known from the second reset edge | `make gate` on 7f3581d |
 
 On the budgets generated from netlists of ea65eab, eight units laid out on 6a62b99 and the far and
