@@ -3185,10 +3185,10 @@ Results
 -------
 
 The whole suite (``make test``: unit tests and top-level tests, assertions
-on) was run by CI on fea9c75 and on e62223b, and on the RTL of this release
-on 0670ff6. On 0670ff6 the runner counted 531 passing tests and three
-known failures, ``case_deep_side_far``, ``dir_churn_epoch_s7501`` and
-``dir_churn_epoch_nofar_s7401``, which have their lines and reasons in the
+on) was run by CI on fea9c75, on e62223b and on 0670ff6, and on the RTL of
+this release on a84c7db. On a84c7db the runner counted 570 passing tests
+and two known failures, ``case_deep_side_far`` and
+``side_above_orders_s79``, which have their lines and reasons in the
 known-issues list. Coverage was
 measured on the part of the top-level list that CI runs, as described in
 `Coverage results`_.

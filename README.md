@@ -125,39 +125,40 @@ Coverage). The full `make formal` was run on a clean clone of ffd7391 with `FORM
 layout run, where its 28 tasks passed in 46.6 minutes of wall time and 114.5 minutes of
 processor time.
 
-`bash .ci/run` on a clean clone of 0670ff6 with an empty `HOME`, on 8 cores that no other heavy
-job shared, passed with `586 passed, 0 failed` in 20.7 minutes of wall time and 126.8 minutes of
-processor time, within the aims of 30 and 180 minutes. The commits after 0670ff6 change documents
+`bash .ci/run` on a clean clone of a84c7db with an empty `HOME`, on 8 cores that no other heavy
+job shared, passed with `625 passed, 0 failed` in 23.2 minutes of wall time and 150.3 minutes of
+processor time, within the aims of 30 and 180 minutes. The commits after a84c7db change documents
 only.
 
 | Stage | Result | Wall | Processor |
 | --- | --- | --- | --- |
-| `make lint` | 9 of 9 | 36 s | 0.6 min |
-| `make elab` | pass | 1 s | 0 min |
-| `make test` | 531 passed, 3 known failing | 714 s | 85.3 min |
-| `make coverage-ci` | 31 passed, 98.5% of lines, 96.6% of branches, 30 of 30 cover points | 311 s | 32.2 min |
-| `make mutants` | 27 killed, 3 proved equivalent, none waived or surviving | 179 s | 8.7 min |
-| `make formal FORMAL_SET=ci` | 12 of 12 tasks, beside the test and coverage stages | 218 s | 8.8 min |
+| `make lint` | 9 of 9 | 41 s | 0.7 min |
+| `make elab` | pass | 2 s | 0 min |
+| `make test` | 570 passed, 2 known failing | 888 s | 107.6 min |
+| `make coverage-ci` | 31 passed, 98.2% of lines, 96.2% of branches, 30 of 30 cover points | 328 s | 34.9 min |
+| `make mutants` | 27 killed, 3 proved equivalent, none waived or surviving | 135 s | 7.0 min |
+| `make formal FORMAL_SET=ci` | 12 of 12 tasks, beside the test and coverage stages | 268 s | 11.1 min |
 
 ## Release
 
 The `VERSION` register reads 1.0 (0x00010000), but release 1.0 has not been reached. The refill
 is not complete (the refill row of a slot is predicted from the older slots in flight, and
 `side_above_orders_s79` fails on one of the six open cases), no build meets 2,350 ps in
-synthesis, only the control unit passes after layout on the port budgets, the side stage's routed netlist is not proved equal to its RTL, and the
-whole `make coverage` has not been completed. The known-issues list gives each of them. The table gives what was run on the last
+synthesis, only the control unit passes after layout on the port budgets, the side stage's
+routed netlist is not proved equal to its RTL, and the whole `make coverage` has not been
+completed. The known-issues list gives each of them. The table gives what was run on the last
 commits.
 
 | Check | Make target | Commit | Result |
 | --- | --- | --- | --- |
-| Lint | `make lint` | 0670ff6 | 9 of 9 |
-| Synthesis lint | `make elab` | 0670ff6 | pass |
-| Tests | `make test` | 0670ff6 | 531 passed, 3 known failing |
-| Coverage, CI part | `make coverage-ci` | 0670ff6 | 31 passed, 98.5% of lines, 96.6% of branches, 30 of 30 cover points |
+| Lint | `make lint` | a84c7db | 9 of 9 |
+| Synthesis lint | `make elab` | a84c7db | pass |
+| Tests | `make test` | a84c7db | 570 passed, 2 known failing |
+| Coverage, CI part | `make coverage-ci` | a84c7db | 31 passed, 98.2% of lines, 96.2% of branches, 30 of 30 cover points |
 | Coverage, whole | `make coverage` | b32de91 | not completed, 330 of 365 tests run |
-| Proofs, CI set | `make formal FORMAL_SET=ci` | 0670ff6 | 12 of 12 tasks |
+| Proofs, CI set | `make formal FORMAL_SET=ci` | a84c7db | 12 of 12 tasks |
 | Proofs, full set | `make formal` | ffd7391 | 28 of the 28 tasks it had then, and the 2 tasks added since not run in a full set |
-| Mutants | `make mutants` | 0670ff6 | 27 killed, 3 proved equivalent |
+| Mutants | `make mutants` | a84c7db | 27 killed, 3 proved equivalent |
 | Layout | `make pnr` | e986706, 774c415, 35cb263, 7f3581d | 10 of 10 units on the generated port budgets, each on the release RTL of its unit: the control unit passes, nine miss setup by 111.1 to 1,946.0 ps at WC, and the side stage's proof is open at its budget |
 | Gate-level run | `make gate` | 7f3581d | pass, control outputs known from the second reset edge |
 | Synthesis | `make synth` | 7f3581d | no build meets 2,350 ps |
@@ -189,12 +190,12 @@ commits.
 | Two jumps at once, longest | 1,200 cycles | 516 and 609 (213 at the make pnr size) | `make test` (rc_two_jumps_*) |
 | Slide or jump behind queued and held far pulls of other books | 400 and 1,200 cycles | slides 77 to 149, jumps 133 to 356 | `make test` (rc_pull_queue_*) |
 | Other books' slots per cycle during a recentering, over the cycles that the recentered books' own beats leave | 0.9 | 0.927 to 0.977 | `make test` (rc_*) |
-| Line points of the RTL, CI set of 31 tests | 90% | 98.5% | `make coverage-ci` on 0670ff6 |
-| Branch points of the RTL, CI set of 31 tests | 90% | 96.6% | `make coverage-ci` on 0670ff6 |
+| Line points of the RTL, CI set of 31 tests | 90% | 98.2% | `make coverage-ci` on a84c7db |
+| Branch points of the RTL, CI set of 31 tests | 90% | 96.2% | `make coverage-ci` on a84c7db |
 | Cover points hit, CI set | all 30 | 30 | `make coverage-ci` |
 | Publication bound once the output is ready | stated | 2 x books + 6 beats (1,030) by construction, checked | `make test` (conflate unit tests) |
 
-The `make test` figures were read from the logs of the CI run on 84f50db and have not been read again on 0670ff6. These limits hold from
+The `make test` figures were read from the logs of the CI run on 84f50db and have not been read again since. These limits hold from
 the trigger while no other trigger waits for an engine. A recentering
 never waits for a far pull of its book that has not reached its merge, so queued and held pulls
 of other books do not delay it. `make formal` runs six SymbiYosys proofs at the formal size. The
